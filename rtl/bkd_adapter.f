@@ -1,0 +1,15 @@
++incdir+rtl/include
+rtl/common/bkd_rst_sync.v
+rtl/common/bkd_popcount.v
+rtl/fdi/bkd_fdi.v
+rtl/arb/bkd_arb.v
+rtl/txfmt/bkd_txfmt.v
+rtl/txpack/bkd_txpack.v
+rtl/parity/bkd_parity.v
+rtl/rxunpack/bkd_rxunpack.v
+rtl/rxseq/bkd_rxseq.v
+rtl/retx/bkd_retx.v
+rtl/lsm/bkd_lsm.v
+rtl/pex/bkd_pex.v
+rtl/csr/bkd_csr.v
+rtl/bkd_adapter.v
