@@ -175,7 +175,6 @@ module bkd_adapter (
   wire pex_lm_valid;
   wire [BKD_SB_BITS-1:0] pex_lm_msg;
   wire pex_par_done;
-  wire pex_linkerror_req;
   wire pex_ue_timeout;
   wire pex_ue_no_format;
   wire pex_ce_parity_nak;
@@ -219,7 +218,6 @@ module bkd_adapter (
   wire rtx_rp_eof;
   wire rtx_rp_first;
   wire rtx_retrain_req;
-  wire rtx_linkerror_req;
   wire rtx_empty;
   wire [STACKS-1:0] rtx_stack_pend;
   wire rtx_ce_replay;
@@ -438,7 +436,6 @@ module bkd_adapter (
       .rtx_rp_first        (rtx_rp_first),
       .arb_rp_take         (arb_rp_take),
       .rtx_retrain_req     (rtx_retrain_req),
-      .rtx_linkerror_req   (rtx_linkerror_req),
       .rtx_empty           (rtx_empty),
       .rtx_stack_pend      (rtx_stack_pend),
       .rtx_ce_replay       (rtx_ce_replay),
@@ -615,10 +612,9 @@ module bkd_adapter (
       .pex_lm_msg       (pex_lm_msg),
       .pex_done         (pex_done),
       .cfg_stack_en     (cfg_stack_en),
-      .pex_linkerror_req(pex_linkerror_req),
       .pex_par_done     (pex_par_done),
+      .ue_event         (ue_event),
       .rtx_retrain_req  (rtx_retrain_req),
-      .rtx_linkerror_req(rtx_linkerror_req),
       .rtx_empty        (rtx_empty),
       .rtx_stack_pend   (rtx_stack_pend),
       .txp_paused       (txp_paused),
@@ -671,7 +667,6 @@ module bkd_adapter (
       .cfg_par_rx       (cfg_par_rx),
       .cfg_par_n        (cfg_par_n),
       .pex_par_done     (pex_par_done),
-      .pex_linkerror_req(pex_linkerror_req),
       .pex_ue_timeout   (pex_ue_timeout),
       .pex_ue_no_format (pex_ue_no_format),
       .pex_ce_parity_nak(pex_ce_parity_nak),

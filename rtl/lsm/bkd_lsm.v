@@ -19,10 +19,9 @@ module bkd_lsm (
     pex_lm_msg,
     pex_done,
     cfg_stack_en,
-    pex_linkerror_req,
     pex_par_done,
+    ue_event,
     rtx_retrain_req,
-    rtx_linkerror_req,
     rtx_empty,
     rtx_stack_pend,
     txp_paused,
@@ -60,10 +59,9 @@ module bkd_lsm (
   input  wire [BKD_SB_BITS-1:0] pex_lm_msg;
   input  wire pex_done;
   input  wire [1:0] cfg_stack_en;
-  input  wire pex_linkerror_req;
   input  wire pex_par_done;
+  input  wire [BKD_UE_W-1:0] ue_event;
   input  wire rtx_retrain_req;
-  input  wire rtx_linkerror_req;
   input  wire rtx_empty;
   input  wire [STACKS-1:0] rtx_stack_pend;
   input  wire txp_paused;

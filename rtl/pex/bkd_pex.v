@@ -34,7 +34,6 @@ module bkd_pex (
     cfg_par_rx,
     cfg_par_n,
     pex_par_done,
-    pex_linkerror_req,
     pex_ue_timeout,
     pex_ue_no_format,
     pex_ce_parity_nak,
@@ -78,7 +77,6 @@ module bkd_pex (
   output wire cfg_par_rx;
   output wire [2:0] cfg_par_n;
   output wire pex_par_done;
-  output wire pex_linkerror_req;
   output wire pex_ue_timeout;
   output wire pex_ue_no_format;
   output wire pex_ce_parity_nak;
@@ -98,7 +96,6 @@ module bkd_pex (
   assign cfg_par_rx = {1{1'b0}};
   assign cfg_par_n = {3{1'b0}};
   assign pex_par_done = {1{1'b0}};
-  assign pex_linkerror_req = {1{1'b0}};
   assign pex_ue_timeout = {1{1'b0}};
   assign pex_ue_no_format = {1{1'b0}};
   assign pex_ce_parity_nak = {1{1'b0}};

@@ -41,7 +41,6 @@ module bkd_retx (
     rtx_rp_first,
     arb_rp_take,
     rtx_retrain_req,
-    rtx_linkerror_req,
     rtx_empty,
     rtx_stack_pend,
     rtx_ce_replay,
@@ -96,7 +95,6 @@ module bkd_retx (
   output wire rtx_rp_first;
   input  wire arb_rp_take;
   output wire rtx_retrain_req;
-  output wire rtx_linkerror_req;
   output wire rtx_empty;
   output wire [STACKS-1:0] rtx_stack_pend;
   output wire rtx_ce_replay;
@@ -118,7 +116,6 @@ module bkd_retx (
   assign rtx_rp_eof = {1{1'b0}};
   assign rtx_rp_first = {1{1'b0}};
   assign rtx_retrain_req = {1{1'b0}};
-  assign rtx_linkerror_req = {1{1'b0}};
   assign rtx_empty = {1{1'b0}};
   assign rtx_stack_pend = {STACKS{1'b0}};
   assign rtx_ce_replay = {1{1'b0}};
