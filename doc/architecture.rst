@@ -1,0 +1,291 @@
+===============================
+Bankstown-D2D Microarchitecture
+===============================
+
+1. Structure
+============
+
+The adapter is one top module, ``bkd_adapter``, that holds eleven units and no logic of its own
+beyond the error collection. All units run on lclk and on the synchronized reset. The datapath
+moves 64-byte blocks, S = RDI_BYTES/64 of them per beat, and each unit works on S block lanes
+per clock. The units are listed below, with their stage counts at RDI_BYTES = 256.
+
+============  ================================================================  ==================
+Unit          Function                                                          Stages
+============  ================================================================  ==================
+bkd_fdi       per-stack FDI, transmit queue with header check, receive FIFO     TX 1, RX 1
+bkd_arb       per-flit choice among replay, NOP and stack flits, throttle       1 (a1)
+bkd_retx      retry buffer, purge, go-back-N replay, timer, escalation          read 1
+bkd_txfmt     header, sequence and Ack/Nak fields, CRC                          1 (f1)
+bkd_txpack    gearbox from flit lanes to beats, PDS, parity slots, stall        1 (RDI register)
+bkd_parity    parity window count, accumulation, insertion and check            beside the path
+bkd_rxunpack  input register, parity removal, flit extraction, CRC check        4 (u0 to u3)
+bkd_rxseq     Ack/Nak decode, sequence check, stack demultiplexing              1 (s1)
+bkd_lsm       registered RDI status, one Adapter LSM per stack, RDI requests    control
+bkd_pex       sideband owner, parameter exchange, parity handshake              control
+bkd_csr       APB4 registers, logs, counters, interrupt                         control
+============  ================================================================  ==================
+
+Shared definitions (header fields, formats, states, message codes, widths) are localparams in
+``rtl/include/bkd_defs.vh``, which every module includes after its port list. Register offsets
+and fields are in ``rtl/include/bkd_regs.vh``.
+
+2. Pipeline
+===========
+
+The transmit path is bkd_fdi, bkd_arb, bkd_txfmt and bkd_txpack, whose output register drives
+the RDI pins. The retry buffer is written beside the arbiter output and read back into the
+arbiter. The receive path is the RDI input register in bkd_rxunpack, its three extraction stages,
+bkd_rxseq and the bkd_fdi output register. The figure below shows the stages for Format 6 at 256
+bytes. The number under each register is the clock edge at which it loads, counted from the
+interface handshake.
+
+.. code-block:: text
+
+   Transmit, edges counted from the FDI transfer
+
+   FDI --> [fdi queue] --> [a1 arb] --> [f1 fmt] --> [RDI reg] --> RDI transfer
+               0              1            2            3              4
+                              |  ^
+                              v  |
+                        [retx RAM, read 1]
+
+   Receive, edges counted from the RDI receive edge
+
+   RDI --> [u0] --> [u1] --> [u2] --> [u3 CRC] --> [s1 rxseq] --> [fdi FIFO] --> FDI transfer
+            0        1        2         3             4              5              6
+
+   Replay after a Nak, same count
+
+   [s1 rxseq] --> [retx decide] --> [RAM read] --> [a1] --> [f1] --> [RDI reg]
+       4               5                6            7        8         9
+
+With the link empty, a flit taken from the FDI at an edge is in the arbiter register at the next
+edge and in the RDI register at the third, so its first RDI beat transfers 4 lclk after the FDI
+transfer. A received beat taken into u0 at an edge is transferred on the FDI 6 lclk later. A Nak
+in the last beat of a received flit gives the first replayed beat in the RDI register 9 lclk after
+that beat was taken, which is the base of the replay-start bound in the interface specification.
+
+3. Global control
+=================
+
+bkd_lsm and bkd_pex drive the signals listed below, which every datapath unit reads. The
+configuration changes only while dp_run is 0.
+
+==============  =======  ==========================================================================
+Signal          From     Meaning
+==============  =======  ==========================================================================
+dp_run          lsm      registered: RDI status Active and pex_done. The datapath sends and counts
+                         only while it is 1, and its framing state resets when it falls
+dp_start        lsm      one-cycle pulse in the first cycle of dp_run, the Active entry
+lsm_clear       lsm      level while the registered RDI status is Reset, and in the first cycle
+                         after adapter reset. Clears the retry buffer, the sequence state and the
+                         exchange
+lsm_tx_en[s]    lsm      stack s's LSM is Active. bkd_fdi and bkd_arb take its flits only then
+lsm_rx_keep[s]  lsm      stack s's LSM is in Active, Active.PMNAK, Retrain or L1, so its flits are
+                         stored
+lsm_flush[s]    lsm      flush of stack s's FIFOs on paths through Reset, LinkReset, Disabled or
+                         LinkError
+cfg_fmt         pex      resolved format, BKD_FMT_* code
+cfg_retry       pex      retry in effect
+cfg_stack_en    pex      stacks brought up, 01b or 11b
+cfg_throttle    pex      per stack, the partner takes only 50%
+cfg_par_tx/rx   pex      parity in effect per direction, from the next dp_start
+cfg_par_n       pex      parity N, 1, 2 or 4
+==============  =======  ==========================================================================
+
+When dp_run falls, the packer residue, the receive alignment, the parity counts and accumulators,
+the formatter's CRC accumulation and the arbiter's partial flit are dropped. The retry buffer, the
+sequence state and the FIFOs are kept unless lsm_clear or lsm_flush says otherwise.
+
+4. Inter-unit interfaces
+========================
+
+4.1 Stack queues
+----------------
+
+Each bkd_fdi instance offers its transmit queue to the arbiter and takes received groups from
+bkd_rxseq through the signals listed below.
+
+===========  ============  =========================================================================
+Signal       Direction     Meaning
+===========  ============  =========================================================================
+txq_count    fdi to arb    blocks the arbiter may take, 0 to 8. In the 256-byte formats only whole
+                           flits that passed the header check count. In Format 2 each lane counts 1
+txq_data     fdi to arb    the S oldest visible blocks, lane 0 oldest
+txq_protid   fdi to arb    their protocol identifiers
+txq_pop      arb to fdi    blocks taken in this cycle, 0 to S. The queue advances at the same edge
+rxq_wr       rxseq to fdi  write one group into this stack's FIFO (registered in bkd_rxseq)
+rxq_lanes    rxseq to fdi  valid lanes of the group. A 256-byte flit fills all four
+rxq_data     rxseq to fdi  group data, 4 blocks, shared by both stacks
+rxq_room     fdi to rxseq  registered: room for two more groups of 4 blocks
+===========  ============  =========================================================================
+
+The transmit queue holds 8 blocks and offers a 256-byte flit only when all four of its blocks are
+held, so the header check comes before selection and a source stall never splits a flit on the
+link. The queue head is the storage itself, which keeps FDI to RDI at 4 lclk. The receive FIFO
+holds 32 blocks and is read S blocks per FDI transfer.
+
+4.2 Arbiter stage a1
+--------------------
+
+bkd_arb registers one beat per cycle onto the a1 bus, which feeds bkd_txfmt and the retry buffer
+write. Its fields are listed below. Per-lane fields are equal in every lane and beat of a 256-byte
+flit, and consumers read lane 0.
+
+=================  ===========================================================================
+Signal             Meaning
+=================  ===========================================================================
+arb_valid_a1       a beat is present
+arb_lanes_a1       valid lanes. All ones in the 256-byte formats, one flit per lane in Format 2
+arb_data_a1        beat data
+arb_sof_a1/eof_a1  first and last beat of a flit (both set in Format 2 and at S = 4)
+arb_kind_a1        per lane: NEW payload (takes a number), REPLAY, or NOP
+arb_seq_a1         per lane: the number (NEW from rtx_next_seq plus the lane index, REPLAY from
+                   the buffer, 0 for a NOP)
+arb_explicit_a1    per lane: forced explicit
+arb_hs_a1          per lane: handshake NOP, header B0[5] set
+arb_stack_a1       per lane: stack of a payload flit
+arb_protid_a1      per lane: protocol identifier (Format 2), header B0[7:6] otherwise
+=================  ===========================================================================
+
+A 256-byte flit occupies 4/S consecutive beats with no gap. The selection priority per flit is
+replay beats, then a handshake NOP, then stack flits by round robin with the throttle, then a NOP
+carrying a pending Ack or Nak, then a fill NOP. arb_rp_take pulses when the arbiter consumes the
+current replay beat.
+
+4.3 Credit
+----------
+
+The only backpressure inside the transmit path is a credit from bkd_txpack to bkd_arb, counted in
+flit lanes, because sixteen 68-byte flits fill seventeen blocks and parity slots take lanes.
+txp_credit is registered and derived from the packer's free space. The arbiter may send a beat in
+cycle t+1 with up to txp_credit(t) lanes. In the 256-byte formats it sends only when the credit is
+S, and once the packer has given credit S for the first beat of a flit it gives S for every later
+beat of that flit. txp_need_fill tells the arbiter that the stream cannot pause now (a partial flit
+or a flit grid moved by parity), so it sends a NOP flit when it has nothing else.
+
+4.4 Retry buffer
+----------------
+
+bkd_retx exchanges the signals listed below with the arbiter and with bkd_rxseq.
+
+====================  =======================  ======================================================
+Signal                Direction                Meaning
+====================  =======================  ======================================================
+rtx_next_seq          retx to arb              number for the next NEW flit (lane 0)
+rtx_room              retx to arb              registered: S more flits fit, counting blocks and the
+                                               254-flit window, and the flits selected this cycle
+rtx_replay            retx to arb              from the replay decision until its last beat is taken.
+                                               No NEW flit is sent while it is 1
+rtx_rp_*              retx to arb              replay beat stream in the a1 layout, held until
+                                               arb_rp_take. rtx_rp_first marks a replay's first flit
+rtx_hs, rtx_hs_nop    retx to arb              handshake in progress, and a one-cycle request for one
+                                               handshake NOP (one per 4 flit times)
+rxs_ack_*             rxseq to retx            one Ack or Nak number per cycle, registered
+rtx_retrain_req       retx to lsm              pulse: REPLAY_LIMIT reached or handshake timeout
+rtx_ue_retrain_limit  retx to lsm, csr         pulse: RETRAIN_LIMIT reached
+rtx_empty             retx to lsm              no unacknowledged flit
+rtx_stack_pend        retx to lsm              per stack: an unacknowledged flit of that stack exists
+====================  =======================  ======================================================
+
+The buffer holds 4*RETRY_DEPTH blocks in S single-port banks, and block g of the stream is placed
+in bank g mod S. A 256-byte flit takes four blocks and a 68-byte flit one. It is written only
+outside a replay and read only during one, because the arbiter sends no NEW flit while rtx_replay
+is 1, so one port per bank is enough. The replay address of number q is computed from the oldest
+flit's position and the distance (q - oldest) mod 255, with no search. The stack and protocol
+identifier of each flit are kept in flops indexed by sequence number. The replay stream is
+prefetched one read ahead so that the arbiter can take a beat every cycle.
+
+4.5 Formatter stage f1
+----------------------
+
+bkd_txfmt builds the header of each flit from the a1 fields and the receiver's Ack state
+(rxs_ack_pend, rxs_nak_sched, rxs_good_seq), computes the CRCs and registers the result on the f1
+bus. Each f1 lane is 544 bits. In the 256-byte formats the low 512 bits are the block with its
+header and CRC bytes filled in. In Format 2 a lane is one whole 68-byte flit. txf_ack_sent pulses
+when a header that carries the Ack/Nak command leaves, and txf_restart_f1 marks a Format 2 implicit
+PDS before the beat. Each CRC is the XOR of two 64-byte block contributions
+(``rtl/common/bkd_crc16_blk.v``, one instance per 128-byte half), because a CRC that starts from
+0000h is linear. At S = 1 and 2 the contributions are accumulated across the beats of a flit.
+
+4.6 Packer and parity
+---------------------
+
+bkd_txpack owns the RDI output register. It fills each beat it loads with flit blocks in stream
+order and leaves the lanes that bkd_parity marks in par_tx_mask for parity. It presents the beat
+being loaded on txp_next_data with txp_load, and bkd_parity returns the parity blocks
+combinationally on par_tx_data, including the data blocks earlier in the same beat that close the
+window. A block displaced by a parity slot is carried in a small residue buffer into the next beat.
+The packer also runs the stall handshake and reports txp_paused when the stream is stopped at a
+flit boundary on a beat boundary with nothing held.
+
+On the receive side bkd_parity marks the parity lanes of each input beat in par_rx_mask, checks
+them and pulses par_err_module for the module that carried a mismatching byte.
+
+4.7 Receive path
+----------------
+
+bkd_rxunpack registers the RDI beat in u0 while dp_run is 1, drops the parity lanes, reassembles
+flits from the remaining blocks across beats, checks both CRCs and presents one group per cycle on
+the u3 bus listed below.
+
+===============  ===========================================================================
+Signal           Meaning
+===============  ===========================================================================
+rxu_valid_u3     a group is present
+rxu_lanes_u3     valid lanes. All four for a 256-byte flit, one flit per lane in Format 2
+rxu_data_u3      group data as received, header and CRC bytes still in place
+rxu_hdr_u3       per lane, the 16-bit header {B1, B0}
+rxu_crc_ok_u3    per lane, every CRC of the flit matched
+rxu_resync_u3    pulse on a PDS, an all-zero header or dp_start
+===============  ===========================================================================
+
+bkd_rxseq applies the receive rules to each valid lane in stream order in one stage, passes every
+Ack or Nak found in a CRC-good flit (NOPs included) to bkd_retx, zeroes the adapter bytes and
+writes accepted payload to the stack's FIFO.
+
+4.8 Link control
+----------------
+
+bkd_lsm registers rdi_pl_state_sts (lsm_rdi_sts) and computes every LSM's next state from that
+same sample, so no LSM is Active unless the registered status is Active. bkd_pex owns the
+sideband. bkd_lsm sends its LinkMgmt messages through bkd_pex (lsm_sb_valid and lsm_sb_msg, held
+until pex_sb_taken) and receives them on pex_lm_valid and pex_lm_msg. The top collects every
+unit's uncorrectable event pulses on ue_event, and bkd_lsm requests LinkError for every bit except
+TX_HDR.
+
+5. Storage
+==========
+
+The retry buffer is the only RAM. Each bank is one block (512 bits) wide and 4*RETRY_DEPTH/S rows
+deep, behind the single-port wrapper ``rtl/common/bkd_ram_sp.v``. The wrapper keeps arrays of up to
+4,096 bits in flops and builds larger ones from ASAP7 fakeram tiles, each 256 bits wide and 256 or
+64 rows deep, two tiles side by side per 512-bit row. A remainder of more than 64 rows takes a
+256-row tile. The banks, their rows and the resulting macro counts are listed below.
+
+=========  ===========  =====  ============  ==========================  =================
+RDI bytes  RETRY_DEPTH  Banks  Rows          Tiles per bank              Macros in total
+=========  ===========  =====  ============  ==========================  =================
+256        128          4      128           2 x fakeram7_256x256        8
+256        192          4      192           2 x fakeram7_256x256        8
+256        32           4      32            2 x fakeram7_64x256         8
+128        128          2      256           2 x fakeram7_256x256        4
+64         128          1      512           4 x fakeram7_256x256        4
+64         192          1      768           6 x fakeram7_256x256        6
+64         32           1      128           2 x fakeram7_256x256        2
+256        4            4      4             flops                       0
+=========  ===========  =====  ============  ==========================  =================
+
+The macros are single-port with no write mask, which suits the buffer because it writes whole
+blocks and never reads and writes in one cycle. Their simulation models are project files under
+``rtl/common/``. Per-flit side information, the transmit queues and the receive FIFOs are flops.
+Each receive FIFO is 32 blocks (16 Kbit per stack).
+
+6. Clocking and reset
+=====================
+
+There is one clock. The reset input passes through ``bkd_rst_sync`` (two stages, asynchronous
+assertion, synchronous release) and every flop is reset by its output. Control state is reset
+and nothing relies on initial values. The RAM contents are not reset, and the buffer pointers make
+stale contents unreachable.

@@ -1,0 +1,193 @@
+===========================
+Bankstown-D2D Design Review
+===========================
+
+1. Scope
+========
+
+The architecture was reviewed against the requirements before design work began, by readers who
+had no part in it. Each finding below was shown with a concrete failing case and then fixed in
+the architecture. A second review of the revised rules found six more cases, which were fixed by
+the decisions now written into the interface specification. Section numbers in the "Fix" columns
+refer to the interface specification. A test marked "planned" does not exist yet.
+
+2. First review
+===============
+
+The findings of the first review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-1
+     - serious
+     - Acks travel on NOP flits during the handshake and whenever the partner has no payload, but
+       NOPs were dropped before the sequence checker. No Ack was ever decoded, the handshake never
+       ended and an idle partner let the retry buffer fill.
+     - Every CRC-good flit, NOPs included, reaches the sequence checker for Ack/Nak decode, and
+       NOPs are dropped after it (12.3).
+     - ``idle_ack`` (planned), ``bringup`` (written)
+   * - DR-2
+     - serious
+     - Format 2 realignment accepted only a first flit with an explicit number. Handshake NOPs
+       and Ack-carrying flits after a pause were refused, so the handshake never ended and each
+       pause cost a replay.
+     - Realign on the first non-zero first-lane header whose flit passes CRC, whatever its
+       command, and accept payload only by the sequence rule. The first payload flit after a PDS
+       or implicit PDS is explicit (8.2).
+     - ``f2_bringup``, ``f2_pause_ack``, ``f2_replay_realign`` (planned), retry model
+   * - DR-3
+     - serious
+     - The last Ack before an idle period is lost. The timeout replay sent duplicates that were
+       discarded without an Ack, and REPLAY_LIMIT forced a Retrain.
+     - A duplicate makes an Ack of the last good number pending, and the replay timer clears
+       when a replay starts (12.3, 12.5).
+     - ``lost_tail_ack`` (planned), retry model
+   * - DR-4
+     - serious
+     - A Retrain cuts a Nak-started replay. The partner's repeated Nak of the same number was
+       ignored as already served, so nothing moved until the timeout, and again one sequence lap
+       later.
+     - Leaving the handshake always replays from the oldest unacknowledged flit. The stored Nak
+       number is cleared on Active entry and on every purge (12.4, 12.7).
+     - ``nak_replay_retrain`` (planned), retry model
+   * - DR-5
+     - serious
+     - FDI to RDI passed five registers (FDI, arbiter, formatter, packer and a separate RDI
+       register), one over the 4 lclk target.
+     - The packer's register drives the RDI pins (14).
+     - ``latency`` (written)
+   * - DR-6
+     - serious
+     - Format 2 at a 100-lclk round trip needs 376 unacknowledged flits for full rate, more than
+       the 254-number window, so it cannot meet the efficiency or goodput figures there.
+     - Efficiency is measured at the channel model's default 8 lclk each way. Goodput is measured
+       in Formats 6 and 3, and Format 2 goodput is measured and reported, a miss being a known
+       issue with the window as its reason.
+     - ``efficiency_*``, ``goodput_*`` (planned)
+   * - DR-7
+     - serious
+     - One stack's sink stalls. Overflow discards and go-back-N replays hit the same full FIFO,
+       held up the other stack and escalated to LinkError.
+     - The receive FIFO is sized for a stated stall bound at the advertised rate. Longer stalls
+       cost replays, and the effect on the other stack is specified (13.2).
+     - ``rx_stall_within``, ``rx_stall_beyond`` (planned)
+   * - DR-8
+     - serious
+     - One stack goes through LinkReset with flits in flight or in replay. A replayed flit
+       reached the stack from a stale FIFO after it came back up, or was replayed forever.
+     - In-sequence flits for a stack that does not keep its flits are accepted, acknowledged and
+       dropped, and FIFOs are flushed on the paths through LinkReset (10.3, with R1 and R5 below).
+     - ``stack_linkreset_errors`` (planned)
+   * - DR-9
+     - minor
+     - The Format 2 CRC in the arbiter stage (four-lane choice, 9:1 select, XOR tree) came to
+       about 2.95 ns against a 2.78 ns period.
+     - The CRC is computed in the formatter, with per-lane partial CRCs ahead of the select
+       where needed.
+     - synthesis and timing run (planned)
+   * - DR-10
+     - minor
+     - The 128-flit handshake timeout at one NOP per lclk left about one sideband message of
+       margin for the skew between the two sides' Active entry.
+     - Handshake NOPs go at most one per 4 flit times, and an Ack received before the local
+       handshake starts still ends it (12.7).
+     - ``hs_skew``, ``hs_timeout`` (planned)
+   * - DR-11
+     - minor
+     - The packing ratio was stated as 17 flits per 16 blocks. A credit built on it overflows the
+       packer.
+     - Sixteen 68-byte flits fill seventeen blocks, and the credit follows the packer's free
+       space.
+     - ``f2_saturated`` at S = 4 with the packer assertions (planned)
+   * - DR-12
+     - minor
+     - Parity placed "in the beat where the window ends" fails when N > S or when the window ends
+       in the last lane, and module attribution by X/64 was wrong when modules share a beat.
+     - Parity takes the next N slots in stream order across beats, N is 1, 2 or 4 and at most
+       MODULES, and errors go to the module of the byte's RDI lane (8.3, 8.4).
+     - ``parity_s1_n4``, ``parity_s4_n1`` (planned)
+   * - DR-13
+     - minor
+     - At 64 and 128 bytes the Format 3 header comes in the last beat, after the flit has taken a
+       number and reached the RDI, so a bad header could not be dropped cleanly. A source stall
+       could also split a flit on the link.
+     - The FDI queue offers a 256-byte flit only when all its blocks are held (4.1).
+     - ``tx_hdr`` at 64 bytes, ``src_stall`` (planned)
+   * - DR-14
+     - minor
+     - The hold-back bit let the local 8 ms timer expire while the adapter itself held the
+       exchange back. Handshake-timeout retrains did not count, so a dead handshake retrained
+       forever.
+     - Hold-back holds the local timer, and handshake-timeout retrains count toward
+       RETRAIN_LIMIT (11.1, 12.6).
+     - ``holdback_stall``, ``hs_timeout`` (planned), retry model
+   * - DR-15
+     - minor
+     - An adapter reset in mid-traffic with the PHY staying Active left every LSM in Reset,
+       waiting for an Active entry that never came.
+     - On reset release with the RDI not in Reset, the adapter requests LinkError (3).
+     - ``reset_mid`` (written)
+
+3. Second review
+================
+
+The cases of the second review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - R1
+     - serious
+     - A Retrain flushed a stack's receive FIFO, losing flits that had already been acknowledged,
+       which the partner then never replays.
+     - The FIFO is kept through Active, Active.PMNAK, Retrain and L1, and flushed only on paths
+       through Reset, LinkReset, Disabled or LinkError (10.3, 13.3).
+     - ``retrain_keeps_acked`` (planned)
+   * - R2
+     - serious
+     - A false PDS (three header bit errors) moved the grid, and a following implicit-number flit
+       was accepted under a number it did not carry.
+     - Every PDS, all-zero header and Active entry clears KNOWN, so no implicit flit is accepted
+       until an explicit number has matched (12.3).
+     - ``false_pds_implicit``, ``pds_3bit`` (planned), retry model
+   * - R3
+     - serious
+     - One side leaves the handshake on the partner's NOP while the partner, having nothing
+       pending, never gets an Ack back and times out into Retrain.
+     - Handshake NOPs carry a mark (B0[5] = 1), and every CRC-good marked NOP makes an Ack
+       pending at its receiver, even after it has left its own handshake (12.7).
+     - ``hs_one_sided`` (planned), retry model
+   * - R4
+     - serious
+     - With retry off, a Format 2 realignment after a corrupted fill or first flit silently
+       discarded data.
+     - With retry off, non-zero PDS fill or a first realigned flit that fails CRC is UE REALIGN
+       and takes the link to LinkError (8.2).
+     - ``f2_noretry_realign`` (planned)
+   * - R5
+     - serious
+     - Flits a stack sent before its LinkReset were replayed after it and delivered to the
+       stack once it was Active again.
+     - A stack's LSM sends or answers an Active request after LinkReset or Disabled only when the
+       retry buffer holds no unacknowledged flit of that stack (13.3).
+     - ``stack_reset_stale`` (planned)
+   * - R6
+     - minor
+     - The replay count survived a Retrain, so the first replay after it could escalate again at
+       once and reach LinkError early.
+     - Every Active entry clears the replay count, the replay timer and the stored Nak number,
+       and the handshake replay is not counted (12.6).
+     - ``retrain_replay_count`` (planned), retry model

@@ -1,0 +1,1324 @@
+=====================================
+Bankstown-D2D Interface Specification
+=====================================
+
+1. Overview
+===========
+
+Bankstown-D2D is a die-to-die adapter between one or two fabric stacks on the flit-aware
+interface (FDI) and a PHY on the raw die-to-die interface (RDI). It carries Formats 1 to 6 with
+CRC-16, go-back-N retry over one retry buffer shared by both stacks, stack multiplexing and
+runtime parity. The adapter follows "UCIe 2.0 Protocol (3): Die-to-Die Adapter", sections 1 to 9,
+and "UCIe Data Integrity", sections 2 and 3, wherever they state a rule. Where they leave a bit
+position, a message code, a limit or a decision table open, this specification fixes the value,
+and such values are the specification's own choice. The protocol layer is the project's streaming
+protocol only. PCIe and CXL mappings, DLLP and ALMP handling and retimer operation are not
+supported, so the adapter implements a subset and claims no compliance.
+
+This document describes what is seen at the ports and registers of ``bkd_adapter``, fully enough
+to build a reference model and tests from it. The microarchitecture is in the architecture
+document. Throughout, a block is 64 bytes, S = RDI_BYTES/64 is the number of block lanes per beat,
+and a flit time is the number of lclk that one 256-byte flit takes on the RDI.
+
+2. Parameters and builds
+========================
+
+The top module has the parameters listed below. Each shipped build is a parameter set of this
+one top.
+
+===========  ==============  =======  ==========================================================
+Parameter    Range           Default  Meaning
+===========  ==============  =======  ==========================================================
+RDI_BYTES    64, 128, 256    256      RDI beat width in bytes, also the FDI width
+MODULES      1, 2, 4         1        PHY modules behind the RDI, and the largest parity N
+RETRY_DEPTH  32 to 192       128      retry buffer capacity in 256-byte flits (4 for proofs)
+STACKS       1, 2            2        fabric stacks
+LCLK_KHZ     1 and above     360000   lclk frequency, the base of the millisecond timers
+===========  ==============  =======  ==========================================================
+
+MODULES = 3 is not supported, because the beat must divide evenly among the modules
+(section 8.4). Tests shorten the 8 ms and 4 ms timers by building with a small LCLK_KHZ.
+
+Two builds ship. Both are listed below.
+
+======  ======  =========  =======  ===========  ==================================================
+Build   STACKS  RDI_BYTES  MODULES  RETRY_DEPTH  Notes
+======  ======  =========  =======  ===========  ==================================================
+dual    2       256        1        128          enhanced multiplexing of the two stacks
+single  1       256        1        128          no stack arbitration logic
+======  ======  =========  =======  ===========  ==================================================
+
+3. Clock and reset
+==================
+
+The adapter has one clock, lclk, at 360 MHz, and all ports are synchronous to its rising edge.
+There is one reset input, lrst_n, active low. It is asserted asynchronously and released
+synchronously through a two-stage synchronizer, so the logic leaves reset on the second rising
+edge of lclk after lrst_n rises. The adapter forms a single clock and reset domain. The PHY and
+the link partner have separate resets, which the adapter sees only through the RDI state.
+
+While the adapter is in reset, no port accepts a transfer and the outputs hold the values
+listed below.
+
+==============================  ==================================================================
+Output                          Value in reset
+==============================  ==================================================================
+fdi_pl_ready, fdi_pl_valid      0
+fdi_pl_state_sts                Reset (0h)
+fdi_pl_inband_pres              0
+fdi_pl_error                    0
+fdi_pl_format                   0 (no format)
+rdi_lp_valid                    0
+rdi_lp_state_req                NOP (0h)
+rdi_lp_linkerror                0
+rdi_lp_stallack                 0
+rdi_lp_sb_valid                 0
+apb_pready, apb_pslverr         0
+apb_prdata                      0
+irq                             0
+==============================  ==================================================================
+
+The data outputs (fdi_pl_data, fdi_pl_lanes, fdi_pl_protid, rdi_lp_data, rdi_lp_sb_data) are not
+defined while their valid signal is 0, in reset or later. Beats on the RDI
+receive port and sideband messages that arrive during reset are dropped, because these ports have
+no ready signal. An APB access is not completed in reset (PREADY stays 0). An access whose access
+phase falls in the first cycle after release completes normally.
+
+A reset clears the registers, the retry buffer pointers, the sequence state, the FIFOs, the
+error status, the logs and the counters. Only an adapter reset clears the registers of section 16.
+What follows a reset depends on the RDI state at release:
+
+* If the RDI reports Reset, the adapter requests Active and bring-up runs as in section 11.
+* If the RDI reports any other state (the adapter alone was reset in mid-traffic), the adapter
+  raises rdi_lp_linkerror so that the PHY takes the link through LinkError to Reset, and bring-up
+  then starts again from Reset. Flits not yet delivered at the reset are lost in both
+  directions, because the partner also clears its retry buffer when the RDI enters Reset.
+
+A reset of the PHY alone appears as the RDI entering Reset. The adapter then clears its retry
+buffer, sequence state and FIFOs, returns the LSMs to Reset and runs bring-up again. A reset of
+the link partner reaches the adapter through the PHY in the same way.
+
+4. Ports
+========
+
+4.1 FDI transmit
+----------------
+
+Each stack has a separate FDI. A port written ``x[s]`` is the slice of stack s, and the per-stack
+buses are concatenated with stack 0 in the low bits. The transmit ports are listed below.
+
+=================  ======  ==============  =========================================================
+Port               Dir     Width           Description
+=================  ======  ==============  =========================================================
+fdi_lp_valid       in      STACKS          the protocol layer offers a transfer
+fdi_lp_lanes       in      STACKS*S        Format 2: valid 68-byte flit lanes, contiguous from lane 0
+fdi_lp_data        in      STACKS*W        transfer data, W = RDI_BYTES*8
+fdi_lp_protid      in      STACKS*2*S      Format 2: protocol identifier of each lane, never 00b
+fdi_pl_ready       out     STACKS          the adapter accepts the offered transfer
+=================  ======  ==============  =========================================================
+
+A transfer takes place on a rising edge where fdi_lp_valid and fdi_pl_ready are both 1. Once the
+protocol layer raises fdi_lp_valid it must hold it, and the data, lanes and identifiers, until
+the transfer. fdi_pl_ready does not depend on fdi_lp_valid in the same cycle. fdi_pl_ready is 0
+in reset and whenever the stack's LSM is not Active, so a stack transmits only in Active.
+
+Block lane i of a transfer is bits [i*512 +: 512], and byte b of a block is bits [b*8 +: 8]. The
+transfers of each format are the following:
+
+* Formats 3 to 6: a 256-byte flit is 256/RDI_BYTES transfers in order, and transfer k carries
+  flit blocks k*S to k*S+S-1. The protocol layer drives the adapter's bytes (header and CRC bytes,
+  and bytes 246 to 255 in Formats 3 and 4) as 0, except header byte 0 bits [7:6], which hold its
+  protocol identifier and must not be 00b. fdi_lp_lanes and fdi_lp_protid are ignored.
+* Format 2: each valid lane holds the 64-byte payload of one 68-byte flit. fdi_lp_lanes marks the
+  valid lanes, which are contiguous from lane 0 with lane 0 set, and fdi_lp_protid[2i+1:2i] gives
+  the protocol identifier of lane i.
+* Format 1: the S blocks pass to the RDI unchanged, stack 0 only, and all lanes must be valid.
+
+A flit whose header byte 0 bits [7:6] are 00b is dropped whole. The adapter then pulses
+fdi_pl_error for one cycle and logs UE TX_HDR with the header (section 15). It takes no number and
+causes no state change. A flit is offered to the link only when all of its transfers have been
+taken, so a source that pauses in mid-flit never splits a flit on the RDI.
+
+4.2 FDI receive
+---------------
+
+The receive ports are listed below.
+
+=================  ======  ==============  =========================================================
+Port               Dir     Width           Description
+=================  ======  ==============  =========================================================
+fdi_pl_valid       out     STACKS          the adapter offers a transfer
+fdi_pl_lanes       out     STACKS*S        Format 2: valid flit lanes, contiguous from lane 0
+fdi_pl_data        out     STACKS*W        transfer data
+fdi_pl_protid      out     STACKS*2*S      Format 2: protocol identifier of each lane
+fdi_lp_ready       in      STACKS          the protocol layer accepts the offered transfer
+=================  ======  ==============  =========================================================
+
+The handshake mirrors the transmit side. The adapter holds fdi_pl_valid and the data until the
+transfer, and fdi_lp_ready may change in any cycle. A delivered 256-byte flit has the same layout
+as on transmit. Its adapter bytes are 0 except header byte 0 bits [7:6], so it equals what the
+sending protocol layer gave. In the 256-byte formats fdi_pl_lanes is all ones and fdi_pl_protid is
+not defined. NOP flits and PDS are never delivered.
+
+Each stack has a receive FIFO of 32 blocks (8 flits of 256 bytes). A flit that arrives while the
+FIFO cannot take it is discarded and handled as an overflow (sections 12.3 and 13.2).
+
+4.3 FDI state
+-------------
+
+The FDI state ports are listed below. The state and request codes are those of section 10.1.
+
+===================  ======  ========  =============================================================
+Port                 Dir     Width     Description
+===================  ======  ========  =============================================================
+fdi_lp_state_req     in      STACKS*4  state request of the protocol layer, BKD_REQ_* code, level
+fdi_pl_state_sts     out     STACKS*4  state of the stack's Adapter LSM, BKD_ST_* code
+fdi_pl_inband_pres   out     STACKS    parameter exchange done and the stack brought up
+fdi_pl_error         out     STACKS    one-cycle pulse when a transmit flit was dropped (TX_HDR)
+fdi_lp_linkerror     in      STACKS    the protocol layer requests LinkError, level
+fdi_pl_format        out     3         resolved format, BKD_FMT_* code, 0 before resolution
+===================  ======  ========  =============================================================
+
+fdi_pl_inband_pres[s] is 1 from the cycle the exchange resolves (pex_done) while stack s is
+enabled, and 0 again when the RDI enters Reset. The protocol layer requests Active only after it
+sees fdi_pl_inband_pres. While fdi_lp_linkerror[s] is 1 the adapter raises rdi_lp_linkerror.
+
+4.4 RDI main band
+-----------------
+
+The RDI data ports are listed below.
+
+=================  ======  =========  ==============================================================
+Port               Dir     Width      Description
+=================  ======  =========  ==============================================================
+rdi_lp_valid       out     1          the adapter presents a beat
+rdi_lp_data        out     W          transmit beat, driven from a register
+rdi_pl_trdy        in      1          the PHY takes the beat
+rdi_pl_valid       in      1          the PHY presents a received beat
+rdi_pl_data        in      W          received beat
+=================  ======  =========  ==============================================================
+
+A transmit beat transfers on an edge where rdi_lp_valid and rdi_pl_trdy are both 1. The adapter
+holds the beat until then. rdi_lp_valid is 0 while rdi_lp_stallack is 1. A received beat is taken
+in each cycle where rdi_pl_valid is 1, since the receive side has no backpressure. Received beats
+are used only while the datapath runs (RDI Active and the format resolved), and others are
+dropped.
+
+4.5 RDI state and stall
+-----------------------
+
+The RDI state and stall ports are listed below.
+
+=================  ======  =========  ==============================================================
+Port               Dir     Width      Description
+=================  ======  =========  ==============================================================
+rdi_lp_state_req   out     4          state request to the PHY, BKD_REQ_* code, level
+rdi_pl_state_sts   in      4          RDI state reported by the PHY, BKD_ST_* code, level
+rdi_lp_linkerror   out     1          LinkError request, level
+rdi_pl_stallreq    in      1          the PHY asks the transmitter to stop, level
+rdi_lp_stallack    out     1          the transmitter has stopped, level
+=================  ======  =========  ==============================================================
+
+The adapter registers rdi_pl_state_sts once, and all decisions in the adapter use that
+registered copy (STATUS.RDI_STS). The stall handshake runs as follows. The PHY raises
+rdi_pl_stallreq before it leaves Active. The adapter stops taking flits at the next point where
+the stream may pause (section 8.1), waits until its output register is empty, and raises
+rdi_lp_stallack. The PHY then changes state and drops rdi_pl_stallreq, and the adapter drops
+rdi_lp_stallack in the cycle after it sees the drop. If the PHY drops rdi_pl_stallreq before the
+acknowledge, the adapter resumes without raising it.
+
+4.6 RDI sideband
+----------------
+
+The sideband ports are listed below. The message word is described in section 9.
+
+=================  ======  =========  ==============================================================
+Port               Dir     Width      Description
+=================  ======  =========  ==============================================================
+rdi_lp_sb_valid    out     1          the adapter sends a message
+rdi_lp_sb_data     out     32         message word
+rdi_pl_sb_ready    in      1          the PHY takes the message
+rdi_pl_sb_valid    in      1          a received message, one cycle per message
+rdi_pl_sb_data     in      32         received message word
+=================  ======  =========  ==============================================================
+
+A message is sent on an edge where rdi_lp_sb_valid and rdi_pl_sb_ready are both 1, and the
+adapter holds the word until then. Received messages are always accepted, one per cycle.
+
+4.7 APB4
+--------
+
+The register port is an APB4 completer, listed below. Its behaviour is given in section 16.1.
+
+=================  ======  =========  ==============================================================
+Port               Dir     Width      Description
+=================  ======  =========  ==============================================================
+apb_psel           in      1          select
+apb_penable        in      1          access phase
+apb_pwrite         in      1          1 for a write
+apb_paddr          in      12         byte address
+apb_pwdata         in      32         write data
+apb_pstrb          in      4          write byte strobes
+apb_pprot          in      3          protection type, ignored
+apb_prdata         out     32         read data, valid in the access phase
+apb_pready         out     1          1 in each access phase, 0 in reset
+apb_pslverr        out     1          error response, valid in the access phase
+=================  ======  =========  ==============================================================
+
+4.8 Interrupt, clock and reset
+------------------------------
+
+The remaining ports are listed below.
+
+=================  ======  =========  ==============================================================
+Port               Dir     Width      Description
+=================  ======  =========  ==============================================================
+irq                out     1          interrupt, a level (section 16.8)
+lclk               in      1          clock, 360 MHz
+lrst_n             in      1          reset, active low, asynchronous assertion
+=================  ======  =========  ==============================================================
+
+5. Flit formats
+===============
+
+5.1 Byte maps
+-------------
+
+The adapter carries the six formats of "UCIe 2.0 Protocol (3): Die-to-Die Adapter", section 3
+(Operating Formats). Flits are placed on the RDI as one byte stream, in byte order within a block,
+lane order within a beat and beat order, with parity slots skipped (section 8.3). In the 256-byte
+formats without parity, byte 0 of each flit is byte 0 of lane 0 of a beat. The byte maps are
+listed below. Payload bytes come from the protocol layer, and the header, CRC and
+zero bytes are the adapter's.
+
+======  ==========  =========  ========  ==========  ===============  =====================================
+Format  Flit bytes  Header     CRC0      CRC1        Zero             Payload
+======  ==========  =========  ========  ==========  ===============  =====================================
+1       none        none       none      none        none             all bytes, raw
+2       68          0, 1       66, 67    none        none             2 to 65
+3       256         236, 237   242, 243  244, 245    246 to 255       0 to 235, 238 to 241
+4       256         0, 1       242, 243  244, 245    246 to 255       2 to 241
+5       256         0, 1       126, 127  254, 255    none             2 to 125, 128 to 253
+6       256         0, 1       126, 127  254, 255    none             2 to 125, 128 to 253
+======  ==========  =========  ========  ==========  ===============  =====================================
+
+The CRC messages of each format are listed below. Message byte 0 is the first flit byte of the
+range.
+
+======  ======================  ======================
+Format  CRC0 message            CRC1 message
+======  ======================  ======================
+2       bytes 0 to 65           none
+3, 4    bytes 0 to 127          bytes 128 to 241
+5, 6    bytes 0 to 125          bytes 128 to 253
+======  ======================  ======================
+
+Formats 5 and 6 are identical at the adapter. They differ only in whether the protocol layer fills
+its optional bytes, which the adapter carries like any payload byte. Format 1 has no header, CRC,
+retry, NOP or parity, and only stack 0 uses it. In Format 1 each received beat is delivered to stack
+0 as it is, and a beat that finds the FIFO full sets UE OVERFLOW. In Format 2 a flit is 68 bytes and
+the flits follow each other with no gap, so each flit starts 4 bytes later in its block than the one
+before. A 256-byte flit is 4 blocks and takes 4/S beats.
+
+5.2 NOP flits
+-------------
+
+A NOP flit is an adapter flit with protocol identifier 00b. Its payload bytes are 0, its header
+carries an Ack or a Nak when retry is on (section 12.2), and its CRCs are computed as for any flit.
+It takes no sequence number, is never written to the retry buffer and is never delivered. NOP flits
+are sent to carry an Ack or Nak, to fill the gap a throttled stack needs, to keep the stream going
+where it cannot pause, and during the sequence-number handshake.
+
+6. Flit header and PDS
+======================
+
+6.1 Header layout
+-----------------
+
+The flit header is two bytes, B0 at the lower address. The layout is the specification's own and
+is listed below. No flit header is all zero, so zero fill cannot be taken for a flit.
+
+=======  ================================================  =========================
+Bits     With retry                                        Without retry
+=======  ================================================  =========================
+B0[7:6]  protocol identifier, 00b for an adapter flit      same
+B0[5]    stack (payload flit), handshake mark (NOP)        same
+B0[4]    0 in a flit, 1 in a PDS                           same
+B0[3:0]  sequence field bits [7:4]                         0
+B1[7:6]  00b in a flit, 11b in a PDS                       same
+B1[5:4]  command: 01b explicit, 10b Ack, 11b Nak           01b
+B1[3:0]  sequence field bits [3:0]                         0
+=======  ================================================  =========================
+
+The sequence field holds the flit's number when the command is explicit, and the receiver's
+last good number when it is Ack or Nak. B0[5] is the stack of a payload flit. In a NOP it is 1 for
+a NOP sent during the sequence-number handshake and 0 otherwise (section 12.7). The header's
+16-bit value, as logged and as used on internal buses, is {B1, B0}.
+
+6.2 PDS header
+--------------
+
+A PDS header has B0[4] = 1, B1[7:6] = 11b, B1[5:4] = 00b and the transmitter's next new sequence
+number in the sequence field. Its B0[7:5] are 0. The receiver tests the four conditions below on
+the header found at a flit position.
+
+===  ======================================================================
+No.  Condition
+===  ======================================================================
+1    B0[4] = 1
+2    B1[7] = 1
+3    B1[6] = 1
+4    B1[5:4] = 00b and the sequence field equals the receiver's expected number
+===  ======================================================================
+
+With retry on, a header that meets any two conditions is a PDS. With retry off, conditions 1 and
+2 must both hold. A normal flit header meets none of them, so a false PDS needs at least two bit
+errors, and a PDS with up to two bit errors is still found. A false PDS, or a PDS missed because
+of three bit errors, is recovered by retry, because the receiver then realigns and discards until
+an explicit number matches (section 12.3). PDS are used in Format 2 only.
+
+7. CRC
+======
+
+Each CRC is computed over a 128-byte message. A shorter message is extended with zero bytes at
+the end. The register c[15:0] starts at 0000h and the message bits enter in the order byte 0 bit
+0, byte 0 bit 1, up to byte 127 bit 7, as the pseudo code below states.
+
+.. code-block:: text
+
+   c = 0
+   for each message bit m, in order:
+       fb = c[15] ^ m
+       c  = (c << 1) & FFFFh
+       if fb: c = c ^ 8005h
+
+The polynomial is x^16 + x^15 + x^2 + 1. The first CRC byte (the lower flit address) is c[7:0]
+and the second is c[15:8]. The CRC covers the header as transmitted, after the adapter has filled
+it. The check values listed below are computed with this definition.
+
+=========================================  =======  ==========  ==========
+Message (128 bytes)                        c        CRC byte 0  CRC byte 1
+=========================================  =======  ==========  ==========
+all zero                                   0000h    00h         00h
+byte 0 = 01h, others 0                     8039h    39h         80h
+byte 127 = 01h, others 0                   8303h    03h         83h
+byte i = i (00h to 7Fh)                    249Fh    9Fh         24h
+all bytes FFh                              002Eh    2Eh         00h
+=========================================  =======  ==========  ==========
+
+A 256-byte flit passes the check only when both of its CRCs match. A flit that fails is handled as
+in section 12.3 with retry on and as in section 15 with retry off. The CRC detects all error
+patterns of up to three bits within one message.
+
+8. Byte stream
+==============
+
+8.1 Pauses
+----------
+
+The transmit stream is the sequence of blocks in the beats that the adapter presents while the
+datapath runs. A stream pauses (rdi_lp_valid 0) only at a beat boundary, and in the 256-byte
+formats only where a flit boundary falls on a beat boundary. While parity has moved the flit
+boundaries off the beat grid, the adapter sends NOP flits instead of pausing. A beat that is
+presented is always full: each lane holds flit bytes, NOP bytes, fill or parity.
+
+In Format 2 a pause is marked by a PDS. The transmitter places the PDS header at the next flit
+position and then sends zeros in this order:
+
+1. to the next 64-byte boundary of the data stream,
+2. two more whole zero blocks,
+3. to the next multiple of 256 data bytes counted since the stream started (Active entry),
+4. to the end of the beat.
+
+The next flit starts in the first data lane of a later beat. PDS and its fill are never delivered
+and take no sequence number.
+
+8.2 Implicit PDS and realignment
+--------------------------------
+
+In Format 2 the transmitter applies an implicit PDS at each replay and at each Active entry.
+It fills with zeros as for a PDS, without the header, and starts the next flit in the first data
+lane of a new beat. The first payload flit after a PDS or an implicit PDS carries an explicit
+number.
+
+After a PDS, an all-zero header or an Active entry, the Format 2 receiver discards data until it
+finds a beat whose first data lane starts with a non-zero header and whose flit passes CRC,
+whatever its command. It then applies that flit's Ack or Nak, accepts its payload only by the
+sequence rule of section 12.3, and continues with the 68-byte grid from there. With retry off the
+receiver reports UE REALIGN if the fill of a PDS contains a non-zero byte, or if the first non-zero
+first-lane header found while realigning belongs to a flit that fails CRC.
+
+In the 256-byte formats the receiver keeps the flit grid from Active entry. A flit with an
+all-zero header is dropped, and it clears the receiver's knowledge of the last good number as a
+PDS does (section 12.3).
+
+8.3 Parity slots
+----------------
+
+Parity is in effect for transmit when STATUS.PAR_TX is 1 and for receive when STATUS.PAR_RX is 1
+(section 10.4). Both ends number the block slots of the stream from 0 at Active entry. Slot j is
+lane j mod S of the (j div S)-th beat presented since Active entry, and beats are counted through
+pauses. A window is 1024*N data slots and is followed by N parity slots, so the slot pattern
+repeats every 1025*N slots:
+
+* slot j is a parity slot when j mod (1025*N) is at least 1024*N,
+* all other slots are data slots.
+
+The parity slots take the next N slots in stream order and may cross into the next beat, and
+data continues in the slot after them. A parity window can therefore end inside a flit, and the
+flit continues after the parity slots. Two examples:
+
+* S = 4, N = 1: slot 1024 (beat 256, lane 0) is parity, then slot 2049 (beat 512, lane 1), then
+  slot 3074 (beat 768, lane 2).
+* S = 1, N = 4: slots 4096 to 4099 (beats 4096 to 4099) are parity, then slots 8196 to 8199.
+
+The data bytes of a window are numbered 0 to 65536*N-1 in stream order. Byte X of the parity
+group (X = 0 to 64*N-1) has bit 0 equal to the XOR of bit 0 of all data bytes of the window whose
+number is congruent to X modulo 64*N, and bits 7:1 equal to 0. All data slots count, including
+NOP flits and fill. The counts and accumulators restart from 0 whenever the datapath stops (RDI
+leaves Active), so a window cut short by a Retrain is dropped without a parity group.
+
+The receiver removes the parity slots before it extracts flits and compares bit 0 of each
+received parity byte with the XOR it computed. Bits 7:1 are not checked.
+
+8.4 Lanes and modules
+---------------------
+
+Byte b of a beat (b = 0 to RDI_BYTES-1) is carried by module b div (RDI_BYTES/MODULES). A parity
+mismatch in parity byte X is logged against the module that carries the beat byte in which the
+parity byte arrived. The map is listed below for the shipped width.
+
+=======  ===================  ===================  ===================  ===================
+MODULES  Module 0             Module 1             Module 2             Module 3
+=======  ===================  ===================  ===================  ===================
+1        bytes 0 to 255       none                 none                 none
+2        bytes 0 to 127       bytes 128 to 255     none                 none
+4        bytes 0 to 63        bytes 64 to 127      bytes 128 to 191     bytes 192 to 255
+=======  ===================  ===================  ===================  ===================
+
+One beat with mismatches on several modules counts once per module (section 16.9).
+
+9. Sideband messages
+====================
+
+9.1 Message word
+----------------
+
+A sideband message is one 32-bit word, laid out as listed below. The codes are the
+specification's own.
+
+=========  ======  ===========================================================================
+Bits       Field   Meaning
+=========  ======  ===========================================================================
+[31:24]    code    message type
+[23:16]    sub     sub-code
+[15:0]     data    message data, 0 where the message has none
+=========  ======  ===========================================================================
+
+9.2 Codes
+---------
+
+The messages are listed below. Link state values in the sub-code are the BKD_ST_* codes of
+section 10.1.
+
+=====  =====  =====================  =====================================================
+Code   Sub    Name                   Data and use
+=====  =====  =====================  =====================================================
+01h    00h    AdvCap                 capability bits (below), sent once per bring-up
+01h    01h    AdvCap stall           0, sent every 4 ms while CTRL.HOLDBACK is 1
+10h    state  LinkMgmt Req, stack 0  0, request for state Active, L1, L2, LinkReset or Disabled
+11h    state  LinkMgmt Req, stack 1  0, as for stack 0
+12h    state  LinkMgmt Rsp, stack 0  0, answer: the requested state, or PMNAK (03h)
+12h    FFh    LinkMgmt Rsp stall     0, the answer is not ready yet, sent every 4 ms
+13h    state  LinkMgmt Rsp, stack 1  0, as for stack 0 (FFh is the stall)
+20h    01h    ParityFeature Req      [2:0] = N of the requester
+20h    02h    ParityFeature Ack      0
+20h    03h    ParityFeature Nak      0
+=====  =====  =====================  =====================================================
+
+The capability bits of AdvCap are listed below. Bits 15:10 are 0.
+
+====  =========  ==================================================================
+Bit   Name       Set when
+====  =========  ==================================================================
+0     FMT1       CTRL.FMT_EN bit 0 (Format 1)
+1     FMT2       CTRL.FMT_EN bit 1
+2     FMT3       CTRL.FMT_EN bit 2
+3     FMT4       CTRL.FMT_EN bit 3
+4     FMT5       CTRL.FMT_EN bit 4
+5     FMT6       CTRL.FMT_EN bit 5
+6     RETRY      CTRL.RETRY_EN
+7     ENH_MUX    STACKS = 2 and CTRL.MUX_EN
+8     S0_HALF    CTRL.STACK_HALF bit 0: our stack 0 receiver takes 50%
+9     S1_HALF    CTRL.STACK_HALF bit 1
+====  =========  ==================================================================
+
+9.3 Expected and unexpected messages
+------------------------------------
+
+Each received message is handled as listed below. A message that arrives outside the states in
+the "Expected" column, or that carries a code or sub-code not listed in section 9.2, is unexpected.
+An unexpected message is dropped with no reply and no state change, and it sets CE SB_UNEXP.
+
+==================  ====================================================  ==========================================
+Message             Expected                                              Handling
+==================  ====================================================  ==========================================
+AdvCap              first one since the RDI left Reset, before            kept, used for the resolution
+                    pex_done (it may arrive before the local RDI status
+                    is Active, and is then kept until then)
+AdvCap stall        before pex_done                                       restarts the local 8 ms exchange timer
+LM Req Active       stack enabled, LSM in Reset, Retrain, L1 or Active    Rsp Active once the local protocol layer
+                    (it may arrive before pex_done, and is then kept      requests Active (and, after LinkReset or
+                    until then)                                           Disabled, once the stack has no
+                                                                          unacknowledged flit), with Rsp stall
+                                                                          every 4 ms until then
+LM Req L1 or L2     stack enabled, any LSM state but LinkError            Rsp of the same state when the LSM is
+                                                                          Active and its protocol layer requests
+                                                                          that state, else Rsp PMNAK at once
+LM Req LinkReset    stack enabled, any LSM state but LinkError            Rsp of the same state, the LSM enters it
+or Disabled
+LM Rsp              a local Req of the same stack is outstanding and the  completes the handshake
+                    Rsp names its state, or PMNAK for an L1 or L2 Req
+LM Rsp stall        a local Req of the same stack is outstanding          restarts the local 8 ms handshake timer
+Parity Req          registered RDI status Retrain, or Active (the         Ack when CTRL.PAR_EN is 1 and the Req's N
+                    partner entered Retrain first, then kept until the    equals CTRL.PAR_N, else Nak. In any
+                    local Retrain entry)                                  other RDI state it is answered Nak
+Parity Ack or Nak   a local Parity Req is outstanding                     completes the parity handshake
+==================  ====================================================  ==========================================
+
+At most one message of each row and stack is kept while it waits for its state, and a second copy
+before the first is used is unexpected. Kept messages and outstanding Reqs are dropped
+when the RDI enters Reset.
+
+10. Link states
+===============
+
+10.1 Encodings
+--------------
+
+The RDI status, the FDI status and each Adapter LSM use the state codes listed below.
+
+=====  ==============  ===============================================================
+Code   State           Notes
+=====  ==============  ===============================================================
+0h     Reset
+1h     Active
+3h     Active.PMNAK    LSM and FDI only: the partner refused a PM request
+4h     L1
+8h     L2
+9h     LinkReset
+Ah     LinkError
+Bh     Retrain
+Ch     Disabled
+=====  ==============  ===============================================================
+
+The state requests on fdi_lp_state_req and rdi_lp_state_req use the codes listed below. Any
+other value is taken as NOP.
+
+=====  ==============
+Code   Request
+=====  ==============
+0h     NOP
+1h     Active
+4h     L1
+8h     L2
+9h     LinkReset
+Bh     Retrain
+Ch     Disabled
+=====  ==============
+
+10.2 RDI sequence
+-----------------
+
+The PHY and the adapter follow the rules below. The testbench PHY model implements the PHY side.
+
+* After its reset the PHY reports Reset. The adapter requests Active while the RDI is in Reset,
+  unless all enabled LSMs are held in LinkReset or Disabled. The PHY brings the RDI to Active once
+  both sides request Active, after its training delay, and the two sides may enter Active some
+  cycles apart.
+* The adapter requests Retrain while the RDI is Active, for a replay-limit or handshake-timeout
+  request of the retry logic, for CTRL.SW_RETRAIN, or for a protocol layer that requests Retrain.
+  The PHY may also enter Retrain by itself. The adapter requests Active again (Retrain exit) only
+  when each enabled LSM that was Active is in Retrain and each local ParityFeature Req has its
+  answer.
+* The adapter raises rdi_lp_linkerror for an uncorrectable error other than TX_HDR, for
+  RETRAIN_LIMIT, while a protocol layer holds fdi_lp_linkerror, and after reset release with the
+  RDI not in Reset. The PHY moves both sides to LinkError. The adapter drops rdi_lp_linkerror once
+  every LSM is in LinkError and no protocol layer holds fdi_lp_linkerror. The PHY goes to Reset
+  when neither side asserts rdi_lp_linkerror.
+* The adapter requests L1 or L2 only when all enabled LSMs are in that state, the retry buffer is
+  empty and the transmit stream is paused. The PHY enters the state when both sides request it.
+  The adapter leaves it by requesting Active, and the RDI re-enters Active as after a Retrain.
+* The adapter requests LinkReset or Disabled only when all enabled LSMs are in one of them, and
+  requests Disabled if any of them is in Disabled.
+* Before the PHY leaves Active it runs the stall handshake of section 4.5.
+
+Each entry of the registered RDI status to Active (first bring-up, Retrain exit, L1 or L2 exit)
+with the format resolved starts the datapath: the sequence-number handshake runs (section 12.7),
+the next payload flit is explicit, the receiver forgets the last good number, and Format 2
+realigns. Whenever the RDI is not Active the datapath stops and its framing state (packer residue,
+receive alignment, parity counts, partial CRC) is dropped. The retry buffer, the sequence state and
+the FIFOs are kept, except that entry to RDI Reset clears them.
+
+10.3 Adapter LSM
+----------------
+
+Each stack has one Adapter LSM. It moves to Active through a LinkMgmt Req and Rsp exchange with
+the partner's LSM of the same stack:
+
+1. The stack is enabled, the exchange is done, and the protocol layer requests Active.
+2. The LSM sends LM Req Active. For a stack leaving LinkReset or Disabled it waits first until the
+   retry buffer holds no unacknowledged flit of this stack.
+3. The LSM answers the partner's LM Req Active with LM Rsp Active, under the conditions of steps 1
+   and 2.
+4. The LSM enters Active in the cycle after it has both sent its Rsp and received the partner's
+   Rsp.
+
+A Req that gets no Rsp within 8 ms sets UE LSM_TIMEOUT. The timer runs only while the RDI is
+Active, and each Rsp stall restarts it. The same exchange takes an LSM from Retrain or L1 back to
+Active after the RDI returns to Active. L1, L2, LinkReset and
+Disabled are requested by the protocol layer and use the same pattern with the state in the
+sub-code. An LSM that receives Rsp PMNAK enters Active.PMNAK and returns to Active when its
+protocol layer requests Active, with no message. An LSM in L2, LinkReset or Disabled moves to Reset
+when the RDI enters Reset, or when its protocol layer requests Active while the RDI is Active, and
+it then starts again from step 1.
+
+The LSMs follow the RDI as listed below.
+
+=========================  ==================================================================
+RDI event                  LSM action
+=========================  ==================================================================
+enters Retrain             LSMs in Active or Active.PMNAK enter Retrain
+enters LinkError           all enabled LSMs enter LinkError
+enters LinkReset           enabled LSMs not in Disabled enter LinkReset
+enters Disabled            all enabled LSMs enter Disabled
+enters Reset               all LSMs enter Reset
+enters L1 or L2            none, the enabled LSMs are already in that state
+=========================  ==================================================================
+
+The following ordering and priority rules hold in each cycle:
+
+* No LSM is Active unless the registered RDI status is Active. The LSMs take their next state from
+  the same registered sample of rdi_pl_state_sts that STATUS.RDI_STS shows.
+* LinkError takes priority over Disabled, and Disabled over LinkReset. A LinkError request or RDI
+  LinkError in the same cycle as a LinkReset or Disabled event gives LinkError.
+* Retrain reaches all Active LSMs before Retrain exit is requested.
+* All enabled LSMs are in a PM state before the RDI is asked for that PM state.
+
+A stack's transmit queue accepts data only while its LSM is Active. Its receive FIFO is kept, and
+in-sequence flits for it are stored, while the LSM is in Active, Active.PMNAK, Retrain or L1. In
+any other state its in-sequence flits are accepted, acknowledged and dropped. The FIFOs are
+flushed only on paths through Reset, LinkReset, Disabled or LinkError.
+
+10.4 Parity handshake
+---------------------
+
+Parity is set up in Retrain. On each entry to Retrain both directions turn parity off for the next
+Active period, and then:
+
+* If CTRL.PAR_EN is 1, the adapter sends ParityFeature Req with N = CTRL.PAR_N. An Ack turns
+  transmit parity on (STATUS.PAR_TX) and a Nak sets CE PARITY_NAK.
+* The adapter answers the partner's Req as section 9.3 says. Its Ack turns receive parity on
+  (STATUS.PAR_RX) with the N of the Req, which equals the local PAR_N.
+
+Parity takes effect at the next Active entry. After the first bring-up from Reset parity is off,
+so software enables it by setting PAR_EN and PAR_N and then writing CTRL.SW_RETRAIN. Retrain exit is
+not requested while a local Req has no answer. A Req that gets no answer within 8 ms sets UE
+LSM_TIMEOUT.
+
+11. Bring-up and format decision
+================================
+
+11.1 Parameter exchange
+-----------------------
+
+Bring-up follows "UCIe 2.0 Protocol (3): Die-to-Die Adapter", section 2 (Link Initialization),
+with the streaming protocol only. When the registered RDI status first becomes Active after Reset,
+the adapter sends AdvCap with its capability bits (section 9.2). While CTRL.HOLDBACK is 1 it sends
+AdvCap stall instead, the first at once and then every 4 ms, and holds the local exchange timer. The
+adapter resolves the configuration in the cycle after it has both sent its AdvCap and received
+the partner's. STATUS.PEX_DONE then stays 1 until the RDI enters Reset, and the configuration
+changes only while the datapath is stopped.
+
+The exchange timer starts when the RDI enters Active and runs only while it is Active. Each AdvCap
+stall received restarts it. It expires after 8 ms, within the -0%/+50% tolerance, that is between
+8*LCLK_KHZ and 12*LCLK_KHZ lclk. On expiry before resolution the adapter sets UE PEX_TIMEOUT and
+the link goes to LinkError. The stall period is at most 4*LCLK_KHZ lclk.
+
+11.2 Decision table
+-------------------
+
+Let C be the bitwise AND of the local CTRL.FMT_EN and the partner's format bits, and let M be 1
+when both sides advertise ENH_MUX. The format is the first row of the table below whose condition
+holds.
+
+====  =======  ================================  ================================================
+Row   Format   Condition                         Notes
+====  =======  ================================  ================================================
+1     6        C bit 5                           latency-optimized, optional bytes filled
+2     5        C bit 4                           latency-optimized
+3     4        C bit 3                           standard, header at the start
+4     3        C bit 2                           standard, header at the end
+5     2        C bit 1                           68-byte flits
+6     1        C bit 0 and M = 0                 raw, not with two stacks
+7     none     otherwise                         UE NO_FORMAT, LinkError
+====  =======  ================================  ================================================
+
+The other fields of the configuration are resolved as listed below.
+
+==================  =========================================================================
+Field               Value
+==================  =========================================================================
+retry (RETRY)       1 when both sides advertise RETRY and the format is not 1
+multiplexing        M (both sides advertise ENH_MUX)
+stacks (STACK_EN)   11b when M = 1, else 01b
+throttle[s]         the partner's S<s>_HALF bit, for an enabled stack s, else 0
+parity              off (section 10.4)
+==================  =========================================================================
+
+The partner's S<s>_HALF bit says that its stack s receiver takes 50%, so the local transmitter then
+does not send two consecutive flits of stack s (section 13.1).
+
+12. Retry
+=========
+
+Retry follows "UCIe 2.0 Protocol (3): Die-to-Die Adapter", section 8 (Retry Rules), and "UCIe
+Data Integrity", section 3 (Retry), in the simplified form those documents give. The rules of this
+section apply when STATUS.RETRY is 1. Section 12.8 covers retry off.
+
+12.1 Sequence numbers
+---------------------
+
+Sequence numbers run from 1 to 255 and 255 is followed by 1. Each payload flit takes the next
+number when it is first sent and keeps it in all replays. The transmitter's next number is 1 after
+the RDI leaves Reset and is kept across Retrain and PM states. At most 254 flits are unacknowledged
+at any time. All arithmetic on numbers below is modulo this 1-to-255 cycle, and 0 means no number.
+
+A payload flit carries the Ack/Nak command (an implicit number) instead of its explicit number
+when all of the following hold:
+
+* the previous payload flit sent carried an explicit number (NOPs are skipped when looking back),
+* an Ack or a Nak is pending at the local receiver (section 12.3),
+* the flit is not forced explicit.
+
+Otherwise it carries its explicit number. Forced explicit are the first payload flit of each
+replay, the first payload flit after each Active entry, and in Format 2 the first payload flit
+after a PDS or implicit PDS. Later flits of a replay follow the same alternation as new flits.
+
+12.2 Ack and Nak fields
+-----------------------
+
+A header that carries the Ack/Nak command names the receiver's last good number G. It is Nak while
+a Nak is scheduled and Ack otherwise. A NOP flit always carries the command. Sending any header
+with the command clears ACK_PENDING, and a sent Nak leaves NAK_SCHEDULED set. When nothing else is
+to be sent and ACK_PENDING or NAK_SCHEDULED is set, the adapter sends a NOP flit to carry it.
+Because a sent Nak stays scheduled, an otherwise idle link carries NOPs with the Nak until a flit
+is accepted.
+
+12.3 Receiver
+-------------
+
+The receiver keeps the state listed below.
+
+=============  =====================================  ==========================================
+Name           Meaning                                After RDI Reset
+=============  =====================================  ==========================================
+E              next payload number expected           1
+G              last good number, E-1 (0 for none)     0
+KNOWN, L       L is the number of the last CRC-good   KNOWN = 0
+               payload flit, valid when KNOWN is 1
+NAK_SCHEDULED  a Nak is to be sent                    0
+ACK_PENDING    an Ack is to be sent                   0
+=============  =====================================  ==========================================
+
+Each received flit is handled in stream order as listed below, and the rows after the first
+apply to CRC-good flits. A payload flit for a stack whose FIFO cannot take it is handled as a
+CRC-bad flit, except that its Ack/Nak command is still used and it sets CE OVERFLOW instead of CE
+CRC.
+
+================================  ================================================================
+Flit                              Action
+================================  ================================================================
+CRC bad                           discard. KNOWN = 0, NAK_SCHEDULED = 1, CE CRC
+explicit n, n = E                 accept. E = E+1, L = n, KNOWN = 1, ACK_PENDING = 1,
+                                  NAK_SCHEDULED = 0
+explicit n, 1 to 127 behind E     duplicate, discard. L = n, KNOWN = 1, ACK_PENDING = 1
+explicit n, otherwise             discard. KNOWN = 0, NAK_SCHEDULED = 1
+implicit, KNOWN = 1               handled as explicit with n = L+1
+implicit, KNOWN = 0               discard. NAK_SCHEDULED = 1
+NOP marked (B0[5] = 1)            ACK_PENDING = 1, never delivered
+NOP not marked                    never delivered
+PDS, all-zero header              dropped. KNOWN = 0
+================================  ================================================================
+
+Each Active entry also sets KNOWN = 0, so no implicit flit is accepted after a false PDS, an
+all-zero header or a restart until an explicit number has matched. Each CRC-good flit, NOPs
+included, whose command is Ack or Nak passes its number to the local transmitter (section 12.4).
+An accepted flit is stored in its stack's FIFO, or dropped when that stack's LSM does not keep its
+flits (section 10.3). A payload flit whose stack is not enabled is accepted and dropped.
+
+12.4 Transmitter
+----------------
+
+Each payload flit is written to the retry buffer as it is first sent. The buffer holds
+RETRY_DEPTH flits of 256 bytes, or 4*RETRY_DEPTH Format 2 flits, and never more than 254
+unacknowledged flits. New payload stops while the buffer is full or a replay is pending.
+
+Let A be the newest acknowledged number (the last number purged) and T the newest number sent.
+After the RDI leaves Reset both are 0, which counts as the number before 1. An Ack or Nak of n is
+in range when n lies from A to T going forward. It is handled as follows:
+
+* In range, the transmitter purges the flits up to and including n. A purge of at least one flit
+  clears REPLAY_TIMEOUT_FLIT_COUNT, the replay count, the retrain count and the stored Nak number.
+* A Nak in range starts a replay from n+1 to T, unless n equals the stored Nak number (the Nak
+  that started the replay in progress or the last one completed), and n is stored. With n = T
+  there is nothing to replay.
+* Out of range (behind A), it is ignored.
+
+A replay sends the flits of its range in order, at up to one flit per flit time, with their
+original numbers, stacks and payload. Their headers are formed anew by the rules of section 12.1.
+A replay is decided at a flit boundary of the transmit stream. A new flit already started is
+finished, written and included in the replay range.
+
+12.5 Replay timer
+-----------------
+
+REPLAY_TIMEOUT_FLIT_COUNT is 9 bits wide and saturates at 1FFh. While the retry buffer is not
+empty, the RDI is Active and the sequence-number handshake is over, it increments once per flit
+sent (payload or NOP) and once per flit time in which nothing is sent. A replay of all
+unacknowledged flits starts when it is 375 or more. It is cleared when any replay starts, on a purge
+and on each Active entry. During the handshake it stays at 0, so a timeout replay cannot compete
+with handshake NOPs. A flit time is RETRY_CTRL.FLIT_TIME lclk.
+
+12.6 Escalation
+---------------
+
+The replay count counts the replays started by a Nak or by the timer. The replay that ends the
+handshake is not counted. Before a counted replay starts, the transmitter compares the replay count
+with RETRY_CTRL.REPLAY_LIMIT, and when the count is equal or higher it requests Retrain instead of
+replaying. The retrain count counts these Retrain requests and those of the handshake timeout.
+Before such a request, it is compared with RETRY_CTRL.RETRAIN_LIMIT in the same way, and when equal
+or higher the adapter sets UE RETRAIN_LIM and requests LinkError instead.
+
+With the reset values, four replays without progress are followed by a Retrain, and a third
+escalation to Retrain without progress goes to LinkError. Each Active entry clears the replay
+count, the timer and the stored Nak number. The retrain count is kept until a purge shows
+progress. Retrains requested by software, by a protocol layer or by the PHY do not count.
+
+12.7 Sequence-number handshake
+------------------------------
+
+On each Active entry the transmitter runs the sequence-number handshake. It sends one NOP flit
+marked with B0[5] = 1 every 4 flit times, and no payload. It leaves the handshake on the first
+CRC-good flit carrying an Ack or a Nak that was received since the RDI entered Active, even one
+received before the local handshake began. On leaving it
+purges as that flit says and then replays from the oldest unacknowledged flit, if any. This replay
+is not counted. If the handshake has sent 128 flits without leaving, the transmitter requests
+Retrain, and the request counts toward RETRAIN_LIMIT.
+
+Because each CRC-good marked NOP makes an Ack pending at its receiver, each side answers the
+other's handshake NOPs, and both sides leave the handshake even when one of them leaves first.
+
+12.8 Retry off
+--------------
+
+With retry off, flits take no number and are not stored. Payload flits and NOPs carry command
+01b with a sequence field of 0, and there is no handshake, replay or timer. A CRC-bad flit is not
+delivered and sets UE CRC. A flit for a full FIFO sets UE OVERFLOW. Both take the link to
+LinkError.
+
+12.9 Replay-start bound
+-----------------------
+
+The replay-start time is counted from the edge at which the RDI receive port takes the last beat of
+the flit that carries the Nak, to the edge at which the first beat of the replayed flit is loaded
+into the RDI output register. The stages on this path are the receive stages u1 to u3 (3 lclk),
+the Ack/Nak register in the sequence checker (1), the replay decision (1), the retry buffer read
+(1), the arbiter (1), the formatter (1) and the packer (1), 9 lclk in all. Two waits can add to it:
+a flit already started by the arbiter is finished first, at most F-1 lclk with F = 256/RDI_BYTES,
+and a parity group in the way adds P = ceil(N/S) lclk when parity is in effect. Cycles with
+rdi_pl_trdy low and a stall are not counted.
+
+The bounds are listed below, in lclk and in flit times of F lclk. They are to be confirmed by the
+replay-bound proof.
+
+=========  ======  =====================  ==============================  ==========================
+RDI bytes  F       Formats 3 to 6 (lclk)  Formats 3 to 6 (flit times)     Format 2 (lclk)
+=========  ======  =====================  ==============================  ==========================
+64         4       9 + 3 + P = 12 + P     3 + P/4                         9 + 6 + 1 = 16
+128        2       9 + 1 + P = 10 + P     5 + P/2                         9 + 3 + 1 = 13
+256        1       9 + P                  9 + P                           9 + 2 + 1 = 12
+=========  ======  =====================  ==============================  ==========================
+
+In Format 2 the implicit PDS takes the place of the flit in progress. Its fill needs at most
+ceil(6/S) beats, and one more beat starts the replay on a new beat, hence 9 + ceil(6/S) + 1 lclk.
+A timeout replay is decided in the cycle after REPLAY_TIMEOUT_FLIT_COUNT reaches 375 and is loaded
+at most 5 + (F-1) + P lclk later.
+
+13. Stacks
+==========
+
+13.1 Transmit arbitration
+-------------------------
+
+With two stacks enabled, the adapter chooses per flit, and the stack served last has the lower
+priority of the two. A stack takes part when its LSM is Active and a whole flit of it is held (in
+Format 2, a lane). The choice per flit position follows this priority:
+
+1. replay flits, while a replay is in progress,
+2. a handshake NOP, when the handshake asks for one,
+3. stack flits by round robin, while no replay or handshake is in progress and the retry buffer
+   has room,
+4. a NOP carrying a pending Ack or Nak,
+5. a fill NOP, where the stream cannot pause.
+
+For a throttled stack (STATUS.THROTTLE), no two consecutive flits on the RDI carry that stack. This
+includes replayed flits and the flits on either side of a pause, and the gap is filled by the other
+stack's flit or a NOP. The last stack sent is kept across pauses and forgotten when the RDI leaves
+Active. A replay does not change its order to meet the rule: a replayed flit that would follow a
+flit of the same throttled stack waits one flit position, filled with a NOP.
+
+13.2 Receive
+------------
+
+Each accepted payload flit goes to the FIFO of the stack named in its header. A FIFO reports room
+while at least two more flits fit, and a flit is written only while room is reported, so a write
+already in flight always fits. A flit refused for lack of room is handled as a CRC-bad flit
+(section 12.3) and sets CE OVERFLOW, or UE OVERFLOW with retry off.
+
+The sink may hold fdi_lp_ready low, starting from an empty FIFO, for a number of flit times B at
+the rate the adapter advertised for that stack without any loss:
+
+   B = (32/4 - 2) / r = 6 / r flit times,
+
+with r = 1 for a stack advertised at 100% and r = 1/2 for a stack advertised at 50% (6 and 12 flit
+times, 6 and 12 lclk at 256 bytes). In Format 2 each block is one flit and B = 24 / (S*r) lclk.
+These values are to be confirmed by the receive-stall test. A longer stall costs replays, and
+because both stacks share one sequence space it holds up the other stack as well. A sink that
+stalls past the replay and retrain limits takes the link to LinkError.
+
+13.3 Stack state and the retry buffer
+-------------------------------------
+
+The rules below keep flits sent before a stack goes down out of its traffic after it comes back:
+
+* A stack's FIFO is kept across Retrain and L1, and flushed only on paths through Reset,
+  LinkReset, Disabled or LinkError. Flits acknowledged by the receiver are therefore never lost
+  in a Retrain.
+* A stack's LSM sends or answers an Active request after LinkReset or Disabled only when the local
+  retry buffer holds no unacknowledged flit of that stack. Until the stack is Active again, the
+  partner's receiver accepts, acknowledges and drops its flits.
+
+14. Latency
+===========
+
+The latency bounds below hold with the link empty (no other flit, no pending Ack or Nak, no
+replay and the handshake over), in Format 6 at 256 bytes, with rdi_pl_trdy and fdi_lp_ready held
+at 1. They are counted from the handshake edge at one interface to the handshake edge at the
+other.
+
+==============  =========  ====================================================================
+Path            Bound      Counted
+==============  =========  ====================================================================
+FDI to RDI      4 lclk     from the FDI transfer of the flit to the RDI transfer of its first beat
+RDI to FDI      6 lclk     from the RDI receive edge of the flit's last beat to its FDI transfer
+==============  =========  ====================================================================
+
+15. Errors
+==========
+
+Errors are reported in two classes. Each event sets its status bit in UE_STATUS or CE_STATUS
+(section 16.7), and each uncorrectable error except TX_HDR takes the link to LinkError. The events
+and their actions are listed below.
+
+==============  =====  =============================================  ==============================
+Event           Class  Cause                                          Action
+==============  =====  =============================================  ==============================
+PEX_TIMEOUT     UE     exchange not resolved within 8 ms              LinkError
+LSM_TIMEOUT     UE     LinkMgmt or parity Req unanswered in 8 ms      LinkError
+NO_FORMAT       UE     no common format                               LinkError
+CRC             UE     CRC error with retry off                       flit not delivered, LinkError
+OVERFLOW        UE     FIFO full with retry off                       flit dropped, LinkError
+RETRAIN_LIM     UE     retrain limit reached                          LinkError
+TX_HDR          UE     transmit header bits [7:6] = 00b               flit dropped, fdi_pl_error
+REALIGN         UE     Format 2 realignment failed, retry off         LinkError
+CRC             CE     CRC error with retry on                        discard, Nak
+REPLAY          CE     replay started                                 counted in CNT_REPLAY
+OVERFLOW        CE     FIFO full with retry on                        discard, Nak
+PARITY          CE     parity mismatch                                counted per module
+PARITY_NAK      CE     the partner refused parity                     parity stays off
+SB_UNEXP        CE     unexpected sideband message                    message dropped
+==============  =====  =============================================  ==============================
+
+16. Registers
+=============
+
+16.1 Access
+-----------
+
+The registers sit on the APB4 port in a 4 KB space. Each register is 32 bits wide at a word
+offset, and the offsets and fields below are also given in ``rtl/include/bkd_regs.vh`` and
+``sw/bkd_regs.h``, which must match this section. The access types are the following:
+
+=======  ================================================================================
+Access   Meaning
+=======  ================================================================================
+RO       Read only. A write is refused with PSLVERR and changes nothing.
+RW       Read and write. Bytes whose PSTRB bit is 0 are not written.
+W1C      Write 1 to clear. A 1 in a byte whose PSTRB bit is 1 clears the bit.
+WC       Any write clears the whole register, whatever PWDATA and PSTRB hold.
+W1S      Write 1 to start an action. The bit always reads 0.
+=======  ================================================================================
+
+Each access completes in its access phase (PREADY is 1 there, no wait states). A write takes effect
+at the clock edge that ends its access phase, and a read returns the register values of its access
+phase. An access to an
+offset not listed in section 16.2 reads 0, writes nothing and is answered with PSLVERR. PADDR[1:0]
+are ignored. PPROT is ignored. Reserved bits read 0 and ignore writes. While the adapter is in reset
+PREADY is held at 0, so no access is accepted, and the first access phase after reset release is
+served normally.
+
+16.2 Map
+--------
+
+The registers and their reset values are listed in the table below.
+
+======  ==============  ======  =================  ==============================================
+Offset  Name            Access  Reset              Content
+======  ==============  ======  =================  ==============================================
+000h    CAP0            RO      build              RDI_BYTES, MODULES, STACKS
+004h    CAP1            RO      build              RETRY_DEPTH, supported formats, multiplexing
+010h    CTRL            RW      0100_033Fh         link parameters for the next exchange
+014h    RETRY_CTRL      RW      000X_0204h         replay and retrain limits, flit time
+020h    STATUS          RO      live               link states and resolved configuration
+030h    UE_STATUS       W1C     0000_0000h         uncorrectable error status
+034h    UE_MASK         RW      0000_0000h         uncorrectable error interrupt mask
+038h    UE_LOG          RO      0000_0000h         first uncorrectable error
+040h    CE_STATUS       W1C     0000_0000h         correctable error status
+044h    CE_MASK         RW      0000_003Fh         correctable error interrupt mask
+048h    CE_LOG          RO      0000_0000h         first correctable error
+050h    IRQ_STATUS      RO      0000_0000h         interrupt sources
+060h    CNT_REPLAY      WC      0000_0000h         replays started
+064h    CNT_NAK_TX      WC      0000_0000h         headers sent carrying Nak
+068h    CNT_NAK_RX      WC      0000_0000h         Naks received
+06Ch    CNT_CRC         WC      0000_0000h         received flits with a CRC error
+070h    CNT_PARITY      WC      0000_0000h         parity errors, all modules
+080h    CNT_PAR_MOD0    WC      0000_0000h         parity errors on module 0
+084h    CNT_PAR_MOD1    WC      0000_0000h         parity errors on module 1
+088h    CNT_PAR_MOD2    WC      0000_0000h         parity errors on module 2
+08Ch    CNT_PAR_MOD3    WC      0000_0000h         parity errors on module 3
+======  ==============  ======  =================  ==============================================
+
+The RETRY_CTRL reset value depends on the build, because its flit time field resets to
+256/RDI_BYTES (X is 4, 2 or 1 at 64, 128 or 256 bytes). STATUS follows the link state and reads 0
+after reset only while the PHY reports Reset. CNT_PAR_MOD1 to CNT_PAR_MOD3 exist in all
+builds and read 0 for modules at or above MODULES.
+
+16.3 CAP0 and CAP1
+------------------
+
+The capability registers report the build parameters, as listed below.
+
+========  =======  ============  =============================================================
+Register  Bits     Field         Value
+========  =======  ============  =============================================================
+CAP0      [9:0]    RDI_BYTES     64, 128 or 256
+CAP0      [18:16]  MODULES       1 to 4
+CAP0      [25:24]  STACKS        1 or 2
+CAP1      [7:0]    RETRY_DEPTH   retry buffer capacity in 256-byte flits
+CAP1      [21:16]  FMT_SUP       bit f-1 set when Format f is supported, 3Fh in all builds
+CAP1      [24]     MUX_SUP       1 when STACKS = 2 (enhanced multiplexing can be advertised)
+========  =======  ============  =============================================================
+
+16.4 CTRL
+---------
+
+CTRL holds the parameters that the adapter advertises and the parity setup. The exchange samples the
+advertisement fields when it sends the capability message (section 11), and the parity fields when
+it starts the parity handshake in Retrain (section 10.4). A write while the link is up therefore
+takes effect at the next bring-up or Retrain. HOLDBACK acts at once. The fields are listed below.
+
+=======  ===========  =====  ==================================================================
+Bits     Field        Reset  Meaning
+=======  ===========  =====  ==================================================================
+[5:0]    FMT_EN       3Fh    bit f-1 enables Format f in the advertisement (csr_fmt_en)
+[8]      RETRY_EN     1      advertise retry (csr_retry_en)
+[9]      MUX_EN       1      advertise enhanced multiplexing, no effect when STACKS = 1
+                             (csr_mux_en)
+[13:12]  STACK_HALF   0      bit s: stack s receives at 50%, advertised to the partner
+                             (csr_stack_half)
+[16]     HOLDBACK     0      hold the capability message back and send stall messages
+                             (csr_holdback)
+[20]     PAR_EN       0      request parity insertion in Retrain (csr_par_en)
+[26:24]  PAR_N        1      parity N, the value 1, 2 or 4 (csr_par_n)
+[31]     SW_RETRAIN   0      W1S: request Retrain (csr_sw_retrain)
+=======  ===========  =====  ==================================================================
+
+PAR_N accepts only 1, 2 or 4 and only values not above MODULES. A write with another value leaves
+PAR_N unchanged while the other fields of the same write take effect, and it is not an error.
+SW_RETRAIN gives csr_sw_retrain as a one-cycle pulse in the cycle after the access phase, and only
+when PSTRB[3] is 1. The pulse requests Retrain only while the registered RDI status is Active, and
+it is ignored in any other state.
+
+16.5 RETRY_CTRL
+---------------
+
+RETRY_CTRL sets the retry escalation and the flit time. The retry logic reads these fields
+continuously, so a write takes effect from the next cycle. The fields are listed below.
+
+=======  ==============  ==========  ==============================================================
+Bits     Field           Reset       Meaning
+=======  ==============  ==========  ==============================================================
+[3:0]    REPLAY_LIMIT    4           replays without progress before Retrain is requested
+                                     (csr_replay_limit)
+[11:8]   RETRAIN_LIMIT   2           retrains without progress before LinkError is requested
+                                     (csr_retrain_limit)
+[19:16]  FLIT_TIME       256/RB      lclk per flit time, RB = RDI_BYTES (csr_flit_time)
+=======  ==============  ==========  ==============================================================
+
+A limit is tested when the next escalation step would begin (section 12.6), so REPLAY_LIMIT = 4
+allows four counted replays and turns the fifth into a Retrain request. A limit of 0 escalates at
+the first step. A write of 0 to FLIT_TIME leaves the field unchanged.
+
+16.6 STATUS
+-----------
+
+STATUS shows the link state and the configuration in effect, as listed below. Its fields follow
+the adapter's registered copies and are at most one lclk old when read.
+
+=======  ==========  ===========================================================================
+Bits     Field       Meaning
+=======  ==========  ===========================================================================
+[3:0]    RDI_STS     registered RDI state, BKD_ST_* code (lsm_rdi_sts)
+[7:4]    LSM0        Adapter LSM state of stack 0, BKD_ST_* code
+[11:8]   LSM1        Adapter LSM state of stack 1, 0 when STACKS = 1
+[12]     PEX_DONE    parameter exchange complete, format resolved (pex_done)
+[18:16]  FMT         resolved format, BKD_FMT_* code, 0 before resolution (cfg_fmt)
+[19]     RETRY       retry in effect (cfg_retry)
+[21:20]  STACK_EN    stacks brought up (cfg_stack_en)
+[23:22]  THROTTLE    bit s: transmit to stack s throttled to 50% (cfg_throttle)
+[24]     PAR_TX      parity inserted on transmit (cfg_par_tx)
+[25]     PAR_RX      parity checked on receive (cfg_par_rx)
+=======  ==========  ===========================================================================
+
+16.7 Error status, masks and logs
+---------------------------------
+
+Each error class has a status register, a mask and a first-error log. A status bit is set in the
+cycle after its event, whatever the mask holds, and stays set until software clears it. The bits
+of UE_STATUS and UE_MASK are listed below.
+
+===  ==============  =======  ===================================================================
+Bit  Event           Header   Cause
+===  ==============  =======  ===================================================================
+0    PEX_TIMEOUT     no       parameter exchange not complete within the 8 ms timeout
+1    LSM_TIMEOUT     no       LinkMgmt handshake not complete within the 8 ms timeout
+2    NO_FORMAT       no       no common format in the exchange
+3    CRC             yes      CRC error with retry off
+4    OVERFLOW        yes      receive FIFO full with retry off
+5    RETRAIN_LIM     no       RETRAIN_LIMIT reached
+6    TX_HDR          yes      transmit flit with header byte 0 bits [7:6] = 00b, dropped
+7    REALIGN         yes      Format 2 with retry off, bad fill or bad first flit at realignment
+===  ==============  =======  ===================================================================
+
+The bits of CE_STATUS and CE_MASK are listed below.
+
+===  ==============  =======  ===================================================================
+Bit  Event           Header   Cause
+===  ==============  =======  ===================================================================
+0    CRC             yes      CRC error with retry on
+1    REPLAY          no       replay started (Nak, timeout or handshake exit)
+2    OVERFLOW        yes      receive FIFO full with retry on
+3    PARITY          no       parity mismatch on any module
+4    PARITY_NAK      no       the partner answered ParityFeature.Req with Nak
+5    SB_UNEXP        no       sideband message the current state does not expect
+===  ==============  =======  ===================================================================
+
+UE_LOG and CE_LOG share the layout listed below.
+
+=======  ======  ==============================================================================
+Bits     Field   Meaning
+=======  ======  ==============================================================================
+[15:0]   HDR     flit header {B1, B0} of the logged event, 0 for an event without a header
+[18:16]  ERR     bit number of the logged event in the status register
+[31]     VALID   the log holds an event
+=======  ======  ==============================================================================
+
+A log captures an event only while VALID is 0. When several events of one class arrive in the same
+cycle, the lowest bit number is logged. The log is released (all fields 0) when a write clears the
+status bit that ERR points to, and an event arriving in that same cycle is captured. A mask bit of 1
+keeps its status bit from raising the interrupt and does not affect the status bit or the log.
+UE_MASK resets to all unmasked. CE_MASK resets to all masked because replays and CRC errors are
+expected events, which is the specification's own choice.
+
+16.8 Interrupt
+--------------
+
+The irq output is a level. It is 1 while any status bit is set with its mask bit 0, and it is
+computed from the status and mask registers without a further register, so it rises in the cycle
+after the event and falls in the cycle after the clearing write. IRQ_STATUS shows the two sources,
+as listed below.
+
+=====  ======  ====================================================
+Bit    Field   Meaning
+=====  ======  ====================================================
+[0]    UE      UE_STATUS & ~UE_MASK is not zero
+[1]    CE      CE_STATUS & ~CE_MASK is not zero
+=====  ======  ====================================================
+
+16.9 Counters
+-------------
+
+The counters are 32 bits wide and saturate at FFFF_FFFFh. Each adds the number of events in a cycle
+(0 to 4 for the counters fed by several flit lanes), and the registers are listed in section 16.2.
+Any write clears a counter. A read in the cycle the counter increments returns the value before the
+increment. A write in the cycle it increments leaves that cycle's increment in the counter.
+CNT_PARITY counts each mismatching module in a beat, so one beat with errors on two modules adds 2,
+and CNT_PAR_MODm adds 1 per beat with a mismatch on module m. Apart from a write, only an adapter
+reset clears the counters, and they keep counting in all link states.
+
+
+17. Concurrent requests
+=======================
+
+Where two requests meet on one register, counter, state or resource in the same cycle, the outcome
+is the one listed below. Where the table says the order is free, a model must accept any order.
+
+==================================================  ==============================================
+Requests in one cycle                               Outcome
+==================================================  ==============================================
+W1C of a status bit and a new event of that bit     the bit stays set
+W1C of the logged bit and a new event of any bit    the log is released and takes the new event
+two or more events of one class                     all bits set, the lowest bit number is logged
+a UE event and a CE event                           each class logs its event
+counter read and increment                          the read returns the value before the increment
+counter clear and increment                         the counter holds that cycle's increment
+write to CTRL and the exchange sampling it          the exchange uses the value before the write
+SW_RETRAIN and a retry Retrain request              one Retrain, counted toward RETRAIN_LIMIT
+SW_RETRAIN while the RDI is not Active              ignored
+Ack and Nak decoded together (Format 2 lanes)       the one later in stream order wins
+Nak and timer reaching 375                          one counted replay, from the Nak's n+1
+Nak during a replay, new number                     purge, replay restarts from n+1 at the next
+                                                    flit boundary, counted
+Nak during a replay, stored number                  purge only, the replay continues
+Ack during a replay                                 purge, and whether flits already purged are
+                                                    still replayed is free
+Nak or Ack during the handshake                     it ends the handshake (section 12.7)
+replay decided while a new flit is being sent       the flit is finished and included in the replay
+stall request during a PDS or in mid-flit           acknowledged at the next point where the stream
+                                                    may pause (after the fill, the flit or the
+                                                    parity group)
+stall request while a replay is pending             the stall is served first, the replay follows
+RDI LinkError and LinkReset or Disabled             LinkError
+LinkError request and LinkReset or Disabled Req     LinkError
+Disabled and LinkReset                              Disabled
+LM Req Active from both sides                       both answer, both LSMs enter Active
+LM Req L1 or L2 crossing a LinkReset or Disabled    the PM Req is answered PMNAK, the LinkReset or
+Req                                                 Disabled handshake proceeds
+RDI leaves Active during a LinkMgmt handshake       the Req is abandoned and sent again when the
+                                                    RDI returns to Active
+FIFO write and FDI read of one stack                both take place
+APB access during reset                             not accepted, PREADY stays 0
+FDI transfer during reset                           not accepted, fdi_pl_ready stays 0
+APB access in the first cycle after reset           completed normally
+==================================================  ==============================================
