@@ -2,6 +2,8 @@
 // bkd_defs.vh : shared definitions of the adapter
 // ============================================================================
 
+// verilog_format: off  // the formatter does not align file-scope localparams
+
 // ---------------------------------------------------------------------------
 // Data organization
 // ---------------------------------------------------------------------------
@@ -179,3 +181,5 @@ localparam integer BKD_RXQ_BLOCKS      = 32;
 // ---------------------------------------------------------------------------
 localparam integer BKD_TIMEOUT_US      = 8000;
 localparam integer BKD_STALL_US        = 4000;
+
+// verilog_format: on
