@@ -1,0 +1,199 @@
+# ============================================================================
+# Makefile : lint, test, elaboration, mutants and synthesis
+# ============================================================================
+
+SHELL         := /bin/bash
+.SHELLFLAGS   := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+
+BUILD ?= build
+JOBS  ?= $(shell nproc)
+
+include tools/tools.mk
+
+# ----------------------------------------------------------------------------
+# Design and shipped builds
+# ----------------------------------------------------------------------------
+TOP    := bkd_adapter
+RTL_F  := rtl/bkd_adapter.f
+BUILDS := dual single
+
+PARAMS_dual   := STACKS=2 RDI_BYTES=256 MODULES=1 RETRY_DEPTH=128
+PARAMS_single := STACKS=1 RDI_BYTES=256 MODULES=1 RETRY_DEPTH=128
+
+gparams = $(addprefix -G,$(PARAMS_$(1)))
+
+# RAM macros have simulation models in the file list. Synthesis takes the
+# macros from their Liberty files instead, and the elaboration check keeps
+# them as black boxes.
+RTL_SOURCES  = $(shell sed -e 's#//.*##' $(RTL_F) 2> /dev/null | grep -v -e '^[[:space:]]*[-+#]')
+MACRO_MODELS = $(filter rtl/common/fakeram%.v,$(RTL_SOURCES))
+MACROS       = $(basename $(notdir $(MACRO_MODELS)))
+
+HDL_FILES = $(sort $(shell find rtl dv -type f \( -name '*.v' -o -name '*.sv' \
+                -o -name '*.vh' -o -name '*.svh' \) 2> /dev/null))
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+VERILATOR_LINT := verilator --lint-only -Wall --default-language 1364-2005 \
+                  rtl/lint/verilator.vlt
+SLANG_LINT     := slang --std 1364-2005 -Weverything -Werror --error-limit=0 \
+                  -f rtl/lint/slang.flags
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+TEST_LIST  := dv/tests.list
+TEST_LIMIT ?= 300
+T          ?=
+TAGS       ?=
+
+# ----------------------------------------------------------------------------
+# Mutants
+# ----------------------------------------------------------------------------
+# Units whose mutants run in make mutants. A unit joins once its own tests
+# pass.
+MUTANT_UNITS ?=
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_LIMIT ?= 300
+
+# ----------------------------------------------------------------------------
+# Synthesis on ASAP7, slow corner
+# ----------------------------------------------------------------------------
+SYN_BUILD          := dual
+SYN_SDC            := syn/bkd_adapter.sdc
+PLATFORM_DIR       ?= $(FLOW_HOME)/platforms/asap7
+LIB_DIR            := $(PLATFORM_DIR)/lib/NLDM
+WC_NLDM_LIB_FILES  := $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                      $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                      $(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                      $(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                      $(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+ADDITIONAL_LIBS    ?= $(patsubst %,$(LIB_DIR)/%.lib,$(MACROS))
+DONT_USE_CELLS     := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# ============================================================================
+# Targets
+# ============================================================================
+.PHONY: all lint lint-verilator lint-slang lint-format format test elab model \
+        mutants mutants-draw synth clean check-rtl check-tools help
+
+all: lint test elab
+
+help:
+	@echo "make lint                  Verilator, slang and Verible format check"
+	@echo "make test [T=a,b] [TAGS=x] run dv/tests.list in parallel"
+	@echo "make elab                  synthesis read of each shipped build"
+	@echo "make mutants               enabled units' mutants (MUTANT_UNITS)"
+	@echo "make mutants-draw          draw the mutant table once"
+	@echo "make model                 Murphi models"
+	@echo "make synth                 synthesis of the dual build"
+	@echo "make format FILES=...      format files in place"
+
+check-rtl:
+	@test -f $(RTL_F) || { echo "$(RTL_F) not found"; exit 1; }
+
+# Programs that lint, test, elab and mutants run
+CI_PROGRAMS := $(firstword $(SIM)) $(firstword $(ELAB)) verilator slang \
+               verible-verilog-format python3 timeout tar
+
+check-tools:
+	@missing=""; \
+	for program in $(CI_PROGRAMS); do \
+	  command -v $$program > /dev/null || missing="$$missing $$program"; \
+	done; \
+	if [ -n "$$missing" ]; then echo "not on PATH:$$missing"; exit 1; fi; \
+	echo "all on PATH: $(CI_PROGRAMS)"
+
+$(BUILD)/lint $(BUILD)/elab $(BUILD)/synth:
+	@mkdir -p $@
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator: $(addprefix lint-verilator-,$(BUILDS))
+lint-slang: $(addprefix lint-slang-,$(BUILDS))
+
+lint-verilator-%: check-rtl | $(BUILD)/lint
+	@echo "== verilator $*"
+	$(VERILATOR_LINT) --top-module $(TOP) $(call gparams,$*) -f $(RTL_F) \
+	    2>&1 | tee $(BUILD)/lint/verilator-$*.log
+
+lint-slang-%: check-rtl | $(BUILD)/lint
+	@echo "== slang $*"
+	$(SLANG_LINT) --top $(TOP) $(call gparams,$*) -f $(RTL_F) \
+	    2>&1 | tee $(BUILD)/lint/slang-$*.log
+
+lint-format: | $(BUILD)/lint
+	@echo "== format"
+	@scripts/format_check.sh $(BUILD)/lint/format $(HDL_FILES)
+
+format:
+	@test -n "$(FILES)" || { echo "name the files: make format FILES=..."; exit 1; }
+	verible-verilog-format --flagfile=.verible-format --failsafe_success=false \
+	    --inplace $(FILES)
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+test:
+	@python3 scripts/run_tests.py --list $(TEST_LIST) --out $(BUILD)/test \
+	    --sim $(SIM_RUN) --jobs $(JOBS) --limit $(TEST_LIMIT) \
+	    --name '$(T)' --tags '$(TAGS)'
+
+# ----------------------------------------------------------------------------
+# Elaboration by synthesis
+# ----------------------------------------------------------------------------
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%: check-rtl | $(BUILD)/elab
+	@echo "== elab $*"
+	$(ELAB) $(call elab_blackbox,$(MACROS)) --top $(TOP) $(call gparams,$*) -f $(RTL_F) \
+	    2>&1 | tee $(BUILD)/elab/$*.log
+	ELAB_OPTIONS='$(call elab_blackbox,$(MACROS))' ELAB_SKIP='$(TOP) $(MACROS)' \
+	    scripts/elab_modules.sh $(BUILD)/elab/$*-modules $(RTL_F) $(PARAMS_$*)
+
+# ----------------------------------------------------------------------------
+# Murphi models
+# ----------------------------------------------------------------------------
+ifneq ($(wildcard model/model.mk),)
+include model/model.mk
+else
+model:
+	@test -x model/run.sh || { echo "model: neither model/model.mk nor model/run.sh"; exit 1; }
+	model/run.sh
+endif
+
+# ----------------------------------------------------------------------------
+# Mutants
+# ----------------------------------------------------------------------------
+mutants: check-rtl
+	dv/mutants/run.sh --table $(MUTANT_TABLE) --units '$(MUTANT_UNITS)' \
+	    --out $(BUILD)/mutants --jobs $(JOBS) --limit $(MUTANT_LIMIT)
+
+mutants-draw: check-rtl
+	dv/mutants/draw.sh --table $(MUTANT_TABLE) --list $(TEST_LIST) \
+	    --check '$(VERILATOR_LINT) -Wno-fatal -Wno-lint -Wno-style --top-module $(TOP) $(call gparams,dual) -f $(RTL_F)' \
+	    $(if $(ADD),--add $(ADD)) $(if $(SEED),--seed $(SEED))
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+synth: check-rtl | $(BUILD)/synth
+	@test -f $(SYN_SDC) || { echo "$(SYN_SDC) not found"; exit 1; }
+	$(if $(MACRO_MODELS),grep -v -F $(addprefix -e ,$(MACRO_MODELS)),cat) $(RTL_F) \
+	    > $(BUILD)/synth/rtl.f
+	SYN_TOP=$(TOP) SYN_FLIST=$(BUILD)/synth/rtl.f SYN_PARAMS='$(PARAMS_$(SYN_BUILD))' \
+	SYN_SDC=$(SYN_SDC) SYN_LIBS='$(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)' \
+	SYN_DONT_USE='$(DONT_USE_CELLS)' SYN_OUT=$(BUILD)/synth/$(SYN_BUILD) \
+	    $(call syn_script,$(BUILD)/synth/$(SYN_BUILD).run.json) \
+	    2>&1 | tee $(BUILD)/synth/$(SYN_BUILD).log
+
+# ----------------------------------------------------------------------------
+# Housekeeping
+# ----------------------------------------------------------------------------
+clean:
+	rm -rf $(BUILD)
