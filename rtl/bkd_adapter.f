@@ -9,7 +9,9 @@ rtl/parity/bkd_parity.v
 rtl/rxunpack/bkd_rxunpack.v
 rtl/rxseq/bkd_rxseq.v
 rtl/retx/bkd_retx.v
+rtl/lsm/bkd_lsm_stack.v
 rtl/lsm/bkd_lsm.v
 rtl/pex/bkd_pex.v
+rtl/csr/bkd_csr_cnt.v
 rtl/csr/bkd_csr.v
 rtl/bkd_adapter.v

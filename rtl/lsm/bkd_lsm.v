@@ -1,5 +1,5 @@
 // ============================================================================
-// bkd_lsm.v : placeholder ports, body to be written
+// bkd_lsm.v : RDI state control and per-stack Adapter LSMs
 // ============================================================================
 
 module bkd_lsm (
@@ -41,31 +41,34 @@ module bkd_lsm (
   parameter integer STACKS = 2;
   parameter integer LCLK_KHZ = 360000;
 
-`include "bkd_defs.vh"
+  `include "bkd_defs.vh"
 
-  input  wire lclk;
-  input  wire rst_n;
-  input  wire [3:0] rdi_pl_state_sts;
+  // Errors that take the link to LinkError
+  localparam [BKD_UE_W-1:0] UE_LINK_MASK = ~({{(BKD_UE_W - 1) {1'b0}}, 1'b1} << BKD_UE_TX_HDR);
+
+  input wire lclk;
+  input wire rst_n;
+  input wire [3:0] rdi_pl_state_sts;
   output wire [3:0] rdi_lp_state_req;
   output wire rdi_lp_linkerror;
-  input  wire [4*STACKS-1:0] fdi_state_req;
-  input  wire [STACKS-1:0] fdi_linkerror_req;
+  input wire [4*STACKS-1:0] fdi_state_req;
+  input wire [STACKS-1:0] fdi_linkerror_req;
   output wire [4*STACKS-1:0] lsm_state;
   output wire [STACKS-1:0] lsm_inband_pres;
   output wire lsm_sb_valid;
   output wire [BKD_SB_BITS-1:0] lsm_sb_msg;
-  input  wire pex_sb_taken;
-  input  wire pex_lm_valid;
-  input  wire [BKD_SB_BITS-1:0] pex_lm_msg;
-  input  wire pex_done;
-  input  wire [1:0] cfg_stack_en;
-  input  wire pex_par_done;
-  input  wire [BKD_UE_W-1:0] ue_event;
-  input  wire rtx_retrain_req;
-  input  wire rtx_empty;
-  input  wire [STACKS-1:0] rtx_stack_pend;
-  input  wire txp_paused;
-  input  wire csr_sw_retrain;
+  input wire pex_sb_taken;
+  input wire pex_lm_valid;
+  input wire [BKD_SB_BITS-1:0] pex_lm_msg;
+  input wire pex_done;
+  input wire [1:0] cfg_stack_en;
+  input wire pex_par_done;
+  input wire [BKD_UE_W-1:0] ue_event;
+  input wire rtx_retrain_req;
+  input wire rtx_empty;
+  input wire [STACKS-1:0] rtx_stack_pend;
+  input wire txp_paused;
+  input wire csr_sw_retrain;
   output wire [3:0] lsm_rdi_sts;
   output wire lsm_rdi_active;
   output wire lsm_retrain;
@@ -77,21 +80,385 @@ module bkd_lsm (
   output wire [STACKS-1:0] lsm_flush;
   output wire lsm_ue_timeout;
 
-  assign rdi_lp_state_req = {4{1'b0}};
-  assign rdi_lp_linkerror = {1{1'b0}};
-  assign lsm_state = {4*STACKS{1'b0}};
-  assign lsm_inband_pres = {STACKS{1'b0}};
-  assign lsm_sb_valid = {1{1'b0}};
-  assign lsm_sb_msg = {BKD_SB_BITS{1'b0}};
-  assign lsm_rdi_sts = {4{1'b0}};
-  assign lsm_rdi_active = {1{1'b0}};
-  assign lsm_retrain = {1{1'b0}};
-  assign dp_run = {1{1'b0}};
-  assign dp_start = {1{1'b0}};
-  assign lsm_clear = {1{1'b0}};
-  assign lsm_tx_en = {STACKS{1'b0}};
-  assign lsm_rx_keep = {STACKS{1'b0}};
-  assign lsm_flush = {STACKS{1'b0}};
-  assign lsm_ue_timeout = {1{1'b0}};
+  // ==========================================================================
+  // Registered RDI status
+  // ==========================================================================
+  reg  [3:0] lsm_rdi_sts_q;
+  reg        lsm_rdi_active_q;
+  reg        lsm_retrain_q;
+  reg        lsm_clear_q;
+  reg        lsm_first_q;
+  reg        dp_run_q;
+  reg        dp_start_q;
+  wire       dp_run_n;
+
+  assign dp_run_n = (rdi_pl_state_sts == BKD_ST_ACTIVE) && pex_done;
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      lsm_rdi_sts_q    <= BKD_ST_RESET;
+      lsm_rdi_active_q <= 1'b0;
+      lsm_retrain_q    <= 1'b0;
+      lsm_clear_q      <= 1'b1;
+      lsm_first_q      <= 1'b1;
+      dp_run_q         <= 1'b0;
+      dp_start_q       <= 1'b0;
+    end else begin
+      lsm_rdi_sts_q    <= rdi_pl_state_sts;
+      lsm_rdi_active_q <= (rdi_pl_state_sts == BKD_ST_ACTIVE);
+      lsm_retrain_q    <= (rdi_pl_state_sts == BKD_ST_RETRAIN);
+      lsm_clear_q      <= (rdi_pl_state_sts == BKD_ST_RESET);
+      lsm_first_q      <= 1'b0;
+      dp_run_q         <= dp_run_n;
+      dp_start_q       <= dp_run_n && !dp_run_q;
+    end
+  end
+
+  // ==========================================================================
+  // Received LinkMgmt messages
+  // ==========================================================================
+  wire [7:0] rx_code;
+  wire [7:0] rx_sub;
+  wire       rx_lm;
+  wire       rx_stack;
+  wire       rx_rsp;
+
+  assign rx_code = pex_lm_msg[31:24];
+  assign rx_sub = pex_lm_msg[23:16];
+  assign rx_lm = pex_lm_valid && ((rx_code == BKD_SB_LM_REQ_S0) || (rx_code == BKD_SB_LM_REQ_S1) ||
+                                  (rx_code == BKD_SB_LM_RSP_S0) || (rx_code == BKD_SB_LM_RSP_S1));
+  assign rx_stack = rx_code[0];
+  assign rx_rsp = rx_code[1];
+
+  // ==========================================================================
+  // Adapter LSM per stack
+  // ==========================================================================
+  wire [  STACKS-1:0] want_req;
+  wire [4*STACKS-1:0] req_state;
+  wire [  STACKS-1:0] want_rsp;
+  wire [4*STACKS-1:0] rsp_state;
+  wire [  STACKS-1:0] stack_timeout;
+  wire [  STACKS-1:0] sb_load_req;
+  wire [  STACKS-1:0] sb_load_rsp;
+  wire [  STACKS-1:0] sb_take_req;
+  wire [  STACKS-1:0] sb_take_rsp;
+  wire [  STACKS-1:0] stack_en;
+  wire [  STACKS-1:0] rx_open;
+
+  reg                 sb_valid_q;
+  reg  [         7:0] sb_code_q;
+  reg  [         3:0] sb_sub_q;
+  reg                 sb_stack_q;
+  reg                 sb_rsp_q;
+
+  genvar stack;
+  generate
+    for (stack = 0; stack < STACKS; stack = stack + 1) begin : g_stack
+      assign stack_en[stack] = pex_done && cfg_stack_en[stack];
+
+      localparam [0:0] STACK_BIT = (stack != 0);
+
+      assign sb_take_req[stack] = pex_sb_taken && sb_valid_q && !sb_rsp_q &&
+                                  (sb_stack_q == STACK_BIT);
+      assign sb_take_rsp[stack] = pex_sb_taken && sb_valid_q && sb_rsp_q &&
+                                  (sb_stack_q == STACK_BIT);
+
+      bkd_lsm_stack #(
+          .LCLK_KHZ(LCLK_KHZ)
+      ) u_stack (
+          .lclk       (lclk),
+          .rst_n      (rst_n),
+          .rdi_sample (rdi_pl_state_sts),
+          .rdi_sts    (lsm_rdi_sts_q),
+          .pl_req     (fdi_state_req[stack*4+:4]),
+          .stack_en   (stack_en[stack]),
+          .pex_done   (pex_done),
+          .stack_pend (rtx_stack_pend[stack]),
+          .rx_valid   (rx_lm && (rx_stack == STACK_BIT)),
+          .rx_rsp     (rx_rsp),
+          .rx_sub     (rx_sub),
+          .sb_load_req(sb_load_req[stack]),
+          .sb_load_rsp(sb_load_rsp[stack]),
+          .sb_take_req(sb_take_req[stack]),
+          .sb_take_rsp(sb_take_rsp[stack]),
+          .want_req   (want_req[stack]),
+          .req_state  (req_state[stack*4+:4]),
+          .want_rsp   (want_rsp[stack]),
+          .rsp_state  (rsp_state[stack*4+:4]),
+          .state      (lsm_state[stack*4+:4]),
+          .rx_open    (rx_open[stack]),
+          .timeout    (stack_timeout[stack])
+      );
+    end
+  endgenerate
+
+  // ==========================================================================
+  // LinkMgmt send register
+  // ==========================================================================
+  // Responses go ahead of requests, stack 0 ahead of stack 1. The register is
+  // loaded only when empty, so a message is never replaced before pex takes it.
+  reg           sel_valid;
+  reg           sel_stack;
+  reg           sel_rsp;
+  reg     [3:0] sel_state;
+  integer       index;
+
+  always @(*) begin
+    sel_valid = 1'b0;
+    sel_stack = 1'b0;
+    sel_rsp   = 1'b0;
+    sel_state = BKD_ST_RESET;
+    for (index = STACKS - 1; index >= 0; index = index - 1) begin
+      if (want_req[index]) begin
+        sel_valid = 1'b1;
+        sel_stack = (index != 0);
+        sel_rsp   = 1'b0;
+        sel_state = req_state[index*4+:4];
+      end
+    end
+    for (index = STACKS - 1; index >= 0; index = index - 1) begin
+      if (want_rsp[index]) begin
+        sel_valid = 1'b1;
+        sel_stack = (index != 0);
+        sel_rsp   = 1'b1;
+        sel_state = rsp_state[index*4+:4];
+      end
+    end
+  end
+
+  wire sb_load;
+
+  assign sb_load = !sb_valid_q && sel_valid;
+
+  generate
+    for (stack = 0; stack < STACKS; stack = stack + 1) begin : g_load
+      localparam [0:0] STACK_BIT = (stack != 0);
+
+      assign sb_load_req[stack] = sb_load && !sel_rsp && (sel_stack == STACK_BIT);
+      assign sb_load_rsp[stack] = sb_load && sel_rsp && (sel_stack == STACK_BIT);
+    end
+  endgenerate
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      sb_valid_q <= 1'b0;
+      sb_code_q  <= 8'h00;
+      sb_sub_q   <= BKD_ST_RESET;
+      sb_stack_q <= 1'b0;
+      sb_rsp_q   <= 1'b0;
+    end else begin
+      if (sb_load) begin
+        sb_valid_q <= 1'b1;
+        sb_stack_q <= sel_stack;
+        sb_rsp_q   <= sel_rsp;
+        sb_sub_q   <= sel_state;
+        if (sel_rsp) begin
+          sb_code_q <= sel_stack ? BKD_SB_LM_RSP_S1 : BKD_SB_LM_RSP_S0;
+        end else begin
+          sb_code_q <= sel_stack ? BKD_SB_LM_REQ_S1 : BKD_SB_LM_REQ_S0;
+        end
+      end else if (pex_sb_taken) begin
+        sb_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign lsm_sb_valid = sb_valid_q;
+  assign lsm_sb_msg   = {sb_code_q, 4'h0, sb_sub_q, 16'h0000};
+
+  // ==========================================================================
+  // Summary of the LSMs
+  // ==========================================================================
+  reg  all_en_l1;
+  reg  all_en_l2;
+  reg  all_en_pm;
+  reg  all_en_down;
+  reg  any_en_disabled;
+  reg  any_hold;
+  reg  any_hold_disabled;
+  reg  any_active;
+  reg  any_pm_wake;
+  reg  all_linkerror;
+  wire any_en;
+
+  assign any_en = |stack_en;
+
+  always @(*) begin
+    all_en_l1         = any_en;
+    all_en_l2         = any_en;
+    all_en_pm         = any_en;
+    all_en_down       = any_en;
+    any_en_disabled   = 1'b0;
+    any_hold          = 1'b0;
+    any_hold_disabled = 1'b0;
+    any_active        = 1'b0;
+    any_pm_wake       = 1'b0;
+    all_linkerror     = 1'b1;
+    for (index = 0; index < STACKS; index = index + 1) begin
+      if (stack_en[index]) begin
+        if (lsm_state[index*4+:4] != BKD_ST_L1) begin
+          all_en_l1 = 1'b0;
+        end
+        if (lsm_state[index*4+:4] != BKD_ST_L2) begin
+          all_en_l2 = 1'b0;
+        end
+        if ((lsm_state[index*4+:4] != BKD_ST_L1) && (lsm_state[index*4+:4] != BKD_ST_L2)) begin
+          all_en_pm = 1'b0;
+        end
+        if ((lsm_state[index*4+:4] != BKD_ST_LINKRESET) &&
+            (lsm_state[index*4+:4] != BKD_ST_DISABLED)) begin
+          all_en_down = 1'b0;
+        end
+        if (lsm_state[index*4+:4] == BKD_ST_DISABLED) begin
+          any_en_disabled = 1'b1;
+        end
+        if (((lsm_state[index*4+:4] == BKD_ST_L1) || (lsm_state[index*4+:4] == BKD_ST_L2)) &&
+            (fdi_state_req[index*4+:4] == BKD_REQ_ACTIVE)) begin
+          any_pm_wake = 1'b1;
+        end
+      end
+      if ((lsm_state[index*4+:4] == BKD_ST_LINKRESET) ||
+          (lsm_state[index*4+:4] == BKD_ST_DISABLED)) begin
+        any_hold = 1'b1;
+      end
+      if (lsm_state[index*4+:4] == BKD_ST_DISABLED) begin
+        any_hold_disabled = 1'b1;
+      end
+      if ((lsm_state[index*4+:4] == BKD_ST_ACTIVE) || (lsm_state[index*4+:4] == BKD_ST_PMNAK)) begin
+        any_active = 1'b1;
+      end
+      if (lsm_state[index*4+:4] != BKD_ST_LINKERROR) begin
+        all_linkerror = 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // RDI requests
+  // ==========================================================================
+  reg        retrain_pend_q;
+  reg  [3:0] rdi_req_n;
+  reg  [3:0] rdi_req_q;
+  reg        linkerror_q;
+  wire       ue_link;
+
+  // Retrain is asked for only from Active and forgotten once the RDI leaves it
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      retrain_pend_q <= 1'b0;
+    end else if (!lsm_rdi_active_q) begin
+      retrain_pend_q <= 1'b0;
+    end else if (rtx_retrain_req || csr_sw_retrain) begin
+      retrain_pend_q <= 1'b1;
+    end
+  end
+
+  always @(*) begin
+    case (lsm_rdi_sts_q)
+      BKD_ST_RESET: begin
+        rdi_req_n = any_hold ? BKD_REQ_NOP : BKD_REQ_ACTIVE;
+      end
+      BKD_ST_ACTIVE: begin
+        if (all_en_down) begin
+          rdi_req_n = any_en_disabled ? BKD_REQ_DISABLED : BKD_REQ_LINKRESET;
+        end else if (retrain_pend_q) begin
+          rdi_req_n = BKD_REQ_RETRAIN;
+        end else if (all_en_l2 && !any_pm_wake && rtx_empty && txp_paused) begin
+          rdi_req_n = BKD_REQ_L2;
+        end else if (all_en_l1 && !any_pm_wake && rtx_empty && txp_paused) begin
+          rdi_req_n = BKD_REQ_L1;
+        end else begin
+          rdi_req_n = BKD_REQ_ACTIVE;
+        end
+      end
+      BKD_ST_RETRAIN: begin
+        rdi_req_n = (!any_active && pex_par_done) ? BKD_REQ_ACTIVE : BKD_REQ_NOP;
+      end
+      BKD_ST_L1: begin
+        rdi_req_n = (any_pm_wake || !all_en_pm) ? BKD_REQ_ACTIVE : BKD_REQ_L1;
+      end
+      BKD_ST_L2: begin
+        rdi_req_n = (any_pm_wake || !all_en_pm) ? BKD_REQ_ACTIVE : BKD_REQ_L2;
+      end
+      BKD_ST_LINKRESET, BKD_ST_DISABLED: begin
+        if (any_hold) begin
+          rdi_req_n = any_hold_disabled ? BKD_REQ_DISABLED : BKD_REQ_LINKRESET;
+        end else begin
+          rdi_req_n = BKD_REQ_ACTIVE;
+        end
+      end
+      default: begin
+        rdi_req_n = BKD_REQ_NOP;
+      end
+    endcase
+  end
+
+  // LinkError on any error but a transmit header fault, a protocol layer
+  // request, or leaving reset with the RDI out of Reset. Dropped once every
+  // LSM has reached LinkError.
+  assign ue_link = (|(ue_event & UE_LINK_MASK)) || (|fdi_linkerror_req) ||
+                   (lsm_first_q && (rdi_pl_state_sts != BKD_ST_RESET));
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdi_req_q   <= BKD_REQ_NOP;
+      linkerror_q <= 1'b0;
+    end else begin
+      rdi_req_q <= rdi_req_n;
+      if (all_linkerror) begin
+        linkerror_q <= 1'b0;
+      end else if (ue_link) begin
+        linkerror_q <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Stack controls
+  // ==========================================================================
+  reg [STACKS-1:0] inband_pres_q;
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      inband_pres_q <= {STACKS{1'b0}};
+    end else begin
+      inband_pres_q <= stack_en;
+    end
+  end
+
+  generate
+    for (stack = 0; stack < STACKS; stack = stack + 1) begin : g_ctrl
+      assign lsm_tx_en[stack] = (lsm_state[stack*4+:4] == BKD_ST_ACTIVE);
+      assign lsm_rx_keep[stack] = (lsm_state[stack*4+:4] == BKD_ST_ACTIVE) ||
+                                  (lsm_state[stack*4+:4] == BKD_ST_PMNAK) ||
+                                  (lsm_state[stack*4+:4] == BKD_ST_RETRAIN) ||
+                                  (lsm_state[stack*4+:4] == BKD_ST_L1) || rx_open[stack];
+      assign lsm_flush[stack] = !rx_open[stack] &&
+                                ((lsm_state[stack*4+:4] == BKD_ST_RESET) ||
+                                 (lsm_state[stack*4+:4] == BKD_ST_LINKRESET) ||
+                                 (lsm_state[stack*4+:4] == BKD_ST_DISABLED) ||
+                                 (lsm_state[stack*4+:4] == BKD_ST_LINKERROR));
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign rdi_lp_state_req = rdi_req_q;
+  assign rdi_lp_linkerror = linkerror_q;
+  assign lsm_inband_pres  = inband_pres_q;
+  assign lsm_rdi_sts      = lsm_rdi_sts_q;
+  assign lsm_rdi_active   = lsm_rdi_active_q;
+  assign lsm_retrain      = lsm_retrain_q;
+  assign dp_run           = dp_run_q;
+  assign dp_start         = dp_start_q;
+  assign lsm_clear        = lsm_clear_q;
+  assign lsm_ue_timeout   = |stack_timeout;
+
+  // The LinkMgmt data field carries nothing, and stack 1's enable has no LSM
+  // in a single-stack build.
+  wire lsm_unused;
+
+  assign lsm_unused = &{1'b0, pex_lm_msg[15:0], cfg_stack_en};
 
 endmodule

@@ -1,0 +1,206 @@
+// ============================================================================
+// bkd_lsm_chk.sv : link state machine assertions
+// ============================================================================
+
+module bkd_lsm_chk #(
+    parameter int STACKS   = 2,
+    parameter int LCLK_KHZ = 360000
+) (
+    input logic                lclk,
+    input logic                rst_n,
+    input logic [         3:0] rdi_pl_state_sts,
+    input logic [         3:0] rdi_lp_state_req,
+    input logic                rdi_lp_linkerror,
+    input logic [4*STACKS-1:0] fdi_state_req,
+    input logic [  STACKS-1:0] fdi_linkerror_req,
+    input logic [4*STACKS-1:0] lsm_state,
+    input logic                lsm_sb_valid,
+    input logic [        31:0] lsm_sb_msg,
+    input logic                pex_sb_taken,
+    input logic                pex_done,
+    input logic [         1:0] cfg_stack_en,
+    input logic                pex_par_done,
+    input logic [         7:0] ue_event,
+    input logic                rtx_empty,
+    input logic                txp_paused,
+    input logic [         3:0] lsm_rdi_sts,
+    input logic                lsm_rdi_active,
+    input logic                lsm_retrain,
+    input logic                dp_run,
+    input logic                dp_start,
+    input logic                lsm_clear,
+    input logic [  STACKS-1:0] lsm_tx_en,
+    input logic [  STACKS-1:0] lsm_rx_keep,
+    input logic [  STACKS-1:0] lsm_flush,
+    input logic                lsm_first_q,
+    input logic                all_linkerror,
+    input logic                any_active
+);
+
+  `include "bkd_defs.vh"
+
+  // ==========================================================================
+  // Registered RDI status
+  // ==========================================================================
+  // Copies of the previous cycle, so that the checks do not depend on how a
+  // simulator samples across a reset edge
+  logic       chk_valid;
+  logic [3:0] rdi_d;
+  logic       dp_run_d;
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_valid <= 1'b0;
+      rdi_d     <= BKD_ST_RESET;
+      dp_run_d  <= 1'b0;
+    end else begin
+      chk_valid <= 1'b1;
+      rdi_d     <= rdi_pl_state_sts;
+      dp_run_d  <= dp_run;
+    end
+  end
+
+  a_rdi_sample :
+  assert property (@(posedge lclk) disable iff (!rst_n) chk_valid |-> lsm_rdi_sts == rdi_d);
+
+  a_rdi_decode :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      lsm_rdi_active == (lsm_rdi_sts == BKD_ST_ACTIVE) &&
+      lsm_retrain == (lsm_rdi_sts == BKD_ST_RETRAIN) &&
+      lsm_clear == (lsm_rdi_sts == BKD_ST_RESET));
+
+  a_dp_run_active :
+  assert property (@(posedge lclk) disable iff (!rst_n) dp_run |-> lsm_rdi_active);
+
+  a_dp_start_edge :
+  assert property (@(posedge lclk) disable iff (!rst_n) dp_start == (dp_run && !dp_run_d));
+
+  // ==========================================================================
+  // Per-stack invariants
+  // ==========================================================================
+  for (genvar s = 0; s < STACKS; s++) begin : g_stack
+    logic [3:0] state;
+    logic [3:0] state_d;
+
+    assign state = lsm_state[s*4+:4];
+
+    always_ff @(posedge lclk or negedge rst_n) begin
+      if (!rst_n) state_d <= BKD_ST_RESET;
+      else state_d <= state;
+    end
+
+    // No LSM is Active unless the registered RDI status is
+    a_active_needs_rdi :
+    assert property (@(posedge lclk) disable iff (!rst_n)
+        (state == BKD_ST_ACTIVE || state == BKD_ST_PMNAK) |-> lsm_rdi_sts == BKD_ST_ACTIVE);
+
+    a_state_legal :
+    assert property (@(posedge lclk) disable iff (!rst_n)
+        state inside {BKD_ST_RESET, BKD_ST_ACTIVE, BKD_ST_PMNAK, BKD_ST_L1, BKD_ST_L2,
+                      BKD_ST_RETRAIN, BKD_ST_LINKRESET, BKD_ST_LINKERROR, BKD_ST_DISABLED});
+
+    a_active_entry :
+    assert property (@(posedge lclk) disable iff (!rst_n)
+        state == BKD_ST_ACTIVE && state_d != BKD_ST_ACTIVE |->
+        state_d inside {BKD_ST_RESET, BKD_ST_RETRAIN, BKD_ST_L1, BKD_ST_L2, BKD_ST_PMNAK});
+
+    a_rdi_linkerror :
+    assert property (@(posedge lclk) disable iff (!rst_n)
+        lsm_rdi_sts == BKD_ST_LINKERROR |-> state == BKD_ST_LINKERROR);
+
+    a_controls :
+    assert property (@(posedge lclk) disable iff (!rst_n)
+        (!lsm_tx_en[s] || lsm_rx_keep[s]) && !(lsm_rx_keep[s] && lsm_flush[s]));
+
+    c_active :
+    cover property (@(posedge lclk) disable iff (!rst_n)
+        state == BKD_ST_ACTIVE && state_d == BKD_ST_RESET);
+    c_retrain_back :
+    cover property (@(posedge lclk) disable iff (!rst_n)
+        state == BKD_ST_ACTIVE && state_d == BKD_ST_RETRAIN);
+    c_pmnak :
+    cover property (@(posedge lclk) disable iff (!rst_n) state == BKD_ST_PMNAK);
+    c_l1 :
+    cover property (@(posedge lclk) disable iff (!rst_n) state == BKD_ST_L1);
+  end
+
+  // ==========================================================================
+  // LinkMgmt send handshake
+  // ==========================================================================
+  logic        sb_wait_d;
+  logic [31:0] sb_msg_d;
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      sb_wait_d <= 1'b0;
+      sb_msg_d  <= '0;
+    end else begin
+      sb_wait_d <= lsm_sb_valid && !pex_sb_taken;
+      sb_msg_d  <= lsm_sb_msg;
+    end
+  end
+
+  a_sb_hold :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      sb_wait_d |-> lsm_sb_valid && lsm_sb_msg == sb_msg_d);
+
+  a_sb_taken_valid :
+  assert property (@(posedge lclk) disable iff (!rst_n) pex_sb_taken |-> lsm_sb_valid);
+
+  a_sb_code :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      lsm_sb_valid |-> lsm_sb_msg[31:24] inside {BKD_SB_LM_REQ_S0, BKD_SB_LM_REQ_S1,
+                                                 BKD_SB_LM_RSP_S0, BKD_SB_LM_RSP_S1});
+
+  // ==========================================================================
+  // RDI requests
+  // ==========================================================================
+  logic [3:0] sts_d;
+  logic       pm_ok_d;
+  logic       retrain_ok_d;
+  logic       link_cause_d;
+  logic       linkerror_d;
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      sts_d        <= BKD_ST_RESET;
+      pm_ok_d      <= 1'b0;
+      retrain_ok_d <= 1'b0;
+      link_cause_d <= 1'b0;
+      linkerror_d  <= 1'b0;
+    end else begin
+      sts_d <= lsm_rdi_sts;
+      pm_ok_d <= rtx_empty && txp_paused;
+      retrain_ok_d <= pex_par_done && !any_active;
+      link_cause_d <= (|(ue_event & ~(8'h01 << BKD_UE_TX_HDR))) || (|fdi_linkerror_req) ||
+          lsm_first_q;
+      linkerror_d <= rdi_lp_linkerror;
+    end
+  end
+
+  a_pm_request :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      sts_d == BKD_ST_ACTIVE && rdi_lp_state_req inside {BKD_REQ_L1, BKD_REQ_L2} |-> pm_ok_d);
+
+  a_retrain_exit :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      sts_d == BKD_ST_RETRAIN && rdi_lp_state_req == BKD_REQ_ACTIVE |-> retrain_ok_d);
+
+  a_linkerror_drop :
+  assert property (@(posedge lclk) disable iff (!rst_n) all_linkerror |=> !rdi_lp_linkerror);
+
+  a_linkerror_raise :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      (|(ue_event & ~(8'h01 << BKD_UE_TX_HDR))) && !all_linkerror |=> rdi_lp_linkerror);
+
+  // A transmit header fault alone never raises LinkError
+  a_linkerror_cause :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      rdi_lp_linkerror && !linkerror_d |-> link_cause_d);
+
+  c_retrain_req :
+  cover property (@(posedge lclk) disable iff (!rst_n) rdi_lp_state_req == BKD_REQ_RETRAIN);
+  c_linkerror :
+  cover property (@(posedge lclk) disable iff (!rst_n) rdi_lp_linkerror && !linkerror_d);
+
+endmodule

@@ -1,0 +1,359 @@
+// ============================================================================
+// bkd_lsm_stack.v : Adapter LSM of one stack
+// ============================================================================
+
+module bkd_lsm_stack (
+    lclk,
+    rst_n,
+    rdi_sample,
+    rdi_sts,
+    pl_req,
+    stack_en,
+    pex_done,
+    stack_pend,
+    rx_valid,
+    rx_rsp,
+    rx_sub,
+    sb_load_req,
+    sb_load_rsp,
+    sb_take_req,
+    sb_take_rsp,
+    want_req,
+    req_state,
+    want_rsp,
+    rsp_state,
+    state,
+    rx_open,
+    timeout
+);
+
+  parameter integer LCLK_KHZ = 360000;
+
+  `include "bkd_defs.vh"
+
+  // 8 ms of lclk, exact
+  localparam integer TIMEOUT_CYCLES = (BKD_TIMEOUT_US / 1000) * LCLK_KHZ;
+  localparam integer TIMER_W = $clog2(TIMEOUT_CYCLES + 1);
+  localparam [31:0] TIMER_LAST_WORD = TIMEOUT_CYCLES - 1;
+  localparam [TIMER_W-1:0] TIMER_LAST = TIMER_LAST_WORD[TIMER_W-1:0];
+  localparam [TIMER_W-1:0] TIMER_ONE = 1;
+
+  input wire lclk;
+  input wire rst_n;
+  input wire [3:0] rdi_sample;
+  input wire [3:0] rdi_sts;
+  input wire [3:0] pl_req;
+  input wire stack_en;
+  input wire pex_done;
+  input wire stack_pend;
+  input wire rx_valid;
+  input wire rx_rsp;
+  input wire [7:0] rx_sub;
+  input wire sb_load_req;
+  input wire sb_load_rsp;
+  input wire sb_take_req;
+  input wire sb_take_rsp;
+  output reg want_req;
+  output reg [3:0] req_state;
+  output reg want_rsp;
+  output reg [3:0] rsp_state;
+  output wire [3:0] state;
+  output wire rx_open;
+  output wire timeout;
+
+  // ==========================================================================
+  // State and handshake registers
+  // ==========================================================================
+  reg  [        3:0] lsm_state_q;
+  reg  [        3:0] lsm_state_n;
+
+  // Own request: in the send register (busy), then sent
+  reg                lsm_req_busy_q;
+  reg                lsm_req_sent_q;
+  reg  [        3:0] lsm_req_tgt_q;
+  reg                lsm_req_stale_q;
+
+  // Own response
+  reg                lsm_rsp_busy_q;
+  reg                lsm_rsp_sent_q;
+  reg  [        3:0] lsm_rsp_st_q;
+  reg                lsm_rsp_stale_q;
+
+  // Partner's latest request and response
+  reg                lsm_rx_req_q;
+  reg  [        3:0] lsm_rx_req_st_q;
+  reg                lsm_rx_rsp_q;
+  reg  [        3:0] lsm_rx_rsp_st_q;
+
+  reg  [TIMER_W-1:0] lsm_timer_q;
+  reg                lsm_expired_q;
+  reg                lsm_timeout_q;
+
+  wire               rdi_now_active;
+  wire               rdi_was_active;
+  wire               rdi_moved;
+  wire               hold_state;
+  wire               wants_active;
+  wire               trig_active;
+  wire               own_pm_tgt_l1;
+  wire               own_pm_tgt_l2;
+  wire               rx_req_pm;
+  wire               rx_req_down;
+  wire               rx_stall;
+  wire               state_change;
+  wire               hs_clear;
+  wire               timer_run;
+  wire [        3:0] own_tgt;
+  wire               own_busy_or_sent;
+
+  assign rdi_now_active = (rdi_sample == BKD_ST_ACTIVE);
+  assign rdi_was_active = (rdi_sts == BKD_ST_ACTIVE);
+  assign rdi_moved = (rdi_sample != rdi_sts);
+  assign hold_state = (lsm_state_q == BKD_ST_LINKRESET) || (lsm_state_q == BKD_ST_DISABLED);
+
+  // A NOP request counts as Active where the LSM did not choose its state.
+  assign wants_active = (pl_req == BKD_REQ_ACTIVE) ||
+                        ((pl_req == BKD_REQ_NOP) &&
+                         ((lsm_state_q == BKD_ST_RETRAIN) || (lsm_state_q == BKD_ST_L1) ||
+                          (lsm_state_q == BKD_ST_L2)));
+
+  // Bring-up from Reset waits for this stack's flits to leave the retry buffer.
+  assign trig_active = pex_done && stack_en && wants_active &&
+                       ((lsm_state_q != BKD_ST_RESET) || !stack_pend);
+
+  assign own_busy_or_sent = lsm_req_busy_q || lsm_req_sent_q;
+  assign own_tgt = lsm_req_tgt_q;
+  assign own_pm_tgt_l1 = own_busy_or_sent ? (own_tgt == BKD_ST_L1) : (pl_req == BKD_REQ_L1);
+  assign own_pm_tgt_l2 = own_busy_or_sent ? (own_tgt == BKD_ST_L2) : (pl_req == BKD_REQ_L2);
+
+  assign rx_req_pm = (lsm_rx_req_st_q == BKD_ST_L1) || (lsm_rx_req_st_q == BKD_ST_L2);
+  assign rx_req_down = (lsm_rx_req_st_q == BKD_ST_LINKRESET) ||
+                       (lsm_rx_req_st_q == BKD_ST_DISABLED);
+  assign rx_stall = rx_valid && rx_rsp && (rx_sub == BKD_SB_SUB_LM_STALL);
+
+  // ==========================================================================
+  // Next state
+  // ==========================================================================
+  always @(*) begin
+    lsm_state_n = lsm_state_q;
+
+    // RDI driven, LinkError first
+    if (rdi_sample == BKD_ST_LINKERROR) begin
+      lsm_state_n = BKD_ST_LINKERROR;
+    end else if (rdi_sample == BKD_ST_RESET) begin
+      if (!hold_state || (pl_req == BKD_REQ_ACTIVE)) begin
+        lsm_state_n = BKD_ST_RESET;
+      end
+    end else if (rdi_moved && stack_en && (rdi_sample == BKD_ST_DISABLED)) begin
+      lsm_state_n = BKD_ST_DISABLED;
+    end else if (rdi_moved && stack_en && (rdi_sample == BKD_ST_LINKRESET)) begin
+      if (lsm_state_q != BKD_ST_DISABLED) begin
+        lsm_state_n = BKD_ST_LINKRESET;
+      end
+    end else if (!rdi_now_active &&
+                 ((lsm_state_q == BKD_ST_ACTIVE) || (lsm_state_q == BKD_ST_PMNAK))) begin
+      lsm_state_n = BKD_ST_RETRAIN;
+    end else if (hold_state && (pl_req == BKD_REQ_ACTIVE)) begin
+      lsm_state_n = BKD_ST_RESET;
+    end else if (rdi_now_active) begin
+      // Handshake outcomes: responder and requester of LinkReset or Disabled,
+      // then Active, then a PM request answered by PM or PMNAK
+      if (lsm_rsp_sent_q &&
+          ((lsm_rsp_st_q == BKD_ST_LINKRESET) || (lsm_rsp_st_q == BKD_ST_DISABLED))) begin
+        lsm_state_n = lsm_rsp_st_q;
+      end else if (lsm_req_sent_q && lsm_rx_rsp_q &&
+                   ((lsm_req_tgt_q == BKD_ST_LINKRESET) || (lsm_req_tgt_q == BKD_ST_DISABLED)) &&
+                   (lsm_rx_rsp_st_q == lsm_req_tgt_q)) begin
+        lsm_state_n = lsm_req_tgt_q;
+      end else if (((lsm_state_q == BKD_ST_RESET) || (lsm_state_q == BKD_ST_RETRAIN) ||
+                    (lsm_state_q == BKD_ST_L1) || (lsm_state_q == BKD_ST_L2)) &&
+                   lsm_rsp_sent_q && (lsm_rsp_st_q == BKD_ST_ACTIVE) &&
+                   lsm_rx_rsp_q && (lsm_rx_rsp_st_q == BKD_ST_ACTIVE)) begin
+        lsm_state_n = BKD_ST_ACTIVE;
+      end else if ((lsm_state_q == BKD_ST_ACTIVE) && lsm_req_sent_q && lsm_rx_rsp_q &&
+                   ((lsm_req_tgt_q == BKD_ST_L1) || (lsm_req_tgt_q == BKD_ST_L2))) begin
+        if (lsm_rx_rsp_st_q == BKD_ST_PMNAK) begin
+          lsm_state_n = BKD_ST_PMNAK;
+        end else if ((lsm_rx_rsp_st_q == lsm_req_tgt_q) && lsm_rsp_sent_q &&
+                     (lsm_rsp_st_q == lsm_req_tgt_q)) begin
+          lsm_state_n = lsm_req_tgt_q;
+        end
+      end else if ((lsm_state_q == BKD_ST_PMNAK) && (pl_req == BKD_REQ_ACTIVE)) begin
+        lsm_state_n = BKD_ST_ACTIVE;
+      end
+    end
+  end
+
+  assign state_change = (lsm_state_n != lsm_state_q);
+
+  // Handshake flags restart on every state change and while the RDI is in Reset
+  assign hs_clear     = state_change || (rdi_sts == BKD_ST_RESET);
+
+  // ==========================================================================
+  // Messages to send
+  // ==========================================================================
+  always @(*) begin
+    want_req  = 1'b0;
+    req_state = BKD_ST_ACTIVE;
+    if (rdi_was_active && !own_busy_or_sent) begin
+      case (lsm_state_q)
+        BKD_ST_RESET, BKD_ST_RETRAIN, BKD_ST_L1, BKD_ST_L2: begin
+          want_req  = trig_active;
+          req_state = BKD_ST_ACTIVE;
+        end
+        BKD_ST_ACTIVE: begin
+          if ((pl_req == BKD_REQ_L1) || (pl_req == BKD_REQ_L2) ||
+              (pl_req == BKD_REQ_LINKRESET) || (pl_req == BKD_REQ_DISABLED)) begin
+            want_req  = 1'b1;
+            req_state = pl_req;
+          end
+        end
+        BKD_ST_PMNAK: begin
+          if ((pl_req == BKD_REQ_LINKRESET) || (pl_req == BKD_REQ_DISABLED)) begin
+            want_req  = 1'b1;
+            req_state = pl_req;
+          end
+        end
+        default: begin
+          want_req = 1'b0;
+        end
+      endcase
+    end
+  end
+
+  // A PM request is answered PMNAK unless this side asks for the same PM state.
+  always @(*) begin
+    want_rsp  = 1'b0;
+    rsp_state = lsm_rx_req_st_q;
+    if (rdi_was_active && lsm_rx_req_q && !lsm_rsp_sent_q && !lsm_rsp_busy_q) begin
+      if (lsm_rx_req_st_q == BKD_ST_ACTIVE) begin
+        want_rsp = trig_active && ((lsm_state_q == BKD_ST_RESET) ||
+                                   (lsm_state_q == BKD_ST_RETRAIN) ||
+                                   (lsm_state_q == BKD_ST_L1) || (lsm_state_q == BKD_ST_L2));
+      end else if (rx_req_pm) begin
+        if (lsm_state_q == BKD_ST_ACTIVE) begin
+          want_rsp = 1'b1;
+          if (((lsm_rx_req_st_q == BKD_ST_L1) && own_pm_tgt_l1) ||
+              ((lsm_rx_req_st_q == BKD_ST_L2) && own_pm_tgt_l2)) begin
+            rsp_state = lsm_rx_req_st_q;
+          end else begin
+            rsp_state = BKD_ST_PMNAK;
+          end
+        end else if (lsm_state_q == BKD_ST_PMNAK) begin
+          want_rsp  = 1'b1;
+          rsp_state = BKD_ST_PMNAK;
+        end
+      end else if (rx_req_down) begin
+        // Disabled wins over a crossing LinkReset request
+        want_rsp = (lsm_state_q != BKD_ST_LINKERROR) && (lsm_state_q != lsm_rx_req_st_q) &&
+                   !(own_busy_or_sent && (own_tgt == BKD_ST_DISABLED) &&
+                     (lsm_rx_req_st_q == BKD_ST_LINKRESET));
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      lsm_state_q     <= BKD_ST_RESET;
+      lsm_req_busy_q  <= 1'b0;
+      lsm_req_sent_q  <= 1'b0;
+      lsm_req_tgt_q   <= BKD_ST_RESET;
+      lsm_req_stale_q <= 1'b0;
+      lsm_rsp_busy_q  <= 1'b0;
+      lsm_rsp_sent_q  <= 1'b0;
+      lsm_rsp_st_q    <= BKD_ST_RESET;
+      lsm_rsp_stale_q <= 1'b0;
+      lsm_rx_req_q    <= 1'b0;
+      lsm_rx_req_st_q <= BKD_ST_RESET;
+      lsm_rx_rsp_q    <= 1'b0;
+      lsm_rx_rsp_st_q <= BKD_ST_RESET;
+    end else begin
+      lsm_state_q <= lsm_state_n;
+
+      // Own request
+      if (sb_load_req) begin
+        lsm_req_busy_q <= 1'b1;
+        lsm_req_tgt_q  <= req_state;
+      end else if (sb_take_req) begin
+        lsm_req_busy_q <= 1'b0;
+      end
+      if (hs_clear) begin
+        lsm_req_sent_q  <= 1'b0;
+        lsm_req_stale_q <= (lsm_req_busy_q || sb_load_req) && !sb_take_req;
+      end else if (sb_take_req) begin
+        lsm_req_sent_q  <= !lsm_req_stale_q;
+        lsm_req_stale_q <= 1'b0;
+      end
+
+      // Own response; a PMNAK sent re-opens the request slot
+      if (sb_load_rsp) begin
+        lsm_rsp_busy_q <= 1'b1;
+        lsm_rsp_st_q   <= rsp_state;
+      end else if (sb_take_rsp) begin
+        lsm_rsp_busy_q <= 1'b0;
+      end
+      if (hs_clear) begin
+        lsm_rsp_sent_q  <= 1'b0;
+        lsm_rsp_stale_q <= (lsm_rsp_busy_q || sb_load_rsp) && !sb_take_rsp;
+      end else if (sb_take_rsp) begin
+        lsm_rsp_sent_q  <= !lsm_rsp_stale_q && (lsm_rsp_st_q != BKD_ST_PMNAK);
+        lsm_rsp_stale_q <= 1'b0;
+      end
+
+      // Partner's messages; a message arriving with a state change is kept
+      if (rx_valid && !rx_rsp && (rdi_sts != BKD_ST_RESET)) begin
+        lsm_rx_req_q    <= 1'b1;
+        lsm_rx_req_st_q <= rx_sub[3:0];
+      end else if (hs_clear ||
+                   (sb_take_rsp && !lsm_rsp_stale_q && (lsm_rsp_st_q == BKD_ST_PMNAK))) begin
+        lsm_rx_req_q <= 1'b0;
+      end
+      if (rx_valid && rx_rsp && !rx_stall && (rdi_sts != BKD_ST_RESET)) begin
+        lsm_rx_rsp_q    <= 1'b1;
+        lsm_rx_rsp_st_q <= rx_sub[3:0];
+      end else if (hs_clear) begin
+        lsm_rx_rsp_q <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Handshake timer
+  // ==========================================================================
+  // Runs while an own request is out and the RDI is Active; a LinkMgmt stall
+  // response restarts it.
+  assign timer_run = rdi_was_active && own_busy_or_sent && !lsm_expired_q;
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      lsm_timer_q   <= {TIMER_W{1'b0}};
+      lsm_expired_q <= 1'b0;
+      lsm_timeout_q <= 1'b0;
+    end else begin
+      lsm_timeout_q <= 1'b0;
+      if (hs_clear || rx_stall) begin
+        lsm_timer_q   <= {TIMER_W{1'b0}};
+        lsm_expired_q <= 1'b0;
+      end else if (timer_run) begin
+        if (lsm_timer_q == TIMER_LAST) begin
+          lsm_expired_q <= 1'b1;
+          lsm_timeout_q <= 1'b1;
+        end else begin
+          lsm_timer_q <= lsm_timer_q + TIMER_ONE;
+        end
+      end
+    end
+  end
+
+  // The partner may send as soon as it holds our Active response, which can be
+  // a sideband latency before this LSM sees the partner's response. Receive is
+  // therefore opened when the response has been sent.
+  assign rx_open = lsm_rsp_sent_q && (lsm_rsp_st_q == BKD_ST_ACTIVE);
+
+  assign state   = lsm_state_q;
+  assign timeout = lsm_timeout_q;
+
+endmodule
