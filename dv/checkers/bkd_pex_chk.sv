@@ -1,0 +1,153 @@
+// ============================================================================
+// bkd_pex_chk.sv : parameter exchange and sideband assertions
+// ============================================================================
+
+module bkd_pex_chk #(
+    parameter int STACKS   = 2,
+    parameter int MODULES  = 1,
+    parameter int LCLK_KHZ = 360000
+) (
+    input logic        lclk,
+    input logic        rst_n,
+    input logic        rdi_lp_sb_valid,
+    input logic [31:0] rdi_lp_sb_data,
+    input logic        rdi_pl_sb_ready,
+    input logic        lsm_sb_valid,
+    input logic [31:0] lsm_sb_msg,
+    input logic        pex_sb_taken,
+    input logic        lsm_rdi_active,
+    input logic        lsm_retrain,
+    input logic        lsm_clear,
+    input logic        pex_done,
+    input logic [ 2:0] cfg_fmt,
+    input logic        cfg_retry,
+    input logic [ 1:0] cfg_stack_en,
+    input logic [ 1:0] cfg_throttle,
+    input logic        cfg_par_tx,
+    input logic        cfg_par_rx,
+    input logic [ 2:0] cfg_par_n,
+    input logic        pex_par_done,
+    input logic        pex_ue_timeout,
+    input logic        pex_ue_no_format,
+    input logic        pex_ce_parity_nak,
+    input logic        pex_ce_sb_unexp,
+    input logic        cap_sent_q,
+    input logic        cap_rx_valid_q,
+    input logic        stall_load
+);
+
+  `include "bkd_defs.vh"
+
+  // ==========================================================================
+  // Previous cycle
+  // ==========================================================================
+  logic        chk_valid;
+  logic        out_stall_d;
+  logic [31:0] out_data_d;
+  logic        taken_d;
+  logic [31:0] lsm_msg_d;
+  logic        done_d;
+  logic        exchanged_d;
+  logic [ 7:0] cfg_d;
+  logic        active_d;
+  logic [ 4:0] par_d;
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_valid   <= 1'b0;
+      out_stall_d <= 1'b0;
+      out_data_d  <= '0;
+      taken_d     <= 1'b0;
+      lsm_msg_d   <= '0;
+      done_d      <= 1'b0;
+      exchanged_d <= 1'b0;
+      cfg_d       <= '0;
+      active_d    <= 1'b0;
+      par_d       <= '0;
+    end else begin
+      chk_valid   <= 1'b1;
+      out_stall_d <= rdi_lp_sb_valid && !rdi_pl_sb_ready;
+      out_data_d  <= rdi_lp_sb_data;
+      taken_d     <= pex_sb_taken;
+      lsm_msg_d   <= lsm_sb_msg;
+      done_d      <= pex_done;
+      exchanged_d <= cap_sent_q && cap_rx_valid_q && lsm_rdi_active;
+      cfg_d       <= {cfg_fmt, cfg_retry, cfg_stack_en, cfg_throttle};
+      active_d    <= lsm_rdi_active;
+      par_d       <= {cfg_par_tx, cfg_par_rx, cfg_par_n};
+    end
+  end
+
+  // ==========================================================================
+  // Sideband transmit handshake
+  // ==========================================================================
+  a_sb_hold :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      out_stall_d |-> rdi_lp_sb_valid && rdi_lp_sb_data == out_data_d);
+
+  a_lsm_taken :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      pex_sb_taken |-> lsm_sb_valid && (!rdi_lp_sb_valid || rdi_pl_sb_ready));
+
+  a_lsm_forward :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      taken_d |-> rdi_lp_sb_valid && rdi_lp_sb_data == lsm_msg_d);
+
+  // ==========================================================================
+  // Resolved configuration
+  // ==========================================================================
+  a_done_needs_exchange :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      chk_valid && pex_done && !done_d |-> exchanged_d);
+
+  a_cfg_stable :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      pex_done && done_d |-> {cfg_fmt, cfg_retry, cfg_stack_en, cfg_throttle} == cfg_d);
+
+  a_par_stable :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      lsm_rdi_active && active_d |-> {cfg_par_tx, cfg_par_rx, cfg_par_n} == par_d);
+
+  a_cfg_legal :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      pex_done |-> cfg_fmt inside {BKD_FMT_RAW, BKD_FMT_STD_END, BKD_FMT_STD_START,
+                                   BKD_FMT_LAT_OPT, BKD_FMT_LAT_FULL} &&
+                   cfg_stack_en[0] && (STACKS == 2 || !cfg_stack_en[1]));
+
+  a_raw_alone :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      pex_done && cfg_fmt == BKD_FMT_RAW |-> !cfg_retry && cfg_stack_en == 2'b01);
+
+  a_not_done :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      !pex_done |-> cfg_fmt == BKD_FMT_NONE && cfg_stack_en == 2'b00 && cfg_throttle == 2'b00);
+
+  a_clear :
+  assert property (@(posedge lclk) disable iff (!rst_n) lsm_clear |=> !pex_done);
+
+  a_par_n :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      (cfg_par_tx || cfg_par_rx) |-> cfg_par_n inside {3'd1, 3'd2, 3'd4} && cfg_par_n <= MODULES);
+
+  a_par_done :
+  assert property (@(posedge lclk) disable iff (!rst_n) !pex_par_done |-> lsm_retrain);
+
+  a_errors_once :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      (pex_ue_timeout |=> !pex_ue_timeout) and (pex_ue_no_format |=> !pex_ue_no_format));
+
+  a_timeout_not_done :
+  assert property (@(posedge lclk) disable iff (!rst_n) pex_ue_timeout |-> !pex_done);
+
+  c_done :
+  cover property (@(posedge lclk) disable iff (!rst_n) $rose(pex_done));
+  c_par_tx :
+  cover property (@(posedge lclk) disable iff (!rst_n) $rose(cfg_par_tx));
+  c_par_nak :
+  cover property (@(posedge lclk) disable iff (!rst_n) pex_ce_parity_nak);
+  c_stall :
+  cover property (@(posedge lclk) disable iff (!rst_n) stall_load);
+  c_unexp :
+  cover property (@(posedge lclk) disable iff (!rst_n) pex_ce_sb_unexp);
+
+endmodule
