@@ -443,15 +443,16 @@ module bkd_pex (
     end
   end
 
-  // The settings move to the datapath only while the RDI is out of Active
+  // The settings move to the datapath only while the RDI is out of Active.
+  // Raw format carries no parity slots, so a negotiated parity stays off there.
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_par_tx_q <= 1'b0;
       cfg_par_rx_q <= 1'b0;
       cfg_par_n_q  <= PEX_PAR_N1;
     end else if (!lsm_rdi_active) begin
-      cfg_par_tx_q <= par_tx_next_q;
-      cfg_par_rx_q <= par_rx_next_q;
+      cfg_par_tx_q <= par_tx_next_q && (cfg_fmt_q != BKD_FMT_RAW);
+      cfg_par_rx_q <= par_rx_next_q && (cfg_fmt_q != BKD_FMT_RAW);
       if (par_tx_next_q) begin
         cfg_par_n_q <= par_n_req_q;
       end else if (par_rx_next_q) begin
