@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/bkd_rst_sync.v
 rtl/common/bkd_popcount.v
+rtl/common/bkd_crc16_blk.v
 rtl/fdi/bkd_fdi.v
 rtl/arb/bkd_arb.v
 rtl/txfmt/bkd_txfmt.v
