@@ -6,6 +6,7 @@ rtl/fdi/bkd_fdi.v
 rtl/arb/bkd_arb.v
 rtl/txfmt/bkd_txfmt.v
 rtl/txpack/bkd_txpack.v
+rtl/parity/bkd_parity_win.v
 rtl/parity/bkd_parity.v
 rtl/rxunpack/bkd_rxunpack.v
 rtl/rxseq/bkd_rxseq.v

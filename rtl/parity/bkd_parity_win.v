@@ -1,0 +1,191 @@
+// ============================================================================
+// bkd_parity_win.v : parity window position and accumulation
+// ============================================================================
+
+module bkd_parity_win (
+    lclk,
+    rst_n,
+    win_run,
+    win_groups,
+    win_step,
+    win_beat,
+    win_mask,
+    win_bits
+);
+
+  parameter integer S = 4;
+  parameter integer GROUPS = 1;
+
+  `include "bkd_defs.vh"
+  `include "bkd_parity.vh"
+
+  localparam integer W = S * BKD_BLOCK_BITS;
+
+  input wire lclk;
+  input wire rst_n;
+  input wire win_run;
+  input wire [2:0] win_groups;
+  input wire win_step;
+  input wire [W-1:0] win_beat;
+  output wire [S-1:0] win_mask;
+  output wire [S*BKD_BLOCK_BYTES-1:0] win_bits;
+
+  // ==========================================================================
+  // Window geometry
+  // ==========================================================================
+  // A period is 1024*N data slots followed by N parity slots. Slot q of the
+  // period belongs to group q mod N, for data and parity alike, because both
+  // 1024*N and 1025*N are multiples of N.
+  reg [PAR_POS_W-1:0] win_data_end;
+  reg [PAR_POS_W-1:0] win_period;
+  reg [          1:0] win_group_mask;
+
+  always @(*) begin
+    case (win_groups)
+      3'd4: begin
+        win_data_end   = PAR_DATA_END_N4;
+        win_period     = PAR_PERIOD_N4;
+        win_group_mask = 2'd3;
+      end
+      3'd2: begin
+        win_data_end   = PAR_DATA_END_N2;
+        win_period     = PAR_PERIOD_N2;
+        win_group_mask = 2'd1;
+      end
+      default: begin
+        win_data_end   = PAR_DATA_END_N1;
+        win_period     = PAR_PERIOD_N1;
+        win_group_mask = 2'd0;
+      end
+    endcase
+  end
+
+  reg [             PAR_POS_W-1:0] win_pos_q;
+  reg [GROUPS*BKD_BLOCK_BYTES-1:0] win_acc_q;
+
+  // ==========================================================================
+  // Lane classes
+  // ==========================================================================
+  // The classes of the next beat's lanes are worked out from the next
+  // position and registered, which keeps the adders off the lane select.
+  localparam [PAR_POS_W-1:0] S_SIZED = S[PAR_POS_W-1:0];
+  wire [PAR_POS_W-1:0] win_pos_sum = win_pos_q + S_SIZED;
+  wire [PAR_POS_W-1:0] win_pos_next = (win_pos_sum >= win_period) ? win_pos_sum - win_period :
+      win_pos_sum;
+  wire [PAR_POS_W-1:0] win_pos_load = !win_run ? {PAR_POS_W{1'b0}} :
+      win_step ? win_pos_next : win_pos_q;
+
+  wire [S-1:0] win_old_load;
+  wire [S-1:0] win_new_load;
+  wire [S-1:0] win_last_load;
+  wire [2*S-1:0] win_group_load;
+
+  reg [S-1:0] win_old;
+  reg [S-1:0] win_new;
+  reg [S-1:0] win_last;
+  reg [2*S-1:0] win_group;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < S; lane = lane + 1) begin : g_class
+      localparam [PAR_POS_W-1:0] LANE_SIZED = lane;
+      wire [PAR_POS_W-1:0] slot = win_pos_load + LANE_SIZED;
+      assign win_old_load[lane]        = slot < win_data_end;
+      assign win_new_load[lane]        = slot >= win_period;
+      assign win_last_load[lane]       = slot == (win_period - 1'b1);
+      assign win_group_load[lane*2+:2] = slot[1:0] & win_group_mask;
+    end
+  endgenerate
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_old   <= {S{1'b1}};
+      win_new   <= {S{1'b0}};
+      win_last  <= {S{1'b0}};
+      win_group <= {2 * S{1'b0}};
+    end else begin
+      win_old   <= win_old_load;
+      win_new   <= win_new_load;
+      win_last  <= win_last_load;
+      win_group <= win_group_load;
+    end
+  end
+
+  assign win_mask = ~win_old & ~win_new;
+
+  // ==========================================================================
+  // Bit 0 of every byte, folded per group
+  // ==========================================================================
+  reg     [GROUPS*BKD_BLOCK_BYTES-1:0] win_old_fold;
+  reg     [GROUPS*BKD_BLOCK_BYTES-1:0] win_new_fold;
+  reg     [       BKD_BLOCK_BYTES-1:0] win_lane_bits;
+  integer                              group;
+  integer                              fold_lane;
+  integer                              byte_index;
+
+  always @(*) begin
+    win_old_fold = {GROUPS * BKD_BLOCK_BYTES{1'b0}};
+    win_new_fold = {GROUPS * BKD_BLOCK_BYTES{1'b0}};
+    for (fold_lane = 0; fold_lane < S; fold_lane = fold_lane + 1) begin
+      for (byte_index = 0; byte_index < BKD_BLOCK_BYTES; byte_index = byte_index + 1) begin
+        win_lane_bits[byte_index] = win_beat[fold_lane*BKD_BLOCK_BITS+byte_index*8];
+      end
+      for (group = 0; group < GROUPS; group = group + 1) begin
+        if (win_group[fold_lane*2+:2] == group[1:0]) begin
+          if (win_old[fold_lane]) begin
+            win_old_fold[group*BKD_BLOCK_BYTES+:BKD_BLOCK_BYTES] =
+                win_old_fold[group*BKD_BLOCK_BYTES+:BKD_BLOCK_BYTES] ^ win_lane_bits;
+          end
+          if (win_new[fold_lane]) begin
+            win_new_fold[group*BKD_BLOCK_BYTES+:BKD_BLOCK_BYTES] =
+                win_new_fold[group*BKD_BLOCK_BYTES+:BKD_BLOCK_BYTES] ^ win_lane_bits;
+          end
+        end
+      end
+    end
+  end
+
+  // Parity of the window that is ending, including its data earlier in this beat
+  wire    [GROUPS*BKD_BLOCK_BYTES-1:0] win_closing = win_acc_q ^ win_old_fold;
+
+  reg     [     S*BKD_BLOCK_BYTES-1:0] win_bits_comb;
+  integer                              out_lane;
+  integer                              out_group;
+
+  always @(*) begin
+    win_bits_comb = {S * BKD_BLOCK_BYTES{1'b0}};
+    for (out_lane = 0; out_lane < S; out_lane = out_lane + 1) begin
+      for (out_group = 0; out_group < GROUPS; out_group = out_group + 1) begin
+        if (win_mask[out_lane] && (win_group[out_lane*2+:2] == out_group[1:0])) begin
+          win_bits_comb[out_lane*BKD_BLOCK_BYTES+:BKD_BLOCK_BYTES] =
+              win_closing[out_group*BKD_BLOCK_BYTES+:BKD_BLOCK_BYTES];
+        end
+      end
+    end
+  end
+
+  assign win_bits = win_bits_comb;
+
+  // ==========================================================================
+  // Position and accumulators
+  // ==========================================================================
+  // The accumulators keep the closed window until its last parity slot goes
+  // out, which can be several beats later when N is larger than S.
+  wire win_closes = |win_last;
+  wire [GROUPS*BKD_BLOCK_BYTES-1:0] win_acc_next = (win_closes ?
+      {GROUPS * BKD_BLOCK_BYTES{1'b0}} : win_closing) ^ win_new_fold;
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_pos_q <= {PAR_POS_W{1'b0}};
+      win_acc_q <= {GROUPS * BKD_BLOCK_BYTES{1'b0}};
+    end else if (!win_run) begin
+      win_pos_q <= {PAR_POS_W{1'b0}};
+      win_acc_q <= {GROUPS * BKD_BLOCK_BYTES{1'b0}};
+    end else if (win_step) begin
+      win_pos_q <= win_pos_load;
+      win_acc_q <= win_acc_next;
+    end
+  end
+
+endmodule
