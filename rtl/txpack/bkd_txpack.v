@@ -1,5 +1,5 @@
 // ============================================================================
-// bkd_txpack.v : placeholder ports, body to be written
+// bkd_txpack.v : RDI gearbox and output register
 // ============================================================================
 
 module bkd_txpack (
@@ -30,42 +30,385 @@ module bkd_txpack (
 
   parameter integer RDI_BYTES = 256;
 
-`include "bkd_defs.vh"
+  `include "bkd_defs.vh"
+  `include "bkd_txpack.vh"
 
   localparam integer S = RDI_BYTES / 64;
   localparam integer W = RDI_BYTES * 8;
+  localparam integer FLIT_BEATS = BKD_FLIT_BLOCKS / S;
+  localparam integer DEPTH = TXP_DEPTH_BEATS * S + BKD_FLIT_BLOCKS;
+  localparam integer GRANT_MAX = DEPTH - S * (FLIT_BEATS + TXP_CREDIT_LAG);
+  localparam integer FILL_FROM = TXP_WINDOW_QUANTUM - TXP_FILL_AHEAD;
 
-  input  wire lclk;
-  input  wire rst_n;
-  input  wire [2:0] cfg_fmt;
-  input  wire cfg_run;
-  input  wire dp_start;
-  input  wire txf_valid_f1;
-  input  wire [S-1:0] txf_lanes_f1;
-  input  wire [S*BKD_LANE_BITS-1:0] txf_data_f1;
-  input  wire txf_sof_f1;
-  input  wire txf_eof_f1;
-  input  wire txf_restart_f1;
+  localparam [TXP_PTR_W:0] DEPTH_SIZED = DEPTH[TXP_PTR_W:0];
+  localparam [TXP_PTR_W-1:0] S_SIZED = S[TXP_PTR_W-1:0];
+  localparam [TXP_PTR_W-1:0] GRANT_SIZED = GRANT_MAX[TXP_PTR_W-1:0];
+  localparam [TXP_DCOUNT_W-1:0] FILL_SIZED = FILL_FROM[TXP_DCOUNT_W-1:0];
+
+  input wire lclk;
+  input wire rst_n;
+  input wire [2:0] cfg_fmt;
+  input wire cfg_run;
+  input wire dp_start;
+  input wire txf_valid_f1;
+  input wire [S-1:0] txf_lanes_f1;
+  input wire [S*BKD_LANE_BITS-1:0] txf_data_f1;
+  input wire txf_sof_f1;
+  input wire txf_eof_f1;
+  input wire txf_restart_f1;
   output wire [2:0] txp_credit;
   output wire txp_need_fill;
   output wire txp_paused;
-  input  wire [S-1:0] par_tx_mask;
+  input wire [S-1:0] par_tx_mask;
   output wire txp_load;
   output wire [S*BKD_BLOCK_BITS-1:0] txp_next_data;
-  input  wire [S*BKD_BLOCK_BITS-1:0] par_tx_data;
+  input wire [S*BKD_BLOCK_BITS-1:0] par_tx_data;
   output wire rdi_lp_valid;
   output wire [W-1:0] rdi_lp_data;
-  input  wire rdi_pl_trdy;
-  input  wire rdi_pl_stallreq;
+  input wire rdi_pl_trdy;
+  input wire rdi_pl_stallreq;
   output wire rdi_lp_stallack;
 
-  assign txp_credit = {3{1'b0}};
-  assign txp_need_fill = {1{1'b0}};
-  assign txp_paused = {1{1'b0}};
-  assign txp_load = {1{1'b0}};
-  assign txp_next_data = {S*BKD_BLOCK_BITS{1'b0}};
-  assign rdi_lp_valid = {1{1'b0}};
-  assign rdi_lp_data = {W{1'b0}};
-  assign rdi_lp_stallack = {1{1'b0}};
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  reg [TXP_PTR_W-1:0] txp_head_q;
+  reg [TXP_PTR_W-1:0] txp_tail_q;
+  reg [TXP_PTR_W-1:0] txp_count_q;
+  reg [1:0] txp_got_q;
+  reg txp_rescue_q;
+  reg txp_resid_d1_q;
+  reg [TXP_DCOUNT_W-1:0] txp_dcount_q;
+  reg txp_wrapped_q;
+  reg txp_credit_q;
+  reg txp_credit_d1_q;
+  reg txp_need_fill_q;
+  reg txp_paused_q;
+  reg txp_stall_hold_q;
+  reg txp_stallack_q;
+  reg txp_valid_p1;
+  reg [W-1:0] txp_data_p1;
+
+  wire [DEPTH*BKD_BLOCK_BITS-1:0] txp_fifo;
+
+  // ==========================================================================
+  // Format
+  // ==========================================================================
+  wire txp_framed = (cfg_fmt == BKD_FMT_STD_END) || (cfg_fmt == BKD_FMT_STD_START) ||
+      (cfg_fmt == BKD_FMT_LAT_OPT) || (cfg_fmt == BKD_FMT_LAT_FULL);
+  wire txp_raw = (cfg_fmt == BKD_FMT_RAW);
+
+  // Format 2 has no packing path yet, so it never gets credit
+  wire txp_run = cfg_run && (txp_framed || txp_raw);
+
+  // ==========================================================================
+  // Beat plan
+  // ==========================================================================
+  wire txp_in = txp_run && txf_valid_f1;
+  wire [TXP_PTR_W-1:0] txp_in_count = txp_in ? S_SIZED : {TXP_PTR_W{1'b0}};
+  wire [S-1:0] txp_par_lanes = txp_framed ? par_tx_mask : {S{1'b0}};
+
+  // Rank of each lane among the data lanes of the beat
+  reg [3*S-1:0] txp_rank;
+  reg [2:0] txp_need;
+  integer rank_lane;
+
+  always @(*) begin
+    txp_need = 3'd0;
+    for (rank_lane = 0; rank_lane < S; rank_lane = rank_lane + 1) begin
+      txp_rank[rank_lane*3+:3] = txp_need;
+      txp_need                 = txp_need + {2'b00, ~txp_par_lanes[rank_lane]};
+    end
+  end
+
+  // ==========================================================================
+  // Load decision
+  // ==========================================================================
+  wire [TXP_PTR_W:0] txp_avail = {1'b0, txp_count_q} + {1'b0, txp_in_count};
+  wire txp_out_free = !txp_valid_p1 || rdi_pl_trdy;
+
+  // Beats of the flit in progress are counted so that its blocks can be held
+  // back while a stall is pending. An arbiter that waits for credit between
+  // the beats of a flit would otherwise leave the RDI idle inside that flit.
+  wire [1:0] txp_got_next = !txp_in ? txp_got_q :
+      (txp_framed && !txf_eof_f1) ? txp_got_q + 2'd1 : 2'd0;
+  wire txp_mid_next = txp_got_next != 2'd0;
+  wire [TXP_PTR_W:0] txp_held = txp_stall_hold_q ?
+      {{(TXP_PTR_W - 1) {1'b0}}, txp_got_next} * {1'b0, S_SIZED} : {(TXP_PTR_W + 1) {1'b0}};
+  wire [TXP_PTR_W:0] txp_free_blocks = txp_avail - txp_held;
+
+  // A beat of parity alone waits for data, so a paused stream stays empty
+  wire txp_load_now = txp_run && txp_out_free && (txp_free_blocks != 0) &&
+      (txp_free_blocks >= {{(TXP_PTR_W - 2) {1'b0}}, txp_need});
+  wire [TXP_PTR_W-1:0] txp_taken = txp_load_now ?
+      {{(TXP_PTR_W - 3) {1'b0}}, txp_need} : {TXP_PTR_W{1'b0}};
+
+  // ==========================================================================
+  // Lane selection
+  // ==========================================================================
+  // The data lane of rank k takes residue entry head + k while k is below the
+  // residue count, else incoming lane k - count.
+  wire [S*BKD_BLOCK_BITS-1:0] txp_head_blocks;
+  wire [S*BKD_BLOCK_BITS-1:0] txp_beat;
+  wire [W-1:0] txp_out_beat;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < S; lane = lane + 1) begin : g_lane
+      localparam [TXP_PTR_W:0] LANE_SIZED = lane;
+      wire [TXP_PTR_W:0] read_sum = {1'b0, txp_head_q} + LANE_SIZED;
+      wire [TXP_PTR_W:0] read_index = (read_sum >= DEPTH_SIZED) ? read_sum - DEPTH_SIZED : read_sum;
+      wire [2:0] rank = txp_rank[lane*3+:3];
+      wire from_residue = {{(TXP_PTR_W - 3) {1'b0}}, rank} < txp_count_q;
+      wire [2:0] in_lane = rank - txp_count_q[2:0];
+      reg [BKD_BLOCK_BITS-1:0] head_block;
+      reg [BKD_BLOCK_BITS-1:0] in_block;
+      integer position;
+      integer source;
+
+      always @(*) begin
+        head_block = {BKD_BLOCK_BITS{1'b0}};
+        for (position = 0; position < DEPTH; position = position + 1) begin
+          if (read_index == position[TXP_PTR_W:0]) begin
+            head_block = txp_fifo[position*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+          end
+        end
+      end
+
+      always @(*) begin
+        in_block = {BKD_BLOCK_BITS{1'b0}};
+        for (source = 0; source < S; source = source + 1) begin
+          if (in_lane == source[2:0]) begin
+            in_block = txf_data_f1[source*BKD_LANE_BITS+:BKD_BLOCK_BITS];
+          end
+        end
+      end
+
+      assign txp_head_blocks[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = head_block;
+    end
+
+    for (lane = 0; lane < S; lane = lane + 1) begin : g_pick
+      reg     [BKD_BLOCK_BITS-1:0] residue_block;
+      wire    [BKD_BLOCK_BITS-1:0] block;
+      integer                      source;
+
+      always @(*) begin
+        residue_block = {BKD_BLOCK_BITS{1'b0}};
+        for (source = 0; source < S; source = source + 1) begin
+          if (g_lane[lane].rank == source[2:0]) begin
+            residue_block = txp_head_blocks[source*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+          end
+        end
+      end
+
+      assign block = txp_par_lanes[lane] ? {BKD_BLOCK_BITS{1'b0}} :
+          g_lane[lane].from_residue ? residue_block : g_lane[lane].in_block;
+      assign txp_beat[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = block;
+
+      // Parity blocks from bkd_parity go into the reserved lanes
+      assign txp_out_beat[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = txp_par_lanes[lane] ?
+          par_tx_data[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] : block;
+    end
+  endgenerate
+
+  assign txp_next_data = txp_beat;
+  assign txp_load      = txp_load_now;
+
+  // ==========================================================================
+  // Residue buffer
+  // ==========================================================================
+  // Every incoming lane is written at tail + j. Lanes that go straight to the
+  // output register are written too and skipped by the head pointer, which
+  // is safe because the credit keeps that room free.
+  wire [TXP_PTR_W-1:0] txp_count_next = txp_count_q + txp_in_count - txp_taken;
+  wire [TXP_PTR_W:0] txp_head_sum = {1'b0, txp_head_q} + {1'b0, txp_taken};
+  wire [TXP_PTR_W:0] txp_tail_sum = {1'b0, txp_tail_q} + {1'b0, txp_in_count};
+  wire [TXP_PTR_W-1:0] txp_head_less = txp_head_sum[TXP_PTR_W-1:0] - DEPTH_SIZED[TXP_PTR_W-1:0];
+  wire [TXP_PTR_W-1:0] txp_tail_less = txp_tail_sum[TXP_PTR_W-1:0] - DEPTH_SIZED[TXP_PTR_W-1:0];
+  wire [TXP_PTR_W-1:0] txp_head_next = (txp_head_sum >= DEPTH_SIZED) ?
+      txp_head_less : txp_head_sum[TXP_PTR_W-1:0];
+  wire [TXP_PTR_W-1:0] txp_tail_next = (txp_tail_sum >= DEPTH_SIZED) ?
+      txp_tail_less : txp_tail_sum[TXP_PTR_W-1:0];
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
+      localparam [TXP_PTR_W:0] ENTRY_SIZED = entry;
+      wire [TXP_PTR_W:0] tail = {1'b0, txp_tail_q};
+      wire [TXP_PTR_W:0] offset = (ENTRY_SIZED >= tail) ? ENTRY_SIZED - tail :
+          ENTRY_SIZED + DEPTH_SIZED - tail;
+      wire write = txp_in && (offset < {1'b0, S_SIZED});
+      reg [BKD_BLOCK_BITS-1:0] block_q;
+      reg [BKD_BLOCK_BITS-1:0] block_in;
+      integer source;
+
+      always @(*) begin
+        block_in = {BKD_BLOCK_BITS{1'b0}};
+        for (source = 0; source < S; source = source + 1) begin
+          if (offset == source[TXP_PTR_W:0]) begin
+            block_in = txf_data_f1[source*BKD_LANE_BITS+:BKD_BLOCK_BITS];
+          end
+        end
+      end
+
+      always @(posedge lclk) begin
+        if (write) begin
+          block_q <= block_in;
+        end
+      end
+
+      assign txp_fifo[entry*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = block_q;
+    end
+  endgenerate
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      txp_head_q  <= {TXP_PTR_W{1'b0}};
+      txp_tail_q  <= {TXP_PTR_W{1'b0}};
+      txp_count_q <= {TXP_PTR_W{1'b0}};
+    end else if (!txp_run) begin
+      txp_head_q  <= {TXP_PTR_W{1'b0}};
+      txp_tail_q  <= {TXP_PTR_W{1'b0}};
+      txp_count_q <= {TXP_PTR_W{1'b0}};
+    end else begin
+      txp_head_q  <= txp_head_next;
+      txp_tail_q  <= txp_tail_next;
+      txp_count_q <= txp_count_next;
+    end
+  end
+
+  // ==========================================================================
+  // Stream position
+  // ==========================================================================
+  // Parity windows of every N end on a multiple of 1024 data blocks, so the
+  // count modulo 1024 tells when a parity slot may be near without knowing N.
+  wire [TXP_DCOUNT_W:0] txp_dcount_sum = {1'b0, txp_dcount_q} +
+      {{(TXP_DCOUNT_W - TXP_PTR_W + 1) {1'b0}}, txp_taken};
+  wire [TXP_DCOUNT_W-1:0] txp_dcount_next = txp_dcount_sum[TXP_DCOUNT_W-1:0];
+  wire txp_wrapped_next = txp_wrapped_q || txp_dcount_sum[TXP_DCOUNT_W];
+  wire txp_near_parity = (txp_dcount_next >= FILL_SIZED) ||
+      ((txp_dcount_next == {TXP_DCOUNT_W{1'b0}}) && txp_wrapped_next);
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      txp_got_q     <= 2'd0;
+      txp_dcount_q  <= {TXP_DCOUNT_W{1'b0}};
+      txp_wrapped_q <= 1'b0;
+    end else if (!txp_run) begin
+      txp_got_q     <= 2'd0;
+      txp_dcount_q  <= {TXP_DCOUNT_W{1'b0}};
+      txp_wrapped_q <= 1'b0;
+    end else begin
+      txp_got_q     <= txp_got_next;
+      txp_dcount_q  <= txp_dcount_next;
+      txp_wrapped_q <= txp_wrapped_next;
+    end
+  end
+
+  // ==========================================================================
+  // Credit, fill and pause
+  // ==========================================================================
+  wire txp_valid_next = txp_load_now || (txp_valid_p1 && !txp_out_free);
+  wire txp_safe_next = (txp_count_next == {TXP_PTR_W{1'b0}}) && !txp_mid_next &&
+      !(txp_framed && txp_near_parity);
+
+  // Withheld credits still on their way each take up to one beat out of the
+  // residue, so a drain is asked for only while a whole beat remains after
+  // them. The residue must also have been held for the last two cycles, which
+  // raised txp_need_fill and kept the arbiter from leaving gaps of its own in
+  // the beats already on their way.
+  wire [1:0] txp_gaps_ahead = {1'b0, !txp_credit_q} + {1'b0, !txp_credit_d1_q};
+  reg [TXP_PTR_W-1:0] txp_drain_level;
+
+  always @(*) begin
+    case (txp_gaps_ahead)
+      2'd0:    txp_drain_level = S_SIZED;
+      2'd1:    txp_drain_level = S_SIZED + S_SIZED;
+      default: txp_drain_level = S_SIZED + S_SIZED + S_SIZED;
+    endcase
+  end
+
+  wire txp_drain = (txp_count_next >= txp_drain_level) && (txp_count_q != {TXP_PTR_W{1'b0}}) &&
+      txp_resid_d1_q;
+  wire txp_room = txp_count_next <= GRANT_SIZED;
+
+  // A flit that stops for lack of credit gets exactly the credit it still
+  // needs, counting credit already on its way. An arbiter that continues a
+  // flit without credit never stops inside one, so this never fires for it.
+  localparam [2:0] FLIT_BEATS_SIZED = FLIT_BEATS[2:0];
+  wire txp_mid_gap = txp_run && txp_framed && (txp_got_q != 2'd0) && !txp_in;
+  wire txp_rescue_next = txp_mid_next && (txp_rescue_q || txp_mid_gap);
+  wire [2:0] txp_owed = FLIT_BEATS_SIZED - {1'b0, txp_got_next};
+  wire [2:0] txp_on_way = {2'b00, txp_credit_q} + {2'b00, txp_credit_d1_q};
+  wire txp_rescue_grant = txp_rescue_next && (txp_owed > txp_on_way);
+
+  wire txp_stall_hold_next = rdi_pl_stallreq && (txp_stall_hold_q || !txp_run || txp_safe_next);
+  wire txp_drained_next = !txp_run || ((txp_count_next == {TXP_PTR_W{1'b0}}) && !txp_mid_next &&
+      !txp_valid_next && !txp_credit_q && !txp_credit_d1_q);
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      txp_credit_q     <= 1'b0;
+      txp_credit_d1_q  <= 1'b0;
+      txp_need_fill_q  <= 1'b0;
+      txp_paused_q     <= 1'b1;
+      txp_stall_hold_q <= 1'b0;
+      txp_stallack_q   <= 1'b0;
+      txp_rescue_q     <= 1'b0;
+      txp_resid_d1_q   <= 1'b0;
+    end else begin
+      txp_rescue_q <= txp_rescue_next;
+      txp_resid_d1_q <= txp_run && (txp_count_q != {TXP_PTR_W{1'b0}});
+      txp_credit_q <= txp_run && ((txp_room && !txp_drain && !txp_stall_hold_next) ||
+          txp_rescue_grant);
+      txp_credit_d1_q <= txp_credit_q;
+      txp_need_fill_q <= txp_run && txp_framed && !txp_safe_next;
+      txp_paused_q     <= !txp_run || ((txp_count_next == {TXP_PTR_W{1'b0}}) && !txp_mid_next &&
+          !txp_valid_next);
+      txp_stall_hold_q <= txp_stall_hold_next;
+      txp_stallack_q <= txp_stall_hold_next && txp_drained_next;
+    end
+  end
+
+  assign txp_credit      = txp_credit_q ? S_SIZED[2:0] : 3'd0;
+  assign txp_need_fill   = txp_need_fill_q;
+  assign txp_paused      = txp_paused_q;
+  assign rdi_lp_stallack = txp_stallack_q;
+
+  // ==========================================================================
+  // RDI output register
+  // ==========================================================================
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      txp_valid_p1 <= 1'b0;
+    end else begin
+      txp_valid_p1 <= cfg_run && txp_valid_next;
+    end
+  end
+
+  always @(posedge lclk) begin
+    if (txp_load_now) begin
+      txp_data_p1 <= txp_out_beat;
+    end
+  end
+
+  assign rdi_lp_valid = txp_valid_p1;
+  assign rdi_lp_data  = txp_data_p1;
+
+  // ==========================================================================
+  // Unused inputs
+  // ==========================================================================
+  // Format 2 will use the lane valids, the restart marker, dp_start and the
+  // upper 32 bits of each lane.
+  wire [S*(BKD_LANE_BITS-BKD_BLOCK_BITS)-1:0] txp_lane_tails;
+
+  generate
+    for (lane = 0; lane < S; lane = lane + 1) begin : g_tail
+      assign txp_lane_tails[lane*(BKD_LANE_BITS-BKD_BLOCK_BITS)+:BKD_LANE_BITS-BKD_BLOCK_BITS] =
+          txf_data_f1[lane*BKD_LANE_BITS+BKD_BLOCK_BITS+:BKD_LANE_BITS-BKD_BLOCK_BITS];
+    end
+  endgenerate
+
+  (* unused *) wire txp_unused = dp_start ^ txf_restart_f1 ^ txf_sof_f1 ^ (^txf_lanes_f1) ^ (^txp_lane_tails);
 
 endmodule

@@ -1,0 +1,177 @@
+// ============================================================================
+// bkd_txpack_chk.sv : packer assertions
+// ============================================================================
+
+module bkd_txpack_chk #(
+    parameter int RDI_BYTES = 256
+) (
+    input logic                    lclk,
+    input logic                    rst_n,
+    input logic [             2:0] cfg_fmt,
+    input logic                    cfg_run,
+    input logic                    txf_valid_f1,
+    input logic                    txf_sof_f1,
+    input logic [             2:0] txp_credit,
+    input logic                    txp_need_fill,
+    input logic                    txp_paused,
+    input logic [RDI_BYTES/64-1:0] par_tx_mask,
+    input logic                    txp_load,
+    input logic                    rdi_lp_valid,
+    input logic [ RDI_BYTES*8-1:0] rdi_lp_data,
+    input logic                    rdi_pl_trdy,
+    input logic                    rdi_pl_stallreq,
+    input logic                    rdi_lp_stallack,
+    input logic                    txp_run,
+    input logic                    txp_framed,
+    input logic                    txp_in,
+    input logic                    txp_out_free,
+    input logic                    txp_load_now,
+    input logic [             2:0] txp_need,
+    input logic [             4:0] txp_head_q,
+    input logic [             4:0] txp_tail_q,
+    input logic [             4:0] txp_count_q,
+    input logic [             1:0] txp_got_q,
+    input logic                    txp_mid_next,
+    input logic [             5:0] txp_avail,
+    input logic [             5:0] txp_held,
+    input logic                    txp_rescue_grant,
+    input logic                    txp_stall_hold_q
+);
+
+  `include "bkd_defs.vh"
+  `include "bkd_txpack.vh"
+
+  localparam int S = RDI_BYTES / 64;
+  localparam int DEPTH = TXP_DEPTH_BEATS * S + BKD_FLIT_BLOCKS;
+
+  // Credit as the arbiter saw it when it chose the beat now at the packer
+  logic [2:0] credit_d1;
+  logic [2:0] credit_d2;
+  logic       rescue_d1;
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit_d1 <= '0;
+      credit_d2 <= '0;
+      rescue_d1 <= 1'b0;
+    end else begin
+      credit_d1 <= txp_credit;
+      credit_d2 <= credit_d1;
+      rescue_d1 <= txp_rescue_grant;
+    end
+  end
+
+  // ==========================================================================
+  // Credit handshake with the arbiter
+  // ==========================================================================
+  a_credit_value :
+  assert property (@(posedge lclk) disable iff (!rst_n) txp_credit == 0 || txp_credit == S);
+
+  a_credit_needs_run :
+  assert property (@(posedge lclk) disable iff (!rst_n) txp_credit != 0 |-> $past(txp_run));
+
+  // A flit starts only on credit given two cycles earlier
+  a_start_on_credit :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      txp_run && txf_valid_f1 && (txf_sof_f1 || !txp_framed) |-> credit_d2 == S);
+
+  // A flit stops between its beats only where credit was withheld
+  a_gap_on_withheld :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      txp_run && txp_framed && (txp_got_q != 0) && !txf_valid_f1 |-> credit_d2 == 0);
+
+  a_no_credit_in_stall :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      txp_stall_hold_q |-> txp_credit == 0 || rescue_d1);
+
+  // ==========================================================================
+  // Residue buffer
+  // ==========================================================================
+  a_count_bound :
+  assert property (@(posedge lclk) disable iff (!rst_n) txp_count_q <= DEPTH);
+
+  a_pointer_bound :
+  assert property (@(posedge lclk) disable iff (!rst_n) txp_head_q < DEPTH && txp_tail_q < DEPTH);
+
+  a_pointer_distance :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      ((txp_tail_q + DEPTH - txp_head_q) % DEPTH) == (txp_count_q % DEPTH));
+
+  a_no_overflow :
+  assert property (@(posedge lclk) disable iff (!rst_n) txp_in |-> txp_count_q + S <= DEPTH);
+
+  a_no_underflow :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      txp_load |-> txp_avail >= txp_held + txp_need);
+
+  // Blocks that are not held back leave at the next free beat, so the RDI
+  // never idles with the flit grid off the beat grid
+  a_no_bubble :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      txp_run && txp_out_free && (txp_avail > txp_held) |-> txp_load_now);
+
+  // The stream stops only between flits, or ahead of a flit held for a stall
+  a_pause_on_boundary :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      txp_run && txp_framed && txp_out_free && !txp_load_now |->
+          txp_avail == txp_held && (!txp_mid_next || txp_stall_hold_q));
+
+  a_held_only_in_stall :
+  assert property (@(posedge lclk) disable iff (!rst_n) txp_held != 0 |-> txp_stall_hold_q);
+
+  // ==========================================================================
+  // RDI output
+  // ==========================================================================
+  a_hold_on_trdy :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      rdi_lp_valid && !rdi_pl_trdy ##1 cfg_run |-> rdi_lp_valid && $stable(
+      rdi_lp_data
+  ));
+
+  a_quiet_without_run :
+  assert property (@(posedge lclk) disable iff (!rst_n) !$past(cfg_run) |-> !rdi_lp_valid);
+
+  a_paused_quiet :
+  assert property (@(posedge lclk) disable iff (!rst_n) txp_paused |-> !rdi_lp_valid);
+
+  a_raw_no_parity :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      cfg_fmt == BKD_FMT_RAW && txp_load |-> txp_need == S);
+
+  // ==========================================================================
+  // Stall handshake
+  // ==========================================================================
+  a_stallack_quiet :
+  assert property (@(posedge lclk) disable iff (!rst_n) rdi_lp_stallack |-> !rdi_lp_valid);
+
+  a_stallack_on_request :
+  assert property (@(posedge lclk) disable iff (!rst_n) rdi_lp_stallack |-> $past(rdi_pl_stallreq));
+
+  a_stallack_drops :
+  assert property (@(posedge lclk) disable iff (!rst_n) !rdi_pl_stallreq |=> !rdi_lp_stallack);
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  c_residue :
+  cover property (@(posedge lclk) disable iff (!rst_n) txp_count_q != 0 && txp_load);
+
+  c_parity_lane :
+  cover property (@(posedge lclk) disable iff (!rst_n) txp_load && (par_tx_mask != 0) && txp_framed);
+
+  c_need_fill :
+  cover property (@(posedge lclk) disable iff (!rst_n) txp_need_fill);
+
+  c_trdy_hold :
+  cover property (@(posedge lclk) disable iff (!rst_n) rdi_lp_valid && !rdi_pl_trdy);
+
+  c_stallack :
+  cover property (@(posedge lclk) disable iff (!rst_n) $rose(rdi_lp_stallack));
+
+  c_held :
+  cover property (@(posedge lclk) disable iff (!rst_n) txp_held != 0);
+
+  c_rescue :
+  cover property (@(posedge lclk) disable iff (!rst_n) txp_rescue_grant);
+
+endmodule
