@@ -1,5 +1,5 @@
 // ============================================================================
-// bkd_rxunpack.v : placeholder ports, body to be written
+// bkd_rxunpack.v : receive flit extraction and CRC check
 // ============================================================================
 
 module bkd_rxunpack (
@@ -26,23 +26,25 @@ module bkd_rxunpack (
 
   parameter integer RDI_BYTES = 256;
 
-`include "bkd_defs.vh"
+  `include "bkd_defs.vh"
 
   localparam integer S = RDI_BYTES / 64;
   localparam integer W = RDI_BYTES * 8;
+  localparam integer HELD = BKD_FLIT_BLOCKS - 1;
+  localparam integer SPAN = HELD + S;
 
-  input  wire lclk;
-  input  wire rst_n;
-  input  wire [2:0] cfg_fmt;
-  input  wire cfg_retry;
-  input  wire cfg_run;
-  input  wire dp_start;
-  input  wire [7:0] rxs_expect_seq;
-  input  wire rdi_pl_valid;
-  input  wire [W-1:0] rdi_pl_data;
+  input wire lclk;
+  input wire rst_n;
+  input wire [2:0] cfg_fmt;
+  input wire cfg_retry;
+  input wire cfg_run;
+  input wire dp_start;
+  input wire [7:0] rxs_expect_seq;
+  input wire rdi_pl_valid;
+  input wire [W-1:0] rdi_pl_data;
   output wire rxu_beat_valid_u0;
   output wire [W-1:0] rxu_beat_data_u0;
-  input  wire [S-1:0] par_rx_mask;
+  input wire [S-1:0] par_rx_mask;
   output wire rxu_valid_u3;
   output wire [BKD_GROUP_LANES-1:0] rxu_lanes_u3;
   output wire [BKD_GROUP_BITS-1:0] rxu_data_u3;
@@ -51,14 +53,310 @@ module bkd_rxunpack (
   output wire rxu_resync_u3;
   output wire rxu_ue_realign;
 
-  assign rxu_beat_valid_u0 = {1{1'b0}};
-  assign rxu_beat_data_u0 = {W{1'b0}};
-  assign rxu_valid_u3 = {1{1'b0}};
-  assign rxu_lanes_u3 = {BKD_GROUP_LANES{1'b0}};
-  assign rxu_data_u3 = {BKD_GROUP_BITS{1'b0}};
-  assign rxu_hdr_u3 = {16*BKD_GROUP_LANES{1'b0}};
-  assign rxu_crc_ok_u3 = {BKD_GROUP_LANES{1'b0}};
-  assign rxu_resync_u3 = {1{1'b0}};
-  assign rxu_ue_realign = {1{1'b0}};
+  // ==========================================================================
+  // Format
+  // ==========================================================================
+  wire rxu_framed = (cfg_fmt == BKD_FMT_STD_END) || (cfg_fmt == BKD_FMT_STD_START) ||
+      (cfg_fmt == BKD_FMT_LAT_OPT) || (cfg_fmt == BKD_FMT_LAT_FULL);
+  wire rxu_raw = (cfg_fmt == BKD_FMT_RAW);
+  wire rxu_hdr_end = (cfg_fmt == BKD_FMT_STD_END);
+  wire rxu_crc_mid = (cfg_fmt == BKD_FMT_LAT_OPT) || (cfg_fmt == BKD_FMT_LAT_FULL);
+
+  // Format 2 has no extraction path yet, so its beats are dropped
+  wire rxu_run = cfg_run && (rxu_framed || rxu_raw);
+
+  // ==========================================================================
+  // u0: RDI input register
+  // ==========================================================================
+  reg rxu_in_valid_u0;
+  reg [W-1:0] rxu_in_data_u0;
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxu_in_valid_u0 <= 1'b0;
+    end else begin
+      rxu_in_valid_u0 <= cfg_run && rdi_pl_valid;
+    end
+  end
+
+  always @(posedge lclk) begin
+    if (rdi_pl_valid) begin
+      rxu_in_data_u0 <= rdi_pl_data;
+    end
+  end
+
+  assign rxu_beat_valid_u0 = rxu_in_valid_u0;
+  assign rxu_beat_data_u0  = rxu_in_data_u0;
+
+  // ==========================================================================
+  // u1: parity lane removal and flit assembly
+  // ==========================================================================
+  // At most three blocks of a flit are held between beats, so one beat can
+  // complete at most one flit at every width.
+  wire              rxu_take = rxu_run && rxu_in_valid_u0;
+  wire    [  S-1:0] rxu_par_lanes = rxu_framed ? par_rx_mask : {S{1'b0}};
+
+  reg     [3*S-1:0] rxu_rank;
+  reg     [    2:0] rxu_data_count;
+  integer           rank_lane;
+
+  always @(*) begin
+    rxu_data_count = 3'd0;
+    for (rank_lane = 0; rank_lane < S; rank_lane = rank_lane + 1) begin
+      rxu_rank[rank_lane*3+:3] = rxu_data_count;
+      rxu_data_count           = rxu_data_count + {2'b00, ~rxu_par_lanes[rank_lane]};
+    end
+  end
+
+  // Data lanes packed toward lane 0
+  reg     [S*BKD_BLOCK_BITS-1:0] rxu_packed;
+  integer                        pack_slot;
+  integer                        pack_lane;
+
+  always @(*) begin
+    rxu_packed = {S * BKD_BLOCK_BITS{1'b0}};
+    for (pack_slot = 0; pack_slot < S; pack_slot = pack_slot + 1) begin
+      for (pack_lane = 0; pack_lane < S; pack_lane = pack_lane + 1) begin
+        if (!rxu_par_lanes[pack_lane] && (rxu_rank[pack_lane*3+:3] == pack_slot[2:0])) begin
+          rxu_packed[pack_slot*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
+              rxu_in_data_u0[pack_lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+        end
+      end
+    end
+  end
+
+  reg     [                    1:0] rxu_held_count_q;
+  reg     [HELD*BKD_BLOCK_BITS-1:0] rxu_held_q;
+
+  // Held blocks followed by the packed data lanes
+  reg     [SPAN*BKD_BLOCK_BITS-1:0] rxu_span;
+  integer                           span_slot;
+  integer                           span_lane;
+
+  always @(*) begin
+    rxu_span = {SPAN * BKD_BLOCK_BITS{1'b0}};
+    for (span_slot = 0; span_slot < SPAN; span_slot = span_slot + 1) begin
+      if (span_slot[2:0] < {1'b0, rxu_held_count_q}) begin
+        rxu_span[span_slot*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
+            rxu_held_q[span_slot*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+      end else begin
+        for (span_lane = 0; span_lane < S; span_lane = span_lane + 1) begin
+          if (span_slot[2:0] == span_lane[2:0] + {1'b0, rxu_held_count_q}) begin
+            rxu_span[span_slot*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
+                rxu_packed[span_lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+          end
+        end
+      end
+    end
+  end
+
+  wire [2:0] rxu_total = {1'b0, rxu_held_count_q} + (rxu_take ? rxu_data_count : 3'd0);
+  wire rxu_flit_done = rxu_take && rxu_framed && (rxu_total >= BKD_FLIT_BLOCKS[2:0]);
+
+  // Blocks left over after a completed flit move down by four
+  reg [HELD*BKD_BLOCK_BITS-1:0] rxu_held_next;
+  integer held_slot;
+
+  always @(*) begin
+    rxu_held_next = rxu_held_q;
+    for (held_slot = 0; held_slot < HELD; held_slot = held_slot + 1) begin
+      if (rxu_flit_done) begin
+        if (held_slot + BKD_FLIT_BLOCKS < SPAN) begin
+          rxu_held_next[held_slot*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
+              rxu_span[(held_slot+BKD_FLIT_BLOCKS)*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+        end
+      end else if (rxu_take && rxu_framed) begin
+        rxu_held_next[held_slot*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
+            rxu_span[held_slot*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+      end
+    end
+  end
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxu_held_count_q <= 2'd0;
+    end else if (!rxu_run) begin
+      rxu_held_count_q <= 2'd0;
+    end else if (rxu_take && rxu_framed) begin
+      rxu_held_count_q <= rxu_total[1:0];
+    end
+  end
+
+  always @(posedge lclk) begin
+    rxu_held_q <= rxu_held_next;
+  end
+
+  // Raw beats go through as groups of S lanes
+  reg                      rxu_valid_u1;
+  reg                      rxu_raw_u1;
+  reg                      rxu_start_u1;
+  reg [BKD_GROUP_BITS-1:0] rxu_data_u1;
+
+  reg [BKD_GROUP_BITS-1:0] rxu_raw_group;
+
+  always @(*) begin
+    rxu_raw_group        = {BKD_GROUP_BITS{1'b0}};
+    rxu_raw_group[W-1:0] = rxu_in_data_u0;
+  end
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxu_valid_u1 <= 1'b0;
+      rxu_raw_u1   <= 1'b0;
+      rxu_start_u1 <= 1'b0;
+    end else begin
+      rxu_valid_u1 <= rxu_flit_done || (rxu_take && rxu_raw);
+      rxu_raw_u1   <= rxu_raw;
+      rxu_start_u1 <= dp_start;
+    end
+  end
+
+  always @(posedge lclk) begin
+    if (rxu_flit_done) begin
+      rxu_data_u1 <= rxu_span[BKD_GROUP_BITS-1:0];
+    end else if (rxu_take && rxu_raw) begin
+      rxu_data_u1 <= rxu_raw_group;
+    end
+  end
+
+  // ==========================================================================
+  // u2: CRC check and header
+  // ==========================================================================
+  // Bytes past each message end are zeroed before the engines: 242..255 for
+  // CRC1 of Formats 3 and 4, 126..127 and 254..255 in Formats 5 and 6.
+  localparam integer F34_TAIL_BITS = (BKD_FLIT_BLOCKS * BKD_BLOCK_BYTES - BKD_F34_CRC0_OFS) * 8;
+  localparam integer F56_TAIL_BITS = 2 * 8;
+
+  wire [BKD_BLOCK_BITS-1:0] rxu_blk0 = rxu_data_u1[0*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+  wire [BKD_BLOCK_BITS-1:0] rxu_blk1 = rxu_data_u1[1*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+  wire [BKD_BLOCK_BITS-1:0] rxu_blk2 = rxu_data_u1[2*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+
+  wire [BKD_BLOCK_BITS-1:0] rxu_msg1 = rxu_crc_mid ?
+      {{F56_TAIL_BITS{1'b0}}, rxu_blk1[BKD_BLOCK_BITS-F56_TAIL_BITS-1:0]} : rxu_blk1;
+  wire [BKD_BLOCK_BITS-1:0] rxu_msg3 = rxu_crc_mid ?
+      {{F56_TAIL_BITS{1'b0}}, rxu_data_u1[3*BKD_BLOCK_BITS+:BKD_BLOCK_BITS-F56_TAIL_BITS]} :
+      {{F34_TAIL_BITS{1'b0}}, rxu_data_u1[3*BKD_BLOCK_BITS+:BKD_BLOCK_BITS-F34_TAIL_BITS]};
+
+  wire [15:0] rxu_part0;
+  wire [15:0] rxu_part1;
+  wire [15:0] rxu_part2;
+  wire [15:0] rxu_part3;
+
+  bkd_crc16_blk #(
+      .HALF(0)
+  ) u_crc_blk0 (
+      .block(rxu_blk0),
+      .crc  (rxu_part0)
+  );
+
+  bkd_crc16_blk #(
+      .HALF(1)
+  ) u_crc_blk1 (
+      .block(rxu_msg1),
+      .crc  (rxu_part1)
+  );
+
+  bkd_crc16_blk #(
+      .HALF(0)
+  ) u_crc_blk2 (
+      .block(rxu_blk2),
+      .crc  (rxu_part2)
+  );
+
+  bkd_crc16_blk #(
+      .HALF(1)
+  ) u_crc_blk3 (
+      .block(rxu_msg3),
+      .crc  (rxu_part3)
+  );
+
+  wire [15:0] rxu_sent0 = rxu_crc_mid ? rxu_data_u1[BKD_F56_CRC0_OFS*8+:16] :
+      rxu_data_u1[BKD_F34_CRC0_OFS*8+:16];
+  wire [15:0] rxu_sent1 = rxu_crc_mid ? rxu_data_u1[BKD_F56_CRC1_OFS*8+:16] :
+      rxu_data_u1[BKD_F34_CRC1_OFS*8+:16];
+  wire rxu_crc_good = rxu_raw_u1 ||
+      (((rxu_part0 ^ rxu_part1) == rxu_sent0) && ((rxu_part2 ^ rxu_part3) == rxu_sent1));
+
+  // Header {B1, B0}
+  wire [15:0] rxu_hdr = rxu_raw_u1 ? 16'd0 : rxu_hdr_end ?
+      rxu_data_u1[BKD_HDR_OFS_F3*8+:16] : rxu_data_u1[BKD_HDR_OFS_OTHER*8+:16];
+
+  reg rxu_valid_u2;
+  reg rxu_raw_u2;
+  reg rxu_start_u2;
+  reg rxu_crc_ok_u2;
+  reg [15:0] rxu_hdr_u2;
+  reg [BKD_GROUP_BITS-1:0] rxu_data_u2;
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxu_valid_u2  <= 1'b0;
+      rxu_raw_u2    <= 1'b0;
+      rxu_start_u2  <= 1'b0;
+      rxu_crc_ok_u2 <= 1'b0;
+      rxu_hdr_u2    <= 16'd0;
+    end else begin
+      rxu_valid_u2  <= rxu_run && rxu_valid_u1;
+      rxu_raw_u2    <= rxu_raw_u1;
+      rxu_start_u2  <= rxu_start_u1;
+      rxu_crc_ok_u2 <= rxu_valid_u1 && rxu_crc_good;
+      rxu_hdr_u2    <= rxu_valid_u1 ? rxu_hdr : 16'd0;
+    end
+  end
+
+  always @(posedge lclk) begin
+    if (rxu_valid_u1) begin
+      rxu_data_u2 <= rxu_data_u1;
+    end
+  end
+
+  // ==========================================================================
+  // u3: drop of all-zero headers and output group
+  // ==========================================================================
+  localparam [BKD_GROUP_LANES:0] RAW_ONES = ({(BKD_GROUP_LANES + 1) {1'b1}} << S);
+  localparam [BKD_GROUP_LANES-1:0] RAW_LANES = ~RAW_ONES[BKD_GROUP_LANES-1:0];
+
+  wire                       rxu_zero_hdr = rxu_valid_u2 && !rxu_raw_u2 && (rxu_hdr_u2 == 16'd0);
+
+  reg                        rxu_out_valid_u3;
+  reg                        rxu_out_resync_u3;
+  reg  [BKD_GROUP_LANES-1:0] rxu_out_lanes_u3;
+  reg                        rxu_out_crc_ok_u3;
+  reg  [               15:0] rxu_out_hdr_u3;
+  reg  [ BKD_GROUP_BITS-1:0] rxu_out_data_u3;
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxu_out_valid_u3  <= 1'b0;
+      rxu_out_resync_u3 <= 1'b0;
+      rxu_out_lanes_u3  <= {BKD_GROUP_LANES{1'b0}};
+      rxu_out_crc_ok_u3 <= 1'b0;
+      rxu_out_hdr_u3    <= 16'd0;
+    end else begin
+      rxu_out_valid_u3  <= rxu_run && rxu_valid_u2 && !rxu_zero_hdr;
+      rxu_out_resync_u3 <= rxu_start_u2 || (rxu_run && rxu_zero_hdr);
+      rxu_out_lanes_u3  <= rxu_raw_u2 ? RAW_LANES : {BKD_GROUP_LANES{1'b1}};
+      rxu_out_crc_ok_u3 <= rxu_valid_u2 && rxu_crc_ok_u2;
+      rxu_out_hdr_u3    <= rxu_hdr_u2;
+    end
+  end
+
+  always @(posedge lclk) begin
+    if (rxu_valid_u2) begin
+      rxu_out_data_u3 <= rxu_data_u2;
+    end
+  end
+
+  assign rxu_valid_u3   = rxu_out_valid_u3;
+  assign rxu_lanes_u3   = rxu_out_lanes_u3;
+  assign rxu_data_u3    = rxu_out_data_u3;
+  assign rxu_hdr_u3     = {BKD_GROUP_LANES{rxu_out_hdr_u3}};
+  assign rxu_crc_ok_u3  = {BKD_GROUP_LANES{rxu_out_crc_ok_u3}};
+  assign rxu_resync_u3  = rxu_out_resync_u3;
+
+  // Realignment errors belong to Format 2, which is not built yet
+  assign rxu_ue_realign = 1'b0;
+
+  (* unused *) wire rxu_unused = cfg_retry ^ (^rxs_expect_seq);
 
 endmodule

@@ -1,0 +1,124 @@
+// ============================================================================
+// bkd_rxunpack_chk.sv : unpacker assertions
+// ============================================================================
+
+module bkd_rxunpack_chk #(
+    parameter int RDI_BYTES = 256
+) (
+    input logic                    lclk,
+    input logic                    rst_n,
+    input logic [             2:0] cfg_fmt,
+    input logic                    cfg_run,
+    input logic                    dp_start,
+    input logic                    rdi_pl_valid,
+    input logic                    rxu_beat_valid_u0,
+    input logic [RDI_BYTES/64-1:0] par_rx_mask,
+    input logic                    rxu_valid_u3,
+    input logic [             3:0] rxu_lanes_u3,
+    input logic [            63:0] rxu_hdr_u3,
+    input logic [             3:0] rxu_crc_ok_u3,
+    input logic                    rxu_resync_u3,
+    input logic                    rxu_ue_realign,
+    input logic                    rxu_run,
+    input logic                    rxu_framed,
+    input logic                    rxu_take,
+    input logic [             2:0] rxu_data_count,
+    input logic [             1:0] rxu_held_count_q,
+    input logic                    rxu_flit_done
+);
+
+  `include "bkd_defs.vh"
+
+  localparam int S = RDI_BYTES / 64;
+
+  // Previous cycle, sampled once for the properties below
+  logic       run_d1;
+  logic       rdi_in_d1;
+  logic       take_d1;
+  logic [2:0] balance_d1;
+  logic       start_d1;
+  logic       start_d2;
+  logic       start_d3;
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_d1     <= 1'b0;
+      rdi_in_d1  <= 1'b0;
+      take_d1    <= 1'b0;
+      balance_d1 <= '0;
+      start_d1   <= 1'b0;
+      start_d2   <= 1'b0;
+      start_d3   <= 1'b0;
+    end else begin
+      run_d1     <= rxu_run;
+      rdi_in_d1  <= cfg_run && rdi_pl_valid;
+      take_d1    <= rxu_take && rxu_framed && rxu_run;
+      balance_d1 <= rxu_held_count_q + rxu_data_count - (rxu_flit_done ? 3'd4 : 3'd0);
+      start_d1   <= dp_start;
+      start_d2   <= start_d1;
+      start_d3   <= start_d2;
+    end
+  end
+
+  // ==========================================================================
+  // Input register
+  // ==========================================================================
+  a_u0_follows_rdi :
+  assert property (@(posedge lclk) disable iff (!rst_n) rxu_beat_valid_u0 |-> rdi_in_d1);
+
+  // ==========================================================================
+  // Assembly
+  // ==========================================================================
+  a_parity_only_framed :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      rxu_take && !rxu_framed |-> rxu_data_count == S);
+
+  // Blocks in and out balance: held + new = 4 per flit done + held next
+  a_block_balance :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      take_d1 && rxu_run |-> rxu_held_count_q == balance_d1[1:0]);
+
+  a_held_cleared :
+  assert property (@(posedge lclk) disable iff (!rst_n) !run_d1 |-> rxu_held_count_q == 0);
+
+  // ==========================================================================
+  // Output group
+  // ==========================================================================
+  a_group_framed :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      rxu_valid_u3 && cfg_fmt != BKD_FMT_RAW |->
+          rxu_lanes_u3 == 4'b1111 && rxu_hdr_u3[15:0] != 16'd0);
+
+  a_group_raw :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      rxu_valid_u3 && cfg_fmt == BKD_FMT_RAW |-> rxu_lanes_u3 == 4'((1 << S) - 1));
+
+  a_crc_copies :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      rxu_valid_u3 |-> rxu_crc_ok_u3 == 4'b0000 || rxu_crc_ok_u3 == 4'b1111);
+
+  a_group_needs_run :
+  assert property (@(posedge lclk) disable iff (!rst_n) rxu_valid_u3 |-> run_d1);
+
+  a_resync_on_start :
+  assert property (@(posedge lclk) disable iff (!rst_n) start_d3 |-> rxu_resync_u3);
+
+  a_no_realign_error :
+  assert property (@(posedge lclk) disable iff (!rst_n) !rxu_ue_realign);
+
+  // ==========================================================================
+  // Cover points
+  // ==========================================================================
+  c_straddle :
+  cover property (@(posedge lclk) disable iff (!rst_n) rxu_flit_done && rxu_held_count_q != 0);
+
+  c_parity_removed :
+  cover property (@(posedge lclk) disable iff (!rst_n) rxu_take && par_rx_mask != 0);
+
+  c_crc_bad :
+  cover property (@(posedge lclk) disable iff (!rst_n) rxu_valid_u3 && !rxu_crc_ok_u3[0]);
+
+  c_zero_header :
+  cover property (@(posedge lclk) disable iff (!rst_n) rxu_resync_u3 && !start_d3);
+
+endmodule
