@@ -2,6 +2,9 @@
 rtl/common/bkd_rst_sync.v
 rtl/common/bkd_popcount.v
 rtl/common/bkd_crc16_blk.v
+rtl/common/bkd_ram_sp.v
+rtl/common/fakeram7_256x256.v
+rtl/common/fakeram7_64x256.v
 rtl/fdi/bkd_fdi.v
 rtl/arb/bkd_arb.v
 rtl/txfmt/bkd_txfmt.v
@@ -10,6 +13,8 @@ rtl/parity/bkd_parity_win.v
 rtl/parity/bkd_parity.v
 rtl/rxunpack/bkd_rxunpack.v
 rtl/rxseq/bkd_rxseq.v
+rtl/retx/bkd_retx_ctl.v
+rtl/retx/bkd_retx_buf.v
 rtl/retx/bkd_retx.v
 rtl/lsm/bkd_lsm_stack.v
 rtl/lsm/bkd_lsm.v

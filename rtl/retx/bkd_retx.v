@@ -1,5 +1,5 @@
 // ============================================================================
-// bkd_retx.v : placeholder ports, body to be written
+// bkd_retx.v : transmit retry buffer
 // ============================================================================
 
 module bkd_retx (
@@ -52,33 +52,33 @@ module bkd_retx (
   parameter integer RETRY_DEPTH = 128;
   parameter integer STACKS = 2;
 
-`include "bkd_defs.vh"
+  `include "bkd_defs.vh"
 
   localparam integer S = RDI_BYTES / 64;
-  localparam integer W = RDI_BYTES * 8;
+  localparam integer RTX_SLOT_W = (RETRY_DEPTH > 1) ? $clog2(RETRY_DEPTH) : 1;
 
-  input  wire lclk;
-  input  wire rst_n;
-  input  wire [2:0] cfg_fmt;
-  input  wire cfg_retry;
-  input  wire cfg_run;
-  input  wire dp_start;
-  input  wire lsm_clear;
-  input  wire [3:0] csr_replay_limit;
-  input  wire [3:0] csr_retrain_limit;
-  input  wire [3:0] csr_flit_time;
-  input  wire arb_valid_a1;
-  input  wire [S-1:0] arb_lanes_a1;
-  input  wire [S*BKD_BLOCK_BITS-1:0] arb_data_a1;
-  input  wire [2*S-1:0] arb_kind_a1;
-  input  wire [S-1:0] arb_stack_a1;
-  input  wire [2*S-1:0] arb_protid_a1;
-  input  wire [8*S-1:0] arb_seq_a1;
-  input  wire arb_sof_a1;
-  input  wire arb_eof_a1;
-  input  wire rxs_ack_valid;
-  input  wire rxs_ack_nak;
-  input  wire [7:0] rxs_ack_seq;
+  input wire lclk;
+  input wire rst_n;
+  input wire [2:0] cfg_fmt;
+  input wire cfg_retry;
+  input wire cfg_run;
+  input wire dp_start;
+  input wire lsm_clear;
+  input wire [3:0] csr_replay_limit;
+  input wire [3:0] csr_retrain_limit;
+  input wire [3:0] csr_flit_time;
+  input wire arb_valid_a1;
+  input wire [S-1:0] arb_lanes_a1;
+  input wire [S*BKD_BLOCK_BITS-1:0] arb_data_a1;
+  input wire [2*S-1:0] arb_kind_a1;
+  input wire [S-1:0] arb_stack_a1;
+  input wire [2*S-1:0] arb_protid_a1;
+  input wire [8*S-1:0] arb_seq_a1;
+  input wire arb_sof_a1;
+  input wire arb_eof_a1;
+  input wire rxs_ack_valid;
+  input wire rxs_ack_nak;
+  input wire [7:0] rxs_ack_seq;
   output wire [7:0] rtx_next_seq;
   output wire rtx_room;
   output wire rtx_replay;
@@ -93,7 +93,7 @@ module bkd_retx (
   output wire rtx_rp_sof;
   output wire rtx_rp_eof;
   output wire rtx_rp_first;
-  input  wire arb_rp_take;
+  input wire arb_rp_take;
   output wire rtx_retrain_req;
   output wire rtx_empty;
   output wire [STACKS-1:0] rtx_stack_pend;
@@ -101,25 +101,111 @@ module bkd_retx (
   output wire rtx_ue_retrain_limit;
   output wire [2:0] rtx_nak_rx_cnt;
 
-  assign rtx_next_seq = {8{1'b0}};
-  assign rtx_room = {1{1'b0}};
-  assign rtx_replay = {1{1'b0}};
-  assign rtx_hs = {1{1'b0}};
-  assign rtx_hs_nop = {1{1'b0}};
-  assign rtx_rp_valid = {1{1'b0}};
-  assign rtx_rp_lanes = {S{1'b0}};
-  assign rtx_rp_data = {S*BKD_BLOCK_BITS{1'b0}};
-  assign rtx_rp_stack = {S{1'b0}};
-  assign rtx_rp_protid = {2*S{1'b0}};
-  assign rtx_rp_seq = {8*S{1'b0}};
-  assign rtx_rp_sof = {1{1'b0}};
-  assign rtx_rp_eof = {1{1'b0}};
-  assign rtx_rp_first = {1{1'b0}};
-  assign rtx_retrain_req = {1{1'b0}};
-  assign rtx_empty = {1{1'b0}};
-  assign rtx_stack_pend = {STACKS{1'b0}};
-  assign rtx_ce_replay = {1{1'b0}};
-  assign rtx_ue_retrain_limit = {1{1'b0}};
-  assign rtx_nak_rx_cnt = {3{1'b0}};
+  // ==========================================================================
+  // Window, decisions and handshake
+  // ==========================================================================
+  wire                  rtx_buf_en;
+  wire                  rtx_decide;
+  wire                  rtx_decide_now;
+  wire [           7:0] rtx_old_seq;
+  wire [RTX_SLOT_W-1:0] rtx_old_slot;
+  wire [           7:0] rtx_new_seq;
+  wire                  rtx_wr_open;
+
+  bkd_retx_ctl #(
+      .RDI_BYTES  (RDI_BYTES),
+      .RETRY_DEPTH(RETRY_DEPTH),
+      .STACKS     (STACKS)
+  ) u_ctl (
+      .lclk                (lclk),
+      .rst_n               (rst_n),
+      .cfg_fmt             (cfg_fmt),
+      .cfg_retry           (cfg_retry),
+      .cfg_run             (cfg_run),
+      .dp_start            (dp_start),
+      .lsm_clear           (lsm_clear),
+      .csr_replay_limit    (csr_replay_limit),
+      .csr_retrain_limit   (csr_retrain_limit),
+      .csr_flit_time       (csr_flit_time),
+      .arb_valid_a1        (arb_valid_a1),
+      .arb_kind_a1         (arb_kind_a1[1:0]),
+      .arb_stack_a1        (arb_stack_a1[0]),
+      .arb_seq_a1          (arb_seq_a1[7:0]),
+      .arb_sof_a1          (arb_sof_a1),
+      .arb_eof_a1          (arb_eof_a1),
+      .rxs_ack_valid       (rxs_ack_valid),
+      .rxs_ack_nak         (rxs_ack_nak),
+      .rxs_ack_seq         (rxs_ack_seq),
+      .rtx_next_seq        (rtx_next_seq),
+      .rtx_room            (rtx_room),
+      .rtx_hs              (rtx_hs),
+      .rtx_hs_nop          (rtx_hs_nop),
+      .rtx_retrain_req     (rtx_retrain_req),
+      .rtx_empty           (rtx_empty),
+      .rtx_stack_pend      (rtx_stack_pend),
+      .rtx_ce_replay       (rtx_ce_replay),
+      .rtx_ue_retrain_limit(rtx_ue_retrain_limit),
+      .rtx_nak_rx_cnt      (rtx_nak_rx_cnt),
+      .rtx_buf_en          (rtx_buf_en),
+      .rtx_decide          (rtx_decide),
+      .rtx_decide_now      (rtx_decide_now),
+      .rtx_old_seq         (rtx_old_seq),
+      .rtx_old_slot        (rtx_old_slot),
+      .rtx_new_seq         (rtx_new_seq),
+      .rtx_wr_open         (rtx_wr_open)
+  );
+
+  // ==========================================================================
+  // Banks and replay stream
+  // ==========================================================================
+  wire       rtx_rp_stack_lane;
+  wire [1:0] rtx_rp_protid_lane;
+  wire [7:0] rtx_rp_seq_lane;
+
+  bkd_retx_buf #(
+      .RDI_BYTES  (RDI_BYTES),
+      .RETRY_DEPTH(RETRY_DEPTH)
+  ) u_buf (
+      .lclk          (lclk),
+      .rst_n         (rst_n),
+      .cfg_run       (cfg_run),
+      .lsm_clear     (lsm_clear),
+      .rtx_buf_en    (rtx_buf_en),
+      .arb_valid_a1  (arb_valid_a1),
+      .arb_data_a1   (arb_data_a1),
+      .arb_kind_a1   (arb_kind_a1[1:0]),
+      .arb_stack_a1  (arb_stack_a1[0]),
+      .arb_protid_a1 (arb_protid_a1[1:0]),
+      .arb_seq_a1    (arb_seq_a1[7:0]),
+      .arb_sof_a1    (arb_sof_a1),
+      .arb_eof_a1    (arb_eof_a1),
+      .rtx_decide    (rtx_decide),
+      .rtx_decide_now(rtx_decide_now),
+      .rtx_old_seq   (rtx_old_seq),
+      .rtx_old_slot  (rtx_old_slot),
+      .rtx_new_seq   (rtx_new_seq),
+      .rtx_wr_open   (rtx_wr_open),
+      .rtx_replay    (rtx_replay),
+      .rtx_rp_valid  (rtx_rp_valid),
+      .rtx_rp_data   (rtx_rp_data),
+      .rtx_rp_stack  (rtx_rp_stack_lane),
+      .rtx_rp_protid (rtx_rp_protid_lane),
+      .rtx_rp_seq    (rtx_rp_seq_lane),
+      .rtx_rp_sof    (rtx_rp_sof),
+      .rtx_rp_eof    (rtx_rp_eof),
+      .rtx_rp_first  (rtx_rp_first),
+      .arb_rp_take   (arb_rp_take)
+  );
+
+  // Only lane 0 is read, because every lane of a 256-byte flit carries the
+  // same fields. The other lanes are for 68-byte flits.
+  wire rtx_unused_lanes;
+  assign rtx_unused_lanes = ^{arb_lanes_a1, arb_kind_a1, arb_stack_a1, arb_protid_a1, arb_seq_a1};
+
+  // Per-lane fields of a 256-byte flit repeat in every lane
+  assign rtx_rp_lanes     = {S{1'b1}};
+  assign rtx_rp_stack     = {S{rtx_rp_stack_lane}};
+  assign rtx_rp_protid    = {S{rtx_rp_protid_lane}};
+  assign rtx_rp_seq       = {S{rtx_rp_seq_lane}};
 
 endmodule
