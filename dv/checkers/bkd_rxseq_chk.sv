@@ -1,0 +1,144 @@
+// ============================================================================
+// bkd_rxseq_chk.sv : receive sequence assertions
+// ============================================================================
+
+module bkd_rxseq_chk #(
+    parameter int STACKS = 2
+) (
+    input logic              lclk,
+    input logic              rst_n,
+    input logic [       2:0] cfg_fmt,
+    input logic              cfg_retry,
+    input logic              lsm_clear,
+    input logic              rxu_resync_u3,
+    input logic [       7:0] rxs_expect_seq,
+    input logic [       7:0] rxs_good_seq,
+    input logic [STACKS-1:0] rxq_wr,
+    input logic [    2047:0] rxq_data,
+    input logic [STACKS-1:0] rxq_room,
+    input logic              rxs_ack_valid,
+    input logic              rxs_ack_pend,
+    input logic              rxs_nak_sched,
+    input logic              txf_ack_sent,
+    input logic              rxs_ce_crc,
+    input logic              rxs_ue_crc,
+    input logic              rxs_ce_overflow,
+    input logic              rxs_ue_overflow,
+    input logic              rxs_accept,
+    input logic              rxs_dup,
+    input logic              rxs_stray,
+    input logic              rxs_explicit,
+    input logic              rxs_crc_good,
+    input logic              rxs_crc_bad,
+    input logic              rxs_marked_nop,
+    input logic              rxs_known_q,
+    input logic              rxs_overflow
+);
+
+  function automatic logic [7:0] next_number(logic [7:0] value);
+    return (value == 8'd255) ? 8'd1 : value + 8'd1;
+  endfunction
+
+  wire retry = cfg_retry && (cfg_fmt inside {3'd3, 3'd4, 3'd5, 3'd6});
+
+  // ==========================================================================
+  // Sequence state
+  // ==========================================================================
+  a_expect_range :
+  assert property (@(posedge lclk) disable iff (!rst_n) rxs_expect_seq != 8'd0);
+
+  a_good_behind_expect :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      (rxs_good_seq == 8'd0) ? (rxs_expect_seq == 8'd1) :
+                               (rxs_expect_seq == next_number(
+      rxs_good_seq
+  )));
+
+  a_expect_steps :
+  assert property (@(posedge lclk) disable iff (!rst_n) $changed(
+      rxs_expect_seq
+  ) |-> $past(
+      lsm_clear
+  ) || rxs_expect_seq == next_number(
+      $past(rxs_expect_seq)
+  ));
+
+  a_accept_clears_nak :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      retry && rxs_accept && !lsm_clear |=> !rxs_nak_sched);
+
+  a_loss_schedules_nak :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      retry && (rxs_crc_bad || rxs_stray || rxs_overflow) && !lsm_clear |=> rxs_nak_sched);
+
+  a_dup_acks :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      retry && rxs_dup && !rxs_overflow && !lsm_clear |=> rxs_ack_pend && rxs_known_q);
+
+  a_resync_unknown :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      rxu_resync_u3 && !rxs_accept && !(rxs_dup && !rxs_overflow) |=> !rxs_known_q);
+
+  a_implicit_needs_known :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      rxs_accept && !rxs_explicit |-> rxs_known_q && !rxu_resync_u3);
+
+  a_marked_nop_acks :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      retry && rxs_crc_good && rxs_marked_nop && !lsm_clear |=> rxs_ack_pend);
+
+  // ==========================================================================
+  // Delivery and events
+  // ==========================================================================
+  a_write_onehot :
+  assert property (@(posedge lclk) disable iff (!rst_n) $onehot0(rxq_wr));
+
+  for (genvar s = 0; s < STACKS; s++) begin : g_stack
+    a_write_with_room :
+    assert property (@(posedge lclk) disable iff (!rst_n) rxq_wr[s] |-> $past(rxq_room[s]));
+  end
+
+  a_adapter_bytes_std_end :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      (|rxq_wr) && cfg_fmt == 3'd3 |->
+      rxq_data[236*8+:6] == 6'd0 && rxq_data[237*8+:8] == 8'd0 && rxq_data[2047:242*8] == '0);
+
+  a_adapter_bytes_lat :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      (|rxq_wr) && cfg_fmt inside {3'd5, 3'd6} |->
+      rxq_data[5:0] == 6'd0 && rxq_data[15:8] == 8'd0 && rxq_data[126*8+:16] == 16'd0 &&
+      rxq_data[254*8+:16] == 16'd0);
+
+  a_ack_only_retry :
+  assert property (@(posedge lclk) disable iff (!rst_n) rxs_ack_valid |-> $past(retry));
+
+  a_crc_class :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      !(rxs_ce_crc && rxs_ue_crc) && !(rxs_ce_overflow && rxs_ue_overflow));
+
+  a_ce_only_retry :
+  assert property (@(posedge lclk) disable iff (!rst_n) rxs_ce_crc || rxs_ce_overflow |-> $past(
+      retry
+  ));
+
+  // ==========================================================================
+  // Coverage
+  // ==========================================================================
+  c_accept_implicit :
+  cover property (@(posedge lclk) disable iff (!rst_n) rxs_accept && !rxs_explicit);
+  c_duplicate :
+  cover property (@(posedge lclk) disable iff (!rst_n) rxs_dup);
+  c_stray :
+  cover property (@(posedge lclk) disable iff (!rst_n) rxs_stray);
+  c_overflow :
+  cover property (@(posedge lclk) disable iff (!rst_n) rxs_ce_overflow);
+  c_crc :
+  cover property (@(posedge lclk) disable iff (!rst_n) rxs_ce_crc);
+  c_marked_nop :
+  cover property (@(posedge lclk) disable iff (!rst_n) rxs_marked_nop);
+  c_ack_sent_with_pend :
+  cover property (@(posedge lclk) disable iff (!rst_n) txf_ack_sent && rxs_ack_pend);
+  c_wrap :
+  cover property (@(posedge lclk) disable iff (!rst_n) rxs_accept && rxs_expect_seq == 8'd255);
+
+endmodule
