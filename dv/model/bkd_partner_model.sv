@@ -1,0 +1,588 @@
+// ============================================================================
+// bkd_partner_model.sv : behavioral link partner with the adapter's ports
+// ============================================================================
+
+// Formats 3 to 6 with retry, both stacks, no parity and no power states.
+// The rules are the reference model's, so a testbench run with two of these
+// checks the testbench rather than the design.
+module bkd_partner_model #(
+    parameter integer RDI_BYTES   = 256,
+    parameter integer MODULES     = 1,
+    parameter integer RETRY_DEPTH = 128,
+    parameter integer STACKS      = 2,
+    parameter integer LCLK_KHZ    = 360000
+) (
+    input  logic                           lclk,
+    input  logic                           lrst_n,
+    input  logic [             STACKS-1:0] fdi_lp_valid,
+    input  logic [STACKS*RDI_BYTES/64-1:0] fdi_lp_lanes,
+    input  logic [ STACKS*RDI_BYTES*8-1:0] fdi_lp_data,
+    input  logic [STACKS*RDI_BYTES/32-1:0] fdi_lp_protid,
+    output logic [             STACKS-1:0] fdi_pl_ready,
+    output logic [             STACKS-1:0] fdi_pl_valid,
+    output logic [STACKS*RDI_BYTES/64-1:0] fdi_pl_lanes,
+    output logic [ STACKS*RDI_BYTES*8-1:0] fdi_pl_data,
+    output logic [STACKS*RDI_BYTES/32-1:0] fdi_pl_protid,
+    input  logic [             STACKS-1:0] fdi_lp_ready,
+    input  logic [           STACKS*4-1:0] fdi_lp_state_req,
+    output logic [           STACKS*4-1:0] fdi_pl_state_sts,
+    output logic [             STACKS-1:0] fdi_pl_inband_pres,
+    output logic [             STACKS-1:0] fdi_pl_error,
+    input  logic [             STACKS-1:0] fdi_lp_linkerror,
+    output logic [                    2:0] fdi_pl_format,
+    output logic                           rdi_lp_valid,
+    output logic [        RDI_BYTES*8-1:0] rdi_lp_data,
+    input  logic                           rdi_pl_trdy,
+    input  logic                           rdi_pl_valid,
+    input  logic [        RDI_BYTES*8-1:0] rdi_pl_data,
+    output logic [                    3:0] rdi_lp_state_req,
+    input  logic [                    3:0] rdi_pl_state_sts,
+    output logic                           rdi_lp_linkerror,
+    input  logic                           rdi_pl_stallreq,
+    output logic                           rdi_lp_stallack,
+    output logic                           rdi_lp_sb_valid,
+    output logic [                   31:0] rdi_lp_sb_data,
+    input  logic                           rdi_pl_sb_ready,
+    input  logic                           rdi_pl_sb_valid,
+    input  logic [                   31:0] rdi_pl_sb_data,
+    input  logic                           apb_psel,
+    input  logic                           apb_penable,
+    input  logic                           apb_pwrite,
+    input  logic [                   11:0] apb_paddr,
+    input  logic [                   31:0] apb_pwdata,
+    input  logic [                    3:0] apb_pstrb,
+    input  logic [                    2:0] apb_pprot,
+    output logic [                   31:0] apb_prdata,
+    output logic                           apb_pready,
+    output logic                           apb_pslverr,
+    output logic                           irq
+);
+
+  import bkd_ref_pkg::*;
+
+  `include "bkd_defs.vh"
+  `include "bkd_regs.vh"
+
+  localparam integer S = RDI_BYTES / 64;
+  localparam integer W = RDI_BYTES * 8;
+  localparam integer TRANSFERS = 4 / S;
+  localparam integer FLIT_TIME = 256 / RDI_BYTES;
+  localparam integer WINDOW = (RETRY_DEPTH < MAX_UNACKED) ? RETRY_DEPTH : MAX_UNACKED;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  logic        [ 3:0] rdi_sts;
+  logic        [31:0] ctrl;
+  logic        [31:0] count_replay;
+  logic        [31:0] count_nak_tx;
+  logic        [31:0] count_nak_rx;
+  logic        [31:0] count_crc;
+
+  // Exchange
+  bit                 cap_sent;
+  bit                 cap_got;
+  logic        [15:0] partner_caps;
+  bit                 pex_done;
+  int                 fmt;
+  logic        [ 1:0] stack_en;
+  bit                 dp_run;
+  bit                 linkerror_hold;
+  logic        [31:0] sb_queue         [$];
+
+  // Link state per stack
+  logic        [ 3:0] lsm              [2];
+  bit                 req_sent         [2];
+  bit                 req_got          [2];
+  bit                 rsp_sent         [2];
+  bit                 rsp_got          [2];
+
+  // FDI queues
+  flit_t              tx_queue         [2]         [$];
+  flit_t              tx_partial       [2];
+  int                 tx_parts         [2];
+  flit_t              rx_queue         [2]         [$];
+  int                 rx_parts         [2];
+
+  // Retry
+  flit_t              buffer_data      [bit [7:0]];
+  int                 buffer_stack     [bit [7:0]];
+  bit          [ 7:0] newest;
+  int                 unacked;
+  bit                 replaying;
+  bit          [ 7:0] replay_seq;
+  int                 replay_left;
+  bit                 replay_first;
+  bit          [ 7:0] stored_nak;
+  bit                 stored_nak_valid;
+  int                 replay_timer;
+  int                 flit_time_count;
+  bit                 handshake;
+  bit                 ack_seen;
+  int                 handshake_gap;
+  bit                 force_explicit;
+  bit                 have_prev;
+  bit                 prev_explicit;
+  bit                 nak_to_send;
+  rx_seq_model        receiver;
+  int                 next_stack;
+
+  // Transmit and receive framing
+  flit_t              current;
+  int                 current_beat;
+  bit                 current_valid;
+  flit_t              rx_flit;
+  int                 rx_blocks;
+
+  initial receiver = new();
+
+  // ==========================================================================
+  // APB registers
+  // ==========================================================================
+  function automatic logic [31:0] status_value();
+    logic [31:0] value;
+    value                             = '0;
+    value[BKD_STATUS_RDI_STS_LSB+:4]  = rdi_sts;
+    value[BKD_STATUS_LSM0_LSB+:4]     = lsm[0];
+    value[BKD_STATUS_LSM1_LSB+:4]     = lsm[1];
+    value[BKD_STATUS_PEX_DONE_BIT]    = pex_done;
+    value[BKD_STATUS_FMT_LSB+:3]      = pex_done ? 3'(fmt) : 3'd0;
+    value[BKD_STATUS_RETRY_BIT]       = pex_done;
+    value[BKD_STATUS_STACK_EN_LSB+:2] = pex_done ? stack_en : 2'b00;
+    return value;
+  endfunction
+
+  always_comb begin
+    apb_pready  = lrst_n && apb_psel && apb_penable;
+    apb_pslverr = 1'b0;
+    case (apb_paddr)
+      BKD_REG_CAP0:
+      apb_prdata = (32'(RDI_BYTES) << BKD_CAP0_RDI_BYTES_LSB) |
+          (32'(MODULES) << BKD_CAP0_MODULES_LSB) | (32'(STACKS) << BKD_CAP0_STACKS_LSB);
+      BKD_REG_CAP1: apb_prdata = (32'(RETRY_DEPTH) & 32'hFF) | (32'h3C << BKD_CAP1_FMT_SUP_LSB);
+      BKD_REG_CTRL: apb_prdata = ctrl;
+      BKD_REG_STATUS: apb_prdata = status_value();
+      BKD_REG_CNT_REPLAY: apb_prdata = count_replay;
+      BKD_REG_CNT_NAK_TX: apb_prdata = count_nak_tx;
+      BKD_REG_CNT_NAK_RX: apb_prdata = count_nak_rx;
+      BKD_REG_CNT_CRC: apb_prdata = count_crc;
+      default: apb_prdata = '0;
+    endcase
+  end
+
+  assign irq           = 1'b0;
+  assign fdi_pl_lanes  = '1;
+  assign fdi_pl_protid = '0;
+  assign fdi_pl_error  = '0;
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  function automatic void send_message(logic [7:0] code, logic [7:0] sub, logic [15:0] data);
+    sb_queue.push_back({code, sub, data});
+  endfunction
+
+  function automatic logic [15:0] own_caps();
+    logic [15:0] caps;
+    caps                  = '0;
+    caps[5:0]             = ctrl[BKD_CTRL_FMT_EN_LSB+:6] & 6'b111100;
+    caps[BKD_CAP_RETRY]   = 1'b1;
+    caps[BKD_CAP_ENH_MUX] = (STACKS == 2) && ctrl[BKD_CTRL_MUX_EN_BIT];
+    return caps;
+  endfunction
+
+  function automatic void clear_link();
+    cap_sent = 1'b0;
+    cap_got  = 1'b0;
+    pex_done = 1'b0;
+    fmt      = 0;
+    stack_en = 2'b00;
+    buffer_data.delete();
+    buffer_stack.delete();
+    newest           = 8'd0;
+    unacked          = 0;
+    replaying        = 1'b0;
+    stored_nak_valid = 1'b0;
+    have_prev        = 1'b0;
+    nak_to_send      = 1'b0;
+    receiver.clear();
+    for (int s = 0; s < 2; s++) begin
+      lsm[s]      = BKD_ST_RESET;
+      req_sent[s] = 1'b0;
+      req_got[s]  = 1'b0;
+      rsp_sent[s] = 1'b0;
+      rsp_got[s]  = 1'b0;
+      tx_queue[s].delete();
+      rx_queue[s].delete();
+      tx_parts[s] = 0;
+      rx_parts[s] = 0;
+    end
+  endfunction
+
+  function automatic void start_replay(bit counted);
+    if (unacked == 0) return;
+    replaying   = 1'b1;
+    replay_left = unacked;
+    replay_seq  = newest;
+    repeat (unacked - 1) replay_seq = (replay_seq == 8'd1) ? 8'd255 : replay_seq - 8'd1;
+    replay_first = 1'b1;
+    replay_timer = 0;
+    if (counted) count_replay++;
+  endfunction
+
+  function automatic void take_ack(bit nak, bit [7:0] number);
+    int distance;
+    if (number == 0) return;
+    distance = seq_behind(number, newest);
+    if (distance > unacked) return;
+    if (distance < unacked) begin
+      unacked          = distance;
+      replay_timer     = 0;
+      stored_nak_valid = 1'b0;
+      if (replaying && replay_left > unacked) replay_left = unacked;
+      if (unacked == 0) replaying = 1'b0;
+    end
+    if (nak) begin
+      count_nak_rx++;
+      if (!(stored_nak_valid && stored_nak == number)) begin
+        stored_nak       = number;
+        stored_nak_valid = 1'b1;
+        start_replay(1'b1);
+      end
+    end
+  endfunction
+
+  function automatic void receive_flit();
+    bit                crc_ok;
+    logic       [15:0] raw;
+    hdr_t              h;
+    rx_action_e        action;
+    bit                nak_before;
+    crc_ok = flit_crc_ok(fmt, rx_flit);
+    raw    = flit_hdr(fmt, rx_flit);
+    h      = hdr_decode(raw);
+    if (!crc_ok) count_crc++;
+    nak_before = receiver.nak_scheduled;
+    action     = receiver.take(crc_ok, raw);
+    if (receiver.nak_scheduled && !nak_before) nak_to_send = 1'b1;
+    if (crc_ok && raw != 0 && (h.cmd == CMD_ACK || h.cmd == CMD_NAK)) begin
+      ack_seen = 1'b1;
+      take_ack(h.cmd == CMD_NAK, h.seq);
+    end
+    // A stack keeps flits from the moment it has sent its Active Rsp,
+    // because the partner may enter Active up to one sideband latency first
+    if (action == RX_ACCEPT && h.stack_id < STACKS) begin
+      if (lsm[h.stack_id] == BKD_ST_ACTIVE || lsm[h.stack_id] == BKD_ST_RETRAIN || rsp_sent[h.stack_id])
+        rx_queue[h.stack_id].push_back(fdi_view(fmt, rx_flit));
+    end
+  endfunction
+
+  // Header of the next flit and its Ack/Nak bookkeeping
+  function automatic flit_t seal(flit_t payload, bit is_payload, bit [7:0] number, bit marked,
+                                 bit stack);
+    bit          pending;
+    bit          implicit;
+    bit   [ 1:0] command;
+    bit   [ 1:0] protid;
+    logic [15:0] hdr;
+    pending  = receiver.ack_pending || nak_to_send;
+    command  = receiver.nak_scheduled ? CMD_NAK : CMD_ACK;
+    protid   = payload[hdr_offset(fmt)*8+6+:2];
+    implicit = is_payload && have_prev && prev_explicit && pending && !force_explicit;
+    if (!is_payload) hdr = hdr_make(2'b00, marked, command, receiver.good_seq);
+    else if (implicit) hdr = hdr_make(protid, stack, command, receiver.good_seq);
+    else hdr = hdr_make(protid, stack, CMD_EXPLICIT, number);
+    if (!is_payload || implicit) begin
+      receiver.ack_pending = 1'b0;
+      nak_to_send          = 1'b0;
+      if (command == CMD_NAK) count_nak_tx++;
+    end
+    if (is_payload) begin
+      have_prev      = 1'b1;
+      prev_explicit  = !implicit;
+      force_explicit = 1'b0;
+    end
+    return flit_seal(fmt, payload, hdr);
+  endfunction
+
+  // Choose the next flit; returns 0 when there is nothing to send
+  function automatic bit next_flit();
+    int stack;
+    if (replaying && replay_left > 0) begin
+      if (replay_first) force_explicit = 1'b1;
+      replay_first = 1'b0;
+      current = seal(buffer_data[replay_seq], 1'b1, replay_seq, 1'b0, 1'(buffer_stack[replay_seq]));
+      replay_seq = seq_next(replay_seq);
+      replay_left--;
+      if (replay_left == 0) replaying = 1'b0;
+      return 1'b1;
+    end
+    if (handshake) begin
+      if (handshake_gap > 0) return 1'b0;
+      handshake_gap = 4 * FLIT_TIME;
+      current       = seal('0, 1'b0, 8'd0, 1'b1, 1'b0);
+      return 1'b1;
+    end
+    if (unacked < WINDOW) begin
+      for (int k = 0; k < STACKS; k++) begin
+        stack = (next_stack + k) % STACKS;
+        if (tx_queue[stack].size() > 0 && lsm[stack] == BKD_ST_ACTIVE) begin
+          newest               = seq_next(newest);
+          buffer_data[newest]  = tx_queue[stack].pop_front();
+          buffer_stack[newest] = stack;
+          unacked++;
+          next_stack = (stack + 1) % STACKS;
+          current    = seal(buffer_data[newest], 1'b1, newest, 1'b0, 1'(stack));
+          return 1'b1;
+        end
+      end
+    end
+    if (receiver.ack_pending || nak_to_send) begin
+      current = seal('0, 1'b0, 8'd0, 1'b0, 1'b0);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // ==========================================================================
+  // Clocked behavior
+  // ==========================================================================
+  always @(posedge lclk or negedge lrst_n) begin
+    if (!lrst_n) begin
+      rdi_sts        <= BKD_ST_RESET;
+      ctrl           <= BKD_CTRL_RESET;
+      count_replay   <= 0;
+      count_nak_tx   <= 0;
+      count_nak_rx   <= 0;
+      count_crc      <= 0;
+      dp_run         <= 1'b0;
+      linkerror_hold <= 1'b0;
+      current_valid  <= 1'b0;
+      rx_blocks      <= 0;
+      next_stack     <= 0;
+      sb_queue.delete();
+      fdi_pl_ready       <= '0;
+      fdi_pl_valid       <= '0;
+      fdi_pl_data        <= '0;
+      fdi_pl_state_sts   <= '0;
+      fdi_pl_inband_pres <= '0;
+      fdi_pl_format      <= '0;
+      rdi_lp_valid       <= 1'b0;
+      rdi_lp_data        <= '0;
+      rdi_lp_state_req   <= BKD_REQ_NOP;
+      rdi_lp_linkerror   <= 1'b0;
+      rdi_lp_stallack    <= 1'b0;
+      rdi_lp_sb_valid    <= 1'b0;
+      rdi_lp_sb_data     <= '0;
+      if (receiver != null) clear_link();
+    end else begin
+      logic [3:0] sts_before;
+      bit         run_before;
+      bit         output_free;
+      bit         valid_next;
+
+      // Registered RDI state
+      sts_before = rdi_sts;
+      rdi_sts    = rdi_pl_state_sts;
+      if (rdi_lp_state_req == BKD_REQ_NOP && rdi_sts != BKD_ST_RESET) linkerror_hold = 1'b1;
+      if (rdi_sts == BKD_ST_RESET && sts_before != BKD_ST_RESET) clear_link();
+      if (rdi_sts == BKD_ST_LINKERROR) begin
+        linkerror_hold = 1'b0;
+        for (int s = 0; s < 2; s++) begin
+          if (lsm[s] != BKD_ST_LINKERROR) begin
+            tx_queue[s].delete();
+            rx_queue[s].delete();
+            tx_parts[s] = 0;
+            rx_parts[s] = 0;
+          end
+          lsm[s] = BKD_ST_LINKERROR;
+        end
+      end
+      if (rdi_sts != BKD_ST_ACTIVE && sts_before == BKD_ST_ACTIVE) begin
+        for (int s = 0; s < 2; s++) begin
+          if (lsm[s] == BKD_ST_ACTIVE) lsm[s] = BKD_ST_RETRAIN;
+          req_sent[s] = 1'b0;
+          req_got[s]  = 1'b0;
+          rsp_sent[s] = 1'b0;
+          rsp_got[s]  = 1'b0;
+        end
+      end
+      rdi_lp_state_req <= BKD_REQ_ACTIVE;
+      rdi_lp_linkerror <= linkerror_hold;
+
+      // APB writes
+      if (apb_psel && apb_penable && apb_pwrite) begin
+        case (apb_paddr)
+          BKD_REG_CTRL:       ctrl = apb_pwdata & BKD_CTRL_RW_MASK;
+          BKD_REG_CNT_REPLAY: count_replay = 0;
+          BKD_REG_CNT_NAK_TX: count_nak_tx = 0;
+          BKD_REG_CNT_NAK_RX: count_nak_rx = 0;
+          BKD_REG_CNT_CRC:    count_crc = 0;
+          default:            ;
+        endcase
+      end
+
+      // Sideband receive
+      if (rdi_pl_sb_valid) begin
+        case (rdi_pl_sb_data[31:24])
+          BKD_SB_ADVCAP: begin
+            if (rdi_pl_sb_data[23:16] == BKD_SB_SUB_CAP) begin
+              partner_caps = rdi_pl_sb_data[15:0];
+              cap_got      = 1'b1;
+            end
+          end
+          BKD_SB_LM_REQ_S0: if (rdi_pl_sb_data[19:16] == BKD_ST_ACTIVE) req_got[0] = 1'b1;
+          BKD_SB_LM_REQ_S1: if (rdi_pl_sb_data[19:16] == BKD_ST_ACTIVE) req_got[1] = 1'b1;
+          BKD_SB_LM_RSP_S0: if (rdi_pl_sb_data[19:16] == BKD_ST_ACTIVE) rsp_got[0] = 1'b1;
+          BKD_SB_LM_RSP_S1: if (rdi_pl_sb_data[19:16] == BKD_ST_ACTIVE) rsp_got[1] = 1'b1;
+          default:          ;
+        endcase
+      end
+
+      // Capability exchange and format resolution
+      if (rdi_sts == BKD_ST_ACTIVE && !cap_sent) begin
+        send_message(BKD_SB_ADVCAP, BKD_SB_SUB_CAP, own_caps());
+        cap_sent = 1'b1;
+      end
+      if (cap_sent && cap_got && !pex_done) begin
+        logic [5:0] common;
+        common = own_caps() & partner_caps[5:0];
+        fmt    = 0;
+        for (int f = 3; f <= 6; f++) if (common[f-1]) fmt = f;
+        if (fmt == 0) begin
+          linkerror_hold = 1'b1;
+        end else begin
+          pex_done = 1'b1;
+          stack_en = (own_caps() & partner_caps & 16'h0080) != 0 ? 2'b11 : 2'b01;
+        end
+      end
+
+      // Stack bring-up through LinkMgmt Req and Rsp
+      for (int s = 0; s < STACKS; s++) begin
+        if (pex_done && stack_en[s] && rdi_sts == BKD_ST_ACTIVE && lsm[s] != BKD_ST_ACTIVE &&
+            fdi_lp_state_req[s*4+:4] == BKD_REQ_ACTIVE) begin
+          if (!req_sent[s]) begin
+            send_message(s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1, 8'(BKD_ST_ACTIVE), '0);
+            req_sent[s] = 1'b1;
+          end
+          if (req_got[s] && !rsp_sent[s]) begin
+            send_message(s == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, 8'(BKD_ST_ACTIVE), '0);
+            rsp_sent[s] = 1'b1;
+          end
+          if (rsp_sent[s] && rsp_got[s]) lsm[s] = BKD_ST_ACTIVE;
+        end
+      end
+
+      // Sideband transmit
+      if (rdi_lp_sb_valid && rdi_pl_sb_ready) void'(sb_queue.pop_front());
+      rdi_lp_sb_valid <= sb_queue.size() > 0;
+      rdi_lp_sb_data  <= (sb_queue.size() > 0) ? sb_queue[0] : '0;
+
+      // Datapath run and Active entry
+      run_before = dp_run;
+      dp_run     = rdi_sts == BKD_ST_ACTIVE && pex_done;
+      if (dp_run && !run_before) begin
+        handshake        = 1'b1;
+        ack_seen         = 1'b0;
+        handshake_gap    = 0;
+        force_explicit   = 1'b1;
+        replaying        = 1'b0;
+        replay_timer     = 0;
+        stored_nak_valid = 1'b0;
+        receiver.resync();
+      end
+      if (!dp_run) begin
+        current_valid = 1'b0;
+        rx_blocks     = 0;
+      end
+
+      // Receive framing restarts at every gap
+      if (dp_run && rdi_pl_valid) begin
+        for (int lane = 0; lane < S; lane++) begin
+          rx_flit[rx_blocks*512+:512] = rdi_pl_data[lane*512+:512];
+          rx_blocks++;
+          if (rx_blocks == 4) begin
+            receive_flit();
+            rx_blocks = 0;
+          end
+        end
+      end else begin
+        rx_blocks = 0;
+      end
+
+      // Handshake exit, then a replay of everything unacknowledged
+      if (handshake && ack_seen) begin
+        handshake = 1'b0;
+        start_replay(1'b0);
+      end
+      if (handshake_gap > 0) handshake_gap--;
+
+      // Replay timer in flit times
+      if (dp_run && unacked > 0 && !handshake) begin
+        flit_time_count++;
+        if (flit_time_count >= FLIT_TIME) begin
+          flit_time_count = 0;
+          if (replay_timer < 511) replay_timer++;
+          if (replay_timer >= 375 && !replaying) start_replay(1'b1);
+        end
+      end
+
+      // RDI output register; a stall is acknowledged once the output is empty
+      // at a flit boundary
+      output_free = !rdi_lp_valid || rdi_pl_trdy;
+      valid_next  = rdi_lp_valid && !rdi_pl_trdy;
+      if (!dp_run) begin
+        valid_next = 1'b0;
+      end else if (output_free) begin
+        if (!current_valid && !rdi_pl_stallreq) begin
+          current_valid = next_flit();
+          current_beat  = 0;
+        end
+        if (current_valid) begin
+          valid_next = 1'b1;
+          rdi_lp_data <= current[current_beat*W+:W];
+          current_beat++;
+          if (current_beat == TRANSFERS) current_valid = 1'b0;
+        end
+      end
+      rdi_lp_valid    <= valid_next;
+      rdi_lp_stallack <= rdi_pl_stallreq && !current_valid && !valid_next;
+
+      // FDI transmit
+      for (int s = 0; s < STACKS; s++) begin
+        if (fdi_lp_valid[s] && fdi_pl_ready[s]) begin
+          tx_partial[s][tx_parts[s]*W+:W] = fdi_lp_data[s*W+:W];
+          tx_parts[s]++;
+          if (tx_parts[s] == TRANSFERS) begin
+            if (tx_partial[s][hdr_offset(fmt)*8+6+:2] != 2'b00)
+              tx_queue[s].push_back(tx_partial[s]);
+            tx_parts[s] = 0;
+          end
+        end
+        if (lsm[s] != BKD_ST_ACTIVE) tx_parts[s] = 0;
+        fdi_pl_ready[s] <= lsm[s] == BKD_ST_ACTIVE && dp_run && tx_queue[s].size() < 2;
+      end
+
+      // FDI receive
+      for (int s = 0; s < STACKS; s++) begin
+        if (fdi_pl_valid[s] && fdi_lp_ready[s]) begin
+          rx_parts[s]++;
+          if (rx_parts[s] == TRANSFERS) begin
+            if (rx_queue[s].size() > 0) void'(rx_queue[s].pop_front());
+            rx_parts[s] = 0;
+          end
+        end
+        fdi_pl_valid[s] <= rx_queue[s].size() > 0;
+        if (rx_queue[s].size() > 0) fdi_pl_data[s*W+:W] <= rx_queue[s][0][rx_parts[s]*W+:W];
+      end
+
+      // FDI state
+      for (int s = 0; s < STACKS; s++) begin
+        fdi_pl_state_sts[s*4+:4] <= lsm[s];
+        fdi_pl_inband_pres[s]    <= pex_done;
+      end
+      fdi_pl_format <= pex_done ? 3'(fmt) : 3'd0;
+    end
+  end
+
+endmodule

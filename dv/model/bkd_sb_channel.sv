@@ -1,0 +1,64 @@
+// ============================================================================
+// bkd_sb_channel.sv : RDI sideband, one direction
+// ============================================================================
+
+module bkd_sb_channel #(
+    parameter int BITS = 32
+) (
+    input  logic            clk,
+    input  logic            rst_n,
+    input  logic            tx_valid,
+    input  logic [BITS-1:0] tx_data,
+    output logic            tx_ready,
+    output logic            rx_valid,
+    output logic [BITS-1:0] rx_data
+);
+
+  // ==========================================================================
+  // Settings and counts
+  // ==========================================================================
+  int latency = 16;
+  int ready_percent = 100;
+
+  typedef struct {
+    longint          due;
+    logic [BITS-1:0] data;
+  } message_t;
+
+  message_t line      [$];
+  longint   cycle = 0;
+
+  initial begin
+    void'($value$plusargs("SB_LATENCY=%d", latency));
+    void'($value$plusargs("SB_READY_PCT=%d", ready_percent));
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ==========================================================================
+  // Transfer and delivery
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_ready <= 1'b0;
+      rx_valid <= 1'b0;
+      rx_data  <= '0;
+    end else begin
+      if (tx_valid && tx_ready) begin
+        message_t message;
+        message.due  = cycle + latency - 1;
+        message.data = tx_data;
+        line.push_back(message);
+      end
+      tx_ready <= ($urandom_range(99, 0) < ready_percent);
+      rx_valid <= 1'b0;
+      if (line.size() > 0 && line[0].due <= cycle) begin
+        message_t message;
+        message = line.pop_front();
+        rx_valid <= 1'b1;
+        rx_data  <= message.data;
+      end
+    end
+  end
+
+endmodule
