@@ -1,0 +1,115 @@
+// ============================================================================
+// bkd_tb_fdi_src.sv : FDI flit source of one stack
+// ============================================================================
+
+module bkd_tb_fdi_src #(
+    parameter int S     = 4,
+    parameter int SIDE  = 0,
+    parameter int STACK = 0
+) (
+    input  logic             clk,
+    input  logic             rst_n,
+    output logic             valid,
+    output logic [S*512-1:0] data,
+    input  logic             ready,
+    input  logic [      3:0] state_sts,
+    input  logic [      2:0] format
+);
+
+  import bkd_ref_pkg::*;
+  import bkd_tb_pkg::*;
+
+  localparam int TRANSFERS = 4 / S;
+  localparam logic [3:0] ST_ACTIVE = 4'b0001;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  flit_t  flit;
+  int     transfer;
+  int     idle;
+  longint cycle = 0;
+  int     made = 0;
+  bit     offered = 1'b0;
+
+  function automatic flit_t make_flit(int fmt);
+    flit_t result;
+    int    ofs;
+    for (int i = 0; i < FLIT_BITS / 32; i++) result[i*32+:32] = $urandom;
+
+    // Bytes 8 to 11 name the source and count its flits, so every flit of the
+    // run is unique whatever the random streams of other instances do
+    result[64+:32] = {8'(SIDE), 8'(STACK), 16'(made)};
+    made++;
+    ofs                = hdr_offset(fmt);
+    result[ofs*8+6+:2] = 2'($urandom_range(3, 1));
+    return fdi_view(fmt, result);
+  endfunction
+
+  function automatic bit format_known();
+    return format >= FMT_STD_END && format <= FMT_LAT_FULL;
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ==========================================================================
+  // Transfers
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      transfer = 0;
+      idle     = 0;
+      if (source[SIDE][STACK] != null && source[SIDE][STACK].offer) begin
+        if (!offered) flit = make_flit(FMT_STD_END);
+        offered = 1'b1;
+        valid <= 1'b1;
+        data  <= flit[0+:S*512];
+      end else begin
+        valid <= 1'b0;
+        data  <= '0;
+      end
+    end else begin
+      if (valid && ready) begin
+        transfer++;
+        if (transfer == TRANSFERS) begin
+          dut_board[SIDE][STACK].push(flit, cycle);
+          model_board[SIDE][STACK].push(flit, cycle);
+          fdi_in_cycle[SIDE][flit_key(flit)] = cycle;
+          source[SIDE][STACK].sent++;
+          transfer = 0;
+          offered  = 1'b0;
+          idle     = source[SIDE][STACK].gap_cycles;
+        end
+      end
+
+      // A flit cut by a link-down is sent again from its first transfer
+      if (state_sts != ST_ACTIVE) transfer = 0;
+
+      if (valid && !ready && state_sts == ST_ACTIVE) begin
+        valid <= 1'b1;
+      end else if (source[SIDE][STACK].offer && state_sts != ST_ACTIVE) begin
+        // Offered whatever the link state, to check that nothing is taken
+        if (!offered) flit = make_flit(FMT_STD_END);
+        offered  = 1'b1;
+        transfer = 0;
+        valid <= 1'b1;
+        data  <= flit[0+:S*512];
+      end else if (idle > 0) begin
+        idle--;
+        valid <= 1'b0;
+      end else if (source[SIDE][STACK].enable &&
+                   source[SIDE][STACK].sent < source[SIDE][STACK].limit &&
+                   state_sts == ST_ACTIVE && format_known() &&
+                   $urandom_range(
+              99, 0
+          ) < source[SIDE][STACK].valid_percent) begin
+        if (transfer == 0 && !offered) flit = make_flit(int'(format));
+        valid <= 1'b1;
+        data  <= flit[transfer*S*512+:S*512];
+      end else begin
+        valid <= 1'b0;
+      end
+    end
+  end
+
+endmodule

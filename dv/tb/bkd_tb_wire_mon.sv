@@ -1,0 +1,294 @@
+// ============================================================================
+// bkd_tb_wire_mon.sv : RDI decoder and checker for one direction
+// ============================================================================
+
+module bkd_tb_wire_mon #(
+    parameter int S      = 4,
+    parameter int TX     = 0,
+    parameter int STACKS = 2
+) (
+    input logic             clk,
+    input logic             tx_rst_n,
+    input logic             rx_rst_n,
+    // Sender's RDI output
+    input logic             tx_valid,
+    input logic [S*512-1:0] tx_data,
+    input logic             tx_trdy,
+    input logic [      3:0] tx_sts,
+    input logic             tx_stallack,
+    input logic [      2:0] tx_format,
+    // Receiver's RDI input, with the channel's tags
+    input logic             rx_valid,
+    input logic [S*512-1:0] rx_data,
+    input logic [    S-1:0] rx_sof,
+    input logic [    S-1:0] rx_parity,
+    input logic [    S-1:0] rx_bad,
+    input logic [      3:0] rx_sts,
+    input logic [      2:0] rx_format
+);
+
+  import bkd_ref_pkg::*;
+  import bkd_tb_pkg::*;
+
+  localparam int RX = 1 - TX;
+  localparam logic [3:0] ST_RESET = 4'b0000;
+  localparam logic [3:0] ST_ACTIVE = 4'b0001;
+
+  // ==========================================================================
+  // Settings and counts
+  // ==========================================================================
+  int                tx_flits = 0;
+  int                rx_flits = 0;
+  int                rx_crc_bad = 0;
+  int                idle_nops = 0;
+
+  longint            cycle = 0;
+  parity_slots       tx_slots;
+  flit_t             tx_flit;
+  int                tx_blocks;
+  longint            tx_first_cycle;
+  logic        [3:0] tx_sts_last;
+  logic              tx_stallack_last;
+  bit                tx_rst_seen;
+  bit          [7:0] last_ack;
+  bit                last_ack_valid;
+  longint            last_ackhdr_cycle;
+  int                window;
+
+  flit_t             rx_flit;
+  int                rx_blocks;
+  bit                rx_flit_bad;
+  logic        [3:0] rx_sts_last;
+
+  bit                trace;
+  bit                nop_check;
+
+  initial begin
+    trace             = $test$plusargs("TRACE");
+    nop_check         = $test$plusargs("NOP_CHECK");
+    tx_slots          = new(0);
+    tx_blocks         = 0;
+    rx_blocks         = 0;
+    tx_sts_last       = ST_RESET;
+    rx_sts_last       = ST_RESET;
+    tx_stallack_last  = 1'b0;
+    last_ack_valid    = 1'b0;
+    last_ackhdr_cycle = 0;
+  end
+
+  function automatic bit format_known(logic [2:0] format);
+    return format >= FMT_STD_END && format <= FMT_LAT_FULL;
+  endfunction
+
+  // ==========================================================================
+  // Transmit side
+  // ==========================================================================
+  function automatic void tx_complete(int fmt);
+    string        error;
+    int           new_before;
+    logic  [15:0] raw;
+    hdr_t         h;
+    logic  [63:0] key;
+
+    tx_flits++;
+    raw = flit_hdr(fmt, tx_flit);
+    h   = hdr_decode(raw);
+
+    // The number in an Ack or Nak is the receiver's last good number, so it
+    // never moves backwards and never runs ahead of what the reference took
+    // in. The reference can be ahead, by up to one window, when the receiver
+    // discards flits on overflow.
+    if (raw != 0 && (h.cmd == CMD_ACK || h.cmd == CMD_NAK) && h.seq != 0) begin
+      if (rx_model[TX].good_seq == 0 || seq_behind(h.seq, rx_model[TX].good_seq) > window)
+        report_error($sformatf(
+                     "side %0d sends %s of %0d but has taken in only up to %0d",
+                     TX,
+                     h.cmd == CMD_ACK ? "Ack" : "Nak",
+                     h.seq,
+                     rx_model[TX].good_seq
+                     ));
+      if (last_ack_valid && seq_behind(last_ack, h.seq) > window)
+        report_error($sformatf(
+                     "side %0d sends %s of %0d after one of %0d",
+                     TX,
+                     h.cmd == CMD_ACK ? "Ack" : "Nak",
+                     h.seq,
+                     last_ack
+                     ));
+      last_ack       = h.seq;
+      last_ack_valid = 1'b1;
+    end
+
+    // Without parity the stream can pause at every flit boundary, so an
+    // unmarked NOP with an Ack needs a receive event since the previous
+    // Ack/Nak header (the slack covers the receive pipeline). A Nak stays
+    // scheduled, so Nak NOPs may repeat.
+    if (raw != 0 && h.protid == 2'b00 && !h.stack_id && h.cmd == CMD_ACK &&
+        monitor[TX].parity_n == 0 && rx_event_cycle[TX] + 32 < last_ackhdr_cycle) begin
+      idle_nops++;
+      if (nop_check)
+        report_error($sformatf(
+                     "side %0d sends an Ack NOP at lclk %0d with no Ack pending", TX, tx_first_cycle
+                     ));
+    end
+    if (raw != 0 && (h.cmd == CMD_ACK || h.cmd == CMD_NAK)) last_ackhdr_cycle = tx_first_cycle;
+    if (h.protid != 0 && h.stack_id >= STACKS)
+      report_error($sformatf("side %0d sends a flit of stack %0d", TX, h.stack_id));
+
+    if (trace) $display("[%0d] tx %0d %s", cycle, TX, hdr_text(raw));
+    new_before = tx_check[TX].new_flits;
+    error      = tx_check[TX].take(fmt, tx_flit, tx_first_cycle);
+    if (error != "") report_error($sformatf("side %0d transmit: %s", TX, error));
+    if (tx_check[TX].new_flits != new_before) begin
+      if (monitor[TX].measure) monitor[TX].payload_blocks += 4;
+      // A flit numbered as new must be one the FDI has just handed over;
+      // anything else is a replay that lost its explicit number
+      key = flit_key(fdi_view(fmt, tx_flit));
+      if (!fdi_in_cycle[TX].exists(key)) begin
+        report_error(
+            $sformatf(
+            "side %0d sends %s as a new flit, but it is not a new FDI flit", TX, hdr_text(raw)));
+      end else begin
+        if (tx_first_cycle - fdi_in_cycle[TX][key] > fdi_to_rdi_max)
+          fdi_to_rdi_max = tx_first_cycle - fdi_in_cycle[TX][key];
+        fdi_in_cycle[TX].delete(key);
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (monitor[TX].measure && tx_sts == ST_ACTIVE) monitor[TX].measure_cycles++;
+
+    if (!tx_rst_n) begin
+      if (!tx_rst_seen) begin
+        tx_check[TX].clear();
+        rx_model[TX].clear();
+        last_ack_valid = 1'b0;
+      end
+      tx_rst_seen = 1'b1;
+    end else begin
+      tx_rst_seen = 1'b0;
+    end
+
+    if (tx_sts == ST_RESET && tx_sts_last != ST_RESET) begin
+      tx_check[TX].clear();
+      last_ack_valid = 1'b0;
+    end
+    window = (tx_check[TX].retry_depth < MAX_UNACKED) ? tx_check[TX].retry_depth : MAX_UNACKED;
+    if (tx_sts == ST_ACTIVE && tx_sts_last != ST_ACTIVE) tx_check[TX].active_entry();
+    if (tx_sts != ST_ACTIVE || !tx_rst_n) begin
+      tx_slots.n = monitor[TX].parity_n;
+      tx_slots.restart();
+      tx_blocks = 0;
+    end
+
+    if (tx_stallack && !tx_stallack_last && tx_blocks != 0)
+      report_error($sformatf("side %0d acknowledges a stall inside a flit", TX));
+    if (tx_stallack && tx_valid)
+      report_error($sformatf("side %0d drives valid while acknowledging a stall", TX));
+
+    if (tx_valid && tx_trdy && tx_rst_n) begin
+      if (!format_known(tx_format)) begin
+        report_error(
+            $sformatf(
+            "side %0d sends beats in format %0d, which the monitor cannot decode", TX, tx_format));
+      end else begin
+        for (int lane = 0; lane < S; lane++) begin
+          if (!tx_slots.next_slot()) begin
+            if (tx_blocks == 0) tx_first_cycle = cycle;
+            tx_flit[tx_blocks*512+:512] = tx_data[lane*512+:512];
+            tx_blocks++;
+            if (tx_blocks == 4) begin
+              tx_complete(int'(tx_format));
+              tx_blocks = 0;
+            end
+          end
+        end
+      end
+    end else if (!tx_valid && tx_blocks != 0 && monitor[TX].parity_n == 0 && tx_sts == ST_ACTIVE && tx_rst_n) begin
+      report_error($sformatf("side %0d pauses its stream inside a flit", TX));
+    end
+
+    tx_sts_last      = tx_sts;
+    tx_stallack_last = tx_stallack;
+  end
+
+  // ==========================================================================
+  // Receive side
+  // ==========================================================================
+  function automatic void rx_complete(int fmt);
+    bit                crc_ok;
+    logic       [15:0] raw;
+    hdr_t              h;
+    rx_action_e        action;
+
+    rx_flits++;
+    crc_ok = flit_crc_ok(fmt, rx_flit);
+    raw    = flit_hdr(fmt, rx_flit);
+    h      = hdr_decode(raw);
+    if (rx_flit_bad && crc_ok)
+      report_error($sformatf("reference CRC passes a flit corrupted by the channel, side %0d", RX));
+    if (!rx_flit_bad && !crc_ok)
+      report_error($sformatf("flit from side %0d arrives with a bad CRC and no channel error", TX));
+    if (!crc_ok) rx_crc_bad++;
+
+    action = rx_model[RX].take(crc_ok, raw);
+    if (!crc_ok || (raw != 0 && (h.protid != 2'b00 || h.stack_id))) rx_event_cycle[RX] = cycle;
+    if (trace)
+      $display(
+          "[%0d] rx %0d crc %0d %s %s E %0d",
+          cycle,
+          RX,
+          crc_ok,
+          hdr_text(
+              raw
+          ),
+          action.name(),
+          rx_model[RX].expect_seq
+      );
+    if (crc_ok && raw != 0 && (h.cmd == CMD_ACK || h.cmd == CMD_NAK))
+      tx_check[RX].ack_received(h.seq, cycle);
+    if (action == RX_ACCEPT) begin
+      if (h.stack_id >= STACKS) begin
+        report_error($sformatf("side %0d receives a flit of stack %0d", RX, h.stack_id));
+      end else begin
+        model_board[TX][h.stack_id].take(fdi_view(fmt, rx_flit));
+        rdi_in_cycle[RX][flit_key(fdi_view(fmt, rx_flit))] = cycle;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rx_rst_n) begin
+      rx_blocks = 0;
+    end
+
+    if (rx_sts == ST_RESET && rx_sts_last != ST_RESET) rx_model[RX].clear();
+    if (rx_sts == ST_ACTIVE && rx_sts_last != ST_ACTIVE) rx_model[RX].resync();
+    if (rx_sts != ST_ACTIVE || !format_known(rx_format)) rx_blocks = 0;
+
+    if (rx_valid && rx_rst_n && rx_sts == ST_ACTIVE && format_known(rx_format)) begin
+      for (int lane = 0; lane < S; lane++) begin
+        if (!rx_parity[lane]) begin
+          if (rx_sof[lane]) begin
+            rx_blocks   = 0;
+            rx_flit_bad = 1'b0;
+          end
+          if (rx_sof[lane] || rx_blocks != 0) begin
+            rx_flit[rx_blocks*512+:512] = rx_data[lane*512+:512];
+            rx_flit_bad |= rx_bad[lane];
+            rx_blocks++;
+            if (rx_blocks == 4) begin
+              rx_complete(int'(rx_format));
+              rx_blocks = 0;
+            end
+          end
+        end
+      end
+    end
+
+    rx_sts_last = rx_sts;
+  end
+
+endmodule
