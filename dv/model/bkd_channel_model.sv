@@ -38,11 +38,18 @@ module bkd_channel_model #(
   int     force_bits = 1;
 
   // Directed flips: absolute transmitted beat number and bit of the beat
-  longint flip_beat           [$];
-  int     flip_bit            [$];
+  longint flip_beat             [$];
+  int     flip_bit              [$];
+
+  // Parity flip: bit 0 of one byte of the parity slot that follows
+  // parity_flip_skip further parity slots; the lane used is reported back
+  int     parity_flip_skip = -1;
+  int     parity_flip_byte = 0;
+  int     parity_flip_lane = -1;
 
   // Counts
   longint beats_sent = 0;
+  longint active_beats = 0;
   longint beats_dropped = 0;
   int     flits_corrupted = 0;
 
@@ -105,6 +112,7 @@ module bkd_channel_model #(
       slots.n = parity_n;
       slots.restart();
       block_in_flit = 0;
+      active_beats  = 0;
     end
 
     if (tx_valid && tx_trdy) begin
@@ -116,6 +124,11 @@ module bkd_channel_model #(
       for (int lane = 0; lane < S; lane++) begin
         if (slots.next_slot()) begin
           beat.parity[lane] = 1'b1;
+          if (parity_flip_skip == 0) begin
+            beat.data[lane*512+parity_flip_byte*8] ^= 1'b1;
+            parity_flip_lane = lane;
+          end
+          if (parity_flip_skip >= 0) parity_flip_skip--;
         end else begin
           if (block_in_flit == 0) begin
             beat.sof[lane] = 1'b1;
@@ -148,6 +161,7 @@ module bkd_channel_model #(
         end
       end
       beats_sent++;
+      active_beats++;
       line.push_back(beat);
     end
   end

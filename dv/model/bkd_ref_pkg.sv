@@ -299,6 +299,8 @@ package bkd_ref_pkg;
     int           hs_nops;
     int           nak_headers;
     int           wraps;
+    int           wrap_unacked_max;
+    int           full_across_wrap;
 
     function new(string name, int retry_depth, int flit_time);
       this.name        = name;
@@ -392,11 +394,17 @@ package bkd_ref_pkg;
       end
       payload = fdi_view(fmt, flit);
       if (number == seq_next(newest_seq)) begin
-        if (number < newest_seq) wraps++;
+        if (number < newest_seq) begin
+          wraps++;
+          if (unacked + 1 > wrap_unacked_max) wrap_unacked_max = unacked + 1;
+        end
         newest_seq = number;
         if (unacked == 0) oldest_unacked = number;
         unacked++;
         if (unacked > max_unacked) max_unacked = unacked;
+        if (unacked == ((retry_depth < MAX_UNACKED) ? retry_depth : MAX_UNACKED) &&
+            newest_seq < oldest_unacked)
+          full_across_wrap++;
         if (unacked > retry_depth || unacked > MAX_UNACKED)
           return $sformatf("%0d flits unacknowledged, buffer holds %0d", unacked, retry_depth);
         sent[number]       = payload;

@@ -20,6 +20,9 @@ module bkd_sb_channel #(
   int latency = 16;
   int ready_percent = 100;
 
+  // Messages are kept in the line, in order, while hold is 1
+  bit hold = 1'b0;
+
   typedef struct {
     longint          due;
     logic [BITS-1:0] data;
@@ -52,7 +55,7 @@ module bkd_sb_channel #(
       end
       tx_ready <= ($urandom_range(99, 0) < ready_percent);
       rx_valid <= 1'b0;
-      if (line.size() > 0 && line[0].due <= cycle) begin
+      if (line.size() > 0 && line[0].due <= cycle && !hold) begin
         message_t message;
         message = line.pop_front();
         rx_valid <= 1'b1;

@@ -69,7 +69,8 @@ module bkd_tb_fdi_snk #(
         transfer = 0;
       state_last = state_sts;
 
-      if (sink[SIDE][STACK].stall_every > 0 &&
+      if (sink[SIDE][STACK].hold) ready <= 1'b0;
+      else if (sink[SIDE][STACK].stall_every > 0 &&
           (cycle % sink[SIDE][STACK].stall_every) < sink[SIDE][STACK].stall_length)
         ready <= 1'b0;
       else ready <= ($urandom_range(99, 0) < sink[SIDE][STACK].ready_percent);

@@ -38,9 +38,11 @@ package bkd_tb_pkg;
   class stream_board;
     string      name;
     flit_record pending      [$];
+    flit_record stale        [$];
     int         sent;
     int         matched;
     int         lost;
+    int         closed;
     bit         history[logic     [63:0]];
 
     function new(string name);
@@ -61,8 +63,29 @@ package bkd_tb_pkg;
       foreach (pending[i]) pending[i].may_lose = 1'b1;
     endfunction
 
+    // Session boundary of a stack (LinkReset, Disabled): whatever is still
+    // pending belongs to the old session and must never be delivered
+    function int close_session();
+      int count;
+      count = pending.size();
+      foreach (pending[i]) stale.push_back(pending[i]);
+      pending.delete();
+      closed += count;
+      return count;
+    endfunction
+
     function void take(flit_t data);
       int index;
+      foreach (stale[i]) begin
+        if (stale[i].data == data) begin
+          report_error(
+              $sformatf(
+              "%s: flit of a closed session delivered after %0d flits of the new one", name, matched
+              ));
+          stale.delete(i);
+          return;
+        end
+      end
       index = -1;
       foreach (pending[i]) begin
         if (pending[i].data == data) begin
@@ -100,11 +123,12 @@ package bkd_tb_pkg;
 
     function string summary();
       return $sformatf(
-          "%s: sent %0d delivered %0d lost-by-reset %0d outstanding %0d",
+          "%s: sent %0d delivered %0d lost-by-reset %0d closed %0d outstanding %0d",
           name,
           sent,
           matched,
           lost,
+          closed,
           outstanding()
       );
     endfunction
@@ -126,6 +150,7 @@ package bkd_tb_pkg;
     int ready_percent = 100;
     int stall_every   = 0;
     int stall_length  = 0;
+    bit hold          = 1'b0;
     int received      = 0;
   endclass
 
@@ -134,6 +159,8 @@ package bkd_tb_pkg;
     bit     measure        = 1'b0;
     longint measure_cycles = 0;
     longint payload_blocks = 0;
+    longint first_hs_tx    = -1;
+    longint first_tx       = -1;
   endclass
 
   // ==========================================================================

@@ -2,18 +2,29 @@
 // bkd_tb_top.sv : two adapters back to back through a PHY model
 // ============================================================================
 //
-// Test              Intent
-// ----------------  ----------------------------------------------------------
-// bringup           reset to Active on both sides, Format 3 read from STATUS
-// bringup_skew      traffic from the first stack Active, skewed PHY, slow sideband
-// saturated         both directions saturated, payload share of RDI beats
-// random_bp         random FDI source gaps and sink backpressure
-// crc_errors        one flit in N corrupted, Naks and replays, exact streams;
-//                   with +RETRAIN_AT also a PHY retrain in the middle
-// seq_wrap          over 255 flits with slow Acks, full buffer, number wrap
-// lost_ack          Acks of an idle tail lost, recovery by the replay timer
-// reset_mid         adapter A reset in traffic, FDI and APB at release
-// latency           Format 6, empty link, FDI to RDI and RDI to FDI bounds
+// Test                Intent
+// ------------------  ----------------------------------------------------------
+// bringup             reset to Active on both sides, Format 3 read from STATUS
+// bringup_skew        traffic from the first stack Active, skewed PHY, slow sideband
+// saturated           both directions saturated, payload share of RDI beats
+// random_bp           random FDI source gaps and sink backpressure
+// crc_errors          one flit in N corrupted, Naks and replays, exact streams;
+//                     with +RETRAIN_AT also a PHY retrain in the middle
+// seq_wrap            over 255 flits with slow Acks, full buffer, number wrap
+// lost_ack            Acks of an idle tail lost, recovery by the replay timer
+// reset_mid           adapter A reset in traffic, FDI and APB at release
+// latency             Format 6, empty link, FDI to RDI and RDI to FDI bounds
+// idle_reverse        one direction saturated, the other idle, Acks on NOPs
+// nak_replay_retrain  Nak inside a replay, then a retrain inside the next one
+// rx_backpressure     sink stall at the receive bound (no replay) and far past it
+// stack_linkreset     LinkReset of stack 1 under errors, new session exact
+// linkreset_stale     stack 0 LinkReset behind a stack 1 overflow, RDI Active
+// retrain_no_loss     PHY and software retrains saturated, then L1 entry and exit
+// handshake_skew      partner handshake NOPs before the local handshake starts
+// replay_limit        every flit corrupted until Retrain, or until LinkError
+// pex_stall           AdvCap stall one lclk before the timeout, or expiry
+// parity              parity on, then one flipped parity bit on a chosen module
+// parity_retrain      PHY retrain while parity has moved the flit grid
 
 `define BKD_TB_ADAPTER_PORTS \
         .lclk              (clk), \
@@ -143,6 +154,12 @@ module bkd_tb_top #(
   logic [         S-1:0] rx_parity         [2];
   logic [         S-1:0] rx_bad            [2];
 
+  // Protocol layer requests, Active unless a test says otherwise
+  logic [           3:0] state_request     [2] [2];
+  initial begin
+    for (int x = 0; x < 2; x++) for (int s = 0; s < 2; s++) state_request[x][s] = BKD_REQ_ACTIVE;
+  end
+
   // ==========================================================================
   // Adapters, FDI agents and APB masters
   // ==========================================================================
@@ -212,8 +229,8 @@ module bkd_tb_top #(
           .state_sts(fdi_pl_state_sts[x][s*4+:4])
       );
 
-      // The protocol layer always asks for Active
-      assign fdi_lp_state_req[x][s*4+:4]  = adapter_rst_n[x] ? BKD_REQ_ACTIVE : BKD_REQ_NOP;
+      // The protocol layer asks for Active unless a test says otherwise
+      assign fdi_lp_state_req[x][s*4+:4]  = adapter_rst_n[x] ? state_request[x][s] : BKD_REQ_NOP;
       assign fdi_lp_lanes[x][s*S+:S]      = '1;
       assign fdi_lp_protid[x][s*2*S+:2*S] = {S{2'b01}};
       assign fdi_lp_linkerror[x][s]       = 1'b0;
@@ -332,6 +349,71 @@ module bkd_tb_top #(
     end
   end
 
+  // Event record for the directed tests
+  longint first_rx_beat    [2] = '{-1, -1};
+  longint first_linkerror  [2] = '{-1, -1};
+  bit     retrain_requested[2] = '{1'b0, 1'b0};
+  longint stall_arrivals   [2]                 [$];
+  always @(posedge clk) begin
+    for (int x = 0; x < 2; x++) begin
+      if (rdi_pl_valid[x] && first_rx_beat[x] < 0) first_rx_beat[x] = cycle;
+      if (rdi_lp_linkerror[x] && first_linkerror[x] < 0) first_linkerror[x] = cycle;
+      if (adapter_rst_n[x] && rdi_lp_state_req[x] == BKD_REQ_RETRAIN) retrain_requested[x] = 1'b1;
+      if (rdi_pl_sb_valid[x] && rdi_pl_sb_data[x][31:24] == BKD_SB_ADVCAP &&
+          rdi_pl_sb_data[x][23:16] == BKD_SB_SUB_STALL)
+        stall_arrivals[x].push_back(cycle);
+    end
+  end
+
+  // Longest run of FDI receive ready low, per side and stack
+  int ready_low_run[2][2] = '{'{0, 0}, '{0, 0}};
+  int ready_low_max[2][2] = '{'{0, 0}, '{0, 0}};
+  always @(posedge clk) begin
+    for (int x = 0; x < 2; x++) begin
+      for (int s = 0; s < STACKS; s++) begin
+        ready_low_run[x][s] = fdi_lp_ready[x][s] ? 0 : ready_low_run[x][s] + 1;
+        if (ready_low_run[x][s] > ready_low_max[x][s]) ready_low_max[x][s] = ready_low_run[x][s];
+      end
+    end
+  end
+
+  // Session boundary of each stack. Once both sides' LSMs of a stack are in a
+  // state that does not keep its FIFO, every flit still pending for that
+  // stack belongs to the old session. The FDI must never deliver it, while
+  // the reference receiver may still accept it by sequence number.
+  bit session_watch = 1'b0;
+  bit session_open         [2] = '{1'b1, 1'b1};
+  int session_closures     [2] = '{0, 0};
+  int stale_at_close       [2]                 [2];
+
+  function automatic bit fifo_kept(logic [3:0] state);
+    return state == BKD_ST_ACTIVE || state == BKD_ST_PMNAK || state == BKD_ST_RETRAIN ||
+        state == BKD_ST_L1;
+  endfunction
+
+  always @(posedge clk) begin
+    logic [3:0] state_a;
+    logic [3:0] state_b;
+    if (session_watch) begin
+      for (int s = 0; s < STACKS; s++) begin
+        state_a = fdi_pl_state_sts[0][s*4+:4];
+        state_b = fdi_pl_state_sts[1][s*4+:4];
+        if (session_open[s] && !fifo_kept(state_a) && !fifo_kept(state_b)) begin
+          for (int x = 0; x < 2; x++) begin
+            stale_at_close[x][s] = dut_board[x][s].close_session();
+            model_board[x][s].mark_lossy();
+          end
+          session_open[s] = 1'b0;
+          session_closures[s]++;
+          $display("[%0d] stack %0d session closed, %0d and %0d flits pending from A and B", cycle,
+                   s, stale_at_close[0][s], stale_at_close[1][s]);
+        end else if (!session_open[s] && state_a == BKD_ST_ACTIVE && state_b == BKD_ST_ACTIVE) begin
+          session_open[s] = 1'b1;
+        end
+      end
+    end
+  end
+
   // State trace
   logic [STACKS*4-1:0] fdi_sts_last                    [2];
   logic [         3:0] rdi_sts_last                    [2];
@@ -347,6 +429,8 @@ module bkd_tb_top #(
             fdi_pl_state_sts[x],
             fdi_pl_format[x]
         );
+      if (trace && rdi_lp_sb_valid[x] && rdi_pl_sb_ready[x])
+        $display("[%0d] side %0d sideband out %08h", cycle, x, rdi_lp_sb_data[x]);
       fdi_sts_last[x] = fdi_pl_state_sts[x];
       rdi_sts_last[x] = rdi_pl_state_sts[x];
     end
@@ -360,8 +444,13 @@ module bkd_tb_top #(
   // (PHY retrain that many lclk after link-up), +LAT and
   // +SLOW_LAT (channel latency, B to A for the slow one), +EFF_MIN (payload
   // share floor in percent), +FORMAT (3 or 6), +NOP_CHECK (an Ack NOP with
-  // no Ack pending fails the test), +TRACE; the PHY and sideband models
-  // take +TRAIN, +RETRAIN_DELAY, +SKEW, +SB_LATENCY and +SB_READY_PCT.
+  // no Ack pending fails the test), +PARITY_N (parity set up after
+  // bring-up), +TRACE; the PHY and sideband models take +TRAIN,
+  // +RETRAIN_DELAY, +SKEW, +SB_LATENCY and +SB_READY_PCT. Single tests take
+  // +WRAP_NAK (seq_wrap), +STALL_LCLK (rx_backpressure), +BOTH_SIDES
+  // (stack_linkreset, linkreset_stale), +HS_CORRUPT (handshake_skew),
+  // +BAD_FOREVER (replay_limit), +EXPIRE (pex_stall), +FLIP_BYTE and
+  // +FLIP_SKIP (parity).
   string test_name = "bringup";
   string report_name;
   int    watchdog_cycles = 200000;
@@ -372,6 +461,7 @@ module bkd_tb_top #(
   int    slow_latency = 0;
   int    expect_format = FMT_STD_END;
   int    retrain_at = 0;
+  int    parity_n = 0;
   bit    finished = 1'b0;
 
   task automatic finish_test(bit pass, string reason);
@@ -624,11 +714,12 @@ module bkd_tb_top #(
   endtask
 
   task automatic test_saturated();
-    real share;
+    real share[2];
     wait_link_up(20000, "bring-up");
     if (fdi_pl_format[0] != expect_format[2:0])
       finish_test(1'b0, $sformatf(
                   "format %0d resolved, expected %0d", fdi_pl_format[0], expect_format));
+    if (parity_n > 0) enable_parity(parity_n);
     g_link[0].u_channel.error_every = error_every;
     g_link[1].u_channel.error_every = error_every;
     start_sources(3, flits, 100);
@@ -638,15 +729,19 @@ module bkd_tb_top #(
     while (!(source[0][0].sent >= flits * 7 / 8)) @(posedge clk);
     monitor[0].measure = 1'b0;
     monitor[1].measure = 1'b0;
+
+    // Shares are printed before the drain so that a later failure keeps them
+    for (int x = 0; x < 2; x++) begin
+      share[x] = 100.0 * monitor[x].payload_blocks /
+          (S * (monitor[x].measure_cycles > 0 ? monitor[x].measure_cycles : 1));
+      $display("  side %0d payload share of RDI beats %0.2f%% over %0d lclk", x, share[x],
+               monitor[x].measure_cycles);
+    end
     wait_drain(50000);
     for (int x = 0; x < 2; x++) begin
-      share = 100.0 * monitor[x].payload_blocks /
-          (S * (monitor[x].measure_cycles > 0 ? monitor[x].measure_cycles : 1));
-      $display("  side %0d payload share of RDI beats %0.2f%% over %0d lclk", x, share,
-               monitor[x].measure_cycles);
-      if (share < efficiency_min)
+      if (share[x] < efficiency_min)
         finish_test(1'b0, $sformatf(
-                    "side %0d payload share %0.2f%% below %0.1f%%", x, share, efficiency_min));
+                    "side %0d payload share %0.2f%% below %0.1f%%", x, share[x], efficiency_min));
     end
   endtask
 
@@ -727,9 +822,24 @@ module bkd_tb_top #(
     g_link[1].u_channel.latency = slow_latency;
     start_sources(1, flits, 100);
     start_sources(2, flits / 8, 50);
+
+    // With +WRAP_NAK the flit after number 250 is corrupted, so the replay
+    // of a full buffer runs across the wrap
+    if ($test$plusargs("WRAP_NAK")) begin
+      while (tx_check[0].newest_seq < 250) @(posedge clk);
+      g_link[0].u_channel.force_flits = 1;
+    end
     wait_drain(800000);
     full = (RETRY_DEPTH < MAX_UNACKED) ? RETRY_DEPTH : MAX_UNACKED;
+    $display("  side 0 wrapped %0d times, at most %0d unacknowledged at a wrap, buffer %0d",
+             tx_check[0].wraps, tx_check[0].wrap_unacked_max, full);
+    $display("  side 0 full with the window across the wrap %0d times",
+             tx_check[0].full_across_wrap);
+    if ($test$plusargs("WRAP_NAK") && tx_check[0].replays == 0)
+      finish_test(1'b0, "no replay across the wrap");
     if (tx_check[0].wraps == 0) finish_test(1'b0, "sequence number never wrapped");
+    if (tx_check[0].full_across_wrap == 0)
+      finish_test(1'b0, "the buffer never filled with its window across the wrap");
     if (tx_check[0].max_unacked < full - 4)
       finish_test(
           1'b0, $sformatf(
@@ -807,6 +917,640 @@ module bkd_tb_top #(
   endtask
 
   // ==========================================================================
+  // Helpers of the review and corner tests
+  // ==========================================================================
+  function automatic int flit_lclk();
+    return 256 / RDI_BYTES;
+  endfunction
+
+  function automatic int window_full();
+    return (RETRY_DEPTH < MAX_UNACKED) ? RETRY_DEPTH : MAX_UNACKED;
+  endfunction
+
+  task automatic wait_until_sent(int x, int s, int count, int limit, string what);
+    int waited;
+    waited = 0;
+    while (source[x][s].sent < count && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit)
+      finish_test(
+          1'b0, $sformatf(
+          "%s: side %0d stack %0d sent only %0d of %0d flits", what, x, s, source[x][s].sent, count
+          ));
+  endtask
+
+  task automatic set_request(int x, int s, logic [3:0] request);
+    @(negedge clk);
+    state_request[x][s] = request;
+  endtask
+
+  task automatic software_retrain(int x);
+    logic [31:0] value;
+    apb_read(x, BKD_REG_CTRL, value);
+    value[BKD_CTRL_SW_RETRAIN_BIT] = 1'b1;
+    apb_write(x, BKD_REG_CTRL, value);
+  endtask
+
+  task automatic expect_register(int x, logic [11:0] address, logic [31:0] mask,
+                                 logic [31:0] expected, string what);
+    logic [31:0] value;
+    apb_read(x, address, value);
+    $display("  side %0d %s %08h", x, what, value);
+    if ((value & mask) != (expected & mask))
+      report_error(
+          $sformatf(
+          "side %0d %s reads %08h, expected %08h under mask %08h", x, what, value, expected, mask));
+  endtask
+
+  // Wait for a retrain to be taken and for both sides to be Active again
+  task automatic wait_retrain(int retrains_before, string what);
+    int waited;
+    waited = 0;
+    while (u_phy.retrains <= retrains_before && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 20000) finish_test(1'b0, $sformatf("%s: no retrain taken", what));
+    for (bit up = stacks_active(0); up && waited < 20000; up = stacks_active(0)) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_link_up(20000, what);
+  endtask
+
+  // Parity is set up in Retrain, so the control register is written and a
+  // software retrain requested; the monitors and channels pick up N while
+  // the RDI is out of Active
+  task automatic enable_parity(int n);
+    logic [31:0] value;
+    logic [31:0] status_mask;
+    int          retrains_before;
+    for (int x = 0; x < 2; x++) begin
+      apb_read(x, BKD_REG_CTRL, value);
+      value[BKD_CTRL_PAR_EN_BIT]                  = 1'b1;
+      value[BKD_CTRL_PAR_N_LSB+:BKD_CTRL_PAR_N_W] = 3'(n);
+      apb_write(x, BKD_REG_CTRL, value);
+      monitor[x].parity_n = n;
+    end
+    g_link[0].u_channel.parity_n = n;
+    g_link[1].u_channel.parity_n = n;
+    retrains_before              = u_phy.retrains;
+    software_retrain(0);
+    wait_retrain(retrains_before, "parity set-up retrain");
+    status_mask = (32'd1 << BKD_STATUS_PAR_TX_BIT) | (32'd1 << BKD_STATUS_PAR_RX_BIT);
+    for (int x = 0; x < 2; x++)
+      expect_register(x, BKD_REG_STATUS, status_mask, status_mask, "STATUS");
+  endtask
+
+  task automatic check_parity_counters(int x, int module_index, int expected);
+    logic [31:0] value;
+    for (int m = 0; m < 4; m++) begin
+      apb_read(x, BKD_REG_CNT_MOD_BASE + 12'(4 * m), value);
+      if (value != ((m == module_index) ? expected : 0))
+        report_error($sformatf(
+                     "side %0d module %0d parity counter %0d, expected %0d",
+                     x,
+                     m,
+                     value,
+                     (m == module_index) ? expected : 0
+                     ));
+    end
+    apb_read(x, BKD_REG_CNT_PARITY, value);
+    $display("  side %0d parity counter %0d", x, value);
+    if ((expected == 0) != (value == 0))
+      report_error(
+          $sformatf(
+          "side %0d parity counter %0d, expected %0s", x, value, expected == 0 ? "0" : "non-zero"));
+  endtask
+
+  // Both RDIs stay Active, with no stall, retrain or LinkError, for a time
+  task automatic hold_quiet(int lclk, string what);
+    int stalls_before;
+    stalls_before = u_phy.stall_count;
+    repeat (lclk) begin
+      @(posedge clk);
+      if (rdi_pl_state_sts[0] != BKD_ST_ACTIVE || rdi_pl_state_sts[1] != BKD_ST_ACTIVE ||
+          u_phy.stall_count != stalls_before || u_phy.link_errors != 0 || retrain_requested[0] ||
+          retrain_requested[1])
+        finish_test(1'b0, $sformatf(
+                    "%s: RDI %h and %h, stalls %0d, LinkErrors %0d, Retrain requested %0d %0d",
+                    what,
+                    rdi_pl_state_sts[0],
+                    rdi_pl_state_sts[1],
+                    u_phy.stall_count - stalls_before,
+                    u_phy.link_errors,
+                    retrain_requested[0],
+                    retrain_requested[1]
+                    ));
+    end
+  endtask
+
+  // ==========================================================================
+  // Review and corner tests
+  // ==========================================================================
+  task automatic test_idle_reverse();
+    real share;
+    wait_link_up(20000, "bring-up");
+    start_sources(1, flits, 100);
+    while (!(source[0][0].sent >= flits / 8)) @(posedge clk);
+    monitor[0].measure = 1'b1;
+    while (!(source[0][0].sent >= flits * 7 / 8)) @(posedge clk);
+    monitor[0].measure = 1'b0;
+    wait_drain(50000);
+    share = 100.0 * monitor[0].payload_blocks /
+        (S * (monitor[0].measure_cycles > 0 ? monitor[0].measure_cycles : 1));
+    $display("  side 0 payload share %0.2f%% over %0d lclk, at most %0d of %0d unacknowledged",
+             share, monitor[0].measure_cycles, tx_check[0].max_unacked, window_full());
+    if (share < efficiency_min)
+      finish_test(1'b0, $sformatf(
+                  "side 0 payload share %0.2f%% below %0.1f%%", share, efficiency_min));
+    if (tx_check[0].max_unacked >= window_full())
+      finish_test(1'b0, $sformatf(
+                  "retry buffer of side 0 filled (%0d unacknowledged)", tx_check[0].max_unacked));
+    if (tx_check[1].new_flits != 0)
+      finish_test(1'b0, $sformatf("side 1 sent %0d payload flits", tx_check[1].new_flits));
+    if (tx_check[1].nop_flits - tx_check[1].hs_nops == 0)
+      finish_test(1'b0, "side 1 sent no Ack NOP");
+    if (tx_check[0].replays != 0)
+      finish_test(1'b0, $sformatf("side 0 replayed %0d times", tx_check[0].replays));
+    expect_register(0, BKD_REG_CNT_REPLAY, '1, 0, "replay counter");
+  endtask
+
+  task automatic wait_replays(int count, string what);
+    int waited;
+    waited = 0;
+    while (tx_check[0].replays < count && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 5000)
+      finish_test(1'b0, $sformatf(
+                  "%s: side 0 replays %0d, expected %0d", what, tx_check[0].replays, count));
+  endtask
+
+  task automatic test_nak_replay_retrain();
+    int replays_before;
+    int replayed_before;
+    wait_link_up(20000, "bring-up");
+    start_sources(3, flits, 100);
+    wait_until_sent(0, 0, flits / 4, 20000, "traffic");
+
+    // First Nak, then a corrupted flit inside the replay it starts
+    replays_before                  = tx_check[0].replays;
+    g_link[0].u_channel.force_flits = 1;
+    wait_replays(replays_before + 1, "first replay");
+    replayed_before = tx_check[0].replayed_flits;
+    while (tx_check[0].replayed_flits < replayed_before + 2) @(posedge clk);
+    g_link[0].u_channel.force_flits = 1;
+
+    // Retrain inside the second replay
+    wait_replays(replays_before + 2, "replay after the Nak inside a replay");
+    replayed_before = tx_check[0].replayed_flits;
+    while (tx_check[0].replayed_flits < replayed_before + 2) @(posedge clk);
+    u_phy.request_retrain();
+    wait_retrain(0, "retrain inside the second replay");
+    wait_drain(20000);
+    if (g_link[0].u_channel.flits_corrupted != 2)
+      finish_test(1'b0, $sformatf(
+                  "channel corrupted %0d flits, expected 2", g_link[0].u_channel.flits_corrupted));
+    for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+  endtask
+
+  task automatic test_rx_backpressure();
+    int          bound;
+    logic [31:0] value;
+    wait_link_up(20000, "bring-up");
+    bound = 6 * flit_lclk();
+    void'($value$plusargs("STALL_LCLK=%d", bound));
+    expect_register(0, BKD_REG_STATUS, BKD_STATUS_THROTTLE_W'('1) << BKD_STATUS_THROTTLE_LSB, 0,
+                    "STATUS");
+
+    // Within the bound, one stack at the full advertised rate
+    source[0][0].limit         = flits;
+    source[0][0].valid_percent = 100;
+    source[0][0].enable        = 1'b1;
+    wait_cycles(20);
+    ready_low_max[1][0] = 0;
+    for (int round = 0; round < 3; round++) begin
+      wait_cycles(80);
+      @(negedge clk);
+      sink[1][0].hold = 1'b1;
+      wait_cycles(bound);
+      @(negedge clk);
+      sink[1][0].hold     = 1'b0;
+      source[0][0].enable = 1'b0;
+      wait_cycles(60);
+      source[0][0].enable = 1'b1;
+    end
+    wait_until_sent(0, 0, flits / 2, 50000, "traffic");
+    wait_cycles(100);
+    $display("  sink of B stack 0 held ready low for at most %0d lclk", ready_low_max[1][0]);
+    if (ready_low_max[1][0] != bound)
+      finish_test(1'b0, $sformatf("sink stalled %0d lclk, wanted %0d", ready_low_max[1][0], bound));
+    if (tx_check[0].replays != 0)
+      report_error($sformatf("%0d replays after stalls of %0d lclk", tx_check[0].replays, bound));
+    expect_register(0, BKD_REG_CNT_REPLAY, '1, 0, "replay counter after stalls within the bound");
+    expect_register(1, BKD_REG_CE_STATUS, 32'd1 << BKD_CE_OVERFLOW, 0, "CE_STATUS");
+
+    // Far past the bound
+    @(negedge clk);
+    sink[1][0].hold = 1'b1;
+    wait_cycles(50 * bound);
+    @(negedge clk);
+    sink[1][0].hold = 1'b0;
+    wait_drain(100000);
+    apb_read(0, BKD_REG_CNT_REPLAY, value);
+    $display("  side 0 replay counter %0d after a stall of %0d lclk", value, 50 * bound);
+    if (value == 0) report_error("no replay after a stall far past the bound");
+    expect_register(1, BKD_REG_CE_STATUS, 32'd1 << BKD_CE_OVERFLOW, 32'd1 << BKD_CE_OVERFLOW,
+                    "CE_STATUS");
+    for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+  endtask
+
+  // With +BOTH_SIDES the protocol layers of both sides take the stack down
+  // and bring it back together; otherwise only side A does
+  task automatic test_stack_linkreset();
+    int sent_before;
+    int waited;
+    bit both_sides;
+    wait_link_up(20000, "bring-up");
+    session_watch = 1'b1;
+    if (error_every == 0) error_every = 40;
+    g_link[0].u_channel.error_every = error_every;
+    g_link[1].u_channel.error_every = error_every;
+    set_sinks(90);
+    start_sources(3, flits, 90);
+    wait_until_sent(0, 1, flits / 4, 50000, "traffic");
+
+    both_sides = $test$plusargs("BOTH_SIDES");
+    set_request(0, 1, BKD_REQ_LINKRESET);
+    if (both_sides) state_request[1][1] = BKD_REQ_LINKRESET;
+    waited = 0;
+    while (session_closures[1] == 0 && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 5000)
+      finish_test(
+          1'b0, $sformatf(
+          "stack 1 LinkReset not reached (A %h B %h)", fdi_pl_state_sts[0], fdi_pl_state_sts[1]));
+    if (fdi_pl_state_sts[0][4+:4] != BKD_ST_LINKRESET)
+      report_error($sformatf(
+                   "side A stack 1 in state %h, expected LinkReset", fdi_pl_state_sts[0][4+:4]));
+
+    // Stack 0 keeps running while stack 1 is down
+    sent_before = source[0][0].sent;
+    wait_cycles(400);
+    if (source[0][0].sent == sent_before)
+      report_error("stack 0 stopped during the stack 1 LinkReset");
+    if (fdi_pl_state_sts[0][0+:4] != BKD_ST_ACTIVE || fdi_pl_state_sts[1][0+:4] != BKD_ST_ACTIVE)
+      report_error("stack 0 left Active during the stack 1 LinkReset");
+
+    set_request(0, 1, BKD_REQ_ACTIVE);
+    state_request[1][1] = BKD_REQ_ACTIVE;
+    wait_link_up(20000, "stack 1 restart");
+    wait_drain(200000);
+    g_link[0].u_channel.error_every = 0;
+    g_link[1].u_channel.error_every = 0;
+    if (dut_board[0][1].matched == 0 || source[0][1].sent <= stale_at_close[0][1])
+      report_error("stack 1 new session carried no flit");
+    if (u_phy.active_entries - u_phy.retrains != 1)
+      report_error($sformatf("RDI brought up %0d times", u_phy.active_entries));
+    for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+  endtask
+
+  task automatic test_linkreset_stale();
+    int waited;
+    bit both_sides;
+    wait_link_up(20000, "bring-up");
+    session_watch = 1'b1;
+    start_sources(3, flits, 100);
+    wait_until_sent(0, 0, flits / 4, 50000, "traffic");
+
+    // Stack 1 of B stops taking flits, its FIFO fills and its flits and the
+    // stack 0 flits behind them are discarded and replayed
+    @(negedge clk);
+    sink[1][1].hold = 1'b1;
+    wait_cycles(100);
+    expect_register(1, BKD_REG_CE_STATUS, 32'd1 << BKD_CE_OVERFLOW, 32'd1 << BKD_CE_OVERFLOW,
+                    "CE_STATUS with stack 1 stalled");
+
+    both_sides = $test$plusargs("BOTH_SIDES");
+    set_request(0, 0, BKD_REQ_LINKRESET);
+    if (both_sides) state_request[1][0] = BKD_REQ_LINKRESET;
+    waited = 0;
+    while (session_closures[0] == 0 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 2000) finish_test(1'b0, "stack 0 LinkReset not reached");
+    if (stale_at_close[0][0] == 0)
+      finish_test(1'b0, "no stack 0 flit of A was pending at the LinkReset");
+
+    // Stack 0 asks for Active again, which must wait for its old flits
+    wait_cycles(50);
+    set_request(0, 0, BKD_REQ_ACTIVE);
+    state_request[1][0] = BKD_REQ_ACTIVE;
+    repeat (100) begin
+      @(posedge clk);
+      if (fdi_pl_state_sts[0][0+:4] == BKD_ST_ACTIVE)
+        report_error("side A stack 0 Active while its old flits are unacknowledged");
+    end
+
+    @(negedge clk);
+    sink[1][1].hold = 1'b0;
+    wait_link_up(20000, "stack 0 restart");
+    wait_drain(200000);
+    if (u_phy.active_entries != 1 || u_phy.stall_count != 0)
+      report_error(
+          $sformatf(
+          "RDI left Active (%0d entries, %0d stalls)", u_phy.active_entries, u_phy.stall_count));
+    for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+  endtask
+
+  task automatic test_retrain_no_loss();
+    int sent_before[2][2];
+    int waited;
+    wait_link_up(20000, "bring-up");
+    start_sources(3, flits, 100);
+
+    wait_until_sent(0, 0, flits / 4, 50000, "traffic");
+    u_phy.request_retrain();
+    wait_retrain(0, "PHY retrain");
+    wait_until_sent(0, 0, flits / 2, 50000, "traffic");
+    software_retrain(1);
+    wait_retrain(1, "software retrain");
+    wait_drain(100000);
+    if (!retrain_requested[1]) report_error("side B never requested the software Retrain");
+
+    // L1 with the link idle, left with traffic waiting
+    for (int x = 0; x < 2; x++) for (int s = 0; s < STACKS; s++) state_request[x][s] = BKD_REQ_L1;
+    waited = 0;
+    while (!(rdi_pl_state_sts[0] == BKD_ST_L1 && rdi_pl_state_sts[1] == BKD_ST_L1) && waited < 20000)
+    begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 20000)
+      finish_test(1'b0, $sformatf(
+                  "L1 not entered: RDI %h %h, stacks %h %h",
+                  rdi_pl_state_sts[0],
+                  rdi_pl_state_sts[1],
+                  fdi_pl_state_sts[0],
+                  fdi_pl_state_sts[1]
+                  ));
+    for (int x = 0; x < 2; x++) begin
+      for (int s = 0; s < STACKS; s++) begin
+        if (fdi_pl_state_sts[x][s*4+:4] != BKD_ST_L1)
+          report_error($sformatf(
+                       "side %0d stack %0d in state %h during L1", x, s, fdi_pl_state_sts[x][s*4+:4]
+                       ));
+        sent_before[x][s]  = source[x][s].sent;
+        source[x][s].limit = source[x][s].sent + flits / 4;
+      end
+    end
+    wait_cycles(200);
+    for (int x = 0; x < 2; x++)
+      for (int s = 0; s < STACKS; s++)
+        if (source[x][s].sent != sent_before[x][s])
+          report_error($sformatf("side %0d stack %0d took a flit in L1", x, s));
+    for (int x = 0; x < 2; x++)
+      for (int s = 0; s < STACKS; s++) state_request[x][s] = BKD_REQ_ACTIVE;
+    wait_link_up(20000, "L1 exit");
+    wait_drain(100000);
+    for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+  endtask
+
+  task automatic test_handshake_skew();
+    logic [31:0] status;
+    logic [31:0] mask;
+    if ($test$plusargs("HS_CORRUPT")) g_link[0].u_channel.force_flits = 1;
+    wait_link_up(40000, "bring-up");
+    $display("  first beat from B at A %0d, first handshake NOP of A %0d, first flit of A %0d",
+             first_rx_beat[0], monitor[0].first_hs_tx, monitor[0].first_tx);
+    if (first_rx_beat[0] < 0 || monitor[0].first_hs_tx >= 0 &&
+        first_rx_beat[0] >= monitor[0].first_hs_tx)
+      finish_test(1'b0, "skew did not bring B's handshake NOP to A before A's handshake");
+    if ($test$plusargs("HS_CORRUPT")) begin
+      if (monitor[0].first_hs_tx != monitor[0].first_tx)
+        finish_test(1'b0, "the first flit of A was not a handshake NOP");
+      if (g_link[0].u_channel.flits_corrupted != 1)
+        finish_test(1'b0, "A's handshake NOP was not corrupted");
+    end
+
+    // 128 handshake flits at one per four flit times is 512 flit times
+    hold_quiet(800 * flit_lclk(), "after bring-up");
+    mask = BKD_STATUS_RDI_STS_W'('1) << BKD_STATUS_RDI_STS_LSB |
+        BKD_STATUS_LSM_W'('1) << BKD_STATUS_LSM0_LSB;
+    status = BKD_ST_ACTIVE << BKD_STATUS_RDI_STS_LSB | BKD_ST_ACTIVE << BKD_STATUS_LSM0_LSB;
+    for (int x = 0; x < 2; x++) begin
+      expect_register(x, BKD_REG_STATUS, mask, status, "STATUS");
+      expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+    end
+    start_sources(3, flits, 100);
+    wait_drain(50000);
+  endtask
+
+  task automatic test_replay_limit();
+    logic [31:0] value       [2];
+    int          waited;
+    bit          forever_bad;
+    forever_bad = $test$plusargs("BAD_FOREVER");
+    wait_link_up(20000, "bring-up");
+    start_sources(3, flits, 100);
+    wait_until_sent(0, 0, flits / 4, 50000, "traffic");
+    g_link[0].u_channel.error_every = 1;
+
+    if (!forever_bad) begin
+      waited = 0;
+      while (rdi_pl_state_sts[0] == BKD_ST_ACTIVE && waited < 50000) begin
+        @(posedge clk);
+        waited++;
+      end
+      g_link[0].u_channel.error_every = 0;
+      if (waited >= 50000) finish_test(1'b0, "no Retrain with every flit corrupted");
+      if (!retrain_requested[0]) report_error("side A did not request the Retrain");
+      $display("  RDI left Active %0d lclk after the channel went bad, %0d replays", waited,
+               tx_check[0].replays);
+      wait_link_up(20000, "recovery");
+      wait_drain(100000);
+      for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+    end else begin
+      link_errors_allowed = 1;
+      waited              = 0;
+      while (u_phy.link_errors == 0 && waited < 200000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 200000) finish_test(1'b0, "no LinkError with a channel that stays bad");
+      $display("  LinkError after %0d retrains, requested at lclk %0d by A and %0d by B",
+               u_phy.retrains, first_linkerror[0], first_linkerror[1]);
+      for (int x = 0; x < 2; x++) begin
+        apb_read(x, BKD_REG_UE_STATUS, value[x]);
+        $display("  side %0d UE_STATUS %08h", x, value[x]);
+        if (first_linkerror[x] >= 0 &&
+            (first_linkerror[1-x] < 0 || first_linkerror[x] <= first_linkerror[1-x]) &&
+            !value[x][BKD_UE_RETRAIN_LIM])
+          report_error($sformatf("side %0d requested LinkError without UE RETRAIN_LIM", x));
+      end
+      if (!value[0][BKD_UE_RETRAIN_LIM] && !value[1][BKD_UE_RETRAIN_LIM])
+        report_error("UE RETRAIN_LIM set on neither side");
+      if (u_phy.retrains < 2)
+        report_error($sformatf("only %0d retrains before LinkError", u_phy.retrains));
+      g_link[0].u_channel.error_every = 0;
+      for (int x = 0; x < 2; x++) for (int s = 0; s < STACKS; s++) source[x][s].enable = 1'b0;
+      waited = 0;
+      while (rdi_pl_state_sts[0] != BKD_ST_RESET && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 20000) finish_test(1'b0, "RDI did not return to Reset after LinkError");
+      wait_cycles(2);
+    end
+  endtask
+
+  // The exchange timer of A restarts on each AdvCap stall from B; B holds
+  // its advertisement back, and the sideband line from B holds its second
+  // stall so that it arrives one lclk before the timeout, or never
+  task automatic test_pex_stall();
+    logic   [31:0] value;
+    longint        last;
+    longint        expiry;
+    longint        target;
+    bit            expire;
+    int            waited;
+    expire                       = $test$plusargs("EXPIRE");
+    expiry                       = 8 * LCLK_KHZ;
+    value                        = ctrl_value(FORMAT3_ONLY);
+    value[BKD_CTRL_HOLDBACK_BIT] = 1'b1;
+    apb_write(1, BKD_REG_CTRL, value);
+
+    waited = 0;
+    while (stall_arrivals[0].size() == 0 && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 20000) finish_test(1'b0, "no AdvCap stall reached A");
+    g_link[1].u_sideband.hold = 1'b1;
+    last                      = stall_arrivals[0][0];
+
+    if (!expire) begin
+      // Arrival is seen one lclk after the release
+      target = last + expiry - 1;
+      while (cycle < target - 1) @(posedge clk);
+      g_link[1].u_sideband.hold = 1'b0;
+      while (stall_arrivals[0].size() < 2 && cycle < target + 10) @(posedge clk);
+      g_link[1].u_sideband.hold = 1'b1;
+      if (stall_arrivals[0].size() < 2 || stall_arrivals[0][1] != target)
+        finish_test(1'b0, $sformatf(
+                    "second stall arrived at %0d, wanted %0d",
+                    stall_arrivals[0].size() < 2 ? -1 : stall_arrivals[0][1],
+                    target
+                    ));
+      $display("  stalls reached A at lclk %0d and %0d, %0d lclk apart", last,
+               stall_arrivals[0][1], stall_arrivals[0][1] - last);
+      wait_cycles(100);
+      if (first_linkerror[0] >= 0) finish_test(1'b0, "A requested LinkError");
+      expect_register(0, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+      expect_register(0, BKD_REG_STATUS, 32'd1 << BKD_STATUS_PEX_DONE_BIT, 0, "STATUS");
+      value[BKD_CTRL_HOLDBACK_BIT] = 1'b0;
+      apb_write(1, BKD_REG_CTRL, value);
+      g_link[1].u_sideband.hold = 1'b0;
+      wait_link_up(20000, "bring-up after the hold-back");
+      start_sources(3, flits, 100);
+      wait_drain(50000);
+      for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+    end else begin
+      link_errors_allowed = 1;
+      while (first_linkerror[0] < 0 && cycle < last + 2 * expiry) @(posedge clk);
+      if (first_linkerror[0] < 0) finish_test(1'b0, "no LinkError after the exchange timeout");
+      $display("  LinkError requested %0d lclk after the last stall (8 ms is %0d lclk)",
+               first_linkerror[0] - last, expiry);
+      if (first_linkerror[0] - last < expiry)
+        report_error($sformatf("timeout after %0d lclk, under 8 ms", first_linkerror[0] - last));
+      if (first_linkerror[0] - last > expiry * 3 / 2 + 4)
+        report_error($sformatf("timeout after %0d lclk, over 12 ms", first_linkerror[0] - last));
+      expect_register(0, BKD_REG_UE_STATUS, 32'd1 << BKD_UE_PEX_TIMEOUT,
+                      32'd1 << BKD_UE_PEX_TIMEOUT, "UE_STATUS");
+      expect_register(1, BKD_REG_UE_STATUS, 32'd1 << BKD_UE_PEX_TIMEOUT, 0, "UE_STATUS");
+    end
+  endtask
+
+  task automatic test_parity();
+    int flip_byte;
+    int flip_skip;
+    int module_index;
+    int window_beats;
+    int waited;
+    wait_link_up(20000, "bring-up");
+    enable_parity(parity_n);
+    window_beats = 1025 * parity_n / S;
+    start_sources(3, flits, 100);
+
+    waited = 0;
+    while (g_link[0].u_channel.active_beats < 2 * window_beats + 4 && waited < 200000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 200000) finish_test(1'b0, "two parity windows never completed");
+    wait_cycles(20);
+    for (int x = 0; x < 2; x++) check_parity_counters(x, 0, 0);
+    expect_register(1, BKD_REG_CE_STATUS, 32'd1 << BKD_CE_PARITY, 0, "CE_STATUS");
+
+    if ($value$plusargs("FLIP_BYTE=%d", flip_byte)) begin
+      flip_skip = 1;
+      void'($value$plusargs("FLIP_SKIP=%d", flip_skip));
+      g_link[0].u_channel.parity_flip_byte = flip_byte;
+      g_link[0].u_channel.parity_flip_skip = flip_skip;
+      waited                               = 0;
+      while (g_link[0].u_channel.parity_flip_lane < 0 && waited < 200000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 200000) finish_test(1'b0, "no parity slot to flip");
+      module_index = (g_link[0].u_channel.parity_flip_lane * 64 + flip_byte) /
+          (RDI_BYTES / MODULES);
+      $display("  bit 0 of byte %0d flipped in lane %0d, module %0d", flip_byte,
+               g_link[0].u_channel.parity_flip_lane, module_index);
+      wait_cycles(50);
+      check_parity_counters(1, module_index, 1);
+      expect_register(1, BKD_REG_CE_STATUS, 32'd1 << BKD_CE_PARITY, 32'd1 << BKD_CE_PARITY,
+                      "CE_STATUS");
+    end
+    wait_drain(400000);
+    check_parity_counters(0, 0, 0);
+    for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+  endtask
+
+  // After the first parity slot at S = 4, N = 1 every flit straddles two
+  // beats, so the retrain stall meets a stream that cannot pause at once
+  task automatic test_parity_retrain();
+    int waited;
+    wait_link_up(20000, "bring-up");
+    enable_parity(1);
+    start_sources(3, flits, 100);
+    waited = 0;
+    while (!(g_link[0].u_channel.active_beats > 1025 / S + 8 &&
+             g_link[0].u_channel.block_in_flit != 0) && waited < 100000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 100000) finish_test(1'b0, "stream never reached a flit across beats");
+    $display("  retrain at beat %0d since Active entry, block %0d of a flit",
+             g_link[0].u_channel.active_beats, g_link[0].u_channel.block_in_flit);
+    u_phy.request_retrain();
+    wait_retrain(1, "retrain with the flit grid moved");
+    wait_drain(200000);
+    for (int x = 0; x < 2; x++) begin
+      check_parity_counters(x, 0, 0);
+      expect_register(x, BKD_REG_CE_STATUS, 32'd1 << BKD_CE_PARITY, 0, "CE_STATUS");
+      expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+    end
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
@@ -817,6 +1561,7 @@ module bkd_tb_top #(
     void'($value$plusargs("SLOW_LAT=%d", slow_latency));
     void'($value$plusargs("EFF_MIN=%f", efficiency_min));
     void'($value$plusargs("FORMAT=%d", expect_format));
+    void'($value$plusargs("PARITY_N=%d", parity_n));
     if (expect_format != FMT_STD_END && expect_format != FMT_LAT_FULL)
       finish_test(1'b0, $sformatf("+FORMAT=%0d: only 3 and 6 are set up", expect_format));
     setup(RETRY_DEPTH, 256 / RDI_BYTES);
@@ -847,16 +1592,27 @@ module bkd_tb_top #(
     end
 
     case (test_name)
-      "bringup":      test_bringup();
-      "bringup_skew": test_bringup_skew();
-      "saturated":    test_saturated();
-      "random_bp":    test_random_bp();
-      "crc_errors":   test_crc_errors();
-      "seq_wrap":     test_seq_wrap();
-      "lost_ack":     test_lost_ack();
-      "reset_mid":    test_reset_mid();
-      "latency":      test_latency();
-      default:        finish_test(1'b0, {"unknown test ", test_name});
+      "bringup":            test_bringup();
+      "bringup_skew":       test_bringup_skew();
+      "saturated":          test_saturated();
+      "random_bp":          test_random_bp();
+      "crc_errors":         test_crc_errors();
+      "seq_wrap":           test_seq_wrap();
+      "lost_ack":           test_lost_ack();
+      "reset_mid":          test_reset_mid();
+      "latency":            test_latency();
+      "idle_reverse":       test_idle_reverse();
+      "nak_replay_retrain": test_nak_replay_retrain();
+      "rx_backpressure":    test_rx_backpressure();
+      "stack_linkreset":    test_stack_linkreset();
+      "linkreset_stale":    test_linkreset_stale();
+      "retrain_no_loss":    test_retrain_no_loss();
+      "handshake_skew":     test_handshake_skew();
+      "replay_limit":       test_replay_limit();
+      "pex_stall":          test_pex_stall();
+      "parity":             test_parity();
+      "parity_retrain":     test_parity_retrain();
+      default:              finish_test(1'b0, {"unknown test ", test_name});
     endcase
     end_checks();
     finish_test(1'b1, "");

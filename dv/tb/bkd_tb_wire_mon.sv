@@ -135,6 +135,9 @@ module bkd_tb_wire_mon #(
     if (h.protid != 0 && h.stack_id >= STACKS)
       report_error($sformatf("side %0d sends a flit of stack %0d", TX, h.stack_id));
 
+    if (monitor[TX].first_tx < 0) monitor[TX].first_tx = tx_first_cycle;
+    if (raw != 0 && h.protid == 2'b00 && h.stack_id && monitor[TX].first_hs_tx < 0)
+      monitor[TX].first_hs_tx = tx_first_cycle;
     if (trace) $display("[%0d] tx %0d %s", cycle, TX, hdr_text(raw));
     new_before = tx_check[TX].new_flits;
     error      = tx_check[TX].take(fmt, tx_flit, tx_first_cycle);
@@ -206,7 +209,7 @@ module bkd_tb_wire_mon #(
           end
         end
       end
-    end else if (!tx_valid && tx_blocks != 0 && monitor[TX].parity_n == 0 && tx_sts == ST_ACTIVE && tx_rst_n) begin
+    end else if (!tx_valid && tx_blocks != 0 && tx_sts == ST_ACTIVE && tx_rst_n) begin
       report_error($sformatf("side %0d pauses its stream inside a flit", TX));
     end
 
