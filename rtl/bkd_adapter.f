@@ -5,6 +5,8 @@ rtl/common/bkd_crc16_blk.v
 rtl/common/bkd_ram_sp.v
 rtl/common/fakeram7_256x256.v
 rtl/common/fakeram7_64x256.v
+rtl/fdi/bkd_fdi_txq.v
+rtl/fdi/bkd_fdi_rxq.v
 rtl/fdi/bkd_fdi.v
 rtl/arb/bkd_arb.v
 rtl/txfmt/bkd_txfmt.v

@@ -1,0 +1,216 @@
+// ============================================================================
+// bkd_fdi_txq.v : FDI transmit queue with header check
+// ============================================================================
+
+module bkd_fdi_txq (
+    lclk,
+    rst_n,
+    cfg_fmt,
+    lsm_tx_en,
+    lsm_flush,
+    fdi_lp_valid,
+    fdi_lp_data,
+    fdi_lp_protid,
+    fdi_pl_ready,
+    txq_count,
+    txq_data,
+    txq_protid,
+    txq_pop,
+    fdi_ue_tx_hdr,
+    fdi_ue_hdr
+);
+
+  parameter integer RDI_BYTES = 256;
+
+  `include "bkd_defs.vh"
+
+  localparam integer S = RDI_BYTES / 64;
+  localparam integer W = RDI_BYTES * 8;
+  localparam integer IDX_W = 3;
+  localparam integer CNT_W = 4;
+  localparam integer PART_W = 2;
+  localparam integer HDR_BITS = 16;
+  localparam integer HDR_F3_BLOCK_OFS = (BKD_HDR_OFS_F3 % BKD_BLOCK_BYTES) * 8;
+  localparam integer HDR_F3_LANE_OFS = (S - 1) * BKD_BLOCK_BITS + HDR_F3_BLOCK_OFS;
+  localparam integer HDR_OTHER_OFS = BKD_HDR_OFS_OTHER * 8;
+  localparam [CNT_W-1:0] BEAT_BLOCKS = S[CNT_W-1:0];
+  localparam [CNT_W-1:0] FLIT_BLOCKS = BKD_FLIT_BLOCKS[CNT_W-1:0];
+  localparam [CNT_W-1:0] QUEUE_BLOCKS = BKD_TXQ_BLOCKS[CNT_W-1:0];
+  localparam [IDX_W-1:0] BEAT_STEP = S[IDX_W-1:0];
+
+  input wire lclk;
+  input wire rst_n;
+  input wire [2:0] cfg_fmt;
+  input wire lsm_tx_en;
+  input wire lsm_flush;
+  input wire fdi_lp_valid;
+  input wire [W-1:0] fdi_lp_data;
+  input wire [2*S-1:0] fdi_lp_protid;
+  output wire fdi_pl_ready;
+  output wire [CNT_W-1:0] txq_count;
+  output reg [S*BKD_BLOCK_BITS-1:0] txq_data;
+  output reg [2*S-1:0] txq_protid;
+  input wire [2:0] txq_pop;
+  output wire fdi_ue_tx_hdr;
+  output wire [HDR_BITS-1:0] fdi_ue_hdr;
+
+  // --------------------------------------------------------------------------
+  // Storage and pointers
+  // --------------------------------------------------------------------------
+  wire [BKD_BLOCK_BITS-1:0] fdi_tx_mem[0:BKD_TXQ_BLOCKS-1];
+  wire [1:0] fdi_tx_pid[0:BKD_TXQ_BLOCKS-1];
+
+  reg [IDX_W-1:0] fdi_tx_rd_idx;
+  reg [IDX_W-1:0] fdi_tx_wr_idx;
+  reg [IDX_W-1:0] fdi_tx_cm_idx;
+  reg [CNT_W-1:0] fdi_tx_vis;
+  reg [PART_W-1:0] fdi_tx_part;
+  reg fdi_tx_room;
+  reg [HDR_BITS-1:0] fdi_tx_hdr_first;
+  reg fdi_tx_ue;
+  reg [HDR_BITS-1:0] fdi_tx_ue_hdr;
+
+  // --------------------------------------------------------------------------
+  // Format classes
+  // --------------------------------------------------------------------------
+  wire fdi_tx_fmt_flit = (cfg_fmt == BKD_FMT_STD_END) || (cfg_fmt == BKD_FMT_STD_START) ||
+      (cfg_fmt == BKD_FMT_LAT_OPT) || (cfg_fmt == BKD_FMT_LAT_FULL);
+  wire fdi_tx_fmt_raw = (cfg_fmt == BKD_FMT_RAW);
+  wire fdi_tx_fmt_f3 = (cfg_fmt == BKD_FMT_STD_END);
+
+  // --------------------------------------------------------------------------
+  // Accept and header check
+  // --------------------------------------------------------------------------
+  // Format 2 is refused here until its lane path exists: ready stays low.
+  assign fdi_pl_ready = fdi_tx_room & lsm_tx_en & ~lsm_flush & (fdi_tx_fmt_flit | fdi_tx_fmt_raw);
+
+  wire fdi_tx_xfer = fdi_lp_valid & fdi_pl_ready;
+  wire [CNT_W-1:0] fdi_tx_part_ext = {{(CNT_W - PART_W) {1'b0}}, fdi_tx_part};
+  wire fdi_tx_last = (fdi_tx_part_ext + BEAT_BLOCKS) == FLIT_BLOCKS;
+
+  wire [HDR_BITS-1:0] fdi_tx_hdr_f3 = fdi_lp_data[HDR_F3_LANE_OFS+:HDR_BITS];
+  wire [HDR_BITS-1:0] fdi_tx_hdr_start = fdi_lp_data[HDR_OTHER_OFS+:HDR_BITS];
+  wire [HDR_BITS-1:0] fdi_tx_hdr_other = (fdi_tx_part == {PART_W{1'b0}}) ? fdi_tx_hdr_start :
+      fdi_tx_hdr_first;
+  wire [HDR_BITS-1:0] fdi_tx_hdr = fdi_tx_fmt_f3 ? fdi_tx_hdr_f3 : fdi_tx_hdr_other;
+  wire fdi_tx_hdr_bad = (fdi_tx_hdr[BKD_HB0_PROTID_HI:BKD_HB0_PROTID_LO] == BKD_PROTID_ADAPTER);
+
+  wire fdi_tx_flit_end = fdi_tx_xfer & fdi_tx_fmt_flit & fdi_tx_last;
+  wire fdi_tx_drop = fdi_tx_flit_end & fdi_tx_hdr_bad;
+  wire fdi_tx_commit_flit = fdi_tx_flit_end & ~fdi_tx_hdr_bad;
+  wire fdi_tx_commit_raw = fdi_tx_xfer & fdi_tx_fmt_raw;
+
+  // --------------------------------------------------------------------------
+  // Occupancy
+  // --------------------------------------------------------------------------
+  wire [CNT_W-1:0] fdi_tx_pop = {1'b0, txq_pop};
+  wire [CNT_W-1:0] fdi_tx_added = fdi_tx_commit_flit ? FLIT_BLOCKS :
+      fdi_tx_commit_raw ? BEAT_BLOCKS : {CNT_W{1'b0}};
+  wire [CNT_W-1:0] fdi_tx_vis_next = fdi_tx_vis - fdi_tx_pop + fdi_tx_added;
+  wire [PART_W-1:0] fdi_tx_part_next = (fdi_tx_xfer & fdi_tx_fmt_flit & ~fdi_tx_last) ?
+      fdi_tx_part + BEAT_BLOCKS[PART_W-1:0] : (fdi_tx_xfer ? {PART_W{1'b0}} : fdi_tx_part);
+  wire [CNT_W-1:0] fdi_tx_used_next = fdi_tx_vis_next +
+      {{(CNT_W - PART_W) {1'b0}}, fdi_tx_part_next};
+  wire fdi_tx_room_next = (QUEUE_BLOCKS - fdi_tx_used_next) >= BEAT_BLOCKS;
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      fdi_tx_rd_idx <= {IDX_W{1'b0}};
+      fdi_tx_wr_idx <= {IDX_W{1'b0}};
+      fdi_tx_cm_idx <= {IDX_W{1'b0}};
+      fdi_tx_vis    <= {CNT_W{1'b0}};
+      fdi_tx_part   <= {PART_W{1'b0}};
+      fdi_tx_room   <= 1'b0;
+    end else if (lsm_flush) begin
+      fdi_tx_rd_idx <= {IDX_W{1'b0}};
+      fdi_tx_wr_idx <= {IDX_W{1'b0}};
+      fdi_tx_cm_idx <= {IDX_W{1'b0}};
+      fdi_tx_vis    <= {CNT_W{1'b0}};
+      fdi_tx_part   <= {PART_W{1'b0}};
+      fdi_tx_room   <= 1'b1;
+    end else begin
+      fdi_tx_rd_idx <= fdi_tx_rd_idx + txq_pop[IDX_W-1:0];
+      if (fdi_tx_drop) begin
+        fdi_tx_wr_idx <= fdi_tx_cm_idx;
+      end else if (fdi_tx_xfer) begin
+        fdi_tx_wr_idx <= fdi_tx_wr_idx + BEAT_STEP;
+      end
+      if (fdi_tx_commit_flit | fdi_tx_commit_raw) begin
+        fdi_tx_cm_idx <= fdi_tx_wr_idx + BEAT_STEP;
+      end
+      fdi_tx_vis  <= fdi_tx_vis_next;
+      fdi_tx_part <= fdi_tx_part_next;
+      fdi_tx_room <= fdi_tx_room_next;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Header of the flit start, and the drop report
+  // --------------------------------------------------------------------------
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      fdi_tx_hdr_first <= {HDR_BITS{1'b0}};
+      fdi_tx_ue        <= 1'b0;
+      fdi_tx_ue_hdr    <= {HDR_BITS{1'b0}};
+    end else begin
+      if (fdi_tx_xfer && (fdi_tx_part == {PART_W{1'b0}})) begin
+        fdi_tx_hdr_first <= fdi_tx_hdr_start;
+      end
+      fdi_tx_ue <= fdi_tx_drop;
+      if (fdi_tx_drop) begin
+        fdi_tx_ue_hdr <= fdi_tx_hdr;
+      end
+    end
+  end
+
+  assign fdi_ue_tx_hdr = fdi_tx_ue;
+  assign fdi_ue_hdr    = fdi_tx_ue_hdr;
+
+  // --------------------------------------------------------------------------
+  // Block storage
+  // --------------------------------------------------------------------------
+  // Writes are aligned to S blocks, so entry e is always written from lane
+  // e mod S and no write crossbar is needed. The entries are flops.
+  genvar entry;
+  generate
+    for (entry = 0; entry < BKD_TXQ_BLOCKS; entry = entry + 1) begin : g_entry
+      localparam [IDX_W-1:0] ENTRY = entry;
+      localparam integer LANE = entry % S;
+      wire [IDX_W-1:0] fdi_tx_wr_ofs = ENTRY - fdi_tx_wr_idx;
+      wire [IDX_W-1:0] fdi_tx_cm_ofs = ENTRY - fdi_tx_cm_idx;
+      wire fdi_tx_wr_here = fdi_tx_xfer & (fdi_tx_wr_ofs < BEAT_STEP);
+      wire fdi_tx_cm_here = fdi_tx_commit_flit & (fdi_tx_cm_ofs < FLIT_BLOCKS[IDX_W-1:0]);
+      reg [BKD_BLOCK_BITS-1:0] fdi_tx_block;
+      reg [1:0] fdi_tx_block_pid;
+
+      always @(posedge lclk) begin
+        if (fdi_tx_wr_here) begin
+          fdi_tx_block <= fdi_lp_data[LANE*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+        end
+        if (fdi_tx_cm_here) begin
+          fdi_tx_block_pid <= fdi_tx_hdr[BKD_HB0_PROTID_HI:BKD_HB0_PROTID_LO];
+        end else if (fdi_tx_wr_here && !fdi_tx_fmt_flit) begin
+          fdi_tx_block_pid <= fdi_lp_protid[2*LANE+:2];
+        end
+      end
+
+      assign fdi_tx_mem[entry] = fdi_tx_block;
+      assign fdi_tx_pid[entry] = fdi_tx_block_pid;
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Head of the queue
+  // --------------------------------------------------------------------------
+  assign txq_count = fdi_tx_vis;
+
+  integer head_lane;
+  always @(*) begin
+    for (head_lane = 0; head_lane < S; head_lane = head_lane + 1) begin
+      txq_data[head_lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
+          fdi_tx_mem[fdi_tx_rd_idx+head_lane[IDX_W-1:0]];
+      txq_protid[2*head_lane+:2] = fdi_tx_pid[fdi_tx_rd_idx+head_lane[IDX_W-1:0]];
+    end
+  end
+
+endmodule
