@@ -1,5 +1,5 @@
 // ============================================================================
-// bkd_arb.v : placeholder ports, body to be written
+// bkd_arb.v : per-flit transmit arbiter
 // ============================================================================
 
 module bkd_arb (
@@ -48,40 +48,57 @@ module bkd_arb (
   parameter integer RDI_BYTES = 256;
   parameter integer STACKS = 2;
 
-`include "bkd_defs.vh"
+  `include "bkd_defs.vh"
 
   localparam integer S = RDI_BYTES / 64;
-  localparam integer W = RDI_BYTES * 8;
+  localparam integer BEAT_BITS = S * BKD_BLOCK_BITS;
+  localparam integer BEATS = BKD_FLIT_BLOCKS / S;
+  localparam integer BEAT_W = 2;
+  localparam integer HOLD_W = 3;
+  localparam integer LAST_BEAT_NUM = BEATS - 1;
+  localparam integer ACK_HOLD_NUM = BEATS + 1;
+  localparam [BEAT_W-1:0] LAST_BEAT = LAST_BEAT_NUM[BEAT_W-1:0];
+  localparam [HOLD_W-1:0] ACK_HOLD = ACK_HOLD_NUM[HOLD_W-1:0];
+  localparam [3:0] FLIT_COUNT = BKD_FLIT_BLOCKS[3:0];
+  localparam [3:0] BEAT_COUNT = S[3:0];
+  localparam [2:0] BEAT_POP = S[2:0];
+  localparam [2:0] BEAT_CREDIT = S[2:0];
 
-  input  wire lclk;
-  input  wire rst_n;
-  input  wire [2:0] cfg_fmt;
-  input  wire cfg_run;
-  input  wire [1:0] cfg_stack_en;
-  input  wire [1:0] cfg_throttle;
-  input  wire [STACKS-1:0] lsm_tx_en;
-  input  wire [4*STACKS-1:0] txq_count;
-  input  wire [STACKS*S*BKD_BLOCK_BITS-1:0] txq_data;
-  input  wire [STACKS*2*S-1:0] txq_protid;
-  output wire [3*STACKS-1:0] txq_pop;
-  input  wire [7:0] rtx_next_seq;
-  input  wire rtx_room;
-  input  wire rtx_replay;
-  input  wire rtx_hs;
-  input  wire rtx_hs_nop;
-  input  wire rtx_rp_valid;
-  input  wire [S-1:0] rtx_rp_lanes;
-  input  wire [S*BKD_BLOCK_BITS-1:0] rtx_rp_data;
-  input  wire [S-1:0] rtx_rp_stack;
-  input  wire [2*S-1:0] rtx_rp_protid;
-  input  wire [8*S-1:0] rtx_rp_seq;
-  input  wire rtx_rp_sof;
-  input  wire rtx_rp_eof;
-  input  wire rtx_rp_first;
-  output wire arb_rp_take;
-  input  wire rxs_ack_pend;
-  input  wire [2:0] txp_credit;
-  input  wire txp_need_fill;
+  // Flit sources
+  localparam integer SRC_W = 2;
+  localparam [SRC_W-1:0] SRC_NOP = 2'd0;
+  localparam [SRC_W-1:0] SRC_STACK = 2'd1;
+  localparam [SRC_W-1:0] SRC_REPLAY = 2'd2;
+
+  input wire lclk;
+  input wire rst_n;
+  input wire [2:0] cfg_fmt;
+  input wire cfg_run;
+  input wire [1:0] cfg_stack_en;
+  input wire [1:0] cfg_throttle;
+  input wire [STACKS-1:0] lsm_tx_en;
+  input wire [4*STACKS-1:0] txq_count;
+  input wire [STACKS*S*BKD_BLOCK_BITS-1:0] txq_data;
+  input wire [STACKS*2*S-1:0] txq_protid;
+  output reg [3*STACKS-1:0] txq_pop;
+  input wire [7:0] rtx_next_seq;
+  input wire rtx_room;
+  input wire rtx_replay;
+  input wire rtx_hs;
+  input wire rtx_hs_nop;
+  input wire rtx_rp_valid;
+  input wire [S-1:0] rtx_rp_lanes;
+  input wire [S*BKD_BLOCK_BITS-1:0] rtx_rp_data;
+  input wire [S-1:0] rtx_rp_stack;
+  input wire [2*S-1:0] rtx_rp_protid;
+  input wire [8*S-1:0] rtx_rp_seq;
+  input wire rtx_rp_sof;
+  input wire rtx_rp_eof;
+  input wire rtx_rp_first;
+  output reg arb_rp_take;
+  input wire rxs_ack_pend;
+  input wire [2:0] txp_credit;
+  input wire txp_need_fill;
   output wire arb_valid_a1;
   output wire [S-1:0] arb_lanes_a1;
   output wire [S*BKD_BLOCK_BITS-1:0] arb_data_a1;
@@ -94,18 +111,293 @@ module bkd_arb (
   output wire [S-1:0] arb_explicit_a1;
   output wire [S-1:0] arb_hs_a1;
 
-  assign txq_pop = {3*STACKS{1'b0}};
-  assign arb_rp_take = {1{1'b0}};
-  assign arb_valid_a1 = {1{1'b0}};
-  assign arb_lanes_a1 = {S{1'b0}};
-  assign arb_data_a1 = {S*BKD_BLOCK_BITS{1'b0}};
-  assign arb_kind_a1 = {2*S{1'b0}};
-  assign arb_stack_a1 = {S{1'b0}};
-  assign arb_protid_a1 = {2*S{1'b0}};
-  assign arb_seq_a1 = {8*S{1'b0}};
-  assign arb_sof_a1 = {1{1'b0}};
-  assign arb_eof_a1 = {1{1'b0}};
-  assign arb_explicit_a1 = {S{1'b0}};
-  assign arb_hs_a1 = {S{1'b0}};
+  // Every lane of a 256-byte flit carries the same fields, so lane 0 is read,
+  // and a replay flit ends by the beat count kept here. The single-stack build
+  // leaves the stack 1 bits of the configuration unread.
+  wire arb_unused_inputs;
+  assign arb_unused_inputs = ^{
+    txq_protid, rtx_rp_stack, rtx_rp_protid, rtx_rp_seq, rtx_rp_eof, cfg_stack_en
+  };
+
+  // --------------------------------------------------------------------------
+  // Registers
+  // --------------------------------------------------------------------------
+  reg arb_busy;
+  reg [BEAT_W-1:0] arb_beat;
+  reg [SRC_W-1:0] arb_src;
+  reg arb_src_stack;
+  reg arb_cut;
+
+  reg arb_last_vld;
+  reg arb_last_stack;
+  reg arb_force_expl;
+  reg arb_hs_pend;
+  reg arb_sent_prev;
+  reg [HOLD_W-1:0] arb_ack_hold;
+
+  reg arb_valid_q;
+  reg [S-1:0] arb_lanes_q;
+  reg arb_sof_q;
+  reg arb_eof_q;
+  reg [1:0] arb_kind_q;
+  reg arb_stack_q;
+  reg [1:0] arb_protid_q;
+  reg [7:0] arb_seq_q;
+  reg arb_explicit_q;
+  reg arb_hs_q;
+  reg [BEAT_BITS-1:0] arb_data_q;
+
+  // --------------------------------------------------------------------------
+  // Format and flow control
+  // --------------------------------------------------------------------------
+  wire arb_fmt_flit = (cfg_fmt == BKD_FMT_STD_END) || (cfg_fmt == BKD_FMT_STD_START) ||
+      (cfg_fmt == BKD_FMT_LAT_OPT) || (cfg_fmt == BKD_FMT_LAT_FULL);
+  wire arb_fmt_raw = (cfg_fmt == BKD_FMT_RAW);
+  wire arb_credit_ok = cfg_run & (txp_credit == BEAT_CREDIT);
+
+  // --------------------------------------------------------------------------
+  // Stack heads
+  // --------------------------------------------------------------------------
+  wire [STACKS-1:0] arb_has_flit;
+  wire [STACKS-1:0] arb_has_beat;
+  wire [STACKS-1:0] arb_run_block;
+  wire [BEAT_BITS-1:0] arb_stack_data[0:STACKS-1];
+  wire [1:0] arb_stack_protid[0:STACKS-1];
+
+  genvar stack;
+  generate
+    for (stack = 0; stack < STACKS; stack = stack + 1) begin : g_head
+      wire [3:0] arb_count = txq_count[4*stack+:4];
+      assign arb_has_flit[stack] = cfg_stack_en[stack] & lsm_tx_en[stack] &
+          (arb_count >= FLIT_COUNT);
+      assign arb_has_beat[stack] = (arb_count >= BEAT_COUNT);
+      assign arb_run_block[stack] = cfg_throttle[stack] & arb_last_vld & (arb_last_stack == stack);
+      assign arb_stack_data[stack] = txq_data[stack*BEAT_BITS+:BEAT_BITS];
+      assign arb_stack_protid[stack] = txq_protid[stack*2*S+:2];
+    end
+  endgenerate
+
+  wire [STACKS-1:0] arb_eligible = arb_has_flit & ~arb_run_block;
+  wire arb_new_open = ~rtx_replay & ~rtx_hs & rtx_room;
+
+  // --------------------------------------------------------------------------
+  // Flit start selection
+  // --------------------------------------------------------------------------
+  wire arb_rp_ready = rtx_replay & rtx_rp_valid & rtx_rp_sof;
+  wire arb_rp_stack = rtx_rp_stack[0];
+  wire arb_rp_block = cfg_throttle[arb_rp_stack] & arb_last_vld & (arb_last_stack == arb_rp_stack);
+  wire arb_hs_want = rtx_hs & (arb_hs_pend | rtx_hs_nop);
+  wire arb_any_new = arb_new_open & (|arb_eligible);
+  wire arb_run_nop = arb_new_open & (|(arb_has_flit & arb_run_block));
+  wire arb_ack_nop = ~rtx_hs & rxs_ack_pend & (arb_ack_hold == {HOLD_W{1'b0}});
+  // txp_need_fill has not yet seen the beats on a1 in this and the previous
+  // cycle, and at 64 and 128 bytes the tail of a flit in flight raises it on
+  // its own. It is read only once those beats have reached the packer.
+  wire arb_fill_nop = ~rtx_hs & txp_need_fill & ~arb_valid_q & ~arb_sent_prev;
+
+  wire arb_can_start = arb_fmt_flit & arb_credit_ok & ~arb_busy;
+  wire arb_start_replay = arb_can_start & arb_rp_ready & ~arb_rp_block;
+  wire arb_start_hs = arb_can_start & ~arb_rp_ready & arb_hs_want;
+  wire arb_start_new = arb_can_start & ~arb_rp_ready & ~arb_hs_want & arb_any_new;
+  wire arb_start_nop = arb_can_start & ~arb_start_replay & ~arb_start_hs & ~arb_start_new &
+      ((arb_rp_ready & arb_rp_block) | arb_run_nop | arb_ack_nop | arb_fill_nop);
+  wire arb_start = arb_start_replay | arb_start_hs | arb_start_new | arb_start_nop;
+
+  // --------------------------------------------------------------------------
+  // Round robin between stacks
+  // --------------------------------------------------------------------------
+  wire arb_grant_stack;
+
+  generate
+    if (STACKS == 2) begin : g_rr
+      reg arb_rr_last;
+      assign arb_grant_stack = (arb_eligible == 2'b11) ? ~arb_rr_last : arb_eligible[1];
+
+      always @(posedge lclk or negedge rst_n) begin
+        if (!rst_n) begin
+          arb_rr_last <= 1'b0;
+        end else if (arb_start_new) begin
+          arb_rr_last <= arb_grant_stack;
+        end
+      end
+    end else begin : g_single
+      assign arb_grant_stack = 1'b0;
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Beat issue
+  // --------------------------------------------------------------------------
+  // A stack flit cut by dp_run falling is drained from its queue without
+  // being sent, so that the queue head stays on a flit boundary.
+  wire arb_mid_stack = arb_busy & (arb_src == SRC_STACK);
+  wire arb_mid_replay = arb_busy & (arb_src == SRC_REPLAY);
+  wire arb_mid_nop = arb_busy & (arb_src == SRC_NOP);
+  wire arb_drain = arb_mid_stack & (arb_cut | ~cfg_run);
+  // The packer reserves room for a whole flit when it gives credit for its
+  // first beat, so later beats follow without waiting for credit.
+  wire arb_mid_beat = cfg_run & ~arb_drain &
+      (arb_mid_stack | arb_mid_nop | (arb_mid_replay & rtx_rp_valid));
+  wire arb_raw_beat = arb_fmt_raw & arb_credit_ok & cfg_stack_en[0] & lsm_tx_en[0] &
+      arb_has_beat[0];
+
+  wire arb_beat_stack = arb_start_new ? arb_grant_stack : arb_src_stack;
+  wire arb_stack_beat = arb_start_new | (arb_mid_stack & (arb_mid_beat | arb_drain));
+  wire arb_issue = arb_start | arb_mid_beat | arb_raw_beat;
+  wire arb_issue_last = arb_busy ? (arb_beat == LAST_BEAT) : (LAST_BEAT == {BEAT_W{1'b0}});
+  wire arb_advance = arb_mid_beat | arb_drain;
+
+  generate
+    for (stack = 0; stack < STACKS; stack = stack + 1) begin : g_pop
+      localparam [0:0] STACK_BIT = stack;
+      wire arb_pop_stack = arb_stack_beat & (arb_beat_stack == STACK_BIT) & arb_has_beat[stack];
+      wire arb_pop_raw = arb_raw_beat & (stack == 0);
+      always @(*) begin
+        txq_pop[3*stack+:3] = (arb_pop_stack | arb_pop_raw) ? BEAT_POP : 3'd0;
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    arb_rp_take = arb_start_replay | (arb_mid_replay & arb_mid_beat);
+  end
+
+  // --------------------------------------------------------------------------
+  // Flit and run state
+  // --------------------------------------------------------------------------
+  wire arb_start_payload = arb_start_replay | arb_start_new;
+  wire arb_multi_beat = (LAST_BEAT != {BEAT_W{1'b0}});
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_busy       <= 1'b0;
+      arb_beat       <= {BEAT_W{1'b0}};
+      arb_src        <= SRC_NOP;
+      arb_src_stack  <= 1'b0;
+      arb_cut        <= 1'b0;
+      arb_last_vld   <= 1'b0;
+      arb_last_stack <= 1'b0;
+      arb_force_expl <= 1'b1;
+      arb_hs_pend    <= 1'b0;
+      arb_ack_hold   <= {HOLD_W{1'b0}};
+      arb_sent_prev  <= 1'b0;
+    end else begin
+      arb_sent_prev <= arb_valid_q;
+      if (arb_start) begin
+        arb_busy      <= arb_multi_beat;
+        arb_beat      <= {{(BEAT_W - 1) {1'b0}}, arb_multi_beat};
+        arb_src       <= arb_start_replay ? SRC_REPLAY : arb_start_new ? SRC_STACK : SRC_NOP;
+        arb_src_stack <= arb_start_new ? arb_grant_stack : 1'b0;
+      end else if (arb_advance) begin
+        arb_busy <= (arb_beat != LAST_BEAT);
+        arb_beat <= (arb_beat == LAST_BEAT) ? {BEAT_W{1'b0}} : arb_beat + 1'b1;
+      end else if (!cfg_run) begin
+        arb_busy <= 1'b0;
+        arb_beat <= {BEAT_W{1'b0}};
+      end
+
+      if (arb_drain && (arb_beat != LAST_BEAT)) begin
+        arb_cut <= 1'b1;
+      end else if (!arb_busy || arb_advance) begin
+        arb_cut <= 1'b0;
+      end
+
+      if (!cfg_run) begin
+        arb_last_vld <= 1'b0;
+      end else if (arb_start_payload) begin
+        arb_last_vld   <= 1'b1;
+        arb_last_stack <= arb_start_replay ? arb_rp_stack : arb_grant_stack;
+      end else if (arb_start) begin
+        arb_last_vld <= 1'b0;
+      end
+
+      if (!cfg_run) begin
+        arb_force_expl <= 1'b1;
+      end else if (arb_start_payload) begin
+        arb_force_expl <= 1'b0;
+      end
+
+      if (!cfg_run || !rtx_hs || arb_start_hs) begin
+        arb_hs_pend <= 1'b0;
+      end else if (rtx_hs_nop) begin
+        arb_hs_pend <= 1'b1;
+      end
+
+      // Any flit may carry the pending Ack, and rxs_ack_pend shows that only
+      // two cycles after its header, so a NOP for it waits that long.
+      if (arb_start) begin
+        arb_ack_hold <= ACK_HOLD;
+      end else if (arb_ack_hold != {HOLD_W{1'b0}}) begin
+        arb_ack_hold <= arb_ack_hold - 1'b1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage a1
+  // --------------------------------------------------------------------------
+  wire arb_send = arb_issue & cfg_run;
+  // Stack 1 is read through a constant index, so the single-stack build never
+  // indexes past its one queue
+  wire arb_beat_hi = (STACKS == 2) & arb_beat_stack;
+  wire arb_grant_hi = (STACKS == 2) & arb_grant_stack;
+  wire arb_head_ready = arb_beat_hi ? arb_has_beat[STACKS-1] : arb_has_beat[0];
+  wire [BEAT_BITS-1:0] arb_head_data = arb_beat_hi ? arb_stack_data[STACKS-1] : arb_stack_data[0];
+  wire [1:0] arb_head_protid = arb_grant_hi ? arb_stack_protid[STACKS-1] : arb_stack_protid[0];
+
+  wire [BEAT_BITS-1:0] arb_beat_data =
+      (arb_stack_beat && arb_head_ready) ? arb_head_data :
+      arb_raw_beat ? arb_stack_data[0] :
+      (arb_start_replay || arb_mid_replay) ? rtx_rp_data : {BEAT_BITS{1'b0}};
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_valid_q    <= 1'b0;
+      arb_lanes_q    <= {S{1'b0}};
+      arb_sof_q      <= 1'b0;
+      arb_eof_q      <= 1'b0;
+      arb_kind_q     <= BKD_KIND_NONE;
+      arb_stack_q    <= 1'b0;
+      arb_protid_q   <= BKD_PROTID_ADAPTER;
+      arb_seq_q      <= 8'd0;
+      arb_explicit_q <= 1'b0;
+      arb_hs_q       <= 1'b0;
+    end else begin
+      arb_valid_q <= arb_send;
+      arb_lanes_q <= ~arb_send ? {S{1'b0}} :
+          (arb_start_replay || arb_mid_replay) ? rtx_rp_lanes : {S{1'b1}};
+      arb_sof_q <= arb_send & (arb_start | arb_raw_beat);
+      arb_eof_q <= arb_send & (arb_raw_beat | arb_issue_last);
+      if (arb_send && (arb_start || arb_raw_beat)) begin
+        arb_kind_q     <= arb_start_replay ? BKD_KIND_REPLAY :
+            (arb_start_new || arb_raw_beat) ? BKD_KIND_NEW : BKD_KIND_NOP;
+        arb_stack_q <= arb_start_replay ? arb_rp_stack : arb_start_new ? arb_grant_stack : 1'b0;
+        arb_protid_q   <= arb_start_replay ? rtx_rp_protid[1:0] :
+            arb_start_new ? arb_head_protid :
+            arb_raw_beat ? arb_stack_protid[0] : BKD_PROTID_ADAPTER;
+        arb_seq_q <= arb_start_replay ? rtx_rp_seq[7:0] : arb_start_new ? rtx_next_seq : 8'd0;
+        arb_explicit_q <= arb_start_replay ? rtx_rp_first : arb_start_new & arb_force_expl;
+        arb_hs_q <= arb_start_hs;
+      end
+    end
+  end
+
+  always @(posedge lclk) begin
+    if (arb_send) begin
+      arb_data_q <= arb_beat_data;
+    end
+  end
+
+  assign arb_valid_a1    = arb_valid_q;
+  assign arb_lanes_a1    = arb_lanes_q;
+  assign arb_data_a1     = arb_data_q;
+  assign arb_kind_a1     = {S{arb_kind_q}};
+  assign arb_stack_a1    = {S{arb_stack_q}};
+  assign arb_protid_a1   = {S{arb_protid_q}};
+  assign arb_seq_a1      = {S{arb_seq_q}};
+  assign arb_sof_a1      = arb_sof_q;
+  assign arb_eof_a1      = arb_eof_q;
+  assign arb_explicit_a1 = {S{arb_explicit_q}};
+  assign arb_hs_a1       = {S{arb_hs_q}};
 
 endmodule
