@@ -1,5 +1,5 @@
 // ============================================================================
-// bkd_txfmt.v : placeholder ports, body to be written
+// bkd_txfmt.v : flit header and CRC insertion
 // ============================================================================
 
 module bkd_txfmt (
@@ -35,31 +35,60 @@ module bkd_txfmt (
 
   parameter integer RDI_BYTES = 256;
 
-`include "bkd_defs.vh"
+  `include "bkd_defs.vh"
 
   localparam integer S = RDI_BYTES / 64;
-  localparam integer W = RDI_BYTES * 8;
+  localparam integer BEAT_BITS = S * BKD_BLOCK_BITS;
+  localparam integer CRC_BITS = 16;
+  localparam integer HDR_BITS = 16;
+  localparam integer BLK_W = 2;
+  localparam integer PAD_BITS = BKD_LANE_BITS - BKD_BLOCK_BITS;
+  localparam integer BEATS = BKD_FLIT_BLOCKS / S;
+  localparam integer LAST_BEAT_NUM = BEATS - 1;
+  localparam [BLK_W-1:0] LAST_BEAT = LAST_BEAT_NUM[BLK_W-1:0];
 
-  input  wire lclk;
-  input  wire rst_n;
-  input  wire [2:0] cfg_fmt;
-  input  wire cfg_retry;
-  input  wire cfg_run;
-  input  wire dp_start;
-  input  wire arb_valid_a1;
-  input  wire [S-1:0] arb_lanes_a1;
-  input  wire [S*BKD_BLOCK_BITS-1:0] arb_data_a1;
-  input  wire [2*S-1:0] arb_kind_a1;
-  input  wire [S-1:0] arb_stack_a1;
-  input  wire [2*S-1:0] arb_protid_a1;
-  input  wire [8*S-1:0] arb_seq_a1;
-  input  wire arb_sof_a1;
-  input  wire arb_eof_a1;
-  input  wire [S-1:0] arb_explicit_a1;
-  input  wire [S-1:0] arb_hs_a1;
-  input  wire rxs_ack_pend;
-  input  wire rxs_nak_sched;
-  input  wire [7:0] rxs_good_seq;
+  // Byte positions within the block that holds them
+  localparam integer HDR_F3_BYTE = BKD_HDR_OFS_F3 % BKD_BLOCK_BYTES;
+  localparam integer HDR_LEAD_BYTE = BKD_HDR_OFS_OTHER % BKD_BLOCK_BYTES;
+  localparam integer F34_CRC0_BYTE = BKD_F34_CRC0_OFS % BKD_BLOCK_BYTES;
+  localparam integer F34_CRC1_BYTE = BKD_F34_CRC1_OFS % BKD_BLOCK_BYTES;
+  localparam integer F56_CRC0_BYTE = BKD_F56_CRC0_OFS % BKD_BLOCK_BYTES;
+  localparam integer F56_CRC1_BYTE = BKD_F56_CRC1_OFS % BKD_BLOCK_BYTES;
+  localparam integer F34_LAST_BYTE = BKD_F34_CRC0_OFS % BKD_BLOCK_BYTES - 1;
+  localparam integer F56_LAST_BYTE = BKD_F56_CRC0_OFS % BKD_BLOCK_BYTES - 1;
+
+  // Blocks that hold the header and the CRCs
+  localparam integer BLK_HDR_F3_NUM = BKD_HDR_OFS_F3 / BKD_BLOCK_BYTES;
+  localparam integer BLK_HDR_LEAD_NUM = BKD_HDR_OFS_OTHER / BKD_BLOCK_BYTES;
+  localparam integer BLK_F34_CRC_NUM = BKD_F34_CRC0_OFS / BKD_BLOCK_BYTES;
+  localparam integer BLK_F56_CRC0_NUM = BKD_F56_CRC0_OFS / BKD_BLOCK_BYTES;
+  localparam integer BLK_F56_CRC1_NUM = BKD_F56_CRC1_OFS / BKD_BLOCK_BYTES;
+  localparam [BLK_W-1:0] BLK_HDR_F3 = BLK_HDR_F3_NUM[BLK_W-1:0];
+  localparam [BLK_W-1:0] BLK_HDR_LEAD = BLK_HDR_LEAD_NUM[BLK_W-1:0];
+  localparam [BLK_W-1:0] BLK_F34_CRC = BLK_F34_CRC_NUM[BLK_W-1:0];
+  localparam [BLK_W-1:0] BLK_F56_CRC0 = BLK_F56_CRC0_NUM[BLK_W-1:0];
+  localparam [BLK_W-1:0] BLK_F56_CRC1 = BLK_F56_CRC1_NUM[BLK_W-1:0];
+
+  input wire lclk;
+  input wire rst_n;
+  input wire [2:0] cfg_fmt;
+  input wire cfg_retry;
+  input wire cfg_run;
+  input wire dp_start;
+  input wire arb_valid_a1;
+  input wire [S-1:0] arb_lanes_a1;
+  input wire [S*BKD_BLOCK_BITS-1:0] arb_data_a1;
+  input wire [2*S-1:0] arb_kind_a1;
+  input wire [S-1:0] arb_stack_a1;
+  input wire [2*S-1:0] arb_protid_a1;
+  input wire [8*S-1:0] arb_seq_a1;
+  input wire arb_sof_a1;
+  input wire arb_eof_a1;
+  input wire [S-1:0] arb_explicit_a1;
+  input wire [S-1:0] arb_hs_a1;
+  input wire rxs_ack_pend;
+  input wire rxs_nak_sched;
+  input wire [7:0] rxs_good_seq;
   output wire txf_ack_sent;
   output wire [2:0] txf_nak_sent_cnt;
   output wire txf_valid_f1;
@@ -69,13 +98,306 @@ module bkd_txfmt (
   output wire txf_eof_f1;
   output wire txf_restart_f1;
 
-  assign txf_ack_sent = {1{1'b0}};
-  assign txf_nak_sent_cnt = {3{1'b0}};
-  assign txf_valid_f1 = {1{1'b0}};
-  assign txf_lanes_f1 = {S{1'b0}};
-  assign txf_data_f1 = {S*BKD_LANE_BITS{1'b0}};
-  assign txf_sof_f1 = {1{1'b0}};
-  assign txf_eof_f1 = {1{1'b0}};
-  assign txf_restart_f1 = {1{1'b0}};
+  // Every lane of a 256-byte flit carries the same fields, so lane 0 is read
+  wire txf_unused_lanes;
+  assign txf_unused_lanes = ^{
+    arb_kind_a1, arb_stack_a1, arb_protid_a1, arb_seq_a1, arb_explicit_a1, arb_hs_a1
+  };
+
+  // --------------------------------------------------------------------------
+  // Byte masks
+  // --------------------------------------------------------------------------
+  function [BKD_BLOCK_BITS-1:0] byte_span;
+    input integer first;
+    input integer last;
+    integer index;
+    begin
+      byte_span = {BKD_BLOCK_BITS{1'b0}};
+      for (index = first; index <= last; index = index + 1) begin
+        byte_span[index*8+:8] = 8'hff;
+      end
+    end
+  endfunction
+
+  localparam [BKD_BLOCK_BITS-1:0] KEEP_ALL = {BKD_BLOCK_BITS{1'b1}};
+  localparam [BKD_BLOCK_BITS-1:0] KEEP_F3_HDR = byte_span(
+      0, HDR_F3_BYTE - 1
+  ) | byte_span(
+      HDR_F3_BYTE + 2, F34_LAST_BYTE
+  );
+  localparam [BKD_BLOCK_BITS-1:0] KEEP_F34_CRC = byte_span(0, F34_LAST_BYTE);
+  localparam [BKD_BLOCK_BITS-1:0] KEEP_LEAD_HDR = byte_span(HDR_LEAD_BYTE + 2, BKD_BLOCK_BYTES - 1);
+  localparam [BKD_BLOCK_BITS-1:0] KEEP_F56_CRC = byte_span(0, F56_LAST_BYTE);
+
+  // --------------------------------------------------------------------------
+  // Format and beat position
+  // --------------------------------------------------------------------------
+  wire txf_fmt_f3 = (cfg_fmt == BKD_FMT_STD_END);
+  wire txf_fmt_f4 = (cfg_fmt == BKD_FMT_STD_START);
+  wire txf_fmt_f56 = (cfg_fmt == BKD_FMT_LAT_OPT) || (cfg_fmt == BKD_FMT_LAT_FULL);
+  wire txf_fmt_flit = txf_fmt_f3 | txf_fmt_f4 | txf_fmt_f56;
+  wire txf_fmt_raw = (cfg_fmt == BKD_FMT_RAW);
+
+  reg [BLK_W-1:0] txf_next_beat;
+  reg [CRC_BITS-1:0] txf_acc0;
+  reg [CRC_BITS-1:0] txf_acc1;
+  reg txf_prev_expl;
+
+  wire txf_beat_valid = arb_valid_a1 & cfg_run & txf_fmt_flit;
+  wire [BLK_W-1:0] txf_beat = arb_sof_a1 ? {BLK_W{1'b0}} : txf_next_beat;
+  wire [BLK_W-1:0] txf_hdr_blk = txf_fmt_f3 ? BLK_HDR_F3 : BLK_HDR_LEAD;
+
+  // --------------------------------------------------------------------------
+  // Header
+  // --------------------------------------------------------------------------
+  wire [1:0] txf_kind = arb_kind_a1[1:0];
+  wire txf_is_nop = (txf_kind == BKD_KIND_NOP);
+  wire [7:0] txf_seq = arb_seq_a1[7:0];
+
+  // rxs_ack_pend still shows an Ack that went out in the previous cycle, so it
+  // is masked for one cycle to avoid a second implicit flit for it.
+  wire txf_pend = rxs_ack_pend & ~txf_ack_sent;
+  wire txf_implicit = txf_prev_expl & txf_pend & ~arb_explicit_a1[0];
+  wire txf_carry_ack = cfg_retry & (txf_is_nop | txf_implicit);
+  wire [1:0] txf_ack_cmd = rxs_nak_sched ? BKD_CMD_NAK : BKD_CMD_ACK;
+  wire [1:0] txf_cmd = txf_carry_ack ? txf_ack_cmd : BKD_CMD_EXPLICIT;
+  wire [7:0] txf_hdr_seq = ~cfg_retry ? 8'd0 : txf_carry_ack ? rxs_good_seq : txf_seq;
+  wire [1:0] txf_protid = txf_is_nop ? BKD_PROTID_ADAPTER : arb_protid_a1[1:0];
+  wire txf_stack_bit = txf_is_nop ? arb_hs_a1[0] : arb_stack_a1[0];
+
+  wire [7:0] txf_hdr_b0 = {txf_protid, txf_stack_bit, 1'b0, txf_hdr_seq[7:4]};
+  wire [7:0] txf_hdr_b1 = {2'b00, txf_cmd, txf_hdr_seq[3:0]};
+  wire [HDR_BITS-1:0] txf_hdr = {txf_hdr_b1, txf_hdr_b0};
+
+  wire [BLK_W-1:0] txf_hdr_at = (S == 4) ? {BLK_W{1'b0}} : (S == 2) ? {1'b0, txf_hdr_blk[1]} :
+      txf_hdr_blk;
+  wire txf_hdr_beat = txf_beat_valid & (txf_hdr_at == txf_beat);
+  wire txf_payload = (txf_kind == BKD_KIND_NEW) || (txf_kind == BKD_KIND_REPLAY);
+
+  // --------------------------------------------------------------------------
+  // Header contribution to the CRC
+  // --------------------------------------------------------------------------
+  // The header enters the CRC through a separate 16-bit term, so the Ack and
+  // sequence decision stays off the XOR trees of the data blocks.
+  wire [CRC_BITS-1:0] txf_hdr_crc_f3;
+  wire [CRC_BITS-1:0] txf_hdr_crc_lead;
+
+  bkd_crc16_blk #(
+      .HALF(BLK_HDR_F3_NUM % 2)
+  ) u_hdr_crc_f3 (
+      .block({
+        {(BKD_BLOCK_BITS - HDR_F3_BYTE * 8 - HDR_BITS) {1'b0}}, txf_hdr, {(HDR_F3_BYTE * 8) {1'b0}}
+      }),
+      .crc(txf_hdr_crc_f3)
+  );
+
+  bkd_crc16_blk #(
+      .HALF(BLK_HDR_LEAD_NUM % 2)
+  ) u_hdr_crc_lead (
+      .block({{(BKD_BLOCK_BITS - HDR_BITS) {1'b0}}, txf_hdr}),
+      .crc  (txf_hdr_crc_lead)
+  );
+
+  wire [  CRC_BITS-1:0] txf_hdr_crc = txf_fmt_f3 ? txf_hdr_crc_f3 : txf_hdr_crc_lead;
+  wire                  txf_hdr_msg = txf_hdr_blk[1];
+
+  // --------------------------------------------------------------------------
+  // Block lanes
+  // --------------------------------------------------------------------------
+  wire [S*CRC_BITS-1:0] txf_lane_crc;
+  wire [         S-1:0] txf_lane_msg;
+  wire [ BEAT_BITS-1:0] txf_lane_clean;
+  wire [  CRC_BITS-1:0] txf_crc0_now;
+  wire [  CRC_BITS-1:0] txf_crc1_now;
+  wire [ BEAT_BITS-1:0] txf_beat_data;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < S; lane = lane + 1) begin : g_lane
+      localparam [BLK_W-1:0] LANE_OFS = lane;
+      wire [BLK_W-1:0] txf_blk = (S == 4) ? LANE_OFS : (S == 2) ? {txf_beat[0], LANE_OFS[0]} :
+          txf_beat;
+      wire [BKD_BLOCK_BITS-1:0] txf_block = arb_data_a1[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+      wire txf_blk_hdr = (txf_blk == txf_hdr_blk);
+      wire txf_blk_f34_crc = ~txf_fmt_f56 & (txf_blk == BLK_F34_CRC);
+      wire txf_blk_f56_crc0 = txf_fmt_f56 & (txf_blk == BLK_F56_CRC0);
+      wire txf_blk_f56_crc1 = txf_fmt_f56 & (txf_blk == BLK_F56_CRC1);
+      reg [BKD_BLOCK_BITS-1:0] txf_keep;
+      reg [BKD_BLOCK_BITS-1:0] txf_insert;
+
+      // Header and CRC bytes are cleared before the CRC and filled after it
+      always @(*) begin
+        txf_keep = KEEP_ALL;
+        if (txf_fmt_f3 && txf_blk_hdr) begin
+          txf_keep = KEEP_F3_HDR;
+        end else if (txf_blk_hdr) begin
+          txf_keep = KEEP_LEAD_HDR;
+        end else if (txf_blk_f34_crc) begin
+          txf_keep = KEEP_F34_CRC;
+        end else if (txf_blk_f56_crc0 || txf_blk_f56_crc1) begin
+          txf_keep = KEEP_F56_CRC;
+        end
+      end
+
+      assign txf_lane_clean[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = txf_block & txf_keep;
+      assign txf_lane_msg[lane]                                  = txf_blk[1];
+
+      if (S == 1) begin : g_crc_both
+        wire [CRC_BITS-1:0] txf_crc_lo;
+        wire [CRC_BITS-1:0] txf_crc_hi;
+
+        bkd_crc16_blk #(
+            .HALF(0)
+        ) u_crc_lo (
+            .block(txf_lane_clean[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS]),
+            .crc  (txf_crc_lo)
+        );
+
+        bkd_crc16_blk #(
+            .HALF(1)
+        ) u_crc_hi (
+            .block(txf_lane_clean[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS]),
+            .crc  (txf_crc_hi)
+        );
+
+        assign txf_lane_crc[lane*CRC_BITS+:CRC_BITS] = txf_blk[0] ? txf_crc_hi : txf_crc_lo;
+      end else begin : g_crc_one
+        bkd_crc16_blk #(
+            .HALF(lane % 2)
+        ) u_crc (
+            .block(txf_lane_clean[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS]),
+            .crc  (txf_lane_crc[lane*CRC_BITS+:CRC_BITS])
+        );
+      end
+
+      always @(*) begin
+        txf_insert = {BKD_BLOCK_BITS{1'b0}};
+        if (txf_fmt_f3 && txf_blk_hdr) begin
+          txf_insert[HDR_F3_BYTE*8+:HDR_BITS] = txf_hdr;
+        end else if (txf_blk_hdr) begin
+          txf_insert[HDR_LEAD_BYTE*8+:HDR_BITS] = txf_hdr;
+        end
+        if (txf_blk_f34_crc) begin
+          txf_insert[F34_CRC0_BYTE*8+:CRC_BITS] = txf_crc0_now;
+          txf_insert[F34_CRC1_BYTE*8+:CRC_BITS] = txf_crc1_now;
+        end
+        if (txf_blk_f56_crc0) begin
+          txf_insert[F56_CRC0_BYTE*8+:CRC_BITS] = txf_crc0_now;
+        end
+        if (txf_blk_f56_crc1) begin
+          txf_insert[F56_CRC1_BYTE*8+:CRC_BITS] = txf_crc1_now;
+        end
+      end
+
+      assign txf_beat_data[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
+          txf_lane_clean[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] | txf_insert;
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // CRC of the two messages
+  // --------------------------------------------------------------------------
+  reg     [CRC_BITS-1:0] txf_sum0;
+  reg     [CRC_BITS-1:0] txf_sum1;
+
+  integer                sum_lane;
+  always @(*) begin
+    txf_sum0 = arb_sof_a1 ? {CRC_BITS{1'b0}} : txf_acc0;
+    txf_sum1 = arb_sof_a1 ? {CRC_BITS{1'b0}} : txf_acc1;
+    for (sum_lane = 0; sum_lane < S; sum_lane = sum_lane + 1) begin
+      if (txf_lane_msg[sum_lane]) begin
+        txf_sum1 = txf_sum1 ^ txf_lane_crc[sum_lane*CRC_BITS+:CRC_BITS];
+      end else begin
+        txf_sum0 = txf_sum0 ^ txf_lane_crc[sum_lane*CRC_BITS+:CRC_BITS];
+      end
+    end
+    if (txf_hdr_beat && txf_hdr_msg) begin
+      txf_sum1 = txf_sum1 ^ txf_hdr_crc;
+    end else if (txf_hdr_beat) begin
+      txf_sum0 = txf_sum0 ^ txf_hdr_crc;
+    end
+  end
+
+  assign txf_crc0_now = txf_sum0;
+  assign txf_crc1_now = txf_sum1;
+
+  // --------------------------------------------------------------------------
+  // Flit state
+  // --------------------------------------------------------------------------
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      txf_next_beat <= {BLK_W{1'b0}};
+      txf_acc0      <= {CRC_BITS{1'b0}};
+      txf_acc1      <= {CRC_BITS{1'b0}};
+      txf_prev_expl <= 1'b0;
+    end else if (!cfg_run || dp_start) begin
+      txf_next_beat <= {BLK_W{1'b0}};
+      txf_acc0      <= {CRC_BITS{1'b0}};
+      txf_acc1      <= {CRC_BITS{1'b0}};
+      txf_prev_expl <= 1'b0;
+    end else if (txf_beat_valid) begin
+      txf_next_beat <= (arb_eof_a1 || (txf_beat == LAST_BEAT)) ? {BLK_W{1'b0}} : txf_beat + 1'b1;
+      txf_acc0      <= txf_crc0_now;
+      txf_acc1      <= txf_crc1_now;
+      if (txf_hdr_beat && txf_payload) begin
+        txf_prev_expl <= ~txf_implicit;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage f1
+  // --------------------------------------------------------------------------
+  reg                  txf_valid_q;
+  reg  [        S-1:0] txf_lanes_q;
+  reg                  txf_sof_q;
+  reg                  txf_eof_q;
+  reg                  txf_ack_q;
+  reg                  txf_nak_q;
+  reg  [BEAT_BITS-1:0] txf_data_q;
+
+  wire                 txf_raw_valid = arb_valid_a1 & cfg_run & txf_fmt_raw;
+  wire                 txf_send = txf_beat_valid | txf_raw_valid;
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      txf_valid_q <= 1'b0;
+      txf_lanes_q <= {S{1'b0}};
+      txf_sof_q   <= 1'b0;
+      txf_eof_q   <= 1'b0;
+      txf_ack_q   <= 1'b0;
+      txf_nak_q   <= 1'b0;
+    end else begin
+      txf_valid_q <= txf_send;
+      txf_lanes_q <= txf_send ? arb_lanes_a1 : {S{1'b0}};
+      txf_sof_q   <= txf_send & arb_sof_a1;
+      txf_eof_q   <= txf_send & arb_eof_a1;
+      txf_ack_q   <= txf_hdr_beat & txf_carry_ack;
+      txf_nak_q   <= txf_hdr_beat & txf_carry_ack & rxs_nak_sched;
+    end
+  end
+
+  always @(posedge lclk) begin
+    if (txf_send) begin
+      txf_data_q <= txf_fmt_raw ? arb_data_a1 : txf_beat_data;
+    end
+  end
+
+  genvar out_lane;
+  generate
+    for (out_lane = 0; out_lane < S; out_lane = out_lane + 1) begin : g_out
+      assign txf_data_f1[out_lane*BKD_LANE_BITS+:BKD_LANE_BITS] = {
+        {PAD_BITS{1'b0}}, txf_data_q[out_lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS]
+      };
+    end
+  endgenerate
+
+  assign txf_valid_f1     = txf_valid_q;
+  assign txf_lanes_f1     = txf_lanes_q;
+  assign txf_sof_f1       = txf_sof_q;
+  assign txf_eof_f1       = txf_eof_q;
+  assign txf_restart_f1   = 1'b0;
+  assign txf_ack_sent     = txf_ack_q;
+  assign txf_nak_sent_cnt = {2'b00, txf_nak_q};
 
 endmodule
