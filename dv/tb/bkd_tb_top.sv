@@ -1122,7 +1122,7 @@ module bkd_tb_top #(
     int          bound;
     logic [31:0] value;
     wait_link_up(20000, "bring-up");
-    bound = 6 * flit_lclk();
+    bound = 5 * flit_lclk();
     void'($value$plusargs("STALL_LCLK=%d", bound));
     expect_register(0, BKD_REG_STATUS, BKD_STATUS_THROTTLE_W'('1) << BKD_STATUS_THROTTLE_LSB, 0,
                     "STATUS");
