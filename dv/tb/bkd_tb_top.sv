@@ -443,7 +443,7 @@ module bkd_tb_top #(
   // (flits per stack and side), +ERR_N (one flit in N corrupted), +RETRAIN_AT
   // (PHY retrain that many lclk after link-up), +LAT and
   // +SLOW_LAT (channel latency, B to A for the slow one), +EFF_MIN (payload
-  // share floor in percent), +FORMAT (3 or 6), +NOP_CHECK (an Ack NOP with
+  // share floor in percent), +FORMAT (3 to 6), +NOP_CHECK (an Ack NOP with
   // no Ack pending fails the test), +PARITY_N (parity set up after
   // bring-up), +TRACE; the PHY and sideband models take +TRAIN,
   // +RETRAIN_DELAY, +SKEW, +SB_LATENCY and +SB_READY_PCT. Single tests take
@@ -1562,8 +1562,8 @@ module bkd_tb_top #(
     void'($value$plusargs("EFF_MIN=%f", efficiency_min));
     void'($value$plusargs("FORMAT=%d", expect_format));
     void'($value$plusargs("PARITY_N=%d", parity_n));
-    if (expect_format != FMT_STD_END && expect_format != FMT_LAT_FULL)
-      finish_test(1'b0, $sformatf("+FORMAT=%0d: only 3 and 6 are set up", expect_format));
+    if (expect_format < FMT_STD_END || expect_format > FMT_LAT_FULL)
+      finish_test(1'b0, $sformatf("+FORMAT=%0d: only 3 to 6 are set up", expect_format));
     setup(RETRY_DEPTH, 256 / RDI_BYTES);
     if ($value$plusargs("LAT=%d", latency)) begin
       g_link[0].u_channel.latency = latency;
@@ -1578,7 +1578,7 @@ module bkd_tb_top #(
     repeat (4) @(negedge clk);
     adapter_rst_n = 2'b11;
     if (test_name == "latency") expect_format = FMT_LAT_FULL;
-    configure((expect_format == FMT_LAT_FULL) ? ALL_FORMATS : FORMAT3_ONLY);
+    configure((expect_format == FMT_LAT_FULL) ? ALL_FORMATS : 6'(1 << (expect_format - 1)));
 
     // PHY-initiated retrain at a chosen lclk after the first link-up
     if ($value$plusargs("RETRAIN_AT=%d", retrain_at)) begin
