@@ -243,6 +243,7 @@ module bkd_adapter (
 
   // Parity
   wire [                        S-1:0] par_tx_mask;
+  wire                                 par_tx_shift;
   wire [                BEAT_BITS-1:0] par_tx_data;
   wire [                        S-1:0] par_rx_mask;
   wire [                  MODULES-1:0] par_err_module;
@@ -494,6 +495,7 @@ module bkd_adapter (
       .txp_need_fill  (txp_need_fill),
       .txp_paused     (txp_paused),
       .par_tx_mask    (par_tx_mask),
+      .par_tx_shift   (par_tx_shift),
       .txp_load       (txp_load),
       .txp_next_data  (txp_next_data),
       .par_tx_data    (par_tx_data),
@@ -515,6 +517,7 @@ module bkd_adapter (
       .cfg_par_rx       (cfg_par_rx),
       .cfg_par_n        (cfg_par_n),
       .par_tx_mask      (par_tx_mask),
+      .par_tx_shift     (par_tx_shift),
       .txp_load         (txp_load),
       .txp_next_data    (txp_next_data),
       .par_tx_data      (par_tx_data),

@@ -22,6 +22,7 @@ bind bkd_arb bkd_arb_chk #(
     .rtx_rp_first      (rtx_rp_first),
     .arb_rp_take       (arb_rp_take),
     .txp_credit        (txp_credit),
+    .txp_need_fill     (txp_need_fill),
     .arb_valid_a1      (arb_valid_a1),
     .arb_data_a1       (arb_data_a1),
     .arb_kind_lane0    (arb_kind_a1[1:0]),

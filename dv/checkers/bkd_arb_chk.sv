@@ -22,6 +22,7 @@ module bkd_arb_chk #(
     input logic                   rtx_rp_first,
     input logic                   arb_rp_take,
     input logic [            2:0] txp_credit,
+    input logic                   txp_need_fill,
     input logic                   arb_valid_a1,
     input logic [RDI_BYTES*8-1:0] arb_data_a1,
     input logic [            1:0] arb_kind_lane0,
@@ -123,6 +124,13 @@ module bkd_arb_chk #(
   assert property (@(posedge lclk) disable iff (!rst_n)
       txq_pop[2:0] <= txq_count[3:0] && txq_pop[3*STACKS-1-:3] <= txq_count[4*STACKS-1-:4]);
 
+  // A fill request with credit always gets a beat, so the packer never
+  // runs dry inside a flit
+  a_fill_served :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      cfg_run && fmt_flit && !rtx_hs && txp_need_fill && txp_credit == 3'(S) |=>
+          !cfg_run || arb_valid_a1);
+
   a_take_valid :
   assert property (@(posedge lclk) disable iff (!rst_n) arb_rp_take |-> rtx_rp_valid && rtx_replay);
 
@@ -186,6 +194,12 @@ module bkd_arb_chk #(
   c_both_stacks :
   cover property (@(posedge lclk) disable iff (!rst_n)
       STACKS == 2 && flit_sof && payload && last_vld && last_stack != arb_stack_lane0);
+
+  c_fill_nop :
+  cover property (@(posedge lclk) disable iff (!rst_n)
+      flit_sof && arb_kind_lane0 == 2'b11 && !arb_hs_lane0 && $past(
+      txp_need_fill
+  ));
 
   c_drain :
   cover property (@(posedge lclk) disable iff (!rst_n) arb_cut);

@@ -15,6 +15,7 @@ module bkd_txpack_chk #(
     input logic                    txp_need_fill,
     input logic                    txp_paused,
     input logic [RDI_BYTES/64-1:0] par_tx_mask,
+    input logic                    par_tx_shift,
     input logic                    txp_load,
     input logic                    rdi_lp_valid,
     input logic [ RDI_BYTES*8-1:0] rdi_lp_data,
@@ -115,6 +116,15 @@ module bkd_txpack_chk #(
   assert property (@(posedge lclk) disable iff (!rst_n)
       txp_run && txp_framed && txp_out_free && !txp_load_now |->
           txp_avail == txp_held && (!txp_mid_next || txp_stall_hold_q));
+
+  // Without parity that moves the grid the residue is always whole beats, so
+  // an idle link never asks for fill
+  a_fill_needs_shift :
+  assert property (@(posedge lclk) disable iff (!rst_n) txp_need_fill |-> $past(par_tx_shift));
+
+  a_fill_off_grid :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      txp_run && txp_framed && (txp_count_q % S != 0) |-> txp_need_fill);
 
   a_held_only_in_stall :
   assert property (@(posedge lclk) disable iff (!rst_n) txp_held != 0 |-> txp_stall_hold_q);

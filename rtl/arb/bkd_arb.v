@@ -132,7 +132,6 @@ module bkd_arb (
   reg arb_last_stack;
   reg arb_force_expl;
   reg arb_hs_pend;
-  reg arb_sent_prev;
   reg [HOLD_W-1:0] arb_ack_hold;
 
   reg arb_valid_q;
@@ -190,10 +189,7 @@ module bkd_arb (
   wire arb_any_new = arb_new_open & (|arb_eligible);
   wire arb_run_nop = arb_new_open & (|(arb_has_flit & arb_run_block));
   wire arb_ack_nop = ~rtx_hs & rxs_ack_pend & (arb_ack_hold == {HOLD_W{1'b0}});
-  // txp_need_fill has not yet seen the beats on a1 in this and the previous
-  // cycle, and at 64 and 128 bytes the tail of a flit in flight raises it on
-  // its own. It is read only once those beats have reached the packer.
-  wire arb_fill_nop = ~rtx_hs & txp_need_fill & ~arb_valid_q & ~arb_sent_prev;
+  wire arb_fill_nop = ~rtx_hs & txp_need_fill;
 
   wire arb_can_start = arb_fmt_flit & arb_credit_ok & ~arb_busy;
   wire arb_start_replay = arb_can_start & arb_rp_ready & ~arb_rp_block;
@@ -280,9 +276,7 @@ module bkd_arb (
       arb_force_expl <= 1'b1;
       arb_hs_pend    <= 1'b0;
       arb_ack_hold   <= {HOLD_W{1'b0}};
-      arb_sent_prev  <= 1'b0;
     end else begin
-      arb_sent_prev <= arb_valid_q;
       if (arb_start) begin
         arb_busy      <= arb_multi_beat;
         arb_beat      <= {{(BEAT_W - 1) {1'b0}}, arb_multi_beat};

@@ -10,6 +10,7 @@ module bkd_parity (
     cfg_par_rx,
     cfg_par_n,
     par_tx_mask,
+    par_tx_shift,
     txp_load,
     txp_next_data,
     par_tx_data,
@@ -35,6 +36,7 @@ module bkd_parity (
   input wire cfg_par_rx;
   input wire [2:0] cfg_par_n;
   output wire [S-1:0] par_tx_mask;
+  output wire par_tx_shift;
   input wire txp_load;
   input wire [S*BKD_BLOCK_BITS-1:0] txp_next_data;
   output wire [S*BKD_BLOCK_BITS-1:0] par_tx_data;
@@ -54,6 +56,11 @@ module bkd_parity (
   // ==========================================================================
   // Transmit
   // ==========================================================================
+  // With fewer parity blocks than lanes, every window moves the flit grid
+  // against the beat grid
+  localparam [2:0] S_SIZED = S[2:0];
+  assign par_tx_shift = cfg_run && cfg_par_tx && (par_groups < S_SIZED);
+
   wire [S*BKD_BLOCK_BYTES-1:0] par_tx_bits;
 
   bkd_parity_win #(

@@ -18,6 +18,7 @@ module bkd_txpack (
     txp_need_fill,
     txp_paused,
     par_tx_mask,
+    par_tx_shift,
     txp_load,
     txp_next_data,
     par_tx_data,
@@ -42,6 +43,7 @@ module bkd_txpack (
 
   localparam [TXP_PTR_W:0] DEPTH_SIZED = DEPTH[TXP_PTR_W:0];
   localparam [TXP_PTR_W-1:0] S_SIZED = S[TXP_PTR_W-1:0];
+  localparam [TXP_PTR_W-1:0] LANE_MASK = S_SIZED - 1'b1;
   localparam [TXP_PTR_W-1:0] GRANT_SIZED = GRANT_MAX[TXP_PTR_W-1:0];
   localparam [TXP_DCOUNT_W-1:0] FILL_SIZED = FILL_FROM[TXP_DCOUNT_W-1:0];
 
@@ -60,6 +62,7 @@ module bkd_txpack (
   output wire txp_need_fill;
   output wire txp_paused;
   input wire [S-1:0] par_tx_mask;
+  input wire par_tx_shift;
   output wire txp_load;
   output wire [S*BKD_BLOCK_BITS-1:0] txp_next_data;
   input wire [S*BKD_BLOCK_BITS-1:0] par_tx_data;
@@ -309,14 +312,21 @@ module bkd_txpack (
   // Credit, fill and pause
   // ==========================================================================
   wire txp_valid_next = txp_load_now || (txp_valid_p1 && !txp_out_free);
-  wire txp_safe_next = (txp_count_next == {TXP_PTR_W{1'b0}}) && !txp_mid_next &&
-      !(txp_framed && txp_near_parity);
+  wire txp_parity_ahead = txp_framed && par_tx_shift && txp_near_parity;
+  wire txp_safe_next = (txp_count_next == {TXP_PTR_W{1'b0}}) && !txp_mid_next && !txp_parity_ahead;
+
+  // A residue that is not a whole number of beats cannot leave on its own.
+  // Only a parity slot changes the residue modulo S, so the fill request is
+  // raised ahead of a slot that moves the grid, to cover the two beats that
+  // are already on their way when the arbiter sees the request.
+  wire txp_off_grid_next = (txp_count_next & LANE_MASK) != {TXP_PTR_W{1'b0}};
+  wire txp_fill_next = txp_run && txp_framed && (txp_off_grid_next || txp_parity_ahead);
 
   // Withheld credits still on their way each take up to one beat out of the
   // residue, so a drain is asked for only while a whole beat remains after
-  // them. The residue must also have been held for the last two cycles, which
-  // raised txp_need_fill and kept the arbiter from leaving gaps of its own in
-  // the beats already on their way.
+  // them. The residue must also have been held for the last two cycles, so
+  // that the arbiter has seen it and leaves no gap of its own among the beats
+  // already on their way.
   wire [1:0] txp_gaps_ahead = {1'b0, !txp_credit_q} + {1'b0, !txp_credit_d1_q};
   reg [TXP_PTR_W-1:0] txp_drain_level;
 
@@ -362,7 +372,7 @@ module bkd_txpack (
       txp_credit_q <= txp_run && ((txp_room && !txp_drain && !txp_stall_hold_next) ||
           txp_rescue_grant);
       txp_credit_d1_q <= txp_credit_q;
-      txp_need_fill_q <= txp_run && txp_framed && !txp_safe_next;
+      txp_need_fill_q <= txp_fill_next;
       txp_paused_q     <= !txp_run || ((txp_count_next == {TXP_PTR_W{1'b0}}) && !txp_mid_next &&
           !txp_valid_next);
       txp_stall_hold_q <= txp_stall_hold_next;
