@@ -17,6 +17,8 @@ module bkd_lsm_chk #(
     input logic                lsm_sb_valid,
     input logic [        31:0] lsm_sb_msg,
     input logic                pex_sb_taken,
+    input logic                pex_lm_valid,
+    input logic [        31:0] pex_lm_msg,
     input logic                pex_done,
     input logic [         1:0] cfg_stack_en,
     input logic                pex_par_done,
@@ -151,6 +153,96 @@ module bkd_lsm_chk #(
   assert property (@(posedge lclk) disable iff (!rst_n)
       lsm_sb_valid |-> lsm_sb_msg[31:24] inside {BKD_SB_LM_REQ_S0, BKD_SB_LM_REQ_S1,
                                                  BKD_SB_LM_RSP_S0, BKD_SB_LM_RSP_S1});
+
+  // Requests name a state, responses a state or the stall
+  a_sb_sub :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      lsm_sb_valid |-> lsm_sb_msg[15:0] == 16'h0000 &&
+      (lsm_sb_msg[23:16] inside {BKD_ST_ACTIVE, BKD_ST_L1, BKD_ST_L2, BKD_ST_LINKRESET,
+                                 BKD_ST_DISABLED} ||
+       lsm_sb_msg[25] && lsm_sb_msg[23:16] inside {BKD_ST_PMNAK, BKD_SB_SUB_LM_STALL}));
+
+  // ==========================================================================
+  // LinkMgmt stall responses
+  // ==========================================================================
+  // A partner Active request that waits for its answer gets a stall response
+  // every 4 ms of RDI Active time. The slack covers an older message of the
+  // other stack that still holds the send register.
+  localparam int STALL_CYCLES = (BKD_STALL_US / 1000) * LCLK_KHZ;
+  localparam int STALL_SLACK = 64;
+
+  logic sb_valid_d;
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) sb_valid_d <= 1'b0;
+    else sb_valid_d <= lsm_sb_valid;
+  end
+
+  for (genvar s = 0; s < STACKS; s++) begin : g_stall
+    logic [7:0] req_code;
+    logic [7:0] rsp_code;
+    logic       rx_req_active;
+    logic       rx_req_active_d;
+    logic       load_rsp;
+    logic       load_stall;
+    logic       held;
+    logic [3:0] state;
+    logic [3:0] state_d;
+    logic       dropped;
+    int         waited;
+
+    assign req_code = s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1;
+    assign rsp_code = s == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1;
+    assign state = lsm_state[s*4+:4];
+    assign rx_req_active = pex_lm_valid && pex_lm_msg[31:24] == req_code &&
+        pex_lm_msg[23:16] == BKD_ST_ACTIVE && lsm_rdi_sts != BKD_ST_RESET;
+    assign load_rsp = lsm_sb_valid && !sb_valid_d && lsm_sb_msg[31:24] == rsp_code &&
+        lsm_sb_msg[23:16] != BKD_SB_SUB_LM_STALL;
+    assign load_stall = lsm_sb_valid && !sb_valid_d && lsm_sb_msg[31:24] == rsp_code &&
+        lsm_sb_msg[23:16] == BKD_SB_SUB_LM_STALL;
+
+    // The request is dropped on RDI Reset, on a disabled stack, and on any
+    // state change but the restart from LinkReset or Disabled into Reset. A
+    // state change shows here a cycle late, and the LSM keeps a request that
+    // arrived in the cycle of the change.
+    assign dropped = lsm_rdi_sts == BKD_ST_RESET || (pex_done && !cfg_stack_en[s]) ||
+        state inside {BKD_ST_ACTIVE, BKD_ST_PMNAK, BKD_ST_LINKERROR} ||
+        (state != state_d && state != BKD_ST_RESET && !rx_req_active_d);
+
+    always_ff @(posedge lclk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_d         <= BKD_ST_RESET;
+        rx_req_active_d <= 1'b0;
+        held            <= 1'b0;
+        waited          <= 0;
+      end else begin
+        state_d         <= state;
+        rx_req_active_d <= rx_req_active;
+        if (rx_req_active && !held) begin
+          held   <= 1'b1;
+          waited <= 0;
+        end else if (!rx_req_active && (dropped || load_rsp)) begin
+          held   <= 1'b0;
+          waited <= 0;
+        end else if (load_stall) begin
+          waited <= 0;
+        end else if (held && lsm_rdi_sts == BKD_ST_ACTIVE) begin
+          waited <= waited + 1;
+        end
+      end
+    end
+
+    a_stall_period :
+    assert property (@(posedge lclk) disable iff (!rst_n)
+        held |-> waited <= STALL_CYCLES + STALL_SLACK);
+
+    a_stall_cause :
+    assert property (@(posedge lclk) disable iff (!rst_n)
+        load_stall |-> held && lsm_rdi_sts == BKD_ST_ACTIVE && waited >= STALL_CYCLES);
+
+    c_stall :
+    cover property (@(posedge lclk) disable iff (!rst_n) load_stall);
+  end
 
   // ==========================================================================
   // RDI requests

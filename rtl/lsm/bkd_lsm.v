@@ -137,6 +137,8 @@ module bkd_lsm (
   wire [4*STACKS-1:0] req_state;
   wire [  STACKS-1:0] want_rsp;
   wire [4*STACKS-1:0] rsp_state;
+  wire [  STACKS-1:0] want_stall;
+  wire [  STACKS-1:0] sb_load_stall;
   wire [  STACKS-1:0] stack_timeout;
   wire [  STACKS-1:0] sb_load_req;
   wire [  STACKS-1:0] sb_load_rsp;
@@ -147,9 +149,10 @@ module bkd_lsm (
 
   reg                 sb_valid_q;
   reg  [         7:0] sb_code_q;
-  reg  [         3:0] sb_sub_q;
+  reg  [         7:0] sb_sub_q;
   reg                 sb_stack_q;
   reg                 sb_rsp_q;
+  reg                 sb_stall_q;
 
   genvar stack;
   generate
@@ -160,34 +163,36 @@ module bkd_lsm (
 
       assign sb_take_req[stack] = pex_sb_taken && sb_valid_q && !sb_rsp_q &&
                                   (sb_stack_q == STACK_BIT);
-      assign sb_take_rsp[stack] = pex_sb_taken && sb_valid_q && sb_rsp_q &&
+      assign sb_take_rsp[stack] = pex_sb_taken && sb_valid_q && sb_rsp_q && !sb_stall_q &&
                                   (sb_stack_q == STACK_BIT);
 
       bkd_lsm_stack #(
           .LCLK_KHZ(LCLK_KHZ)
       ) u_stack (
-          .lclk       (lclk),
-          .rst_n      (rst_n),
-          .rdi_sample (rdi_pl_state_sts),
-          .rdi_sts    (lsm_rdi_sts_q),
-          .pl_req     (fdi_state_req[stack*4+:4]),
-          .stack_en   (stack_en[stack]),
-          .pex_done   (pex_done),
-          .stack_pend (rtx_stack_pend[stack]),
-          .rx_valid   (rx_lm && (rx_stack == STACK_BIT)),
-          .rx_rsp     (rx_rsp),
-          .rx_sub     (rx_sub),
-          .sb_load_req(sb_load_req[stack]),
-          .sb_load_rsp(sb_load_rsp[stack]),
-          .sb_take_req(sb_take_req[stack]),
-          .sb_take_rsp(sb_take_rsp[stack]),
-          .want_req   (want_req[stack]),
-          .req_state  (req_state[stack*4+:4]),
-          .want_rsp   (want_rsp[stack]),
-          .rsp_state  (rsp_state[stack*4+:4]),
-          .state      (lsm_state[stack*4+:4]),
-          .rx_open    (rx_open[stack]),
-          .timeout    (stack_timeout[stack])
+          .lclk         (lclk),
+          .rst_n        (rst_n),
+          .rdi_sample   (rdi_pl_state_sts),
+          .rdi_sts      (lsm_rdi_sts_q),
+          .pl_req       (fdi_state_req[stack*4+:4]),
+          .stack_en     (stack_en[stack]),
+          .pex_done     (pex_done),
+          .stack_pend   (rtx_stack_pend[stack]),
+          .rx_valid     (rx_lm && (rx_stack == STACK_BIT)),
+          .rx_rsp       (rx_rsp),
+          .rx_sub       (rx_sub),
+          .sb_load_req  (sb_load_req[stack]),
+          .sb_load_rsp  (sb_load_rsp[stack]),
+          .sb_take_req  (sb_take_req[stack]),
+          .sb_take_rsp  (sb_take_rsp[stack]),
+          .want_req     (want_req[stack]),
+          .req_state    (req_state[stack*4+:4]),
+          .want_rsp     (want_rsp[stack]),
+          .rsp_state    (rsp_state[stack*4+:4]),
+          .sb_load_stall(sb_load_stall[stack]),
+          .want_stall   (want_stall[stack]),
+          .state        (lsm_state[stack*4+:4]),
+          .rx_open      (rx_open[stack]),
+          .timeout      (stack_timeout[stack])
       );
     end
   endgenerate
@@ -195,25 +200,38 @@ module bkd_lsm (
   // ==========================================================================
   // LinkMgmt send register
   // ==========================================================================
-  // Responses go ahead of requests, stack 0 ahead of stack 1. The register is
-  // loaded only when empty, so a message is never replaced before pex takes it.
+  // Responses go ahead of stall responses and stall responses ahead of
+  // requests, stack 0 ahead of stack 1 within each. The register is loaded
+  // only when empty, so a message is never replaced before pex takes it.
   reg           sel_valid;
   reg           sel_stack;
   reg           sel_rsp;
-  reg     [3:0] sel_state;
+  reg           sel_stall;
+  reg     [7:0] sel_sub;
   integer       index;
 
   always @(*) begin
     sel_valid = 1'b0;
     sel_stack = 1'b0;
     sel_rsp   = 1'b0;
-    sel_state = BKD_ST_RESET;
+    sel_stall = 1'b0;
+    sel_sub   = {4'h0, BKD_ST_RESET};
     for (index = STACKS - 1; index >= 0; index = index - 1) begin
       if (want_req[index]) begin
         sel_valid = 1'b1;
         sel_stack = (index != 0);
         sel_rsp   = 1'b0;
-        sel_state = req_state[index*4+:4];
+        sel_stall = 1'b0;
+        sel_sub   = {4'h0, req_state[index*4+:4]};
+      end
+    end
+    for (index = STACKS - 1; index >= 0; index = index - 1) begin
+      if (want_stall[index]) begin
+        sel_valid = 1'b1;
+        sel_stack = (index != 0);
+        sel_rsp   = 1'b1;
+        sel_stall = 1'b1;
+        sel_sub   = BKD_SB_SUB_LM_STALL;
       end
     end
     for (index = STACKS - 1; index >= 0; index = index - 1) begin
@@ -221,7 +239,8 @@ module bkd_lsm (
         sel_valid = 1'b1;
         sel_stack = (index != 0);
         sel_rsp   = 1'b1;
-        sel_state = rsp_state[index*4+:4];
+        sel_stall = 1'b0;
+        sel_sub   = {4'h0, rsp_state[index*4+:4]};
       end
     end
   end
@@ -234,8 +253,9 @@ module bkd_lsm (
     for (stack = 0; stack < STACKS; stack = stack + 1) begin : g_load
       localparam [0:0] STACK_BIT = (stack != 0);
 
-      assign sb_load_req[stack] = sb_load && !sel_rsp && (sel_stack == STACK_BIT);
-      assign sb_load_rsp[stack] = sb_load && sel_rsp && (sel_stack == STACK_BIT);
+      assign sb_load_req[stack]   = sb_load && !sel_rsp && (sel_stack == STACK_BIT);
+      assign sb_load_rsp[stack]   = sb_load && sel_rsp && !sel_stall && (sel_stack == STACK_BIT);
+      assign sb_load_stall[stack] = sb_load && sel_stall && (sel_stack == STACK_BIT);
     end
   endgenerate
 
@@ -243,15 +263,17 @@ module bkd_lsm (
     if (!rst_n) begin
       sb_valid_q <= 1'b0;
       sb_code_q  <= 8'h00;
-      sb_sub_q   <= BKD_ST_RESET;
+      sb_sub_q   <= {4'h0, BKD_ST_RESET};
       sb_stack_q <= 1'b0;
       sb_rsp_q   <= 1'b0;
+      sb_stall_q <= 1'b0;
     end else begin
       if (sb_load) begin
         sb_valid_q <= 1'b1;
         sb_stack_q <= sel_stack;
         sb_rsp_q   <= sel_rsp;
-        sb_sub_q   <= sel_state;
+        sb_stall_q <= sel_stall;
+        sb_sub_q   <= sel_sub;
         if (sel_rsp) begin
           sb_code_q <= sel_stack ? BKD_SB_LM_RSP_S1 : BKD_SB_LM_RSP_S0;
         end else begin
@@ -264,7 +286,7 @@ module bkd_lsm (
   end
 
   assign lsm_sb_valid = sb_valid_q;
-  assign lsm_sb_msg   = {sb_code_q, 4'h0, sb_sub_q, 16'h0000};
+  assign lsm_sb_msg   = {sb_code_q, sb_sub_q, 16'h0000};
 
   // ==========================================================================
   // Summary of the LSMs

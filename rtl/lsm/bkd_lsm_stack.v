@@ -22,6 +22,8 @@ module bkd_lsm_stack (
     req_state,
     want_rsp,
     rsp_state,
+    sb_load_stall,
+    want_stall,
     state,
     rx_open,
     timeout
@@ -37,6 +39,13 @@ module bkd_lsm_stack (
   localparam [31:0] TIMER_LAST_WORD = TIMEOUT_CYCLES - 1;
   localparam [TIMER_W-1:0] TIMER_LAST = TIMER_LAST_WORD[TIMER_W-1:0];
   localparam [TIMER_W-1:0] TIMER_ONE = 1;
+
+  // 4 ms of lclk between LinkMgmt stall responses
+  localparam integer STALL_CYCLES = (BKD_STALL_US / 1000) * LCLK_KHZ;
+  localparam integer STALL_W = $clog2(STALL_CYCLES + 1);
+  localparam [31:0] STALL_LAST_WORD = STALL_CYCLES - 1;
+  localparam [STALL_W-1:0] STALL_LAST = STALL_LAST_WORD[STALL_W-1:0];
+  localparam [STALL_W-1:0] STALL_ONE = 1;
 
   input wire lclk;
   input wire rst_n;
@@ -57,6 +66,8 @@ module bkd_lsm_stack (
   output reg [3:0] req_state;
   output reg want_rsp;
   output reg [3:0] rsp_state;
+  input wire sb_load_stall;
+  output wire want_stall;
   output wire [3:0] state;
   output wire rx_open;
   output wire timeout;
@@ -89,6 +100,9 @@ module bkd_lsm_stack (
   reg                lsm_expired_q;
   reg                lsm_timeout_q;
 
+  reg  [STALL_W-1:0] lsm_stall_timer_q;
+  reg                lsm_stall_due_q;
+
   wire               rdi_now_active;
   wire               rdi_was_active;
   wire               rdi_moved;
@@ -102,6 +116,8 @@ module bkd_lsm_stack (
   wire               rx_stall;
   wire               state_change;
   wire               hs_clear;
+  wire               keep_rx_req;
+  wire               rx_req_wait;
   wire               timer_run;
   wire [        3:0] own_tgt;
   wire               own_busy_or_sent;
@@ -187,7 +203,14 @@ module bkd_lsm_stack (
   assign state_change = (lsm_state_n != lsm_state_q);
 
   // Handshake flags restart on every state change and while the RDI is in Reset
-  assign hs_clear     = state_change || (rdi_sts == BKD_ST_RESET);
+  assign hs_clear = state_change || (rdi_sts == BKD_ST_RESET);
+
+  // The partner restarts a stack as soon as its own protocol layer asks, so
+  // its Active request can reach this LSM while it still holds LinkReset or
+  // Disabled. The request is kept into Reset and answered from there.
+  assign keep_rx_req = hold_state && (lsm_state_n == BKD_ST_RESET) &&
+                       (lsm_rx_req_st_q == BKD_ST_ACTIVE) && (rdi_sample != BKD_ST_RESET) &&
+                       (rdi_sts != BKD_ST_RESET);
 
   // ==========================================================================
   // Messages to send
@@ -307,7 +330,7 @@ module bkd_lsm_stack (
       if (rx_valid && !rx_rsp && (rdi_sts != BKD_ST_RESET)) begin
         lsm_rx_req_q    <= 1'b1;
         lsm_rx_req_st_q <= rx_sub[3:0];
-      end else if (hs_clear ||
+      end else if ((hs_clear && !keep_rx_req) ||
                    (sb_take_rsp && !lsm_rsp_stale_q && (lsm_rsp_st_q == BKD_ST_PMNAK))) begin
         lsm_rx_req_q <= 1'b0;
       end
@@ -348,12 +371,40 @@ module bkd_lsm_stack (
     end
   end
 
+  // ==========================================================================
+  // Stall responses
+  // ==========================================================================
+  // A partner Active request that this LSM will answer later gets a stall
+  // response after 4 ms of RDI Active and every 4 ms after that.
+  assign rx_req_wait = lsm_rx_req_q && (lsm_rx_req_st_q == BKD_ST_ACTIVE) &&
+                       !lsm_rsp_busy_q && !lsm_rsp_sent_q && (stack_en || !pex_done) &&
+                       ((lsm_state_q == BKD_ST_RESET) || (lsm_state_q == BKD_ST_RETRAIN) ||
+                        (lsm_state_q == BKD_ST_L1) || (lsm_state_q == BKD_ST_L2) || hold_state);
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      lsm_stall_timer_q <= {STALL_W{1'b0}};
+      lsm_stall_due_q   <= 1'b0;
+    end else if (!rx_req_wait || sb_load_stall) begin
+      lsm_stall_timer_q <= {STALL_W{1'b0}};
+      lsm_stall_due_q   <= 1'b0;
+    end else if (rdi_was_active) begin
+      if (lsm_stall_timer_q == STALL_LAST) begin
+        lsm_stall_due_q <= 1'b1;
+      end else begin
+        lsm_stall_timer_q <= lsm_stall_timer_q + STALL_ONE;
+      end
+    end
+  end
+
+  assign want_stall = lsm_stall_due_q && rx_req_wait && rdi_was_active && !want_rsp;
+
   // The partner may send as soon as it holds our Active response, which can be
   // a sideband latency before this LSM sees the partner's response. Receive is
   // therefore opened when the response has been sent.
-  assign rx_open = lsm_rsp_sent_q && (lsm_rsp_st_q == BKD_ST_ACTIVE);
+  assign rx_open    = lsm_rsp_sent_q && (lsm_rsp_st_q == BKD_ST_ACTIVE);
 
-  assign state   = lsm_state_q;
-  assign timeout = lsm_timeout_q;
+  assign state      = lsm_state_q;
+  assign timeout    = lsm_timeout_q;
 
 endmodule
