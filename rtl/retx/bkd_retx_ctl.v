@@ -115,6 +115,7 @@ module bkd_retx_ctl (
   // ==========================================================================
   reg  [            7:0] rtx_next_q;
   reg  [            7:0] rtx_base_q;
+  reg  [            7:0] rtx_top_q;
   reg  [ RTX_SLOT_W-1:0] rtx_old_slot_q;
   reg  [RTX_COUNT_W-1:0] rtx_unacked_q;
   reg                    rtx_room_q;
@@ -160,6 +161,8 @@ module bkd_retx_ctl (
   wire [7:0] rtx_ack_norm;
   wire [7:0] rtx_ack_dist;
   wire       rtx_ack_inside;
+  wire       rtx_ack_at_base;
+  wire       rtx_ack_at_top;
   wire       rtx_purge;
   wire [7:0] rtx_purge_cnt;
   wire       rtx_nonempty;
@@ -168,10 +171,18 @@ module bkd_retx_ctl (
   assign rtx_ack = rxs_ack_valid && rtx_on && cfg_run;
   assign rtx_ack_norm = seq_norm(rxs_ack_seq);
   assign rtx_ack_dist = seq_dist(rxs_ack_seq, rtx_base_q);
-  assign rtx_ack_inside = ({1'b0, rtx_ack_dist} <= rtx_unacked_q);
-  assign rtx_purge = rtx_ack && rtx_ack_inside && (rtx_ack_dist != 8'd0);
+
+  // The window runs from the last acknowledged number to the newest one sent,
+  // both held normalized. Comparing against its two ends keeps the distance
+  // subtract off the replay decision, which the arbiter's select waits for.
+  assign rtx_ack_at_base = (rtx_ack_norm == rtx_base_q);
+  assign rtx_ack_at_top = (rtx_ack_norm == rtx_top_q);
+  assign rtx_ack_inside = (rtx_top_q >= rtx_base_q) ?
+                          ((rtx_ack_norm >= rtx_base_q) && (rtx_ack_norm <= rtx_top_q)) :
+                          ((rtx_ack_norm >= rtx_base_q) || (rtx_ack_norm <= rtx_top_q));
+  assign rtx_purge = rtx_ack && rtx_ack_inside && !rtx_ack_at_base;
   assign rtx_purge_cnt = rtx_purge ? rtx_ack_dist : 8'd0;
-  assign rtx_nonempty   = (rtx_purge ? (rtx_unacked_q != {1'b0, rtx_ack_dist}) :
+  assign rtx_nonempty   = (rtx_purge ? !rtx_ack_at_top :
                            (rtx_unacked_q != {RTX_COUNT_W{1'b0}})) || rtx_new_sof;
   assign rtx_nak_repeat = rtx_nak_valid_q && (rtx_nak_seq_q == rtx_ack_norm);
 
@@ -248,6 +259,7 @@ module bkd_retx_ctl (
     if (!rst_n) begin
       rtx_next_q     <= BKD_SEQ_FIRST;
       rtx_base_q     <= 8'd0;
+      rtx_top_q      <= 8'd0;
       rtx_old_slot_q <= {RTX_SLOT_W{1'b0}};
       rtx_unacked_q  <= {RTX_COUNT_W{1'b0}};
       rtx_room_q     <= 1'b0;
@@ -256,6 +268,7 @@ module bkd_retx_ctl (
     end else if (lsm_clear) begin
       rtx_next_q     <= BKD_SEQ_FIRST;
       rtx_base_q     <= 8'd0;
+      rtx_top_q      <= 8'd0;
       rtx_old_slot_q <= {RTX_SLOT_W{1'b0}};
       rtx_unacked_q  <= {RTX_COUNT_W{1'b0}};
       rtx_room_q     <= 1'b0;
@@ -264,8 +277,10 @@ module bkd_retx_ctl (
     end else begin
       if (rtx_rollback) begin
         rtx_next_q <= rtx_open_seq_q;
+        rtx_top_q  <= seq_dec_norm(rtx_top_q);
       end else if (rtx_new_sof) begin
         rtx_next_q <= seq_inc(rtx_next_q);
+        rtx_top_q  <= seq_inc_norm(rtx_top_q);
       end
 
       if (rtx_purge) begin
@@ -484,6 +499,20 @@ module bkd_retx_ctl (
     input [7:0] value;
     begin
       seq_norm = (value == 8'd255) ? 8'd0 : value;
+    end
+  endfunction
+
+  function automatic [7:0] seq_inc_norm;
+    input [7:0] value;
+    begin
+      seq_inc_norm = (value == 8'd254) ? 8'd0 : value + 8'd1;
+    end
+  endfunction
+
+  function automatic [7:0] seq_dec_norm;
+    input [7:0] value;
+    begin
+      seq_dec_norm = (value == 8'd0) ? 8'd254 : value - 8'd1;
     end
   endfunction
 
