@@ -68,12 +68,24 @@ module bkd_parity_win (
   // ==========================================================================
   // The classes of the next beat's lanes are worked out from the next
   // position and registered, which keeps the adders off the lane select.
+  // Both candidate positions are classed in parallel, so the late step from
+  // the packer only picks between two finished results.
   localparam [PAR_POS_W-1:0] S_SIZED = S[PAR_POS_W-1:0];
   wire [PAR_POS_W-1:0] win_pos_sum = win_pos_q + S_SIZED;
   wire [PAR_POS_W-1:0] win_pos_next = (win_pos_sum >= win_period) ? win_pos_sum - win_period :
       win_pos_sum;
-  wire [PAR_POS_W-1:0] win_pos_load = !win_run ? {PAR_POS_W{1'b0}} :
-      win_step ? win_pos_next : win_pos_q;
+  wire [PAR_POS_W-1:0] win_pos_hold = win_run ? win_pos_q : {PAR_POS_W{1'b0}};
+  wire [PAR_POS_W-1:0] win_pos_move = win_run ? win_pos_next : {PAR_POS_W{1'b0}};
+  wire [PAR_POS_W-1:0] win_pos_load = win_step ? win_pos_move : win_pos_hold;
+
+  wire [S-1:0] win_old_hold;
+  wire [S-1:0] win_new_hold;
+  wire [S-1:0] win_last_hold;
+  wire [2*S-1:0] win_group_hold;
+  wire [S-1:0] win_old_step;
+  wire [S-1:0] win_new_step;
+  wire [S-1:0] win_last_step;
+  wire [2*S-1:0] win_group_step;
 
   wire [S-1:0] win_old_load;
   wire [S-1:0] win_new_load;
@@ -89,13 +101,23 @@ module bkd_parity_win (
   generate
     for (lane = 0; lane < S; lane = lane + 1) begin : g_class
       localparam [PAR_POS_W-1:0] LANE_SIZED = lane;
-      wire [PAR_POS_W-1:0] slot = win_pos_load + LANE_SIZED;
-      assign win_old_load[lane]        = slot < win_data_end;
-      assign win_new_load[lane]        = slot >= win_period;
-      assign win_last_load[lane]       = slot == (win_period - 1'b1);
-      assign win_group_load[lane*2+:2] = slot[1:0] & win_group_mask;
+      wire [PAR_POS_W-1:0] slot_hold = win_pos_hold + LANE_SIZED;
+      wire [PAR_POS_W-1:0] slot_step = win_pos_move + LANE_SIZED;
+      assign win_old_hold[lane]        = slot_hold < win_data_end;
+      assign win_new_hold[lane]        = slot_hold >= win_period;
+      assign win_last_hold[lane]       = slot_hold == (win_period - 1'b1);
+      assign win_group_hold[lane*2+:2] = slot_hold[1:0] & win_group_mask;
+      assign win_old_step[lane]        = slot_step < win_data_end;
+      assign win_new_step[lane]        = slot_step >= win_period;
+      assign win_last_step[lane]       = slot_step == (win_period - 1'b1);
+      assign win_group_step[lane*2+:2] = slot_step[1:0] & win_group_mask;
     end
   endgenerate
+
+  assign win_old_load   = win_step ? win_old_step : win_old_hold;
+  assign win_new_load   = win_step ? win_new_step : win_new_hold;
+  assign win_last_load  = win_step ? win_last_step : win_last_hold;
+  assign win_group_load = win_step ? win_group_step : win_group_hold;
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
