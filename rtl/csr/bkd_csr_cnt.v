@@ -19,10 +19,21 @@ module bkd_csr_cnt (
   input wire clear;
   output wire [CNT_W-1:0] count;
 
+  localparam integer HIGH_W = CNT_W - INC_W;
+
   reg  [CNT_W-1:0] cnt_q;
   wire [  CNT_W:0] sum;
 
-  assign sum = {1'b0, cnt_q} + {{(CNT_W + 1 - INC_W) {1'b0}}, inc};
+  // The increment arrives late from the datapath. The upper bits are
+  // incremented ahead from the register, and the carry out of the low bits
+  // only selects between the two.
+  wire [  INC_W:0] sum_low;
+  wire [ HIGH_W:0] high_next;
+
+  assign sum_low = {1'b0, cnt_q[INC_W-1:0]} + {1'b0, inc};
+  assign high_next = {1'b0, cnt_q[CNT_W-1:INC_W]} + {{HIGH_W{1'b0}}, 1'b1};
+  assign sum       = sum_low[INC_W] ? {high_next, sum_low[INC_W-1:0]} :
+                                      {1'b0, cnt_q[CNT_W-1:INC_W], sum_low[INC_W-1:0]};
 
   // A clear in the cycle of an increment keeps that increment
   always @(posedge lclk or negedge rst_n) begin
