@@ -16,6 +16,8 @@ set out      $::env(SYN_OUT)
 set params   [expr {[info exists ::env(SYN_PARAMS)]   ? $::env(SYN_PARAMS)   : ""}]
 set dont_use [expr {[info exists ::env(SYN_DONT_USE)] ? $::env(SYN_DONT_USE) : ""}]
 set threads  [expr {[info exists ::env(SYN_THREADS)]  ? $::env(SYN_THREADS)  : 1}]
+set mem_bits [expr {[info exists ::env(SYN_MEMORY_MAX_BITS)] ? $::env(SYN_MEMORY_MAX_BITS) : 4096}]
+set resets   [expr {[info exists ::env(SYN_RESETS)]   ? $::env(SYN_RESETS)   : ""}]
 
 # ----------------------------------------------------------------------------
 # File list
@@ -77,6 +79,14 @@ if {$dont_use ne ""} {
 # equivalence checking cannot match.
 set_design_rules -same_polarity
 
+# Arrays up to this size are built from flops, and a larger one stops the run
+set_memory_limit $mem_bits
+
+# Only the named ports are taken for resets
+if {$resets ne ""} {
+  set_reset_inputs $resets
+}
+
 read_rtl {*}$rtl_options {*}$sources
 read_sdc $sdc
 
@@ -89,6 +99,7 @@ synthesize
 # Reports and netlist
 # ----------------------------------------------------------------------------
 report_results
+report_estimate -path_count 4
 report_checks -path_count 10 -format end
 report_checks
 report_check_types
