@@ -62,7 +62,9 @@ MUTANT_LIMIT ?= 300
 # Synthesis on ASAP7, slow corner
 # ----------------------------------------------------------------------------
 SYN_BUILD          := dual
+SYN_CORNER_BUILDS  := single narrow quad
 SYN_SDC            := syn/bkd_adapter.sdc
+SYN_RESETS         := lrst_n
 PLATFORM_DIR       ?= $(FLOW_HOME)/platforms/asap7
 LIB_DIR            := $(PLATFORM_DIR)/lib/NLDM
 WC_NLDM_LIB_FILES  := $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
@@ -73,11 +75,19 @@ WC_NLDM_LIB_FILES  := $(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 ADDITIONAL_LIBS    ?= $(patsubst %,$(LIB_DIR)/%.lib,$(MACROS))
 DONT_USE_CELLS     := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
+# Arrays are built from flops up to the layout flow's own limit, so an array
+# that the layout would refuse stops synthesis too
+SYNTH_MEMORY_MAX_BITS := 4096
+
+# Corner builds, synthesized for their slack only
+PARAMS_narrow := STACKS=2 RDI_BYTES=64 MODULES=1 RETRY_DEPTH=192
+PARAMS_quad   := STACKS=2 RDI_BYTES=256 MODULES=4 RETRY_DEPTH=128
+
 # ============================================================================
 # Targets
 # ============================================================================
 .PHONY: all lint lint-verilator lint-slang lint-format format test elab model \
-        mutants mutants-draw synth clean check-rtl check-tools help
+        mutants mutants-draw synth synth-corners clean check-rtl check-tools help
 
 all: lint test elab
 
@@ -89,6 +99,7 @@ help:
 	@echo "make mutants-draw          draw the mutant table once"
 	@echo "make model                 Murphi models"
 	@echo "make synth                 synthesis of the dual build"
+	@echo "make synth-corners         synthesis of the single and corner builds"
 	@echo "make format FILES=...      format files in place"
 
 check-rtl:
@@ -182,15 +193,23 @@ mutants-draw: check-rtl
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
-synth: check-rtl | $(BUILD)/synth
+synth: synth-$(SYN_BUILD)
+
+synth-corners: $(addprefix synth-,$(SYN_CORNER_BUILDS))
+
+$(BUILD)/synth/rtl.f: check-rtl $(RTL_F) | $(BUILD)/synth
+	$(if $(MACRO_MODELS),grep -v -F $(addprefix -e ,$(MACRO_MODELS)),cat) $(RTL_F) > $@
+
+synth-%: $(BUILD)/synth/rtl.f
 	@test -f $(SYN_SDC) || { echo "$(SYN_SDC) not found"; exit 1; }
-	$(if $(MACRO_MODELS),grep -v -F $(addprefix -e ,$(MACRO_MODELS)),cat) $(RTL_F) \
-	    > $(BUILD)/synth/rtl.f
-	SYN_TOP=$(TOP) SYN_FLIST=$(BUILD)/synth/rtl.f SYN_PARAMS='$(PARAMS_$(SYN_BUILD))' \
+	@test -n "$(PARAMS_$*)" || { echo "no build named $*"; exit 1; }
+	SYN_TOP=$(TOP) SYN_FLIST=$(BUILD)/synth/rtl.f SYN_PARAMS='$(PARAMS_$*)' \
 	SYN_SDC=$(SYN_SDC) SYN_LIBS='$(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)' \
-	SYN_DONT_USE='$(DONT_USE_CELLS)' SYN_OUT=$(BUILD)/synth/$(SYN_BUILD) \
-	    $(call syn_script,$(BUILD)/synth/$(SYN_BUILD).run.json) \
-	    2>&1 | tee $(BUILD)/synth/$(SYN_BUILD).log
+	SYN_DONT_USE='$(DONT_USE_CELLS)' SYN_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) \
+	SYN_RESETS='$(SYN_RESETS)' \
+	SYN_OUT=$(BUILD)/synth/$* \
+	    $(call syn_script,$(BUILD)/synth/$*.run.json) \
+	    2>&1 | tee $(BUILD)/synth/$*.log
 
 # ----------------------------------------------------------------------------
 # Housekeeping

@@ -1,5 +1,5 @@
 # ============================================================================
-# bkd_adapter.sdc : lclk at 360 MHz and port delays
+# bkd_adapter.sdc : lclk at 360 MHz, port delays, reset
 # ============================================================================
 
 # ----------------------------------------------------------------------------
@@ -7,9 +7,11 @@
 # ----------------------------------------------------------------------------
 set clock_period 2778
 set clock_port   lclk
+set reset_port   lrst_n
 
 create_clock -name lclk -period $clock_period [get_ports $clock_port]
-set_clock_uncertainty 50 [get_clocks lclk]
+set_clock_uncertainty -setup 50 [get_clocks lclk]
+set_clock_uncertainty -hold  20 [get_clocks lclk]
 
 # ----------------------------------------------------------------------------
 # Port delays
@@ -21,15 +23,30 @@ set input_min  50
 set output_max [expr {0.30 * $clock_period}]
 set output_min -20
 
-set data_inputs [delete_from_list [all_inputs] [get_ports $clock_port]]
+# lrst_n takes no delay, see below
+set data_inputs  [delete_from_list [all_inputs -no_clocks] [get_ports $reset_port]]
+set data_outputs [all_outputs]
 
 set_input_delay  -max $input_max  -clock lclk $data_inputs
 set_input_delay  -min $input_min  -clock lclk $data_inputs
-set_output_delay -max $output_max -clock lclk [all_outputs]
-set_output_delay -min $output_min -clock lclk [all_outputs]
+set_output_delay -max $output_max -clock lclk $data_outputs
+set_output_delay -min $output_min -clock lclk $data_outputs
+
+# ----------------------------------------------------------------------------
+# Reset
+# ----------------------------------------------------------------------------
+# lrst_n asserts asynchronously and is released through bkd_rst_sync, so it
+# has no timing relation to lclk at the pin.
+set_false_path -from [get_ports $reset_port]
+
+# The synchronized reset reaches about 1,300 flops over one net, which is
+# left unbuffered until placement. Recovery and removal are not timed here
+# because that net has no real delay yet. The layout run must time them once
+# the reset net is buffered.
+set_false_path -to [all_registers -async_pins]
 
 # ----------------------------------------------------------------------------
 # Drive and load
 # ----------------------------------------------------------------------------
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
-set_load 2 [all_outputs]
+set_load 2 $data_outputs
