@@ -3,7 +3,7 @@
 # sim_run.sh : one simulator run under a wall-clock limit
 # ============================================================================
 #
-# Usage: sim_run.sh DIR FLIST TOP SEED LIMIT [NAME=VALUE | +PLUSARG]...
+# Usage: sim_run.sh DIR FLIST TOP SEED LIMIT [NAME=VALUE | +PLUSARG | +RANDOM_INIT=MODULE]...
 #
 # Writes DIR/sim.log and DIR/outcome, which holds one line:
 #   ran RC      the simulation ran and the simulator exited with RC
@@ -31,9 +31,12 @@ shift 5
 # ----------------------------------------------------------------------------
 # Arguments
 # ----------------------------------------------------------------------------
+# +RANDOM_INIT=MODULE starts every state element of MODULE from a random value
+# drawn from the seed, in the simulator's two-state mode.
 args=()
 for word in "$@"; do
   case $word in
+    +RANDOM_INIT=*) args+=(--two-state="random:$seed" --two-state-module "${word#+RANDOM_INIT=}") ;;
     +*) args+=("$word") ;;
     *=*) args+=(-G "$word") ;;
     *)
