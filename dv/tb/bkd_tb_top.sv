@@ -95,7 +95,11 @@ module bkd_tb_top #(
   // ==========================================================================
   logic       clk = 1'b0;
   logic       tb_rst_n = 1'b0;
-  logic [1:0] adapter_rst_n = 2'b00;
+  logic [1:0] adapter_rst_n = 2'b11;
+
+  // The adapters' reset falls after time 0, so that their asynchronous resets
+  // see an edge even when the simulator starts them from a random state.
+  initial #0 adapter_rst_n = 2'b00;
 
   always #1 clk = ~clk;
 
