@@ -23,6 +23,7 @@
 // handshake_skew      partner handshake NOPs before the local handshake starts
 // replay_limit        every flit corrupted until Retrain, or until LinkError
 // pex_stall           AdvCap stall one lclk before the timeout, or expiry
+// error_log           exchange timeout, UE log and interrupt until cleared
 // parity              parity on, then one flipped parity bit on a chosen module
 // parity_retrain      PHY retrain while parity has moved the flit grid
 
@@ -453,8 +454,8 @@ module bkd_tb_top #(
   // +RETRAIN_DELAY, +SKEW, +SB_LATENCY and +SB_READY_PCT. Single tests take
   // +WRAP_NAK (seq_wrap), +STALL_LCLK (rx_backpressure), +BOTH_SIDES
   // (stack_linkreset, linkreset_stale), +HS_CORRUPT (handshake_skew),
-  // +BAD_FOREVER (replay_limit), +EXPIRE (pex_stall), +FLIP_BYTE and
-  // +FLIP_SKIP (parity).
+  // +BAD_FOREVER (replay_limit), +EXPIRE (pex_stall, error_log), +FLIP_BYTE,
+  // +FLIP_SKIP and +TRDY_PCT (parity, share of lclk with rdi_pl_trdy high).
   string test_name = "bringup";
   string report_name;
   int    watchdog_cycles = 200000;
@@ -1482,7 +1483,42 @@ module bkd_tb_top #(
     end
   endtask
 
+  // Exchange timeout on A, then its first-error log and interrupt, held
+  // until software clears the logged status bit
+  task automatic test_error_log();
+    logic [31:0] logged;
+    logic [31:0] status;
+    if (!$test$plusargs("EXPIRE")) finish_test(1'b0, "error_log runs with +EXPIRE");
+    test_pex_stall();
+
+    logged                                    = '0;
+    logged[BKD_LOG_VALID_BIT]                 = 1'b1;
+    logged[BKD_LOG_ERR_LSB+:BKD_LOG_ERR_W]    = BKD_LOG_ERR_W'(BKD_UE_PEX_TIMEOUT);
+    for (int pass = 0; pass < 2; pass++) begin
+      expect_register(0, BKD_REG_UE_LOG, '1, logged, "UE_LOG");
+      expect_register(0, BKD_REG_IRQ_STATUS, 32'h3, 32'd1 << BKD_IRQ_STATUS_UE_BIT, "IRQ_STATUS");
+      if (irq[0] !== 1'b1) report_error("side 0 irq low with an unmasked UE status bit");
+      wait_cycles(200);
+    end
+    expect_register(1, BKD_REG_UE_LOG, '1, 0, "UE_LOG");
+    if (irq[1] !== 1'b0) report_error("side 1 irq high with no unmasked status bit");
+
+    // Clearing the logged bit releases the log and drops the interrupt
+    apb_read(0, BKD_REG_UE_STATUS, status);
+    apb_write(0, BKD_REG_UE_STATUS, 32'd1 << BKD_UE_PEX_TIMEOUT);
+    wait_cycles(2);
+    expect_register(0, BKD_REG_UE_STATUS, 32'd1 << BKD_UE_PEX_TIMEOUT, 0, "UE_STATUS");
+    if (status == (32'd1 << BKD_UE_PEX_TIMEOUT)) begin
+      expect_register(0, BKD_REG_UE_LOG, '1, 0, "UE_LOG");
+      expect_register(0, BKD_REG_IRQ_STATUS, 32'h3, 0, "IRQ_STATUS");
+      if (irq[0] !== 1'b0) report_error("side 0 irq high after its only status bit was cleared");
+    end else begin
+      report_error($sformatf("side 0 UE_STATUS %08h, only PEX_TIMEOUT expected", status));
+    end
+  endtask
+
   task automatic test_parity();
+    int trdy_percent;
     int flip_byte;
     int flip_skip;
     int module_index;
@@ -1491,6 +1527,12 @@ module bkd_tb_top #(
     wait_link_up(20000, "bring-up");
     enable_parity(parity_n);
     window_beats = 1025 * parity_n / S;
+
+    // PHY backpressure once the link is up, so the handshake keeps its NOP spacing
+    if ($value$plusargs("TRDY_PCT=%d", trdy_percent)) begin
+      g_link[0].u_channel.trdy_percent = trdy_percent;
+      g_link[1].u_channel.trdy_percent = trdy_percent;
+    end
     start_sources(3, flits, 100);
 
     waited = 0;
@@ -1614,6 +1656,7 @@ module bkd_tb_top #(
       "handshake_skew":     test_handshake_skew();
       "replay_limit":       test_replay_limit();
       "pex_stall":          test_pex_stall();
+      "error_log":          test_error_log();
       "parity":             test_parity();
       "parity_retrain":     test_parity_retrain();
       default:              finish_test(1'b0, {"unknown test ", test_name});

@@ -210,6 +210,7 @@ module bkd_retx_tb #(
   int                   hs_sent;
   int                   hs_nop_last;
   int                   hs_sent_full_cycle;
+  int                   hs_at_escalation;  // handshake NOPs counted at the last timeout
   logic [          7:0] last_complete;
   int                   a1_beat;
 
@@ -734,6 +735,7 @@ module bkd_retx_tb #(
         retrain_count++;
       end else if (model_hs && cfg_run && hs_sent >= 127 && retrain_count < csr_retrain_limit) begin
         retrain_count++;
+        hs_at_escalation = hs_sent;
         hs_sent = HS_ANSWERED;
       end else if (timeout_due && retrain_count < csr_retrain_limit) begin
         retrain_count++;
@@ -753,6 +755,7 @@ module bkd_retx_tb #(
       if (expect_escalate && escalate_ue) begin
         expect_escalate = 1'b0;
       end else if (model_hs && cfg_run && hs_sent >= 127 && retrain_count >= csr_retrain_limit) begin
+        hs_at_escalation = hs_sent;
         hs_sent = HS_ANSWERED;
       end else if (timeout_due && retrain_count >= csr_retrain_limit) begin
         timer_count = 0;
@@ -1256,6 +1259,39 @@ module bkd_retx_tb #(
     drain();
   endtask
 
+  // Handshake timeout on exactly the 128th NOP, for each escalation step
+  task automatic test_handshake_timeout();
+    reset_dut();
+    bring_up();
+    send_flits(5, -1, 0);
+    clocks(BEATS + 2);
+
+    for (int attempt = 0; attempt < 3; attempt++) begin
+      int retrains;
+      int ues;
+      retrains         = retrain_pulses;
+      ues              = ue_pulses;
+      hs_at_escalation = -1;
+      retrain();
+      for (int waited = 0; waited < 140 * 4 * flit_time; waited++) begin
+        @(negedge lclk);
+        if (retrain_pulses != retrains || ue_pulses != ues) break;
+      end
+      if (attempt < 2) begin
+        check(retrain_pulses == retrains + 1, "no retrain after the handshake timeout");
+      end else begin
+        check(ue_pulses == ues + 1, "no retrain-limit error at the third handshake timeout");
+      end
+      check(hs_at_escalation == 128, $sformatf(
+            "handshake timeout after %0d NOPs, 128 expected", hs_at_escalation));
+    end
+
+    link_reset();
+    handshake_exit(0);
+    send_flits(10, 1, 2);
+    drain();
+  endtask
+
   // Reset of the link state in mid-traffic
   task automatic test_clear();
     reset_dut();
@@ -1350,6 +1386,7 @@ module bkd_retx_tb #(
           "timeout_nop": test_timeout(1'b1);
           "limits":      test_limits();
           "handshake":   test_handshake();
+          "handshake_timeout": test_handshake_timeout();
           "clear":       test_clear();
           "retry_off":   test_retry_off();
           "random":      test_random();
