@@ -1,0 +1,32 @@
+# ============================================================================
+# equiv.sby : mutant 21 (bkd_txfmt CRC1 accumulator clear value) equivalence
+# ============================================================================
+#
+# Unbounded proof by k-induction at RDI_BYTES = 64 and 256. The mutant sets
+# the CRC1 accumulator to FFFFh instead of 0 when cfg_run is low or dp_start
+# pulses. The accumulator is read only on a beat that does not start a flit,
+# and the harness assumes that the first beat after such a clear starts one
+# (the arbiter drops a flit that dp_run cut). The harness asserts that the
+# outputs and every register of the two copies match, with txf_acc1 allowed
+# to differ from a clear to the next flit beat.
+
+[tasks]
+w64
+w256
+
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+w64: read_slang -I rtl/include -G RDI_BYTES=64 --top equiv_txfmt rtl/txfmt/bkd_txfmt.v rtl/common/bkd_crc16_blk.v mutant.v equiv_txfmt.sv
+w256: read_slang -I rtl/include -G RDI_BYTES=256 --top equiv_txfmt rtl/txfmt/bkd_txfmt.v rtl/common/bkd_crc16_blk.v mutant.v equiv_txfmt.sv
+prep -top equiv_txfmt
+
+[files]
+rtl
+mutant.v
+equiv_txfmt.sv
