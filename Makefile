@@ -54,7 +54,7 @@ TAGS       ?=
 # ----------------------------------------------------------------------------
 # Units whose mutants run in make mutants. A unit joins once its own tests
 # pass.
-MUTANT_UNITS ?=
+MUTANT_UNITS ?= csr pex retx rxseq arb rxunpack ram_sp txfmt txpack fdi parity
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_LIMIT ?= 300
 

@@ -12,6 +12,7 @@ import sys
 CONTROL_UNITS = ("arb", "retx", "rxseq", "lsm", "pex", "csr")
 DATAPATH_UNITS = ("fdi", "txfmt", "txpack", "parity", "rxunpack")
 
+PROVED_PREFIX = "equivalent, proved by "
 COLUMNS = ("id", "unit", "class", "file", "line", "operator", "old", "new", "test", "waiver")
 
 # ----------------------------------------------------------------------------
@@ -287,7 +288,18 @@ def command_check(args):
             errors.append(f"mutant {row['id']}: unknown operator {row['operator']}")
         if row["old"] == row["new"]:
             errors.append(f"mutant {row['id']}: new text equals old text")
-    waived = [row["id"] for row in rows if row["waiver"] not in ("", "-")]
+    # A survivor proved equivalent names its proof folder, which must exist.
+    # Only the other entries count as waivers.
+    waived = []
+    for row in rows:
+        if row["waiver"] in ("", "-"):
+            continue
+        if row["waiver"].startswith(PROVED_PREFIX):
+            proof = row["waiver"][len(PROVED_PREFIX):].strip()
+            if not os.path.isdir(proof):
+                errors.append(f"mutant {row['id']}: proof folder {proof} not found")
+            continue
+        waived.append(row["id"])
     if len(waived) > 2:
         errors.append(f"{len(waived)} waivers ({', '.join(waived)}), at most 2 are allowed")
     for error in errors:

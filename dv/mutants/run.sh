@@ -144,7 +144,9 @@ printf 'id\tunit\ttest\tresult\twaiver\n' > "$summary"
 failed=0
 while IFS=$'\t' read -r id unit test waiver; do
   result=$(cat "$out/m$id/result" 2> /dev/null || echo "error")
-  if [[ $result == survived && $waiver != - && -n $waiver ]]; then
+  if [[ $result == survived && $waiver == "equivalent, proved by "* ]]; then
+    result="survived (proved equivalent)"
+  elif [[ $result == survived && $waiver != - && -n $waiver ]]; then
     result="survived (waived)"
   elif [[ $result != killed ]]; then
     failed=$((failed + 1))
@@ -158,7 +160,7 @@ grep -v '^id' "$summary" | while IFS=$'\t' read -r id unit test result _; do
   printf '%-4s %-10s %-30s %s\n' "$id" "$unit" "$test" "$result"
 done
 echo
-for result in killed survived "survived (waived)" "no build" timeout "no test" "line gone" error; do
+for result in killed survived "survived (proved equivalent)" "survived (waived)" "no build" timeout "no test" "line gone" error; do
   count=$(awk -F'\t' -v r="$result" 'NR > 1 && $4 == r' "$summary" | wc -l)
   [[ $count -eq 0 ]] || printf '%-18s %d\n' "$result" "$count"
 done
