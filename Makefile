@@ -50,6 +50,12 @@ T          ?=
 TAGS       ?=
 
 # ----------------------------------------------------------------------------
+# Formal proofs
+# ----------------------------------------------------------------------------
+formal:
+	formal/crc/run.sh $(BUILD)/formal/crc
+
+# ----------------------------------------------------------------------------
 # Mutants
 # ----------------------------------------------------------------------------
 # Units whose mutants run in make mutants. A unit joins once its own tests
@@ -86,7 +92,7 @@ PARAMS_quad   := STACKS=2 RDI_BYTES=256 MODULES=4 RETRY_DEPTH=128
 # ============================================================================
 # Targets
 # ============================================================================
-.PHONY: all lint lint-verilator lint-slang lint-format format test elab model \
+.PHONY: all lint lint-verilator lint-slang lint-format format test elab model formal \
         mutants mutants-draw synth synth-corners clean check-rtl check-tools help
 
 all: lint test elab
@@ -98,6 +104,7 @@ help:
 	@echo "make mutants               enabled units' mutants (MUTANT_UNITS)"
 	@echo "make mutants-draw          draw the mutant table once"
 	@echo "make model                 Murphi models"
+	@echo "make formal                SymbiYosys proofs (the CRC proof takes about 10 minutes on 8 cores)"
 	@echo "make synth                 synthesis of the dual build"
 	@echo "make synth-corners         synthesis of the single and corner builds"
 	@echo "make format FILES=...      format files in place"
