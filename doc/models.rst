@@ -1,0 +1,465 @@
+=================================
+Bankstown-D2D Protocol Models
+=================================
+
+1. Retry model
+==============
+
+1.1 Design
+----------
+
+``model/retry.m`` is a Murphi model of two adapters joined by one link, with one flit per
+direction per flit time. Each adapter holds the transmit pipeline up to the link and the receive
+sequence logic behind it, cycle by cycle:
+
+* the arbiter, which picks one of replay, new payload, NOP, handshake NOP, PDS or fill and
+  registers the choice,
+* the formatter, which forms the header of the registered choice one flit time later from the
+  receiver state of that flit time (explicit number or Ack/Nak, marked or ordinary NOP),
+* the retry buffer, with purge, go-back-N replay, the stored Nak number, REPLAY_TIMEOUT_FLIT_COUNT,
+  the replay count, the retrain count and the sequence-number handshake,
+* the receiver, with Format 2 realignment, CRC, Ack/Nak decode from every CRC-good flit, the
+  sequence rule with E, G, KNOWN, L, NAK_SCHEDULED and ACK_PENDING, and duplicate discard.
+
+The rules are those of the interface specification, sections 12.1 to 12.7, which follow "UCIe
+Data Integrity", section 3 (Retry), and "UCIe 2.0 Protocol (3): Die-to-Die Adapter", section 8
+(Retry Rules). Where this page and the specification differ, section 5 says which rule the model
+showed to be needed.
+
+Each payload flit carries its index in a field that the receiver does not see, so a delivery can
+be checked against the sent stream. The model starts after five flits have been sent and
+acknowledged each way, so that numbers wrap inside the first buffer load.
+
+1.2 Sizes
+---------
+
+The model runs at the sizes listed below. The scaled values keep the ratios that the rules depend
+on (a duplicate window of at least the buffer depth, a timeout above the Ack delay, a handshake
+timeout above the skew and round trip).
+
+==================  =======  ==========  =====================================================
+Constant            Model    Design      Note
+==================  =======  ==========  =====================================================
+SEQ_MAX             7        255         numbers 1 to 7, 7 followed by 1
+DUP_WINDOW          3        127         (SEQ_MAX-1)/2 numbers behind E
+BUFFER_DEPTH        3        32 to 192   unacknowledged flits
+FLITS               4        any         payload flits sent by adapter 0
+REVERSE_FLITS       1        any         payload flits sent by adapter 1
+REPLAY_TIMEOUT      12       375         flit times
+REPLAY_LIMIT        2        4
+RETRAIN_LIMIT       2        2
+HANDSHAKE_PERIOD    2        4           flit times between handshake NOPs
+HANDSHAKE_TIMEOUT   6        128         handshake NOPs before Retrain
+ENTRY_SKEW          2        any         flit times between the two Active entries
+FAULTS              2        any         faults per run
+==================  =======  ==========  =====================================================
+
+The timeout had to be raised from 10 to 12 flit times. At 10, back-to-back replay restarts on one
+side (each with a fill and a forced explicit flit) held its Ack back long enough for the partner's
+timer to expire with nothing lost. At the design values 375 flit times are far above that delay.
+
+1.3 Transmit pipeline
+---------------------
+
+Only the stalls and bypasses of the transmit path that read retry state and write it later are
+modelled. They are listed below.
+
+=======================================  ===================================================
+Case                                     Model
+=======================================  ===================================================
+Nak arrives while the arbiter selects    the new flit is registered, written one flit time
+a new flit                               later, sent ahead of the replay and included in it
+Buffer write after selection             lands one flit time after selection, also when the
+                                         link drops in that flit time
+Replay read of a flit still being        read after the pending write (bypass), so the
+written                                  replay range always ends at the newest selection
+Ack purges during a replay               the replay pointer moves up to the new oldest flit,
+                                         and the replay ends when nothing is left
+Header of a registered flit              formed from the receiver state of the flit time it
+                                         is sent, so an Ack pending set in that flit time
+                                         survives the send of an older Ack
+=======================================  ===================================================
+
+1.4 Link and faults
+-------------------
+
+Each direction is one register. Up to FAULTS faults are injected anywhere, each one of:
+
+* a flit marked CRC-bad,
+* a flit turned into a PDS (a false PDS, Format 2 only), after which the receiver may skip up to
+  two CRC-good flits that do not start on a beat boundary while it hunts for alignment,
+* a Retrain by the PHY, which flushes both directions and may cut any replay or handshake.
+
+A flit is never dropped silently in mid-stream, because the link is a fixed flit grid and an
+implicit number cannot survive such a loss. A separate run adds a dead direction, in which every
+later flit from adapter 0 arrives CRC-bad. After a Retrain the two RDIs re-enter Active up to
+ENTRY_SKEW flit times apart, and flits that reach a side whose RDI is not yet Active are lost.
+
+1.5 Checks
+----------
+
+The model checks the properties listed below. The progress checks start when the model declares
+that the link has stopped losing (a choice it may make at any time), and from then on both
+sources offer flits whenever they can.
+
+==================================================  ===========================================
+Property                                            Meaning
+==================================================  ===========================================
+delivered stream is a prefix of the sent stream     each accepted flit is the next one sent
+duplicate discarded before delivery                 a flit discarded as a duplicate was
+                                                    delivered before
+receiver never ahead of the sender                  nothing is delivered that was not sent, and
+                                                    nothing is purged that was not delivered
+retry buffer within its depth                       at most BUFFER_DEPTH flits unacknowledged
+more counted replays than lost flits                each replay counted toward REPLAY_LIMIT
+                                                    needs a lost flit of its own
+Retrain requested after the link stopped losing     no REPLAY_LIMIT Retrain without losses
+                                                    (holds while FAULTS <= REPLAY_LIMIT)
+handshake still running after the link stopped      a side in the handshake leaves it within
+losing                                              4 more handshake NOPs
+every flit delivered once the link stops losing     no 30 flit times without a delivery or
+                                                    purge until all flits are acknowledged
+a dead link ends in LinkError                       LinkError within 100 flit times of a dead
+                                                    direction, unless all flits were done
+LinkError only on a dead link                       faults alone never reach LinkError
+Ack or Nak names a flit that was never sent,        every received number is in range, so
+Ack or Nak behind the last acknowledged flit        every message is either handled or an error
+deadlock                                            some rule applies in every state
+==================================================  ===========================================
+
+1.6 Rules the model fixes
+-------------------------
+
+The model had to decide the points listed below.
+
+* An Ack or Nak of the number just behind the oldest unacknowledged flit purges nothing, and a Nak
+  of it replays from the oldest. A number further behind never arrives, because G only grows and
+  the link keeps order, so the model treats it as an error and the "ignored" case of section 12.4
+  is never used.
+* "An Ack or a Nak is pending" in section 12.1 means ACK_PENDING or NAK_SCHEDULED.
+* A timer expiry in the flit time of a purge starts no replay. A timeout or a new Nak during a
+  replay restarts it from the oldest flit.
+* A Nak that leaves nothing to replay stores its number and starts nothing.
+* Every Format 2 replay starts with a fill, also right after a PDS.
+* PDS and fill are never corrupted in the model. A damaged PDS is still found through its fill.
+* Only Retrains that the retry logic requests count toward RETRAIN_LIMIT.
+
+1.7 Left out
+------------
+
+The model leaves out Format 2 lanes (one flit per flit time, so no Ack and Nak in one cycle),
+stacks and their FIFOs, the 50% throttle, parity slots, the stall handshake of the RDI, and
+receive overflow. Flit contents other than the header fields and the index are not modelled.
+Progress is a bounded check, not a liveness proof. Rumur's liveness check was tried and stopped,
+because its proof phase handled a few hundred states a second at these sizes.
+
+2. Sideband model
+=================
+
+2.1 Design
+----------
+
+``model/sideband.m`` models two adapters with two stacks each, joined by one in-order sideband
+channel per direction, and one RDI per side reduced to what the adapter sees (Reset, Active,
+Retrain, PM, LinkReset, Disabled, LinkError). A physical-layer process moves both RDIs, each side
+with its own transition, so that the two sides can be in different states for a while. The model
+contains:
+
+* parameter exchange (AdvCap, AdvCap stall, FinCap) with the hold-back bit and the 8 ms timer,
+* per stack, LinkMgmt Req and Rsp for Active, L1, L2, LinkReset and Disabled, with PMNAK and
+  Active.PMNAK,
+* the ParityFeature Req, Ack and Nak in Retrain,
+* the RDI ordering: Retrain reaches every Active LSM, Retrain exit waits for every LSM that was
+  Active and for the answer to each local parity Req, PM is requested only when every stack is in
+  PM, LinkReset or Disabled only when every stack is in one of them, and LinkError wins over
+  Disabled, which wins over LinkReset.
+
+The rules follow the interface specification, sections 9.3, 10.2 to 10.4 and 11.1, and "UCIe 2.0
+Protocol (3): Die-to-Die Adapter", sections 2 (Link Initialization), 5 (State Machine Hierarchy),
+6 (Power Management Link States) and 9 (Runtime Link Testing using Parity).
+
+Time moves in ticks of 2 ms. Every message arrives within one tick, and the two RDIs reach Active
+within one tick of each other. The exchange timer expires after 4 ticks (8 ms), and a side that
+holds its advertisement back sends a stall every 2 ticks (4 ms) for at most 5 ticks.
+
+2.2 Sizes
+---------
+
+The main run allows the events listed below after bring-up. The exchange run instead allows the
+hold-back bit on either side and the timers, and no events.
+
+===========================================  ================================================
+Event                                        Budget
+===========================================  ================================================
+PM, LinkReset or Disabled requests, wakes    2 in all, any side and stack
+Active requests from Reset                   free, once per stack and side
+Retrain by the PHY                           1
+uncorrectable error (LinkError request)      1
+parity settings                              off, on with the receiver ready, on without
+===========================================  ================================================
+
+2.3 Rules the model fixes
+-------------------------
+
+A message that a state does not expect is an error in the model. Each case below is handled by the
+rule given.
+
+* An AdvCap that arrives before the local RDI is Active, or while the local side holds back, is
+  kept until it can be used.
+* The Active handshake ends only when both halves are done. An LM Req Active that arrives in
+  Reset, L1, L2, Retrain or Active is answered when the RDI is Active and the exchange is done,
+  and the adapter then sends its own Req Active if it has none out.
+* An LSM left in Retrain after the RDI is Active again sends LM Req Active as soon as it has no
+  Req out. Without this, a PM Req still out at Retrain exit left the stack in Retrain for good
+  while the partner went Active.
+* A PM Req is granted only by an Active LSM whose protocol layer asks for the same state, or whose
+  own Req for it is out. In every other state but LinkError it gets PMNAK at once, including an
+  LSM still in Reset with its own Req Active out.
+* A Rsp for L1 or L2 that arrives in Retrain is taken, as the partner is already in that state.
+* A LinkReset or Disabled Req is answered in every state but LinkError. The LSM enters the state
+  unless its own Disabled Req is out (Disabled wins) or it is already in a higher state.
+* A Rsp that arrives after its Req was overtaken by a LinkReset, Disabled or a crossing Req of the
+  same state is dropped without an error (see section 5, S1).
+* Every LinkMgmt and parity message is discarded in LinkError.
+* A ParityFeature Req is answered in every RDI state but LinkError.
+
+2.4 Checks
+----------
+
+The model checks the properties listed below.
+
+=================================================  ===========================================
+Property                                           Meaning
+=================================================  ===========================================
+no LSM Active unless the RDI is Active             no Active or Active.PMNAK LSM in any other
+                                                   RDI state
+Retrain exit with a stack not in Retrain,          checked when the PHY ends a Retrain
+Retrain exit with a parity request unanswered
+RDI PM with a stack not in PM                      checked when the PHY enters PM
+LinkError ahead of Disabled ahead of LinkReset     the RDI ends in the highest state requested,
+                                                   and every LSM is at least at the RDI's level
+both ends agree once the link is at rest           with no message in flight and no request
+                                                   open, both RDIs and each pair of LSMs match
+parameter exchange never times out                 no 8 ms expiry with a live partner
+unexpected messages                                every message is expected by its state or
+                                                   handled by a rule of section 2.3
+deadlock                                           every state that is not at rest has a move
+=================================================  ===========================================
+
+The budgets bound every run, so a state not at rest with no move is the only way to hang, and the
+deadlock check covers it.
+
+2.5 Left out
+------------
+
+The model leaves out the LM Rsp stall messages and the 8 ms LinkMgmt timer, the return of a stack
+from LinkReset or Disabled to Active (and the kept Req of that path), the exit from RDI LinkError,
+LinkReset and Disabled, a Retrain during parameter exchange, the Reset step of an L2 exit (L2
+leaves like L1), the retry buffer condition for Active after LinkReset, and message codes. The
+capability contents are not modelled, so the formats always resolve.
+
+3. Runs
+=======
+
+``make model`` runs ``model/run.sh`` (included from ``model/model.mk``). It needs ``rumur`` (the
+Debian package of that name) and a C compiler, and fails if either is missing. Each run copies a
+model into the build folder (``MODEL_BUILD``, default ``$(BUILD)/model``) with the constants set,
+builds the verifier with ``cc -std=c11 -O2 -mcx16``, runs it with a 600 s limit, and compares the
+result with the expected one. A fixed run must find no error, and each run with a fix or rule taken
+out must fail on the property named. Anything else, a time-out or a build failure included, fails
+``make model``. The runs are not part of CI.
+
+The runs and their results on 2 cores are listed below.
+
+======================  ==============================  ===========  =======  ====================================================
+Run                     Settings                        States       Seconds  Result
+======================  ==============================  ===========  =======  ====================================================
+retry                   Format 2, 2 faults               11,229,823      109  pass
+retry_dead              dead direction, 1 fault           1,923,577       16  pass
+retry_f6                Format 6                          1,927,829       17  pass
+retry_no_dr1            FIX_DR1 off                           2,113        0  handshake still running after the link stopped losing
+retry_no_dr2            FIX_DR2 off                           1,722        0  handshake still running after the link stopped losing
+retry_no_dr3            FIX_DR3 off                       5,998,396      107  more counted replays than lost flits
+retry_no_dr4            FIX_DR4 off                       2,304,212       33  more counted replays than lost flits
+retry_no_dr14           FIX_DR14 off, dead direction      2,056,388       37  a dead link ends in LinkError
+retry_no_r2             FIX_R2 off                           73,769        1  delivered stream is a prefix of the sent stream
+retry_no_r3             FIX_R3 off                          522,061        7  handshake still running after the link stopped losing
+retry_no_r6             FIX_R6 off                           46,813        1  more counted replays than lost flits
+retry_no_m1             FIX_M1 off                        1,361,105       17  duplicate discarded before delivery
+retry_no_m2             FIX_M2 off                        6,062,860      106  more counted replays than lost flits
+retry_no_m3             FIX_M3 off                        3,517,610       53  more counted replays than lost flits
+sideband                events of section 2.2             4,154,588       61  pass
+sideband_pex            hold-back and timers                 32,472        0  pass
+sideband_no_dr14        FIX_DR14 off, hold-back               1,355        0  parameter exchange never times out
+sideband_no_active      RULE_ACTIVE off                      21,764        0  no LSM Active unless the RDI is Active
+sideband_no_exit        RULE_EXIT off                        39,334        1  Retrain exit with a parity request unanswered
+sideband_no_priority    RULE_PRIORITY off                   306,230        6  LinkError ahead of Disabled ahead of LinkReset
+sideband_no_stale       STALE_RESPONSES off                   9,985        0  LinkReset or Disabled response without a request
+======================  ==============================  ===========  =======  ====================================================
+
+A run with a fix taken out stops at its first counterexample and runs on one thread, so it always
+reports the shortest trace and the same property. Its trace is left in ``<run>.log`` in the build
+folder. The whole set took 12.5 minutes (wall clock) on 2 cores, and each run stays below
+5 minutes.
+
+4. Fixes checked
+================
+
+Each fix of the design review that touches these protocols is a constant in a model, and the run
+with it off fails. The fixes and the property each one protects are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 40
+
+   * - Finding
+     - Fix taken out
+     - Property that fails
+   * - DR-1
+     - Ack/Nak decode from NOPs
+     - handshake still running after the link stopped losing
+   * - DR-2
+     - realignment on any CRC-good flit
+     - handshake still running after the link stopped losing
+   * - DR-3
+     - Ack for duplicates, timer cleared at replay start
+     - more counted replays than lost flits
+   * - DR-4
+     - replay at handshake exit, stored Nak cleared on Active entry and on purge
+     - more counted replays than lost flits
+   * - DR-14
+     - handshake-timeout Retrains counted (retry model)
+     - a dead link ends in LinkError
+   * - DR-14
+     - hold-back holds the local timer (sideband model)
+     - parameter exchange never times out
+   * - R2
+     - KNOWN cleared on PDS, fill and Active entry
+     - delivered stream is a prefix of the sent stream
+   * - R3
+     - marked NOPs make an Ack pending
+     - handshake still running after the link stopped losing
+   * - R6
+     - replay count and timer cleared on Active entry, handshake replay not counted
+     - more counted replays than lost flits
+
+5. Findings
+===========
+
+The models found the four faults in the specification listed below. The retry model runs with the
+fix of each, and the run without it fails.
+
+M1
+   Section 12.1 lets a payload flit carry an implicit number whenever the previous payload flit
+   was explicit. An Ack that purges during a replay can end the replay or skip flits, so the next
+   flit on the link does not follow the previous one, and the receiver reads the wrong number.
+   Fix: a flit carries the Ack/Nak command only if its number is the previous payload flit's number
+   plus one. Otherwise it is explicit.
+
+M2
+   Section 12.4 stores the Nak number only for a Nak-started replay. A timeout replay stores
+   nothing, so the Nak that the receiver sent for the same loss, crossing the replay, restarts it
+   and counts a second replay toward REPLAY_LIMIT. Two losses can then force a Retrain. Fix: a
+   timeout replay stores the number of the flit before its first flit.
+
+M3
+   Section 12.7 does not store the Nak that ends the handshake. The partner keeps sending that Nak
+   until the replayed flit arrives, and the first copy restarts the handshake replay as a counted
+   replay. Fix: the handshake replay stores the number of the flit before its first flit, like M2.
+
+S1
+   Section 9.3 expects an LM Rsp only while a local Req of that state is out. When two LinkReset
+   (or Disabled) Reqs cross, each LSM enters the state as responder and its own Req is no longer
+   out, so the partner's Rsp is unexpected and sets CE SB_UNEXP on a legal sequence. The same
+   holds for a PM Rsp overtaken by LinkReset or Disabled, and for a LinkReset Rsp that loses to a
+   crossing Disabled. Fix: keep a local Req out until its Rsp arrives, or list a Rsp of a state the
+   LSM has already reached, or has left for a higher one, as expected and dropped.
+
+Two more points came out of the runs without being faults. With a Nak scheduled and nothing to
+send, section 12.2 keeps the stream running with NOPs, so after a false PDS the partner realigns
+only where a flit start meets a beat start (every 16*S flits), not at a pause. And the replay
+timeout must stay above the Ack delay that a partner's replay restarts cause (section 1.2).
+
+6. Directed tests
+=================
+
+Each counterexample becomes a directed top-level test. The tests are listed below, with the name
+of an existing test where one covers the case. The M and S tests check rules that the
+specification does not have yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Stimulus
+     - Expected
+   * - DR-1 (dr1_idle_reverse)
+     - Bring-up, then traffic one way with the other side idle, so Acks travel only on NOPs.
+     - Both sides leave the handshake on the partner's NOPs, and the buffer never fills.
+   * - DR-2 (f2_bringup, planned)
+     - Format 2 bring-up with no payload offered.
+     - Each receiver realigns on the partner's handshake NOP, and both handshakes end.
+   * - DR-3 (dr3_nak_at_timeout)
+     - Corrupt one flit, pause, then send one more flit timed so that its Nak arrives as
+       REPLAY_TIMEOUT_FLIT_COUNT reaches 375. As a second case, lose the last Ack before an idle
+       period (tb_lost_ack_dual).
+     - Exactly one replay, the replay count is 1 and REPLAY_TIMEOUT_FLIT_COUNT restarts from 0.
+       The lost-Ack case ends with one replay and the Ack of its duplicates.
+   * - DR-4 (dr4_nak_replay_retrain)
+     - Select a flit, then force a PHY Retrain before it is sent. As a second case, cut a Nak-
+       started replay with the Retrain.
+     - The handshake ends with a replay of the flit. No Nak-started replay follows, the replay
+       count stays 0, and nothing waits for the timeout.
+   * - DR-14 (dead direction)
+     - After bring-up, corrupt every flit in one direction.
+     - A REPLAY_LIMIT Retrain, then handshake-timeout Retrains that count, then LinkError with UE
+       RETRAIN_LIM.
+   * - DR-14 (c_pex_stall_edge)
+     - Set CTRL.HOLDBACK on one side for more than 8 ms, the partner not holding back.
+     - No PEX_TIMEOUT on either side. The exchange ends after the bit is cleared.
+   * - R2 (false_pds_implicit, planned)
+     - Format 2: send an explicit flit and pause (PDS), corrupt the forced explicit flit after
+       the pause, and send an implicit flit next.
+     - The implicit flit is discarded and Nak'd, the explicit one is replayed, and the delivered
+       stream matches the sent one.
+   * - R3 (r3_handshake_skew_corrupt)
+     - Retrain with skew. Corrupt the late side's handshake NOP so that the early side leaves
+       first, and then send only new explicit payload from the early side.
+     - The early side answers the partner's marked NOPs with an Ack, and the late side leaves its
+       handshake with no Retrain.
+   * - R6 (r6_retrain_unsent_flit)
+     - Set RETRY_CTRL.REPLAY_LIMIT to 1, count one replay, then select a flit and force a PHY
+       Retrain before it is sent.
+     - The handshake replay is not counted, no Retrain is requested, and the replay count reads 0
+       after the Active entry.
+   * - M1 (m1_ack_ends_replay)
+     - Nak two flits, and let the Ack of both arrive in the flit time in which the arbiter
+       selects the first replayed flit. Then offer a new flit with an Ack pending.
+     - The new flit goes out explicit, the receiver delivers it once, and no flit that was never
+       delivered is discarded as a duplicate.
+   * - M2 (m2_timeout_crossing_nak)
+     - Lose a flit at the tail, then send one more flit so that its Nak arrives just after the
+       timeout replay starts.
+     - One counted replay. The crossing Nak is ignored as stored, and the replay count reads 1.
+   * - M3 (m3_handshake_nak_repeat)
+     - Corrupt a flit so that the partner has a Nak scheduled, then force a Retrain. The
+       partner's NOP with the Nak ends the handshake, and more Nak NOPs follow.
+     - The handshake replay is the only replay, later copies of the Nak are ignored, and the
+       replay count stays 0.
+   * - S1 (s1_linkreset_crossing)
+     - Both sides request LinkReset for the same stack in the same cycle. Repeat with LinkReset
+       against Disabled.
+     - Both LSMs enter LinkReset and CE SB_UNEXP stays 0. With Disabled crossing LinkReset, both
+       end in Disabled and CE SB_UNEXP stays 0.
+   * - Active ordering
+     - Request Active on a stack while the RDI is in Retrain and the partner has already
+       answered.
+     - No LSM reports Active until the RDI is Active.
+   * - Retrain exit ordering
+     - Enable parity on both sides, Retrain, and delay the ParityFeature answer.
+     - No Retrain exit request until the answer arrives.
+   * - Priority
+     - Raise an uncorrectable error on one side while all stacks of the other side finish
+       LinkReset.
+     - Both RDIs and all LSMs end in LinkError.

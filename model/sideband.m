@@ -1,0 +1,820 @@
+-- ============================================================================
+-- sideband.m : parameter exchange, link state handshakes, RDI ordering
+-- ============================================================================
+
+const
+  STACKS          : 2;
+  CHANNEL_DEPTH   : 6;
+  REQUEST_ROOM    : 2;
+  EVENTS          : 2;
+  RETRAINS        : 1;
+  ERRORS          : 1;
+  HOLD_BACK       : false;
+  TIMERS          : false;
+  TIMEOUT_TICKS   : 4;
+  STALL_TICKS     : 2;
+  HOLD_TICKS      : 5;
+
+  -- fixes and ordering rules, switched off one at a time by run.sh
+  FIX_DR14        : true;
+  RULE_ACTIVE     : true;
+  RULE_EXIT       : true;
+  RULE_PRIORITY   : true;
+  STALE_RESPONSES : true;
+
+type
+  side_t    : 0..1;
+  stack_t   : 0..STACKS - 1;
+  slot_t    : 0..CHANNEL_DEPTH - 1;
+  fill_t    : 0..CHANNEL_DEPTH;
+
+  rdi_t     : enum { R_RESET, R_ACTIVE, R_RETRAIN, R_PM, R_LINKRESET, R_DISABLED, R_LINKERROR };
+  lsm_t     : enum { RESET, ACTIVE, PMNAK, L1, L2, RETRAIN, LINKRESET, DISABLED, LINKERROR };
+  ask_t     : enum { NONE, ASK_ACTIVE, ASK_L1, ASK_L2, ASK_LINKRESET, ASK_DISABLED };
+  pex_t     : enum { WAITING, ADVERTISED, FINISHED, DONE };
+  parity_t  : enum { IDLE, ASKED, ANSWERED };
+  kind_t    : enum { ADV, ADV_STALL, FIN, REQ, RSP, PARITY_REQ, PARITY_ACK, PARITY_NAK };
+  target_t  : enum { T_NONE, T_LINKRESET, T_DISABLED, T_LINKERROR };
+
+  message_t : record
+    kind  : kind_t;
+    ask   : ask_t;
+    nak   : boolean;
+    stack : stack_t;
+    aged  : boolean;
+  end;
+
+  channel_t : record
+    fill  : fill_t;
+    slot  : array [slot_t] of message_t;
+  end;
+
+  stack_state_t : record
+    state    : lsm_t;
+    pending  : ask_t;
+    answered : boolean;
+    granted  : boolean;
+    asked    : boolean;
+    wake     : boolean;
+  end;
+
+  adapter_t : record
+    rdi           : rdi_t;
+    pex           : pex_t;
+    partner_adv   : boolean;
+    hold          : boolean;
+    held          : 0..HOLD_TICKS;
+    timer         : 0..TIMEOUT_TICKS;
+    since_stall   : 0..STALL_TICKS;
+    parity_enable : boolean;
+    parity_ready  : boolean;
+    parity        : parity_t;
+    exit_request  : boolean;
+    pm_request    : boolean;
+    wake_request  : boolean;
+    down_request  : target_t;
+    lsm           : array [stack_t] of stack_state_t;
+  end;
+
+var
+  adapter     : array [side_t] of adapter_t;
+  channel     : array [side_t] of channel_t;
+  retraining  : boolean;
+  exiting     : boolean;
+  target      : target_t;
+  events      : 0..EVENTS;
+  retrains    : 0..RETRAINS;
+  errors      : 0..ERRORS;
+  timed_out   : boolean;
+
+-- ============================================================================
+-- Helpers
+-- ============================================================================
+
+function rank(t : target_t) : 0..3;
+begin
+  switch t
+  case T_NONE:      return 0;
+  case T_LINKRESET: return 1;
+  case T_DISABLED:  return 2;
+  else              return 3;
+  end;
+end;
+
+function lsm_rank(s : lsm_t) : 0..3;
+begin
+  switch s
+  case LINKRESET: return 1;
+  case DISABLED:  return 2;
+  case LINKERROR: return 3;
+  else            return 0;
+  end;
+end;
+
+function ask_rank(a : ask_t) : 0..3;
+begin
+  switch a
+  case ASK_LINKRESET: return 1;
+  case ASK_DISABLED:  return 2;
+  else                return 0;
+  end;
+end;
+
+function live(s : lsm_t) : boolean;
+begin
+  return s = ACTIVE | s = PMNAK;
+end;
+
+function in_pm(s : lsm_t) : boolean;
+begin
+  return s = L1 | s = L2;
+end;
+
+function down(s : lsm_t) : boolean;
+begin
+  return s = LINKRESET | s = DISABLED | s = LINKERROR;
+end;
+
+procedure send(a : side_t; kind : kind_t; ask : ask_t; nak : boolean; s : stack_t);
+var
+  c : channel_t;
+begin
+  c := channel[a];
+  assert c.fill < CHANNEL_DEPTH "sideband channel overflow";
+  c.slot[c.fill].kind := kind;
+  c.slot[c.fill].ask := ask;
+  c.slot[c.fill].nak := nak;
+  c.slot[c.fill].stack := s;
+  c.slot[c.fill].aged := false;
+  c.fill := c.fill + 1;
+  channel[a] := c;
+end;
+
+procedure pop(a : side_t);
+var
+  c : channel_t;
+begin
+  c := channel[a];
+  for i : slot_t do
+    if i + 1 < c.fill then
+      c.slot[i] := c.slot[i + 1];
+    end;
+  end;
+  c.fill := c.fill - 1;
+  undefine c.slot[c.fill];
+  channel[a] := c;
+end;
+
+procedure clear_stack(var l : stack_state_t);
+begin
+  l.pending := NONE;
+  l.answered := false;
+  l.granted := false;
+  l.asked := false;
+  l.wake := false;
+end;
+
+function rdi_rank(r : rdi_t) : 0..3;
+begin
+  switch r
+  case R_LINKRESET: return 1;
+  case R_DISABLED:  return 2;
+  case R_LINKERROR: return 3;
+  else              return 0;
+  end;
+end;
+
+-- ============================================================================
+-- Active handshake: both halves must complete
+-- ============================================================================
+
+procedure try_active(a : side_t; s : stack_t);
+var
+  l : stack_state_t;
+begin
+  l := adapter[a].lsm[s];
+  if adapter[a].rdi = R_ACTIVE | !RULE_ACTIVE then
+    if l.asked & adapter[a].pex = DONE then
+      send(a, RSP, ASK_ACTIVE, false, s);
+      l.asked := false;
+      l.granted := true;
+    end;
+    if l.pending = ASK_ACTIVE & l.answered & l.granted then
+      l.state := ACTIVE;
+      clear_stack(l);
+    end;
+  end;
+  adapter[a].lsm[s] := l;
+end;
+
+procedure request_active(a : side_t; s : stack_t);
+begin
+  if adapter[a].lsm[s].pending = NONE then
+    send(a, REQ, ASK_ACTIVE, false, s);
+    adapter[a].lsm[s].pending := ASK_ACTIVE;
+    adapter[a].lsm[s].answered := false;
+  end;
+end;
+
+function can_request(a : side_t) : boolean;
+begin
+  return (adapter[a].rdi = R_ACTIVE | !RULE_ACTIVE) & adapter[a].pex = DONE;
+end;
+
+-- ============================================================================
+-- Receive one sideband message
+-- ============================================================================
+
+procedure take(a : side_t; m : message_t; accept : boolean);
+var
+  b : side_t;
+  l : stack_state_t;
+begin
+  b := 1 - a;
+
+  switch m.kind
+
+  -- parameter exchange
+  case ADV:
+    assert adapter[a].pex = WAITING | adapter[a].pex = ADVERTISED "AdvCap after FinCap";
+    adapter[a].partner_adv := true;
+    if adapter[a].pex = ADVERTISED then
+      send(a, FIN, NONE, false, 0);
+      adapter[a].pex := FINISHED;
+    end;
+
+  case ADV_STALL:
+    assert !adapter[a].partner_adv "stall after AdvCap";
+    adapter[a].timer := 0;
+
+  case FIN:
+    assert adapter[a].pex = FINISHED "FinCap before the local FinCap";
+    adapter[a].pex := DONE;
+    adapter[a].timer := 0;
+    for s : stack_t do
+      try_active(a, s);
+    end;
+
+  -- parity feature
+  case PARITY_REQ:
+    if adapter[a].rdi != R_LINKERROR then
+      send(a, adapter[a].parity_ready ? PARITY_ACK : PARITY_NAK, NONE, false, 0);
+    end;
+
+  case PARITY_ACK, PARITY_NAK:
+    if adapter[a].rdi != R_LINKERROR then
+      assert adapter[a].parity = ASKED "ParityFeature answer without a request";
+      adapter[a].parity := ANSWERED;
+    end;
+
+  -- link state requests
+  case REQ:
+    l := adapter[a].lsm[m.stack];
+    if l.state = LINKERROR then
+      -- LinkError discards every link state message
+    elsif m.ask = ASK_ACTIVE & (down(l.state) | ask_rank(l.pending) > 0) then
+      -- dropped: the way back from LinkReset and Disabled is not modelled
+    elsif m.ask = ASK_ACTIVE then
+      l.asked := true;
+      adapter[a].lsm[m.stack] := l;
+      if can_request(a) then
+        request_active(a, m.stack);
+      end;
+      try_active(a, m.stack);
+      l := adapter[a].lsm[m.stack];
+    elsif m.ask = ASK_L1 | m.ask = ASK_L2 then
+      if l.state = ACTIVE & (l.pending = m.ask | (l.pending = NONE & accept)) then
+        send(a, RSP, m.ask, false, m.stack);
+        l.state := (m.ask = ASK_L1) ? L1 : L2;
+        l.pending := (l.pending = m.ask) ? m.ask : NONE;
+      else
+        send(a, RSP, m.ask, true, m.stack);
+      end;
+    else
+      -- LinkReset or Disabled: answered in every state, and Disabled wins a crossing
+      send(a, RSP, m.ask, false, m.stack);
+      if ask_rank(l.pending) <= ask_rank(m.ask) & lsm_rank(l.state) <= ask_rank(m.ask) then
+        l.state := (m.ask = ASK_LINKRESET) ? LINKRESET : DISABLED;
+        clear_stack(l);
+      end;
+    end;
+    adapter[a].lsm[m.stack] := l;
+
+  case RSP:
+    l := adapter[a].lsm[m.stack];
+    if l.state = LINKERROR then
+      -- dropped
+    elsif m.ask = ASK_ACTIVE & STALE_RESPONSES & down(l.state) then
+      -- stale: our Active request was overtaken by LinkReset or Disabled
+    elsif m.ask = ASK_ACTIVE then
+      assert l.pending = ASK_ACTIVE "Active response without a request";
+      l.answered := true;
+      adapter[a].lsm[m.stack] := l;
+      try_active(a, m.stack);
+      l := adapter[a].lsm[m.stack];
+    elsif m.ask = ASK_L1 | m.ask = ASK_L2 then
+      if l.pending = m.ask then
+        l.pending := NONE;
+        if m.nak then
+          if l.state = ACTIVE then
+            l.state := PMNAK;
+          end;
+        elsif l.state = ACTIVE | l.state = RETRAIN | in_pm(l.state) then
+          l.state := (m.ask = ASK_L1) ? L1 : L2;
+        else
+          error "PM response in an unexpected state";
+        end;
+      elsif STALE_RESPONSES & down(l.state) then
+        -- stale: our PM request was overtaken by LinkReset or Disabled
+      else
+        error "PM response without a request";
+      end;
+    else
+      if l.pending = m.ask then
+        l.state := (m.ask = ASK_LINKRESET) ? LINKRESET : DISABLED;
+        clear_stack(l);
+      elsif STALE_RESPONSES & lsm_rank(l.state) >= ask_rank(m.ask) then
+        -- stale: our LinkReset request lost to a crossing Disabled
+      else
+        error "LinkReset or Disabled response without a request";
+      end;
+    end;
+    adapter[a].lsm[m.stack] := l;
+
+  else
+    error "unknown sideband message";
+  end;
+end;
+
+-- ============================================================================
+-- RDI transitions seen by one adapter
+-- ============================================================================
+
+procedure enter_retrain(a : side_t);
+begin
+  adapter[a].rdi := R_RETRAIN;
+  for s : stack_t do
+    if live(adapter[a].lsm[s].state) then
+      adapter[a].lsm[s].state := RETRAIN;
+    end;
+  end;
+  if adapter[a].parity_enable then
+    send(a, PARITY_REQ, NONE, false, 0);
+    adapter[a].parity := ASKED;
+  else
+    adapter[a].parity := ANSWERED;
+  end;
+  adapter[a].pm_request := false;
+end;
+
+procedure go_down(a : side_t; t : target_t);
+var
+  state : lsm_t;
+begin
+  switch t
+  case T_LINKRESET: adapter[a].rdi := R_LINKRESET; state := LINKRESET;
+  case T_DISABLED:  adapter[a].rdi := R_DISABLED;  state := DISABLED;
+  else              adapter[a].rdi := R_LINKERROR; state := LINKERROR;
+  end;
+  for s : stack_t do
+    if !RULE_PRIORITY | lsm_rank(adapter[a].lsm[s].state) < lsm_rank(state) then
+      adapter[a].lsm[s].state := state;
+      clear_stack(adapter[a].lsm[s]);
+    end;
+  end;
+  adapter[a].exit_request := false;
+  adapter[a].pm_request := false;
+  adapter[a].wake_request := false;
+end;
+
+procedure raise_target(t : target_t);
+begin
+  if !RULE_PRIORITY | rank(t) > rank(target) then
+    target := t;
+  end;
+end;
+
+function settled() : boolean;
+begin
+  if channel[0].fill != 0 | channel[1].fill != 0 | retraining | exiting then
+    return false;
+  end;
+  for a : side_t do
+    if adapter[a].exit_request | adapter[a].pm_request | adapter[a].wake_request
+       | adapter[a].rdi = R_RETRAIN | rank(target) != rdi_rank(adapter[a].rdi)
+       | (adapter[a].down_request != T_NONE & target = T_NONE)
+       | (adapter[a].rdi = R_ACTIVE & adapter[a].pex != DONE) then
+      return false;
+    end;
+    for s : stack_t do
+      if adapter[a].lsm[s].pending != NONE | adapter[a].lsm[s].asked | adapter[a].lsm[s].wake
+         | adapter[a].lsm[s].granted | adapter[a].lsm[s].state = RETRAIN then
+        return false;
+      end;
+    end;
+  end;
+  return true;
+end;
+
+-- highest link-down request made so far
+function requested() : 0..3;
+var
+  highest : 0..3;
+begin
+  highest := 0;
+  if errors > 0 | timed_out then
+    return 3;
+  end;
+  for a : side_t do
+    if rank(adapter[a].down_request) > highest then
+      highest := rank(adapter[a].down_request);
+    end;
+  end;
+  return highest;
+end;
+
+function same_state(x : lsm_t; y : lsm_t) : boolean;
+begin
+  return x = y | (live(x) & live(y));
+end;
+
+-- ============================================================================
+-- Start states: hold-back and parity settings
+-- ============================================================================
+
+ruleset hold0 : boolean; hold1 : boolean; parity : boolean; ready : boolean do
+  startstate "reset"
+  begin
+    for a : side_t do
+      adapter[a].rdi := R_RESET;
+      adapter[a].pex := WAITING;
+      adapter[a].partner_adv := false;
+      adapter[a].hold := HOLD_BACK & ((a = 0) ? hold0 : hold1);
+      adapter[a].held := 0;
+      adapter[a].timer := 0;
+      adapter[a].since_stall := 0;
+      adapter[a].parity_enable := parity;
+      adapter[a].parity_ready := parity & ready;
+      adapter[a].parity := IDLE;
+      adapter[a].exit_request := false;
+      adapter[a].pm_request := false;
+      adapter[a].wake_request := false;
+      adapter[a].down_request := T_NONE;
+      for s : stack_t do
+        adapter[a].lsm[s].state := RESET;
+        clear_stack(adapter[a].lsm[s]);
+      end;
+      channel[a].fill := 0;
+      for i : slot_t do
+        undefine channel[a].slot[i];
+      end;
+    end;
+    retraining := false;
+    exiting := false;
+    target := T_NONE;
+    events := 0;
+    retrains := 0;
+    errors := 0;
+    timed_out := false;
+  end;
+end;
+
+-- ============================================================================
+-- Parameter exchange and the 8 ms timer
+-- ============================================================================
+
+ruleset a : side_t do
+  rule "RDI reaches Active"
+    adapter[a].rdi = R_RESET & target = T_NONE
+  ==>
+  begin
+    adapter[a].rdi := R_ACTIVE;
+    if adapter[a].hold then
+      send(a, ADV_STALL, NONE, false, 0);
+    else
+      send(a, ADV, NONE, false, 0);
+      adapter[a].pex := ADVERTISED;
+      if adapter[a].partner_adv then
+        send(a, FIN, NONE, false, 0);
+        adapter[a].pex := FINISHED;
+      end;
+    end;
+  end;
+
+  rule "hold-back released"
+    adapter[a].hold & adapter[a].rdi = R_ACTIVE
+  ==>
+  begin
+    adapter[a].hold := false;
+    send(a, ADV, NONE, false, 0);
+    adapter[a].pex := ADVERTISED;
+    if adapter[a].partner_adv then
+      send(a, FIN, NONE, false, 0);
+      adapter[a].pex := FINISHED;
+    end;
+  end;
+end;
+
+-- one tick is 2 ms; every message arrives, and both RDIs reach Active, within one tick
+rule "time passes"
+  TIMERS & target = T_NONE
+  & (exists a : side_t do adapter[a].rdi = R_ACTIVE & adapter[a].pex != DONE end)
+  & (forall a : side_t do
+       adapter[a].rdi != R_RESET
+       & (forall i : slot_t do i >= channel[a].fill | !channel[a].slot[i].aged end)
+       & !(adapter[a].hold & adapter[a].held = HOLD_TICKS)
+     end)
+==>
+begin
+  for a : side_t do
+    for i : slot_t do
+      if i < channel[a].fill then
+        channel[a].slot[i].aged := true;
+      end;
+    end;
+    if adapter[a].rdi = R_ACTIVE & adapter[a].pex != DONE then
+      if adapter[a].hold then
+        adapter[a].held := adapter[a].held + 1;
+        if adapter[a].since_stall + 1 = STALL_TICKS then
+          send(a, ADV_STALL, NONE, false, 0);
+          adapter[a].since_stall := 0;
+        else
+          adapter[a].since_stall := adapter[a].since_stall + 1;
+        end;
+      end;
+      if !(adapter[a].hold & FIX_DR14) then
+        adapter[a].timer := adapter[a].timer + 1;
+        if adapter[a].timer = TIMEOUT_TICKS then
+          timed_out := true;
+          raise_target(T_LINKERROR);
+        end;
+      end;
+    end;
+  end;
+end;
+
+-- ============================================================================
+-- Sideband delivery
+-- ============================================================================
+
+ruleset a : side_t; accept : boolean do
+  rule "message arrives"
+    channel[1 - a].fill > 0
+    & (!accept | (channel[1 - a].slot[0].kind = REQ
+                  & (channel[1 - a].slot[0].ask = ASK_L1 | channel[1 - a].slot[0].ask = ASK_L2)))
+  ==>
+  var
+    m : message_t;
+  begin
+    m := channel[1 - a].slot[0];
+    pop(1 - a);
+    take(a, m, accept);
+  end;
+end;
+
+-- ============================================================================
+-- Protocol layer and software requests
+-- ============================================================================
+
+ruleset a : side_t; s : stack_t do
+  -- bring-up from Reset is free; leaving PM takes an event
+  rule "protocol layer asks for Active"
+    can_request(a) & channel[a].fill < REQUEST_ROOM & adapter[a].lsm[s].pending = NONE
+    & (adapter[a].lsm[s].state = RESET
+       | (in_pm(adapter[a].lsm[s].state) & (adapter[a].lsm[s].wake | events < EVENTS)))
+  ==>
+  begin
+    if in_pm(adapter[a].lsm[s].state) & !adapter[a].lsm[s].wake then
+      events := events + 1;
+    end;
+    adapter[a].lsm[s].wake := false;
+    request_active(a, s);
+    try_active(a, s);
+  end;
+
+  rule "protocol layer wakes the link"
+    events < EVENTS & channel[a].fill < REQUEST_ROOM & adapter[a].rdi = R_PM & in_pm(adapter[a].lsm[s].state)
+    & !adapter[a].lsm[s].wake
+  ==>
+  begin
+    events := events + 1;
+    adapter[a].lsm[s].wake := true;
+    adapter[a].wake_request := true;
+  end;
+
+  -- the partner's half of an Active handshake was granted; finish ours
+  rule "adapter completes an Active handshake"
+    adapter[a].lsm[s].granted & adapter[a].lsm[s].pending = NONE & can_request(a)
+    & channel[a].fill < CHANNEL_DEPTH
+  ==>
+  begin
+    request_active(a, s);
+    try_active(a, s);
+  end;
+
+  rule "adapter brings a stack back to Active"
+    (adapter[a].lsm[s].state = RETRAIN | (in_pm(adapter[a].lsm[s].state) & adapter[a].lsm[s].wake))
+    & adapter[a].lsm[s].pending = NONE & can_request(a) & channel[a].fill < CHANNEL_DEPTH
+  ==>
+  begin
+    adapter[a].lsm[s].wake := false;
+    request_active(a, s);
+    try_active(a, s);
+  end;
+
+  rule "protocol layer leaves Active.PMNAK"
+    adapter[a].lsm[s].state = PMNAK
+  ==>
+  begin
+    adapter[a].lsm[s].state := ACTIVE;
+  end;
+
+  ruleset ask : ask_t do
+    rule "state change requested"
+      ask != NONE & ask != ASK_ACTIVE & events < EVENTS & channel[a].fill < REQUEST_ROOM
+      & can_request(a) & adapter[a].lsm[s].pending = NONE
+      & (adapter[a].lsm[s].state = ACTIVE
+         | (ask_rank(ask) > 0 & (adapter[a].lsm[s].state = RESET | in_pm(adapter[a].lsm[s].state))))
+    ==>
+    begin
+      events := events + 1;
+      send(a, REQ, ask, false, s);
+      adapter[a].lsm[s].pending := ask;
+    end;
+  end;
+end;
+
+-- ============================================================================
+-- Adapter requests to the RDI
+-- ============================================================================
+
+ruleset a : side_t do
+  rule "adapter requests Retrain exit"
+    adapter[a].rdi = R_RETRAIN & !adapter[a].exit_request
+    & (!RULE_EXIT | (adapter[a].parity = ANSWERED
+                     & forall s : stack_t do !live(adapter[a].lsm[s].state) end))
+  ==>
+  begin
+    adapter[a].exit_request := true;
+  end;
+
+  rule "adapter requests PM"
+    adapter[a].rdi = R_ACTIVE & !adapter[a].pm_request
+    & forall s : stack_t do
+        in_pm(adapter[a].lsm[s].state) & adapter[a].lsm[s].pending = NONE
+        & !adapter[a].lsm[s].asked & !adapter[a].lsm[s].wake
+      end
+  ==>
+  begin
+    adapter[a].pm_request := true;
+  end;
+
+  rule "adapter withdraws PM"
+    adapter[a].pm_request
+    & exists s : stack_t do
+        !in_pm(adapter[a].lsm[s].state) | adapter[a].lsm[s].pending != NONE | adapter[a].lsm[s].asked
+      end
+  ==>
+  begin
+    adapter[a].pm_request := false;
+  end;
+
+  rule "adapter requests LinkReset or Disabled"
+    adapter[a].down_request = T_NONE & adapter[a].rdi = R_ACTIVE
+    & forall s : stack_t do
+        (adapter[a].lsm[s].state = LINKRESET | adapter[a].lsm[s].state = DISABLED)
+        & adapter[a].lsm[s].pending = NONE
+      end
+  ==>
+  begin
+    if exists s : stack_t do adapter[a].lsm[s].state = DISABLED end then
+      adapter[a].down_request := T_DISABLED;
+    else
+      adapter[a].down_request := T_LINKRESET;
+    end;
+    raise_target(adapter[a].down_request);
+  end;
+
+  rule "uncorrectable error"
+    errors < ERRORS & adapter[a].rdi != R_RESET & adapter[a].rdi != R_LINKERROR
+  ==>
+  begin
+    errors := errors + 1;
+    raise_target(T_LINKERROR);
+  end;
+end;
+
+-- ============================================================================
+-- Physical layer, one RDI per side
+-- ============================================================================
+
+rule "PHY starts a retrain"
+  retrains < RETRAINS & target = T_NONE & channel[0].fill < REQUEST_ROOM & channel[1].fill < REQUEST_ROOM & adapter[0].rdi = R_ACTIVE & adapter[1].rdi = R_ACTIVE
+  & adapter[0].pex = DONE & adapter[1].pex = DONE
+==>
+begin
+  retrains := retrains + 1;
+  retraining := true;
+end;
+
+rule "PHY wakes from PM"
+  target = T_NONE & adapter[0].rdi = R_PM & adapter[1].rdi = R_PM
+  & (adapter[0].wake_request | adapter[1].wake_request)
+==>
+begin
+  retraining := true;
+  for a : side_t do
+    adapter[a].wake_request := false;
+  end;
+end;
+
+rule "PHY enters PM"
+  target = T_NONE & adapter[0].pm_request & adapter[1].pm_request
+==>
+begin
+  for a : side_t do
+    assert forall s : stack_t do in_pm(adapter[a].lsm[s].state) end "RDI PM with a stack not in PM";
+    adapter[a].rdi := R_PM;
+    adapter[a].pm_request := false;
+  end;
+end;
+
+rule "PHY ends the retrain"
+  retraining & target = T_NONE & adapter[0].exit_request & adapter[1].exit_request
+==>
+begin
+  for b : side_t do
+    assert adapter[b].parity = ANSWERED "Retrain exit with a parity request unanswered";
+    assert forall s : stack_t do !live(adapter[b].lsm[s].state) end
+           "Retrain exit with a stack not in Retrain";
+  end;
+  retraining := false;
+  exiting := true;
+end;
+
+ruleset a : side_t do
+  rule "RDI enters Retrain"
+    retraining & target = T_NONE & (adapter[a].rdi = R_ACTIVE | adapter[a].rdi = R_PM)
+  ==>
+  begin
+    enter_retrain(a);
+  end;
+
+  rule "RDI leaves Retrain"
+    exiting & target = T_NONE & adapter[a].rdi = R_RETRAIN
+  ==>
+  begin
+    adapter[a].rdi := R_ACTIVE;
+    adapter[a].exit_request := false;
+    adapter[a].parity := IDLE;
+    if adapter[1 - a].rdi != R_RETRAIN then
+      exiting := false;
+    end;
+    for s : stack_t do
+      try_active(a, s);
+    end;
+  end;
+
+  rule "RDI follows the link down"
+    target != T_NONE & rdi_rank(adapter[a].rdi) != rank(target)
+    & !(RULE_PRIORITY & rdi_rank(adapter[a].rdi) > rank(target))
+  ==>
+  begin
+    go_down(a, target);
+    retraining := false;
+    exiting := false;
+  end;
+end;
+
+rule "link at rest"
+  settled()
+==>
+begin
+end;
+
+-- ============================================================================
+-- Properties
+-- ============================================================================
+
+invariant "no LSM Active unless the RDI is Active"
+  forall a : side_t do forall s : stack_t do
+    live(adapter[a].lsm[s].state) -> adapter[a].rdi = R_ACTIVE
+  end end;
+
+invariant "LinkError ahead of Disabled ahead of LinkReset"
+  forall a : side_t do
+    (settled() -> rdi_rank(adapter[a].rdi) = requested())
+    & forall s : stack_t do
+        (adapter[a].rdi = R_LINKERROR -> adapter[a].lsm[s].state = LINKERROR)
+        & (adapter[a].rdi = R_DISABLED -> lsm_rank(adapter[a].lsm[s].state) >= 2)
+        & (adapter[a].rdi = R_LINKRESET -> lsm_rank(adapter[a].lsm[s].state) >= 1)
+      end
+  end;
+
+invariant "both ends agree once the link is at rest"
+  settled() ->
+    adapter[0].rdi = adapter[1].rdi
+    & forall s : stack_t do same_state(adapter[0].lsm[s].state, adapter[1].lsm[s].state) end;
+
+invariant "parameter exchange never times out"
+  !timed_out;
