@@ -82,10 +82,11 @@ lsm_clear       lsm      level while the registered RDI status is Reset, and in 
                          after adapter reset. Clears the retry buffer, the sequence state and the
                          exchange
 lsm_tx_en[s]    lsm      stack s's LSM is Active. bkd_fdi and bkd_arb take its flits only then
-lsm_rx_keep[s]  lsm      stack s's LSM is in Active, Active.PMNAK, Retrain or L1, so its flits are
-                         stored
+lsm_rx_keep[s]  lsm      stack s's LSM is in Active, Active.PMNAK, Retrain or L1, or has sent its LM
+                         Rsp Active, so its flits are stored
 lsm_flush[s]    lsm      flush of stack s's FIFOs on paths through Reset, LinkReset, Disabled or
-                         LinkError
+                         LinkError, never while lsm_rx_keep[s] is 1. bkd_fdi holds fdi_pl_valid
+                         at 0 during a flush and abandons a partly delivered flit
 cfg_fmt         pex      resolved format, BKD_FMT_* code
 cfg_retry       pex      retry in effect
 cfg_stack_en    pex      stacks brought up, 01b or 11b
@@ -160,10 +161,23 @@ current replay beat.
 The only backpressure inside the transmit path is a credit from bkd_txpack to bkd_arb, counted in
 flit lanes, because sixteen 68-byte flits fill seventeen blocks and parity slots take lanes.
 txp_credit is registered and derived from the packer's free space. The arbiter may send a beat in
-cycle t+1 with up to txp_credit(t) lanes. In the 256-byte formats it sends only when the credit is
-S, and once the packer has given credit S for the first beat of a flit it gives S for every later
-beat of that flit. txp_need_fill tells the arbiter that the stream cannot pause now (a partial flit
-or a flit grid moved by parity), so it sends a NOP flit when it has nothing else.
+cycle t+1 with up to txp_credit(t) lanes. In the 256-byte formats txp_credit is 0 or S, and it is
+S only while the packer's residue buffer has room for a whole flit plus the two beats in flight
+(a1 and f1). The credit gates the first beat of a flit only. Once a flit has started, its remaining
+beats follow back to back without waiting for credit, and the packer takes them because its room
+was reserved for the whole flit. Should a flit stop part way, the packer grants exactly the
+credit still owed to it, and during a stall it holds a partial flit back until it is complete.
+
+txp_need_fill is registered and tells the arbiter that the stream cannot pause now, so the
+arbiter sends a NOP flit when it has nothing else. It is 1 while the residue buffer holds a
+number of blocks that is not a multiple of S, because such a residue cannot leave without more
+data. Only a parity slot changes the residue modulo S, and it does so only while par_tx_shift is 1. That
+signal comes from bkd_parity and is 1 while parity insertion runs with N below S. While it is 1,
+txp_need_fill is also raised in the last 16 data blocks before every multiple of 1024 data blocks
+and stays raised until data continues after it, which covers the two beats on their way (a1 and
+f1) when the arbiter sees the signal. Without parity, and whenever N is at least S, txp_need_fill
+stays 0, so an idle link pauses. The arbiter acts on it in every cycle, including cycles in which
+its own beats are still on their way.
 
 4.4 Retry buffer
 ----------------
@@ -174,12 +188,15 @@ bkd_retx exchanges the signals listed below with the arbiter and with bkd_rxseq.
 Signal                Direction                Meaning
 ====================  =======================  ======================================================
 rtx_next_seq          retx to arb              number for the next NEW flit (lane 0)
-rtx_room              retx to arb              registered: S more flits fit, counting blocks and the
-                                               254-flit window, and the flits selected this cycle
-rtx_replay            retx to arb              from the replay decision until its last beat is taken.
-                                               No NEW flit is sent while it is 1
+rtx_room              retx to arb              registered: two more flits fit at 256 bytes, one more
+                                               at 64 and 128 bytes, counting blocks, the 254-flit
+                                               window and a new flit starting on a1 this cycle
+rtx_replay            retx to arb              from the replay decision, in the decision cycle
+                                               itself, until its last beat is taken. No NEW flit is
+                                               sent while it is 1
 rtx_rp_*              retx to arb              replay beat stream in the a1 layout, held until
-                                               arb_rp_take. rtx_rp_first marks a replay's first flit
+                                               arb_rp_take. rtx_rp_first is set on every beat of a
+                                               replay's first flit
 rtx_hs, rtx_hs_nop    retx to arb              handshake in progress, and a one-cycle request for one
                                                handshake NOP (one per 4 flit times)
 rxs_ack_*             rxseq to retx            one Ack or Nak number per cycle, registered
@@ -194,8 +211,18 @@ in bank g mod S. A 256-byte flit takes four blocks and a 68-byte flit one. It is
 outside a replay and read only during one, because the arbiter sends no NEW flit while rtx_replay
 is 1, so one port per bank is enough. The replay address of number q is computed from the oldest
 flit's position and the distance (q - oldest) mod 255, with no search. The stack and protocol
-identifier of each flit are kept in flops indexed by sequence number. The replay stream is
-prefetched one read ahead so that the arbiter can take a beat every cycle.
+identifier of each flit are kept in flops indexed by sequence number.
+
+A replay is decided in the cycle the Ack or Nak arrives on rxs_ack_*, and a timeout replay reads
+the bank in its own decision cycle. The first beat is on rtx_rp_valid two cycles after the Ack or
+Nak and in the a1 register one cycle later. A new flit that is still being written keeps the port
+until its last beat is in, and the replay then starts from the oldest flit. Replay beats pass
+through a prefetch queue of three beats, so that the arbiter can take a beat every cycle while the
+bank read takes one. A beat read into an empty queue is offered straight from the bank and stored
+only when it is not taken at once. When a Nak restarts a replay, the prefetched beats of the old
+order are dropped and rtx_rp_valid can fall without a take while the new order loads. A restart
+waits until no replay flit is half taken, and reads of the old order go on until then so that the
+rest of that flit arrives back to back.
 
 4.5 Formatter stage f1
 ----------------------
@@ -216,19 +243,39 @@ bkd_txpack owns the RDI output register. It fills each beat it loads with flit b
 order and leaves the lanes that bkd_parity marks in par_tx_mask for parity. It presents the beat
 being loaded on txp_next_data with txp_load, and bkd_parity returns the parity blocks
 combinationally on par_tx_data, including the data blocks earlier in the same beat that close the
-window. A block displaced by a parity slot is carried in a small residue buffer into the next beat.
-The packer also runs the stall handshake and reports txp_paused when the stream is stopped at a
-flit boundary on a beat boundary with nothing held.
+window. Blocks displaced by parity slots wait in a residue buffer of 5S+4 blocks, which is sized for
+one whole flit, the two beats in flight and the blocks that parity has pushed into later beats.
+The buffer is built from flops, and its cost is listed below.
+
+=========  ============  ===========
+RDI bytes  Blocks        Flops
+=========  ============  ===========
+64         9             4,608
+128        14            7,168
+256        24            12,288
+=========  ============  ===========
+
+With parity at S = 4 every flit leaves residue once the grid has moved, and the residue does not
+shrink while whole flits flow. The packer runs the stall handshake. On rdi_pl_stallreq it stops
+granting credit at the next point where the stream may pause, raises rdi_lp_stallack once
+everything in flight has drained, and drops it in the cycle after rdi_pl_stallreq falls. It
+reports txp_paused when the stream is stopped at a flit boundary on a beat boundary with nothing
+held. Format 1 beats pass straight through. Format 2 and an unresolved format get no credit.
 
 On the receive side bkd_parity marks the parity lanes of each input beat in par_rx_mask, checks
-them and pulses par_err_module for the module that carried a mismatching byte.
+them and registers the result, so par_err_module pulses for the module that carried a mismatching
+byte one cycle after u0. The slot count, the parity accumulators and the error check all stay
+cleared while dp_run is 0 or parity is off for that direction.
 
 4.7 Receive path
 ----------------
 
-bkd_rxunpack registers the RDI beat in u0 while dp_run is 1, drops the parity lanes, reassembles
-flits from the remaining blocks across beats, checks both CRCs and presents one group per cycle on
-the u3 bus listed below.
+bkd_rxunpack has four stages. u0 registers the RDI beat while dp_run is 1. u1 removes the parity
+lanes and assembles flits from the remaining blocks, holding at most three blocks of a flit that
+continues in the next beat, and a beat that holds only parity produces nothing. u2 runs four CRC
+engines on the assembled flit. u3 drops flits with an all-zero header and presents one group per
+cycle on the bus listed below. rxu_resync_u3 also pulses three cycles after dp_start. The header
+and the CRC result are copied to every lane of a 256-byte flit, and a Format 1 beat is one group.
 
 ===============  ===========================================================================
 Signal           Meaning
@@ -279,8 +326,9 @@ RDI bytes  RETRY_DEPTH  Banks  Rows          Tiles per bank              Macros 
 
 The macros are single-port with no write mask, which suits the buffer because it writes whole
 blocks and never reads and writes in one cycle. Their simulation models are project files under
-``rtl/common/``. Per-flit side information, the transmit queues and the receive FIFOs are flops.
-Each receive FIFO is 32 blocks (16 Kbit per stack).
+``rtl/common/``. Per-flit side information, the transmit queues, the receive FIFOs, the replay
+prefetch queue (three beats) and the packer's residue buffer (section 4.6) are flops. Each receive
+FIFO is 32 blocks (16 Kbit per stack).
 
 6. Clocking and reset
 =====================

@@ -8,8 +8,13 @@ Bankstown-D2D Design Review
 The architecture was reviewed against the requirements before design work began, by readers who
 had no part in it. Each finding below was shown with a concrete failing case and then fixed in
 the architecture. A second review of the revised rules found six more cases, which were fixed by
-the decisions now written into the interface specification. Section numbers in the "Fix" columns
-refer to the interface specification. A test marked "planned" does not exist yet.
+the decisions now written into the interface specification. The tests then found six more faults,
+listed in section 4, and all six are fixed. Section numbers in the "Fix" columns refer to the
+interface specification. The "Covered by" column names tests of ``dv/tests.list``, unit tests by
+their name pattern, and the Murphi models (the retry and sideband models, described in
+doc/models.rst). A test marked "planned" does not exist yet, and a known failure is listed in
+doc/known_issues.rst. Findings on Format 2 and PDS stay as rules in the specification until that
+datapath is built.
 
 2. First review
 ===============
@@ -32,7 +37,7 @@ The findings of the first review are listed below.
        ended and an idle partner let the retry buffer fill.
      - Every CRC-good flit, NOPs included, reaches the sequence checker for Ack/Nak decode, and
        NOPs are dropped after it (12.3).
-     - ``idle_ack`` (planned), ``bringup`` (written)
+     - dr1_idle_reverse, tb_bringup_dual, tb_bringup_single, retry model
    * - DR-2
      - serious
      - Format 2 realignment accepted only a first flit with an explicit number. Handshake NOPs
@@ -41,14 +46,16 @@ The findings of the first review are listed below.
      - Realign on the first non-zero first-lane header whose flit passes CRC, whatever its
        command, and accept payload only by the sequence rule. The first payload flit after a PDS
        or implicit PDS is explicit (8.2).
-     - ``f2_bringup``, ``f2_pause_ack``, ``f2_replay_realign`` (planned), retry model
+     - Format 2 not built, rule in the specification. Planned: f2_bringup, f2_pause_ack,
+       f2_replay_realign. Retry model
    * - DR-3
      - serious
      - The last Ack before an idle period is lost. The timeout replay sent duplicates that were
        discarded without an Ack, and REPLAY_LIMIT forced a Retrain.
      - A duplicate makes an Ack of the last good number pending, and the replay timer clears
        when a replay starts (12.3, 12.5).
-     - ``lost_tail_ack`` (planned), retry model
+     - tb_lost_ack_dual, tb_lost_ack_w64_dual, retx_timeout_* unit tests,
+       retry model
    * - DR-4
      - serious
      - A Retrain cuts a Nak-started replay. The partner's repeated Nak of the same number was
@@ -56,13 +63,13 @@ The findings of the first review are listed below.
        later.
      - Leaving the handshake always replays from the oldest unacknowledged flit. The stored Nak
        number is cleared on Active entry and on every purge (12.4, 12.7).
-     - ``nak_replay_retrain`` (planned), retry model
+     - dr4_nak_replay_retrain, retx_stored_nak_* and retx_nak_restart_* unit tests, retry model
    * - DR-5
      - serious
      - FDI to RDI passed five registers (FDI, arbiter, formatter, packer and a separate RDI
        register), one over the 4 lclk target.
      - The packer's register drives the RDI pins (14).
-     - ``latency`` (written)
+     - tb_latency_f6
    * - DR-6
      - serious
      - Format 2 at a 100-lclk round trip needs 376 unacknowledged flits for full rate, more than
@@ -70,56 +77,60 @@ The findings of the first review are listed below.
      - Efficiency is measured at the channel model's default 8 lclk each way. Goodput is measured
        in Formats 6 and 3, and Format 2 goodput is measured and reported, a miss being a known
        issue with the window as its reason.
-     - ``efficiency_*``, ``goodput_*`` (planned)
+     - tb_goodput_f3, tb_goodput_f6, tb_saturated_dual, c_parity_eff_f3, c_parity_eff_f6.
+       Format 2 not built, rule in the specification. Planned: efficiency_f2, goodput_f2
    * - DR-7
      - serious
      - One stack's sink stalls. Overflow discards and go-back-N replays hit the same full FIFO,
        held up the other stack and escalated to LinkError.
      - The receive FIFO is sized for a stated stall bound at the advertised rate. Longer stalls
        cost replays, and the effect on the other stack is specified (13.2).
-     - ``rx_stall_within``, ``rx_stall_beyond`` (planned)
+     - dr7_rx_backpressure (100% rate). The 50% rate has no test yet
    * - DR-8
      - serious
      - One stack goes through LinkReset with flits in flight or in replay. A replayed flit
        reached the stack from a stale FIFO after it came back up, or was replayed forever.
      - In-sequence flits for a stack that does not keep its flits are accepted, acknowledged and
        dropped, and FIFOs are flushed on the paths through LinkReset (10.3, with R1 and R5 below).
-     - ``stack_linkreset_errors`` (planned)
+     - dr8_stack_linkreset, dr8_stack_linkreset_both
    * - DR-9
      - minor
      - The Format 2 CRC in the arbiter stage (four-lane choice, 9:1 select, XOR tree) came to
        about 2.95 ns against a 2.78 ns period.
      - The CRC is computed in the formatter, with per-lane partial CRCs ahead of the select
        where needed.
-     - synthesis and timing run (planned)
+     - Format 2 not built, rule in the specification. Planned: synthesis and timing run of the
+       Format 2 transmit path
    * - DR-10
      - minor
      - The 128-flit handshake timeout at one NOP per lclk left about one sideband message of
        margin for the skew between the two sides' Active entry.
      - Handshake NOPs go at most one per 4 flit times, and an Ack received before the local
        handshake starts still ends it (12.7).
-     - ``hs_skew``, ``hs_timeout`` (planned)
+     - r3_handshake_skew, tb_bringup_skew_dual, tb_bringup_skew_single, retx_handshake_* unit
+       tests (handshake timeout)
    * - DR-11
      - minor
      - The packing ratio was stated as 17 flits per 16 blocks. A credit built on it overflows the
        packer.
      - Sixteen 68-byte flits fill seventeen blocks, and the credit follows the packer's free
        space.
-     - ``f2_saturated`` at S = 4 with the packer assertions (planned)
+     - Format 2 not built, rule in the specification. Planned: f2_saturated at S = 4 with the
+       packer assertions
    * - DR-12
      - minor
      - Parity placed "in the beat where the window ends" fails when N > S or when the window ends
        in the last lane, and module attribution by X/64 was wrong when modules share a beat.
      - Parity takes the next N slots in stream order across beats, N is 1, 2 or 4 and at most
        MODULES, and errors go to the module of the byte's RDI lane (8.3, 8.4).
-     - ``parity_s1_n4``, ``parity_s4_n1`` (planned)
+     - c_parity_w64_n4_m4, c_parity_s4_n1, c_parity_trdy_s4_n1, c_parity_trdy_s4_n4
    * - DR-13
      - minor
      - At 64 and 128 bytes the Format 3 header comes in the last beat, after the flit has taken a
        number and reached the RDI, so a bad header could not be dropped cleanly. A source stall
        could also split a flit on the link.
      - The FDI queue offers a 256-byte flit only when all its blocks are held (4.1).
-     - ``tx_hdr`` at 64 bytes, ``src_stall`` (planned)
+     - tb_random_bp_w64_m4_single (source gaps in mid-flit). Planned: tx_hdr at 64 bytes
    * - DR-14
      - minor
      - The hold-back bit let the local 8 ms timer expire while the adapter itself held the
@@ -127,13 +138,14 @@ The findings of the first review are listed below.
        forever.
      - Hold-back holds the local timer, and handshake-timeout retrains count toward
        RETRAIN_LIMIT (11.1, 12.6).
-     - ``holdback_stall``, ``hs_timeout`` (planned), retry model
+     - c_pex_stall_edge, c_pex_stall_expire, retx_limits_* and retx_handshake_* unit tests,
+       retry model, sideband model
    * - DR-15
      - minor
      - An adapter reset in mid-traffic with the PHY staying Active left every LSM in Reset,
        waiting for an Active entry that never came.
      - On reset release with the RDI not in Reset, the adapter requests LinkError (3).
-     - ``reset_mid`` (written)
+     - tb_reset_mid_dual, tb_reset_mid_single and their corner runs
 
 3. Second review
 ================
@@ -155,39 +167,103 @@ The cases of the second review are listed below.
        which the partner then never replays.
      - The FIFO is kept through Active, Active.PMNAK, Retrain and L1, and flushed only on paths
        through Reset, LinkReset, Disabled or LinkError (10.3, 13.3).
-     - ``retrain_keeps_acked`` (planned)
+     - r1_retrain_no_loss, tb_retrain_dual
    * - R2
      - serious
      - A false PDS (three header bit errors) moved the grid, and a following implicit-number flit
        was accepted under a number it did not carry.
      - Every PDS, all-zero header and Active entry clears KNOWN, so no implicit flit is accepted
        until an explicit number has matched (12.3).
-     - ``false_pds_implicit``, ``pds_3bit`` (planned), retry model
+     - PDS not built, rule in the specification. Planned: false_pds_implicit, pds_3bit. Retry model
    * - R3
      - serious
      - One side leaves the handshake on the partner's NOP while the partner, having nothing
        pending, never gets an Ack back and times out into Retrain.
      - Handshake NOPs carry a mark (B0[5] = 1), and every CRC-good marked NOP makes an Ack
        pending at its receiver, even after it has left its own handshake (12.7).
-     - ``hs_one_sided`` (planned), retry model
+     - r3_handshake_skew, r3_handshake_skew_corrupt, retry model
    * - R4
      - serious
      - With retry off, a Format 2 realignment after a corrupted fill or first flit silently
        discarded data.
      - With retry off, non-zero PDS fill or a first realigned flit that fails CRC is UE REALIGN
        and takes the link to LinkError (8.2).
-     - ``f2_noretry_realign`` (planned)
+     - Format 2 not built, rule in the specification. Planned: f2_noretry_realign
    * - R5
      - serious
      - Flits a stack sent before its LinkReset were replayed after it and delivered to the
        stack once it was Active again.
      - A stack's LSM sends or answers an Active request after LinkReset or Disabled only when the
        retry buffer holds no unacknowledged flit of that stack (13.3).
-     - ``stack_reset_stale`` (planned)
+     - r5_linkreset_old_flits
    * - R6
      - minor
      - The replay count survived a Retrain, so the first replay after it could escalate again at
        once and reach LinkError early.
      - Every Active entry clears the replay count, the replay timer and the stored Nak number,
        and the handshake replay is not counted (12.6).
-     - ``retrain_replay_count`` (planned), retry model
+     - r6_replay_limit_recovers, r6_replay_limit_linkerror, retx_limits_* unit tests, retry model
+
+4. Faults found by the tests
+============================
+
+The top-level tests found the faults listed below, which no review had shown. Each fix is now a
+rule of the interface specification or of the architecture.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - T1
+     - serious
+     - Bring-up with sideband latency. The side that answers the LinkMgmt handshake last enters
+       Active up to one sideband latency after its partner, which starts sending at once. Its
+       LSM was still in Reset, so the first flits were accepted, acknowledged and dropped, and
+       never replayed.
+     - A stack stores in-sequence flits from the cycle it sends LM Rsp Active (10.3).
+     - tb_bringup_skew_dual, tb_bringup_skew_single
+   * - T2
+     - serious
+     - One side alone takes a stack through LinkReset and back. The partner's LSM returns to
+       Reset at once and sends LM Req Active, which arrives while the local LSM is still in
+       LinkReset and was dropped on its move to Reset. Both LSMs then waited in Reset until the
+       partner's 8 ms timer took the link to LinkError.
+     - A Req Active that cannot be answered yet is kept across the move to Reset and answered
+       from there, with LM Rsp stall every 4 ms while it waits (10.3).
+     - dr8_stack_linkreset, dr8_stack_linkreset_both, dr8_stack_linkreset_stall
+   * - T3
+     - serious
+     - Parity at 256 bytes with N = 1 and saturated traffic. The sources stop while parity has
+       moved the flit grid off the beat grid, and rdi_lp_valid falls with part of a flit sent,
+       against the rule that the stream pauses only at a flit boundary on a beat boundary.
+     - The packer asks for fill NOPs while its residue is not a whole number of beats and ahead
+       of a parity slot that moves the grid, and the arbiter acts on the request at once, so the
+       stream pauses only where a flit boundary falls on a beat boundary (8.1).
+     - c_parity_stop_s4_n1, c_parity_stop_w128_n1, c_parity_s4_n1, c_parity_eff_f3,
+       c_parity_eff_f6, c_parity_retrain_midflit
+   * - T4
+     - minor
+     - The receive stall bound was derived as 6 flit times at the 100% rate from the FIFO size.
+       A sink stall of 6 flit times at full rate overflowed the FIFO and cost three replays.
+     - The bound is 5 flit times at 100%, counted as a total over stalls until the arrival rate
+       drops, and 12 at 50% (13.2).
+     - dr7_rx_backpressure
+   * - T5
+     - serious
+     - PHY stall at 64 bytes during traffic with CRC errors. The arbiter stopped inside a flit
+       across the stall, so the flit's beats were not back to back.
+     - The credit gates only the first beat of a flit, and the arbiter always finishes a flit
+       it has started (architecture, section 4.3).
+     - tb_retrain_w64_dual
+   * - T6
+     - minor
+     - Idle 64-byte link after a lost Ack. The adapter sent NOPs carrying Ack 0 every flit time
+       without a pending Ack, and the partner repeated its Ack NOPs, instead of pausing the stream.
+     - Fill NOPs are asked for only while parity has moved the grid or is about to, so an idle
+       link without parity pauses and sends NOPs only for a pending Ack or Nak (12.2, 13.1).
+     - tb_lost_ack_w64_dual

@@ -126,18 +126,21 @@ Block lane i of a transfer is bits [i*512 +: 512], and byte b of a block is bits
 transfers of each format are the following:
 
 * Formats 3 to 6: a 256-byte flit is 256/RDI_BYTES transfers in order, and transfer k carries
-  flit blocks k*S to k*S+S-1. The protocol layer drives the adapter's bytes (header and CRC bytes,
-  and bytes 246 to 255 in Formats 3 and 4) as 0, except header byte 0 bits [7:6], which hold its
-  protocol identifier and must not be 00b. fdi_lp_lanes and fdi_lp_protid are ignored.
+  flit blocks k*S to k*S+S-1. The protocol layer should drive the adapter's bytes (header and CRC
+  bytes, and bytes 246 to 255 in Formats 3 and 4) as 0, except header byte 0 bits [7:6], which
+  hold its protocol identifier and must not be 00b. The adapter takes the protocol identifier from
+  those two bits and overwrites the rest of the header, both CRCs and bytes 246 to 255 whatever the
+  protocol layer sent there. fdi_lp_lanes and fdi_lp_protid are ignored.
 * Format 2: each valid lane holds the 64-byte payload of one 68-byte flit. fdi_lp_lanes marks the
   valid lanes, which are contiguous from lane 0 with lane 0 set, and fdi_lp_protid[2i+1:2i] gives
   the protocol identifier of lane i.
 * Format 1: the S blocks pass to the RDI unchanged, stack 0 only, and all lanes must be valid.
 
 A flit whose header byte 0 bits [7:6] are 00b is dropped whole. The adapter then pulses
-fdi_pl_error for one cycle and logs UE TX_HDR with the header (section 15). It takes no number and
-causes no state change. A flit is offered to the link only when all of its transfers have been
-taken, so a source that pauses in mid-flit never splits a flit on the RDI.
+fdi_pl_error for one cycle and logs UE TX_HDR with the dropped flit's header {B1, B0} as the
+protocol layer sent it (section 15). fdi_pl_error pulses for no other event. The dropped flit takes
+no number and causes no state change. A flit is offered to the link only when all of its transfers
+have been taken, so a source that pauses in mid-flit never splits a flit on the RDI.
 
 4.2 FDI receive
 ---------------
@@ -156,12 +159,16 @@ fdi_lp_ready       in      STACKS          the protocol layer accepts the offere
 
 The handshake mirrors the transmit side. The adapter holds fdi_pl_valid and the data until the
 transfer, and fdi_lp_ready may change in any cycle. A delivered 256-byte flit has the same layout
-as on transmit. Its adapter bytes are 0 except header byte 0 bits [7:6], so it equals what the
-sending protocol layer gave. In the 256-byte formats fdi_pl_lanes is all ones and fdi_pl_protid is
-not defined. NOP flits and PDS are never delivered.
+as on transmit. Its adapter bytes are 0 except header byte 0 bits [7:6], whatever was received in
+them, so it equals what the sending protocol layer gave when that layer drove them as 0. Bytes 246
+to 255 of Formats 3 and 4 lie outside both CRCs, and a bit error there is neither detected nor
+delivered. In the 256-byte formats fdi_pl_lanes is all ones and fdi_pl_protid is not defined. NOP
+flits and PDS are never delivered.
 
 Each stack has a receive FIFO of 32 blocks (8 flits of 256 bytes). A flit that arrives while the
-FIFO cannot take it is discarded and handled as an overflow (sections 12.3 and 13.2).
+FIFO cannot take it is discarded and handled as an overflow (sections 12.3 and 13.2). While the
+FIFO is flushed (section 10.3) fdi_pl_valid is held at 0, and a flit of which only some transfers
+were delivered is abandoned, so the protocol layer never receives its remaining transfers.
 
 4.3 FDI state
 -------------
@@ -226,6 +233,21 @@ the stream may pause (section 8.1), waits until its output register is empty, an
 rdi_lp_stallack. The PHY then changes state and drops rdi_pl_stallreq, and the adapter drops
 rdi_lp_stallack in the cycle after it sees the drop. If the PHY drops rdi_pl_stallreq before the
 acknowledge, the adapter resumes without raising it.
+
+The time from rdi_pl_stallreq to rdi_lp_stallack depends on where the next pause point lies, and
+the PHY must allow for the bounds listed below. Cycles with rdi_pl_trdy low add to them.
+
+==========================  =====================================================================
+Condition                   Stall acknowledged within
+==========================  =====================================================================
+no parity, or N at least S  one flit time plus the two beats already in flight
+parity with N below S       the next return of the flit grid to the beat grid, up to about three
+                            parity windows at S = 4 and N = 1 (896 lclk is the longest seen)
+==========================  =====================================================================
+
+With N below S, every parity window moves the flit grid by N blocks against the beat grid, and the
+stream may pause only once a flit boundary falls on a beat boundary again (section 8.1). Until
+then the adapter sends NOP flits and acknowledges nothing.
 
 4.6 RDI sideband
 ----------------
@@ -408,7 +430,8 @@ all bytes FFh                              002Eh    2Eh         00h
 
 A 256-byte flit passes the check only when both of its CRCs match. A flit that fails is handled as
 in section 12.3 with retry on and as in section 15 with retry off. The CRC detects all error
-patterns of up to three bits within one message.
+patterns of up to three bits within one message, which the formal CRC proof shows for the
+adapter's CRC engine.
 
 8. Byte stream
 ==============
@@ -456,12 +479,14 @@ PDS does (section 12.3).
 ----------------
 
 Parity is in effect for transmit when STATUS.PAR_TX is 1 and for receive when STATUS.PAR_RX is 1
-(section 10.4). Both ends number the block slots of the stream from 0 at Active entry. Slot j is
-lane j mod S of the (j div S)-th beat presented since Active entry, and beats are counted through
-pauses. A window is 1024*N data slots and is followed by N parity slots, so the slot pattern
-repeats every 1025*N slots:
+(section 10.4). Both ends number the block slots of the stream from 0 at the start of the
+datapath (section 10.2). Slot j = S*k + l is lane l of beat k, where the transmitter counts the
+beats loaded into its RDI output register and the receiver counts the beats taken from
+rdi_pl_valid, in both cases from the start of the datapath and through pauses. A window is 1024*N
+data slots and is followed by N parity slots, so the slot pattern repeats every 1025*N slots:
 
-* slot j is a parity slot when j mod (1025*N) is at least 1024*N,
+* slot j is a parity slot when j mod (1025*N) is at least 1024*N, and it carries parity block
+  p = (j mod (1025*N)) - 1024*N of the group,
 * all other slots are data slots.
 
 The parity slots take the next N slots in stream order and may cross into the next beat, and
@@ -472,11 +497,12 @@ flit continues after the parity slots. Two examples:
   slot 3074 (beat 768, lane 2).
 * S = 1, N = 4: slots 4096 to 4099 (beats 4096 to 4099) are parity, then slots 8196 to 8199.
 
-The data bytes of a window are numbered 0 to 65536*N-1 in stream order. Byte X of the parity
-group (X = 0 to 64*N-1) has bit 0 equal to the XOR of bit 0 of all data bytes of the window whose
-number is congruent to X modulo 64*N, and bits 7:1 equal to 0. All data slots count, including
-NOP flits and fill. The counts and accumulators restart from 0 whenever the datapath stops (RDI
-leaves Active), so a window cut short by a Retrain is dropped without a parity group.
+The data blocks of a window are numbered 0 to 1024*N-1 in stream order. Byte b of parity block p
+has bit 0 equal to the XOR of bit 0 of byte b of every data block i of the window with
+i mod N = p, and bits 7:1 equal to 0. All data slots count, including NOP flits and fill. The
+counts and accumulators stay at 0 while the datapath is stopped or parity is not in effect, so a
+window cut short by a Retrain is dropped without a parity group. An N that is not legal for the
+build is reduced to the largest of 1, 2 and 4 that does not exceed MODULES.
 
 The receiver removes the parity slots before it extracts flits and compares bit 0 of each
 received parity byte with the XOR it computed. Bits 7:1 are not checked.
@@ -485,8 +511,10 @@ received parity byte with the XOR it computed. Bits 7:1 are not checked.
 ---------------------
 
 Byte b of a beat (b = 0 to RDI_BYTES-1) is carried by module b div (RDI_BYTES/MODULES). A parity
-mismatch in parity byte X is logged against the module that carries the beat byte in which the
-parity byte arrived. The map is listed below for the shipped width.
+mismatch in byte c of lane l of a received beat is logged against the module that carries beat
+byte 64*l + c. The error is registered, and CE PARITY and the counters of section 16.9 are
+updated from a pulse two cycles after the beat was on rdi_pl_valid. The map is listed below for
+the shipped width.
 
 =======  ===================  ===================  ===================  ===================
 MODULES  Module 0             Module 1             Module 2             Module 3
@@ -532,8 +560,8 @@ Code   Sub    Name                   Data and use
 12h    FFh    LinkMgmt Rsp stall     0, the answer is not ready yet, sent every 4 ms
 13h    state  LinkMgmt Rsp, stack 1  0, as for stack 0 (FFh is the stall)
 20h    01h    ParityFeature Req      [2:0] = N of the requester
-20h    02h    ParityFeature Ack      0
-20h    03h    ParityFeature Nak      0
+20h    02h    ParityFeature Ack      [2:0] = N of the Req it answers
+20h    03h    ParityFeature Nak      [2:0] = N of the Req it answers
 =====  =====  =====================  =====================================================
 
 The capability bits of AdvCap are listed below. Bits 15:10 are 0.
@@ -542,7 +570,7 @@ The capability bits of AdvCap are listed below. Bits 15:10 are 0.
 Bit   Name       Set when
 ====  =========  ==================================================================
 0     FMT1       CTRL.FMT_EN bit 0 (Format 1)
-1     FMT2       CTRL.FMT_EN bit 1
+1     FMT2       never in this release, because Format 2 is not built
 2     FMT3       CTRL.FMT_EN bit 2
 3     FMT4       CTRL.FMT_EN bit 3
 4     FMT5       CTRL.FMT_EN bit 4
@@ -567,11 +595,9 @@ AdvCap              first one since the RDI left Reset, before            kept, 
                     pex_done (it may arrive before the local RDI status
                     is Active, and is then kept until then)
 AdvCap stall        before pex_done                                       restarts the local 8 ms exchange timer
-LM Req Active       stack enabled, LSM in Reset, Retrain, L1 or Active    Rsp Active once the local protocol layer
-                    (it may arrive before pex_done, and is then kept      requests Active (and, after LinkReset or
-                    until then)                                           Disabled, once the stack has no
-                                                                          unacknowledged flit), with Rsp stall
-                                                                          every 4 ms until then
+LM Req Active       stack enabled, LSM in Reset, Retrain, L1, L2,         Rsp Active under the conditions of
+                    LinkReset, Disabled or Active (it may arrive          section 10.3, and Rsp stall every 4 ms
+                    before pex_done, and is then kept until then)         while it waits
 LM Req L1 or L2     stack enabled, any LSM state but LinkError            Rsp of the same state when the LSM is
                                                                           Active and its protocol layer requests
                                                                           that state, else Rsp PMNAK at once
@@ -648,7 +674,9 @@ The PHY and the adapter follow the rules below. The testbench PHY model implemen
   when neither side asserts rdi_lp_linkerror.
 * The adapter requests L1 or L2 only when all enabled LSMs are in that state, the retry buffer is
   empty and the transmit stream is paused. The PHY enters the state when both sides request it.
-  The adapter leaves it by requesting Active, and the RDI re-enters Active as after a Retrain.
+  The adapter leaves it by requesting Active, which it does as soon as an enabled LSM is no
+  longer in that state, and the RDI re-enters Active as after a Retrain. While any protocol layer
+  in a PM state requests Active, the adapter does not request L1 or L2.
 * The adapter requests LinkReset or Disabled only when all enabled LSMs are in one of them, and
   requests Disabled if any of them is in Disabled.
 * Before the PHY leaves Active it runs the stall handshake of section 4.5.
@@ -676,12 +704,30 @@ the partner's LSM of the same stack:
 
 A Req that gets no Rsp within 8 ms sets UE LSM_TIMEOUT. The timer runs only while the RDI is
 Active, and each Rsp stall restarts it. The same exchange takes an LSM from Retrain or L1 back to
-Active after the RDI returns to Active. L1, L2, LinkReset and
-Disabled are requested by the protocol layer and use the same pattern with the state in the
-sub-code. An LSM that receives Rsp PMNAK enters Active.PMNAK and returns to Active when its
-protocol layer requests Active, with no message. An LSM in L2, LinkReset or Disabled moves to Reset
-when the RDI enters Reset, or when its protocol layer requests Active while the RDI is Active, and
-it then starts again from step 1.
+Active after the RDI returns to Active, and from L2 as well. L1, L2, LinkReset and Disabled are
+requested by the protocol layer and use the same pattern with the state in the sub-code.
+
+An LSM enters L1 or L2 only after a Req and a Rsp of that state have passed in both directions.
+It answers a PM Req with the same state only when it is Active and its own protocol layer requests
+that state, or its own Req for it is already out, and with PMNAK otherwise. An LSM in Active.PMNAK
+answers every PM Req with PMNAK. An LSM that receives Rsp PMNAK enters Active.PMNAK and returns to
+Active when its protocol layer requests Active, with no message. LinkReset and Disabled take one
+Req and one Rsp. The responder answers and enters the state once its Rsp has been taken by the
+sideband, and the requester enters it on the Rsp. Disabled wins over a LinkReset Req that crosses it. An LSM
+in LinkReset or Disabled moves to Reset when its protocol layer requests Active, and an LSM in L2
+moves to Reset when the RDI enters Reset. Both then start again from step 1.
+
+A partner's LM Req Active that the LSM cannot answer yet is kept until it can. The partner leaves
+LinkReset or Disabled as soon as its own protocol layer requests Active, so its Req can arrive while
+the local LSM is still in LinkReset or Disabled. That Req is kept when the LSM moves to Reset, and
+it is answered from there under the conditions of steps 1 to 3. While a kept Req waits and the RDI
+is Active, the LSM queues an LM Rsp stall of its stack when the Req has waited 4 ms of RDI Active
+time (4*LCLK_KHZ lclk), and another one 4 ms after each stall. The partner's 8 ms timer therefore
+does not expire while the local protocol layer or the retry buffer holds the answer back. The count
+pauses while the RDI is not Active, and no stall is sent for a stack that the exchange did not
+enable. The kept Req and its count are dropped when the RDI enters Reset and on any other state
+change of the LSM. The LSMs send their LinkMgmt messages one at a time, with Rsps first, Rsp stalls
+second and Reqs last, and stack 0 ahead of stack 1 within each kind.
 
 The LSMs follow the RDI as listed below.
 
@@ -689,10 +735,11 @@ The LSMs follow the RDI as listed below.
 RDI event                  LSM action
 =========================  ==================================================================
 enters Retrain             LSMs in Active or Active.PMNAK enter Retrain
-enters LinkError           all enabled LSMs enter LinkError
+enters LinkError           all LSMs enter LinkError, and stay there while the RDI is in it
 enters LinkReset           enabled LSMs not in Disabled enter LinkReset
 enters Disabled            all enabled LSMs enter Disabled
-enters Reset               all LSMs enter Reset
+enters Reset               all LSMs enter Reset, except an LSM in LinkReset or Disabled
+                           whose protocol layer does not request Active
 enters L1 or L2            none, the enabled LSMs are already in that state
 =========================  ==================================================================
 
@@ -706,9 +753,12 @@ The following ordering and priority rules hold in each cycle:
 * All enabled LSMs are in a PM state before the RDI is asked for that PM state.
 
 A stack's transmit queue accepts data only while its LSM is Active. Its receive FIFO is kept, and
-in-sequence flits for it are stored, while the LSM is in Active, Active.PMNAK, Retrain or L1. In
-any other state its in-sequence flits are accepted, acknowledged and dropped. The FIFOs are
-flushed only on paths through Reset, LinkReset, Disabled or LinkError.
+in-sequence flits for it are stored, while the LSM is in Active, Active.PMNAK, Retrain or L1, and
+also from the cycle in which the LSM sends LM Rsp Active on its way to Active. The partner can
+enter Active up to one sideband latency before the local LSM and send flits at once, and those
+flits must not be dropped. In any other state its in-sequence flits are accepted, acknowledged and
+dropped. The FIFOs are flushed only on paths through Reset, LinkReset, Disabled or LinkError, and
+never while the FIFO keeps its flits.
 
 10.4 Parity handshake
 ---------------------
@@ -721,8 +771,10 @@ Active period, and then:
 * The adapter answers the partner's Req as section 9.3 says. Its Ack turns receive parity on
   (STATUS.PAR_RX) with the N of the Req, which equals the local PAR_N.
 
-Parity takes effect at the next Active entry. After the first bring-up from Reset parity is off,
-so software enables it by setting PAR_EN and PAR_N and then writing CTRL.SW_RETRAIN. Retrain exit is
+Parity takes effect at the next Active entry, and only at an entry that follows a handshake in
+Retrain. An Active entry without one (the first bring-up from Reset, an L1 or L2 exit) runs without
+parity, so software enables it by setting PAR_EN and PAR_N and then writing CTRL.SW_RETRAIN. Parity
+is never in effect in Format 1. Retrain exit is
 not requested while a local Req has no answer. A Req that gets no answer within 8 ms sets UE
 LSM_TIMEOUT.
 
@@ -741,9 +793,11 @@ the partner's. STATUS.PEX_DONE then stays 1 until the RDI enters Reset, and the 
 changes only while the datapath is stopped.
 
 The exchange timer starts when the RDI enters Active and runs only while it is Active. Each AdvCap
-stall received restarts it. It expires after 8 ms, within the -0%/+50% tolerance, that is between
-8*LCLK_KHZ and 12*LCLK_KHZ lclk. On expiry before resolution the adapter sets UE PEX_TIMEOUT and
-the link goes to LinkError. The stall period is at most 4*LCLK_KHZ lclk.
+stall received restarts it. The tolerance of the reference is -0%/+50% (8*LCLK_KHZ to
+12*LCLK_KHZ lclk), and the adapter expires the timer after exactly 8*LCLK_KHZ lclk of RDI Active
+time without resolution and without the local hold-back. A stall received in the cycle of expiry
+wins and restarts the timer. On expiry the adapter sets UE PEX_TIMEOUT once, the exchange stops
+until the RDI enters Reset, and the link goes to LinkError. The stall period is 4*LCLK_KHZ lclk.
 
 11.2 Decision table
 -------------------
@@ -872,7 +926,7 @@ in range when n lies from A to T going forward. It is handled as follows:
   clears REPLAY_TIMEOUT_FLIT_COUNT, the replay count, the retrain count and the stored Nak number.
 * A Nak in range starts a replay from n+1 to T, unless n equals the stored Nak number (the Nak
   that started the replay in progress or the last one completed), and n is stored. With n = T
-  there is nothing to replay.
+  there is nothing to replay, but n is still stored.
 * Out of range (behind A), it is ignored.
 
 A replay sends the flits of its range in order, at up to one flit per flit time, with their
@@ -911,10 +965,10 @@ progress. Retrains requested by software, by a protocol layer or by the PHY do n
 On each Active entry the transmitter runs the sequence-number handshake. It sends one NOP flit
 marked with B0[5] = 1 every 4 flit times, and no payload. It leaves the handshake on the first
 CRC-good flit carrying an Ack or a Nak that was received since the RDI entered Active, even one
-received before the local handshake began. On leaving it
-purges as that flit says and then replays from the oldest unacknowledged flit, if any. This replay
-is not counted. If the handshake has sent 128 flits without leaving, the transmitter requests
-Retrain, and the request counts toward RETRAIN_LIMIT.
+received before the local handshake began. On leaving it purges as that flit says and then replays from the
+oldest unacknowledged flit, if any. This replay is not counted, and a Nak that ends the handshake is
+not stored as the Nak number. If the handshake has sent 128 flits without leaving, the transmitter
+requests Retrain, and the request counts toward RETRAIN_LIMIT.
 
 Because each CRC-good marked NOP makes an Ack pending at its receiver, each side answers the
 other's handshake NOPs, and both sides leave the handshake even when one of them leaves first.
@@ -933,27 +987,30 @@ LinkError.
 The replay-start time is counted from the edge at which the RDI receive port takes the last beat of
 the flit that carries the Nak, to the edge at which the first beat of the replayed flit is loaded
 into the RDI output register. The stages on this path are the receive stages u1 to u3 (3 lclk),
-the Ack/Nak register in the sequence checker (1), the replay decision (1), the retry buffer read
-(1), the arbiter (1), the formatter (1) and the packer (1), 9 lclk in all. Two waits can add to it:
-a flit already started by the arbiter is finished first, at most F-1 lclk with F = 256/RDI_BYTES,
-and a parity group in the way adds P = ceil(N/S) lclk when parity is in effect. Cycles with
-rdi_pl_trdy low and a stall are not counted.
+the Ack/Nak register in the sequence checker (1), the replay decision and the retry buffer read
+(2), the arbiter (1), the formatter (1) and the packer (1), 9 lclk in all. A flit that the arbiter
+has already started is finished first, and with F = 256/RDI_BYTES the first replayed beat then
+reaches the arbiter stage at most F+2 lclk after the Ack/Nak register, against 3 lclk with nothing
+in progress. The stated bound allows one further flit time, 2F+1 lclk to the arbiter stage. When
+parity is in effect a parity group in the way adds P = ceil(N/S) lclk. Cycles with rdi_pl_trdy
+low and a stall are not counted.
 
-The bounds are listed below, in lclk and in flit times of F lclk. They are to be confirmed by the
-replay-bound proof.
+The figures are listed below in lclk. The retx unit testbench checks the F+2 figure at the
+Ack/Nak port for every replay it starts, in all of its tests at 64, 128 and 256 bytes.
 
-=========  ======  =====================  ==============================  ==========================
-RDI bytes  F       Formats 3 to 6 (lclk)  Formats 3 to 6 (flit times)     Format 2 (lclk)
-=========  ======  =====================  ==============================  ==========================
-64         4       9 + 3 + P = 12 + P     3 + P/4                         9 + 6 + 1 = 16
-128        2       9 + 1 + P = 10 + P     5 + P/2                         9 + 3 + 1 = 13
-256        1       9 + P                  9 + P                           9 + 2 + 1 = 12
-=========  ======  =====================  ==============================  ==========================
+=========  ======  ===================  ====================  ===========================
+RDI bytes  F       Nothing in progress  A flit in progress    Bound
+=========  ======  ===================  ====================  ===========================
+64         4       9 + P                12 + P                15 + P
+128        2       9 + P                10 + P                11 + P
+256        1       9 + P                9 + P                 9 + P
+=========  ======  ===================  ====================  ===========================
 
-In Format 2 the implicit PDS takes the place of the flit in progress. Its fill needs at most
-ceil(6/S) beats, and one more beat starts the replay on a new beat, hence 9 + ceil(6/S) + 1 lclk.
-A timeout replay is decided in the cycle after REPLAY_TIMEOUT_FLIT_COUNT reaches 375 and is loaded
-at most 5 + (F-1) + P lclk later.
+A timeout replay has its first beat in the arbiter stage 2 lclk after REPLAY_TIMEOUT_FLIT_COUNT
+first reads 375, and in the RDI output register 2 lclk after that, with the same waits for a flit
+in progress and a parity group. In Format 2 the implicit PDS takes the place of the flit in
+progress. Its fill needs at most ceil(6/S) beats, and one more beat starts the replay on a new
+beat, so the bound is 9 + ceil(6/S) + 1 lclk.
 
 13. Stacks
 ==========
@@ -986,16 +1043,22 @@ while at least two more flits fit, and a flit is written only while room is repo
 already in flight always fits. A flit refused for lack of room is handled as a CRC-bad flit
 (section 12.3) and sets CE OVERFLOW, or UE OVERFLOW with retry off.
 
-The sink may hold fdi_lp_ready low, starting from an empty FIFO, for a number of flit times B at
-the rate the adapter advertised for that stack without any loss:
+From normal flow, the sink may hold fdi_lp_ready low without any loss for the number of
+consecutive flit times listed below, at the rate the adapter advertised for that stack. At 100% the
+arrivals keep pace with delivery, so the FIFO does not recover between stalls and the figure is a
+total over all stalls until the arrival rate drops.
 
-   B = (32/4 - 2) / r = 6 / r flit times,
+==================  ================  ===========================================
+Advertised rate     Stall bound       Checked by
+==================  ================  ===========================================
+100%                5 flit times      dr7_rx_backpressure
+50%                 12 flit times     no test yet
+==================  ================  ===========================================
 
-with r = 1 for a stack advertised at 100% and r = 1/2 for a stack advertised at 50% (6 and 12 flit
-times, 6 and 12 lclk at 256 bytes). In Format 2 each block is one flit and B = 24 / (S*r) lclk.
-These values are to be confirmed by the receive-stall test. A longer stall costs replays, and
-because both stacks share one sequence space it holds up the other stack as well. A sink that
-stalls past the replay and retrain limits takes the link to LinkError.
+A longer stall discards flits as overflow, and the replay recovers them (correctable with retry
+on). Because both stacks share one sequence space, such a stall holds up the other stack as well,
+and a sink that stalls past the replay and retrain limits takes the link to LinkError. The bound
+for Format 2 is stated with its datapath, which is not built.
 
 13.3 Stack state and the retry buffer
 -------------------------------------
@@ -1023,6 +1086,8 @@ Path            Bound      Counted
 FDI to RDI      4 lclk     from the FDI transfer of the flit to the RDI transfer of its first beat
 RDI to FDI      6 lclk     from the RDI receive edge of the flit's last beat to its FDI transfer
 ==============  =========  ====================================================================
+
+Both bounds are checked by tb_latency_f6, which measures 4 and 6 lclk.
 
 15. Errors
 ==========
@@ -1126,7 +1191,8 @@ CAP0      [9:0]    RDI_BYTES     64, 128 or 256
 CAP0      [18:16]  MODULES       1 to 4
 CAP0      [25:24]  STACKS        1 or 2
 CAP1      [7:0]    RETRY_DEPTH   retry buffer capacity in 256-byte flits
-CAP1      [21:16]  FMT_SUP       bit f-1 set when Format f is supported, 3Fh in all builds
+CAP1      [21:16]  FMT_SUP       bit f-1 set when Format f is supported, 3Fh in all builds (it
+                                 still shows Format 2, which is not built)
 CAP1      [24]     MUX_SUP       1 when STACKS = 2 (enhanced multiplexing can be advertised)
 ========  =======  ============  =============================================================
 
@@ -1298,6 +1364,7 @@ SW_RETRAIN and a retry Retrain request              one Retrain, counted toward 
 SW_RETRAIN while the RDI is not Active              ignored
 Ack and Nak decoded together (Format 2 lanes)       the one later in stream order wins
 Nak and timer reaching 375                          one counted replay, from the Nak's n+1
+AdvCap stall and exchange timer expiry              the stall wins and restarts the timer
 Nak during a replay, new number                     purge, replay restarts from n+1 at the next
                                                     flit boundary, counted
 Nak during a replay, stored number                  purge only, the replay continues
@@ -1306,8 +1373,7 @@ Ack during a replay                                 purge, and whether flits alr
 Nak or Ack during the handshake                     it ends the handshake (section 12.7)
 replay decided while a new flit is being sent       the flit is finished and included in the replay
 stall request during a PDS or in mid-flit           acknowledged at the next point where the stream
-                                                    may pause (after the fill, the flit or the
-                                                    parity group)
+                                                    may pause, within the bounds of section 4.5
 stall request while a replay is pending             the stall is served first, the replay follows
 RDI LinkError and LinkReset or Disabled             LinkError
 LinkError request and LinkReset or Disabled Req     LinkError

@@ -8,28 +8,78 @@ Bankstown-D2D Known Issues
 The features below are specified in doc/interface.rst but not yet built. Each line gives the
 reason.
 
-* Format 2 (68-byte flits, 4-byte shift, PDS, zero fill and realignment): the 256-byte path with
-  retry is built first, and the lane structure is kept ready for it. Until then Format 2 is left
-  out of the capability advertisement.
-* Formats 1, 4, 5 and 6 datapath: they follow Format 3 in the build order and differ from it only
-  in header and CRC positions, or in having none.
-* Parity negotiation details (ParityFeature handshake in Retrain, N checked against the partner):
-  parity comes after multiplexing in the build order.
-* Power states (L1, L2, Active.PMNAK and the PM sideband handshake): they come after parity in the
-  build order.
-* Coverage and formal targets (make coverage, make formal): they join CI once every unit runs at
-  the top level.
-* Place and route (make pnr) and the routed equivalence check: they run for a release, after the
-  RTL is complete.
+* Format 2 (68-byte flits, the 4-byte shift, PDS, zero fill, implicit PDS, the receive byte
+  shifter, realignment and UE REALIGN): the 256-byte formats with retry were built first, and the
+  lane structure is kept ready for it. The capability advertisement leaves Format 2 out, while
+  CAP1.FMT_SUP still reads 3Fh and so reports all six formats as supported.
+
+The sign-off checks below are not complete yet, as the verification plan describes in its
+section 8.
+
+* Line and branch coverage (``make coverage``): the target is not written yet.
+* Proofs other than the CRC proof: the order, throttle, LSM ordering and replay-start proofs are
+  not written yet. The CRC proof passes in ``make formal`` but stays outside CI because it takes
+  about 40 minutes on 2 cores.
+* Mutants 20 and 21 of ``dv/mutants/mutants.tsv`` are waived: their equivalence proofs finished
+  at some widths only (20 at 64 and 128 bytes, 21 at 256 bytes) within 15 minutes.
+* Place and route (``make pnr``) and the routed equivalence check: they run for a release.
 
 2. Failing tests
 ================
 
-The tests below are in the suite and known to fail. Each line gives the reason.
+No line of ``dv/tests.list`` is marked ``known:``, so every test in the suite is expected to pass.
 
-* latency: Format 6 is not built yet, so the latency figures cannot be measured in that format.
+3. Weaknesses
+=============
 
-3. Missed targets
+The weaknesses below were found by reasoning or during the design. No test fails because of them.
+Each line gives the effect and its cause.
+
+* Start skew drops first beats. Each side's RDI input register takes beats only while its own
+  datapath runs. If one side resolves the format more than about 11 lclk before the other, the
+  other drops the first beats it receives. At 64 and 128 bytes this misaligns the flit framing for
+  the rest of the Active period, and with parity it also shifts the parity count. It has not been
+  seen failing, and tb_bringup_skew_dual and tb_bringup_skew_single pass with a 100-lclk PHY skew.
+* Unexpected LinkMgmt messages are kept and never flagged. A LinkMgmt message that the LSM's state
+  does not expect is kept until the LSM changes state and is never answered. It does not set CE
+  SB_UNEXP, as the interface specification (section 9.3) asks, because bkd_lsm has no port for
+  that event.
+* Fill NOPs while parity has moved the grid. With parity in effect the stream may pause only when
+  the flit grid is back on the beat grid, which at S = 4 and N = 1 can take about three parity
+  windows. An idle link sends fill NOPs for that long, and a PHY stall waits as long for its
+  acknowledge (896 lclk is the longest seen).
+* Packer residue buffer area. The residue buffer holds 5S+4 blocks in flops, 12,288 flops at 256
+  bytes, because the credit rule reserves a whole flit and the two beats in flight on top of the
+  blocks that parity displaces. No smaller sizing has been worked out.
+* Parity lapses after L1 and after the first bring-up. Parity settings take effect only at an
+  Active entry that follows a parity handshake in Retrain. An Active entry without one (first
+  bring-up, L1 exit) runs without parity until software writes CTRL.SW_RETRAIN again.
+* Escalation runs on while the PHY is slow to retrain. The retry logic does not wait after a
+  Retrain request. If the PHY keeps the RDI Active, further replay timeouts keep escalating and
+  can reach RETRAIN_LIMIT and LinkError before the first Retrain is served.
+* Untested rules. Format 1, the 50% throttle (with its stall bound of 12 flit times) and the
+  register access rules (PSLVERR, byte strobes, concurrent requests) have no test yet. The planned
+  tests are listed in the verification plan, section 3.7.
+
+* Retry rules that the retry model showed unsafe. The Murphi retry model (doc/models.rst) found
+  three rules of the specification's section 12 that the RTL follows and that are wrong. An Ack
+  that ends or shortens a replay can leave the next flit carrying an implicit number that is not
+  the previous payload number plus one, so the receiver reads the wrong number (M1). A timeout
+  replay stores no Nak number, so the partner's Nak for the same loss restarts it as a second
+  counted replay (M2). The Nak that ends the sequence-number handshake is not stored, so its
+  repeats restart the handshake replay as a counted replay (M3). M2 and M3 cost extra replays and
+  can bring a Retrain early. M1 can deliver a flit under the wrong number. The fixes are in
+  doc/models.rst and are not yet in the specification or the RTL.
+* Crossing LinkMgmt requests. The sideband model found that two crossing LinkReset or Disabled
+  requests each make their LSM a responder, so the partner's later response is unexpected (S1).
+  The RTL drops it without a flag, so the effect is only that the specification's table lists a
+  legal sequence as unexpected.
+* Directed tests for the model counterexamples. The tests that doc/models.rst derives from the
+  counterexamples M1, M2, M3, S1, the timer half of DR-3 and the unsent-flit case of R6 are not
+  written yet.
+
+4. Missed targets
 =================
 
-No target has been measured yet.
+No target has been measured as missed. The efficiency target in Format 2, and its goodput report,
+wait for the Format 2 datapath.
