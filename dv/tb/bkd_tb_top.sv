@@ -1491,9 +1491,9 @@ module bkd_tb_top #(
     if (!$test$plusargs("EXPIRE")) finish_test(1'b0, "error_log runs with +EXPIRE");
     test_pex_stall();
 
-    logged                                    = '0;
-    logged[BKD_LOG_VALID_BIT]                 = 1'b1;
-    logged[BKD_LOG_ERR_LSB+:BKD_LOG_ERR_W]    = BKD_LOG_ERR_W'(BKD_UE_PEX_TIMEOUT);
+    logged                                 = '0;
+    logged[BKD_LOG_VALID_BIT]              = 1'b1;
+    logged[BKD_LOG_ERR_LSB+:BKD_LOG_ERR_W] = BKD_LOG_ERR_W'(BKD_UE_PEX_TIMEOUT);
     for (int pass = 0; pass < 2; pass++) begin
       expect_register(0, BKD_REG_UE_LOG, '1, logged, "UE_LOG");
       expect_register(0, BKD_REG_IRQ_STATUS, 32'h3, 32'd1 << BKD_IRQ_STATUS_UE_BIT, "IRQ_STATUS");

@@ -193,9 +193,9 @@ module bkd_retx_tb #(
   // ==========================================================================
   // Reference model state
   // ==========================================================================
-  logic [FLIT_BITS-1:0] flit_data                                                   [256];
-  logic                 flit_stack                                                  [256];
-  logic [          1:0] flit_protid                                                 [256];
+  logic [FLIT_BITS-1:0] flit_data                                                       [256];
+  logic                 flit_stack                                                      [256];
+  logic [          1:0] flit_protid                                                     [256];
 
   logic [          7:0] model_acked;  // A, newest purged number
   logic [          7:0] model_sent;  // T, newest number started on a1
@@ -736,7 +736,7 @@ module bkd_retx_tb #(
       end else if (model_hs && cfg_run && hs_sent >= 127 && retrain_count < csr_retrain_limit) begin
         retrain_count++;
         hs_at_escalation = hs_sent;
-        hs_sent = HS_ANSWERED;
+        hs_sent          = HS_ANSWERED;
       end else if (timeout_due && retrain_count < csr_retrain_limit) begin
         retrain_count++;
         timer_count = 0;
@@ -756,7 +756,7 @@ module bkd_retx_tb #(
         expect_escalate = 1'b0;
       end else if (model_hs && cfg_run && hs_sent >= 127 && retrain_count >= csr_retrain_limit) begin
         hs_at_escalation = hs_sent;
-        hs_sent = HS_ANSWERED;
+        hs_sent          = HS_ANSWERED;
       end else if (timeout_due && retrain_count >= csr_retrain_limit) begin
         timer_count = 0;
       end else begin
@@ -1377,20 +1377,20 @@ module bkd_retx_tb #(
     fork
       begin
         case (test)
-          "basic":       test_basic();
-          "fill":        test_fill();
-          "nak":         test_nak();
-          "stored_nak":  test_stored_nak();
-          "nak_restart": test_nak_restart();
-          "timeout":     test_timeout(1'b0);
-          "timeout_nop": test_timeout(1'b1);
-          "limits":      test_limits();
-          "handshake":   test_handshake();
+          "basic":             test_basic();
+          "fill":              test_fill();
+          "nak":               test_nak();
+          "stored_nak":        test_stored_nak();
+          "nak_restart":       test_nak_restart();
+          "timeout":           test_timeout(1'b0);
+          "timeout_nop":       test_timeout(1'b1);
+          "limits":            test_limits();
+          "handshake":         test_handshake();
           "handshake_timeout": test_handshake_timeout();
-          "clear":       test_clear();
-          "retry_off":   test_retry_off();
-          "random":      test_random();
-          default:       error($sformatf("unknown test %s", test));
+          "clear":             test_clear();
+          "retry_off":         test_retry_off();
+          "random":            test_random();
+          default:             error($sformatf("unknown test %s", test));
         endcase
       end
       begin
