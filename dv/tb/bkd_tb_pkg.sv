@@ -155,12 +155,14 @@ package bkd_tb_pkg;
   endclass
 
   class monitor_control;
-    int     parity_n       = 0;
-    bit     measure        = 1'b0;
-    longint measure_cycles = 0;
-    longint payload_blocks = 0;
-    longint first_hs_tx    = -1;
-    longint first_tx       = -1;
+    int     parity_n             = 0;
+    bit     measure              = 1'b0;
+    longint measure_cycles       = 0;
+    longint payload_blocks       = 0;
+    longint first_hs_tx          = -1;
+    longint first_tx             = -1;
+    longint nak_rx_cycles   [$];
+    longint replay_tx_cycles[$];
   endclass
 
   // ==========================================================================

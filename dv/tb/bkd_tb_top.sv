@@ -26,6 +26,11 @@
 // error_log           exchange timeout, UE log and interrupt until cleared
 // parity              parity on, then one flipped parity bit on a chosen module
 // parity_retrain      PHY retrain while parity has moved the flit grid
+// timeout_nak         tail loss, the Nak crosses the timeout replay
+// nak_at_timeout      tail loss, the Nak meets the timer at 375
+// handshake_nak       retrain with a Nak scheduled, handshake ends on it
+// retrain_unsent      REPLAY_LIMIT 1, a counted replay, then a PHY retrain
+// linkreset_crossing  both sides request LinkReset of stack 1 together
 
 `define BKD_TB_ADAPTER_PORTS \
         .lclk              (clk), \
@@ -455,7 +460,8 @@ module bkd_tb_top #(
   // +WRAP_NAK (seq_wrap), +STALL_LCLK (rx_backpressure), +BOTH_SIDES
   // (stack_linkreset, linkreset_stale), +HS_CORRUPT (handshake_skew),
   // +BAD_FOREVER (replay_limit), +EXPIRE (pex_stall, error_log), +FLIP_BYTE,
-  // +FLIP_SKIP and +TRDY_PCT (parity, share of lclk with rdi_pl_trdy high).
+  // +FLIP_SKIP and +TRDY_PCT (parity, share of lclk with rdi_pl_trdy high),
+  // +NAK_LEAD and +NAK_DELAY (nak_at_timeout).
   string test_name = "bringup";
   string report_name;
   int    watchdog_cycles = 200000;
@@ -1597,6 +1603,436 @@ module bkd_tb_top #(
   endtask
 
   // ==========================================================================
+  // Model counterexamples
+  // ==========================================================================
+  function automatic bit [7:0] seq_prev(bit [7:0] n);
+    return (n == 8'd1) ? 8'd255 : n - 8'd1;
+  endfunction
+
+  task automatic wait_unacked_zero(int x, int limit, string what);
+    int waited;
+    waited = 0;
+    while (tx_check[x].unacked != 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit)
+      finish_test(1'b0, $sformatf(
+                  "%s: side %0d still has %0d flits unacknowledged", what, x, tx_check[x].unacked));
+  endtask
+
+  task automatic read_replay_counter(int x, output logic [31:0] value);
+    apb_read(x, BKD_REG_CNT_REPLAY, value);
+  endtask
+
+  // Side A sends two flits and the first is corrupted, while every flit from
+  // B to A is corrupted, so only the replay timer of A can recover the loss.
+  // The corruption of B to A ends at the first replay of A, or earlier when
+  // the caller ends it. The flits from B in flight at that point are already
+  // corrupted, so the first clean Nak lands a channel latency later.
+  task automatic tail_loss_round(output longint sent_at, output longint replay_at,
+                                 output longint nak_at);
+    int       naks_before;
+    int       replays_before;
+    int       new_before;
+    int       corrupted_before;
+    int       waited;
+    bit [7:0] lost_seq;
+
+    wait_unacked_zero(0, 20000, "before the tail loss");
+
+    // A keeps sending Nak NOPs after an earlier round until it accepts a
+    // flit, and one of them would take the corruption meant for the lost flit
+    if (rx_model[0].nak_scheduled) begin
+      source[1][0].limit  = source[1][0].sent + 1;
+      source[1][0].enable = 1'b1;
+      waited              = 0;
+      while (rx_model[0].nak_scheduled && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 2000) finish_test(1'b0, "Nak of an earlier round never cleared at A");
+    end
+    wait_cycles(40);
+
+    // Lost flit, then one more
+    naks_before      = monitor[0].nak_rx_cycles.size();
+    replays_before   = monitor[0].replay_tx_cycles.size();
+    new_before       = tx_check[0].new_flits;
+    corrupted_before = g_link[0].u_channel.flits_corrupted;
+    @(negedge clk);
+    g_link[0].u_channel.force_flits = 1;
+    source[0][0].limit              = source[0][0].sent + 2;
+    source[0][0].enable             = 1'b1;
+    while (tx_check[0].new_flits == new_before) @(posedge clk);
+    g_link[1].u_channel.error_every = 1;
+    lost_seq                        = tx_check[0].newest_seq;
+    sent_at                         = tx_check[0].sent_cycle[lost_seq];
+    waited                          = 0;
+    while (tx_check[0].new_flits < new_before + 2 && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 1000) finish_test(1'b0, "the flit after the lost one was not sent");
+    wait_cycles(30);
+    if (g_link[0].u_channel.flits_corrupted != corrupted_before + 1 ||
+        rx_model[1].expect_seq != lost_seq)
+      finish_test(1'b0, $sformatf(
+                  "flit %0d was not the one lost (corrupted %0d, B expects %0d)",
+                  lost_seq,
+                  g_link[0].u_channel.flits_corrupted - corrupted_before,
+                  rx_model[1].expect_seq
+                  ));
+
+    // Timeout, with the Nak held back
+    waited = 0;
+    while (monitor[0].replay_tx_cycles.size() == replays_before && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 5000) finish_test(1'b0, "no replay after the tail loss");
+    g_link[1].u_channel.error_every = 0;
+    replay_at                       = monitor[0].replay_tx_cycles[replays_before];
+    wait_unacked_zero(0, 20000, "after the tail loss");
+    nak_at = -1;
+    if (monitor[0].nak_rx_cycles.size() > naks_before)
+      nak_at = monitor[0].nak_rx_cycles[naks_before];
+    $display("  flit %0d lost, sent at %0d, first replay at %0d (%0d later), first Nak at A %0d",
+             lost_seq, sent_at, replay_at, replay_at - sent_at, nak_at);
+    $display("  side 0 replays in this round %0d",
+             monitor[0].replay_tx_cycles.size() - replays_before);
+  endtask
+
+  // The timeout replay starts first and the Nak of the same loss crosses it
+  task automatic test_timeout_nak();
+    logic   [31:0] count_before;
+    logic   [31:0] count_after;
+    longint        sent_at;
+    longint        replay_at;
+    longint        nak_at;
+    int            replays_before;
+    wait_link_up(20000, "bring-up");
+    read_replay_counter(0, count_before);
+    replays_before = tx_check[0].replays;
+    tail_loss_round(sent_at, replay_at, nak_at);
+    if (nak_at < 0) finish_test(1'b0, "window missed: no Nak reached A after the timeout replay");
+    if (nak_at <= replay_at)
+      finish_test(
+          1'b0, $sformatf(
+          "window missed: Nak at %0d, not after the timeout replay at %0d", nak_at, replay_at));
+    $display("  window hit: the Nak lands %0d lclk after the timeout replay left A",
+             nak_at - replay_at);
+    read_replay_counter(0, count_after);
+    $display("  side 0 CNT_REPLAY %0d before, %0d after", count_before, count_after);
+    if (tx_check[0].replays - replays_before != 1)
+      report_error($sformatf(
+                   "%0d replays on the wire, expected 1", tx_check[0].replays - replays_before));
+    if (count_after - count_before != 1)
+      report_error($sformatf("CNT_REPLAY rose by %0d, expected 1", count_after - count_before));
+    wait_drain(20000);
+  endtask
+
+  // A first round measures the timeout after a tail loss. The second round
+  // releases the Nak so that it reaches the replay decision in the cycle in
+  // which the timer reaches 375. +NAK_LEAD is the lclk from the end of the
+  // corruption to that decision. B sends its Nak NOPs every few lclk, so
+  // +NAK_DELAY adds lclk to the B to A latency at the same moment to move
+  // the first clean Nak between two of them.
+  task automatic test_nak_at_timeout();
+    logic   [31:0] count_before;
+    logic   [31:0] count_after;
+    longint        sent_at;
+    longint        replay_at;
+    longint        nak_at;
+    longint        timeout_lclk;
+    longint        expected_at;
+    int            lead;
+    int            delay;
+    int            replays_before;
+    wait_link_up(20000, "bring-up");
+    tail_loss_round(sent_at, replay_at, nak_at);
+    timeout_lclk = replay_at - sent_at;
+
+    lead         = 20;
+    delay        = 0;
+    void'($value$plusargs("NAK_LEAD=%d", lead));
+    void'($value$plusargs("NAK_DELAY=%d", delay));
+    read_replay_counter(0, count_before);
+    replays_before = tx_check[0].replays;
+    wait_unacked_zero(0, 20000, "before the timed round");
+    wait_cycles(40);
+
+    // The lost flit goes out within a few lclk of the source start, so the
+    // stop time is taken from the moment it is seen on the wire
+    fork
+      begin
+        longint stop_at;
+        int     new_before;
+        new_before = tx_check[0].new_flits;
+        while (tx_check[0].new_flits == new_before) @(posedge clk);
+        stop_at = tx_check[0].sent_cycle[tx_check[0].newest_seq] + timeout_lclk - lead;
+        while (cycle < stop_at) @(posedge clk);
+        g_link[1].u_channel.latency += delay;
+        g_link[1].u_channel.error_every = 0;
+      end
+    join_none
+    tail_loss_round(sent_at, replay_at, nak_at);
+    expected_at = sent_at + timeout_lclk;
+
+    // The Nak takes 9 lclk from the receive port to the RDI output register,
+    // and the monitor sees that register one lclk later
+    $display("  timeout replay due at %0d, replay at %0d, Nak at A %0d (decision at %0d)",
+             expected_at, replay_at, nak_at, nak_at + 10);
+    if (nak_at < 0) finish_test(1'b0, "window missed: no Nak reached A");
+    if (nak_at + 10 != expected_at)
+      finish_test(1'b0, $sformatf(
+                  "window missed: the Nak reaches the replay decision %0d lclk from the timeout, adjust +NAK_LEAD",
+                  nak_at + 10 - expected_at
+                  ));
+    $display("  window hit: the Nak and the timer reach the replay decision in the same lclk");
+    read_replay_counter(0, count_after);
+    $display("  side 0 CNT_REPLAY %0d before, %0d after", count_before, count_after);
+    if (replay_at != expected_at)
+      report_error($sformatf("replay at %0d, due at %0d", replay_at, expected_at));
+    if (tx_check[0].replays - replays_before != 1)
+      report_error($sformatf(
+                   "%0d replays on the wire, expected 1", tx_check[0].replays - replays_before));
+    if (count_after - count_before != 1)
+      report_error($sformatf("CNT_REPLAY rose by %0d, expected 1", count_after - count_before));
+    wait_drain(20000);
+  endtask
+
+  // B has a Nak scheduled for a lost flit of A when the PHY retrains, and
+  // every flit from B to A is corrupted until then, so A first learns of the
+  // Nak from the NOP that ends its handshake
+  task automatic test_handshake_nak_repeat();
+    logic   [31:0] count_before;
+    logic   [31:0] count_after;
+    int            new_before;
+    int            naks_before;
+    int            replays_before;
+    int            retrains_before;
+    int            waited;
+    longint        replay_at;
+    int            copies;
+    wait_link_up(20000, "bring-up");
+    source[0][0].limit  = 8;
+    source[0][0].enable = 1'b1;
+    wait_drain(20000);
+    wait_unacked_zero(0, 20000, "before the loss");
+    wait_cycles(40);
+
+    // Lost flit and three more, Naks from B held back
+    new_before = tx_check[0].new_flits;
+    @(negedge clk);
+    g_link[0].u_channel.force_flits = 1;
+    source[0][0].limit              = source[0][0].sent + 4;
+    while (tx_check[0].new_flits == new_before) @(posedge clk);
+    g_link[1].u_channel.error_every = 1;
+    waited                          = 0;
+    while ((tx_check[0].new_flits < new_before + 4 || !rx_model[1].nak_scheduled) &&
+           waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 2000) finish_test(1'b0, "B never scheduled a Nak for the lost flit");
+    wait_cycles(20);
+    if (g_link[0].u_channel.flits_corrupted != 1)
+      finish_test(1'b0, $sformatf(
+                  "%0d flits of A corrupted, expected 1", g_link[0].u_channel.flits_corrupted));
+
+    // Retrain with the Nak still scheduled at B
+    read_replay_counter(0, count_before);
+    replays_before  = monitor[0].replay_tx_cycles.size();
+    retrains_before = u_phy.retrains;
+    if (replays_before != 0 || tx_check[0].unacked != 4)
+      finish_test(1'b0, $sformatf(
+                  "A replayed %0d times or holds %0d flits before the retrain",
+                  replays_before,
+                  tx_check[0].unacked
+                  ));
+    u_phy.request_retrain();
+    while (rdi_pl_state_sts[0] == BKD_ST_ACTIVE) @(posedge clk);
+    g_link[1].u_channel.error_every = 0;
+    naks_before                     = monitor[0].nak_rx_cycles.size();
+    wait_retrain(retrains_before, "retrain with a Nak scheduled");
+    wait_unacked_zero(0, 20000, "after the retrain");
+    wait_drain(20000);
+
+    if (monitor[0].replay_tx_cycles.size() == replays_before)
+      finish_test(1'b0, "no replay after the handshake");
+    replay_at = monitor[0].replay_tx_cycles[replays_before];
+    copies    = 0;
+    foreach (monitor[0].nak_rx_cycles[i])
+      if (i >= naks_before && monitor[0].nak_rx_cycles[i] > replay_at) copies++;
+    $display(
+        "  handshake replay at %0d, %0d Naks reached A after the Active entry, %0d after the replay",
+        replay_at, monitor[0].nak_rx_cycles.size() - naks_before, copies);
+    if (monitor[0].nak_rx_cycles.size() == naks_before || monitor[0].nak_rx_cycles[naks_before] > replay_at)
+      finish_test(1'b0, "window missed: the handshake of A did not end on a Nak");
+    if (copies == 0)
+      finish_test(1'b0, "window missed: no copy of the Nak crossed the handshake replay");
+    $display("  window hit: the handshake ended on a Nak and %0d copies followed the replay",
+             copies);
+
+    read_replay_counter(0, count_after);
+    $display("  side 0 CNT_REPLAY %0d before the retrain, %0d after", count_before, count_after);
+    if (monitor[0].replay_tx_cycles.size() - replays_before != 1)
+      report_error($sformatf(
+                   "%0d replays on the wire after the retrain, expected 1",
+                   monitor[0].replay_tx_cycles.size() - replays_before
+                   ));
+    if (count_after - count_before != 1)
+      report_error(
+          $sformatf(
+          "CNT_REPLAY rose by %0d, expected 1 (the handshake replay)", count_after - count_before));
+    if (retrain_requested[0]) report_error("side A requested a Retrain");
+    for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+  endtask
+
+  // REPLAY_LIMIT of 1 with one replay counted, then a PHY retrain under
+  // saturated traffic. A count kept over the Active entry, or a counted
+  // handshake replay, turns the next Nak into a Retrain request.
+  task automatic test_retrain_unsent_flit();
+    logic [31:0] value;
+    int          replays_before;
+    int          retrains_before;
+    int          unsent;
+    int          waited;
+    wait_link_up(20000, "bring-up");
+    apb_read(0, BKD_REG_RETRY_CTRL, value);
+    value[BKD_RETRY_CTRL_REPLAY_LIMIT_LSB+:BKD_RETRY_CTRL_REPLAY_LIMIT_W] = 4'd1;
+    apb_write(0, BKD_REG_RETRY_CTRL, value);
+    expect_register(0, BKD_REG_RETRY_CTRL, 32'hF << BKD_RETRY_CTRL_REPLAY_LIMIT_LSB,
+                    32'd1 << BKD_RETRY_CTRL_REPLAY_LIMIT_LSB, "RETRY_CTRL");
+    start_sources(1, flits, 100);
+    wait_until_sent(0, 0, flits / 8, 20000, "traffic");
+
+    // One counted replay
+    replays_before                  = tx_check[0].replays;
+    g_link[0].u_channel.force_flits = 1;
+    wait_replays(replays_before + 1, "Nak replay");
+    wait_cycles(100);
+    if (retrain_requested[0]) finish_test(1'b0, "side A requested Retrain after one replay");
+
+    // PHY retrain in saturated traffic
+    retrains_before = u_phy.retrains;
+    u_phy.request_retrain();
+    while (rdi_pl_state_sts[0] == BKD_ST_ACTIVE) @(posedge clk);
+    wait_cycles(4);
+    unsent = -tx_check[0].new_flits;
+    for (int s = 0; s < STACKS; s++) unsent += source[0][s].sent;
+    $display("  RDI left Active with %0d flits taken from the FDI and not yet sent", unsent);
+    if (unsent == 0)
+      finish_test(1'b0, "window missed: no flit was waiting when the RDI left Active");
+    wait_retrain(retrains_before, "PHY retrain");
+    retrain_requested[0] = 1'b0;
+    retrain_requested[1] = 1'b0;
+
+    // The next Nak must replay, not escalate
+    wait_cycles(50);
+    replays_before                  = tx_check[0].replays;
+    g_link[0].u_channel.force_flits = 1;
+    wait_replays(replays_before + 1, "Nak replay after the retrain");
+    waited = 0;
+    while (!sources_done() && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    wait_drain(50000);
+    wait_cycles(200);
+    if (retrain_requested[0]) report_error("side A requested Retrain after the link returned");
+    if (u_phy.retrains != retrains_before + 1)
+      report_error($sformatf("%0d retrains, expected 1", u_phy.retrains - retrains_before));
+    read_counter(0, BKD_REG_CNT_REPLAY, "replay", value);
+    expect_register(0, BKD_REG_STATUS, BKD_STATUS_RDI_STS_W'('1) << BKD_STATUS_RDI_STS_LSB,
+                    BKD_ST_ACTIVE << BKD_STATUS_RDI_STS_LSB, "STATUS");
+    for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+  endtask
+
+  // LinkMgmt Req LinkReset of stack 1, sent and received, per side
+  bit     linkreset_watch = 1'b0;
+  longint linkreset_sent         [2] = '{-1, -1};
+  longint linkreset_seen         [2] = '{-1, -1};
+  always @(posedge clk) begin
+    for (int x = 0; x < 2; x++) begin
+      if (linkreset_watch && rdi_lp_sb_valid[x] && rdi_pl_sb_ready[x] &&
+          rdi_lp_sb_data[x][31:24] == BKD_SB_LM_REQ_S1 &&
+          rdi_lp_sb_data[x][23:16] == 8'(BKD_ST_LINKRESET) && linkreset_sent[x] < 0)
+        linkreset_sent[x] = cycle;
+      if (linkreset_watch && rdi_pl_sb_valid[x] && rdi_pl_sb_data[x][31:24] == BKD_SB_LM_REQ_S1 &&
+          rdi_pl_sb_data[x][23:16] == 8'(BKD_ST_LINKRESET) && linkreset_seen[x] < 0)
+        linkreset_seen[x] = cycle;
+    end
+  end
+
+  task automatic test_linkreset_crossing();
+    int waited;
+    wait_link_up(20000, "bring-up");
+    session_watch = 1'b1;
+    set_sinks(90);
+    start_sources(3, flits, 90);
+    wait_until_sent(0, 1, flits / 4, 50000, "traffic");
+    for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_CE_STATUS, '1, 0, "CE_STATUS");
+
+    // Both protocol layers in the same cycle
+    linkreset_watch = 1'b1;
+    @(negedge clk);
+    state_request[0][1] = BKD_REQ_LINKRESET;
+    state_request[1][1] = BKD_REQ_LINKRESET;
+    waited              = 0;
+    while (!(fdi_pl_state_sts[0][4+:4] == BKD_ST_LINKRESET &&
+             fdi_pl_state_sts[1][4+:4] == BKD_ST_LINKRESET) && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 5000)
+      finish_test(1'b0, $sformatf(
+                  "stack 1 not in LinkReset on both sides (A %h B %h)",
+                  fdi_pl_state_sts[0][4+:4],
+                  fdi_pl_state_sts[1][4+:4]
+                  ));
+
+    // Let the crossing responses arrive
+    wait_cycles(500);
+    $display(
+        "  Req LinkReset sent by A at %0d, seen by A at %0d, sent by B at %0d, seen by B at %0d",
+        linkreset_sent[0], linkreset_seen[0], linkreset_sent[1], linkreset_seen[1]);
+    for (int x = 0; x < 2; x++) begin
+      if (linkreset_sent[x] < 0 || linkreset_seen[x] < 0 || linkreset_seen[x] <= linkreset_sent[x])
+        finish_test(1'b0, $sformatf(
+                    "window missed: side %0d did not send its Req before the partner's arrived", x
+                    ));
+    end
+    $display("  window hit: the two Req LinkReset crossed on the sideband");
+    for (int x = 0; x < 2; x++) begin
+      if (fdi_pl_state_sts[x][4+:4] != BKD_ST_LINKRESET)
+        report_error($sformatf(
+                     "side %0d stack 1 left LinkReset (state %h)", x, fdi_pl_state_sts[x][4+:4]));
+      expect_register(x, BKD_REG_CE_STATUS, 32'd1 << BKD_CE_SB_UNEXP, 0, "CE_STATUS");
+      expect_register(x, BKD_REG_STATUS, BKD_STATUS_LSM_W'('1) << BKD_STATUS_LSM1_LSB,
+                      BKD_ST_LINKRESET << BKD_STATUS_LSM1_LSB, "STATUS");
+    end
+
+    // Back to Active and drain
+    @(negedge clk);
+    state_request[0][1] = BKD_REQ_ACTIVE;
+    state_request[1][1] = BKD_REQ_ACTIVE;
+    wait_link_up(20000, "stack 1 restart");
+
+    // A crossed response kept by either LSM must not take stack 1 down again
+    repeat (500) begin
+      @(posedge clk);
+      if (!stacks_active(0) || !stacks_active(1))
+        finish_test(
+            1'b0, $sformatf(
+            "stack states %h and %h after the restart", fdi_pl_state_sts[0], fdi_pl_state_sts[1]));
+    end
+    wait_drain(200000);
+    for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+  endtask
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
@@ -1659,6 +2095,11 @@ module bkd_tb_top #(
       "error_log":          test_error_log();
       "parity":             test_parity();
       "parity_retrain":     test_parity_retrain();
+      "timeout_nak":        test_timeout_nak();
+      "nak_at_timeout":     test_nak_at_timeout();
+      "handshake_nak":      test_handshake_nak_repeat();
+      "retrain_unsent":     test_retrain_unsent_flit();
+      "linkreset_crossing": test_linkreset_crossing();
       default:              finish_test(1'b0, {"unknown test ", test_name});
     endcase
     end_checks();

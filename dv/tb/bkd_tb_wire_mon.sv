@@ -86,6 +86,7 @@ module bkd_tb_wire_mon #(
   function automatic void tx_complete(int fmt);
     string        error;
     int           new_before;
+    int           replays_before;
     logic  [15:0] raw;
     hdr_t         h;
     logic  [63:0] key;
@@ -139,8 +140,11 @@ module bkd_tb_wire_mon #(
     if (raw != 0 && h.protid == 2'b00 && h.stack_id && monitor[TX].first_hs_tx < 0)
       monitor[TX].first_hs_tx = tx_first_cycle;
     if (trace) $display("[%0d] tx %0d %s", cycle, TX, hdr_text(raw));
-    new_before = tx_check[TX].new_flits;
-    error      = tx_check[TX].take(fmt, tx_flit, tx_first_cycle);
+    new_before     = tx_check[TX].new_flits;
+    replays_before = tx_check[TX].replays;
+    error          = tx_check[TX].take(fmt, tx_flit, tx_first_cycle);
+    if (tx_check[TX].replays != replays_before)
+      monitor[TX].replay_tx_cycles.push_back(tx_first_cycle);
     if (error != "") report_error($sformatf("side %0d transmit: %s", TX, error));
     if (tx_check[TX].new_flits != new_before) begin
       if (monitor[TX].measure) monitor[TX].payload_blocks += 4;
@@ -252,6 +256,7 @@ module bkd_tb_wire_mon #(
       );
     if (crc_ok && raw != 0 && (h.cmd == CMD_ACK || h.cmd == CMD_NAK))
       tx_check[RX].ack_received(h.seq, cycle);
+    if (crc_ok && raw != 0 && h.cmd == CMD_NAK) monitor[RX].nak_rx_cycles.push_back(cycle);
     if (action == RX_ACCEPT) begin
       if (h.stack_id >= STACKS) begin
         report_error($sformatf("side %0d receives a flit of stack %0d", RX, h.stack_id));
