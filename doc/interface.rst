@@ -852,12 +852,17 @@ A payload flit carries the Ack/Nak command (an implicit number) instead of its e
 when all of the following hold:
 
 * the previous payload flit sent carried an explicit number (NOPs are skipped when looking back),
+* the flit's number is the previous payload flit's number plus one,
 * an Ack or a Nak is pending at the local receiver (section 12.3),
 * the flit is not forced explicit.
 
 Otherwise it carries its explicit number. Forced explicit are the first payload flit of each
 replay, the first payload flit after each Active entry, and in Format 2 the first payload flit
 after a PDS or implicit PDS. Later flits of a replay follow the same alternation as new flits.
+
+The second condition matters when an Ack purges during a replay. The replay can then end or skip
+flits, and the next flit on the link does not follow the previous one, so an implicit number would
+be read wrongly by the receiver.
 
 12.2 Ack and Nak fields
 -----------------------
@@ -929,6 +934,10 @@ in range when n lies from A to T going forward. It is handled as follows:
   there is nothing to replay, but n is still stored.
 * Out of range (behind A), it is ignored.
 
+A replay started by the timer stores A, the number of the flit just before its first flit, as the
+stored Nak number. The Nak that the receiver sends for the same loss then finds its number stored
+and does not restart the replay or count a second one.
+
 A replay sends the flits of its range in order, at up to one flit per flit time, with their
 original numbers, stacks and payload. Their headers are formed anew by the rules of section 12.1.
 A replay is decided at a flit boundary of the transmit stream. A new flit already started is
@@ -965,13 +974,18 @@ progress. Retrains requested by software, by a protocol layer or by the PHY do n
 On each Active entry the transmitter runs the sequence-number handshake. It sends one NOP flit
 marked with B0[5] = 1 every 4 flit times, and no payload. It leaves the handshake on the first
 CRC-good flit carrying an Ack or a Nak that was received since the RDI entered Active, even one
-received before the local handshake began. On leaving it purges as that flit says and then replays from the
-oldest unacknowledged flit, if any. This replay is not counted, and a Nak that ends the handshake is
-not stored as the Nak number. If the handshake has sent 128 flits without leaving, the transmitter
-requests Retrain, and the request counts toward RETRAIN_LIMIT.
+received before the local handshake began. On leaving it purges as that flit says and then replays
+from the oldest unacknowledged flit, if any. This replay is not counted, and it stores the number
+of the flit just before its first flit as the stored Nak number, as a timeout replay does. Later
+copies of a Nak that ended the handshake are therefore ignored. If the handshake has sent 128 flits
+without leaving, the transmitter requests Retrain, and the request counts toward RETRAIN_LIMIT.
 
 Because each CRC-good marked NOP makes an Ack pending at its receiver, each side answers the
 other's handshake NOPs, and both sides leave the handshake even when one of them leaves first.
+
+The RTL does not yet follow the number condition of section 12.1, the stored number of a timeout
+replay (section 12.4) or the stored number of the handshake replay. Tests of these rules are
+listed as known failures until it does.
 
 12.8 Retry off
 --------------

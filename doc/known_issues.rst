@@ -27,7 +27,13 @@ section 8.
 2. Failing tests
 ================
 
-No line of ``dv/tests.list`` is marked ``known:``, so every test in the suite is expected to pass.
+The tests below are in the suite, marked ``known:`` in ``dv/tests.list``, and fail on the RTL as
+it stands. Each line gives the reason.
+
+* m2_timeout_crossing_nak: the RTL stores no Nak number on a timeout replay, so the crossing Nak
+  restarts it as a second counted replay.
+* m3_handshake_nak_repeat: the RTL stores no Nak number on the handshake replay, so later copies
+  of the handshake-ending Nak restart it as counted replays.
 
 3. Weaknesses
 =============
@@ -74,9 +80,14 @@ Each line gives the effect and its cause.
   requests each make their LSM a responder, so the partner's later response is unexpected (S1).
   The RTL drops it without a flag, so the effect is only that the specification's table lists a
   legal sequence as unexpected.
-* Directed tests for the model counterexamples. The tests that doc/models.rst derives from the
-  counterexamples M1, M2, M3, S1, the timer half of DR-3 and the unsent-flit case of R6 are not
-  written yet.
+* Directed test for M1. The tests for the counterexamples M2, M3, S1, the timer half of DR-3 and
+  the unsent-flit case of R6 are in the suite; the one for M1 is not written yet.
+* A lost Ack near the replay timeout. With a Nak that arrives one lclk before the replay timer
+  expires (dr3_nak_at_timeout with +NAK_LEAD=20 and no +NAK_DELAY), side B accepted flits 3 and 4
+  by the reference receiver's account but sent only an Ack of 3, and side A replayed flit 4 once
+  more after 375 flit times. It looks like the hazard of doc/models.rst, section 1.3, where an Ack
+  made pending in one flit time is cleared by sending an older Ack. It costs one counted replay and
+  loses no data. No test holds this case yet.
 
 4. Missed targets
 =================

@@ -183,6 +183,11 @@ c_parity_eff_f3            2, 256, 1, 128                 saturated with parity 
 c_parity_eff_f6            2, 256, 1, 128                 as c_parity_eff_f3, in Format 6
 c_parity_stop_s4_n1        2, 256, 1, 128                 parity N = 1, sources stop while the grid has moved, no pause in a flit
 c_parity_stop_w128_n1      2, 128, 1, 128                 as c_parity_stop_s4_n1, at 128 bytes
+m2_timeout_crossing_nak    2, 256, 1, 128                 a Nak that lands just after a timeout replay starts, one counted replay (known failure)
+m3_handshake_nak_repeat    2, 256, 1, 128                 the handshake ends on a Nak, its repeats ignored, one replay counted (known failure)
+dr3_nak_at_timeout         2, 256, 1, 128                 a Nak and the replay timer reach the decision in the same lclk, one replay
+r6_retrain_unsent_flit     2, 256, 1, 128                 REPLAY_LIMIT 1 with a replay counted, retrain with flits unsent, no escalation
+s1_linkreset_crossing      2, 256, 1, 128                 crossing LinkReset requests for one stack, both end in LinkReset, no SB_UNEXP
 =========================  =============================  ===========================================================================================
 
 The corner cases named in the requirements are covered as listed below.
