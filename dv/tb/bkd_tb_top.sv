@@ -1625,6 +1625,20 @@ module bkd_tb_top #(
     apb_read(x, BKD_REG_CNT_REPLAY, value);
   endtask
 
+  // Exactly one replay of side A since the counts given, on the wire and in
+  // the replay counter, then the streams drain
+  task automatic expect_one_replay(logic [31:0] count_before, int replays_before);
+    logic [31:0] count_after;
+    read_replay_counter(0, count_after);
+    $display("  side 0 CNT_REPLAY %0d before, %0d after", count_before, count_after);
+    if (tx_check[0].replays - replays_before != 1)
+      report_error($sformatf(
+                   "%0d replays on the wire, expected 1", tx_check[0].replays - replays_before));
+    if (count_after - count_before != 1)
+      report_error($sformatf("CNT_REPLAY rose by %0d, expected 1", count_after - count_before));
+    wait_drain(20000);
+  endtask
+
   // Side A sends two flits and the first is corrupted, while every flit from
   // B to A is corrupted, so only the replay timer of A can recover the loss.
   // The corruption of B to A ends at the first replay of A, or earlier when
@@ -1706,7 +1720,6 @@ module bkd_tb_top #(
   // The timeout replay starts first and the Nak of the same loss crosses it
   task automatic test_timeout_nak();
     logic   [31:0] count_before;
-    logic   [31:0] count_after;
     longint        sent_at;
     longint        replay_at;
     longint        nak_at;
@@ -1722,14 +1735,7 @@ module bkd_tb_top #(
           "window missed: Nak at %0d, not after the timeout replay at %0d", nak_at, replay_at));
     $display("  window hit: the Nak lands %0d lclk after the timeout replay left A",
              nak_at - replay_at);
-    read_replay_counter(0, count_after);
-    $display("  side 0 CNT_REPLAY %0d before, %0d after", count_before, count_after);
-    if (tx_check[0].replays - replays_before != 1)
-      report_error($sformatf(
-                   "%0d replays on the wire, expected 1", tx_check[0].replays - replays_before));
-    if (count_after - count_before != 1)
-      report_error($sformatf("CNT_REPLAY rose by %0d, expected 1", count_after - count_before));
-    wait_drain(20000);
+    expect_one_replay(count_before, replays_before);
   endtask
 
   // A first round measures the timeout after a tail loss. The second round
@@ -1740,7 +1746,6 @@ module bkd_tb_top #(
   // the first clean Nak between two of them.
   task automatic test_nak_at_timeout();
     logic   [31:0] count_before;
-    logic   [31:0] count_after;
     longint        sent_at;
     longint        replay_at;
     longint        nak_at;
@@ -1790,16 +1795,9 @@ module bkd_tb_top #(
                   nak_at + 10 - expected_at
                   ));
     $display("  window hit: the Nak and the timer reach the replay decision in the same lclk");
-    read_replay_counter(0, count_after);
-    $display("  side 0 CNT_REPLAY %0d before, %0d after", count_before, count_after);
     if (replay_at != expected_at)
       report_error($sformatf("replay at %0d, due at %0d", replay_at, expected_at));
-    if (tx_check[0].replays - replays_before != 1)
-      report_error($sformatf(
-                   "%0d replays on the wire, expected 1", tx_check[0].replays - replays_before));
-    if (count_after - count_before != 1)
-      report_error($sformatf("CNT_REPLAY rose by %0d, expected 1", count_after - count_before));
-    wait_drain(20000);
+    expect_one_replay(count_before, replays_before);
   endtask
 
   // B has a Nak scheduled for a lost flit of A when the PHY retrains, and
