@@ -302,8 +302,71 @@ until pex_sb_taken) and receives them on pex_lm_valid and pex_lm_msg. The top co
 unit's uncorrectable event pulses on ue_event, and bkd_lsm requests LinkError for every bit except
 TX_HDR.
 
+4.9 Format 2 lanes
+------------------
+
+In Format 2 every lane of a bus between units carries one whole 68-byte flit, and the lanes of a
+beat are in stream order with lane 0 first. The rules below fix how each unit fills and reads
+its lanes, so that the units can be built and tested apart.
+
+* bkd_fdi. An FDI transfer holds up to S flits in lanes contiguous from lane 0. txq_count counts
+  flits, txq_data holds the payload blocks of the S oldest flits, txq_protid their protocol
+  identifiers and txq_pop takes 0 to S flits. A lane whose identifier is 00b is dropped at the
+  queue input, with fdi_pl_error and UE TX_HDR logging the header {00h, identifier in bits 7:6}.
+* bkd_arb. A beat on a1 holds up to the granted number of lanes, contiguous from lane 0, each
+  NEW, REPLAY or NOP, and arb_sof_a1 and arb_eof_a1 are 1 on every beat. A NEW lane takes
+  rtx_next_seq plus the number of NEW lanes ahead of it in the beat. A beat never holds both NEW
+  and REPLAY lanes. arb_restart_a1 is 1 on the first beat of every replay, the handshake replay
+  included, and asks for an implicit PDS ahead of that beat's lanes. arb_pds_a1 is 1 when a PDS
+  follows the beat's lanes (a PDS beat may hold no lane), and arb_pds_seq_a1 then holds the next
+  new number after those lanes (0 with retry off). The stream runs from the first lane after
+  dp_start, a restart or a PDS. The arbiter sends a PDS when the stream runs and, in a cycle with
+  credit, it has no lane to send, and also when txp_pause_req is 1. While txp_pause_req is 1 it
+  sends no lane.
+* bkd_txfmt. Lane data on f1 is the flit itself: bytes 0 and 1 the header, bytes 2 to 65 the
+  payload block from a1, bytes 66 and 67 the CRC of bytes 0 to 65. The header rules of the
+  interface specification, section 12.1, run over the lanes in order, and the first payload flit
+  after dp_start, a restart or a PDS is explicit. txf_restart_f1, txf_pds_f1 and txf_pds_hdr_f1
+  follow arb_restart_a1 and arb_pds_a1 by one stage. The PDS header is B0 = {000b, 1, n[7:4]} and
+  B1 = {11b, 00b, n[3:0]} with n = arb_pds_seq_a1.
+* bkd_txpack. The flits of a stream follow each other in the data slots with no gap. On
+  txf_pds_f1 the PDS header takes the next flit position and the fill of the interface
+  specification, section 8.1, follows. On txf_restart_f1 the stream running is closed with the
+  same fill and no header, and the beat's lanes start in the first data lane of a new beat.
+  txp_credit counts flit lanes from 0 to S and is given only where the packer can take that many
+  flits and the fill that may follow them. txp_need_fill stays 0. On rdi_pl_stallreq the packer
+  raises txp_pause_req, waits for the PDS that closes the stream and for its output to drain, and
+  then raises rdi_lp_stallack.
+* bkd_rxunpack. Flits are taken on the 68-byte grid from the data slots, parity slots removed.
+  Lane data on u3 is the payload (flit bytes 2 to 65), rxu_hdr_u3 the header and rxu_crc_ok_u3
+  the CRC result, up to S lanes per group in stream order. A flit position whose header meets the
+  PDS candidate rule below is presented as a lane with rxu_pds_u3 set and no payload, closes its
+  group, and starts realignment. An all-zero header produces no lane and starts realignment.
+  Either pulses rxu_resync_u3 with its group, which takes effect after the group's lanes. While
+  realigning, the unpacker discards data until the first data lane of a beat starts with a
+  non-zero header and that flit passes CRC, and then continues the grid from that flit. It
+  reports rxu_ue_realign with retry off as the specification's section 8.2 says.
+* PDS candidate rule. With retry on, a header is a candidate when it meets at least two of
+  conditions 1 to 3, or at least one of them with B1[5:4] = 00b. Every PDS with up to two bit
+  errors is then a candidate. With retry off it is a candidate when conditions 1 and 2 hold.
+* bkd_rxseq. Lanes are handled in order in one stage. A candidate lane is a PDS when, with retry
+  on, it meets two of the four conditions with condition 4 taken against E after the lanes ahead
+  of it, and with retry off always. A PDS is dropped and clears KNOWN. A candidate that is not a
+  PDS is handled as a CRC-bad flit. rxq_lanes holds one lane mask per stack, in any pattern, and
+  each stack's FIFO stores its marked lanes in lane order.
+* bkd_fdi receive. A transfer delivers up to S flits in lanes contiguous from lane 0, with
+  fdi_pl_protid per lane.
+* bkd_retx. A Format 2 flit is one block, so flit g of the buffer stream is in bank g mod S and a
+  replay beat reads up to S consecutive flits, in lanes contiguous from lane 0 with
+  rtx_rp_sof and rtx_rp_eof set. The buffer holds up to 4*RETRY_DEPTH such flits, never more than
+  254 unacknowledged.
+
+The condition 4 test sits in bkd_rxseq because only there is E exact for a header that follows
+flits still in the receive pipeline. The unpacker cannot know E, so it realigns after every
+candidate, and a candidate that proves not to be a PDS costs a Nak and a replay.
+
 5. Storage
-==========
+===========
 
 The retry buffer is the only RAM. Each bank is one block (512 bits) wide and 4*RETRY_DEPTH/S rows
 deep, behind the single-port wrapper ``rtl/common/bkd_ram_sp.v``. The wrapper keeps arrays of up to

@@ -201,6 +201,9 @@ module bkd_adapter (
   wire [                        S-1:0] arb_explicit_a1;
   wire [                        S-1:0] arb_hs_a1;
   wire                                 arb_rp_take;
+  wire                                 arb_pds_a1;
+  wire [                          7:0] arb_pds_seq_a1;
+  wire                                 arb_restart_a1;
 
   // Retry buffer
   wire [                          7:0] rtx_next_seq;
@@ -231,6 +234,8 @@ module bkd_adapter (
   wire                                 txf_sof_f1;
   wire                                 txf_eof_f1;
   wire                                 txf_restart_f1;
+  wire                                 txf_pds_f1;
+  wire [                         15:0] txf_pds_hdr_f1;
   wire                                 txf_ack_sent;
   wire [                          2:0] txf_nak_sent_cnt;
 
@@ -238,6 +243,7 @@ module bkd_adapter (
   wire [                          2:0] txp_credit;
   wire                                 txp_need_fill;
   wire                                 txp_paused;
+  wire                                 txp_pause_req;
   wire                                 txp_load;
   wire [                BEAT_BITS-1:0] txp_next_data;
 
@@ -257,11 +263,12 @@ module bkd_adapter (
   wire [       16*BKD_GROUP_LANES-1:0] rxu_hdr_u3;
   wire [          BKD_GROUP_LANES-1:0] rxu_crc_ok_u3;
   wire                                 rxu_resync_u3;
+  wire [          BKD_GROUP_LANES-1:0] rxu_pds_u3;
   wire                                 rxu_ue_realign;
 
   wire [                          7:0] rxs_expect_seq;
   wire [                   STACKS-1:0] rxq_wr;
-  wire [          BKD_GROUP_LANES-1:0] rxq_lanes;
+  wire [   STACKS*BKD_GROUP_LANES-1:0] rxq_lanes;
   wire [           BKD_GROUP_BITS-1:0] rxq_data;
   wire [        2*BKD_GROUP_LANES-1:0] rxq_protid;
   wire [                   STACKS-1:0] rxq_room;
@@ -333,7 +340,7 @@ module bkd_adapter (
           .txq_protid        (txq_protid[stack*2*S+:2*S]),
           .txq_pop           (txq_pop[stack*3+:3]),
           .rxq_wr            (rxq_wr[stack]),
-          .rxq_lanes         (rxq_lanes),
+          .rxq_lanes         (rxq_lanes[stack*BKD_GROUP_LANES+:BKD_GROUP_LANES]),
           .rxq_data          (rxq_data),
           .rxq_protid        (rxq_protid),
           .rxq_room          (rxq_room[stack]),
@@ -381,6 +388,7 @@ module bkd_adapter (
       .rxs_ack_pend   (rxs_ack_pend),
       .txp_credit     (txp_credit),
       .txp_need_fill  (txp_need_fill),
+      .txp_pause_req  (txp_pause_req),
       .arb_valid_a1   (arb_valid_a1),
       .arb_lanes_a1   (arb_lanes_a1),
       .arb_data_a1    (arb_data_a1),
@@ -391,7 +399,10 @@ module bkd_adapter (
       .arb_sof_a1     (arb_sof_a1),
       .arb_eof_a1     (arb_eof_a1),
       .arb_explicit_a1(arb_explicit_a1),
-      .arb_hs_a1      (arb_hs_a1)
+      .arb_hs_a1      (arb_hs_a1),
+      .arb_pds_a1     (arb_pds_a1),
+      .arb_pds_seq_a1 (arb_pds_seq_a1),
+      .arb_restart_a1 (arb_restart_a1)
   );
 
   bkd_retx #(
@@ -464,6 +475,9 @@ module bkd_adapter (
       .arb_eof_a1      (arb_eof_a1),
       .arb_explicit_a1 (arb_explicit_a1),
       .arb_hs_a1       (arb_hs_a1),
+      .arb_pds_a1      (arb_pds_a1),
+      .arb_pds_seq_a1  (arb_pds_seq_a1),
+      .arb_restart_a1  (arb_restart_a1),
       .rxs_ack_pend    (rxs_ack_pend),
       .rxs_nak_sched   (rxs_nak_sched),
       .rxs_good_seq    (rxs_good_seq),
@@ -474,7 +488,9 @@ module bkd_adapter (
       .txf_data_f1     (txf_data_f1),
       .txf_sof_f1      (txf_sof_f1),
       .txf_eof_f1      (txf_eof_f1),
-      .txf_restart_f1  (txf_restart_f1)
+      .txf_restart_f1  (txf_restart_f1),
+      .txf_pds_f1      (txf_pds_f1),
+      .txf_pds_hdr_f1  (txf_pds_hdr_f1)
   );
 
   bkd_txpack #(
@@ -491,9 +507,12 @@ module bkd_adapter (
       .txf_sof_f1     (txf_sof_f1),
       .txf_eof_f1     (txf_eof_f1),
       .txf_restart_f1 (txf_restart_f1),
+      .txf_pds_f1     (txf_pds_f1),
+      .txf_pds_hdr_f1 (txf_pds_hdr_f1),
       .txp_credit     (txp_credit),
       .txp_need_fill  (txp_need_fill),
       .txp_paused     (txp_paused),
+      .txp_pause_req  (txp_pause_req),
       .par_tx_mask    (par_tx_mask),
       .par_tx_shift   (par_tx_shift),
       .txp_load       (txp_load),
@@ -551,6 +570,7 @@ module bkd_adapter (
       .rxu_hdr_u3       (rxu_hdr_u3),
       .rxu_crc_ok_u3    (rxu_crc_ok_u3),
       .rxu_resync_u3    (rxu_resync_u3),
+      .rxu_pds_u3       (rxu_pds_u3),
       .rxu_ue_realign   (rxu_ue_realign)
   );
 
@@ -571,6 +591,7 @@ module bkd_adapter (
       .rxu_hdr_u3     (rxu_hdr_u3),
       .rxu_crc_ok_u3  (rxu_crc_ok_u3),
       .rxu_resync_u3  (rxu_resync_u3),
+      .rxu_pds_u3     (rxu_pds_u3),
       .rxs_expect_seq (rxs_expect_seq),
       .rxq_wr         (rxq_wr),
       .rxq_lanes      (rxq_lanes),

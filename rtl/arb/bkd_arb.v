@@ -32,6 +32,7 @@ module bkd_arb (
     rxs_ack_pend,
     txp_credit,
     txp_need_fill,
+    txp_pause_req,
     arb_valid_a1,
     arb_lanes_a1,
     arb_data_a1,
@@ -42,7 +43,10 @@ module bkd_arb (
     arb_sof_a1,
     arb_eof_a1,
     arb_explicit_a1,
-    arb_hs_a1
+    arb_hs_a1,
+    arb_pds_a1,
+    arb_pds_seq_a1,
+    arb_restart_a1
 );
 
   parameter integer RDI_BYTES = 256;
@@ -99,6 +103,7 @@ module bkd_arb (
   input wire rxs_ack_pend;
   input wire [2:0] txp_credit;
   input wire txp_need_fill;
+  input wire txp_pause_req;
   output wire arb_valid_a1;
   output wire [S-1:0] arb_lanes_a1;
   output wire [S*BKD_BLOCK_BITS-1:0] arb_data_a1;
@@ -110,6 +115,9 @@ module bkd_arb (
   output wire arb_eof_a1;
   output wire [S-1:0] arb_explicit_a1;
   output wire [S-1:0] arb_hs_a1;
+  output wire arb_pds_a1;
+  output wire [7:0] arb_pds_seq_a1;
+  output wire arb_restart_a1;
 
   // Every lane of a 256-byte flit carries the same fields, so lane 0 is read,
   // and a replay flit ends by the beat count kept here. The single-stack build
@@ -393,5 +401,12 @@ module bkd_arb (
   assign arb_eof_a1      = arb_eof_q;
   assign arb_explicit_a1 = {S{arb_explicit_q}};
   assign arb_hs_a1       = {S{arb_hs_q}};
+
+  // Format 2 stream control
+  assign arb_pds_a1     = 1'b0;
+  assign arb_pds_seq_a1 = 8'd0;
+  assign arb_restart_a1 = 1'b0;
+
+  (* unused *) wire arb_unused_pause = txp_pause_req;
 
 endmodule

@@ -17,6 +17,7 @@ module bkd_rxseq (
     rxu_hdr_u3,
     rxu_crc_ok_u3,
     rxu_resync_u3,
+    rxu_pds_u3,
     rxs_expect_seq,
     rxq_wr,
     rxq_lanes,
@@ -57,9 +58,10 @@ module bkd_rxseq (
   input wire [16*BKD_GROUP_LANES-1:0] rxu_hdr_u3;
   input wire [BKD_GROUP_LANES-1:0] rxu_crc_ok_u3;
   input wire rxu_resync_u3;
+  input wire [BKD_GROUP_LANES-1:0] rxu_pds_u3;
   output wire [7:0] rxs_expect_seq;
   output wire [STACKS-1:0] rxq_wr;
-  output wire [BKD_GROUP_LANES-1:0] rxq_lanes;
+  output wire [STACKS*BKD_GROUP_LANES-1:0] rxq_lanes;
   output wire [BKD_GROUP_BITS-1:0] rxq_data;
   output wire [2*BKD_GROUP_LANES-1:0] rxq_protid;
   input wire [STACKS-1:0] rxq_room;
@@ -362,7 +364,7 @@ module bkd_rxseq (
   assign rxs_ack_nak     = rxs_ack_nak_q;
   assign rxs_ack_seq     = rxs_ack_seq_q;
   assign rxq_wr          = rxq_wr_q;
-  assign rxq_lanes       = rxq_lanes_q;
+  assign rxq_lanes       = {STACKS{rxq_lanes_q}};
   assign rxq_data        = rxq_data_q;
   assign rxq_protid      = rxq_protid_q;
   assign rxs_ce_crc      = rxs_ce_crc_q;
@@ -371,5 +373,7 @@ module bkd_rxseq (
   assign rxs_ue_overflow = rxs_ue_overflow_q || rxs_raw_overflow_q;
   assign rxs_err_hdr     = rxs_err_hdr_q;
   assign rxs_crc_cnt     = {2'b00, rxs_ce_crc_q || rxs_ue_crc_q};
+
+  (* unused *) wire rxs_unused_pds = ^rxu_pds_u3;
 
 endmodule

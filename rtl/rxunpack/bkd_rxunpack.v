@@ -21,6 +21,7 @@ module bkd_rxunpack (
     rxu_hdr_u3,
     rxu_crc_ok_u3,
     rxu_resync_u3,
+    rxu_pds_u3,
     rxu_ue_realign
 );
 
@@ -51,6 +52,7 @@ module bkd_rxunpack (
   output wire [16*BKD_GROUP_LANES-1:0] rxu_hdr_u3;
   output wire [BKD_GROUP_LANES-1:0] rxu_crc_ok_u3;
   output wire rxu_resync_u3;
+  output wire [BKD_GROUP_LANES-1:0] rxu_pds_u3;
   output wire rxu_ue_realign;
 
   // ==========================================================================
@@ -358,5 +360,7 @@ module bkd_rxunpack (
   assign rxu_ue_realign = 1'b0;
 
   (* unused *) wire rxu_unused = cfg_retry ^ (^rxs_expect_seq);
+
+  assign rxu_pds_u3 = {BKD_GROUP_LANES{1'b0}};
 
 endmodule

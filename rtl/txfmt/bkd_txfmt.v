@@ -20,6 +20,9 @@ module bkd_txfmt (
     arb_eof_a1,
     arb_explicit_a1,
     arb_hs_a1,
+    arb_pds_a1,
+    arb_pds_seq_a1,
+    arb_restart_a1,
     rxs_ack_pend,
     rxs_nak_sched,
     rxs_good_seq,
@@ -30,7 +33,9 @@ module bkd_txfmt (
     txf_data_f1,
     txf_sof_f1,
     txf_eof_f1,
-    txf_restart_f1
+    txf_restart_f1,
+    txf_pds_f1,
+    txf_pds_hdr_f1
 );
 
   parameter integer RDI_BYTES = 256;
@@ -86,6 +91,9 @@ module bkd_txfmt (
   input wire arb_eof_a1;
   input wire [S-1:0] arb_explicit_a1;
   input wire [S-1:0] arb_hs_a1;
+  input wire arb_pds_a1;
+  input wire [7:0] arb_pds_seq_a1;
+  input wire arb_restart_a1;
   input wire rxs_ack_pend;
   input wire rxs_nak_sched;
   input wire [7:0] rxs_good_seq;
@@ -97,6 +105,8 @@ module bkd_txfmt (
   output wire txf_sof_f1;
   output wire txf_eof_f1;
   output wire txf_restart_f1;
+  output wire txf_pds_f1;
+  output wire [15:0] txf_pds_hdr_f1;
 
   // Every lane of a 256-byte flit carries the same fields, so lane 0 is read
   wire txf_unused_lanes;
@@ -399,5 +409,10 @@ module bkd_txfmt (
   assign txf_restart_f1   = 1'b0;
   assign txf_ack_sent     = txf_ack_q;
   assign txf_nak_sent_cnt = {2'b00, txf_nak_q};
+
+  (* unused *) wire txf_unused_stream = arb_pds_a1 ^ (^arb_pds_seq_a1) ^ arb_restart_a1;
+
+  assign txf_pds_f1     = 1'b0;
+  assign txf_pds_hdr_f1 = 16'd0;
 
 endmodule

@@ -14,9 +14,12 @@ module bkd_txpack (
     txf_sof_f1,
     txf_eof_f1,
     txf_restart_f1,
+    txf_pds_f1,
+    txf_pds_hdr_f1,
     txp_credit,
     txp_need_fill,
     txp_paused,
+    txp_pause_req,
     par_tx_mask,
     par_tx_shift,
     txp_load,
@@ -58,9 +61,12 @@ module bkd_txpack (
   input wire txf_sof_f1;
   input wire txf_eof_f1;
   input wire txf_restart_f1;
+  input wire txf_pds_f1;
+  input wire [15:0] txf_pds_hdr_f1;
   output wire [2:0] txp_credit;
   output wire txp_need_fill;
   output wire txp_paused;
+  output wire txp_pause_req;
   input wire [S-1:0] par_tx_mask;
   input wire par_tx_shift;
   output wire txp_load;
@@ -420,5 +426,9 @@ module bkd_txpack (
   endgenerate
 
   (* unused *) wire txp_unused = dp_start ^ txf_restart_f1 ^ txf_sof_f1 ^ (^txf_lanes_f1) ^ (^txp_lane_tails);
+
+  (* unused *) wire txp_unused_pds = txf_pds_f1 ^ (^txf_pds_hdr_f1);
+
+  assign txp_pause_req = 1'b0;
 
 endmodule
