@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/tb/tests
 -f rtl/bkd_adapter.f
 dv/model/bkd_ref_pkg.sv
 dv/model/bkd_phy_model.sv

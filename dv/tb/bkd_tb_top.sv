@@ -462,6 +462,7 @@ module bkd_tb_top #(
   // +BAD_FOREVER (replay_limit), +EXPIRE (pex_stall, error_log), +FLIP_BYTE,
   // +FLIP_SKIP and +TRDY_PCT (parity, share of lclk with rdi_pl_trdy high),
   // +NAK_LEAD and +NAK_DELAY (nak_at_timeout).
+  bit    found_test;
   string test_name = "bringup";
   string report_name;
   int    watchdog_cycles = 200000;
@@ -2030,6 +2031,9 @@ module bkd_tb_top #(
     for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
   endtask
 
+  `include "bkd_tb_tests_f2.svh"
+  `include "bkd_tb_tests_link.svh"
+
   // ==========================================================================
   // Sequence
   // ==========================================================================
@@ -2098,7 +2102,11 @@ module bkd_tb_top #(
       "handshake_nak":      test_handshake_nak_repeat();
       "retrain_unsent":     test_retrain_unsent_flit();
       "linkreset_crossing": test_linkreset_crossing();
-      default:              finish_test(1'b0, {"unknown test ", test_name});
+      default: begin
+        run_tests_f2(test_name, found_test);
+        if (!found_test) run_tests_link(test_name, found_test);
+        if (!found_test) finish_test(1'b0, {"unknown test ", test_name});
+      end
     endcase
     end_checks();
     finish_test(1'b1, "");
