@@ -403,9 +403,9 @@ module bkd_arb (
   assign arb_hs_a1       = {S{arb_hs_q}};
 
   // Format 2 stream control
-  assign arb_pds_a1     = 1'b0;
-  assign arb_pds_seq_a1 = 8'd0;
-  assign arb_restart_a1 = 1'b0;
+  assign arb_pds_a1      = 1'b0;
+  assign arb_pds_seq_a1  = 8'd0;
+  assign arb_restart_a1  = 1'b0;
 
   (* unused *) wire arb_unused_pause = txp_pause_req;
 

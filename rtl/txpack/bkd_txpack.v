@@ -425,9 +425,9 @@ module bkd_txpack (
     end
   endgenerate
 
-  (* unused *) wire txp_unused = dp_start ^ txf_restart_f1 ^ txf_sof_f1 ^ (^txf_lanes_f1) ^ (^txp_lane_tails);
+  (* unused *)wire txp_unused = dp_start ^ txf_restart_f1 ^ txf_sof_f1 ^ (^txf_lanes_f1) ^ (^txp_lane_tails);
 
-  (* unused *) wire txp_unused_pds = txf_pds_f1 ^ (^txf_pds_hdr_f1);
+  (* unused *)wire txp_unused_pds = txf_pds_f1 ^ (^txf_pds_hdr_f1);
 
   assign txp_pause_req = 1'b0;
 
