@@ -10,13 +10,18 @@ module bkd_txpack_chk #(
     input logic [             2:0] cfg_fmt,
     input logic                    cfg_run,
     input logic                    txf_valid_f1,
+    input logic [RDI_BYTES/64-1:0] txf_lanes_f1,
     input logic                    txf_sof_f1,
+    input logic                    txf_restart_f1,
+    input logic                    txf_pds_f1,
     input logic [             2:0] txp_credit,
     input logic                    txp_need_fill,
     input logic                    txp_paused,
+    input logic                    txp_pause_req,
     input logic [RDI_BYTES/64-1:0] par_tx_mask,
     input logic                    par_tx_shift,
     input logic                    txp_load,
+    input logic [ RDI_BYTES*8-1:0] txp_next_data,
     input logic                    rdi_lp_valid,
     input logic [ RDI_BYTES*8-1:0] rdi_lp_data,
     input logic                    rdi_pl_trdy,
@@ -24,6 +29,8 @@ module bkd_txpack_chk #(
     input logic                    rdi_lp_stallack,
     input logic                    txp_run,
     input logic                    txp_framed,
+    input logic                    txp_f2,
+    input logic                    txp_f2_run,
     input logic                    txp_in,
     input logic                    txp_out_free,
     input logic                    txp_load_now,
@@ -66,10 +73,13 @@ module bkd_txpack_chk #(
   // Credit handshake with the arbiter
   // ==========================================================================
   a_credit_value :
-  assert property (@(posedge lclk) disable iff (!rst_n) txp_credit == 0 || txp_credit == S);
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      !txp_f2 |-> txp_credit == 0 || txp_credit == S);
 
   a_credit_needs_run :
-  assert property (@(posedge lclk) disable iff (!rst_n) txp_credit != 0 |-> $past(txp_run));
+  assert property (@(posedge lclk) disable iff (!rst_n) txp_credit != 0 |-> $past(
+      txp_run || txp_f2_run
+  ));
 
   // A flit starts only on credit given two cycles earlier
   a_start_on_credit :
@@ -103,7 +113,7 @@ module bkd_txpack_chk #(
 
   a_no_underflow :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      txp_load |-> txp_avail >= txp_held + txp_need);
+      txp_load && !txp_f2 |-> txp_avail >= txp_held + txp_need);
 
   // Blocks that are not held back leave at the next free beat, so the RDI
   // never idles with the flit grid off the beat grid
@@ -159,6 +169,115 @@ module bkd_txpack_chk #(
 
   a_stallack_drops :
   assert property (@(posedge lclk) disable iff (!rst_n) !rdi_pl_stallreq |=> !rdi_lp_stallack);
+
+  // ==========================================================================
+  // Format 2
+  // ==========================================================================
+  // Residue state lives in the Format 2 submodule
+  logic [S-1:0] f2_fill_lanes;
+
+  always_comb begin
+    for (int l = 0; l < S; l++) begin
+      f2_fill_lanes[l] = !par_tx_mask[l] &&
+          (u_f2.f2_fill_beat || !u_f2.f2_take[u_f2.f2_rank[l*3+:3]]);
+    end
+  end
+
+  a_f2_credit_range :
+  assert property (@(posedge lclk) disable iff (!rst_n) txp_f2 |-> txp_credit <= S);
+
+  a_f2_lanes_contiguous :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      txp_f2_run && txf_valid_f1 |-> ((txf_lanes_f1 + 1'b1) & txf_lanes_f1) == 0);
+
+  a_f2_lanes_on_credit :
+  assert property (@(posedge lclk) disable iff (!rst_n) txp_f2_run && txf_valid_f1 |-> $countones(
+      txf_lanes_f1
+  ) <= credit_d2);
+
+  a_f2_no_credit_paused :
+  assert property (@(posedge lclk) disable iff (!rst_n) txp_pause_req |-> txp_credit == 0);
+
+  a_f2_no_lanes_paused :
+  assert property (@(posedge lclk) disable iff (!rst_n) txp_f2_run && $past(
+      txp_pause_req, 2
+  ) && $past(
+      txp_pause_req
+  ) |-> !(txf_valid_f1 && (txf_lanes_f1 != 0)));
+
+  a_f2_pause_on_request :
+  assert property (@(posedge lclk) disable iff (!rst_n) txp_pause_req |-> $past(
+      rdi_pl_stallreq && txp_f2_run
+  ));
+
+  a_f2_count_bound :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      txp_f2_run |-> u_f2.f2_count_q + u_f2.f2_new_count <= DEPTH);
+
+  a_f2_pointer_distance :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      ((u_f2.f2_tail_q + DEPTH - u_f2.f2_head_q) % DEPTH) == (u_f2.f2_count_q % DEPTH));
+
+  a_f2_no_underflow :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      txp_f2 && txp_load |-> u_f2.f2_taken <= u_f2.f2_avail);
+
+  a_f2_beat_full :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      txp_f2 && txp_load && !u_f2.f2_fill_beat && !u_f2.f2_has_close |->
+          u_f2.f2_taken == u_f2.f2_data_lanes);
+
+  a_f2_fill_zero :
+  assert property (@(posedge lclk) disable iff (!rst_n) txp_f2 && txp_load |-> (f2_fill_mask(
+      f2_fill_lanes
+  ) & txp_next_data) == 0);
+
+  a_f2_close_ends_beat :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      txp_f2 && txp_load && !u_f2.f2_fill_beat && u_f2.f2_has_close |->
+          u_f2.f2_taken == u_f2.f2_close_rank + 1);
+
+  // A new stream starts at rank 0 of a beat after the fill
+  a_f2_fill_takes_nothing :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      txp_f2 && txp_load && u_f2.f2_fill_beat |-> u_f2.f2_taken == 0);
+
+  a_f2_carry_only_running :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      u_f2.f2_carry_count_q != 0 |-> u_f2.f2_running_q);
+
+  a_f2_stallack_closed :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      txp_f2_run && rdi_lp_stallack |->
+          !u_f2.f2_running_q && u_f2.f2_count_q == 0 && u_f2.f2_fill_q == 0);
+
+  a_f2_no_fill_request :
+  assert property (@(posedge lclk) disable iff (!rst_n) txp_f2 |-> !txp_need_fill);
+
+  function automatic logic [S*512-1:0] f2_fill_mask(logic [S-1:0] lanes);
+    logic [S*512-1:0] mask;
+    for (int l = 0; l < S; l++) mask[l*512+:512] = {512{lanes[l]}};
+    return mask;
+  endfunction
+
+  c_f2_close :
+  cover property (@(posedge lclk) disable iff (!rst_n)
+      txp_f2 && txp_load && !u_f2.f2_fill_beat && u_f2.f2_has_close);
+
+  c_f2_fill_beat :
+  cover property (@(posedge lclk) disable iff (!rst_n) txp_f2 && txp_load && u_f2.f2_fill_beat);
+
+  c_f2_restart_close :
+  cover property (@(posedge lclk) disable iff (!rst_n) u_f2.f2_restart_close);
+
+  c_f2_partial_credit :
+  cover property (@(posedge lclk) disable iff (!rst_n) txp_f2 && txp_credit != 0 && txp_credit < S);
+
+  c_f2_parity_lane :
+  cover property (@(posedge lclk) disable iff (!rst_n) txp_f2 && txp_load && (par_tx_mask != 0));
+
+  c_f2_stallack :
+  cover property (@(posedge lclk) disable iff (!rst_n) txp_f2 && $rose(rdi_lp_stallack));
 
   // ==========================================================================
   // Cover points

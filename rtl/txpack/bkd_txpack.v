@@ -81,46 +81,61 @@ module bkd_txpack (
   // ==========================================================================
   // State
   // ==========================================================================
-  reg [TXP_PTR_W-1:0] txp_head_q;
-  reg [TXP_PTR_W-1:0] txp_tail_q;
-  reg [TXP_PTR_W-1:0] txp_count_q;
-  reg [1:0] txp_got_q;
-  reg txp_rescue_q;
-  reg txp_resid_d1_q;
-  reg [TXP_DCOUNT_W-1:0] txp_dcount_q;
-  reg txp_wrapped_q;
-  reg txp_credit_q;
-  reg txp_credit_d1_q;
-  reg txp_need_fill_q;
-  reg txp_paused_q;
-  reg txp_stall_hold_q;
-  reg txp_stallack_q;
-  reg txp_valid_p1;
-  reg [W-1:0] txp_data_p1;
+  reg  [           TXP_PTR_W-1:0] txp_head_q;
+  reg  [           TXP_PTR_W-1:0] txp_tail_q;
+  reg  [           TXP_PTR_W-1:0] txp_count_q;
+  reg  [                     1:0] txp_got_q;
+  reg                             txp_rescue_q;
+  reg                             txp_resid_d1_q;
+  reg  [        TXP_DCOUNT_W-1:0] txp_dcount_q;
+  reg                             txp_wrapped_q;
+  reg                             txp_credit_q;
+  reg                             txp_credit_d1_q;
+  reg                             txp_need_fill_q;
+  reg                             txp_paused_q;
+  reg                             txp_stall_hold_q;
+  reg                             txp_stallack_q;
+  reg                             txp_valid_p1;
+  reg  [                   W-1:0] txp_data_p1;
+  reg                             txp_framed;
+  reg                             txp_raw;
+  reg                             txp_f2;
 
   wire [DEPTH*BKD_BLOCK_BITS-1:0] txp_fifo;
 
   // ==========================================================================
   // Format
   // ==========================================================================
-  wire txp_framed = (cfg_fmt == BKD_FMT_STD_END) || (cfg_fmt == BKD_FMT_STD_START) ||
-      (cfg_fmt == BKD_FMT_LAT_OPT) || (cfg_fmt == BKD_FMT_LAT_FULL);
-  wire txp_raw = (cfg_fmt == BKD_FMT_RAW);
+  // Class flags are registered to keep the decode off the load path. cfg_fmt
+  // settles before dp_run rises, so the flags are ready in its first cycle.
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      txp_framed <= 1'b0;
+      txp_raw    <= 1'b0;
+      txp_f2     <= 1'b0;
+    end else begin
+      txp_framed <= (cfg_fmt == BKD_FMT_STD_END) || (cfg_fmt == BKD_FMT_STD_START) ||
+          (cfg_fmt == BKD_FMT_LAT_OPT) || (cfg_fmt == BKD_FMT_LAT_FULL);
+      txp_raw <= cfg_fmt == BKD_FMT_RAW;
+      txp_f2 <= cfg_fmt == BKD_FMT_68B;
+    end
+  end
 
-  // Format 2 has no packing path yet, so it never gets credit
-  wire txp_run = cfg_run && (txp_framed || txp_raw);
+  // Format 2 runs in bkd_txpack_f2 and shares the residue storage
+  wire                    txp_run = cfg_run && (txp_framed || txp_raw);
+  wire                    txp_f2_run = cfg_run && txp_f2;
 
   // ==========================================================================
   // Beat plan
   // ==========================================================================
-  wire txp_in = txp_run && txf_valid_f1;
-  wire [TXP_PTR_W-1:0] txp_in_count = txp_in ? S_SIZED : {TXP_PTR_W{1'b0}};
-  wire [S-1:0] txp_par_lanes = txp_framed ? par_tx_mask : {S{1'b0}};
+  wire                    txp_in = txp_run && txf_valid_f1;
+  wire    [TXP_PTR_W-1:0] txp_in_count = txp_in ? S_SIZED : {TXP_PTR_W{1'b0}};
+  wire    [        S-1:0] txp_par_lanes = txp_framed ? par_tx_mask : {S{1'b0}};
 
   // Rank of each lane among the data lanes of the beat
-  reg [3*S-1:0] txp_rank;
-  reg [2:0] txp_need;
-  integer rank_lane;
+  reg     [      3*S-1:0] txp_rank;
+  reg     [          2:0] txp_need;
+  integer                 rank_lane;
 
   always @(*) begin
     txp_need = 3'd0;
@@ -160,6 +175,10 @@ module bkd_txpack (
   wire [S*BKD_BLOCK_BITS-1:0] txp_head_blocks;
   wire [S*BKD_BLOCK_BITS-1:0] txp_beat;
   wire [W-1:0] txp_out_beat;
+  wire [DEPTH-1:0] txp_f2_write;
+  wire [DEPTH*BKD_BLOCK_BITS-1:0] txp_f2_block;
+  wire txp_f2_load;
+  wire [S*BKD_BLOCK_BITS-1:0] txp_f2_beat;
 
   genvar lane;
   generate
@@ -214,14 +233,18 @@ module bkd_txpack (
           g_lane[lane].from_residue ? residue_block : g_lane[lane].in_block;
       assign txp_beat[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = block;
 
+      wire [BKD_BLOCK_BITS-1:0] out_block = txp_f2 ?
+          txp_f2_beat[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] : block;
+      wire out_parity = txp_f2 ? par_tx_mask[lane] : txp_par_lanes[lane];
+
       // Parity blocks from bkd_parity go into the reserved lanes
-      assign txp_out_beat[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = txp_par_lanes[lane] ?
-          par_tx_data[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] : block;
+      assign txp_out_beat[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = out_parity ?
+          par_tx_data[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] : out_block;
     end
   endgenerate
 
-  assign txp_next_data = txp_beat;
-  assign txp_load      = txp_load_now;
+  assign txp_next_data = txp_f2 ? txp_f2_beat : txp_beat;
+  assign txp_load      = txp_f2 ? txp_f2_load : txp_load_now;
 
   // ==========================================================================
   // Residue buffer
@@ -246,7 +269,7 @@ module bkd_txpack (
       wire [TXP_PTR_W:0] tail = {1'b0, txp_tail_q};
       wire [TXP_PTR_W:0] offset = (ENTRY_SIZED >= tail) ? ENTRY_SIZED - tail :
           ENTRY_SIZED + DEPTH_SIZED - tail;
-      wire write = txp_in && (offset < {1'b0, S_SIZED});
+      wire write = txp_f2 ? txp_f2_write[entry] : txp_in && (offset < {1'b0, S_SIZED});
       reg [BKD_BLOCK_BITS-1:0] block_q;
       reg [BKD_BLOCK_BITS-1:0] block_in;
       integer source;
@@ -262,7 +285,7 @@ module bkd_txpack (
 
       always @(posedge lclk) begin
         if (write) begin
-          block_q <= block_in;
+          block_q <= txp_f2 ? txp_f2_block[entry*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] : block_in;
         end
       end
 
@@ -386,24 +409,63 @@ module bkd_txpack (
     end
   end
 
-  assign txp_credit      = txp_credit_q ? S_SIZED[2:0] : 3'd0;
+  // ==========================================================================
+  // Format 2
+  // ==========================================================================
+  wire [2:0] txp_f2_credit;
+  wire       txp_f2_pause_req;
+  wire       txp_f2_paused;
+  wire       txp_f2_stallack;
+
+  bkd_txpack_f2 #(
+      .RDI_BYTES(RDI_BYTES),
+      .DEPTH    (DEPTH)
+  ) u_f2 (
+      .lclk           (lclk),
+      .rst_n          (rst_n),
+      .f2_run         (txp_f2_run),
+      .txf_valid_f1   (txf_valid_f1),
+      .txf_lanes_f1   (txf_lanes_f1),
+      .txf_data_f1    (txf_data_f1),
+      .txf_restart_f1 (txf_restart_f1),
+      .txf_pds_f1     (txf_pds_f1),
+      .txf_pds_hdr_f1 (txf_pds_hdr_f1),
+      .par_tx_mask    (par_tx_mask),
+      .out_valid      (txp_valid_p1),
+      .out_free       (txp_out_free),
+      .rdi_pl_stallreq(rdi_pl_stallreq),
+      .f2_fifo        (txp_fifo),
+      .f2_write       (txp_f2_write),
+      .f2_block       (txp_f2_block),
+      .f2_load        (txp_f2_load),
+      .f2_beat        (txp_f2_beat),
+      .f2_credit      (txp_f2_credit),
+      .f2_pause_req   (txp_f2_pause_req),
+      .f2_paused      (txp_f2_paused),
+      .f2_stallack    (txp_f2_stallack)
+  );
+
+  assign txp_credit      = txp_f2 ? txp_f2_credit : txp_credit_q ? S_SIZED[2:0] : 3'd0;
   assign txp_need_fill   = txp_need_fill_q;
-  assign txp_paused      = txp_paused_q;
-  assign rdi_lp_stallack = txp_stallack_q;
+  assign txp_paused      = txp_f2 ? txp_f2_paused : txp_paused_q;
+  assign txp_pause_req   = txp_f2_pause_req;
+  assign rdi_lp_stallack = txp_f2 ? txp_f2_stallack : txp_stallack_q;
 
   // ==========================================================================
   // RDI output register
   // ==========================================================================
+  wire txp_out_next = txp_load || (txp_valid_p1 && !txp_out_free);
+
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       txp_valid_p1 <= 1'b0;
     end else begin
-      txp_valid_p1 <= cfg_run && txp_valid_next;
+      txp_valid_p1 <= cfg_run && txp_out_next;
     end
   end
 
   always @(posedge lclk) begin
-    if (txp_load_now) begin
+    if (txp_load) begin
       txp_data_p1 <= txp_out_beat;
     end
   end
@@ -414,21 +476,8 @@ module bkd_txpack (
   // ==========================================================================
   // Unused inputs
   // ==========================================================================
-  // Format 2 will use the lane valids, the restart marker, dp_start and the
-  // upper 32 bits of each lane.
-  wire [S*(BKD_LANE_BITS-BKD_BLOCK_BITS)-1:0] txp_lane_tails;
-
-  generate
-    for (lane = 0; lane < S; lane = lane + 1) begin : g_tail
-      assign txp_lane_tails[lane*(BKD_LANE_BITS-BKD_BLOCK_BITS)+:BKD_LANE_BITS-BKD_BLOCK_BITS] =
-          txf_data_f1[lane*BKD_LANE_BITS+BKD_BLOCK_BITS+:BKD_LANE_BITS-BKD_BLOCK_BITS];
-    end
-  endgenerate
-
-  (* unused *)wire txp_unused = dp_start ^ txf_restart_f1 ^ txf_sof_f1 ^ (^txf_lanes_f1) ^ (^txp_lane_tails);
-
-  (* unused *)wire txp_unused_pds = txf_pds_f1 ^ (^txf_pds_hdr_f1);
-
-  assign txp_pause_req = 1'b0;
+  // The flit count already follows txf_eof_f1, and the stream starts in the
+  // first cycle of cfg_run.
+  (* unused *) wire txp_unused = dp_start ^ txf_sof_f1;
 
 endmodule

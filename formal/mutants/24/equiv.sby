@@ -21,9 +21,9 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-w64: read_slang -I rtl/include -G RDI_BYTES=64 --top equiv_txpack rtl/txpack/bkd_txpack.v mutant.v equiv_txpack.sv
-w128: read_slang -I rtl/include -G RDI_BYTES=128 --top equiv_txpack rtl/txpack/bkd_txpack.v mutant.v equiv_txpack.sv
-w256: read_slang -I rtl/include -G RDI_BYTES=256 --top equiv_txpack rtl/txpack/bkd_txpack.v mutant.v equiv_txpack.sv
+w64: read_slang -I rtl/include -G RDI_BYTES=64 --top equiv_txpack rtl/txpack/bkd_txpack_f2.v rtl/txpack/bkd_txpack.v mutant.v equiv_txpack.sv
+w128: read_slang -I rtl/include -G RDI_BYTES=128 --top equiv_txpack rtl/txpack/bkd_txpack_f2.v rtl/txpack/bkd_txpack.v mutant.v equiv_txpack.sv
+w256: read_slang -I rtl/include -G RDI_BYTES=256 --top equiv_txpack rtl/txpack/bkd_txpack_f2.v rtl/txpack/bkd_txpack.v mutant.v equiv_txpack.sv
 prep -top equiv_txpack
 setundef -zero -init
 

@@ -16,6 +16,8 @@ module equiv_txpack #(
     input logic                         txf_sof_f1,
     input logic                         txf_eof_f1,
     input logic                         txf_restart_f1,
+    input logic                         txf_pds_f1,
+    input logic [                 15:0] txf_pds_hdr_f1,
     input logic [      RDI_BYTES/64-1:0] par_tx_mask,
     input logic                         par_tx_shift,
     input logic [     RDI_BYTES*8-1:0] par_tx_data,
@@ -29,7 +31,7 @@ module equiv_txpack #(
   localparam int S = RDI_BYTES / 64;
   localparam int W = RDI_BYTES * 8;
   localparam int DEPTH = TXP_DEPTH_BEATS * S + BKD_FLIT_BLOCKS;
-  localparam int OUT_BITS = 3 + 1 + 1 + 1 + W + 1 + W + 1;
+  localparam int OUT_BITS = 3 + 1 + 1 + 1 + W + 1 + W + 1 + 1;
 
   logic [OUT_BITS-1:0] original_out;
   logic [OUT_BITS-1:0] mutant_out;
@@ -46,9 +48,12 @@ module equiv_txpack #(
       .txf_sof_f1     (txf_sof_f1), \
       .txf_eof_f1     (txf_eof_f1), \
       .txf_restart_f1 (txf_restart_f1), \
+      .txf_pds_f1     (txf_pds_f1), \
+      .txf_pds_hdr_f1 (txf_pds_hdr_f1), \
       .txp_credit     (out[2:0]), \
       .txp_need_fill  (out[3]), \
       .txp_paused     (out[4]), \
+      .txp_pause_req  (out[8+2*W]), \
       .par_tx_mask    (par_tx_mask), \
       .par_tx_shift   (par_tx_shift), \
       .txp_load       (out[5]), \
@@ -107,6 +112,23 @@ module equiv_txpack #(
     assert (u_original.txp_stallack_q == u_mutant.txp_stallack_q);
     assert (u_original.txp_valid_p1 == u_mutant.txp_valid_p1);
     assert (u_original.txp_data_p1 == u_mutant.txp_data_p1);
+    assert (u_original.txp_framed == u_mutant.txp_framed);
+    assert (u_original.txp_raw == u_mutant.txp_raw);
+    assert (u_original.txp_f2 == u_mutant.txp_f2);
+    assert (u_original.u_f2.f2_head_q == u_mutant.u_f2.f2_head_q);
+    assert (u_original.u_f2.f2_tail_q == u_mutant.u_f2.f2_tail_q);
+    assert (u_original.u_f2.f2_count_q == u_mutant.u_f2.f2_count_q);
+    assert (u_original.u_f2.f2_tag_q == u_mutant.u_f2.f2_tag_q);
+    assert (u_original.u_f2.f2_running_q == u_mutant.u_f2.f2_running_q);
+    assert (u_original.u_f2.f2_carry_count_q == u_mutant.u_f2.f2_carry_count_q);
+    assert (u_original.u_f2.f2_carry_q == u_mutant.u_f2.f2_carry_q);
+    assert (u_original.u_f2.f2_fill_q == u_mutant.u_f2.f2_fill_q);
+    assert (u_original.u_f2.f2_dmod_q == u_mutant.u_f2.f2_dmod_q);
+    assert (u_original.u_f2.f2_credit_q == u_mutant.u_f2.f2_credit_q);
+    assert (u_original.u_f2.f2_credit_d1_q == u_mutant.u_f2.f2_credit_d1_q);
+    assert (u_original.u_f2.f2_pause_q == u_mutant.u_f2.f2_pause_q);
+    assert (u_original.u_f2.f2_paused_q == u_mutant.u_f2.f2_paused_q);
+    assert (u_original.u_f2.f2_stallack_q == u_mutant.u_f2.f2_stallack_q);
   end
 
 endmodule

@@ -1,0 +1,726 @@
+// ============================================================================
+// bkd_txpack_tb.sv : packer unit testbench for Format 2
+// ============================================================================
+
+module bkd_txpack_tb #(
+    parameter int RDI_BYTES = 256
+);
+
+  `include "bkd_defs.vh"
+
+  localparam int S = RDI_BYTES / 64;
+  localparam int W = RDI_BYTES * 8;
+  localparam int FLIT_BYTES = 68;
+  localparam int CLOSE = -1;
+
+  // Stall acknowledge bound with rdi_pl_trdy high, in lclk
+  localparam int STALL_BOUND = 24;
+
+  // ==========================================================================
+  // Design ports
+  // ==========================================================================
+  logic                        lclk;
+  logic                        rst_n;
+  logic [                 2:0] cfg_fmt;
+  logic                        cfg_run;
+  logic                        dp_start;
+  logic                        txf_valid_f1;
+  logic [               S-1:0] txf_lanes_f1;
+  logic [ S*BKD_LANE_BITS-1:0] txf_data_f1;
+  logic                        txf_sof_f1;
+  logic                        txf_eof_f1;
+  logic                        txf_restart_f1;
+  logic                        txf_pds_f1;
+  logic [                15:0] txf_pds_hdr_f1;
+  logic [                 2:0] txp_credit;
+  logic                        txp_need_fill;
+  logic                        txp_paused;
+  logic                        txp_pause_req;
+  logic [               S-1:0] par_tx_mask;
+  logic                        par_tx_shift;
+  logic                        txp_load;
+  logic [S*BKD_BLOCK_BITS-1:0] txp_next_data;
+  logic [S*BKD_BLOCK_BITS-1:0] par_tx_data;
+  logic                        rdi_lp_valid;
+  logic [               W-1:0] rdi_lp_data;
+  logic                        rdi_pl_trdy;
+  logic                        rdi_pl_stallreq;
+  logic                        rdi_lp_stallack;
+
+  initial lclk = 1'b0;
+  always #1 lclk = ~lclk;
+
+  bkd_txpack #(
+      .RDI_BYTES(RDI_BYTES)
+  ) u_dut (
+      .lclk           (lclk),
+      .rst_n          (rst_n),
+      .cfg_fmt        (cfg_fmt),
+      .cfg_run        (cfg_run),
+      .dp_start       (dp_start),
+      .txf_valid_f1   (txf_valid_f1),
+      .txf_lanes_f1   (txf_lanes_f1),
+      .txf_data_f1    (txf_data_f1),
+      .txf_sof_f1     (txf_sof_f1),
+      .txf_eof_f1     (txf_eof_f1),
+      .txf_restart_f1 (txf_restart_f1),
+      .txf_pds_f1     (txf_pds_f1),
+      .txf_pds_hdr_f1 (txf_pds_hdr_f1),
+      .txp_credit     (txp_credit),
+      .txp_need_fill  (txp_need_fill),
+      .txp_paused     (txp_paused),
+      .txp_pause_req  (txp_pause_req),
+      .par_tx_mask    (par_tx_mask),
+      .par_tx_shift   (par_tx_shift),
+      .txp_load       (txp_load),
+      .txp_next_data  (txp_next_data),
+      .par_tx_data    (par_tx_data),
+      .rdi_lp_valid   (rdi_lp_valid),
+      .rdi_lp_data    (rdi_lp_data),
+      .rdi_pl_trdy    (rdi_pl_trdy),
+      .rdi_pl_stallreq(rdi_pl_stallreq),
+      .rdi_lp_stallack(rdi_lp_stallack)
+  );
+
+  // ==========================================================================
+  // Test settings
+  // ==========================================================================
+  string  test_name = "txpack";
+  string  test = "random";
+  int     parity_n = 0;
+  int     trdy_percent = 100;
+  int     flits_total = 2000;
+  int     lane_percent = 100;
+  int     restart_percent = 0;
+  int     pds_percent = 0;
+  int     stray_percent = 0;
+  int     stall_percent = 0;
+  int     run_drop_percent = 0;
+  int     eff_min = 0;
+  int     restart_max = -1;
+  bit     gap_check = 1'b0;
+  int     gaps = 0;
+
+  int     errors = 0;
+  int     checks = 0;
+  longint cycle = 0;
+
+  function automatic void error(string text);
+    errors++;
+    if (errors <= 20) $display("ERROR at lclk %0d: %s", cycle, text);
+  endfunction
+
+  function automatic void check(bit ok, string text);
+    checks++;
+    if (!ok) error(text);
+  endfunction
+
+  // ==========================================================================
+  // Parity slot model
+  // ==========================================================================
+  // Slot j = S*k + l is parity when j mod 1025N is at least 1024N
+  longint beats_loaded = 0;
+
+  function automatic logic [S-1:0] parity_lanes(longint beat);
+    logic [S-1:0] mask = '0;
+    if (parity_n != 0) begin
+      for (int l = 0; l < S; l++) begin
+        longint slot = beat * S + l;
+        mask[l] = (slot % (1025 * parity_n)) >= (1024 * parity_n);
+      end
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [BKD_BLOCK_BITS-1:0] parity_block(longint beat, int lane);
+    logic [BKD_BLOCK_BITS-1:0] value;
+    for (int w = 0; w < BKD_BLOCK_BYTES / 4; w++) value[w*32+:32] = {beat[23:0], 4'hc, lane[3:0]};
+    return value;
+  endfunction
+
+  // ==========================================================================
+  // Byte stream model
+  // ==========================================================================
+  // The pending stream holds flit and header bytes and CLOSE marks where a
+  // PDS or restart fill begins. Fill runs to a 64-byte boundary, two more
+  // blocks, a multiple of 256 data bytes since dp_run rose, and the end of
+  // the beat.
+  int             stream                [$];
+  int             fill_phase = 0;
+  int             fill_left = 0;
+  longint         data_bytes = 0;
+  bit             model_running = 1'b0;
+  logic   [W-1:0] expected              [$];
+
+  // Restart delay: lclk from a restart beat on f1 to the load of its first flit
+  longint         bytes_pushed = 0;
+  longint         bytes_popped = 0;
+  longint         restart_byte          [$];
+  longint         restart_cycle         [$];
+  longint         restart_delay_max = 0;
+
+  function automatic void model_clear();
+    stream.delete();
+    expected.delete();
+    restart_byte.delete();
+    restart_cycle.delete();
+    bytes_pushed  = 0;
+    bytes_popped  = 0;
+    fill_phase    = 0;
+    fill_left     = 0;
+    data_bytes    = 0;
+    model_running = 1'b0;
+    beats_loaded  = 0;
+  endfunction
+
+  function automatic void fill_advance();
+    forever begin
+      if (fill_phase == 1 && data_bytes % 64 == 0) begin
+        fill_phase = 2;
+        fill_left  = 128;
+      end else if (fill_phase == 2 && fill_left == 0) begin
+        fill_phase = 3;
+      end else if (fill_phase == 3 && data_bytes % 256 == 0) begin
+        fill_phase = 4;
+      end else begin
+        break;
+      end
+    end
+  endfunction
+
+  function automatic int next_byte();
+    if (fill_phase == 0 && stream.size() != 0 && stream[0] == CLOSE) begin
+      void'(stream.pop_front());
+      fill_phase = 1;
+    end
+    fill_advance();
+    data_bytes++;
+    if (fill_phase == 2) fill_left--;
+    if (fill_phase != 0) return 0;
+    if (stream.size() == 0) begin
+      error("beat loaded without the data to fill it");
+      return 0;
+    end
+    if (restart_byte.size() != 0 && restart_byte[0] == bytes_popped) begin
+      if (cycle - restart_cycle[0] > restart_delay_max) begin
+        restart_delay_max = cycle - restart_cycle[0];
+      end
+      void'(restart_byte.pop_front());
+      void'(restart_cycle.pop_front());
+    end
+    bytes_popped++;
+    return stream.pop_front();
+  endfunction
+
+  // Whether the stream can supply a full beat with this many data lanes
+  function automatic bit beat_ready(int data_lanes);
+    int bytes = 0;
+    if (fill_phase != 0) return 1'b1;
+    if (data_lanes == 0) return stream.size() != 0;
+    foreach (stream[i]) begin
+      if (stream[i] == CLOSE) return 1'b1;
+      bytes++;
+      if (bytes >= 64 * data_lanes) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic [W-1:0] model_beat(logic [S-1:0] mask, longint beat);
+    logic [W-1:0] value;
+    for (int l = 0; l < S; l++) begin
+      if (mask[l]) begin
+        value[l*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = parity_block(beat, l);
+      end else begin
+        for (int b = 0; b < BKD_BLOCK_BYTES; b++) begin
+          value[(l*BKD_BLOCK_BYTES+b)*8+:8] = 8'(next_byte());
+        end
+      end
+    end
+    fill_advance();
+    if (fill_phase == 4) fill_phase = 0;
+    return value;
+  endfunction
+
+  function automatic int mask_data_lanes(logic [S-1:0] mask);
+    int count = 0;
+    for (int l = 0; l < S; l++) count += !mask[l];
+    return count;
+  endfunction
+
+  // ==========================================================================
+  // Arbiter model
+  // ==========================================================================
+  typedef struct {
+    bit                         valid;
+    int                         lanes;
+    bit                         restart;
+    bit                         pds;
+    logic [15:0]                pds_hdr;
+    logic [S*BKD_LANE_BITS-1:0] data;
+  } beat_t;
+
+  beat_t  choice_beat;
+  beat_t  a1_beat;
+  beat_t  f1_beat;
+  bit     arb_running = 1'b0;
+  int     flits_sent = 0;
+  int     flits_left = 0;
+  bit     source_on = 1'b0;
+  int     credit_overrun = 0;
+  longint window_start = -1;
+  longint window_end = -1;
+  int     window_flits = 0;
+  int     flit_serial = 0;
+
+  function automatic beat_t idle_beat();
+    beat_t value;
+    value.valid   = 1'b0;
+    value.lanes   = 0;
+    value.restart = 1'b0;
+    value.pds     = 1'b0;
+    value.pds_hdr = '0;
+    value.data    = '0;
+    return value;
+  endfunction
+
+  function automatic logic [15:0] random_pds_header();
+    logic [15:0] value = 16'($urandom);
+    value[4]     = 1'b1;
+    value[7:5]   = 3'b000;
+    value[15:12] = 4'b1100;
+    return value;
+  endfunction
+
+  function automatic beat_t arbiter_choice(int credit, bit pause);
+    beat_t value = idle_beat();
+    if (!cfg_run) return value;
+    if (pause) begin
+      if (arb_running || ($urandom_range(99) < stray_percent)) begin
+        value.valid   = 1'b1;
+        value.pds     = 1'b1;
+        value.pds_hdr = random_pds_header();
+        arb_running   = 1'b0;
+      end
+      return value;
+    end
+    if (credit == 0) return value;
+    if (source_on && flits_left > 0 && ($urandom_range(99) < lane_percent)) begin
+      value.lanes = (lane_percent == 100) ? credit : $urandom_range(credit, 1);
+      if (value.lanes > flits_left) value.lanes = flits_left;
+    end
+    value.restart = $urandom_range(99) < restart_percent;
+    if (value.restart) arb_running = 1'b0;
+    if (value.lanes != 0) arb_running = 1'b1;
+    value.pds = arb_running && ((value.lanes == 0) || ($urandom_range(99) < pds_percent));
+    if (!value.pds && !arb_running && value.lanes == 0 && ($urandom_range(
+            99
+        ) < stray_percent)) begin
+      value.pds = 1'b1;
+    end
+    if (value.pds) begin
+      value.pds_hdr = random_pds_header();
+      arb_running   = 1'b0;
+    end
+    value.valid = value.lanes != 0 || value.restart || value.pds;
+    for (int l = 0; l < value.lanes; l++) begin
+      for (int w = 0; w < FLIT_BYTES / 4; w++) value.data[l*BKD_LANE_BITS+w*32+:32] = $urandom;
+      value.data[l*BKD_LANE_BITS+:16]    = 16'(flit_serial) | 16'h0001;
+      value.data[l*BKD_LANE_BITS+16+:16] = 16'(flit_serial >> 16);
+      flit_serial++;
+    end
+    for (int l = value.lanes; l < S; l++) begin
+      for (int w = 0; w < FLIT_BYTES / 4; w++) value.data[l*BKD_LANE_BITS+w*32+:32] = $urandom;
+    end
+    flits_left -= value.lanes;
+    flits_sent += value.lanes;
+    return value;
+  endfunction
+
+  // Stream bytes of one f1 beat
+  int     restart_closes = 0;
+  int     pds_closes = 0;
+  int     parity_slots = 0;
+  longint beats_total = 0;
+
+  function automatic void model_append(beat_t value);
+    if (value.restart && model_running) begin
+      stream.push_back(CLOSE);
+      model_running = 1'b0;
+      restart_closes++;
+      if (value.lanes != 0) begin
+        restart_byte.push_back(bytes_pushed);
+        restart_cycle.push_back(cycle);
+      end
+    end
+    for (int l = 0; l < value.lanes; l++) begin
+      for (int b = 0; b < FLIT_BYTES; b++) begin
+        stream.push_back(int'(value.data[l*BKD_LANE_BITS+b*8+:8]));
+        bytes_pushed++;
+      end
+      model_running = 1'b1;
+    end
+    if (value.pds && model_running) begin
+      stream.push_back(int'(value.pds_hdr[7:0]));
+      stream.push_back(int'(value.pds_hdr[15:8]));
+      stream.push_back(0);
+      stream.push_back(0);
+      stream.push_back(CLOSE);
+      bytes_pushed += 4;
+      model_running = 1'b0;
+      pds_closes++;
+    end
+  endfunction
+
+  // ==========================================================================
+  // Drive, at the falling edge
+  // ==========================================================================
+  int credit_seen;
+  int stall_wait = 0;
+  int stall_max = 0;
+  int stall_episodes = 0;
+  int stall_hold = 0;
+  int run_gap = 0;
+
+  task automatic drive_f1(beat_t value);
+    txf_valid_f1 = value.valid && cfg_run;
+    txf_lanes_f1 = '0;
+    for (int l = 0; l < value.lanes; l++) txf_lanes_f1[l] = 1'b1;
+    txf_data_f1    = value.data;
+    txf_restart_f1 = value.restart;
+    txf_pds_f1     = value.pds;
+    txf_pds_hdr_f1 = value.pds_hdr;
+    txf_sof_f1     = 1'b1;
+    txf_eof_f1     = 1'b1;
+  endtask
+
+  always @(negedge lclk) begin
+    if (rst_n) begin
+      // Credit seen now governs the beat on f1 two cycles later
+      credit_seen = int'(txp_credit);
+      f1_beat     = a1_beat;
+      a1_beat     = choice_beat;
+      choice_beat = arbiter_choice(credit_seen, txp_pause_req);
+      if (!cfg_run) begin
+        choice_beat = idle_beat();
+        a1_beat     = idle_beat();
+        f1_beat     = idle_beat();
+      end
+      drive_f1(f1_beat);
+      par_tx_mask = parity_lanes(beats_loaded);
+      for (int l = 0; l < S; l++) begin
+        par_tx_data[l*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = parity_block(beats_loaded, l);
+      end
+      rdi_pl_trdy = $urandom_range(99) < trdy_percent;
+    end
+  end
+
+  // ==========================================================================
+  // Check, at the rising edge
+  // ==========================================================================
+  logic [S-1:0] load_mask;
+  bit           load_ready;
+  logic [W-1:0] want;
+  logic [  2:0] txp_credit_d1;
+  logic [  2:0] txp_credit_d2;
+  logic         stallreq_d1;
+  logic         pause_d1;
+
+  always @(posedge lclk) begin
+    txp_credit_d1 <= txp_credit;
+    txp_credit_d2 <= txp_credit_d1;
+    stallreq_d1   <= rdi_pl_stallreq;
+    pause_d1      <= rdi_pl_stallreq && cfg_run;
+  end
+
+  always @(posedge lclk) begin
+    if (rst_n) begin
+      cycle++;
+      if (cfg_run && txf_valid_f1) model_append(f1_beat);
+
+      // Credit limit, one grant to one beat
+      if (cfg_run && txf_valid_f1 && (f1_beat.lanes > 0)) begin
+        check(txp_credit_d2 >= f1_beat.lanes, $sformatf(
+              "beat of %0d lanes on credit %0d", f1_beat.lanes, txp_credit_d2));
+      end
+
+      // RDI transfer
+      if (rdi_lp_valid && rdi_pl_trdy) begin
+        if (expected.size() == 0) begin
+          error("RDI beat with no beat expected");
+        end else begin
+          want = expected.pop_front();
+          checks++;
+          if (want !== rdi_lp_data) begin
+            for (int b = 0; b < RDI_BYTES; b++) begin
+              if (want[b*8+:8] !== rdi_lp_data[b*8+:8]) begin
+                error($sformatf(
+                      "RDI byte %0d is %02h, expected %02h", b, rdi_lp_data[b*8+:8], want[b*8+:8]));
+                break;
+              end
+            end
+          end
+        end
+      end
+
+      // Beat load: full, and never withheld
+      load_mask = parity_lanes(beats_loaded);
+      if (cfg_run && (!rdi_lp_valid || rdi_pl_trdy)) begin
+        load_ready = beat_ready(mask_data_lanes(load_mask));
+        check(txp_load == load_ready, $sformatf(
+              "txp_load %0d with the model %0s a beat (%0d bytes pending, fill phase %0d)",
+              txp_load,
+              load_ready ? "ready for" : "short of",
+              stream.size(),
+              fill_phase
+              ));
+
+        // A running stream with no beat to send pauses without a PDS
+        if (!txp_load && (model_running || stream.size() != 0 || fill_phase != 0)) begin
+          gaps++;
+          if (gap_check) error("rdi_lp_valid falls inside a running stream");
+        end
+      end
+      if (txp_load) begin
+        expected.push_back(model_beat(load_mask, beats_loaded));
+        beats_loaded++;
+        beats_total++;
+        parity_slots += S - mask_data_lanes(load_mask);
+      end
+
+      // Stall handshake
+      if (rdi_lp_stallack) begin
+        check(!rdi_lp_valid, "rdi_lp_valid with rdi_lp_stallack");
+        check(stallreq_d1, "stallack without a request in the cycle before");
+        check(stream.size() == 0 && fill_phase == 0 && expected.size() == 0,
+              "stallack with stream bytes pending");
+      end
+      if (cfg_run) begin
+        check(txp_pause_req == pause_d1, "txp_pause_req timing");
+        check(txp_need_fill == 1'b0, "txp_need_fill in Format 2");
+      end
+
+      // Run drop clears every stream state
+      if (!cfg_run) begin
+        model_clear();
+        arb_running = 1'b0;
+      end
+
+      // Throughput window
+      if (window_start >= 0 && window_end < 0 && txf_valid_f1) window_flits += f1_beat.lanes;
+    end
+  end
+
+  // ==========================================================================
+  // Sequences
+  // ==========================================================================
+  task automatic clocks(int count);
+    repeat (count) @(negedge lclk);
+  endtask
+
+  task automatic start_run();
+    @(negedge lclk);
+    cfg_run  = 1'b1;
+    dp_start = 1'b1;
+    @(negedge lclk);
+    dp_start = 1'b0;
+  endtask
+
+  task automatic stop_run();
+    @(negedge lclk);
+    cfg_run  = 1'b0;
+    dp_start = 1'b0;
+    clocks(2);
+  endtask
+
+  // Stop the source and wait until the stream is closed and sent
+  task automatic drain(int limit);
+    int waited = 0;
+    source_on = 1'b0;
+    while (waited < limit && !(txp_paused && expected.size() == 0 && stream.size() == 0 &&
+                               fill_phase == 0 && !arb_running && !choice_beat.valid &&
+                               !a1_beat.valid && !f1_beat.valid)) begin
+      clocks(1);
+      waited++;
+    end
+    check(waited < limit, $sformatf("stream not drained in %0d lclk", limit));
+    check(txp_paused, "txp_paused low after the drain");
+  endtask
+
+  // Stall requests at random points of the stream
+  task automatic stall_episode();
+    int waited = 0;
+    int early = $urandom_range(99) < 20;
+    @(negedge lclk);
+    rdi_pl_stallreq = 1'b1;
+    stall_episodes++;
+    if (early) begin
+      clocks($urandom_range(3, 1));
+      rdi_pl_stallreq = 1'b0;
+      return;
+    end
+    while (!rdi_lp_stallack && waited < 2000) begin
+      clocks(1);
+      waited++;
+    end
+    check(rdi_lp_stallack, "no stallack");
+    if (waited > stall_max) stall_max = waited;
+    if (trdy_percent == 100) begin
+      check(waited <= STALL_BOUND, $sformatf("stallack after %0d lclk", waited));
+    end
+    clocks($urandom_range(5, 1));
+    rdi_pl_stallreq = 1'b0;
+    @(posedge lclk);
+    @(posedge lclk);
+    check(!rdi_lp_stallack, "stallack one cycle after the request fell");
+  endtask
+
+  task automatic run_traffic(int flits);
+    longint start_cycle = cycle;
+    flits_left = flits;
+    source_on  = 1'b1;
+    while (flits_left > 0 && cycle - start_cycle < 40 * flits + 1000) begin
+      clocks(1);
+      if (stall_percent != 0 && ($urandom_range(999) < stall_percent)) stall_episode();
+      if (run_drop_percent != 0 && ($urandom_range(999) < run_drop_percent)) begin
+        stop_run();
+        clocks($urandom_range(4, 1));
+        start_run();
+      end
+    end
+    check(flits_left == 0, $sformatf("%0d flits never got credit", flits_left));
+  endtask
+
+  // Saturated: every credit used, throughput over the middle of the run
+  task automatic test_saturated();
+    longint first_cycle;
+    longint last_cycle;
+    flits_left = 32'h7fff_ffff;
+    source_on  = 1'b1;
+    clocks(200);
+    first_cycle  = cycle;
+    window_start = cycle;
+    clocks(flits_total / S);
+    window_end = cycle;
+    last_cycle = cycle;
+    begin
+      real rate = real'(window_flits) / real'(last_cycle - first_cycle);
+      real eff = 100.0 * rate * 64.0 / real'(RDI_BYTES);
+      $display("credit-limited throughput %0.4f flits per lclk, payload efficiency %0.2f%%", rate,
+               eff);
+      if (eff_min != 0) begin
+        check(eff >= real'(eff_min), $sformatf("efficiency %0.2f%% below %0d%%", eff, eff_min));
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Main
+  // ==========================================================================
+  initial begin : main
+    void'($value$plusargs("NAME=%s", test_name));
+    void'($value$plusargs("TEST=%s", test));
+    void'($value$plusargs("PARITY_N=%d", parity_n));
+    void'($value$plusargs("TRDY_PCT=%d", trdy_percent));
+    void'($value$plusargs("FLITS=%d", flits_total));
+    void'($value$plusargs("EFF_MIN=%d", eff_min));
+    void'($value$plusargs("RESTART_MAX=%d", restart_max));
+    gap_check = $test$plusargs("GAP_CHECK");
+
+    case (test)
+      "saturated": begin
+        lane_percent = 100;
+      end
+      "random": begin
+        lane_percent    = 70;
+        restart_percent = 3;
+        pds_percent     = 5;
+        stray_percent   = 5;
+      end
+      "restart": begin
+        lane_percent    = 100;
+        restart_percent = 2;
+        pds_percent     = 1;
+      end
+      "stall_full": begin
+        lane_percent    = 100;
+        restart_percent = 2;
+        stall_percent   = 10;
+      end
+      "stall": begin
+        lane_percent    = 85;
+        restart_percent = 2;
+        pds_percent     = 2;
+        stray_percent   = 5;
+        stall_percent   = 10;
+      end
+      "rundrop": begin
+        lane_percent     = 80;
+        restart_percent  = 3;
+        pds_percent      = 3;
+        run_drop_percent = 5;
+      end
+      default: error($sformatf("unknown test %s", test));
+    endcase
+
+    cfg_fmt         = BKD_FMT_68B;
+    cfg_run         = 1'b0;
+    dp_start        = 1'b0;
+    rdi_pl_trdy     = 1'b1;
+    rdi_pl_stallreq = 1'b0;
+    par_tx_shift    = 1'b0;
+    par_tx_mask     = '0;
+    par_tx_data     = '0;
+    choice_beat     = idle_beat();
+    a1_beat         = idle_beat();
+    f1_beat         = idle_beat();
+    drive_f1(f1_beat);
+    rst_n = 1'b1;
+    #0 rst_n = 1'b0;
+    clocks(3);
+    rst_n = 1'b1;
+    clocks(3);
+    start_run();
+
+    fork
+      begin
+        if (test == "saturated") begin
+          test_saturated();
+        end else begin
+          run_traffic(flits_total);
+        end
+        drain(4000);
+      end
+      begin
+        clocks(400 * flits_total + 20000);
+        error("watchdog");
+      end
+    join_any
+    disable fork;
+
+    $display("%0d lclk, %0d flits, %0d beats, %0d checks, %0d stall episodes (longest %0d lclk)",
+             cycle, flits_sent, beats_total, checks, stall_episodes, stall_max);
+    $display("%0d PDS, %0d restarts closing a stream, %0d parity slots", pds_closes,
+             restart_closes, parity_slots);
+    $display("restart to first flit loaded: at most %0d lclk", restart_delay_max);
+    $display("%0d lclk with the output idle inside a running stream", gaps);
+    if (restart_max >= 0) begin
+      check(restart_delay_max <= restart_max, $sformatf(
+            "restart to first flit loaded took %0d lclk, bound %0d", restart_delay_max, restart_max
+            ));
+    end
+
+    // Each test must have reached what it is about
+    check(pds_closes > 0, "no PDS closed a stream");
+    if (parity_n != 0) check(parity_slots > 0, "no parity slot in the run");
+    if (restart_percent != 0) check(restart_closes > 0, "no restart closed a stream");
+    if (stall_percent != 0) check(stall_episodes > 0, "no stall request");
+    if (errors == 0 && checks > 0) begin
+      $display("BKD_TEST PASS %s", test_name);
+    end else begin
+      $error("%0d errors in %0d checks", errors, checks);
+      $display("BKD_TEST FAIL %s %0d errors in %0d checks", test_name, errors, checks);
+    end
+    $finish;
+  end
+
+endmodule

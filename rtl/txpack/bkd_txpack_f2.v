@@ -1,0 +1,509 @@
+// ============================================================================
+// bkd_txpack_f2.v : Format 2 packing, PDS fill and credit
+// ============================================================================
+
+module bkd_txpack_f2 (
+    lclk,
+    rst_n,
+    f2_run,
+    txf_valid_f1,
+    txf_lanes_f1,
+    txf_data_f1,
+    txf_restart_f1,
+    txf_pds_f1,
+    txf_pds_hdr_f1,
+    par_tx_mask,
+    out_valid,
+    out_free,
+    rdi_pl_stallreq,
+    f2_fifo,
+    f2_write,
+    f2_block,
+    f2_load,
+    f2_beat,
+    f2_credit,
+    f2_pause_req,
+    f2_paused,
+    f2_stallack
+);
+
+  parameter integer RDI_BYTES = 256;
+  parameter integer DEPTH = 24;
+
+  `include "bkd_defs.vh"
+  `include "bkd_txpack.vh"
+
+  localparam integer S = RDI_BYTES / 64;
+  localparam integer IN_WORDS = TXP_FLIT_WORDS * S;
+  localparam integer NEW_BLOCKS = S + 2;
+  localparam integer WIN_WORDS = TXP_BLOCK_WORDS * NEW_BLOCKS;
+  localparam integer WB = TXP_WORD_BITS;
+
+  localparam [TXP_PTR_W:0] DEPTH_SIZED = DEPTH[TXP_PTR_W:0];
+  localparam [TXP_PTR_W:0] RESERVE_SIZED = TXP_F2_RESERVE[TXP_PTR_W:0];
+  localparam [2:0] S_SIZED = S[2:0];
+
+  input wire lclk;
+  input wire rst_n;
+  input wire f2_run;
+  input wire txf_valid_f1;
+  input wire [S-1:0] txf_lanes_f1;
+  input wire [S*BKD_LANE_BITS-1:0] txf_data_f1;
+  input wire txf_restart_f1;
+  input wire txf_pds_f1;
+  input wire [15:0] txf_pds_hdr_f1;
+  input wire [S-1:0] par_tx_mask;
+  input wire out_valid;
+  input wire out_free;
+  input wire rdi_pl_stallreq;
+  input wire [DEPTH*BKD_BLOCK_BITS-1:0] f2_fifo;
+  output wire [DEPTH-1:0] f2_write;
+  output wire [DEPTH*BKD_BLOCK_BITS-1:0] f2_block;
+  output wire f2_load;
+  output wire [S*BKD_BLOCK_BITS-1:0] f2_beat;
+  output wire [2:0] f2_credit;
+  output wire f2_pause_req;
+  output wire f2_paused;
+  output wire f2_stallack;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  reg     [         TXP_PTR_W-1:0] f2_head_q;
+  reg     [         TXP_PTR_W-1:0] f2_tail_q;
+  reg     [         TXP_PTR_W-1:0] f2_count_q;
+  reg     [           2*DEPTH-1:0] f2_tag_q;
+  reg                              f2_running_q;
+  reg     [                   3:0] f2_carry_count_q;
+  reg     [TXP_CARRY_WORDS*WB-1:0] f2_carry_q;
+  reg     [                   2:0] f2_fill_q;
+  reg     [                   1:0] f2_dmod_q;
+  reg     [                   2:0] f2_credit_q;
+  reg     [                   2:0] f2_credit_d1_q;
+  reg                              f2_pause_q;
+  reg                              f2_paused_q;
+  reg                              f2_stallack_q;
+
+  // ==========================================================================
+  // Incoming beat
+  // ==========================================================================
+  wire                             f2_beat_in = f2_run && txf_valid_f1;
+
+  reg     [                   2:0] f2_lane_count;
+  integer                          count_lane;
+
+  always @(*) begin
+    f2_lane_count = 3'd0;
+    for (count_lane = 0; count_lane < S; count_lane = count_lane + 1) begin
+      f2_lane_count = f2_lane_count + {2'b00, txf_lanes_f1[count_lane]};
+    end
+  end
+
+  wire [2:0] f2_in_lanes = f2_beat_in ? f2_lane_count : 3'd0;
+  wire f2_restart_in = f2_beat_in && txf_restart_f1;
+
+  // A restart or PDS closes only a running stream. One that finds the stream
+  // closed has nothing to fill and is dropped.
+  wire f2_restart_close = f2_restart_in && f2_running_q;
+  wire f2_pds_close = f2_beat_in && txf_pds_f1 &&
+      ((f2_in_lanes != 3'd0) || (f2_running_q && !f2_restart_in));
+
+  wire [3:0] f2_shift = f2_restart_in ? 4'd0 : f2_carry_count_q;
+  wire [WB-1:0] f2_hdr_word = {16'h0000, txf_pds_hdr_f1};
+
+  // ==========================================================================
+  // Word stream of the beat
+  // ==========================================================================
+  // Flit words with the PDS header word after the last valid lane
+  wire [(IN_WORDS+1)*WB-1:0] f2_words;
+
+  genvar word;
+  generate
+    for (word = 0; word < IN_WORDS; word = word + 1) begin : g_word
+      localparam integer LANE = word / TXP_FLIT_WORDS;
+      localparam integer FIRST = ((word % TXP_FLIT_WORDS) == 0) ? 1 : 0;
+      wire lane_on = f2_beat_in && txf_lanes_f1[LANE];
+      wire prev_on;
+      if (LANE == 0) begin : g_first
+        assign prev_on = 1'b1;
+      end else begin : g_later
+        assign prev_on = txf_lanes_f1[LANE-1];
+      end
+      wire hdr_here = (FIRST != 0) && f2_pds_close && !txf_lanes_f1[LANE] && prev_on;
+      assign f2_words[word*WB+:WB] = lane_on ? txf_data_f1[word*WB+:WB] :
+          hdr_here ? f2_hdr_word : {WB{1'b0}};
+    end
+  endgenerate
+
+  assign f2_words[IN_WORDS*WB+:WB] = (f2_pds_close && txf_lanes_f1[S-1]) ? f2_hdr_word : {WB{1'b0}};
+
+  // Rotator
+  // Window word q is carry word q below the shift and stream word q - shift
+  // from there on. The padding keeps every select of the loop in range.
+  localparam integer PAD_LOW = TXP_BLOCK_WORDS - 1;
+  localparam integer PAD_HIGH = WIN_WORDS - IN_WORDS - 1;
+
+  wire [(WIN_WORDS+PAD_LOW)*WB-1:0] f2_padded = {
+    {PAD_HIGH * WB{1'b0}}, f2_words, {PAD_LOW * WB{1'b0}}
+  };
+  wire [WIN_WORDS*WB-1:0] f2_window;
+
+  generate
+    for (word = 0; word < WIN_WORDS; word = word + 1) begin : g_win
+      reg     [WB-1:0] value;
+      integer          shift;
+
+      always @(*) begin
+        value = {WB{1'b0}};
+        for (shift = 0; shift < TXP_BLOCK_WORDS; shift = shift + 1) begin
+          if (f2_shift == shift[3:0]) begin
+            value = f2_padded[(word-shift+PAD_LOW)*WB+:WB];
+          end
+        end
+      end
+
+      if (word < TXP_CARRY_WORDS) begin : g_carry
+        localparam [3:0] WORD_SIZED = word;
+        assign f2_window[word*WB+:WB] = (WORD_SIZED < f2_shift) ? f2_carry_q[word*WB+:WB] : value;
+      end else begin : g_stream
+        assign f2_window[word*WB+:WB] = value;
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // New residue entries
+  // ==========================================================================
+  wire [               6:0] f2_in_words = {f2_in_lanes, 4'b0000} + {4'b0000, f2_in_lanes};
+  wire [               6:0] f2_total = {3'b000, f2_shift} + f2_in_words;
+  wire [               2:0] f2_full_blocks = f2_total[6:4];
+  wire [               3:0] f2_carry_count_next = f2_pds_close ? 4'd0 : f2_total[3:0];
+  wire [               2:0] f2_win_count = f2_full_blocks + {2'b00, f2_pds_close};
+  wire [               2:0] f2_new_count = f2_win_count + {2'b00, f2_restart_close};
+
+  // Restart block: the carry padded with zeros, or a zero block
+  wire [BKD_BLOCK_BITS-1:0] f2_restart_block;
+
+  generate
+    for (word = 0; word < TXP_BLOCK_WORDS; word = word + 1) begin : g_pad
+      if (word < TXP_CARRY_WORDS) begin : g_carry
+        localparam [3:0] WORD_SIZED = word;
+        assign f2_restart_block[word*WB+:WB] = (WORD_SIZED < f2_carry_count_q) ?
+            f2_carry_q[word*WB+:WB] : {WB{1'b0}};
+      end else begin : g_zero
+        assign f2_restart_block[word*WB+:WB] = {WB{1'b0}};
+      end
+    end
+  endgenerate
+
+  wire [1:0] f2_restart_tag = (f2_carry_count_q != 4'd0) ? TXP_TAG_CLOSE : TXP_TAG_ZERO;
+
+  // New entry list in stream order
+  wire [NEW_BLOCKS*BKD_BLOCK_BITS-1:0] f2_new;
+  wire [2*NEW_BLOCKS-1:0] f2_new_tag;
+
+  genvar block;
+  generate
+    for (block = 0; block < NEW_BLOCKS; block = block + 1) begin : g_new
+      localparam [2:0] BLOCK_SIZED = block;
+      wire [1:0] win_tag = (f2_pds_close && (f2_full_blocks == BLOCK_SIZED)) ? TXP_TAG_CLOSE :
+          TXP_TAG_DATA;
+      wire [BKD_BLOCK_BITS-1:0] win_block = f2_window[block*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+      if (block == 0) begin : g_head
+        assign f2_new[0+:BKD_BLOCK_BITS] = f2_restart_close ? f2_restart_block : win_block;
+        assign f2_new_tag[1:0]           = f2_restart_close ? f2_restart_tag : win_tag;
+      end else begin : g_rest
+        localparam [2:0] PREV_SIZED = block - 1;
+        wire [1:0] prev_tag = (f2_pds_close && (f2_full_blocks == PREV_SIZED)) ? TXP_TAG_CLOSE :
+            TXP_TAG_DATA;
+        assign f2_new[block*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = f2_restart_close ?
+            f2_window[(block-1)*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] : win_block;
+        assign f2_new_tag[block*2+:2] = f2_restart_close ? prev_tag : win_tag;
+      end
+    end
+  endgenerate
+
+  // Carry left after the beat
+  reg     [TXP_CARRY_WORDS*WB-1:0] f2_carry_next;
+  integer                          carry_block;
+
+  always @(*) begin
+    f2_carry_next = {TXP_CARRY_WORDS * WB{1'b0}};
+    for (carry_block = 0; carry_block < NEW_BLOCKS; carry_block = carry_block + 1) begin
+      if (f2_full_blocks == carry_block[2:0]) begin
+        f2_carry_next = f2_window[carry_block*BKD_BLOCK_BITS+:TXP_CARRY_WORDS*WB];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Beat plan
+  // ==========================================================================
+  // Rank of each lane among the data lanes of the beat
+  reg     [3*S-1:0] f2_rank;
+  reg     [    2:0] f2_data_lanes;
+  integer           rank_lane;
+
+  always @(*) begin
+    f2_data_lanes = 3'd0;
+    for (rank_lane = 0; rank_lane < S; rank_lane = rank_lane + 1) begin
+      f2_rank[rank_lane*3+:3] = f2_data_lanes;
+      f2_data_lanes           = f2_data_lanes + {2'b00, ~par_tx_mask[rank_lane]};
+    end
+  end
+
+  wire [TXP_PTR_W:0] f2_avail = {1'b0, f2_count_q} + {{(TXP_PTR_W - 2) {1'b0}}, f2_new_count};
+
+  // Source of each rank: residue head, else the new entries
+  wire [S*BKD_BLOCK_BITS-1:0] f2_src;
+  wire [2*S-1:0] f2_src_tag;
+  wire [S-1:0] f2_close;
+
+  genvar rank;
+  generate
+    for (rank = 0; rank < S; rank = rank + 1) begin : g_src
+      localparam [TXP_PTR_W:0] RANK_SIZED = rank;
+      wire [TXP_PTR_W:0] read_sum = {1'b0, f2_head_q} + RANK_SIZED;
+      wire [TXP_PTR_W:0] read_index = (read_sum >= DEPTH_SIZED) ? read_sum - DEPTH_SIZED : read_sum;
+      wire from_residue = RANK_SIZED < {1'b0, f2_count_q};
+      wire [2:0] new_index = RANK_SIZED[2:0] - f2_count_q[2:0];
+      reg [BKD_BLOCK_BITS-1:0] head_block;
+      reg [1:0] head_tag;
+      reg [BKD_BLOCK_BITS-1:0] new_block;
+      reg [1:0] new_tag;
+      integer position;
+      integer source;
+
+      always @(*) begin
+        head_block = {BKD_BLOCK_BITS{1'b0}};
+        head_tag   = TXP_TAG_DATA;
+        for (position = 0; position < DEPTH; position = position + 1) begin
+          if (read_index == position[TXP_PTR_W:0]) begin
+            head_block = f2_fifo[position*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+            head_tag   = f2_tag_q[position*2+:2];
+          end
+        end
+      end
+
+      always @(*) begin
+        new_block = {BKD_BLOCK_BITS{1'b0}};
+        new_tag   = TXP_TAG_DATA;
+        for (source = 0; source <= rank; source = source + 1) begin
+          if (new_index == source[2:0]) begin
+            new_block = f2_new[source*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+            new_tag   = f2_new_tag[source*2+:2];
+          end
+        end
+      end
+
+      assign f2_src[rank*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = from_residue ? head_block : new_block;
+      assign f2_src_tag[rank*2+:2] = from_residue ? head_tag : new_tag;
+      assign f2_close[rank] = (RANK_SIZED < f2_avail) && (f2_src_tag[rank*2+:2] != TXP_TAG_DATA);
+    end
+  endgenerate
+
+  // Ranks up to the first close take entries, later ranks are fill
+  reg     [S-1:0] f2_take;
+  reg     [  2:0] f2_consume;
+  reg             f2_has_close;
+  reg     [  1:0] f2_close_tag;
+  reg     [  2:0] f2_close_rank;
+  integer         take_rank;
+
+  always @(*) begin
+    f2_take       = {S{1'b0}};
+    f2_consume    = 3'd0;
+    f2_has_close  = 1'b0;
+    f2_close_tag  = TXP_TAG_DATA;
+    f2_close_rank = 3'd0;
+    for (take_rank = 0; take_rank < S; take_rank = take_rank + 1) begin
+      if ((take_rank[2:0] < f2_data_lanes) && !f2_has_close) begin
+        f2_take[take_rank] = 1'b1;
+        f2_consume         = f2_consume + 3'd1;
+        if (f2_close[take_rank]) begin
+          f2_has_close  = 1'b1;
+          f2_close_tag  = f2_src_tag[take_rank*2+:2];
+          f2_close_rank = take_rank[2:0];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Fill
+  // ==========================================================================
+  // After a close block come its owed zero blocks, zeros up to a multiple of
+  // four data blocks since cfg_run rose, and zeros to the end of the beat.
+  // f2_fill_q holds the first two parts still owed after the beat loaded.
+  wire f2_fill_beat = f2_fill_q != 3'd0;
+  wire [1:0] f2_close_mod = f2_dmod_q + f2_close_rank[1:0] + 2'd1 + f2_close_tag;
+  wire [2:0] f2_fill_owed = {1'b0, f2_close_tag} + {1'b0, 2'd0 - f2_close_mod};
+  wire [2:0] f2_fill_room = f2_data_lanes - f2_close_rank - 3'd1;
+  wire [2:0] f2_fill_after = (f2_fill_owed > f2_fill_room) ? f2_fill_owed - f2_fill_room : 3'd0;
+  wire [2:0] f2_fill_left = (f2_fill_q > f2_data_lanes) ? f2_fill_q - f2_data_lanes : 3'd0;
+
+  // ==========================================================================
+  // Load decision
+  // ==========================================================================
+  // A beat of parity alone loads only while the stream has something to send
+  wire f2_enough = (f2_data_lanes == 3'd0) ?
+      ((f2_avail != {(TXP_PTR_W + 1) {1'b0}}) || (f2_carry_count_q != 4'd0)) :
+      ((f2_avail >= {{(TXP_PTR_W - 2) {1'b0}}, f2_data_lanes}) || f2_has_close);
+  wire f2_load_now = f2_run && out_free && (f2_fill_beat || f2_enough);
+  wire [2:0] f2_taken = (f2_load_now && !f2_fill_beat) ? f2_consume : 3'd0;
+
+  wire [2:0] f2_fill_next = !f2_load_now ? f2_fill_q : f2_fill_beat ? f2_fill_left :
+      f2_has_close ? f2_fill_after : 3'd0;
+  wire [1:0] f2_dmod_next = f2_load_now ? f2_dmod_q + f2_data_lanes[1:0] : f2_dmod_q;
+
+  // Output lanes, parity lanes left at zero
+  genvar lane;
+  generate
+    for (lane = 0; lane < S; lane = lane + 1) begin : g_out
+      wire    [               2:0] rank_of = f2_rank[lane*3+:3];
+      reg     [BKD_BLOCK_BITS-1:0] block_out;
+      integer                      source;
+
+      always @(*) begin
+        block_out = {BKD_BLOCK_BITS{1'b0}};
+        for (source = 0; source < S; source = source + 1) begin
+          if ((rank_of == source[2:0]) && f2_take[source]) begin
+            block_out = f2_src[source*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+          end
+        end
+      end
+
+      assign f2_beat[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
+          (par_tx_mask[lane] || f2_fill_beat) ? {BKD_BLOCK_BITS{1'b0}} : block_out;
+    end
+  endgenerate
+
+  assign f2_load = f2_load_now;
+
+  // ==========================================================================
+  // Residue buffer
+  // ==========================================================================
+  // Every new entry is written at tail + i, and entries that go straight to
+  // the output register are skipped by the head pointer.
+  wire [TXP_PTR_W-1:0] f2_count_next = f2_count_q + {{(TXP_PTR_W - 3) {1'b0}}, f2_new_count} -
+      {{(TXP_PTR_W - 3) {1'b0}}, f2_taken};
+  wire [TXP_PTR_W:0] f2_head_sum = {1'b0, f2_head_q} + {{(TXP_PTR_W - 2) {1'b0}}, f2_taken};
+  wire [TXP_PTR_W:0] f2_tail_sum = {1'b0, f2_tail_q} + {{(TXP_PTR_W - 2) {1'b0}}, f2_new_count};
+  wire [TXP_PTR_W-1:0] f2_head_less = f2_head_sum[TXP_PTR_W-1:0] - DEPTH_SIZED[TXP_PTR_W-1:0];
+  wire [TXP_PTR_W-1:0] f2_tail_less = f2_tail_sum[TXP_PTR_W-1:0] - DEPTH_SIZED[TXP_PTR_W-1:0];
+  wire [TXP_PTR_W-1:0] f2_head_next = (f2_head_sum >= DEPTH_SIZED) ? f2_head_less :
+      f2_head_sum[TXP_PTR_W-1:0];
+  wire [TXP_PTR_W-1:0] f2_tail_next = (f2_tail_sum >= DEPTH_SIZED) ? f2_tail_less :
+      f2_tail_sum[TXP_PTR_W-1:0];
+  wire [2*DEPTH-1:0] f2_tag_in;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
+      localparam [TXP_PTR_W:0] ENTRY_SIZED = entry;
+      wire [TXP_PTR_W:0] tail = {1'b0, f2_tail_q};
+      wire [TXP_PTR_W:0] offset = (ENTRY_SIZED >= tail) ? ENTRY_SIZED - tail :
+          ENTRY_SIZED + DEPTH_SIZED - tail;
+      reg [BKD_BLOCK_BITS-1:0] block_in;
+      reg [1:0] tag_in;
+      integer source;
+
+      always @(*) begin
+        block_in = {BKD_BLOCK_BITS{1'b0}};
+        tag_in   = TXP_TAG_DATA;
+        for (source = 0; source < NEW_BLOCKS; source = source + 1) begin
+          if (offset == source[TXP_PTR_W:0]) begin
+            block_in = f2_new[source*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+            tag_in   = f2_new_tag[source*2+:2];
+          end
+        end
+      end
+
+      assign f2_write[entry] = offset < {{(TXP_PTR_W - 2) {1'b0}}, f2_new_count};
+      assign f2_block[entry*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = block_in;
+      assign f2_tag_in[entry*2+:2] = f2_write[entry] ? tag_in : f2_tag_q[entry*2+:2];
+    end
+  endgenerate
+
+  wire f2_running_next = (f2_in_lanes != 3'd0) ? !f2_pds_close :
+      (f2_running_q && !f2_restart_in && !f2_pds_close);
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      f2_head_q        <= {TXP_PTR_W{1'b0}};
+      f2_tail_q        <= {TXP_PTR_W{1'b0}};
+      f2_count_q       <= {TXP_PTR_W{1'b0}};
+      f2_tag_q         <= {2 * DEPTH{1'b0}};
+      f2_running_q     <= 1'b0;
+      f2_carry_count_q <= 4'd0;
+      f2_fill_q        <= 3'd0;
+      f2_dmod_q        <= 2'd0;
+    end else if (!f2_run) begin
+      f2_head_q        <= {TXP_PTR_W{1'b0}};
+      f2_tail_q        <= {TXP_PTR_W{1'b0}};
+      f2_count_q       <= {TXP_PTR_W{1'b0}};
+      f2_tag_q         <= {2 * DEPTH{1'b0}};
+      f2_running_q     <= 1'b0;
+      f2_carry_count_q <= 4'd0;
+      f2_fill_q        <= 3'd0;
+      f2_dmod_q        <= 2'd0;
+    end else begin
+      f2_head_q        <= f2_head_next;
+      f2_tail_q        <= f2_tail_next;
+      f2_count_q       <= f2_count_next;
+      f2_tag_q         <= f2_tag_in;
+      f2_running_q     <= f2_running_next;
+      f2_carry_count_q <= f2_carry_count_next;
+      f2_fill_q        <= f2_fill_next;
+      f2_dmod_q        <= f2_dmod_next;
+    end
+  end
+
+  always @(posedge lclk) begin
+    if (f2_beat_in) begin
+      f2_carry_q <= f2_carry_next;
+    end
+  end
+
+  // ==========================================================================
+  // Credit and stall
+  // ==========================================================================
+  // Credit assumes that nothing leaves before the lanes granted now arrive,
+  // so a PHY that holds rdi_pl_trdy low never overruns the residue.
+  wire [TXP_PTR_W:0] f2_committed = {1'b0, f2_count_next} +
+      {{(TXP_PTR_W - 2) {1'b0}}, f2_credit_q} + {{(TXP_PTR_W - 2) {1'b0}}, f2_credit_d1_q} +
+      RESERVE_SIZED;
+  wire [TXP_PTR_W:0] f2_room = (f2_committed >= DEPTH_SIZED) ? {(TXP_PTR_W + 1) {1'b0}} :
+      DEPTH_SIZED - f2_committed;
+  wire f2_pause_next = f2_run && rdi_pl_stallreq;
+  wire [2:0] f2_credit_next = (!f2_run || f2_pause_next) ? 3'd0 :
+      (f2_room >= {{(TXP_PTR_W - 2) {1'b0}}, S_SIZED}) ? S_SIZED : f2_room[2:0];
+
+  wire f2_valid_next = f2_load_now || (out_valid && !out_free);
+  wire f2_empty_next = !f2_running_next && (f2_count_next == {TXP_PTR_W{1'b0}}) &&
+      (f2_fill_next == 3'd0) && !f2_valid_next;
+  wire f2_drained = f2_pause_q && f2_empty_next && (f2_credit_q == 3'd0) &&
+      (f2_credit_d1_q == 3'd0);
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      f2_credit_q    <= 3'd0;
+      f2_credit_d1_q <= 3'd0;
+      f2_pause_q     <= 1'b0;
+      f2_paused_q    <= 1'b1;
+      f2_stallack_q  <= 1'b0;
+    end else begin
+      f2_credit_q    <= f2_credit_next;
+      f2_credit_d1_q <= f2_credit_q;
+      f2_pause_q     <= f2_pause_next;
+      f2_paused_q    <= !f2_run || f2_empty_next;
+      f2_stallack_q  <= rdi_pl_stallreq && (!f2_run || f2_drained);
+    end
+  end
+
+  assign f2_credit    = f2_credit_q;
+  assign f2_pause_req = f2_pause_q;
+  assign f2_paused    = f2_paused_q;
+  assign f2_stallack  = f2_stallack_q;
+
+endmodule
