@@ -8,6 +8,7 @@ module bkd_rxunpack_chk #(
     input logic                    lclk,
     input logic                    rst_n,
     input logic [             2:0] cfg_fmt,
+    input logic                    cfg_retry,
     input logic                    cfg_run,
     input logic                    dp_start,
     input logic                    rdi_pl_valid,
@@ -18,9 +19,11 @@ module bkd_rxunpack_chk #(
     input logic [            63:0] rxu_hdr_u3,
     input logic [             3:0] rxu_crc_ok_u3,
     input logic                    rxu_resync_u3,
+    input logic [             3:0] rxu_pds_u3,
     input logic                    rxu_ue_realign,
     input logic                    rxu_run,
-    input logic                    rxu_framed,
+    input logic                    rxu_framed_q,
+    input logic                    rxu_f2_q,
     input logic                    rxu_take,
     input logic [             2:0] rxu_data_count,
     input logic [             1:0] rxu_held_count_q,
@@ -30,6 +33,15 @@ module bkd_rxunpack_chk #(
   `include "bkd_defs.vh"
 
   localparam int S = RDI_BYTES / 64;
+
+  // Lane masks with every lane from 0 up to a limit
+  function automatic bit contiguous(input logic [3:0] lanes);
+    return lanes inside {4'b0001, 4'b0011, 4'b0111, 4'b1111};
+  endfunction
+
+  function automatic logic [3:0] top_lane(input logic [3:0] lanes);
+    return lanes & ~(lanes >> 1);
+  endfunction
 
   // Previous cycle, sampled once for the properties below
   logic       run_d1;
@@ -52,7 +64,7 @@ module bkd_rxunpack_chk #(
     end else begin
       run_d1     <= rxu_run;
       rdi_in_d1  <= cfg_run && rdi_pl_valid;
-      take_d1    <= rxu_take && rxu_framed && rxu_run;
+      take_d1    <= rxu_take && rxu_framed_q && rxu_run;
       balance_d1 <= rxu_held_count_q + rxu_data_count - (rxu_flit_done ? 3'd4 : 3'd0);
       start_d1   <= dp_start;
       start_d2   <= start_d1;
@@ -71,7 +83,7 @@ module bkd_rxunpack_chk #(
   // ==========================================================================
   a_parity_only_framed :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      rxu_take && !rxu_framed |-> rxu_data_count == S);
+      rxu_take && !rxu_framed_q && !rxu_f2_q |-> rxu_data_count == S);
 
   // Blocks in and out balance: held + new = 4 per flit done + held next
   a_block_balance :
@@ -86,7 +98,7 @@ module bkd_rxunpack_chk #(
   // ==========================================================================
   a_group_framed :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      rxu_valid_u3 && cfg_fmt != BKD_FMT_RAW |->
+      rxu_valid_u3 && cfg_fmt != BKD_FMT_RAW && cfg_fmt != BKD_FMT_68B |->
           rxu_lanes_u3 == 4'b1111 && rxu_hdr_u3[15:0] != 16'd0);
 
   a_group_raw :
@@ -95,7 +107,8 @@ module bkd_rxunpack_chk #(
 
   a_crc_copies :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      rxu_valid_u3 |-> rxu_crc_ok_u3 == 4'b0000 || rxu_crc_ok_u3 == 4'b1111);
+      rxu_valid_u3 && cfg_fmt != BKD_FMT_68B |->
+          rxu_crc_ok_u3 == 4'b0000 || rxu_crc_ok_u3 == 4'b1111);
 
   a_group_needs_run :
   assert property (@(posedge lclk) disable iff (!rst_n) rxu_valid_u3 |-> run_d1);
@@ -103,8 +116,60 @@ module bkd_rxunpack_chk #(
   a_resync_on_start :
   assert property (@(posedge lclk) disable iff (!rst_n) start_d3 |-> rxu_resync_u3);
 
-  a_no_realign_error :
-  assert property (@(posedge lclk) disable iff (!rst_n) !rxu_ue_realign);
+  a_realign_error_f2 :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      rxu_ue_realign |-> cfg_fmt == BKD_FMT_68B && !cfg_retry);
+
+  a_pds_only_f2 :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      cfg_fmt != BKD_FMT_68B |-> rxu_pds_u3 == 4'b0000);
+
+  // ==========================================================================
+  // Format 2 lanes
+  // ==========================================================================
+  // Realigning from a resync until the next group. The first group after it
+  // starts with the flit that ended the realignment, so its lane 0 carries a
+  // non-zero header and a good CRC. That flit can itself be a PDS candidate,
+  // whose lane shows no CRC result.
+  logic realigning;
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      realigning <= 1'b1;
+    end else if (!cfg_run) begin
+      realigning <= 1'b1;
+    end else if (rxu_resync_u3) begin
+      realigning <= 1'b1;
+    end else if (rxu_valid_u3) begin
+      realigning <= 1'b0;
+    end
+  end
+
+  a_f2_lanes_contiguous :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      rxu_valid_u3 && cfg_fmt == BKD_FMT_68B |-> contiguous(
+      rxu_lanes_u3
+  ));
+
+  a_f2_lanes_per_beat :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      rxu_valid_u3 && cfg_fmt == BKD_FMT_68B |-> (rxu_lanes_u3 >> S) == 4'b0000);
+
+  a_f2_no_lane_realigning :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      rxu_valid_u3 && cfg_fmt == BKD_FMT_68B && realigning |->
+          (rxu_crc_ok_u3[0] || rxu_pds_u3[0]) && rxu_hdr_u3[15:0] != 16'd0);
+
+  a_f2_pds_closes_group :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      rxu_valid_u3 && rxu_pds_u3 != 4'b0000 |->
+          rxu_pds_u3 == top_lane(
+      rxu_lanes_u3
+  ) && rxu_resync_u3);
+
+  a_f2_pds_in_lanes :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      (rxu_pds_u3 & ~(rxu_lanes_u3 & {4{rxu_valid_u3}})) == 4'b0000);
 
   // ==========================================================================
   // Cover points
@@ -120,5 +185,15 @@ module bkd_rxunpack_chk #(
 
   c_zero_header :
   cover property (@(posedge lclk) disable iff (!rst_n) rxu_resync_u3 && !start_d3);
+
+  c_f2_full_group :
+  cover property (@(posedge lclk) disable iff (!rst_n)
+      rxu_valid_u3 && cfg_fmt == BKD_FMT_68B && rxu_lanes_u3[S-1]);
+
+  c_f2_pds :
+  cover property (@(posedge lclk) disable iff (!rst_n) rxu_valid_u3 && rxu_pds_u3 != 4'b0000);
+
+  c_f2_realign_error :
+  cover property (@(posedge lclk) disable iff (!rst_n) rxu_ue_realign);
 
 endmodule

@@ -56,22 +56,46 @@ module bkd_rxunpack (
   output wire rxu_ue_realign;
 
   // ==========================================================================
-  // Format
+  // Format classes
   // ==========================================================================
   wire rxu_framed = (cfg_fmt == BKD_FMT_STD_END) || (cfg_fmt == BKD_FMT_STD_START) ||
       (cfg_fmt == BKD_FMT_LAT_OPT) || (cfg_fmt == BKD_FMT_LAT_FULL);
   wire rxu_raw = (cfg_fmt == BKD_FMT_RAW);
   wire rxu_hdr_end = (cfg_fmt == BKD_FMT_STD_END);
   wire rxu_crc_mid = (cfg_fmt == BKD_FMT_LAT_OPT) || (cfg_fmt == BKD_FMT_LAT_FULL);
+  wire rxu_f2 = (cfg_fmt == BKD_FMT_68B);
 
-  // Format 2 has no extraction path yet, so its beats are dropped
-  wire rxu_run = cfg_run && (rxu_framed || rxu_raw);
+  // The format is set before dp_run rises, so the registered classes are
+  // settled when the first beat reaches u0
+  reg rxu_framed_q;
+  reg rxu_raw_q;
+  reg rxu_hdr_end_q;
+  reg rxu_crc_mid_q;
+  reg rxu_f2_q;
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxu_framed_q  <= 1'b0;
+      rxu_raw_q     <= 1'b0;
+      rxu_hdr_end_q <= 1'b0;
+      rxu_crc_mid_q <= 1'b0;
+      rxu_f2_q      <= 1'b0;
+    end else begin
+      rxu_framed_q  <= rxu_framed;
+      rxu_raw_q     <= rxu_raw;
+      rxu_hdr_end_q <= rxu_hdr_end;
+      rxu_crc_mid_q <= rxu_crc_mid;
+      rxu_f2_q      <= rxu_f2;
+    end
+  end
+
+  wire         rxu_run = cfg_run && (rxu_framed_q || rxu_raw_q || rxu_f2_q);
 
   // ==========================================================================
   // u0: RDI input register
   // ==========================================================================
-  reg rxu_in_valid_u0;
-  reg [W-1:0] rxu_in_data_u0;
+  reg          rxu_in_valid_u0;
+  reg  [W-1:0] rxu_in_data_u0;
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -96,7 +120,7 @@ module bkd_rxunpack (
   // At most three blocks of a flit are held between beats, so one beat can
   // complete at most one flit at every width.
   wire              rxu_take = rxu_run && rxu_in_valid_u0;
-  wire    [  S-1:0] rxu_par_lanes = rxu_framed ? par_rx_mask : {S{1'b0}};
+  wire    [  S-1:0] rxu_par_lanes = (rxu_framed_q || rxu_f2_q) ? par_rx_mask : {S{1'b0}};
 
   reg     [3*S-1:0] rxu_rank;
   reg     [    2:0] rxu_data_count;
@@ -153,7 +177,7 @@ module bkd_rxunpack (
   end
 
   wire [2:0] rxu_total = {1'b0, rxu_held_count_q} + (rxu_take ? rxu_data_count : 3'd0);
-  wire rxu_flit_done = rxu_take && rxu_framed && (rxu_total >= BKD_FLIT_BLOCKS[2:0]);
+  wire rxu_flit_done = rxu_take && rxu_framed_q && (rxu_total >= BKD_FLIT_BLOCKS[2:0]);
 
   // Blocks left over after a completed flit move down by four
   reg [HELD*BKD_BLOCK_BITS-1:0] rxu_held_next;
@@ -167,7 +191,7 @@ module bkd_rxunpack (
           rxu_held_next[held_slot*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
               rxu_span[(held_slot+BKD_FLIT_BLOCKS)*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
         end
-      end else if (rxu_take && rxu_framed) begin
+      end else if (rxu_take && rxu_framed_q) begin
         rxu_held_next[held_slot*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
             rxu_span[held_slot*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
       end
@@ -179,7 +203,7 @@ module bkd_rxunpack (
       rxu_held_count_q <= 2'd0;
     end else if (!rxu_run) begin
       rxu_held_count_q <= 2'd0;
-    end else if (rxu_take && rxu_framed) begin
+    end else if (rxu_take && rxu_framed_q) begin
       rxu_held_count_q <= rxu_total[1:0];
     end
   end
@@ -188,36 +212,106 @@ module bkd_rxunpack (
     rxu_held_q <= rxu_held_next;
   end
 
-  // Raw beats go through as groups of S lanes
-  reg                      rxu_valid_u1;
-  reg                      rxu_raw_u1;
-  reg                      rxu_start_u1;
-  reg [BKD_GROUP_BITS-1:0] rxu_data_u1;
+  // Format 2 flits
+  wire                       rxu_f2_valid;
+  wire [S*BKD_LANE_BITS-1:0] rxu_f2_flits;
+  wire [              S-1:0] rxu_f2_lanes;
+  wire [              S-1:0] rxu_f2_pds;
+  wire                       rxu_f2_resync;
+  wire                       rxu_f2_ue;
 
-  reg [BKD_GROUP_BITS-1:0] rxu_raw_group;
+  bkd_rxunpack_f2 #(
+      .RDI_BYTES(RDI_BYTES)
+  ) u_f2 (
+      .lclk      (lclk),
+      .rst_n     (rst_n),
+      .run       (rxu_run && rxu_f2_q),
+      .retry     (cfg_retry),
+      .take      (rxu_take && rxu_f2_q),
+      .blocks    (rxu_packed),
+      .data_count(rxu_data_count),
+      .f2_valid  (rxu_f2_valid),
+      .f2_flits  (rxu_f2_flits),
+      .f2_lanes  (rxu_f2_lanes),
+      .f2_pds    (rxu_f2_pds),
+      .f2_resync (rxu_f2_resync),
+      .f2_ue     (rxu_f2_ue)
+  );
+
+  // Flit bytes 0 to 63 of each lane go to the group, bytes 64 to 67 beside it
+  reg     [    BKD_GROUP_BITS-1:0] rxu_f2_group;
+  reg     [BKD_GROUP_LANES*32-1:0] rxu_f2_tails;
+  reg     [   BKD_GROUP_LANES-1:0] rxu_f2_lane_mask;
+  reg     [   BKD_GROUP_LANES-1:0] rxu_f2_pds_mask;
+  integer                          f2_lane;
+
+  always @(*) begin
+    rxu_f2_group     = {BKD_GROUP_BITS{1'b0}};
+    rxu_f2_tails     = {BKD_GROUP_LANES * 32{1'b0}};
+    rxu_f2_lane_mask = {BKD_GROUP_LANES{1'b0}};
+    rxu_f2_pds_mask  = {BKD_GROUP_LANES{1'b0}};
+    for (f2_lane = 0; f2_lane < S; f2_lane = f2_lane + 1) begin
+      rxu_f2_group[f2_lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
+          rxu_f2_flits[f2_lane*BKD_LANE_BITS+:BKD_BLOCK_BITS];
+      rxu_f2_tails[f2_lane*32+:32] = rxu_f2_flits[f2_lane*BKD_LANE_BITS+BKD_BLOCK_BITS+:32];
+      rxu_f2_lane_mask[f2_lane] = rxu_f2_lanes[f2_lane];
+      rxu_f2_pds_mask[f2_lane] = rxu_f2_pds[f2_lane];
+    end
+  end
+
+  // Raw beats go through as groups of S lanes
+  reg                          rxu_valid_u1;
+  reg                          rxu_raw_u1;
+  reg                          rxu_start_u1;
+  reg [    BKD_GROUP_BITS-1:0] rxu_data_u1;
+  reg                          rxu_f2_u1;
+  reg [   BKD_GROUP_LANES-1:0] rxu_lanes_u1;
+  reg [   BKD_GROUP_LANES-1:0] rxu_pds_u1;
+  reg                          rxu_resync_u1;
+  reg                          rxu_ue_u1;
+  reg [BKD_GROUP_LANES*32-1:0] rxu_tails_u1;
+
+  reg [    BKD_GROUP_BITS-1:0] rxu_raw_group;
 
   always @(*) begin
     rxu_raw_group        = {BKD_GROUP_BITS{1'b0}};
     rxu_raw_group[W-1:0] = rxu_in_data_u0;
   end
 
+  wire rxu_f2_take = rxu_take && rxu_f2_q;
+
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
-      rxu_valid_u1 <= 1'b0;
-      rxu_raw_u1   <= 1'b0;
-      rxu_start_u1 <= 1'b0;
+      rxu_valid_u1  <= 1'b0;
+      rxu_raw_u1    <= 1'b0;
+      rxu_start_u1  <= 1'b0;
+      rxu_f2_u1     <= 1'b0;
+      rxu_lanes_u1  <= {BKD_GROUP_LANES{1'b0}};
+      rxu_pds_u1    <= {BKD_GROUP_LANES{1'b0}};
+      rxu_resync_u1 <= 1'b0;
+      rxu_ue_u1     <= 1'b0;
     end else begin
-      rxu_valid_u1 <= rxu_flit_done || (rxu_take && rxu_raw);
-      rxu_raw_u1   <= rxu_raw;
-      rxu_start_u1 <= dp_start;
+      rxu_valid_u1  <= rxu_flit_done || (rxu_take && rxu_raw_q) || (rxu_f2_take && rxu_f2_valid);
+      rxu_raw_u1    <= rxu_raw_q;
+      rxu_start_u1  <= dp_start;
+      rxu_f2_u1     <= rxu_f2_q;
+      rxu_lanes_u1  <= rxu_f2_take ? rxu_f2_lane_mask : {BKD_GROUP_LANES{1'b0}};
+      rxu_pds_u1    <= rxu_f2_take ? rxu_f2_pds_mask : {BKD_GROUP_LANES{1'b0}};
+      rxu_resync_u1 <= rxu_f2_take && rxu_f2_resync;
+      rxu_ue_u1     <= rxu_f2_take && rxu_f2_ue;
     end
   end
 
+  // Every Format 2 beat loads the group, valid lanes or not, which keeps the
+  // realignment decision off the load enable
   always @(posedge lclk) begin
     if (rxu_flit_done) begin
       rxu_data_u1 <= rxu_span[BKD_GROUP_BITS-1:0];
-    end else if (rxu_take && rxu_raw) begin
+    end else if (rxu_take && rxu_raw_q) begin
       rxu_data_u1 <= rxu_raw_group;
+    end else if (rxu_f2_take) begin
+      rxu_data_u1  <= rxu_f2_group;
+      rxu_tails_u1 <= rxu_f2_tails;
     end
   end
 
@@ -233,9 +327,9 @@ module bkd_rxunpack (
   wire [BKD_BLOCK_BITS-1:0] rxu_blk1 = rxu_data_u1[1*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
   wire [BKD_BLOCK_BITS-1:0] rxu_blk2 = rxu_data_u1[2*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
 
-  wire [BKD_BLOCK_BITS-1:0] rxu_msg1 = rxu_crc_mid ?
+  wire [BKD_BLOCK_BITS-1:0] rxu_msg1 = rxu_crc_mid_q ?
       {{F56_TAIL_BITS{1'b0}}, rxu_blk1[BKD_BLOCK_BITS-F56_TAIL_BITS-1:0]} : rxu_blk1;
-  wire [BKD_BLOCK_BITS-1:0] rxu_msg3 = rxu_crc_mid ?
+  wire [BKD_BLOCK_BITS-1:0] rxu_msg3 = rxu_crc_mid_q ?
       {{F56_TAIL_BITS{1'b0}}, rxu_data_u1[3*BKD_BLOCK_BITS+:BKD_BLOCK_BITS-F56_TAIL_BITS]} :
       {{F34_TAIL_BITS{1'b0}}, rxu_data_u1[3*BKD_BLOCK_BITS+:BKD_BLOCK_BITS-F34_TAIL_BITS]};
 
@@ -272,22 +366,74 @@ module bkd_rxunpack (
       .crc  (rxu_part3)
   );
 
-  wire [15:0] rxu_sent0 = rxu_crc_mid ? rxu_data_u1[BKD_F56_CRC0_OFS*8+:16] :
+  wire [15:0] rxu_sent0 = rxu_crc_mid_q ? rxu_data_u1[BKD_F56_CRC0_OFS*8+:16] :
       rxu_data_u1[BKD_F34_CRC0_OFS*8+:16];
-  wire [15:0] rxu_sent1 = rxu_crc_mid ? rxu_data_u1[BKD_F56_CRC1_OFS*8+:16] :
+  wire [15:0] rxu_sent1 = rxu_crc_mid_q ? rxu_data_u1[BKD_F56_CRC1_OFS*8+:16] :
       rxu_data_u1[BKD_F34_CRC1_OFS*8+:16];
   wire rxu_crc_good = rxu_raw_u1 ||
       (((rxu_part0 ^ rxu_part1) == rxu_sent0) && ((rxu_part2 ^ rxu_part3) == rxu_sent1));
 
   // Header {B1, B0}
-  wire [15:0] rxu_hdr = rxu_raw_u1 ? 16'd0 : rxu_hdr_end ?
+  wire [15:0] rxu_hdr = rxu_raw_u1 ? 16'd0 : rxu_hdr_end_q ?
       rxu_data_u1[BKD_HDR_OFS_F3*8+:16] : rxu_data_u1[BKD_HDR_OFS_OTHER*8+:16];
 
-  reg rxu_valid_u2;
-  reg rxu_raw_u2;
-  reg rxu_start_u2;
-  reg rxu_crc_ok_u2;
-  reg [15:0] rxu_hdr_u2;
+  // Format 2 lanes: lanes 0 and 2 reuse the low-half engines above, lanes 1
+  // and 3 need their own, and bytes 64 and 65 add a small high-half term
+  wire [BKD_GROUP_LANES*16-1:0] rxu_f2_head_crc;
+  wire [BKD_GROUP_LANES*16-1:0] rxu_f2_tail_crc;
+  reg [BKD_GROUP_LANES-1:0] rxu_f2_crc_good;
+  reg [BKD_GROUP_LANES*16-1:0] rxu_f2_hdr;
+  reg [BKD_GROUP_BITS-1:0] rxu_f2_payload;
+
+  assign rxu_f2_head_crc[0*16+:16] = rxu_part0;
+  assign rxu_f2_head_crc[2*16+:16] = rxu_part2;
+
+  genvar crc_lane;
+  generate
+    for (crc_lane = 0; crc_lane < BKD_GROUP_LANES; crc_lane = crc_lane + 1) begin : g_f2_crc
+      if (crc_lane % 2 == 1) begin : g_head
+        if (crc_lane < S) begin : g_used
+          bkd_crc16_blk #(
+              .HALF(0)
+          ) u_crc_head (
+              .block(rxu_data_u1[crc_lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS]),
+              .crc  (rxu_f2_head_crc[crc_lane*16+:16])
+          );
+        end else begin : g_unused
+          assign rxu_f2_head_crc[crc_lane*16+:16] = 16'd0;
+        end
+      end
+
+      bkd_crc16_blk #(
+          .HALF(1)
+      ) u_crc_tail (
+          .block({{BKD_BLOCK_BITS - 16{1'b0}}, rxu_tails_u1[crc_lane*32+:16]}),
+          .crc  (rxu_f2_tail_crc[crc_lane*16+:16])
+      );
+    end
+  endgenerate
+
+  integer check_lane;
+
+  always @(*) begin
+    for (check_lane = 0; check_lane < BKD_GROUP_LANES; check_lane = check_lane + 1) begin
+      rxu_f2_crc_good[check_lane] = rxu_lanes_u1[check_lane] && !rxu_pds_u1[check_lane] &&
+          ((rxu_f2_head_crc[check_lane*16+:16] ^ rxu_f2_tail_crc[check_lane*16+:16]) ==
+           rxu_tails_u1[check_lane*32+16+:16]);
+      rxu_f2_hdr[check_lane*16+:16] = rxu_lanes_u1[check_lane] ?
+          rxu_data_u1[check_lane*BKD_BLOCK_BITS+:16] : 16'd0;
+      rxu_f2_payload[check_lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = {
+        rxu_tails_u1[check_lane*32+:16],
+        rxu_data_u1[check_lane*BKD_BLOCK_BITS+16+:BKD_BLOCK_BITS-16]
+      };
+    end
+  end
+
+  reg                      rxu_valid_u2;
+  reg                      rxu_raw_u2;
+  reg                      rxu_start_u2;
+  reg                      rxu_crc_ok_u2;
+  reg [              15:0] rxu_hdr_u2;
   reg [BKD_GROUP_BITS-1:0] rxu_data_u2;
 
   always @(posedge lclk or negedge rst_n) begin
@@ -306,9 +452,38 @@ module bkd_rxunpack (
     end
   end
 
+  // Format 2 lanes
+  reg                          rxu_f2_u2;
+  reg [   BKD_GROUP_LANES-1:0] rxu_lanes_u2;
+  reg [   BKD_GROUP_LANES-1:0] rxu_pds_u2;
+  reg [   BKD_GROUP_LANES-1:0] rxu_lane_crc_u2;
+  reg [BKD_GROUP_LANES*16-1:0] rxu_lane_hdr_u2;
+  reg                          rxu_resync_u2;
+  reg                          rxu_ue_u2;
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxu_f2_u2       <= 1'b0;
+      rxu_lanes_u2    <= {BKD_GROUP_LANES{1'b0}};
+      rxu_pds_u2      <= {BKD_GROUP_LANES{1'b0}};
+      rxu_lane_crc_u2 <= {BKD_GROUP_LANES{1'b0}};
+      rxu_lane_hdr_u2 <= {BKD_GROUP_LANES * 16{1'b0}};
+      rxu_resync_u2   <= 1'b0;
+      rxu_ue_u2       <= 1'b0;
+    end else begin
+      rxu_f2_u2       <= rxu_f2_u1;
+      rxu_lanes_u2    <= rxu_valid_u1 ? rxu_lanes_u1 : {BKD_GROUP_LANES{1'b0}};
+      rxu_pds_u2      <= rxu_valid_u1 ? rxu_pds_u1 : {BKD_GROUP_LANES{1'b0}};
+      rxu_lane_crc_u2 <= rxu_valid_u1 ? rxu_f2_crc_good : {BKD_GROUP_LANES{1'b0}};
+      rxu_lane_hdr_u2 <= rxu_valid_u1 ? rxu_f2_hdr : {BKD_GROUP_LANES * 16{1'b0}};
+      rxu_resync_u2   <= rxu_resync_u1;
+      rxu_ue_u2       <= rxu_ue_u1;
+    end
+  end
+
   always @(posedge lclk) begin
     if (rxu_valid_u1) begin
-      rxu_data_u2 <= rxu_data_u1;
+      rxu_data_u2 <= rxu_f2_u1 ? rxu_f2_payload : rxu_data_u1;
     end
   end
 
@@ -318,28 +493,43 @@ module bkd_rxunpack (
   localparam [BKD_GROUP_LANES:0] RAW_ONES = ({(BKD_GROUP_LANES + 1) {1'b1}} << S);
   localparam [BKD_GROUP_LANES-1:0] RAW_LANES = ~RAW_ONES[BKD_GROUP_LANES-1:0];
 
-  wire                       rxu_zero_hdr = rxu_valid_u2 && !rxu_raw_u2 && (rxu_hdr_u2 == 16'd0);
+  // Format 2 drops its all-zero headers in u1, before they reach a lane
+  wire rxu_zero_hdr = rxu_valid_u2 && !rxu_raw_u2 && !rxu_f2_u2 && (rxu_hdr_u2 == 16'd0);
 
-  reg                        rxu_out_valid_u3;
-  reg                        rxu_out_resync_u3;
-  reg  [BKD_GROUP_LANES-1:0] rxu_out_lanes_u3;
-  reg                        rxu_out_crc_ok_u3;
-  reg  [               15:0] rxu_out_hdr_u3;
-  reg  [ BKD_GROUP_BITS-1:0] rxu_out_data_u3;
+  reg rxu_out_valid_u3;
+  reg rxu_out_resync_u3;
+  reg [BKD_GROUP_LANES-1:0] rxu_out_lanes_u3;
+  reg [BKD_GROUP_LANES-1:0] rxu_out_crc_ok_u3;
+  reg [BKD_GROUP_LANES*16-1:0] rxu_out_hdr_u3;
+  reg [BKD_GROUP_LANES-1:0] rxu_out_pds_u3;
+  reg rxu_out_ue_u3;
+  reg [BKD_GROUP_BITS-1:0] rxu_out_data_u3;
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       rxu_out_valid_u3  <= 1'b0;
       rxu_out_resync_u3 <= 1'b0;
       rxu_out_lanes_u3  <= {BKD_GROUP_LANES{1'b0}};
-      rxu_out_crc_ok_u3 <= 1'b0;
-      rxu_out_hdr_u3    <= 16'd0;
+      rxu_out_crc_ok_u3 <= {BKD_GROUP_LANES{1'b0}};
+      rxu_out_hdr_u3    <= {BKD_GROUP_LANES * 16{1'b0}};
+      rxu_out_pds_u3    <= {BKD_GROUP_LANES{1'b0}};
+      rxu_out_ue_u3     <= 1'b0;
+    end else if (rxu_f2_u2) begin
+      rxu_out_valid_u3  <= rxu_run && rxu_valid_u2;
+      rxu_out_resync_u3 <= rxu_start_u2 || (rxu_run && rxu_resync_u2);
+      rxu_out_lanes_u3  <= rxu_lanes_u2;
+      rxu_out_crc_ok_u3 <= rxu_lane_crc_u2;
+      rxu_out_hdr_u3    <= rxu_lane_hdr_u2;
+      rxu_out_pds_u3    <= rxu_pds_u2;
+      rxu_out_ue_u3     <= rxu_run && rxu_ue_u2;
     end else begin
       rxu_out_valid_u3  <= rxu_run && rxu_valid_u2 && !rxu_zero_hdr;
       rxu_out_resync_u3 <= rxu_start_u2 || (rxu_run && rxu_zero_hdr);
       rxu_out_lanes_u3  <= rxu_raw_u2 ? RAW_LANES : {BKD_GROUP_LANES{1'b1}};
-      rxu_out_crc_ok_u3 <= rxu_valid_u2 && rxu_crc_ok_u2;
-      rxu_out_hdr_u3    <= rxu_hdr_u2;
+      rxu_out_crc_ok_u3 <= {BKD_GROUP_LANES{rxu_valid_u2 && rxu_crc_ok_u2}};
+      rxu_out_hdr_u3    <= {BKD_GROUP_LANES{rxu_hdr_u2}};
+      rxu_out_pds_u3    <= {BKD_GROUP_LANES{1'b0}};
+      rxu_out_ue_u3     <= 1'b0;
     end
   end
 
@@ -352,15 +542,13 @@ module bkd_rxunpack (
   assign rxu_valid_u3   = rxu_out_valid_u3;
   assign rxu_lanes_u3   = rxu_out_lanes_u3;
   assign rxu_data_u3    = rxu_out_data_u3;
-  assign rxu_hdr_u3     = {BKD_GROUP_LANES{rxu_out_hdr_u3}};
-  assign rxu_crc_ok_u3  = {BKD_GROUP_LANES{rxu_out_crc_ok_u3}};
+  assign rxu_hdr_u3     = rxu_out_hdr_u3;
+  assign rxu_crc_ok_u3  = rxu_out_crc_ok_u3;
   assign rxu_resync_u3  = rxu_out_resync_u3;
+  assign rxu_pds_u3     = rxu_out_pds_u3;
+  assign rxu_ue_realign = rxu_out_ue_u3;
 
-  // Realignment errors belong to Format 2, which is not built yet
-  assign rxu_ue_realign = 1'b0;
-
-  (* unused *) wire rxu_unused = cfg_retry ^ (^rxs_expect_seq);
-
-  assign rxu_pds_u3 = {BKD_GROUP_LANES{1'b0}};
+  // Condition 4 of the PDS rule is left to bkd_rxseq
+  (* unused *) wire rxu_unused = ^rxs_expect_seq;
 
 endmodule

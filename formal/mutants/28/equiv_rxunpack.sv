@@ -5,16 +5,16 @@
 module equiv_rxunpack #(
     parameter int RDI_BYTES = 256
 ) (
-    input logic                     lclk,
-    input logic                     rst_n,
-    input logic [              2:0] cfg_fmt,
-    input logic                     cfg_retry,
-    input logic                     cfg_run,
-    input logic                     dp_start,
-    input logic [              7:0] rxs_expect_seq,
-    input logic                     rdi_pl_valid,
-    input logic [RDI_BYTES*8-1:0]   rdi_pl_data,
-    input logic [RDI_BYTES/64-1:0]  par_rx_mask
+    input logic                    lclk,
+    input logic                    rst_n,
+    input logic [             2:0] cfg_fmt,
+    input logic                    cfg_retry,
+    input logic                    cfg_run,
+    input logic                    dp_start,
+    input logic [             7:0] rxs_expect_seq,
+    input logic                    rdi_pl_valid,
+    input logic [ RDI_BYTES*8-1:0] rdi_pl_data,
+    input logic [RDI_BYTES/64-1:0] par_rx_mask
 );
 
   `include "bkd_defs.vh"
@@ -22,17 +22,18 @@ module equiv_rxunpack #(
   localparam int W = RDI_BYTES * 8;
 
   // Outputs of each copy
-  logic                            beat_valid      [2];
-  logic [                   W-1:0] beat_data       [2];
-  logic                            valid           [2];
-  logic [     BKD_GROUP_LANES-1:0] lanes           [2];
-  logic [      BKD_GROUP_BITS-1:0] data            [2];
-  logic [  16*BKD_GROUP_LANES-1:0] hdr             [2];
-  logic [     BKD_GROUP_LANES-1:0] crc_ok          [2];
-  logic                            resync          [2];
-  logic                            ue_realign      [2];
+  logic                          beat_valid[2];
+  logic [                 W-1:0] beat_data [2];
+  logic                          valid     [2];
+  logic [   BKD_GROUP_LANES-1:0] lanes     [2];
+  logic [    BKD_GROUP_BITS-1:0] data      [2];
+  logic [16*BKD_GROUP_LANES-1:0] hdr       [2];
+  logic [   BKD_GROUP_LANES-1:0] crc_ok    [2];
+  logic                          resync    [2];
+  logic [   BKD_GROUP_LANES-1:0] pds       [2];
+  logic                          ue_realign[2];
 
-`define EQUIV_RXUNPACK_PORTS(copy) \
+  `define EQUIV_RXUNPACK_PORTS(copy) \
       .lclk             (lclk), \
       .rst_n            (rst_n), \
       .cfg_fmt          (cfg_fmt), \
@@ -51,12 +52,13 @@ module equiv_rxunpack #(
       .rxu_hdr_u3       (hdr[copy]), \
       .rxu_crc_ok_u3    (crc_ok[copy]), \
       .rxu_resync_u3    (resync[copy]), \
+      .rxu_pds_u3       (pds[copy]), \
       .rxu_ue_realign   (ue_realign[copy])
 
   bkd_rxunpack #(.RDI_BYTES(RDI_BYTES)) u_original (`EQUIV_RXUNPACK_PORTS(0));
   bkd_rxunpack_mutant #(.RDI_BYTES(RDI_BYTES)) u_mutant (`EQUIV_RXUNPACK_PORTS(1));
 
-`undef EQUIV_RXUNPACK_PORTS
+  `undef EQUIV_RXUNPACK_PORTS
 
   // Reset state at the start
   logic started = 1'b0;
@@ -80,6 +82,9 @@ module equiv_rxunpack #(
       assume (u_original.rxu_data_u1 == u_mutant.rxu_data_u1);
       assume (u_original.rxu_data_u2 == u_mutant.rxu_data_u2);
       assume (u_original.rxu_out_data_u3 == u_mutant.rxu_out_data_u3);
+      assume (u_original.rxu_tails_u1 == u_mutant.rxu_tails_u1);
+      assume (u_original.u_f2.residue_q == u_mutant.u_f2.residue_q);
+      assume (u_original.u_f2.held_crc_q == u_mutant.u_f2.held_crc_q);
     end
     if (first_after_reset) assume (!cfg_run);
   end
@@ -96,8 +101,14 @@ module equiv_rxunpack #(
     assert (hdr[0] == hdr[1]);
     assert (crc_ok[0] == crc_ok[1]);
     assert (resync[0] == resync[1]);
+    assert (pds[0] == pds[1]);
     assert (ue_realign[0] == ue_realign[1]);
 
+    assert (u_original.rxu_framed_q == u_mutant.rxu_framed_q);
+    assert (u_original.rxu_raw_q == u_mutant.rxu_raw_q);
+    assert (u_original.rxu_hdr_end_q == u_mutant.rxu_hdr_end_q);
+    assert (u_original.rxu_crc_mid_q == u_mutant.rxu_crc_mid_q);
+    assert (u_original.rxu_f2_q == u_mutant.rxu_f2_q);
     assert (u_original.rxu_in_valid_u0 == u_mutant.rxu_in_valid_u0);
     assert (u_original.rxu_in_data_u0 == u_mutant.rxu_in_data_u0);
     assert (u_original.rxu_held_count_q == u_mutant.rxu_held_count_q);
@@ -106,17 +117,40 @@ module equiv_rxunpack #(
     assert (u_original.rxu_raw_u1 == u_mutant.rxu_raw_u1);
     assert (u_original.rxu_start_u1 == u_mutant.rxu_start_u1);
     assert (u_original.rxu_data_u1 == u_mutant.rxu_data_u1);
+    assert (u_original.rxu_f2_u1 == u_mutant.rxu_f2_u1);
+    assert (u_original.rxu_lanes_u1 == u_mutant.rxu_lanes_u1);
+    assert (u_original.rxu_pds_u1 == u_mutant.rxu_pds_u1);
+    assert (u_original.rxu_resync_u1 == u_mutant.rxu_resync_u1);
+    assert (u_original.rxu_ue_u1 == u_mutant.rxu_ue_u1);
+    assert (u_original.rxu_tails_u1 == u_mutant.rxu_tails_u1);
+    assert (u_original.u_f2.aligned_q == u_mutant.u_f2.aligned_q);
+    assert (u_original.u_f2.held_q == u_mutant.u_f2.held_q);
+    assert (u_original.u_f2.residue_q == u_mutant.u_f2.residue_q);
+    assert (u_original.u_f2.residue_len_q == u_mutant.u_f2.residue_len_q);
+    assert (u_original.u_f2.held_crc_q == u_mutant.u_f2.held_crc_q);
+    assert (u_original.u_f2.phase_q == u_mutant.u_f2.phase_q);
+    assert (u_original.u_f2.fill_left_q == u_mutant.u_f2.fill_left_q);
+    assert (u_original.u_f2.armed_q == u_mutant.u_f2.armed_q);
     assert (!rst_n || first_after_reset || (u_original.rxu_valid_u2 == u_mutant.rxu_valid_u2));
     assert (u_original.rxu_raw_u2 == u_mutant.rxu_raw_u2);
     assert (u_original.rxu_start_u2 == u_mutant.rxu_start_u2);
     assert (u_original.rxu_crc_ok_u2 == u_mutant.rxu_crc_ok_u2);
     assert (u_original.rxu_hdr_u2 == u_mutant.rxu_hdr_u2);
     assert (u_original.rxu_data_u2 == u_mutant.rxu_data_u2);
+    assert (u_original.rxu_f2_u2 == u_mutant.rxu_f2_u2);
+    assert (u_original.rxu_lanes_u2 == u_mutant.rxu_lanes_u2);
+    assert (u_original.rxu_pds_u2 == u_mutant.rxu_pds_u2);
+    assert (u_original.rxu_lane_crc_u2 == u_mutant.rxu_lane_crc_u2);
+    assert (u_original.rxu_lane_hdr_u2 == u_mutant.rxu_lane_hdr_u2);
+    assert (u_original.rxu_resync_u2 == u_mutant.rxu_resync_u2);
+    assert (u_original.rxu_ue_u2 == u_mutant.rxu_ue_u2);
     assert (u_original.rxu_out_valid_u3 == u_mutant.rxu_out_valid_u3);
     assert (u_original.rxu_out_resync_u3 == u_mutant.rxu_out_resync_u3);
     assert (u_original.rxu_out_lanes_u3 == u_mutant.rxu_out_lanes_u3);
     assert (u_original.rxu_out_crc_ok_u3 == u_mutant.rxu_out_crc_ok_u3);
     assert (u_original.rxu_out_hdr_u3 == u_mutant.rxu_out_hdr_u3);
+    assert (u_original.rxu_out_pds_u3 == u_mutant.rxu_out_pds_u3);
+    assert (u_original.rxu_out_ue_u3 == u_mutant.rxu_out_ue_u3);
   end
 
 endmodule

@@ -1,0 +1,8 @@
++incdir+rtl/include
+rtl/common/bkd_crc16_blk.v
+rtl/rxunpack/bkd_rxunpack_grid.v
+rtl/rxunpack/bkd_rxunpack_f2.v
+rtl/rxunpack/bkd_rxunpack.v
+dv/checkers/bkd_rxunpack_chk.sv
+dv/checkers/bkd_rxunpack_bind.sv
+dv/unit/rxunpack/bkd_rxunpack_tb.sv

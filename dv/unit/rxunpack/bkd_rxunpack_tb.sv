@@ -1,0 +1,716 @@
+// ============================================================================
+// bkd_rxunpack_tb.sv : Format 2 unpacker unit testbench
+// ============================================================================
+
+module bkd_rxunpack_tb #(
+    parameter int RDI_BYTES = 256
+);
+
+  `include "bkd_defs.vh"
+
+  localparam int S = RDI_BYTES / 64;
+  localparam int W = RDI_BYTES * 8;
+  localparam int FLIT_BYTES = 68;
+
+  typedef byte unsigned bytes_t[$];
+
+  // ==========================================================================
+  // Knobs
+  // ==========================================================================
+  string                          name;
+  int                             retry;
+  int                             parity_n;
+  int                             slot_start;
+  int                             window;
+  int                             beats_min;
+  int                             sessions;
+  int                             gap_pct;
+  int                             pds_flip2_pct;
+  int                             pds_flip3_pct;
+  int                             false_pds_pct;
+  int                             crc_err_pct;
+  int                             first_err_pct;
+  int                             fill_err_pct;
+  int                             rule_errors;
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+  logic                           lclk;
+  logic                           rst_n;
+  logic  [                   2:0] cfg_fmt;
+  logic                           cfg_retry;
+  logic                           cfg_run;
+  logic                           dp_start;
+  logic                           rdi_pl_valid;
+  logic  [                 W-1:0] rdi_pl_data;
+  logic                           rxu_beat_valid_u0;
+  logic  [                 W-1:0] rxu_beat_data_u0;
+  logic  [                 S-1:0] par_rx_mask;
+  logic                           rxu_valid_u3;
+  logic  [   BKD_GROUP_LANES-1:0] rxu_lanes_u3;
+  logic  [    BKD_GROUP_BITS-1:0] rxu_data_u3;
+  logic  [16*BKD_GROUP_LANES-1:0] rxu_hdr_u3;
+  logic  [   BKD_GROUP_LANES-1:0] rxu_crc_ok_u3;
+  logic                           rxu_resync_u3;
+  logic  [   BKD_GROUP_LANES-1:0] rxu_pds_u3;
+  logic                           rxu_ue_realign;
+
+  bkd_rxunpack #(
+      .RDI_BYTES(RDI_BYTES)
+  ) u_dut (
+      .lclk             (lclk),
+      .rst_n            (rst_n),
+      .cfg_fmt          (cfg_fmt),
+      .cfg_retry        (cfg_retry),
+      .cfg_run          (cfg_run),
+      .dp_start         (dp_start),
+      .rxs_expect_seq   (8'd0),
+      .rdi_pl_valid     (rdi_pl_valid),
+      .rdi_pl_data      (rdi_pl_data),
+      .rxu_beat_valid_u0(rxu_beat_valid_u0),
+      .rxu_beat_data_u0 (rxu_beat_data_u0),
+      .par_rx_mask      (par_rx_mask),
+      .rxu_valid_u3     (rxu_valid_u3),
+      .rxu_lanes_u3     (rxu_lanes_u3),
+      .rxu_data_u3      (rxu_data_u3),
+      .rxu_hdr_u3       (rxu_hdr_u3),
+      .rxu_crc_ok_u3    (rxu_crc_ok_u3),
+      .rxu_resync_u3    (rxu_resync_u3),
+      .rxu_pds_u3       (rxu_pds_u3),
+      .rxu_ue_realign   (rxu_ue_realign)
+  );
+
+  initial lclk = 1'b0;
+  always #5 lclk = ~lclk;
+
+  // ==========================================================================
+  // CRC, bitwise over a 128-byte message
+  // ==========================================================================
+  function automatic logic [15:0] crc_of(input bytes_t message);
+    logic         [15:0] c;
+    logic                feedback;
+    byte unsigned        value;
+    c = 16'h0000;
+    for (int index = 0; index < 128; index++) begin
+      value = (index < message.size()) ? message[index] : 8'h00;
+      for (int bit_index = 0; bit_index < 8; bit_index++) begin
+        feedback = c[15] ^ value[bit_index];
+        c        = {c[14:0], 1'b0};
+        if (feedback) c = c ^ 16'h8005;
+      end
+    end
+    return c;
+  endfunction
+
+  // PDS candidate rule: conditions 1 to 3 of the header, and the command
+  function automatic bit pds_candidate(input logic [15:0] header, input bit retry_on);
+    int met;
+    met = int'(header[4]) + int'(header[15]) + int'(header[14]);
+    if (retry_on) return (met >= 2) || ((met >= 1) && (header[13:12] == 2'b00));
+    return header[4] && header[15];
+  endfunction
+
+  // ==========================================================================
+  // Parity slots
+  // ==========================================================================
+  // The slot count starts at SLOT_START rather than 0, so that a parity group
+  // comes early in the test, and WINDOW can shorten the 1024 data slots of a
+  // window to place parity slots densely. The unpacker follows par_rx_mask
+  // only, so neither changes what it must do.
+  function automatic bit parity_slot(input longint beat, input int lane);
+    longint slot;
+    longint period;
+    if (parity_n == 0) return 1'b0;
+    slot   = longint'(slot_start) + longint'(S) * beat + longint'(lane);
+    period = (window + 1) * parity_n;
+    return (slot % period) >= longint'(window * parity_n);
+  endfunction
+
+  function automatic bit parity_beat(input longint beat);
+    for (int lane = 0; lane < S; lane++) begin
+      if (!parity_slot(beat, lane)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // ==========================================================================
+  // Beat stream
+  // ==========================================================================
+  // Each session starts at dp_start. Beats are numbered within the session
+  // for the slot count and across the test for the expectations.
+  logic   [W-1:0] beat_data     [$];
+  bit     [S-1:0] beat_parity   [$];
+  int             beat_session  [$];
+  int             beat_gap      [$];
+  int             session_first [$];
+  int             run_start_good[$];
+
+  logic   [W-1:0] build_beat;
+  int             build_slot;
+  longint         build_index;
+  longint         data_pos;
+  bytes_t         pending;
+  int             this_session;
+
+  function automatic void close_beat_if_full();
+    if (build_slot == S) begin
+      beat_data.push_back(build_beat);
+      beat_parity.push_back('0);
+      for (int lane = 0; lane < S; lane++) begin
+        beat_parity[$][lane] = parity_slot(build_index, lane);
+      end
+      beat_session.push_back(this_session);
+      beat_gap.push_back(($urandom_range(99) < gap_pct) ? $urandom_range(1, 3) : 0);
+      build_beat  = '0;
+      build_slot  = 0;
+      build_index = build_index + 1;
+    end
+  endfunction
+
+  function automatic void skip_parity();
+    while (parity_slot(
+        build_index, build_slot
+    )) begin
+      for (int byte_index = 0; byte_index < 64; byte_index++) begin
+        build_beat[(build_slot*64+byte_index)*8+:8] = 8'($urandom);
+      end
+      build_slot++;
+      close_beat_if_full();
+    end
+  endfunction
+
+  function automatic void place_block(input bytes_t block);
+    skip_parity();
+    for (int byte_index = 0; byte_index < 64; byte_index++) begin
+      build_beat[(build_slot*64+byte_index)*8+:8] = block[byte_index];
+    end
+    build_slot++;
+    data_pos += 64;
+    close_beat_if_full();
+  endfunction
+
+  function automatic void drain();
+    bytes_t block;
+    while (pending.size() >= 64) begin
+      block   = pending[0:63];
+      pending = pending[64:$];
+      place_block(block);
+    end
+  endfunction
+
+  function automatic void pad_beat();
+    bytes_t zero_block;
+    zero_block = {};
+    repeat (64) zero_block.push_back(8'h00);
+    while (build_slot != 0) begin
+      if (parity_slot(build_index, build_slot)) begin
+        skip_parity();
+      end else begin
+        place_block(zero_block);
+      end
+    end
+  endfunction
+
+  function automatic longint round_up(input longint value, input longint step);
+    return ((value + step - 1) / step) * step;
+  endfunction
+
+  // Fill of an explicit or implicit PDS from stream position start
+  function automatic void push_fill(input longint start);
+    longint fill_end;
+    fill_end = round_up(start, 64);
+    fill_end = round_up(fill_end + 128, 256);
+    while (data_pos + pending.size() < fill_end) pending.push_back(8'h00);
+    drain();
+    pad_beat();
+  endfunction
+
+  function automatic bytes_t make_flit(input int number, input bit corrupt_crc,
+                                       input bit false_pds);
+    bytes_t        flit;
+    logic   [15:0] crc;
+    logic   [ 7:0] b0;
+    logic   [ 7:0] b1;
+    logic   [ 1:0] protocol;
+    logic   [ 1:0] command;
+    int            bit_index;
+    protocol = 2'($urandom_range(0, 3));
+    command  = retry ? 2'($urandom_range(1, 3)) : 2'b01;
+    b0       = {protocol, 1'($urandom), 1'b0, retry ? 4'(number >> 4) : 4'h0};
+    b1       = {2'b00, command, retry ? 4'(number) : 4'h0};
+    flit     = {};
+    flit.push_back(b0);
+    flit.push_back(b1);
+    for (int index = 0; index < 64; index++) begin
+      flit.push_back(($urandom_range(9) == 0) ? 8'h00 : 8'($urandom));
+    end
+    crc = crc_of(flit);
+    flit.push_back(crc[7:0]);
+    flit.push_back(crc[15:8]);
+    if (corrupt_crc) begin
+      bit_index                      = $urandom_range(2 * 8, 66 * 8 - 1);
+      flit[bit_index/8][bit_index%8] = ~flit[bit_index/8][bit_index%8];
+    end
+    if (false_pds) begin
+      flit[0][4] = 1'b1;
+      flit[1][7] = 1'b1;
+    end
+    return flit;
+  endfunction
+
+  // Half of the flips fall on the bits that the PDS rule reads
+  function automatic logic [15:0] flip_bits(input logic [15:0] value, input int count);
+    int chosen   [$];
+    int pick;
+    int rule_bits[5] = '{4, 15, 14, 13, 12};
+    while (chosen.size() < count) begin
+      pick = $urandom_range(1) ? rule_bits[$urandom_range(0, 4)] : $urandom_range(0, 15);
+      if (!(pick inside {chosen})) chosen.push_back(pick);
+    end
+    foreach (chosen[index]) value[chosen[index]] = ~value[chosen[index]];
+    return value;
+  endfunction
+
+  // One session: an implicit PDS at Active entry, then runs of flits, each
+  // closed by a PDS or an implicit PDS
+  function automatic void build_session();
+    int            number;
+    int            flits;
+    bytes_t        flit;
+    logic   [15:0] header;
+    longint        header_pos;
+    int            fill_bytes;
+    int            pick;
+    int            first_beat;
+
+    build_beat  = '0;
+    build_slot  = 0;
+    build_index = 0;
+    data_pos    = 0;
+    pending     = {};
+    session_first.push_back(beat_data.size());
+    // The fill of the implicit PDS at Active entry may be left out
+    if ($urandom_range(1)) push_fill(0);
+    number = $urandom_range(1, 255);
+
+    while (build_index < beats_min) begin
+      first_beat = beat_data.size();
+      for (longint ahead = build_index; parity_beat(ahead); ahead++) first_beat++;
+      flits = ($urandom_range(3) == 0) ? $urandom_range(17, 60) : $urandom_range(1, 12);
+      for (int index = 0; index < flits; index++) begin
+        pick = $urandom_range(99);
+        flit = make_flit(
+            number,
+            (index == 0) ? (pick < first_err_pct) : (pick < crc_err_pct),
+            (index != 0) && ($urandom_range(
+                99) < false_pds_pct)
+        );
+        if (index == 0 && pick >= first_err_pct) begin
+          // Good first flit of a run that starts on a beat
+          run_start_good.push_back(first_beat);
+        end
+        foreach (flit[byte_index]) pending.push_back(flit[byte_index]);
+        drain();
+        number = (number % 255) + 1;
+      end
+
+      if ($urandom_range(99) < 60) begin
+        header = {
+          2'b11, 2'b00, retry ? 4'(number) : 4'h0, 3'b000, 1'b1, retry ? 4'(number >> 4) : 4'h0
+        };
+        pick = $urandom_range(99);
+        if (pick < pds_flip2_pct) begin
+          header = flip_bits(header, 2);
+          if (retry && !pds_candidate(header, 1'b1)) begin
+            $display("ERROR: PDS header %h with two flipped bits is no candidate", header);
+            rule_errors++;
+          end
+        end else if (pick < pds_flip2_pct + pds_flip3_pct) begin
+          header = flip_bits(header, 3);
+        end
+        header_pos = data_pos + pending.size();
+        pending.push_back(header[7:0]);
+        pending.push_back(header[15:8]);
+        fill_bytes = int'(round_up(round_up(header_pos + 2, 64) + 128, 256) - header_pos - 2);
+        repeat (fill_bytes) pending.push_back(8'h00);
+        if ($urandom_range(99) < fill_err_pct) begin
+          pending[pending.size()-1-$urandom_range(0, fill_bytes-1)] = 8'($urandom_range(1, 255));
+        end
+        drain();
+        pad_beat();
+      end else begin
+        push_fill(data_pos + pending.size());
+      end
+    end
+    this_session++;
+  endfunction
+
+  // ==========================================================================
+  // Reference receiver
+  // ==========================================================================
+  typedef struct {
+    bit [15:0]  header;
+    bit         pds;
+    bit         crc_ok;
+    bit [511:0] payload;
+  } lane_t;
+
+  lane_t expect_lanes [int] [$];
+  bit    expect_resync[int];
+  bit    expect_ue    [int];
+  int    realign_beats[$];
+
+  function automatic bytes_t beat_bytes(input int beat);
+    bytes_t data;
+    data = {};
+    for (int lane = 0; lane < S; lane++) begin
+      if (!beat_parity[beat][lane]) begin
+        for (int byte_index = 0; byte_index < 64; byte_index++) begin
+          data.push_back(beat_data[beat][(lane*64+byte_index)*8+:8]);
+        end
+      end
+    end
+    return data;
+  endfunction
+
+  function automatic bit flit_good(input bytes_t flit);
+    logic [15:0] crc;
+    crc = crc_of(flit[0:65]);
+    return (crc == {flit[67], flit[66]});
+  endfunction
+
+  function automatic void reference();
+    bit            aligned;
+    bit            armed;
+    bytes_t        span;
+    bytes_t        data;
+    bytes_t        look;
+    bytes_t        flit;
+    bytes_t        ahead;
+    longint        span_pos;
+    longint        dpos;
+    longint        fill_from;
+    longint        fill_end;
+    logic   [15:0] header;
+    int            next_data;
+    int            decide;
+    int            fill_last;
+    lane_t         lane;
+    bit            stop;
+
+    for (int beat = 0; beat < beat_data.size(); beat++) begin
+      expect_lanes[beat]  = {};
+      expect_resync[beat] = 1'b0;
+      expect_ue[beat]     = 1'b0;
+    end
+
+    for (int beat = 0; beat < beat_data.size(); beat++) begin
+      if (session_first.size() != 0 && beat == session_first[0]) begin
+        void'(session_first.pop_front());
+        aligned   = 1'b0;
+        armed     = 1'b1;
+        span      = {};
+        dpos      = 0;
+        fill_from = 0;
+        fill_end  = 0;
+        fill_last = -1;
+      end
+      data = beat_bytes(beat);
+
+      if (data.size() == 0) continue;
+
+      // Fill of an earlier PDS, which runs to the end of the beat that holds
+      // its last byte
+      if (!retry && dpos < fill_end) begin
+        for (int index = 0; index < data.size(); index++) begin
+          if (dpos + index >= fill_from && data[index] != 0) expect_ue[beat] = 1'b1;
+        end
+      end
+      if (beat == fill_last) fill_end = 0;
+
+      if (!aligned) begin
+        header    = {data[1], data[0]};
+        look      = data;
+        decide    = beat;
+        next_data = beat + 1;
+        while (header != 0 && look.size() < FLIT_BYTES && next_data < beat_data.size() &&
+               beat_session[next_data] == beat_session[beat]) begin
+          ahead = beat_bytes(next_data);
+          if (ahead.size() != 0) begin
+            decide = next_data;
+            look   = {look, ahead};
+          end
+          next_data++;
+        end
+        if (header != 0 && look.size() >= FLIT_BYTES) begin
+          if (flit_good(look[0:67])) begin
+            aligned  = 1'b1;
+            span     = {};
+            span_pos = dpos;
+            realign_beats.push_back(beat);
+            // The fill check runs up to the beat that completes the first flit
+            fill_last = decide;
+            if (decide == beat) fill_end = 0;
+          end else begin
+            if (armed && !retry) expect_ue[decide] = 1'b1;
+            armed = 1'b0;
+          end
+        end
+      end
+
+      if (aligned) begin
+        span = {span, data};
+        stop = 1'b0;
+        while (!stop && span.size() >= FLIT_BYTES) begin
+          flit   = span[0:67];
+          header = {flit[1], flit[0]};
+          if (header == 0) begin
+            stop = 1'b1;
+          end else if (pds_candidate(header, retry != 0)) begin
+            stop         = 1'b1;
+            lane.header  = header;
+            lane.pds     = 1'b1;
+            lane.crc_ok  = 1'b0;
+            lane.payload = '0;
+            expect_lanes[beat].push_back(lane);
+            if (!retry) begin
+              for (int index = 2; index < span.size(); index++) begin
+                if (span[index] != 0) expect_ue[beat] = 1'b1;
+              end
+              fill_from = span_pos + 2;
+              fill_end  = round_up(round_up(span_pos + 2, 64) + 128, 256);
+            end
+          end else begin
+            lane.header = header;
+            lane.pds    = 1'b0;
+            lane.crc_ok = flit_good(flit);
+            for (int index = 0; index < 64; index++) lane.payload[index*8+:8] = flit[2+index];
+            expect_lanes[beat].push_back(lane);
+            span = span[68:$];
+            span_pos += 68;
+          end
+        end
+        if (stop) begin
+          expect_resync[beat] = 1'b1;
+          aligned             = 1'b0;
+          armed               = 1'b1;
+          span                = {};
+        end
+      end
+      dpos += data.size();
+    end
+  endfunction
+
+  // ==========================================================================
+  // Drive and compare
+  // ==========================================================================
+  int     drive_index;
+  int     index_u0 = -1;
+  int     index_u1 = -1;
+  int     index_u2 = -1;
+  int     index_u3 = -1;
+  logic   start_u1;
+  logic   start_u2;
+  logic   start_u3;
+  longint mask_beat;
+  int     errors;
+  int     lanes_seen;
+  int     pds_seen;
+  int     resync_seen;
+  int     ue_seen;
+  int     crc_bad_seen;
+  int     realign_seen;
+
+  always_comb begin
+    par_rx_mask = '0;
+    for (int lane = 0; lane < S; lane++) par_rx_mask[lane] = parity_slot(mask_beat, lane);
+  end
+
+  always_ff @(posedge lclk) begin
+    index_u0 <= (cfg_run && rdi_pl_valid) ? drive_index : -1;
+    index_u1 <= index_u0;
+    index_u2 <= index_u1;
+    index_u3 <= index_u2;
+    start_u1 <= dp_start;
+    start_u2 <= start_u1;
+    start_u3 <= start_u2;
+    if (!cfg_run) mask_beat <= 0;
+    else if (rxu_beat_valid_u0) mask_beat <= mask_beat + 1;
+  end
+
+  task automatic fail(input string text);
+    errors++;
+    if (errors <= 20) $display("ERROR %0t: %s", $time, text);
+  endtask
+
+  always @(posedge lclk) begin
+    if (rst_n) check_outputs();
+  end
+
+  task automatic check_outputs();
+    int    count;
+    bit    last_realign;
+    lane_t lane;
+    if (index_u3 < 0) begin
+      if (rxu_valid_u3) fail("group without a beat");
+      if (rxu_ue_realign) fail("realignment error without a beat");
+      if (rxu_resync_u3 != start_u3)
+        fail($sformatf("resync %0b, start %0b", rxu_resync_u3, start_u3));
+      return;
+    end
+    count = expect_lanes[index_u3].size();
+    if (rxu_valid_u3 != (count != 0)) begin
+      fail($sformatf("beat %0d: valid %0b, expected %0d lanes", index_u3, rxu_valid_u3, count));
+    end
+    if (rxu_valid_u3 && rxu_lanes_u3 != BKD_GROUP_LANES'((1 << count) - 1)) begin
+      fail($sformatf("beat %0d: lanes %b, expected %0d", index_u3, rxu_lanes_u3, count));
+    end
+    if (rxu_valid_u3) begin
+      for (int index = 0; index < count && index < BKD_GROUP_LANES; index++) begin
+        lane = expect_lanes[index_u3][index];
+        if (rxu_hdr_u3[index*16+:16] != lane.header) begin
+          fail($sformatf(
+               "beat %0d lane %0d: header %h, expected %h",
+               index_u3,
+               index,
+               rxu_hdr_u3[index*16+:16],
+               lane.header
+               ));
+        end
+        if (rxu_pds_u3[index] != lane.pds) begin
+          fail($sformatf(
+               "beat %0d lane %0d: pds %0b, expected %0b",
+               index_u3,
+               index,
+               rxu_pds_u3[index],
+               lane.pds
+               ));
+        end
+        if (!lane.pds && rxu_crc_ok_u3[index] != lane.crc_ok) begin
+          fail($sformatf(
+               "beat %0d lane %0d: crc_ok %0b, expected %0b",
+               index_u3,
+               index,
+               rxu_crc_ok_u3[index],
+               lane.crc_ok
+               ));
+        end
+        if (!lane.pds && rxu_data_u3[index*512+:512] != lane.payload) begin
+          fail($sformatf("beat %0d lane %0d: payload differs", index_u3, index));
+        end
+        lanes_seen++;
+        if (lane.pds) pds_seen++;
+        if (!lane.pds && !lane.crc_ok) crc_bad_seen++;
+      end
+      if (rxu_pds_u3 & ~rxu_lanes_u3) fail("pds flag outside the lanes");
+    end
+    if (rxu_resync_u3 != (expect_resync[index_u3] || start_u3)) begin
+      fail($sformatf(
+           "beat %0d: resync %0b, expected %0b", index_u3, rxu_resync_u3, expect_resync[index_u3]));
+    end
+    if (rxu_ue_realign != expect_ue[index_u3]) begin
+      fail($sformatf(
+           "beat %0d: realignment error %0b, expected %0b",
+           index_u3,
+           rxu_ue_realign,
+           expect_ue[index_u3]
+           ));
+    end
+    if (rxu_resync_u3) resync_seen++;
+    if (rxu_ue_realign) ue_seen++;
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  initial begin
+    int beat;
+    int intent_missed;
+    int parity_beats;
+
+    if (!$value$plusargs("NAME=%s", name)) name = "rxunpack";
+    if (!$value$plusargs("RETRY=%d", retry)) retry = 1;
+    if (!$value$plusargs("PARITY_N=%d", parity_n)) parity_n = 0;
+    if (!$value$plusargs("SLOT_START=%d", slot_start)) slot_start = 0;
+    if (!$value$plusargs("WINDOW=%d", window)) window = 1024;
+    if (!$value$plusargs("BEATS=%d", beats_min)) beats_min = 600;
+    if (!$value$plusargs("SESSIONS=%d", sessions)) sessions = 2;
+    if (!$value$plusargs("GAP_PCT=%d", gap_pct)) gap_pct = 20;
+    if (!$value$plusargs("PDS_FLIP2_PCT=%d", pds_flip2_pct)) pds_flip2_pct = 30;
+    if (!$value$plusargs("PDS_FLIP3_PCT=%d", pds_flip3_pct)) pds_flip3_pct = 10;
+    if (!$value$plusargs("FALSE_PDS_PCT=%d", false_pds_pct)) false_pds_pct = 2;
+    if (!$value$plusargs("CRC_ERR_PCT=%d", crc_err_pct)) crc_err_pct = 3;
+    if (!$value$plusargs("FIRST_ERR_PCT=%d", first_err_pct)) first_err_pct = 10;
+    if (!$value$plusargs("FILL_ERR_PCT=%d", fill_err_pct)) fill_err_pct = retry ? 0 : 10;
+
+    this_session = 0;
+    rule_errors  = 0;
+    repeat (sessions) build_session();
+    reference();
+
+    // Every run that starts with a good flit is a realignment point
+    intent_missed = 0;
+    parity_beats  = 0;
+    foreach (run_start_good[index]) begin
+      if (!(run_start_good[index] inside {realign_beats})) intent_missed++;
+    end
+    if (intent_missed != 0) begin
+      fail($sformatf("%0d good run starts not taken for realignment", intent_missed));
+    end
+
+    // Reset and run each session
+    cfg_fmt      = BKD_FMT_68B;
+    cfg_retry    = retry[0];
+    cfg_run      = 1'b0;
+    dp_start     = 1'b0;
+    rdi_pl_valid = 1'b0;
+    rdi_pl_data  = '0;
+    drive_index  = -1;
+    errors       = rule_errors;
+    rst_n        = 1'b0;
+    repeat (3) @(negedge lclk);
+    rst_n = 1'b1;
+
+    beat  = 0;
+    for (int session = 0; session < sessions; session++) begin
+      repeat (4) @(negedge lclk);
+      cfg_run  = 1'b1;
+      dp_start = 1'b1;
+      @(negedge lclk);
+      dp_start = 1'b0;
+      while (beat < beat_data.size() && beat_session[beat] == session) begin
+        repeat (beat_gap[beat]) begin
+          rdi_pl_valid = 1'b0;
+          rdi_pl_data  = W'({$urandom, $urandom});
+          drive_index  = -1;
+          @(negedge lclk);
+        end
+        rdi_pl_valid = 1'b1;
+        rdi_pl_data  = beat_data[beat];
+        drive_index  = beat;
+        @(negedge lclk);
+        beat++;
+      end
+      rdi_pl_valid = 1'b0;
+      drive_index  = -1;
+      repeat (6) @(negedge lclk);
+      cfg_run = 1'b0;
+    end
+    repeat (6) @(negedge lclk);
+
+    foreach (beat_parity[index]) if (beat_parity[index] != 0) parity_beats++;
+    $display(
+        "%s: %0d beats (%0d with parity), %0d lanes, %0d PDS lanes, %0d CRC-bad lanes, %0d resyncs, %0d realignments, %0d realignment errors",
+        name, beat_data.size(), parity_beats, lanes_seen, pds_seen, crc_bad_seen, resync_seen,
+        realign_beats.size(), ue_seen);
+    if (lanes_seen == 0 || realign_beats.size() == 0) fail("nothing was presented");
+    if (pds_seen == 0) fail("no PDS lane was presented");
+    if (!retry && ue_seen == 0) fail("no realignment error was reported");
+    if (parity_n != 0 && parity_beats == 0) fail("no parity slot was placed");
+    if (errors == 0) $display("BKD_TEST PASS %s", name);
+    else $display("BKD_TEST FAIL %s: %0d errors", name, errors);
+    $finish;
+  end
+
+endmodule

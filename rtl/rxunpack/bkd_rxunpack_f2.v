@@ -1,0 +1,256 @@
+// ============================================================================
+// bkd_rxunpack_f2.v : Format 2 extraction and realignment
+// ============================================================================
+
+module bkd_rxunpack_f2 (
+    lclk,
+    rst_n,
+    run,
+    retry,
+    take,
+    blocks,
+    data_count,
+    f2_valid,
+    f2_flits,
+    f2_lanes,
+    f2_pds,
+    f2_resync,
+    f2_ue
+);
+
+  parameter integer RDI_BYTES = 256;
+
+  `include "bkd_defs.vh"
+
+  localparam integer S = RDI_BYTES / 64;
+
+  input wire lclk;
+  input wire rst_n;
+  input wire run;
+  input wire retry;
+  input wire take;
+  input wire [S*BKD_BLOCK_BITS-1:0] blocks;
+  input wire [2:0] data_count;
+  output wire f2_valid;
+  output wire [S*BKD_LANE_BITS-1:0] f2_flits;
+  output wire [S-1:0] f2_lanes;
+  output wire [S-1:0] f2_pds;
+  output wire f2_resync;
+  output wire f2_ue;
+
+  // ==========================================================================
+  // State
+  // ==========================================================================
+  reg                        aligned_q;
+  reg                        held_q;
+  reg  [ BKD_BLOCK_BITS-1:0] residue_q;
+  reg  [                4:0] residue_len_q;
+  // Copy of residue_len_q for the flit positions, so that the fanout into the
+  // span shifter stays off the stop and residue select path
+  reg  [                4:0] residue_words_q;
+  reg  [               15:0] held_crc_q;
+  reg  [                1:0] phase_q;
+  reg  [                2:0] fill_left_q;
+  reg                        armed_q;
+
+  // ==========================================================================
+  // Grid continued from the residue, and grid started at this beat
+  // ==========================================================================
+  wire [S*BKD_LANE_BITS-1:0] cont_flits;
+  wire [              S-1:0] cont_lanes;
+  wire [              S-1:0] cont_pds;
+  wire                       cont_stop;
+  wire                       cont_pds_stop;
+  wire                       cont_fill_clean;
+  wire [                2:0] cont_fill_left;
+  wire [ BKD_BLOCK_BITS-1:0] cont_residue;
+  wire [                4:0] cont_residue_len;
+
+  bkd_rxunpack_grid #(
+      .RDI_BYTES(RDI_BYTES)
+  ) u_grid_cont (
+      .retry           (retry),
+      .phase           (phase_q),
+      .residue         (residue_q),
+      .residue_len     (residue_len_q),
+      .residue_words   (residue_words_q),
+      .blocks          (blocks),
+      .data_count      (data_count),
+      .flits           (cont_flits),
+      .lanes           (cont_lanes),
+      .pds             (cont_pds),
+      .stop            (cont_stop),
+      .pds_stop        (cont_pds_stop),
+      .fill_clean      (cont_fill_clean),
+      .fill_left       (cont_fill_left),
+      .residue_next    (cont_residue),
+      .residue_len_next(cont_residue_len)
+  );
+
+  wire [S*BKD_LANE_BITS-1:0] fresh_flits;
+  wire [              S-1:0] fresh_lanes;
+  wire [              S-1:0] fresh_pds;
+  wire                       fresh_stop;
+  wire                       fresh_pds_stop;
+  wire                       fresh_fill_clean;
+  wire [                2:0] fresh_fill_left;
+  wire [ BKD_BLOCK_BITS-1:0] fresh_residue;
+  wire [                4:0] fresh_residue_len;
+
+  bkd_rxunpack_grid #(
+      .RDI_BYTES(RDI_BYTES)
+  ) u_grid_fresh (
+      .retry           (retry),
+      .phase           (phase_q),
+      .residue         ({BKD_BLOCK_BITS{1'b0}}),
+      .residue_len     (5'd0),
+      .residue_words   (5'd0),
+      .blocks          (blocks),
+      .data_count      (data_count),
+      .flits           (fresh_flits),
+      .lanes           (fresh_lanes),
+      .pds             (fresh_pds),
+      .stop            (fresh_stop),
+      .pds_stop        (fresh_pds_stop),
+      .fill_clean      (fresh_fill_clean),
+      .fill_left       (fresh_fill_left),
+      .residue_next    (fresh_residue),
+      .residue_len_next(fresh_residue_len)
+  );
+
+  // ==========================================================================
+  // Realignment candidates
+  // ==========================================================================
+  // The flit at the first data lane is checked here, ahead of the u2 CRC, so
+  // the grid can restart at the beat that carries it. Its bytes 64 to 67 are
+  // the first dword of the next data lane, in this beat or in the next.
+  wire [BKD_BLOCK_BITS-1:0] first_block = blocks[BKD_BLOCK_BITS-1:0];
+  wire [              15:0] first_header = first_block[15:0];
+  wire                      first_header_set = (first_header != 16'd0);
+  wire [              31:0] first_dword = first_block[31:0];
+  wire [              31:0] second_dword;
+
+  generate
+    if (S > 1) begin : g_second
+      assign second_dword = blocks[BKD_BLOCK_BITS+:32];
+    end else begin : g_no_second
+      assign second_dword = 32'd0;
+    end
+  endgenerate
+
+  wire [15:0] first_crc;
+  wire [15:0] second_tail_crc;
+  wire [15:0] first_tail_crc;
+
+  bkd_crc16_blk #(
+      .HALF(0)
+  ) u_crc_first (
+      .block(first_block),
+      .crc  (first_crc)
+  );
+
+  bkd_crc16_blk #(
+      .HALF(1)
+  ) u_crc_second_tail (
+      .block({{BKD_BLOCK_BITS - 16{1'b0}}, second_dword[15:0]}),
+      .crc  (second_tail_crc)
+  );
+
+  bkd_crc16_blk #(
+      .HALF(1)
+  ) u_crc_first_tail (
+      .block({{BKD_BLOCK_BITS - 16{1'b0}}, first_dword[15:0]}),
+      .crc  (first_tail_crc)
+  );
+
+  wire beat = take && (data_count != 3'd0);
+  wire held_good = held_q && ((held_crc_q ^ first_tail_crc) == first_dword[31:16]);
+  wire fresh_good = (data_count >= 3'd2) && first_header_set &&
+      ((first_crc ^ second_tail_crc) == second_dword[31:16]);
+
+  // ==========================================================================
+  // Choice of grid
+  // ==========================================================================
+  wire use_cont = beat && (aligned_q || held_good);
+  wire use_fresh = beat && !use_cont && fresh_good;
+  wire fresh_tried = beat && !aligned_q && !held_good;
+  wire held_failed = beat && held_q && !held_good;
+  wire fresh_failed = fresh_tried && (data_count >= 3'd2) && first_header_set && !fresh_good;
+  wire hold_next = fresh_tried && (data_count == 3'd1) && first_header_set;
+  wire decided = (beat && held_q) || (fresh_tried && (data_count >= 3'd2) && first_header_set);
+
+  wire [S-1:0] pick_lanes = use_cont ? cont_lanes : use_fresh ? fresh_lanes : {S{1'b0}};
+  wire pick_stop = use_cont ? cont_stop : use_fresh && fresh_stop;
+  wire pick_pds_stop = use_cont ? cont_pds_stop : use_fresh && fresh_pds_stop;
+  wire pick_fill_clean = use_cont ? cont_fill_clean : !use_fresh || fresh_fill_clean;
+  wire [2:0] pick_fill_left = use_cont ? cont_fill_left : fresh_fill_left;
+
+  // ==========================================================================
+  // Realignment errors, retry off
+  // ==========================================================================
+  wire fill_dirty = beat && (fill_left_q != 3'd0) && (|blocks);
+  wire pds_dirty = pick_pds_stop && !pick_fill_clean;
+  wire header_bad = armed_q && (held_failed || fresh_failed);
+
+  assign f2_ue = !retry && (fill_dirty || pds_dirty || header_bad);
+
+  // ==========================================================================
+  // State update
+  // ==========================================================================
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      aligned_q       <= 1'b0;
+      held_q          <= 1'b0;
+      residue_len_q   <= 5'd0;
+      residue_words_q <= 5'd0;
+      phase_q         <= 2'd0;
+      fill_left_q     <= 3'd0;
+      armed_q         <= 1'b1;
+    end else if (!run) begin
+      aligned_q       <= 1'b0;
+      held_q          <= 1'b0;
+      residue_len_q   <= 5'd0;
+      residue_words_q <= 5'd0;
+      phase_q         <= 2'd0;
+      fill_left_q     <= 3'd0;
+      armed_q         <= 1'b1;
+    end else if (beat) begin
+      phase_q <= phase_q + data_count[1:0];
+
+      if (use_cont || use_fresh) begin
+        aligned_q       <= !pick_stop;
+        held_q          <= 1'b0;
+        residue_len_q   <= use_cont ? cont_residue_len : fresh_residue_len;
+        residue_words_q <= use_cont ? cont_residue_len : fresh_residue_len;
+        fill_left_q     <= (pick_pds_stop && !retry) ? pick_fill_left : 3'd0;
+        armed_q         <= pick_stop;
+      end else begin
+        aligned_q       <= 1'b0;
+        held_q          <= hold_next;
+        residue_len_q   <= hold_next ? 5'd16 : 5'd0;
+        residue_words_q <= hold_next ? 5'd16 : 5'd0;
+        fill_left_q     <= (fill_left_q > data_count) ? fill_left_q - data_count : 3'd0;
+        armed_q         <= armed_q && !decided;
+      end
+    end
+  end
+
+  // A beat of one data lane leaves that block as the fresh residue, which is
+  // the held candidate, so the data select waits for use_cont alone
+  always @(posedge lclk) begin
+    if (beat) begin
+      residue_q  <= use_cont ? cont_residue : fresh_residue;
+      held_crc_q <= first_crc;
+    end
+  end
+
+  // ==========================================================================
+  // Group for u1
+  // ==========================================================================
+  assign f2_valid  = |pick_lanes;
+  assign f2_flits  = use_cont ? cont_flits : fresh_flits;
+  assign f2_lanes  = pick_lanes;
+  assign f2_pds    = use_cont ? cont_pds : use_fresh ? fresh_pds : {S{1'b0}};
+  assign f2_resync = pick_stop;
+
+endmodule

@@ -1,0 +1,213 @@
+// ============================================================================
+// bkd_rxunpack_grid.v : Format 2 flits cut from one beat
+// ============================================================================
+
+module bkd_rxunpack_grid (
+    retry,
+    phase,
+    residue,
+    residue_len,
+    residue_words,
+    blocks,
+    data_count,
+    flits,
+    lanes,
+    pds,
+    stop,
+    pds_stop,
+    fill_clean,
+    fill_left,
+    residue_next,
+    residue_len_next
+);
+
+  parameter integer RDI_BYTES = 256;
+
+  `include "bkd_defs.vh"
+
+  localparam integer S = RDI_BYTES / 64;
+  localparam integer DW = 32;
+  localparam integer BLOCK_DW = BKD_BLOCK_BITS / DW;
+  localparam integer FLIT_DW = BKD_LANE_BITS / DW;
+  localparam integer SPAN_DW = BLOCK_DW * (S + 1);
+  localparam integer SPAN_BITS = SPAN_DW * DW;
+
+  // Dwords taken by 0 to 4 whole flits, modulo 32
+  localparam [24:0] USED_DW = {5'd4, 5'd19, 5'd2, 5'd17, 5'd0};
+
+  input wire retry;
+  input wire [1:0] phase;
+  input wire [BKD_BLOCK_BITS-1:0] residue;
+  input wire [4:0] residue_len;
+  input wire [4:0] residue_words;
+  input wire [S*BKD_BLOCK_BITS-1:0] blocks;
+  input wire [2:0] data_count;
+  output reg [S*BKD_LANE_BITS-1:0] flits;
+  output reg [S-1:0] lanes;
+  output reg [S-1:0] pds;
+  output reg stop;
+  output reg pds_stop;
+  output reg fill_clean;
+  output reg [2:0] fill_left;
+  output reg [BKD_BLOCK_BITS-1:0] residue_next;
+  output reg [4:0] residue_len_next;
+
+  // ==========================================================================
+  // Span: residue then the data blocks
+  // ==========================================================================
+  reg     [BKD_BLOCK_BITS-1:0] residue_kept;
+  integer                      keep_dw;
+
+  always @(*) begin
+    for (keep_dw = 0; keep_dw < BLOCK_DW; keep_dw = keep_dw + 1) begin
+      residue_kept[keep_dw*DW+:DW] = (keep_dw[4:0] < residue_len) ?
+          residue[keep_dw*DW+:DW] : {DW{1'b0}};
+    end
+  end
+
+  wire [9:0] shift_bits = {residue_len, 5'b00000};
+  wire [SPAN_BITS-1:0] span_data = {{BKD_BLOCK_BITS{1'b0}}, blocks};
+  wire [SPAN_BITS-1:0] span = (span_data << shift_bits) |
+      {{S * BKD_BLOCK_BITS{1'b0}}, residue_kept};
+  wire [6:0] span_len = {2'b00, residue_words} + {data_count, 4'b0000};
+
+  // Dwords holding any set bit, for the fill check
+  reg [SPAN_DW-1:0] dword_set;
+  integer set_dw;
+
+  always @(*) begin
+    for (set_dw = 0; set_dw < SPAN_DW; set_dw = set_dw + 1) begin
+      dword_set[set_dw] = |span[set_dw*DW+:DW];
+    end
+  end
+
+  // ==========================================================================
+  // Flit positions
+  // ==========================================================================
+  wire [    S:0] stop_before;
+  wire [  S-1:0] complete;
+  wire [  S-1:0] live;
+  wire [  S-1:0] pds_here;
+  wire [  S-1:0] clean_here;
+  wire [3*S-1:0] fill_here;
+
+  assign stop_before[0] = 1'b0;
+
+  genvar flit;
+  generate
+    for (flit = 0; flit < S; flit = flit + 1) begin : g_flit
+      localparam integer FLIT_START_DW = FLIT_DW * flit;
+      localparam [6:0] FLIT_START = FLIT_START_DW[6:0];
+      localparam integer FLIT_END_DW = FLIT_DW * (flit + 1);
+      localparam [6:0] FLIT_END = FLIT_END_DW[6:0];
+      localparam [SPAN_DW-1:0] AFTER_HEADER = {SPAN_DW{1'b1}} << (FLIT_DW * flit + 1);
+
+      wire [15:0] header = span[flit*BKD_LANE_BITS+:16];
+      wire cond1 = header[BKD_HB0_PDS];
+      wire cond2 = header[8+BKD_HB1_PDSMK_HI];
+      wire cond3 = header[8+BKD_HB1_PDSMK_LO];
+      wire cmd_pds = (header[8+BKD_HB1_CMD_HI:8+BKD_HB1_CMD_LO] == BKD_CMD_PDS);
+      wire candidate = retry ?
+          ((cond1 && cond2) || (cond1 && cond3) || (cond2 && cond3) ||
+           ((cond1 || cond2 || cond3) && cmd_pds)) :
+          (cond1 && cond2);
+      wire zero = (header == 16'd0);
+
+      assign complete[flit] = (span_len >= FLIT_END);
+      assign live[flit] = complete[flit] && !stop_before[flit];
+      assign stop_before[flit+1] = stop_before[flit] || (live[flit] && (zero || candidate));
+      assign pds_here[flit] = live[flit] && candidate;
+
+      // Fill runs from the header to the end of the span
+      assign clean_here[flit] = (span[flit*BKD_LANE_BITS+16+:16] == 16'd0) &&
+          !(|(dword_set & AFTER_HEADER));
+
+      // Blocks of fill still to come after this beat
+      wire       in_residue = (FLIT_START < {2'b00, residue_words});
+      wire [6:0] offset = FLIT_START - {2'b00, residue_words};
+      wire [2:0] header_block = offset[6:4];
+      wire [1:0] header_phase = in_residue ? phase - 2'd1 : phase + header_block[1:0];
+      wire [2:0] blocks_after = in_residue ? data_count : data_count - 3'd1 - header_block;
+      reg  [2:0] fill_blocks;
+
+      always @(*) begin
+        case (header_phase)
+          2'd0:    fill_blocks = 3'd3;
+          2'd1:    fill_blocks = 3'd2;
+          2'd2:    fill_blocks = 3'd5;
+          default: fill_blocks = 3'd4;
+        endcase
+      end
+
+      assign fill_here[flit*3+:3] = (fill_blocks > blocks_after) ? fill_blocks - blocks_after : 3'd0;
+      (* unused *) wire flit_unused = ^offset[3:0];
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Lanes and the stop
+  // ==========================================================================
+  integer lane;
+
+  always @(*) begin
+    flits      = span[S*BKD_LANE_BITS-1:0];
+    lanes      = {S{1'b0}};
+    pds        = {S{1'b0}};
+    fill_clean = 1'b1;
+    fill_left  = 3'd0;
+    for (lane = 0; lane < S; lane = lane + 1) begin
+      if (live[lane]) begin
+        lanes[lane] = (span[lane*BKD_LANE_BITS+:16] != 16'd0);
+        pds[lane]   = pds_here[lane];
+      end
+      if (pds_here[lane]) begin
+        fill_clean = clean_here[lane];
+        fill_left  = fill_here[lane*3+:3];
+      end
+    end
+    stop     = stop_before[S];
+    pds_stop = |pds_here;
+  end
+
+  // ==========================================================================
+  // Residue for the next beat
+  // ==========================================================================
+  // The complete positions run from 0 without a gap, so the residue starts
+  // after the last of them. A one-hot select keeps the count out of the path,
+  // and a stop clears only the length.
+  localparam integer PAD_BITS = SPAN_BITS + S * DW;
+
+  wire [PAD_BITS-1:0] span_padded = {{S * DW{1'b0}}, span};
+  wire [         S:0] residue_at;
+
+  assign residue_at[0] = !complete[0];
+  assign residue_at[S] = complete[S-1];
+
+  genvar boundary;
+  generate
+    for (boundary = 1; boundary < S; boundary = boundary + 1) begin : g_boundary
+      assign residue_at[boundary] = complete[boundary-1] && !complete[boundary];
+    end
+  endgenerate
+
+  reg     [BKD_BLOCK_BITS-1:0] residue_pick;
+  reg     [               4:0] residue_len_pick;
+  integer                      done;
+
+  always @(*) begin
+    residue_pick     = {BKD_BLOCK_BITS{1'b0}};
+    residue_len_pick = 5'd0;
+    for (done = 0; done <= S; done = done + 1) begin
+      if (residue_at[done]) begin
+        residue_pick     = residue_pick | span_padded[done*BKD_LANE_BITS+:BKD_BLOCK_BITS];
+        residue_len_pick = residue_len_pick | (span_len[4:0] - USED_DW[done*5+:5]);
+      end
+    end
+  end
+
+  always @(*) begin
+    residue_next     = residue_pick;
+    residue_len_next = stop_before[S] ? 5'd0 : residue_len_pick;
+  end
+
+endmodule
