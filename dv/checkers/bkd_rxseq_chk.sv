@@ -32,14 +32,29 @@ module bkd_rxseq_chk #(
     input logic              rxs_crc_bad,
     input logic              rxs_marked_nop,
     input logic              rxs_known_q,
-    input logic              rxs_overflow
+    input logic              rxs_overflow,
+    input logic [       3:0] rxu_pds_u3,
+    input logic [       3:0] rxs_pds_of,
+    input logic [       3:0] rxs_acks_of,
+    input logic [       3:0] rxs_lane_valid
 );
 
   function automatic logic [7:0] next_number(logic [7:0] value);
     return (value == 8'd255) ? 8'd1 : value + 8'd1;
   endfunction
 
-  wire retry = cfg_retry && (cfg_fmt inside {3'd3, 3'd4, 3'd5, 3'd6});
+  wire retry = cfg_retry && (cfg_fmt inside {3'd2, 3'd3, 3'd4, 3'd5, 3'd6});
+
+  // Lane 0 carries the whole 256-byte flit, so the lane 0 rules below hold
+  // outside Format 2 only
+  wire flit256 = (cfg_fmt inside {3'd3, 3'd4, 3'd5, 3'd6});
+  wire f2 = (cfg_fmt == 3'd2);
+
+  function automatic int dist255(logic [7:0] later, logic [7:0] earlier);
+    int d;
+    d = int'((later == 8'd255) ? 8'd0 : later) - int'((earlier == 8'd255) ? 8'd0 : earlier);
+    return (d < 0) ? d + 255 : d;
+  endfunction
 
   // ==========================================================================
   // Sequence state
@@ -57,41 +72,95 @@ module bkd_rxseq_chk #(
   a_expect_steps :
   assert property (@(posedge lclk) disable iff (!rst_n) $changed(
       rxs_expect_seq
-  ) |-> $past(
+  ) && !f2 |-> $past(
       lsm_clear
   ) || rxs_expect_seq == next_number(
       $past(rxs_expect_seq)
   ));
 
+  // In Format 2 a group of four flits moves E by at most four
+  a_expect_steps_f2 :
+  assert property (@(posedge lclk) disable iff (!rst_n) $changed(
+      rxs_expect_seq
+  ) && f2 && !$past(
+      lsm_clear
+  ) |-> dist255(
+      rxs_expect_seq, $past(rxs_expect_seq)
+  ) <= 4);
+
   a_accept_clears_nak :
   assert property (@(posedge lclk) disable iff (!rst_n)
+      flit256 &&
       retry && rxs_accept && !lsm_clear |=> !rxs_nak_sched);
 
   a_loss_schedules_nak :
   assert property (@(posedge lclk) disable iff (!rst_n)
+      flit256 &&
       retry && (rxs_crc_bad || rxs_stray || rxs_overflow) && !lsm_clear |=> rxs_nak_sched);
 
   a_dup_acks :
   assert property (@(posedge lclk) disable iff (!rst_n)
+      flit256 &&
       retry && rxs_dup && !rxs_overflow && !lsm_clear |=> rxs_ack_pend && rxs_known_q);
 
   a_resync_unknown :
   assert property (@(posedge lclk) disable iff (!rst_n)
+      flit256 &&
       rxu_resync_u3 && !rxs_accept && !(rxs_dup && !rxs_overflow) |=> !rxs_known_q);
 
   a_implicit_needs_known :
   assert property (@(posedge lclk) disable iff (!rst_n)
+      flit256 &&
       rxs_accept && !rxs_explicit |-> rxs_known_q && !rxu_resync_u3);
 
   a_marked_nop_acks :
   assert property (@(posedge lclk) disable iff (!rst_n)
+      flit256 &&
       retry && rxs_crc_good && rxs_marked_nop && !lsm_clear |=> rxs_ack_pend);
 
   // ==========================================================================
   // Delivery and events
   // ==========================================================================
   a_write_onehot :
-  assert property (@(posedge lclk) disable iff (!rst_n) $onehot0(rxq_wr));
+  assert property (@(posedge lclk) disable iff (!rst_n) !f2 |-> $onehot0(rxq_wr));
+
+  // ==========================================================================
+  // Ack pending
+  // ==========================================================================
+  // The formatter reads G one cycle before txf_ack_sent. ACK_PENDING may fall
+  // only after an Ack of the G that is still the newest.
+  a_ack_pend_newest :
+  assert property (@(posedge lclk) disable iff (!rst_n) $fell(
+      rxs_ack_pend
+  ) && !$past(
+      lsm_clear
+  ) |-> $past(
+      txf_ack_sent
+  ) && $past(
+      rxs_good_seq, 2
+  ) == $past(
+      rxs_good_seq
+  ));
+
+  // ==========================================================================
+  // Format 2 lanes
+  // ==========================================================================
+  // A lane is handled only in Format 2 or as lane 0, a PDS is dropped and
+  // clears KNOWN, and only a candidate can be a PDS
+  a_lanes_f2 :
+  assert property (@(posedge lclk) disable iff (!rst_n) !f2 |-> rxs_lane_valid[3:1] == 3'd0);
+
+  a_pds_only_candidate :
+  assert property (@(posedge lclk) disable iff (!rst_n) (rxs_pds_of & ~rxu_pds_u3) == 4'd0);
+
+  a_pds_clears_known :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      f2 && (|rxs_pds_of) && !lsm_clear |=> !rxs_known_q);
+
+  // The Ack or Nak passed is that of the last lane that carries one
+  a_ack_last_lane :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      (|rxs_acks_of) && !lsm_clear |=> rxs_ack_valid);
 
   for (genvar s = 0; s < STACKS; s++) begin : g_stack
     a_write_with_room :
@@ -140,5 +209,11 @@ module bkd_rxseq_chk #(
   cover property (@(posedge lclk) disable iff (!rst_n) txf_ack_sent && rxs_ack_pend);
   c_wrap :
   cover property (@(posedge lclk) disable iff (!rst_n) rxs_accept && rxs_expect_seq == 8'd255);
+  c_pds_f2 :
+  cover property (@(posedge lclk) disable iff (!rst_n) f2 && (|rxs_pds_of));
+  c_pds_candidate_bad :
+  cover property (@(posedge lclk) disable iff (!rst_n) f2 && (|(rxu_pds_u3 & ~rxs_pds_of)));
+  c_two_acks_f2 :
+  cover property (@(posedge lclk) disable iff (!rst_n) f2 && !$onehot0(rxs_acks_of));
 
 endmodule

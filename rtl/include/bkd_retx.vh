@@ -3,19 +3,44 @@
 // ============================================================================
 
 // ---------------------------------------------------------------------------
-// Buffer slots
+// Buffer positions
 // ---------------------------------------------------------------------------
-localparam integer RTX_SLOT_W = (RETRY_DEPTH > 1) ? $clog2(RETRY_DEPTH) : 1;
-localparam integer RTX_DEPTH_INT = RETRY_DEPTH;
-localparam [RTX_SLOT_W-1:0] RTX_DEPTH_SLOT = RTX_DEPTH_INT[RTX_SLOT_W-1:0];
+// The buffer stream is counted in 64-byte blocks. A 256-byte flit takes
+// four positions and a 68-byte flit one.
+localparam integer RTX_BLOCKS = 4 * RETRY_DEPTH;
+localparam integer RTX_POS_W = $clog2(RTX_BLOCKS);
+localparam [RTX_POS_W-1:0] RTX_BLOCKS_POS = RTX_BLOCKS[RTX_POS_W-1:0];
 
 // ---------------------------------------------------------------------------
 // Sequence arithmetic
 // ---------------------------------------------------------------------------
-// Numbers run 1..255 and wrap from 255 to 1.
-function automatic [7:0] seq_inc;
+// Numbers run 1..255 and wrap from 255 to 1. Distances are taken modulo 255
+// with 255 counted as 0, so the receiver's "none yet" value 0 stands just
+// behind number 1.
+function automatic [7:0] seq_norm;
   input [7:0] value;
   begin
-    seq_inc = (value == 8'd255) ? 8'd1 : value + 8'd1;
+    seq_norm = (value == 8'd255) ? 8'd0 : value;
+  end
+endfunction
+
+// value + count for count 0 to 4, wrapping from 255 to 1
+function automatic [7:0] seq_add;
+  input [7:0] value;
+  input [2:0] count;
+  reg [8:0] sum;
+  begin
+    sum     = {1'b0, value} + {6'd0, count};
+    seq_add = (sum > 9'd255) ? sum[7:0] + 8'd1 : sum[7:0];
+  end
+endfunction
+
+function automatic [7:0] seq_dist;
+  input [7:0] later;
+  input [7:0] earlier;
+  reg [8:0] diff;
+  begin
+    diff     = {1'b0, seq_norm(later)} - {1'b0, seq_norm(earlier)};
+    seq_dist = diff[8] ? diff[7:0] + 8'd255 : diff[7:0];
   end
 endfunction

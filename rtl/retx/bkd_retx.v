@@ -8,6 +8,7 @@ module bkd_retx (
     cfg_fmt,
     cfg_retry,
     cfg_run,
+    dp_run,
     dp_start,
     lsm_clear,
     csr_replay_limit,
@@ -20,11 +21,15 @@ module bkd_retx (
     arb_stack_a1,
     arb_protid_a1,
     arb_seq_a1,
+    arb_hs_a1,
     arb_sof_a1,
     arb_eof_a1,
+    rdi_lp_valid,
+    rdi_pl_trdy,
     rxs_ack_valid,
     rxs_ack_nak,
     rxs_ack_seq,
+    rxs_nak_cnt,
     rtx_next_seq,
     rtx_room,
     rtx_replay,
@@ -55,13 +60,14 @@ module bkd_retx (
   `include "bkd_defs.vh"
 
   localparam integer S = RDI_BYTES / 64;
-  localparam integer RTX_SLOT_W = (RETRY_DEPTH > 1) ? $clog2(RETRY_DEPTH) : 1;
+  localparam integer RTX_POS_W = $clog2(4 * RETRY_DEPTH);
 
   input wire lclk;
   input wire rst_n;
   input wire [2:0] cfg_fmt;
   input wire cfg_retry;
   input wire cfg_run;
+  input wire dp_run;
   input wire dp_start;
   input wire lsm_clear;
   input wire [3:0] csr_replay_limit;
@@ -74,11 +80,15 @@ module bkd_retx (
   input wire [S-1:0] arb_stack_a1;
   input wire [2*S-1:0] arb_protid_a1;
   input wire [8*S-1:0] arb_seq_a1;
+  input wire [S-1:0] arb_hs_a1;
   input wire arb_sof_a1;
   input wire arb_eof_a1;
+  input wire rdi_lp_valid;
+  input wire rdi_pl_trdy;
   input wire rxs_ack_valid;
   input wire rxs_ack_nak;
   input wire [7:0] rxs_ack_seq;
+  input wire [2:0] rxs_nak_cnt;
   output wire [7:0] rtx_next_seq;
   output wire rtx_room;
   output wire rtx_replay;
@@ -104,13 +114,14 @@ module bkd_retx (
   // ==========================================================================
   // Window, decisions and handshake
   // ==========================================================================
-  wire                  rtx_buf_en;
-  wire                  rtx_decide;
-  wire                  rtx_decide_now;
-  wire [           7:0] rtx_old_seq;
-  wire [RTX_SLOT_W-1:0] rtx_old_slot;
-  wire [           7:0] rtx_new_seq;
-  wire                  rtx_wr_open;
+  wire                 rtx_buf_en;
+  wire                 rtx_decide;
+  wire                 rtx_decide_now;
+  wire [          7:0] rtx_old_seq;
+  wire [RTX_POS_W-1:0] rtx_old_pos;
+  wire                 rtx_f2;
+  wire [          7:0] rtx_new_seq;
+  wire                 rtx_wr_open;
 
   bkd_retx_ctl #(
       .RDI_BYTES  (RDI_BYTES),
@@ -122,20 +133,25 @@ module bkd_retx (
       .cfg_fmt             (cfg_fmt),
       .cfg_retry           (cfg_retry),
       .cfg_run             (cfg_run),
+      .dp_run              (dp_run),
       .dp_start            (dp_start),
       .lsm_clear           (lsm_clear),
       .csr_replay_limit    (csr_replay_limit),
       .csr_retrain_limit   (csr_retrain_limit),
       .csr_flit_time       (csr_flit_time),
       .arb_valid_a1        (arb_valid_a1),
-      .arb_kind_a1         (arb_kind_a1[1:0]),
-      .arb_stack_a1        (arb_stack_a1[0]),
-      .arb_seq_a1          (arb_seq_a1[7:0]),
+      .arb_lanes_a1        (arb_lanes_a1),
+      .arb_kind_a1         (arb_kind_a1),
+      .arb_stack_a1        (arb_stack_a1),
+      .arb_seq_a1          (arb_seq_a1),
+      .arb_hs_a1           (arb_hs_a1),
       .arb_sof_a1          (arb_sof_a1),
       .arb_eof_a1          (arb_eof_a1),
+      .rdi_xfer            (rdi_lp_valid && rdi_pl_trdy),
       .rxs_ack_valid       (rxs_ack_valid),
       .rxs_ack_nak         (rxs_ack_nak),
       .rxs_ack_seq         (rxs_ack_seq),
+      .rxs_nak_cnt         (rxs_nak_cnt),
       .rtx_next_seq        (rtx_next_seq),
       .rtx_room            (rtx_room),
       .rtx_hs              (rtx_hs),
@@ -150,7 +166,8 @@ module bkd_retx (
       .rtx_decide          (rtx_decide),
       .rtx_decide_now      (rtx_decide_now),
       .rtx_old_seq         (rtx_old_seq),
-      .rtx_old_slot        (rtx_old_slot),
+      .rtx_old_pos         (rtx_old_pos),
+      .rtx_f2              (rtx_f2),
       .rtx_new_seq         (rtx_new_seq),
       .rtx_wr_open         (rtx_wr_open)
   );
@@ -158,10 +175,6 @@ module bkd_retx (
   // ==========================================================================
   // Banks and replay stream
   // ==========================================================================
-  wire       rtx_rp_stack_lane;
-  wire [1:0] rtx_rp_protid_lane;
-  wire [7:0] rtx_rp_seq_lane;
-
   bkd_retx_buf #(
       .RDI_BYTES  (RDI_BYTES),
       .RETRY_DEPTH(RETRY_DEPTH)
@@ -171,41 +184,33 @@ module bkd_retx (
       .cfg_run       (cfg_run),
       .lsm_clear     (lsm_clear),
       .rtx_buf_en    (rtx_buf_en),
+      .rtx_f2        (rtx_f2),
       .arb_valid_a1  (arb_valid_a1),
+      .arb_lanes_a1  (arb_lanes_a1),
       .arb_data_a1   (arb_data_a1),
-      .arb_kind_a1   (arb_kind_a1[1:0]),
-      .arb_stack_a1  (arb_stack_a1[0]),
-      .arb_protid_a1 (arb_protid_a1[1:0]),
-      .arb_seq_a1    (arb_seq_a1[7:0]),
+      .arb_kind_a1   (arb_kind_a1),
+      .arb_stack_a1  (arb_stack_a1),
+      .arb_protid_a1 (arb_protid_a1),
+      .arb_seq_a1    (arb_seq_a1),
       .arb_sof_a1    (arb_sof_a1),
       .arb_eof_a1    (arb_eof_a1),
       .rtx_decide    (rtx_decide),
       .rtx_decide_now(rtx_decide_now),
       .rtx_old_seq   (rtx_old_seq),
-      .rtx_old_slot  (rtx_old_slot),
+      .rtx_old_pos   (rtx_old_pos),
       .rtx_new_seq   (rtx_new_seq),
       .rtx_wr_open   (rtx_wr_open),
       .rtx_replay    (rtx_replay),
       .rtx_rp_valid  (rtx_rp_valid),
+      .rtx_rp_lanes  (rtx_rp_lanes),
       .rtx_rp_data   (rtx_rp_data),
-      .rtx_rp_stack  (rtx_rp_stack_lane),
-      .rtx_rp_protid (rtx_rp_protid_lane),
-      .rtx_rp_seq    (rtx_rp_seq_lane),
+      .rtx_rp_stack  (rtx_rp_stack),
+      .rtx_rp_protid (rtx_rp_protid),
+      .rtx_rp_seq    (rtx_rp_seq),
       .rtx_rp_sof    (rtx_rp_sof),
       .rtx_rp_eof    (rtx_rp_eof),
       .rtx_rp_first  (rtx_rp_first),
       .arb_rp_take   (arb_rp_take)
   );
-
-  // Only lane 0 is read, because every lane of a 256-byte flit carries the
-  // same fields. The other lanes are for 68-byte flits.
-  wire rtx_unused_lanes;
-  assign rtx_unused_lanes = ^{arb_lanes_a1, arb_kind_a1, arb_stack_a1, arb_protid_a1, arb_seq_a1};
-
-  // Per-lane fields of a 256-byte flit repeat in every lane
-  assign rtx_rp_lanes     = {S{1'b1}};
-  assign rtx_rp_stack     = {S{rtx_rp_stack_lane}};
-  assign rtx_rp_protid    = {S{rtx_rp_protid_lane}};
-  assign rtx_rp_seq       = {S{rtx_rp_seq_lane}};
 
 endmodule

@@ -8,7 +8,9 @@ module bkd_retx_buf (
     cfg_run,
     lsm_clear,
     rtx_buf_en,
+    rtx_f2,
     arb_valid_a1,
+    arb_lanes_a1,
     arb_data_a1,
     arb_kind_a1,
     arb_stack_a1,
@@ -19,11 +21,12 @@ module bkd_retx_buf (
     rtx_decide,
     rtx_decide_now,
     rtx_old_seq,
-    rtx_old_slot,
+    rtx_old_pos,
     rtx_new_seq,
     rtx_wr_open,
     rtx_replay,
     rtx_rp_valid,
+    rtx_rp_lanes,
     rtx_rp_data,
     rtx_rp_stack,
     rtx_rp_protid,
@@ -44,19 +47,27 @@ module bkd_retx_buf (
   localparam integer BEAT_BITS = S * BKD_BLOCK_BITS;
   localparam integer BEATS = BKD_FLIT_BLOCKS / S;
   localparam integer BEAT_W = (BEATS > 1) ? $clog2(BEATS) : 1;
-  localparam integer ROWS = RETRY_DEPTH * BEATS;
-  localparam integer ROW_SHIFT = $clog2(BEATS);
-  localparam integer ROW_W = RTX_SLOT_W + ROW_SHIFT;
+  localparam integer ROWS = RTX_BLOCKS / S;
+  localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam integer LANE_SHIFT = (S > 1) ? $clog2(S) : 0;
+  localparam integer LANE_W = (S > 1) ? $clog2(S) : 1;
   localparam integer LAST_BEAT_INT = BEATS - 1;
   localparam [BEAT_W-1:0] LAST_BEAT = LAST_BEAT_INT[BEAT_W-1:0];
-  localparam integer META_W = 14;
-  localparam integer META_FIRST = 13;
-  localparam integer META_SOF = 12;
-  localparam integer META_EOF = 11;
-  localparam integer META_PROTID_HI = 10;
-  localparam integer META_PROTID_LO = 9;
-  localparam integer META_STACK = 8;
-  localparam integer META_SEQ_HI = 7;
+
+  // Meta fields of a prefetched beat
+  localparam integer META_SIDE = 0;
+  localparam integer META_SEQ = META_SIDE + 3 * S;
+  localparam integer META_ROT = META_SEQ + 8 * S;
+  localparam integer META_LANES = META_ROT + LANE_W;
+  localparam integer META_EOF = META_LANES + S;
+  localparam integer META_SOF = META_EOF + 1;
+  localparam integer META_FIRST = META_SOF + 1;
+  localparam integer META_W = META_FIRST + 1;
+
+  localparam [RTX_POS_W:0] RTX_BLOCKS_EXT = RTX_BLOCKS[RTX_POS_W:0];
+  localparam [RTX_POS_W-1:0] RTX_FLIT_STEP = 4;
+  localparam integer S_INT = S;
+  localparam [2:0] S_CNT = S_INT[2:0];
   localparam [2:0] RTX_PREFETCH = 3'd3;
   localparam [1:0] RTX_PREFETCH_LAST = 2'd2;
 
@@ -65,59 +76,100 @@ module bkd_retx_buf (
   input wire cfg_run;
   input wire lsm_clear;
   input wire rtx_buf_en;
+  input wire rtx_f2;
   input wire arb_valid_a1;
+  input wire [S-1:0] arb_lanes_a1;
   input wire [BEAT_BITS-1:0] arb_data_a1;
-  input wire [1:0] arb_kind_a1;
-  input wire arb_stack_a1;
-  input wire [1:0] arb_protid_a1;
-  input wire [7:0] arb_seq_a1;
+  input wire [2*S-1:0] arb_kind_a1;
+  input wire [S-1:0] arb_stack_a1;
+  input wire [2*S-1:0] arb_protid_a1;
+  input wire [8*S-1:0] arb_seq_a1;
   input wire arb_sof_a1;
   input wire arb_eof_a1;
   input wire rtx_decide;
   input wire rtx_decide_now;
   input wire [7:0] rtx_old_seq;
-  input wire [RTX_SLOT_W-1:0] rtx_old_slot;
+  input wire [RTX_POS_W-1:0] rtx_old_pos;
   input wire [7:0] rtx_new_seq;
   input wire rtx_wr_open;
   output wire rtx_replay;
   output wire rtx_rp_valid;
+  output wire [S-1:0] rtx_rp_lanes;
   output wire [BEAT_BITS-1:0] rtx_rp_data;
-  output wire rtx_rp_stack;
-  output wire [1:0] rtx_rp_protid;
-  output wire [7:0] rtx_rp_seq;
+  output wire [S-1:0] rtx_rp_stack;
+  output wire [2*S-1:0] rtx_rp_protid;
+  output wire [8*S-1:0] rtx_rp_seq;
   output wire rtx_rp_sof;
   output wire rtx_rp_eof;
   output wire rtx_rp_first;
   input wire arb_rp_take;
 
+  genvar lane;
+  genvar bank;
+  integer                 pick;
+
   // ==========================================================================
   // Write side
   // ==========================================================================
-  reg  [RTX_SLOT_W-1:0] rtx_wr_slot_q;
-  reg  [    BEAT_W-1:0] rtx_wr_beat_q;
+  // In Format 2 the NEW lanes of a beat are ranked in stream order, and the
+  // flit of rank j goes to position wr_pos + j, so bank (wr_pos + j) mod S.
+  reg     [RTX_POS_W-1:0] rtx_wr_pos_q;
+  reg     [   BEAT_W-1:0] rtx_wr_beat_q;
 
-  wire                  rtx_wr_now;
-  wire [    BEAT_W-1:0] rtx_wr_beat;
-  wire [     ROW_W-1:0] rtx_wr_row;
+  wire                    rtx_wr_beat_on;
+  wire    [        S-1:0] rtx_new_lanes;
+  wire    [          2:0] rtx_new_cnt;
+  wire                    rtx_wr_now;
+  wire    [   BEAT_W-1:0] rtx_wr_beat;
 
-  assign rtx_wr_now  = arb_valid_a1 && (arb_kind_a1 == BKD_KIND_NEW) && rtx_buf_en && cfg_run;
+  assign rtx_wr_beat_on = arb_valid_a1 && rtx_buf_en && cfg_run;
+
+  generate
+    for (lane = 0; lane < S; lane = lane + 1) begin : g_new_lane
+      assign rtx_new_lanes[lane] = rtx_wr_beat_on && arb_lanes_a1[lane] &&
+                                   (arb_kind_a1[2*lane+:2] == BKD_KIND_NEW);
+    end
+  endgenerate
+
+  bkd_popcount #(
+      .WIDTH(S)
+  ) u_new_cnt (
+      .bits (rtx_new_lanes),
+      .count(rtx_new_cnt)
+  );
+
+  assign rtx_wr_now  = rtx_f2 ? (rtx_new_cnt != 3'd0) : rtx_new_lanes[0];
   assign rtx_wr_beat = arb_sof_a1 ? {BEAT_W{1'b0}} : rtx_wr_beat_q;
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
-      rtx_wr_slot_q <= {RTX_SLOT_W{1'b0}};
+      rtx_wr_pos_q  <= {RTX_POS_W{1'b0}};
       rtx_wr_beat_q <= {BEAT_W{1'b0}};
     end else if (lsm_clear) begin
-      rtx_wr_slot_q <= {RTX_SLOT_W{1'b0}};
+      rtx_wr_pos_q  <= {RTX_POS_W{1'b0}};
       rtx_wr_beat_q <= {BEAT_W{1'b0}};
     end else if (!cfg_run) begin
       rtx_wr_beat_q <= {BEAT_W{1'b0}};
+    end else if (rtx_wr_now && rtx_f2) begin
+      rtx_wr_pos_q <= pos_add(rtx_wr_pos_q, {{(RTX_POS_W - 3) {1'b0}}, rtx_new_cnt});
     end else if (rtx_wr_now) begin
       rtx_wr_beat_q <= rtx_wr_beat + 1'b1;
       if (arb_eof_a1) begin
-        rtx_wr_slot_q <= slot_inc(rtx_wr_slot_q);
+        rtx_wr_pos_q  <= pos_add(rtx_wr_pos_q, RTX_FLIT_STEP);
         rtx_wr_beat_q <= {BEAT_W{1'b0}};
       end
+    end
+  end
+
+  // Rank of each lane among the NEW lanes ahead of it
+  reg [LANE_W-1:0] rtx_rank[0:S-1];
+
+  always @(*) begin
+    for (pick = 0; pick < S; pick = pick + 1) begin
+      rtx_rank[pick] = {LANE_W{1'b0}};
+    end
+    for (pick = 1; pick < S; pick = pick + 1) begin
+      rtx_rank[pick] = rtx_rank[pick-1] + {{(LANE_W - 1) {1'b0}}, rtx_new_lanes[pick-1]};
     end
   end
 
@@ -125,47 +177,54 @@ module bkd_retx_buf (
   reg [2:0] rtx_side[0:255];
 
   always @(posedge lclk) begin
-    if (rtx_wr_now && arb_sof_a1) begin
-      rtx_side[arb_seq_a1] <= {arb_protid_a1, arb_stack_a1};
+    for (pick = 0; pick < S; pick = pick + 1) begin
+      if (rtx_f2 ? rtx_new_lanes[pick] : ((pick == 0) && rtx_new_lanes[0] && arb_sof_a1)) begin
+        rtx_side[arb_seq_a1[8*pick+:8]] <= {arb_protid_a1[2*pick+:2], arb_stack_a1[pick]};
+      end
     end
   end
 
   // ==========================================================================
   // Replay control
   // ==========================================================================
-  reg                   rtx_active_q;
-  reg                   rtx_pend_q;
-  reg                   rtx_mid_q;
-  reg  [           7:0] rtx_rd_seq_q;
-  reg  [RTX_SLOT_W-1:0] rtx_rd_slot_q;
-  reg  [    BEAT_W-1:0] rtx_rd_beat_q;
-  reg                   rtx_rd_first_q;
-  reg                   rtx_rd_valid_r1;
-  reg  [    META_W-1:0] rtx_rd_meta_r1;
-  reg  [           1:0] rtx_fifo_count_q;
+  reg                  rtx_active_q;
+  reg                  rtx_pend_q;
+  reg                  rtx_mid_q;
+  reg  [          7:0] rtx_rd_seq_q;
+  reg  [RTX_POS_W-1:0] rtx_rd_pos_q;
+  reg  [   BEAT_W-1:0] rtx_rd_beat_q;
+  reg                  rtx_rd_first_q;
+  reg                  rtx_rd_valid_r1;
+  reg  [   META_W-1:0] rtx_rd_meta_r1;
+  reg  [          1:0] rtx_fifo_count_q;
 
-  wire                  rtx_abort;
-  wire                  rtx_port_busy;
-  wire                  rtx_load;
-  wire                  rtx_load_read;
-  wire                  rtx_rd_done;
-  wire                  rtx_fifo_room;
-  wire                  rtx_issue;
-  wire [           7:0] rtx_is_seq;
-  wire [RTX_SLOT_W-1:0] rtx_is_slot;
-  wire [    BEAT_W-1:0] rtx_is_beat;
-  wire                  rtx_is_first;
-  wire                  rtx_is_last;
-  wire                  rtx_is_final;
-  wire [     ROW_W-1:0] rtx_rd_row;
-  wire [           2:0] rtx_is_side;
-  wire                  rtx_fifo_empty;
-  wire                  rtx_push;
-  wire                  rtx_pop;
-  wire                  rtx_fifo_pop;
-  wire [           1:0] rtx_fifo_count_next;
-  wire                  rtx_rd_valid_next;
-  wire                  rtx_rd_done_next;
+  wire                 rtx_abort;
+  wire                 rtx_port_busy;
+  wire                 rtx_load;
+  wire                 rtx_load_read;
+  wire                 rtx_rd_done;
+  wire                 rtx_fifo_room;
+  wire                 rtx_issue;
+  wire [          7:0] rtx_is_seq;
+  wire [RTX_POS_W-1:0] rtx_is_pos;
+  wire [   BEAT_W-1:0] rtx_is_beat;
+  wire                 rtx_is_first;
+  wire                 rtx_is_last;
+  wire [          7:0] rtx_is_left;
+  wire [          2:0] rtx_is_cnt;
+  wire [          7:0] rtx_is_next_seq;
+  wire                 rtx_is_final;
+  wire [      S*3-1:0] rtx_is_side;
+  wire [      S*8-1:0] rtx_is_seqs;
+  wire [        S-1:0] rtx_is_lanes;
+  wire [   LANE_W-1:0] rtx_is_rot;
+  wire                 rtx_fifo_empty;
+  wire                 rtx_push;
+  wire                 rtx_pop;
+  wire                 rtx_fifo_pop;
+  wire [          1:0] rtx_fifo_count_next;
+  wire                 rtx_rd_valid_next;
+  wire                 rtx_rd_done_next;
 
   assign rtx_abort = lsm_clear || !cfg_run || !rtx_buf_en;
 
@@ -187,11 +246,28 @@ module bkd_retx_buf (
                       rtx_fifo_room && !rtx_port_busy);
 
   assign rtx_is_seq = rtx_load ? rtx_old_seq : rtx_rd_seq_q;
-  assign rtx_is_slot = rtx_load ? rtx_old_slot : rtx_rd_slot_q;
+  assign rtx_is_pos = rtx_load ? rtx_old_pos : rtx_rd_pos_q;
   assign rtx_is_beat = rtx_load ? {BEAT_W{1'b0}} : rtx_rd_beat_q;
   assign rtx_is_first = rtx_load ? 1'b1 : rtx_rd_first_q;
-  assign rtx_is_last = (rtx_is_beat == LAST_BEAT);
-  assign rtx_is_side = rtx_side[rtx_is_seq];
+
+  // A Format 2 beat takes up to S flits, as many as are left to send
+  assign rtx_is_left = seq_dist(rtx_new_seq, rtx_is_seq);
+  assign rtx_is_cnt = !rtx_f2 ? 3'd1 : (rtx_is_left >= {5'd0, S_CNT}) ? S_CNT : rtx_is_left[2:0];
+  assign rtx_is_last = rtx_f2 || (rtx_is_beat == LAST_BEAT);
+  assign rtx_is_next_seq = seq_add(rtx_is_seq, rtx_is_cnt);
+  assign rtx_is_final = rtx_is_last && (rtx_is_next_seq == rtx_new_seq);
+  assign rtx_is_rot = rtx_f2 ? rtx_is_pos[LANE_W-1:0] : {LANE_W{1'b0}};
+
+  generate
+    for (lane = 0; lane < S; lane = lane + 1) begin : g_is_lane
+      localparam [2:0] LANE_NUM = lane;
+      wire [7:0] rtx_lane_seq;
+      assign rtx_lane_seq           = rtx_f2 ? seq_add(rtx_is_seq, LANE_NUM) : rtx_is_seq;
+      assign rtx_is_seqs[8*lane+:8] = rtx_lane_seq;
+      assign rtx_is_side[3*lane+:3] = rtx_side[rtx_lane_seq];
+      assign rtx_is_lanes[lane]     = !rtx_f2 || (LANE_NUM < rtx_is_cnt);
+    end
+  endgenerate
 
   // A beat read into an empty queue is offered straight from the bank, and
   // stored only when it is not taken at once.
@@ -202,7 +278,6 @@ module bkd_retx_buf (
   assign rtx_fifo_count_next = rtx_load ? 2'd0 :
                                rtx_fifo_count_q + {1'b0, rtx_push} - {1'b0, rtx_fifo_pop};
   assign rtx_rd_valid_next = rtx_issue;
-  assign rtx_is_final = rtx_is_last && (seq_inc(rtx_is_seq) == rtx_new_seq);
   assign rtx_rd_done_next = rtx_load ? (!rtx_load_read || rtx_is_final) :
                             rtx_issue ? rtx_is_final : rtx_rd_done;
 
@@ -212,7 +287,7 @@ module bkd_retx_buf (
       rtx_pend_q      <= 1'b0;
       rtx_mid_q       <= 1'b0;
       rtx_rd_seq_q    <= BKD_SEQ_FIRST;
-      rtx_rd_slot_q   <= {RTX_SLOT_W{1'b0}};
+      rtx_rd_pos_q    <= {RTX_POS_W{1'b0}};
       rtx_rd_beat_q   <= {BEAT_W{1'b0}};
       rtx_rd_first_q  <= 1'b0;
       rtx_rd_valid_r1 <= 1'b0;
@@ -243,17 +318,19 @@ module bkd_retx_buf (
 
       if (rtx_load && !rtx_load_read) begin
         rtx_rd_seq_q   <= rtx_old_seq;
-        rtx_rd_slot_q  <= rtx_old_slot;
+        rtx_rd_pos_q   <= rtx_old_pos;
         rtx_rd_beat_q  <= {BEAT_W{1'b0}};
         rtx_rd_first_q <= 1'b0;
       end else if (rtx_issue && rtx_is_last) begin
-        rtx_rd_seq_q   <= seq_inc(rtx_is_seq);
-        rtx_rd_slot_q  <= slot_inc(rtx_is_slot);
-        rtx_rd_beat_q  <= {BEAT_W{1'b0}};
+        rtx_rd_seq_q <= rtx_is_next_seq;
+        rtx_rd_pos_q <= pos_add(
+            rtx_is_pos, rtx_f2 ? {{(RTX_POS_W - 3) {1'b0}}, rtx_is_cnt} : RTX_FLIT_STEP
+        );
+        rtx_rd_beat_q <= {BEAT_W{1'b0}};
         rtx_rd_first_q <= 1'b0;
       end else if (rtx_issue) begin
         rtx_rd_seq_q   <= rtx_is_seq;
-        rtx_rd_slot_q  <= rtx_is_slot;
+        rtx_rd_pos_q   <= rtx_is_pos;
         rtx_rd_beat_q  <= rtx_is_beat + 1'b1;
         rtx_rd_first_q <= rtx_is_first;
       end
@@ -261,7 +338,13 @@ module bkd_retx_buf (
       rtx_rd_valid_r1 <= rtx_issue;
       if (rtx_issue) begin
         rtx_rd_meta_r1 <= {
-          rtx_is_first, (rtx_is_beat == {BEAT_W{1'b0}}), rtx_is_last, rtx_is_side, rtx_is_seq
+          rtx_is_first,
+          (rtx_is_beat == {BEAT_W{1'b0}}),
+          rtx_is_last,
+          rtx_is_lanes,
+          rtx_is_rot,
+          rtx_is_seqs,
+          rtx_is_side
         };
       end
     end
@@ -270,33 +353,103 @@ module bkd_retx_buf (
   // ==========================================================================
   // Banks
   // ==========================================================================
-  // A flit takes BEATS rows of every bank, from row slot * BEATS
-  generate
-    if (BEATS > 1) begin : g_rows
-      assign rtx_wr_row = {rtx_wr_slot_q, rtx_wr_beat};
-      assign rtx_rd_row = {rtx_is_slot, rtx_is_beat};
-    end else begin : g_row
-      assign rtx_wr_row = rtx_wr_slot_q;
-      assign rtx_rd_row = rtx_is_slot;
-    end
-  endgenerate
-
+  // A 256-byte flit takes BEATS rows of every bank. A 68-byte flit takes one
+  // row of one bank, so each bank has its own row in Format 2.
   wire [BEAT_BITS-1:0] rtx_ram_rdata;
 
-  genvar bank;
   generate
     for (bank = 0; bank < S; bank = bank + 1) begin : g_bank
+      localparam [LANE_W-1:0] BANK_ID = bank;
+      wire [        LANE_W-1:0] rtx_bank_id;
+      wire [        LANE_W-1:0] rtx_wr_rank;
+      wire [        LANE_W-1:0] rtx_rd_off;
+      wire [         ROW_W-1:0] rtx_wr_row;
+      wire [         ROW_W-1:0] rtx_rd_row;
+      wire                      rtx_bank_we;
+      reg  [BKD_BLOCK_BITS-1:0] rtx_bank_wdata;
+
+      assign rtx_bank_id = BANK_ID;
+      if (S > 1) begin : g_multi
+        assign rtx_wr_rank = rtx_bank_id - rtx_wr_pos_q[LANE_W-1:0];
+        assign rtx_rd_off  = rtx_bank_id - rtx_is_rot;
+      end else begin : g_single
+        wire rtx_unused_bank;
+        assign rtx_unused_bank = ^rtx_bank_id;
+        assign rtx_wr_rank     = {LANE_W{1'b0}};
+        assign rtx_rd_off      = {LANE_W{1'b0}};
+      end
+
+      // The position of this bank's flit is below 4*RETRY_DEPTH + S, so one
+      // subtract wraps it. A 256-byte flit never wraps inside itself.
+      wire [RTX_POS_W-1:0] rtx_wr_at;
+      wire [RTX_POS_W-1:0] rtx_rd_at;
+      wire                 rtx_unused_at;
+
+      assign rtx_wr_at  = pos_add(rtx_wr_pos_q, rtx_f2 ? offset_ext(rtx_wr_rank) : 0);
+      assign rtx_rd_at  = pos_add(rtx_is_pos, rtx_f2 ? offset_ext(rtx_rd_off) : 0);
+      assign rtx_wr_row = row_add(rtx_wr_at[RTX_POS_W-1:LANE_SHIFT], rtx_f2 ? 0 : rtx_wr_beat);
+      assign rtx_rd_row = row_add(rtx_rd_at[RTX_POS_W-1:LANE_SHIFT], rtx_f2 ? 0 : rtx_is_beat);
+      if (S > 1) begin : g_low
+        assign rtx_unused_at = ^{rtx_wr_at[LANE_SHIFT-1:0], rtx_rd_at[LANE_SHIFT-1:0]};
+      end else begin : g_no_low
+        assign rtx_unused_at = 1'b0;
+      end
+      assign rtx_bank_we = rtx_f2 ? (rtx_wr_now && ({{(3 - LANE_W) {1'b0}}, rtx_wr_rank} < rtx_new_cnt)) :
+                           rtx_wr_now;
+
+      always @(*) begin
+        rtx_bank_wdata = arb_data_a1[bank*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+        if (rtx_f2) begin
+          for (pick = 0; pick < S; pick = pick + 1) begin
+            if (rtx_new_lanes[pick] && (rtx_rank[pick] == rtx_wr_rank)) begin
+              rtx_bank_wdata = arb_data_a1[pick*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+            end
+          end
+        end
+      end
+
       bkd_ram_sp #(
           .WIDTH(BKD_BLOCK_BITS),
           .DEPTH(ROWS)
       ) u_ram (
           .clk  (lclk),
-          .ce   (rtx_wr_now || rtx_issue),
-          .we   (rtx_wr_now),
-          .addr (rtx_wr_now ? rtx_wr_row : rtx_rd_row),
-          .wdata(arb_data_a1[bank*BKD_BLOCK_BITS+:BKD_BLOCK_BITS]),
+          .ce   (rtx_bank_we || rtx_issue),
+          .we   (rtx_bank_we),
+          .addr (rtx_bank_we ? rtx_wr_row : rtx_rd_row),
+          .wdata(rtx_bank_wdata),
           .rdata(rtx_ram_rdata[bank*BKD_BLOCK_BITS+:BKD_BLOCK_BITS])
       );
+    end
+  endgenerate
+
+  // Lane i of a Format 2 beat comes from bank (position + i) mod S
+  wire [BEAT_BITS-1:0] rtx_ram_lanes;
+  wire [   LANE_W-1:0] rtx_r1_rot;
+
+  assign rtx_r1_rot = rtx_rd_meta_r1[META_ROT+:LANE_W];
+
+  generate
+    for (lane = 0; lane < S; lane = lane + 1) begin : g_rotate
+      localparam [LANE_W-1:0] LANE_ID = lane;
+      wire [        LANE_W-1:0] rtx_src_bank;
+      reg  [BKD_BLOCK_BITS-1:0] rtx_src_data;
+      if (S > 1) begin : g_multi
+        assign rtx_src_bank = LANE_ID + rtx_r1_rot;
+      end else begin : g_single
+        wire rtx_unused_rot;
+        assign rtx_unused_rot = ^rtx_r1_rot;
+        assign rtx_src_bank   = {LANE_W{1'b0}};
+      end
+      always @(*) begin
+        rtx_src_data = rtx_ram_rdata[BKD_BLOCK_BITS-1:0];
+        for (pick = 1; pick < S; pick = pick + 1) begin
+          if (rtx_src_bank == pick[LANE_W-1:0]) begin
+            rtx_src_data = rtx_ram_rdata[pick*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+          end
+        end
+      end
+
+      assign rtx_ram_lanes[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = rtx_src_data;
     end
   endgenerate
 
@@ -335,15 +488,15 @@ module bkd_retx_buf (
 
   always @(posedge lclk) begin
     if (rtx_push && (rtx_fifo_wr_q == 2'd0)) begin
-      rtx_fifo_data_0 <= rtx_ram_rdata;
+      rtx_fifo_data_0 <= rtx_ram_lanes;
       rtx_fifo_meta_0 <= rtx_rd_meta_r1;
     end
     if (rtx_push && (rtx_fifo_wr_q == 2'd1)) begin
-      rtx_fifo_data_1 <= rtx_ram_rdata;
+      rtx_fifo_data_1 <= rtx_ram_lanes;
       rtx_fifo_meta_1 <= rtx_rd_meta_r1;
     end
     if (rtx_push && (rtx_fifo_wr_q == 2'd2)) begin
-      rtx_fifo_data_2 <= rtx_ram_rdata;
+      rtx_fifo_data_2 <= rtx_ram_lanes;
       rtx_fifo_meta_2 <= rtx_rd_meta_r1;
     end
   end
@@ -366,7 +519,7 @@ module bkd_retx_buf (
         rtx_head_meta = rtx_fifo_meta_0;
       end
       default: begin
-        rtx_head_data = rtx_ram_rdata;
+        rtx_head_data = rtx_ram_lanes;
         rtx_head_meta = rtx_rd_meta_r1;
       end
     endcase
@@ -382,17 +535,41 @@ module bkd_retx_buf (
   assign rtx_rp_first = rtx_head_meta[META_FIRST];
   assign rtx_rp_sof = rtx_head_meta[META_SOF];
   assign rtx_rp_eof = rtx_head_meta[META_EOF];
-  assign rtx_rp_protid = rtx_head_meta[META_PROTID_HI:META_PROTID_LO];
-  assign rtx_rp_stack = rtx_head_meta[META_STACK];
-  assign rtx_rp_seq = rtx_head_meta[META_SEQ_HI:0];
+  assign rtx_rp_lanes = rtx_head_meta[META_LANES+:S];
+  assign rtx_rp_seq = rtx_head_meta[META_SEQ+:8*S];
+
+  generate
+    for (lane = 0; lane < S; lane = lane + 1) begin : g_rp_lane
+      assign rtx_rp_stack[lane]       = rtx_head_meta[META_SIDE+3*lane];
+      assign rtx_rp_protid[2*lane+:2] = rtx_head_meta[META_SIDE+3*lane+1+:2];
+    end
+  endgenerate
 
   // ==========================================================================
   // Functions
   // ==========================================================================
-  function automatic [RTX_SLOT_W-1:0] slot_inc;
-    input [RTX_SLOT_W-1:0] slot;
+  function automatic [RTX_POS_W-1:0] pos_add;
+    input [RTX_POS_W-1:0] pos;
+    input [RTX_POS_W-1:0] step;
+    reg [RTX_POS_W:0] sum;
     begin
-      slot_inc = (slot == RTX_DEPTH_SLOT - 1'b1) ? {RTX_SLOT_W{1'b0}} : slot + 1'b1;
+      sum     = {1'b0, pos} + {1'b0, step};
+      pos_add = (sum >= RTX_BLOCKS_EXT) ? sum[RTX_POS_W-1:0] - RTX_BLOCKS_POS : sum[RTX_POS_W-1:0];
+    end
+  endfunction
+
+  function automatic [RTX_POS_W-1:0] offset_ext;
+    input [LANE_W-1:0] offset;
+    begin
+      offset_ext = {{(RTX_POS_W - LANE_W) {1'b0}}, offset};
+    end
+  endfunction
+
+  function automatic [ROW_W-1:0] row_add;
+    input [ROW_W-1:0] row;
+    input [BEAT_W-1:0] beat;
+    begin
+      row_add = (BEATS > 1) ? row + {{(ROW_W - BEAT_W) {1'b0}}, beat} : row;
     end
   endfunction
 

@@ -8,20 +8,25 @@ module bkd_retx_ctl (
     cfg_fmt,
     cfg_retry,
     cfg_run,
+    dp_run,
     dp_start,
     lsm_clear,
     csr_replay_limit,
     csr_retrain_limit,
     csr_flit_time,
     arb_valid_a1,
+    arb_lanes_a1,
     arb_kind_a1,
     arb_stack_a1,
     arb_seq_a1,
+    arb_hs_a1,
     arb_sof_a1,
     arb_eof_a1,
+    rdi_xfer,
     rxs_ack_valid,
     rxs_ack_nak,
     rxs_ack_seq,
+    rxs_nak_cnt,
     rtx_next_seq,
     rtx_room,
     rtx_hs,
@@ -36,7 +41,8 @@ module bkd_retx_ctl (
     rtx_decide,
     rtx_decide_now,
     rtx_old_seq,
-    rtx_old_slot,
+    rtx_old_pos,
+    rtx_f2,
     rtx_new_seq,
     rtx_wr_open
 );
@@ -48,11 +54,14 @@ module bkd_retx_ctl (
   `include "bkd_defs.vh"
   `include "bkd_retx.vh"
 
+  localparam integer S = RDI_BYTES / 64;
   localparam integer RTX_COUNT_W = 9;
   localparam integer RTX_WINDOW = (RETRY_DEPTH < BKD_MAX_UNACKED) ? RETRY_DEPTH : BKD_MAX_UNACKED;
-  localparam [8:0] RTX_DEPTH_EXT = RTX_DEPTH_INT[8:0];
+  localparam [11:0] RTX_BLOCKS_12 = RTX_BLOCKS[11:0];
+  localparam integer RTX_WINDOW_F2 = (RTX_BLOCKS < BKD_MAX_UNACKED) ? RTX_BLOCKS : BKD_MAX_UNACKED;
   localparam [8:0] RTX_TIMER_MAX = 9'h1FF;
   localparam [7:0] RTX_HS_FLITS = BKD_HS_TIMEOUT[7:0];
+  localparam integer RTX_FLIGHT_W = 5;
 
   // Room is given while two more flits fit when a flit is one beat, because
   // one flit may then already be on its way from the arbiter when the
@@ -61,25 +70,35 @@ module bkd_retx_ctl (
   localparam integer RTX_ROOM_INT = RTX_WINDOW - ((RTX_BEATS == 1) ? 2 : 1);
   localparam [RTX_COUNT_W-1:0] RTX_ROOM_MAX = RTX_ROOM_INT[RTX_COUNT_W-1:0];
 
+  // In Format 2 a beat of S flits may be on a1 while the arbiter decides the
+  // next one, so room is given while 2S more flits fit.
+  localparam integer RTX_ROOM_F2_INT = RTX_WINDOW_F2 - 2 * S;
+  localparam [RTX_COUNT_W-1:0] RTX_ROOM_MAX_F2 = RTX_ROOM_F2_INT[RTX_COUNT_W-1:0];
+
   input wire lclk;
   input wire rst_n;
   input wire [2:0] cfg_fmt;
   input wire cfg_retry;
   input wire cfg_run;
+  input wire dp_run;
   input wire dp_start;
   input wire lsm_clear;
   input wire [3:0] csr_replay_limit;
   input wire [3:0] csr_retrain_limit;
   input wire [3:0] csr_flit_time;
   input wire arb_valid_a1;
-  input wire [1:0] arb_kind_a1;
-  input wire arb_stack_a1;
-  input wire [7:0] arb_seq_a1;
+  input wire [S-1:0] arb_lanes_a1;
+  input wire [2*S-1:0] arb_kind_a1;
+  input wire [S-1:0] arb_stack_a1;
+  input wire [8*S-1:0] arb_seq_a1;
+  input wire [S-1:0] arb_hs_a1;
   input wire arb_sof_a1;
   input wire arb_eof_a1;
+  input wire rdi_xfer;
   input wire rxs_ack_valid;
   input wire rxs_ack_nak;
   input wire [7:0] rxs_ack_seq;
+  input wire [2:0] rxs_nak_cnt;
   output wire [7:0] rtx_next_seq;
   output wire rtx_room;
   output wire rtx_hs;
@@ -94,21 +113,41 @@ module bkd_retx_ctl (
   output wire rtx_decide;
   output wire rtx_decide_now;
   output wire [7:0] rtx_old_seq;
-  output wire [RTX_SLOT_W-1:0] rtx_old_slot;
+  output wire [RTX_POS_W-1:0] rtx_old_pos;
+  output wire rtx_f2;
   output wire [7:0] rtx_new_seq;
   output wire rtx_wr_open;
 
   // ==========================================================================
   // Mode
   // ==========================================================================
-  wire rtx_fmt_256;
+  // The format is decoded into flops, because it changes only while the
+  // datapath is stopped and the decode would otherwise sit on the Ack path.
+  reg  rtx_bypass_q;
+  reg  rtx_on_q;
+  reg  rtx_f2_q;
+
   wire rtx_bypass;
   wire rtx_on;
 
-  assign rtx_fmt_256 = (cfg_fmt == BKD_FMT_STD_END) || (cfg_fmt == BKD_FMT_STD_START) ||
-                       (cfg_fmt == BKD_FMT_LAT_OPT) || (cfg_fmt == BKD_FMT_LAT_FULL);
-  assign rtx_bypass = !cfg_retry || (cfg_fmt == BKD_FMT_RAW);
-  assign rtx_on = cfg_retry && rtx_fmt_256;
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_bypass_q <= 1'b0;
+      rtx_on_q     <= 1'b0;
+      rtx_f2_q     <= 1'b0;
+    end else begin
+      rtx_bypass_q <= !cfg_retry || (cfg_fmt == BKD_FMT_RAW);
+      rtx_on_q     <= cfg_retry && ((cfg_fmt == BKD_FMT_68B) ||
+                                    (cfg_fmt == BKD_FMT_STD_END) ||
+                                    (cfg_fmt == BKD_FMT_STD_START) ||
+                                    (cfg_fmt == BKD_FMT_LAT_OPT) ||
+                                    (cfg_fmt == BKD_FMT_LAT_FULL));
+      rtx_f2_q <= (cfg_fmt == BKD_FMT_68B);
+    end
+  end
+
+  assign rtx_bypass = rtx_bypass_q;
+  assign rtx_on     = rtx_on_q;
 
   // ==========================================================================
   // State
@@ -116,7 +155,7 @@ module bkd_retx_ctl (
   reg  [            7:0] rtx_next_q;
   reg  [            7:0] rtx_base_q;
   reg  [            7:0] rtx_top_q;
-  reg  [ RTX_SLOT_W-1:0] rtx_old_slot_q;
+  reg  [  RTX_POS_W-1:0] rtx_old_pos_q;
   reg  [RTX_COUNT_W-1:0] rtx_unacked_q;
   reg                    rtx_room_q;
   reg                    rtx_open_q;
@@ -131,7 +170,6 @@ module bkd_retx_ctl (
   reg                    rtx_hs_q;
   reg                    rtx_hs_nop_q;
   reg  [            7:0] rtx_hs_flits_q;
-  reg  [            1:0] rtx_hs_ticks_q;
   reg                    rtx_retrain_req_q;
   reg                    rtx_ue_q;
   reg                    rtx_ce_replay_q;
@@ -139,16 +177,51 @@ module bkd_retx_ctl (
   // ==========================================================================
   // Flits on the arbiter output
   // ==========================================================================
-  wire                   rtx_new;
+  wire [          S-1:0] rtx_new_lanes;
+  wire [          S-1:0] rtx_new_marks;
+  wire [          S-1:0] rtx_hs_lanes;
+  wire [            2:0] rtx_new_f2;
+  wire [            2:0] rtx_lanes_f2;
+  wire [            2:0] rtx_new_cnt;
+  wire [            2:0] rtx_flit_cnt;
   wire                   rtx_new_sof;
   wire                   rtx_new_eof;
   wire                   rtx_flit_end;
   wire                   rtx_rollback;
 
-  assign rtx_new      = arb_valid_a1 && (arb_kind_a1 == BKD_KIND_NEW) && rtx_on && cfg_run;
-  assign rtx_new_sof  = rtx_new && arb_sof_a1;
-  assign rtx_new_eof  = rtx_new && arb_eof_a1;
-  assign rtx_flit_end = arb_valid_a1 && arb_eof_a1;
+  // A 256-byte flit counts once, at its first beat in lane 0. A Format 2
+  // beat counts every lane.
+  genvar lane;
+  generate
+    for (lane = 0; lane < S; lane = lane + 1) begin : g_lane
+      assign rtx_new_lanes[lane] = arb_valid_a1 && arb_lanes_a1[lane] && rtx_on && cfg_run &&
+                                   (arb_kind_a1[2*lane+:2] == BKD_KIND_NEW);
+      assign rtx_new_marks[lane] = rtx_f2_q ? rtx_new_lanes[lane] :
+                                   ((lane == 0) && rtx_new_lanes[0] && arb_sof_a1);
+      assign rtx_hs_lanes[lane] = arb_lanes_a1[lane] && arb_hs_a1[lane] &&
+                                  (arb_kind_a1[2*lane+:2] == BKD_KIND_NOP);
+    end
+  endgenerate
+
+  bkd_popcount #(
+      .WIDTH(S)
+  ) u_new_f2 (
+      .bits (rtx_new_lanes),
+      .count(rtx_new_f2)
+  );
+
+  bkd_popcount #(
+      .WIDTH(S)
+  ) u_lanes_f2 (
+      .bits (arb_lanes_a1 & {S{arb_valid_a1}}),
+      .count(rtx_lanes_f2)
+  );
+
+  assign rtx_new_cnt  = rtx_f2_q ? rtx_new_f2 : {2'b00, rtx_new_marks[0]};
+  assign rtx_flit_cnt = rtx_f2_q ? rtx_lanes_f2 : {2'b00, arb_valid_a1 && arb_eof_a1};
+  assign rtx_new_sof  = (rtx_new_cnt != 3'd0);
+  assign rtx_new_eof  = rtx_f2_q ? rtx_new_sof : (rtx_new_lanes[0] && arb_eof_a1);
+  assign rtx_flit_end = (rtx_flit_cnt != 3'd0);
 
   // A flit cut off by the end of the datapath run gives its number back, so
   // the buffer never replays a half-written flit.
@@ -157,6 +230,13 @@ module bkd_retx_ctl (
   // ==========================================================================
   // Ack and Nak
   // ==========================================================================
+  reg        rtx_early_q;
+  reg        rtx_early_nak_q;
+  reg  [7:0] rtx_early_seq_q;
+
+  wire       rtx_early_use;
+  wire       rtx_ack_nak;
+  wire [7:0] rtx_ack_seq;
   wire       rtx_ack;
   wire [7:0] rtx_ack_norm;
   wire [7:0] rtx_ack_dist;
@@ -168,9 +248,31 @@ module bkd_retx_ctl (
   wire       rtx_nonempty;
   wire       rtx_nak_repeat;
 
-  assign rtx_ack = rxs_ack_valid && rtx_on && cfg_run;
-  assign rtx_ack_norm = seq_norm(rxs_ack_seq);
-  assign rtx_ack_dist = seq_dist(rxs_ack_seq, rtx_base_q);
+  // An Ack or Nak that arrives before the transmit side runs, or in its
+  // dp_start cycle, is held and handled in the first cycle of the handshake,
+  // which it then ends. A newer one arriving in that cycle takes its place.
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_early_q     <= 1'b0;
+      rtx_early_nak_q <= 1'b0;
+      rtx_early_seq_q <= 8'd0;
+    end else if (lsm_clear || !dp_run) begin
+      rtx_early_q <= 1'b0;
+    end else if (rxs_ack_valid && rtx_on && (!cfg_run || dp_start)) begin
+      rtx_early_q     <= 1'b1;
+      rtx_early_nak_q <= rxs_ack_nak;
+      rtx_early_seq_q <= rxs_ack_seq;
+    end else if (cfg_run && !dp_start) begin
+      rtx_early_q <= 1'b0;
+    end
+  end
+
+  assign rtx_early_use = rtx_early_q && rtx_hs_q && !rxs_ack_valid;
+  assign rtx_ack_nak = rxs_ack_valid ? rxs_ack_nak : rtx_early_nak_q;
+  assign rtx_ack_seq = rxs_ack_valid ? rxs_ack_seq : rtx_early_seq_q;
+  assign rtx_ack = ((rxs_ack_valid && !dp_start) || rtx_early_use) && rtx_on && cfg_run;
+  assign rtx_ack_norm = seq_norm(rtx_ack_seq);
+  assign rtx_ack_dist = seq_dist(rtx_ack_seq, rtx_base_q);
 
   // The window runs from the last acknowledged number to the newest one sent,
   // both held normalized. Comparing against its two ends keeps the distance
@@ -189,6 +291,8 @@ module bkd_retx_ctl (
   // ==========================================================================
   // Replay and retrain decisions
   // ==========================================================================
+  reg        rtx_escalated_q;
+
   wire       rtx_hs_exit;
   wire       rtx_hs_timeout;
   wire       rtx_nak_trig;
@@ -201,12 +305,15 @@ module bkd_retx_ctl (
   wire       rtx_hs_replay;
   wire       rtx_retrain_need;
   wire       rtx_nak_store;
+  wire       rtx_own_store;
+  wire [7:0] rtx_acked_next;
 
   assign rtx_hs_exit = rtx_hs_q && rtx_ack;
-  assign rtx_hs_timeout = rtx_hs_q && !rtx_ack && rtx_flit_end &&
-                          (rtx_hs_flits_q == RTX_HS_FLITS - 8'd1);
+  assign rtx_hs_timeout = rtx_hs_q && !rtx_ack && rtx_flit_end && !rtx_escalated_q &&
+                          (rtx_hs_flits_q < RTX_HS_FLITS) &&
+                          ({1'b0, rtx_hs_flits_q} + {6'd0, rtx_flit_cnt} >= {1'b0, RTX_HS_FLITS});
 
-  assign rtx_nak_trig = rtx_ack && rxs_ack_nak && rtx_ack_inside && !rtx_nak_repeat &&
+  assign rtx_nak_trig = rtx_ack && rtx_ack_nak && rtx_ack_inside && !rtx_nak_repeat &&
                         rtx_nonempty && !rtx_hs_q;
   assign rtx_timer_trig = rtx_on && cfg_run && !rtx_hs_q && (rtx_timer_q >= BKD_REPLAY_TIMEOUT) &&
                           (rtx_unacked_q != {RTX_COUNT_W{1'b0}});
@@ -215,18 +322,26 @@ module bkd_retx_ctl (
   // A purge in the same cycle shows progress, so it clears both counts first.
   assign rtx_replay_eff = rtx_purge ? 4'd0 : rtx_replay_cnt_q;
   assign rtx_retrain_eff = rtx_purge ? 4'd0 : rtx_retrain_cnt_q;
-  assign rtx_replay_full = (rtx_replay_eff >= csr_replay_limit);
+  // Once a Retrain or LinkError has been requested, replays go on uncounted
+  // until the datapath stops, so a slow PHY cannot be escalated twice.
+  assign rtx_replay_full = (rtx_replay_eff >= csr_replay_limit) && !rtx_escalated_q;
   assign rtx_retrain_full = (rtx_retrain_eff >= csr_retrain_limit);
 
   assign rtx_hs_replay = rtx_hs_exit && rtx_nonempty;
   assign rtx_retrain_need = (rtx_counted && rtx_replay_full) || rtx_hs_timeout;
   assign rtx_decide = (rtx_counted && !rtx_replay_full) || rtx_hs_replay;
-  assign rtx_nak_store = rtx_ack && rxs_ack_nak && rtx_ack_inside && !rtx_nak_repeat && !rtx_hs_q;
+  assign rtx_nak_store = rtx_ack && rtx_ack_nak && rtx_ack_inside && !rtx_nak_repeat && !rtx_hs_q;
+
+  // Timeout and handshake replays store A, the number just before their
+  // first flit, so the receiver's Nak for the same loss is taken as a repeat.
+  assign rtx_own_store = (rtx_timer_trig && !rtx_replay_full) || rtx_hs_replay;
+  assign rtx_acked_next = rtx_purge ? rtx_ack_norm : rtx_base_q;
 
   // A timeout replay reads the buffer in its own cycle. This early start is
   // taken from registers only, to keep the Ack path off the bank address; an
   // Ack in the same cycle then only adds duplicates to the replay.
-  assign rtx_decide_now = rtx_timer_trig && (rtx_replay_cnt_q < csr_replay_limit);
+  assign rtx_decide_now = rtx_timer_trig &&
+                          ((rtx_replay_cnt_q < csr_replay_limit) || rtx_escalated_q);
 
   // ==========================================================================
   // Window update
@@ -235,32 +350,36 @@ module bkd_retx_ctl (
   wire [RTX_COUNT_W-1:0] rtx_unacked_cut;
   wire [RTX_COUNT_W-1:0] rtx_unacked_next;
   wire                   rtx_room_next;
-  wire [            8:0] rtx_slot_sum;
-  wire [ RTX_SLOT_W-1:0] rtx_old_slot_next;
+  wire [RTX_COUNT_W-1:0] rtx_room_max;
+  wire [           11:0] rtx_dist_blocks;
+  wire [           11:0] rtx_pos_sum;
+  wire [  RTX_POS_W-1:0] rtx_old_pos_next;
 
   // Both outcomes of a purge are formed ahead of the window compare, which
   // only selects between them.
-  assign rtx_unacked_keep = rtx_unacked_q + {{(RTX_COUNT_W - 1) {1'b0}}, rtx_new_sof} -
+  assign rtx_unacked_keep = rtx_unacked_q + {{(RTX_COUNT_W - 3) {1'b0}}, rtx_new_cnt} -
                             {{(RTX_COUNT_W - 1) {1'b0}}, rtx_rollback};
   assign rtx_unacked_cut = rtx_unacked_keep - {1'b0, rtx_ack_dist};
   assign rtx_unacked_next = rtx_purge ? rtx_unacked_cut : rtx_unacked_keep;
-  assign rtx_room_next = rtx_purge ? (rtx_unacked_cut <= RTX_ROOM_MAX) :
-                                     (rtx_unacked_keep <= RTX_ROOM_MAX);
+  assign rtx_room_max = rtx_f2_q ? RTX_ROOM_MAX_F2 : RTX_ROOM_MAX;
+  assign rtx_room_next = rtx_purge ? (rtx_unacked_cut <= rtx_room_max) :
+                                     (rtx_unacked_keep <= rtx_room_max);
 
-  // The sum is used only for a purge, whose count never exceeds the
-  // unacknowledged count, so one subtract brings it back below RETRY_DEPTH.
-  // It starts from the raw distance to keep the window compare off this path.
-  assign rtx_slot_sum = {{(9 - RTX_SLOT_W) {1'b0}}, rtx_old_slot_q} + {1'b0, rtx_ack_dist};
-  assign rtx_old_slot_next = (rtx_slot_sum >= RTX_DEPTH_EXT) ?
-                             rtx_slot_sum[RTX_SLOT_W-1:0] - RTX_DEPTH_SLOT :
-                             rtx_slot_sum[RTX_SLOT_W-1:0];
+  // The sum is used only for a purge, whose blocks never exceed those held,
+  // so one subtract brings it back inside the buffer. It starts from the raw
+  // distance to keep the window compare off this path.
+  assign rtx_dist_blocks = rtx_f2_q ? {4'd0, rtx_ack_dist} : {2'd0, rtx_ack_dist, 2'b00};
+  assign rtx_pos_sum = {{(12 - RTX_POS_W) {1'b0}}, rtx_old_pos_q} + rtx_dist_blocks;
+  assign rtx_old_pos_next = (rtx_pos_sum >= RTX_BLOCKS_12) ?
+                            rtx_pos_sum[RTX_POS_W-1:0] - RTX_BLOCKS_POS :
+                            rtx_pos_sum[RTX_POS_W-1:0];
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       rtx_next_q     <= BKD_SEQ_FIRST;
       rtx_base_q     <= 8'd0;
       rtx_top_q      <= 8'd0;
-      rtx_old_slot_q <= {RTX_SLOT_W{1'b0}};
+      rtx_old_pos_q  <= {RTX_POS_W{1'b0}};
       rtx_unacked_q  <= {RTX_COUNT_W{1'b0}};
       rtx_room_q     <= 1'b0;
       rtx_open_q     <= 1'b0;
@@ -269,7 +388,7 @@ module bkd_retx_ctl (
       rtx_next_q     <= BKD_SEQ_FIRST;
       rtx_base_q     <= 8'd0;
       rtx_top_q      <= 8'd0;
-      rtx_old_slot_q <= {RTX_SLOT_W{1'b0}};
+      rtx_old_pos_q  <= {RTX_POS_W{1'b0}};
       rtx_unacked_q  <= {RTX_COUNT_W{1'b0}};
       rtx_room_q     <= 1'b0;
       rtx_open_q     <= 1'b0;
@@ -279,20 +398,20 @@ module bkd_retx_ctl (
         rtx_next_q <= rtx_open_seq_q;
         rtx_top_q  <= seq_dec_norm(rtx_top_q);
       end else if (rtx_new_sof) begin
-        rtx_next_q <= seq_inc(rtx_next_q);
-        rtx_top_q  <= seq_inc_norm(rtx_top_q);
+        rtx_next_q <= seq_add(rtx_next_q, rtx_new_cnt);
+        rtx_top_q  <= seq_add_norm(rtx_top_q, rtx_new_cnt);
       end
 
       if (rtx_purge) begin
-        rtx_base_q     <= rtx_ack_norm;
-        rtx_old_slot_q <= rtx_old_slot_next;
+        rtx_base_q    <= rtx_ack_norm;
+        rtx_old_pos_q <= rtx_old_pos_next;
       end
 
       rtx_unacked_q <= rtx_unacked_next;
       rtx_room_q    <= rtx_room_next;
 
       if (rtx_new_sof) begin
-        rtx_open_seq_q <= arb_seq_a1;
+        rtx_open_seq_q <= arb_seq_a1[7:0];
       end
       if (!cfg_run || rtx_new_eof) begin
         rtx_open_q <= 1'b0;
@@ -314,6 +433,7 @@ module bkd_retx_ctl (
       rtx_retrain_req_q <= 1'b0;
       rtx_ue_q          <= 1'b0;
       rtx_ce_replay_q   <= 1'b0;
+      rtx_escalated_q   <= 1'b0;
     end else if (lsm_clear) begin
       rtx_nak_valid_q   <= 1'b0;
       rtx_nak_seq_q     <= 8'd0;
@@ -322,19 +442,23 @@ module bkd_retx_ctl (
       rtx_retrain_req_q <= 1'b0;
       rtx_ue_q          <= 1'b0;
       rtx_ce_replay_q   <= 1'b0;
+      rtx_escalated_q   <= 1'b0;
     end else begin
       if (dp_start) begin
         rtx_nak_valid_q <= 1'b0;
       end else if (rtx_nak_store) begin
         rtx_nak_valid_q <= 1'b1;
         rtx_nak_seq_q   <= rtx_ack_norm;
+      end else if (rtx_own_store) begin
+        rtx_nak_valid_q <= 1'b1;
+        rtx_nak_seq_q   <= rtx_acked_next;
       end else if (rtx_purge) begin
         rtx_nak_valid_q <= 1'b0;
       end
 
       if (dp_start) begin
         rtx_replay_cnt_q <= 4'd0;
-      end else if (rtx_counted && !rtx_replay_full) begin
+      end else if (rtx_counted && !rtx_replay_full && !rtx_escalated_q) begin
         rtx_replay_cnt_q <= rtx_replay_eff + 4'd1;
       end else begin
         rtx_replay_cnt_q <= rtx_replay_eff;
@@ -349,6 +473,12 @@ module bkd_retx_ctl (
       rtx_retrain_req_q <= rtx_retrain_need && !rtx_retrain_full;
       rtx_ue_q          <= rtx_retrain_need && rtx_retrain_full;
       rtx_ce_replay_q   <= rtx_decide;
+
+      if (!cfg_run) begin
+        rtx_escalated_q <= 1'b0;
+      end else if (rtx_retrain_need) begin
+        rtx_escalated_q <= 1'b1;
+      end
     end
   end
 
@@ -358,12 +488,16 @@ module bkd_retx_ctl (
   wire [3:0] rtx_flit_time;
   wire       rtx_tick;
   wire       rtx_timer_inc;
+  wire [9:0] rtx_timer_sum;
   wire       rtx_timer_run;
   wire       rtx_timer_clear;
 
   assign rtx_flit_time = (csr_flit_time == 4'd0) ? 4'd1 : csr_flit_time;
   assign rtx_tick = (rtx_tick_cnt_q >= rtx_flit_time - 4'd1);
   assign rtx_timer_inc = rtx_flit_end || (rtx_tick && !rtx_sent_q);
+
+  // A Format 2 beat can send up to S flits, each of which counts
+  assign rtx_timer_sum = {1'b0, rtx_timer_q} + (rtx_flit_end ? {7'd0, rtx_flit_cnt} : 10'd1);
   assign rtx_timer_run = rtx_on && cfg_run && !rtx_hs_q &&
                          ((rtx_unacked_q != {RTX_COUNT_W{1'b0}}) || rtx_new_sof);
   assign rtx_timer_clear = dp_start || rtx_purge || rtx_decide || rtx_retrain_need;
@@ -392,8 +526,8 @@ module bkd_retx_ctl (
 
       if (rtx_timer_clear) begin
         rtx_timer_q <= 9'd0;
-      end else if (rtx_timer_run && rtx_timer_inc && (rtx_timer_q != RTX_TIMER_MAX)) begin
-        rtx_timer_q <= rtx_timer_q + 9'd1;
+      end else if (rtx_timer_run && rtx_timer_inc) begin
+        rtx_timer_q <= rtx_timer_sum[9] ? RTX_TIMER_MAX : rtx_timer_sum[8:0];
       end
     end
   end
@@ -401,35 +535,116 @@ module bkd_retx_ctl (
   // ==========================================================================
   // Sequence-number handshake
   // ==========================================================================
+  // NOPs are spaced where they leave on the RDI. A request waits until the
+  // previous handshake NOP has transferred and 4 flit times less 4 lclk have
+  // passed, because a request takes at least 4 lclk to reach the RDI. In
+  // Format 2 a1 beats do not map onto RDI beats, so the wait is not applied.
+  reg  [RTX_FLIGHT_W-1:0] rtx_flight_q;
+  reg                     rtx_hs_wait_q;
+  reg                     rtx_hs_seen_q;
+  reg  [RTX_FLIGHT_W-1:0] rtx_hs_ahead_q;
+  reg  [             5:0] rtx_hs_gap_q;
+  reg  [             5:0] rtx_hs_count_q;
+
+  wire [             5:0] rtx_hs_period;
+  wire [             5:0] rtx_hs_gap;
+  wire                    rtx_hs_fast;
+  wire                    rtx_hs_on_a1;
+  wire                    rtx_hs_left;
+  wire                    rtx_hs_req;
+
+  assign rtx_hs_period = {rtx_flit_time, 2'b00};
+  assign rtx_hs_fast = (rtx_flit_time == 4'd1);
+  assign rtx_hs_gap = rtx_hs_fast ? 6'd0 : rtx_hs_period - 6'd5;
+  assign rtx_hs_on_a1 = arb_valid_a1 && arb_sof_a1 && (|rtx_hs_lanes);
+  assign rtx_hs_left = rtx_hs_seen_q && rdi_xfer && (rtx_hs_ahead_q == {RTX_FLIGHT_W{1'b0}});
+  assign rtx_hs_req = rtx_hs_q && !rtx_hs_exit && (rtx_hs_count_q >= rtx_hs_period - 6'd1) &&
+                      ((!rtx_hs_wait_q && (rtx_hs_gap_q == 6'd0)) ||
+                       (rtx_hs_left && rtx_hs_fast));
+
+  // Beats that were on a1 and have not yet transferred on the RDI
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_flight_q <= {RTX_FLIGHT_W{1'b0}};
+    end else if (!cfg_run) begin
+      rtx_flight_q <= {RTX_FLIGHT_W{1'b0}};
+    end else if (arb_valid_a1 && !rdi_xfer) begin
+      if (rtx_flight_q != {RTX_FLIGHT_W{1'b1}}) begin
+        rtx_flight_q <= rtx_flight_q + 1'b1;
+      end
+    end else if (!arb_valid_a1 && rdi_xfer) begin
+      if (rtx_flight_q != {RTX_FLIGHT_W{1'b0}}) begin
+        rtx_flight_q <= rtx_flight_q - 1'b1;
+      end
+    end
+  end
+
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       rtx_hs_q       <= 1'b0;
       rtx_hs_nop_q   <= 1'b0;
       rtx_hs_flits_q <= 8'd0;
-      rtx_hs_ticks_q <= 2'd0;
+      rtx_hs_count_q <= 6'd0;
+      rtx_hs_wait_q  <= 1'b0;
+      rtx_hs_seen_q  <= 1'b0;
+      rtx_hs_ahead_q <= {RTX_FLIGHT_W{1'b0}};
+      rtx_hs_gap_q   <= 6'd0;
     end else if (lsm_clear || !cfg_run) begin
       rtx_hs_q       <= 1'b0;
       rtx_hs_nop_q   <= 1'b0;
       rtx_hs_flits_q <= 8'd0;
-      rtx_hs_ticks_q <= 2'd0;
+      rtx_hs_count_q <= 6'd0;
+      rtx_hs_wait_q  <= 1'b0;
+      rtx_hs_seen_q  <= 1'b0;
+      rtx_hs_ahead_q <= {RTX_FLIGHT_W{1'b0}};
+      rtx_hs_gap_q   <= 6'd0;
     end else if (dp_start) begin
       rtx_hs_q       <= rtx_on;
       rtx_hs_nop_q   <= rtx_on;
       rtx_hs_flits_q <= 8'd0;
-      rtx_hs_ticks_q <= 2'd0;
+      rtx_hs_count_q <= 6'd0;
+      rtx_hs_wait_q  <= rtx_on && !rtx_f2_q;
+      rtx_hs_seen_q  <= 1'b0;
+      rtx_hs_gap_q   <= 6'd0;
     end else begin
       if (rtx_hs_exit) begin
         rtx_hs_q <= 1'b0;
       end
 
-      rtx_hs_nop_q <= rtx_hs_q && !rtx_hs_exit && rtx_tick && (rtx_hs_ticks_q == 2'd3);
+      rtx_hs_nop_q <= rtx_hs_req;
 
-      if (rtx_hs_q && rtx_tick) begin
-        rtx_hs_ticks_q <= rtx_hs_ticks_q + 2'd1;
+      if (rtx_hs_req) begin
+        rtx_hs_count_q <= 6'd0;
+      end else if (rtx_hs_count_q != 6'h3F) begin
+        rtx_hs_count_q <= rtx_hs_count_q + 6'd1;
+      end
+
+      // Track the requested NOP from a1 to its first RDI transfer
+      if (rtx_hs_req) begin
+        rtx_hs_wait_q <= !rtx_f2_q;
+        rtx_hs_seen_q <= 1'b0;
+      end else if (rtx_hs_left) begin
+        rtx_hs_wait_q <= 1'b0;
+        rtx_hs_seen_q <= 1'b0;
+      end else if (rtx_hs_wait_q && !rtx_hs_seen_q && rtx_hs_on_a1) begin
+        rtx_hs_seen_q <= 1'b1;
+      end
+
+      if (rtx_hs_wait_q && !rtx_hs_seen_q && rtx_hs_on_a1) begin
+        rtx_hs_ahead_q <= (rdi_xfer && (rtx_flight_q != {RTX_FLIGHT_W{1'b0}})) ?
+                          rtx_flight_q - 1'b1 : rtx_flight_q;
+      end else if (rtx_hs_seen_q && rdi_xfer && (rtx_hs_ahead_q != {RTX_FLIGHT_W{1'b0}})) begin
+        rtx_hs_ahead_q <= rtx_hs_ahead_q - 1'b1;
+      end
+
+      if (rtx_hs_left) begin
+        rtx_hs_gap_q <= rtx_hs_gap;
+      end else if (rtx_hs_gap_q != 6'd0) begin
+        rtx_hs_gap_q <= rtx_hs_gap_q - 6'd1;
       end
 
       if (rtx_hs_q && rtx_flit_end && (rtx_hs_flits_q < RTX_HS_FLITS)) begin
-        rtx_hs_flits_q <= rtx_hs_flits_q + 8'd1;
+        rtx_hs_flits_q <= rtx_hs_flits_q + {5'd0, rtx_flit_cnt};
       end
     end
   end
@@ -437,19 +652,32 @@ module bkd_retx_ctl (
   // ==========================================================================
   // Unacknowledged flits per stack
   // ==========================================================================
-  reg [  STACKS-1:0] rtx_pend_q;
-  reg [8*STACKS-1:0] rtx_last_seq_q;
+  reg     [  STACKS-1:0] rtx_pend_q;
+  reg     [8*STACKS-1:0] rtx_last_seq_q;
 
   // The newest flit of a stack is purged when it lies within the purged
-  // range, which starts at the oldest flit.
+  // range, which starts at the oldest flit. In Format 2 the last NEW lane of
+  // the stack in the beat gives its newest number.
+  integer                pick;
   genvar stack;
   generate
     for (stack = 0; stack < STACKS; stack = stack + 1) begin : g_stack
-      wire       rtx_stack_new;
+      reg        rtx_stack_new;
+      reg  [7:0] rtx_stack_seq;
       wire [7:0] rtx_stack_dist;
       wire       rtx_stack_purged;
 
-      assign rtx_stack_new    = rtx_new_sof && (arb_stack_a1 == stack);
+      always @(*) begin
+        rtx_stack_new = 1'b0;
+        rtx_stack_seq = arb_seq_a1[7:0];
+        for (pick = 0; pick < S; pick = pick + 1) begin
+          if (rtx_new_marks[pick] && (arb_stack_a1[pick] == stack)) begin
+            rtx_stack_new = 1'b1;
+            rtx_stack_seq = arb_seq_a1[8*pick+:8];
+          end
+        end
+      end
+
       assign rtx_stack_dist   = seq_dist(rtx_last_seq_q[8*stack+:8], rtx_old_seq);
       assign rtx_stack_purged = rtx_purge && (rtx_stack_dist < rtx_purge_cnt);
 
@@ -462,7 +690,7 @@ module bkd_retx_ctl (
           rtx_last_seq_q[8*stack+:8] <= 8'd0;
         end else if (rtx_stack_new) begin
           rtx_pend_q[stack]          <= 1'b1;
-          rtx_last_seq_q[8*stack+:8] <= arb_seq_a1;
+          rtx_last_seq_q[8*stack+:8] <= rtx_stack_seq;
         end else if (rtx_stack_purged) begin
           rtx_pend_q[stack] <= 1'b0;
         end
@@ -473,7 +701,7 @@ module bkd_retx_ctl (
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign rtx_next_seq         = !rtx_on ? 8'd0 : rtx_new_sof ? seq_inc(rtx_next_q) : rtx_next_q;
+  assign rtx_next_seq         = !rtx_on ? 8'd0 : seq_add(rtx_next_q, rtx_new_cnt);
   assign rtx_room             = rtx_bypass || (rtx_on && rtx_room_q);
   assign rtx_hs               = rtx_hs_q;
   assign rtx_hs_nop           = rtx_hs_nop_q;
@@ -482,30 +710,26 @@ module bkd_retx_ctl (
   assign rtx_ce_replay        = rtx_ce_replay_q;
   assign rtx_empty            = rtx_bypass || (rtx_unacked_q == {RTX_COUNT_W{1'b0}});
   assign rtx_stack_pend       = rtx_bypass ? {STACKS{1'b0}} : rtx_pend_q;
-  assign rtx_nak_rx_cnt       = {2'b00, rtx_ack && rxs_ack_nak};
+  assign rtx_nak_rx_cnt       = (rtx_on && dp_run) ? rxs_nak_cnt : 3'd0;
 
   assign rtx_buf_en           = rtx_on;
-  assign rtx_old_seq          = seq_inc(rtx_base_q);
-  assign rtx_old_slot         = rtx_old_slot_q;
+  assign rtx_old_seq          = seq_add(rtx_base_q, 3'd1);
+  assign rtx_old_pos          = rtx_old_pos_q;
+  assign rtx_f2               = rtx_f2_q;
   assign rtx_new_seq          = rtx_next_q;
   assign rtx_wr_open          = rtx_open_q;
 
   // ==========================================================================
   // Functions
   // ==========================================================================
-  // Distances are taken modulo 255 with 255 counted as 0, so the receiver's
-  // "none yet" value 0 stands just behind number 1.
-  function automatic [7:0] seq_norm;
+  // Normalized numbers run 0..254, with 255 held as 0
+  function automatic [7:0] seq_add_norm;
     input [7:0] value;
+    input [2:0] count;
+    reg [8:0] sum;
     begin
-      seq_norm = (value == 8'd255) ? 8'd0 : value;
-    end
-  endfunction
-
-  function automatic [7:0] seq_inc_norm;
-    input [7:0] value;
-    begin
-      seq_inc_norm = (value == 8'd254) ? 8'd0 : value + 8'd1;
+      sum          = {1'b0, value} + {6'd0, count};
+      seq_add_norm = (sum >= 9'd255) ? sum[7:0] + 8'd1 : sum[7:0];
     end
   endfunction
 
@@ -513,16 +737,6 @@ module bkd_retx_ctl (
     input [7:0] value;
     begin
       seq_dec_norm = (value == 8'd0) ? 8'd254 : value - 8'd1;
-    end
-  endfunction
-
-  function automatic [7:0] seq_dist;
-    input [7:0] later;
-    input [7:0] earlier;
-    reg [8:0] diff;
-    begin
-      diff     = {1'b0, seq_norm(later)} - {1'b0, seq_norm(earlier)};
-      seq_dist = diff[8] ? diff[7:0] + 8'd255 : diff[7:0];
     end
   endfunction
 

@@ -27,6 +27,7 @@ module bkd_rxseq (
     rxs_ack_valid,
     rxs_ack_nak,
     rxs_ack_seq,
+    rxs_nak_cnt,
     rxs_ack_pend,
     rxs_nak_sched,
     rxs_good_seq,
@@ -42,7 +43,8 @@ module bkd_rxseq (
   parameter integer STACKS = 2;
 
   `include "bkd_defs.vh"
-  `include "bkd_rxseq.vh"
+
+  localparam integer LANES = BKD_GROUP_LANES;
 
   input wire lclk;
   input wire rst_n;
@@ -53,21 +55,22 @@ module bkd_rxseq (
   input wire lsm_clear;
   input wire [STACKS-1:0] lsm_rx_keep;
   input wire rxu_valid_u3;
-  input wire [BKD_GROUP_LANES-1:0] rxu_lanes_u3;
+  input wire [LANES-1:0] rxu_lanes_u3;
   input wire [BKD_GROUP_BITS-1:0] rxu_data_u3;
-  input wire [16*BKD_GROUP_LANES-1:0] rxu_hdr_u3;
-  input wire [BKD_GROUP_LANES-1:0] rxu_crc_ok_u3;
+  input wire [16*LANES-1:0] rxu_hdr_u3;
+  input wire [LANES-1:0] rxu_crc_ok_u3;
   input wire rxu_resync_u3;
-  input wire [BKD_GROUP_LANES-1:0] rxu_pds_u3;
+  input wire [LANES-1:0] rxu_pds_u3;
   output wire [7:0] rxs_expect_seq;
   output wire [STACKS-1:0] rxq_wr;
-  output wire [STACKS*BKD_GROUP_LANES-1:0] rxq_lanes;
+  output wire [STACKS*LANES-1:0] rxq_lanes;
   output wire [BKD_GROUP_BITS-1:0] rxq_data;
-  output wire [2*BKD_GROUP_LANES-1:0] rxq_protid;
+  output wire [2*LANES-1:0] rxq_protid;
   input wire [STACKS-1:0] rxq_room;
   output wire rxs_ack_valid;
   output wire rxs_ack_nak;
   output wire [7:0] rxs_ack_seq;
+  output wire [2:0] rxs_nak_cnt;
   output wire rxs_ack_pend;
   output wire rxs_nak_sched;
   output wire [7:0] rxs_good_seq;
@@ -79,124 +82,172 @@ module bkd_rxseq (
   output wire [15:0] rxs_err_hdr;
   output wire [2:0] rxs_crc_cnt;
 
+  genvar lane;
+  integer pick;
+
   // ==========================================================================
   // Mode
   // ==========================================================================
-  wire rxs_fmt_256;
-  wire rxs_fmt_raw;
-  wire rxs_retry;
+  // The format is decoded into flops. It changes only while the datapath is
+  // stopped, and the decode would otherwise sit in front of the lane logic.
+  reg     rxs_fmt_f2_q;
+  reg     rxs_fmt_f3_q;
+  reg     rxs_fmt_f4_q;
+  reg     rxs_fmt_f56_q;
+  reg     rxs_fmt_raw_q;
+  reg     rxs_retry_q;
 
-  assign rxs_fmt_256 = (cfg_fmt == BKD_FMT_STD_END) || (cfg_fmt == BKD_FMT_STD_START) ||
-                       (cfg_fmt == BKD_FMT_LAT_OPT) || (cfg_fmt == BKD_FMT_LAT_FULL);
-  assign rxs_fmt_raw = (cfg_fmt == BKD_FMT_RAW);
-  assign rxs_retry = cfg_retry && rxs_fmt_256;
+  wire    rxs_fmt_flit;
+  wire    rxs_fmt_raw;
+  wire    rxs_retry;
 
-  // ==========================================================================
-  // Header of the flit in lane 0
-  // ==========================================================================
-  wire [7:0] rxs_hdr_b0;
-  wire [7:0] rxs_hdr_b1;
-  wire [1:0] rxs_protid;
-  wire       rxs_stack_bit;
-  wire [1:0] rxs_cmd;
-  wire [7:0] rxs_seq_field;
-  wire       rxs_nop;
-  wire       rxs_marked_nop;
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxs_fmt_f2_q  <= 1'b0;
+      rxs_fmt_f3_q  <= 1'b0;
+      rxs_fmt_f4_q  <= 1'b0;
+      rxs_fmt_f56_q <= 1'b0;
+      rxs_fmt_raw_q <= 1'b0;
+      rxs_retry_q   <= 1'b0;
+    end else begin
+      rxs_fmt_f2_q  <= (cfg_fmt == BKD_FMT_68B);
+      rxs_fmt_f3_q  <= (cfg_fmt == BKD_FMT_STD_END);
+      rxs_fmt_f4_q  <= (cfg_fmt == BKD_FMT_STD_START);
+      rxs_fmt_f56_q <= (cfg_fmt == BKD_FMT_LAT_OPT) || (cfg_fmt == BKD_FMT_LAT_FULL);
+      rxs_fmt_raw_q <= (cfg_fmt == BKD_FMT_RAW);
+      rxs_retry_q   <= cfg_retry && (cfg_fmt != BKD_FMT_NONE) && (cfg_fmt != BKD_FMT_RAW);
+    end
+  end
 
-  assign rxs_hdr_b0 = rxu_hdr_u3[7:0];
-  assign rxs_hdr_b1 = rxu_hdr_u3[15:8];
-  assign rxs_protid = rxs_hdr_b0[BKD_HB0_PROTID_HI:BKD_HB0_PROTID_LO];
-  assign rxs_stack_bit = rxs_hdr_b0[BKD_HB0_STACK];
-  assign rxs_cmd = rxs_hdr_b1[BKD_HB1_CMD_HI:BKD_HB1_CMD_LO];
-  assign rxs_seq_field = {
-    rxs_hdr_b0[BKD_HB0_SEQHI_HI:BKD_HB0_SEQHI_LO], rxs_hdr_b1[BKD_HB1_SEQLO_HI:BKD_HB1_SEQLO_LO]
-  };
-  assign rxs_nop = (rxs_protid == BKD_PROTID_ADAPTER);
-  assign rxs_marked_nop = rxs_nop && rxs_stack_bit;
-
-  // The other lanes carry 68-byte flits, and PDS headers were dropped before
-  // this stage.
-  wire rxs_unused_fields;
-  assign rxs_unused_fields = ^{
-    rxu_hdr_u3[16*BKD_GROUP_LANES-1:16],
-    rxu_crc_ok_u3[BKD_GROUP_LANES-1:1],
-    rxs_hdr_b1[BKD_HB1_PDSMK_HI:BKD_HB1_PDSMK_LO]
-  };
-
-  // ==========================================================================
-  // Flit classes
-  // ==========================================================================
-  reg  [7:0] rxs_expect_q;
-  reg  [7:0] rxs_good_q;
-  reg  [7:0] rxs_last_q;
-  reg        rxs_known_q;
-  reg        rxs_nak_sched_q;
-  reg        rxs_ack_pend_q;
-
-  wire       rxs_flit;
-  wire       rxs_crc_bad;
-  wire       rxs_crc_good;
-  wire       rxs_payload;
-  wire       rxs_carries_ack;
-  wire       rxs_known;
-  wire       rxs_explicit;
-  wire       rxs_numbered;
-  wire [7:0] rxs_number;
-  wire [7:0] rxs_behind;
-  wire       rxs_in_seq;
-  wire       rxs_dup;
-  wire       rxs_stray;
-  wire       rxs_stack_ok;
-  wire [1:0] rxs_keep_pair;
-  wire [1:0] rxs_room_pair;
-  wire       rxs_keep;
-  wire       rxs_room;
-  wire       rxs_overflow;
-  wire       rxs_accept;
-  wire       rxs_repeat;
-  wire       rxs_deliver;
-
-  assign rxs_flit = rxu_valid_u3 && rxu_lanes_u3[0] && cfg_run && rxs_fmt_256;
-  assign rxs_crc_bad = rxs_flit && !rxu_crc_ok_u3[0];
-  assign rxs_crc_good = rxs_flit && rxu_crc_ok_u3[0];
-  assign rxs_payload = rxs_crc_good && !rxs_nop;
-  assign rxs_carries_ack = rxs_crc_good && rxs_retry &&
-                           ((rxs_cmd == BKD_CMD_ACK) || (rxs_cmd == BKD_CMD_NAK));
-
-  // A resync in the same cycle is taken ahead of the flit, so an implicit
-  // number is never inferred across it.
-  assign rxs_known = rxs_known_q && !rxu_resync_u3 && !dp_start;
-  assign rxs_explicit = (rxs_cmd == BKD_CMD_EXPLICIT);
-  assign rxs_numbered = rxs_explicit || (rxs_carries_ack && rxs_known);
-  assign rxs_number = rxs_explicit ? rxs_seq_field : seq_inc(rxs_last_q);
-  assign rxs_behind = seq_dist(rxs_expect_q, rxs_number);
-
-  assign rxs_in_seq = rxs_payload && rxs_numbered && (rxs_number == rxs_expect_q);
-  assign rxs_dup = rxs_payload && rxs_numbered && (rxs_behind != 8'd0) &&
-                   (rxs_behind <= RXS_DUP_SPAN);
-  assign rxs_stray = rxs_payload && !rxs_in_seq && !rxs_dup;
-
-  // Flits of a stack that is not kept, or not built, are acknowledged and
-  // dropped.
-  assign rxs_stack_ok = (rxs_stack_bit == 1'b0) || (STACKS > 1);
-  assign rxs_keep_pair = {lsm_rx_keep[STACKS-1], lsm_rx_keep[0]};
-  assign rxs_room_pair = {rxq_room[STACKS-1], rxq_room[0]};
-  assign rxs_keep = rxs_stack_ok && rxs_keep_pair[rxs_stack_bit];
-  assign rxs_room = rxs_room_pair[rxs_stack_bit];
-
-  // Any payload flit for a kept stack without room counts as lost, whatever
-  // its number.
-  assign rxs_overflow = rxs_payload && rxs_keep && !rxs_room;
-  assign rxs_accept = rxs_in_seq && !rxs_overflow;
-  assign rxs_repeat = rxs_dup && !rxs_overflow;
-  assign rxs_deliver = rxs_keep && !rxs_overflow && (rxs_retry ? rxs_in_seq : rxs_payload);
+  assign rxs_fmt_flit = rxs_fmt_f2_q || rxs_fmt_f3_q || rxs_fmt_f4_q || rxs_fmt_f56_q;
+  assign rxs_fmt_raw  = rxs_fmt_raw_q;
+  assign rxs_retry    = rxs_retry_q;
 
   // ==========================================================================
   // Sequence state
   // ==========================================================================
-  wire rxs_lose;
+  reg  [        7:0] rxs_expect_q;
+  reg  [        7:0] rxs_good_q;
+  reg  [        7:0] rxs_last_q;
+  reg                rxs_known_q;
+  reg                rxs_nak_sched_q;
+  reg                rxs_ack_pend_q;
+  reg  [        7:0] rxs_good_sent_q;
 
-  assign rxs_lose = rxs_retry && (rxs_crc_bad || rxs_overflow || rxs_stray);
+  // ==========================================================================
+  // Lanes in stream order
+  // ==========================================================================
+  // A 256-byte flit is handled in lane 0, and a resync is taken ahead of it.
+  // In Format 2 each lane is a flit, each lane starts from the state the
+  // lanes ahead of it left, and a resync takes effect after the last lane.
+  wire [  LANES-1:0] rxs_lane_valid;
+  wire [8*LANES+7:0] rxs_expect_chain;
+  wire [8*LANES+7:0] rxs_good_chain;
+  wire [8*LANES+7:0] rxs_last_chain;
+  wire [    LANES:0] rxs_known_chain;
+  wire [    LANES:0] rxs_nak_chain;
+  wire [  LANES-1:0] rxs_ack_set;
+  wire [  LANES-1:0] rxs_stack_of;
+  wire [2*LANES-1:0] rxs_protid_of;
+  wire [  LANES-1:0] rxs_crc_good_of;
+  wire [  LANES-1:0] rxs_crc_bad_of;
+  wire [  LANES-1:0] rxs_marked_of;
+  wire [  LANES-1:0] rxs_explicit_of;
+  wire [  LANES-1:0] rxs_accept_of;
+  wire [  LANES-1:0] rxs_dup_of;
+  wire [  LANES-1:0] rxs_stray_of;
+  wire [  LANES-1:0] rxs_overflow_of;
+  wire [  LANES-1:0] rxs_deliver_of;
+  wire [  LANES-1:0] rxs_pds_of;
+  wire [  LANES-1:0] rxs_acks_of;
+  wire [        1:0] rxs_keep_pair;
+  wire [        1:0] rxs_room_pair;
+  wire               rxs_group;
+
+  assign rxs_group             = rxu_valid_u3 && cfg_run && rxs_fmt_flit;
+  assign rxs_keep_pair         = {lsm_rx_keep[STACKS-1], lsm_rx_keep[0]};
+  assign rxs_room_pair         = {rxq_room[STACKS-1], rxq_room[0]};
+
+  assign rxs_expect_chain[7:0] = rxs_expect_q;
+  assign rxs_good_chain[7:0]   = rxs_good_q;
+  assign rxs_last_chain[7:0]   = rxs_last_q;
+  assign rxs_known_chain[0]    = rxs_known_q && !dp_start && (rxs_fmt_f2_q || !rxu_resync_u3);
+  assign rxs_nak_chain[0]      = rxs_nak_sched_q;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      assign rxs_lane_valid[lane] = rxs_group && rxu_lanes_u3[lane] &&
+                                    (rxs_fmt_f2_q || (lane == 0));
+
+      bkd_rxseq_lane #(
+          .STACKS(STACKS)
+      ) u_lane (
+          .rxs_valid      (rxs_lane_valid[lane]),
+          .rxs_retry      (rxs_retry),
+          .rxs_hdr        (rxu_hdr_u3[16*lane+:16]),
+          .rxs_crc_ok     (rxu_crc_ok_u3[lane]),
+          .rxs_cand       (rxs_fmt_f2_q && rxu_pds_u3[lane]),
+          .rxs_keep_pair  (rxs_keep_pair),
+          .rxs_room_pair  (rxs_room_pair),
+          .rxs_expect_in  (rxs_expect_chain[8*lane+:8]),
+          .rxs_good_in    (rxs_good_chain[8*lane+:8]),
+          .rxs_last_in    (rxs_last_chain[8*lane+:8]),
+          .rxs_known_in   (rxs_known_chain[lane]),
+          .rxs_nak_in     (rxs_nak_chain[lane]),
+          .rxs_expect_out (rxs_expect_chain[8*lane+8+:8]),
+          .rxs_good_out   (rxs_good_chain[8*lane+8+:8]),
+          .rxs_last_out   (rxs_last_chain[8*lane+8+:8]),
+          .rxs_known_out  (rxs_known_chain[lane+1]),
+          .rxs_nak_out    (rxs_nak_chain[lane+1]),
+          .rxs_ack_set    (rxs_ack_set[lane]),
+          .rxs_stack      (rxs_stack_of[lane]),
+          .rxs_protid     (rxs_protid_of[2*lane+:2]),
+          .rxs_crc_good   (rxs_crc_good_of[lane]),
+          .rxs_crc_bad    (rxs_crc_bad_of[lane]),
+          .rxs_marked_nop (rxs_marked_of[lane]),
+          .rxs_explicit   (rxs_explicit_of[lane]),
+          .rxs_accept     (rxs_accept_of[lane]),
+          .rxs_dup        (rxs_dup_of[lane]),
+          .rxs_stray      (rxs_stray_of[lane]),
+          .rxs_overflow   (rxs_overflow_of[lane]),
+          .rxs_deliver    (rxs_deliver_of[lane]),
+          .rxs_pds_drop   (rxs_pds_of[lane]),
+          .rxs_carries_ack(rxs_acks_of[lane])
+      );
+    end
+  endgenerate
+
+  // Lane 0 under the names the checker reads
+  wire rxs_crc_good;
+  wire rxs_crc_bad;
+  wire rxs_marked_nop;
+  wire rxs_explicit;
+  wire rxs_accept;
+  wire rxs_dup;
+  wire rxs_stray;
+  wire rxs_overflow;
+
+  assign rxs_crc_good   = rxs_crc_good_of[0];
+  assign rxs_crc_bad    = rxs_crc_bad_of[0];
+  assign rxs_marked_nop = rxs_marked_of[0];
+  assign rxs_explicit   = rxs_explicit_of[0];
+  assign rxs_accept     = rxs_accept_of[0];
+  assign rxs_dup        = rxs_dup_of[0];
+  assign rxs_stray      = rxs_stray_of[0];
+  assign rxs_overflow   = rxs_overflow_of[0];
+
+  // ==========================================================================
+  // State update
+  // ==========================================================================
+  wire rxs_ack_any;
+  wire rxs_ack_done;
+
+  assign rxs_ack_any  = |rxs_ack_set;
+
+  // The formatter takes G one cycle before txf_ack_sent. An Ack sent with an
+  // older G leaves ACK_PENDING set, so a flit accepted in between is still
+  // acknowledged.
+  assign rxs_ack_done = txf_ack_sent && (rxs_good_sent_q == rxs_good_q);
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,6 +257,7 @@ module bkd_rxseq (
       rxs_known_q     <= 1'b0;
       rxs_nak_sched_q <= 1'b0;
       rxs_ack_pend_q  <= 1'b0;
+      rxs_good_sent_q <= 8'd0;
     end else if (lsm_clear) begin
       rxs_expect_q    <= BKD_SEQ_FIRST;
       rxs_good_q      <= 8'd0;
@@ -213,30 +265,18 @@ module bkd_rxseq (
       rxs_known_q     <= 1'b0;
       rxs_nak_sched_q <= 1'b0;
       rxs_ack_pend_q  <= 1'b0;
+      rxs_good_sent_q <= 8'd0;
     end else begin
-      if (rxs_accept && rxs_retry) begin
-        rxs_expect_q <= seq_inc(rxs_expect_q);
-        rxs_good_q   <= rxs_number;
-      end
+      rxs_good_sent_q <= rxs_good_q;
+      rxs_expect_q    <= rxs_expect_chain[8*LANES+:8];
+      rxs_good_q      <= rxs_good_chain[8*LANES+:8];
+      rxs_last_q      <= rxs_last_chain[8*LANES+:8];
+      rxs_known_q     <= rxs_known_chain[LANES] && !(rxs_fmt_f2_q && rxu_resync_u3);
+      rxs_nak_sched_q <= rxs_nak_chain[LANES];
 
-      if ((rxs_accept || rxs_repeat) && rxs_retry) begin
-        rxs_last_q  <= rxs_number;
-        rxs_known_q <= 1'b1;
-      end else if (rxs_lose) begin
-        rxs_known_q <= 1'b0;
-      end else begin
-        rxs_known_q <= rxs_known;
-      end
-
-      if (rxs_accept && rxs_retry) begin
-        rxs_nak_sched_q <= 1'b0;
-      end else if (rxs_lose) begin
-        rxs_nak_sched_q <= 1'b1;
-      end
-
-      if (rxs_retry && (rxs_accept || rxs_repeat || (rxs_crc_good && rxs_marked_nop))) begin
+      if (rxs_ack_any) begin
         rxs_ack_pend_q <= 1'b1;
-      end else if (txf_ack_sent) begin
+      end else if (rxs_ack_done) begin
         rxs_ack_pend_q <= 1'b0;
       end
     end
@@ -245,6 +285,43 @@ module bkd_rxseq (
   // ==========================================================================
   // Ack and Nak to the retry buffer, error events
   // ==========================================================================
+  // Only the last Ack or Nak of a group is passed. A receiver sends Nak until
+  // it accepts a flit, so an Ack that follows a Nak names a newer number and
+  // shows the loss recovered, and a Nak is never hidden by an older Ack.
+  reg        rxs_ack_hit;
+  reg        rxs_ack_is_nak;
+  reg [ 7:0] rxs_ack_field;
+  reg        rxs_err_hit;
+  reg [15:0] rxs_err_first;
+  reg [ 2:0] rxs_crc_lanes;
+  reg [ 2:0] rxs_nak_lanes;
+
+  always @(*) begin
+    rxs_ack_hit    = 1'b0;
+    rxs_ack_is_nak = 1'b0;
+    rxs_ack_field  = 8'd0;
+    rxs_err_hit    = 1'b0;
+    rxs_err_first  = rxu_hdr_u3[15:0];
+    rxs_crc_lanes  = 3'd0;
+    rxs_nak_lanes  = 3'd0;
+    for (pick = 0; pick < LANES; pick = pick + 1) begin
+      rxs_nak_lanes = rxs_nak_lanes +
+                      {2'b00, rxs_acks_of[pick] && rxu_hdr_u3[16*pick+8+BKD_HB1_CMD_LO]};
+      if (rxs_acks_of[pick]) begin
+        rxs_ack_hit = 1'b1;
+        rxs_ack_is_nak = rxu_hdr_u3[16*pick+8+BKD_HB1_CMD_LO];
+        rxs_ack_field = {
+          rxu_hdr_u3[16*pick+BKD_HB0_SEQHI_LO+:4], rxu_hdr_u3[16*pick+8+BKD_HB1_SEQLO_LO+:4]
+        };
+      end
+      if ((rxs_crc_bad_of[pick] || rxs_overflow_of[pick]) && !rxs_err_hit) begin
+        rxs_err_hit   = 1'b1;
+        rxs_err_first = rxu_hdr_u3[16*pick+:16];
+      end
+      rxs_crc_lanes = rxs_crc_lanes + {2'b00, rxs_crc_bad_of[pick]};
+    end
+  end
+
   reg        rxs_ack_valid_q;
   reg        rxs_ack_nak_q;
   reg [ 7:0] rxs_ack_seq_q;
@@ -253,6 +330,8 @@ module bkd_rxseq (
   reg        rxs_ce_overflow_q;
   reg        rxs_ue_overflow_q;
   reg [15:0] rxs_err_hdr_q;
+  reg [ 2:0] rxs_crc_cnt_q;
+  reg [ 2:0] rxs_nak_cnt_q;
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -264,16 +343,20 @@ module bkd_rxseq (
       rxs_ce_overflow_q <= 1'b0;
       rxs_ue_overflow_q <= 1'b0;
       rxs_err_hdr_q     <= 16'd0;
+      rxs_crc_cnt_q     <= 3'd0;
+      rxs_nak_cnt_q     <= 3'd0;
     end else begin
-      rxs_ack_valid_q   <= rxs_carries_ack && !lsm_clear;
-      rxs_ack_nak_q     <= rxs_cmd[0];
-      rxs_ack_seq_q     <= rxs_seq_field;
-      rxs_ce_crc_q      <= rxs_crc_bad && rxs_retry;
-      rxs_ue_crc_q      <= rxs_crc_bad && !rxs_retry;
-      rxs_ce_overflow_q <= rxs_overflow && rxs_retry;
-      rxs_ue_overflow_q <= rxs_overflow && !rxs_retry;
-      if (rxs_crc_bad || rxs_overflow) begin
-        rxs_err_hdr_q <= rxu_hdr_u3[15:0];
+      rxs_ack_valid_q   <= rxs_ack_hit && !lsm_clear;
+      rxs_ack_nak_q     <= rxs_ack_is_nak;
+      rxs_ack_seq_q     <= rxs_ack_field;
+      rxs_ce_crc_q      <= (|rxs_crc_bad_of) && rxs_retry;
+      rxs_ue_crc_q      <= (|rxs_crc_bad_of) && !rxs_retry;
+      rxs_ce_overflow_q <= (|rxs_overflow_of) && rxs_retry;
+      rxs_ue_overflow_q <= (|rxs_overflow_of) && !rxs_retry;
+      rxs_crc_cnt_q     <= rxs_crc_lanes;
+      rxs_nak_cnt_q     <= lsm_clear ? 3'd0 : rxs_nak_lanes;
+      if (rxs_err_hit) begin
+        rxs_err_hdr_q <= rxs_err_first;
       end
     end
   end
@@ -283,7 +366,7 @@ module bkd_rxseq (
   // ==========================================================================
   // Adapter bytes are cleared for the protocol layer: header, CRC and the
   // reserved tail of Formats 3 and 4. Header byte 0 keeps its protocol
-  // identifier bits.
+  // identifier bits. Format 2 lanes hold the payload only.
   wire [BKD_GROUP_BITS-1:0] rxs_mask_std_end;
   wire [BKD_GROUP_BITS-1:0] rxs_mask_std_start;
   wire [BKD_GROUP_BITS-1:0] rxs_mask_lat;
@@ -300,47 +383,79 @@ module bkd_rxseq (
     end
   endgenerate
 
-  assign rxs_byte_mask = (cfg_fmt == BKD_FMT_STD_END) ? rxs_mask_std_end :
-                         (cfg_fmt == BKD_FMT_STD_START) ? rxs_mask_std_start :
-                         ((cfg_fmt == BKD_FMT_LAT_OPT) || (cfg_fmt == BKD_FMT_LAT_FULL)) ?
-                         rxs_mask_lat : {BKD_GROUP_BITS{1'b1}};
+  assign rxs_byte_mask = rxs_fmt_f3_q ? rxs_mask_std_end :
+                         rxs_fmt_f4_q ? rxs_mask_std_start :
+                         rxs_fmt_f56_q ? rxs_mask_lat : {BKD_GROUP_BITS{1'b1}};
 
   wire                      rxs_raw;
   wire                      rxs_raw_overflow;
-  wire                      rxs_write;
-  wire [        STACKS-1:0] rxs_write_stack;
+  wire                      rxs_raw_write;
   wire [BKD_GROUP_BITS-1:0] rxs_data_out;
+  reg  [  STACKS*LANES-1:0] rxs_lanes_out;
+  reg  [       2*LANES-1:0] rxs_protid_out;
 
-  assign rxs_raw            = rxu_valid_u3 && cfg_run && rxs_fmt_raw && lsm_rx_keep[0];
-  assign rxs_raw_overflow   = rxs_raw && !rxq_room[0];
-  assign rxs_write          = (rxs_deliver || (rxs_raw && rxq_room[0])) && !lsm_clear;
-  assign rxs_data_out       = rxu_data_u3 & rxs_byte_mask;
+  assign rxs_raw          = rxu_valid_u3 && cfg_run && rxs_fmt_raw && lsm_rx_keep[0];
+  assign rxs_raw_overflow = rxs_raw && !rxq_room[0];
+  assign rxs_raw_write    = rxs_raw && rxq_room[0] && !lsm_clear;
+  assign rxs_data_out     = rxu_data_u3 & rxs_byte_mask;
 
-  assign rxs_write_stack[0] = rxs_write && (rxs_fmt_raw || !rxs_stack_bit);
+  // One lane mask per stack. A 256-byte flit fills all four lanes, and a
+  // Format 2 lane goes to the stack its header names.
+  wire [STACKS*LANES-1:0] rxs_lanes_f2;
+  wire [STACKS*LANES-1:0] rxs_lanes_flit;
+  wire [STACKS*LANES-1:0] rxs_lanes_raw;
+
+  genvar stack;
   generate
-    if (STACKS > 1) begin : g_write
-      assign rxs_write_stack[1] = rxs_write && !rxs_fmt_raw && rxs_stack_bit;
+    for (stack = 0; stack < STACKS; stack = stack + 1) begin : g_stack
+      localparam STACK_ID = stack;
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane_of
+        assign rxs_lanes_f2[LANES*stack+lane] = rxs_deliver_of[lane] &&
+            ((STACKS == 1) || (rxs_stack_of[lane] == STACK_ID[0]));
+        assign rxs_lanes_flit[LANES*stack+lane] = rxs_deliver_of[0] &&
+            ((STACKS == 1) || (rxs_stack_of[0] == STACK_ID[0]));
+        assign rxs_lanes_raw[LANES*stack+lane] = (stack == 0) && rxs_raw_write &&
+            rxu_lanes_u3[lane];
+      end
     end
   endgenerate
 
-  reg [           STACKS-1:0] rxq_wr_q;
-  reg [  BKD_GROUP_LANES-1:0] rxq_lanes_q;
-  reg [   BKD_GROUP_BITS-1:0] rxq_data_q;
-  reg [2*BKD_GROUP_LANES-1:0] rxq_protid_q;
-  reg                         rxs_raw_overflow_q;
+  always @(*) begin
+    rxs_lanes_out  = rxs_lanes_raw;
+    rxs_protid_out = {LANES{rxs_protid_of[1:0]}};
+    if (!lsm_clear && rxs_fmt_f2_q) begin
+      rxs_lanes_out  = rxs_lanes_f2;
+      rxs_protid_out = rxs_protid_of;
+    end else if (!lsm_clear && !rxs_fmt_raw) begin
+      rxs_lanes_out = rxs_lanes_flit;
+    end
+  end
+
+  reg  [        STACKS-1:0] rxq_wr_q;
+  reg  [  STACKS*LANES-1:0] rxq_lanes_q;
+  reg  [BKD_GROUP_BITS-1:0] rxq_data_q;
+  reg  [       2*LANES-1:0] rxq_protid_q;
+  reg                       rxs_raw_overflow_q;
+  wire [        STACKS-1:0] rxs_write_stack;
+
+  generate
+    for (stack = 0; stack < STACKS; stack = stack + 1) begin : g_write
+      assign rxs_write_stack[stack] = |rxs_lanes_out[LANES*stack+:LANES];
+    end
+  endgenerate
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       rxq_wr_q           <= {STACKS{1'b0}};
-      rxq_lanes_q        <= {BKD_GROUP_LANES{1'b0}};
-      rxq_protid_q       <= {2 * BKD_GROUP_LANES{1'b0}};
+      rxq_lanes_q        <= {STACKS * LANES{1'b0}};
+      rxq_protid_q       <= {2 * LANES{1'b0}};
       rxs_raw_overflow_q <= 1'b0;
     end else begin
       rxq_wr_q           <= rxs_write_stack;
       rxs_raw_overflow_q <= rxs_raw_overflow;
-      if (rxs_write) begin
-        rxq_lanes_q  <= rxs_fmt_raw ? rxu_lanes_u3 : {BKD_GROUP_LANES{1'b1}};
-        rxq_protid_q <= {BKD_GROUP_LANES{rxs_protid}};
+      if (|rxs_write_stack) begin
+        rxq_lanes_q  <= rxs_lanes_out;
+        rxq_protid_q <= rxs_protid_out;
       end
     end
   end
@@ -363,8 +478,9 @@ module bkd_rxseq (
   assign rxs_ack_valid   = rxs_ack_valid_q;
   assign rxs_ack_nak     = rxs_ack_nak_q;
   assign rxs_ack_seq     = rxs_ack_seq_q;
+  assign rxs_nak_cnt     = rxs_nak_cnt_q;
   assign rxq_wr          = rxq_wr_q;
-  assign rxq_lanes       = {STACKS{rxq_lanes_q}};
+  assign rxq_lanes       = rxq_lanes_q;
   assign rxq_data        = rxq_data_q;
   assign rxq_protid      = rxq_protid_q;
   assign rxs_ce_crc      = rxs_ce_crc_q;
@@ -372,8 +488,55 @@ module bkd_rxseq (
   assign rxs_ce_overflow = rxs_ce_overflow_q;
   assign rxs_ue_overflow = rxs_ue_overflow_q || rxs_raw_overflow_q;
   assign rxs_err_hdr     = rxs_err_hdr_q;
-  assign rxs_crc_cnt     = {2'b00, rxs_ce_crc_q || rxs_ue_crc_q};
+  assign rxs_crc_cnt     = rxs_crc_cnt_q;
 
-  (* unused *) wire rxs_unused_pds = ^rxu_pds_u3;
+  // The lane classes are read by the checker only
+  wire rxs_unused_lanes;
+  assign rxs_unused_lanes = ^{rxs_explicit_of, rxs_marked_of, rxs_dup_of, rxs_accept_of,
+                              rxs_stray_of, rxs_crc_good_of, rxs_pds_of, rxs_crc_good,
+                              rxs_crc_bad, rxs_marked_nop, rxs_explicit, rxs_accept, rxs_dup,
+                              rxs_stray, rxs_overflow};
+
+  // ==========================================================================
+  // Byte masks of a delivered 256-byte flit
+  // ==========================================================================
+  localparam [7:0] RXS_KEEP_ALL = 8'hFF;
+  localparam [7:0] RXS_KEEP_PROTID = 8'hC0;
+  localparam [7:0] RXS_KEEP_NONE = 8'h00;
+
+  // Format 3: header at 236, CRCs at 242..245, zero tail to 255
+  function automatic [7:0] mask_std_end;
+    input integer offset;
+    begin
+      if (offset == BKD_HDR_OFS_F3) mask_std_end = RXS_KEEP_PROTID;
+      else if (offset == BKD_HDR_OFS_F3 + 1) mask_std_end = RXS_KEEP_NONE;
+      else if (offset >= BKD_F34_CRC0_OFS) mask_std_end = RXS_KEEP_NONE;
+      else mask_std_end = RXS_KEEP_ALL;
+    end
+  endfunction
+
+  // Format 4: header at 0, CRCs at 242..245, zero tail to 255
+  function automatic [7:0] mask_std_start;
+    input integer offset;
+    begin
+      if (offset == BKD_HDR_OFS_OTHER) mask_std_start = RXS_KEEP_PROTID;
+      else if (offset == BKD_HDR_OFS_OTHER + 1) mask_std_start = RXS_KEEP_NONE;
+      else if (offset >= BKD_F34_CRC0_OFS) mask_std_start = RXS_KEEP_NONE;
+      else mask_std_start = RXS_KEEP_ALL;
+    end
+  endfunction
+
+  // Formats 5 and 6: header at 0, CRCs at 126..127 and 254..255
+  function automatic [7:0] mask_lat;
+    input integer offset;
+    begin
+      if (offset == BKD_HDR_OFS_OTHER) mask_lat = RXS_KEEP_PROTID;
+      else if (offset == BKD_HDR_OFS_OTHER + 1) mask_lat = RXS_KEEP_NONE;
+      else if ((offset == BKD_F56_CRC0_OFS) || (offset == BKD_F56_CRC0_OFS + 1))
+        mask_lat = RXS_KEEP_NONE;
+      else if (offset >= BKD_F56_CRC1_OFS) mask_lat = RXS_KEEP_NONE;
+      else mask_lat = RXS_KEEP_ALL;
+    end
+  endfunction
 
 endmodule

@@ -16,6 +16,13 @@ module bkd_retx_tb #(
   localparam int BEAT_BITS = S * BKD_BLOCK_BITS;
   localparam int FLIT_BITS = 4 * BKD_BLOCK_BITS;
   localparam int CAPACITY = (RETRY_DEPTH < BKD_MAX_UNACKED) ? RETRY_DEPTH : BKD_MAX_UNACKED;
+  localparam int CAPACITY_F2 = (4 * RETRY_DEPTH < BKD_MAX_UNACKED) ? 4 * RETRY_DEPTH :
+      BKD_MAX_UNACKED;
+
+  // Format 2 (+F2): every beat holds up to S whole 68-byte flits
+  bit f2;
+  int fbeats;
+  int capacity;
   localparam int TIMEOUT = 375;
 
   // Handshake NOP count once its timeout has been answered, far enough below
@@ -32,7 +39,7 @@ module bkd_retx_tb #(
 
   // Longest wait for a timeout from the timer's clear, in lclk
   function automatic int timeout_cycles();
-    return (TIMEOUT_LATE + 1) * ((flit_time > BEATS) ? flit_time : BEATS) + 4;
+    return (TIMEOUT_LATE + 1) * ((flit_time > fbeats) ? flit_time : fbeats) + 4;
   endfunction
 
   // Replay start bound from the Ack/Nak port to the arbiter taking the first
@@ -47,6 +54,7 @@ module bkd_retx_tb #(
   logic [2:0] cfg_fmt;
   logic       cfg_retry;
   logic       cfg_run;
+  logic       dp_run;
   logic       dp_start;
   logic       lsm_clear;
   logic [3:0] csr_replay_limit;
@@ -66,12 +74,15 @@ module bkd_retx_tb #(
   logic [        S-1:0] arb_stack_a1;
   logic [      2*S-1:0] arb_protid_a1;
   logic [      8*S-1:0] arb_seq_a1;
+  logic [        S-1:0] arb_hs_a1;
   logic                 arb_sof_a1;
   logic                 arb_eof_a1;
   logic                 arb_rp_take;
   logic                 rxs_ack_valid;
   logic                 rxs_ack_nak;
   logic [          7:0] rxs_ack_seq;
+  logic                 rdi_lp_valid;
+  logic                 rdi_pl_trdy;
 
   // ==========================================================================
   // Design outputs
@@ -107,6 +118,7 @@ module bkd_retx_tb #(
       .cfg_fmt             (cfg_fmt),
       .cfg_retry           (cfg_retry),
       .cfg_run             (cfg_run),
+      .dp_run              (dp_run),
       .dp_start            (dp_start),
       .lsm_clear           (lsm_clear),
       .csr_replay_limit    (csr_replay_limit),
@@ -119,11 +131,15 @@ module bkd_retx_tb #(
       .arb_stack_a1        (arb_stack_a1),
       .arb_protid_a1       (arb_protid_a1),
       .arb_seq_a1          (arb_seq_a1),
+      .arb_hs_a1           (arb_hs_a1),
       .arb_sof_a1          (arb_sof_a1),
       .arb_eof_a1          (arb_eof_a1),
+      .rdi_lp_valid        (rdi_lp_valid),
+      .rdi_pl_trdy         (rdi_pl_trdy),
       .rxs_ack_valid       (rxs_ack_valid),
       .rxs_ack_nak         (rxs_ack_nak),
       .rxs_ack_seq         (rxs_ack_seq),
+      .rxs_nak_cnt         ({2'b00, rxs_ack_valid && rxs_ack_nak}),
       .rtx_next_seq        (rtx_next_seq),
       .rtx_room            (rtx_room),
       .rtx_replay          (rtx_replay),
@@ -193,9 +209,9 @@ module bkd_retx_tb #(
   // ==========================================================================
   // Reference model state
   // ==========================================================================
-  logic [FLIT_BITS-1:0] flit_data                                                       [256];
-  logic                 flit_stack                                                      [256];
-  logic [          1:0] flit_protid                                                     [256];
+  logic [FLIT_BITS-1:0] flit_data                                                            [256];
+  logic                 flit_stack                                                           [256];
+  logic [          1:0] flit_protid                                                          [256];
 
   logic [          7:0] model_acked;  // A, newest purged number
   logic [          7:0] model_sent;  // T, newest number started on a1
@@ -204,6 +220,10 @@ module bkd_retx_tb #(
   int                   stored_nak;  // -1 when none
   int                   replay_count;
   int                   retrain_count;
+  bit                   escalated;  // Retrain or LinkError requested, datapath still running
+  bit                   early_valid;  // Ack or Nak held from before the handshake
+  bit                   early_nak;
+  int                   early_value;
   int                   timer_count;  // REPLAY_TIMEOUT_FLIT_COUNT
   int                   idle_run;
   bit                   timer_exact;
@@ -287,6 +307,7 @@ module bkd_retx_tb #(
   logic [          7:0] next_seq;
   logic                 next_sof;
   logic                 next_eof;
+  logic                 next_hs;
 
   int                   beats_left;
   logic [          1:0] cur_kind;
@@ -299,7 +320,7 @@ module bkd_retx_tb #(
 
   // A flit that the arbiter has started may delay a replay by up to F-1 lclk
   function automatic int flit_in_progress();
-    return (beats_left > 0 || (arb_valid_a1 && !arb_eof_a1)) ? BEATS - 1 : 0;
+    return (beats_left > 0 || (arb_valid_a1 && !arb_eof_a1)) ? fbeats - 1 : 0;
   endfunction
 
   function automatic logic [FLIT_BITS-1:0] random_flit();
@@ -346,6 +367,82 @@ module bkd_retx_tb #(
     beat_from_current();
   endtask
 
+  // Format 2 beat: lanes contiguous from lane 0, each a whole flit
+  logic [  S-1:0] f2_lanes;
+  logic [2*S-1:0] f2_kind;
+  logic [  S-1:0] f2_stack;
+  logic [2*S-1:0] f2_protid;
+  logic [8*S-1:0] f2_seq;
+  logic [  S-1:0] f2_hs;
+  bit             f2_full;  // NEW beats always fill all S lanes
+
+  task automatic f2_lane(input int lane, input logic [1:0] kind, input logic [7:0] seq);
+    f2_lanes[lane] = 1'b1;
+    f2_kind[2*lane+:2] = kind;
+    f2_seq[8*lane+:8] = seq;
+    f2_stack[lane] = (kind == BKD_KIND_NEW && STACKS > 1) ? 1'($urandom) : 1'b0;
+    f2_protid[2*lane+:2] = (kind == BKD_KIND_NEW) ? 2'($urandom_range(3, 1)) : 2'b00;
+    next_data[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = (kind == BKD_KIND_NEW) ? random_flit() : '0;
+  endtask
+
+  // A NEW beat may hold NOP lanes between its flits, as a throttled stack
+  // asks, and its NEW lanes take consecutive numbers in lane order
+  task automatic f2_arbiter(input bit offer);
+    int count;
+    int rank;
+    f2_lanes  = '0;
+    f2_kind   = '0;
+    f2_stack  = '0;
+    f2_protid = '0;
+    f2_seq    = '0;
+    f2_hs     = '0;
+    if (!rst_n || !cfg_run) return;
+    next_sof = 1'b1;
+    next_eof = 1'b1;
+    if (!stop_req && !rdi_full() && rtx_replay && rtx_rp_valid) begin
+      arb_rp_take = 1'b1;
+      next_valid  = 1'b1;
+      next_data   = rtx_rp_data;
+      f2_lanes    = rtx_rp_lanes;
+      f2_stack    = rtx_rp_stack;
+      f2_protid   = rtx_rp_protid;
+      f2_seq      = rtx_rp_seq;
+      for (int lane = 0; lane < S; lane++)
+      f2_kind[2*lane+:2] = rtx_rp_lanes[lane] ? BKD_KIND_REPLAY : BKD_KIND_NONE;
+    end else if (!stop_req && !rdi_full() && hs_nop_pending) begin
+      hs_nop_pending = 1'b0;
+      next_valid     = 1'b1;
+      f2_lane(0, BKD_KIND_NOP, 8'd0);
+      f2_hs[0] = 1'b1;
+      next_hs  = 1'b1;
+    end else if (offer && cfg_retry && !rtx_replay && !rtx_hs && rtx_room) begin
+      check(rtx_next_seq == arb_next_seq, $sformatf(
+            "rtx_next_seq %0d, the next number is %0d", rtx_next_seq, arb_next_seq));
+      next_valid = 1'b1;
+      count      = f2_full ? S : $urandom_range(S, 1);
+      rank       = 0;
+      for (int lane = 0; lane < count; lane++) begin
+        if (lane > 0 && !f2_full && $urandom_range(3) == 0) begin
+          f2_lane(lane, BKD_KIND_NOP, 8'd0);
+        end else begin
+          f2_lane(lane, BKD_KIND_NEW, 8'(seq_add(arb_next_seq, rank)));
+          rank++;
+        end
+      end
+      arb_next_seq = 8'(seq_add(arb_next_seq, rank));
+    end else if (offer && !cfg_retry) begin
+      next_valid = 1'b1;
+      for (int lane = 0; lane < S; lane++) f2_lane(lane, BKD_KIND_NEW, 8'd0);
+    end else if (!stop_req && !rdi_full() && nop_fill && !rtx_hs) begin
+      next_valid = 1'b1;
+      f2_lane(0, BKD_KIND_NOP, 8'd0);
+    end
+    if (!next_valid) begin
+      next_sof = 1'b0;
+      next_eof = 1'b0;
+    end
+  endtask
+
   always @(negedge lclk) begin
     bit offer;
     arb_rp_take = 1'b0;
@@ -357,12 +454,16 @@ module bkd_retx_tb #(
     next_seq    = 8'd0;
     next_sof    = 1'b0;
     next_eof    = 1'b0;
-    offer       = !stop_req && gen_new && ($urandom_range(99) < new_percent);
+    next_hs     = 1'b0;
+    offer       = !stop_req && !rdi_full() && gen_new && ($urandom_range(99) < new_percent);
 
     if (rtx_hs_nop && rtx_hs) hs_nop_pending = 1'b1;
     if (!rtx_hs) hs_nop_pending = 1'b0;
 
-    if (!rst_n || !cfg_run) begin
+    if (f2) begin
+      beats_left = 0;
+      f2_arbiter(offer);
+    end else if (!rst_n || !cfg_run) begin
       beats_left = 0;
     end else if (beats_left > 0) begin
       // Rest of the flit in progress
@@ -372,12 +473,13 @@ module bkd_retx_tb #(
       end else begin
         beat_from_current();
       end
-    end else if (!stop_req && rtx_replay && rtx_rp_valid) begin
+    end else if (!stop_req && !rdi_full() && rtx_replay && rtx_rp_valid) begin
       if (!rtx_rp_sof) error("replay stream does not start a flit at a flit boundary");
       take_replay_beat();
-    end else if (!stop_req && hs_nop_pending) begin
+    end else if (!stop_req && !rdi_full() && hs_nop_pending) begin
       hs_nop_pending = 1'b0;
       start_flit(BKD_KIND_NOP, 8'd0);
+      next_hs = 1'b1;
     end else if (offer && cfg_retry && !rtx_replay && !rtx_hs && rtx_room) begin
       check(rtx_next_seq == arb_next_seq, $sformatf(
             "rtx_next_seq %0d, the next number is %0d", rtx_next_seq, arb_next_seq));
@@ -385,7 +487,7 @@ module bkd_retx_tb #(
       arb_next_seq = seq_next(arb_next_seq);
     end else if (offer && !cfg_retry) begin
       start_flit(BKD_KIND_NEW, 8'd0);
-    end else if (!stop_req && nop_fill && !rtx_hs) begin
+    end else if (!stop_req && !rdi_full() && nop_fill && !rtx_hs) begin
       start_flit(BKD_KIND_NOP, 8'd0);
     end
     arb_idle = (beats_left == 0) && !next_valid;
@@ -400,20 +502,82 @@ module bkd_retx_tb #(
       arb_stack_a1  <= '0;
       arb_protid_a1 <= '0;
       arb_seq_a1    <= '0;
+      arb_hs_a1     <= '0;
       arb_sof_a1    <= 1'b0;
       arb_eof_a1    <= 1'b0;
     end else begin
-      arb_valid_a1  <= next_valid;
-      arb_lanes_a1  <= next_valid ? {S{1'b1}} : '0;
-      arb_data_a1   <= next_data;
-      arb_kind_a1   <= {S{next_kind}};
-      arb_stack_a1  <= {S{next_stack}};
-      arb_protid_a1 <= {S{next_protid}};
-      arb_seq_a1    <= {S{next_seq}};
-      arb_sof_a1    <= next_valid && next_sof;
-      arb_eof_a1    <= next_valid && next_eof;
+      arb_valid_a1 <= next_valid;
+      arb_data_a1  <= next_data;
+      if (f2) begin
+        arb_lanes_a1  <= f2_lanes;
+        arb_kind_a1   <= f2_kind;
+        arb_stack_a1  <= f2_stack;
+        arb_protid_a1 <= f2_protid;
+        arb_seq_a1    <= f2_seq;
+        arb_hs_a1     <= f2_hs;
+      end else begin
+        arb_lanes_a1  <= next_valid ? {S{1'b1}} : '0;
+        arb_kind_a1   <= {S{next_kind}};
+        arb_stack_a1  <= {S{next_stack}};
+        arb_protid_a1 <= {S{next_protid}};
+        arb_seq_a1    <= {S{next_seq}};
+        arb_hs_a1     <= {S{next_valid && next_hs}};
+      end
+      arb_sof_a1 <= next_valid && next_sof;
+      arb_eof_a1 <= next_valid && next_eof;
     end
   end
+
+  // ==========================================================================
+  // Formatter, packer and RDI
+  // ==========================================================================
+  // An a1 beat passes a formatter stage and reaches the RDI register one lclk
+  // later at the earliest, then waits there for rdi_pl_trdy. The arbiter
+  // model starts no flit while more than six beats wait, as the packer's
+  // credit would.
+  int trdy_percent;
+  bit f1_valid;
+  bit f1_hs;
+  bit rdi_wait_hs  [$];
+  bit rdi_reg_hs;
+  int hs_rdi_last;
+  int hs_rdi_nops;
+
+  function automatic bit rdi_full();
+    return rdi_wait_hs.size() > 6;
+  endfunction
+
+  always @(negedge lclk) rdi_pl_trdy = ($urandom_range(99) < trdy_percent);
+
+  task automatic rdi_model();
+    if (!cfg_run) begin
+      f1_valid = 1'b0;
+      rdi_wait_hs.delete();
+      rdi_lp_valid <= 1'b0;
+      return;
+    end
+    if (rdi_lp_valid && rdi_pl_trdy && rdi_reg_hs) begin
+      hs_rdi_nops++;
+      check(cycle - hs_rdi_last >= 4 * flit_time, $sformatf(
+            "handshake NOPs transferred %0d lclk apart on the RDI, at least %0d needed",
+            cycle - hs_rdi_last,
+            4 * flit_time
+            ));
+      hs_rdi_last = cycle;
+    end
+    if (f1_valid) rdi_wait_hs.push_back(f1_hs);
+    if (!rdi_lp_valid || rdi_pl_trdy) begin
+      if (rdi_wait_hs.size() > 0) begin
+        rdi_reg_hs = rdi_wait_hs.pop_front();
+        rdi_lp_valid <= 1'b1;
+      end else begin
+        rdi_reg_hs = 1'b0;
+        rdi_lp_valid <= 1'b0;
+      end
+    end
+    f1_valid = arb_valid_a1;
+    f1_hs    = arb_valid_a1 && arb_sof_a1 && arb_kind_a1[1:0] == BKD_KIND_NOP && arb_hs_a1[0];
+  endtask
 
   // ==========================================================================
   // Reference model of the retry rules
@@ -427,6 +591,8 @@ module bkd_retx_tb #(
     replay_count    = 0;
     retrain_count   = 0;
     timer_count     = 0;
+    escalated       = 1'b0;
+    early_valid     = 1'b0;
     expect_replay   = 1'b0;
     expect_escalate = 1'b0;
     rp_active       = 1'b0;
@@ -447,14 +613,15 @@ module bkd_retx_tb #(
 
   // Counted replay or its escalation
   task automatic decide_counted(input int from, input int deadline);
-    if (replay_count >= csr_replay_limit) begin
+    if (replay_count >= csr_replay_limit && !escalated) begin
+      escalated         = 1'b1;
       expect_escalate   = 1'b1;
       escalate_ue       = (retrain_count >= csr_retrain_limit);
       escalate_deadline = cycle + deadline;
     end else begin
       expect_replay   = 1'b1;
       expect_from     = from;
-      expect_counted  = 1'b1;
+      expect_counted  = !escalated;
       expect_deadline = cycle + deadline;
       replay_origin   = cycle;
       replay_wait     = flit_in_progress();
@@ -465,12 +632,23 @@ module bkd_retx_tb #(
     bit in_range;
     in_range = in_window(value);
 
-    // Handshake exit
-    if (cfg_run && model_hs) begin
+    // Held until the handshake begins
+    if (!cfg_run) begin
+      if (dp_run) begin
+        early_valid = 1'b1;
+        early_nak   = nak;
+        early_value = value;
+      end
+      return;
+    end
+
+    // Handshake exit, whose replay stores A as a timeout replay does
+    if (model_hs) begin
       model_hs = 0;
       if (in_range) void'(purge(value));
       timer_count = 0;
       if (unacked() > 0) begin
+        stored_nak      = model_acked;
         expect_replay   = 1'b1;
         expect_from     = seq_next(model_acked);
         expect_counted  = 1'b0;
@@ -480,7 +658,7 @@ module bkd_retx_tb #(
       end
       return;
     end
-    if (!cfg_run || !in_range) return;
+    if (!in_range) return;
 
     void'(purge(value));
     if (!nak) return;
@@ -489,17 +667,17 @@ module bkd_retx_tb #(
     if (value == model_sent && !rp_active) return;
     if (rp_active) begin
       // A new Nak restarts the replay in progress
-      if (replay_count >= csr_replay_limit) begin
-        decide_counted(0, 6 + BEATS);
+      if (replay_count >= csr_replay_limit && !escalated) begin
+        decide_counted(0, 6 + fbeats);
       end else begin
-        replay_count++;
+        if (!escalated) replay_count++;
         rp_restart      = 1'b1;
         rp_restart_from = seq_next(value[7:0]);
         replays_seen++;
         timer_count = 0;
       end
     end else begin
-      decide_counted(seq_next(value[7:0]), 6 + BEATS);
+      decide_counted(seq_next(value[7:0]), 6 + fbeats);
     end
   endtask
 
@@ -513,6 +691,7 @@ module bkd_retx_tb #(
       prev_run    = 1'b0;
     end else begin
       monitor();
+      rdi_model();
       prev_replay = rtx_replay;
       prev_run    = cfg_run;
     end
@@ -542,7 +721,9 @@ module bkd_retx_tb #(
       model_clear();
       model_hs = 0;
     end
+    if (!dp_run) early_valid = 1'b0;
     if (prev_run && !cfg_run) begin
+      escalated     = 1'b0;
       expect_replay = 1'b0;
       rp_active     = 1'b0;
       rp_restart    = 1'b0;
@@ -553,6 +734,7 @@ module bkd_retx_tb #(
       hs_sent            = 0;
       hs_nop_last        = -1000;
       hs_sent_full_cycle = -1;
+      hs_rdi_last        = -1000;
       stored_nak         = -1;
       replay_count       = 0;
       timer_count        = 0;
@@ -560,32 +742,65 @@ module bkd_retx_tb #(
     end
 
     // Writes on a1
-    if (arb_valid_a1 && arb_kind_a1[1:0] == BKD_KIND_NEW && cfg_retry) begin
+    if (f2 && arb_valid_a1 && cfg_retry) begin
+      for (int lane = 0; lane < S; lane++) begin
+        if (arb_lanes_a1[lane] && arb_kind_a1[2*lane+:2] == BKD_KIND_NEW) begin
+          check(arb_seq_a1[8*lane+:8] == seq_next(model_sent), "NEW flit out of order on a1");
+          model_sent = arb_seq_a1[8*lane+:8];
+          new_flits++;
+          flit_stack[model_sent] = arb_stack_a1[lane];
+          flit_protid[model_sent] = arb_protid_a1[2*lane+:2];
+          flit_data[model_sent] = '0;
+          flit_data[model_sent][BKD_BLOCK_BITS-1:0] =
+              arb_data_a1[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+          last_complete = model_sent;
+          check(unacked() <= capacity, $sformatf(
+                "%0d flits unacknowledged, capacity %0d", unacked(), capacity));
+          if (unacked() > max_unacked) max_unacked = unacked();
+        end
+      end
+    end
+    if (f2 && arb_valid_a1 && model_hs) begin
+      for (int lane = 0; lane < S; lane++) if (arb_lanes_a1[lane]) hs_sent++;
+      if (hs_sent >= 128 && hs_sent_full_cycle < 0) hs_sent_full_cycle = cycle;
+    end
+    if (!f2 && arb_valid_a1 && arb_kind_a1[1:0] == BKD_KIND_NEW && cfg_retry) begin
       if (arb_sof_a1) begin
         check(arb_seq_a1[7:0] == seq_next(model_sent), "NEW flit out of order on a1");
         model_sent = arb_seq_a1[7:0];
         new_flits++;
         flit_stack[model_sent]  = arb_stack_a1[0];
         flit_protid[model_sent] = arb_protid_a1[1:0];
-        check(unacked() <= CAPACITY, $sformatf(
-              "%0d flits unacknowledged, capacity %0d", unacked(), CAPACITY));
+        check(unacked() <= capacity, $sformatf(
+              "%0d flits unacknowledged, capacity %0d", unacked(), capacity));
         if (unacked() > max_unacked) max_unacked = unacked();
       end
       flit_data[model_sent][a1_beat*BEAT_BITS+:BEAT_BITS] = arb_data_a1;
       if (arb_eof_a1) last_complete = model_sent;
     end
-    if (arb_valid_a1 && arb_kind_a1[1:0] == BKD_KIND_NOP && arb_eof_a1 && model_hs) begin
+    if (!f2 && arb_valid_a1 && arb_kind_a1[1:0] == BKD_KIND_NOP && arb_eof_a1 && model_hs) begin
       hs_sent++;
       if (hs_sent == 128) hs_sent_full_cycle = cycle;
     end
 
     // Replay beats taken
-    if (arb_rp_take) check_replay_beat();
+    if (arb_rp_take && f2) check_replay_beat_f2();
+    else if (arb_rp_take) check_replay_beat();
 
-    // Ack and Nak
+    // Ack and Nak, one held from before the handshake first
+    if (early_valid && model_hs && cfg_run && !dp_start) begin
+      early_valid = 1'b0;
+      if (!rxs_ack_valid) model_ack(early_nak, early_value);
+    end
     if (rxs_ack_valid) begin
-      if (rxs_ack_nak && cfg_retry) naks_sent++;
-      model_ack(rxs_ack_nak, rxs_ack_seq);
+      if (rxs_ack_nak && cfg_retry && dp_run) naks_sent++;
+      if (cfg_run && dp_start && cfg_retry) begin
+        early_valid = 1'b1;
+        early_nak   = rxs_ack_nak;
+        early_value = rxs_ack_seq;
+      end else if (cfg_retry) begin
+        model_ack(rxs_ack_nak, rxs_ack_seq);
+      end
     end
     if (cfg_retry) naks_counted += rtx_nak_rx_cnt;
 
@@ -593,7 +808,11 @@ module bkd_retx_tb #(
     if (cfg_run && cfg_retry && !model_hs && unacked() > 0) begin
       if (arb_valid_a1) begin
         idle_run = 0;
-        if (arb_eof_a1) timer_count++;
+        if (f2) begin
+          for (int lane = 0; lane < S; lane++) if (arb_lanes_a1[lane]) timer_count++;
+        end else if (arb_eof_a1) begin
+          timer_count++;
+        end
       end else if (++idle_run >= flit_time) begin
         idle_run = 0;
         timer_count++;
@@ -627,10 +846,11 @@ module bkd_retx_tb #(
         expect_replay = 1'b0;
       end else if (!model_hs && unacked() > 0 && timer_count >= TIMEOUT_EARLY) begin
         // Timeout replay of every unacknowledged flit
-        if (replay_count >= csr_replay_limit)
+        if (replay_count >= csr_replay_limit && !escalated)
           error($sformatf("timeout replay with the replay count at the limit %0d", csr_replay_limit
                 ));
-        replay_count++;
+        if (!escalated) replay_count++;
+        stored_nak    = model_acked;
         rp_next       = seq_next(model_acked);
         replay_origin = cycle - 1;
         replay_wait   = flit_in_progress();
@@ -718,18 +938,75 @@ module bkd_retx_tb #(
     end
   endtask
 
+  // A Format 2 beat holds as many flits as are left after its first, up to S
+  task automatic check_replay_beat_f2();
+    int seq;
+    int count;
+    int left;
+    seq = rtx_rp_seq[7:0];
+    if (!rp_active) begin
+      error("replay beat taken outside a replay");
+      return;
+    end
+    check(rtx_rp_sof && rtx_rp_eof, "Format 2 replay beat without sof and eof");
+    count = 0;
+    while (count < S && rtx_rp_lanes[count]) count++;
+    check(rtx_rp_lanes == S'((1 << count) - 1), $sformatf(
+          "replay lanes %b not contiguous from lane 0", rtx_rp_lanes));
+    left = seq_dist(model_sent, seq) + 1;
+    check(count == ((left < S) ? left : S), $sformatf(
+          "replay beat from %0d holds %0d flits, %0d are left", seq, count, left));
+    if (rp_restart && rtx_rp_first) begin
+      check(seq == rp_restart_from, $sformatf(
+            "restarted replay starts at %0d, expected %0d", seq, rp_restart_from));
+      rp_restart   = 1'b0;
+      rp_first_due = 1'b0;
+    end else if (rp_first_due) begin
+      check(rtx_rp_first, "first replayed beat without rtx_rp_first");
+      check(cycle - replay_origin <= REPLAY_BOUND + replay_wait, $sformatf(
+            "first replayed beat taken %0d lclk after the decision input, bound %0d",
+            cycle - replay_origin,
+            REPLAY_BOUND + replay_wait
+            ));
+      check(seq == rp_next, $sformatf("replay starts at %0d, expected %0d", seq, rp_next));
+      rp_first_due = 1'b0;
+    end else begin
+      check(!rtx_rp_first, $sformatf("rtx_rp_first on flit %0d in mid-replay", seq));
+      if (seq != rp_next) begin
+        check(purged(rp_next) && seq_dist(seq, rp_next) <= seq_dist(seq_next(model_acked), rp_next),
+              $sformatf("replay sent %0d, expected %0d", seq, rp_next));
+      end
+    end
+    for (int lane = 0; lane < count; lane++) begin
+      int number;
+      number = seq_add(seq, lane);
+      check(rtx_rp_seq[8*lane+:8] == number, $sformatf(
+            "replay lane %0d carries %0d, expected %0d", lane, rtx_rp_seq[8*lane+:8], number));
+      check(
+          rtx_rp_data[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] == flit_data[number][BKD_BLOCK_BITS-1:0],
+          $sformatf("replayed flit %0d data differs", number));
+      check(rtx_rp_stack[lane] == flit_stack[number], $sformatf(
+            "replayed flit %0d stack differs", number));
+      check(rtx_rp_protid[2*lane+:2] == flit_protid[number], $sformatf(
+            "replayed flit %0d protocol identifier differs", number));
+    end
+    rp_flit_open = 1'b0;
+    rp_next      = seq_add(seq, count);
+  endtask
+
   // ==========================================================================
   // Escalation checks
   // ==========================================================================
   task automatic check_escalation();
     bit timeout_due;
     timeout_due = !model_hs && cfg_run && unacked() > 0 && timer_count >= TIMEOUT_EARLY &&
-        replay_count >= csr_replay_limit;
+        replay_count >= csr_replay_limit && !escalated;
 
     if (rtx_ce_replay) ce_pulses++;
 
     if (rtx_retrain_req) begin
       retrain_pulses++;
+      escalated = 1'b1;
       if (expect_escalate && !escalate_ue) begin
         expect_escalate = 1'b0;
         retrain_count++;
@@ -752,6 +1029,7 @@ module bkd_retx_tb #(
 
     if (rtx_ue_retrain_limit) begin
       ue_pulses++;
+      escalated = 1'b1;
       if (expect_escalate && escalate_ue) begin
         expect_escalate = 1'b0;
       end else if (model_hs && cfg_run && hs_sent >= 127 && retrain_count >= csr_retrain_limit) begin
@@ -797,7 +1075,8 @@ module bkd_retx_tb #(
             ));
       hs_nop_last = cycle;
     end
-    if (model_hs && rtx_hs && hs_sent >= 0 && hs_sent < 128 &&
+    // Backpressure on the RDI holds requests back, which the RDI model checks
+    if (trdy_percent == 100 && model_hs && rtx_hs && hs_sent >= 0 && hs_sent < 128 &&
         cycle - hs_nop_last > 4 * flit_time + flit_time + 4 && hs_nop_last > 0)
       error("handshake NOPs stopped");
   endtask
@@ -854,12 +1133,14 @@ module bkd_retx_tb #(
   task automatic link_down(input int cycles_down);
     wait_idle_boundary();
     cfg_run = 1'b0;
+    dp_run  = 1'b0;
     clocks(cycles_down);
   endtask
 
   task automatic link_up();
     @(negedge lclk);
     cfg_run  = 1'b1;
+    dp_run   = 1'b1;
     dp_start = 1'b1;
     stop_req = 1'b0;
     @(negedge lclk);
@@ -896,14 +1177,15 @@ module bkd_retx_tb #(
   task automatic handshake_exit(input int value);
     clocks(3);
     send_ack(1'b0, value);
-    wait_replay_done(20 * RETRY_DEPTH * BEATS);
+    wait_replay_done(20 * RETRY_DEPTH * fbeats);
   endtask
 
   task automatic reset_dut();
     rst_n             = 1'b0;
-    cfg_fmt           = BKD_FMT_STD_END;
+    cfg_fmt           = f2 ? BKD_FMT_68B : BKD_FMT_STD_END;
     cfg_retry         = 1'b1;
     cfg_run           = 1'b0;
+    dp_run            = 1'b0;
     dp_start          = 1'b0;
     lsm_clear         = 1'b1;
     csr_replay_limit  = 4'd4;
@@ -921,6 +1203,10 @@ module bkd_retx_tb #(
     stop_req          = 1'b0;
     timer_exact       = 1'b0;
     hs_nop_pending    = 1'b0;
+    rdi_lp_valid      = 1'b0;
+    rdi_reg_hs        = 1'b0;
+    f1_valid          = 1'b0;
+    hs_rdi_last       = -1000;
     beats_left        = 0;
     model_clear();
     model_hs = 0;
@@ -976,8 +1262,8 @@ module bkd_retx_tb #(
   task automatic drain();
     int target;
     gen_new = 1'b0;
-    wait_replay_done(20 * RETRY_DEPTH * BEATS);
-    clocks(BEATS + 4);
+    wait_replay_done(20 * RETRY_DEPTH * fbeats);
+    clocks(fbeats + 4);
     target = model_sent;
     if (unacked() > 0) send_ack(1'b0, target);
     clocks(10);
@@ -1008,18 +1294,24 @@ module bkd_retx_tb #(
     for (int lap = 0; lap < 8; lap++) begin
       gen_new  = 1'b1;
       low_room = 0;
-      while (low_room < 8 * BEATS + 16) begin
+      while (low_room < 8 * fbeats + 16) begin
         @(negedge lclk);
         if (rtx_room) low_room = 0;
         else low_room++;
       end
-      check(unacked() == CAPACITY, $sformatf(
-            "buffer stopped at %0d flits, capacity %0d", unacked(), CAPACITY));
-      send_ack(1'b0, seq_add(model_acked, CAPACITY / 2 + lap));
+      // In Format 2 room holds while 2S more flits fit
+      if (f2)
+        check(unacked() <= capacity && unacked() > capacity - 2 * S, $sformatf(
+              "buffer stopped at %0d flits, capacity %0d", unacked(), capacity));
+      else
+        check(unacked() == capacity, $sformatf(
+              "buffer stopped at %0d flits, capacity %0d", unacked(), capacity));
+      send_ack(1'b0, seq_add(model_acked, capacity / 2 + lap));
     end
     gen_new = 1'b0;
     drain();
-    check(max_unacked == CAPACITY, $sformatf("at most %0d flits held", max_unacked));
+    check(max_unacked <= capacity && max_unacked > capacity - (f2 ? 2 * S : 1), $sformatf(
+          "at most %0d flits held", max_unacked));
   endtask
 
   // Go-back-N on Naks, with NEW flits racing the decision
@@ -1030,7 +1322,7 @@ module bkd_retx_tb #(
     for (int round = 0; round < 40; round++) begin
       int target;
       int span;
-      send_flits($urandom_range(3, 2 * CAPACITY / 3), -1, 0);
+      send_flits($urandom_range(3, 2 * capacity / 3), -1, 0);
       gen_new = 1'b1;
       span    = seq_dist(last_complete, model_acked);
       case (round % 4)
@@ -1040,9 +1332,9 @@ module bkd_retx_tb #(
         default: target = seq_add(model_acked, 1);
       endcase
       send_ack(1'b1, target);
-      wait_replay_done(20 * RETRY_DEPTH * BEATS);
+      wait_replay_done(20 * RETRY_DEPTH * fbeats);
       gen_new = 1'b0;
-      clocks(BEATS + 2);
+      clocks(fbeats + 2);
       send_ack(1'b0, seq_add(model_acked, seq_dist(last_complete, model_acked) / 2));
     end
     drain();
@@ -1054,38 +1346,45 @@ module bkd_retx_tb #(
     int replays_before;
     reset_dut();
     bring_up();
-    send_flits(CAPACITY / 2 + 4, -1, 0);
-    clocks(BEATS + 2);
+    send_flits(capacity / 2 + 4, -1, 0);
+    clocks(fbeats + 2);
 
     // Repeat during and after the replay
     n              = seq_add(model_acked, 3);
     replays_before = replays_seen;
     send_ack(1'b1, n);
-    clocks(BEATS + 4);
+    clocks(fbeats + 4);
     check(rtx_replay || replays_seen > replays_before, "first Nak did not replay");
     send_ack(1'b1, n);
-    wait_replay_done(20 * RETRY_DEPTH * BEATS);
+    wait_replay_done(20 * RETRY_DEPTH * fbeats);
     send_ack(1'b1, n);
     clocks(20);
     check(replays_seen == replays_before + 1, $sformatf(
           "%0d replays for one Nak number repeated three times", replays_seen - replays_before));
 
-    // Active entry clears the stored number
+    // Active entry clears the stored number. A Nak of the newest flit stores
+    // it without a replay, and an Ack of it ends the handshake with nothing
+    // to replay, so nothing else is stored.
+    n = model_sent;
+    send_ack(1'b1, n);
+    clocks(10);
     retrain();
     handshake_exit(n);
+    send_flits(1, -1, 0);
+    clocks(fbeats + 2);
     replays_before = replays_seen;
     send_ack(1'b1, n);
-    wait_replay_done(20 * RETRY_DEPTH * BEATS);
+    wait_replay_done(20 * RETRY_DEPTH * fbeats);
     check(replays_seen == replays_before + 1, "stored Nak kept across an Active entry");
 
     // A purge clears it: one lap later the same number is Naked again
     send_flits(200, 5, 3);
     send_flits(seq_dist(n, model_sent) + 2, 5, 3);
-    clocks(BEATS + 2);
+    clocks(fbeats + 2);
     send_ack(1'b0, n);
     replays_before = replays_seen;
     send_ack(1'b1, n);
-    wait_replay_done(20 * RETRY_DEPTH * BEATS);
+    wait_replay_done(20 * RETRY_DEPTH * fbeats);
     check(replays_seen == replays_before + 1, "stored Nak survived a purge one lap later");
     drain();
   endtask
@@ -1097,14 +1396,14 @@ module bkd_retx_tb #(
     reset_dut();
     bring_up();
     for (int round = 0; round < 10; round++) begin
-      send_flits(CAPACITY / 2 + 4, -1, 0);
-      clocks(BEATS + 2);
+      send_flits(capacity / 2 + 4, -1, 0);
+      clocks(fbeats + 2);
       first  = seq_add(model_acked, 1);
       second = seq_add(model_acked, 2 + round % 3);
       send_ack(1'b1, first);
-      clocks(2 * BEATS + 3 + round % 4);
+      clocks(2 * fbeats + 3 + round % 4);
       send_ack(1'b1, second);
-      wait_replay_done(20 * RETRY_DEPTH * BEATS);
+      wait_replay_done(20 * RETRY_DEPTH * fbeats);
       send_ack(1'b0, model_sent);
       clocks(10);
     end
@@ -1118,7 +1417,7 @@ module bkd_retx_tb #(
     reset_dut();
     bring_up();
     timer_exact = 1'b1;
-    send_flits(CAPACITY / 3 + 1, -1, 0);
+    send_flits(capacity / 3 + 1, -1, 0);
     nop_fill = with_nops;
 
     // Four counted replays, then Retrain, twice, then the limit error
@@ -1162,7 +1461,7 @@ module bkd_retx_tb #(
     reset_dut();
     bring_up();
     send_flits(10, -1, 0);
-    clocks(BEATS + 2);
+    clocks(fbeats + 2);
 
     // REPLAY_LIMIT 0 escalates on the first Nak
     csr_replay_limit = 4'd0;
@@ -1185,9 +1484,9 @@ module bkd_retx_tb #(
     csr_retrain_limit = 4'd2;
     timer_exact       = 1'b1;
     send_flits(12, -1, 0);
-    clocks(BEATS + 2);
+    clocks(fbeats + 2);
     send_ack(1'b1, seq_next(model_acked));
-    wait_replay_done(20 * RETRY_DEPTH * BEATS);
+    wait_replay_done(20 * RETRY_DEPTH * fbeats);
     clocks(timeout_cycles());
     check(retrain_pulses == 2, "timer after the limit did not request Retrain");
     timer_exact = 1'b0;
@@ -1203,6 +1502,7 @@ module bkd_retx_tb #(
     // Ack in the cycle after dp_start, before any handshake NOP
     @(negedge lclk);
     cfg_run  = 1'b1;
+    dp_run   = 1'b1;
     dp_start = 1'b1;
     @(negedge lclk);
     dp_start      = 1'b0;
@@ -1215,8 +1515,8 @@ module bkd_retx_tb #(
     check(!rtx_hs, "handshake kept after an Ack right after dp_start");
 
     // Exit replays from the oldest flit
-    send_flits(CAPACITY / 2, -1, 0);
-    clocks(BEATS + 2);
+    send_flits(capacity / 2, -1, 0);
+    clocks(fbeats + 2);
     send_ack(1'b0, seq_add(model_acked, 3));
     retrain();
     clocks(40 * flit_time);
@@ -1226,13 +1526,13 @@ module bkd_retx_tb #(
     retrain();
     clocks(10 * flit_time);
     send_ack(1'b1, seq_add(model_acked, 2));
-    wait_replay_done(20 * RETRY_DEPTH * BEATS);
+    wait_replay_done(20 * RETRY_DEPTH * fbeats);
     send_ack(1'b0, model_sent);
     clocks(10);
 
     // 128 handshake flits without an answer, twice, then the limit error
     send_flits(5, -1, 0);
-    clocks(BEATS + 2);
+    clocks(fbeats + 2);
     for (int attempt = 0; attempt < 3; attempt++) begin
       int retrains;
       int ues;
@@ -1264,7 +1564,7 @@ module bkd_retx_tb #(
     reset_dut();
     bring_up();
     send_flits(5, -1, 0);
-    clocks(BEATS + 2);
+    clocks(fbeats + 2);
 
     for (int attempt = 0; attempt < 3; attempt++) begin
       int retrains;
@@ -1292,13 +1592,210 @@ module bkd_retx_tb #(
     drain();
   endtask
 
+  // Timeout and handshake replays store A, so the Nak for the same loss is a
+  // repeat, and a purge clears the number again
+  task automatic test_stored_own();
+    int replays_before;
+    int a_before;
+    reset_dut();
+    bring_up();
+
+    // Handshake replay, then copies of the Nak that ended the handshake
+    send_flits(12, -1, 0);
+    clocks(fbeats + 2);
+    retrain();
+    clocks(10 * flit_time);
+    replays_before = replays_seen;
+    a_before       = model_acked;
+    send_ack(1'b1, a_before);
+    clocks(fbeats + 3);
+    send_ack(1'b1, a_before);
+    wait_replay_done(20 * RETRY_DEPTH * fbeats);
+    send_ack(1'b1, a_before);
+    clocks(20);
+    check(replays_seen == replays_before + 1, $sformatf(
+          "%0d replays after a handshake-ending Nak and two copies", replays_seen - replays_before
+          ));
+    check(replay_count == 0, $sformatf("replay count %0d after the handshake replay", replay_count
+          ));
+
+    // Timeout replay, then the Nak for the same loss
+    timer_exact    = 1'b1;
+    replays_before = replays_seen;
+    a_before       = model_acked;
+    for (int waited = 0; waited < 2 * timeout_cycles(); waited++) begin
+      @(negedge lclk);
+      if (replays_seen != replays_before) break;
+    end
+    check(replays_seen == replays_before + 1, "no timeout replay");
+    clocks(2 * fbeats);
+    send_ack(1'b1, a_before);
+    wait_replay_done(20 * RETRY_DEPTH * fbeats);
+    send_ack(1'b1, a_before);
+    clocks(20);
+    timer_exact = 1'b0;
+    check(replays_seen == replays_before + 1, $sformatf(
+          "%0d replays for one timeout and its crossing Nak", replays_seen - replays_before));
+    check(replay_count == 1, $sformatf("replay count %0d after one timeout", replay_count));
+
+    // A purge clears the stored number, so the next Nak replays
+    send_ack(1'b0, seq_add(model_acked, 2));
+    replays_before = replays_seen;
+    send_ack(1'b1, model_acked);
+    wait_replay_done(20 * RETRY_DEPTH * fbeats);
+    check(replays_seen == replays_before + 1, "no replay for a Nak after a purge");
+    drain();
+  endtask
+
+  // Once Retrain is requested, replays go on uncounted until the run ends
+  task automatic wait_replays(input int count);
+    int replays_before;
+    replays_before = replays_seen;
+    for (int waited = 0; waited < (count + 1) * timeout_cycles(); waited++) begin
+      @(negedge lclk);
+      if (replays_seen == replays_before + count) break;
+    end
+    check(replays_seen == replays_before + count, $sformatf(
+          "%0d timeout replays, %0d expected", replays_seen - replays_before, count));
+  endtask
+
+  task automatic test_escalation();
+    int retrains;
+    reset_dut();
+    bring_up();
+    csr_replay_limit = 4'd1;
+    timer_exact      = 1'b1;
+    send_flits(20, -1, 0);
+    clocks(fbeats + 2);
+
+    // One counted timeout replay, then the next timeout asks for Retrain
+    wait_replays(1);
+    retrains = retrain_pulses;
+    for (int waited = 0; waited < 2 * timeout_cycles(); waited++) begin
+      @(negedge lclk);
+      if (retrain_pulses != retrains) break;
+    end
+    check(retrain_pulses == retrains + 1, "no retrain request at the limit");
+
+    // The PHY keeps the RDI Active: timeouts replay without counting
+    retrains = retrain_pulses;
+    wait_replays(3);
+    check(retrain_pulses == retrains && ue_pulses == 0, $sformatf(
+          "%0d more retrain requests and %0d limit errors before the Retrain",
+          retrain_pulses - retrains,
+          ue_pulses
+          ));
+    check(replay_count == 1, $sformatf("replay count %0d while Retrain is pending", replay_count));
+
+    // After the Retrain the limits apply again, and the second Retrain
+    // request is the last one below RETRAIN_LIMIT
+    retrain();
+    handshake_exit(model_acked);
+    wait_replays(1);
+    retrains = retrain_pulses;
+    for (int waited = 0; waited < 2 * timeout_cycles(); waited++) begin
+      @(negedge lclk);
+      if (retrain_pulses != retrains) break;
+    end
+    check(retrain_pulses == retrains + 1 && retrain_count == 2, $sformatf(
+          "after the Retrain: %0d retrain requests, retrain count %0d",
+          retrain_pulses - retrains,
+          retrain_count
+          ));
+    timer_exact = 1'b0;
+    retrain();
+    handshake_exit(model_sent);
+    drain();
+  endtask
+
+  // An Ack or Nak that arrives while only the receive side runs ends the
+  // handshake once the transmit side starts
+  task automatic test_early_ack();
+    int replays_before;
+    reset_dut();
+
+    // Ack of nothing before the first start
+    @(negedge lclk);
+    dp_run = 1'b1;
+    clocks(5);
+    send_ack(1'b0, 0);
+    clocks(7);
+    link_up();
+    clocks(4 * flit_time + 4);
+    check(!rtx_hs, "handshake kept after an Ack received before the start");
+
+    // A Nak that purges, received before the restart, starts the exit replay
+    send_flits(capacity / 2, -1, 0);
+    clocks(fbeats + 2);
+    link_down(10);
+    dp_run = 1'b1;
+    clocks(3);
+    replays_before = replays_seen;
+    send_ack(1'b1, seq_add(model_acked, 2));
+    clocks(11);
+    link_up();
+    wait_replay_done(20 * RETRY_DEPTH * fbeats);
+    check(!rtx_hs, "handshake kept after a Nak received before the start");
+    check(replays_seen == replays_before + 1, "no exit replay after the early Nak");
+    check(replay_count == 0, "the exit replay was counted");
+
+    // An Ack in the dp_start cycle itself
+    link_down(10);
+    @(negedge lclk);
+    cfg_run       = 1'b1;
+    dp_run        = 1'b1;
+    dp_start      = 1'b1;
+    stop_req      = 1'b0;
+    rxs_ack_valid = 1'b1;
+    rxs_ack_nak   = 1'b0;
+    rxs_ack_seq   = model_sent;
+    @(negedge lclk);
+    dp_start      = 1'b0;
+    rxs_ack_valid = 1'b0;
+    wait_replay_done(20 * RETRY_DEPTH * fbeats);
+    check(!rtx_hs, "handshake kept after an Ack in the dp_start cycle");
+
+    // An Ack from before a receive stop is dropped
+    link_down(10);
+    dp_run = 1'b1;
+    send_ack(1'b0, model_sent);
+    clocks(3);
+    dp_run = 1'b0;
+    clocks(3);
+    link_up();
+    clocks(12 * flit_time + 8);
+    check(rtx_hs, "handshake ended by an Ack from before the receive side stopped");
+    handshake_exit(model_sent);
+    send_flits(10, 1, 2);
+    drain();
+  endtask
+
+  // Handshake NOPs under RDI backpressure
+  task automatic test_handshake_bp();
+    reset_dut();
+    bring_up();
+    send_flits(capacity / 2, -1, 0);
+    clocks(fbeats + 2);
+    for (int round = 0; round < 4; round++) begin
+      int nops_before;
+      nops_before = hs_rdi_nops;
+      retrain();
+      clocks(60 * 4 * flit_time);
+      check(hs_rdi_nops - nops_before >= 10, $sformatf(
+            "%0d handshake NOPs on the RDI in 60 handshake periods", hs_rdi_nops - nops_before));
+      handshake_exit(model_acked);
+      send_flits(20, 3, 4);
+    end
+    drain();
+  endtask
+
   // Reset of the link state in mid-traffic
   task automatic test_clear();
     reset_dut();
     bring_up();
-    send_flits(CAPACITY / 2, -1, 0);
+    send_flits(capacity / 2, -1, 0);
     send_ack(1'b1, seq_next(model_acked));
-    clocks(BEATS + 1);
+    clocks(fbeats + 1);
     link_reset();
     check(rtx_empty && rtx_stack_pend == '0, "buffer not empty after lsm_clear");
     check(rtx_next_seq == 8'd1, $sformatf("rtx_next_seq %0d after lsm_clear", rtx_next_seq));
@@ -1315,7 +1812,7 @@ module bkd_retx_tb #(
     clocks(20);
     check(!rtx_hs, "handshake with retry off");
     gen_new = 1'b1;
-    clocks(100 * BEATS);
+    clocks(100 * fbeats);
     gen_new = 1'b0;
     send_ack(1'b1, 8'd0);
     clocks(20);
@@ -1330,19 +1827,19 @@ module bkd_retx_tb #(
     auto_link = 1'b1;
     for (int round = 0; round < 60; round++) begin
       int choice;
-      send_flits($urandom_range(CAPACITY, 1), $urandom_range(CAPACITY / 2, 0), 3);
+      send_flits($urandom_range(capacity, 1), $urandom_range(capacity / 2, 0), 3);
       choice  = $urandom_range(9);
       gen_new = 1'b1;
       if (choice < 4) begin
         send_ack(1'b1, seq_add(model_acked, $urandom_range(seq_dist(last_complete, model_acked))));
-        wait_replay_done(20 * RETRY_DEPTH * BEATS);
+        wait_replay_done(20 * RETRY_DEPTH * fbeats);
       end else if (choice == 4) begin
         retrain();
         clocks($urandom_range(20, 0));
         handshake_exit(model_acked);
       end
       gen_new = 1'b0;
-      clocks(BEATS + 2);
+      clocks(fbeats + 2);
     end
     drain();
   endtask
@@ -1372,7 +1869,13 @@ module bkd_retx_tb #(
     if (!$value$plusargs("NAME=%s", test_name)) test_name = test;
     if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) watchdog_cycles = 300000;
     if (!$value$plusargs("FLIT_TIME=%d", flit_time)) flit_time = FLIT_TIME;
-    debug = $test$plusargs("DEBUG");
+    if (!$value$plusargs("TRDY_PERCENT=%d", trdy_percent)) trdy_percent = 100;
+    f2          = $test$plusargs("F2");
+    f2_full     = $test$plusargs("F2_FULL");
+    fbeats      = f2 ? 1 : BEATS;
+    capacity    = f2 ? CAPACITY_F2 : CAPACITY;
+    hs_rdi_nops = 0;
+    debug       = $test$plusargs("DEBUG");
 
     fork
       begin
@@ -1387,6 +1890,10 @@ module bkd_retx_tb #(
           "limits":            test_limits();
           "handshake":         test_handshake();
           "handshake_timeout": test_handshake_timeout();
+          "handshake_bp":      test_handshake_bp();
+          "stored_own":        test_stored_own();
+          "escalation":        test_escalation();
+          "early_ack":         test_early_ack();
           "clear":             test_clear();
           "retry_off":         test_retry_off();
           "random":            test_random();
