@@ -22,6 +22,8 @@ module bkd_lsm_chk #(
     input logic                pex_done,
     input logic [         1:0] cfg_stack_en,
     input logic                pex_par_done,
+    input logic                pex_rx_run,
+    input logic                rxu_beat_valid_u0,
     input logic [         7:0] ue_event,
     input logic                rtx_empty,
     input logic                txp_paused,
@@ -30,10 +32,13 @@ module bkd_lsm_chk #(
     input logic                lsm_retrain,
     input logic                dp_run,
     input logic                dp_start,
+    input logic                dp_tx_run,
+    input logic                dp_tx_start,
     input logic                lsm_clear,
     input logic [  STACKS-1:0] lsm_tx_en,
     input logic [  STACKS-1:0] lsm_rx_keep,
     input logic [  STACKS-1:0] lsm_flush,
+    input logic                lsm_ce_sb_unexp,
     input logic                lsm_first_q,
     input logic                all_linkerror,
     input logic                any_active
@@ -76,6 +81,42 @@ module bkd_lsm_chk #(
 
   a_dp_start_edge :
   assert property (@(posedge lclk) disable iff (!rst_n) dp_start == (dp_run && !dp_run_d));
+
+  // ==========================================================================
+  // Transmit start
+  // ==========================================================================
+  // The transmitter runs only inside the datapath run, and starts only after
+  // the partner has shown in this Active period that its receiver runs
+  logic dp_tx_run_d;
+  logic partner_seen;
+  logic lm_active_rx;
+
+  assign lm_active_rx = pex_lm_valid && pex_lm_msg[23:16] == 8'(BKD_ST_ACTIVE) &&
+      pex_lm_msg[31:24] inside {BKD_SB_LM_REQ_S0, BKD_SB_LM_REQ_S1, BKD_SB_LM_RSP_S0,
+                                BKD_SB_LM_RSP_S1};
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      dp_tx_run_d  <= 1'b0;
+      partner_seen <= 1'b0;
+    end else begin
+      dp_tx_run_d <= dp_tx_run;
+      partner_seen <= lsm_rdi_active &&
+          (partner_seen || pex_rx_run || rxu_beat_valid_u0 || lm_active_rx);
+    end
+  end
+
+  a_tx_run_inside :
+  assert property (@(posedge lclk) disable iff (!rst_n) dp_tx_run |-> dp_run);
+
+  a_tx_start_edge :
+  assert property (@(posedge lclk) disable iff (!rst_n) dp_tx_start == (dp_tx_run && !dp_tx_run_d));
+
+  a_tx_start_partner :
+  assert property (@(posedge lclk) disable iff (!rst_n) dp_tx_start |-> partner_seen);
+
+  c_tx_wait :
+  cover property (@(posedge lclk) disable iff (!rst_n) dp_run && !dp_tx_run ##1 dp_tx_start);
 
   // ==========================================================================
   // Per-stack invariants
@@ -161,6 +202,50 @@ module bkd_lsm_chk #(
       (lsm_sb_msg[23:16] inside {BKD_ST_ACTIVE, BKD_ST_L1, BKD_ST_L2, BKD_ST_LINKRESET,
                                  BKD_ST_DISABLED} ||
        lsm_sb_msg[25] && lsm_sb_msg[23:16] inside {BKD_ST_PMNAK, BKD_SB_SUB_LM_STALL}));
+
+  // ==========================================================================
+  // Unexpected LinkMgmt messages
+  // ==========================================================================
+  // SB_UNEXP follows a LinkMgmt message by one cycle. Messages that every
+  // state but LinkError expects, and the crossing responses of S1, never
+  // raise it.
+  logic       lm_d;
+  logic       lm_never_unexp_d;
+  logic       lm_stack;
+  logic       lm_rsp;
+  logic [3:0] lm_state;
+  logic [3:0] lm_lsm;
+  logic       lm_en;
+
+  assign lm_stack = pex_lm_msg[24];
+  assign lm_rsp   = pex_lm_msg[25];
+  assign lm_state = pex_lm_msg[19:16];
+  assign lm_lsm   = (STACKS == 2 && lm_stack) ? lsm_state[4*STACKS-1-:4] : lsm_state[3:0];
+  assign lm_en    = !pex_done || cfg_stack_en[lm_stack];
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      lm_d             <= 1'b0;
+      lm_never_unexp_d <= 1'b0;
+    end else begin
+      lm_d <= pex_lm_valid && lsm_rdi_sts != BKD_ST_RESET;
+      lm_never_unexp_d <= pex_lm_valid && pex_lm_msg[23:20] == 4'h0 && (
+          (!lm_rsp && lm_en && lm_lsm != BKD_ST_LINKERROR &&
+           lm_state inside {BKD_ST_L1, BKD_ST_L2, BKD_ST_LINKRESET, BKD_ST_DISABLED}) ||
+          (lm_rsp && lm_state == BKD_ST_LINKRESET &&
+           lm_lsm inside {BKD_ST_LINKRESET, BKD_ST_DISABLED}) ||
+          (lm_rsp && lm_state == BKD_ST_DISABLED && lm_lsm == BKD_ST_DISABLED) ||
+          (lm_rsp && lm_state inside {BKD_ST_L1, BKD_ST_L2, BKD_ST_PMNAK} &&
+           lm_lsm inside {BKD_ST_RETRAIN, BKD_ST_LINKRESET, BKD_ST_DISABLED}));
+    end
+  end
+
+  a_unexp_cause :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      lsm_ce_sb_unexp |-> lm_d && !lm_never_unexp_d);
+
+  c_unexp :
+  cover property (@(posedge lclk) disable iff (!rst_n) lsm_ce_sb_unexp);
 
   // ==========================================================================
   // LinkMgmt stall responses
@@ -250,6 +335,7 @@ module bkd_lsm_chk #(
   logic [3:0] sts_d;
   logic       pm_ok_d;
   logic       retrain_ok_d;
+  logic       par_done_d;
   logic       link_cause_d;
   logic       linkerror_d;
 
@@ -258,12 +344,14 @@ module bkd_lsm_chk #(
       sts_d        <= BKD_ST_RESET;
       pm_ok_d      <= 1'b0;
       retrain_ok_d <= 1'b0;
+      par_done_d   <= 1'b1;
       link_cause_d <= 1'b0;
       linkerror_d  <= 1'b0;
     end else begin
       sts_d <= lsm_rdi_sts;
       pm_ok_d <= rtx_empty && txp_paused;
       retrain_ok_d <= pex_par_done && !any_active;
+      par_done_d <= pex_par_done;
       link_cause_d <= (|(ue_event & ~(8'h01 << BKD_UE_TX_HDR))) || (|fdi_linkerror_req) ||
           lsm_first_q;
       linkerror_d <= rdi_lp_linkerror;
@@ -278,8 +366,18 @@ module bkd_lsm_chk #(
   assert property (@(posedge lclk) disable iff (!rst_n)
       sts_d == BKD_ST_RETRAIN && rdi_lp_state_req == BKD_REQ_ACTIVE |-> retrain_ok_d);
 
+  // The Active request that leaves L1 or L2 waits for the parity answer
+  a_pm_exit :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      sts_d inside {BKD_ST_L1, BKD_ST_L2} && rdi_lp_state_req == BKD_REQ_ACTIVE |-> par_done_d);
+
   a_linkerror_drop :
-  assert property (@(posedge lclk) disable iff (!rst_n) all_linkerror |=> !rdi_lp_linkerror);
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      all_linkerror && !(|fdi_linkerror_req) |=> !rdi_lp_linkerror);
+
+  // A protocol layer holds LinkError for as long as it asks
+  a_linkerror_held :
+  assert property (@(posedge lclk) disable iff (!rst_n) |fdi_linkerror_req |=> rdi_lp_linkerror);
 
   a_linkerror_raise :
   assert property (@(posedge lclk) disable iff (!rst_n)

@@ -9,6 +9,7 @@ module bkd_parity_chk #(
     input logic                    lclk,
     input logic                    rst_n,
     input logic                    cfg_run,
+    input logic                    cfg_tx_run,
     input logic                    cfg_par_tx,
     input logic                    cfg_par_rx,
     input logic [             2:0] cfg_par_n,
@@ -40,7 +41,7 @@ module bkd_parity_chk #(
       rx_on_d1    <= 1'b0;
       rx_check_d1 <= 1'b0;
     end else begin
-      tx_on_d1    <= cfg_run && cfg_par_tx;
+      tx_on_d1    <= cfg_tx_run && cfg_par_tx;
       rx_on_d1    <= cfg_run && cfg_par_rx;
       rx_check_d1 <= rxu_beat_valid_u0 && (par_rx_mask != 0) && cfg_par_rx;
     end
@@ -49,6 +50,10 @@ module bkd_parity_chk #(
   // ==========================================================================
   // Window state
   // ==========================================================================
+  // The transmit window runs only inside the receive run
+  a_tx_run_inside :
+  assert property (@(posedge lclk) disable iff (!rst_n) cfg_tx_run |-> cfg_run);
+
   a_groups_legal :
   assert property (@(posedge lclk) disable iff (!rst_n)
       par_groups inside {3'd1, 3'd2, 3'd4} && par_groups <= MODULES);
@@ -68,7 +73,7 @@ module bkd_parity_chk #(
       !rx_on_d1 |-> rx_pos == 0 && par_rx_mask == 0);
 
   a_tx_hold :
-  assert property (@(posedge lclk) disable iff (!rst_n) tx_on_d1 && cfg_run && cfg_par_tx && !$past(
+  assert property (@(posedge lclk) disable iff (!rst_n) tx_on_d1 && cfg_tx_run && cfg_par_tx && !$past(
       txp_load
   ) |-> $stable(
       tx_pos

@@ -17,7 +17,10 @@ module bkd_pex_chk #(
     input logic        pex_sb_taken,
     input logic        lsm_rdi_active,
     input logic        lsm_retrain,
+    input logic        lsm_pm_exit,
     input logic        lsm_clear,
+    input logic        rdi_pl_sb_valid,
+    input logic [31:0] rdi_pl_sb_data,
     input logic        pex_done,
     input logic [ 2:0] cfg_fmt,
     input logic        cfg_retry,
@@ -110,7 +113,7 @@ module bkd_pex_chk #(
 
   a_cfg_legal :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      pex_done |-> cfg_fmt inside {BKD_FMT_RAW, BKD_FMT_STD_END, BKD_FMT_STD_START,
+      pex_done |-> cfg_fmt inside {BKD_FMT_RAW, BKD_FMT_68B, BKD_FMT_STD_END, BKD_FMT_STD_START,
                                    BKD_FMT_LAT_OPT, BKD_FMT_LAT_FULL} &&
                    cfg_stack_en[0] && (STACKS == 2 || !cfg_stack_en[1]));
 
@@ -130,7 +133,37 @@ module bkd_pex_chk #(
       (cfg_par_tx || cfg_par_rx) |-> cfg_par_n inside {3'd1, 3'd2, 3'd4} && cfg_par_n <= MODULES);
 
   a_par_done :
-  assert property (@(posedge lclk) disable iff (!rst_n) !pex_par_done |-> lsm_retrain);
+  assert property (@(posedge lclk) disable iff (!rst_n) !pex_par_done |-> lsm_retrain || lsm_pm_exit);
+
+  // Parity is never in effect in Format 1
+  a_par_not_raw :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      cfg_fmt == BKD_FMT_RAW |-> !cfg_par_tx && !cfg_par_rx);
+
+  // ==========================================================================
+  // Unexpected messages
+  // ==========================================================================
+  // LinkMgmt messages, parity requests and RxRun are never judged here; the
+  // LSMs judge LinkMgmt messages
+  logic        sb_rx_d;
+  logic [31:0] sb_rx_data_d;
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      sb_rx_d      <= 1'b0;
+      sb_rx_data_d <= '0;
+    end else begin
+      sb_rx_d      <= rdi_pl_sb_valid;
+      sb_rx_data_d <= rdi_pl_sb_data;
+    end
+  end
+
+  a_unexp_cause :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      pex_ce_sb_unexp |-> sb_rx_d && !(sb_rx_data_d[31:24] inside {BKD_SB_LM_REQ_S0, BKD_SB_LM_RSP_S0}) &&
+      !(STACKS == 2 && sb_rx_data_d[31:24] inside {BKD_SB_LM_REQ_S1, BKD_SB_LM_RSP_S1}) &&
+      !(sb_rx_data_d[31:16] == {BKD_SB_PARITY, BKD_SB_SUB_PAR_REQ}) &&
+      !(sb_rx_data_d[31:16] == {BKD_SB_RX_RUN, BKD_SB_SUB_RX_RUN}));
 
   a_errors_once :
   assert property (@(posedge lclk) disable iff (!rst_n)

@@ -115,6 +115,7 @@ localparam [7:0] BKD_SB_LM_REQ_S1   = 8'h11;
 localparam [7:0] BKD_SB_LM_RSP_S0   = 8'h12;
 localparam [7:0] BKD_SB_LM_RSP_S1   = 8'h13;
 localparam [7:0] BKD_SB_PARITY      = 8'h20;
+localparam [7:0] BKD_SB_RX_RUN      = 8'h30;
 
 // AdvCap sub-codes
 localparam [7:0] BKD_SB_SUB_CAP     = 8'h00;
@@ -122,6 +123,9 @@ localparam [7:0] BKD_SB_SUB_STALL   = 8'h01;
 
 // LinkMgmt sub-code: the requested or reported state (BKD_ST_*), and stall
 localparam [7:0] BKD_SB_SUB_LM_STALL = 8'hFF;
+
+// RxRun sub-code; its data holds the sender's Active entry count
+localparam [7:0] BKD_SB_SUB_RX_RUN  = 8'h00;
 
 // ParityFeature sub-codes
 localparam [7:0] BKD_SB_SUB_PAR_REQ = 8'h01;

@@ -15,11 +15,15 @@ module bkd_lsm (
     lsm_sb_valid,
     lsm_sb_msg,
     pex_sb_taken,
+    pex_sb_sent,
     pex_lm_valid,
     pex_lm_msg,
     pex_done,
     cfg_stack_en,
     pex_par_done,
+    pex_par_first,
+    pex_rx_run,
+    rxu_beat_valid_u0,
     ue_event,
     rtx_retrain_req,
     rtx_empty,
@@ -29,13 +33,17 @@ module bkd_lsm (
     lsm_rdi_sts,
     lsm_rdi_active,
     lsm_retrain,
+    lsm_pm_exit,
     dp_run,
     dp_start,
+    dp_tx_run,
+    dp_tx_start,
     lsm_clear,
     lsm_tx_en,
     lsm_rx_keep,
     lsm_flush,
-    lsm_ue_timeout
+    lsm_ue_timeout,
+    lsm_ce_sb_unexp
 );
 
   parameter integer STACKS = 2;
@@ -58,11 +66,15 @@ module bkd_lsm (
   output wire lsm_sb_valid;
   output wire [BKD_SB_BITS-1:0] lsm_sb_msg;
   input wire pex_sb_taken;
+  input wire pex_sb_sent;
   input wire pex_lm_valid;
   input wire [BKD_SB_BITS-1:0] pex_lm_msg;
   input wire pex_done;
   input wire [1:0] cfg_stack_en;
   input wire pex_par_done;
+  input wire pex_par_first;
+  input wire pex_rx_run;
+  input wire rxu_beat_valid_u0;
   input wire [BKD_UE_W-1:0] ue_event;
   input wire rtx_retrain_req;
   input wire rtx_empty;
@@ -72,13 +84,17 @@ module bkd_lsm (
   output wire [3:0] lsm_rdi_sts;
   output wire lsm_rdi_active;
   output wire lsm_retrain;
+  output wire lsm_pm_exit;
   output wire dp_run;
   output wire dp_start;
+  output wire dp_tx_run;
+  output wire dp_tx_start;
   output wire lsm_clear;
   output wire [STACKS-1:0] lsm_tx_en;
   output wire [STACKS-1:0] lsm_rx_keep;
   output wire [STACKS-1:0] lsm_flush;
   output wire lsm_ue_timeout;
+  output wire lsm_ce_sb_unexp;
 
   // ==========================================================================
   // Registered RDI status
@@ -131,6 +147,37 @@ module bkd_lsm (
   assign rx_rsp = rx_code[1];
 
   // ==========================================================================
+  // Transmit start
+  // ==========================================================================
+  // The partner sends RxRun, LinkMgmt Req or Rsp Active, and main-band beats
+  // only once its own datapath runs. The transmitter waits for one of them in
+  // each Active period, so the first beats never reach a receiver that would
+  // drop them. A beat from the partner is the quickest sign when the sideband
+  // is slow in one direction.
+  reg  lsm_partner_run_q;
+  reg  dp_tx_run_q;
+  reg  dp_tx_start_q;
+  wire rx_partner_run;
+  wire partner_run_n;
+
+  assign rx_partner_run = pex_rx_run || rxu_beat_valid_u0 ||
+                          (rx_lm && (rx_sub == {4'h0, BKD_ST_ACTIVE}));
+  assign partner_run_n = (rdi_pl_state_sts == BKD_ST_ACTIVE) &&
+                         (lsm_partner_run_q || (lsm_rdi_active_q && rx_partner_run));
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      lsm_partner_run_q <= 1'b0;
+      dp_tx_run_q       <= 1'b0;
+      dp_tx_start_q     <= 1'b0;
+    end else begin
+      lsm_partner_run_q <= partner_run_n;
+      dp_tx_run_q       <= dp_run_n && partner_run_n;
+      dp_tx_start_q     <= dp_run_n && partner_run_n && !dp_tx_run_q;
+    end
+  end
+
+  // ==========================================================================
   // Adapter LSM per stack
   // ==========================================================================
   wire [  STACKS-1:0] want_req;
@@ -146,6 +193,7 @@ module bkd_lsm (
   wire [  STACKS-1:0] sb_take_rsp;
   wire [  STACKS-1:0] stack_en;
   wire [  STACKS-1:0] rx_open;
+  wire [  STACKS-1:0] stack_unexp;
 
   reg                 sb_valid_q;
   reg  [         7:0] sb_code_q;
@@ -184,6 +232,7 @@ module bkd_lsm (
           .sb_load_rsp  (sb_load_rsp[stack]),
           .sb_take_req  (sb_take_req[stack]),
           .sb_take_rsp  (sb_take_rsp[stack]),
+          .sb_sent      (pex_sb_sent),
           .want_req     (want_req[stack]),
           .req_state    (req_state[stack*4+:4]),
           .want_rsp     (want_rsp[stack]),
@@ -192,6 +241,7 @@ module bkd_lsm (
           .want_stall   (want_stall[stack]),
           .state        (lsm_state[stack*4+:4]),
           .rx_open      (rx_open[stack]),
+          .unexp        (stack_unexp[stack]),
           .timeout      (stack_timeout[stack])
       );
     end
@@ -359,7 +409,9 @@ module bkd_lsm (
   // RDI requests
   // ==========================================================================
   reg        retrain_pend_q;
+  reg        unexp_q;
   reg  [3:0] rdi_req_n;
+  wire       pm_exit;
   reg  [3:0] rdi_req_q;
   reg        linkerror_q;
   wire       ue_link;
@@ -370,10 +422,14 @@ module bkd_lsm (
       retrain_pend_q <= 1'b0;
     end else if (!lsm_rdi_active_q) begin
       retrain_pend_q <= 1'b0;
-    end else if (rtx_retrain_req || csr_sw_retrain) begin
+    end else if (rtx_retrain_req || csr_sw_retrain || pex_par_first) begin
       retrain_pend_q <= 1'b1;
     end
   end
+
+  // L1 or L2 is left once a stack wakes, after the parity handshake on the way out
+  assign pm_exit = ((lsm_rdi_sts_q == BKD_ST_L1) || (lsm_rdi_sts_q == BKD_ST_L2)) &&
+                   (any_pm_wake || !all_en_pm);
 
   always @(*) begin
     case (lsm_rdi_sts_q)
@@ -397,10 +453,10 @@ module bkd_lsm (
         rdi_req_n = (!any_active && pex_par_done) ? BKD_REQ_ACTIVE : BKD_REQ_NOP;
       end
       BKD_ST_L1: begin
-        rdi_req_n = (any_pm_wake || !all_en_pm) ? BKD_REQ_ACTIVE : BKD_REQ_L1;
+        rdi_req_n = (pm_exit && pex_par_done) ? BKD_REQ_ACTIVE : BKD_REQ_L1;
       end
       BKD_ST_L2: begin
-        rdi_req_n = (any_pm_wake || !all_en_pm) ? BKD_REQ_ACTIVE : BKD_REQ_L2;
+        rdi_req_n = (pm_exit && pex_par_done) ? BKD_REQ_ACTIVE : BKD_REQ_L2;
       end
       BKD_ST_LINKRESET, BKD_ST_DISABLED: begin
         if (any_hold) begin
@@ -417,7 +473,7 @@ module bkd_lsm (
 
   // LinkError on any error but a transmit header fault, a protocol layer
   // request, or leaving reset with the RDI out of Reset. Dropped once every
-  // LSM has reached LinkError.
+  // LSM has reached LinkError and no protocol layer holds its request.
   assign ue_link = (|(ue_event & UE_LINK_MASK)) || (|fdi_linkerror_req) ||
                    (lsm_first_q && (rdi_pl_state_sts != BKD_ST_RESET));
 
@@ -425,9 +481,11 @@ module bkd_lsm (
     if (!rst_n) begin
       rdi_req_q   <= BKD_REQ_NOP;
       linkerror_q <= 1'b0;
+      unexp_q     <= 1'b0;
     end else begin
       rdi_req_q <= rdi_req_n;
-      if (all_linkerror) begin
+      unexp_q   <= |stack_unexp;
+      if (all_linkerror && !(|fdi_linkerror_req)) begin
         linkerror_q <= 1'b0;
       end else if (ue_link) begin
         linkerror_q <= 1'b1;
@@ -472,10 +530,14 @@ module bkd_lsm (
   assign lsm_rdi_sts      = lsm_rdi_sts_q;
   assign lsm_rdi_active   = lsm_rdi_active_q;
   assign lsm_retrain      = lsm_retrain_q;
+  assign lsm_pm_exit      = pm_exit;
   assign dp_run           = dp_run_q;
   assign dp_start         = dp_start_q;
+  assign dp_tx_run        = dp_tx_run_q;
+  assign dp_tx_start      = dp_tx_start_q;
   assign lsm_clear        = lsm_clear_q;
   assign lsm_ue_timeout   = |stack_timeout;
+  assign lsm_ce_sb_unexp  = unexp_q;
 
   // The LinkMgmt data field carries nothing, and stack 1's enable has no LSM
   // in a single-stack build.

@@ -18,6 +18,7 @@ module bkd_lsm_stack (
     sb_load_rsp,
     sb_take_req,
     sb_take_rsp,
+    sb_sent,
     want_req,
     req_state,
     want_rsp,
@@ -26,6 +27,7 @@ module bkd_lsm_stack (
     want_stall,
     state,
     rx_open,
+    unexp,
     timeout
 );
 
@@ -33,10 +35,12 @@ module bkd_lsm_stack (
 
   `include "bkd_defs.vh"
 
-  // 8 ms of lclk, exact
+  // 8 ms of lclk, exact at the sideband pins. The count ends one cycle later
+  // than the send because a received stall reaches the LSM through the
+  // exchange's input register.
   localparam integer TIMEOUT_CYCLES = (BKD_TIMEOUT_US / 1000) * LCLK_KHZ;
   localparam integer TIMER_W = $clog2(TIMEOUT_CYCLES + 1);
-  localparam [31:0] TIMER_LAST_WORD = TIMEOUT_CYCLES - 1;
+  localparam [31:0] TIMER_LAST_WORD = TIMEOUT_CYCLES;
   localparam [TIMER_W-1:0] TIMER_LAST = TIMER_LAST_WORD[TIMER_W-1:0];
   localparam [TIMER_W-1:0] TIMER_ONE = 1;
 
@@ -62,6 +66,7 @@ module bkd_lsm_stack (
   input wire sb_load_rsp;
   input wire sb_take_req;
   input wire sb_take_rsp;
+  input wire sb_sent;
   output reg want_req;
   output reg [3:0] req_state;
   output reg want_rsp;
@@ -70,6 +75,7 @@ module bkd_lsm_stack (
   output wire want_stall;
   output wire [3:0] state;
   output wire rx_open;
+  output wire unexp;
   output wire timeout;
 
   // ==========================================================================
@@ -83,6 +89,8 @@ module bkd_lsm_stack (
   reg                lsm_req_sent_q;
   reg  [        3:0] lsm_req_tgt_q;
   reg                lsm_req_stale_q;
+  reg                lsm_req_open_q;
+  reg                lsm_req_pex_q;
 
   // Own response
   reg                lsm_rsp_busy_q;
@@ -121,6 +129,15 @@ module bkd_lsm_stack (
   wire               timer_run;
   wire [        3:0] own_tgt;
   wire               own_busy_or_sent;
+  wire               rx_take;
+  wire               rx_expected;
+  wire               rx_rsp_match;
+  wire               rx_req_exp;
+  wire               rx_rsp_exp;
+  wire [        3:0] rx_state;
+  wire               rx_sub_state;
+  wire               en_ok;
+  wire               rx_rsp_now;
 
   assign rdi_now_active = (rdi_sample == BKD_ST_ACTIVE);
   assign rdi_was_active = (rdi_sts == BKD_ST_ACTIVE);
@@ -145,7 +162,42 @@ module bkd_lsm_stack (
   assign rx_req_pm = (lsm_rx_req_st_q == BKD_ST_L1) || (lsm_rx_req_st_q == BKD_ST_L2);
   assign rx_req_down = (lsm_rx_req_st_q == BKD_ST_LINKRESET) ||
                        (lsm_rx_req_st_q == BKD_ST_DISABLED);
-  assign rx_stall = rx_valid && rx_rsp && (rx_sub == BKD_SB_SUB_LM_STALL);
+  assign rx_stall = rx_valid && rx_rsp && (rx_sub == BKD_SB_SUB_LM_STALL) && lsm_req_open_q;
+
+  // ==========================================================================
+  // Expected messages
+  // ==========================================================================
+  assign rx_state = rx_sub[3:0];
+  assign rx_sub_state = (rx_sub[7:4] == 4'h0);
+  assign en_ok = stack_en || !pex_done;
+
+  assign rx_req_exp = rx_sub_state && en_ok && (lsm_state_q != BKD_ST_LINKERROR) &&
+                      (((rx_state == BKD_ST_ACTIVE) && (lsm_state_q != BKD_ST_PMNAK) &&
+                        !(lsm_rx_req_q && (lsm_rx_req_st_q == BKD_ST_ACTIVE) &&
+                          !lsm_rsp_busy_q && !lsm_rsp_sent_q)) ||
+                       (rx_state == BKD_ST_L1) || (rx_state == BKD_ST_L2) ||
+                       (rx_state == BKD_ST_LINKRESET) || (rx_state == BKD_ST_DISABLED));
+
+  // A request stays open until its response arrives, through state changes,
+  // so a response overtaken by a crossing LinkReset or Disabled still matches.
+  assign rx_rsp_match = lsm_req_open_q && rx_sub_state &&
+                        ((rx_state == lsm_req_tgt_q) ||
+                         ((rx_state == BKD_ST_PMNAK) &&
+                          ((lsm_req_tgt_q == BKD_ST_L1) || (lsm_req_tgt_q == BKD_ST_L2))));
+
+  // Responses to requests that a crossing message made moot
+  assign rx_rsp_exp = rx_rsp_match || (rx_sub == BKD_SB_SUB_LM_STALL && lsm_req_open_q) ||
+                      (rx_sub_state &&
+                       (((rx_state == BKD_ST_LINKRESET) && hold_state) ||
+                        ((rx_state == BKD_ST_DISABLED) && (lsm_state_q == BKD_ST_DISABLED)) ||
+                        (((rx_state == BKD_ST_L1) || (rx_state == BKD_ST_L2) ||
+                          (rx_state == BKD_ST_PMNAK)) &&
+                         (hold_state || (lsm_state_q == BKD_ST_RETRAIN)))));
+
+  assign rx_rsp_now = rx_valid && rx_rsp && rx_rsp_match && (rx_sub != BKD_SB_SUB_LM_STALL);
+  assign rx_expected = rx_rsp ? rx_rsp_exp : rx_req_exp;
+  assign rx_take = rx_valid && rx_expected && (rdi_sts != BKD_ST_RESET);
+  assign unexp = rx_valid && !rx_expected && (rdi_sts != BKD_ST_RESET);
 
   // ==========================================================================
   // Next state
@@ -245,16 +297,18 @@ module bkd_lsm_stack (
   end
 
   // A PM request is answered PMNAK unless this side asks for the same PM state.
+  // The PMNAK goes out at once in any state but LinkError, also while the RDI
+  // is out of Active, so a PM handshake overtaken by a Retrain is still closed.
   always @(*) begin
     want_rsp  = 1'b0;
     rsp_state = lsm_rx_req_st_q;
-    if (rdi_was_active && lsm_rx_req_q && !lsm_rsp_sent_q && !lsm_rsp_busy_q) begin
+    if (lsm_rx_req_q && !lsm_rsp_sent_q && !lsm_rsp_busy_q) begin
       if (lsm_rx_req_st_q == BKD_ST_ACTIVE) begin
-        want_rsp = trig_active && ((lsm_state_q == BKD_ST_RESET) ||
-                                   (lsm_state_q == BKD_ST_RETRAIN) ||
-                                   (lsm_state_q == BKD_ST_L1) || (lsm_state_q == BKD_ST_L2));
+        want_rsp = rdi_was_active && trig_active &&
+                   ((lsm_state_q == BKD_ST_RESET) || (lsm_state_q == BKD_ST_RETRAIN) ||
+                    (lsm_state_q == BKD_ST_L1) || (lsm_state_q == BKD_ST_L2));
       end else if (rx_req_pm) begin
-        if (lsm_state_q == BKD_ST_ACTIVE) begin
+        if (rdi_was_active && (lsm_state_q == BKD_ST_ACTIVE)) begin
           want_rsp = 1'b1;
           if (((lsm_rx_req_st_q == BKD_ST_L1) && own_pm_tgt_l1) ||
               ((lsm_rx_req_st_q == BKD_ST_L2) && own_pm_tgt_l2)) begin
@@ -262,13 +316,15 @@ module bkd_lsm_stack (
           end else begin
             rsp_state = BKD_ST_PMNAK;
           end
-        end else if (lsm_state_q == BKD_ST_PMNAK) begin
+        end else if ((lsm_state_q != BKD_ST_LINKERROR) && (lsm_state_q != BKD_ST_ACTIVE) &&
+                     (rdi_sts != BKD_ST_RESET)) begin
           want_rsp  = 1'b1;
           rsp_state = BKD_ST_PMNAK;
         end
       end else if (rx_req_down) begin
         // Disabled wins over a crossing LinkReset request
-        want_rsp = (lsm_state_q != BKD_ST_LINKERROR) && (lsm_state_q != lsm_rx_req_st_q) &&
+        want_rsp = rdi_was_active && (lsm_state_q != BKD_ST_LINKERROR) &&
+                   (lsm_state_q != lsm_rx_req_st_q) &&
                    !(own_busy_or_sent && (own_tgt == BKD_ST_DISABLED) &&
                      (lsm_rx_req_st_q == BKD_ST_LINKRESET));
       end
@@ -285,6 +341,8 @@ module bkd_lsm_stack (
       lsm_req_sent_q  <= 1'b0;
       lsm_req_tgt_q   <= BKD_ST_RESET;
       lsm_req_stale_q <= 1'b0;
+      lsm_req_open_q  <= 1'b0;
+      lsm_req_pex_q   <= 1'b0;
       lsm_rsp_busy_q  <= 1'b0;
       lsm_rsp_sent_q  <= 1'b0;
       lsm_rsp_st_q    <= BKD_ST_RESET;
@@ -311,6 +369,19 @@ module bkd_lsm_stack (
         lsm_req_stale_q <= 1'b0;
       end
 
+      // Own request taken by the exchange and not yet on the sideband pins
+      if (sb_take_req) begin
+        lsm_req_pex_q <= 1'b1;
+      end else if (sb_sent) begin
+        lsm_req_pex_q <= 1'b0;
+      end
+
+      if (sb_load_req) begin
+        lsm_req_open_q <= 1'b1;
+      end else if ((rdi_sts == BKD_ST_RESET) || (rx_take && rx_rsp && rx_rsp_match)) begin
+        lsm_req_open_q <= 1'b0;
+      end
+
       // Own response; a PMNAK sent re-opens the request slot
       if (sb_load_rsp) begin
         lsm_rsp_busy_q <= 1'b1;
@@ -327,14 +398,14 @@ module bkd_lsm_stack (
       end
 
       // Partner's messages; a message arriving with a state change is kept
-      if (rx_valid && !rx_rsp && (rdi_sts != BKD_ST_RESET)) begin
+      if (rx_take && !rx_rsp) begin
         lsm_rx_req_q    <= 1'b1;
         lsm_rx_req_st_q <= rx_sub[3:0];
       end else if ((hs_clear && !keep_rx_req) ||
                    (sb_take_rsp && !lsm_rsp_stale_q && (lsm_rsp_st_q == BKD_ST_PMNAK))) begin
         lsm_rx_req_q <= 1'b0;
       end
-      if (rx_valid && rx_rsp && !rx_stall && (rdi_sts != BKD_ST_RESET)) begin
+      if (rx_take && rx_rsp && (rx_sub != BKD_SB_SUB_LM_STALL)) begin
         lsm_rx_rsp_q    <= 1'b1;
         lsm_rx_rsp_st_q <= rx_sub[3:0];
       end else if (hs_clear) begin
@@ -346,9 +417,12 @@ module bkd_lsm_stack (
   // ==========================================================================
   // Handshake timer
   // ==========================================================================
-  // Runs while an own request is out and the RDI is Active; a LinkMgmt stall
-  // response restarts it.
-  assign timer_run = rdi_was_active && own_busy_or_sent && !lsm_expired_q;
+  // Runs from the send of an own request on the sideband pins until its
+  // response, only while the RDI is Active. A LinkMgmt stall response
+  // restarts it. The stall and the response are seen a cycle after the pins,
+  // so the count restarts at 1 and a response in the last cycle still wins.
+  assign timer_run = rdi_was_active && lsm_req_sent_q && lsm_req_open_q && !lsm_req_pex_q &&
+                     !lsm_expired_q;
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -357,13 +431,16 @@ module bkd_lsm_stack (
       lsm_timeout_q <= 1'b0;
     end else begin
       lsm_timeout_q <= 1'b0;
-      if (hs_clear || rx_stall) begin
+      if (hs_clear || lsm_req_pex_q) begin
         lsm_timer_q   <= {TIMER_W{1'b0}};
+        lsm_expired_q <= 1'b0;
+      end else if (rx_stall) begin
+        lsm_timer_q   <= TIMER_ONE;
         lsm_expired_q <= 1'b0;
       end else if (timer_run) begin
         if (lsm_timer_q == TIMER_LAST) begin
-          lsm_expired_q <= 1'b1;
-          lsm_timeout_q <= 1'b1;
+          lsm_expired_q <= !rx_rsp_now;
+          lsm_timeout_q <= !rx_rsp_now;
         end else begin
           lsm_timer_q <= lsm_timer_q + TIMER_ONE;
         end

@@ -6,6 +6,7 @@ module bkd_parity (
     lclk,
     rst_n,
     cfg_run,
+    cfg_tx_run,
     cfg_par_tx,
     cfg_par_rx,
     cfg_par_n,
@@ -32,6 +33,7 @@ module bkd_parity (
   input wire lclk;
   input wire rst_n;
   input wire cfg_run;
+  input wire cfg_tx_run;
   input wire cfg_par_tx;
   input wire cfg_par_rx;
   input wire [2:0] cfg_par_n;
@@ -56,10 +58,11 @@ module bkd_parity (
   // ==========================================================================
   // Transmit
   // ==========================================================================
-  // With fewer parity blocks than lanes, every window moves the flit grid
-  // against the beat grid
+  // The transmit window counts from the transmit start, which can follow the
+  // receive start by a sideband latency. With fewer parity blocks than lanes,
+  // every window moves the flit grid against the beat grid.
   localparam [2:0] S_SIZED = S[2:0];
-  assign par_tx_shift = cfg_run && cfg_par_tx && (par_groups < S_SIZED);
+  assign par_tx_shift = cfg_tx_run && cfg_par_tx && (par_groups < S_SIZED);
 
   wire [S*BKD_BLOCK_BYTES-1:0] par_tx_bits;
 
@@ -69,7 +72,7 @@ module bkd_parity (
   ) u_tx_win (
       .lclk      (lclk),
       .rst_n     (rst_n),
-      .win_run   (cfg_run && cfg_par_tx),
+      .win_run   (cfg_tx_run && cfg_par_tx),
       .win_groups(par_groups),
       .win_step  (txp_load),
       .win_beat  (txp_next_data),

@@ -13,11 +13,16 @@ module bkd_pex (
     lsm_sb_valid,
     lsm_sb_msg,
     pex_sb_taken,
+    pex_sb_sent,
     pex_lm_valid,
     pex_lm_msg,
+    lsm_rdi_sts,
     lsm_rdi_active,
     lsm_retrain,
+    lsm_pm_exit,
     lsm_clear,
+    dp_run,
+    dp_start,
     csr_fmt_en,
     csr_retry_en,
     csr_mux_en,
@@ -34,7 +39,10 @@ module bkd_pex (
     cfg_par_rx,
     cfg_par_n,
     pex_par_done,
+    pex_par_first,
+    pex_rx_run,
     pex_ue_timeout,
+    pex_ue_par_timeout,
     pex_ue_no_format,
     pex_ce_parity_nak,
     pex_ce_sb_unexp
@@ -71,11 +79,16 @@ module bkd_pex (
   input wire lsm_sb_valid;
   input wire [BKD_SB_BITS-1:0] lsm_sb_msg;
   output wire pex_sb_taken;
+  output wire pex_sb_sent;
   output wire pex_lm_valid;
   output wire [BKD_SB_BITS-1:0] pex_lm_msg;
+  input wire [3:0] lsm_rdi_sts;
   input wire lsm_rdi_active;
   input wire lsm_retrain;
+  input wire lsm_pm_exit;
   input wire lsm_clear;
+  input wire dp_run;
+  input wire dp_start;
   input wire [5:0] csr_fmt_en;
   input wire csr_retry_en;
   input wire csr_mux_en;
@@ -92,7 +105,10 @@ module bkd_pex (
   output wire cfg_par_rx;
   output wire [2:0] cfg_par_n;
   output wire pex_par_done;
+  output wire pex_par_first;
+  output wire pex_rx_run;
   output wire pex_ue_timeout;
+  output wire pex_ue_par_timeout;
   output wire pex_ue_no_format;
   output wire pex_ce_parity_nak;
   output wire pex_ce_sb_unexp;
@@ -100,28 +116,47 @@ module bkd_pex (
   // ==========================================================================
   // Edges of the link state
   // ==========================================================================
-  reg  pex_clear_d_q;
-  reg  pex_active_d_q;
-  reg  pex_retrain_d_q;
-  wire clear_rise;
-  wire active_rise;
-  wire retrain_rise;
+  reg        pex_clear_d_q;
+  reg        pex_active_d_q;
+  reg        pex_par_open_d_q;
+  reg  [7:0] entry_cnt_q;
+  wire       clear_rise;
+  wire       active_rise;
+  wire       par_open;
+  wire       par_open_rise;
+  wire [7:0] entry_now;
+
+  // Parity is negotiated in Retrain and on the way out of L1 or L2
+  assign par_open = lsm_retrain || lsm_pm_exit;
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
-      pex_clear_d_q   <= 1'b0;
-      pex_active_d_q  <= 1'b0;
-      pex_retrain_d_q <= 1'b0;
+      pex_clear_d_q    <= 1'b0;
+      pex_active_d_q   <= 1'b0;
+      pex_par_open_d_q <= 1'b0;
     end else begin
-      pex_clear_d_q   <= lsm_clear;
-      pex_active_d_q  <= lsm_rdi_active;
-      pex_retrain_d_q <= lsm_retrain;
+      pex_clear_d_q    <= lsm_clear;
+      pex_active_d_q   <= lsm_rdi_active;
+      pex_par_open_d_q <= par_open;
     end
   end
 
-  assign clear_rise   = lsm_clear && !pex_clear_d_q;
-  assign active_rise  = lsm_rdi_active && !pex_active_d_q;
-  assign retrain_rise = lsm_retrain && !pex_retrain_d_q;
+  assign clear_rise    = lsm_clear && !pex_clear_d_q;
+  assign active_rise   = lsm_rdi_active && !pex_active_d_q;
+  assign par_open_rise = par_open && !pex_par_open_d_q;
+
+  // Active entries since Reset, the same count on both sides of the link
+  assign entry_now     = active_rise ? entry_cnt_q + 8'd1 : entry_cnt_q;
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_cnt_q <= 8'd0;
+    end else if (lsm_clear) begin
+      entry_cnt_q <= 8'd0;
+    end else begin
+      entry_cnt_q <= entry_now;
+    end
+  end
 
   // ==========================================================================
   // Received message decode
@@ -134,17 +169,19 @@ module bkd_pex (
   wire        rx_lm;
   wire        rx_par_req;
   wire        rx_par_ans;
+  wire        rx_run;
   wire        rx_unexp;
   reg         pex_done_q;
   reg         pex_fail_q;
   reg         par_wait_q;
+  reg         cap_rx_valid_q;
 
   assign rx_code = rdi_pl_sb_data[31:24];
   assign rx_sub = rdi_pl_sb_data[23:16];
   assign rx_data = rdi_pl_sb_data[15:0];
 
   assign rx_cap = rdi_pl_sb_valid && (rx_code == BKD_SB_ADVCAP) && (rx_sub == BKD_SB_SUB_CAP) &&
-                  !pex_done_q && !pex_fail_q;
+                  !pex_done_q && !pex_fail_q && !cap_rx_valid_q;
   assign rx_stall = rdi_pl_sb_valid && (rx_code == BKD_SB_ADVCAP) &&
                     (rx_sub == BKD_SB_SUB_STALL) && !pex_done_q && !pex_fail_q;
   assign rx_lm = rdi_pl_sb_valid &&
@@ -154,9 +191,35 @@ module bkd_pex (
                       (rx_sub == BKD_SB_SUB_PAR_REQ);
   assign rx_par_ans = rdi_pl_sb_valid && (rx_code == BKD_SB_PARITY) && par_wait_q &&
                       ((rx_sub == BKD_SB_SUB_PAR_ACK) || (rx_sub == BKD_SB_SUB_PAR_NAK));
+  assign rx_run = rdi_pl_sb_valid && (rx_code == BKD_SB_RX_RUN) && (rx_sub == BKD_SB_SUB_RX_RUN);
 
-  // Anything else is dropped and reported as a correctable error
-  assign rx_unexp = rdi_pl_sb_valid && !rx_cap && !rx_stall && !rx_lm && !rx_par_req && !rx_par_ans;
+  // Anything else is dropped and reported as a correctable error. LinkMgmt
+  // messages are judged by the LSMs.
+  assign rx_unexp = rdi_pl_sb_valid && !rx_cap && !rx_stall && !rx_lm && !rx_par_req &&
+                    !rx_par_ans && !rx_run;
+
+  // ==========================================================================
+  // Partner's receiver running
+  // ==========================================================================
+  // RxRun carries the sender's Active entry count, so a copy left over from an
+  // earlier Active period never matches. One that arrives while the local RDI
+  // is still on its way to Active is kept for the entry it names.
+  reg       run_rx_valid_q;
+  reg [7:0] run_rx_cnt_q;
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_rx_valid_q <= 1'b0;
+      run_rx_cnt_q   <= 8'd0;
+    end else if (lsm_clear) begin
+      run_rx_valid_q <= 1'b0;
+    end else if (rx_run) begin
+      run_rx_valid_q <= 1'b1;
+      run_rx_cnt_q   <= rx_data[7:0];
+    end
+  end
+
+  assign pex_rx_run = lsm_rdi_active && run_rx_valid_q && (run_rx_cnt_q == entry_now);
 
   // ==========================================================================
   // LinkMgmt to the LSMs
@@ -186,7 +249,6 @@ module bkd_pex (
   // partner's RDI may reach Active a few cycles before ours. It is dropped only
   // on entry to Reset.
   reg  [15:0] cap_rx_q;
-  reg         cap_rx_valid_q;
   reg  [15:0] cap_tx_q;
   reg         cap_sent_q;
   wire [15:0] cap_local;
@@ -355,7 +417,7 @@ module bkd_pex (
       pex_fail_q <= 1'b0;
     end else if (lsm_clear) begin
       pex_fail_q <= 1'b0;
-    end else if ((xchg_run && (xchg_timer_q == TIMEOUT_LAST)) ||
+    end else if ((xchg_run && !rx_stall && (xchg_timer_q == TIMEOUT_LAST)) ||
                  (resolve && (fmt_pick == BKD_FMT_NONE))) begin
       pex_fail_q <= 1'b1;
     end
@@ -364,29 +426,43 @@ module bkd_pex (
   // ==========================================================================
   // Parity feature handshake
   // ==========================================================================
-  reg        par_req_pend_q;
-  reg  [2:0] par_n_req_q;
-  reg        par_ans_pend_q;
-  reg        par_ans_ack_q;
-  reg  [2:0] par_n_ans_q;
-  reg        par_tx_next_q;
-  reg        par_rx_next_q;
-  reg        cfg_par_tx_q;
-  reg        cfg_par_rx_q;
-  reg  [2:0] cfg_par_n_q;
-  reg        ce_parity_nak_q;
-  wire       par_n_legal;
-  wire       par_want;
-  wire       par_req_load;
-  wire       par_ans_load;
-  wire       par_ack_local;
+  reg                par_req_pend_q;
+  reg  [        2:0] par_n_req_q;
+  reg                par_ans_pend_q;
+  reg                par_ans_ack_q;
+  reg  [        2:0] par_n_ans_q;
+  reg                par_tx_next_q;
+  reg                par_rx_next_q;
+  reg                cfg_par_tx_q;
+  reg                cfg_par_rx_q;
+  reg  [        2:0] cfg_par_n_q;
+  reg                ce_parity_nak_q;
+  reg                par_first_q;
+  reg                ue_par_timeout_q;
+  reg  [TIMER_W-1:0] par_timer_q;
+  reg                par_req_wire_q;
+  reg                out_par_req_q;
+  wire               out_sent;
+  wire               par_req_sent;
+  wire               par_n_legal;
+  wire               par_want;
+  wire               par_start;
+  wire               par_expire;
+  wire               par_req_load;
+  wire               par_ans_load;
+  wire               par_ack_local;
 
+  // Format 1 carries no parity slots, so it never asks for parity
   assign par_n_legal = ((csr_par_n == PEX_PAR_N1) || (csr_par_n == PEX_PAR_N2) ||
                         (csr_par_n == PEX_PAR_N4)) && (csr_par_n <= MODULES_CODE);
-  assign par_want = csr_par_en && par_n_legal && pex_done_q;
+  assign par_want = csr_par_en && par_n_legal && pex_done_q && (cfg_fmt_q != BKD_FMT_RAW);
+  assign par_start = par_open_rise && par_want;
+  assign par_expire = par_wait_q && par_req_wire_q && !rx_par_ans && (par_timer_q == TIMEOUT_LAST);
 
-  // The partner's N must match ours for an Ack
-  assign par_ack_local = csr_par_en && par_n_legal && (rx_data[2:0] == csr_par_n);
+  // The partner's N must match ours for an Ack. A request met in Reset or
+  // LinkError belongs to a link that is gone, so it gets a Nak.
+  assign par_ack_local = csr_par_en && par_n_legal && (rx_data[2:0] == csr_par_n) &&
+                         (lsm_rdi_sts != BKD_ST_RESET) && (lsm_rdi_sts != BKD_ST_LINKERROR);
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -402,16 +478,16 @@ module bkd_pex (
     end else begin
       ce_parity_nak_q <= 1'b0;
 
-      // Own request, once per Retrain
-      if (retrain_rise && par_want) begin
+      // Own request, once per Retrain or PM exit
+      if (par_start) begin
         par_req_pend_q <= 1'b1;
         par_wait_q     <= 1'b1;
         par_n_req_q    <= csr_par_n;
       end else begin
-        if (par_req_load || !lsm_retrain) begin
+        if (par_req_load || !par_open) begin
           par_req_pend_q <= 1'b0;
         end
-        if (rx_par_ans || !lsm_retrain) begin
+        if (rx_par_ans || par_expire || !par_open) begin
           par_wait_q <= 1'b0;
         end
       end
@@ -444,13 +520,19 @@ module bkd_pex (
   end
 
   // The settings move to the datapath only while the RDI is out of Active.
-  // Raw format carries no parity slots, so a negotiated parity stays off there.
+  // In L1 and L2 they keep the last Active period's values until the wake
+  // starts a new handshake. Raw format carries no parity slots, so a
+  // negotiated parity stays off there.
+  wire par_pm_hold;
+
+  assign par_pm_hold = ((lsm_rdi_sts == BKD_ST_L1) || (lsm_rdi_sts == BKD_ST_L2)) && !lsm_pm_exit;
+
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_par_tx_q <= 1'b0;
       cfg_par_rx_q <= 1'b0;
       cfg_par_n_q  <= PEX_PAR_N1;
-    end else if (!lsm_rdi_active) begin
+    end else if (!lsm_rdi_active && !par_pm_hold) begin
       cfg_par_tx_q <= par_tx_next_q && (cfg_fmt_q != BKD_FMT_RAW);
       cfg_par_rx_q <= par_rx_next_q && (cfg_fmt_q != BKD_FMT_RAW);
       if (par_tx_next_q) begin
@@ -463,8 +545,46 @@ module bkd_pex (
     end
   end
 
-  // Retrain exit waits for the answer to an own request
-  assign pex_par_done = !(lsm_retrain && (retrain_rise ? par_want : par_wait_q));
+  // Retrain and PM exit wait for the answer to an own request
+  assign pex_par_done = !(par_open && (par_open_rise ? par_want : par_wait_q));
+
+  // An unanswered request times out 8 ms after it left on the sideband pins.
+  // The timer runs while the RDI is out of Active, because that is where the
+  // handshake takes place.
+  assign par_req_sent = out_sent && out_par_req_q;
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      par_timer_q      <= {TIMER_W{1'b0}};
+      par_req_wire_q   <= 1'b0;
+      ue_par_timeout_q <= 1'b0;
+    end else begin
+      ue_par_timeout_q <= par_expire;
+      if (!par_wait_q || par_start) begin
+        par_req_wire_q <= 1'b0;
+      end else if (par_req_sent) begin
+        par_req_wire_q <= 1'b1;
+      end
+      if (!par_wait_q || par_start || !par_req_wire_q) begin
+        par_timer_q <= {TIMER_W{1'b0}};
+      end else if (!par_expire) begin
+        par_timer_q <= par_timer_q + TIMER_ONE;
+      end
+    end
+  end
+
+  // The first bring-up enters Active before any handshake, so parity asked
+  // for in CTRL then needs one Retrain of its own.
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      par_first_q <= 1'b0;
+    end else if (lsm_clear || par_start || !csr_par_en) begin
+      par_first_q <= 1'b0;
+    end else if (resolve && (fmt_pick != BKD_FMT_NONE) && (fmt_pick != BKD_FMT_RAW) &&
+                 par_n_legal) begin
+      par_first_q <= 1'b1;
+    end
+  end
 
   // ==========================================================================
   // Sideband transmit register
@@ -472,27 +592,51 @@ module bkd_pex (
   reg                    out_valid_q;
   reg  [BKD_SB_BITS-1:0] out_data_q;
   reg                    ce_sb_unexp_q;
+  reg                    run_pend_q;
+  reg                    out_lm_q;
+  wire                   run_want;
   wire                   out_free;
   wire                   cap_want;
+  wire                   run_load;
   wire                   lsm_load;
 
   assign out_free = !out_valid_q || rdi_pl_sb_ready;
+  assign out_sent = out_valid_q && rdi_pl_sb_ready;
   assign cap_want = lsm_rdi_active && !lsm_clear && !cap_sent_q && !pex_fail_q && !csr_holdback;
 
-  // Parity answer, parity request, exchange, then LinkMgmt
+  // One RxRun per datapath start
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_pend_q <= 1'b0;
+    end else if (!dp_run) begin
+      run_pend_q <= 1'b0;
+    end else begin
+      run_pend_q <= run_want && !run_load;
+    end
+  end
+
+  assign run_want = dp_run && (dp_start || run_pend_q);
+
+  // Parity answer, parity request, exchange, RxRun, then LinkMgmt
   assign par_ans_load = out_free && par_ans_pend_q;
   assign par_req_load = out_free && !par_ans_pend_q && par_req_pend_q;
   assign cap_load = out_free && !par_ans_pend_q && !par_req_pend_q && cap_want;
-  assign stall_load = out_free && !par_ans_pend_q && !par_req_pend_q && !cap_want && stall_pend_q;
-  assign lsm_load = out_free && !par_ans_pend_q && !par_req_pend_q && !cap_want && !stall_pend_q &&
-                    lsm_sb_valid;
+  assign run_load = out_free && !par_ans_pend_q && !par_req_pend_q && !cap_want && run_want;
+  assign stall_load = out_free && !par_ans_pend_q && !par_req_pend_q && !cap_want && !run_want &&
+                      stall_pend_q;
+  assign lsm_load = out_free && !par_ans_pend_q && !par_req_pend_q && !cap_want && !run_want &&
+                    !stall_pend_q && lsm_sb_valid;
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q <= 1'b0;
-      out_data_q  <= {BKD_SB_BITS{1'b0}};
+      out_valid_q   <= 1'b0;
+      out_data_q    <= {BKD_SB_BITS{1'b0}};
+      out_lm_q      <= 1'b0;
+      out_par_req_q <= 1'b0;
     end else if (out_free) begin
-      out_valid_q <= par_ans_load || par_req_load || cap_load || stall_load || lsm_load;
+      out_lm_q <= lsm_load;
+      out_par_req_q <= par_req_load;
+      out_valid_q <= par_ans_load || par_req_load || cap_load || run_load || stall_load || lsm_load;
       if (par_ans_load) begin
         out_data_q <= {
           BKD_SB_PARITY, par_ans_ack_q ? BKD_SB_SUB_PAR_ACK : BKD_SB_SUB_PAR_NAK, 13'd0, par_n_ans_q
@@ -501,6 +645,8 @@ module bkd_pex (
         out_data_q <= {BKD_SB_PARITY, BKD_SB_SUB_PAR_REQ, 13'd0, par_n_req_q};
       end else if (cap_load) begin
         out_data_q <= {BKD_SB_ADVCAP, BKD_SB_SUB_CAP, cap_local};
+      end else if (run_load) begin
+        out_data_q <= {BKD_SB_RX_RUN, BKD_SB_SUB_RX_RUN, 8'h00, entry_now};
       end else if (stall_load) begin
         out_data_q <= {BKD_SB_ADVCAP, BKD_SB_SUB_STALL, 16'h0000};
       end else if (lsm_load) begin
@@ -520,20 +666,23 @@ module bkd_pex (
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign rdi_lp_sb_valid   = out_valid_q;
-  assign rdi_lp_sb_data    = out_data_q;
-  assign pex_sb_taken      = lsm_load;
-  assign pex_done          = pex_done_q;
-  assign cfg_fmt           = cfg_fmt_q;
-  assign cfg_retry         = cfg_retry_q;
-  assign cfg_stack_en      = cfg_stack_en_q;
-  assign cfg_throttle      = cfg_throttle_q;
-  assign cfg_par_tx        = cfg_par_tx_q;
-  assign cfg_par_rx        = cfg_par_rx_q;
-  assign cfg_par_n         = cfg_par_n_q;
-  assign pex_ue_timeout    = ue_timeout_q;
-  assign pex_ue_no_format  = ue_no_format_q;
-  assign pex_ce_parity_nak = ce_parity_nak_q;
-  assign pex_ce_sb_unexp   = ce_sb_unexp_q;
+  assign rdi_lp_sb_valid    = out_valid_q;
+  assign rdi_lp_sb_data     = out_data_q;
+  assign pex_sb_taken       = lsm_load;
+  assign pex_sb_sent        = out_sent && out_lm_q;
+  assign pex_done           = pex_done_q;
+  assign cfg_fmt            = cfg_fmt_q;
+  assign cfg_retry          = cfg_retry_q;
+  assign cfg_stack_en       = cfg_stack_en_q;
+  assign cfg_throttle       = cfg_throttle_q;
+  assign cfg_par_tx         = cfg_par_tx_q;
+  assign cfg_par_rx         = cfg_par_rx_q;
+  assign cfg_par_n          = cfg_par_n_q;
+  assign pex_par_first      = par_first_q;
+  assign pex_ue_timeout     = ue_timeout_q;
+  assign pex_ue_par_timeout = ue_par_timeout_q;
+  assign pex_ue_no_format   = ue_no_format_q;
+  assign pex_ce_parity_nak  = ce_parity_nak_q;
+  assign pex_ce_sb_unexp    = ce_sb_unexp_q;
 
 endmodule

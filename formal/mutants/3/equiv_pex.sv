@@ -10,9 +10,13 @@ module equiv_pex (
     input logic [31:0] rdi_pl_sb_data,
     input logic        lsm_sb_valid,
     input logic [31:0] lsm_sb_msg,
+    input logic [ 3:0] lsm_rdi_sts,
     input logic        lsm_rdi_active,
     input logic        lsm_retrain,
+    input logic        lsm_pm_exit,
     input logic        lsm_clear,
+    input logic        dp_run,
+    input logic        dp_start,
     input logic [ 5:0] csr_fmt_en,
     input logic        csr_retry_en,
     input logic        csr_mux_en,
@@ -22,7 +26,8 @@ module equiv_pex (
     input logic [ 2:0] csr_par_n
 );
 
-  localparam int OUT_BITS = 1 + 32 + 1 + 1 + 32 + 1 + 3 + 1 + 2 + 2 + 1 + 1 + 3 + 1 + 1 + 1 + 1 + 1;
+  localparam int OUT_BITS = 1 + 32 + 1 + 1 + 32 + 1 + 3 + 1 + 2 + 2 + 1 + 1 + 3 + 1 + 1 + 1 + 1 + 1 +
+      1 + 1 + 1 + 1;
 
   logic [OUT_BITS-1:0] original_out;
   logic [OUT_BITS-1:0] mutant_out;
@@ -38,11 +43,16 @@ module equiv_pex (
       .lsm_sb_valid     (lsm_sb_valid), \
       .lsm_sb_msg       (lsm_sb_msg), \
       .pex_sb_taken     (out[33]), \
+      .pex_sb_sent      (out[89]), \
       .pex_lm_valid     (out[34]), \
       .pex_lm_msg       (out[66:35]), \
+      .lsm_rdi_sts      (lsm_rdi_sts), \
       .lsm_rdi_active   (lsm_rdi_active), \
       .lsm_retrain      (lsm_retrain), \
+      .lsm_pm_exit      (lsm_pm_exit), \
       .lsm_clear        (lsm_clear), \
+      .dp_run           (dp_run), \
+      .dp_start         (dp_start), \
       .csr_fmt_en       (csr_fmt_en), \
       .csr_retry_en     (csr_retry_en), \
       .csr_mux_en       (csr_mux_en), \
@@ -59,7 +69,10 @@ module equiv_pex (
       .cfg_par_rx       (out[77]), \
       .cfg_par_n        (out[80:78]), \
       .pex_par_done     (out[81]), \
+      .pex_par_first    (out[86]), \
+      .pex_rx_run       (out[87]), \
       .pex_ue_timeout   (out[82]), \
+      .pex_ue_par_timeout(out[88]), \
       .pex_ue_no_format (out[83]), \
       .pex_ce_parity_nak(out[84]), \
       .pex_ce_sb_unexp  (out[85])
@@ -68,7 +81,7 @@ module equiv_pex (
   bkd_pex #(.LCLK_KHZ(50)) u_original (`EQUIV_PEX_PORTS(original_out));
   bkd_pex_mutant #(.LCLK_KHZ(50)) u_mutant (`EQUIV_PEX_PORTS(mutant_out));
 
-`undef EQUIV_PEX_PORTS
+  `undef EQUIV_PEX_PORTS
 
   // Reset state at the start
   logic started = 1'b0;
