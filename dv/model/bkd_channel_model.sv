@@ -30,28 +30,41 @@ module bkd_channel_model #(
   // ==========================================================================
   // Settings
   // ==========================================================================
-  int     latency = 8;
-  int     error_every = 0;
-  int     trdy_percent = 100;
-  int     parity_n = 0;
-  int     force_flits = 0;
-  int     force_bits = 1;
+  int            latency = 8;
+  int            error_every = 0;
+  int            trdy_percent = 100;
+  int            parity_n = 0;
+  int            force_flits = 0;
+  int            force_bits = 1;
+
+  // Format 2: the channel follows the sender's 68-byte grid. Each queued
+  // mask is XORed into the header {B1, B0} of the next payload flit, or of
+  // the next PDS after a payload flit (clear payload_seen when queueing), and
+  // each fill flip sets a bit in byte 10 of the next PDS.
+  int            format = 0;
+  bit            payload_seen = 1'b0;
+  logic   [15:0] pds_flips             [$];
+  logic   [15:0] hdr_flips             [$];
+  int            fill_flips = 0;
 
   // Directed flips: absolute transmitted beat number and bit of the beat
-  longint flip_beat             [$];
-  int     flip_bit              [$];
+  longint        flip_beat             [$];
+  int            flip_bit              [$];
 
   // Parity flip: bit 0 of one byte of the parity slot that follows
   // parity_flip_skip further parity slots; the lane used is reported back
-  int     parity_flip_skip = -1;
-  int     parity_flip_byte = 0;
-  int     parity_flip_lane = -1;
+  int            parity_flip_skip = -1;
+  int            parity_flip_byte = 0;
+  int            parity_flip_lane = -1;
 
   // Counts
-  longint beats_sent = 0;
-  longint active_beats = 0;
-  longint beats_dropped = 0;
-  int     flits_corrupted = 0;
+  longint        beats_sent = 0;
+  longint        active_beats = 0;
+  longint        beats_dropped = 0;
+  int            flits_corrupted = 0;
+  int            headers_corrupted = 0;
+  int            pds_corrupted = 0;
+  int            fills_corrupted = 0;
 
   // ==========================================================================
   // State
@@ -64,16 +77,25 @@ module bkd_channel_model #(
     logic [S-1:0]     bad;
   } beat_t;
 
-  beat_t       line          [$];
-  parity_slots slots;
-  int          block_in_flit;
-  bit          flit_bad;
-  int          flips         [$];
-  logic        trdy_gate;
-  longint      cycle;
+  beat_t              line          [$];
+  parity_slots        slots;
+  f2_tx_stream        stream;
+  longint             bad_unit;
+  longint             fill_unit;
+  logic        [15:0] header_mask;
+  longint             header_unit;
+  int                 block_in_flit;
+  bit                 flit_bad;
+  int                 flips         [$];
+  logic               trdy_gate;
+  longint             cycle;
 
   initial begin
     slots         = new(0);
+    stream        = new();
+    bad_unit      = -1;
+    fill_unit     = -1;
+    header_unit   = -1;
     block_in_flit = 0;
     flit_bad      = 1'b0;
     trdy_gate     = 1'b1;
@@ -93,11 +115,72 @@ module bkd_channel_model #(
     bit fresh;
     flips.delete();
     while (flips.size() < count) begin
-      position = $urandom_range(COVERED_BITS - 1, 0);
+      position = $urandom_range((format == FMT_68B) ? F2_BYTES * 8 - 1 : COVERED_BITS - 1, 0);
       fresh    = 1'b1;
       foreach (flips[i]) if (flips[i] == position) fresh = 1'b0;
       if (fresh) flips.push_back(position);
     end
+  endfunction
+
+  // Format 2 block: flips by byte role on the sender's grid. Returns 1 when
+  // a bit of the block was flipped.
+  function automatic bit corrupt_f2(ref logic [511:0] data);
+    logic [511:0] original;
+    logic [ 15:0] raw;
+    original = data;
+    stream.block(data, cycle);
+    for (int b = 0; b < 64; b++) begin
+      case (stream.role[b])
+        ROLE_FLIT: begin
+          if (stream.offset[b] == 0) begin
+            raw = data[b*8+:16];
+            if (force_flits > 0) begin
+              force_flits--;
+              bad_unit = stream.unit_of[b];
+              choose_flips(force_bits);
+            end else if (error_every > 0 && $urandom_range(error_every - 1, 0) == 0) begin
+              bad_unit = stream.unit_of[b];
+              choose_flips($urandom_range(3, 1));
+            end
+            if (bad_unit == stream.unit_of[b]) flits_corrupted++;
+            if (raw[7:6] != 2'b00) payload_seen = 1'b1;
+            if (raw[7:6] != 2'b00 && hdr_flips.size() > 0) begin
+              header_mask = hdr_flips.pop_front();
+              header_unit = stream.unit_of[b];
+              if (header_mask != 0) headers_corrupted++;
+            end
+          end
+          if (bad_unit == stream.unit_of[b]) begin
+            foreach (flips[i]) begin
+              if (flips[i] / 8 == stream.offset[b]) data[b*8+flips[i]%8] ^= 1'b1;
+            end
+          end
+          if (header_unit == stream.unit_of[b] && stream.offset[b] < 2)
+            data[b*8+:8] ^= header_mask[stream.offset[b]*8+:8];
+        end
+        ROLE_PDS: begin
+          if (stream.offset[b] == 0) begin
+            header_mask = 16'h0000;
+            if (pds_flips.size() > 0 && payload_seen) begin
+              header_mask  = pds_flips.pop_front();
+              payload_seen = 1'b0;
+            end
+            header_unit = stream.unit_of[b];
+            if (header_mask != 0) pds_corrupted++;
+            if (fill_flips > 0) begin
+              fill_flips--;
+              fill_unit = stream.unit_of[b];
+              fills_corrupted++;
+            end
+          end
+          data[b*8+:8] ^= header_mask[stream.offset[b]*8+:8];
+        end
+        default: begin
+          if (fill_unit == stream.unit_of[b] && stream.offset[b] == 10) data[b*8+1] ^= 1'b1;
+        end
+      endcase
+    end
+    return data != original;
   endfunction
 
   // ==========================================================================
@@ -111,6 +194,7 @@ module bkd_channel_model #(
     if (tx_sts != ST_ACTIVE) begin
       slots.n = parity_n;
       slots.restart();
+      stream.restart();
       block_in_flit = 0;
       active_beats  = 0;
     end
@@ -129,6 +213,11 @@ module bkd_channel_model #(
             parity_flip_lane = lane;
           end
           if (parity_flip_skip >= 0) parity_flip_skip--;
+        end else if (format == FMT_68B) begin
+          logic [511:0] block;
+          block                    = beat.data[lane*512+:512];
+          beat.bad[lane]           = corrupt_f2(block);
+          beat.data[lane*512+:512] = block;
         end else begin
           if (block_in_flit == 0) begin
             beat.sof[lane] = 1'b1;
@@ -160,6 +249,7 @@ module bkd_channel_model #(
           flip_bit.delete(i);
         end
       end
+      if (format == FMT_68B) stream.end_beat();
       beats_sent++;
       active_beats++;
       line.push_back(beat);

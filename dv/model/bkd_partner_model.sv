@@ -2,7 +2,7 @@
 // bkd_partner_model.sv : behavioral link partner with the adapter's ports
 // ============================================================================
 
-// Formats 3 to 6 with retry, both stacks, no parity and no power states.
+// Formats 2 to 6 with retry, both stacks, no parity and no power states.
 // The rules are the reference model's, so a testbench run with two of these
 // checks the testbench rather than the design.
 module bkd_partner_model #(
@@ -68,73 +68,84 @@ module bkd_partner_model #(
   localparam integer TRANSFERS = 4 / S;
   localparam integer FLIT_TIME = 256 / RDI_BYTES;
   localparam integer WINDOW = (RETRY_DEPTH < MAX_UNACKED) ? RETRY_DEPTH : MAX_UNACKED;
+  localparam integer WINDOW_F2 = (4 * RETRY_DEPTH < MAX_UNACKED) ? 4 * RETRY_DEPTH : MAX_UNACKED;
 
   // ==========================================================================
   // State
   // ==========================================================================
-  logic        [ 3:0] rdi_sts;
-  logic        [31:0] ctrl;
-  logic        [31:0] count_replay;
-  logic        [31:0] count_nak_tx;
-  logic        [31:0] count_nak_rx;
-  logic        [31:0] count_crc;
+  logic         [ 3:0] rdi_sts;
+  logic         [31:0] ctrl;
+  logic         [31:0] count_replay;
+  logic         [31:0] count_nak_tx;
+  logic         [31:0] count_nak_rx;
+  logic         [31:0] count_crc;
 
   // Exchange
-  bit                 cap_sent;
-  bit                 cap_got;
-  logic        [15:0] partner_caps;
-  bit                 pex_done;
-  int                 fmt;
-  logic        [ 1:0] stack_en;
-  bit                 dp_run;
-  bit                 linkerror_hold;
-  logic        [31:0] sb_queue         [$];
+  bit                  cap_sent;
+  bit                  cap_got;
+  logic         [15:0] partner_caps;
+  bit                  pex_done;
+  int                  fmt;
+  logic         [ 1:0] stack_en;
+  bit                  dp_run;
+  bit                  linkerror_hold;
+  logic         [31:0] sb_queue         [$];
 
   // Link state per stack
-  logic        [ 3:0] lsm              [2];
-  bit                 req_sent         [2];
-  bit                 req_got          [2];
-  bit                 rsp_sent         [2];
-  bit                 rsp_got          [2];
+  logic         [ 3:0] lsm              [2];
+  bit                  req_sent         [2];
+  bit                  req_got          [2];
+  bit                  rsp_sent         [2];
+  bit                  rsp_got          [2];
 
   // FDI queues
-  flit_t              tx_queue         [2]         [$];
-  flit_t              tx_partial       [2];
-  int                 tx_parts         [2];
-  flit_t              rx_queue         [2]         [$];
-  int                 rx_parts         [2];
+  flit_t               tx_queue         [2]         [$];
+  flit_t               tx_partial       [2];
+  int                  tx_parts         [2];
+  flit_t               rx_queue         [2]         [$];
+  int                  rx_parts         [2];
 
   // Retry
-  flit_t              buffer_data      [bit [7:0]];
-  int                 buffer_stack     [bit [7:0]];
-  bit          [ 7:0] newest;
-  int                 unacked;
-  bit                 replaying;
-  bit          [ 7:0] replay_seq;
-  int                 replay_left;
-  bit                 replay_first;
-  bit          [ 7:0] stored_nak;
-  bit                 stored_nak_valid;
-  int                 replay_timer;
-  int                 flit_time_count;
-  bit                 handshake;
-  bit                 ack_seen;
-  int                 handshake_gap;
-  bit                 force_explicit;
-  bit                 have_prev;
-  bit                 prev_explicit;
-  bit                 nak_to_send;
-  rx_seq_model        receiver;
-  int                 next_stack;
+  flit_t               buffer_data      [bit [7:0]];
+  int                  buffer_stack     [bit [7:0]];
+  bit           [ 7:0] newest;
+  int                  unacked;
+  bit                  replaying;
+  bit           [ 7:0] replay_seq;
+  int                  replay_left;
+  bit                  replay_first;
+  bit           [ 7:0] stored_nak;
+  bit                  stored_nak_valid;
+  int                  replay_timer;
+  int                  flit_time_count;
+  bit                  handshake;
+  bit                  ack_seen;
+  int                  handshake_gap;
+  bit                  force_explicit;
+  bit                  have_prev;
+  bit                  prev_explicit;
+  bit                  nak_to_send;
+  rx_seq_model         receiver;
+  int                  next_stack;
 
   // Transmit and receive framing
-  flit_t              current;
-  int                 current_beat;
-  bit                 current_valid;
-  flit_t              rx_flit;
-  int                 rx_blocks;
+  flit_t               current;
+  int                  current_beat;
+  bit                  current_valid;
+  flit_t               rx_flit;
+  int                  rx_blocks;
 
-  initial receiver = new();
+  // Format 2 byte stream: bytes queued for the RDI, data bytes since the
+  // stream started, and whether a flit has been placed since the last fill
+  byte unsigned        tx_bytes         [$];
+  longint              tx_stream_bytes;
+  bit                  grid_open;
+  f2_rx_stream         rx_stream;
+
+  initial begin
+    receiver  = new();
+    rx_stream = new();
+  end
 
   // ==========================================================================
   // APB registers
@@ -159,7 +170,7 @@ module bkd_partner_model #(
       BKD_REG_CAP0:
       apb_prdata = (32'(RDI_BYTES) << BKD_CAP0_RDI_BYTES_LSB) |
           (32'(MODULES) << BKD_CAP0_MODULES_LSB) | (32'(STACKS) << BKD_CAP0_STACKS_LSB);
-      BKD_REG_CAP1: apb_prdata = (32'(RETRY_DEPTH) & 32'hFF) | (32'h3C << BKD_CAP1_FMT_SUP_LSB);
+      BKD_REG_CAP1: apb_prdata = (32'(RETRY_DEPTH) & 32'hFF) | (32'h3E << BKD_CAP1_FMT_SUP_LSB);
       BKD_REG_CTRL: apb_prdata = ctrl;
       BKD_REG_STATUS: apb_prdata = status_value();
       BKD_REG_CNT_REPLAY: apb_prdata = count_replay;
@@ -170,10 +181,8 @@ module bkd_partner_model #(
     endcase
   end
 
-  assign irq           = 1'b0;
-  assign fdi_pl_lanes  = '1;
-  assign fdi_pl_protid = '0;
-  assign fdi_pl_error  = '0;
+  assign irq          = 1'b0;
+  assign fdi_pl_error = '0;
 
   // ==========================================================================
   // Helpers
@@ -185,7 +194,7 @@ module bkd_partner_model #(
   function automatic logic [15:0] own_caps();
     logic [15:0] caps;
     caps                  = '0;
-    caps[5:0]             = ctrl[BKD_CTRL_FMT_EN_LSB+:6] & 6'b111100;
+    caps[5:0]             = ctrl[BKD_CTRL_FMT_EN_LSB+:6] & 6'b111110;
     caps[BKD_CAP_RETRY]   = 1'b1;
     caps[BKD_CAP_ENH_MUX] = (STACKS == 2) && ctrl[BKD_CTRL_MUX_EN_BIT];
     return caps;
@@ -287,7 +296,7 @@ module bkd_partner_model #(
     logic [15:0] hdr;
     pending  = receiver.ack_pending || nak_to_send;
     command  = receiver.nak_scheduled ? CMD_NAK : CMD_ACK;
-    protid   = payload[hdr_offset(fmt)*8+6+:2];
+    protid   = (fmt == FMT_68B) ? payload[F2_PAYLOAD_BITS+:2] : payload[hdr_offset(fmt)*8+6+:2];
     implicit = is_payload && have_prev && prev_explicit && pending && !force_explicit;
     if (!is_payload) hdr = hdr_make(2'b00, marked, command, receiver.good_seq);
     else if (implicit) hdr = hdr_make(protid, stack, command, receiver.good_seq);
@@ -323,7 +332,7 @@ module bkd_partner_model #(
       current       = seal('0, 1'b0, 8'd0, 1'b1, 1'b0);
       return 1'b1;
     end
-    if (unacked < WINDOW) begin
+    if (unacked < ((fmt == FMT_68B) ? WINDOW_F2 : WINDOW)) begin
       for (int k = 0; k < STACKS; k++) begin
         stack = (next_stack + k) % STACKS;
         if (tx_queue[stack].size() > 0 && lsm[stack] == BKD_ST_ACTIVE) begin
@@ -344,6 +353,38 @@ module bkd_partner_model #(
     return 1'b0;
   endfunction
 
+  // Format 2: zeros from the next flit position as for a PDS, with or
+  // without its header, to the multiple of 256 data bytes (a whole beat here)
+  function automatic void append_fill(bit with_header);
+    logic   [15:0] hdr;
+    longint        fill_end;
+    hdr      = with_header ? pds_make(seq_next(newest)) : 16'h0000;
+    fill_end = f2_fill_end(tx_stream_bytes);
+    tx_bytes.push_back(hdr[7:0]);
+    tx_bytes.push_back(hdr[15:8]);
+    tx_stream_bytes += 2;
+    while (tx_stream_bytes < fill_end) begin
+      tx_bytes.push_back(8'h00);
+      tx_stream_bytes++;
+    end
+    grid_open      = 1'b0;
+    force_explicit = 1'b1;
+  endfunction
+
+  // Format 2: flits until a beat is full, a fill where the stream must pause
+  function automatic void fill_beat();
+    while (tx_bytes.size() < RDI_BYTES) begin
+      if (replaying && replay_left > 0 && replay_first && grid_open) append_fill(1'b0);
+      if (!next_flit()) begin
+        if (grid_open) append_fill(1'b1);
+        return;
+      end
+      for (int i = 0; i < F2_BYTES; i++) tx_bytes.push_back(current[i*8+:8]);
+      tx_stream_bytes += F2_BYTES;
+      grid_open = 1'b1;
+    end
+  endfunction
+
   // ==========================================================================
   // Clocked behavior
   // ==========================================================================
@@ -361,9 +402,14 @@ module bkd_partner_model #(
       rx_blocks      <= 0;
       next_stack     <= 0;
       sb_queue.delete();
-      fdi_pl_ready       <= '0;
-      fdi_pl_valid       <= '0;
-      fdi_pl_data        <= '0;
+      fdi_pl_ready  <= '0;
+      fdi_pl_valid  <= '0;
+      fdi_pl_data   <= '0;
+      fdi_pl_lanes  <= '1;
+      fdi_pl_protid <= '0;
+      tx_bytes.delete();
+      tx_stream_bytes = 0;
+      grid_open       = 1'b0;
       fdi_pl_state_sts   <= '0;
       fdi_pl_inband_pres <= '0;
       fdi_pl_format      <= '0;
@@ -448,7 +494,7 @@ module bkd_partner_model #(
         logic [5:0] common;
         common = own_caps() & partner_caps[5:0];
         fmt    = 0;
-        for (int f = 3; f <= 6; f++) if (common[f-1]) fmt = f;
+        for (int f = 2; f <= 6; f++) if (common[f-1]) fmt = f;
         if (fmt == 0) begin
           linkerror_hold = 1'b1;
         end else begin
@@ -497,7 +543,22 @@ module bkd_partner_model #(
       end
 
       // Receive framing restarts at every gap
-      if (dp_run && rdi_pl_valid) begin
+      if (!dp_run) rx_stream.restart();
+      if (dp_run && rdi_pl_valid && fmt == FMT_68B) begin
+        f2_rx_event_t event_in;
+        for (int lane = 0; lane < S; lane++) rx_stream.block(rdi_pl_data[lane*512+:512], 1'b0);
+        rx_stream.end_beat();
+        while (rx_stream.next(
+            receiver.expect_seq, event_in
+        )) begin
+          if (event_in.kind == RXE_FLIT) begin
+            rx_flit = event_in.flit;
+            receive_flit();
+          end else if (event_in.kind == RXE_PDS || event_in.kind == RXE_ZERO) begin
+            receiver.resync();
+          end
+        end
+      end else if (dp_run && rdi_pl_valid) begin
         for (int lane = 0; lane < S; lane++) begin
           rx_flit[rx_blocks*512+:512] = rdi_pl_data[lane*512+:512];
           rx_blocks++;
@@ -533,6 +594,17 @@ module bkd_partner_model #(
       valid_next  = rdi_lp_valid && !rdi_pl_trdy;
       if (!dp_run) begin
         valid_next = 1'b0;
+        tx_bytes.delete();
+        tx_stream_bytes = 0;
+        grid_open       = 1'b0;
+      end else if (output_free && fmt == FMT_68B) begin
+        if (!rdi_pl_stallreq || grid_open || tx_bytes.size() > 0) fill_beat();
+        if (tx_bytes.size() >= RDI_BYTES) begin
+          logic [W-1:0] beat;
+          for (int i = 0; i < RDI_BYTES; i++) beat[i*8+:8] = tx_bytes.pop_front();
+          valid_next = 1'b1;
+          rdi_lp_data <= beat;
+        end
       end else if (output_free) begin
         if (!current_valid && !rdi_pl_stallreq) begin
           current_valid = next_flit();
@@ -545,12 +617,21 @@ module bkd_partner_model #(
           if (current_beat == TRANSFERS) current_valid = 1'b0;
         end
       end
-      rdi_lp_valid    <= valid_next;
-      rdi_lp_stallack <= rdi_pl_stallreq && !current_valid && !valid_next;
+      rdi_lp_valid <= valid_next;
+      rdi_lp_stallack <= rdi_pl_stallreq && !current_valid && !valid_next &&
+          tx_bytes.size() == 0 && !grid_open;
 
       // FDI transmit
       for (int s = 0; s < STACKS; s++) begin
-        if (fdi_lp_valid[s] && fdi_pl_ready[s]) begin
+        if (fdi_lp_valid[s] && fdi_pl_ready[s] && fmt == FMT_68B) begin
+          for (int i = 0; i < S && fdi_lp_lanes[s*S+i]; i++) begin
+            flit_t view;
+            view                     = '0;
+            view[0+:F2_PAYLOAD_BITS] = fdi_lp_data[s*W+i*512+:512];
+            view[F2_PAYLOAD_BITS+:2] = fdi_lp_protid[s*2*S+2*i+:2];
+            if (view[F2_PAYLOAD_BITS+:2] != 2'b00) tx_queue[s].push_back(view);
+          end
+        end else if (fdi_lp_valid[s] && fdi_pl_ready[s]) begin
           tx_partial[s][tx_parts[s]*W+:W] = fdi_lp_data[s*W+:W];
           tx_parts[s]++;
           if (tx_parts[s] == TRANSFERS) begin
@@ -560,11 +641,26 @@ module bkd_partner_model #(
           end
         end
         if (lsm[s] != BKD_ST_ACTIVE) tx_parts[s] = 0;
-        fdi_pl_ready[s] <= lsm[s] == BKD_ST_ACTIVE && dp_run && tx_queue[s].size() < 2;
+        fdi_pl_ready[s] <= lsm[s] == BKD_ST_ACTIVE && dp_run && tx_queue[s].size() < 2 * S;
       end
 
       // FDI receive
       for (int s = 0; s < STACKS; s++) begin
+        if (fmt == FMT_68B) begin
+          if (fdi_pl_valid[s] && fdi_lp_ready[s]) begin
+            for (int i = 0; i < S && fdi_pl_lanes[s*S+i]; i++) void'(rx_queue[s].pop_front());
+          end
+          fdi_pl_valid[s] <= rx_queue[s].size() > 0;
+          for (int i = 0; i < S; i++) begin
+            fdi_pl_lanes[s*S+i] <= i < rx_queue[s].size();
+            if (i < rx_queue[s].size()) begin
+              fdi_pl_data[s*W+i*512+:512] <= rx_queue[s][i][0+:512];
+              fdi_pl_protid[s*2*S+2*i+:2] <= rx_queue[s][i][F2_PAYLOAD_BITS+:2];
+            end
+          end
+          continue;
+        end
+        fdi_pl_lanes[s*S+:S] <= '1;
         if (fdi_pl_valid[s] && fdi_lp_ready[s]) begin
           rx_parts[s]++;
           if (rx_parts[s] == TRANSFERS) begin

@@ -26,6 +26,8 @@ package bkd_ref_pkg;
   localparam int SEQ_SPAN = 255;
   localparam int DUP_SPAN = 127;
   localparam int MAX_UNACKED = 254;
+  localparam int F2_BYTES = 68;
+  localparam int F2_PAYLOAD_BITS = 512;
 
   typedef logic [FLIT_BITS-1:0] flit_t;
 
@@ -123,11 +125,31 @@ package bkd_ref_pkg;
     return 8'h00;
   endfunction
 
-  // The flit as the protocol layer gives and receives it
+  // The flit as the protocol layer gives and receives it. A Format 2 view
+  // holds the 64-byte payload in bits 511:0 and the protocol identifier in
+  // bits 513:512; a Format 1 beat passes unchanged.
   function automatic flit_t fdi_view(int fmt, flit_t flit);
+    flit_t view;
+    if (fmt == FMT_RAW) return flit;
+    if (fmt == FMT_68B) begin
+      view                     = '0;
+      view[0+:F2_PAYLOAD_BITS] = flit[16+:F2_PAYLOAD_BITS];
+      view[F2_PAYLOAD_BITS+:2] = flit[6+:2];
+      return view;
+    end
     for (int i = 0; i < FLIT_BYTES; i++) begin
       flit[i*8+:8] = flit[i*8+:8] & ~adapter_mask(fmt, i);
     end
+    return flit;
+  endfunction
+
+  // Format 2 flit from its FDI view: header, payload, CRC of bytes 0 to 65
+  function automatic flit_t f2_seal(flit_t view, logic [15:0] hdr);
+    flit_t flit;
+    flit                      = '0;
+    flit[0+:16]               = hdr;
+    flit[16+:F2_PAYLOAD_BITS] = view[0+:F2_PAYLOAD_BITS];
+    flit[66*8+:16]            = crc16(flit, 0, 66);
     return flit;
   endfunction
 
@@ -135,6 +157,7 @@ package bkd_ref_pkg;
     int          ofs;
     logic [15:0] crc0;
     logic [15:0] crc1;
+    if (fmt == FMT_68B) return f2_seal(flit, hdr);
     ofs                = hdr_offset(fmt);
     flit               = fdi_view(fmt, flit);
     flit[ofs*8+:8]     = hdr[7:0];
@@ -154,10 +177,54 @@ package bkd_ref_pkg;
   endfunction
 
   function automatic bit flit_crc_ok(int fmt, flit_t flit);
+    if (fmt == FMT_68B) return crc16(flit, 0, 66) == flit[66*8+:16];
     if (fmt == FMT_STD_END || fmt == FMT_STD_START) begin
       return crc16(flit, 0, 128) == flit[242*8+:16] && crc16(flit, 128, 114) == flit[244*8+:16];
     end
     return crc16(flit, 0, 126) == flit[126*8+:16] && crc16(flit, 128, 126) == flit[254*8+:16];
+  endfunction
+
+  // ==========================================================================
+  // PDS and zero fill, Format 2
+  // ==========================================================================
+  // With retry off the sequence field of every header, PDS included, is 0
+  function automatic logic [15:0] pds_make(bit [7:0] seq);
+    logic [7:0] b0;
+    logic [7:0] b1;
+    b0 = {3'b000, 1'b1, seq[7:4]};
+    b1 = {2'b11, 2'b00, seq[3:0]};
+    return {b1, b0};
+  endfunction
+
+  function automatic int pds_conditions(logic [15:0] raw, bit [7:0] expect_seq);
+    int count;
+    count = 0;
+    if (raw[4]) count++;
+    if (raw[15]) count++;
+    if (raw[14]) count++;
+    if (raw[13:12] == 2'b00 && {raw[3:0], raw[11:8]} == expect_seq) count++;
+    return count;
+  endfunction
+
+  // Receiver's decision on the header at a flit position
+  function automatic bit pds_found(logic [15:0] raw, bit retry, bit [7:0] expect_seq);
+    if (!retry) return raw[4] && raw[15];
+    return pds_conditions(raw, expect_seq) >= 2;
+  endfunction
+
+  // A header that a transmitter means as a PDS carries at least one PDS mark
+  function automatic bit pds_marked(logic [15:0] raw);
+    return raw[4] || raw[15] || raw[14];
+  endfunction
+
+  // First data byte after the zero fill of a PDS whose header is at data
+  // byte position (counted from the stream start): the rest of its block, two
+  // more blocks, then up to a multiple of 256. The fill then runs on to the
+  // end of its beat, which only the stream knows.
+  function automatic longint f2_fill_end(longint position);
+    longint boundary;
+    boundary = (position / 64 + 1) * 64 + 128;
+    return ((boundary + 255) / 256) * 256;
   endfunction
 
   // ==========================================================================
@@ -184,6 +251,7 @@ package bkd_ref_pkg;
   } rx_action_e;
 
   class rx_seq_model;
+    bit       retry          = 1'b1;
     bit [7:0] expect_seq;
     bit [7:0] good_seq;
     bit [7:0] last_seq;
@@ -217,6 +285,18 @@ package bkd_ref_pkg;
       hdr_t       h;
       bit   [7:0] number;
       h = hdr_decode(raw);
+
+      // Retry off: no numbers, every good payload flit is taken
+      if (!retry) begin
+        if (!crc_ok) begin
+          discards++;
+          return RX_CRC_BAD;
+        end
+        if (raw == 16'h0000 || h.protid == 2'b00) return RX_NOP;
+        accepted++;
+        return RX_ACCEPT;
+      end
+
       if (!crc_ok) begin
         known         = 1'b0;
         nak_scheduled = 1'b1;
@@ -275,6 +355,7 @@ package bkd_ref_pkg;
     string        name;
     int           retry_depth;
     int           flit_time;
+    bit           retry                          = 1'b1;
 
     bit     [7:0] newest_seq;
     bit     [7:0] oldest_unacked;
@@ -285,6 +366,11 @@ package bkd_ref_pkg;
     bit           prev_explicit;
     bit           payload_since_active;
     bit           ack_seen_since_active;
+    bit           forced_explicit;
+    bit           realigned;
+    bit           implicit_open;
+    int           pds_sent;
+    int           implicit_pds;
     longint       last_hs_nop;
     flit_t        sent[bit               [7:0]];
     longint       sent_cycle[bit         [7:0]];
@@ -321,7 +407,27 @@ package bkd_ref_pkg;
     function void active_entry();
       payload_since_active  = 1'b0;
       ack_seen_since_active = 1'b0;
+      forced_explicit       = 1'b1;
+      realigned             = 1'b1;
+      implicit_open         = 1'b0;
       last_hs_nop           = -1000000;
+    endfunction
+
+    // A PDS or an implicit PDS went out: the next payload flit is explicit
+    // and the next flit starts a new beat
+    function void pds(bit implicit, bit stream_start);
+      forced_explicit = 1'b1;
+      realigned       = 1'b1;
+      if (implicit) implicit_pds++;
+      else pds_sent++;
+      if (implicit && !stream_start) implicit_open = 1'b1;
+    endfunction
+
+    // Unacknowledged flits the buffer can hold
+    function int capacity(int fmt);
+      int flits;
+      flits = (fmt == FMT_68B) ? 4 * retry_depth : retry_depth;
+      return (flits < MAX_UNACKED) ? flits : MAX_UNACKED;
     endfunction
 
     // A CRC-good Ack or Nak arrived at this side's receiver
@@ -348,10 +454,13 @@ package bkd_ref_pkg;
       hdr_t         h;
       bit    [ 7:0] number;
       bit           is_explicit;
+      bit           after_fill;
       flit_t        payload;
 
-      raw = flit_hdr(fmt, flit);
-      h   = hdr_decode(raw);
+      raw        = flit_hdr(fmt, flit);
+      h          = hdr_decode(raw);
+      after_fill = realigned;
+      realigned  = 1'b0;
       if (!flit_crc_ok(fmt, flit)) return {"transmitted CRC wrong, ", hdr_text(raw)};
       if ((fmt == FMT_STD_END || fmt == FMT_STD_START) && flit[246*8+:80] != '0)
         return "bytes 246 to 255 not zero";
@@ -359,8 +468,22 @@ package bkd_ref_pkg;
         if (flit != '0) return "all-zero header on a flit with data";
         return "";
       end
-      if (h.pds || h.mark != 2'b00) return {"PDS marking in a 256-byte format, ", hdr_text(raw)};
+      if (h.pds || h.mark != 2'b00) return {"PDS marking on a flit, ", hdr_text(raw)};
       if (h.cmd == CMD_PDS) return {"command 00 outside a PDS, ", hdr_text(raw)};
+
+      // Retry off: command 01b and a sequence field of 0 on every flit
+      if (!retry) begin
+        if (h.cmd != CMD_EXPLICIT || h.seq != 0)
+          return {"header with retry off is not explicit 0, ", hdr_text(raw)};
+        if (h.protid == 2'b00) begin
+          nop_flits++;
+          if (fdi_view(fmt, flit) != '0) return "NOP carries data";
+          if (h.stack_id) return "handshake NOP with retry off";
+          return "";
+        end
+        new_flits++;
+        return "";
+      end
       if (h.cmd == CMD_NAK) nak_headers++;
 
       // NOP flits
@@ -388,11 +511,34 @@ package bkd_ref_pkg;
         if (number == 0) return "explicit sequence number 0";
       end else begin
         if (!payload_since_active) return "first payload flit after Active entry is not explicit";
+        if (forced_explicit)
+          return {
+            "first payload flit after a PDS or implicit PDS is not explicit, ", hdr_text(raw)
+          };
         if (!have_prev || !prev_explicit)
           return {"Ack/Nak payload flit after a non-explicit payload flit, ", hdr_text(raw)};
         number = seq_next(prev_seq);
       end
       payload = fdi_view(fmt, flit);
+
+      // An implicit PDS belongs to a replay. The replay may have been purged
+      // away by an Ack in the meantime, and then nothing is left to replay.
+      if (implicit_open && number == seq_next(newest_seq) && unacked != 0)
+        return $sformatf("implicit PDS before new flit %0d, which starts no replay", number);
+      implicit_open = 1'b0;
+
+      // An implicit flit must be the previous flit's number plus one, so it is
+      // either the next new flit or the stored flit of that number
+      if (!is_explicit && !(number == seq_next(
+              newest_seq
+          )) && !(sent.exists(
+              number
+          ) && sent[number] == payload))
+        return $sformatf(
+            "implicit flit after %0d is not flit %0d (number condition of the alternation rule)",
+            prev_seq,
+            number
+        );
       if (number == seq_next(newest_seq)) begin
         if (number < newest_seq) begin
           wraps++;
@@ -402,11 +548,9 @@ package bkd_ref_pkg;
         if (unacked == 0) oldest_unacked = number;
         unacked++;
         if (unacked > max_unacked) max_unacked = unacked;
-        if (unacked == ((retry_depth < MAX_UNACKED) ? retry_depth : MAX_UNACKED) &&
-            newest_seq < oldest_unacked)
-          full_across_wrap++;
-        if (unacked > retry_depth || unacked > MAX_UNACKED)
-          return $sformatf("%0d flits unacknowledged, buffer holds %0d", unacked, retry_depth);
+        if (unacked == capacity(fmt) && newest_seq < oldest_unacked) full_across_wrap++;
+        if (unacked > capacity(fmt))
+          return $sformatf("%0d flits unacknowledged, buffer holds %0d", unacked, capacity(fmt));
         sent[number]       = payload;
         sent_cycle[number] = cycle;
         new_flits++;
@@ -418,6 +562,8 @@ package bkd_ref_pkg;
         if (!have_prev || number != seq_next(prev_seq)) begin
           if (!is_explicit)
             return $sformatf("replay of %0d starts without an explicit number", number);
+          if (fmt == FMT_68B && !after_fill)
+            return $sformatf("replay of %0d starts without an implicit PDS", number);
           replays++;
         end
         if (!sent.exists(number)) return $sformatf("replayed number %0d was never sent", number);
@@ -429,6 +575,7 @@ package bkd_ref_pkg;
       prev_seq             = number;
       prev_explicit        = is_explicit;
       payload_since_active = 1'b1;
+      forced_explicit      = 1'b0;
       return "";
     endfunction
   endclass
@@ -466,6 +613,345 @@ package bkd_ref_pkg;
         parity_left = n;
       end
       return 1'b0;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Format 2 transmit stream
+  // ==========================================================================
+  typedef enum int {
+    F2_FLIT,
+    F2_PDS,
+    F2_IMPLICIT
+  } f2_kind_e;
+
+  typedef enum int {
+    ROLE_FLIT,
+    ROLE_PDS,
+    ROLE_FILL
+  } f2_role_e;
+
+  typedef struct {
+    f2_kind_e    kind;
+    logic [15:0] hdr;
+    flit_t       flit;
+    longint      position;
+    longint      cycle;
+  } f2_unit_t;
+
+  // Walks the data blocks of a transmit stream in order and splits them into
+  // flits, PDS and implicit PDS, checking every fill byte. The caller removes
+  // parity slots and marks the end of each beat.
+  class f2_tx_stream;
+    typedef enum int {
+      WAIT,
+      GRID,
+      FILL,
+      TAIL
+    } state_e;
+
+    state_e           state;
+    longint           data_bytes;
+    longint           position;
+    longint           fill_end;
+    logic     [543:0] bytes;
+    int               count;
+    longint           unit_count;
+    longint           pds_count;
+    longint           implicit_count;
+    f2_unit_t         current;
+    f2_unit_t         done           [ $];
+    string            errors         [ $];
+
+    // Role, offset in its unit and unit number of each byte of the last block
+    f2_role_e         role           [64];
+    int               offset         [64];
+    longint           unit_of        [64];
+
+    function new();
+      restart();
+    endfunction
+
+    // Active entry: the stream starts on a new beat at data byte 0
+    function void restart();
+      state      = WAIT;
+      data_bytes = 0;
+      count      = 0;
+      done.delete();
+    endfunction
+
+    function bit may_pause();
+      return state == WAIT;
+    endfunction
+
+    function void end_beat();
+      if (state == TAIL) state = WAIT;
+    endfunction
+
+    function void block(logic [511:0] data, longint cycle);
+      logic [7:0] value;
+      for (int b = 0; b < 64; b++) begin
+        value = data[b*8+:8];
+        if (state == WAIT) begin
+          state = GRID;
+          count = 0;
+        end
+        case (state)
+          GRID: begin
+            if (count == 0) begin
+              position = data_bytes;
+              unit_count++;
+              current.cycle = cycle;
+            end
+            bytes[count*8+:8] = value;
+            role[b]           = ROLE_FLIT;
+            offset[b]         = count;
+            unit_of[b]        = unit_count;
+            count++;
+
+            // The header never straddles a block, because flits start on
+            // multiples of 4 bytes
+            if (count == 2 && (bytes[15:0] == 16'h0000 || pds_marked(bytes[15:0]))) begin
+              current.kind     = (bytes[15:0] == 16'h0000) ? F2_IMPLICIT : F2_PDS;
+              current.hdr      = bytes[15:0];
+              current.flit     = '0;
+              current.position = position;
+              role[b-1]        = (current.kind == F2_PDS) ? ROLE_PDS : ROLE_FILL;
+              role[b]          = role[b-1];
+              if (current.kind == F2_PDS) pds_count++;
+              else implicit_count++;
+              done.push_back(current);
+              fill_end = f2_fill_end(position);
+              state    = FILL;
+            end else if (count == F2_BYTES) begin
+              current.kind                = F2_FLIT;
+              current.hdr                 = bytes[15:0];
+              current.flit                = '0;
+              current.flit[0+:F2_BYTES*8] = bytes;
+              current.position            = position;
+              done.push_back(current);
+              count = 0;
+            end
+          end
+          default: begin
+            role[b]    = ROLE_FILL;
+            offset[b]  = int'(data_bytes - position);
+            unit_of[b] = unit_count;
+            if (value != 8'h00)
+              errors.push_back($sformatf(
+                               "fill byte %0d after the %s at data byte %0d is %02h",
+                               data_bytes - position,
+                               bytes[15:0] == 16'h0000 ? "implicit PDS" : "PDS",
+                               position,
+                               value
+                               ));
+            if (state == FILL && data_bytes + 1 == fill_end) state = TAIL;
+          end
+        endcase
+        data_bytes++;
+      end
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Format 2 receiver
+  // ==========================================================================
+  typedef enum int {
+    RXE_FLIT,
+    RXE_PDS,
+    RXE_ZERO,
+    RXE_FILL_ERROR,
+    RXE_REALIGN_ERROR,
+    RXE_REALIGNED
+  } f2_rx_kind_e;
+
+  typedef struct {
+    f2_rx_kind_e kind;
+    logic [15:0] hdr;
+    flit_t       flit;
+    bit          crc_ok;
+    bit          bad;
+    longint      position;
+  } f2_rx_event_t;
+
+  typedef struct {
+    logic [511:0] data;
+    longint       start;
+    longint       beat;
+    bit           first;
+    bit           bad;
+  } f2_block_t;
+
+  // The receiver's rules: grid after a flit, PDS test, realignment on the
+  // first data lane of a beat, and with retry off the fill check
+  class f2_rx_stream;
+    bit        retry;
+    bit        aligned;
+    bit        searching_first;
+    bit        fill_check;
+    bit        fill_bad;
+    longint    fill_end;
+    longint    fill_beat;
+    longint    fill_position;
+    int        offset;
+    longint    data_bytes;
+    longint    beat;
+    bit        beat_fresh;
+    f2_block_t blocks          [$];
+
+    function new();
+      retry = 1'b1;
+      restart();
+    endfunction
+
+    function void restart();
+      blocks.delete();
+      aligned         = 1'b0;
+      searching_first = 1'b1;
+      fill_check      = 1'b0;
+      offset          = 0;
+      data_bytes      = 0;
+      beat            = 0;
+      beat_fresh      = 1'b1;
+    endfunction
+
+    function void end_beat();
+      beat++;
+      beat_fresh = 1'b1;
+    endfunction
+
+    function void block(logic [511:0] data, bit bad);
+      f2_block_t entry;
+      entry.data  = data;
+      entry.start = data_bytes;
+      entry.beat  = beat;
+      entry.first = beat_fresh;
+      entry.bad   = bad;
+      beat_fresh  = 1'b0;
+      data_bytes += 64;
+      blocks.push_back(entry);
+    endfunction
+
+    // 68 bytes from byte 'first' of the oldest block on
+    function flit_t assemble(int first);
+      flit_t flit;
+      flit = '0;
+      for (int i = 0; i < F2_BYTES; i++) begin
+        if (first + i < 64) flit[i*8+:8] = blocks[0].data[(first+i)*8+:8];
+        else flit[i*8+:8] = blocks[1].data[(first+i-64)*8+:8];
+      end
+      return flit;
+    endfunction
+
+    function void start_realign();
+      aligned         = 1'b0;
+      searching_first = 1'b1;
+      offset          = 0;
+    endfunction
+
+    // Next event in stream order; 0 when more data is needed. The caller
+    // applies each flit before asking again, so expect_seq is exact.
+    function bit next(bit [7:0] expect_seq, output f2_rx_event_t event_out);
+      logic [15:0] raw;
+      event_out.flit = '0;
+      event_out.bad  = 1'b0;
+      forever begin
+        if (blocks.size() == 0) return 1'b0;
+
+        // Fill of a PDS, with retry off
+        if (fill_check) begin
+          if (blocks[0].start >= fill_end && blocks[0].beat != fill_beat) begin
+            fill_check = 1'b0;
+            start_realign();
+            continue;
+          end
+          if (blocks[0].start + 64 == fill_end) fill_beat = blocks[0].beat;
+
+          // Reported at the first bad byte, because the link leaves Active then
+          for (int i = offset; i < 64; i++) begin
+            if (blocks[0].data[i*8+:8] != 8'h00 && !fill_bad) begin
+              fill_bad           = 1'b1;
+              event_out.kind     = RXE_FILL_ERROR;
+              event_out.hdr      = 16'h0000;
+              event_out.position = fill_position;
+              offset             = 0;
+              void'(blocks.pop_front());
+              return 1'b1;
+            end
+          end
+          offset = 0;
+          void'(blocks.pop_front());
+          continue;
+        end
+
+        // Realignment
+        if (!aligned) begin
+          if (!blocks[0].first || blocks[0].data[15:0] == 16'h0000) begin
+            void'(blocks.pop_front());
+            continue;
+          end
+          if (blocks.size() < 2) return 1'b0;
+          event_out.flit = assemble(0);
+          if (flit_crc_ok(FMT_68B, event_out.flit)) begin
+            aligned            = 1'b1;
+            offset             = 0;
+            event_out.kind     = RXE_REALIGNED;
+            event_out.hdr      = event_out.flit[15:0];
+            event_out.position = blocks[0].start;
+            searching_first    = 1'b0;
+            return 1'b1;
+          end
+          if (searching_first && !retry) begin
+            searching_first    = 1'b0;
+            event_out.kind     = RXE_REALIGN_ERROR;
+            event_out.hdr      = event_out.flit[15:0];
+            event_out.position = blocks[0].start;
+            void'(blocks.pop_front());
+            return 1'b1;
+          end
+          searching_first = 1'b0;
+          void'(blocks.pop_front());
+          continue;
+        end
+
+        // On the grid
+        raw                = blocks[0].data[offset*8+:16];
+        event_out.hdr      = raw;
+        event_out.position = blocks[0].start + offset;
+        if (raw == 16'h0000) begin
+          event_out.kind = RXE_ZERO;
+          void'(blocks.pop_front());
+          start_realign();
+          return 1'b1;
+        end
+        if (pds_found(raw, retry, expect_seq)) begin
+          event_out.kind = RXE_PDS;
+          if (!retry) begin
+            fill_check    = 1'b1;
+            fill_bad      = 1'b0;
+            fill_position = event_out.position;
+            fill_end      = f2_fill_end(event_out.position);
+            fill_beat     = -1;
+            offset        = offset + 2;
+            aligned       = 1'b0;
+          end else begin
+            void'(blocks.pop_front());
+            start_realign();
+          end
+          return 1'b1;
+        end
+        if (blocks.size() < 2) return 1'b0;
+        event_out.kind   = RXE_FLIT;
+        event_out.flit   = assemble(offset);
+        event_out.crc_ok = flit_crc_ok(FMT_68B, event_out.flit);
+        event_out.bad    = blocks[0].bad || (offset + F2_BYTES > 64 && blocks[1].bad);
+        offset += F2_BYTES;
+        while (offset >= 64) begin
+          offset -= 64;
+          void'(blocks.pop_front());
+        end
+        return 1'b1;
+      end
     endfunction
   endclass
 

@@ -11,6 +11,8 @@ module bkd_tb_fdi_snk #(
     input  logic             rst_n,
     input  logic             valid,
     input  logic [S*512-1:0] data,
+    input  logic [    S-1:0] lanes,
+    input  logic [  2*S-1:0] protid,
     output logic             ready,
     input  logic [      3:0] state_sts
 );
@@ -36,6 +38,58 @@ module bkd_tb_fdi_snk #(
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  function automatic void probe(flit_t view, longint first);
+    logic [63:0] key;
+    key = flit_key(view);
+    if (rdi_in_cycle[SIDE].exists(key)) begin
+      if (first - rdi_in_cycle[SIDE][key] > rdi_to_fdi_max)
+        rdi_to_fdi_max = first - rdi_in_cycle[SIDE][key];
+      latency_samples++;
+      rdi_in_cycle[SIDE].delete(key);
+    end
+  endfunction
+
+  // Format 2: up to S flits, lanes contiguous from lane 0, each with its
+  // protocol identifier
+  function automatic void take_lanes();
+    flit_t view;
+    bit    gap;
+    if ($isunknown(lanes)) begin
+      report_error($sformatf(
+                   "side %0d stack %0d: transfer with fdi_pl_lanes %b and fdi_pl_protid %b",
+                   SIDE,
+                   STACK,
+                   lanes,
+                   protid
+                   ));
+      return;
+    end
+    if (!lanes[0])
+      report_error($sformatf("side %0d stack %0d: transfer with lane 0 empty", SIDE, STACK));
+    gap = 1'b0;
+    for (int i = 0; i < S; i++) begin
+      if (!lanes[i]) begin
+        gap = 1'b1;
+      end else if (gap) begin
+        report_error($sformatf(
+                     "side %0d stack %0d: lanes %b not contiguous from lane 0", SIDE, STACK, lanes
+                     ));
+      end else begin
+        if (protid[2*i+:2] == 2'b00 || $isunknown(protid[2*i+:2]))
+          report_error(
+              $sformatf(
+              "side %0d stack %0d: lane %0d delivered with protocol identifier 00b", SIDE, STACK, i
+              ));
+        view                     = '0;
+        view[0+:F2_PAYLOAD_BITS] = data[i*512+:512];
+        view[F2_PAYLOAD_BITS+:2] = protid[2*i+:2];
+        dut_board[SENDER][STACK].take(view);
+        probe(view, cycle);
+        sink[SIDE][STACK].received++;
+      end
+    end
+  endfunction
+
   // ==========================================================================
   // Transfers
   // ==========================================================================
@@ -44,20 +98,20 @@ module bkd_tb_fdi_snk #(
       ready <= 1'b0;
       transfer = 0;
     end else begin
-      if (valid && ready) begin
+      if (valid && ready && monitor[SIDE].format == FMT_68B) begin
+        take_lanes();
+      end else if (valid && ready && monitor[SIDE].format == FMT_RAW) begin
+        flit           = '0;
+        flit[0+:S*512] = data;
+        dut_board[SENDER][STACK].take(flit);
+        sink[SIDE][STACK].received++;
+      end else if (valid && ready) begin
         if (transfer == 0) first_cycle = cycle;
         flit[transfer*S*512+:S*512] = data;
         transfer++;
         if (transfer == TRANSFERS) begin
-          logic [63:0] key;
-          key = flit_key(flit);
           dut_board[SENDER][STACK].take(flit);
-          if (rdi_in_cycle[SIDE].exists(key)) begin
-            if (first_cycle - rdi_in_cycle[SIDE][key] > rdi_to_fdi_max)
-              rdi_to_fdi_max = first_cycle - rdi_in_cycle[SIDE][key];
-            latency_samples++;
-            rdi_in_cycle[SIDE].delete(key);
-          end
+          probe(flit, first_cycle);
           sink[SIDE][STACK].received++;
           transfer = 0;
         end

@@ -11,6 +11,8 @@ module bkd_tb_fdi_src #(
     input  logic             rst_n,
     output logic             valid,
     output logic [S*512-1:0] data,
+    output logic [    S-1:0] lanes,
+    output logic [  2*S-1:0] protid,
     input  logic             ready,
     input  logic [      3:0] state_sts,
     input  logic [      2:0] format
@@ -26,6 +28,8 @@ module bkd_tb_fdi_src #(
   // State
   // ==========================================================================
   flit_t  flit;
+  flit_t  lane_view      [S];
+  int     lane_count;
   int     transfer;
   int     idle;
   longint cycle = 0;
@@ -41,13 +45,40 @@ module bkd_tb_fdi_src #(
     // run is unique whatever the random streams of other instances do
     result[64+:32] = {8'(SIDE), 8'(STACK), 16'(made)};
     made++;
+    if (fmt == FMT_RAW) begin
+      return result & ((flit_t'(1) << (S * 512)) - 1);
+    end
+    if (fmt == FMT_68B) begin
+      result[F2_PAYLOAD_BITS+:FLIT_BITS-F2_PAYLOAD_BITS] = '0;
+      result[F2_PAYLOAD_BITS+:2]                         = 2'($urandom_range(3, 1));
+      return result;
+    end
     ofs                = hdr_offset(fmt);
     result[ofs*8+6+:2] = 2'($urandom_range(3, 1));
     return fdi_view(fmt, result);
   endfunction
 
+  // Format 2 transfer: one to S lanes from lane 0, each with its own flit
+  function automatic void make_lanes();
+    lane_count = (source[SIDE][STACK].lane_mix == 1) ? $urandom_range(S, 1) : S;
+    for (int i = 0; i < S; i++) begin
+      if (i < lane_count) begin
+        lane_view[i] = make_flit(FMT_68B);
+        if (source[SIDE][STACK].lane_mix == 0) lane_view[i][F2_PAYLOAD_BITS+:2] = 2'b01;
+      end else begin
+        lane_view[i] = '0;
+      end
+    end
+  endfunction
+
   function automatic bit format_known();
-    return format >= FMT_STD_END && format <= FMT_LAT_FULL;
+    return format >= FMT_RAW && format <= FMT_LAT_FULL;
+  endfunction
+
+  function automatic void record(flit_t view);
+    dut_board[SIDE][STACK].push(view, cycle);
+    model_board[SIDE][STACK].push(view, cycle);
+    fdi_in_cycle[SIDE][flit_key(view)] = cycle;
   endfunction
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -59,6 +90,8 @@ module bkd_tb_fdi_src #(
     if (!rst_n) begin
       transfer = 0;
       idle     = 0;
+      lanes  <= '1;
+      protid <= {S{2'b01}};
       if (source[SIDE][STACK] != null && source[SIDE][STACK].offer) begin
         if (!offered) flit = make_flit(FMT_STD_END);
         offered = 1'b1;
@@ -70,15 +103,28 @@ module bkd_tb_fdi_src #(
       end
     end else begin
       if (valid && ready) begin
-        transfer++;
-        if (transfer == TRANSFERS) begin
-          dut_board[SIDE][STACK].push(flit, cycle);
+        if (format == FMT_68B) begin
+          // Each lane is one flit on both boards
+          for (int i = 0; i < lane_count; i++) record(lane_view[i]);
+          source[SIDE][STACK].sent += lane_count;
+          offered = 1'b0;
+          idle    = source[SIDE][STACK].gap_cycles;
+        end else if (format == FMT_RAW) begin
+          // A raw beat is checked on the wire here, and at the sink against
+          // the beat the partner received
           model_board[SIDE][STACK].push(flit, cycle);
-          fdi_in_cycle[SIDE][flit_key(flit)] = cycle;
           source[SIDE][STACK].sent++;
-          transfer = 0;
-          offered  = 1'b0;
-          idle     = source[SIDE][STACK].gap_cycles;
+          offered = 1'b0;
+          idle    = source[SIDE][STACK].gap_cycles;
+        end else begin
+          transfer++;
+          if (transfer == TRANSFERS) begin
+            record(flit);
+            source[SIDE][STACK].sent++;
+            transfer = 0;
+            offered  = 1'b0;
+            idle     = source[SIDE][STACK].gap_cycles;
+          end
         end
       end
 
@@ -103,9 +149,24 @@ module bkd_tb_fdi_src #(
                    $urandom_range(
               99, 0
           ) < source[SIDE][STACK].valid_percent) begin
-        if (transfer == 0 && !offered) flit = make_flit(int'(format));
-        valid <= 1'b1;
-        data  <= flit[transfer*S*512+:S*512];
+        if (format == FMT_68B) begin
+          // A transfer offered but not taken keeps its lanes until it is
+          if (!offered) make_lanes();
+          offered = 1'b1;
+          valid <= 1'b1;
+          for (int i = 0; i < S; i++) begin
+            data[i*512+:512] <= lane_view[i][0+:512];
+            protid[2*i+:2]   <= (i < lane_count) ? lane_view[i][F2_PAYLOAD_BITS+:2] : 2'b00;
+            lanes[i]         <= (i < lane_count);
+          end
+        end else begin
+          if (transfer == 0 && !offered) flit = make_flit(int'(format));
+          if (format == FMT_RAW) offered = 1'b1;
+          valid  <= 1'b1;
+          data   <= flit[transfer*S*512+:S*512];
+          lanes  <= '1;
+          protid <= {S{2'b01}};
+        end
       end else begin
         valid <= 1'b0;
       end

@@ -144,6 +144,9 @@ package bkd_tb_pkg;
     int gap_cycles    = 0;
     int sent          = 0;
     bit offer         = 1'b0;
+    // Format 2 lanes: 0 all lanes with identifier 01b, 1 random lanes and
+    // identifiers, 2 all lanes with random identifiers
+    int lane_mix      = 0;
   endclass
 
   class sink_control;
@@ -155,14 +158,29 @@ package bkd_tb_pkg;
   endclass
 
   class monitor_control;
-    int     parity_n             = 0;
-    bit     measure              = 1'b0;
-    longint measure_cycles       = 0;
-    longint payload_blocks       = 0;
-    longint first_hs_tx          = -1;
-    longint first_tx             = -1;
-    longint nak_rx_cycles   [$];
-    longint replay_tx_cycles[$];
+    int     format                = 0;
+    bit     retry                 = 1'b1;
+    int     parity_n              = 0;
+    bit     measure               = 1'b0;
+    longint measure_cycles        = 0;
+    longint payload_blocks        = 0;
+    longint first_hs_tx           = -1;
+    longint first_tx              = -1;
+    longint nak_rx_cycles    [$];
+    longint replay_tx_cycles [$];
+
+    // Format 2 and Format 1 counts of this side's transmit stream and of the
+    // partner's receiver on the same link
+    int     tx_pds                = 0;
+    int     tx_implicit           = 0;
+    bit     tx_may_pause          = 1'b1;
+    int     rx_pds                = 0;
+    int     rx_zero               = 0;
+    int     rx_realigns           = 0;
+    int     rx_fill_errors        = 0;
+    int     rx_realign_errors     = 0;
+    int     rx_raw_corrupted      = 0;
+    int     rx_crc_bad            = 0;
   endclass
 
   // ==========================================================================

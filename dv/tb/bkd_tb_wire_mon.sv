@@ -42,6 +42,9 @@ module bkd_tb_wire_mon #(
   int                rx_crc_bad = 0;
   int                idle_nops = 0;
 
+  f2_tx_stream       tx_stream;
+  f2_rx_stream       rx_stream;
+
   longint            cycle = 0;
   parity_slots       tx_slots;
   flit_t             tx_flit;
@@ -67,6 +70,8 @@ module bkd_tb_wire_mon #(
     trace             = $test$plusargs("TRACE");
     nop_check         = $test$plusargs("NOP_CHECK");
     tx_slots          = new(0);
+    tx_stream         = new();
+    rx_stream         = new();
     tx_blocks         = 0;
     rx_blocks         = 0;
     tx_sts_last       = ST_RESET;
@@ -77,6 +82,10 @@ module bkd_tb_wire_mon #(
   end
 
   function automatic bit format_known(logic [2:0] format);
+    return format >= FMT_RAW && format <= FMT_LAT_FULL;
+  endfunction
+
+  function automatic bit format_256(logic [2:0] format);
     return format >= FMT_STD_END && format <= FMT_LAT_FULL;
   endfunction
 
@@ -147,7 +156,7 @@ module bkd_tb_wire_mon #(
       monitor[TX].replay_tx_cycles.push_back(tx_first_cycle);
     if (error != "") report_error($sformatf("side %0d transmit: %s", TX, error));
     if (tx_check[TX].new_flits != new_before) begin
-      if (monitor[TX].measure) monitor[TX].payload_blocks += 4;
+      if (monitor[TX].measure) monitor[TX].payload_blocks += (fmt == FMT_68B) ? 1 : 4;
       // A flit numbered as new must be one the FDI has just handed over;
       // anything else is a replay that lost its explicit number
       key = flit_key(fdi_view(fmt, tx_flit));
@@ -160,6 +169,53 @@ module bkd_tb_wire_mon #(
           fdi_to_rdi_max = tx_first_cycle - fdi_in_cycle[TX][key];
         fdi_in_cycle[TX].delete(key);
       end
+    end
+  endfunction
+
+  // Format 1: every beat is the next beat of stack 0, unchanged
+  function automatic void tx_raw_beat();
+    flit_t beat;
+    beat           = '0;
+    beat[0+:S*512] = tx_data;
+    tx_flits++;
+    if (monitor[TX].measure) monitor[TX].payload_blocks += S;
+    model_board[TX][0].take(beat);
+  endfunction
+
+  // Format 2: flits, PDS and implicit PDS found in the beat just taken
+  function automatic void tx_f2_drain();
+    f2_unit_t        unit;
+    logic     [15:0] expected;
+    while (tx_stream.errors.size() > 0)
+    report_error($sformatf("side %0d transmit: %s", TX, tx_stream.errors.pop_front()));
+    while (tx_stream.done.size() > 0) begin
+      unit = tx_stream.done.pop_front();
+      case (unit.kind)
+        F2_FLIT: begin
+          tx_flit        = unit.flit;
+          tx_first_cycle = unit.cycle;
+          tx_complete(FMT_68B);
+        end
+        F2_PDS: begin
+          monitor[TX].tx_pds++;
+          expected = pds_make(monitor[TX].retry ? seq_next(tx_check[TX].newest_seq) : 8'd0);
+          if (trace) $display("[%0d] tx %0d PDS %04h at %0d", cycle, TX, unit.hdr, unit.position);
+          if (unit.hdr != expected)
+            report_error($sformatf(
+                         "side %0d sends PDS %04h at data byte %0d, expected %04h",
+                         TX,
+                         unit.hdr,
+                         unit.position,
+                         expected
+                         ));
+          tx_check[TX].pds(1'b0, 1'b0);
+        end
+        default: begin
+          monitor[TX].tx_implicit++;
+          if (trace) $display("[%0d] tx %0d implicit PDS at %0d", cycle, TX, unit.position);
+          tx_check[TX].pds(1'b1, unit.position == 0);
+        end
+      endcase
     end
   endfunction
 
@@ -182,16 +238,21 @@ module bkd_tb_wire_mon #(
       tx_check[TX].clear();
       last_ack_valid = 1'b0;
     end
-    window = (tx_check[TX].retry_depth < MAX_UNACKED) ? tx_check[TX].retry_depth : MAX_UNACKED;
+    window             = tx_check[TX].capacity(int'(tx_format));
+    monitor[TX].format = int'(tx_format);
+    tx_check[TX].retry = monitor[TX].retry;
+    rx_model[RX].retry = monitor[TX].retry;
+    rx_stream.retry    = monitor[TX].retry;
     if (tx_sts == ST_ACTIVE && tx_sts_last != ST_ACTIVE) tx_check[TX].active_entry();
     if (tx_sts != ST_ACTIVE || !tx_rst_n) begin
       tx_slots.n = monitor[TX].parity_n;
       tx_slots.restart();
+      tx_stream.restart();
       tx_blocks = 0;
     end
 
-    if (tx_stallack && !tx_stallack_last && tx_blocks != 0)
-      report_error($sformatf("side %0d acknowledges a stall inside a flit", TX));
+    if (tx_stallack && !tx_stallack_last && (tx_blocks != 0 || !tx_stream.may_pause()))
+      report_error($sformatf("side %0d acknowledges a stall inside a flit or a fill", TX));
     if (tx_stallack && tx_valid)
       report_error($sformatf("side %0d drives valid while acknowledging a stall", TX));
 
@@ -201,29 +262,54 @@ module bkd_tb_wire_mon #(
             $sformatf(
             "side %0d sends beats in format %0d, which the monitor cannot decode", TX, tx_format));
       end else begin
-        for (int lane = 0; lane < S; lane++) begin
-          if (!tx_slots.next_slot()) begin
-            if (tx_blocks == 0) tx_first_cycle = cycle;
-            tx_flit[tx_blocks*512+:512] = tx_data[lane*512+:512];
-            tx_blocks++;
-            if (tx_blocks == 4) begin
-              tx_complete(int'(tx_format));
-              tx_blocks = 0;
+        if (tx_format == FMT_RAW) begin
+          tx_raw_beat();
+        end else if (tx_format == FMT_68B) begin
+          for (int lane = 0; lane < S; lane++) begin
+            if (!tx_slots.next_slot()) tx_stream.block(tx_data[lane*512+:512], cycle);
+          end
+          tx_stream.end_beat();
+          tx_f2_drain();
+        end else begin
+          for (int lane = 0; lane < S; lane++) begin
+            if (!tx_slots.next_slot()) begin
+              if (tx_blocks == 0) tx_first_cycle = cycle;
+              tx_flit[tx_blocks*512+:512] = tx_data[lane*512+:512];
+              tx_blocks++;
+              if (tx_blocks == 4) begin
+                tx_complete(int'(tx_format));
+                tx_blocks = 0;
+              end
             end
           end
         end
       end
     end else if (!tx_valid && tx_blocks != 0 && tx_sts == ST_ACTIVE && tx_rst_n) begin
       report_error($sformatf("side %0d pauses its stream inside a flit", TX));
+    end else if (!tx_valid && tx_format == FMT_68B && !tx_stream.may_pause() &&
+                 tx_sts == ST_ACTIVE && tx_rst_n) begin
+      report_error($sformatf(
+                   "side %0d pauses its Format 2 stream at data byte %0d without a PDS and its fill",
+                   TX,
+                   tx_stream.data_bytes
+                   ));
     end
 
-    tx_sts_last      = tx_sts;
-    tx_stallack_last = tx_stallack;
+    tx_sts_last              = tx_sts;
+    tx_stallack_last         = tx_stallack;
+    monitor[TX].tx_may_pause = tx_stream.may_pause();
   end
 
   // ==========================================================================
   // Receive side
   // ==========================================================================
+  function automatic void mark_link_lossy();
+    for (int s = 0; s < 2; s++) begin
+      dut_board[TX][s].mark_lossy();
+      model_board[TX][s].mark_lossy();
+    end
+  endfunction
+
   function automatic void rx_complete(int fmt);
     bit                crc_ok;
     logic       [15:0] raw;
@@ -234,13 +320,22 @@ module bkd_tb_wire_mon #(
     crc_ok = flit_crc_ok(fmt, rx_flit);
     raw    = flit_hdr(fmt, rx_flit);
     h      = hdr_decode(raw);
-    if (rx_flit_bad && crc_ok)
+    // Format 2 flits share blocks, and the channel marks blocks, so only a bad
+    // CRC without a marked block is certain
+    if (rx_flit_bad && crc_ok && fmt != FMT_68B)
       report_error($sformatf("reference CRC passes a flit corrupted by the channel, side %0d", RX));
     if (!rx_flit_bad && !crc_ok)
       report_error($sformatf("flit from side %0d arrives with a bad CRC and no channel error", TX));
-    if (!crc_ok) rx_crc_bad++;
+    if (!crc_ok) begin
+      rx_crc_bad++;
+      monitor[TX].rx_crc_bad++;
+    end
 
     action = rx_model[RX].take(crc_ok, raw);
+
+    // With retry off the flit is lost and the link goes to LinkError, which
+    // may take anything still pending with it
+    if (action == RX_CRC_BAD && !monitor[TX].retry) mark_link_lossy();
     if (!crc_ok || (raw != 0 && (h.protid != 2'b00 || h.stack_id))) rx_event_cycle[RX] = cycle;
     if (trace)
       $display(
@@ -267,16 +362,72 @@ module bkd_tb_wire_mon #(
     end
   endfunction
 
+  // Format 2: the receiver's rules over the data lanes of the beat just taken
+  function automatic void rx_f2_beat();
+    f2_rx_event_t event_in;
+    for (int lane = 0; lane < S; lane++) begin
+      if (!rx_parity[lane]) rx_stream.block(rx_data[lane*512+:512], rx_bad[lane]);
+    end
+    rx_stream.end_beat();
+    while (rx_stream.next(
+        rx_model[RX].expect_seq, event_in
+    )) begin
+      case (event_in.kind)
+        RXE_FLIT: begin
+          rx_flit     = event_in.flit;
+          rx_flit_bad = event_in.bad;
+          rx_complete(FMT_68B);
+        end
+        RXE_PDS: begin
+          monitor[TX].rx_pds++;
+          rx_model[RX].resync();
+          if (trace) $display("[%0d] rx %0d PDS %04h", cycle, RX, event_in.hdr);
+        end
+        RXE_ZERO: begin
+          monitor[TX].rx_zero++;
+          rx_model[RX].resync();
+        end
+        RXE_REALIGNED: monitor[TX].rx_realigns++;
+        RXE_FILL_ERROR: begin
+          monitor[TX].rx_fill_errors++;
+          mark_link_lossy();
+        end
+        default: begin
+          monitor[TX].rx_realign_errors++;
+          mark_link_lossy();
+        end
+      endcase
+    end
+  endfunction
+
+  // Format 1: each beat is delivered to stack 0 as it arrived
+  function automatic void rx_raw_beat();
+    flit_t beat;
+    beat           = '0;
+    beat[0+:S*512] = rx_data;
+    rx_flits++;
+    if (rx_bad != '0) monitor[TX].rx_raw_corrupted++;
+    dut_board[TX][0].push(beat, cycle);
+  endfunction
+
   always @(posedge clk) begin
     if (!rx_rst_n) begin
       rx_blocks = 0;
+      rx_stream.restart();
     end
 
     if (rx_sts == ST_RESET && rx_sts_last != ST_RESET) rx_model[RX].clear();
     if (rx_sts == ST_ACTIVE && rx_sts_last != ST_ACTIVE) rx_model[RX].resync();
-    if (rx_sts != ST_ACTIVE || !format_known(rx_format)) rx_blocks = 0;
+    if (rx_sts != ST_ACTIVE || !format_known(rx_format)) begin
+      rx_blocks = 0;
+      rx_stream.restart();
+    end
 
-    if (rx_valid && rx_rst_n && rx_sts == ST_ACTIVE && format_known(rx_format)) begin
+    if (rx_valid && rx_rst_n && rx_sts == ST_ACTIVE && rx_format == FMT_RAW) begin
+      rx_raw_beat();
+    end else if (rx_valid && rx_rst_n && rx_sts == ST_ACTIVE && rx_format == FMT_68B) begin
+      rx_f2_beat();
+    end else if (rx_valid && rx_rst_n && rx_sts == ST_ACTIVE && format_256(rx_format)) begin
       for (int lane = 0; lane < S; lane++) begin
         if (!rx_parity[lane]) begin
           if (rx_sof[lane]) begin

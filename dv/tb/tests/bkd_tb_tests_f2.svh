@@ -3,6 +3,791 @@
 // ============================================================================
 
 // Included inside bkd_tb_top. Sets found when the test name belongs here.
+
+// ============================================================================
+// Set-up
+// ============================================================================
+localparam logic [5:0] FORMAT1_ONLY = 6'b000001;
+localparam logic [5:0] FORMAT2_ONLY = 6'b000010;
+
+// Header bits {B1, B0} of the PDS conditions 1 to 3 and of sequence bit 0
+localparam logic [15:0] PDS_COND1 = 16'h0010;
+localparam logic [15:0] PDS_COND2 = 16'h8000;
+localparam logic [15:0] PDS_COND3 = 16'h4000;
+localparam logic [15:0] SEQ_BIT0 = 16'h0100;
+
+function automatic logic [31:0] format_ctrl(logic [5:0] formats, bit retry, bit mux);
+  logic [31:0] value;
+  value                        = ctrl_value(formats);
+  value[BKD_CTRL_RETRY_EN_BIT] = retry;
+  value[BKD_CTRL_MUX_EN_BIT]   = mux;
+  return value;
+endfunction
+
+// Written while the PHY still trains, before the exchange samples it
+task automatic format_configure(logic [5:0] formats, bit retry, bit mux);
+  fork
+    apb_write(0, BKD_REG_CTRL, format_ctrl(formats, retry, mux));
+    apb_write(1, BKD_REG_CTRL, format_ctrl(formats, retry, mux));
+  join
+endtask
+
+task automatic format_models(int format, bit retry);
+  for (int x = 0; x < 2; x++) monitor[x].retry = retry;
+  g_link[0].u_channel.format = format;
+  g_link[1].u_channel.format = format;
+endtask
+
+// Format resolved, stacks Active
+task automatic wait_format(int format, int stacks, int limit, string what);
+  int waited;
+  waited = 0;
+  while (!(fdi_pl_format[0] == format[2:0] && fdi_pl_format[1] == format[2:0] &&
+           fdi_pl_state_sts[0][3:0] == BKD_ST_ACTIVE && fdi_pl_state_sts[1][3:0] == BKD_ST_ACTIVE &&
+           (stacks == 1 || (stacks_active(
+      0
+  ) && stacks_active(
+      1
+  )))) && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (waited >= limit) begin
+    logic [31:0] status;
+    logic [31:0] errors;
+    apb_read(0, BKD_REG_STATUS, status);
+    apb_read(0, BKD_REG_UE_STATUS, errors);
+    finish_test(1'b0, $sformatf(
+                "%s: Format %0d not running after %0d lclk (formats %0d and %0d, A STATUS %08h UE_STATUS %08h, LinkErrors %0d)",
+                what,
+                format,
+                limit,
+                fdi_pl_format[0],
+                fdi_pl_format[1],
+                status,
+                errors,
+                u_phy.link_errors
+                ));
+  end
+endtask
+
+task automatic expect_format_status(int x, int format, bit retry, logic [1:0] stack_en);
+  logic [31:0] value;
+  apb_read(x, BKD_REG_STATUS, value);
+  $display("  side %0d STATUS %08h", x, value);
+  if (value[BKD_STATUS_FMT_LSB+:BKD_STATUS_FMT_W] != format[2:0] ||
+      !value[BKD_STATUS_PEX_DONE_BIT] || value[BKD_STATUS_RETRY_BIT] != retry ||
+      value[BKD_STATUS_STACK_EN_LSB+:BKD_STATUS_STACK_EN_W] != stack_en)
+    report_error($sformatf(
+                 "side %0d STATUS %08h: expected Format %0d, retry %0d, stacks %b",
+                 x,
+                 value,
+                 format,
+                 retry,
+                 stack_en
+                 ));
+endtask
+
+// The Format 2 lanes and identifiers must reach the FDI agents, or the sinks
+// cannot tell which lanes of a transfer hold flits. An input left open
+// floats, while the adapter drives its outputs even where they are undefined.
+function automatic bit lanes_wired();
+  return g_side[0].g_stack[0].u_snk.lanes !== {S{1'bz}} &&
+      g_side[0].g_stack[0].u_snk.protid !== {2 * S{1'bz}};
+endfunction
+
+task automatic f2_start(bit retry, int lane_mix = 1);
+  format_configure(FORMAT2_ONLY, retry, 1'b1);
+  format_models(FMT_68B, retry);
+  wait_format(FMT_68B, STACKS, 40000, "Format 2 bring-up");
+  if (!lanes_wired())
+    finish_test(1'b0, "fdi_pl_lanes and fdi_pl_protid are not connected to the FDI sinks");
+  for (int x = 0; x < 2; x++) begin
+    for (int s = 0; s < STACKS; s++) source[x][s].lane_mix = lane_mix;
+    expect_format_status(x, FMT_68B, retry, (STACKS == 2) ? 2'b11 : 2'b01);
+  end
+endtask
+
+function automatic real side_payload_share(int x);
+  return 100.0 * monitor[x].payload_blocks /
+      (S * (monitor[x].measure_cycles > 0 ? monitor[x].measure_cycles : 1));
+endfunction
+
+task automatic measure_share_window(int from_flits, int to_flits);
+  for (int x = 0; x < 2; x++) begin
+    monitor[x].payload_blocks = 0;
+    monitor[x].measure_cycles = 0;
+  end
+  while (source[0][0].sent < from_flits) @(posedge clk);
+  monitor[0].measure = 1'b1;
+  monitor[1].measure = 1'b1;
+  while (source[0][0].sent < to_flits) @(posedge clk);
+  monitor[0].measure = 1'b0;
+  monitor[1].measure = 1'b0;
+endtask
+
+task automatic expect_counter_range(int x, logic [11:0] address, string what, int low, int high);
+  logic [31:0] value;
+  read_counter(x, address, what, value);
+  if (value < low || value > high)
+    report_error($sformatf("side %0d %s counter %0d, expected %0d to %0d", x, what, value, low, high
+                 ));
+endtask
+
+task automatic wait_stream_idle(int x, int limit, string what);
+  int waited;
+  waited = 0;
+  while ((tx_check[x].unacked != 0 || !monitor[x].tx_may_pause) && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (waited >= limit)
+    finish_test(1'b0, $sformatf(
+                "%s: side %0d not idle, %0d flits unacknowledged", what, x, tx_check[x].unacked));
+  wait_cycles(50);
+endtask
+
+// One burst of side A stack 0, then the link idles with side A's PDS sent.
+// A mask for the PDS is queued only once the FDI has taken the whole burst,
+// so that it lands on the PDS that ends the burst and not on one that a
+// source gap places inside it.
+task automatic burst_a(int count, logic [15:0] pds_mask, int limit, string what);
+  int waited;
+  int pds_before;
+  source[0][0].limit  = source[0][0].sent + count;
+  source[0][0].enable = 1'b1;
+  waited              = 0;
+  while (source[0][0].sent < source[0][0].limit && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  pds_before = monitor[0].tx_pds;
+  if (pds_mask != 16'h0000) begin
+    g_link[0].u_channel.pds_flips.push_back(pds_mask);
+    g_link[0].u_channel.payload_seen = 1'b0;
+  end
+  while (monitor[0].tx_pds == pds_before && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (waited >= limit) finish_test(1'b0, $sformatf("%s: side A sent no PDS after its burst", what));
+endtask
+
+// ============================================================================
+// Format 2 traffic
+// ============================================================================
+task automatic test_f2_bringup();
+  logic [31:0] fmt_sup;
+  f2_start(1'b1);
+  fmt_sup = 32'h1 << (BKD_CAP1_FMT_SUP_LSB + 1);
+  for (int x = 0; x < 2; x++) begin
+    check_capabilities(x);
+    expect_register(x, BKD_REG_CAP1, fmt_sup, fmt_sup, "CAP1");
+  end
+  start_sources(3, flits, 100);
+  wait_drain(40000);
+  for (int x = 0; x < 2; x++) begin
+    if (tx_check[x].hs_nops == 0) finish_test(1'b0, $sformatf("side %0d sent no handshake NOP", x));
+    if (tx_check[x].new_flits < flits * STACKS)
+      finish_test(1'b0, $sformatf("side %0d sent %0d new flits", x, tx_check[x].new_flits));
+    if (tx_check[x].replays != 0)
+      finish_test(1'b0, $sformatf("side %0d replayed %0d times", x, tx_check[x].replays));
+  end
+  if (monitor[0].rx_realigns == 0 || monitor[1].rx_realigns == 0)
+    finish_test(1'b0, "a receiver never realigned");
+endtask
+
+task automatic test_f2_saturated();
+  real share[2];
+  f2_start(1'b1, 2);
+  if (parity_n > 0) enable_parity(parity_n);
+  g_link[0].u_channel.error_every = error_every;
+  g_link[1].u_channel.error_every = error_every;
+  start_sources(3, flits, 100);
+  measure_share_window(flits / 8, flits * 7 / 8);
+  for (int x = 0; x < 2; x++) begin
+    share[x] = side_payload_share(x);
+    $display("  side %0d Format 2 payload share of RDI bytes %0.2f%% over %0d lclk, %0d PDS", x,
+             share[x], monitor[x].measure_cycles, monitor[x].tx_pds);
+  end
+  wait_drain(100000);
+  for (int x = 0; x < 2; x++) begin
+    if (share[x] < efficiency_min)
+      finish_test(
+          1'b0, $sformatf(
+          "side %0d Format 2 payload share %0.2f%% below %0.1f%%", x, share[x], efficiency_min));
+  end
+endtask
+
+// Pauses after every transfer, each ending in a PDS with an Ack pending
+task automatic test_f2_bursty();
+  f2_start(1'b1);
+  for (int x = 0; x < 2; x++) begin
+    for (int s = 0; s < STACKS; s++) begin
+      source[x][s].gap_cycles = 12 + 9 * s + 5 * x;
+    end
+  end
+  start_sources(3, flits, 100);
+  wait_drain(200000);
+  for (int x = 0; x < 2; x++) begin
+    $display("  side %0d PDS %0d implicit PDS %0d, receiver PDS %0d realigned %0d", x,
+             monitor[x].tx_pds, monitor[x].tx_implicit, monitor[x].rx_pds, monitor[x].rx_realigns);
+    if (monitor[x].tx_pds < 4)
+      finish_test(1'b0, $sformatf("side %0d sent only %0d PDS", x, monitor[x].tx_pds));
+    if (tx_check[x].replays != 0)
+      finish_test(1'b0, $sformatf("side %0d replayed %0d times after pauses", x, tx_check[x].replays
+                  ));
+    expect_counter_range(x, BKD_REG_CNT_REPLAY, "replay", 0, 0);
+    expect_counter_range(x, BKD_REG_CNT_CRC, "CRC error", 0, 0);
+  end
+endtask
+
+task automatic test_f2_random_bp();
+  f2_start(1'b1);
+  set_sinks(60);
+  for (int x = 0; x < 2; x++) begin
+    for (int s = 0; s < STACKS; s++) begin
+      sink[x][s].stall_every  = (x == 0) ? 400 : 700;
+      sink[x][s].stall_length = (x == 0) ? 20 : 30;
+    end
+  end
+  start_sources(3, flits, 70);
+  wait_drain(400000);
+endtask
+
+task automatic test_f2_crc_errors();
+  f2_start(1'b1);
+  if (parity_n > 0) enable_parity(parity_n);
+  if (error_every == 0) error_every = 20;
+  g_link[0].u_channel.error_every = error_every;
+  g_link[1].u_channel.error_every = error_every;
+  set_sinks(90);
+  start_sources(3, flits, 90);
+  wait_drain(400000);
+  g_link[0].u_channel.error_every = 0;
+  g_link[1].u_channel.error_every = 0;
+  for (int x = 0; x < 2; x++) begin
+    $display("  side %0d implicit PDS %0d, replays %0d, receiver realigned %0d", x,
+             monitor[x].tx_implicit, tx_check[x].replays, monitor[1-x].rx_realigns);
+    if ((x == 0 ? g_link[0].u_channel.flits_corrupted : g_link[1].u_channel.flits_corrupted) == 0)
+      finish_test(1'b0, $sformatf("channel %0d corrupted no flit", x));
+    if (tx_check[x].replays == 0) finish_test(1'b0, $sformatf("side %0d never replayed", x));
+    if (monitor[x].tx_implicit == 0)
+      finish_test(1'b0, $sformatf("side %0d replayed without an implicit PDS", x));
+    expect_counter_range(x, BKD_REG_CNT_REPLAY, "replay", 1, 'hFFFF);
+    expect_counter_range(x, BKD_REG_CNT_NAK_RX, "Nak received", 1, 'hFFFF);
+    expect_counter_range(x, BKD_REG_CNT_CRC, "CRC error", 1, 'hFFFF);
+    expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+  end
+endtask
+
+// ============================================================================
+// PDS corruption
+// ============================================================================
+// Two PDS from side A each lose exactly two header bits, once leaving
+// conditions 3 and 4 and once conditions 1 and 2. Both stay PDS.
+task automatic test_f2_pds_2bit();
+  logic [15:0] masks[2];
+  masks = '{PDS_COND1 | PDS_COND2, PDS_COND3 | SEQ_BIT0};
+  f2_start(1'b1);
+  burst_a(24, 16'h0000, 20000, "first burst");
+  for (int round = 0; round < 2; round++) begin
+    wait_stream_idle(0, 20000, "before the corrupted PDS");
+    burst_a(8 + round, masks[round], 20000, "burst ending in a corrupted PDS");
+  end
+  wait_drain(40000);
+  if (g_link[0].u_channel.pds_corrupted != 2)
+    finish_test(1'b0, $sformatf("%0d PDS corrupted, expected 2", g_link[0].u_channel.pds_corrupted
+                ));
+  if (monitor[0].rx_crc_bad != 0)
+    finish_test(1'b0, "the reference receiver took a corrupted PDS for a flit");
+  expect_counter_range(1, BKD_REG_CNT_CRC, "CRC error", 0, 0);
+  expect_counter_range(0, BKD_REG_CNT_REPLAY, "replay", 0, 0);
+  expect_counter_range(1, BKD_REG_CNT_NAK_TX, "Nak sent", 0, 0);
+  if (tx_check[0].replays != 0) finish_test(1'b0, "side A replayed after a two-bit PDS error");
+endtask
+
+// Three header bits flipped, condition 4 left
+task automatic test_f2_pds_3bit();
+  f2_start(1'b1);
+  burst_a(24, 16'h0000, 20000, "first burst");
+  wait_stream_idle(0, 20000, "before the corrupted PDS");
+  burst_a(8, PDS_COND1 | PDS_COND2 | PDS_COND3, 20000, "burst ending in a corrupted PDS");
+  wait_stream_idle(0, 20000, "after the corrupted PDS");
+  burst_a(8, 16'h0000, 20000, "burst after the corrupted PDS");
+  wait_drain(40000);
+  if (g_link[0].u_channel.pds_corrupted != 1)
+    finish_test(1'b0, $sformatf("%0d PDS corrupted, expected 1", g_link[0].u_channel.pds_corrupted
+                ));
+  if (monitor[0].rx_crc_bad != 1)
+    finish_test(1'b0, $sformatf(
+                "the reference receiver saw %0d CRC errors, expected 1", monitor[0].rx_crc_bad));
+  expect_counter_range(1, BKD_REG_CNT_CRC, "CRC error", 1, 1);
+  expect_counter_range(1, BKD_REG_CNT_NAK_TX, "Nak sent", 1, 'hFFFF);
+  if (tx_check[1].nak_headers == 0) finish_test(1'b0, "side B sent no Nak");
+endtask
+
+// False PDS from two bits of a payload header, recovered by a replay
+task automatic test_f2_false_pds();
+  f2_start(1'b1);
+  start_sources(1, flits, 100);
+  wait_until_sent(0, 0, flits / 4, 40000, "traffic");
+  g_link[0].u_channel.hdr_flips.push_back(PDS_COND1 | PDS_COND2);
+  wait_drain(100000);
+  if (g_link[0].u_channel.headers_corrupted != 1)
+    finish_test(1'b0, "no payload header was corrupted");
+  if (monitor[0].rx_pds == 0)
+    finish_test(1'b0, "the reference receiver did not take the header for a PDS");
+  if (tx_check[0].replays == 0) finish_test(1'b0, "side A never replayed after the false PDS");
+  expect_counter_range(0, BKD_REG_CNT_REPLAY, "replay", 1, 'hFFFF);
+  expect_register(1, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+endtask
+
+// ============================================================================
+// Replay, retrain and timeout
+// ============================================================================
+task automatic wait_replays_f2(int count, string what);
+  int waited;
+  waited = 0;
+  while (tx_check[0].replays < count && waited < 10000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (waited >= 10000)
+    finish_test(1'b0, $sformatf(
+                "%s: side 0 replays %0d, expected %0d", what, tx_check[0].replays, count));
+endtask
+
+task automatic test_f2_nak_replay_retrain();
+  int replays_before;
+  int replayed_before;
+  int realigns_before;
+  f2_start(1'b1);
+  start_sources(3, flits, 100);
+  wait_until_sent(0, 0, flits / 4, 40000, "traffic");
+
+  // First Nak, then a corrupted flit inside the replay it starts
+  replays_before                  = tx_check[0].replays;
+  g_link[0].u_channel.force_flits = 1;
+  wait_replays_f2(replays_before + 1, "first replay");
+  replayed_before = tx_check[0].replayed_flits;
+  while (tx_check[0].replayed_flits < replayed_before + 2) @(posedge clk);
+  g_link[0].u_channel.force_flits = 1;
+
+  // Retrain inside the second replay, then realignment at the Active entry
+  wait_replays_f2(replays_before + 2, "replay after the Nak inside a replay");
+  replayed_before = tx_check[0].replayed_flits;
+  while (tx_check[0].replayed_flits < replayed_before + 2) @(posedge clk);
+  realigns_before = monitor[0].rx_realigns;
+  u_phy.request_retrain();
+  wait_retrain(0, "retrain inside the second replay");
+  wait_drain(40000);
+  if (g_link[0].u_channel.flits_corrupted != 2)
+    finish_test(1'b0, $sformatf(
+                "channel corrupted %0d flits, expected 2", g_link[0].u_channel.flits_corrupted));
+  if (monitor[0].rx_realigns == realigns_before)
+    finish_test(1'b0, "side B never realigned after the retrain");
+  for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+endtask
+
+// Acks of side A's tail are lost before the link idles (DR-3)
+task automatic test_f2_lost_ack();
+  int replays_before;
+  f2_start(1'b1);
+  source[0][0].limit  = flits;
+  source[0][0].enable = 1'b1;
+  while (tx_check[0].new_flits < flits) @(posedge clk);
+  replays_before                  = tx_check[0].replays;
+  g_link[1].u_channel.error_every = 1;
+  wait_cycles(400 / S);
+  g_link[1].u_channel.error_every = 0;
+  wait_drain(40000);
+  for (int waited = 0; tx_check[0].unacked != 0; waited++) begin
+    if (waited > 40000) finish_test(1'b0, "tail of side A never acknowledged");
+    @(posedge clk);
+  end
+  if (tx_check[0].replays == replays_before) finish_test(1'b0, "no replay after the lost Acks");
+  if (u_phy.retrains != 0)
+    finish_test(1'b0, $sformatf("%0d retrains after a lost Ack", u_phy.retrains));
+endtask
+
+// ============================================================================
+// Retry off
+// ============================================================================
+task automatic expect_ue_logged(int x, int bit_index, string what);
+  logic [31:0] value;
+  apb_read(x, BKD_REG_UE_STATUS, value);
+  $display("  side %0d UE_STATUS %08h", x, value);
+  if (!value[bit_index])
+    report_error($sformatf("side %0d UE_STATUS %08h: %s not set", x, value, what));
+  apb_read(x, BKD_REG_UE_LOG, value);
+  $display("  side %0d UE_LOG %08h", x, value);
+  if (!value[BKD_LOG_VALID_BIT] || value[BKD_LOG_ERR_LSB+:BKD_LOG_ERR_W] != bit_index[2:0])
+    report_error($sformatf("side %0d UE_LOG %08h does not hold %s", x, value, what));
+endtask
+
+task automatic wait_first_linkerror(int limit, string what);
+  int waited;
+  waited = 0;
+  while (u_phy.link_errors == 0 && waited < limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (waited >= limit) finish_test(1'b0, $sformatf("%s: no LinkError", what));
+endtask
+
+// Retry off, CRC error
+task automatic test_f2_noretry_crc();
+  link_errors_allowed = 1;
+  f2_start(1'b0);
+  start_sources(3, flits, 100);
+  wait_until_sent(0, 0, flits / 4, 40000, "traffic");
+  g_link[0].u_channel.force_flits = 1;
+  wait_first_linkerror(4000, "CRC error with retry off");
+  if (monitor[0].rx_crc_bad == 0) finish_test(1'b0, "the reference receiver saw no CRC error");
+  wait_format(FMT_68B, STACKS, 40000, "restart after LinkError");
+  expect_ue_logged(1, BKD_UE_CRC, "UE CRC");
+  expect_register(0, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+  wait_drain(100000);
+endtask
+
+// Retry off, non-zero PDS fill
+task automatic test_f2_noretry_realign();
+  link_errors_allowed = 1;
+  f2_start(1'b0);
+  burst_a(16, 16'h0000, 20000, "first burst");
+  wait_cycles(200);
+  g_link[0].u_channel.fill_flips = 1;
+  source[0][0].limit             = source[0][0].sent + 8;
+  wait_first_linkerror(20000, "non-zero PDS fill with retry off");
+  if (g_link[0].u_channel.fills_corrupted != 1) finish_test(1'b0, "no PDS fill was corrupted");
+  if (monitor[0].rx_fill_errors != 1) finish_test(1'b0, "the reference receiver found no bad fill");
+  wait_format(FMT_68B, STACKS, 40000, "restart after LinkError");
+  expect_ue_logged(1, BKD_UE_REALIGN, "UE REALIGN");
+  wait_drain(100000);
+endtask
+
+// ============================================================================
+// Goodput against the error-free figure at the same round trip
+// ============================================================================
+task automatic test_f2_goodput();
+  real clean [2];
+  real noisy [2];
+  real ratio;
+  f2_start(1'b1, 2);
+  start_sources(3, flits, 100);
+  measure_share_window(flits / 10, flits * 4 / 10);
+  for (int x = 0; x < 2; x++) clean[x] = side_payload_share(x);
+  g_link[0].u_channel.error_every = error_every;
+  g_link[1].u_channel.error_every = error_every;
+  measure_share_window(flits * 5 / 10, flits * 9 / 10);
+  g_link[0].u_channel.error_every = 0;
+  g_link[1].u_channel.error_every = 0;
+  for (int x = 0; x < 2; x++) begin
+    noisy[x] = side_payload_share(x);
+    ratio    = (clean[x] > 0.0) ? 100.0 * noisy[x] / clean[x] : 0.0;
+    $display("  side %0d Format 2 goodput %0.2f%% with errors, %0.2f%% without, ratio %0.1f%%", x,
+             noisy[x], clean[x], ratio);
+  end
+  wait_drain(200000);
+  if (g_link[0].u_channel.flits_corrupted == 0) finish_test(1'b0, "no flit corrupted");
+  for (int x = 0; x < 2; x++) begin
+    ratio = (clean[x] > 0.0) ? 100.0 * noisy[x] / clean[x] : 0.0;
+    if (ratio < efficiency_min)
+      finish_test(1'b0, $sformatf(
+                  "side %0d goodput ratio %0.1f%% below %0.1f%%", x, ratio, efficiency_min));
+  end
+endtask
+
+// ============================================================================
+// Formats 1, 4, 5 and 6
+// ============================================================================
+// Saturated traffic with errors in the +FORMAT format
+task automatic test_format_errors();
+  logic [31:0] value;
+  wait_link_up(20000, "bring-up");
+  for (int x = 0; x < 2; x++) begin
+    check_status(x, expect_format);
+    check_capabilities(x);
+  end
+  if (error_every == 0) error_every = 20;
+  g_link[0].u_channel.error_every = error_every;
+  g_link[1].u_channel.error_every = error_every;
+  start_sources(3, flits, 100);
+  wait_drain(400000);
+  g_link[0].u_channel.error_every = 0;
+  g_link[1].u_channel.error_every = 0;
+
+  // Wait for corrupted flits still on the channel or in the receive pipeline
+  // to be counted before the counters are read
+  wait_cycles(200);
+  for (int x = 0; x < 2; x++) begin
+    if ((x == 0 ? g_link[0].u_channel.flits_corrupted : g_link[1].u_channel.flits_corrupted) == 0)
+      finish_test(1'b0, $sformatf("channel %0d corrupted no flit", x));
+    if (tx_check[x].replays == 0) finish_test(1'b0, $sformatf("side %0d never replayed", x));
+    read_counter(x, BKD_REG_CNT_CRC, "CRC error", value);
+    if (value != monitor[1-x].rx_crc_bad)
+      report_error(
+          $sformatf(
+          "side %0d counted %0d CRC errors, the reference %0d", x, value, monitor[1-x].rx_crc_bad));
+    expect_counter_range(x, BKD_REG_CNT_REPLAY, "replay", 1, 'hFFFF);
+  end
+endtask
+
+// Raw beats with errors, stack 0 both ways
+task automatic test_f1_raw();
+  int waited;
+  format_configure(FORMAT1_ONLY, 1'b1, 1'b0);
+  format_models(FMT_RAW, 1'b0);
+  wait_format(FMT_RAW, 1, 40000, "Format 1 bring-up");
+  for (int x = 0; x < 2; x++) expect_format_status(x, FMT_RAW, 1'b0, 2'b01);
+  g_link[0].u_channel.error_every = error_every;
+  g_link[1].u_channel.error_every = error_every;
+  for (int x = 0; x < 2; x++) begin
+    source[x][0].limit  = flits;
+    source[x][0].enable = 1'b1;
+  end
+  waited = 0;
+  while ((source[0][0].sent < flits || source[1][0].sent < flits || outstanding_total() != 0) &&
+         waited < 200000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (waited >= 200000)
+    finish_test(1'b0, $sformatf("%0d raw beats outstanding", outstanding_total()));
+  for (int x = 0; x < 2; x++) begin
+    $display("  side %0d raw beats sent %0d, received by the partner %0d, corrupted %0d", x,
+             model_board[x][0].sent, dut_board[x][0].sent, monitor[x].rx_raw_corrupted);
+    if (dut_board[x][0].sent != model_board[x][0].sent)
+      finish_test(1'b0, $sformatf("side %0d: beats lost on the link", x));
+    if (error_every > 0 && monitor[x].rx_raw_corrupted == 0)
+      finish_test(1'b0, $sformatf("no corrupted beat from side %0d", x));
+    expect_counter_range(x, BKD_REG_CNT_CRC, "CRC error", 0, 0);
+    expect_counter_range(x, BKD_REG_CNT_REPLAY, "replay", 0, 0);
+    expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+  end
+endtask
+
+// Format 1 with and without multiplexing
+task automatic test_f1_two_stacks();
+  link_errors_allowed = 8;
+  format_configure(FORMAT1_ONLY, 1'b1, 1'b1);
+  format_models(FMT_RAW, 1'b0);
+  wait_first_linkerror(40000, "Format 1 with two stacks");
+  if (fdi_pl_format[0] != 3'd0 || fdi_pl_format[1] != 3'd0)
+    finish_test(1'b0, $sformatf(
+                "formats %0d and %0d resolved with two stacks", fdi_pl_format[0], fdi_pl_format[1]
+                ));
+  for (int x = 0; x < 2; x++) expect_ue_logged(x, BKD_UE_NO_FORMAT, "UE NO_FORMAT");
+  format_configure(FORMAT1_ONLY, 1'b1, 1'b0);
+  wait_format(FMT_RAW, 1, 40000, "Format 1 without multiplexing");
+  for (int x = 0; x < 2; x++) expect_format_status(x, FMT_RAW, 1'b0, 2'b01);
+  for (int x = 0; x < 2; x++) begin
+    source[x][0].limit  = flits;
+    source[x][0].enable = 1'b1;
+  end
+  for (
+      int waited = 0;
+      source[0][0].sent < flits || source[1][0].sent < flits || outstanding_total() != 0;
+      waited++
+  ) begin
+    if (waited > 100000) finish_test(1'b0, "raw beats not delivered");
+    @(posedge clk);
+  end
+endtask
+
+// ============================================================================
+// Reference model check
+// ============================================================================
+// The stream below lays out its fill byte by byte, apart from f2_fill_end
+task automatic test_f2_model();
+  byte unsigned         stream        [$];
+  logic         [511:0] block;
+  flit_t                view;
+  flit_t                flits_in      [$];
+  int                   pds_at        [$];
+  int                   beat_bytes;
+  f2_tx_stream          tx;
+  f2_rx_stream          rx;
+  f2_rx_event_t         event_in;
+  int                   taken;
+  int                   found_pds;
+  logic         [ 15:0] hdr;
+  bit           [  7:0] expect_seq;
+  logic         [ 15:0] crc;
+  int                   pds_at_first;
+  int                   second_group;
+  int                   found_fill;
+  int                   found_realign;
+
+  // CRC check values of the specification
+  view       = '0;
+  view[0+:8] = 8'h01;
+  crc        = crc16(view, 0, 128);
+  if (crc != 16'h8039) report_error($sformatf("CRC of byte 0 = 01h is %04h", crc));
+  view = '0;
+  for (int i = 0; i < 128; i++) view[i*8+:8] = 8'(i);
+  crc = crc16(view, 0, 128);
+  if (crc != 16'h249F) report_error($sformatf("CRC of bytes i = i is %04h", crc));
+  view = '1;
+  crc  = crc16(view, 0, 128);
+  if (crc != 16'h002E) report_error($sformatf("CRC of all FFh is %04h", crc));
+
+  // PDS encoding and conditions
+  hdr = pds_make(8'h5A);
+  if (hdr != 16'hCA15) report_error($sformatf("PDS of 5Ah is %04h", hdr));
+  if (pds_conditions(
+          hdr, 8'h5A
+      ) != 4 || !pds_found(
+          hdr ^ PDS_COND1 ^ PDS_COND2, 1'b1, 8'h5A
+      ) || pds_found(
+          hdr ^ PDS_COND1 ^ PDS_COND2 ^ PDS_COND3, 1'b1, 8'h5A
+      ) || !pds_found(
+          hdr ^ PDS_COND3 ^ SEQ_BIT0, 1'b1, 8'h00
+      ) || pds_found(
+          hdr ^ PDS_COND2, 1'b0, 8'h5A
+      ) || pds_found(
+          hdr_make(2'b01, 1'b0, CMD_EXPLICIT, 8'h5A), 1'b1, 8'h5A
+      ))
+    report_error("PDS conditions wrong");
+  if (f2_fill_end(
+          0
+      ) != 256 || f2_fill_end(
+          60
+      ) != 256 || f2_fill_end(
+          64
+      ) != 256 || f2_fill_end(
+          196
+      ) != 512 || f2_fill_end(
+          124
+      ) != 256 || f2_fill_end(
+          128
+      ) != 512)
+    report_error("PDS fill end wrong");
+
+  // Stream: 21 flits, PDS, 5 flits, implicit PDS, 3 flits, PDS, on beats of S blocks
+  beat_bytes = 64 * S;
+  for (int group = 0; group < 3; group++) begin
+    int count;
+    count = (group == 0) ? 21 : (group == 1) ? 5 : 3;
+    if (group == 1) second_group = stream.size();
+    for (int k = 0; k < count; k++) begin
+      view = '0;
+      for (int i = 0; i < 16; i++) view[i*32+:32] = $urandom;
+      view[F2_PAYLOAD_BITS+:2] = 2'b01;
+      hdr                      = hdr_make(2'b01, 1'b0, CMD_EXPLICIT, 8'(flits_in.size() + 1));
+      view                     = f2_seal(view, hdr);
+      flits_in.push_back(view);
+      for (int i = 0; i < F2_BYTES; i++) stream.push_back(view[i*8+:8]);
+    end
+    if (group == 0) pds_at_first = stream.size();
+    pds_at.push_back(stream.size());
+    hdr = (group == 1) ? 16'h0000 : pds_make(8'(flits_in.size() + 1));
+    stream.push_back(hdr[7:0]);
+    stream.push_back(hdr[15:8]);
+    while (stream.size() % 64 != 0) stream.push_back(8'h00);
+    repeat (128) stream.push_back(8'h00);
+    while (stream.size() % 256 != 0) stream.push_back(8'h00);
+    while (stream.size() % beat_bytes != 0) stream.push_back(8'h00);
+  end
+
+  tx         = new();
+  rx         = new();
+  taken      = 0;
+  found_pds  = 0;
+  expect_seq = 8'd1;
+  for (int b = 0; b < stream.size() / 64; b++) begin
+    for (int i = 0; i < 64; i++) block[i*8+:8] = stream[b*64+i];
+    tx.block(block, b);
+    rx.block(block, 1'b0);
+    if ((b + 1) % S == 0) begin
+      tx.end_beat();
+      rx.end_beat();
+    end
+    while (rx.next(
+        expect_seq, event_in
+    )) begin
+      if (event_in.kind == RXE_FLIT) begin
+        if (!event_in.crc_ok || event_in.flit != flits_in[taken])
+          report_error($sformatf("receive model: flit %0d wrong", taken));
+        taken++;
+        expect_seq = 8'(taken + 1);
+      end
+      if (event_in.kind == RXE_PDS || event_in.kind == RXE_ZERO) found_pds++;
+    end
+  end
+  while (tx.errors.size() > 0) report_error({"transmit model: ", tx.errors.pop_front()});
+  if (tx.done.size() != flits_in.size() + 3 || tx.pds_count != 2 || tx.implicit_count != 1)
+    report_error($sformatf(
+                 "transmit model: %0d units, %0d PDS, %0d implicit",
+                 tx.done.size(),
+                 tx.pds_count,
+                 tx.implicit_count
+                 ));
+  foreach (tx.done[i]) begin
+    if (tx.done[i].kind != F2_FLIT && pds_at.size() > 0) begin
+      if (tx.done[i].position != pds_at[0])
+        report_error($sformatf(
+                     "transmit model: PDS at %0d, built at %0d", tx.done[i].position, pds_at[0]));
+      void'(pds_at.pop_front());
+    end
+  end
+  if (!tx.may_pause()) report_error("transmit model: the stream cannot pause after its last PDS");
+  if (taken != flits_in.size() || found_pds != 3)
+    report_error($sformatf("receive model: %0d flits and %0d PDS", taken, found_pds));
+
+  // Retry off: byte 10 after the first PDS made non-zero, then the first flit
+  // of the next group corrupted, each found once
+  stream[pds_at_first+10] ^= 8'h02;
+  stream[second_group+5] ^= 8'h01;
+  rx            = new();
+  rx.retry      = 1'b0;
+  found_fill    = 0;
+  found_realign = 0;
+  for (int b = 0; b < stream.size() / 64; b++) begin
+    for (int i = 0; i < 64; i++) block[i*8+:8] = stream[b*64+i];
+    rx.block(block, 1'b0);
+    if ((b + 1) % S == 0) rx.end_beat();
+    while (rx.next(
+        8'd0, event_in
+    )) begin
+      if (event_in.kind == RXE_FILL_ERROR) found_fill++;
+      if (event_in.kind == RXE_REALIGN_ERROR) found_realign++;
+    end
+  end
+  if (found_fill != 1 || found_realign != 1)
+    report_error($sformatf(
+                 "receive model with retry off: %0d bad fills and %0d bad first flits found",
+                 found_fill,
+                 found_realign
+                 ));
+  $display("  model: %0d bytes, %0d flits, %0d PDS checked at %0d bytes a beat", stream.size(),
+           taken, found_pds, beat_bytes);
+endtask
+
+// ============================================================================
+// Dispatch
+// ============================================================================
 task automatic run_tests_f2(input string name, output bit found);
-  found = 1'b0;
+  found = 1'b1;
+  case (name)
+    "f2_model":              test_f2_model();
+    "f2_bringup":            test_f2_bringup();
+    "f2_saturated":          test_f2_saturated();
+    "f2_bursty":             test_f2_bursty();
+    "f2_random_bp":          test_f2_random_bp();
+    "f2_crc_errors":         test_f2_crc_errors();
+    "f2_pds_2bit":           test_f2_pds_2bit();
+    "f2_pds_3bit":           test_f2_pds_3bit();
+    "f2_false_pds":          test_f2_false_pds();
+    "f2_nak_replay_retrain": test_f2_nak_replay_retrain();
+    "f2_lost_ack":           test_f2_lost_ack();
+    "f2_noretry_crc":        test_f2_noretry_crc();
+    "f2_noretry_realign":    test_f2_noretry_realign();
+    "f2_goodput":            test_f2_goodput();
+    "format_errors":         test_format_errors();
+    "f1_raw":                test_f1_raw();
+    "f1_two_stacks":         test_f1_two_stacks();
+    default:                 found = 1'b0;
+  endcase
 endtask
