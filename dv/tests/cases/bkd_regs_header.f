@@ -1,0 +1,3 @@
++incdir+rtl/include
+dv/tests/cases/bkd_regs_header.c
+dv/tests/cases/bkd_regs_header_tb.sv
