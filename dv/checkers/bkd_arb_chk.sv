@@ -6,40 +6,53 @@ module bkd_arb_chk #(
     parameter int RDI_BYTES = 256,
     parameter int STACKS    = 2
 ) (
-    input logic                   lclk,
-    input logic                   rst_n,
-    input logic [            2:0] cfg_fmt,
-    input logic                   cfg_run,
-    input logic [            1:0] cfg_stack_en,
-    input logic [            1:0] cfg_throttle,
-    input logic [     STACKS-1:0] lsm_tx_en,
-    input logic [   4*STACKS-1:0] txq_count,
-    input logic [   3*STACKS-1:0] txq_pop,
-    input logic                   rtx_room,
-    input logic                   rtx_replay,
-    input logic                   rtx_hs,
-    input logic                   rtx_rp_valid,
-    input logic                   rtx_rp_first,
-    input logic                   arb_rp_take,
-    input logic [            2:0] txp_credit,
-    input logic                   txp_need_fill,
-    input logic                   arb_valid_a1,
-    input logic [RDI_BYTES*8-1:0] arb_data_a1,
-    input logic [            1:0] arb_kind_lane0,
-    input logic                   arb_stack_lane0,
-    input logic [            7:0] arb_seq_lane0,
-    input logic                   arb_sof_a1,
-    input logic                   arb_eof_a1,
-    input logic                   arb_explicit_lane0,
-    input logic                   arb_hs_lane0,
-    input logic                   arb_busy,
-    input logic                   arb_cut
+    input logic                    lclk,
+    input logic                    rst_n,
+    input logic [             2:0] cfg_fmt,
+    input logic                    cfg_run,
+    input logic [             1:0] cfg_stack_en,
+    input logic [             1:0] cfg_throttle,
+    input logic [      STACKS-1:0] lsm_tx_en,
+    input logic [    4*STACKS-1:0] txq_count,
+    input logic [    3*STACKS-1:0] txq_pop,
+    input logic                    rtx_room,
+    input logic                    rtx_replay,
+    input logic                    rtx_hs,
+    input logic                    rtx_rp_valid,
+    input logic                    rtx_rp_first,
+    input logic                    arb_rp_take,
+    input logic [             2:0] txp_credit,
+    input logic                    txp_need_fill,
+    input logic                    txp_pause_req,
+    input logic [             7:0] rtx_next_seq,
+    input logic [RDI_BYTES/64-1:0] arb_lanes_a1,
+    input logic [RDI_BYTES/32-1:0] arb_kind_a1,
+    input logic [RDI_BYTES/64-1:0] arb_stack_a1,
+    input logic [ RDI_BYTES/8-1:0] arb_seq_a1,
+    input logic [RDI_BYTES/64-1:0] arb_explicit_a1,
+    input logic [RDI_BYTES/64-1:0] arb_hs_a1,
+    input logic                    arb_pds_a1,
+    input logic [             7:0] arb_pds_seq_a1,
+    input logic                    arb_restart_a1,
+    input logic                    arb_valid_a1,
+    input logic [ RDI_BYTES*8-1:0] arb_data_a1,
+    input logic [             1:0] arb_kind_lane0,
+    input logic                    arb_stack_lane0,
+    input logic [             7:0] arb_seq_lane0,
+    input logic                    arb_sof_a1,
+    input logic                    arb_eof_a1,
+    input logic                    arb_explicit_lane0,
+    input logic                    arb_hs_lane0,
+    input logic                    arb_busy,
+    input logic                    arb_cut
 );
 
   localparam int S = RDI_BYTES / 64;
   localparam int BEATS = 4 / S;
 
   wire               fmt_flit = cfg_fmt inside {3'd3, 3'd4, 3'd5, 3'd6};
+  wire               fmt_lane = (cfg_fmt == 3'd2);
+  wire               lane_beat = arb_valid_a1 && fmt_lane;
   wire               payload = arb_kind_lane0 inside {2'b01, 2'b10};
   wire               flit_sof = arb_valid_a1 && arb_sof_a1 && fmt_flit;
 
@@ -96,12 +109,14 @@ module bkd_arb_chk #(
   // Flow control and framing
   // ==========================================================================
   a_credit :
-  assert property (@(posedge lclk) disable iff (!rst_n) arb_valid_a1 && arb_sof_a1 |-> $past(
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      arb_valid_a1 && arb_sof_a1 && !fmt_lane |-> $past(
       txp_credit
   ) == 3'(S));
 
   a_kind :
-  assert property (@(posedge lclk) disable iff (!rst_n) arb_valid_a1 |-> arb_kind_lane0 != 2'b00);
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      arb_valid_a1 && !fmt_lane |-> arb_kind_lane0 != 2'b00);
 
   a_sof_first :
   assert property (@(posedge lclk) disable iff (!rst_n)
@@ -156,7 +171,8 @@ module bkd_arb_chk #(
 
   a_nop_zero :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      arb_valid_a1 && arb_kind_lane0 == 2'b11 |-> arb_data_a1 == '0 && arb_seq_lane0 == 8'd0);
+      arb_valid_a1 && !fmt_lane && arb_kind_lane0 == 2'b11 |->
+      arb_data_a1 == '0 && arb_seq_lane0 == 8'd0);
 
   // A throttled stack never has two payload flits in a row, replays included
   a_throttle :
@@ -176,7 +192,7 @@ module bkd_arb_chk #(
 
   a_single_stack :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      STACKS == 1 && arb_valid_a1 |-> !arb_stack_lane0);
+      STACKS == 1 && arb_valid_a1 |-> arb_stack_a1 == '0);
 
   // ==========================================================================
   // Cover points
@@ -203,5 +219,224 @@ module bkd_arb_chk #(
 
   c_drain :
   cover property (@(posedge lclk) disable iff (!rst_n) arb_cut);
+
+  // ==========================================================================
+  // Format 2 lanes
+  // ==========================================================================
+  function automatic logic [7:0] seq_next(logic [7:0] seq);
+    return (seq == 8'd255) ? 8'd1 : seq + 8'd1;
+  endfunction
+
+  function automatic logic contiguous(logic [S-1:0] lanes);
+    logic [S:0] plus_one;
+    plus_one = {1'b0, lanes} + 1'b1;
+    return (plus_one & {1'b0, lanes}) == '0;
+  endfunction
+
+  // Shadow of the flit positions sent: the last one, and whether the stream
+  // runs. Both are kept across beats and pauses and cleared when dp_run falls.
+  logic       pos_payload_q;
+  logic       pos_stack_q;
+  logic       stream_q;
+  logic       lane_expl_due_q;
+  logic [7:0] next_seq_q;
+  logic       lane_any_new;
+  logic       lane_any_payload;
+  logic       stream_at;
+
+  logic       lane_ok_kinds;
+  logic       lane_no_mix;
+  logic       lane_new_seq;
+  logic       lane_replay_seq;
+  logic       lane_throttle;
+  logic       lane_nop_zero;
+  logic       lane_new_expl;
+  logic       pos_payload;
+  logic       pos_stack;
+  logic [2:0] lane_count;
+
+  always_comb begin
+    logic       any_new;
+    logic       any_replay;
+    logic       have_new;
+    logic       have_replay;
+    logic [7:0] last_new;
+    logic [7:0] last_replay;
+    lane_ok_kinds   = 1'b1;
+    lane_new_seq    = 1'b1;
+    lane_replay_seq = 1'b1;
+    lane_throttle   = 1'b1;
+    lane_nop_zero   = 1'b1;
+    lane_new_expl   = 1'b1;
+    any_new         = 1'b0;
+    any_replay      = 1'b0;
+    have_new        = 1'b0;
+    have_replay     = 1'b0;
+    last_new        = 8'd0;
+    last_replay     = 8'd0;
+    lane_count      = 3'd0;
+    pos_payload     = pos_payload_q;
+    pos_stack       = pos_stack_q;
+    for (int lane = 0; lane < S; lane++) begin
+      logic [1:0] kind;
+      logic [7:0] seq;
+      logic       stack;
+      kind  = arb_kind_a1[2*lane+:2];
+      seq   = arb_seq_a1[8*lane+:8];
+      stack = arb_stack_a1[lane];
+      if (arb_lanes_a1[lane]) begin
+        lane_count++;
+        if (kind == 2'b00) lane_ok_kinds = 1'b0;
+        if (kind == 2'b01) begin
+          any_new = 1'b1;
+          if (have_new ? (seq != ((last_new == 8'd0) ? 8'd0 : seq_next(
+                  last_new
+              ))) : (seq != next_seq_q))
+            lane_new_seq = 1'b0;
+          if (lane_expl_due_q && !have_new && !arb_explicit_a1[lane]) lane_new_expl = 1'b0;
+          have_new = 1'b1;
+          last_new = seq;
+        end
+        if (kind == 2'b10) begin
+          any_replay = 1'b1;
+          if (have_replay && seq != seq_next(last_replay)) lane_replay_seq = 1'b0;
+          have_replay = 1'b1;
+          last_replay = seq;
+        end
+        if (kind inside {2'b01, 2'b10}) begin
+          if (cfg_throttle[stack] && pos_payload && pos_stack == stack) lane_throttle = 1'b0;
+          pos_payload = 1'b1;
+          pos_stack   = stack;
+        end else begin
+          pos_payload = 1'b0;
+          if (arb_data_a1[lane*512+:512] != '0 || seq != 8'd0) lane_nop_zero = 1'b0;
+        end
+      end else if (kind != 2'b00) begin
+        lane_ok_kinds = 1'b0;
+      end
+    end
+    lane_no_mix = !(any_new && any_replay);
+    lane_any_new = any_new;
+    lane_any_payload = any_new || any_replay;
+    stream_at = !lane_beat ? stream_q : (arb_lanes_a1 != '0) ? 1'b1 : arb_pds_a1 ? 1'b0 : stream_q;
+  end
+
+  always_ff @(posedge lclk) begin
+    next_seq_q <= rtx_next_seq;
+  end
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      pos_payload_q   <= 1'b0;
+      pos_stack_q     <= 1'b0;
+      stream_q        <= 1'b0;
+      lane_expl_due_q <= 1'b1;
+    end else if (!cfg_run || !fmt_lane) begin
+      pos_payload_q   <= 1'b0;
+      stream_q        <= 1'b0;
+      lane_expl_due_q <= 1'b1;
+    end else begin
+      if (lane_beat && lane_any_payload) lane_expl_due_q <= 1'b0;
+      if (lane_beat) begin
+        pos_payload_q <= pos_payload;
+        pos_stack_q   <= pos_stack;
+      end
+      stream_q <= stream_at;
+    end
+  end
+
+  a_lane_marks :
+  assert property (@(posedge lclk) disable iff (!rst_n) lane_beat |-> arb_sof_a1 && arb_eof_a1);
+
+  a_lane_contiguous :
+  assert property (@(posedge lclk) disable iff (!rst_n) lane_beat |-> contiguous(
+      arb_lanes_a1
+  ) && lane_ok_kinds);
+
+  // Never more lanes than the credit of the decision cycle
+  a_lane_credit :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      lane_beat |-> int'(lane_count) <= int'($past(
+      txp_credit
+  )) && int'(lane_count) <= S);
+
+  a_lane_no_mix :
+  assert property (@(posedge lclk) disable iff (!rst_n) lane_beat |-> lane_no_mix);
+
+  a_lane_new_seq :
+  assert property (@(posedge lclk) disable iff (!rst_n) lane_beat |-> lane_new_seq);
+
+  a_lane_replay_seq :
+  assert property (@(posedge lclk) disable iff (!rst_n) lane_beat |-> lane_replay_seq);
+
+  // A throttled stack never holds two consecutive flit positions, across
+  // beats, replays and pauses
+  a_lane_throttle :
+  assert property (@(posedge lclk) disable iff (!rst_n) lane_beat |-> lane_throttle);
+
+  a_lane_nop_zero :
+  assert property (@(posedge lclk) disable iff (!rst_n) lane_beat |-> lane_nop_zero);
+
+  a_lane_new_explicit :
+  assert property (@(posedge lclk) disable iff (!rst_n) lane_beat |-> lane_new_expl);
+
+  a_lane_pause :
+  assert property (@(posedge lclk) disable iff (!rst_n) lane_beat && $past(
+      txp_pause_req
+  ) |-> arb_lanes_a1 == '0);
+
+  a_lane_pds_running :
+  assert property (@(posedge lclk) disable iff (!rst_n) arb_pds_a1 |-> lane_beat && stream_q);
+
+  a_lane_pds_alone :
+  assert property (@(posedge lclk) disable iff (!rst_n) arb_pds_a1 |-> arb_lanes_a1 == '0);
+
+  a_lane_pds_seq :
+  assert property (@(posedge lclk) disable iff (!rst_n) arb_pds_a1 |-> arb_pds_seq_a1 == $past(
+      rtx_next_seq
+  ));
+
+  // A running stream with credit and nothing sent, or a pause request, is
+  // closed by a PDS
+  a_lane_pds_due :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      cfg_run && fmt_lane && stream_at && (txp_pause_req || txp_credit != 3'd0) |=>
+      !cfg_run || arb_pds_a1 || (arb_valid_a1 && arb_lanes_a1 != '0));
+
+  a_lane_pds_other :
+  assert property (@(posedge lclk) disable iff (!rst_n) arb_pds_a1 || arb_restart_a1 |-> fmt_lane);
+
+  a_lane_restart :
+  assert property (@(posedge lclk) disable iff (!rst_n) arb_restart_a1 == $past(
+      fmt_lane && arb_rp_take && rtx_rp_first && cfg_run
+  ));
+
+  a_lane_restart_replay :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      arb_restart_a1 |-> lane_beat && arb_lanes_a1 != '0 &&
+      ((arb_kind_a1[1:0] == 2'b10 && arb_explicit_a1[0]) ||
+       (arb_kind_a1[1:0] == 2'b11 && arb_kind_a1[3:2] == 2'b10 && arb_explicit_a1[1])));
+
+  a_lane_hs_only :
+  assert property (@(posedge lclk) disable iff (!rst_n) lane_beat && $past(
+      rtx_hs && !rtx_replay
+  ) |-> !lane_any_new);
+
+  a_lane_hs_mark :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      lane_beat |-> (arb_hs_a1 & ~arb_lanes_a1) == '0);
+
+  c_lane_full :
+  cover property (@(posedge lclk) disable iff (!rst_n) lane_beat && arb_lanes_a1 == '1);
+
+  c_lane_pds :
+  cover property (@(posedge lclk) disable iff (!rst_n) arb_pds_a1);
+
+  c_lane_restart :
+  cover property (@(posedge lclk) disable iff (!rst_n) arb_restart_a1);
+
+  c_lane_gap :
+  cover property (@(posedge lclk) disable iff (!rst_n)
+      lane_beat && arb_lanes_a1[1] && arb_kind_a1[1:0] == 2'b01 && arb_kind_a1[3:2] == 2'b11);
 
 endmodule

@@ -11,17 +11,24 @@ module bkd_fdi_chk #(
     input logic                    lsm_tx_en,
     input logic                    lsm_flush,
     input logic                    fdi_lp_valid,
+    input logic [RDI_BYTES/64-1:0] fdi_lp_lanes,
     input logic [ RDI_BYTES*8-1:0] fdi_lp_data,
+    input logic [RDI_BYTES/32-1:0] fdi_lp_protid,
     input logic                    fdi_pl_ready,
     input logic                    fdi_pl_valid,
     input logic [RDI_BYTES/64-1:0] fdi_pl_lanes,
     input logic [ RDI_BYTES*8-1:0] fdi_pl_data,
+    input logic [RDI_BYTES/32-1:0] fdi_pl_protid,
     input logic                    fdi_lp_ready,
     input logic                    fdi_pl_error,
     input logic [             3:0] txq_count,
+    input logic [ RDI_BYTES*8-1:0] txq_data,
+    input logic [RDI_BYTES/32-1:0] txq_protid,
     input logic [             2:0] txq_pop,
     input logic                    rxq_wr,
     input logic [             3:0] rxq_lanes,
+    input logic [          2047:0] rxq_data,
+    input logic [             7:0] rxq_protid,
     input logic                    rxq_room,
     input logic                    fdi_ue_tx_hdr,
     input logic [            15:0] fdi_ue_hdr,
@@ -29,17 +36,25 @@ module bkd_fdi_chk #(
     input logic [             1:0] tx_part,
     input logic [             2:0] tx_rd_idx,
     input logic [             2:0] tx_wr_idx,
-    input logic [             3:0] rx_count
+    input logic [             5:0] rx_count
 );
 
   localparam int S = RDI_BYTES / 64;
   localparam int BEATS = 4 / S;
   localparam int TXQ_BLOCKS = 8;
-  localparam int RXQ_ROWS = 8;
+  localparam int RXQ_BLOCKS = 32;
+  localparam int RXQ_ROOM = 8;
 
   wire fmt_flit = cfg_fmt inside {3'd3, 3'd4, 3'd5, 3'd6};
   wire fmt_raw = (cfg_fmt == 3'd1);
+  wire fmt_lane = (cfg_fmt == 3'd2);
   wire tx_xfer = fdi_lp_valid && fdi_pl_ready;
+
+  function automatic logic contiguous(logic [S-1:0] lanes);
+    logic [S:0] plus_one;
+    plus_one = {1'b0, lanes} + 1'b1;
+    return (plus_one & {1'b0, lanes}) == '0;
+  endfunction
 
   // ==========================================================================
   // Transmit shadow: transfers of the current flit and its header
@@ -51,6 +66,13 @@ module bkd_fdi_chk #(
       (tx_beat == 0) ? fdi_lp_data[15:0] : tx_hdr_first;
   wire tx_flit_end = tx_xfer && fmt_flit && (tx_beat == BEATS - 1);
   wire tx_bad = (tx_hdr_now[7:6] == 2'b00);
+
+  logic [S-1:0] lane_bad;
+  always_comb begin
+    for (int lane = 0; lane < S; lane++) lane_bad[lane] = (fdi_lp_protid[2*lane+:2] == 2'b00);
+  end
+  wire [S-1:0] lane_keep = fdi_lp_lanes & ~lane_bad;
+  wire         lane_drop = tx_xfer && fmt_lane && ((fdi_lp_lanes & lane_bad) != '0);
 
   always_ff @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -65,11 +87,75 @@ module bkd_fdi_chk #(
   end
 
   // ==========================================================================
+  // Transmit reference queue
+  // ==========================================================================
+  // Blocks in the order the arbiter must see them, built from the FDI
+  // transfers alone
+  logic [511:0] tx_model    [$];
+  logic [  1:0] tx_model_pid[$];
+  logic [511:0] tx_flit     [$];
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_model.delete();
+      tx_model_pid.delete();
+      tx_flit.delete();
+    end else if (lsm_flush) begin
+      tx_model.delete();
+      tx_model_pid.delete();
+      tx_flit.delete();
+    end else begin
+      for (int pop = 0; pop < int'(txq_pop); pop++) begin
+        if (tx_model.size() != 0) begin
+          void'(tx_model.pop_front());
+          void'(tx_model_pid.pop_front());
+        end
+      end
+      if (tx_xfer && fmt_flit) begin
+        for (int lane = 0; lane < S; lane++) tx_flit.push_back(fdi_lp_data[lane*512+:512]);
+        if (tx_beat == BEATS - 1) begin
+          if (!tx_bad) begin
+            foreach (tx_flit[block]) begin
+              tx_model.push_back(tx_flit[block]);
+              tx_model_pid.push_back(tx_hdr_now[7:6]);
+            end
+          end
+          tx_flit.delete();
+        end
+      end else if (tx_xfer && fmt_raw) begin
+        for (int lane = 0; lane < S; lane++) begin
+          tx_model.push_back(fdi_lp_data[lane*512+:512]);
+          tx_model_pid.push_back(fdi_lp_protid[2*lane+:2]);
+        end
+      end else if (tx_xfer && fmt_lane) begin
+        for (int lane = 0; lane < S; lane++) begin
+          if (lane_keep[lane]) begin
+            tx_model.push_back(fdi_lp_data[lane*512+:512]);
+            tx_model_pid.push_back(fdi_lp_protid[2*lane+:2]);
+          end
+        end
+      end
+    end
+  end
+
+  logic tx_head_ok;
+  always_comb begin
+    tx_head_ok = (int'(txq_count) == tx_model.size());
+    for (int lane = 0; lane < S; lane++) begin
+      if (lane < int'(txq_count) && lane < tx_model.size()) begin
+        if (txq_data[lane*512+:512] != tx_model[lane]) tx_head_ok = 1'b0;
+        if ((fmt_lane || fmt_flit) && txq_protid[2*lane+:2] != tx_model_pid[lane])
+          tx_head_ok = 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Transmit queue
   // ==========================================================================
   a_tx_ready_off :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      (!lsm_tx_en || lsm_flush || !(fmt_flit || fmt_raw)) |-> !fdi_pl_ready);
+      (!lsm_tx_en || lsm_flush || !(fmt_flit || fmt_raw || fmt_lane)) |-> !fdi_pl_ready);
 
   a_tx_no_overflow :
   assert property (@(posedge lclk) disable iff (!rst_n)
@@ -85,11 +171,17 @@ module bkd_fdi_chk #(
   assert property (@(posedge lclk) disable iff (!rst_n) txq_pop <= txq_count);
 
   a_tx_pop_size :
-  assert property (@(posedge lclk) disable iff (!rst_n) txq_pop == 3'd0 || txq_pop == 3'(S));
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      fmt_lane ? (int'(txq_pop) <= S) : (txq_pop == 3'd0 || txq_pop == 3'(S)));
 
   a_tx_aligned :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      (int'(tx_rd_idx) % S == 0) && (int'(tx_wr_idx) % S == 0));
+      fmt_flit || fmt_raw |-> (int'(tx_rd_idx) % S == 0) && (int'(tx_wr_idx) % S == 0));
+
+  // The queue head holds the oldest blocks in order, packed across dropped
+  // lanes
+  a_tx_head :
+  assert property (@(posedge lclk) disable iff (!rst_n) tx_head_ok);
 
   // A whole flit is visible in the cycle after its last transfer
   a_tx_commit :
@@ -112,6 +204,21 @@ module bkd_fdi_chk #(
       txq_pop
   )));
 
+  a_tx_lane_commit :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      tx_xfer && fmt_lane && !lsm_flush |=>
+      lsm_flush || (txq_count == $past(
+      txq_count
+  ) - $past(
+      txq_pop
+  ) + 4'($countones(
+      $past(lane_keep)
+  ))));
+
+  a_tx_lane_drop :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      lane_drop |=> fdi_ue_tx_hdr && fdi_pl_error && fdi_ue_hdr == 16'h0000);
+
   a_tx_raw :
   assert property (@(posedge lclk) disable iff (!rst_n)
       tx_xfer && fmt_raw && !lsm_flush |=>
@@ -123,7 +230,7 @@ module bkd_fdi_chk #(
 
   a_tx_ue_only_on_drop :
   assert property (@(posedge lclk) disable iff (!rst_n) fdi_ue_tx_hdr |-> $past(
-      tx_flit_end && tx_bad
+      (tx_flit_end && tx_bad) || lane_drop
   ));
 
   a_tx_ue_hdr :
@@ -133,22 +240,82 @@ module bkd_fdi_chk #(
   a_tx_flush :
   assert property (@(posedge lclk) disable iff (!rst_n) lsm_flush |=> txq_count == 4'd0);
 
+  // S flits in every cycle while the arbiter keeps pace
+  a_tx_full_rate :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      fdi_pl_ready && tx_xfer && !lsm_flush && lsm_tx_en && (txq_pop == 3'(S)) &&
+      (txq_count == 4'(S)) && (fmt_lane ? (fdi_lp_lanes == '1 && lane_bad == '0) : fmt_raw) |=>
+      lsm_flush || !lsm_tx_en || fdi_pl_ready);
+
+  // ==========================================================================
+  // Receive reference FIFO
+  // ==========================================================================
+  logic [511:0] rx_model                                                                   [$];
+  logic [  1:0] rx_model_pid                                                               [$];
+
+  wire          rx_push = rxq_wr && (int'(rx_count) + $countones(rxq_lanes) <= RXQ_BLOCKS);
+  wire          rx_read = fdi_pl_valid && fdi_lp_ready;
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_model.delete();
+      rx_model_pid.delete();
+    end else if (lsm_flush) begin
+      rx_model.delete();
+      rx_model_pid.delete();
+    end else begin
+      if (rx_read) begin
+        for (int lane = 0; lane < S; lane++) begin
+          if (fdi_pl_lanes[lane] && rx_model.size() != 0) begin
+            void'(rx_model.pop_front());
+            void'(rx_model_pid.pop_front());
+          end
+        end
+      end
+      if (rx_push) begin
+        for (int lane = 0; lane < 4; lane++) begin
+          if (rxq_lanes[lane]) begin
+            rx_model.push_back(rxq_data[lane*512+:512]);
+            rx_model_pid.push_back(rxq_protid[2*lane+:2]);
+          end
+        end
+      end
+    end
+  end
+
+  logic rx_head_ok;
+  always_comb begin
+    rx_head_ok = (int'(rx_count) == rx_model.size());
+    for (int lane = 0; lane < S; lane++) begin
+      if (fdi_pl_valid && fdi_pl_lanes[lane]) begin
+        if (lane >= rx_model.size()) rx_head_ok = 1'b0;
+        else if (fdi_pl_data[lane*512+:512] != rx_model[lane] ||
+                 fdi_pl_protid[2*lane+:2] != rx_model_pid[lane])
+          rx_head_ok = 1'b0;
+      end
+    end
+  end
+
   // ==========================================================================
   // Receive FIFO
   // ==========================================================================
   a_rx_no_overflow :
-  assert property (@(posedge lclk) disable iff (!rst_n) rxq_wr && !lsm_flush |-> rx_count < RXQ_ROWS);
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      rxq_wr && !lsm_flush |-> int'(rx_count) + $countones(
+      rxq_lanes
+  ) <= RXQ_BLOCKS);
 
   a_rx_bounds :
-  assert property (@(posedge lclk) disable iff (!rst_n) rx_count <= RXQ_ROWS);
+  assert property (@(posedge lclk) disable iff (!rst_n) rx_count <= RXQ_BLOCKS);
 
   a_rx_room_safe :
-  assert property (@(posedge lclk) disable iff (!rst_n) rxq_room |-> rx_count <= RXQ_ROWS - 2);
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      rxq_room |-> rx_count <= RXQ_BLOCKS - RXQ_ROOM);
 
   a_rx_room_given :
   assert property (@(posedge lclk) disable iff (!rst_n) $past(
       rst_n
-  ) && (rx_count <= RXQ_ROWS - 2) |-> rxq_room);
+  ) && (rx_count <= RXQ_BLOCKS - RXQ_ROOM) |-> rxq_room);
 
   a_rx_no_underflow :
   assert property (@(posedge lclk) disable iff (!rst_n) fdi_pl_valid |-> rx_count != 0);
@@ -161,24 +328,55 @@ module bkd_fdi_chk #(
   assert property (@(posedge lclk) disable iff (!rst_n)
       rxq_wr && (rx_count == 0) && !lsm_flush |=> lsm_flush || fdi_pl_valid);
 
+  // Lanes outside the offer are not defined
+  logic [ RDI_BYTES*8-1:0] rx_data_mask;
+  logic [RDI_BYTES/32-1:0] rx_pid_mask;
+  always_comb begin
+    for (int lane = 0; lane < S; lane++) begin
+      rx_data_mask[lane*512+:512] = {512{fdi_pl_lanes[lane]}};
+      rx_pid_mask[2*lane+:2]      = {2{fdi_pl_lanes[lane]}};
+    end
+  end
+
+  logic [ RDI_BYTES*8-1:0] rx_held_data;
+  logic [RDI_BYTES/32-1:0] rx_held_pid;
+  logic [           S-1:0] rx_held_lanes;
+  always_ff @(posedge lclk) begin
+    rx_held_data  <= fdi_pl_data & rx_data_mask;
+    rx_held_pid   <= fdi_pl_protid & rx_pid_mask;
+    rx_held_lanes <= fdi_pl_lanes;
+  end
+
   a_rx_hold :
   assert property (@(posedge lclk) disable iff (!rst_n)
       fdi_pl_valid && !fdi_lp_ready |=>
-      lsm_flush || (fdi_pl_valid && $stable(
-      fdi_pl_data
-  ) && $stable(
-      fdi_pl_lanes
-  )));
+      lsm_flush || (fdi_pl_valid && fdi_pl_lanes == rx_held_lanes &&
+      (fdi_pl_data & rx_data_mask) === rx_held_data &&
+      (fdi_pl_protid & rx_pid_mask) === rx_held_pid));
 
+  // Lanes are contiguous from lane 0, and all set outside Format 2
   a_rx_lanes :
-  assert property (@(posedge lclk) disable iff (!rst_n) fdi_pl_valid |-> fdi_pl_lanes[0]);
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      fdi_pl_valid |-> fdi_pl_lanes[0] && contiguous(
+      fdi_pl_lanes
+  ) && (fmt_lane || fdi_pl_lanes == '1));
+
+  // S flits per transfer while the FIFO holds that many
+  a_rx_full_lanes :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      fdi_pl_valid && int'(rx_count) >= S && $past(
+      !fdi_pl_valid || fdi_lp_ready
+  ) |-> fdi_pl_lanes == '1);
+
+  a_rx_order :
+  assert property (@(posedge lclk) disable iff (!rst_n) rx_head_ok);
 
   a_rx_write_lanes :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      rxq_wr |-> rxq_lanes inside {4'b0001, 4'b0011, 4'b0111, 4'b1111});
+      rxq_wr && !fmt_lane |-> rxq_lanes inside {4'b0001, 4'b0011, 4'b1111});
 
   a_rx_flush :
-  assert property (@(posedge lclk) disable iff (!rst_n) lsm_flush |=> rx_count == 4'd0);
+  assert property (@(posedge lclk) disable iff (!rst_n) lsm_flush |=> rx_count == 6'd0);
 
   // ==========================================================================
   // Cover points
@@ -186,11 +384,18 @@ module bkd_fdi_chk #(
   c_tx_drop :
   cover property (@(posedge lclk) disable iff (!rst_n) fdi_ue_tx_hdr);
 
+  c_tx_lane_drop :
+  cover property (@(posedge lclk) disable iff (!rst_n) lane_drop && lane_keep != '0);
+
   c_tx_full :
   cover property (@(posedge lclk) disable iff (!rst_n) tx_vis == 4'(TXQ_BLOCKS));
 
   c_rx_full :
-  cover property (@(posedge lclk) disable iff (!rst_n) rx_count == 4'(RXQ_ROWS));
+  cover property (@(posedge lclk) disable iff (!rst_n) rx_count == 6'(RXQ_BLOCKS));
+
+  c_rx_scattered :
+  cover property (@(posedge lclk) disable iff (!rst_n)
+      rxq_wr && fmt_lane && !(rxq_lanes inside {4'b0000, 4'b0001, 4'b0011, 4'b0111, 4'b1111}));
 
   c_rx_stall :
   cover property (@(posedge lclk) disable iff (!rst_n) fdi_pl_valid && !fdi_lp_ready [* 4]);

@@ -10,10 +10,23 @@ module bkd_txfmt_chk #(
     input logic [                 2:0] cfg_fmt,
     input logic                        cfg_retry,
     input logic                        cfg_run,
+    input logic                        dp_start,
     input logic                        arb_valid_a1,
     input logic [                 1:0] arb_kind_lane0,
     input logic [                 7:0] arb_seq_lane0,
     input logic                        arb_explicit_lane0,
+    input logic [    RDI_BYTES/64-1:0] arb_lanes_a1,
+    input logic [     RDI_BYTES*8-1:0] arb_data_a1,
+    input logic [    RDI_BYTES/32-1:0] arb_kind_a1,
+    input logic [    RDI_BYTES/64-1:0] arb_stack_a1,
+    input logic [    RDI_BYTES/32-1:0] arb_protid_a1,
+    input logic [     RDI_BYTES/8-1:0] arb_seq_a1,
+    input logic [    RDI_BYTES/64-1:0] arb_explicit_a1,
+    input logic [    RDI_BYTES/64-1:0] arb_hs_a1,
+    input logic                        arb_pds_a1,
+    input logic [                 7:0] arb_pds_seq_a1,
+    input logic                        arb_restart_a1,
+    input logic [                 7:0] rxs_good_seq,
     input logic                        arb_sof_a1,
     input logic                        arb_eof_a1,
     input logic                        rxs_nak_sched,
@@ -24,6 +37,9 @@ module bkd_txfmt_chk #(
     input logic                        txf_sof_f1,
     input logic                        txf_eof_f1,
     input logic                        txf_restart_f1,
+    input logic                        txf_pds_f1,
+    input logic [                15:0] txf_pds_hdr_f1,
+    input logic [    RDI_BYTES/64-1:0] txf_lanes_f1,
     input logic [                 1:0] txf_next_beat
 );
 
@@ -31,7 +47,7 @@ module bkd_txfmt_chk #(
   localparam int BEATS = 4 / S;
 
   wire           fmt_flit = cfg_fmt inside {3'd3, 3'd4, 3'd5, 3'd6};
-  wire           fmt_pass = fmt_flit || (cfg_fmt == 3'd1);
+  wire           fmt_pass = fmt_flit || (cfg_fmt == 3'd1) || (cfg_fmt == 3'd2);
 
   // ==========================================================================
   // Flit assembled from f1
@@ -42,6 +58,7 @@ module bkd_txfmt_chk #(
   int            beat;
   logic          done;
   logic          prev_expl;
+  logic [   7:0] prev_seq;
 
   function automatic logic [15:0] crc_of(logic [2047:0] data, int first, int count);
     logic [15:0] crc;
@@ -92,7 +109,10 @@ module bkd_txfmt_chk #(
         beat <= txf_eof_f1 ? 0 : int'(f1_beat) + 1;
         done <= txf_eof_f1;
       end
-      if (f1_hdr_beat && cfg_retry && f1_payload) prev_expl <= (f1_cmd == 2'b01);
+      if (f1_hdr_beat && cfg_retry && f1_payload) begin
+        prev_expl <= (f1_cmd == 2'b01);
+        prev_seq  <= f1_a1_seq;
+      end
       if (!cfg_run) prev_expl <= 1'b0;
     end
   end
@@ -119,11 +139,14 @@ module bkd_txfmt_chk #(
   ));
 
   a_lane_pad :
-  assert property (@(posedge lclk) disable iff (!rst_n)
-      txf_valid_f1 |-> (txf_data_f1 & {S{32'hffffffff, 512'd0}}) == '0);
+  assert property (@(posedge lclk) disable iff (!rst_n) txf_valid_f1 && $past(
+      cfg_fmt != 3'd2
+  ) |-> (txf_data_f1 & {S{32'hffffffff, 512'd0}}) == '0);
 
-  a_no_restart :
-  assert property (@(posedge lclk) disable iff (!rst_n) !txf_restart_f1);
+  a_restart_follows :
+  assert property (@(posedge lclk) disable iff (!rst_n) txf_restart_f1 == $past(
+      arb_valid_a1 && cfg_run && (cfg_fmt == 3'd2) && arb_restart_a1
+  ));
 
   a_beat_bound :
   assert property (@(posedge lclk) disable iff (!rst_n) int'(txf_next_beat) < BEATS);
@@ -169,13 +192,21 @@ module bkd_txfmt_chk #(
   assert property (@(posedge lclk) disable iff (!rst_n)
       f1_hdr_beat && cfg_retry && f1_payload && f1_cmd != 2'b01 |-> prev_expl && txf_ack_sent);
 
-  a_ack_pulse :
+  // An implicit number is the previous payload flit's number plus one
+  a_hdr_follows :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      txf_ack_sent |-> f1_hdr_beat && cfg_retry && f1_cmd != 2'b01);
+      f1_hdr_beat && cfg_retry && f1_payload && f1_cmd != 2'b01 |->
+      f1_a1_seq == ((prev_seq == 8'd255) ? 8'd1 : prev_seq + 8'd1));
+
+  a_ack_pulse :
+  assert property (@(posedge lclk) disable iff (!rst_n) txf_ack_sent && $past(
+      cfg_fmt != 3'd2
+  ) |-> f1_hdr_beat && cfg_retry && f1_cmd != 2'b01);
 
   a_nak_count :
-  assert property (@(posedge lclk) disable iff (!rst_n)
-      txf_nak_sent_cnt == {2'b00, txf_ack_sent && (f1_cmd == 2'b11)});
+  assert property (@(posedge lclk) disable iff (!rst_n) $past(
+      cfg_fmt != 3'd2
+  ) |-> txf_nak_sent_cnt == {2'b00, txf_ack_sent && (f1_cmd == 2'b11)});
 
   // ==========================================================================
   // Cover points
@@ -190,5 +221,180 @@ module bkd_txfmt_chk #(
 
   c_multi_beat :
   cover property (@(posedge lclk) disable iff (!rst_n) txf_valid_f1 && !txf_sof_f1);
+
+  // ==========================================================================
+  // Format 2 lanes
+  // ==========================================================================
+  wire fmt_lane = (cfg_fmt == 3'd2);
+
+  function automatic logic [7:0] seq_next(logic [7:0] seq);
+    return (seq == 8'd255) ? 8'd1 : seq + 8'd1;
+  endfunction
+
+  function automatic logic [15:0] lane_crc(logic [543:0] flit);
+    logic [2047:0] message;
+    message        = '0;
+    message[543:0] = flit;
+    return crc_of(message, 0, 66);
+  endfunction
+
+  // a1 fields of the beat now on f1
+  logic [    S-1:0] l_lanes;
+  logic [S*512-1:0] l_data;
+  logic [  2*S-1:0] l_kind;
+  logic [    S-1:0] l_stack;
+  logic [  2*S-1:0] l_protid;
+  logic [  8*S-1:0] l_seq;
+  logic [    S-1:0] l_explicit;
+  logic [    S-1:0] l_hs;
+  logic             l_restart;
+  logic             l_pds;
+  logic [      7:0] l_pds_seq;
+  logic             l_nak;
+  logic             l_valid;
+
+  always_ff @(posedge lclk) begin
+    l_valid    <= arb_valid_a1 && cfg_run && fmt_lane;
+    l_lanes    <= arb_lanes_a1;
+    l_data     <= arb_data_a1;
+    l_kind     <= arb_kind_a1;
+    l_stack    <= arb_stack_a1;
+    l_protid   <= arb_protid_a1;
+    l_seq      <= arb_seq_a1;
+    l_explicit <= arb_explicit_a1;
+    l_hs       <= arb_hs_a1;
+    l_restart  <= arb_restart_a1;
+    l_pds      <= arb_pds_a1;
+    l_pds_seq  <= arb_pds_seq_a1;
+    l_nak      <= rxs_nak_sched;
+  end
+
+  logic [7:0] rxs_good_seq_q;
+
+  always_ff @(posedge lclk) begin
+    rxs_good_seq_q <= rxs_good_seq;
+  end
+
+  // Header state over the lanes in stream order
+  logic       lane_expl_q;
+  logic [7:0] lane_seq_q;
+  logic       lane_expl;
+  logic [7:0] lane_prev;
+  logic       lane_rules;
+  logic       lane_crc_ok;
+  logic       lane_body_ok;
+  logic       lane_carry_any;
+  logic [2:0] lane_nak_count;
+
+  always_comb begin
+    logic carried;
+    lane_expl      = lane_expl_q && !l_restart;
+    lane_prev      = lane_seq_q;
+    lane_rules     = 1'b1;
+    lane_crc_ok    = 1'b1;
+    lane_body_ok   = 1'b1;
+    lane_carry_any = 1'b0;
+    lane_nak_count = 3'd0;
+    carried        = 1'b0;
+    for (int lane = 0; lane < S; lane++) begin
+      logic [543:0] flit;
+      logic [ 15:0] hdr;
+      logic [  1:0] cmd;
+      logic [  7:0] field;
+      logic [  1:0] kind;
+      logic         payload;
+      flit    = txf_data_f1[lane*544+:544];
+      hdr     = flit[15:0];
+      cmd     = hdr[13:12];
+      field   = {hdr[3:0], hdr[11:8]};
+      kind    = l_kind[2*lane+:2];
+      payload = kind inside {2'b01, 2'b10};
+      if (l_lanes[lane]) begin
+        if (flit[543:528] != lane_crc(flit)) lane_crc_ok = 1'b0;
+        if (flit[527:16] != l_data[lane*512+:512]) lane_body_ok = 1'b0;
+        if (hdr[4] || hdr[15:14] != 2'b00) lane_rules = 1'b0;
+        if (payload) begin
+          if (hdr[7:6] != l_protid[2*lane+:2] || hdr[7:6] == 2'b00 || hdr[5] != l_stack[lane])
+            lane_rules = 1'b0;
+          if (!cfg_retry) begin
+            if (cmd != 2'b01 || field != 8'd0) lane_rules = 1'b0;
+          end else if (cmd == 2'b01) begin
+            if (field != l_seq[8*lane+:8]) lane_rules = 1'b0;
+          end else begin
+            // Implicit: previous payload explicit, number follows, not forced,
+            // and no earlier header of the beat carried the command
+            if (!lane_expl || l_seq[8*lane+:8] != seq_next(
+                    lane_prev
+                ) || l_explicit[lane] || carried || field != rxs_good_seq_q)
+              lane_rules = 1'b0;
+          end
+          lane_expl = (cmd == 2'b01);
+          lane_prev = l_seq[8*lane+:8];
+        end else begin
+          if (hdr[7:6] != 2'b00 || hdr[5] != l_hs[lane]) lane_rules = 1'b0;
+          if (cfg_retry && (cmd != (l_nak ? 2'b11 : 2'b10) || field != rxs_good_seq_q))
+            lane_rules = 1'b0;
+          if (!cfg_retry && (cmd != 2'b01 || field != 8'd0)) lane_rules = 1'b0;
+        end
+        if (cfg_retry && cmd != 2'b01) begin
+          carried        = 1'b1;
+          lane_carry_any = 1'b1;
+          if (cmd == 2'b11) lane_nak_count++;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_expl_q <= 1'b0;
+      lane_seq_q  <= 8'd0;
+    end else if (!cfg_run || dp_start) begin
+      lane_expl_q <= 1'b0;
+      lane_seq_q  <= 8'd0;
+    end else if (l_valid && txf_valid_f1) begin
+      lane_expl_q <= lane_expl && !l_pds;
+      lane_seq_q  <= lane_prev;
+    end
+  end
+
+  wire lane_f1 = txf_valid_f1 && l_valid;
+
+  a_lane_crc :
+  assert property (@(posedge lclk) disable iff (!rst_n) lane_f1 |-> lane_crc_ok);
+
+  a_lane_body :
+  assert property (@(posedge lclk) disable iff (!rst_n) lane_f1 |-> lane_body_ok);
+
+  a_lane_header :
+  assert property (@(posedge lclk) disable iff (!rst_n) lane_f1 |-> lane_rules);
+
+  a_lane_lanes :
+  assert property (@(posedge lclk) disable iff (!rst_n) lane_f1 |-> txf_lanes_f1 == l_lanes);
+
+  a_lane_ack_sent :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      lane_f1 |-> txf_ack_sent == lane_carry_any && txf_nak_sent_cnt == lane_nak_count);
+
+  a_lane_pds :
+  assert property (@(posedge lclk) disable iff (!rst_n) txf_pds_f1 == (lane_f1 && l_pds));
+
+  a_lane_pds_hdr :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      txf_pds_f1 |-> txf_pds_hdr_f1 == {
+        2'b11, 2'b00, cfg_retry ? l_pds_seq[3:0] : 4'd0, 3'b000, 1'b1,
+        cfg_retry ? l_pds_seq[7:4] : 4'd0
+      });
+
+  c_lane_implicit :
+  cover property (@(posedge lclk) disable iff (!rst_n)
+      lane_f1 && cfg_retry && l_kind[1:0] == 2'b01 && txf_data_f1[13:12] != 2'b01);
+
+  c_lane_break :
+  cover property (@(posedge lclk) disable iff (!rst_n)
+      lane_f1 && cfg_retry && l_kind[1:0] == 2'b10 && lane_expl_q && !l_restart &&
+      l_seq[7:0] != seq_next(
+      lane_seq_q
+  ));
 
 endmodule

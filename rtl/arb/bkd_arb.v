@@ -33,6 +33,7 @@ module bkd_arb (
     txp_credit,
     txp_need_fill,
     txp_pause_req,
+    txp_level,
     arb_valid_a1,
     arb_lanes_a1,
     arb_data_a1,
@@ -104,6 +105,7 @@ module bkd_arb (
   input wire [2:0] txp_credit;
   input wire txp_need_fill;
   input wire txp_pause_req;
+  input wire [4:0] txp_level;
   output wire arb_valid_a1;
   output wire [S-1:0] arb_lanes_a1;
   output wire [S*BKD_BLOCK_BITS-1:0] arb_data_a1;
@@ -119,57 +121,71 @@ module bkd_arb (
   output wire [7:0] arb_pds_seq_a1;
   output wire arb_restart_a1;
 
-  // Every lane of a 256-byte flit carries the same fields, so lane 0 is read,
-  // and a replay flit ends by the beat count kept here. The single-stack build
-  // leaves the stack 1 bits of the configuration unread.
+  // A replay flit ends by the beat count kept here, and Format 2 beats are
+  // whole flits
   wire arb_unused_inputs;
-  assign arb_unused_inputs = ^{
-    txq_protid, rtx_rp_stack, rtx_rp_protid, rtx_rp_seq, rtx_rp_eof, cfg_stack_en
-  };
+  assign arb_unused_inputs = rtx_rp_eof;
 
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
-  reg arb_busy;
-  reg [BEAT_W-1:0] arb_beat;
-  reg [SRC_W-1:0] arb_src;
-  reg arb_src_stack;
-  reg arb_cut;
+  reg                 arb_busy;
+  reg [   BEAT_W-1:0] arb_beat;
+  reg [    SRC_W-1:0] arb_src;
+  reg                 arb_src_stack;
+  reg                 arb_cut;
 
-  reg arb_last_vld;
-  reg arb_last_stack;
-  reg arb_force_expl;
-  reg arb_hs_pend;
-  reg [HOLD_W-1:0] arb_ack_hold;
+  reg                 arb_last_vld;
+  reg                 arb_last_stack;
+  reg                 arb_force_expl;
+  reg                 arb_hs_pend;
+  reg [   HOLD_W-1:0] arb_ack_hold;
 
-  reg arb_valid_q;
-  reg [S-1:0] arb_lanes_q;
-  reg arb_sof_q;
-  reg arb_eof_q;
-  reg [1:0] arb_kind_q;
-  reg arb_stack_q;
-  reg [1:0] arb_protid_q;
-  reg [7:0] arb_seq_q;
-  reg arb_explicit_q;
-  reg arb_hs_q;
+  reg                 arb_valid_q;
+  reg [        S-1:0] arb_lanes_q;
+  reg                 arb_sof_q;
+  reg                 arb_eof_q;
+  reg [      2*S-1:0] arb_kind_q;
+  reg [        S-1:0] arb_stack_q;
+  reg [      2*S-1:0] arb_protid_q;
+  reg [      8*S-1:0] arb_seq_q;
+  reg [        S-1:0] arb_explicit_q;
+  reg [        S-1:0] arb_hs_q;
+  reg                 arb_pds_q;
+  reg [          7:0] arb_pds_seq_q;
+  reg                 arb_restart_q;
   reg [BEAT_BITS-1:0] arb_data_q;
 
   // --------------------------------------------------------------------------
   // Format and flow control
   // --------------------------------------------------------------------------
-  wire arb_fmt_flit = (cfg_fmt == BKD_FMT_STD_END) || (cfg_fmt == BKD_FMT_STD_START) ||
-      (cfg_fmt == BKD_FMT_LAT_OPT) || (cfg_fmt == BKD_FMT_LAT_FULL);
-  wire arb_fmt_raw = (cfg_fmt == BKD_FMT_RAW);
-  wire arb_credit_ok = cfg_run & (txp_credit == BEAT_CREDIT);
+  reg                 arb_fmt_flit;
+  reg                 arb_fmt_raw;
+  reg                 arb_fmt_lane;
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_fmt_flit <= 1'b0;
+      arb_fmt_raw  <= 1'b0;
+      arb_fmt_lane <= 1'b0;
+    end else begin
+      arb_fmt_flit <= (cfg_fmt == BKD_FMT_STD_END) || (cfg_fmt == BKD_FMT_STD_START) ||
+          (cfg_fmt == BKD_FMT_LAT_OPT) || (cfg_fmt == BKD_FMT_LAT_FULL);
+      arb_fmt_raw <= (cfg_fmt == BKD_FMT_RAW);
+      arb_fmt_lane <= (cfg_fmt == BKD_FMT_68B);
+    end
+  end
+
+  wire                 arb_credit_ok = cfg_run & (txp_credit == BEAT_CREDIT);
 
   // --------------------------------------------------------------------------
   // Stack heads
   // --------------------------------------------------------------------------
-  wire [STACKS-1:0] arb_has_flit;
-  wire [STACKS-1:0] arb_has_beat;
-  wire [STACKS-1:0] arb_run_block;
-  wire [BEAT_BITS-1:0] arb_stack_data[0:STACKS-1];
-  wire [1:0] arb_stack_protid[0:STACKS-1];
+  wire [   STACKS-1:0] arb_has_flit;
+  wire [   STACKS-1:0] arb_has_beat;
+  wire [   STACKS-1:0] arb_run_block;
+  wire [BEAT_BITS-1:0] arb_stack_data                                        [0:STACKS-1];
+  wire [          1:0] arb_stack_protid                                      [0:STACKS-1];
 
   genvar stack;
   generate
@@ -230,6 +246,70 @@ module bkd_arb (
   endgenerate
 
   // --------------------------------------------------------------------------
+  // Format 2 lanes
+  // --------------------------------------------------------------------------
+  wire                 arb_lane_send;
+  wire [        S-1:0] arb_lane_mask;
+  wire [BEAT_BITS-1:0] arb_lane_data;
+  wire [      2*S-1:0] arb_lane_kind;
+  wire [        S-1:0] arb_lane_stack;
+  wire [      2*S-1:0] arb_lane_protid;
+  wire [      8*S-1:0] arb_lane_seq;
+  wire [        S-1:0] arb_lane_explicit;
+  wire [        S-1:0] arb_lane_hs;
+  wire                 arb_lane_pds;
+  wire [          7:0] arb_lane_pds_seq;
+  wire                 arb_lane_restart;
+  wire [ 3*STACKS-1:0] arb_lane_pop;
+  wire                 arb_lane_rp_take;
+
+  bkd_arb_lanes #(
+      .RDI_BYTES(RDI_BYTES),
+      .STACKS   (STACKS)
+  ) u_lanes (
+      .lclk         (lclk),
+      .rst_n        (rst_n),
+      .lane_mode    (arb_fmt_lane),
+      .cfg_run      (cfg_run),
+      .cfg_stack_en (cfg_stack_en),
+      .cfg_throttle (cfg_throttle),
+      .lsm_tx_en    (lsm_tx_en),
+      .txq_count    (txq_count),
+      .txq_data     (txq_data),
+      .txq_protid   (txq_protid),
+      .rtx_next_seq (rtx_next_seq),
+      .rtx_room     (rtx_room),
+      .rtx_replay   (rtx_replay),
+      .rtx_hs       (rtx_hs),
+      .rtx_hs_nop   (rtx_hs_nop),
+      .rtx_rp_valid (rtx_rp_valid),
+      .rtx_rp_lanes (rtx_rp_lanes),
+      .rtx_rp_data  (rtx_rp_data),
+      .rtx_rp_stack (rtx_rp_stack),
+      .rtx_rp_protid(rtx_rp_protid),
+      .rtx_rp_seq   (rtx_rp_seq),
+      .rtx_rp_first (rtx_rp_first),
+      .rxs_ack_pend (rxs_ack_pend),
+      .txp_credit   (txp_credit),
+      .txp_pause_req(txp_pause_req),
+      .txp_level    (txp_level),
+      .lane_send    (arb_lane_send),
+      .lane_mask    (arb_lane_mask),
+      .lane_data    (arb_lane_data),
+      .lane_kind    (arb_lane_kind),
+      .lane_stack   (arb_lane_stack),
+      .lane_protid  (arb_lane_protid),
+      .lane_seq     (arb_lane_seq),
+      .lane_explicit(arb_lane_explicit),
+      .lane_hs      (arb_lane_hs),
+      .lane_pds     (arb_lane_pds),
+      .lane_pds_seq (arb_lane_pds_seq),
+      .lane_restart (arb_lane_restart),
+      .lane_pop     (arb_lane_pop),
+      .lane_rp_take (arb_lane_rp_take)
+  );
+
+  // --------------------------------------------------------------------------
   // Beat issue
   // --------------------------------------------------------------------------
   // A stack flit cut by dp_run falling is drained from its queue without
@@ -257,13 +337,13 @@ module bkd_arb (
       wire arb_pop_stack = arb_stack_beat & (arb_beat_stack == STACK_BIT) & arb_has_beat[stack];
       wire arb_pop_raw = arb_raw_beat & (stack == 0);
       always @(*) begin
-        txq_pop[3*stack+:3] = (arb_pop_stack | arb_pop_raw) ? BEAT_POP : 3'd0;
+        txq_pop[3*stack+:3] = (arb_pop_stack | arb_pop_raw) ? BEAT_POP : arb_lane_pop[3*stack+:3];
       end
     end
   endgenerate
 
   always @(*) begin
-    arb_rp_take = arb_start_replay | (arb_mid_replay & arb_mid_beat);
+    arb_rp_take = arb_start_replay | (arb_mid_replay & arb_mid_beat) | arb_lane_rp_take;
   end
 
   // --------------------------------------------------------------------------
@@ -352,61 +432,79 @@ module bkd_arb (
       arb_raw_beat ? arb_stack_data[0] :
       (arb_start_replay || arb_mid_replay) ? rtx_rp_data : {BEAT_BITS{1'b0}};
 
+  wire [1:0] arb_flit_kind = arb_start_replay ? BKD_KIND_REPLAY :
+      (arb_start_new || arb_raw_beat) ? BKD_KIND_NEW : BKD_KIND_NOP;
+  wire arb_flit_stack = arb_start_replay ? arb_rp_stack : arb_start_new & arb_grant_stack;
+  wire [1:0] arb_flit_protid = arb_start_replay ? rtx_rp_protid[1:0] :
+      arb_start_new ? arb_head_protid :
+      arb_raw_beat ? arb_stack_protid[0] : BKD_PROTID_ADAPTER;
+  wire [7:0] arb_flit_seq = arb_start_replay ? rtx_rp_seq[7:0] :
+      arb_start_new ? rtx_next_seq : 8'd0;
+  wire arb_flit_explicit = arb_start_replay ? rtx_rp_first : arb_start_new & arb_force_expl;
+
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       arb_valid_q    <= 1'b0;
       arb_lanes_q    <= {S{1'b0}};
       arb_sof_q      <= 1'b0;
       arb_eof_q      <= 1'b0;
-      arb_kind_q     <= BKD_KIND_NONE;
-      arb_stack_q    <= 1'b0;
-      arb_protid_q   <= BKD_PROTID_ADAPTER;
-      arb_seq_q      <= 8'd0;
-      arb_explicit_q <= 1'b0;
-      arb_hs_q       <= 1'b0;
+      arb_kind_q     <= {S{BKD_KIND_NONE}};
+      arb_stack_q    <= {S{1'b0}};
+      arb_protid_q   <= {S{BKD_PROTID_ADAPTER}};
+      arb_seq_q      <= {8 * S{1'b0}};
+      arb_explicit_q <= {S{1'b0}};
+      arb_hs_q       <= {S{1'b0}};
+      arb_pds_q      <= 1'b0;
+      arb_pds_seq_q  <= 8'd0;
+      arb_restart_q  <= 1'b0;
     end else begin
-      arb_valid_q <= arb_send;
-      arb_lanes_q <= ~arb_send ? {S{1'b0}} :
+      arb_valid_q <= arb_send | arb_lane_send;
+      arb_lanes_q <= arb_lane_send ? arb_lane_mask : ~arb_send ? {S{1'b0}} :
           (arb_start_replay || arb_mid_replay) ? rtx_rp_lanes : {S{1'b1}};
-      arb_sof_q <= arb_send & (arb_start | arb_raw_beat);
-      arb_eof_q <= arb_send & (arb_raw_beat | arb_issue_last);
-      if (arb_send && (arb_start || arb_raw_beat)) begin
-        arb_kind_q     <= arb_start_replay ? BKD_KIND_REPLAY :
-            (arb_start_new || arb_raw_beat) ? BKD_KIND_NEW : BKD_KIND_NOP;
-        arb_stack_q <= arb_start_replay ? arb_rp_stack : arb_start_new ? arb_grant_stack : 1'b0;
-        arb_protid_q   <= arb_start_replay ? rtx_rp_protid[1:0] :
-            arb_start_new ? arb_head_protid :
-            arb_raw_beat ? arb_stack_protid[0] : BKD_PROTID_ADAPTER;
-        arb_seq_q <= arb_start_replay ? rtx_rp_seq[7:0] : arb_start_new ? rtx_next_seq : 8'd0;
-        arb_explicit_q <= arb_start_replay ? rtx_rp_first : arb_start_new & arb_force_expl;
-        arb_hs_q <= arb_start_hs;
+      arb_sof_q <= arb_lane_send | (arb_send & (arb_start | arb_raw_beat));
+      arb_eof_q <= arb_lane_send | (arb_send & (arb_raw_beat | arb_issue_last));
+      arb_pds_q <= arb_lane_pds;
+      arb_pds_seq_q <= arb_lane_pds ? arb_lane_pds_seq : 8'd0;
+      arb_restart_q <= arb_lane_restart;
+      if (arb_lane_send) begin
+        arb_kind_q     <= arb_lane_kind;
+        arb_stack_q    <= arb_lane_stack;
+        arb_protid_q   <= arb_lane_protid;
+        arb_seq_q      <= arb_lane_seq;
+        arb_explicit_q <= arb_lane_explicit;
+        arb_hs_q       <= arb_lane_hs;
+      end else if (arb_send && (arb_start || arb_raw_beat)) begin
+        arb_kind_q     <= {S{arb_flit_kind}};
+        arb_stack_q    <= {S{arb_flit_stack}};
+        arb_protid_q   <= {S{arb_flit_protid}};
+        arb_seq_q      <= {S{arb_flit_seq}};
+        arb_explicit_q <= {S{arb_flit_explicit}};
+        arb_hs_q       <= {S{arb_start_hs}};
       end
     end
   end
 
+  // Format 2 loads the data every cycle, so the late lane choice stays off the
+  // enable of the 2048 data flops
   always @(posedge lclk) begin
-    if (arb_send) begin
-      arb_data_q <= arb_beat_data;
+    if (arb_send || arb_fmt_lane) begin
+      arb_data_q <= arb_fmt_lane ? arb_lane_data : arb_beat_data;
     end
   end
 
   assign arb_valid_a1    = arb_valid_q;
   assign arb_lanes_a1    = arb_lanes_q;
   assign arb_data_a1     = arb_data_q;
-  assign arb_kind_a1     = {S{arb_kind_q}};
-  assign arb_stack_a1    = {S{arb_stack_q}};
-  assign arb_protid_a1   = {S{arb_protid_q}};
-  assign arb_seq_a1      = {S{arb_seq_q}};
+  assign arb_kind_a1     = arb_kind_q;
+  assign arb_stack_a1    = arb_stack_q;
+  assign arb_protid_a1   = arb_protid_q;
+  assign arb_seq_a1      = arb_seq_q;
   assign arb_sof_a1      = arb_sof_q;
   assign arb_eof_a1      = arb_eof_q;
-  assign arb_explicit_a1 = {S{arb_explicit_q}};
-  assign arb_hs_a1       = {S{arb_hs_q}};
-
-  // Format 2 stream control
-  assign arb_pds_a1      = 1'b0;
-  assign arb_pds_seq_a1  = 8'd0;
-  assign arb_restart_a1  = 1'b0;
-
-  (* unused *) wire arb_unused_pause = txp_pause_req;
+  assign arb_explicit_a1 = arb_explicit_q;
+  assign arb_hs_a1       = arb_hs_q;
+  assign arb_pds_a1      = arb_pds_q;
+  assign arb_pds_seq_a1  = arb_pds_seq_q;
+  assign arb_restart_a1  = arb_restart_q;
 
 endmodule

@@ -84,10 +84,9 @@ module bkd_fdi (
   output wire fdi_ue_tx_hdr;
   output wire [15:0] fdi_ue_hdr;
 
-  // Lane valids are read by the Format 2 path only, which is not built yet.
-  // STACK_ID names the instance, and both stacks share one design.
+  // STACK_ID names the instance, and both stacks share one design
   wire fdi_unused_inputs;
-  assign fdi_unused_inputs = ^{fdi_lp_lanes, STACK_ID[0]};
+  assign fdi_unused_inputs = STACK_ID[0];
 
   // --------------------------------------------------------------------------
   // Transmit queue
@@ -101,6 +100,7 @@ module bkd_fdi (
       .lsm_tx_en    (lsm_tx_en),
       .lsm_flush    (lsm_flush),
       .fdi_lp_valid (fdi_lp_valid),
+      .fdi_lp_lanes (fdi_lp_lanes),
       .fdi_lp_data  (fdi_lp_data),
       .fdi_lp_protid(fdi_lp_protid),
       .fdi_pl_ready (fdi_pl_ready),

@@ -1,5 +1,5 @@
 // ============================================================================
-// bkd_fdi_rxq.v : FDI receive FIFO of block groups
+// bkd_fdi_rxq.v : FDI receive FIFO of blocks
 // ============================================================================
 
 module bkd_fdi_rxq (
@@ -24,14 +24,16 @@ module bkd_fdi_rxq (
 
   localparam integer S = RDI_BYTES / 64;
   localparam integer W = RDI_BYTES * 8;
-  localparam integer ROWS = BKD_RXQ_BLOCKS / BKD_GROUP_LANES;
-  localparam integer ROW_W = 3;
-  localparam integer CNT_W = 4;
-  localparam integer SUB_W = 2;
-  localparam integer ROOM_ROWS = 2;
-  localparam [CNT_W-1:0] ROWS_CNT = ROWS[CNT_W-1:0];
-  localparam [CNT_W-1:0] ROOM_CNT = ROOM_ROWS[CNT_W-1:0];
-  localparam [SUB_W:0] BEAT_STEP = S[SUB_W:0];
+  localparam integer BANKS = BKD_GROUP_LANES;
+  localparam integer ROWS = BKD_RXQ_BLOCKS / BANKS;
+  localparam integer PTR_W = 5;
+  localparam integer BANK_W = 2;
+  localparam integer ROW_W = PTR_W - BANK_W;
+  localparam integer CNT_W = 6;
+  localparam integer ROOM_BLOCKS = 2 * BKD_GROUP_LANES;
+  localparam [CNT_W-1:0] QUEUE_CNT = BKD_RXQ_BLOCKS[CNT_W-1:0];
+  localparam [CNT_W-1:0] ROOM_CNT = ROOM_BLOCKS[CNT_W-1:0];
+  localparam [CNT_W-1:0] BEAT_CNT = S[CNT_W-1:0];
 
   input wire lclk;
   input wire rst_n;
@@ -42,132 +44,169 @@ module bkd_fdi_rxq (
   input wire [2*BKD_GROUP_LANES-1:0] rxq_protid;
   output wire rxq_room;
   output wire fdi_pl_valid;
-  output reg [S-1:0] fdi_pl_lanes;
+  output wire [S-1:0] fdi_pl_lanes;
   output reg [W-1:0] fdi_pl_data;
   output reg [2*S-1:0] fdi_pl_protid;
   input wire fdi_lp_ready;
 
-  // --------------------------------------------------------------------------
-  // Storage, one group a row
-  // --------------------------------------------------------------------------
-  wire [BKD_GROUP_BITS-1:0] fdi_rx_mem[0:ROWS-1];
-  wire [2*BKD_GROUP_LANES-1:0] fdi_rx_pid[0:ROWS-1];
-  reg [BKD_GROUP_LANES-1:0] fdi_rx_lanes[0:ROWS-1];
+  // Lane of the n-th set bit of a group mask
+  function [BANK_W-1:0] nth_lane;
+    input [BKD_GROUP_LANES-1:0] mask;
+    input [BANK_W-1:0] rank;
+    integer            bit_index;
+    reg     [BANK_W:0] seen;
+    begin
+      nth_lane = {BANK_W{1'b0}};
+      seen     = {(BANK_W + 1) {1'b0}};
+      for (bit_index = 0; bit_index < BKD_GROUP_LANES; bit_index = bit_index + 1) begin
+        if (mask[bit_index]) begin
+          if (seen == {1'b0, rank}) begin
+            nth_lane = bit_index[BANK_W-1:0];
+          end
+          seen = seen + 1'b1;
+        end
+      end
+    end
+  endfunction
 
-  reg [ROW_W-1:0] fdi_rx_wr_row;
-  reg [ROW_W-1:0] fdi_rx_rd_row;
-  reg [SUB_W-1:0] fdi_rx_rd_sub;
-  reg [CNT_W-1:0] fdi_rx_count;
-  reg fdi_rx_valid;
-  reg fdi_rx_room;
-
   // --------------------------------------------------------------------------
-  // Read side
+  // Pointers and occupancy
   // --------------------------------------------------------------------------
-  // The head row is read straight from storage, so a group written at one
-  // edge is offered on the FDI in the next cycle.
-  wire [BKD_GROUP_BITS-1:0] fdi_rx_row_data = fdi_rx_mem[fdi_rx_rd_row];
-  wire [2*BKD_GROUP_LANES-1:0] fdi_rx_row_pid = fdi_rx_pid[fdi_rx_rd_row];
-  wire [BKD_GROUP_LANES-1:0] fdi_rx_row_lanes = fdi_rx_lanes[fdi_rx_rd_row];
+  reg  [PTR_W-1:0] fdi_rx_wr_ptr;
+  reg  [PTR_W-1:0] fdi_rx_rd_ptr;
+  reg  [CNT_W-1:0] fdi_rx_count;
+  reg  [      2:0] fdi_rx_offer;
+  reg              fdi_rx_valid;
+  reg              fdi_rx_room;
 
-  wire [SUB_W:0] fdi_rx_next_sub = {1'b0, fdi_rx_rd_sub} + BEAT_STEP;
-  wire fdi_rx_row_last = fdi_rx_next_sub[SUB_W] | ~fdi_rx_row_lanes[fdi_rx_next_sub[SUB_W-1:0]];
+  wire [      2:0] fdi_rx_wr_blocks;
+
+  bkd_popcount #(
+      .WIDTH(BKD_GROUP_LANES)
+  ) u_wr_blocks (
+      .bits (rxq_lanes),
+      .count(fdi_rx_wr_blocks)
+  );
+
+  // A write is never refused here, because rxseq writes only while room is
+  // reported. The guard keeps the pointers sane should that ever fail.
+  wire fdi_rx_fits = ({1'b0, fdi_rx_count} + {{(CNT_W - 2) {1'b0}}, fdi_rx_wr_blocks}) <=
+      {1'b0, QUEUE_CNT};
+  wire fdi_rx_push = rxq_wr & fdi_rx_fits;
+  wire [CNT_W-1:0] fdi_rx_push_n = fdi_rx_push ? {{(CNT_W - 3) {1'b0}}, fdi_rx_wr_blocks} :
+      {CNT_W{1'b0}};
 
   assign fdi_pl_valid = fdi_rx_valid & ~lsm_flush;
 
-  wire                      fdi_rx_read = fdi_pl_valid & fdi_lp_ready;
-  wire                      fdi_rx_pop = fdi_rx_read & fdi_rx_row_last;
+  wire fdi_rx_read = fdi_pl_valid & fdi_lp_ready;
+  wire [CNT_W-1:0] fdi_rx_pop_n = fdi_rx_read ? {{(CNT_W - 3) {1'b0}}, fdi_rx_offer} :
+      {CNT_W{1'b0}};
+  wire [CNT_W-1:0] fdi_rx_count_next = fdi_rx_count + fdi_rx_push_n - fdi_rx_pop_n;
+  wire [PTR_W-1:0] fdi_rx_rd_next = fdi_rx_rd_ptr + fdi_rx_pop_n[PTR_W-1:0];
 
-  wire [BKD_BLOCK_BITS-1:0] fdi_rx_row_block                           [0:BKD_GROUP_LANES-1];
-  wire [               1:0] fdi_rx_row_block_pid                       [0:BKD_GROUP_LANES-1];
-
-  genvar lane;
-  generate
-    for (lane = 0; lane < BKD_GROUP_LANES; lane = lane + 1) begin : g_row
-      assign fdi_rx_row_block[lane]     = fdi_rx_row_data[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
-      assign fdi_rx_row_block_pid[lane] = fdi_rx_row_pid[2*lane+:2];
-    end
-
-    for (lane = 0; lane < S; lane = lane + 1) begin : g_out
-      localparam [SUB_W-1:0] LANE_OFS = lane;
-      wire [SUB_W-1:0] fdi_rx_blk = fdi_rx_rd_sub + LANE_OFS;
-      always @(*) begin
-        fdi_pl_data[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = fdi_rx_row_block[fdi_rx_blk];
-        fdi_pl_protid[2*lane+:2]                         = fdi_rx_row_block_pid[fdi_rx_blk];
-        fdi_pl_lanes[lane]                               = fdi_rx_row_lanes[fdi_rx_blk];
-      end
-    end
-  endgenerate
-
-  // --------------------------------------------------------------------------
-  // Write side and occupancy
-  // --------------------------------------------------------------------------
-  wire fdi_rx_push = rxq_wr & (fdi_rx_count != ROWS_CNT);
-  wire [CNT_W-1:0] fdi_rx_count_next = fdi_rx_count + {{(CNT_W - 1) {1'b0}}, fdi_rx_push} -
-      {{(CNT_W - 1) {1'b0}}, fdi_rx_pop};
+  // The offer is held until it is taken. The 256-byte formats and Format 1
+  // write whole beats, so their offer is always S blocks.
+  wire fdi_rx_hold = fdi_rx_valid & ~fdi_rx_read;
+  wire [2:0] fdi_rx_offer_next = fdi_rx_hold ? fdi_rx_offer :
+      (fdi_rx_count_next >= BEAT_CNT) ? S[2:0] : fdi_rx_count_next[2:0];
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
-      fdi_rx_wr_row <= {ROW_W{1'b0}};
-      fdi_rx_rd_row <= {ROW_W{1'b0}};
-      fdi_rx_rd_sub <= {SUB_W{1'b0}};
+      fdi_rx_wr_ptr <= {PTR_W{1'b0}};
+      fdi_rx_rd_ptr <= {PTR_W{1'b0}};
       fdi_rx_count  <= {CNT_W{1'b0}};
+      fdi_rx_offer  <= 3'd0;
       fdi_rx_valid  <= 1'b0;
       fdi_rx_room   <= 1'b0;
     end else if (lsm_flush) begin
-      fdi_rx_wr_row <= {ROW_W{1'b0}};
-      fdi_rx_rd_row <= {ROW_W{1'b0}};
-      fdi_rx_rd_sub <= {SUB_W{1'b0}};
+      fdi_rx_wr_ptr <= {PTR_W{1'b0}};
+      fdi_rx_rd_ptr <= {PTR_W{1'b0}};
       fdi_rx_count  <= {CNT_W{1'b0}};
+      fdi_rx_offer  <= 3'd0;
       fdi_rx_valid  <= 1'b0;
       fdi_rx_room   <= 1'b1;
     end else begin
-      if (fdi_rx_push) begin
-        fdi_rx_wr_row <= fdi_rx_wr_row + 1'b1;
-      end
-      if (fdi_rx_pop) begin
-        fdi_rx_rd_row <= fdi_rx_rd_row + 1'b1;
-        fdi_rx_rd_sub <= {SUB_W{1'b0}};
-      end else if (fdi_rx_read) begin
-        fdi_rx_rd_sub <= fdi_rx_next_sub[SUB_W-1:0];
-      end
-      fdi_rx_count <= fdi_rx_count_next;
-      fdi_rx_valid <= (fdi_rx_count_next != {CNT_W{1'b0}});
-      fdi_rx_room  <= (ROWS_CNT - fdi_rx_count_next) >= ROOM_CNT;
+      fdi_rx_wr_ptr <= fdi_rx_wr_ptr + fdi_rx_push_n[PTR_W-1:0];
+      fdi_rx_rd_ptr <= fdi_rx_rd_next;
+      fdi_rx_count  <= fdi_rx_count_next;
+      fdi_rx_offer  <= fdi_rx_offer_next;
+      fdi_rx_valid  <= (fdi_rx_offer_next != 3'd0);
+      fdi_rx_room   <= (QUEUE_CNT - fdi_rx_count_next) >= ROOM_CNT;
     end
   end
 
   assign rxq_room = fdi_rx_room;
 
-  // Rows are flops, written one group at a time
-  genvar row_index;
+  // --------------------------------------------------------------------------
+  // Banks
+  // --------------------------------------------------------------------------
+  // Block b of the FIFO sits in bank b mod 4. A group's marked lanes are
+  // packed in lane order and rotated to the write pointer, so bank k takes the
+  // marked lane of rank (k - pointer) mod 4.
+  wire [BKD_BLOCK_BITS-1:0] fdi_rx_bank_data[0:BANKS-1];
+  wire [               1:0] fdi_rx_bank_pid [0:BANKS-1];
+
+  genvar bank;
   generate
-    for (row_index = 0; row_index < ROWS; row_index = row_index + 1) begin : g_row_store
-      localparam [ROW_W-1:0] ROW = row_index;
-      reg [   BKD_GROUP_BITS-1:0] fdi_rx_store;
-      reg [2*BKD_GROUP_LANES-1:0] fdi_rx_store_pid;
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      localparam [BANK_W-1:0] BANK = bank;
+      wire [BANK_W-1:0] fdi_rx_rank = BANK - fdi_rx_wr_ptr[BANK_W-1:0];
+      wire [BANK_W-1:0] fdi_rx_src = nth_lane(rxq_lanes, fdi_rx_rank);
+      wire              fdi_rx_wr_here = fdi_rx_push & ({1'b0, fdi_rx_rank} < fdi_rx_wr_blocks);
+      wire [BANK_W-1:0] fdi_rx_rd_rank = BANK - fdi_rx_rd_next[BANK_W-1:0];
+      wire [ ROW_W-1:0] fdi_rx_wr_row;
+      wire [ ROW_W-1:0] fdi_rx_rd_row_next;
+      reg  [ ROW_W-1:0] fdi_rx_rd_row;
+      wire [BANK_W-1:0] fdi_rx_wr_unused;
+      wire [BANK_W-1:0] fdi_rx_rd_unused;
+
+      // The low bits of a bank's block address are the bank itself
+      assign {fdi_rx_wr_row, fdi_rx_wr_unused} = fdi_rx_wr_ptr +
+          {{(PTR_W - BANK_W) {1'b0}}, fdi_rx_rank};
+      assign {fdi_rx_rd_row_next, fdi_rx_rd_unused} = fdi_rx_rd_next +
+          {{(PTR_W - BANK_W) {1'b0}}, fdi_rx_rd_rank};
+
+      // Each bank keeps its own read row, so no add sits on the FDI output
+      always @(posedge lclk or negedge rst_n) begin
+        if (!rst_n) begin
+          fdi_rx_rd_row <= {ROW_W{1'b0}};
+        end else if (lsm_flush) begin
+          fdi_rx_rd_row <= {ROW_W{1'b0}};
+        end else begin
+          fdi_rx_rd_row <= fdi_rx_rd_row_next;
+        end
+      end
+      reg [BKD_BLOCK_BITS-1:0] fdi_rx_store    [0:ROWS-1];
+      reg [               1:0] fdi_rx_store_pid[0:ROWS-1];
 
       always @(posedge lclk) begin
-        if (fdi_rx_push && (fdi_rx_wr_row == ROW)) begin
-          fdi_rx_store     <= rxq_data;
-          fdi_rx_store_pid <= rxq_protid;
+        if (fdi_rx_wr_here) begin
+          fdi_rx_store[fdi_rx_wr_row]     <= rxq_data[{fdi_rx_src, 9'd0}+:BKD_BLOCK_BITS];
+          fdi_rx_store_pid[fdi_rx_wr_row] <= rxq_protid[{fdi_rx_src, 1'b0}+:2];
         end
       end
 
-      assign fdi_rx_mem[row_index] = fdi_rx_store;
-      assign fdi_rx_pid[row_index] = fdi_rx_store_pid;
+      assign fdi_rx_bank_data[bank] = fdi_rx_store[fdi_rx_rd_row];
+      assign fdi_rx_bank_pid[bank]  = fdi_rx_store_pid[fdi_rx_rd_row];
     end
   endgenerate
 
-  integer row;
-  always @(posedge lclk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (row = 0; row < ROWS; row = row + 1) begin
-        fdi_rx_lanes[row] <= {BKD_GROUP_LANES{1'b0}};
+  // --------------------------------------------------------------------------
+  // Read side
+  // --------------------------------------------------------------------------
+  // The head is read straight from the banks, so a group written at one edge
+  // is offered on the FDI in the next cycle.
+  genvar lane;
+  generate
+    for (lane = 0; lane < S; lane = lane + 1) begin : g_out
+      localparam [BANK_W-1:0] LANE_OFS = lane;
+      wire [BANK_W-1:0] fdi_rx_bank = fdi_rx_rd_ptr[BANK_W-1:0] + LANE_OFS;
+      assign fdi_pl_lanes[lane] = (fdi_rx_offer > lane);
+      always @(*) begin
+        fdi_pl_data[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = fdi_rx_bank_data[fdi_rx_bank];
+        fdi_pl_protid[2*lane+:2]                         = fdi_rx_bank_pid[fdi_rx_bank];
       end
-    end else if (fdi_rx_push) begin
-      fdi_rx_lanes[fdi_rx_wr_row] <= rxq_lanes;
     end
-  end
+  endgenerate
 
 endmodule

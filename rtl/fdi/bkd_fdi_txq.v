@@ -9,6 +9,7 @@ module bkd_fdi_txq (
     lsm_tx_en,
     lsm_flush,
     fdi_lp_valid,
+    fdi_lp_lanes,
     fdi_lp_data,
     fdi_lp_protid,
     fdi_pl_ready,
@@ -37,6 +38,7 @@ module bkd_fdi_txq (
   localparam [CNT_W-1:0] FLIT_BLOCKS = BKD_FLIT_BLOCKS[CNT_W-1:0];
   localparam [CNT_W-1:0] QUEUE_BLOCKS = BKD_TXQ_BLOCKS[CNT_W-1:0];
   localparam [IDX_W-1:0] BEAT_STEP = S[IDX_W-1:0];
+  localparam [HDR_BITS-1:0] LANE_DROP_HDR = {8'h00, BKD_PROTID_ADAPTER, 6'b000000};
 
   input wire lclk;
   input wire rst_n;
@@ -44,6 +46,7 @@ module bkd_fdi_txq (
   input wire lsm_tx_en;
   input wire lsm_flush;
   input wire fdi_lp_valid;
+  input wire [S-1:0] fdi_lp_lanes;
   input wire [W-1:0] fdi_lp_data;
   input wire [2*S-1:0] fdi_lp_protid;
   output wire fdi_pl_ready;
@@ -54,35 +57,99 @@ module bkd_fdi_txq (
   output wire fdi_ue_tx_hdr;
   output wire [HDR_BITS-1:0] fdi_ue_hdr;
 
+  // Block and identifier of a lane picked by index
+  function [BKD_BLOCK_BITS-1:0] block_at;
+    input [S*BKD_BLOCK_BITS-1:0] blocks;
+    input [IDX_W-1:0] index;
+    integer position;
+    begin
+      block_at = {BKD_BLOCK_BITS{1'b0}};
+      for (position = 0; position < S; position = position + 1) begin
+        if (index == position[IDX_W-1:0]) begin
+          block_at = blocks[position*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+        end
+      end
+    end
+  endfunction
+
+  function [1:0] pid_at;
+    input [2*S-1:0] pids;
+    input [IDX_W-1:0] index;
+    integer position;
+    begin
+      pid_at = 2'b00;
+      for (position = 0; position < S; position = position + 1) begin
+        if (index == position[IDX_W-1:0]) begin
+          pid_at = pids[2*position+:2];
+        end
+      end
+    end
+  endfunction
+
+  // Lane of the n-th set bit of a mask
+  function [IDX_W-1:0] nth_lane;
+    input [S-1:0] mask;
+    input [IDX_W-1:0] rank;
+    integer             bit_index;
+    reg     [IDX_W-1:0] seen;
+    begin
+      nth_lane = {IDX_W{1'b0}};
+      seen     = {IDX_W{1'b0}};
+      for (bit_index = 0; bit_index < S; bit_index = bit_index + 1) begin
+        if (mask[bit_index]) begin
+          if (seen == rank) begin
+            nth_lane = bit_index[IDX_W-1:0];
+          end
+          seen = seen + 1'b1;
+        end
+      end
+    end
+  endfunction
+
   // --------------------------------------------------------------------------
   // Storage and pointers
   // --------------------------------------------------------------------------
-  wire [BKD_BLOCK_BITS-1:0] fdi_tx_mem[0:BKD_TXQ_BLOCKS-1];
-  wire [1:0] fdi_tx_pid[0:BKD_TXQ_BLOCKS-1];
+  wire [BKD_BLOCK_BITS-1:0] fdi_tx_mem       [0:BKD_TXQ_BLOCKS-1];
+  wire [               1:0] fdi_tx_pid       [0:BKD_TXQ_BLOCKS-1];
 
-  reg [IDX_W-1:0] fdi_tx_rd_idx;
-  reg [IDX_W-1:0] fdi_tx_wr_idx;
-  reg [IDX_W-1:0] fdi_tx_cm_idx;
-  reg [CNT_W-1:0] fdi_tx_vis;
-  reg [PART_W-1:0] fdi_tx_part;
-  reg fdi_tx_room;
-  reg [HDR_BITS-1:0] fdi_tx_hdr_first;
-  reg fdi_tx_ue;
-  reg [HDR_BITS-1:0] fdi_tx_ue_hdr;
+  reg  [         IDX_W-1:0] fdi_tx_rd_idx;
+  reg  [         IDX_W-1:0] fdi_tx_wr_idx;
+  reg  [         IDX_W-1:0] fdi_tx_cm_idx;
+  reg  [         CNT_W-1:0] fdi_tx_vis;
+  reg  [        PART_W-1:0] fdi_tx_part;
+  reg                       fdi_tx_room;
+  reg  [      HDR_BITS-1:0] fdi_tx_hdr_first;
+  reg                       fdi_tx_ue;
+  reg  [      HDR_BITS-1:0] fdi_tx_ue_hdr;
 
   // --------------------------------------------------------------------------
   // Format classes
   // --------------------------------------------------------------------------
-  wire fdi_tx_fmt_flit = (cfg_fmt == BKD_FMT_STD_END) || (cfg_fmt == BKD_FMT_STD_START) ||
-      (cfg_fmt == BKD_FMT_LAT_OPT) || (cfg_fmt == BKD_FMT_LAT_FULL);
-  wire fdi_tx_fmt_raw = (cfg_fmt == BKD_FMT_RAW);
-  wire fdi_tx_fmt_f3 = (cfg_fmt == BKD_FMT_STD_END);
+  reg                       fdi_tx_fmt_flit;
+  reg                       fdi_tx_fmt_raw;
+  reg                       fdi_tx_fmt_f3;
+  reg                       fdi_tx_fmt_lane;
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      fdi_tx_fmt_flit <= 1'b0;
+      fdi_tx_fmt_raw  <= 1'b0;
+      fdi_tx_fmt_f3   <= 1'b0;
+      fdi_tx_fmt_lane <= 1'b0;
+    end else begin
+      fdi_tx_fmt_flit <= (cfg_fmt == BKD_FMT_STD_END) || (cfg_fmt == BKD_FMT_STD_START) ||
+          (cfg_fmt == BKD_FMT_LAT_OPT) || (cfg_fmt == BKD_FMT_LAT_FULL);
+      fdi_tx_fmt_raw <= (cfg_fmt == BKD_FMT_RAW);
+      fdi_tx_fmt_f3 <= (cfg_fmt == BKD_FMT_STD_END);
+      fdi_tx_fmt_lane <= (cfg_fmt == BKD_FMT_68B);
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Accept and header check
   // --------------------------------------------------------------------------
-  // Format 2 is refused here until its lane path exists: ready stays low.
-  assign fdi_pl_ready = fdi_tx_room & lsm_tx_en & ~lsm_flush & (fdi_tx_fmt_flit | fdi_tx_fmt_raw);
+  assign fdi_pl_ready = fdi_tx_room & lsm_tx_en & ~lsm_flush &
+      (fdi_tx_fmt_flit | fdi_tx_fmt_raw | fdi_tx_fmt_lane);
 
   wire fdi_tx_xfer = fdi_lp_valid & fdi_pl_ready;
   wire [CNT_W-1:0] fdi_tx_part_ext = {{(CNT_W - PART_W) {1'b0}}, fdi_tx_part};
@@ -100,12 +167,36 @@ module bkd_fdi_txq (
   wire fdi_tx_commit_flit = fdi_tx_flit_end & ~fdi_tx_hdr_bad;
   wire fdi_tx_commit_raw = fdi_tx_xfer & fdi_tx_fmt_raw;
 
+  // Format 2 lanes, an adapter identifier drops its lane
+  wire [S-1:0] fdi_tx_lane_bad;
+  genvar lane;
+  generate
+    for (lane = 0; lane < S; lane = lane + 1) begin : g_lane_check
+      assign fdi_tx_lane_bad[lane] = (fdi_lp_protid[2*lane+:2] == BKD_PROTID_ADAPTER);
+    end
+  endgenerate
+
+  wire [S-1:0] fdi_tx_lane_keep = fdi_lp_lanes & ~fdi_tx_lane_bad;
+  wire [  2:0] fdi_tx_keep_count;
+
+  bkd_popcount #(
+      .WIDTH(S)
+  ) u_keep_count (
+      .bits (fdi_tx_lane_keep),
+      .count(fdi_tx_keep_count)
+  );
+
+  wire fdi_tx_commit_lane = fdi_tx_xfer & fdi_tx_fmt_lane;
+  wire fdi_tx_drop_lane = fdi_tx_commit_lane & (|(fdi_lp_lanes & fdi_tx_lane_bad));
+  wire [IDX_W-1:0] fdi_tx_lane_step = fdi_tx_keep_count[IDX_W-1:0];
+
   // --------------------------------------------------------------------------
   // Occupancy
   // --------------------------------------------------------------------------
   wire [CNT_W-1:0] fdi_tx_pop = {1'b0, txq_pop};
   wire [CNT_W-1:0] fdi_tx_added = fdi_tx_commit_flit ? FLIT_BLOCKS :
-      fdi_tx_commit_raw ? BEAT_BLOCKS : {CNT_W{1'b0}};
+      fdi_tx_commit_raw ? BEAT_BLOCKS :
+      fdi_tx_commit_lane ? {1'b0, fdi_tx_keep_count} : {CNT_W{1'b0}};
   wire [CNT_W-1:0] fdi_tx_vis_next = fdi_tx_vis - fdi_tx_pop + fdi_tx_added;
   wire [PART_W-1:0] fdi_tx_part_next = (fdi_tx_xfer & fdi_tx_fmt_flit & ~fdi_tx_last) ?
       fdi_tx_part + BEAT_BLOCKS[PART_W-1:0] : (fdi_tx_xfer ? {PART_W{1'b0}} : fdi_tx_part);
@@ -132,10 +223,14 @@ module bkd_fdi_txq (
       fdi_tx_rd_idx <= fdi_tx_rd_idx + txq_pop[IDX_W-1:0];
       if (fdi_tx_drop) begin
         fdi_tx_wr_idx <= fdi_tx_cm_idx;
+      end else if (fdi_tx_commit_lane) begin
+        fdi_tx_wr_idx <= fdi_tx_wr_idx + fdi_tx_lane_step;
       end else if (fdi_tx_xfer) begin
         fdi_tx_wr_idx <= fdi_tx_wr_idx + BEAT_STEP;
       end
-      if (fdi_tx_commit_flit | fdi_tx_commit_raw) begin
+      if (fdi_tx_commit_lane) begin
+        fdi_tx_cm_idx <= fdi_tx_wr_idx + fdi_tx_lane_step;
+      end else if (fdi_tx_commit_flit | fdi_tx_commit_raw) begin
         fdi_tx_cm_idx <= fdi_tx_wr_idx + BEAT_STEP;
       end
       fdi_tx_vis  <= fdi_tx_vis_next;
@@ -156,9 +251,11 @@ module bkd_fdi_txq (
       if (fdi_tx_xfer && (fdi_tx_part == {PART_W{1'b0}})) begin
         fdi_tx_hdr_first <= fdi_tx_hdr_start;
       end
-      fdi_tx_ue <= fdi_tx_drop;
+      fdi_tx_ue <= fdi_tx_drop | fdi_tx_drop_lane;
       if (fdi_tx_drop) begin
         fdi_tx_ue_hdr <= fdi_tx_hdr;
+      end else if (fdi_tx_drop_lane) begin
+        fdi_tx_ue_hdr <= LANE_DROP_HDR;
       end
     end
   end
@@ -167,10 +264,30 @@ module bkd_fdi_txq (
   assign fdi_ue_hdr    = fdi_tx_ue_hdr;
 
   // --------------------------------------------------------------------------
+  // Write lanes
+  // --------------------------------------------------------------------------
+  // Entry e is written from class e mod S. The 256-byte formats write aligned
+  // beats, so class c takes lane c. Format 2 writes the kept lanes packed from
+  // the write index, so class c takes the kept lane of rank (c - index) mod S.
+  wire [BKD_BLOCK_BITS-1:0] fdi_tx_class_data[0:S-1];
+  wire [               1:0] fdi_tx_class_pid [0:S-1];
+
+  generate
+    for (lane = 0; lane < S; lane = lane + 1) begin : g_class
+      localparam [IDX_W-1:0] CLASS = lane;
+      localparam [IDX_W-1:0] CLASS_MASK = BEAT_STEP - 1'b1;
+      wire [IDX_W-1:0] fdi_tx_rank = (CLASS - fdi_tx_wr_idx) & CLASS_MASK;
+      wire [IDX_W-1:0] fdi_tx_src = fdi_tx_fmt_lane ? nth_lane(
+          fdi_tx_lane_keep, fdi_tx_rank
+      ) : CLASS;
+      assign fdi_tx_class_data[lane] = block_at(fdi_lp_data, fdi_tx_src);
+      assign fdi_tx_class_pid[lane]  = pid_at(fdi_lp_protid, fdi_tx_src);
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
   // Block storage
   // --------------------------------------------------------------------------
-  // Writes are aligned to S blocks, so entry e is always written from lane
-  // e mod S and no write crossbar is needed. The entries are flops.
   genvar entry;
   generate
     for (entry = 0; entry < BKD_TXQ_BLOCKS; entry = entry + 1) begin : g_entry
@@ -178,19 +295,20 @@ module bkd_fdi_txq (
       localparam integer LANE = entry % S;
       wire [IDX_W-1:0] fdi_tx_wr_ofs = ENTRY - fdi_tx_wr_idx;
       wire [IDX_W-1:0] fdi_tx_cm_ofs = ENTRY - fdi_tx_cm_idx;
-      wire fdi_tx_wr_here = fdi_tx_xfer & (fdi_tx_wr_ofs < BEAT_STEP);
+      wire [IDX_W-1:0] fdi_tx_wr_span = fdi_tx_fmt_lane ? fdi_tx_lane_step : BEAT_STEP;
+      wire fdi_tx_wr_here = fdi_tx_xfer & ({1'b0, fdi_tx_wr_ofs} < {1'b0, fdi_tx_wr_span});
       wire fdi_tx_cm_here = fdi_tx_commit_flit & (fdi_tx_cm_ofs < FLIT_BLOCKS[IDX_W-1:0]);
       reg [BKD_BLOCK_BITS-1:0] fdi_tx_block;
       reg [1:0] fdi_tx_block_pid;
 
       always @(posedge lclk) begin
         if (fdi_tx_wr_here) begin
-          fdi_tx_block <= fdi_lp_data[LANE*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+          fdi_tx_block <= fdi_tx_class_data[LANE];
         end
         if (fdi_tx_cm_here) begin
           fdi_tx_block_pid <= fdi_tx_hdr[BKD_HB0_PROTID_HI:BKD_HB0_PROTID_LO];
         end else if (fdi_tx_wr_here && !fdi_tx_fmt_flit) begin
-          fdi_tx_block_pid <= fdi_lp_protid[2*LANE+:2];
+          fdi_tx_block_pid <= fdi_tx_class_pid[LANE];
         end
       end
 

@@ -108,12 +108,6 @@ module bkd_txfmt (
   output wire txf_pds_f1;
   output wire [15:0] txf_pds_hdr_f1;
 
-  // Every lane of a 256-byte flit carries the same fields, so lane 0 is read
-  wire txf_unused_lanes;
-  assign txf_unused_lanes = ^{
-    arb_kind_a1, arb_stack_a1, arb_protid_a1, arb_seq_a1, arb_explicit_a1, arb_hs_a1
-  };
-
   // --------------------------------------------------------------------------
   // Byte masks
   // --------------------------------------------------------------------------
@@ -126,6 +120,14 @@ module bkd_txfmt (
       for (index = first; index <= last; index = index + 1) begin
         byte_span[index*8+:8] = 8'hff;
       end
+    end
+  endfunction
+
+  // Next number in the 1 to 255 cycle
+  function [7:0] seq_inc;
+    input [7:0] seq;
+    begin
+      seq_inc = (seq == BKD_SEQ_LAST) ? BKD_SEQ_FIRST : seq + 1'b1;
     end
   endfunction
 
@@ -142,16 +144,34 @@ module bkd_txfmt (
   // --------------------------------------------------------------------------
   // Format and beat position
   // --------------------------------------------------------------------------
-  wire txf_fmt_f3 = (cfg_fmt == BKD_FMT_STD_END);
-  wire txf_fmt_f4 = (cfg_fmt == BKD_FMT_STD_START);
-  wire txf_fmt_f56 = (cfg_fmt == BKD_FMT_LAT_OPT) || (cfg_fmt == BKD_FMT_LAT_FULL);
-  wire txf_fmt_flit = txf_fmt_f3 | txf_fmt_f4 | txf_fmt_f56;
-  wire txf_fmt_raw = (cfg_fmt == BKD_FMT_RAW);
+  reg txf_fmt_f3;
+  reg txf_fmt_f56;
+  reg txf_fmt_flit;
+  reg txf_fmt_raw;
+  reg txf_fmt_lane;
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      txf_fmt_f3   <= 1'b0;
+      txf_fmt_f56  <= 1'b0;
+      txf_fmt_flit <= 1'b0;
+      txf_fmt_raw  <= 1'b0;
+      txf_fmt_lane <= 1'b0;
+    end else begin
+      txf_fmt_f3 <= (cfg_fmt == BKD_FMT_STD_END);
+      txf_fmt_f56 <= (cfg_fmt == BKD_FMT_LAT_OPT) || (cfg_fmt == BKD_FMT_LAT_FULL);
+      txf_fmt_flit <= (cfg_fmt == BKD_FMT_STD_END) || (cfg_fmt == BKD_FMT_STD_START) ||
+          (cfg_fmt == BKD_FMT_LAT_OPT) || (cfg_fmt == BKD_FMT_LAT_FULL);
+      txf_fmt_raw <= (cfg_fmt == BKD_FMT_RAW);
+      txf_fmt_lane <= (cfg_fmt == BKD_FMT_68B);
+    end
+  end
 
   reg [BLK_W-1:0] txf_next_beat;
   reg [CRC_BITS-1:0] txf_acc0;
   reg [CRC_BITS-1:0] txf_acc1;
   reg txf_prev_expl;
+  reg [7:0] txf_prev_seq;
 
   wire txf_beat_valid = arb_valid_a1 & cfg_run & txf_fmt_flit;
   wire [BLK_W-1:0] txf_beat = arb_sof_a1 ? {BLK_W{1'b0}} : txf_next_beat;
@@ -167,7 +187,8 @@ module bkd_txfmt (
   // rxs_ack_pend still shows an Ack that went out in the previous cycle, so it
   // is masked for one cycle to avoid a second implicit flit for it.
   wire txf_pend = rxs_ack_pend & ~txf_ack_sent;
-  wire txf_implicit = txf_prev_expl & txf_pend & ~arb_explicit_a1[0];
+  wire txf_follows = (txf_seq == seq_inc(txf_prev_seq));
+  wire txf_implicit = txf_prev_expl & txf_follows & txf_pend & ~arb_explicit_a1[0];
   wire txf_carry_ack = cfg_retry & (txf_is_nop | txf_implicit);
   wire [1:0] txf_ack_cmd = rxs_nak_sched ? BKD_CMD_NAK : BKD_CMD_ACK;
   wire [1:0] txf_cmd = txf_carry_ack ? txf_ack_cmd : BKD_CMD_EXPLICIT;
@@ -332,6 +353,86 @@ module bkd_txfmt (
   assign txf_crc1_now = txf_sum1;
 
   // --------------------------------------------------------------------------
+  // Format 2 headers
+  // --------------------------------------------------------------------------
+  // The header rules run over the lanes in order. A restart or a PDS clears
+  // the explicit state, so the next payload flit carries its number.
+  wire                     txf_lane_valid = arb_valid_a1 & cfg_run & txf_fmt_lane;
+
+  reg     [S*HDR_BITS-1:0] txf_lane_hdr;
+  reg     [         S-1:0] txf_lane_carry;
+  reg     [         S-1:0] txf_lane_nak;
+  reg                      txf_lane_expl_out;
+  reg     [           7:0] txf_lane_seq_out;
+
+  integer                  hdr_lane;
+  reg                      lane_expl;
+  reg     [           7:0] lane_prev_seq;
+  reg                      lane_pend;
+  reg                      lane_used;
+  reg                      lane_nop;
+  reg                      lane_payload;
+  reg                      lane_implicit;
+  reg     [           7:0] lane_seq;
+  reg     [           7:0] lane_hdr_seq;
+  reg     [           1:0] lane_cmd;
+  reg     [           1:0] lane_protid;
+  reg                      lane_stack_bit;
+
+  always @(*) begin
+    lane_expl     = txf_prev_expl & ~arb_restart_a1;
+    lane_prev_seq = txf_prev_seq;
+    lane_pend     = txf_pend;
+    for (hdr_lane = 0; hdr_lane < S; hdr_lane = hdr_lane + 1) begin
+      lane_used = arb_lanes_a1[hdr_lane];
+      lane_nop = (arb_kind_a1[2*hdr_lane+:2] == BKD_KIND_NOP);
+      lane_payload = (arb_kind_a1[2*hdr_lane+:2] == BKD_KIND_NEW) ||
+          (arb_kind_a1[2*hdr_lane+:2] == BKD_KIND_REPLAY);
+      lane_seq = arb_seq_a1[8*hdr_lane+:8];
+      lane_implicit = cfg_retry & lane_used & lane_payload & lane_expl & lane_pend &
+          (lane_seq == seq_inc(lane_prev_seq)) & ~arb_explicit_a1[hdr_lane];
+      txf_lane_carry[hdr_lane] = cfg_retry & lane_used & (lane_nop | lane_implicit);
+      txf_lane_nak[hdr_lane] = txf_lane_carry[hdr_lane] & rxs_nak_sched;
+      lane_cmd = txf_lane_carry[hdr_lane] ? txf_ack_cmd : BKD_CMD_EXPLICIT;
+      lane_hdr_seq = ~cfg_retry ? 8'd0 : txf_lane_carry[hdr_lane] ? rxs_good_seq : lane_seq;
+      lane_protid = lane_nop ? BKD_PROTID_ADAPTER : arb_protid_a1[2*hdr_lane+:2];
+      lane_stack_bit = lane_nop ? arb_hs_a1[hdr_lane] : arb_stack_a1[hdr_lane];
+      txf_lane_hdr[hdr_lane*HDR_BITS+:HDR_BITS] = {
+        2'b00, lane_cmd, lane_hdr_seq[3:0], lane_protid, lane_stack_bit, 1'b0, lane_hdr_seq[7:4]
+      };
+
+      // One header with the command clears the pending Ack for later lanes
+      if (txf_lane_carry[hdr_lane]) begin
+        lane_pend = 1'b0;
+      end
+      if (lane_used && lane_payload) begin
+        lane_expl     = ~lane_implicit;
+        lane_prev_seq = lane_seq;
+      end
+    end
+    txf_lane_expl_out = lane_expl & ~arb_pds_a1;
+    txf_lane_seq_out  = lane_prev_seq;
+  end
+
+  wire [S*BKD_LANE_BITS-1:0] txf_lane_data;
+
+  generate
+    for (lane = 0; lane < S; lane = lane + 1) begin : g_f2_lane
+      bkd_txfmt_lane u_lane (
+          .block(arb_data_a1[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS]),
+          .hdr  (txf_lane_hdr[lane*HDR_BITS+:HDR_BITS]),
+          .flit (txf_lane_data[lane*BKD_LANE_BITS+:BKD_LANE_BITS])
+      );
+    end
+  endgenerate
+
+  // PDS header
+  wire [7:0] txf_pds_seq = cfg_retry ? arb_pds_seq_a1 : 8'd0;
+  wire [HDR_BITS-1:0] txf_pds_hdr = {
+    2'b11, BKD_CMD_PDS, txf_pds_seq[3:0], BKD_PROTID_ADAPTER, 1'b0, 1'b1, txf_pds_seq[7:4]
+  };
+
+  // --------------------------------------------------------------------------
   // Flit state
   // --------------------------------------------------------------------------
   always @(posedge lclk or negedge rst_n) begin
@@ -340,79 +441,103 @@ module bkd_txfmt (
       txf_acc0      <= {CRC_BITS{1'b0}};
       txf_acc1      <= {CRC_BITS{1'b0}};
       txf_prev_expl <= 1'b0;
+      txf_prev_seq  <= 8'd0;
     end else if (!cfg_run || dp_start) begin
       txf_next_beat <= {BLK_W{1'b0}};
       txf_acc0      <= {CRC_BITS{1'b0}};
       txf_acc1      <= {CRC_BITS{1'b0}};
       txf_prev_expl <= 1'b0;
+      txf_prev_seq  <= 8'd0;
     end else if (txf_beat_valid) begin
       txf_next_beat <= (arb_eof_a1 || (txf_beat == LAST_BEAT)) ? {BLK_W{1'b0}} : txf_beat + 1'b1;
       txf_acc0      <= txf_crc0_now;
       txf_acc1      <= txf_crc1_now;
       if (txf_hdr_beat && txf_payload) begin
         txf_prev_expl <= ~txf_implicit;
+        txf_prev_seq  <= txf_seq;
       end
+    end else if (txf_lane_valid) begin
+      txf_prev_expl <= txf_lane_expl_out;
+      txf_prev_seq  <= txf_lane_seq_out;
     end
   end
 
   // --------------------------------------------------------------------------
   // Stage f1
   // --------------------------------------------------------------------------
-  reg                  txf_valid_q;
-  reg  [        S-1:0] txf_lanes_q;
-  reg                  txf_sof_q;
-  reg                  txf_eof_q;
-  reg                  txf_ack_q;
-  reg                  txf_nak_q;
-  reg  [BEAT_BITS-1:0] txf_data_q;
+  reg                        txf_valid_q;
+  reg  [              S-1:0] txf_lanes_q;
+  reg                        txf_sof_q;
+  reg                        txf_eof_q;
+  reg                        txf_ack_q;
+  reg  [                2:0] txf_nak_q;
+  reg                        txf_restart_q;
+  reg                        txf_pds_q;
+  reg  [       HDR_BITS-1:0] txf_pds_hdr_q;
+  reg  [S*BKD_LANE_BITS-1:0] txf_data_q;
 
-  wire                 txf_raw_valid = arb_valid_a1 & cfg_run & txf_fmt_raw;
-  wire                 txf_send = txf_beat_valid | txf_raw_valid;
+  wire                       txf_raw_valid = arb_valid_a1 & cfg_run & txf_fmt_raw;
+  wire                       txf_send = txf_beat_valid | txf_raw_valid | txf_lane_valid;
+  wire [                2:0] txf_lane_nak_cnt;
+
+  bkd_popcount #(
+      .WIDTH(S)
+  ) u_nak_count (
+      .bits (txf_lane_nak),
+      .count(txf_lane_nak_cnt)
+  );
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
-      txf_valid_q <= 1'b0;
-      txf_lanes_q <= {S{1'b0}};
-      txf_sof_q   <= 1'b0;
-      txf_eof_q   <= 1'b0;
-      txf_ack_q   <= 1'b0;
-      txf_nak_q   <= 1'b0;
+      txf_valid_q   <= 1'b0;
+      txf_lanes_q   <= {S{1'b0}};
+      txf_sof_q     <= 1'b0;
+      txf_eof_q     <= 1'b0;
+      txf_ack_q     <= 1'b0;
+      txf_nak_q     <= 3'd0;
+      txf_restart_q <= 1'b0;
+      txf_pds_q     <= 1'b0;
+      txf_pds_hdr_q <= {HDR_BITS{1'b0}};
     end else begin
       txf_valid_q <= txf_send;
       txf_lanes_q <= txf_send ? arb_lanes_a1 : {S{1'b0}};
-      txf_sof_q   <= txf_send & arb_sof_a1;
-      txf_eof_q   <= txf_send & arb_eof_a1;
-      txf_ack_q   <= txf_hdr_beat & txf_carry_ack;
-      txf_nak_q   <= txf_hdr_beat & txf_carry_ack & rxs_nak_sched;
-    end
-  end
-
-  always @(posedge lclk) begin
-    if (txf_send) begin
-      txf_data_q <= txf_fmt_raw ? arb_data_a1 : txf_beat_data;
+      txf_sof_q <= txf_send & arb_sof_a1;
+      txf_eof_q <= txf_send & arb_eof_a1;
+      txf_ack_q <= (txf_hdr_beat & txf_carry_ack) | (txf_lane_valid & (|txf_lane_carry));
+      txf_nak_q     <= (txf_hdr_beat && txf_carry_ack && rxs_nak_sched) ? 3'd1 :
+          txf_lane_valid ? txf_lane_nak_cnt : 3'd0;
+      txf_restart_q <= txf_lane_valid & arb_restart_a1;
+      txf_pds_q <= txf_lane_valid & arb_pds_a1;
+      if (txf_lane_valid && arb_pds_a1) begin
+        txf_pds_hdr_q <= txf_pds_hdr;
+      end
     end
   end
 
   genvar out_lane;
   generate
     for (out_lane = 0; out_lane < S; out_lane = out_lane + 1) begin : g_out
-      assign txf_data_f1[out_lane*BKD_LANE_BITS+:BKD_LANE_BITS] = {
-        {PAD_BITS{1'b0}}, txf_data_q[out_lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS]
-      };
+      always @(posedge lclk) begin
+        if (txf_send) begin
+          txf_data_q[out_lane*BKD_LANE_BITS+:BKD_LANE_BITS] <=
+              txf_fmt_lane ? txf_lane_data[out_lane*BKD_LANE_BITS+:BKD_LANE_BITS] :
+              {{PAD_BITS{1'b0}}, txf_fmt_raw ?
+              arb_data_a1[out_lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] :
+              txf_beat_data[out_lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS]};
+        end
+      end
     end
   endgenerate
 
+  assign txf_data_f1      = txf_data_q;
   assign txf_valid_f1     = txf_valid_q;
   assign txf_lanes_f1     = txf_lanes_q;
   assign txf_sof_f1       = txf_sof_q;
   assign txf_eof_f1       = txf_eof_q;
-  assign txf_restart_f1   = 1'b0;
+  assign txf_restart_f1   = txf_restart_q;
+  assign txf_pds_f1       = txf_pds_q;
+  assign txf_pds_hdr_f1   = txf_pds_hdr_q;
   assign txf_ack_sent     = txf_ack_q;
-  assign txf_nak_sent_cnt = {2'b00, txf_nak_q};
-
-  (* unused *) wire txf_unused_stream = arb_pds_a1 ^ (^arb_pds_seq_a1) ^ arb_restart_a1;
-
-  assign txf_pds_f1     = 1'b0;
-  assign txf_pds_hdr_f1 = 16'd0;
+  assign txf_nak_sent_cnt = txf_nak_q;
 
 endmodule

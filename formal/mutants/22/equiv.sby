@@ -21,8 +21,8 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-w64: read_slang -I rtl/include -G RDI_BYTES=64 --top equiv_fdi_txq rtl/fdi/bkd_fdi_txq.v mutant.v equiv_fdi_txq.sv
-w256: read_slang -I rtl/include -G RDI_BYTES=256 --top equiv_fdi_txq rtl/fdi/bkd_fdi_txq.v mutant.v equiv_fdi_txq.sv
+w64: read_slang -I rtl/include -G RDI_BYTES=64 --top equiv_fdi_txq rtl/fdi/bkd_fdi_txq.v rtl/common/bkd_popcount.v mutant.v equiv_fdi_txq.sv
+w256: read_slang -I rtl/include -G RDI_BYTES=256 --top equiv_fdi_txq rtl/fdi/bkd_fdi_txq.v rtl/common/bkd_popcount.v mutant.v equiv_fdi_txq.sv
 prep -top equiv_fdi_txq
 setundef -zero -init
 

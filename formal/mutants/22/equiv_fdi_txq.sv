@@ -5,15 +5,16 @@
 module equiv_fdi_txq #(
     parameter int RDI_BYTES = 64
 ) (
-    input logic                   lclk,
-    input logic                   rst_n,
-    input logic [            2:0] cfg_fmt,
-    input logic                   lsm_tx_en,
-    input logic                   lsm_flush,
-    input logic                   fdi_lp_valid,
-    input logic [RDI_BYTES*8-1:0] fdi_lp_data,
+    input logic                    lclk,
+    input logic                    rst_n,
+    input logic [             2:0] cfg_fmt,
+    input logic                    lsm_tx_en,
+    input logic                    lsm_flush,
+    input logic                    fdi_lp_valid,
+    input logic [RDI_BYTES/64-1:0] fdi_lp_lanes,
+    input logic [ RDI_BYTES*8-1:0] fdi_lp_data,
     input logic [RDI_BYTES/32-1:0] fdi_lp_protid,
-    input logic [            2:0] txq_pop
+    input logic [             2:0] txq_pop
 );
 
   `include "bkd_defs.vh"
@@ -24,13 +25,14 @@ module equiv_fdi_txq #(
   logic [OUT_BITS-1:0] original_out;
   logic [OUT_BITS-1:0] mutant_out;
 
-`define EQUIV_FDI_TXQ_PORTS(out) \
+  `define EQUIV_FDI_TXQ_PORTS(out) \
       .lclk         (lclk), \
       .rst_n        (rst_n), \
       .cfg_fmt      (cfg_fmt), \
       .lsm_tx_en    (lsm_tx_en), \
       .lsm_flush    (lsm_flush), \
       .fdi_lp_valid (fdi_lp_valid), \
+      .fdi_lp_lanes (fdi_lp_lanes), \
       .fdi_lp_data  (fdi_lp_data), \
       .fdi_lp_protid(fdi_lp_protid), \
       .fdi_pl_ready (out[0]), \
@@ -44,7 +46,7 @@ module equiv_fdi_txq #(
   bkd_fdi_txq #(.RDI_BYTES(RDI_BYTES)) u_original (`EQUIV_FDI_TXQ_PORTS(original_out));
   bkd_fdi_txq_mutant #(.RDI_BYTES(RDI_BYTES)) u_mutant (`EQUIV_FDI_TXQ_PORTS(mutant_out));
 
-`undef EQUIV_FDI_TXQ_PORTS
+  `undef EQUIV_FDI_TXQ_PORTS
 
   // Reset state at the start
   logic started = 1'b0;
@@ -84,6 +86,10 @@ module equiv_fdi_txq #(
     assert (u_original.fdi_tx_hdr_first == u_mutant.fdi_tx_hdr_first);
     assert (u_original.fdi_tx_ue == u_mutant.fdi_tx_ue);
     assert (u_original.fdi_tx_ue_hdr == u_mutant.fdi_tx_ue_hdr);
+    assert (u_original.fdi_tx_fmt_flit == u_mutant.fdi_tx_fmt_flit);
+    assert (u_original.fdi_tx_fmt_raw == u_mutant.fdi_tx_fmt_raw);
+    assert (u_original.fdi_tx_fmt_f3 == u_mutant.fdi_tx_fmt_f3);
+    assert (u_original.fdi_tx_fmt_lane == u_mutant.fdi_tx_fmt_lane);
     assert (flush_q || (u_original.fdi_tx_room == u_mutant.fdi_tx_room));
   end
 

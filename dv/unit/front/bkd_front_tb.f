@@ -1,0 +1,17 @@
++incdir+rtl/include
+rtl/common/bkd_popcount.v
+rtl/common/bkd_crc16_blk.v
+rtl/fdi/bkd_fdi_txq.v
+rtl/fdi/bkd_fdi_rxq.v
+rtl/fdi/bkd_fdi.v
+rtl/arb/bkd_arb_lanes.v
+rtl/arb/bkd_arb.v
+rtl/txfmt/bkd_txfmt_lane.v
+rtl/txfmt/bkd_txfmt.v
+dv/checkers/bkd_fdi_chk.sv
+dv/checkers/bkd_fdi_bind.sv
+dv/checkers/bkd_arb_chk.sv
+dv/checkers/bkd_arb_bind.sv
+dv/checkers/bkd_txfmt_chk.sv
+dv/checkers/bkd_txfmt_bind.sv
+dv/unit/front/bkd_front_tb.sv

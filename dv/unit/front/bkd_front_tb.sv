@@ -1,0 +1,743 @@
+// ============================================================================
+// bkd_front_tb.sv : Format 2 transmit front end testbench
+// ============================================================================
+
+module bkd_front_tb #(
+    parameter int RDI_BYTES = 256,
+    parameter int STACKS    = 2
+);
+
+  `include "bkd_defs.vh"
+
+  localparam int S = RDI_BYTES / 64;
+  localparam int W = RDI_BYTES * 8;
+  localparam int BEAT_BITS = S * BKD_BLOCK_BITS;
+
+  // ==========================================================================
+  // Options
+  // ==========================================================================
+  string test_name;
+  int    cycles = 6000;
+  int    retry = 1;
+  int    throttle = 0;
+  int    replay_rate = 40;
+  int    pause_rate = 0;
+  int    handshake = 0;
+  int    credit_full = 0;
+  int    drop_rate = 16;
+  int    run_drop = 0;
+  int    format = 2;
+
+  initial begin
+    if (!$value$plusargs("NAME=%s", test_name)) test_name = "front";
+    void'($value$plusargs("CYCLES=%d", cycles));
+    void'($value$plusargs("RETRY=%d", retry));
+    void'($value$plusargs("THROTTLE=%d", throttle));
+    void'($value$plusargs("REPLAY_RATE=%d", replay_rate));
+    void'($value$plusargs("PAUSE_RATE=%d", pause_rate));
+    void'($value$plusargs("HANDSHAKE=%d", handshake));
+    void'($value$plusargs("CREDIT_FULL=%d", credit_full));
+    void'($value$plusargs("DROP_RATE=%d", drop_rate));
+    void'($value$plusargs("RUN_DROP=%d", run_drop));
+    void'($value$plusargs("FORMAT=%d", format));
+    if (format != 2 && (format != 6 || S != 4)) $fatal(1, "FORMAT=6 runs at RDI_BYTES=256 only");
+  end
+
+  // ==========================================================================
+  // Clock, reset and control
+  // ==========================================================================
+  logic              lclk;
+  logic              rst_n;
+  logic [       2:0] cfg_fmt;
+  logic              cfg_retry;
+  logic              dp_run;
+  logic              dp_start;
+  logic [       1:0] cfg_stack_en;
+  logic [       1:0] cfg_throttle;
+  logic [STACKS-1:0] lsm_tx_en;
+  int                cycle;
+
+  initial lclk = 1'b0;
+  always #1 lclk = ~lclk;
+
+  int errors;
+  int checks;
+
+  function automatic void expect_true(input logic condition, input string reason);
+    checks++;
+    if (!condition) begin
+      errors++;
+      if (errors <= 20) $display("[%0d] ERROR %s", cycle, reason);
+    end
+  endfunction
+
+  function automatic logic [7:0] seq_next(logic [7:0] seq);
+    return (seq == 8'd255) ? 8'd1 : seq + 8'd1;
+  endfunction
+
+  // ==========================================================================
+  // Nets
+  // ==========================================================================
+  logic [          STACKS-1:0] fdi_lp_valid;
+  logic [        STACKS*S-1:0] fdi_lp_lanes;
+  logic [        STACKS*W-1:0] fdi_lp_data;
+  logic [      STACKS*2*S-1:0] fdi_lp_protid;
+  wire  [          STACKS-1:0] fdi_pl_ready;
+  wire  [          STACKS-1:0] fdi_pl_valid;
+  wire  [        STACKS*S-1:0] fdi_pl_lanes;
+  wire  [        STACKS*W-1:0] fdi_pl_data;
+  wire  [      STACKS*2*S-1:0] fdi_pl_protid;
+  logic [          STACKS-1:0] fdi_lp_ready;
+  wire  [          STACKS-1:0] fdi_pl_error;
+
+  wire  [        STACKS*4-1:0] txq_count;
+  wire  [STACKS*BEAT_BITS-1:0] txq_data;
+  wire  [      STACKS*2*S-1:0] txq_protid;
+  wire  [        STACKS*3-1:0] txq_pop;
+  logic [          STACKS-1:0] rxq_wr;
+  logic [        STACKS*4-1:0] rxq_lanes;
+  logic [  BKD_GROUP_BITS-1:0] rxq_data;
+  logic [                 7:0] rxq_protid;
+  wire  [          STACKS-1:0] rxq_room;
+  wire  [          STACKS-1:0] fdi_ue_tx_hdr;
+  wire  [       STACKS*16-1:0] fdi_ue_hdr;
+
+  logic [                 7:0] rtx_next_seq;
+  logic                        rtx_room;
+  logic                        rtx_replay;
+  logic                        rtx_hs;
+  logic                        rtx_hs_nop;
+  logic                        rtx_rp_valid;
+  logic [               S-1:0] rtx_rp_lanes;
+  logic [       BEAT_BITS-1:0] rtx_rp_data;
+  logic [               S-1:0] rtx_rp_stack;
+  logic [             2*S-1:0] rtx_rp_protid;
+  logic [             8*S-1:0] rtx_rp_seq;
+  logic                        rtx_rp_first;
+  wire                         arb_rp_take;
+  logic                        rxs_ack_pend;
+  logic                        rxs_nak_sched;
+  logic [                 7:0] rxs_good_seq;
+  logic [                 2:0] txp_credit;
+  logic                        txp_pause_req;
+  // A full packer residue, so the arbiter never fills a beat with NOP lanes
+  // here. The fill rule is checked at the top level by the wire monitor.
+  logic [                 4:0] txp_level = 5'd24;
+
+  wire                         arb_valid_a1;
+  wire  [               S-1:0] arb_lanes_a1;
+  wire  [       BEAT_BITS-1:0] arb_data_a1;
+  wire  [             2*S-1:0] arb_kind_a1;
+  wire  [               S-1:0] arb_stack_a1;
+  wire  [             2*S-1:0] arb_protid_a1;
+  wire  [             8*S-1:0] arb_seq_a1;
+  wire                         arb_sof_a1;
+  wire                         arb_eof_a1;
+  wire  [               S-1:0] arb_explicit_a1;
+  wire  [               S-1:0] arb_hs_a1;
+  wire                         arb_pds_a1;
+  wire  [                 7:0] arb_pds_seq_a1;
+  wire                         arb_restart_a1;
+
+  wire                         txf_ack_sent;
+  wire  [                 2:0] txf_nak_sent_cnt;
+  wire                         txf_valid_f1;
+  wire  [               S-1:0] txf_lanes_f1;
+  wire  [ S*BKD_LANE_BITS-1:0] txf_data_f1;
+  wire                         txf_sof_f1;
+  wire                         txf_eof_f1;
+  wire                         txf_restart_f1;
+  wire                         txf_pds_f1;
+  wire  [                15:0] txf_pds_hdr_f1;
+
+  // ==========================================================================
+  // Units under test
+  // ==========================================================================
+  for (genvar stack = 0; stack < STACKS; stack++) begin : g_fdi
+    bkd_fdi #(
+        .RDI_BYTES(RDI_BYTES),
+        .STACK_ID (stack)
+    ) u_fdi (
+        .lclk              (lclk),
+        .rst_n             (rst_n),
+        .fdi_lp_valid      (fdi_lp_valid[stack]),
+        .fdi_lp_lanes      (fdi_lp_lanes[stack*S+:S]),
+        .fdi_lp_data       (fdi_lp_data[stack*W+:W]),
+        .fdi_lp_protid     (fdi_lp_protid[stack*2*S+:2*S]),
+        .fdi_pl_ready      (fdi_pl_ready[stack]),
+        .fdi_pl_valid      (fdi_pl_valid[stack]),
+        .fdi_pl_lanes      (fdi_pl_lanes[stack*S+:S]),
+        .fdi_pl_data       (fdi_pl_data[stack*W+:W]),
+        .fdi_pl_protid     (fdi_pl_protid[stack*2*S+:2*S]),
+        .fdi_lp_ready      (fdi_lp_ready[stack]),
+        .fdi_lp_state_req  (4'd0),
+        .fdi_pl_state_sts  (),
+        .fdi_pl_inband_pres(),
+        .fdi_pl_error      (fdi_pl_error[stack]),
+        .fdi_lp_linkerror  (1'b0),
+        .cfg_fmt           (cfg_fmt),
+        .lsm_state         (BKD_ST_ACTIVE),
+        .lsm_inband_pres   (1'b1),
+        .lsm_tx_en         (lsm_tx_en[stack]),
+        .lsm_flush         (1'b0),
+        .fdi_state_req     (),
+        .fdi_linkerror_req (),
+        .txq_count         (txq_count[stack*4+:4]),
+        .txq_data          (txq_data[stack*BEAT_BITS+:BEAT_BITS]),
+        .txq_protid        (txq_protid[stack*2*S+:2*S]),
+        .txq_pop           (txq_pop[stack*3+:3]),
+        .rxq_wr            (rxq_wr[stack]),
+        .rxq_lanes         (rxq_lanes[stack*4+:4]),
+        .rxq_data          (rxq_data),
+        .rxq_protid        (rxq_protid),
+        .rxq_room          (rxq_room[stack]),
+        .fdi_ue_tx_hdr     (fdi_ue_tx_hdr[stack]),
+        .fdi_ue_hdr        (fdi_ue_hdr[stack*16+:16])
+    );
+  end
+
+  bkd_arb #(
+      .RDI_BYTES(RDI_BYTES),
+      .STACKS   (STACKS)
+  ) u_arb (
+      .lclk           (lclk),
+      .rst_n          (rst_n),
+      .cfg_fmt        (cfg_fmt),
+      .cfg_run        (dp_run),
+      .cfg_stack_en   (cfg_stack_en),
+      .cfg_throttle   (cfg_throttle),
+      .lsm_tx_en      (lsm_tx_en),
+      .txq_count      (txq_count),
+      .txq_data       (txq_data),
+      .txq_protid     (txq_protid),
+      .txq_pop        (txq_pop),
+      .rtx_next_seq   (rtx_next_seq),
+      .rtx_room       (rtx_room),
+      .rtx_replay     (rtx_replay),
+      .rtx_hs         (rtx_hs),
+      .rtx_hs_nop     (rtx_hs_nop),
+      .rtx_rp_valid   (rtx_rp_valid),
+      .rtx_rp_lanes   (rtx_rp_lanes),
+      .rtx_rp_data    (rtx_rp_data),
+      .rtx_rp_stack   (rtx_rp_stack),
+      .rtx_rp_protid  (rtx_rp_protid),
+      .rtx_rp_seq     (rtx_rp_seq),
+      .rtx_rp_sof     (rtx_rp_valid),
+      .rtx_rp_eof     (rtx_rp_valid),
+      .rtx_rp_first   (rtx_rp_first),
+      .arb_rp_take    (arb_rp_take),
+      .rxs_ack_pend   (rxs_ack_pend),
+      .txp_credit     (txp_credit),
+      .txp_need_fill  (1'b0),
+      .txp_pause_req  (txp_pause_req),
+      .txp_level      (txp_level),
+      .arb_valid_a1   (arb_valid_a1),
+      .arb_lanes_a1   (arb_lanes_a1),
+      .arb_data_a1    (arb_data_a1),
+      .arb_kind_a1    (arb_kind_a1),
+      .arb_stack_a1   (arb_stack_a1),
+      .arb_protid_a1  (arb_protid_a1),
+      .arb_seq_a1     (arb_seq_a1),
+      .arb_sof_a1     (arb_sof_a1),
+      .arb_eof_a1     (arb_eof_a1),
+      .arb_explicit_a1(arb_explicit_a1),
+      .arb_hs_a1      (arb_hs_a1),
+      .arb_pds_a1     (arb_pds_a1),
+      .arb_pds_seq_a1 (arb_pds_seq_a1),
+      .arb_restart_a1 (arb_restart_a1)
+  );
+
+  bkd_txfmt #(
+      .RDI_BYTES(RDI_BYTES)
+  ) u_txfmt (
+      .lclk            (lclk),
+      .rst_n           (rst_n),
+      .cfg_fmt         (cfg_fmt),
+      .cfg_retry       (cfg_retry),
+      .cfg_run         (dp_run),
+      .dp_start        (dp_start),
+      .arb_valid_a1    (arb_valid_a1),
+      .arb_lanes_a1    (arb_lanes_a1),
+      .arb_data_a1     (arb_data_a1),
+      .arb_kind_a1     (arb_kind_a1),
+      .arb_stack_a1    (arb_stack_a1),
+      .arb_protid_a1   (arb_protid_a1),
+      .arb_seq_a1      (arb_seq_a1),
+      .arb_sof_a1      (arb_sof_a1),
+      .arb_eof_a1      (arb_eof_a1),
+      .arb_explicit_a1 (arb_explicit_a1),
+      .arb_hs_a1       (arb_hs_a1),
+      .arb_pds_a1      (arb_pds_a1),
+      .arb_pds_seq_a1  (arb_pds_seq_a1),
+      .arb_restart_a1  (arb_restart_a1),
+      .rxs_ack_pend    (rxs_ack_pend),
+      .rxs_nak_sched   (rxs_nak_sched),
+      .rxs_good_seq    (rxs_good_seq),
+      .txf_ack_sent    (txf_ack_sent),
+      .txf_nak_sent_cnt(txf_nak_sent_cnt),
+      .txf_valid_f1    (txf_valid_f1),
+      .txf_lanes_f1    (txf_lanes_f1),
+      .txf_data_f1     (txf_data_f1),
+      .txf_sof_f1      (txf_sof_f1),
+      .txf_eof_f1      (txf_eof_f1),
+      .txf_restart_f1  (txf_restart_f1),
+      .txf_pds_f1      (txf_pds_f1),
+      .txf_pds_hdr_f1  (txf_pds_hdr_f1)
+  );
+
+  // ==========================================================================
+  // FDI sources
+  // ==========================================================================
+  typedef struct packed {
+    logic [511:0] data;
+    logic [1:0]   protid;
+    logic         stack;
+  } flit_t;
+
+  flit_t              expected  [STACKS] [$];
+  int                 offered   [STACKS];
+  int                 dropped   [STACKS];
+  int                 sent_new  [STACKS];
+  logic  [STACKS-1:0] source_on;
+
+  always @(posedge lclk) begin
+    for (int stack = 0; stack < STACKS; stack++) begin
+      if (!rst_n) begin
+        fdi_lp_valid[stack] <= 1'b0;
+      end else if (!fdi_lp_valid[stack] || fdi_pl_ready[stack]) begin
+        if (fdi_lp_valid[stack] && format == 6) begin
+          // One transfer is one 256-byte flit, its identifier in header bits 7:6
+          if (fdi_lp_data[stack*W+6+:2] == 2'b00) begin
+            dropped[stack]++;
+          end else begin
+            for (int lane = 0; lane < S; lane++) begin
+              expected[stack].push_back('{fdi_lp_data[stack*W+lane*512+:512],
+                                        fdi_lp_data[stack*W+6+:2], stack[0]});
+              offered[stack]++;
+            end
+          end
+        end else if (fdi_lp_valid[stack]) begin
+          for (int lane = 0; lane < S; lane++) begin
+            if (fdi_lp_lanes[stack*S+lane]) begin
+              if (fdi_lp_protid[stack*2*S+2*lane+:2] == 2'b00) begin
+                dropped[stack]++;
+              end else begin
+                expected[stack].push_back('{fdi_lp_data[stack*W+lane*512+:512],
+                                          fdi_lp_protid[stack*2*S+2*lane+:2], stack[0]});
+                offered[stack]++;
+              end
+            end
+          end
+        end
+        fdi_lp_valid[stack] <= source_on[stack] && ($urandom_range(0, 3) != 0);
+        begin
+          int count;
+          count = $urandom_range(1, S);
+          for (int lane = 0; lane < S; lane++) begin
+            fdi_lp_lanes[stack*S+lane] <= (lane < count);
+            fdi_lp_data[stack*W+lane*512+:512] <= {16{$urandom()}};
+            fdi_lp_protid[stack*2*S+2*lane+:2] <= ($urandom_range(
+                0, drop_rate
+            ) == 0) ? 2'b00 : 2'($urandom_range(
+                1, 3
+            ));
+          end
+          if (format == 6) begin
+            fdi_lp_data[stack*W+6+:2] <= ($urandom_range(0, drop_rate) == 0) ? 2'b00 :
+                2'($urandom_range(1, 3));
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Retry buffer model
+  // ==========================================================================
+  flit_t                 sent_by_seq    [256];
+  logic  [BEAT_BITS-1:0] beat_by_seq    [256];
+  logic                  seq_stored     [256];
+  logic  [          7:0] next_q;
+  logic  [          7:0] oldest;
+  int                    replay_left;
+  logic  [          7:0] replay_seq;
+  int                    replay_wait;
+  logic                  replay_first;
+  int                    replays;
+  int                    restarts;
+  int                    hs_count;
+  int                    pds_count;
+  int                    implicit_count;
+
+  // NEW lanes on a1 advance the next number at once
+  always_comb begin
+    logic [7:0] seq;
+    seq = next_q;
+    if (arb_valid_a1 && format == 6) begin
+      if (arb_sof_a1 && arb_kind_a1[1:0] == BKD_KIND_NEW && seq != 8'd0) seq = seq_next(seq);
+    end else if (arb_valid_a1) begin
+      for (int lane = 0; lane < S; lane++) begin
+        if (arb_lanes_a1[lane] && arb_kind_a1[2*lane+:2] == BKD_KIND_NEW && seq != 8'd0)
+          seq = seq_next(seq);
+      end
+    end
+    rtx_next_seq = seq;
+  end
+
+  // Replay beats of up to S consecutive flits
+  always_comb begin
+    logic [7:0] seq;
+    int         count;
+    rtx_rp_valid  = rtx_replay && (replay_wait == 0) && (replay_left > 0);
+    rtx_rp_lanes  = '0;
+    rtx_rp_data   = '0;
+    rtx_rp_stack  = '0;
+    rtx_rp_protid = '0;
+    rtx_rp_seq    = '0;
+    rtx_rp_first  = replay_first;
+    count         = (format == 6) ? 1 : (replay_left < S) ? replay_left : S;
+    seq           = replay_seq;
+    if (format == 6) begin
+      rtx_rp_lanes  = '1;
+      rtx_rp_data   = beat_by_seq[seq];
+      rtx_rp_stack  = {S{sent_by_seq[seq].stack}};
+      rtx_rp_protid = {S{sent_by_seq[seq].protid}};
+      rtx_rp_seq    = {S{seq}};
+      count         = 0;
+    end
+    for (int lane = 0; lane < S; lane++) begin
+      if (lane < count) begin
+        rtx_rp_lanes[lane]         = 1'b1;
+        rtx_rp_data[lane*512+:512] = sent_by_seq[seq].data;
+        rtx_rp_stack[lane]         = sent_by_seq[seq].stack;
+        rtx_rp_protid[2*lane+:2]   = sent_by_seq[seq].protid;
+        rtx_rp_seq[8*lane+:8]      = seq;
+        seq                        = seq_next(seq);
+      end
+    end
+  end
+
+  // Replay flits expected on a1, in order
+  logic [7:0] replay_expect[$];
+  logic       dp_run_q;
+
+  always @(posedge lclk) dp_run_q <= dp_run;
+
+  always @(posedge lclk) begin
+    if (!rst_n) begin
+      next_q <= (retry != 0) ? 8'd1 : 8'd0;
+      for (int seq = 0; seq < 256; seq++) seq_stored[seq] <= 1'b0;
+      oldest       <= 8'd1;
+      rtx_replay   <= 1'b0;
+      replay_left  <= 0;
+      replay_wait  <= 0;
+      replay_first <= 1'b0;
+      rtx_hs       <= 1'b0;
+      rtx_hs_nop   <= 1'b0;
+    end else if (!dp_run && !dp_run_q) begin
+      // Replays and flits held for them are dropped with the datapath, one
+      // cycle late so that the last beat on a1 is still checked
+      rtx_replay   <= 1'b0;
+      replay_left  <= 0;
+      replay_first <= 1'b0;
+      rtx_hs       <= 1'b0;
+      rtx_hs_nop   <= 1'b0;
+      replay_expect.delete();
+    end else begin
+      next_q <= rtx_next_seq;
+      if (arb_valid_a1 && format == 6) begin
+        if (arb_sof_a1 && arb_kind_a1[1:0] == BKD_KIND_NEW && arb_seq_a1[7:0] != 8'd0) begin
+          beat_by_seq[arb_seq_a1[7:0]] <= arb_data_a1;
+          sent_by_seq[arb_seq_a1[7:0]] <= '{'0, arb_protid_a1[1:0], arb_stack_a1[0]};
+          seq_stored[arb_seq_a1[7:0]]  <= 1'b1;
+        end
+      end else if (arb_valid_a1) begin
+        for (int lane = 0; lane < S; lane++) begin
+          logic [7:0] seq;
+          seq = arb_seq_a1[8*lane+:8];
+          if (arb_lanes_a1[lane] && arb_kind_a1[2*lane+:2] == BKD_KIND_NEW && seq != 8'd0)
+            seq_stored[seq] <= 1'b1;
+          if (arb_lanes_a1[lane] && arb_kind_a1[2*lane+:2] == BKD_KIND_NEW && seq != 8'd0)
+            sent_by_seq[seq] <= '{
+                arb_data_a1[lane*512+:512],
+                arb_protid_a1[2*lane+:2],
+                arb_stack_a1[lane]
+            };
+        end
+      end
+      if (replay_wait > 0) replay_wait <= replay_wait - 1;
+
+      // Take of a beat
+      if (arb_rp_take) begin
+        int         count;
+        logic [7:0] seq;
+        count = (format == 6) ? 1 : (replay_left < S) ? replay_left : S;
+        seq   = replay_seq;
+        for (int lane = 0; lane < count; lane++) begin
+          replay_expect.push_back(seq);
+          seq = seq_next(seq);
+        end
+        replay_first <= 1'b0;
+        // An Ack that purges during a replay makes it skip flits
+        if (replay_left > count + 1 && $urandom_range(0, 7) == 0) begin
+          replay_left <= replay_left - count - 1;
+          replay_seq  <= seq_next(seq);
+        end else begin
+          replay_left <= replay_left - count;
+          replay_seq  <= seq;
+        end
+        if (replay_left - count <= 0) rtx_replay <= 1'b0;
+      end
+
+      // Start a replay from a recent flit, or end a handshake with one
+      rtx_hs_nop <= 1'b0;
+      if (rtx_hs) begin
+        if ($urandom_range(0, 15) == 0) rtx_hs_nop <= 1'b1;
+        if (handshake == 0 || $urandom_range(0, 299) == 0) begin
+          rtx_hs <= 1'b0;
+          hs_count++;
+        end
+      end else if (!rtx_replay && retry && next_q != 8'd0 && replay_rate != 0 && $urandom_range(
+              0, replay_rate * 10
+          ) == 0 && (u_arb.arb_lane_send == 1'b0 || $urandom_range(
+              0, 1
+          ) == 0)) begin
+        int         depth;
+        logic [7:0] first;
+        depth = $urandom_range(1, 12);
+        first = next_q;
+        for (int back = 0; back < depth; back++) first = (first == 8'd1) ? 8'd255 : first - 8'd1;
+        if (seq_stored[first]) begin
+          rtx_replay   <= 1'b1;
+          replay_left  <= depth;
+          replay_seq   <= first;
+          replay_wait  <= 2;
+          replay_first <= 1'b1;
+          replays++;
+        end
+      end else if (!rtx_replay && handshake != 0 && $urandom_range(0, 999) == 0) begin
+        rtx_hs <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Link and receiver stimulus
+  // ==========================================================================
+  always @(posedge lclk) begin
+    if (!rst_n) begin
+      txp_credit    <= 3'd0;
+      txp_pause_req <= 1'b0;
+      rxs_ack_pend  <= 1'b0;
+      rxs_nak_sched <= 1'b0;
+      rxs_good_seq  <= 8'd0;
+      rtx_room      <= 1'b0;
+    end else begin
+      txp_credit <= credit_full ? 3'(S) : (format == 6) ? 3'(S * $urandom_range(
+          0, 1
+      )) : 3'($urandom_range(
+          0, S
+      ));
+      if (pause_rate != 0 && format == 2 && $urandom_range(0, pause_rate) == 0)
+        txp_pause_req <= ~txp_pause_req;
+      rtx_room <= ($urandom_range(0, 9) != 0);
+      if ($urandom_range(0, 3) == 0) rxs_ack_pend <= $urandom_range(0, 1);
+      if ($urandom_range(0, 63) == 0) rxs_nak_sched <= ~rxs_nak_sched;
+      if ($urandom_range(0, 7) == 0) rxs_good_seq <= 8'($urandom_range(1, 255));
+    end
+  end
+
+  // Receive groups: any lane pattern for each stack
+  flit_t rx_expected[STACKS] [$];
+  int    rx_written [STACKS];
+  int    rx_read    [STACKS];
+
+  always @(posedge lclk) begin
+    if (!rst_n) begin
+      rxq_wr       <= '0;
+      rxq_lanes    <= '0;
+      fdi_lp_ready <= '0;
+    end else begin
+      logic [3:0] free;
+      free = 4'hf;
+      for (int stack = 0; stack < STACKS; stack++) begin
+        logic [3:0] mask;
+        mask = (format == 6) ? (($urandom_range(0, STACKS) == stack) ? 4'hf : 4'h0) :
+            4'($urandom_range(0, 15)) & free;
+        free = free & ~mask;
+        rxq_wr[stack]         <= rxq_room[stack] && (mask != 4'd0);
+        rxq_lanes[stack*4+:4] <= mask;
+        fdi_lp_ready[stack]   <= ($urandom_range(0, 2) != 0);
+      end
+      for (int lane = 0; lane < 4; lane++) begin
+        rxq_data[lane*512+:512] <= {16{$urandom()}};
+        rxq_protid[2*lane+:2]   <= 2'($urandom_range(1, 3));
+      end
+    end
+  end
+
+  always @(posedge lclk) begin
+    if (rst_n) begin
+      for (int stack = 0; stack < STACKS; stack++) begin
+        if (fdi_pl_valid[stack] && fdi_lp_ready[stack]) begin
+          for (int lane = 0; lane < S; lane++) begin
+            if (fdi_pl_lanes[stack*S+lane]) begin
+              flit_t want;
+              want = rx_expected[stack].pop_front();
+              expect_true(
+                  fdi_pl_data[stack*W+lane*512+:512] == want.data &&
+                          fdi_pl_protid[stack*2*S+2*lane+:2] == want.protid,
+                  $sformatf("stack %0d received flit out of order", stack));
+              rx_read[stack]++;
+            end
+          end
+        end
+        if (rxq_wr[stack]) begin
+          for (int lane = 0; lane < 4; lane++) begin
+            if (rxq_lanes[stack*4+lane]) begin
+              rx_expected[stack].push_back('{rxq_data[lane*512+:512], rxq_protid[2*lane+:2],
+                                           stack[0]});
+              rx_written[stack]++;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Checks on a1 and f1
+  // ==========================================================================
+  always @(posedge lclk) begin
+    // A beat on a1 was taken from its queue even when dp_run has just fallen
+    if (rst_n && arb_valid_a1) begin
+      for (int lane = 0; lane < S; lane++) begin
+        if (arb_lanes_a1[lane]) begin
+          logic [1:0] kind;
+          kind = arb_kind_a1[2*lane+:2];
+          if (kind == BKD_KIND_NEW) begin
+            flit_t want;
+            int    stack;
+            stack = arb_stack_a1[lane];
+            if (expected[stack].size() == 0) begin
+              expect_true(1'b0, "NEW flit with nothing offered");
+            end else begin
+              want = expected[stack].pop_front();
+              expect_true(
+                  arb_data_a1[lane*512+:512] == want.data &&
+                          arb_protid_a1[2*lane+:2] == want.protid,
+                  $sformatf("stack %0d NEW flit not the oldest offered", stack));
+            end
+            sent_new[stack]++;
+          end else if (kind == BKD_KIND_REPLAY && format == 6) begin
+            // One 256-byte flit in the beat
+            logic [7:0] seq;
+            seq = arb_seq_a1[7:0];
+            if (lane == 0) begin
+              expect_true(replay_expect.size() != 0 && replay_expect[0] == seq, $sformatf(
+                          "replay flit %0d out of order", seq));
+              if (replay_expect.size() != 0) void'(replay_expect.pop_front());
+            end
+            expect_true(
+                arb_data_a1[lane*512+:512] == beat_by_seq[seq][lane*512+:512] &&
+                        arb_stack_a1[lane] == sent_by_seq[seq].stack,
+                $sformatf("replay flit %0d payload", seq));
+          end else if (kind == BKD_KIND_REPLAY) begin
+            logic [7:0] seq;
+            seq = arb_seq_a1[8*lane+:8];
+            expect_true(replay_expect.size() != 0 && replay_expect[0] == seq, $sformatf(
+                        "replay flit %0d out of order", seq));
+            if (replay_expect.size() != 0) void'(replay_expect.pop_front());
+            expect_true(
+                arb_data_a1[lane*512+:512] == sent_by_seq[seq].data &&
+                        arb_stack_a1[lane] == sent_by_seq[seq].stack,
+                $sformatf("replay flit %0d payload", seq));
+          end
+        end
+      end
+      if (arb_restart_a1) restarts++;
+      if (arb_pds_a1) pds_count++;
+    end
+    if (rst_n && txf_valid_f1) begin
+      for (int lane = 0; lane < S; lane++) begin
+        if (txf_lanes_f1[lane] && txf_data_f1[lane*544+6+:2] != 2'b00 &&
+            txf_data_f1[lane*544+12+:2] != 2'b01)
+          implicit_count++;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  initial begin
+    rst_n        = 1'b0;
+    cfg_fmt      = BKD_FMT_NONE;
+    cfg_retry    = 1'b0;
+    dp_run       = 1'b0;
+    dp_start     = 1'b0;
+    cfg_stack_en = (STACKS == 2) ? 2'b11 : 2'b01;
+    cfg_throttle = 2'b00;
+    lsm_tx_en    = '0;
+    source_on    = '0;
+    repeat (4) @(posedge lclk);
+    rst_n = 1'b1;
+    #0;
+    cfg_fmt      = (format == 6) ? BKD_FMT_LAT_FULL : BKD_FMT_68B;
+    cfg_retry    = (retry != 0);
+    cfg_throttle = 2'(throttle);
+    repeat (3) @(posedge lclk);
+    dp_run   <= 1'b1;
+    dp_start <= 1'b1;
+    @(posedge lclk);
+    dp_start  <= 1'b0;
+    lsm_tx_en <= '1;
+    source_on <= '1;
+    repeat (cycles) @(posedge lclk);
+
+    // Drain with full credit and no replay
+    source_on <= '0;
+    credit_full = 1;
+    replay_rate = 0;
+    handshake   = 0;
+    run_drop    = 0;
+    pause_rate  = 0;
+    txp_pause_req <= 1'b0;
+    repeat (400) @(posedge lclk);
+
+    for (int stack = 0; stack < STACKS; stack++) begin
+      expect_true(expected[stack].size() == 0, $sformatf(
+                  "stack %0d: %0d offered flits never sent", stack, expected[stack].size()));
+      expect_true(offered[stack] > 0, $sformatf("stack %0d offered nothing", stack));
+      $display("  stack %0d: offered %0d dropped %0d sent %0d, received %0d of %0d", stack,
+               offered[stack], dropped[stack], sent_new[stack], rx_read[stack], rx_written[stack]);
+    end
+    expect_true(replay_expect.size() == 0, "replay flits taken but never sent");
+    $display("  replays %0d restarts %0d handshakes %0d PDS %0d implicit %0d", replays, restarts,
+             hs_count, pds_count, implicit_count);
+    if (errors == 0) begin
+      $display("BKD_TEST PASS %s", test_name);
+    end else begin
+      $display("BKD_TEST FAIL %s %0d errors in %0d checks", test_name, errors, checks);
+    end
+    $finish;
+  end
+
+  always @(posedge lclk) cycle <= cycle + 1;
+
+  // Datapath stops and restarts, as a Retrain does
+  initial begin
+    @(posedge source_on[0]);
+    while (run_drop != 0) begin
+      repeat ($urandom_range(run_drop / 2, run_drop)) @(posedge lclk);
+      if (run_drop == 0) break;
+      dp_run <= 1'b0;
+      repeat ($urandom_range(2, 6)) @(posedge lclk);
+      dp_run   <= 1'b1;
+      dp_start <= 1'b1;
+      @(posedge lclk);
+      dp_start <= 1'b0;
+    end
+  end
+
+endmodule
