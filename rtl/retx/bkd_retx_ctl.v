@@ -217,6 +217,19 @@ module bkd_retx_ctl (
       .count(rtx_lanes_f2)
   );
 
+  // Format 2 counts only the marked NOPs of the handshake, because every
+  // handshake beat is filled to its credit with unmarked NOPs
+  wire [2:0] rtx_hs_f2;
+
+  bkd_popcount #(
+      .WIDTH(S)
+  ) u_hs_f2 (
+      .bits (rtx_hs_lanes & {S{arb_valid_a1}}),
+      .count(rtx_hs_f2)
+  );
+
+  wire [2:0] rtx_hs_cnt = rtx_f2_q ? rtx_hs_f2 : rtx_flit_cnt;
+
   assign rtx_new_cnt  = rtx_f2_q ? rtx_new_f2 : {2'b00, rtx_new_marks[0]};
   assign rtx_flit_cnt = rtx_f2_q ? rtx_lanes_f2 : {2'b00, arb_valid_a1 && arb_eof_a1};
   assign rtx_new_sof  = (rtx_new_cnt != 3'd0);
@@ -309,9 +322,9 @@ module bkd_retx_ctl (
   wire [7:0] rtx_acked_next;
 
   assign rtx_hs_exit = rtx_hs_q && rtx_ack;
-  assign rtx_hs_timeout = rtx_hs_q && !rtx_ack && rtx_flit_end && !rtx_escalated_q &&
+  assign rtx_hs_timeout = rtx_hs_q && !rtx_ack && (rtx_hs_cnt != 3'd0) && !rtx_escalated_q &&
                           (rtx_hs_flits_q < RTX_HS_FLITS) &&
-                          ({1'b0, rtx_hs_flits_q} + {6'd0, rtx_flit_cnt} >= {1'b0, RTX_HS_FLITS});
+                          ({1'b0, rtx_hs_flits_q} + {6'd0, rtx_hs_cnt} >= {1'b0, RTX_HS_FLITS});
 
   assign rtx_nak_trig = rtx_ack && rtx_ack_nak && rtx_ack_inside && !rtx_nak_repeat &&
                         rtx_nonempty && !rtx_hs_q;
@@ -643,8 +656,8 @@ module bkd_retx_ctl (
         rtx_hs_gap_q <= rtx_hs_gap_q - 6'd1;
       end
 
-      if (rtx_hs_q && rtx_flit_end && (rtx_hs_flits_q < RTX_HS_FLITS)) begin
-        rtx_hs_flits_q <= rtx_hs_flits_q + {5'd0, rtx_flit_cnt};
+      if (rtx_hs_q && (rtx_hs_cnt != 3'd0) && (rtx_hs_flits_q < RTX_HS_FLITS)) begin
+        rtx_hs_flits_q <= rtx_hs_flits_q + {5'd0, rtx_hs_cnt};
       end
     end
   end

@@ -20,6 +20,7 @@ module bkd_txpack (
     txp_need_fill,
     txp_paused,
     txp_pause_req,
+    txp_level,
     par_tx_mask,
     par_tx_shift,
     txp_load,
@@ -67,6 +68,7 @@ module bkd_txpack (
   output wire txp_need_fill;
   output wire txp_paused;
   output wire txp_pause_req;
+  output wire [TXP_PTR_W-1:0] txp_level;
   input wire [S-1:0] par_tx_mask;
   input wire par_tx_shift;
   output wire txp_load;
@@ -416,6 +418,7 @@ module bkd_txpack (
   wire       txp_f2_pause_req;
   wire       txp_f2_paused;
   wire       txp_f2_stallack;
+  wire [TXP_PTR_W-1:0] txp_f2_level;
 
   bkd_txpack_f2 #(
       .RDI_BYTES(RDI_BYTES),
@@ -441,6 +444,7 @@ module bkd_txpack (
       .f2_beat        (txp_f2_beat),
       .f2_credit      (txp_f2_credit),
       .f2_pause_req   (txp_f2_pause_req),
+      .f2_level       (txp_f2_level),
       .f2_paused      (txp_f2_paused),
       .f2_stallack    (txp_f2_stallack)
   );
@@ -449,6 +453,7 @@ module bkd_txpack (
   assign txp_need_fill   = txp_need_fill_q;
   assign txp_paused      = txp_f2 ? txp_f2_paused : txp_paused_q;
   assign txp_pause_req   = txp_f2_pause_req;
+  assign txp_level       = txp_f2 ? txp_f2_level : {TXP_PTR_W{1'b0}};
   assign rdi_lp_stallack = txp_f2 ? txp_f2_stallack : txp_stallack_q;
 
   // ==========================================================================

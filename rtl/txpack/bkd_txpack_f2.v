@@ -23,6 +23,7 @@ module bkd_txpack_f2 (
     f2_beat,
     f2_credit,
     f2_pause_req,
+    f2_level,
     f2_paused,
     f2_stallack
 );
@@ -63,6 +64,7 @@ module bkd_txpack_f2 (
   output wire [S*BKD_BLOCK_BITS-1:0] f2_beat;
   output wire [2:0] f2_credit;
   output wire f2_pause_req;
+  output wire [TXP_PTR_W-1:0] f2_level;
   output wire f2_paused;
   output wire f2_stallack;
 
@@ -503,6 +505,7 @@ module bkd_txpack_f2 (
 
   assign f2_credit    = f2_credit_q;
   assign f2_pause_req = f2_pause_q;
+  assign f2_level     = f2_count_q;
   assign f2_paused    = f2_paused_q;
   assign f2_stallack  = f2_stallack_q;
 
