@@ -34,3 +34,8 @@ dv/checkers/bkd_txfmt_chk.sv
 dv/checkers/bkd_txfmt_bind.sv
 dv/checkers/bkd_txpack_chk.sv
 dv/checkers/bkd_txpack_bind.sv
+dv/checkers/bkd_prop_lsm.sv
+dv/checkers/bkd_prop_throttle.sv
+dv/checkers/bkd_prop_replay.sv
+dv/checkers/bkd_prop_stream.sv
+dv/checkers/bkd_prop_bind.sv

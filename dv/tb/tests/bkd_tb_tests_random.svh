@@ -1,0 +1,164 @@
+// ============================================================================
+// bkd_tb_tests_random.svh : Random top-level runs on fixed seeds
+// ============================================================================
+
+// Every knob is drawn from the run's seed, so a line of dv/tests.list always
+// repeats the same run. rdi_pl_trdy gaps are switched off around each Active
+// entry, because the handshake NOP spacing under trdy gaps has its own test
+// (dr10_handshake_spacing). The channel latency stays below the shortest
+// Retrain, because the channel model delivers beats sent before a Retrain
+// to a receiver that is already Active again.
+typedef enum int {
+  EV_PHY_RETRAIN,
+  EV_SW_RETRAIN,
+  EV_L1,
+  EV_LINKRESET,
+  EV_STALL
+} random_event_e;
+
+int random_trdy = 100;
+int random_events = 0;
+int random_parity = 0;
+
+// Drawn before the control registers are written
+function automatic void random_setup();
+  expect_format = $urandom_range(FMT_LAT_FULL, FMT_STD_END);
+  if (STACKS == 2) begin
+    half_mask[0] = ($urandom_range(99, 0) < 25) ? $urandom_range(3, 1) : 0;
+    half_mask[1] = ($urandom_range(99, 0) < 25) ? $urandom_range(3, 1) : 0;
+  end
+endfunction
+
+task automatic random_trdy_on();
+  g_link[0].u_channel.trdy_percent = random_trdy;
+  g_link[1].u_channel.trdy_percent = random_trdy;
+endtask
+
+task automatic random_trdy_off();
+  g_link[0].u_channel.trdy_percent = 100;
+  g_link[1].u_channel.trdy_percent = 100;
+endtask
+
+task automatic random_event(random_event_e kind);
+  int retrains_before;
+  int closures_before;
+  int stack;
+  int waited;
+  int lclk;
+  $display("[%0d] event %s", cycle, kind.name());
+  if (kind != EV_STALL) stop_at_flit_boundary();
+  case (kind)
+    EV_PHY_RETRAIN: begin
+      random_trdy_off();
+      retrains_before = u_phy.retrains;
+      u_phy.request_retrain();
+      wait_retrain(retrains_before, "PHY retrain");
+    end
+    EV_SW_RETRAIN: begin
+      random_trdy_off();
+      retrains_before = u_phy.retrains;
+      software_retrain($urandom_range(1, 0));
+      wait_retrain(retrains_before, "software retrain");
+    end
+    EV_L1: begin
+      random_trdy_off();
+      for (int x = 0; x < 2; x++) for (int s = 0; s < STACKS; s++) state_request[x][s] = BKD_REQ_L1;
+      waited = 0;
+      while (!(rdi_pl_state_sts[0] == BKD_ST_L1 && rdi_pl_state_sts[1] == BKD_ST_L1) &&
+             waited < 50000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 50000) finish_test(1'b0, "L1 not entered");
+      wait_cycles($urandom_range(300, 20));
+      for (int x = 0; x < 2; x++)
+      for (int s = 0; s < STACKS; s++) state_request[x][s] = BKD_REQ_ACTIVE;
+      wait_link_up(40000, "L1 exit");
+    end
+    EV_LINKRESET: begin
+      stack           = $urandom_range(STACKS - 1, 0);
+      closures_before = session_closures[stack];
+      set_request(0, stack, BKD_REQ_LINKRESET);
+      if ($urandom_range(1, 0)) state_request[1][stack] = BKD_REQ_LINKRESET;
+      waited = 0;
+      while (session_closures[stack] == closures_before && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 20000) finish_test(1'b0, $sformatf("stack %0d LinkReset not reached", stack));
+      wait_cycles($urandom_range(300, 20));
+      set_request(0, stack, BKD_REQ_ACTIVE);
+      state_request[1][stack] = BKD_REQ_ACTIVE;
+      wait_link_up(40000, "stack restart");
+    end
+    EV_STALL: begin
+      stack = $urandom_range(STACKS - 1, 0);
+      lclk  = $urandom_range(60, 1) * flit_lclk();
+      @(negedge clk);
+      sink[1][stack].hold = 1'b1;
+      wait_cycles(lclk);
+      @(negedge clk);
+      sink[1][stack].hold = 1'b0;
+    end
+    default: ;
+  endcase
+  wait_cycles(100);
+  random_trdy_on();
+  resume_sources(flits);
+endtask
+
+task automatic test_random();
+  random_event_e kinds         [$];
+  random_event_e kind;
+  int            valid_percent;
+  int            ready_percent;
+  int            latency;
+  wait_link_up(40000, "bring-up");
+  session_watch = 1'b1;
+
+  // Draws
+  flits         = $urandom_range(4000, 800);
+  valid_percent = $urandom_range(100, 30);
+  ready_percent = $urandom_range(100, 50);
+  random_trdy   = ($urandom_range(99, 0) < 50) ? $urandom_range(100, 60) : 100;
+  error_every   = ($urandom_range(99, 0) < 60) ? $urandom_range(400, 20) : 0;
+  latency       = $urandom_range(24, 4);
+  random_parity = ($urandom_range(99, 0) < 30) ? (1 << $urandom_range($clog2(MODULES), 0)) : 0;
+  random_events = $urandom_range(4, 0);
+  for (int i = 0; i < random_events; i++) begin
+    do
+    kind = random_event_e'($urandom_range(EV_STALL, EV_PHY_RETRAIN));
+    while ((kind == EV_LINKRESET && STACKS == 1) || (kind == EV_L1 && random_parity > 0));
+    kinds.push_back(kind);
+  end
+  $display(
+      "  random: format %0d half %0d %0d flits %0d valid %0d%% ready %0d%% trdy %0d%% error 1 in %0d latency %0d parity %0d events %p",
+      expect_format, half_mask[0], half_mask[1], flits, valid_percent, ready_percent, random_trdy,
+      error_every, latency, random_parity, kinds);
+
+  g_link[0].u_channel.latency = latency;
+  g_link[1].u_channel.latency = latency;
+  if (random_parity > 0) enable_parity(random_parity);
+  g_link[0].u_channel.error_every = error_every;
+  g_link[1].u_channel.error_every = error_every;
+  set_sinks(ready_percent);
+  for (int x = 0; x < 2; x++) begin
+    for (int s = 0; s < STACKS; s++) begin
+      source[x][s].gap_cycles = ($urandom_range(99, 0) < 20) ? $urandom_range(20, 1) : 0;
+    end
+  end
+  random_trdy_on();
+  start_sources(3, flits, valid_percent);
+
+  foreach (kinds[i]) begin
+    wait_until_sent(0, 0, (i + 1) * flits / (kinds.size() + 1), 400000, "traffic");
+    random_event(kinds[i]);
+  end
+  wait_drain(800000);
+  g_link[0].u_channel.error_every = 0;
+  g_link[1].u_channel.error_every = 0;
+  if (error_every > 0 && g_link[0].u_channel.flits_corrupted + g_link[1].u_channel.flits_corrupted > 0 &&
+      tx_check[0].replays + tx_check[1].replays == 0)
+    report_error("flits corrupted but nothing replayed");
+  for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+endtask
