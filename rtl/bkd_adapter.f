@@ -8,12 +8,18 @@ rtl/common/fakeram7_64x256.v
 rtl/fdi/bkd_fdi_txq.v
 rtl/fdi/bkd_fdi_rxq.v
 rtl/fdi/bkd_fdi.v
+rtl/arb/bkd_arb_lanes.v
 rtl/arb/bkd_arb.v
+rtl/txfmt/bkd_txfmt_lane.v
 rtl/txfmt/bkd_txfmt.v
+rtl/txpack/bkd_txpack_f2.v
 rtl/txpack/bkd_txpack.v
 rtl/parity/bkd_parity_win.v
 rtl/parity/bkd_parity.v
+rtl/rxunpack/bkd_rxunpack_grid.v
+rtl/rxunpack/bkd_rxunpack_f2.v
 rtl/rxunpack/bkd_rxunpack.v
+rtl/rxseq/bkd_rxseq_lane.v
 rtl/rxseq/bkd_rxseq.v
 rtl/retx/bkd_retx_ctl.v
 rtl/retx/bkd_retx_buf.v

@@ -158,6 +158,10 @@ module bkd_adapter (
   wire                                 lsm_retrain;
   wire                                 dp_run;
   wire                                 dp_start;
+  wire                                 dp_tx_run;
+  wire                                 dp_tx_start;
+  wire                                 lsm_pm_exit;
+  wire                                 lsm_ce_sb_unexp;
   wire                                 lsm_clear;
   wire [                 STACKS*4-1:0] lsm_state;
   wire [                   STACKS-1:0] lsm_inband_pres;
@@ -172,10 +176,14 @@ module bkd_adapter (
   wire                                 lsm_sb_valid;
   wire [              BKD_SB_BITS-1:0] lsm_sb_msg;
   wire                                 pex_sb_taken;
+  wire                                 pex_sb_sent;
   wire                                 pex_lm_valid;
   wire [              BKD_SB_BITS-1:0] pex_lm_msg;
   wire                                 pex_par_done;
+  wire                                 pex_par_first;
+  wire                                 pex_rx_run;
   wire                                 pex_ue_timeout;
+  wire                                 pex_ue_par_timeout;
   wire                                 pex_ue_no_format;
   wire                                 pex_ce_parity_nak;
   wire                                 pex_ce_sb_unexp;
@@ -244,6 +252,7 @@ module bkd_adapter (
   wire                                 txp_need_fill;
   wire                                 txp_paused;
   wire                                 txp_pause_req;
+  wire [                          4:0] txp_level;
   wire                                 txp_load;
   wire [                BEAT_BITS-1:0] txp_next_data;
 
@@ -275,6 +284,7 @@ module bkd_adapter (
   wire                                 rxs_ack_valid;
   wire                                 rxs_ack_nak;
   wire [                          7:0] rxs_ack_seq;
+  wire [                          2:0] rxs_nak_cnt;
   wire                                 rxs_ack_pend;
   wire                                 rxs_nak_sched;
   wire [                          7:0] rxs_good_seq;
@@ -362,7 +372,7 @@ module bkd_adapter (
       .lclk           (lclk),
       .rst_n          (rst_n),
       .cfg_fmt        (cfg_fmt),
-      .cfg_run        (dp_run),
+      .cfg_run        (dp_tx_run),
       .cfg_stack_en   (cfg_stack_en),
       .cfg_throttle   (cfg_throttle),
       .lsm_tx_en      (lsm_tx_en),
@@ -389,6 +399,7 @@ module bkd_adapter (
       .txp_credit     (txp_credit),
       .txp_need_fill  (txp_need_fill),
       .txp_pause_req  (txp_pause_req),
+      .txp_level      (txp_level),
       .arb_valid_a1   (arb_valid_a1),
       .arb_lanes_a1   (arb_lanes_a1),
       .arb_data_a1    (arb_data_a1),
@@ -414,8 +425,9 @@ module bkd_adapter (
       .rst_n               (rst_n),
       .cfg_fmt             (cfg_fmt),
       .cfg_retry           (cfg_retry),
-      .cfg_run             (dp_run),
-      .dp_start            (dp_start),
+      .cfg_run             (dp_tx_run),
+      .dp_run              (dp_run),
+      .dp_start            (dp_tx_start),
       .lsm_clear           (lsm_clear),
       .csr_replay_limit    (csr_replay_limit),
       .csr_retrain_limit   (csr_retrain_limit),
@@ -427,11 +439,15 @@ module bkd_adapter (
       .arb_stack_a1        (arb_stack_a1),
       .arb_protid_a1       (arb_protid_a1),
       .arb_seq_a1          (arb_seq_a1),
+      .arb_hs_a1           (arb_hs_a1),
       .arb_sof_a1          (arb_sof_a1),
       .arb_eof_a1          (arb_eof_a1),
+      .rdi_lp_valid        (rdi_lp_valid),
+      .rdi_pl_trdy         (rdi_pl_trdy),
       .rxs_ack_valid       (rxs_ack_valid),
       .rxs_ack_nak         (rxs_ack_nak),
       .rxs_ack_seq         (rxs_ack_seq),
+      .rxs_nak_cnt         (rxs_nak_cnt),
       .rtx_next_seq        (rtx_next_seq),
       .rtx_room            (rtx_room),
       .rtx_replay          (rtx_replay),
@@ -462,8 +478,8 @@ module bkd_adapter (
       .rst_n           (rst_n),
       .cfg_fmt         (cfg_fmt),
       .cfg_retry       (cfg_retry),
-      .cfg_run         (dp_run),
-      .dp_start        (dp_start),
+      .cfg_run         (dp_tx_run),
+      .dp_start        (dp_tx_start),
       .arb_valid_a1    (arb_valid_a1),
       .arb_lanes_a1    (arb_lanes_a1),
       .arb_data_a1     (arb_data_a1),
@@ -499,8 +515,8 @@ module bkd_adapter (
       .lclk           (lclk),
       .rst_n          (rst_n),
       .cfg_fmt        (cfg_fmt),
-      .cfg_run        (dp_run),
-      .dp_start       (dp_start),
+      .cfg_run        (dp_tx_run),
+      .dp_start       (dp_tx_start),
       .txf_valid_f1   (txf_valid_f1),
       .txf_lanes_f1   (txf_lanes_f1),
       .txf_data_f1    (txf_data_f1),
@@ -513,6 +529,7 @@ module bkd_adapter (
       .txp_need_fill  (txp_need_fill),
       .txp_paused     (txp_paused),
       .txp_pause_req  (txp_pause_req),
+      .txp_level      (txp_level),
       .par_tx_mask    (par_tx_mask),
       .par_tx_shift   (par_tx_shift),
       .txp_load       (txp_load),
@@ -532,6 +549,7 @@ module bkd_adapter (
       .lclk             (lclk),
       .rst_n            (rst_n),
       .cfg_run          (dp_run),
+      .cfg_tx_run       (dp_tx_run),
       .cfg_par_tx       (cfg_par_tx),
       .cfg_par_rx       (cfg_par_rx),
       .cfg_par_n        (cfg_par_n),
@@ -601,6 +619,7 @@ module bkd_adapter (
       .rxs_ack_valid  (rxs_ack_valid),
       .rxs_ack_nak    (rxs_ack_nak),
       .rxs_ack_seq    (rxs_ack_seq),
+      .rxs_nak_cnt    (rxs_nak_cnt),
       .rxs_ack_pend   (rxs_ack_pend),
       .rxs_nak_sched  (rxs_nak_sched),
       .rxs_good_seq   (rxs_good_seq),
@@ -632,11 +651,15 @@ module bkd_adapter (
       .lsm_sb_valid     (lsm_sb_valid),
       .lsm_sb_msg       (lsm_sb_msg),
       .pex_sb_taken     (pex_sb_taken),
+      .pex_sb_sent      (pex_sb_sent),
       .pex_lm_valid     (pex_lm_valid),
       .pex_lm_msg       (pex_lm_msg),
       .pex_done         (pex_done),
       .cfg_stack_en     (cfg_stack_en),
       .pex_par_done     (pex_par_done),
+      .pex_par_first    (pex_par_first),
+      .pex_rx_run       (pex_rx_run),
+      .rxu_beat_valid_u0(rxu_beat_valid_u0),
       .ue_event         (ue_event),
       .rtx_retrain_req  (rtx_retrain_req),
       .rtx_empty        (rtx_empty),
@@ -646,13 +669,17 @@ module bkd_adapter (
       .lsm_rdi_sts      (lsm_rdi_sts),
       .lsm_rdi_active   (lsm_rdi_active),
       .lsm_retrain      (lsm_retrain),
+      .lsm_pm_exit      (lsm_pm_exit),
       .dp_run           (dp_run),
       .dp_start         (dp_start),
+      .dp_tx_run        (dp_tx_run),
+      .dp_tx_start      (dp_tx_start),
       .lsm_clear        (lsm_clear),
       .lsm_tx_en        (lsm_tx_en),
       .lsm_rx_keep      (lsm_rx_keep),
       .lsm_flush        (lsm_flush),
-      .lsm_ue_timeout   (lsm_ue_timeout)
+      .lsm_ue_timeout   (lsm_ue_timeout),
+      .lsm_ce_sb_unexp  (lsm_ce_sb_unexp)
   );
 
   bkd_pex #(
@@ -660,48 +687,56 @@ module bkd_adapter (
       .MODULES (MODULES),
       .LCLK_KHZ(LCLK_KHZ)
   ) u_pex (
-      .lclk             (lclk),
-      .rst_n            (rst_n),
-      .rdi_lp_sb_valid  (rdi_lp_sb_valid),
-      .rdi_lp_sb_data   (rdi_lp_sb_data),
-      .rdi_pl_sb_ready  (rdi_pl_sb_ready),
-      .rdi_pl_sb_valid  (rdi_pl_sb_valid),
-      .rdi_pl_sb_data   (rdi_pl_sb_data),
-      .lsm_sb_valid     (lsm_sb_valid),
-      .lsm_sb_msg       (lsm_sb_msg),
-      .pex_sb_taken     (pex_sb_taken),
-      .pex_lm_valid     (pex_lm_valid),
-      .pex_lm_msg       (pex_lm_msg),
-      .lsm_rdi_active   (lsm_rdi_active),
-      .lsm_retrain      (lsm_retrain),
-      .lsm_clear        (lsm_clear),
-      .csr_fmt_en       (csr_fmt_en),
-      .csr_retry_en     (csr_retry_en),
-      .csr_mux_en       (csr_mux_en),
-      .csr_stack_half   (csr_stack_half),
-      .csr_holdback     (csr_holdback),
-      .csr_par_en       (csr_par_en),
-      .csr_par_n        (csr_par_n),
-      .pex_done         (pex_done),
-      .cfg_fmt          (cfg_fmt),
-      .cfg_retry        (cfg_retry),
-      .cfg_stack_en     (cfg_stack_en),
-      .cfg_throttle     (cfg_throttle),
-      .cfg_par_tx       (cfg_par_tx),
-      .cfg_par_rx       (cfg_par_rx),
-      .cfg_par_n        (cfg_par_n),
-      .pex_par_done     (pex_par_done),
-      .pex_ue_timeout   (pex_ue_timeout),
-      .pex_ue_no_format (pex_ue_no_format),
-      .pex_ce_parity_nak(pex_ce_parity_nak),
-      .pex_ce_sb_unexp  (pex_ce_sb_unexp)
+      .lclk              (lclk),
+      .rst_n             (rst_n),
+      .rdi_lp_sb_valid   (rdi_lp_sb_valid),
+      .rdi_lp_sb_data    (rdi_lp_sb_data),
+      .rdi_pl_sb_ready   (rdi_pl_sb_ready),
+      .rdi_pl_sb_valid   (rdi_pl_sb_valid),
+      .rdi_pl_sb_data    (rdi_pl_sb_data),
+      .lsm_sb_valid      (lsm_sb_valid),
+      .lsm_sb_msg        (lsm_sb_msg),
+      .pex_sb_taken      (pex_sb_taken),
+      .pex_sb_sent       (pex_sb_sent),
+      .pex_lm_valid      (pex_lm_valid),
+      .pex_lm_msg        (pex_lm_msg),
+      .lsm_rdi_sts       (lsm_rdi_sts),
+      .lsm_rdi_active    (lsm_rdi_active),
+      .lsm_retrain       (lsm_retrain),
+      .lsm_pm_exit       (lsm_pm_exit),
+      .lsm_clear         (lsm_clear),
+      .dp_run            (dp_run),
+      .dp_start          (dp_start),
+      .csr_fmt_en        (csr_fmt_en),
+      .csr_retry_en      (csr_retry_en),
+      .csr_mux_en        (csr_mux_en),
+      .csr_stack_half    (csr_stack_half),
+      .csr_holdback      (csr_holdback),
+      .csr_par_en        (csr_par_en),
+      .csr_par_n         (csr_par_n),
+      .pex_done          (pex_done),
+      .cfg_fmt           (cfg_fmt),
+      .cfg_retry         (cfg_retry),
+      .cfg_stack_en      (cfg_stack_en),
+      .cfg_throttle      (cfg_throttle),
+      .cfg_par_tx        (cfg_par_tx),
+      .cfg_par_rx        (cfg_par_rx),
+      .cfg_par_n         (cfg_par_n),
+      .pex_par_done      (pex_par_done),
+      .pex_par_first     (pex_par_first),
+      .pex_rx_run        (pex_rx_run),
+      .pex_ue_timeout    (pex_ue_timeout),
+      .pex_ue_par_timeout(pex_ue_par_timeout),
+      .pex_ue_no_format  (pex_ue_no_format),
+      .pex_ce_parity_nak (pex_ce_parity_nak),
+      .pex_ce_sb_unexp   (pex_ce_sb_unexp)
   );
 
   // ==========================================================================
   // Error and counter collection
   // ==========================================================================
   assign ue_event[BKD_UE_PEX_TIMEOUT] = pex_ue_timeout;
-  assign ue_event[BKD_UE_LSM_TIMEOUT] = lsm_ue_timeout;
+  assign ue_event[BKD_UE_LSM_TIMEOUT] = lsm_ue_timeout || pex_ue_par_timeout;
   assign ue_event[BKD_UE_NO_FORMAT] = pex_ue_no_format;
   assign ue_event[BKD_UE_CRC] = rxs_ue_crc;
   assign ue_event[BKD_UE_OVERFLOW] = rxs_ue_overflow;
@@ -709,17 +744,20 @@ module bkd_adapter (
   assign ue_event[BKD_UE_TX_HDR] = |fdi_ue_tx_hdr;
   assign ue_event[BKD_UE_REALIGN] = rxu_ue_realign;
 
-  // Header of a transmit header fault from the lowest stack that reports one
-  assign ue_hdr = (fdi_ue_tx_hdr[0]) ? fdi_ue_hdr[15:0] :
-                  (|fdi_ue_tx_hdr)   ? fdi_ue_hdr[STACKS*16-1 -: 16] :
-                                       rxs_err_hdr;
+  // The log keeps the lowest event bit, so a receive CRC or overflow header
+  // goes ahead of a transmit header fault in the same cycle. A transmit fault
+  // takes the header of the lowest stack that reports one.
+  assign ue_hdr = (rxs_ue_crc || rxs_ue_overflow) ? rxs_err_hdr :
+                  (fdi_ue_tx_hdr[0])              ? fdi_ue_hdr[15:0] :
+                  (|fdi_ue_tx_hdr)                ? fdi_ue_hdr[STACKS*16-1 -: 16] :
+                                                    rxs_err_hdr;
 
   assign ce_event[BKD_CE_CRC] = rxs_ce_crc;
   assign ce_event[BKD_CE_REPLAY] = rtx_ce_replay;
   assign ce_event[BKD_CE_OVERFLOW] = rxs_ce_overflow;
   assign ce_event[BKD_CE_PARITY] = |par_err_module;
   assign ce_event[BKD_CE_PARITY_NAK] = pex_ce_parity_nak;
-  assign ce_event[BKD_CE_SB_UNEXP] = pex_ce_sb_unexp;
+  assign ce_event[BKD_CE_SB_UNEXP] = pex_ce_sb_unexp || lsm_ce_sb_unexp;
 
   bkd_popcount #(
       .WIDTH(MODULES)
