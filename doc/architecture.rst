@@ -78,6 +78,10 @@ Signal          From     Meaning
 dp_run          lsm      registered: RDI status Active and pex_done. The datapath sends and counts
                          only while it is 1, and its framing state resets when it falls
 dp_start        lsm      one-cycle pulse in the first cycle of dp_run, the Active entry
+dp_tx_run       lsm      registered: dp_run and the partner's receiver known to run in this Active
+                         period. The transmit units (arb, txfmt, txpack, retx, parity transmit)
+                         send and count only while it is 1
+dp_tx_start     lsm      one-cycle pulse in the first cycle of dp_tx_run
 lsm_clear       lsm      level while the registered RDI status is Reset, and in the first cycle
                          after adapter reset. Clears the retry buffer, the sequence state and the
                          exchange
@@ -94,6 +98,15 @@ cfg_throttle    pex      per stack, the partner takes only 50%
 cfg_par_tx/rx   pex      parity in effect per direction, from the next dp_start
 cfg_par_n       pex      parity N, 1, 2 or 4
 ==============  =======  ==========================================================================
+
+The receive units (rxunpack, rxseq, parity receive) run on dp_run and the transmit units on
+dp_tx_run, so the transmit side starts up to one sideband latency after the receive side. The
+evidence that starts it is a beat taken by the receiver (rxu_beat_valid_u0), the partner's RxRun
+with a matching Active entry count (pex_rx_run), or a LinkMgmt Req or Rsp Active received while
+the registered RDI status is Active. dp_tx_run is 1
+only while dp_run is 1, and both fall together. bkd_retx times its transmit side from dp_tx_run
+and dp_tx_start, and an Ack that the receive side delivers before dp_tx_start must still end the
+sequence-number handshake.
 
 When dp_run falls, the packer residue, the receive alignment, the parity counts and accumulators,
 the formatter's CRC accumulation and the arbiter's partial flit are dropped. The retry buffer, the
@@ -124,8 +137,14 @@ rxq_room     fdi to rxseq  registered: room for two more groups of 4 blocks
 
 The transmit queue holds 8 blocks and offers a 256-byte flit only when all four of its blocks are
 held, so the header check comes before selection and a source stall never splits a flit on the
-link. The queue head is the storage itself, which keeps FDI to RDI at 4 lclk. The receive FIFO
-holds 32 blocks and is read S blocks per FDI transfer.
+link. The queue head is the storage itself, which keeps FDI to RDI at 4 lclk. In Format 2 the
+kept lanes of a transfer are written packed from the write index, so a queue entry is always one
+flit. fdi_pl_ready asks for room for S blocks in every format, so S flits a clock pass at full rate.
+
+The receive FIFO holds 32 blocks in four banks, block b in bank b mod 4. Each group is written
+with its marked lanes packed in lane order, so a Format 2 group of any pattern takes one block per
+lane. The FIFO offers S blocks per FDI transfer, in Format 2 as many flits as it holds up to S, and
+keeps the offered lane count until the transfer so that a later write does not change the offer.
 
 4.2 Arbiter stage a1
 --------------------
@@ -142,8 +161,8 @@ arb_lanes_a1       valid lanes. All ones in the 256-byte formats, one flit per l
 arb_data_a1        beat data
 arb_sof_a1/eof_a1  first and last beat of a flit (both set in Format 2 and at S = 4)
 arb_kind_a1        per lane: NEW payload (takes a number), REPLAY, or NOP
-arb_seq_a1         per lane: the number (NEW from rtx_next_seq plus the lane index, REPLAY from
-                   the buffer, 0 for a NOP)
+arb_seq_a1         per lane: the number (NEW from rtx_next_seq plus the NEW lanes ahead of it,
+                   REPLAY from the buffer, 0 for a NOP)
 arb_explicit_a1    per lane: forced explicit
 arb_hs_a1          per lane: handshake NOP, header B0[5] set
 arb_stack_a1       per lane: stack of a payload flit
@@ -153,7 +172,12 @@ arb_protid_a1      per lane: protocol identifier (Format 2), header B0[7:6] othe
 A 256-byte flit occupies 4/S consecutive beats with no gap. The selection priority per flit is
 replay beats, then a handshake NOP, then stack flits by round robin with the throttle, then a NOP
 carrying a pending Ack or Nak, then a fill NOP. arb_rp_take pulses when the arbiter consumes the
-current replay beat.
+current replay beat. The Format 2 lane selection is in ``bkd_arb_lanes``.
+
+bkd_fdi, bkd_arb and bkd_txfmt each decode cfg_fmt into format class flags held in their own
+registers, which load every cycle. cfg_fmt is set one cycle before dp_run rises and changes only
+while dp_run is 0, so the flags are settled when the datapath starts, and the format decode stays
+off the selection and header paths.
 
 4.3 Credit
 ----------
@@ -182,15 +206,20 @@ its own beats are still on their way.
 4.4 Retry buffer
 ----------------
 
-bkd_retx exchanges the signals listed below with the arbiter and with bkd_rxseq.
+bkd_retx exchanges the signals listed below with the arbiter, bkd_rxseq and the RDI pins.
 
 ====================  =======================  ======================================================
 Signal                Direction                Meaning
 ====================  =======================  ======================================================
-rtx_next_seq          retx to arb              number for the next NEW flit (lane 0)
+rtx_next_seq          retx to arb              number for the next NEW flit (lane 0). It already
+                                               counts the NEW flits on a1 in the same cycle
 rtx_room              retx to arb              registered: two more flits fit at 256 bytes, one more
                                                at 64 and 128 bytes, counting blocks, the 254-flit
-                                               window and a new flit starting on a1 this cycle
+                                               window and a new flit starting on a1 this cycle. In
+                                               Format 2: 2S more flits fit in 4*RETRY_DEPTH and the
+                                               254-flit window, counting the flits on a1 in the cycle
+                                               it is computed, so a beat of S NEW flits may follow
+                                               while one more such beat is on a1
 rtx_replay            retx to arb              from the replay decision, in the decision cycle
                                                itself, until its last beat is taken. No NEW flit is
                                                sent while it is 1
@@ -199,7 +228,15 @@ rtx_rp_*              retx to arb              replay beat stream in the a1 layo
                                                replay's first flit
 rtx_hs, rtx_hs_nop    retx to arb              handshake in progress, and a one-cycle request for one
                                                handshake NOP (one per 4 flit times)
-rxs_ack_*             rxseq to retx            one Ack or Nak number per cycle, registered
+rxs_ack_*             rxseq to retx            one Ack or Nak number per cycle, registered, the
+                                               last of its group in stream order
+rxs_nak_cnt           rxseq to retx            Naks in the group, 0 to 4, for CNT_NAK_RX
+arb_hs_a1             arb to retx              per lane: handshake NOP on a1
+rdi_lp_valid,         pins to retx             RDI transfers, to space handshake NOPs where they
+rdi_pl_trdy                                    leave
+dp_run                lsm to retx              receive run. An Ack that arrives while it is 1 and
+                                               the transmit run is not yet 1 is held for the
+                                               handshake
 rtx_retrain_req       retx to lsm              pulse: REPLAY_LIMIT reached or handshake timeout
 rtx_ue_retrain_limit  retx to lsm, csr         pulse: RETRAIN_LIMIT reached
 rtx_empty             retx to lsm              no unacknowledged flit
@@ -212,6 +249,23 @@ outside a replay and read only during one, because the arbiter sends no NEW flit
 is 1, so one port per bank is enough. The replay address of number q is computed from the oldest
 flit's position and the distance (q - oldest) mod 255, with no search. The stack and protocol
 identifier of each flit are kept in flops indexed by sequence number.
+
+In Format 2 the NEW lanes of an a1 beat are ranked in lane order, NOP lanes between them skipped,
+and the flit of rank j is written at position p+j, so each bank has its own row in that cycle. A
+replay beat reads the next min(S, flits left) positions, one per bank, and turns them back into
+lane order. Its lanes are contiguous from lane 0, with rtx_rp_sof and rtx_rp_eof set on every
+beat and rtx_rp_first on the first.
+
+A handshake NOP is requested only after the previous one has transferred on the RDI and 4 flit
+times less 4 lclk more have passed, which keeps the 4-flit-time spacing at the RDI under
+rdi_pl_trdy backpressure. The transfer is found by counting the beats between a1 and the RDI,
+which match one to one only in the 256-byte formats without parity. In Format 2 the wait is not
+applied and the requests alone keep the spacing.
+
+An Ack or Nak that arrives while only the receive side runs, or in the dp_start cycle, is held and
+handled in the first cycle of the handshake, which it ends. Once retry has requested Retrain or
+LinkError, the replay and retrain counts no longer grow and the handshake timeout is off until the
+transmit run falls.
 
 A replay is decided in the cycle the Ack or Nak arrives on rxs_ack_*, and a timeout replay reads
 the bank in its own decision cycle. The first beat is on rtx_rp_valid two cycles after the Ack or
@@ -231,10 +285,18 @@ bkd_txfmt builds the header of each flit from the a1 fields and the receiver's A
 (rxs_ack_pend, rxs_nak_sched, rxs_good_seq), computes the CRCs and registers the result on the f1
 bus. Each f1 lane is 544 bits. In the 256-byte formats the low 512 bits are the block with its
 header and CRC bytes filled in. In Format 2 a lane is one whole 68-byte flit. txf_ack_sent pulses
-when a header that carries the Ack/Nak command leaves, and txf_restart_f1 marks a Format 2 implicit
-PDS before the beat. Each CRC is the XOR of two 64-byte block contributions
-(``rtl/common/bkd_crc16_blk.v``, one instance per 128-byte half), because a CRC that starts from
-0000h is linear. At S = 1 and 2 the contributions are accumulated across the beats of a flit.
+when a header that carries the Ack/Nak command leaves, and txf_nak_sent_cnt counts the headers of
+the beat that carry a Nak. txf_restart_f1 marks a Format 2 implicit PDS before the beat. Each CRC
+is the XOR of two 64-byte block contributions (``rtl/common/bkd_crc16_blk.v``, one instance per
+128-byte half), because a CRC that starts from 0000h is linear. At S = 1 and 2 the contributions
+are accumulated across the beats of a flit.
+
+The formatter keeps the explicit state and the number of the last payload flit sent, so a flit
+carries the Ack/Nak command only when its number is that number plus one (interface
+specification, section 12.1). In every format the header enters the CRC through its own 16-bit
+term, so the Ack decision stays off the XOR trees of the data. A Format 2 lane
+(``bkd_txfmt_lane``) takes three terms: payload bytes 0 to 61 in the first message half, payload
+bytes 62 and 63 in the second, and the header.
 
 4.6 Packer and parity
 ---------------------
@@ -260,7 +322,53 @@ shrink while whole flits flow. The packer runs the stall handshake. On rdi_pl_st
 granting credit at the next point where the stream may pause, raises rdi_lp_stallack once
 everything in flight has drained, and drops it in the cycle after rdi_pl_stallreq falls. It
 reports txp_paused when the stream is stopped at a flit boundary on a beat boundary with nothing
-held. Format 1 beats pass straight through. Format 2 and an unresolved format get no credit.
+held. Format 1 beats pass straight through, and an unresolved format gets no credit. The format
+class is decoded from cfg_fmt into registered flags, which are settled before dp_run rises.
+
+In Format 2 the same residue entries hold the stream in whole blocks, and a word rotator places
+the incoming flits behind a carry register of up to 15 words (60 bytes) that holds the block not
+yet complete. Every flit, PDS header and fill starts on a 4-byte boundary, so the rotator shifts
+by 32-bit words. In one stage the f1 lanes pass through the rotator and, when the residue is
+short, straight into the RDI register, so the packer stays at 1 lclk as the interface
+specification, section 12.9, counts it. A PDS or restart closes the stream by writing the
+carry (padded with zeros) or a zero block as one entry tagged with the number of zero blocks
+owed after it. The fill up to the next multiple of 256 data bytes and to the end of the beat is
+produced on the output side, from the data slot count modulo 4 and the lanes left in the beat,
+so it takes no residue space. The Format 2 additions are listed below.
+
+==================  =========  ====================================================================
+Item                Bits       Use
+==================  =========  ====================================================================
+carry register      480        words of the incomplete block, with a 4-bit count
+entry tags          2 each     zero blocks owed after a closing entry (0, 1 or 2)
+fill count          3          zero blocks still owed by a closed stream
+slot count          2          data slots since the transmit datapath started, modulo 4
+==================  =========  ====================================================================
+
+The fill sizes that follow from this are listed below, in data blocks after the block that holds
+the PDS header or ends the closed stream.
+
+==========================================  ================  ===============================
+Part                                        Blocks            Note
+==========================================  ================  ===============================
+two whole zero blocks                       2                 1 after a restart with no carry
+up to a multiple of 256 data bytes          0 to 3
+to the end of the beat                      0 to S-1          0 without parity
+==========================================  ================  ===============================
+
+A beat of k flits adds at most k+2 entries (one for the block its carry completes and one for a
+closing entry), and three such beats can be on their way when credit is given. txp_credit is
+therefore the number of free entries of the 5S+4, less 6 and less the credit of the two previous
+cycles, capped at S. The free entries are counted after the current cycle with no beat assumed to
+leave, so a PHY that holds rdi_pl_trdy low cannot overrun the buffer. The credit is 0 while
+txp_pause_req is 1. Under saturation at S = 4 the unit testbench measured 3.766 flits per lclk
+(94.15% payload) without parity and 3.761 (94.03%) with N = 1, which is the rate of the RDI
+itself. txp_paused is 1 in Format 2 when the stream is closed, the residue is empty, no fill is
+owed and the output register is empty.
+
+A restart waits behind the flits already held, so the first replayed flit can reach the RDI
+register later than the interface specification, section 12.9, allows. The unit testbench saw up
+to 12, 7 and 4 lclk beyond the packer's own lclk at 64, 128 and 256 bytes, against 7, 4 and 3.
 
 On the receive side bkd_parity marks the parity lanes of each input beat in par_rx_mask, checks
 them and registers the result, so par_err_module pulses for the module that carried a mismatching
@@ -271,11 +379,36 @@ cleared while dp_run is 0 or parity is off for that direction.
 ----------------
 
 bkd_rxunpack has four stages. u0 registers the RDI beat while dp_run is 1. u1 removes the parity
-lanes and assembles flits from the remaining blocks, holding at most three blocks of a flit that
-continues in the next beat, and a beat that holds only parity produces nothing. u2 runs four CRC
-engines on the assembled flit. u3 drops flits with an all-zero header and presents one group per
-cycle on the bus listed below. rxu_resync_u3 also pulses three cycles after dp_start. The header
-and the CRC result are copied to every lane of a 256-byte flit, and a Format 1 beat is one group.
+lanes. In the 256-byte formats it assembles flits from the remaining blocks, holding at most three
+blocks of a flit that continues in the next beat, and a beat that holds only parity produces
+nothing. In Format 2 (``bkd_rxunpack_f2``) it cuts 68-byte flits from a span of up to 16 held
+words followed by the data blocks of the beat, judges each header and runs the realignment of
+section 4.9. u2 runs the CRC engines, four on a 256-byte flit, and in Format 2 one low-half engine
+per lane with a small term for flit bytes 64 and 65. u3 drops 256-byte flits with an all-zero
+header and presents one group per cycle on the bus listed below. rxu_resync_u3 also pulses three
+cycles after dp_start. The header and the CRC result are copied to every lane of a 256-byte flit,
+and a Format 1 beat is one group. The format class is decoded from cfg_fmt into registered flags,
+which are settled before dp_run rises.
+
+The Format 2 grid is cut in 4-byte words, because every flit, PDS header and fill starts on a
+4-byte boundary. The realignment test of a beat needs the CRC of the flit at its first data lane
+before the beat's group is registered, so u1 holds its own low-half engine on that lane. When the
+flit's bytes 64 to 67 lie in the next beat, its low-half CRC and its block are held and the test
+finishes with the next beat that carries a data lane. The Format 2 state of u1 is listed below.
+
+================  =====  ========================================================================
+Register          Bits   Use
+================  =====  ========================================================================
+aligned_q         1      the grid runs
+residue_q         512    words of the flit that continues in the next beat, or the held block
+residue_len_q     5      words held, 0 to 16
+residue_words_q   5      copy of residue_len_q for the flit positions, off the shifter's fanout
+held_q            1      a realignment candidate waits for its bytes 64 to 67
+held_crc_q        16     low-half CRC of the held block
+phase_q           2      data blocks since dp_start, modulo 4, for the fill length
+fill_left_q       3      blocks of PDS fill still to check, retry off
+armed_q           1      no non-zero first-lane header judged yet in this realignment
+================  =====  ========================================================================
 
 ===============  ===========================================================================
 Signal           Meaning
@@ -286,6 +419,8 @@ rxu_data_u3      group data as received, header and CRC bytes still in place
 rxu_hdr_u3       per lane, the 16-bit header {B1, B0}
 rxu_crc_ok_u3    per lane, every CRC of the flit matched
 rxu_resync_u3    pulse on a PDS, an all-zero header or dp_start
+rxu_pds_u3       per lane, Format 2: the lane is a PDS candidate (header only)
+rxu_ue_realign   pulse with the group of the beat that shows a realignment error, retry off
 ===============  ===========================================================================
 
 bkd_rxseq applies the receive rules to each valid lane in stream order in one stage, passes every
@@ -298,9 +433,34 @@ writes accepted payload to the stack's FIFO.
 bkd_lsm registers rdi_pl_state_sts (lsm_rdi_sts) and computes every LSM's next state from that
 same sample, so no LSM is Active unless the registered status is Active. bkd_pex owns the
 sideband. bkd_lsm sends its LinkMgmt messages through bkd_pex (lsm_sb_valid and lsm_sb_msg, held
-until pex_sb_taken) and receives them on pex_lm_valid and pex_lm_msg. The top collects every
-unit's uncorrectable event pulses on ue_event, and bkd_lsm requests LinkError for every bit except
-TX_HDR.
+until pex_sb_taken) and receives them on pex_lm_valid and pex_lm_msg. bkd_pex flags unexpected
+messages of every other kind, and each LSM judges its own LinkMgmt messages against the interface
+specification, section 9.3. Their other control signals are listed below.
+
+==================  ==========  ==================================================================
+Signal              Direction   Meaning
+==================  ==========  ==================================================================
+lsm_rdi_sts         lsm to pex  registered RDI status, for the parity answer
+lsm_pm_exit         lsm to pex  the RDI is in L1 or L2 and a stack wakes. Opens the parity
+                                handshake like Retrain entry
+rxu_beat_valid_u0   rxunpack    a beat taken by the receiver, one of the signs that the partner's
+                    to lsm      receiver runs
+pex_par_done        pex to lsm  no local ParityFeature Req waits for its answer. Retrain exit and
+                                PM exit wait for it
+pex_par_first       pex to lsm  level from a resolution with CTRL.PAR_EN set until a parity
+                                handshake starts. bkd_lsm requests Retrain while it is 1 and the
+                                RDI is Active
+pex_rx_run          pex to lsm  the partner's RxRun matches the local Active entry count
+pex_sb_sent         pex to lsm  pulse: the LinkMgmt message taken last leaves on the sideband
+                                pins. The LSM handshake timers start from it
+pex_ue_par_timeout  pex to top  pulse: a ParityFeature Req got no answer in 8 ms, joins UE
+                                LSM_TIMEOUT
+lsm_ce_sb_unexp     lsm to top  registered pulse: an LSM dropped an unexpected LinkMgmt message,
+                                joins CE SB_UNEXP with pex_ce_sb_unexp
+==================  ==========  ==================================================================
+
+The top collects every unit's uncorrectable event pulses on ue_event, and bkd_lsm requests
+LinkError for every bit except TX_HDR.
 
 4.9 Format 2 lanes
 ------------------
@@ -313,6 +473,7 @@ its lanes, so that the units can be built and tested apart.
   flits, txq_data holds the payload blocks of the S oldest flits, txq_protid their protocol
   identifiers and txq_pop takes 0 to S flits. A lane whose identifier is 00b is dropped at the
   queue input, with fdi_pl_error and UE TX_HDR logging the header {00h, identifier in bits 7:6}.
+  Several dropped lanes of one transfer give one pulse and one log entry.
 * bkd_arb. A beat on a1 holds up to the granted number of lanes, contiguous from lane 0, each
   NEW, REPLAY or NOP, and arb_sof_a1 and arb_eof_a1 are 1 on every beat. A NEW lane takes
   rtx_next_seq plus the number of NEW lanes ahead of it in the beat. A beat never holds both NEW
@@ -322,21 +483,38 @@ its lanes, so that the units can be built and tested apart.
   new number after those lanes (0 with retry off). The stream runs from the first lane after
   dp_start, a restart or a PDS. The arbiter sends a PDS when the stream runs and, in a cycle with
   credit, it has no lane to send, and also when txp_pause_req is 1. While txp_pause_req is 1 it
-  sends no lane.
+  sends no lane. A PDS beat holds no lane, and a PDS during a pause request needs no credit. Every
+  flit position counts for the throttle, so a flit of a throttled stack that would follow its own
+  stack's flit, in the same beat or across a beat, replay or pause, is preceded by a NOP lane.
+  A replay beat is taken whole, and its flits that do not fit the credit or wait behind such a NOP
+  are held in the arbiter and sent ahead of anything else. A handshake NOP and an Ack NOP each take
+  one lane. rtx_room = 1 allows a beat of up to S NEW lanes, and a zero rtx_next_seq (retry off)
+  gives every NEW lane and the PDS the number 0. A beat with at least one lane is filled to its
+  credit with NOP lanes when txp_level, the lanes on a1 and f1 and one lane of the beat add up
+  to fewer than 3S. Three beats leave the packer before the beat arrives, so the packer then
+  never runs dry inside a running stream, while a saturated source keeps the sum far above 3S
+  and sends no fill NOP.
 * bkd_txfmt. Lane data on f1 is the flit itself: bytes 0 and 1 the header, bytes 2 to 65 the
   payload block from a1, bytes 66 and 67 the CRC of bytes 0 to 65. The header rules of the
   interface specification, section 12.1, run over the lanes in order, and the first payload flit
   after dp_start, a restart or a PDS is explicit. txf_restart_f1, txf_pds_f1 and txf_pds_hdr_f1
   follow arb_restart_a1 and arb_pds_a1 by one stage. The PDS header is B0 = {000b, 1, n[7:4]} and
-  B1 = {11b, 00b, n[3:0]} with n = arb_pds_seq_a1.
+  B1 = {11b, 00b, n[3:0]} with n = arb_pds_seq_a1. Once a lane has carried the Ack/Nak command, the
+  later payload lanes of the same beat carry explicit numbers, while NOP lanes always carry it.
 * bkd_txpack. The flits of a stream follow each other in the data slots with no gap. On
   txf_pds_f1 the PDS header takes the next flit position and the fill of the interface
   specification, section 8.1, follows. On txf_restart_f1 the stream running is closed with the
   same fill and no header, and the beat's lanes start in the first data lane of a new beat.
   txp_credit counts flit lanes from 0 to S and is given only where the packer can take that many
-  flits and the fill that may follow them. txp_need_fill stays 0. On rdi_pl_stallreq the packer
+  flits and the fill that may follow them. txp_need_fill stays 0, and txp_level reports the
+  blocks held in the residue buffer (registered) for the arbiter's fill rule. On rdi_pl_stallreq the packer
   raises txp_pause_req, waits for the PDS that closes the stream and for its output to drain, and
-  then raises rdi_lp_stallack.
+  then raises rdi_lp_stallack. A beat that carries only a PDS or a restart has txf_valid_f1 set
+  and no lane. A PDS or restart that finds the stream already closed (no lane since the datapath
+  started or since the last PDS or restart) is dropped with no header and no fill, so an arbiter
+  that repeats its PDS while txp_pause_req is 1 does no harm. The packer cannot fill a partial
+  beat itself, so a running stream stays on the RDI with no idle beat because the arbiter fills
+  its beats with NOP lanes whenever the residue could run dry (bkd_arb above).
 * bkd_rxunpack. Flits are taken on the 68-byte grid from the data slots, parity slots removed.
   Lane data on u3 is the payload (flit bytes 2 to 65), rxu_hdr_u3 the header and rxu_crc_ok_u3
   the CRC result, up to S lanes per group in stream order. A flit position whose header meets the
@@ -345,7 +523,13 @@ its lanes, so that the units can be built and tested apart.
   Either pulses rxu_resync_u3 with its group, which takes effect after the group's lanes. While
   realigning, the unpacker discards data until the first data lane of a beat starts with a
   non-zero header and that flit passes CRC, and then continues the grid from that flit. It
-  reports rxu_ue_realign with retry off as the specification's section 8.2 says.
+  reports rxu_ue_realign with retry off as the specification's section 8.2 says. A flit position
+  is judged once all 68 of its bytes are in, so a PDS or an all-zero header whose position ends
+  in the next beat comes with that beat's group, and a group never holds more than S lanes. A PDS
+  lane carries rxu_crc_ok_u3 = 0 and no defined data. The flit that ends a realignment is lane 0
+  of its group. When its bytes 64 to 67 lie in the next beat, the group comes with the next beat
+  that carries a data lane. That flit can itself meet the candidate rule, and it is then a PDS
+  lane that starts a new realignment.
 * PDS candidate rule. With retry on, a header is a candidate when it meets at least two of
   conditions 1 to 3, or at least one of them with B1[5:4] = 00b. Every PDS with up to two bit
   errors is then a candidate. With retry off it is a candidate when conditions 1 and 2 hold.
@@ -353,13 +537,15 @@ its lanes, so that the units can be built and tested apart.
   on, it meets two of the four conditions with condition 4 taken against E after the lanes ahead
   of it, and with retry off always. A PDS is dropped and clears KNOWN. A candidate that is not a
   PDS is handled as a CRC-bad flit. rxq_lanes holds one lane mask per stack, in any pattern, and
-  each stack's FIFO stores its marked lanes in lane order.
+  each stack's FIFO stores its marked lanes in lane order. rxq_data holds the payload of lane i in
+  block i for both stacks. Of several Acks and Naks in one group only the last is passed on
+  rxs_ack_*, and rxs_nak_cnt counts them all.
 * bkd_fdi receive. A transfer delivers up to S flits in lanes contiguous from lane 0, with
-  fdi_pl_protid per lane.
+  fdi_pl_protid per lane. The offered lanes stay the same until the transfer.
 * bkd_retx. A Format 2 flit is one block, so flit g of the buffer stream is in bank g mod S and a
   replay beat reads up to S consecutive flits, in lanes contiguous from lane 0 with
   rtx_rp_sof and rtx_rp_eof set. The buffer holds up to 4*RETRY_DEPTH such flits, never more than
-  254 unacknowledged.
+  254 unacknowledged. NEW lanes need not be contiguous, and NOP lanes between them are skipped.
 
 The condition 4 test sits in bkd_rxseq because only there is E exact for a header that follows
 flits still in the receive pipeline. The unpacker cannot know E, so it realigns after every

@@ -13,8 +13,7 @@ listed in section 4, and all six are fixed. Section numbers in the "Fix" columns
 interface specification. The "Covered by" column names tests of ``dv/tests.list``, unit tests by
 their name pattern, and the Murphi models (the retry and sideband models, described in
 doc/models.rst). A test marked "planned" does not exist yet, and a known failure is listed in
-doc/known_issues.rst. Findings on Format 2 and PDS stay as rules in the specification until that
-datapath is built.
+doc/known_issues.rst. Section 5 lists the faults found while the Format 2 datapath was built.
 
 2. First review
 ===============
@@ -46,8 +45,8 @@ The findings of the first review are listed below.
      - Realign on the first non-zero first-lane header whose flit passes CRC, whatever its
        command, and accept payload only by the sequence rule. The first payload flit after a PDS
        or implicit PDS is explicit (8.2).
-     - Format 2 not built, rule in the specification. Planned: f2_bringup, f2_pause_ack,
-       f2_replay_realign. Retry model
+     - f2_bringup_dual, f2_bursty_dual, f2_nak_replay_retrain_dual, f2_crc_errors_dual,
+       rxunpack_f2_* unit tests, retry model
    * - DR-3
      - serious
      - The last Ack before an idle period is lost. The timeout replay sent duplicates that were
@@ -78,7 +77,7 @@ The findings of the first review are listed below.
        in Formats 6 and 3, and Format 2 goodput is measured and reported, a miss being a known
        issue with the window as its reason.
      - tb_goodput_f3, tb_goodput_f6, tb_saturated_dual, c_parity_eff_f3, c_parity_eff_f6.
-       Format 2 not built, rule in the specification. Planned: efficiency_f2, goodput_f2
+       f2_efficiency_dual, f2_goodput_dual (a known miss, doc/known_issues.rst)
    * - DR-7
      - serious
      - One stack's sink stalls. Overflow discards and go-back-N replays hit the same full FIFO,
@@ -99,8 +98,7 @@ The findings of the first review are listed below.
        about 2.95 ns against a 2.78 ns period.
      - The CRC is computed in the formatter, with per-lane partial CRCs ahead of the select
        where needed.
-     - Format 2 not built, rule in the specification. Planned: synthesis and timing run of the
-       Format 2 transmit path
+     - make synth of the dual build (doc/synthesis.rst)
    * - DR-10
      - minor
      - The 128-flit handshake timeout at one NOP per lclk left about one sideband message of
@@ -115,8 +113,7 @@ The findings of the first review are listed below.
        packer.
      - Sixteen 68-byte flits fill seventeen blocks, and the credit follows the packer's free
        space.
-     - Format 2 not built, rule in the specification. Planned: f2_saturated at S = 4 with the
-       packer assertions
+     - f2_saturated_dual, f2_efficiency_dual, txpack_sat_w256 with the packer assertions
    * - DR-12
      - minor
      - Parity placed "in the beat where the window ends" fails when N > S or when the window ends
@@ -174,7 +171,7 @@ The cases of the second review are listed below.
        was accepted under a number it did not carry.
      - Every PDS, all-zero header and Active entry clears KNOWN, so no implicit flit is accepted
        until an explicit number has matched (12.3).
-     - PDS not built, rule in the specification. Planned: false_pds_implicit, pds_3bit. Retry model
+     - f2_false_pds_dual, f2_false_pds_w64_single, f2_pds_3bit_dual, retry model
    * - R3
      - serious
      - One side leaves the handshake on the partner's NOP while the partner, having nothing
@@ -188,7 +185,7 @@ The cases of the second review are listed below.
        discarded data.
      - With retry off, non-zero PDS fill or a first realigned flit that fails CRC is UE REALIGN
        and takes the link to LinkError (8.2).
-     - Format 2 not built, rule in the specification. Planned: f2_noretry_realign
+     - f2_noretry_realign_dual, f2_noretry_realign_w64_single, f2_noretry_crc_dual
    * - R5
      - serious
      - Flits a stack sent before its LinkReset were replayed after it and delivered to the
@@ -267,3 +264,109 @@ rule of the interface specification or of the architecture.
      - Fill NOPs are asked for only while parity has moved the grid or is about to, so an idle
        link without parity pauses and sends NOPs only for a pending Ack or Nak (12.2, 13.1).
      - tb_lost_ack_w64_dual
+
+5. Faults found while building Format 2
+=======================================
+
+The Format 2 datapath, the retry model findings and a review of the link control raised the
+faults listed below. Each was shown by a failing case and fixed at its cause.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - F2-1
+     - serious
+     - Format 2 at 128 or 256 bytes with a source that supplies fewer flits than the credit. The
+       packer cannot present a partial beat, so rdi_lp_valid fell inside a running stream with
+       no PDS, against the pause rule.
+     - The packer reports its residue on txp_level, and the arbiter fills a beat with NOP lanes
+       to its credit while the residue and the lanes on their way could run dry (8.1,
+       architecture 4.9). A saturated source sends no fill NOP.
+     - f2_bursty_dual, f2_random_bp_dual, f2_pds_2bit_dual, txpack_nogap_w256; the packer's own
+       behaviour without the rule stays shown by txpack_gap_partial_w128 and _w256
+   * - F2-2
+     - minor
+     - Format 2 replay at 64 bytes. The implicit PDS waits behind the flits that the packer
+       already holds, so the first replayed flit was loaded up to 12 lclk after the restart
+       reached the packer, against the 7 that the replay-start bound allowed.
+     - The bound adds the residue drain of ceil((5S+4)/S) beats (12.9).
+     - txpack_restart_w64, txpack_restart_w128, txpack_restart_w256
+   * - F2-3
+     - serious
+     - One-way sideband skew of 200 lclk or more. The early side started its main band before the
+       late side's receiver ran, so the first beats were dropped, the flit grid stayed wrong at
+       64 and 128 bytes and the parity count was off by one window.
+     - The transmitter starts only after a sign that the partner's receiver runs: a received beat,
+       an RxRun message of the same Active period or an LM Req or Rsp Active (11.3).
+     - tb_bringup_sbskew20_w64 to tb_bringup_sbskew2000_w256_par, start_skew_parity_w128_dual,
+       start_skew_parity_s4_m4_dual, start_skew_parity_w128_single
+   * - F2-4
+     - serious
+     - An Ack that ends or shortens a replay (model finding M1). The next flit carried an implicit
+       number that was not the previous payload number plus one, and the receiver read it
+       wrongly.
+     - A payload flit carries the Ack/Nak command only when its number is the previous payload
+       number plus one (12.1).
+     - front_f6_m1_w256_dual, the txfmt checker in every test, m1_ack_ends_replay
+   * - F2-5
+     - minor
+     - A timeout replay and the handshake replay stored no Nak number (M2, M3), so the partner's
+       Nak for the same loss started a second counted replay.
+     - Both store the number of the flit before their first flit (12.4, 12.7).
+     - m2_timeout_crossing_nak, m3_handshake_nak_repeat
+   * - F2-6
+     - minor
+     - A Nak one lclk before the replay timer expires. The receiver cleared an Ack made pending in
+       one flit time by sending an older Ack, which cost a counted replay.
+     - A sent Ack clears ACK_PENDING only if it carries the receiver's current G (12.2).
+     - dr3_nak_at_timeout_probe
+   * - F2-7
+     - serious
+     - REPLAY_LIMIT reached on a bad link while the PHY serves the Retrain 5,000 lclk late.
+       Further timeouts counted on to RETRAIN_LIMIT and LinkError before the Retrain.
+     - After a Retrain or LinkError request, replays still run but are not counted until the RDI
+       leaves Active (12.6).
+     - r6_retrain_late, r6_retrain_late_w64
+   * - F2-8
+     - minor
+     - Parity on, then L1 entry and exit. The exit ran without parity until software retrained.
+     - Every Retrain and every L1 or L2 exit runs the ParityFeature handshake, and the first
+       bring-up with parity enabled requests one Retrain (10.4).
+     - c_parity_l1, c_parity_l1_w64
+   * - F2-9
+     - minor
+     - An LM Rsp that the LSM's state does not expect was kept and never flagged.
+     - It sets CE SB_UNEXP, and the crossings of the sideband model are listed as expected (9.3).
+     - sb_unexpected_lm, s1_linkreset_crossing
+   * - F2-10
+     - minor
+     - Handshake NOPs under rdi_pl_trdy backpressure at 256 bytes reached the RDI 1 to 3 lclk
+       apart.
+     - In the 256-byte formats without parity the next handshake NOP is selected only after the
+       previous one has transferred (12.7).
+     - dr10_handshake_spacing, dr10_handshake_spacing_w64
+   * - F2-11
+     - minor
+     - An LM Rsp stall arriving 8 ms after the Req, in the expiry cycle. The LSM timer had started
+       when the Req was queued, not sent, and expired one lclk early.
+     - The LSM timer starts when the Req leaves on the sideband, and a stall or Rsp in the expiry
+       cycle wins (10.3).
+     - lk_lsm_edge_before, lk_lsm_edge_at, lk_lsm_edge_after
+   * - F2-12
+     - minor
+     - Both sides request L1 and the PHY retrains. The partner's Req arrived in Retrain and got no
+       answer.
+     - PMNAK is sent at once in every state but LinkError (9.3).
+     - lk_pm_crossing_dual
+   * - F2-13
+     - serious
+     - The protocol layer holds fdi_lp_linkerror. The adapter dropped rdi_lp_linkerror after the
+       first LinkError, and the link cycled through Reset five times.
+     - rdi_lp_linkerror is held while any protocol layer holds its request (4.3).
+     - s_linkerror_priority

@@ -142,6 +142,13 @@ protocol layer sent it (section 15). fdi_pl_error pulses for no other event. The
 no number and causes no state change. A flit is offered to the link only when all of its transfers
 have been taken, so a source that pauses in mid-flit never splits a flit on the RDI.
 
+A flit of which only some transfers have been taken stays in the stack's transmit queue when the
+LSM leaves Active, whatever state it enters (Retrain, L1, L2, LinkReset, Disabled or LinkError).
+The protocol layer keeps offering the next transfer of that flit, as the handshake rule above
+requires, and the adapter takes it once the LSM is Active again. Only an adapter reset and the
+entry of the RDI to Reset drop the part flit, and the protocol layer then starts again with the
+first transfer of a flit.
+
 4.2 FDI receive
 ---------------
 
@@ -232,7 +239,8 @@ rdi_pl_stallreq before it leaves Active. The adapter stops taking flits at the n
 the stream may pause (section 8.1), waits until its output register is empty, and raises
 rdi_lp_stallack. The PHY then changes state and drops rdi_pl_stallreq, and the adapter drops
 rdi_lp_stallack in the cycle after it sees the drop. If the PHY drops rdi_pl_stallreq before the
-acknowledge, the adapter resumes without raising it.
+acknowledge, the adapter resumes without raising it. A transmitter that has not started yet
+(section 11.3) acknowledges in the cycle after the request.
 
 The time from rdi_pl_stallreq to rdi_lp_stallack depends on where the next pause point lies, and
 the PHY must allow for the bounds listed below. Cycles with rdi_pl_trdy low add to them.
@@ -456,20 +464,38 @@ position and then sends zeros in this order:
 The next flit starts in the first data lane of a later beat. PDS and its fill are never delivered
 and take no sequence number.
 
+A stall request in Format 2 closes the stream with a PDS, and rdi_lp_stallack is raised only after
+the PDS and its fill have been sent.
+
+In Format 2 a beat cannot be presented until enough flit bytes have arrived to fill it. While a
+stream runs and the flits on their way could not fill the beats ahead, the transmitter adds
+unmarked NOP flits (B0[5] = 0) after the flits it has, so the RDI never idles inside a stream. A
+saturated source needs no such NOP.
+
 8.2 Implicit PDS and realignment
 --------------------------------
 
 In Format 2 the transmitter applies an implicit PDS at each replay and at each Active entry.
 It fills with zeros as for a PDS, without the header, and starts the next flit in the first data
 lane of a new beat. The first payload flit after a PDS or an implicit PDS carries an explicit
-number.
+number. The first flit after an Active entry, and a replay that starts after a pause, already start
+in the first data lane of a beat, so the fill of their implicit PDS may be left out. Anywhere else
+the fill is sent in full.
 
 After a PDS, an all-zero header or an Active entry, the Format 2 receiver discards data until it
 finds a beat whose first data lane starts with a non-zero header and whose flit passes CRC,
 whatever its command. It then applies that flit's Ack or Nak, accepts its payload only by the
-sequence rule of section 12.3, and continues with the 68-byte grid from there. With retry off the
+sequence rule of section 12.3, and continues with the 68-byte grid from there. With retry on, a
+first-lane flit that fails CRC while the receiver realigns is discarded like the rest of the data,
+with no CRC error and no Nak. With retry off the
 receiver reports UE REALIGN if the fill of a PDS contains a non-zero byte, or if the first non-zero
 first-lane header found while realigning belongs to a flit that fails CRC.
+
+The fill that is checked runs from the byte after the PDS header to the end of the beat in which
+the fill of section 8.1 ends, with the multiples of 256 data bytes counted over data slots since
+Active entry. The check ends with the beat that completes the first flit of the realignment. Each
+realignment reports the header error at most once, for its first non-zero first-lane header. The
+zeros after an all-zero header, which include the fill of an implicit PDS, are not checked.
 
 In the 256-byte formats the receiver keeps the flit grid from Active entry. A flit with an
 all-zero header is dropped, and it clears the receiver's knowledge of the last good number as a
@@ -562,7 +588,12 @@ Code   Sub    Name                   Data and use
 20h    01h    ParityFeature Req      [2:0] = N of the requester
 20h    02h    ParityFeature Ack      [2:0] = N of the Req it answers
 20h    03h    ParityFeature Nak      [2:0] = N of the Req it answers
+30h    00h    RxRun                  [7:0] = Active entry count, once per datapath start
 =====  =====  =====================  =====================================================
+
+RxRun tells the partner that the local receiver runs (section 11.3). Its count is the number of
+entries of the registered RDI status to Active since the RDI left Reset, the first being 1, taken
+modulo 256. Both sides count the same entries, because the PHY moves the two RDIs together.
 
 The capability bits of AdvCap are listed below. Bits 15:10 are 0.
 
@@ -570,7 +601,7 @@ The capability bits of AdvCap are listed below. Bits 15:10 are 0.
 Bit   Name       Set when
 ====  =========  ==================================================================
 0     FMT1       CTRL.FMT_EN bit 0 (Format 1)
-1     FMT2       never in this release, because Format 2 is not built
+1     FMT2       CTRL.FMT_EN bit 1
 2     FMT3       CTRL.FMT_EN bit 2
 3     FMT4       CTRL.FMT_EN bit 3
 4     FMT5       CTRL.FMT_EN bit 4
@@ -586,7 +617,8 @@ Bit   Name       Set when
 
 Each received message is handled as listed below. A message that arrives outside the states in
 the "Expected" column, or that carries a code or sub-code not listed in section 9.2, is unexpected.
-An unexpected message is dropped with no reply and no state change, and it sets CE SB_UNEXP.
+An unexpected message is dropped with no reply and no state change, and it sets CE SB_UNEXP. A
+LinkMgmt message that arrives while the registered RDI status is Reset is dropped without an error.
 
 ==================  ====================================================  ==========================================
 Message             Expected                                              Handling
@@ -595,25 +627,43 @@ AdvCap              first one since the RDI left Reset, before            kept, 
                     pex_done (it may arrive before the local RDI status
                     is Active, and is then kept until then)
 AdvCap stall        before pex_done                                       restarts the local 8 ms exchange timer
+RxRun               always                                                kept until the next one, starts the
+                                                                          transmitter when its count equals the
+                                                                          local Active entry count (section 11.3)
 LM Req Active       stack enabled, LSM in Reset, Retrain, L1, L2,         Rsp Active under the conditions of
-                    LinkReset, Disabled or Active (it may arrive          section 10.3, and Rsp stall every 4 ms
-                    before pex_done, and is then kept until then)         while it waits
+                    LinkReset, Disabled or Active, and no earlier Req     section 10.3, and Rsp stall every 4 ms
+                    Active of the stack kept unanswered (it may arrive    while it waits
+                    before pex_done, and is then kept until then)
 LM Req L1 or L2     stack enabled, any LSM state but LinkError            Rsp of the same state when the LSM is
                                                                           Active and its protocol layer requests
                                                                           that state, else Rsp PMNAK at once
 LM Req LinkReset    stack enabled, any LSM state but LinkError            Rsp of the same state, the LSM enters it
 or Disabled
-LM Rsp              a local Req of the same stack is outstanding and the  completes the handshake
-                    Rsp names its state, or PMNAK for an L1 or L2 Req
-LM Rsp stall        a local Req of the same stack is outstanding          restarts the local 8 ms handshake timer
-Parity Req          registered RDI status Retrain, or Active (the         Ack when CTRL.PAR_EN is 1 and the Req's N
-                    partner entered Retrain first, then kept until the    equals CTRL.PAR_N, else Nak. In any
-                    local Retrain entry)                                  other RDI state it is answered Nak
+LM Rsp              a local Req of the same stack has been sent and has   completes the handshake, or is dropped
+                    no Rsp yet, and the Rsp names its state, or PMNAK     when the LSM has already left the state
+                    for an L1 or L2 Req                                   the Req was sent from
+LM Rsp LinkReset    LSM in LinkReset or Disabled                          dropped, a crossing Req made this LSM the
+                                                                          responder
+LM Rsp Disabled     LSM in Disabled                                       dropped, as for LinkReset
+LM Rsp L1, L2 or    LSM in Retrain, LinkReset or Disabled                 dropped, the PM handshake was overtaken
+PMNAK
+LM Rsp stall        a local Req of the same stack has been sent and has   restarts the local 8 ms handshake timer
+                    no Rsp yet
+Parity Req          any registered RDI status (it may arrive in Active    Ack when CTRL.PAR_EN is 1, the Req's N
+                    when the partner left Active first, and then counts   equals CTRL.PAR_N and the RDI status is
+                    for the next Active entry)                            neither Reset nor LinkError, else Nak
 Parity Ack or Nak   a local Parity Req is outstanding                     completes the parity handshake
 ==================  ====================================================  ==========================================
 
-At most one message of each row and stack is kept while it waits for its state, and a second copy
-before the first is used is unexpected. Kept messages and outstanding Reqs are dropped
+The rows for LM Rsp LinkReset, Disabled, L1, L2 and PMNAK cover the crossings of "Bankstown-D2D
+Protocol Models", section 5 (S1). Two LinkReset or Disabled Reqs that cross make both LSMs
+responders, and each partner Rsp then arrives after its LSM has already entered the state. A PM
+Rsp can likewise arrive after a LinkReset, Disabled or Retrain has overtaken the PM handshake.
+These legal sequences do not set SB_UNEXP.
+
+Before pex_done every stack counts as enabled in this table. At most one message of each row and
+stack is kept while it waits for its state, and a second copy before the first is used is
+unexpected. Kept messages and outstanding Reqs are dropped
 when the RDI enters Reset.
 
 10. Link states
@@ -663,7 +713,8 @@ The PHY and the adapter follow the rules below. The testbench PHY model implemen
   both sides request Active, after its training delay, and the two sides may enter Active some
   cycles apart.
 * The adapter requests Retrain while the RDI is Active, for a replay-limit or handshake-timeout
-  request of the retry logic, for CTRL.SW_RETRAIN, or for a protocol layer that requests Retrain.
+  request of the retry logic, for CTRL.SW_RETRAIN, for a protocol layer that requests Retrain, or
+  once after the first bring-up when CTRL enables parity (section 10.4).
   The PHY may also enter Retrain by itself. The adapter requests Active again (Retrain exit) only
   when each enabled LSM that was Active is in Retrain and each local ParityFeature Req has its
   answer.
@@ -675,18 +726,21 @@ The PHY and the adapter follow the rules below. The testbench PHY model implemen
 * The adapter requests L1 or L2 only when all enabled LSMs are in that state, the retry buffer is
   empty and the transmit stream is paused. The PHY enters the state when both sides request it.
   The adapter leaves it by requesting Active, which it does as soon as an enabled LSM is no
-  longer in that state, and the RDI re-enters Active as after a Retrain. While any protocol layer
-  in a PM state requests Active, the adapter does not request L1 or L2.
+  longer in that state or a protocol layer of a stack in that state requests Active, and each
+  local ParityFeature Req sent on the way out has its answer. The RDI re-enters Active as after a
+  Retrain. While any protocol layer in a PM state requests Active, the adapter does not request L1
+  or L2.
 * The adapter requests LinkReset or Disabled only when all enabled LSMs are in one of them, and
   requests Disabled if any of them is in Disabled.
 * Before the PHY leaves Active it runs the stall handshake of section 4.5.
 
 Each entry of the registered RDI status to Active (first bring-up, Retrain exit, L1 or L2 exit)
-with the format resolved starts the datapath: the sequence-number handshake runs (section 12.7),
-the next payload flit is explicit, the receiver forgets the last good number, and Format 2
-realigns. Whenever the RDI is not Active the datapath stops and its framing state (packer residue,
-receive alignment, parity counts, partial CRC) is dropped. The retry buffer, the sequence state and
-the FIFOs are kept, except that entry to RDI Reset clears them.
+with the format resolved starts the datapath. The receive side starts at once: the receiver
+forgets the last good number and Format 2 realigns. The transmit side starts when the partner's
+receiver is known to run (section 11.3): the sequence-number handshake runs (section 12.7) and
+the next payload flit is explicit. Whenever the RDI is not Active both sides stop and their framing
+state (packer residue, receive alignment, parity counts, partial CRC) is dropped. The retry
+buffer, the sequence state and the FIFOs are kept, except that entry to RDI Reset clears them.
 
 10.3 Adapter LSM
 ----------------
@@ -702,20 +756,26 @@ the partner's LSM of the same stack:
 4. The LSM enters Active in the cycle after it has both sent its Rsp and received the partner's
    Rsp.
 
-A Req that gets no Rsp within 8 ms sets UE LSM_TIMEOUT. The timer runs only while the RDI is
-Active, and each Rsp stall restarts it. The same exchange takes an LSM from Retrain or L1 back to
-Active after the RDI returns to Active, and from L2 as well. L1, L2, LinkReset and Disabled are
-requested by the protocol layer and use the same pattern with the state in the sub-code.
+A Req that gets no Rsp within 8 ms sets UE LSM_TIMEOUT. The timer starts in the cycle in which
+the Req is taken on the sideband pins (rdi_lp_sb_valid and rdi_pl_sb_ready both 1), runs only
+while the RDI is Active and stops when the Rsp arrives. Each Rsp stall restarts it from the cycle
+in which the stall is on rdi_pl_sb_valid. It expires when 8*LCLK_KHZ lclk have passed since the
+send or the last stall, so a Rsp or a Rsp stall that arrives exactly 8*LCLK_KHZ lclk after them
+still wins. The same exchange takes an LSM from Retrain or L1 back to Active after the RDI returns
+to Active, and from L2 as well. L1, L2, LinkReset and Disabled are requested by the protocol layer
+and use the same pattern with the state in the sub-code.
 
-An LSM enters L1 or L2 only after a Req and a Rsp of that state have passed in both directions.
-It answers a PM Req with the same state only when it is Active and its own protocol layer requests
+An LSM enters L1 or L2 only after a Req and a Rsp of that state have passed in both directions. It
+answers a PM Req with the same state only when it is Active and its own protocol layer requests
 that state, or its own Req for it is already out, and with PMNAK otherwise. An LSM in Active.PMNAK
-answers every PM Req with PMNAK. An LSM that receives Rsp PMNAK enters Active.PMNAK and returns to
-Active when its protocol layer requests Active, with no message. LinkReset and Disabled take one
-Req and one Rsp. The responder answers and enters the state once its Rsp has been taken by the
-sideband, and the requester enters it on the Rsp. Disabled wins over a LinkReset Req that crosses it. An LSM
-in LinkReset or Disabled moves to Reset when its protocol layer requests Active, and an LSM in L2
-moves to Reset when the RDI enters Reset. Both then start again from step 1.
+answers every PM Req with PMNAK. The PMNAK is sent at once in every LSM state but LinkError, also
+while the RDI is out of Active, so a PM handshake that a Retrain overtakes is still closed. An LSM
+that receives Rsp PMNAK enters Active.PMNAK and returns to Active when its protocol layer requests
+Active, with no message. LinkReset and Disabled take one Req and one Rsp. The responder answers and
+enters the state once its Rsp has been taken by the sideband, and the requester enters it on the
+Rsp. Disabled wins over a LinkReset Req that crosses it. An LSM in LinkReset or Disabled moves to
+Reset when its protocol layer requests Active, and an LSM in L2 moves to Reset when the RDI enters
+Reset. Both then start again from step 1.
 
 A partner's LM Req Active that the LSM cannot answer yet is kept until it can. The partner leaves
 LinkReset or Disabled as soon as its own protocol layer requests Active, so its Req can arrive while
@@ -763,20 +823,31 @@ never while the FIFO keeps its flits.
 10.4 Parity handshake
 ---------------------
 
-Parity is set up in Retrain. On each entry to Retrain both directions turn parity off for the next
-Active period, and then:
+Parity is set up while the RDI is out of Active, in Retrain and on the way out of L1 or L2. Each
+Active entry uses the answers exchanged since the previous one, so every Retrain and every L1 or
+L2 exit runs its own handshake, and a direction without an Ack in it runs without parity. On each
+entry to Retrain, and when the adapter decides to leave L1 or L2:
 
-* If CTRL.PAR_EN is 1, the adapter sends ParityFeature Req with N = CTRL.PAR_N. An Ack turns
-  transmit parity on (STATUS.PAR_TX) and a Nak sets CE PARITY_NAK.
+* If CTRL.PAR_EN is 1 and the resolved format is not Format 1, the adapter sends ParityFeature Req
+  with N = CTRL.PAR_N. An Ack turns transmit parity on (STATUS.PAR_TX) and a Nak sets CE
+  PARITY_NAK.
 * The adapter answers the partner's Req as section 9.3 says. Its Ack turns receive parity on
   (STATUS.PAR_RX) with the N of the Req, which equals the local PAR_N.
 
-Parity takes effect at the next Active entry, and only at an entry that follows a handshake in
-Retrain. An Active entry without one (the first bring-up from Reset, an L1 or L2 exit) runs without
-parity, so software enables it by setting PAR_EN and PAR_N and then writing CTRL.SW_RETRAIN. Parity
-is never in effect in Format 1. Retrain exit is
-not requested while a local Req has no answer. A Req that gets no answer within 8 ms sets UE
-LSM_TIMEOUT.
+Parity takes effect at the next Active entry. While the RDI is in L1 or L2, STATUS.PAR_TX and
+PAR_RX keep the values of the Active period before it until the adapter decides to leave, and then
+follow the handshake on the way out. Retrain exit, and the Active request that leaves L1 or L2,
+wait until each local Req has its answer. A Req that gets no answer within 8*LCLK_KHZ lclk of the
+cycle in which it is taken on the sideband pins sets UE LSM_TIMEOUT, and an answer that arrives in
+the last of those cycles wins. This timer runs while the RDI is out of Active, because the
+handshake takes place there. Parity is never in effect in Format 1.
+
+The first bring-up from Reset enters Active before any handshake can run, because the format is
+resolved only in Active. When CTRL.PAR_EN is 1 and PAR_N is legal at the resolution of a format
+other than Format 1, the adapter therefore requests one Retrain as soon as the registered RDI
+status is Active, and parity is in effect from the Active entry that follows it. A later change of
+PAR_EN or PAR_N takes effect at the next Retrain or L1 or L2 exit, so software that enables parity
+on a running link writes CTRL.SW_RETRAIN after it.
 
 11. Bring-up and format decision
 ================================
@@ -833,6 +904,40 @@ parity              off (section 10.4)
 The partner's S<s>_HALF bit says that its stack s receiver takes 50%, so the local transmitter then
 does not send two consecutive flits of stack s (section 13.1).
 
+Format 1 carries no stack identifier, so when both sides advertise ENH_MUX and Format 1 is the only
+common format, row 7 applies and the link goes to LinkError. Format 2 is chosen with one or two
+stacks. Stack 1 is brought up only when M = 1, which needs STACKS = 2 and CTRL.MUX_EN on both sides.
+
+11.3 Transmit start
+-------------------
+
+A side whose RDI reaches Active before its partner's, or whose exchange resolves first, must not
+send main-band beats before the partner's receiver runs, or the partner drops them and loses the
+flit grid. The adapter therefore starts its receive side with the datapath (section 10.2) and its
+transmit side only when it has evidence, received since the registered RDI status entered Active,
+that the partner's receiver runs. Any of the following is such evidence:
+
+* a main-band beat taken by the receiver (rdi_pl_valid while the datapath runs),
+* an RxRun whose count equals the local Active entry count, received in this Active period or
+  kept from before it (section 9.3),
+* a LinkMgmt Req Active or Rsp Active of either stack, received while the registered RDI status is
+  Active.
+
+The partner sends each of them only once its own datapath runs, because its transmitter waits in
+the same way. Every Active entry with the format resolved carries an RxRun from each side, sent in
+the first free sideband slot after the datapath starts, so each transmitter starts within one
+sideband latency of the later side's datapath start, whether or not an LSM runs the Active
+handshake in that period. When the sideband is slow in one direction, the first beat of the side
+that started first starts the other side at once, so the partner's handshake and replay timers
+do not wait on the slow direction. The LinkMgmt evidence lets a partner that does not send RxRun
+start the transmitter all the same.
+
+Until the transmit side starts, rdi_lp_valid stays 0, no credit is given, the parity count of
+the transmit direction stays at 0 and a stall request is acknowledged in the cycle after it is
+seen. The transmit parity count (section 8.3) and the sequence-number handshake (section 12.7)
+start with the transmit side, and the receive parity count with the receive side. Because no beat
+is on the link before the partner's transmitter starts, both ends still number the same slots.
+
 12. Retry
 =========
 
@@ -868,8 +973,11 @@ be read wrongly by the receiver.
 -----------------------
 
 A header that carries the Ack/Nak command names the receiver's last good number G. It is Nak while
-a Nak is scheduled and Ack otherwise. A NOP flit always carries the command. Sending any header
-with the command clears ACK_PENDING, and a sent Nak leaves NAK_SCHEDULED set. When nothing else is
+a Nak is scheduled and Ack otherwise. A NOP flit always carries the command. A sent header with
+the command clears ACK_PENDING only if the G it carries is still the receiver's G when it is sent.
+A flit accepted between the flit time in which the header was formed and the one in which it was
+sent leaves ACK_PENDING set, so the next header acknowledges it. A sent Nak leaves NAK_SCHEDULED
+set. When nothing else is
 to be sent and ACK_PENDING or NAK_SCHEDULED is set, the adapter sends a NOP flit to carry it.
 Because a sent Nak stays scheduled, an otherwise idle link carries NOPs with the Nak until a flit
 is accepted.
@@ -916,12 +1024,27 @@ included, whose command is Ack or Nak passes its number to the local transmitter
 An accepted flit is stored in its stack's FIFO, or dropped when that stack's LSM does not keep its
 flits (section 10.3). A payload flit whose stack is not enabled is accepted and dropped.
 
+In Format 2 the receiver takes up to four flits per lclk and handles them in stream order, each
+from the state that the flits ahead of it left. A header at a flit position that meets at least
+two of conditions 1 to 3 of section 6.2, or one of them with B1[5:4] = 00b, is a PDS candidate.
+With retry on, a candidate is a PDS when it meets two of the four conditions, with condition 4
+taken against E as the flits ahead of it left it. With retry off every candidate is a PDS. A
+candidate that is not a PDS is handled as a CRC-bad flit. A PDS or an all-zero header takes effect
+after the flits ahead of it.
+
+When several flits taken in the same lclk carry the Ack/Nak command, only the last of them in
+stream order is passed to the transmitter. A receiver sends Nak until it accepts a flit, so an Ack
+that follows a Nak names a newer number and shows the loss recovered, and a Nak is never hidden by
+an older Ack. CNT_NAK_RX counts every Nak received.
+
 12.4 Transmitter
 ----------------
 
 Each payload flit is written to the retry buffer as it is first sent. The buffer holds
 RETRY_DEPTH flits of 256 bytes, or 4*RETRY_DEPTH Format 2 flits, and never more than 254
-unacknowledged flits. New payload stops while the buffer is full or a replay is pending.
+unacknowledged flits. New payload stops while the buffer is full or a replay is pending. In
+Format 2 it also stops while fewer than 2S more flits fit, so the buffer can stop up to 2S-1 flits
+below its capacity.
 
 Let A be the newest acknowledged number (the last number purged) and T the newest number sent.
 After the RDI leaves Reset both are 0, which counts as the number before 1. An Ack or Nak of n is
@@ -968,24 +1091,31 @@ escalation to Retrain without progress goes to LinkError. Each Active entry clea
 count, the timer and the stored Nak number. The retrain count is kept until a purge shows
 progress. Retrains requested by software, by a protocol layer or by the PHY do not count.
 
+Once the transmitter has requested Retrain or LinkError, Naks and timeouts still start replays,
+but these replays are not counted and request nothing more until the datapath stops, that is,
+until the RDI leaves Active. A PHY that is slow to serve the Retrain therefore sees one request,
+and the escalation does not run on to LinkError in the meantime.
+
 12.7 Sequence-number handshake
 ------------------------------
 
 On each Active entry the transmitter runs the sequence-number handshake. It sends one NOP flit
-marked with B0[5] = 1 every 4 flit times, and no payload. It leaves the handshake on the first
+marked with B0[5] = 1 every 4 flit times, and no payload. In the 256-byte formats without parity
+the spacing holds at the RDI: the first beats of two handshake NOPs transfer (rdi_lp_valid and
+rdi_pl_trdy both 1) at least 4 flit times apart, also under rdi_pl_trdy backpressure, because the
+next NOP is selected only after the previous one has transferred. In Format 2 and with parity the
+spacing is kept where the NOPs are selected. It leaves the handshake on the first
 CRC-good flit carrying an Ack or a Nak that was received since the RDI entered Active, even one
 received before the local handshake began. On leaving it purges as that flit says and then replays
 from the oldest unacknowledged flit, if any. This replay is not counted, and it stores the number
 of the flit just before its first flit as the stored Nak number, as a timeout replay does. Later
-copies of a Nak that ended the handshake are therefore ignored. If the handshake has sent 128 flits
-without leaving, the transmitter requests Retrain, and the request counts toward RETRAIN_LIMIT.
+copies of a Nak that ended the handshake are therefore ignored. If the handshake has sent 128
+marked NOPs without leaving, the transmitter requests Retrain, and the request counts toward
+RETRAIN_LIMIT. In Format 2 a handshake NOP can share its beat with unmarked fill NOPs
+(section 8.1), which do not count.
 
 Because each CRC-good marked NOP makes an Ack pending at its receiver, each side answers the
 other's handshake NOPs, and both sides leave the handshake even when one of them leaves first.
-
-The RTL does not yet follow the number condition of section 12.1, the stored number of a timeout
-replay (section 12.4) or the stored number of the handshake replay. Tests of these rules are
-listed as known failures until it does.
 
 12.8 Retry off
 --------------
@@ -1006,11 +1136,14 @@ the Ack/Nak register in the sequence checker (1), the replay decision and the re
 has already started is finished first, and with F = 256/RDI_BYTES the first replayed beat then
 reaches the arbiter stage at most F+2 lclk after the Ack/Nak register, against 3 lclk with nothing
 in progress. The stated bound allows one further flit time, 2F+1 lclk to the arbiter stage. When
-parity is in effect a parity group in the way adds P = ceil(N/S) lclk. Cycles with rdi_pl_trdy
+parity is in effect a parity group in the way adds P = ceil(N/S) lclk, and a replayed flit that
+waits one flit position for the 50% throttle (section 13.1) adds F lclk. Cycles with rdi_pl_trdy
 low and a stall are not counted.
 
 The figures are listed below in lclk. The retx unit testbench checks the F+2 figure at the
-Ack/Nak port for every replay it starts, in all of its tests at 64, 128 and 256 bytes.
+Ack/Nak port for every replay it starts, in all of its tests at 64, 128 and 256 bytes. The retry
+checker asserts the 2F+1 figure at the Ack/Nak port for every replay started by a Nak or the timer
+in every top-level test, counting only the lclk in which the packer grants credit.
 
 =========  ======  ===================  ====================  ===========================
 RDI bytes  F       Nothing in progress  A flit in progress    Bound
@@ -1022,9 +1155,22 @@ RDI bytes  F       Nothing in progress  A flit in progress    Bound
 
 A timeout replay has its first beat in the arbiter stage 2 lclk after REPLAY_TIMEOUT_FLIT_COUNT
 first reads 375, and in the RDI output register 2 lclk after that, with the same waits for a flit
-in progress and a parity group. In Format 2 the implicit PDS takes the place of the flit in
-progress. Its fill needs at most ceil(6/S) beats, and one more beat starts the replay on a new
-beat, so the bound is 9 + ceil(6/S) + 1 lclk.
+in progress and a parity group.
+
+In Format 2 a replay beat holds whole flits, so no flit in progress delays it in the arbiter, but
+the implicit PDS waits behind the flits that the packer already holds. The packer's residue
+buffer holds at most 5S+4 blocks, which leave in at most ceil((5S+4)/S) beats. The fill then needs
+at most ceil(6/S) beats, and one more beat starts the replay on a new beat. The Format 2 bound is
+therefore 9 + ceil((5S+4)/S) + ceil(6/S) + 1 lclk, listed below. The packer unit testbench checks
+the residue and fill part for every restart it sends.
+
+=========  ==============  ==================  ===========================
+RDI bytes  Residue drain   Implicit PDS fill   Format 2 bound
+=========  ==============  ==================  ===========================
+64         9 beats         6 beats             25 + P
+128        7 beats         3 beats             20 + P
+256        6 beats         2 beats             18 + P
+=========  ==============  ==================  ===========================
 
 13. Stacks
 ==========
@@ -1067,12 +1213,18 @@ Advertised rate     Stall bound       Checked by
 ==================  ================  ===========================================
 100%                5 flit times      dr7_rx_backpressure
 50%                 12 flit times     no test yet
+100%, Format 2      5 flit times      no test yet
+50%, Format 2       10 flit times     no test yet
 ==================  ================  ===========================================
 
 A longer stall discards flits as overflow, and the replay recovers them (correctable with retry
 on). Because both stacks share one sequence space, such a stall holds up the other stack as well,
-and a sink that stalls past the replay and retrain limits takes the link to LinkError. The bound
-for Format 2 is stated with its datapath, which is not built.
+and a sink that stalls past the replay and retrain limits takes the link to LinkError.
+
+In Format 2 the FIFO holds 32 flits of 68 bytes and reports room while 8 more fit, which is two
+groups of four lanes. From normal flow it holds at most one group, so at least 20 more flits are
+taken without loss. The RDI carries at most 256/68 such flits per flit time, which gives the
+Format 2 rows of the table.
 
 13.3 Stack state and the retry buffer
 -------------------------------------
@@ -1205,8 +1357,7 @@ CAP0      [9:0]    RDI_BYTES     64, 128 or 256
 CAP0      [18:16]  MODULES       1 to 4
 CAP0      [25:24]  STACKS        1 or 2
 CAP1      [7:0]    RETRY_DEPTH   retry buffer capacity in 256-byte flits
-CAP1      [21:16]  FMT_SUP       bit f-1 set when Format f is supported, 3Fh in all builds (it
-                                 still shows Format 2, which is not built)
+CAP1      [21:16]  FMT_SUP       bit f-1 set when Format f is supported, 3Fh in all builds
 CAP1      [24]     MUX_SUP       1 when STACKS = 2 (enhanced multiplexing can be advertised)
 ========  =======  ============  =============================================================
 
@@ -1292,7 +1443,7 @@ of UE_STATUS and UE_MASK are listed below.
 Bit  Event           Header   Cause
 ===  ==============  =======  ===================================================================
 0    PEX_TIMEOUT     no       parameter exchange not complete within the 8 ms timeout
-1    LSM_TIMEOUT     no       LinkMgmt handshake not complete within the 8 ms timeout
+1    LSM_TIMEOUT     no       LinkMgmt or ParityFeature Req unanswered within the 8 ms timeout
 2    NO_FORMAT       no       no common format in the exchange
 3    CRC             yes      CRC error with retry off
 4    OVERFLOW        yes      receive FIFO full with retry off
@@ -1351,9 +1502,8 @@ Bit    Field   Meaning
 
 The counters are 32 bits wide and saturate at FFFF_FFFFh. Each adds the number of events in a cycle
 (0 to 4 for the counters fed by several flit lanes), and the registers are listed in section 16.2.
-Any write clears a counter. A read in the cycle the counter increments returns the value before the
-increment. A write in the cycle it increments leaves that cycle's increment in the counter.
-CNT_PARITY counts each mismatching module in a beat, so one beat with errors on two modules adds 2,
+Any write clears a counter, and section 17 gives the outcome of a read or a clear in the cycle of
+an increment. CNT_PARITY counts each mismatching module in a beat, so one beat with errors on two modules adds 2,
 and CNT_PAR_MODm adds 1 per beat with a mismatch on module m. Apart from a write, only an adapter
 reset clears the counters, and they keep counting in all link states.
 
@@ -1376,6 +1526,9 @@ counter clear and increment                         the counter holds that cycle
 write to CTRL and the exchange sampling it          the exchange uses the value before the write
 SW_RETRAIN and a retry Retrain request              one Retrain, counted toward RETRAIN_LIMIT
 SW_RETRAIN while the RDI is not Active              ignored
+parity Req timer expiry and its Ack or Nak          the answer wins, no LSM_TIMEOUT
+LM Rsp stall and handshake timer expiry             the stall wins and restarts the timer
+RxRun, a received beat and LM Req or Rsp Active     the first of them starts the transmitter
 Ack and Nak decoded together (Format 2 lanes)       the one later in stream order wins
 Nak and timer reaching 375                          one counted replay, from the Nak's n+1
 AdvCap stall and exchange timer expiry              the stall wins and restarts the timer
@@ -1393,6 +1546,9 @@ RDI LinkError and LinkReset or Disabled             LinkError
 LinkError request and LinkReset or Disabled Req     LinkError
 Disabled and LinkReset                              Disabled
 LM Req Active from both sides                       both answer, both LSMs enter Active
+LM Req LinkReset or Disabled from both sides        both LSMs enter the state (Disabled if either
+                                                    asked for it), the crossing Rsps are dropped
+                                                    without SB_UNEXP
 LM Req L1 or L2 crossing a LinkReset or Disabled    the PM Req is answered PMNAK, the LinkReset or
 Req                                                 Disabled handshake proceeds
 RDI leaves Active during a LinkMgmt handshake       the Req is abandoned and sent again when the
