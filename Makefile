@@ -52,15 +52,24 @@ TAGS       ?=
 # ----------------------------------------------------------------------------
 # Formal proofs
 # ----------------------------------------------------------------------------
+PROOFS ?= lsm throttle replay stream crc
+
 formal:
-	formal/crc/run.sh $(BUILD)/formal/crc
+	formal/run.sh $(BUILD)/formal $(PROOFS)
+
+# ----------------------------------------------------------------------------
+# Coverage
+# ----------------------------------------------------------------------------
+coverage:
+	@python3 scripts/coverage.py --list $(TEST_LIST) --out $(BUILD)/coverage \
+	    --jobs $(JOBS) --limit $(TEST_LIMIT) --name '$(T)'
 
 # ----------------------------------------------------------------------------
 # Mutants
 # ----------------------------------------------------------------------------
 # Units whose mutants run in make mutants. A unit joins once its own tests
 # pass.
-MUTANT_UNITS ?= csr pex retx rxseq arb rxunpack ram_sp txfmt txpack fdi parity
+MUTANT_UNITS ?= csr pex retx rxseq arb rxunpack ram_sp txfmt txpack fdi parity lsm
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_LIMIT ?= 300
 

@@ -2,95 +2,90 @@
 Bankstown-D2D Known Issues
 ============================
 
-1. Features not yet built
-=========================
+1. Features
+===========
 
-The features below are specified in doc/interface.rst but not yet built. Each line gives the
-reason.
+Every feature of the interface specification is built: Formats 1 to 6 at 64, 128 and 256 bytes,
+retry, both stacks with the 50% throttle, parity, the Adapter LSMs, the parameter exchange and the
+registers. The items below are limits of the testbench rather than of the design.
 
-* Format 2 (68-byte flits, the 4-byte shift, PDS, zero fill, implicit PDS, the receive byte
-  shifter, realignment and UE REALIGN): the 256-byte formats with retry were built first, and the
-  lane structure is kept ready for it. The capability advertisement leaves Format 2 out, while
-  CAP1.FMT_SUP still reads 3Fh and so reports all six formats as supported.
+* The partner model carries Format 2 with retry on and without parity only. Format 2 runs with
+  parity or with retry off are checked against the RTL of the other side and the reference model.
+* The random top-level runs draw Formats 3 to 6 only. Format 2 is covered by its directed tests.
 
-The sign-off checks below are not complete yet, as the verification plan describes in its
-section 8.
+2. Sign-off checks not complete
+===============================
 
-* Line and branch coverage (``make coverage``): the target is not written yet.
-* Proofs other than the CRC proof: the order, throttle, LSM ordering and replay-start proofs are
-  not written yet. The CRC proof passes in ``make formal`` but stays outside CI because it takes
-  about 40 minutes on 2 cores.
-* Mutants 20 and 21 of ``dv/mutants/mutants.tsv`` are waived: their equivalence proofs finished
-  at some widths only (20 at 64 and 128 bytes, 21 at 256 bytes) within 15 minutes.
-* Place and route (``make pnr``) and the routed equivalence check: they run for a release.
+The checks below are not complete, as the verification plan describes in its section 8.
 
-2. Failing tests
+* Place and route (``make pnr``), the routed equivalence check and the gate-level reset test have
+  not been run. The synthesis figures of doc/synthesis.rst are estimates before placement.
+* Mutant 20 of ``dv/mutants/mutants.tsv`` is waived because its equivalence proof finished at 64
+  bytes only. Mutant 28 is waived because its proof finished the base case at 64 and 256 bytes
+  and not the induction step. Mutant 21 is proved at 64 and 256 bytes, not at 128.
+
+3. Failing tests
 ================
 
-The tests below are in the suite, marked ``known:`` in ``dv/tests.list``, and fail on the RTL as
-it stands. Each line gives the reason.
+The tests below are in the suite, marked ``known:`` in ``dv/tests.list``, and fail as the design
+and the testbench stand. Each line gives the reason.
 
-* m2_timeout_crossing_nak: the RTL stores no Nak number on a timeout replay, so the crossing Nak
-  restarts it as a second counted replay.
-* m3_handshake_nak_repeat: the RTL stores no Nak number on the handshake replay, so later copies
-  of the handshake-ending Nak restart it as counted replays.
+* mux_rx_backpressure_half: stack 0 advertised at 50% at 256 bytes, and the sink holds ready low
+  for 12 flit times three times. The specification's stall bound at 50% is 12 flit times, but two
+  replays follow, so the bound is not met at 256 bytes (the 64-byte variant passes). Either the
+  bound of the interface specification, section 13.2, or the receive FIFO needs rework.
+* f2_goodput_dual: the Format 2 goodput ratio at a 100-lclk round trip is 80% to 82% against 85%.
+  The 254-number window holds about 2.5 flits per lclk of round trip, so Format 2 cannot reach the
+  figure there (architecture, section 11, and design review DR-6).
+* 17 random runs (rnd_001, rnd_002, rnd_009, rnd_013, rnd_018, rnd_024, rnd_025, rnd_040, rnd_045,
+  rnd_046, rnd_059, rnd_065, rnd_077, rnd_078, rnd_087, rnd_095 and rnd_118): the concurrent
+  property a_prop_replay_start fires after replays from corruption or sink overflow, while the
+  scoreboards and the reference model pass. Either a replay starts later than the bound of the
+  interface specification, section 12.9, or the property counts cycles that the bound leaves out.
+* tb_bringup_sbskew200_w64, tb_bringup_sbskew200_w64_par, tb_bringup_sbskew2000_w64 and
+  tb_bringup_sbskew2000_w64_par: the concurrent property a_prop_stream fires with one-way
+  sideband skew at 64 bytes, while the scoreboards pass and CNT_CRC reads 0. The property's flit
+  assembly is suspected.
+* lk_err_tx_hdr_dual and lk_err_tx_hdr_w64_single: the design drops the flit with header bits
+  [7:6] = 00b as specified, but the property a_prop_stream still expects it and fires on every
+  later flit of that stack.
+* txpack_gap_partial_w128 and txpack_gap_partial_w256: the packer unit testbench drives beats with
+  fewer lanes than the credit and no fill NOPs, which the arbiter no longer sends (architecture,
+  section 4.9). The packer then leaves the RDI idle inside the stream. The tests stay to show the
+  packer's behaviour on such input.
 
-3. Weaknesses
+4. Weaknesses
 =============
 
 The weaknesses below were found by reasoning or during the design. No test fails because of them.
 Each line gives the effect and its cause.
 
-* Start skew drops first beats. Each side's RDI input register takes beats only while its own
-  datapath runs. If one side resolves the format more than about 11 lclk before the other, the
-  other drops the first beats it receives. At 64 and 128 bytes this misaligns the flit framing for
-  the rest of the Active period, and with parity it also shifts the parity count. It has not been
-  seen failing, and tb_bringup_skew_dual and tb_bringup_skew_single pass with a 100-lclk PHY skew.
-* Unexpected LinkMgmt messages are kept and never flagged. A LinkMgmt message that the LSM's state
-  does not expect is kept until the LSM changes state and is never answered. It does not set CE
-  SB_UNEXP, as the interface specification (section 9.3) asks, because bkd_lsm has no port for
-  that event.
-* Fill NOPs while parity has moved the grid. With parity in effect the stream may pause only when
-  the flit grid is back on the beat grid, which at S = 4 and N = 1 can take about three parity
-  windows. An idle link sends fill NOPs for that long, and a PHY stall waits as long for its
-  acknowledge (896 lclk is the longest seen).
+* Fill NOPs while parity has moved the grid. In the 256-byte formats with parity the stream may
+  pause only when the flit grid is back on the beat grid, which at S = 4 and N = 1 can take about
+  three parity windows. An idle link sends fill NOPs for that long, and a PHY stall waits as long
+  for its acknowledge (896 lclk is the longest seen).
 * Packer residue buffer area. The residue buffer holds 5S+4 blocks in flops, 12,288 flops at 256
-  bytes, because the credit rule reserves a whole flit and the two beats in flight on top of the
-  blocks that parity displaces. No smaller sizing has been worked out.
-* Parity lapses after L1 and after the first bring-up. Parity settings take effect only at an
-  Active entry that follows a parity handshake in Retrain. An Active entry without one (first
-  bring-up, L1 exit) runs without parity until software writes CTRL.SW_RETRAIN again.
-* Escalation runs on while the PHY is slow to retrain. The retry logic does not wait after a
-  Retrain request. If the PHY keeps the RDI Active, further replay timeouts keep escalating and
-  can reach RETRAIN_LIMIT and LinkError before the first Retrain is served.
-* Untested rules. Format 1, the 50% throttle (with its stall bound of 12 flit times) and the
-  register access rules (PSLVERR, byte strobes, concurrent requests) have no test yet. The planned
-  tests are listed in the verification plan, section 3.7.
+  bytes, and the Format 2 path doubles the packer's area with its word rotator and the six-way
+  write choice per entry.
+* Handshake NOP spacing in Format 2 and with parity. Handshake NOPs are spaced 4 flit times apart
+  where they are selected. At the RDI the spacing is enforced and checked only in the 256-byte
+  formats without parity.
+* The M1 case at the top level. m1_ack_ends_replay passes, but the RTL replays flits that an Ack
+  has already purged, so a replay never skips ahead there and the number condition of the
+  interface specification, section 12.1, is reached only by the front-end unit test
+  (front_f6_m1_w256_dual) and checked by the formatter's checker in every test.
+* Testbench sources across state changes. The FDI source restarts a partly sent flit from its
+  first transfer whenever its stack leaves Active, and the channel model delivers beats sent
+  before a Retrain once the receiver is Active again when its latency exceeds the Retrain. Tests
+  stop their sources at a flit boundary before a state change and cap random latency at 24 lclk.
+* The four-lane sequence check in bkd_rxseq and the replay lane walk in bkd_retx and bkd_arb run
+  one flit after another in one cycle. The synthesis of the dual build meets 360 MHz with them,
+  but their layout margin is small (doc/synthesis.rst).
 
-* Retry rules that the retry model showed unsafe. The Murphi retry model (doc/models.rst) found
-  three rules of the specification's section 12 that the RTL follows and that are wrong. An Ack
-  that ends or shortens a replay can leave the next flit carrying an implicit number that is not
-  the previous payload number plus one, so the receiver reads the wrong number (M1). A timeout
-  replay stores no Nak number, so the partner's Nak for the same loss restarts it as a second
-  counted replay (M2). The Nak that ends the sequence-number handshake is not stored, so its
-  repeats restart the handshake replay as a counted replay (M3). M2 and M3 cost extra replays and
-  can bring a Retrain early. M1 can deliver a flit under the wrong number. The fixes are in
-  doc/models.rst and are not yet in the specification or the RTL.
-* Crossing LinkMgmt requests. The sideband model found that two crossing LinkReset or Disabled
-  requests each make their LSM a responder, so the partner's later response is unexpected (S1).
-  The RTL drops it without a flag, so the effect is only that the specification's table lists a
-  legal sequence as unexpected.
-* Directed test for M1. The tests for the counterexamples M2, M3, S1, the timer half of DR-3 and
-  the unsent-flit case of R6 are in the suite; the one for M1 is not written yet.
-* A lost Ack near the replay timeout. With a Nak that arrives one lclk before the replay timer
-  expires (dr3_nak_at_timeout with +NAK_LEAD=20 and no +NAK_DELAY), side B accepted flits 3 and 4
-  by the reference receiver's account but sent only an Ack of 3, and side A replayed flit 4 once
-  more after 375 flit times. It looks like the hazard of doc/models.rst, section 1.3, where an Ack
-  made pending in one flit time is cleared by sending an older Ack. It costs one counted replay and
-  loses no data. No test holds this case yet.
-
-4. Missed targets
+5. Missed targets
 =================
 
-No target has been measured as missed. The efficiency target in Format 2, and its goodput report,
-wait for the Format 2 datapath.
+The targets below are measured and missed. Each names the make target that measured it.
+
+* Format 2 goodput with errors at a 100-lclk round trip: 80% to 82% of the error-free figure
+  against 85% (``make test T=f2_goodput_dual``). This was expected from the window (DR-6).

@@ -35,9 +35,13 @@ The components of the top-level testbench are listed below.
 Component           File                              Function
 ==================  ================================  ===========================================================
 reference model     dv/model/bkd_ref_pkg.sv           CRC by a bitwise LFSR, header encode and decode, flit build
-                                                      and check for Formats 3 to 6, the receiver's sequence rules
-                                                      and the transmitter's alternation rule as checkers, parity
-                                                      slot placement
+                                                      and check for Formats 2 to 6, PDS encode and the four PDS
+                                                      conditions, the zero fill of a PDS, the Format 2 transmit
+                                                      stream split into flits, PDS and implicit PDS, the Format 2
+                                                      receiver with its realignment and fill check, the
+                                                      receiver's sequence rules and the transmitter's alternation
+                                                      rule as checkers, with retry on and off, parity slot
+                                                      placement
 PHY model           dv/model/bkd_phy_model.sv         RDI state machine for both sides (Reset, Active, Retrain,
                                                       L1, L2, LinkReset, LinkError, Disabled), stall handshake
                                                       before it leaves Active, training delay, skew between the
@@ -45,19 +49,31 @@ PHY model           dv/model/bkd_phy_model.sv         RDI state machine for both
 channel model       dv/model/bkd_channel_model.sv     one direction of the main band: latency (default 8 lclk,
                                                       +LAT sets it), corruption of one flit in N by one to three
                                                       bits, or of chosen flits and beats. Random flips stay in
-                                                      bytes 0 to 245, which every 256-byte format covers by CRC
+                                                      bytes 0 to 245, which every 256-byte format covers by CRC.
+                                                      In Format 2 the channel follows the sender's 68-byte grid,
+                                                      places flips anywhere in a flit, and corrupts chosen header
+                                                      bits of the next PDS or payload flit, or one byte of a PDS
+                                                      fill. Each received block is marked when a bit of it flipped
 sideband channel    dv/model/bkd_sb_channel.sv        configurable latency, its own valid and ready
 partner model       dv/model/bkd_partner_model.sv     behavioral adapter with the ports of bkd_adapter, written
-                                                      from the reference model's rules (Formats 3 to 6 with
+                                                      from the reference model's rules (Formats 2 to 6 with
                                                       retry, both stacks, no parity and no power states)
 FDI source, sink    dv/tb/bkd_tb_fdi_src.sv, _snk.sv  per stack, random and directed backpressure, source gaps in
-                                                      mid-flit, sink stalls of a set length
+                                                      mid-flit, sink stalls of a set length. In Format 2 a
+                                                      transfer holds one to S flits with random protocol
+                                                      identifiers, and the sink takes the lanes and identifiers
+                                                      of fdi_pl_lanes and fdi_pl_protid. In Format 1 each
+                                                      transfer is one raw beat of stack 0
 APB master          dv/tb/bkd_tb_apb.sv               register access with offsets from bkd_regs.vh
 wire monitor        dv/tb/bkd_tb_wire_mon.sv          decodes every RDI beat with the reference model: flit
                                                       boundaries, pauses, CRC of every uncorrupted flit, header
-                                                      fields, numbering and alternation, payload share
-scoreboards         dv/tb/bkd_tb_pkg.sv               per-stack stream boards and the controls of the sources,
-                                                      sinks and monitors
+                                                      fields, numbering and alternation, payload share. In
+                                                      Format 2 also PDS headers and fill, implicit PDS at replays,
+                                                      the receiver's realignment points and the PDS test. In
+                                                      Format 1 every beat against the FDI stream
+scoreboards         dv/tb/bkd_tb_pkg.sv               per-stack stream boards of 256-byte flits, Format 2 flits
+                                                      (payload and protocol identifier) or Format 1 beats, and
+                                                      the controls of the sources, sinks and monitors
 top                 dv/tb/bkd_tb_top.sv               test selection (+TEST=name), watchdog, latency and
                                                       efficiency measurement, register checks
 bound checkers      dv/checkers/bkd_<unit>_chk.sv     one per unit, bound by bkd_<unit>_bind.sv, with the
@@ -98,7 +114,7 @@ tb_crc_errors_single        1, 256, 1, 128                 one flit in 20 corrup
 tb_seq_wrap_single          1, 256, 1, 128                 over 255 flits with slow Acks, full buffer and number wrap
 tb_reset_mid_single         1, 256, 1, 128                 adapter A reset in traffic, FDI and APB access right after release, restart
 tb_latency_f6               2, 256, 1, 128                 Format 6, empty link, FDI to RDI 4 lclk and RDI to FDI 6 lclk
-tb_goodput_f3               2, 256, 1, 128                 one flit in 1,000 corrupted, 100-lclk round trip, share at least 85%
+tb_goodput_f3               2, 256, 1, 128                 share error-free, then with one flit in 1,000 corrupted, 100-lclk round trip, ratio at least 85%
 tb_goodput_f6               2, 256, 1, 128                 as tb_goodput_f3, in Format 6
 tb_saturated_w64_dual       2, 64, 1, 128                  both directions saturated, payload share at least 99%
 tb_crc_errors_w64_dual      2, 64, 1, 128                  one flit in 20 corrupted, Naks and replays, streams exact
@@ -119,7 +135,26 @@ tb_retrain_dual             2, 256, 1, 128                 CRC errors with a PHY
 tb_retrain_w64_dual         2, 64, 1, 128                  as tb_retrain_dual, at 64 bytes
 tb_lost_ack_dual            2, 256, 1, 128                 Acks of an idle tail lost, timer replay recovers, NOPs only with an Ack pending
 tb_lost_ack_w64_dual        2, 64, 1, 128                  Acks of an idle tail lost, timer replay recovers, NOPs only with an Ack pending
+tb_saturated_m2_dual        2, 256, 2, 128                 both directions saturated, payload share at least 99%
+tb_saturated_w64_m2_dual    2, 64, 2, 128                  both directions saturated, payload share at least 99%
+tb_crc_errors_m2_dual       2, 256, 2, 128                 one flit in 20 corrupted, Naks and replays, streams exact
+tb_crc_errors_w64_m2_dual   2, 64, 2, 128                  one flit in 20 corrupted, Naks and replays, streams exact
 ==========================  =============================  =============================================================================================
+
+The start skew tests below delay the sideband from B to A alone, by 20, 200 or 2,000 lclk over the
+16 lclk of the other direction, so that one side resolves the format and starts its datapath that
+much earlier. They run at each width with the build 2, W, 1, 128, with and without parity (N = 1,
+set up by a software retrain in mid-traffic over the same skewed sideband). Every flit must be
+delivered once, the wire monitor checks the framing, and CNT_CRC and CNT_PARITY must read 0 on
+both sides because no bit error is injected.
+
+=========================  ==========  =========================================================
+Tests                      Skew        Runs
+=========================  ==========  =========================================================
+tb_bringup_sbskew20_*      20 lclk     _w64, _w128 and _w256, each also with parity (``_par``)
+tb_bringup_sbskew200_*     200 lclk    as for 20 lclk
+tb_bringup_sbskew2000_*    2,000 lclk  as for 20 lclk
+=========================  ==========  =========================================================
 
 3.2 Formats 4 to 6
 ------------------
@@ -168,7 +203,7 @@ dr8_stack_linkreset        2, 256, 1, 128                 LinkReset of stack 1 b
 dr8_stack_linkreset_both   2, 256, 1, 128                 as dr8_stack_linkreset, with both sides taking the stack down
 dr8_stack_linkreset_stall  2, 256, 1, 128                 as dr8_stack_linkreset with LCLK_KHZ = 40, so LM Rsp stalls must hold off the 8 ms timer
 r1_retrain_no_loss         2, 256, 1, 128                 PHY and software retrains under saturation, then L1 entry and exit
-r3_handshake_skew          2, 256, 1, 128                 partner handshake NOPs arrive before the local handshake starts
+r3_handshake_skew          2, 256, 1, 128                 B Active 60 lclk before A, B's handshake NOP reaches A before A's handshake starts
 r3_handshake_skew_corrupt  2, 256, 1, 128                 as r3_handshake_skew, with handshake flits corrupted
 r5_linkreset_old_flits     2, 256, 1, 128                 stack 0 LinkReset behind a stack 1 overflow, no stale flit delivered
 r6_replay_limit_recovers   2, 256, 1, 128                 every flit corrupted until Retrain, then recovery
@@ -183,23 +218,58 @@ c_parity_eff_f3            2, 256, 1, 128                 saturated with parity 
 c_parity_eff_f6            2, 256, 1, 128                 as c_parity_eff_f3, in Format 6
 c_parity_stop_s4_n1        2, 256, 1, 128                 parity N = 1, sources stop while the grid has moved, no pause in a flit
 c_parity_stop_w128_n1      2, 128, 1, 128                 as c_parity_stop_s4_n1, at 128 bytes
-m2_timeout_crossing_nak    2, 256, 1, 128                 a Nak that lands just after a timeout replay starts, one counted replay (known failure)
-m3_handshake_nak_repeat    2, 256, 1, 128                 the handshake ends on a Nak, its repeats ignored, one replay counted (known failure)
+m2_timeout_crossing_nak    2, 256, 1, 128                 a Nak that lands just after a timeout replay starts, one counted replay
+m3_handshake_nak_repeat    2, 256, 1, 128                 the handshake ends on a Nak, its repeats ignored, one replay counted
 dr3_nak_at_timeout         2, 256, 1, 128                 a Nak and the replay timer reach the decision in the same lclk, one replay
 r6_retrain_unsent_flit     2, 256, 1, 128                 REPLAY_LIMIT 1 with a replay counted, retrain with flits unsent, no escalation
 s1_linkreset_crossing      2, 256, 1, 128                 crossing LinkReset requests for one stack, both end in LinkReset, no SB_UNEXP
 =========================  =============================  ===========================================================================================
+
+The tests listed below were added for the retry rules of the interface specification (section 12),
+the ordering rules of doc/models.rst (section 6), the escalation and the handshake spacing, and the
+corner cases of parity, sideband and modules.
+
+==============================  =============================  =============================================================================
+Test                            Stacks, bytes, modules, depth  Intent
+==============================  =============================  =============================================================================
+m1_ack_ends_replay              2, 256, 1, 128                 timeout replays of an 80-flit burst whose first clean Ack ends the replay (4
+                                                               rounds) or lands ahead of it (4 rounds, A to B latency 100 flit times). One
+                                                               counted replay per round, any flit that skips ahead explicit (M1)
+m1_ack_ends_replay_w64          2, 64, 1, 128                  as m1_ack_ends_replay
+dr3_nak_at_timeout_probe        2, 256, 1, 128                 as dr3_nak_at_timeout with the Nak one lclk before the timer, one replay
+s1_linkreset_crossing_disabled  2, 256, 1, 128                 Disabled from A crosses LinkReset from B, both end in Disabled, no SB_UNEXP
+s_active_ordering               2, 256, 1, 128                 stack 1 restarts across a Retrain with B Active 300 lclk before A, so A gets
+                                                               LM Rsp Active in Retrain. No LSM Active unless the registered RDI is Active
+s_exit_ordering                 2, 256, 1, 128                 parity Req answers held 3,000 lclk on the sideband, no Retrain exit
+                                                               request before the answer, parity in effect after
+s_linkerror_priority            2, 256, 1, 128                 A's protocol layer raises LinkError as B's stacks finish LinkReset. Both
+                                                               RDIs and every LSM stay in LinkError while it is held
+sb_unexpected_lm                2, 256, 1, 128                 LM Rsp injected with no Req out, masked and unmasked: CE SB_UNEXP, CE_LOG,
+                                                               irq only when unmasked, released by W1C, no reply, no state change
+r6_retrain_late                 2, 256, 1, 128                 every A to B flit corrupted until the RDI leaves Active, the PHY serves the
+                                                               Retrain 5,000 lclk late: one Retrain, no LinkError, streams exact
+r6_retrain_late_w64             2, 64, 1, 128                  as r6_retrain_late
+dr10_handshake_spacing          2, 256, 1, 128                 rdi_pl_trdy high in 50% of lclk from reset, PHY skew, three retrains.
+                                                               Handshake NOPs at least 4 flit times apart where the RDI takes them
+dr10_handshake_spacing_w64      2, 64, 1, 128                  as dr10_handshake_spacing
+c_parity_l1                     2, 256, 1, 128                 parity N = 1, L1 entry and exit in saturated traffic, STATUS.PAR_TX and
+                                                               PAR_RX set in L1 and after it, two parity windows, no parity error
+c_parity_l1_w64                 2, 64, 1, 128                  as c_parity_l1
+c_parity_m2_n1, _n2             2, 256, 2, 128                 parity N = 1 and 2, one flipped parity bit on module 1, logged and counted
+c_parity_w64_m2_n1, _n2         2, 64, 2, 128                  as c_parity_m2_n1, on module 1 (N = 1) and module 0 (N = 2)
+==============================  =============================  =============================================================================
 
 The corner cases named in the requirements are covered as listed below.
 
 =========================================================  ==================================================
 Corner case                                                Test
 =========================================================  ==================================================
-PDS header with two bits corrupted, and with three         planned (pds_2bit, pds_3bit), Format 2 not built
-Nak during a replay, then retrain and realignment          dr4_nak_replay_retrain
+PDS header with two bits corrupted, and with three         f2_pds_2bit_*, f2_pds_3bit_* (section 3.8)
+Nak during a replay, then retrain and realignment          dr4_nak_replay_retrain, f2_nak_replay_retrain_*
 sequence wrap with a full buffer                           tb_seq_wrap_* runs, c_seq_wrap_nak_d192_dual
-parity window ending mid-flit as the RDI leaves Active     c_parity_retrain_midflit
-stall at the edge of the timeout                           c_pex_stall_edge, c_pex_stall_expire
+parity window ending mid-flit as the RDI leaves Active     c_parity_retrain_midflit, lk_parity_cut_*
+stall at the edge of the timeout                           c_pex_stall_edge, c_pex_stall_expire,
+                                                           lk_pex_edge_*, lk_lsm_edge_*
 =========================================================  ==================================================
 
 3.5 Tests added for surviving mutants
@@ -216,6 +286,8 @@ retx_handshake_timeout_w256_d192  unit, 256 bytes, depth 192     as retx_handsha
 c_error_log_pex_expire            2, 256, 1, 128                 exchange timeout, UE log and interrupt held until cleared
 c_parity_trdy_s4_n1               2, 256, 4, 128                 as c_parity_s4_n1 with rdi_pl_trdy high in 70% of cycles
 c_parity_trdy_s4_n4               2, 256, 4, 128                 parity N = 4 with rdi_pl_trdy high in 70% of cycles
+sb_unexpected_retrain             2, 256, 1, 128                 LM Rsp Active injected while stack 0 is in Retrain sets CE
+                                                                 SB_UNEXP, and the streams then finish exactly
 ================================  =============================  ==============================================================
 
 3.6 Random initial state
@@ -243,36 +315,252 @@ The top-level tests listed below do not exist yet.
 ======================  ========================================================================
 Test                    Stimulus and expected result
 ======================  ========================================================================
-f2_bringup              Format 2 bring-up, handshake exits (DR-2)
-f2_pause_ack            Format 2 pause and restart with an Ack pending, no replay (DR-2)
-f2_replay_realign       Format 2 replay with implicit PDS and realignment (DR-2)
-f2_saturated            Format 2 saturated at S = 4 with the packer assertions (DR-11)
-f2_noretry_realign      retry off, corrupted fill: UE REALIGN and LinkError (R4)
-pds_2bit, pds_3bit      PDS header with two and with three bits corrupted, recovered by retry
-false_pds_implicit      false PDS followed by an implicit-number flit, not accepted (R2)
-efficiency_f2           Format 2 saturated with parity on, payload share at least 93%
-goodput_f2              Format 2 goodput at a 100-lclk round trip, reported
-format1_raw             Format 1 resolved on the single build, raw beats both ways
-throttle_half           stack 0 advertised at 50% under saturation: no two consecutive stack 0
-                        flits on the RDI, replays included, and a sink stall of 12 flit times
-                        without replay
-tx_hdr                  header bits [7:6] = 00b at 64 bytes: flit dropped, TX_HDR logged with
-                        its header, fdi_pl_error, numbering continues (DR-13)
 hs_timeout              partner never answers the handshake: Retrain after 128 NOPs, then
                         LinkError at the retrain limit (DR-10, DR-14)
 reset_phy               PHY model reset alone in mid-traffic, both sides restart
-reg_reset               every register read after reset equals its reset value
-reg_access              RO write and unmapped offset give PSLVERR, PSTRB honoured, PAR_N and
-                        FLIT_TIME refuse illegal values
-reg_races               W1C racing a new event, counter read and clear racing an increment, log
-                        release racing an event, irq level
-no_format               no common format: NO_FORMAT, LinkError
-noretry_crc             retry off with a CRC error: UE CRC, LinkError
-pm_l2                   L2 entry and exit, PMNAK when one side refuses
-linkreset_disabled      LinkReset and Disabled per stack and on the RDI, priorities
-parity_nak              parity requested with a different N on each side: Nak, CE PARITY_NAK
-sb_unexpected           sideband messages that the state does not expect: CE SB_UNEXP
 ======================  ========================================================================
+
+3.8 Format 2 and the format corners
+-----------------------------------
+
+The tests listed below run Format 2 over the corners of the parameter range, and Formats 1, 4, 5
+and 6 at S = 1, 2 and 4. A Format 2 test writes CTRL.FMT_EN with Format 2 alone while the PHY
+trains, so that the exchange resolves it, and checks STATUS before the traffic starts. Its FDI
+transfers carry one to S flits with random protocol identifiers, except in the saturated runs,
+which fill every lane. The sinks read fdi_pl_lanes and fdi_pl_protid, so the testbench top must
+connect both, and fdi_lp_lanes and fdi_lp_protid, to the FDI agents. A test stops with that reason
+while they are not connected. Every test checks its streams on both scoreboards and ends with the
+end-of-test checks.
+
+=================================  =============================  ================================================================
+Test                               Stacks, bytes, modules, depth  Intent
+=================================  =============================  ================================================================
+f2_model, f2_model_w64, _w128      2/1/2, 256/64/128              reference model alone: CRC check values, PDS encode and
+                                                                  conditions, fill ends, and a built stream of flits, PDS and an
+                                                                  implicit PDS through the transmit and receive models
+f2_bringup_dual, _single           2 or 1, 256, 1, 128            Format 2 bring-up, handshake NOPs, realignment on both sides,
+                                                                  FMT_SUP bit 1, traffic exact without a replay (DR-2)
+f2_bringup_w64_d32_single          1, 64, 1, 32                   as f2_bringup_dual
+f2_bringup_w128_m4_dual            2, 128, 4, 128                 as f2_bringup_dual
+f2_saturated_dual, _single         2 or 1, 256, 1, 128            all lanes saturated, payload share at least 93% (DR-11)
+f2_saturated_w64_m4_d192_single    1, 64, 4, 192                  as f2_saturated_dual
+f2_saturated_w128_dual             2, 128, 1, 128                 as f2_saturated_dual
+f2_bursty_dual                     2, 256, 1, 128                 source gaps after every transfer: PDS on every pause, Acks
+                                                                  pending across pauses, no replay and no CRC error (DR-2)
+f2_bursty_w64_d32_dual             2, 64, 1, 32                   as f2_bursty_dual
+f2_bursty_w128_m4_single           1, 128, 4, 128                 as f2_bursty_dual
+f2_random_bp_dual                  2, 256, 1, 128                 random source gaps, lanes and sink stalls, streams exact
+f2_random_bp_w64_single            1, 64, 1, 128                  as f2_random_bp_dual
+f2_random_bp_w128_d192_dual        2, 128, 1, 192                 as f2_random_bp_dual
+f2_crc_errors_dual                 2, 256, 1, 128                 one flit in 20 corrupted, replays behind an implicit PDS,
+                                                                  realignment, counters, streams exact
+f2_crc_errors_w64_d32_single       1, 64, 1, 32                   as f2_crc_errors_dual
+f2_crc_errors_w128_m4_d192_dual    2, 128, 4, 192                 as f2_crc_errors_dual
+f2_crc_errors_m4_d192_single       1, 256, 4, 192                 as f2_crc_errors_dual
+f2_crc_errors_par_w128_m4_dual     2, 128, 4, 128                 as f2_crc_errors_dual with parity N = 2
+f2_pds_2bit_dual, _w64_single      2, 256 or 1, 64                two PDS with exactly two header bits flipped (conditions 3 and
+                                                                  4 left, then 1 and 2): no CRC error, no Nak, no replay
+f2_pds_3bit_dual, _w128_single     2, 256 or 1, 128               a PDS with three header bits flipped: one CRC error as the
+                                                                  reference counts it, a Nak, streams exact (R2)
+f2_false_pds_dual, _w64_single     2, 256 or 1, 64                two header bits of a payload flit make a false PDS: realignment,
+                                                                  a replay, streams exact (R2)
+f2_nak_replay_retrain_dual, _w64   2, 256 or 64, 1, 128           Nak inside a replay, then a retrain inside the next replay and
+                                                                  realignment at the Active entry, nothing lost (DR-4)
+f2_lost_ack_dual, _w64_single      2, 256 or 1, 64                Acks of an idle tail lost, timer replay recovers, no retrain
+                                                                  (DR-3)
+f2_noretry_crc_dual                2, 256, 1, 128                 retry off, one corrupted flit: UE CRC logged, LinkError, restart
+f2_noretry_crc_w64_single          1, 64, 1, 128                  as f2_noretry_crc_dual
+f2_noretry_realign_dual            2, 256, 1, 128                 retry off, one non-zero PDS fill byte: UE REALIGN logged,
+                                                                  LinkError, restart (R4)
+f2_noretry_realign_w64_single      1, 64, 1, 128                  as f2_noretry_realign_dual
+f2_efficiency_dual                 2, 256, 1, 128                 both stacks saturated, parity N = 1, no bit errors, payload
+                                                                  share at least 93% (DR-6)
+f2_goodput_dual                    2, 256, 1, 128                 100-lclk Ack round trip, one flit in 1,000 corrupted by one to
+                                                                  three bits, goodput at least 85% of the error-free figure
+                                                                  measured in the same run (DR-6)
+fmt4_errors_w64_single             1, 64, 1, 32                   Format 4 bring-up, saturated traffic with one flit in 20
+                                                                  corrupted, CNT_CRC equal to the reference count
+fmt4_errors_w128_dual              2, 128, 1, 128                 as fmt4_errors_w64_single
+fmt4_errors_w256_dual              2, 256, 1, 192                 as fmt4_errors_w64_single
+fmt5_errors_w64, _w128, _w256      as the Format 4 runs           as fmt4_errors_w64_single, in Format 5
+fmt6_errors_w64, _w128, _w256      as the Format 4 runs           as fmt4_errors_w64_single, in Format 6
+f1_raw_w64, _w128, _w256_single    1, 64, 128 or 256, 1, 128      Format 1 raw beats of stack 0 both ways with one beat group in
+                                                                  20 corrupted, every beat delivered as it arrived, no CRC count
+f1_two_stacks_dual                 2, 256, 1, 128                 Format 1 alone with both sides multiplexing: UE NO_FORMAT and
+                                                                  LinkError, then without multiplexing Format 1 on stack 0
+f2_self_crc_errors_dual            2, 256, 1, 128                 as f2_crc_errors_dual with partner models on both sides
+f2_self_bursty_w64_dual            2, 64, 1, 32                   as f2_bursty_dual with partner models on both sides
+f2_self_pds_3bit_w128_single       1, 128, 1, 128                 as f2_pds_3bit_w128_single with partner models on both sides
+f2_partner_false_pds_dual          2, 256, 1, 128                 as f2_false_pds_dual with the partner model as side B
+=================================  =============================  ================================================================
+
+The Format 2 payload share counts 64 bytes for each new flit over the RDI bytes of the window, in
+both directions. The goodput test measures the error-free share over one window and the share
+with errors over a later window of the same run, and reports both and their ratio.
+
+The Format 2 runs listed above were made with the FDI lanes and identifiers connected to the
+agents. With partner models on both sides, every run without retry off or parity passes except
+f2_goodput_dual, whose ratio is 79.3% because the 254-number window limits the error-free share at
+this round trip to about 65%. Against the RTL, every run at 64 bytes passes, and so do the runs at
+128 bytes except f2_pds_3bit_w128_single and the saturated, efficiency and false-PDS runs at 256
+bytes. f2_efficiency_dual measures 94.0%, and f2_goodput_dual measures 56.1% without errors and
+45.1% to 45.9% with them, a ratio of 80.4% to 81.8%. The other runs stop where the transmitter
+leaves a flit unfinished with rdi_lp_valid at 0 and no PDS before it. The Format 1, 4, 5 and 6 runs
+pass against the RTL.
+
+3.9 Stack multiplexing
+----------------------
+
+The tests listed below run both stacks (section 13 of the interface specification). CTRL.STACK_HALF
+is set on each side by +HALF_A and +HALF_B, and every test with a bit set checks on the wire that
+the partner never sends two consecutive flits of that stack, across pauses and replays included,
+and that STATUS.THROTTLE shows the partner's bits. The share tests measure the payload share and
+the split between the stacks over the middle three quarters of the traffic. A lone throttled stack
+must fill half the flit positions, and two saturated stacks must each take 45% to 55%.
+
+============================  =====  ====  ====================================================================
+Test                          Bytes  Fmt   Intent
+============================  =====  ====  ====================================================================
+mux_saturated_f3              256    3     both stacks saturated, share at least 99%, even split
+mux_saturated_f6_w64          64     6     as mux_saturated_f3
+mux_half_s0_f3                256    3     stack 0 at 50% both ways, both stacks saturated, share at least 99%
+mux_half_both_f6              256    6     both stacks at 50% both ways, share at least 99%, even split
+mux_half_idle_f3              256    3     stack 0 at 50%, stack 1 idle, share 50%
+mux_half_idle_f6_w64          64     6     stack 1 at 50%, stack 0 idle, share 50%
+mux_idle_f3                   256    3     stack 1 idle, no throttle, share at least 99%
+mux_half_replay_f3            256    3     throttle on both sides, one flit in 20 corrupted, replays keep the rule
+mux_half_replay_f6_w64        64     6     as mux_half_replay_f3
+mux_pause_f3                  256    3     single stack 0 flits between pauses, throttled, each restart after a
+                                           NOP, no replay
+mux_pause_f6_w64              64     6     as mux_pause_f3
+mux_rx_backpressure_half      256    3     stack 0 at 50%, sink stalls of 12 flit times without replay, then a far
+                                           longer one recovered by replay
+mux_rx_backpressure_half_w64  64     3     as mux_rx_backpressure_half
+mux_stack_linkreset_f6        256    6     LinkReset of stack 1 under CRC errors while stack 0 runs, throttled
+============================  =====  ====  ====================================================================
+
+3.10 Random runs
+----------------
+
+The random runs draw the build of each line once (width, modules, depth from 32 to 192 and stacks,
+with the generator named in ``dv/tests.list``) and everything else from the run's seed: the format
+(3 to 6), the 50% bits, the flit count, source rates and gaps, sink rates, rdi_pl_trdy gaps,
+corruption of one flit in 20 to 400 or none, channel latency, parity, and up to four events among
+PHY retrain, software retrain, L1, LinkReset of a stack and a sink stall. Every run is checked by
+the scoreboards, the wire monitor and the reference model, and ends with no LinkError and
+UE_STATUS clear. The 120 runs are named rnd_<n>_w<bytes>_m<modules>_d<depth>_s<stacks>. Format 2 is
+not drawn yet.
+
+Three limits of the testbench shape the draws. The channel latency stays at 24 lclk or less,
+because the channel model delivers beats sent before a Retrain to a receiver that is Active again
+when the latency exceeds the Retrain. The sources stop at a flit boundary before a Retrain, L1 or
+LinkReset, because they restart a flit from its first transfer when their stack leaves Active. And
+rdi_pl_trdy gaps are off around each Active entry, because dr10_handshake_spacing covers the
+handshake under those gaps.
+
+3.11 Link states, parity and registers
+--------------------------------------
+
+The tests listed below check the link states, runtime parity, the error reporting and the
+registers at the top level. The build column gives STACKS, RDI_BYTES, MODULES and RETRY_DEPTH,
+and the exchange, handshake and parity timer tests build with LCLK_KHZ = 50, so that 8 ms is
+400 lclk.
+Sideband messages that a test places on an exact edge are put on the adapter's input while the
+partner's line is held. The timer tests count from the edge that restarts the timer (the stall's
+arrival, or the edge on which the LM Req is taken by the sideband), and a stall on the edge that
+ends 8*LCLK_KHZ lclk must still win. Expected register values come from the specification's
+tables, and the parity counts from the module map of section 8.4 applied to the flipped bytes.
+
+==============================  ===============  ================================================================
+Test                            Build            Intent
+==============================  ===============  ================================================================
+lk_parity_modules_m1            2, 256, 1, 128   parity N = 1, bit 0 of bytes 0 and 40 of one parity slot and of
+                                                 byte 63 of another flipped, bit 3 of a third: CNT_PAR_MOD0 and
+                                                 CNT_PARITY 2, CE PARITY and its log, irq once unmasked, clears
+lk_parity_modules_m4_n4         2, 256, 4, 128   N = 4, one group with flips on modules 1 and 3 (two bytes on 3)
+                                                 and bit 5 on module 0, a later one on module 2: 0, 1, 1, 1 per
+                                                 module and CNT_PARITY 3
+lk_parity_modules_w64_m4_n4     2, 64, 4, 128    as lk_parity_modules_m4_n4 at S = 1, group spread over four beats
+lk_parity_cut_g0                2, 256, 1, 128   PHY retrain 8 beats before the first parity group: window cut
+                                                 with the grid aligned, no group, no error, parity on again after
+lk_parity_cut_g0_late           2, 256, 1, 128   retrain 4 beats before the first group, inside the window's last
+                                                 flits: the stream runs on to the return of the grid
+lk_parity_cut_g1                2, 256, 1, 128   retrain 1 beat before the second group, whose last data slot
+                                                 shares a beat with parity and the next flit
+lk_parity_cut_w64_m4_n4         2, 64, 4, 128    retrain 2 beats before a group of N = 4 at S = 1
+lk_parity_cut_w128_m2_n2        2, 128, 2, 128   retrain 1 beat before the second group at N = S = 2
+lk_parity_nak_m4                2, 256, 4, 128   A asks for N = 2 and B for N = 4: both Nak, CE PARITY_NAK and
+                                                 its log on both, PAR_TX and PAR_RX 0, irq only where unmasked,
+                                                 traffic without parity slots
+lk_parity_nak_off               2, 256, 1, 128   B has parity off: A gets the Nak, B sets no CE bit
+lk_pex_edge_before              2, 256, 1, 128   AdvCap stall 1 lclk before the exchange timer expires
+lk_pex_edge_at                  2, 256, 1, 128   AdvCap stall on the expiry edge: the stall wins, no PEX_TIMEOUT
+lk_pex_edge_after               2, 256, 1, 128   stall 1 lclk late: PEX_TIMEOUT, log, irq, LinkError 8 ms after
+                                                 the restart, masking drops irq and keeps the status and log
+lk_lsm_edge_before              2, 256, 1, 128   LM Rsp stall 1 lclk before the handshake timer expires
+lk_lsm_edge_at                  2, 256, 1, 128   LM Rsp stall on the expiry edge wins
+lk_lsm_edge_after               2, 256, 1, 128   stall 1 lclk late: LSM_TIMEOUT, log, irq and LinkError
+lk_parity_timer_before          2, 256, 1, 128   ParityFeature Ack 1 lclk before the Req timer expires, B's own
+                                                 answer then unexpected (SB_UNEXP), parity on
+lk_parity_timer_at              2, 256, 1, 128   Ack on the expiry edge wins, no LSM_TIMEOUT
+lk_parity_timer_after           2, 256, 1, 128   Ack 1 lclk late: LSM_TIMEOUT, log, irq and LinkError
+lk_pm_dual, lk_pm_w64_single    2 or 1, 256      L1 asked for under traffic with slow sinks: no flit unacknowledged
+                                or 64, 1, 128    at RDI L1, none taken in L1, exit with traffic waiting, then L2
+                                                 entry and exit through Reset, then PMNAK and the return to Active
+                                                 without a message
+lk_pm_crossing_dual             2, 256, 1, 128   PM Reqs crossing a LinkReset and a Disabled Req, then PM Reqs
+                                                 overtaken by a PHY retrain: every PM Req answered, no SB_UNEXP,
+                                                 Active again and L1 reached
+lk_state_priority_dual          2, 256, 1, 128   Disabled, LinkReset and LinkError asked for in one cycle: every
+                                                 LSM and RDI in LinkError; then Disabled and LinkReset: Disabled
+lk_escalation_zero              2, 256, 1, 128   both limits 0 and one lost flit: RETRAIN_LIM and LinkError with
+                                                 no replay and no Retrain
+lk_escalation_progress          2, 256, 1, 128   REPLAY_LIMIT 1 and two losses far apart: two counted replays, no
+                                                 Retrain
+lk_err_crc_dual                 2, 256, 1, 128   one corrupted payload byte: CE CRC logged with the header sent,
+                                                 CNT_CRC 1, CE REPLAY on the sender, irq once unmasked
+lk_err_crc_noretry_dual         2, 256, 1, 128   as lk_err_crc_dual with retry off: UE CRC with the header, irq,
+                                                 LinkError, restart
+lk_err_overflow_dual            2, 256, 1, 128   retry off, a sink held: UE OVERFLOW logged with a stack 0
+                                                 header, LinkError
+lk_err_overflow_retry_dual      2, 256, 1, 128   as lk_err_overflow_dual with retry on: CE OVERFLOW logged with a
+                                                 stack 0 header, no LinkError
+lk_err_no_format_dual           2, 256, 1, 128   Format 3 against Format 4: NO_FORMAT on both sides, log, irq
+lk_err_tx_hdr_dual              2, 256, 1, 128   one transfer with header bits [7:6] = 00b: one fdi_pl_error
+                                                 pulse, TX_HDR logged with the header as sent, no LinkError,
+                                                 numbering goes on (known failure of the stream checker)
+lk_err_tx_hdr_w64_single        1, 64, 1, 128    as lk_err_tx_hdr_dual, the header in the last of four transfers
+lk_reg_reset_dual               2, 256, 1, 128   both adapters reset with the RDI in Reset: every register reads
+                                                 its reset value, and bkd_regs.vh matches the specification
+lk_reg_reset_w64_m4_d32_single  1, 64, 4, 32     as lk_reg_reset_dual
+lk_reg_reset_w128_m2_d192_dual  2, 128, 2, 192   as lk_reg_reset_dual
+lk_reg_access_dual              2, 256, 1, 128   unmapped offsets and RO writes answer PSLVERR and change
+                                                 nothing, PADDR[1:0] and PPROT ignored, PSTRB on RW, W1C and
+                                                 SW_RETRAIN, WC whatever the strobes, PAR_N and FLIT_TIME keep
+                                                 their values on illegal writes
+lk_reg_access_m4_single         1, 256, 4, 128   as lk_reg_access_dual, with PAR_N 2 and 4 legal
+lk_reg_races_dual               2, 256, 1, 128   W1C of SB_UNEXP with a new event one edge before, on and after
+                                                 the clear, the log released and retaken; CNT_PARITY read and
+                                                 cleared on its increment edge, and cleared one edge later
+lk_reg_race_events_dual         2, 256, 1, 128   CE PARITY and SB_UNEXP set on one edge: both bits, PARITY
+                                                 logged, and SB_UNEXP first when it comes one edge earlier. W1C of
+                                                 the logged SB_UNEXP on the edge of a parity event: the log takes
+                                                 PARITY
+lk_reset_first_dual             2, 256, 1, 128   A reset in traffic: the APB read held in reset ends in the first
+                                                 cycle out of reset, a beat from B and a ParityFeature Req arrive
+                                                 in that cycle, the FDI takes and delivers nothing, the Req gets
+                                                 a Nak, LinkError, restart, streams exact
+lk_reset_first_w64_single       1, 64, 1, 128    as lk_reset_first_dual
+bkd_regs_header                 none             sw/bkd_regs.h and bkd_regs.vh against the specification's
+                                                 offsets, reset values, fields, codes and error bits (100 values)
+==============================  ===============  ================================================================
+
+The parity cut tests show where the transmitter pauses. At S = 4 and N = 1, a retrain requested
+8 beats before the first group is acknowledged before it, and one requested 7 beats or fewer before
+it is acknowledged only when the flit grid is back on the beat grid, about 775 lclk later. In the
+256-byte formats a window always ends on a flit boundary, because it holds a whole number of
+flits, so the cut window ends inside a flit only in the beat sense, where its last data slot shares
+a beat with parity and the next flit.
 
 4. Unit tests
 =============
@@ -413,14 +701,15 @@ Cover point                                                 Expected in
 ==========================================================  =====================================
 every format resolved (1 to 6)                              format tests, format1_raw
 every RDI state and every LSM state entered                 r1_retrain_no_loss, dr8 and r6 tests,
-                                                            pm_l2, linkreset_disabled
+                                                            lk_pm_*, lk_state_priority_dual
 handshake NOP received after the local handshake ended      r3_handshake_skew
 Nak with the stored number ignored                          dr4_nak_replay_retrain
-throttled stack followed by a NOP and by the other stack    throttle_half
+throttled stack followed by a NOP and by the other stack    mux_half_* (section 3.9)
 parity window ending inside a flit with N > S               c_parity_w64_n4_m4
 stall acknowledged while parity has moved the grid          c_parity_retrain_midflit
-every UE and CE status bit set                              error and register tests
-W1C racing a new event, counter clear racing an increment   reg_races
+every UE and CE status bit set                              lk_err_*, lk_parity_*, lk_pex_edge_*,
+                                                            lk_lsm_edge_*, lk_escalation_zero
+W1C racing a new event, counter clear racing an increment   lk_reg_races_dual
 ==========================================================  =====================================
 
 7. Measurement of the targets
@@ -444,11 +733,14 @@ efficiency, Format 2        93% or more   the same, a Format 2 flit counting one
 FDI to RDI latency          4 lclk        Format 6, link empty, handshake edge to handshake      tb_latency_f6
                                           edge, largest value over at least 20 flits
 RDI to FDI latency          6 lclk        the same                                               tb_latency_f6
-goodput with errors         85% or more   one flit in 1,000 corrupted by one to three bits,      tb_goodput_f3, tb_goodput_f6
-                            of the        47 lclk channel latency each way (a 100-lclk Ack
-                            error-free    round trip), Formats 3 and 6. The payload share must
-                            rate          reach 85%, which bounds the goodput from below
-                                          because the error-free share cannot exceed 100%
+goodput with errors         85% or more   47 lclk channel latency each way (a 100-lclk Ack       tb_goodput_f3, tb_goodput_f6
+                            of the        round trip), Formats 3 and 6. The share is measured
+                            error-free    first without errors over 4,000 flits per stack,
+                            rate          then with one flit in 1,000 corrupted by one to three
+                                          bits over 32,000 more, each over the middle three
+                                          quarters of its phase. The ratio of the two must
+                                          reach 85%, and at least 30 flits must have been
+                                          corrupted in each direction within the measurement
 ==========================  ============  =====================================================  ==============================
 
 Format 2 at a 100-lclk round trip is limited by the 254-number window to about 2.5 flits per lclk,
@@ -471,11 +763,135 @@ Item               Plan
 Format 2 tests     the f2_*, pds_*, false_pds_implicit, efficiency_f2 and goodput_f2 tests of
                    section 3.7, written with the Format 2 datapath
 other tests        the remaining tests of section 3.7 (registers, errors, power states, throttle)
-coverage           ``make coverage``: the testbench in Verilator, 90% of lines and branches, every
-                   exclusion with a reason, and every cover point of section 6 hit
-proofs             ``make formal`` runs the CRC proof. To be added: the order proof at
-                   RETRY_DEPTH = 4 and the throttle, LSM ordering and replay-start proofs, each
-                   bounded proof with its depth stated, and the target joins CI
+coverage           ``make coverage`` (section 9.2) over every top-level test, 90% of lines and
+                   branches, every exclusion with a reason, and every cover point of section 6
+                   hit. The testbench needs one Verilator build per parameter set of the test list
+                   (116 sets), which a full run must fit
+proofs             ``make formal`` runs the five proofs of section 9.1. The throttle, replay and
+                   stream proofs are bounded at the depths stated there, and the target joins CI
+                   once a whole run fits its time limits on an idle machine
 =================  ===============================================================================
 
 Coverage and formal join CI once every unit runs at the top level. A check that cannot run fails.
+
+9. Proofs and coverage
+======================
+
+9.1 Proofs
+----------
+
+``make formal`` runs the SymbiYosys proofs listed below side by side through ``formal/run.sh``.
+Each proof has a folder in ``formal/`` with a harness and a ``.sby`` file. A harness reads the units
+under proof from their folders in ``rtl/`` and drives only the ports that it constrains, and the
+script makes every other input free, so a port added to a unit becomes a free input of the proof.
+The property of each proof is a clocked assertion of one expression. The same rule runs in every
+simulation as a concurrent assertion in ``dv/checkers/bkd_prop_*.sv``, bound by
+``bkd_prop_bind.sv``. The simulation versions held in the 17 top-level tests run with them so
+far (among them tb_saturated_dual, tb_crc_errors_dual, r6_replay_limit_recovers, the
+mux_half_replay tests and the LinkReset and reset tests), and each fired when its rule was broken
+in a scratch copy. Each proof but the CRC proof also has cover tasks, which must reach an LSM entering
+Active, a throttled flit after a payload flit and a throttled replay, a replay behind a new flit,
+or a delivery after a CRC-bad flit and its replay, so an assumption that hid the property would
+fail the run. The target fails when any task
+fails, ends in an error, stays undecided or passes the proof's time limit.
+
+The proofs are listed below with the results of one run of ``make formal``, which took 725 s on
+the shared 8-core machine with the five proofs side by side.
+
+=========  ==============================================  ===================  ====================  =========  ========
+Proof      Property                                        Units, build         Method                Result     Time
+=========  ==============================================  ===================  ====================  =========  ========
+lsm        no LSM is Active unless lsm_rdi_sts is Active,  bkd_lsm, STACKS 2,   k-induction, closes   pass       10 s
+           and lsm_tx_en is 0 unless lsm_rdi_active is 1   LCLK_KHZ 1           (complete)
+throttle   no two consecutive flit positions on a1 carry   bkd_arb, STACKS 2,   bounded, depth 40     pass       91 s
+           the same throttled stack, across beats, pauses  RDI_BYTES 64, 256
+           and replays
+replay     the first replayed beat is on a1 within 2F+1    bkd_retx and         bounded, depth 32     pass       107 s
+           lclk of the Ack or Nak on rxs_ack_* that        bkd_arb,             (64), 28 (128) and
+           starts the replay, 3F+1 with a throttled stack  RETRY_DEPTH 4        24 (256)
+stream     each stack's delivered stream equals its sent   bkd_arb, bkd_retx,   bounded, depth 20     pass       631 s
+           stream, nothing lost, duplicated or reordered   bkd_txfmt,
+                                                           bkd_rxseq,
+                                                           RETRY_DEPTH 4
+crc        every error of one to three bits in a 128-byte  bkd_crc16_blk        bounded, depth 2      pass       724 s
+           message is detected                                                  (complete)
+=========  ==============================================  ===================  ====================  =========  ========
+
+The proofs assume only what the specification guarantees of the neighbours of the units, as
+listed below. Every input not named is free in every cycle.
+
+=========  ==========================================================================================
+Proof      Environment
+=========  ==========================================================================================
+lsm        reset in the first cycle. The RDI status, the sideband, the protocol layer requests and
+           every other input are free
+throttle   reset in the first cycle, Formats 3 to 6, cfg_fmt, cfg_stack_en and cfg_throttle held
+           while cfg_run is 1, txp_credit at most S, txq_count at most 8 per stack. The replay
+           stream, the handshake requests and the credit are free
+replay     reset in the first cycle, Formats 3 to 6 with retry, full credit and no parity (P = 0),
+           every a1 beat taken on the RDI two lclk later, no further Ack or Nak and no stop of the
+           datapath while a start is timed, and no stop inside a new flit (the PHY leaves Active
+           only after the stall handshake of section 4.5 of the interface specification)
+stream     listed below
+=========  ==========================================================================================
+
+The throttle proof counts a flit position at the first beat of each 256-byte flit and at each
+Format 2 lane, keeps the last stack across pauses and forgets it when cfg_run falls, as section
+13.1 of the interface specification states. Its Format 2 cover cannot be reached, because the
+arbiter sends no Format 2 lane yet, so Format 2 is not part of the proof. Neither the throttle nor
+the replay proof closes by induction at the ports, because the arbiter's memory of the last stack
+and the retry buffer's state are not visible there.
+
+The replay proof starts the count in the cycle in which an Ack or Nak on rxs_ack_* raises
+rtx_replay, and stops it at the first beat of a REPLAY flit on a1. A replay that ends with
+rtx_empty at 1 had nothing to send (the handshake ended on the newest number) and ends the count.
+The bound is the figure at the arbiter stage of the interface specification, section 12.9, with
+F = 256/RDI_BYTES, plus F for a throttled stack.
+
+The stream proof keeps the retry logic real and abstracts the rest of the link as listed below.
+
+- Both stacks always hold two whole flits. Byte 2 of block 0 of every flit carries the stack and a
+  4-bit flit count, and every other payload bit is 0. Above the tag the payload is also tied to 0
+  between the arbiter, the retry buffer and the formatter. The retry buffer holds at most 4
+  flits, so the 4-bit count cannot alias.
+- The packer, the PHY and the unpacker are one register per 256-byte flit. Each flit arrives
+  intact, marked CRC-bad or lost, by a free choice per flit. A lost flit reaches bkd_rxseq as the
+  unpacker shows a flit with a zeroed header, with no lane and a resync pulse. A flit that
+  vanished without any trace would make the next implicit number unreadable to any receiver, and
+  the fixed beat grid of the 256-byte formats does not allow it.
+- The datapath stops only after the stall handshake, so credit has been withheld for two lclk and
+  nothing is on a1 or f1 when it stops. The flits already on the link are then dropped.
+- The receiving side returns its Ack or Nak state (NAK_SCHEDULED, G) in a header at any cycle it
+  chooses. The header reaches the transmitter one lclk later or is lost.
+- The credit, the receive FIFO room, lsm_tx_en, the local receiver's Ack state and the times
+  at which the datapath stops and restarts are free. Both LSMs keep their flits, and no RDI Reset follows
+  the first Active entry, because flits lost in a reset are lost by the specification.
+- RETRY_DEPTH = 4, RDI_BYTES = 256 and Formats 4 to 6, with FLIT_TIME = 1. The replay timer needs
+  375 flit times and the sequence numbers 255 flits, so neither a timeout replay nor a wrap is
+  reached within the depth.
+
+A delivered flit must carry its stack and the next count of that stack. The cover task reaches
+the delivery of a flit after a CRC-bad flit and a replay. The stream proof runs on Yices, which
+decides it several times faster than Bitwuzla.
+
+The lsm, throttle, replay and stream harnesses read the RTL with every function made automatic, because read_slang keeps the
+variables of a static function as module storage and then reports multiple drivers where the
+function is called in a loop (``bkd_arb_lanes.v``). The RTL functions keep no value from one call
+to the next, so the logic is the same.
+
+9.2 Coverage
+------------
+
+``make coverage`` (``scripts/coverage.py``) builds the top-level testbench in Verilator with line,
+branch and user coverage, once for each parameter set of the top-level tests in
+``dv/tests.list``, runs each of those tests with its seed and plusargs, and merges the counts. Only
+points in ``rtl/`` count toward the figures, and ``dv/cov/bkd_cov.vlt`` turns coverage off in the
+models and the testbench. A line counts as covered when a block that holds it has run, and a branch
+when its arm has run. Exclusions go in ``dv/cov/exclusions.txt``, one range a line with its reason,
+and there are none. The cover properties of section 6 and those of the proof checkers are listed in
+``dv/cov/plan_points.txt``. The target fails when a build fails, when a test that is not marked
+known fails or writes no data, when a line of the data cannot be parsed, when lines or branches
+stay under 90%, when a listed cover point is missing or not hit, and when only part of the tests
+ran.
+
+COV_TEXT

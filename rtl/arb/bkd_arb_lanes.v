@@ -411,11 +411,11 @@ module bkd_arb_lanes (
   localparam integer LOW_BLOCKS = 3 * S;
   localparam [5:0] LOW_SIZED = LOW_BLOCKS[5:0];
 
-  reg  [2:0] lane_sent_a1_q;
-  reg  [2:0] lane_sent_f1_q;
+  reg [2:0] lane_sent_a1_q;
+  reg [2:0] lane_sent_f1_q;
   wire [5:0] lane_ahead = {1'b0, txp_level} + {3'b000, lane_sent_a1_q} +
       {3'b000, lane_sent_f1_q} + 6'd1;
-  wire       lane_short = lane_ahead < LOW_SIZED;
+  wire lane_short = lane_ahead < LOW_SIZED;
   wire [2:0] lane_sent_count;
 
   integer pad_lane;
@@ -437,9 +437,9 @@ module bkd_arb_lanes (
         lane_kind[2*pad_lane+:2] = BKD_KIND_NOP;
       end
     end
-    lane_stack = lane_do_replay ? rp_stack : lane_do_new ? new_stack : {S{1'b0}};
+    lane_stack    = lane_do_replay ? rp_stack : lane_do_new ? new_stack : {S{1'b0}};
     lane_explicit = lane_do_replay ? rp_explicit : lane_do_new ? new_explicit : {S{1'b0}};
-    lane_hs = lane_do_hs ? lane_nop_mask : {S{1'b0}};
+    lane_hs       = lane_do_hs ? lane_nop_mask : {S{1'b0}};
   end
 
   bkd_popcount #(

@@ -414,10 +414,10 @@ module bkd_txpack (
   // ==========================================================================
   // Format 2
   // ==========================================================================
-  wire [2:0] txp_f2_credit;
-  wire       txp_f2_pause_req;
-  wire       txp_f2_paused;
-  wire       txp_f2_stallack;
+  wire [          2:0] txp_f2_credit;
+  wire                 txp_f2_pause_req;
+  wire                 txp_f2_paused;
+  wire                 txp_f2_stallack;
   wire [TXP_PTR_W-1:0] txp_f2_level;
 
   bkd_txpack_f2 #(

@@ -651,3 +651,34 @@ task automatic test_sb_unexpected();
   wait_drain(200000);
   for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
 endtask
+
+// An LM Rsp Active that meets a stack in Retrain answers no request, so it
+// is unexpected there, unlike the PM responses that a crossing leaves behind
+task automatic test_sb_unexpected_retrain();
+  logic [31:0] word;
+  int          waited;
+  wait_link_up(20000, "bring-up");
+  set_sinks(90);
+  start_sources(3, flits, 90);
+  wait_until_sent(0, 0, flits / 4, 50000, "traffic");
+  expect_register(0, BKD_REG_CE_STATUS, '1, 0, "CE_STATUS");
+
+  // Catch stack 0 of A in Retrain
+  software_retrain(0);
+  waited = 0;
+  while (fdi_pl_state_sts[0][3:0] != BKD_ST_RETRAIN && waited < 5000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (waited >= 5000) report_error("stack 0 of A never entered Retrain");
+  word = {BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'h0000};
+  inject_sideband(0, word);
+  wait_cycles(4);
+  expect_register(0, BKD_REG_CE_STATUS, 32'd1 << BKD_CE_SB_UNEXP, 32'd1 << BKD_CE_SB_UNEXP,
+                  "CE_STATUS SB_UNEXP after Rsp Active in Retrain");
+
+  // The link comes back and the streams finish exactly
+  wait_link_up(50000, "Active after the Retrain");
+  wait_drain(200000);
+  for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+endtask
