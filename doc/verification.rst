@@ -894,4 +894,41 @@ known fails or writes no data, when a line of the data cannot be parsed, when li
 stay under 90%, when a listed cover point is missing or not hit, and when only part of the tests
 ran.
 
-COV_TEXT
+No complete run has been made. The top-level tests need 116 builds, and at about 3 minutes per
+build without optimization a full run takes several hours on the shared machine. The testbench
+also fails to build in Verilator 5.052 as it stands, on ``$past`` of an element of an unpacked
+array in a procedural block (``dv/tb/tests/bkd_tb_tests_link.svh``, ``link_error_long``).
+
+A partial run was made with that one statement replaced by a registered copy in a scratch
+include folder. It covered the 128 top-level tests of three builds: dual (96 tests), single at
+256 bytes (10) and dual at 64 bytes (22). Nine tests wrote no data, because Verilator writes
+the counts only when a test ends normally: the seven marked known in the list, and
+lk_reg_reset_dual and lk_reg_access_dual, which pass in the simulator but read CAP1 as 0 after
+reset in Verilator. The figures of that run are listed below, without exclusions.
+
+=========  =====  ========  ========  =========
+Unit       Lines  Line %    Branches  Branch %
+=========  =====  ========  ========  =========
+arb        163    100.0     176       97.2
+common     12     100.0     8         100.0
+csr        101    96.0      56        83.9
+fdi        95     95.8      56        98.2
+include    24     100.0     12        100.0
+lsm        144    97.2      122       90.2
+parity     38     78.9      36        88.9
+pex        118    91.5      66        90.9
+retx       260    96.5      164       97.0
+rxseq      68     100.0     44        100.0
+rxunpack   130    100.0     120       99.2
+top        0      none      6         66.7
+txfmt      68     91.2      86        97.7
+txpack     121    100.0     157       99.4
+all        1342   96.6      1109      95.7
+=========  =====  ========  ========  =========
+
+Both totals are above the 90% target, and the parity unit's lines, the csr unit's branches and
+the top's error collection are below it. Of the 90 cover properties in the build, 80 were hit.
+The ten not hit are c_saturate and c_slverr (csr), c_tx_drop and c_tx_lane_drop (fdi), c_stall
+(lsm and pex), c_group_spans_beats (parity), c_pds_candidate_bad (rxseq), c_lane_break (txfmt)
+and c_rescue (txpack). Whether the builds that the run left out reach them, and the units below
+target, is open until a full run.

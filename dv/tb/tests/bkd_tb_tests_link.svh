@@ -1057,9 +1057,11 @@ endtask
 logic [STACKS*S*512-1:0] link_force_data;
 int                      link_error_pulses = 0;
 int                      link_error_long = 0;
+logic                    link_error_last = 1'b0;
 always @(posedge clk) begin
   if (fdi_pl_error[0][0]) link_error_pulses++;
-  if (fdi_pl_error[0][0] && $past(fdi_pl_error[0][0])) link_error_long++;
+  if (fdi_pl_error[0][0] && link_error_last) link_error_long++;
+  link_error_last <= fdi_pl_error[0][0];
 end
 
 task automatic test_lk_err_tx_hdr();

@@ -1,0 +1,133 @@
+// ============================================================================
+// bkd_prop_stream.sv : delivered stream equals sent stream per stack
+// ============================================================================
+
+module bkd_prop_stream #(
+    parameter int RDI_BYTES = 256,
+    parameter int STACKS    = 2,
+    parameter int S         = RDI_BYTES / 64,
+    parameter int W         = RDI_BYTES * 8
+) (
+    input logic                clk,
+    input logic [         1:0] rst_n,
+    input logic [  STACKS-1:0] fdi_lp_valid    [2],
+    input logic [STACKS*W-1:0] fdi_lp_data     [2],
+    input logic [  STACKS-1:0] fdi_pl_ready    [2],
+    input logic [  STACKS-1:0] fdi_pl_valid    [2],
+    input logic [STACKS*W-1:0] fdi_pl_data     [2],
+    input logic [  STACKS-1:0] fdi_lp_ready    [2],
+    input logic [STACKS*4-1:0] fdi_pl_state_sts[2],
+    input logic [         2:0] fdi_pl_format   [2]
+);
+
+  localparam int TRANSFERS = 4 / S;
+
+  typedef logic [2047:0] flit_t;
+
+  // A sent flit may be lost only once a reset or a flush path has been seen
+  // while it was pending
+  typedef struct {
+    flit_t data;
+    bit    may_lose;
+  } record_t;
+
+  // ==========================================================================
+  // Streams, one per sending side and stack
+  // ==========================================================================
+  record_t sent      [2][STACKS]                                [$];
+  flit_t   tx_flit   [2][STACKS];
+  flit_t   rx_flit   [2][STACKS];
+  int      tx_count  [2][STACKS];
+  int      rx_count  [2][STACKS];
+  logic    mismatch_q[2][STACKS] = '{default: '{default: 1'b0}};
+  logic    matched_q [2][STACKS] = '{default: '{default: 1'b0}};
+
+  function automatic bit flit_format(logic [2:0] format);
+    return format >= 3'd3 && format <= 3'd6;
+  endfunction
+
+  function automatic logic [1:0] flit_protid(flit_t flit, logic [2:0] format);
+    return (format == 3'd3) ? flit[236*8+6+:2] : flit[6+:2];
+  endfunction
+
+  function automatic bit flush_state(logic [3:0] state);
+    return state inside {4'h0, 4'h9, 4'hA, 4'hC};
+  endfunction
+
+  for (genvar side = 0; side < 2; side++) begin : g_side
+    for (genvar stack = 0; stack < STACKS; stack++) begin : g_stack
+      localparam int PEER = 1 - side;
+
+      always @(posedge clk) begin
+        mismatch_q[side][stack] <= 1'b0;
+        matched_q[side][stack]  <= 1'b0;
+
+        // Losses are allowed from a reset or a flush of either end
+        if (!rst_n[side] || !rst_n[PEER] || flush_state(
+                fdi_pl_state_sts[side][stack*4+:4]
+            ) || flush_state(
+                fdi_pl_state_sts[PEER][stack*4+:4]
+            )) begin
+          for (int i = 0; i < sent[side][stack].size(); i++) sent[side][stack][i].may_lose = 1'b1;
+        end
+
+        // Sent flits
+        if (!rst_n[side] || !flit_format(fdi_pl_format[side])) begin
+          tx_count[side][stack] = 0;
+        end else if (fdi_lp_valid[side][stack] && fdi_pl_ready[side][stack]) begin
+          tx_flit[side][stack][tx_count[side][stack]*S*512+:S*512] = fdi_lp_data[side][stack*W+:W];
+          tx_count[side][stack]++;
+          // A flit whose protocol identifier is 00b is dropped by the adapter
+          if (tx_count[side][stack] == TRANSFERS && flit_protid(
+                  tx_flit[side][stack], fdi_pl_format[side]
+              ) != 2'b00) begin
+            sent[side][stack].push_back('{tx_flit[side][stack], 1'b0});
+            tx_count[side][stack] = 0;
+          end else if (tx_count[side][stack] == TRANSFERS) begin
+            tx_count[side][stack] = 0;
+          end
+        end
+
+        // Delivered flits, matched against the oldest pending one
+        if (!rst_n[PEER] || !flit_format(
+                fdi_pl_format[PEER]
+            ) || flush_state(
+                fdi_pl_state_sts[PEER][stack*4+:4]
+            )) begin
+          rx_count[side][stack] = 0;
+        end else if (fdi_pl_valid[PEER][stack] && fdi_lp_ready[PEER][stack]) begin
+          rx_flit[side][stack][rx_count[side][stack]*S*512+:S*512] = fdi_pl_data[PEER][stack*W+:W];
+          rx_count[side][stack]++;
+          if (rx_count[side][stack] == TRANSFERS) begin
+            int index;
+            index = -1;
+            for (int i = 0; i < sent[side][stack].size(); i++) begin
+              if (sent[side][stack][i].data == rx_flit[side][stack]) begin
+                index = i;
+                break;
+              end
+              if (!sent[side][stack][i].may_lose) break;
+            end
+            if (index < 0) begin
+              mismatch_q[side][stack] <= 1'b1;
+            end else begin
+              matched_q[side][stack] <= 1'b1;
+              repeat (index + 1) void'(sent[side][stack].pop_front());
+            end
+            rx_count[side][stack] = 0;
+          end
+        end
+      end
+
+      // ======================================================================
+      // Order
+      // ======================================================================
+      a_prop_stream :
+      assert property (@(posedge clk) !mismatch_q[side][stack]);
+
+      c_prop_stream :
+      cover property (@(posedge clk) matched_q[side][stack]);
+    end
+  end
+
+endmodule

@@ -1,0 +1,80 @@
+// ============================================================================
+// bkd_prop_throttle.sv : throttled stack never sends back to back
+// ============================================================================
+
+module bkd_prop_throttle #(
+    parameter int RDI_BYTES = 256,
+    parameter int S         = RDI_BYTES / 64
+) (
+    input logic           lclk,
+    input logic           rst_n,
+    input logic [    2:0] cfg_fmt,
+    input logic           cfg_run,
+    input logic [    1:0] cfg_throttle,
+    input logic           arb_valid_a1,
+    input logic [  S-1:0] arb_lanes_a1,
+    input logic [2*S-1:0] arb_kind_a1,
+    input logic [  S-1:0] arb_stack_a1,
+    input logic           arb_sof_a1
+);
+
+  localparam logic [1:0] KIND_NEW = 2'b01;
+  localparam logic [1:0] KIND_REPLAY = 2'b10;
+
+  // ==========================================================================
+  // Flit positions on a1
+  // ==========================================================================
+  // Every Format 2 lane is a flit position, and a 256-byte flit takes one at
+  // its first beat. The last stack is kept across pauses until the datapath
+  // stops.
+  logic last_payload_q;
+  logic last_stack_q;
+  logic last_payload_n;
+  logic last_stack_n;
+  logic back_to_back;
+  logic gap_sent;
+
+  always_comb begin
+    last_payload_n = last_payload_q;
+    last_stack_n   = last_stack_q;
+    back_to_back   = 1'b0;
+    gap_sent       = 1'b0;
+    for (int lane = 0; lane < S; lane++) begin
+      if (arb_valid_a1 && (cfg_fmt == 3'd2 ? arb_lanes_a1[lane] : (lane == 0) && arb_sof_a1)) begin
+        if (arb_kind_a1[2*lane+:2] inside {KIND_NEW, KIND_REPLAY}) begin
+          if (cfg_throttle[arb_stack_a1[lane]] && last_payload_n &&
+              arb_stack_a1[lane] == last_stack_n)
+            back_to_back = 1'b1;
+          last_payload_n = 1'b1;
+        end else begin
+          if (last_payload_n && cfg_throttle[last_stack_n]) gap_sent = 1'b1;
+          last_payload_n = 1'b0;
+        end
+        last_stack_n = arb_stack_a1[lane];
+      end
+    end
+  end
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_payload_q <= 1'b0;
+      last_stack_q   <= 1'b0;
+    end else if (!cfg_run) begin
+      last_payload_q <= 1'b0;
+      last_stack_q   <= 1'b0;
+    end else begin
+      last_payload_q <= last_payload_n;
+      last_stack_q   <= last_stack_n;
+    end
+  end
+
+  // ==========================================================================
+  // Throttle rule
+  // ==========================================================================
+  a_prop_throttle :
+  assert property (@(posedge lclk) disable iff (!rst_n) cfg_run |-> !back_to_back);
+
+  c_prop_throttle_gap :
+  cover property (@(posedge lclk) disable iff (!rst_n) cfg_run && gap_sent);
+
+endmodule

@@ -1,0 +1,52 @@
+# ============================================================================
+# bkd_replay_prop.sby : replay-start bound at RETRY_DEPTH 4
+# ============================================================================
+#
+# bkd_retx and bkd_arb run together with full credit and no parity. The
+# receive side is free, and an input that the harness leaves open is made
+# free as well. The t tasks let the stacks be throttled.
+#
+# read_slang keeps the variables of a static function as module storage,
+# which gives latches and multiple drivers where a function is called in a
+# loop. The copy of the RTL is therefore read with every function automatic,
+# which describes the same logic because no RTL function keeps a value from
+# one call to the next.
+
+[tasks]
+p64  r64   prove
+p128 r128  prove
+p256 r256  prove
+t64  r64t  prove
+t128 r128t prove
+t256 r256t prove
+c64  r64   cover
+c128 r128  cover
+c256 r256  cover
+
+[options]
+prove: mode bmc
+cover: mode cover
+r64:   depth 32
+r64t:  depth 32
+r128:  depth 28
+r128t: depth 28
+r256:  depth 24
+r256t: depth 24
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+exec -- sed -i -E 's/^( *)function (automatic )?/\1function automatic /' rtl/*/*.v
+r64:   read_slang -G RDI_BYTES=64 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v formal/replay/bkd_replay_prop.sv
+r128:  read_slang -G RDI_BYTES=128 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v formal/replay/bkd_replay_prop.sv
+r256:  read_slang -G RDI_BYTES=256 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v formal/replay/bkd_replay_prop.sv
+r64t:  read_slang -D BKD_THROTTLE -G RDI_BYTES=64 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v formal/replay/bkd_replay_prop.sv
+r128t: read_slang -D BKD_THROTTLE -G RDI_BYTES=128 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v formal/replay/bkd_replay_prop.sv
+r256t: read_slang -D BKD_THROTTLE -G RDI_BYTES=256 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v formal/replay/bkd_replay_prop.sv
+prep -flatten -top bkd_replay_prop
+setundef -undriven -anyseq
+
+[files]
+rtl                              rtl
+formal/replay/bkd_replay_prop.sv formal/replay/bkd_replay_prop.sv

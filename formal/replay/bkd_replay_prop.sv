@@ -1,0 +1,289 @@
+// ============================================================================
+// bkd_replay_prop.sv : replay-start bound, retry buffer and arbiter
+// ============================================================================
+
+module bkd_replay_prop #(
+    parameter int RDI_BYTES   = 64,
+    parameter int RETRY_DEPTH = 4,
+    parameter int S           = RDI_BYTES / 64
+) (
+    input logic               lclk,
+    input logic               rst_n,
+    input logic [        2:0] cfg_fmt,
+    input logic               cfg_run,
+    input logic               lsm_clear,
+    input logic [        1:0] cfg_stack_en,
+    input logic [        1:0] cfg_throttle,
+    input logic [        1:0] lsm_tx_en,
+    input logic [        3:0] csr_replay_limit,
+    input logic [        3:0] csr_retrain_limit,
+    input logic [        3:0] csr_flit_time,
+    input logic [        7:0] txq_count,
+    input logic [2*S*512-1:0] txq_data,
+    input logic [    4*S-1:0] txq_protid,
+    input logic               rxs_ack_valid,
+    input logic               rxs_ack_nak,
+    input logic [        7:0] rxs_ack_seq,
+    input logic               rxs_ack_pend
+);
+
+  // A replayed flit that follows a flit of its own throttled stack waits one
+  // more flit time
+  localparam int F = 4 / S;
+`ifdef BKD_THROTTLE
+  localparam int BOUND = 3 * F + 1;
+`else
+  localparam int BOUND = 2 * F + 1;
+`endif
+
+  localparam logic [1:0] KIND_REPLAY = 2'b10;
+
+  // Wires between the units
+  logic [      5:0] txq_pop;
+  logic [      7:0] rtx_next_seq;
+  logic             rtx_room;
+  logic             rtx_replay;
+  logic             rtx_hs;
+  logic             rtx_hs_nop;
+  logic             rtx_rp_valid;
+  logic [    S-1:0] rtx_rp_lanes;
+  logic [S*512-1:0] rtx_rp_data;
+  logic [    S-1:0] rtx_rp_stack;
+  logic [  2*S-1:0] rtx_rp_protid;
+  logic [  8*S-1:0] rtx_rp_seq;
+  logic             rtx_rp_sof;
+  logic             rtx_rp_eof;
+  logic             rtx_rp_first;
+  logic             arb_rp_take;
+  logic             arb_valid_a1;
+  logic [    S-1:0] arb_lanes_a1;
+  logic [S*512-1:0] arb_data_a1;
+  logic [  2*S-1:0] arb_kind_a1;
+  logic [    S-1:0] arb_stack_a1;
+  logic [  2*S-1:0] arb_protid_a1;
+  logic [  8*S-1:0] arb_seq_a1;
+  logic             arb_sof_a1;
+  logic             arb_eof_a1;
+  logic [    S-1:0] arb_explicit_a1;
+  logic [    S-1:0] arb_hs_a1;
+  logic             arb_pds_a1;
+  logic [      7:0] arb_pds_seq_a1;
+  logic             arb_restart_a1;
+  logic             rtx_retrain_req;
+  logic             rtx_empty;
+  logic [      1:0] rtx_stack_pend;
+  logic             rtx_ce_replay;
+  logic             rtx_ue_retrain_limit;
+  logic [      2:0] rtx_nak_rx_cnt;
+  logic             dp_start;
+  logic             run_q;
+  logic [      1:0] rdi_valid_q;
+
+  // Datapath start, as bkd_lsm forms it
+  assign dp_start = cfg_run && !run_q;
+
+  // ==========================================================================
+  // Units
+  // ==========================================================================
+  bkd_arb #(
+      .RDI_BYTES(RDI_BYTES),
+      .STACKS   (2)
+  ) u_arb (
+      .lclk           (lclk),
+      .rst_n          (rst_n),
+      .cfg_fmt        (cfg_fmt),
+      .cfg_run        (cfg_run),
+      .cfg_stack_en   (cfg_stack_en),
+      .cfg_throttle   (cfg_throttle),
+      .lsm_tx_en      (lsm_tx_en),
+      .txq_count      (txq_count),
+      .txq_data       (txq_data),
+      .txq_protid     (txq_protid),
+      .txq_pop        (txq_pop),
+      .rtx_next_seq   (rtx_next_seq),
+      .rtx_room       (rtx_room),
+      .rtx_replay     (rtx_replay),
+      .rtx_hs         (rtx_hs),
+      .rtx_hs_nop     (rtx_hs_nop),
+      .rtx_rp_valid   (rtx_rp_valid),
+      .rtx_rp_lanes   (rtx_rp_lanes),
+      .rtx_rp_data    (rtx_rp_data),
+      .rtx_rp_stack   (rtx_rp_stack),
+      .rtx_rp_protid  (rtx_rp_protid),
+      .rtx_rp_seq     (rtx_rp_seq),
+      .rtx_rp_sof     (rtx_rp_sof),
+      .rtx_rp_eof     (rtx_rp_eof),
+      .rtx_rp_first   (rtx_rp_first),
+      .arb_rp_take    (arb_rp_take),
+      .rxs_ack_pend   (rxs_ack_pend),
+      .txp_credit     (3'(S)),
+      .txp_need_fill  (1'b0),
+      .txp_pause_req  (1'b0),
+      .arb_valid_a1   (arb_valid_a1),
+      .arb_lanes_a1   (arb_lanes_a1),
+      .arb_data_a1    (arb_data_a1),
+      .arb_kind_a1    (arb_kind_a1),
+      .arb_stack_a1   (arb_stack_a1),
+      .arb_protid_a1  (arb_protid_a1),
+      .arb_seq_a1     (arb_seq_a1),
+      .arb_sof_a1     (arb_sof_a1),
+      .arb_eof_a1     (arb_eof_a1),
+      .arb_explicit_a1(arb_explicit_a1),
+      .arb_hs_a1      (arb_hs_a1),
+      .arb_pds_a1     (arb_pds_a1),
+      .arb_pds_seq_a1 (arb_pds_seq_a1),
+      .arb_restart_a1 (arb_restart_a1)
+  );
+
+  bkd_retx #(
+      .RDI_BYTES  (RDI_BYTES),
+      .RETRY_DEPTH(RETRY_DEPTH),
+      .STACKS     (2)
+  ) u_retx (
+      .lclk                (lclk),
+      .rst_n               (rst_n),
+      .cfg_fmt             (cfg_fmt),
+      .cfg_retry           (1'b1),
+      .cfg_run             (cfg_run),
+      .dp_run              (cfg_run),
+      .dp_start            (dp_start),
+      .lsm_clear           (lsm_clear),
+      .csr_replay_limit    (csr_replay_limit),
+      .csr_retrain_limit   (csr_retrain_limit),
+      .csr_flit_time       (csr_flit_time),
+      .arb_valid_a1        (arb_valid_a1),
+      .arb_lanes_a1        (arb_lanes_a1),
+      .arb_data_a1         (arb_data_a1),
+      .arb_kind_a1         (arb_kind_a1),
+      .arb_stack_a1        (arb_stack_a1),
+      .arb_protid_a1       (arb_protid_a1),
+      .arb_seq_a1          (arb_seq_a1),
+      .arb_hs_a1           (arb_hs_a1),
+      .arb_sof_a1          (arb_sof_a1),
+      .arb_eof_a1          (arb_eof_a1),
+      .rdi_lp_valid        (rdi_valid_q[1]),
+      .rdi_pl_trdy         (1'b1),
+      .rxs_ack_valid       (rxs_ack_valid),
+      .rxs_ack_nak         (rxs_ack_nak),
+      .rxs_ack_seq         (rxs_ack_seq),
+      .rtx_next_seq        (rtx_next_seq),
+      .rtx_room            (rtx_room),
+      .rtx_replay          (rtx_replay),
+      .rtx_hs              (rtx_hs),
+      .rtx_hs_nop          (rtx_hs_nop),
+      .rtx_rp_valid        (rtx_rp_valid),
+      .rtx_rp_lanes        (rtx_rp_lanes),
+      .rtx_rp_data         (rtx_rp_data),
+      .rtx_rp_stack        (rtx_rp_stack),
+      .rtx_rp_protid       (rtx_rp_protid),
+      .rtx_rp_seq          (rtx_rp_seq),
+      .rtx_rp_sof          (rtx_rp_sof),
+      .rtx_rp_eof          (rtx_rp_eof),
+      .rtx_rp_first        (rtx_rp_first),
+      .arb_rp_take         (arb_rp_take),
+      .rtx_retrain_req     (rtx_retrain_req),
+      .rtx_empty           (rtx_empty),
+      .rtx_stack_pend      (rtx_stack_pend),
+      .rtx_ce_replay       (rtx_ce_replay),
+      .rtx_ue_retrain_limit(rtx_ue_retrain_limit),
+      .rtx_nak_rx_cnt      (rtx_nak_rx_cnt)
+  );
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+  logic       first_q = 1'b1;
+  logic [2:0] fmt_q;
+  logic [1:0] stack_en_q;
+  logic [1:0] throttle_q;
+  logic [3:0] flit_time_q;
+  logic       replay_q;
+  logic       pending_q;
+  logic [4:0] wait_q;
+  logic       new_open_q;
+
+  always_ff @(posedge lclk) begin
+    first_q     <= 1'b0;
+    fmt_q       <= cfg_fmt;
+    stack_en_q  <= cfg_stack_en;
+    throttle_q  <= cfg_throttle;
+    flit_time_q <= csr_flit_time;
+  end
+
+  // Every beat reaches the RDI two stages after a1 and is taken at once. The
+  // PHY leaves Active only after the stall handshake, so the datapath never
+  // stops inside a new flit.
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q       <= 1'b0;
+      replay_q    <= 1'b0;
+      rdi_valid_q <= '0;
+      new_open_q  <= 1'b0;
+    end else begin
+      if (arb_valid_a1 && arb_kind_a1[1:0] == 2'b01) new_open_q <= !arb_eof_a1;
+      else if (arb_valid_a1) new_open_q <= 1'b0;
+      run_q       <= cfg_run;
+      replay_q    <= rtx_replay;
+      rdi_valid_q <= {rdi_valid_q[0], arb_valid_a1} & {2{cfg_run}};
+    end
+  end
+
+  // A 256-byte format with retry, a configuration held while the datapath
+  // runs, and no new Ack or Nak while a replay start is timed
+  always_comb begin
+    if (first_q) assume (!rst_n);
+    assume (cfg_fmt >= 3'd3 && cfg_fmt <= 3'd6);
+    assume (txq_count[3:0] <= 4'd8 && txq_count[7:4] <= 4'd8);
+    assume (!lsm_clear || !cfg_run);
+`ifndef BKD_THROTTLE
+    assume (cfg_throttle == 2'b00);
+`endif
+    if (!first_q && cfg_run) begin
+      assume (cfg_fmt == fmt_q);
+      assume (cfg_stack_en == stack_en_q);
+      assume (cfg_throttle == throttle_q);
+      assume (csr_flit_time == flit_time_q);
+    end
+    if (pending_q) begin
+      assume (cfg_run);
+      assume (!rxs_ack_valid);
+    end
+    assume (cfg_run || !new_open_q);
+  end
+
+  // ==========================================================================
+  // Replay start
+  // ==========================================================================
+  // A Nak or Ack that raises rtx_replay starts a replay. The count runs from
+  // that cycle to the first replayed beat in the a1 register. A replay that
+  // ends with the buffer empty had nothing to send, which happens when the
+  // handshake ends on a number that leaves no flit unacknowledged.
+  logic start;
+  logic replay_beat;
+
+  assign start       = rst_n && cfg_run && rxs_ack_valid && rtx_replay && !replay_q;
+  assign replay_beat = arb_valid_a1 && arb_sof_a1 && arb_kind_a1[1:0] == KIND_REPLAY;
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+      wait_q    <= '0;
+    end else if (start) begin
+      pending_q <= 1'b1;
+      wait_q    <= '0;
+    end else if (pending_q) begin
+      wait_q <= wait_q + 5'd1;
+      if (replay_beat || (!rtx_replay && rtx_empty)) pending_q <= 1'b0;
+    end
+  end
+
+  // Bound
+  ap_replay_start :
+  assert property (@(posedge lclk) !rst_n || !pending_q || replay_beat || (!rtx_replay && rtx_empty) ||
+                   (wait_q < BOUND - 1));
+
+  // Reachability of a replay start behind a new flit
+  cp_behind_flit :
+  cover property (@(posedge lclk) rst_n && pending_q && replay_beat && wait_q == F + 1);
+
+endmodule

@@ -1,0 +1,47 @@
+# ============================================================================
+# bkd_stream_prop.sby : per-stack stream order at RETRY_DEPTH 4
+# ============================================================================
+#
+# The retry buffer is mapped to flops and the multi-bit cells are split a few
+# times over, so that the payload bits the property never reads drop out of
+# the model. One pass leaves most of them, because each split frees the next
+# stage.
+#
+# read_slang keeps the variables of a static function as module storage,
+# which gives latches and multiple drivers where a function is called in a
+# loop. The copy of the RTL is therefore read with every function automatic,
+# which describes the same logic because no RTL function keeps a value from
+# one call to the next.
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode bmc
+prove: depth 20
+cover: mode cover
+cover: depth 20
+
+[engines]
+smtbmc yices
+
+[script]
+exec -- sed -i -E 's/^( *)function (automatic )?/\1function automatic /' rtl/*/*.v
+read_slang -I rtl/include --top bkd_stream_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v rtl/txfmt/*.v rtl/rxseq/*.v formal/stream/bkd_stream_prop.sv
+prep -flatten -top bkd_stream_prop
+setundef -undriven -anyseq
+memory_map
+opt -fast
+splitcells
+opt_clean
+splitcells
+opt_clean
+splitcells
+opt_clean
+splitcells
+opt_clean
+
+[files]
+rtl                              rtl
+formal/stream/bkd_stream_prop.sv formal/stream/bkd_stream_prop.sv

@@ -1,0 +1,39 @@
+# ============================================================================
+# bkd_throttle_prop.sby : throttled stack never sends back to back
+# ============================================================================
+#
+# Every input of bkd_arb is free apart from the reset, the configuration held
+# while the datapath runs and the ranges of the credit and queue counts. An
+# input that the harness leaves open is made free as well.
+#
+# read_slang keeps the variables of a static function as module storage,
+# which gives latches and multiple drivers where a function is called in a
+# loop. The copy of the RTL is therefore read with every function automatic,
+# which describes the same logic because no RTL function keeps a value from
+# one call to the next.
+
+[tasks]
+w64_flit  b64flit  prove
+w256_flit b256flit prove
+c64_flit  b64flit  cover
+c256_flit b256flit cover
+
+[options]
+prove: mode bmc
+prove: depth 40
+cover: mode cover
+cover: depth 24
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+exec -- sed -i -E 's/^( *)function (automatic )?/\1function automatic /' rtl/*/*.v
+b64flit:  read_slang -G RDI_BYTES=64 -I rtl/include --top bkd_throttle_prop rtl/common/*.v rtl/arb/*.v formal/throttle/bkd_throttle_prop.sv
+b256flit: read_slang -G RDI_BYTES=256 -I rtl/include --top bkd_throttle_prop rtl/common/*.v rtl/arb/*.v formal/throttle/bkd_throttle_prop.sv
+prep -flatten -top bkd_throttle_prop
+setundef -undriven -anyseq
+
+[files]
+rtl                                  rtl
+formal/throttle/bkd_throttle_prop.sv formal/throttle/bkd_throttle_prop.sv

@@ -1,0 +1,213 @@
+// ============================================================================
+// bkd_throttle_prop.sv : throttled stack never sends back to back
+// ============================================================================
+
+module bkd_throttle_prop #(
+    parameter int RDI_BYTES = 256,
+    parameter int S         = RDI_BYTES / 64
+) (
+    input logic               lclk,
+    input logic               rst_n,
+    input logic [        2:0] cfg_fmt,
+    input logic               cfg_run,
+    input logic [        1:0] cfg_stack_en,
+    input logic [        1:0] cfg_throttle,
+    input logic [        1:0] lsm_tx_en,
+    input logic [        7:0] txq_count,
+    input logic [2*S*512-1:0] txq_data,
+    input logic [    4*S-1:0] txq_protid,
+    input logic [        7:0] rtx_next_seq,
+    input logic               rtx_room,
+    input logic               rtx_replay,
+    input logic               rtx_hs,
+    input logic               rtx_hs_nop,
+    input logic               rtx_rp_valid,
+    input logic [      S-1:0] rtx_rp_lanes,
+    input logic [  S*512-1:0] rtx_rp_data,
+    input logic [      S-1:0] rtx_rp_stack,
+    input logic [    2*S-1:0] rtx_rp_protid,
+    input logic [    8*S-1:0] rtx_rp_seq,
+    input logic               rtx_rp_sof,
+    input logic               rtx_rp_eof,
+    input logic               rtx_rp_first,
+    input logic               rxs_ack_pend,
+    input logic [        2:0] txp_credit,
+    input logic               txp_need_fill,
+    input logic               txp_pause_req
+);
+
+  localparam logic [1:0] KIND_NEW = 2'b01;
+  localparam logic [1:0] KIND_REPLAY = 2'b10;
+
+  logic [      5:0] txq_pop;
+  logic             arb_rp_take;
+  logic             arb_valid_a1;
+  logic [    S-1:0] arb_lanes_a1;
+  logic [S*512-1:0] arb_data_a1;
+  logic [  2*S-1:0] arb_kind_a1;
+  logic [    S-1:0] arb_stack_a1;
+  logic [  2*S-1:0] arb_protid_a1;
+  logic [  8*S-1:0] arb_seq_a1;
+  logic             arb_sof_a1;
+  logic             arb_eof_a1;
+  logic [    S-1:0] arb_explicit_a1;
+  logic [    S-1:0] arb_hs_a1;
+  logic             arb_pds_a1;
+  logic [      7:0] arb_pds_seq_a1;
+  logic             arb_restart_a1;
+
+  // Unit under proof
+  bkd_arb #(
+      .RDI_BYTES(RDI_BYTES),
+      .STACKS   (2)
+  ) u_arb (
+      .lclk           (lclk),
+      .rst_n          (rst_n),
+      .cfg_fmt        (cfg_fmt),
+      .cfg_run        (cfg_run),
+      .cfg_stack_en   (cfg_stack_en),
+      .cfg_throttle   (cfg_throttle),
+      .lsm_tx_en      (lsm_tx_en),
+      .txq_count      (txq_count),
+      .txq_data       (txq_data),
+      .txq_protid     (txq_protid),
+      .txq_pop        (txq_pop),
+      .rtx_next_seq   (rtx_next_seq),
+      .rtx_room       (rtx_room),
+      .rtx_replay     (rtx_replay),
+      .rtx_hs         (rtx_hs),
+      .rtx_hs_nop     (rtx_hs_nop),
+      .rtx_rp_valid   (rtx_rp_valid),
+      .rtx_rp_lanes   (rtx_rp_lanes),
+      .rtx_rp_data    (rtx_rp_data),
+      .rtx_rp_stack   (rtx_rp_stack),
+      .rtx_rp_protid  (rtx_rp_protid),
+      .rtx_rp_seq     (rtx_rp_seq),
+      .rtx_rp_sof     (rtx_rp_sof),
+      .rtx_rp_eof     (rtx_rp_eof),
+      .rtx_rp_first   (rtx_rp_first),
+      .arb_rp_take    (arb_rp_take),
+      .rxs_ack_pend   (rxs_ack_pend),
+      .txp_credit     (txp_credit),
+      .txp_need_fill  (txp_need_fill),
+      .txp_pause_req  (txp_pause_req),
+      .arb_valid_a1   (arb_valid_a1),
+      .arb_lanes_a1   (arb_lanes_a1),
+      .arb_data_a1    (arb_data_a1),
+      .arb_kind_a1    (arb_kind_a1),
+      .arb_stack_a1   (arb_stack_a1),
+      .arb_protid_a1  (arb_protid_a1),
+      .arb_seq_a1     (arb_seq_a1),
+      .arb_sof_a1     (arb_sof_a1),
+      .arb_eof_a1     (arb_eof_a1),
+      .arb_explicit_a1(arb_explicit_a1),
+      .arb_hs_a1      (arb_hs_a1),
+      .arb_pds_a1     (arb_pds_a1),
+      .arb_pds_seq_a1 (arb_pds_seq_a1),
+      .arb_restart_a1 (arb_restart_a1)
+  );
+
+  // ==========================================================================
+  // Environment
+  // ==========================================================================
+  logic       first_q = 1'b1;
+  logic [2:0] fmt_q;
+  logic [1:0] stack_en_q;
+  logic [1:0] throttle_q;
+
+  always_ff @(posedge lclk) begin
+    first_q    <= 1'b0;
+    fmt_q      <= cfg_fmt;
+    stack_en_q <= cfg_stack_en;
+    throttle_q <= cfg_throttle;
+  end
+
+  // Reset first, a configuration that changes only while the datapath is
+  // stopped, and a 256-byte format. Format 2 is left out, because the
+  // arbiter sends no Format 2 lane.
+  always_comb begin
+    if (first_q) assume (!rst_n);
+    if (!first_q && cfg_run) begin
+      assume (cfg_fmt == fmt_q);
+      assume (cfg_stack_en == stack_en_q);
+      assume (cfg_throttle == throttle_q);
+    end
+    assume (cfg_fmt >= 3'd3 && cfg_fmt <= 3'd6);
+    assume (txp_credit <= 3'(S));
+    assume (txq_count[3:0] <= 4'd8 && txq_count[7:4] <= 4'd8);
+  end
+
+  // ==========================================================================
+  // Flit positions on a1
+  // ==========================================================================
+  // Each lane of a Format 2 beat is one flit position, and a 256-byte flit
+  // takes its position at its first beat. The stack of the last position is
+  // kept across pauses and dropped when the datapath stops.
+  logic [S-1:0] position;
+  logic [S-1:0] payload;
+  logic         last_payload_q;
+  logic         last_stack_q;
+  logic         last_payload_n;
+  logic         last_stack_n;
+  logic         back_to_back;
+  logic         throttled_sent;
+  logic         throttled_replay;
+  logic         gap_sent;
+
+  always_comb begin
+    for (int lane = 0; lane < S; lane++) begin
+      position[lane] = arb_valid_a1 && (cfg_fmt == 3'd2 ? arb_lanes_a1[lane] :
+                                        (lane == 0) && arb_sof_a1);
+      payload[lane] = arb_kind_a1[2*lane+:2] == KIND_NEW || arb_kind_a1[2*lane+:2] == KIND_REPLAY;
+    end
+  end
+
+  always_comb begin
+    last_payload_n   = last_payload_q;
+    last_stack_n     = last_stack_q;
+    back_to_back     = 1'b0;
+    throttled_sent   = 1'b0;
+    throttled_replay = 1'b0;
+    gap_sent         = 1'b0;
+    for (int lane = 0; lane < S; lane++) begin
+      if (position[lane]) begin
+        if (payload[lane] && cfg_throttle[arb_stack_a1[lane]]) begin
+          throttled_sent = 1'b1;
+          if (arb_kind_a1[2*lane+:2] == KIND_REPLAY) throttled_replay = 1'b1;
+          if (last_payload_n && arb_stack_a1[lane] == last_stack_n) back_to_back = 1'b1;
+        end
+        if (!payload[lane] && last_payload_n && cfg_throttle[last_stack_n]) gap_sent = 1'b1;
+        last_payload_n = payload[lane];
+        last_stack_n   = arb_stack_a1[lane];
+      end
+    end
+  end
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_payload_q <= 1'b0;
+      last_stack_q   <= 1'b0;
+    end else if (!cfg_run) begin
+      last_payload_q <= 1'b0;
+      last_stack_q   <= 1'b0;
+    end else begin
+      last_payload_q <= last_payload_n;
+      last_stack_q   <= last_stack_n;
+    end
+  end
+
+  // Throttle rule
+  ap_throttle :
+  assert property (@(posedge lclk) !rst_n || !cfg_run || !back_to_back);
+
+  // Reachability
+  cp_throttled :
+  cover property (@(posedge lclk) rst_n && cfg_run && throttled_sent && last_payload_q);
+
+  cp_throttled_replay :
+  cover property (@(posedge lclk) rst_n && cfg_run && throttled_replay && last_payload_q);
+
+  cp_gap :
+  cover property (@(posedge lclk) rst_n && cfg_run && gap_sent);
+
+endmodule
