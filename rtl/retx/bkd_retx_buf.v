@@ -229,8 +229,22 @@ module bkd_retx_buf (
   assign rtx_abort = lsm_clear || !cfg_run || !rtx_buf_en;
 
   // The single port is taken by a new flit being written, which may still be
-  // finishing when a replay is decided. Its beats are written first.
-  assign rtx_port_busy = rtx_wr_now || rtx_wr_open;
+  // finishing when a replay is decided. Its beats are written first. The
+  // check leaves out cfg_run, which reaches every register of the read side
+  // through rtx_abort anyway, so that the run flag's wide fan-out stays off
+  // the replay decision.
+  wire [S-1:0] rtx_busy_lanes;
+
+  generate
+    for (lane = 0; lane < S; lane = lane + 1) begin : g_busy_lane
+      assign rtx_busy_lanes[lane] = arb_lanes_a1[lane] && (arb_kind_a1[2*lane+:2] == BKD_KIND_NEW);
+    end
+  endgenerate
+
+  wire rtx_wr_busy = arb_valid_a1 && rtx_buf_en &&
+      (rtx_f2 ? (rtx_busy_lanes != {S{1'b0}}) : rtx_busy_lanes[0]);
+
+  assign rtx_port_busy = rtx_wr_busy || rtx_wr_open;
 
   // A new or restarted replay begins from the oldest flit once no replay
   // flit is half taken. Prefetched beats of the old order are dropped.
