@@ -101,7 +101,7 @@ PARAMS_quad   := STACKS=2 RDI_BYTES=256 MODULES=4 RETRY_DEPTH=128
 # ============================================================================
 # Targets
 # ============================================================================
-.PHONY: all lint lint-verilator lint-slang lint-format format test elab model formal \
+.PHONY: all lint lint-verilator lint-slang lint-format format test elab model formal coverage \
         mutants mutants-draw synth synth-corners clean check-rtl check-tools help
 
 all: lint test elab
@@ -113,7 +113,8 @@ help:
 	@echo "make mutants               enabled units' mutants (MUTANT_UNITS)"
 	@echo "make mutants-draw          draw the mutant table once"
 	@echo "make model                 Murphi models"
-	@echo "make formal                SymbiYosys proofs (the CRC proof takes about 10 minutes on 8 cores)"
+	@echo "make formal                SymbiYosys proofs (about 12 minutes on 8 cores)"
+	@echo "make coverage              line, branch and cover point coverage of the RTL"
 	@echo "make synth                 synthesis of the dual build"
 	@echo "make synth-corners         synthesis of the single and corner builds"
 	@echo "make format FILES=...      format files in place"

@@ -21,10 +21,10 @@ seeds. Where the design and the model disagree, the specification decides which 
 
 The tests of ``dv/tests.list`` run in ``make test``. A line marked ``known:`` runs and is reported
 but does not fail the target, and each such line is listed in doc/known_issues.rst. The CRC proof
-has been run outside CI and passes. The Murphi models run in ``make model`` outside CI. They pass,
-and each run with a review fix taken out fails as expected (doc/models.rst). Line and branch
-coverage and the other proofs have not been run yet. The 30 mutants run in ``make mutants`` and are
-all settled (section 8).
+and the four other proofs run in ``make formal`` outside CI and pass (section 9). The Murphi models
+run in ``make model`` outside CI. They pass, and each run with a review fix taken out fails as
+expected (doc/models.rst). Line and branch coverage has been measured over part of the suite only
+(section 9). The 30 mutants run in ``make mutants`` and are all settled (section 8).
 
 2. Testbench components
 =======================
@@ -635,11 +635,11 @@ Check                  Property                                                 
 =====================  =================================================================  =========
 formal crc             the CRC engine detects every pattern of one to three bit errors    passes
                        in a 128-byte message
-formal order           at RETRY_DEPTH = 4, each stack's delivered stream equals its sent  planned
+formal order           at RETRY_DEPTH = 4, each stack's delivered stream equals its sent  passes
                        stream under arbitrary corruption
-formal throttle        a throttled stack never sends two consecutive flits                planned
-formal lsm_active      no LSM is Active unless the registered RDI status is Active        planned
-formal replay_bound    a replay starts within the bound of the interface specification    planned
+formal throttle        a throttled stack never sends two consecutive flits                passes
+formal lsm_active      no LSM is Active unless the registered RDI status is Active        passes
+formal replay_bound    a replay starts within the bound of the interface specification    passes
 model retry            Murphi model of the Ack/Nak replay over a lossy channel and of     passes
                        the transmit pipeline, with each review fix removable
 model sideband         Murphi model of the exchange, LinkMgmt and parity handshakes       passes
@@ -649,9 +649,9 @@ The CRC proof (``formal/crc``) checks ``rtl/common/bkd_crc16_blk.v`` in a harnes
 state. The free inputs of the first step reach every message and every error pattern, so bounded
 model checking at depth 2 is a complete proof. The error patterns are split by the position of the
 first flipped bit into 32 tasks of equal work, and every task must report a pass. The run takes
-about 10 minutes on 8 idle cores and about 40 minutes on 2, so ``make formal`` runs it outside CI
-for now. The same property runs in simulation as crc_property, and the replay-start figure is checked in the
-retx unit testbench until the replay-bound proof exists.
+about 10 minutes on 8 idle cores and about 40 minutes on 2, so ``make formal`` runs outside CI
+for now. The same property runs in simulation as crc_property. The other proofs, their depths and
+abstractions are described in section 9.
 
 The models are run by ``make model`` outside CI. Their sizes, omissions, runs and counterexamples
 are described in doc/models.rst, and each counterexample becomes a directed top-level test.
@@ -660,8 +660,7 @@ are described in doc/models.rst, and each counterexample becomes a directed top-
 ===============
 
 The bound checkers carry the cover properties listed below. They are evaluated in every
-simulation, but their hits are not yet collected or checked, which ``make coverage`` is to do
-(section 8).
+simulation, and ``make coverage`` collects their hits (section 9).
 
 =================  ========================================================================
 Checker            Cover properties and the event each one covers
@@ -837,8 +836,10 @@ stream     listed below
 
 The throttle proof counts a flit position at the first beat of each 256-byte flit and at each
 Format 2 lane, keeps the last stack across pauses and forgets it when cfg_run falls, as section
-13.1 of the interface specification states. Its Format 2 cover cannot be reached, because the
-arbiter sends no Format 2 lane yet, so Format 2 is not part of the proof. Neither the throttle nor
+13.1 of the interface specification states. The proof was written before the arbiter sent
+Format 2 lanes and leaves Format 2 out, so the Format 2 throttle rule is held only by the
+arbiter checker's assertion, and no top-level test runs Format 2 with a throttled stack yet.
+Neither the throttle nor
 the replay proof closes by induction at the ports, because the arbiter's memory of the last stack
 and the retry buffer's state are not visible there.
 

@@ -99,7 +99,7 @@ module bkd_arb_lanes (
   output wire lane_rp_take;
 
   // Number after base in the 1 to 255 cycle, 0 staying 0 (retry off)
-  function [7:0] seq_add;
+  function automatic [7:0] seq_add;
     input [7:0] base;
     input [2:0] step;
     reg [8:0] sum;
@@ -116,7 +116,7 @@ module bkd_arb_lanes (
   endfunction
 
   // Block, number and identifier of a lane picked by index
-  function [BKD_BLOCK_BITS-1:0] block_at;
+  function automatic [BKD_BLOCK_BITS-1:0] block_at;
     input [S*BKD_BLOCK_BITS-1:0] blocks;
     input [IDX_W-1:0] index;
     integer position;
@@ -130,7 +130,7 @@ module bkd_arb_lanes (
     end
   endfunction
 
-  function [7:0] seq_at;
+  function automatic [7:0] seq_at;
     input [8*S-1:0] seqs;
     input [IDX_W-1:0] index;
     integer position;
@@ -144,7 +144,7 @@ module bkd_arb_lanes (
     end
   endfunction
 
-  function [1:0] pid_at;
+  function automatic [1:0] pid_at;
     input [2*S-1:0] pids;
     input [IDX_W-1:0] index;
     integer position;
@@ -159,7 +159,7 @@ module bkd_arb_lanes (
   endfunction
 
   // Bit of a lane vector at a lane index
-  function bit_at;
+  function automatic bit_at;
     input [S-1:0] bits;
     input [IDX_W-1:0] index;
     integer position;

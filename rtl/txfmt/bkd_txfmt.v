@@ -111,7 +111,7 @@ module bkd_txfmt (
   // --------------------------------------------------------------------------
   // Byte masks
   // --------------------------------------------------------------------------
-  function [BKD_BLOCK_BITS-1:0] byte_span;
+  function automatic [BKD_BLOCK_BITS-1:0] byte_span;
     input integer first;
     input integer last;
     integer index;
@@ -124,7 +124,7 @@ module bkd_txfmt (
   endfunction
 
   // Next number in the 1 to 255 cycle
-  function [7:0] seq_inc;
+  function automatic [7:0] seq_inc;
     input [7:0] seq;
     begin
       seq_inc = (seq == BKD_SEQ_LAST) ? BKD_SEQ_FIRST : seq + 1'b1;
