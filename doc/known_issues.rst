@@ -12,6 +12,13 @@ registers. The items below are limits of the testbench rather than of the design
 * The partner model carries Format 2 with retry on and without parity only. Format 2 runs with
   parity or with retry off are checked against the RTL of the other side and the reference model.
 * The random top-level runs draw Formats 3 to 6 only. Format 2 is covered by its directed tests.
+* The counterexample test R2 of doc/models.rst (a corrupted forced-explicit flit after a Format 2
+  PDS, followed by an implicit flit) is not written. The rule it checks is held by the receiver's
+  KNOWN state and is exercised by the false-PDS and PDS corruption tests, not by this exact case.
+* Line and branch coverage was measured over 128 tests in three builds (96.6% of lines and 95.7%
+  of branches, section 9 of doc/verification.rst), not over the whole suite, because the whole
+  suite needs one Verilator build per parameter set (116). Ten cover points were not hit in that
+  run, and lk_reg_reset_dual and lk_reg_access_dual read CAP1 as 0 in Verilator only.
 
 2. Sign-off checks not complete
 ===============================

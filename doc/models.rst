@@ -397,7 +397,7 @@ specification does not have yet.
    * - DR-1 (dr1_idle_reverse)
      - Bring-up, then traffic one way with the other side idle, so Acks travel only on NOPs.
      - Both sides leave the handshake on the partner's NOPs, and the buffer never fills.
-   * - DR-2 (f2_bringup, planned)
+   * - DR-2 (f2_bringup_dual, f2_bringup_w64_d32_single)
      - Format 2 bring-up with no payload offered.
      - Each receiver realigns on the partner's handshake NOP, and both handshakes end.
    * - DR-3 (dr3_nak_at_timeout)
@@ -452,14 +452,14 @@ specification does not have yet.
        against Disabled.
      - Both LSMs enter LinkReset and CE SB_UNEXP stays 0. With Disabled crossing LinkReset, both
        end in Disabled and CE SB_UNEXP stays 0.
-   * - Active ordering
+   * - Active ordering (s_active_ordering)
      - Request Active on a stack while the RDI is in Retrain and the partner has already
        answered.
      - No LSM reports Active until the RDI is Active.
-   * - Retrain exit ordering
+   * - Retrain exit ordering (s_exit_ordering)
      - Enable parity on both sides, Retrain, and delay the ParityFeature answer.
      - No Retrain exit request until the answer arrives.
-   * - Priority
+   * - Priority (s_linkerror_priority)
      - Raise an uncorrectable error on one side while all stacks of the other side finish
        LinkReset.
      - Both RDIs and all LSMs end in LinkError.
