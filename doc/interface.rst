@@ -480,7 +480,8 @@ It fills with zeros as for a PDS, without the header, and starts the next flit i
 lane of a new beat. The first payload flit after a PDS or an implicit PDS carries an explicit
 number. The first flit after an Active entry, and a replay that starts after a pause, already start
 in the first data lane of a beat, so the fill of their implicit PDS may be left out. Anywhere else
-the fill is sent in full.
+the fill is sent in full. The next flit may be a NOP ahead of the first replayed flit, where the
+50% throttle needs a gap after a flit of the same stack (section 13.1).
 
 After a PDS, an all-zero header or an Active entry, the Format 2 receiver discards data until it
 finds a beat whose first data lane starts with a non-zero header and whose flit passes CRC,

@@ -437,7 +437,41 @@ mux_rx_backpressure_half      256    3     stack 0 at 50%, sink stalls of 12 fli
                                            longer one recovered by replay
 mux_rx_backpressure_half_w64  64     3     as mux_rx_backpressure_half
 mux_stack_linkreset_f6        256    6     LinkReset of stack 1 under CRC errors while stack 0 runs, throttled
+f2_mux_saturated_dual         256    2     both stacks saturated, no throttle, share at least 98% of the
+                                           ceiling, even split
+f2_mux_saturated_w64_dual     64     2     as f2_mux_saturated_dual
+f2_mux_half_s0_dual           256    2     stack 0 at 50% both ways, both stacks saturated, share and split as
+                                           f2_mux_saturated_dual
+f2_mux_half_s1_w64_dual       64     2     as f2_mux_half_s0_dual, with stack 1 at 50%
+f2_mux_half_both_dual         256    2     both stacks at 50% both ways, share and split as
+                                           f2_mux_saturated_dual
+f2_mux_half_both_w64_dual     64     2     as f2_mux_half_both_dual
+f2_mux_half_idle_dual         256    2     stack 0 at 50%, stack 1 idle, at most half the flit positions, share
+                                           at least 98% of half the ceiling
+f2_mux_half_idle_w64_dual     64     2     as f2_mux_half_idle_dual, with stack 1 at 50% and stack 0 idle
+f2_mux_half_replay_dual       256    2     both stacks at 50% both ways, one flit in 20 corrupted, replayed
+                                           flits behind a flit of their own stack keep the rule
+f2_mux_half_replay_w64_dual   64     2     as f2_mux_half_replay_dual, with only stack 0 at 50% from B to A
+f2_mux_pause_dual             256    2     side A stack 0 in bursts of 1 to S flits between pauses, throttled,
+                                           restarts after a PDS with the same stack, no replay
+f2_mux_pause_w64_dual         64     2     as f2_mux_pause_dual
 ============================  =====  ====  ====================================================================
+
+The Format 2 runs write CTRL with Format 2 alone and each side's STACK_HALF while the PHY trains.
+The flit tap of the testbench cuts 256-byte flits only, so these runs decode each transmit stream
+again with the reference Format 2 stream model. The throttle rule is applied to every flit
+position, and the last stack is kept across PDS and implicit PDS. A payload flit whose payload was
+already sent is counted as replayed. The payload share counts 64 bytes for each new flit, so the
+ceiling is 64/68 (94.1%) with a payload flit in every position, and half of that for a lone
+throttled stack. A run fails when no flit of a throttled stack reached the wire check, a replay run
+when no replayed flit followed a flit of its own stack, and a pause run when fewer than FLITS/(2S)
+bursts restarted with the stack sent before the PDS.
+
+Against the RTL every Format 2 run listed above passes except f2_mux_half_replay_dual. There a
+replay that starts after a PDS, behind a flit of its own throttled stack, begins with a NOP in the
+first data lane and no implicit PDS, and the transmit check stops the run. In the pause runs at
+256 bytes the flit position before each PDS held a fill NOP, so the restarts were checked but the
+fill alone met the rule. At 64 bytes the PDS followed a stack 0 flit in 199 of the 200 bursts.
 
 3.10 Random runs
 ----------------

@@ -486,8 +486,10 @@ package bkd_ref_pkg;
       end
       if (h.cmd == CMD_NAK) nak_headers++;
 
-      // NOP flits
+      // NOP flits. A NOP may stand between a fill and the replay it starts,
+      // where the throttle needs a gap ahead of the first replayed flit.
       if (h.protid == 2'b00) begin
+        realigned = after_fill;
         nop_flits++;
         if (h.cmd == CMD_EXPLICIT) return {"NOP without Ack or Nak, ", hdr_text(raw)};
         if (fdi_view(fmt, flit) != '0) return "NOP carries data";

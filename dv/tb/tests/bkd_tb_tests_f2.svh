@@ -766,6 +766,306 @@ task automatic test_f2_model();
 endtask
 
 // ============================================================================
+// Format 2 stack multiplexing
+// ============================================================================
+// The harness tap cuts 256-byte flits only, so these tests decode each
+// side's Format 2 stream again with the reference stream model. The last
+// stack sent is kept across PDS and implicit PDS and forgotten outside Active.
+bit f2_wire_measure = 1'b0;
+int f2_wire_last[2] = '{-1, -1};
+int f2_wire_last_payload[2] = '{-1, -1};
+bit f2_wire_paused[2] = '{1'b0, 1'b0};
+bit f2_wire_resumed[2] = '{1'b0, 1'b0};
+int f2_wire_checked[2] = '{0, 0};
+int f2_wire_breaks[2] = '{0, 0};
+int f2_wire_pause_checks[2] = '{0, 0};
+int f2_wire_replay_checks[2] = '{0, 0};
+int f2_wire_replay_tight[2] = '{0, 0};
+int f2_wire_restarts[2] = '{0, 0};
+longint f2_wire_stack_flits[2][2] = '{'{0, 0}, '{0, 0}};
+longint f2_wire_nops[2] = '{0, 0};
+bit f2_wire_seen[2][logic [63:0]];
+
+function automatic void f2_wire_unit(int x, f2_unit_t unit);
+  hdr_t        h;
+  bit          throttled;
+  bit          after_pause;
+  bit          replayed;
+  logic [63:0] key;
+
+  // Boundaries between two flit positions
+  if (unit.kind == F2_PDS) begin
+    f2_wire_paused[x]  = 1'b1;
+    f2_wire_resumed[x] = 1'b1;
+    return;
+  end
+  if (unit.kind == F2_IMPLICIT) return;
+  after_pause       = f2_wire_paused[x];
+  f2_wire_paused[x] = 1'b0;
+
+  // A flit position right after a PDS, behind a throttled stack's flit
+  if (after_pause && f2_wire_last[x] >= 0 && throttle_expect[x][f2_wire_last[x]])
+    f2_wire_pause_checks[x]++;
+
+  h = hdr_decode(unit.hdr);
+  if (h.protid == 2'b00) begin
+    if (f2_wire_measure) f2_wire_nops[x]++;
+    f2_wire_last[x] = -1;
+    return;
+  end
+
+  // Payloads are random, so a payload seen before is a replayed flit
+  key                  = flit_key(fdi_view(FMT_68B, unit.flit));
+  replayed             = f2_wire_seen[x].exists(key);
+  f2_wire_seen[x][key] = 1'b1;
+
+  throttled            = throttle_expect[x][h.stack_id];
+  if (throttled) begin
+    f2_wire_checked[x]++;
+    if (replayed) begin
+      f2_wire_replay_checks[x]++;
+      if (f2_wire_last_payload[x] == int'(h.stack_id)) f2_wire_replay_tight[x]++;
+    end
+    if (f2_wire_last[x] == int'(h.stack_id)) begin
+      f2_wire_breaks[x]++;
+      report_error($sformatf(
+                   "side %0d sends two Format 2 flits of throttled stack %0d in a row%s, lclk %0d",
+                   x,
+                   h.stack_id,
+                   replayed ? " in a replay" : after_pause ? " across a PDS" : "",
+                   unit.cycle
+                   ));
+    end
+    if (f2_wire_resumed[x] && f2_wire_last_payload[x] == int'(h.stack_id)) f2_wire_restarts[x]++;
+  end
+  f2_wire_resumed[x] = 1'b0;
+  if (f2_wire_measure) f2_wire_stack_flits[x][h.stack_id]++;
+  f2_wire_last[x]         = int'(h.stack_id);
+  f2_wire_last_payload[x] = int'(h.stack_id);
+endfunction
+
+task automatic f2_wire_watch(int x);
+  parity_slots slots;
+  f2_tx_stream stream;
+  slots  = new(0);
+  stream = new();
+  forever begin
+    @(posedge clk);
+    if (rdi_pl_state_sts[x] != BKD_ST_ACTIVE || !adapter_rst_n[x] || fdi_pl_format[x] != FMT_68B)
+    begin
+      slots.n = monitor[x].parity_n;
+      slots.restart();
+      stream.restart();
+      f2_wire_last[x]         = -1;
+      f2_wire_last_payload[x] = -1;
+      f2_wire_paused[x]       = 1'b0;
+      f2_wire_resumed[x]      = 1'b0;
+    end else if (rdi_lp_valid[x] && rdi_pl_trdy[x]) begin
+      for (int lane = 0; lane < S; lane++) begin
+        if (!slots.next_slot()) stream.block(rdi_lp_data[x][lane*512+:512], cycle);
+      end
+      stream.end_beat();
+
+      // Fill errors are the wire monitor's to report
+      stream.errors.delete();
+      while (stream.done.size() > 0) f2_wire_unit(x, stream.done.pop_front());
+    end
+  end
+endtask
+
+function automatic logic [31:0] f2_mux_ctrl(int x);
+  logic [31:0] value;
+  value                                                 = format_ctrl(FORMAT2_ONLY, 1'b1, 1'b1);
+  value[BKD_CTRL_STACK_HALF_LSB+:BKD_CTRL_STACK_HALF_W] = 2'(half_mask[x]);
+  return value;
+endfunction
+
+// Format 2 bring-up with each side's STACK_HALF, wire decoders running
+task automatic f2_mux_start(int lane_mix);
+  if (STACKS != 2) finish_test(1'b0, "Format 2 multiplexing needs STACKS = 2");
+  fork
+    f2_wire_watch(0);
+    f2_wire_watch(1);
+  join_none
+  fork
+    apb_write(0, BKD_REG_CTRL, f2_mux_ctrl(0));
+    apb_write(1, BKD_REG_CTRL, f2_mux_ctrl(1));
+  join
+  format_models(FMT_68B, 1'b1);
+  wait_format(FMT_68B, STACKS, 40000, "Format 2 bring-up");
+  if (!lanes_wired())
+    finish_test(1'b0, "fdi_pl_lanes and fdi_pl_protid are not connected to the FDI sinks");
+  for (int x = 0; x < 2; x++) begin
+    for (int s = 0; s < STACKS; s++) source[x][s].lane_mix = lane_mix;
+    expect_format_status(x, FMT_68B, 1'b1, 2'b11);
+    expect_register(x, BKD_REG_STATUS, BKD_STATUS_THROTTLE_W'('1) << BKD_STATUS_THROTTLE_LSB,
+                    32'(throttle_expect[x]) << BKD_STATUS_THROTTLE_LSB, "STATUS");
+  end
+endtask
+
+// Every flit of each running stack delivered, once and in order
+task automatic f2_mux_delivered(int idle_stack);
+  for (int x = 0; x < 2; x++) begin
+    for (int s = 0; s < STACKS; s++) begin
+      if (s == idle_stack) continue;
+      if (dut_board[x][s].sent < source[x][s].limit || dut_board[x][s].matched != dut_board[x][s].sent
+          || dut_board[x][s].lost != 0)
+        report_error({"stream incomplete: ", dut_board[x][s].summary()});
+    end
+  end
+endtask
+
+function automatic void f2_wire_report();
+  for (int x = 0; x < 2; x++)
+  $display(
+      "  side %0d wire: throttled flits checked %0d, replayed %0d (%0d behind their own stack), after a PDS %0d, restarts %0d, breaks %0d",
+      x,
+      f2_wire_checked[x],
+      f2_wire_replay_checks[x],
+      f2_wire_replay_tight[x],
+      f2_wire_pause_checks[x],
+      f2_wire_restarts[x],
+      f2_wire_breaks[x]
+  );
+endfunction
+
+// Stacks of both sides saturated, or one idle with +IDLE_STACK, throttled
+// by +HALF_A and +HALF_B, with channel errors by +ERR_N. Shares are taken
+// over the middle three quarters of the traffic.
+task automatic test_f2_mux();
+  real    share      [2];
+  real    ceiling    [2];
+  real    split      [2];
+  real    positions  [2];
+  int     idle_stack;
+  int     busy_stack;
+  bit     lone;
+  longint total;
+
+  idle_stack = -1;
+  void'($value$plusargs("IDLE_STACK=%d", idle_stack));
+  busy_stack = (idle_stack == 0) ? 1 : 0;
+  lone       = (idle_stack >= 0);
+  f2_mux_start(2);
+  g_link[0].u_channel.error_every = error_every;
+  g_link[1].u_channel.error_every = error_every;
+  for (int x = 0; x < 2; x++) begin
+    for (int s = 0; s < STACKS; s++) begin
+      if (s == idle_stack) continue;
+      source[x][s].limit         = flits;
+      source[x][s].valid_percent = 100;
+      source[x][s].enable        = 1'b1;
+    end
+  end
+
+  // Measurement window
+  for (int x = 0; x < 2; x++) begin
+    monitor[x].payload_blocks = 0;
+    monitor[x].measure_cycles = 0;
+  end
+  while (source[0][busy_stack].sent < flits / 8) @(posedge clk);
+  monitor[0].measure = 1'b1;
+  monitor[1].measure = 1'b1;
+  f2_wire_measure    = 1'b1;
+  while (source[0][busy_stack].sent < flits * 7 / 8) @(posedge clk);
+  monitor[0].measure = 1'b0;
+  monitor[1].measure = 1'b0;
+  f2_wire_measure    = 1'b0;
+
+  // A lone throttled stack fills every other flit position at most
+  for (int x = 0; x < 2; x++) begin
+    share[x]     = side_payload_share(x);
+    ceiling[x]   = 100.0 * 64.0 / 68.0 * ((lone && throttle_expect[x][busy_stack]) ? 0.5 : 1.0);
+    total        = f2_wire_stack_flits[x][0] + f2_wire_stack_flits[x][1];
+    split[x]     = 100.0 * f2_wire_stack_flits[x][0] / (total > 0 ? total : 1);
+    positions[x] = 100.0 * total / (total + f2_wire_nops[x] > 0 ? total + f2_wire_nops[x] : 1);
+    $display(
+        "  side %0d payload share %0.2f%% (ceiling %0.2f%%), stack 0 %0.1f%% of %0d flits, flit positions used %0.1f%%",
+        x, share[x], ceiling[x], split[x], total, positions[x]);
+  end
+  wait_drain(400000);
+  g_link[0].u_channel.error_every = 0;
+  g_link[1].u_channel.error_every = 0;
+  f2_wire_report();
+
+  for (int x = 0; x < 2; x++) begin
+    total = f2_wire_stack_flits[x][0] + f2_wire_stack_flits[x][1];
+    if (total == 0) report_error($sformatf("side %0d sent no flit in the window", x));
+    if (share[x] > ceiling[x] + 0.5)
+      report_error($sformatf("side %0d payload share %0.2f%% above %0.2f%%", x, share[x], ceiling[x]
+                   ));
+    if (error_every == 0 && share[x] < ceiling[x] * efficiency_min / 100.0)
+      report_error($sformatf(
+                   "side %0d payload share %0.2f%% below %0.1f%% of %0.2f%%",
+                   x,
+                   share[x],
+                   efficiency_min,
+                   ceiling[x]
+                   ));
+    if (!lone && (split[x] < 45.0 || split[x] > 55.0))
+      report_error($sformatf("side %0d gives stack 0 %0.1f%% of its flits", x, split[x]));
+    if (lone && f2_wire_stack_flits[x][idle_stack] != 0)
+      report_error($sformatf("side %0d sent flits of idle stack %0d", x, idle_stack));
+    if (lone && throttle_expect[x][busy_stack] && positions[x] > 50.5)
+      report_error($sformatf(
+                   "side %0d throttled stack %0d holds %0.1f%% of the flit positions",
+                   x,
+                   busy_stack,
+                   positions[x]
+                   ));
+    if (throttle_expect[x] != 0 && f2_wire_checked[x] == 0)
+      report_error($sformatf("side %0d: no throttled flit reached the wire check", x));
+    if (error_every == 0) expect_counter_range(x, BKD_REG_CNT_REPLAY, "replay", 0, 0);
+    expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+  end
+
+  // Replays must have met the throttle rule at least once
+  if (error_every > 0) begin
+    for (int x = 0; x < 2; x++) begin
+      if (tx_check[x].replays == 0) report_error($sformatf("side %0d never replayed", x));
+    end
+    if (throttle_watch && f2_wire_replay_tight[0] + f2_wire_replay_tight[1] == 0)
+      report_error("no replayed flit followed a flit of its own throttled stack");
+  end
+  f2_mux_delivered(idle_stack);
+endtask
+
+// Bursts of side A stack 0, throttled, with a pause after each, so that
+// the stream restarts with the stack sent last before the PDS
+task automatic test_f2_mux_pause();
+  int bursts_min;
+  f2_mux_start(1);
+  if (!throttle_expect[0][0])
+    finish_test(1'b0, "f2_mux_pause needs stack 0 throttled from A (+HALF_B=1)");
+  source[0][0].gap_cycles = 40 + 12 * flit_lclk();
+  source[0][0].limit      = flits;
+  source[0][0].enable     = 1'b1;
+  wait_drain(400000);
+  wait_cycles(100);
+  f2_wire_report();
+  $display("  side 0 PDS %0d implicit PDS %0d", monitor[0].tx_pds, monitor[0].tx_implicit);
+
+  // Transfers hold 1 to S flits, S/2 on average
+  bursts_min = flits / (2 * S);
+  if (f2_wire_restarts[0] < bursts_min)
+    report_error($sformatf(
+                 "only %0d restarts with the stack sent before the PDS, expected %0d",
+                 f2_wire_restarts[0],
+                 bursts_min
+                 ));
+  if (monitor[0].tx_pds < f2_wire_restarts[0])
+    report_error($sformatf(
+                 "%0d restarts after a PDS but only %0d PDS", f2_wire_restarts[0], monitor[0].tx_pds
+                 ));
+  if (f2_wire_checked[0] < flits)
+    report_error($sformatf("wire check saw %0d of %0d flits", f2_wire_checked[0], flits));
+  if (tx_check[0].replays != 0) report_error("side A replayed without errors");
+  expect_counter_range(0, BKD_REG_CNT_REPLAY, "replay", 0, 0);
+  expect_register(1, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+  f2_mux_delivered(1);
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic run_tests_f2(input string name, output bit found);
@@ -785,6 +1085,8 @@ task automatic run_tests_f2(input string name, output bit found);
     "f2_noretry_crc":        test_f2_noretry_crc();
     "f2_noretry_realign":    test_f2_noretry_realign();
     "f2_goodput":            test_f2_goodput();
+    "f2_mux":                test_f2_mux();
+    "f2_mux_pause":          test_f2_mux_pause();
     "format_errors":         test_format_errors();
     "f1_raw":                test_f1_raw();
     "f1_two_stacks":         test_f1_two_stacks();
