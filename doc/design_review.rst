@@ -370,3 +370,12 @@ faults listed below. Each was shown by a failing case and fixed at its cause.
        first LinkError, and the link cycled through Reset five times.
      - rdi_lp_linkerror is held while any protocol layer holds its request (4.3).
      - s_linkerror_priority
+   * - F2-14
+     - minor
+     - Format 2 at 256 bytes with both stacks throttled and CRC errors. After a PDS the restart
+       beat held a throttle NOP in lane 0 and the first replayed flit in lane 1, and the
+       specification did not say whether a flit may stand between the implicit PDS and the
+       replay it starts.
+     - The NOP is allowed there, because the throttle needs the gap and the receiver realigns on
+       the NOP (8.2). The design was right and the reference model now follows the rule.
+     - f2_mux_half_replay_dual, f2_mux_half_replay_w64_dual
