@@ -10,16 +10,23 @@ module bkd_rxseq_lane (
     rxs_cand,
     rxs_keep_pair,
     rxs_room_pair,
-    rxs_expect_in,
-    rxs_good_in,
-    rxs_last_in,
+    rxs_seq_hits,
+    rxs_seq_nears,
+    rxs_seq_gaps,
+    rxs_next_hits,
+    rxs_next_nears,
+    rxs_count_in,
+    rxs_point_in,
+    rxs_gap_in,
     rxs_known_in,
     rxs_nak_in,
-    rxs_expect_out,
-    rxs_good_out,
-    rxs_last_out,
+    rxs_count_out,
+    rxs_point_out,
+    rxs_gap_out,
     rxs_known_out,
     rxs_nak_out,
+    rxs_step,
+    rxs_take,
     rxs_ack_set,
     rxs_stack,
     rxs_protid,
@@ -37,9 +44,18 @@ module bkd_rxseq_lane (
 );
 
   parameter integer STACKS = 2;
+  parameter integer LANE = 0;
+  parameter integer STEPS = 5;
+  parameter integer LEADS = 4;
+  parameter integer ANCHORS = 5;
 
   `include "bkd_defs.vh"
-  `include "bkd_rxseq.vh"
+
+  localparam integer POINTS = ANCHORS * STEPS;
+  localparam integer SMALLS = LEADS + 1;
+  localparam integer GAPS = LEADS + SMALLS;
+  localparam [POINTS-1:0] POINT_HERE = {{(POINTS - 1) {1'b0}}, 1'b1} << (STEPS * (LANE + 1));
+  localparam [GAPS-1:0] GAP_ZERO = {{(GAPS - 1) {1'b0}}, 1'b1} << LEADS;
 
   input wire rxs_valid;
   input wire rxs_retry;
@@ -48,16 +64,23 @@ module bkd_rxseq_lane (
   input wire rxs_cand;
   input wire [1:0] rxs_keep_pair;
   input wire [1:0] rxs_room_pair;
-  input wire [7:0] rxs_expect_in;
-  input wire [7:0] rxs_good_in;
-  input wire [7:0] rxs_last_in;
+  input wire [STEPS-1:0] rxs_seq_hits;
+  input wire [STEPS-1:0] rxs_seq_nears;
+  input wire [STEPS*SMALLS-1:0] rxs_seq_gaps;
+  input wire [GAPS-1:0] rxs_next_hits;
+  input wire [GAPS-1:0] rxs_next_nears;
+  input wire [STEPS-1:0] rxs_count_in;
+  input wire [POINTS-1:0] rxs_point_in;
+  input wire [GAPS-1:0] rxs_gap_in;
   input wire rxs_known_in;
   input wire rxs_nak_in;
-  output wire [7:0] rxs_expect_out;
-  output wire [7:0] rxs_good_out;
-  output wire [7:0] rxs_last_out;
+  output wire [STEPS-1:0] rxs_count_out;
+  output wire [POINTS-1:0] rxs_point_out;
+  output wire [GAPS-1:0] rxs_gap_out;
   output wire rxs_known_out;
   output wire rxs_nak_out;
+  output wire rxs_step;
+  output wire rxs_take;
   output wire rxs_ack_set;
   output wire rxs_stack;
   output wire [1:0] rxs_protid;
@@ -79,19 +102,34 @@ module bkd_rxseq_lane (
   wire [7:0] rxs_b0;
   wire [7:0] rxs_b1;
   wire [1:0] rxs_cmd;
-  wire [7:0] rxs_seq_field;
   wire       rxs_nop;
 
-  assign rxs_b0 = rxs_hdr[7:0];
-  assign rxs_b1 = rxs_hdr[15:8];
-  assign rxs_protid = rxs_b0[BKD_HB0_PROTID_HI:BKD_HB0_PROTID_LO];
-  assign rxs_stack = rxs_b0[BKD_HB0_STACK];
-  assign rxs_cmd = rxs_b1[BKD_HB1_CMD_HI:BKD_HB1_CMD_LO];
-  assign rxs_seq_field = {
-    rxs_b0[BKD_HB0_SEQHI_HI:BKD_HB0_SEQHI_LO], rxs_b1[BKD_HB1_SEQLO_HI:BKD_HB1_SEQLO_LO]
-  };
-  assign rxs_nop = (rxs_protid == BKD_PROTID_ADAPTER);
+  assign rxs_b0         = rxs_hdr[7:0];
+  assign rxs_b1         = rxs_hdr[15:8];
+  assign rxs_protid     = rxs_b0[BKD_HB0_PROTID_HI:BKD_HB0_PROTID_LO];
+  assign rxs_stack      = rxs_b0[BKD_HB0_STACK];
+  assign rxs_cmd        = rxs_b1[BKD_HB1_CMD_HI:BKD_HB1_CMD_LO];
+  assign rxs_nop        = (rxs_protid == BKD_PROTID_ADAPTER);
   assign rxs_marked_nop = rxs_nop && rxs_stack;
+
+  // ==========================================================================
+  // Compares selected by the state the lanes ahead left
+  // ==========================================================================
+  // rxs_count_in holds one-hot the accepts ahead. rxs_gap_in holds one-hot
+  // the distance D from L+1 back to E. Until a lane ahead is accepted or
+  // repeats an explicit number, the first LEADS bits count the implicit
+  // repeats ahead, and D is the registered distance less that count. After
+  // that D is below the duplicate span, and the other bits give it as 0 to
+  // LEADS-1 or as LEADS and more.
+  wire rxs_seq_hit;
+  wire rxs_seq_near;
+  wire rxs_next_hit;
+  wire rxs_next_near;
+
+  assign rxs_seq_hit   = |(rxs_count_in & rxs_seq_hits);
+  assign rxs_seq_near  = |(rxs_count_in & rxs_seq_nears);
+  assign rxs_next_hit  = |(rxs_gap_in & rxs_next_hits);
+  assign rxs_next_near = |(rxs_gap_in & rxs_next_nears);
 
   // ==========================================================================
   // PDS candidate
@@ -104,7 +142,7 @@ module bkd_rxseq_lane (
   wire       rxs_pds;
   wire       rxs_cand_bad;
 
-  assign rxs_pds_seq = (rxs_cmd == BKD_CMD_PDS) && (rxs_seq_field == rxs_expect_in);
+  assign rxs_pds_seq = (rxs_cmd == BKD_CMD_PDS) && rxs_seq_hit;
   assign rxs_pds_hits = {2'b00, rxs_b0[BKD_HB0_PDS]} + {2'b00, rxs_b1[BKD_HB1_PDSMK_HI]} +
                         {2'b00, rxs_b1[BKD_HB1_PDSMK_LO]} + {2'b00, rxs_pds_seq};
   assign rxs_pds = rxs_valid && rxs_cand && (!rxs_retry || (rxs_pds_hits >= 3'd2));
@@ -114,16 +152,13 @@ module bkd_rxseq_lane (
   // ==========================================================================
   // Flit classes
   // ==========================================================================
-  wire       rxs_payload;
-  wire       rxs_numbered;
-  wire [7:0] rxs_number;
-  wire [7:0] rxs_behind;
-  wire       rxs_in_seq;
-  wire       rxs_stack_ok;
-  wire       rxs_keep;
-  wire       rxs_room;
-  wire       rxs_repeat;
-  wire       rxs_lose;
+  wire rxs_payload;
+  wire rxs_in_seq;
+  wire rxs_stack_ok;
+  wire rxs_keep;
+  wire rxs_room;
+  wire rxs_repeat;
+  wire rxs_lose;
 
   assign rxs_crc_good = rxs_valid && !rxs_cand && rxs_crc_ok;
   assign rxs_crc_bad = (rxs_valid && !rxs_cand && !rxs_crc_ok) || rxs_cand_bad;
@@ -131,14 +166,13 @@ module bkd_rxseq_lane (
   assign rxs_carries_ack = rxs_crc_good && rxs_retry &&
                            ((rxs_cmd == BKD_CMD_ACK) || (rxs_cmd == BKD_CMD_NAK));
 
+  // An explicit flit is judged by its own number, an implicit one by L+1
   assign rxs_explicit = (rxs_cmd == BKD_CMD_EXPLICIT);
-  assign rxs_numbered = rxs_explicit || (rxs_carries_ack && rxs_known_in);
-  assign rxs_number = rxs_explicit ? rxs_seq_field : seq_inc(rxs_last_in);
-  assign rxs_behind = seq_dist(rxs_expect_in, rxs_number);
 
-  assign rxs_in_seq = rxs_payload && rxs_numbered && (rxs_number == rxs_expect_in);
-  assign rxs_dup = rxs_payload && rxs_numbered && (rxs_behind != 8'd0) &&
-                   (rxs_behind <= RXS_DUP_SPAN);
+  assign rxs_in_seq = rxs_payload && (rxs_explicit ? rxs_seq_hit :
+                                      (rxs_carries_ack && rxs_known_in && rxs_next_hit));
+  assign rxs_dup = rxs_payload && (rxs_explicit ? rxs_seq_near :
+                                   (rxs_carries_ack && rxs_known_in && rxs_next_near));
   assign rxs_stray = rxs_payload && !rxs_in_seq && !rxs_dup;
 
   // Flits of a stack that is not kept, or not built, are acknowledged and
@@ -157,12 +191,71 @@ module bkd_rxseq_lane (
   // ==========================================================================
   // State after this flit
   // ==========================================================================
-  assign rxs_expect_out = (rxs_accept && rxs_retry) ? seq_inc(rxs_expect_in) : rxs_expect_in;
-  assign rxs_good_out = (rxs_accept && rxs_retry) ? rxs_number : rxs_good_in;
-  assign rxs_last_out = ((rxs_accept || rxs_repeat) && rxs_retry) ? rxs_number : rxs_last_in;
-  assign rxs_known_out = ((rxs_accept || rxs_repeat) && rxs_retry) ? 1'b1 :
-                         (rxs_lose || rxs_pds) ? 1'b0 : rxs_known_in;
-  assign rxs_nak_out = (rxs_accept && rxs_retry) ? 1'b0 : rxs_lose ? 1'b1 : rxs_nak_in;
+  // The outcome is worked out for every state ahead from the header alone,
+  // and the state only selects it, to keep the path from lane to lane short.
+  wire                 rxs_gate;
+  wire                 rxs_gate_explicit;
+  wire                 rxs_gate_implicit;
+  wire    [ STEPS-1:0] rxs_count_step;
+  wire    [ STEPS-1:0] rxs_count_repeat;
+  wire    [  GAPS-1:0] rxs_gap_step;
+  wire    [  GAPS-1:0] rxs_gap_repeat;
+  wire                 rxs_take_explicit;
+  wire                 rxs_take_implicit;
+  reg     [  GAPS-1:0] rxs_gap_here;
+  reg     [  GAPS-1:0] rxs_gap_down;
+  wire    [POINTS-1:0] rxs_point_up;
+  integer              count;
+  integer              gap;
+
+  assign rxs_gate = rxs_retry && rxs_payload && !rxs_overflow;
+  assign rxs_gate_explicit = rxs_gate && rxs_explicit;
+  assign rxs_gate_implicit = rxs_gate && !rxs_explicit && rxs_carries_ack;
+
+  assign rxs_count_step = {STEPS{rxs_gate_explicit}} & rxs_count_in & rxs_seq_hits;
+  assign rxs_count_repeat = {STEPS{rxs_gate_explicit}} & rxs_count_in & rxs_seq_nears;
+  assign rxs_gap_step = {GAPS{rxs_gate_implicit && rxs_known_in}} & rxs_gap_in & rxs_next_hits;
+  assign rxs_gap_repeat = {GAPS{rxs_gate_implicit && rxs_known_in}} & rxs_gap_in & rxs_next_nears;
+
+  assign rxs_take_explicit = |(rxs_count_step | rxs_count_repeat);
+  assign rxs_take_implicit = |(rxs_gap_step | rxs_gap_repeat);
+  assign rxs_step = |rxs_count_step || |rxs_gap_step;
+  assign rxs_take = rxs_take_explicit || rxs_take_implicit;
+
+  // An accept leaves D at 0. A repeated explicit flit sets D to its
+  // distance behind E less one, and a repeated implicit one lowers D by one.
+  // D never falls from LEADS or more to 0 within a group.
+  always @(*) begin
+    rxs_gap_here = {GAPS{1'b0}};
+    for (count = 0; count < STEPS; count = count + 1) begin
+      rxs_gap_here[GAPS-1:LEADS] = rxs_gap_here[GAPS-1:LEADS] |
+          ({SMALLS{rxs_count_repeat[count]}} & rxs_seq_gaps[SMALLS*count+:SMALLS]);
+    end
+
+    rxs_gap_down = {GAPS{1'b0}};
+    for (gap = 0; gap < LEADS - 1; gap = gap + 1) begin
+      rxs_gap_down[gap+1] = rxs_gap_in[gap];
+    end
+    for (gap = LEADS + 1; gap < GAPS - 1; gap = gap + 1) begin
+      rxs_gap_down[gap-1] = rxs_gap_in[gap];
+    end
+    rxs_gap_down[GAPS-1] = rxs_gap_in[GAPS-1];
+  end
+
+  genvar anchor;
+  generate
+    for (anchor = 0; anchor < ANCHORS; anchor = anchor + 1) begin : g_anchor
+      assign rxs_point_up[STEPS*anchor+:STEPS] = {rxs_point_in[STEPS*anchor+:STEPS-1], 1'b0};
+    end
+  endgenerate
+
+  assign rxs_count_out = rxs_step ? {rxs_count_in[STEPS-2:0], 1'b0} : rxs_count_in;
+  assign rxs_point_out = !rxs_take ? rxs_point_in : rxs_explicit ? POINT_HERE : rxs_point_up;
+  assign rxs_gap_out = rxs_step ? GAP_ZERO : rxs_take_explicit ? rxs_gap_here :
+                       rxs_take_implicit ? rxs_gap_down : rxs_gap_in;
+
+  assign rxs_known_out = rxs_take ? 1'b1 : (rxs_lose || rxs_pds) ? 1'b0 : rxs_known_in;
+  assign rxs_nak_out = rxs_step ? 1'b0 : rxs_lose ? 1'b1 : rxs_nak_in;
   assign rxs_ack_set = rxs_retry && (rxs_accept || rxs_repeat || (rxs_crc_good && rxs_marked_nop));
 
 endmodule
