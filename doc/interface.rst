@@ -965,6 +965,9 @@ when all of the following hold:
 Otherwise it carries its explicit number. Forced explicit are the first payload flit of each
 replay, the first payload flit after each Active entry, and in Format 2 the first payload flit
 after a PDS or implicit PDS. Later flits of a replay follow the same alternation as new flits.
+The pending state is sampled once per beat. In Format 2, once a lane of a beat has carried the
+Ack/Nak command (a NOP or a payload flit), the later payload lanes of that beat carry explicit
+numbers, while later NOP lanes still carry the command.
 
 The second condition matters when an Ack purges during a replay. The replay can then end or skip
 flits, and the next flit on the link does not follow the previous one, so an implicit number would

@@ -418,9 +418,10 @@ specification does not have yet.
    * - DR-14 (c_pex_stall_edge)
      - Set CTRL.HOLDBACK on one side for more than 8 ms, the partner not holding back.
      - No PEX_TIMEOUT on either side. The exchange ends after the bit is cleared.
-   * - R2 (false_pds_implicit, planned)
+   * - R2 (r2_pds_explicit_corrupt_dual, r2_pds_explicit_corrupt_w64_single)
      - Format 2: send an explicit flit and pause (PDS), corrupt the forced explicit flit after
-       the pause, and send an implicit flit next.
+       the pause, and send an implicit flit next. The partner streams meanwhile, so that an Ack is
+       pending, and the corrupted flit follows an Ack NOP, on which the receiver has realigned.
      - The implicit flit is discarded and Nak'd, the explicit one is replayed, and the delivered
        stream matches the sent one.
    * - R3 (r3_handshake_skew_corrupt)

@@ -364,6 +364,12 @@ f2_pds_3bit_dual, _w128_single     2, 256 or 1, 128               a PDS with thr
                                                                   reference counts it, a Nak, streams exact (R2)
 f2_false_pds_dual, _w64_single     2, 256 or 1, 64                two header bits of a payload flit make a false PDS: realignment,
                                                                   a replay, streams exact (R2)
+r2_pds_explicit_corrupt_dual       2, 256 or 1, 64                B streams to A while A sends short bursts. The first payload flit
+                                                                  after a PDS, behind an Ack NOP, loses one header bit and an
+                                                                  implicit flit follows. One CE CRC, the implicit flit discarded,
+                                                                  a Nak, one replay, streams exact (R2). The stimulus is checked
+                                                                  on the wire over 64 rounds with swept start times, and the
+                                                                  _w64_single run repeats it at S = 1
 f2_nak_replay_retrain_dual, _w64   2, 256 or 64, 1, 128           Nak inside a replay, then a retrain inside the next replay and
                                                                   realignment at the Active entry, nothing lost (DR-4)
 f2_lost_ack_dual, _w64_single      2, 256 or 1, 64                Acks of an idle tail lost, timer replay recovers, no retrain

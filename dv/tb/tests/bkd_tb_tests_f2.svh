@@ -1066,30 +1066,256 @@ task automatic test_f2_mux_pause();
 endtask
 
 // ============================================================================
+// Corrupted explicit flit after a PDS (R2)
+// ============================================================================
+localparam int R2_ROUNDS = 64;
+
+// Side A's stream as sent, decoded from the RDI before the channel
+f2_unit_t r2_units[$];
+
+task automatic r2_wire_watch();
+  parity_slots slots;
+  f2_tx_stream stream;
+  slots  = new(0);
+  stream = new();
+  forever begin
+    @(posedge clk);
+    if (rdi_pl_state_sts[0] != BKD_ST_ACTIVE || !adapter_rst_n[0] || fdi_pl_format[0] != FMT_68B)
+    begin
+      slots.restart();
+      stream.restart();
+    end else if (rdi_lp_valid[0] && rdi_pl_trdy[0]) begin
+      for (int lane = 0; lane < S; lane++) begin
+        if (!slots.next_slot()) stream.block(rdi_lp_data[0][lane*512+:512], cycle);
+      end
+      stream.end_beat();
+      stream.errors.delete();
+      while (stream.done.size() > 0) r2_units.push_back(stream.done.pop_front());
+    end
+  end
+endtask
+
+function automatic bit r2_payload(f2_unit_t unit);
+  return unit.kind == F2_FLIT && hdr_decode(unit.hdr).protid != 2'b00;
+endfunction
+
+function automatic string r2_unit_text(f2_unit_t unit);
+  case (unit.kind)
+    F2_PDS:      return "PDS";
+    F2_IMPLICIT: return "implicit PDS";
+    default:     return hdr_text(unit.hdr);
+  endcase
+endfunction
+
+// The target is the first payload flit sent after mark. It must be explicit
+// and the first payload since a PDS, and a CRC-good flit must lie between the
+// two. Without that flit the receiver is still realigning, drops the target
+// with no CRC error (section 8.2), and never applies the sequence rules to
+// the implicit flit behind it.
+function automatic string r2_stimulus_check(int mark);
+  int   target;
+  int   next;
+  int   pds;
+  int   lead_nops;
+  hdr_t head;
+
+  target = -1;
+  for (int i = mark; i < r2_units.size(); i++) begin
+    if (r2_payload(r2_units[i])) begin
+      target = i;
+      break;
+    end
+  end
+  if (target < 0) return "no payload flit from side A after the mask was queued";
+  for (int i = (target > 2) ? target - 3 : 0; i < target + 4 && i < r2_units.size(); i++)
+  $display("    %s%s", (i == target) ? "target " : "", r2_unit_text(r2_units[i]));
+  head = hdr_decode(r2_units[target].hdr);
+  if (head.cmd != CMD_EXPLICIT) return "the target flit is not explicit";
+
+  pds       = -1;
+  lead_nops = 0;
+  for (int i = target - 1; i >= 0; i--) begin
+    if (r2_units[i].kind == F2_PDS) begin
+      pds = i;
+      break;
+    end
+    if (r2_units[i].kind == F2_IMPLICIT) return "an implicit PDS precedes the target flit";
+    if (r2_payload(r2_units[i])) return "a payload flit precedes the target flit since the PDS";
+    lead_nops++;
+  end
+  if (pds < 0) return "no PDS precedes the target flit";
+  if (lead_nops == 0) return "the target flit is the first flit after the PDS";
+
+  next = -1;
+  for (int i = target + 1; i < r2_units.size(); i++) begin
+    if (r2_units[i].kind != F2_FLIT) return "the stream pauses after the target flit";
+    if (r2_payload(r2_units[i])) begin
+      next = i;
+      break;
+    end
+  end
+  if (next < 0) return "no payload flit follows the target flit";
+  head = hdr_decode(r2_units[next].hdr);
+  if (head.cmd != CMD_ACK && head.cmd != CMD_NAK)
+    return "the flit after the target carries no Ack/Nak command";
+  return "";
+endfunction
+
+// Side B streams to A so that A's stream runs with Ack NOPs and A keeps an
+// Ack pending. A then sends a short burst, which odd rounds split after
+// its first transfer. Whether the burst starts behind an Ack NOP or
+// right after a PDS, and whether the transmitter sees a fresh Ack when it
+// forms the next flit, depend on timing (an Ack reaches the transmitter
+// several lclk after its flit arrives). The start is swept over the rounds,
+// and every round is judged from the wire.
+task automatic test_r2_pds_explicit_corrupt();
+  logic  [31:0] crc_before;
+  logic  [31:0] crc_after;
+  logic  [31:0] replay_before;
+  logic  [31:0] replay_after;
+  logic  [31:0] value;
+  int           mark;
+  int           crc_model;
+  int           discards_before;
+  int           replays_before;
+  int           replayed_before;
+  int           naks_before;
+  int           accepted_before;
+  int           corrupted_before;
+  int           waited;
+  int           reached;
+  string        problem;
+
+  fork
+    r2_wire_watch();
+  join_none
+  f2_start(1'b1);
+  burst_a(8, 16'h0000, 20000, "first burst");
+  reached = 0;
+
+  for (int round = 0; round < R2_ROUNDS; round++) begin
+    wait_stream_idle(0, 40000, "before the round");
+    wait_stream_idle(1, 40000, "before the round");
+
+    // Counts before the round
+    read_counter(1, BKD_REG_CNT_CRC, "CRC error", crc_before);
+    read_counter(0, BKD_REG_CNT_REPLAY, "replay", replay_before);
+    crc_model        = monitor[0].rx_crc_bad;
+    discards_before  = rx_model[1].discards;
+    replays_before   = tx_check[0].replays;
+    replayed_before  = tx_check[0].replayed_flits;
+    naks_before      = tx_check[1].nak_headers;
+    accepted_before  = rx_model[0].accepted;
+    corrupted_before = g_link[0].u_channel.headers_corrupted;
+
+    // One sequence bit of A's next payload header, which breaks the CRC and
+    // meets no PDS condition. Queued while A is paused.
+    mark             = r2_units.size();
+    g_link[0].u_channel.hdr_flips.push_back(SEQ_BIT0);
+
+    // B streams, then A sends after a delay that the rounds sweep
+    source[1][0].limit  = source[1][0].sent + 400;
+    source[1][0].enable = 1'b1;
+    waited              = 0;
+    while (rx_model[0].accepted < accepted_before + 16 && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 20000) finish_test(1'b0, "side A received nothing from side B");
+    wait_cycles(round / 2);
+    source[0][0].lane_mix = 1;
+    source[0][0].limit    = source[0][0].sent + ((round % 2 == 0) ? 4 : 1);
+    source[0][0].enable   = 1'b1;
+    while (source[0][0].sent < source[0][0].limit) @(posedge clk);
+    if (round % 2 == 1) source[0][0].limit = source[0][0].sent + 3;
+    wait_drain(100000);
+    wait_stream_idle(0, 40000, "after the round");
+    wait_stream_idle(1, 40000, "after the round");
+
+    if (g_link[0].u_channel.headers_corrupted != corrupted_before + 1)
+      finish_test(1'b0, $sformatf("round %0d corrupted no header", round));
+    $display("  round %0d, A starts %0d lclk after B's flits arrive", round, round / 2);
+    problem = r2_stimulus_check(mark);
+    if (problem != "") begin
+      $display("  round %0d: stimulus not reached, %s", round, problem);
+      continue;
+    end
+    reached++;
+
+    // Reference receiver: one CRC error, then the implicit flit dropped
+    crc_model = monitor[0].rx_crc_bad - crc_model;
+    $display("  round %0d: reference receiver B saw %0d CRC errors and %0d discards", round,
+             crc_model, rx_model[1].discards - discards_before);
+    if (crc_model != 1)
+      report_error($sformatf("the reference receiver saw %0d CRC errors, expected 1", crc_model));
+    if (rx_model[1].discards - discards_before < 2)
+      report_error("the reference receiver kept the implicit flit after the CRC error");
+
+    // Design: CE CRC, Nak, one replay from the target
+    read_counter(1, BKD_REG_CNT_CRC, "CRC error", crc_after);
+    read_counter(0, BKD_REG_CNT_REPLAY, "replay", replay_after);
+    $display("  round %0d: side B CRC errors %0d, side A replays %0d (%0d flits)", round,
+             crc_after - crc_before, replay_after - replay_before,
+             tx_check[0].replayed_flits - replayed_before);
+    if (crc_after - crc_before != crc_model)
+      report_error(
+          $sformatf(
+          "side B counted %0d CRC errors, the reference %0d", crc_after - crc_before, crc_model));
+    if (tx_check[1].nak_headers == naks_before) report_error("side B sent no Nak");
+    if (tx_check[0].replays - replays_before != 1 || replay_after - replay_before != 1)
+      report_error($sformatf(
+                   "side A replayed %0d times (CNT_REPLAY %0d), expected 1",
+                   tx_check[0].replays - replays_before,
+                   replay_after - replay_before
+                   ));
+    if (tx_check[0].replayed_flits - replayed_before < 2)
+      report_error($sformatf(
+                   "side A replayed %0d flits, expected the target and its successor",
+                   tx_check[0].replayed_flits - replayed_before
+                   ));
+  end
+
+  $display("  stimulus reached in %0d of %0d rounds", reached, R2_ROUNDS);
+  if (reached == 0) finish_test(1'b0, $sformatf("stimulus not reached in %0d rounds", R2_ROUNDS));
+  apb_read(1, BKD_REG_CE_STATUS, value);
+  if (!value[BKD_CE_CRC]) report_error($sformatf("side B CE_STATUS %08h: CRC not set", value));
+  for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+  if (u_phy.retrains != 0) report_error($sformatf("%0d retrains", u_phy.retrains));
+
+  // Delivered streams of stack 0, both ways
+  for (int x = 0; x < 2; x++) begin
+    if (dut_board[x][0].matched != dut_board[x][0].sent || dut_board[x][0].lost != 0 ||
+        dut_board[x][0].sent < source[x][0].limit)
+      report_error({"stream incomplete: ", dut_board[x][0].summary()});
+  end
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic run_tests_f2(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "f2_model":              test_f2_model();
-    "f2_bringup":            test_f2_bringup();
-    "f2_saturated":          test_f2_saturated();
-    "f2_bursty":             test_f2_bursty();
-    "f2_random_bp":          test_f2_random_bp();
-    "f2_crc_errors":         test_f2_crc_errors();
-    "f2_pds_2bit":           test_f2_pds_2bit();
-    "f2_pds_3bit":           test_f2_pds_3bit();
-    "f2_false_pds":          test_f2_false_pds();
-    "f2_nak_replay_retrain": test_f2_nak_replay_retrain();
-    "f2_lost_ack":           test_f2_lost_ack();
-    "f2_noretry_crc":        test_f2_noretry_crc();
-    "f2_noretry_realign":    test_f2_noretry_realign();
-    "f2_goodput":            test_f2_goodput();
-    "f2_mux":                test_f2_mux();
-    "f2_mux_pause":          test_f2_mux_pause();
-    "format_errors":         test_format_errors();
-    "f1_raw":                test_f1_raw();
-    "f1_two_stacks":         test_f1_two_stacks();
-    default:                 found = 1'b0;
+    "f2_model":                test_f2_model();
+    "f2_bringup":              test_f2_bringup();
+    "f2_saturated":            test_f2_saturated();
+    "f2_bursty":               test_f2_bursty();
+    "f2_random_bp":            test_f2_random_bp();
+    "f2_crc_errors":           test_f2_crc_errors();
+    "f2_pds_2bit":             test_f2_pds_2bit();
+    "f2_pds_3bit":             test_f2_pds_3bit();
+    "f2_false_pds":            test_f2_false_pds();
+    "f2_nak_replay_retrain":   test_f2_nak_replay_retrain();
+    "f2_lost_ack":             test_f2_lost_ack();
+    "f2_noretry_crc":          test_f2_noretry_crc();
+    "f2_noretry_realign":      test_f2_noretry_realign();
+    "f2_goodput":              test_f2_goodput();
+    "f2_mux":                  test_f2_mux();
+    "f2_mux_pause":            test_f2_mux_pause();
+    "r2_pds_explicit_corrupt": test_r2_pds_explicit_corrupt();
+    "format_errors":           test_format_errors();
+    "f1_raw":                  test_f1_raw();
+    "f1_two_stacks":           test_f1_two_stacks();
+    default:                   found = 1'b0;
   endcase
 endtask
