@@ -12,9 +12,6 @@ registers. The items below are limits of the testbench rather than of the design
 * The partner model carries Format 2 with retry on and without parity only. Format 2 runs with
   parity or with retry off are checked against the RTL of the other side and the reference model.
 * The random top-level runs draw Formats 3 to 6 only. Format 2 is covered by its directed tests.
-* The counterexample test R2 of doc/models.rst (a corrupted forced-explicit flit after a Format 2
-  PDS, followed by an implicit flit) is not written. The rule it checks is held by the receiver's
-  KNOWN state and is exercised by the false-PDS and PDS corruption tests, not by this exact case.
 * Line and branch coverage was measured over 128 tests in three builds (96.6% of lines and 95.7%
   of branches, section 9 of doc/verification.rst), not over the whole suite, because the whole
   suite needs one Verilator build per parameter set (116). Ten cover points were not hit in that
@@ -44,18 +41,14 @@ and the testbench stand. Each line gives the reason.
 * f2_goodput_dual: the Format 2 goodput ratio at a 100-lclk round trip is 80% to 82% against 85%.
   The 254-number window holds about 2.5 flits per lclk of round trip, so Format 2 cannot reach the
   figure there (architecture, section 11, and design review DR-6).
-* 17 random runs (rnd_001, rnd_002, rnd_009, rnd_013, rnd_018, rnd_024, rnd_025, rnd_040, rnd_045,
-  rnd_046, rnd_059, rnd_065, rnd_077, rnd_078, rnd_087, rnd_095 and rnd_118): the concurrent
-  property a_prop_replay_start fires after replays from corruption or sink overflow, while the
-  scoreboards and the reference model pass. Either a replay starts later than the bound of the
-  interface specification, section 12.9, or the property counts cycles that the bound leaves out.
 * tb_bringup_sbskew200_w64, tb_bringup_sbskew200_w64_par, tb_bringup_sbskew2000_w64 and
   tb_bringup_sbskew2000_w64_par: the concurrent property a_prop_stream fires with one-way
   sideband skew at 64 bytes, while the scoreboards pass and CNT_CRC reads 0. The property's flit
   assembly is suspected.
-* lk_err_tx_hdr_dual and lk_err_tx_hdr_w64_single: the design drops the flit with header bits
-  [7:6] = 00b as specified, but the property a_prop_stream still expects it and fires on every
-  later flit of that stack.
+* r2_pds_explicit_corrupt_dual: the stimulus of the retry model's counterexample R2 cannot be
+  reached at 256 bytes, because the Ack NOP that opens the first beat after a PDS makes the later
+  payload lanes of that beat explicit (interface specification, section 12.1). The 64-byte line
+  reaches it and passes.
 * txpack_gap_partial_w128 and txpack_gap_partial_w256: the packer unit testbench drives beats with
   fewer lanes than the credit and no fill NOPs, which the arbiter no longer sends (architecture,
   section 4.9). The packer then leaves the RDI idle inside the stream. The tests stay to show the

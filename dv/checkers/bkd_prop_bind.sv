@@ -33,20 +33,27 @@ bind bkd_arb bkd_prop_throttle #(
 bind bkd_adapter bkd_prop_replay #(
     .RDI_BYTES(RDI_BYTES)
 ) u_prop_replay (
-    .lclk         (lclk),
-    .rst_n        (rst_n),
-    .cfg_fmt      (cfg_fmt),
-    .cfg_run      (dp_tx_run),
-    .cfg_throttle (cfg_throttle),
-    .rxs_ack_valid(rxs_ack_valid),
-    .rtx_replay   (rtx_replay),
-    .rtx_empty    (rtx_empty),
-    .txp_credit   (txp_credit),
-    .rdi_lp_valid (rdi_lp_valid),
-    .rdi_pl_trdy  (rdi_pl_trdy),
-    .arb_valid_a1 (arb_valid_a1),
-    .arb_sof_a1   (arb_sof_a1),
-    .arb_kind_a1  (arb_kind_a1)
+    .lclk           (lclk),
+    .rst_n          (rst_n),
+    .cfg_fmt        (cfg_fmt),
+    .cfg_run        (dp_tx_run),
+    .cfg_throttle   (cfg_throttle),
+    .cfg_par_tx     (cfg_par_tx),
+    .cfg_par_n      (cfg_par_n),
+    .rxs_ack_valid  (rxs_ack_valid),
+    .rtx_decide     (u_retx.rtx_decide),
+    .rtx_replay     (rtx_replay),
+    .rtx_empty      (rtx_empty),
+    .rtx_rp_valid   (rtx_rp_valid),
+    .rtx_rp_first   (rtx_rp_first),
+    .rtx_rp_sof     (rtx_rp_sof),
+    .arb_rp_take    (arb_rp_take),
+    .rdi_lp_valid   (rdi_lp_valid),
+    .rdi_pl_trdy    (rdi_pl_trdy),
+    .rdi_pl_stallreq(rdi_pl_stallreq),
+    .arb_valid_a1   (arb_valid_a1),
+    .arb_sof_a1     (arb_sof_a1),
+    .arb_kind_a1    (arb_kind_a1)
 );
 
 // Each stack's delivered stream is compared with what the other side sent

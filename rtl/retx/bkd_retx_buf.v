@@ -265,11 +265,18 @@ module bkd_retx_buf (
   assign rtx_is_first = rtx_load ? 1'b1 : rtx_rd_first_q;
 
   // A Format 2 beat takes up to S flits, as many as are left to send
-  assign rtx_is_left = seq_dist(rtx_new_seq, rtx_is_seq);
+  // Both distances are formed ahead of the late load select, and the last
+  // read is found from the distance alone: the read after this one would
+  // reach rtx_new_seq exactly when at most rtx_is_cnt numbers are left.
+  wire [7:0] rtx_left_old = seq_dist(rtx_new_seq, rtx_old_seq);
+  wire [7:0] rtx_left_rd = seq_dist(rtx_new_seq, rtx_rd_seq_q);
+
+  assign rtx_is_left = rtx_load ? rtx_left_old : rtx_left_rd;
   assign rtx_is_cnt = !rtx_f2 ? 3'd1 : (rtx_is_left >= {5'd0, S_CNT}) ? S_CNT : rtx_is_left[2:0];
   assign rtx_is_last = rtx_f2 || (rtx_is_beat == LAST_BEAT);
   assign rtx_is_next_seq = seq_add(rtx_is_seq, rtx_is_cnt);
-  assign rtx_is_final = rtx_is_last && (rtx_is_next_seq == rtx_new_seq);
+  assign rtx_is_final = rtx_is_last &&
+      (rtx_f2 ? (rtx_is_left <= {5'd0, S_CNT}) : (rtx_is_left == 8'd1));
   assign rtx_is_rot = rtx_f2 ? rtx_is_pos[LANE_W-1:0] : {LANE_W{1'b0}};
 
   generate
