@@ -38,9 +38,10 @@ and the testbench stand. Each line gives the reason.
   for 12 flit times three times. The specification's stall bound at 50% is 12 flit times, but two
   replays follow, so the bound is not met at 256 bytes (the 64-byte variant passes). Either the
   bound of the interface specification, section 13.2, or the receive FIFO needs rework.
-* f2_goodput_dual: the Format 2 goodput ratio at a 100-lclk round trip is 80% to 82% against 85%.
-  The 254-number window holds about 2.5 flits per lclk of round trip, so Format 2 cannot reach the
-  figure there (architecture, section 11, and design review DR-6).
+* f2_goodput_dual: the Format 2 goodput ratio at a 100-lclk round trip is 78.8% to 84.5% against
+  85% in recent runs. The 254-number window limits Format 2 there to about 55% payload even
+  without errors, so each loss costs a large share (architecture, section 11, and design review
+  DR-6). The run corrupts about 20 flits each way, below the 30 that the Format 3 and 6 runs use.
 * tb_bringup_sbskew200_w64, tb_bringup_sbskew200_w64_par, tb_bringup_sbskew2000_w64 and
   tb_bringup_sbskew2000_w64_par: the concurrent property a_prop_stream fires with one-way
   sideband skew at 64 bytes, while the scoreboards pass and CNT_CRC reads 0. The property's flit
@@ -87,5 +88,5 @@ Each line gives the effect and its cause.
 
 The targets below are measured and missed. Each names the make target that measured it.
 
-* Format 2 goodput with errors at a 100-lclk round trip: 80% to 82% of the error-free figure
+* Format 2 goodput with errors at a 100-lclk round trip: 78.8% to 84.5% of the error-free figure
   against 85% (``make test T=f2_goodput_dual``). This was expected from the window (DR-6).
