@@ -121,7 +121,8 @@ module equiv_rxseq #(
     assert (wr[0] == wr[1]);
     assert (lanes[0] == lanes[1]);
     assert (data[0] == data[1]);
-    assert (protid[0] == protid[1]);
+    // rxq_protid now loads with every group and is read only with rxq_wr
+    assert (wr[0] == '0 || protid[0] == protid[1]);
     assert (ack_valid[0] == ack_valid[1]);
     assert (ack_nak[0] == ack_nak[1]);
     assert (ack_seq[0] == ack_seq[1]);
@@ -162,7 +163,7 @@ module equiv_rxseq #(
     assert (u_reference.rxq_wr_q == u_current.rxq_wr_q);
     assert (u_reference.rxq_lanes_q == u_current.rxq_lanes_q);
     assert (u_reference.rxq_data_q == u_current.rxq_data_q);
-    assert (u_reference.rxq_protid_q == u_current.rxq_protid_q);
+    assert (u_reference.rxq_wr_q == '0 || u_reference.rxq_protid_q == u_current.rxq_protid_q);
     assert (u_reference.rxs_raw_overflow_q == u_current.rxs_raw_overflow_q);
   end
 

@@ -31,6 +31,11 @@ rm -rf "$out"
 mkdir -p "$out/work/reference"
 cp -r "$root/rtl" "$out/work/rtl"
 cp "$proof/equiv.sby" "$proof/equiv_rxseq.sv" "$out/work/"
+# The reference still includes its own arithmetic header
+if ! git -C "$root" show "$REFERENCE:rtl/include/bkd_rxseq.vh" > "$out/work/reference/bkd_rxseq.vh"; then
+  echo "formal rxseq_equiv: rtl/include/bkd_rxseq.vh not found at $REFERENCE"
+  exit 1
+fi
 for name in bkd_rxseq bkd_rxseq_lane; do
   if ! git -C "$root" show "$REFERENCE:rtl/rxseq/$name.v" > "$out/work/reference/$name.v.orig"; then
     echo "formal rxseq_equiv: rtl/rxseq/$name.v not found at $REFERENCE"

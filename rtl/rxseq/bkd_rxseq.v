@@ -628,7 +628,12 @@ module bkd_rxseq (
       rxq_wr_q           <= rxs_write_stack;
       rxs_raw_overflow_q <= rxs_raw_overflow;
       if (|rxs_write_stack) begin
-        rxq_lanes_q  <= rxs_lanes_out;
+        rxq_lanes_q <= rxs_lanes_out;
+      end
+
+      // Loaded with every group, as the data, to keep the sequence decision
+      // off its enables. It is read only with rxq_wr.
+      if (rxu_valid_u3) begin
         rxq_protid_q <= rxs_protid_out;
       end
     end
