@@ -240,6 +240,7 @@ module bkd_lsm (
           .sb_load_stall(sb_load_stall[stack]),
           .want_stall   (want_stall[stack]),
           .state        (lsm_state[stack*4+:4]),
+          .tx_en        (lsm_tx_en[stack]),
           .rx_open      (rx_open[stack]),
           .unexp        (stack_unexp[stack]),
           .timeout      (stack_timeout[stack])
@@ -508,7 +509,6 @@ module bkd_lsm (
 
   generate
     for (stack = 0; stack < STACKS; stack = stack + 1) begin : g_ctrl
-      assign lsm_tx_en[stack] = (lsm_state[stack*4+:4] == BKD_ST_ACTIVE);
       assign lsm_rx_keep[stack] = (lsm_state[stack*4+:4] == BKD_ST_ACTIVE) ||
                                   (lsm_state[stack*4+:4] == BKD_ST_PMNAK) ||
                                   (lsm_state[stack*4+:4] == BKD_ST_RETRAIN) ||

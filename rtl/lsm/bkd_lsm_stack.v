@@ -26,6 +26,7 @@ module bkd_lsm_stack (
     sb_load_stall,
     want_stall,
     state,
+    tx_en,
     rx_open,
     unexp,
     timeout
@@ -74,6 +75,7 @@ module bkd_lsm_stack (
   input wire sb_load_stall;
   output wire want_stall;
   output wire [3:0] state;
+  output wire tx_en;
   output wire rx_open;
   output wire unexp;
   output wire timeout;
@@ -334,6 +336,18 @@ module bkd_lsm_stack (
   // ==========================================================================
   // Registers
   // ==========================================================================
+  // Active is kept in a register of its own, because it gates the stack's
+  // flits in the arbiter and the FDI queue on their latest paths
+  reg lsm_tx_en_q;
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      lsm_tx_en_q <= 1'b0;
+    end else begin
+      lsm_tx_en_q <= (lsm_state_n == BKD_ST_ACTIVE);
+    end
+  end
+
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       lsm_state_q     <= BKD_ST_RESET;
@@ -482,6 +496,7 @@ module bkd_lsm_stack (
   assign rx_open    = lsm_rsp_sent_q && (lsm_rsp_st_q == BKD_ST_ACTIVE);
 
   assign state      = lsm_state_q;
+  assign tx_en      = lsm_tx_en_q;
   assign timeout    = lsm_timeout_q;
 
 endmodule
