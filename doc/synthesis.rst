@@ -31,54 +31,59 @@ Each build can also be run alone as ``make synth-NAME``. Reports and netlists ar
 2. Results
 ==========
 
-The table below gives the figures of each build at the slow corner. The dual row was measured by
-``make synth`` and the other rows by ``make synth-corners``. Area is in square micrometres and
-includes the macros. The worst setup slack is taken from the timing report, on estimated wires
-and an ideal clock. The layout estimate adds a clock tree of 260 to 270 ps of latency and buffers
-at the ports and on wide nets.
+The table below gives the figures of each build at the slow corner, measured on the RTL as it
+stands. The dual row was measured by ``make synth`` and the other rows by ``make synth-corners``.
+Area is in square micrometres and includes the macros. The worst setup slack is taken from the
+timing report, on estimated wires and an ideal clock. The layout estimate adds a clock tree of
+about 260 ps of latency and buffers at the ports and on wide nets. The target of every column of
+slack is 0 ps or more.
 
 =======  =======  ======  ======  ======  ===============  ===============  ========
 Build    Cells    Flops   Macros  Area    Worst setup      Layout estimate  TNS (ps)
                                           slack (ps)       slack (ps)
 =======  =======  ======  ======  ======  ===============  ===============  ========
-dual     322,516  79,555  8       69,520  241              130              0
-single   242,668  58,845  8       58,493  308              309              0
-narrow   223,163  61,191  6       49,917  264              16               0
-quad     331,158  80,057  8       70,649  296              3                0
+dual     496,971  83,575  8       95,857  10               5                0
+single   406,519  62,847  8       81,410  63               22               0
+narrow   231,196  63,100  6       54,988  138              96               0
+quad     515,454  84,077  8       97,209  4                5                0
 =======  =======  ======  ======  ======  ===============  ===============  ========
 
-Every build meets 360 MHz at the slow corner. The macros take 22,015 square micrometres in the
-builds with 8 and 16,511 in the narrow build. Flops take a third of the total area. In the dual
-build 52% of them are in the two bkd_fdi instances (transmit queues and receive FIFOs), 18% in
-bkd_txpack, 12% in bkd_rxunpack and 9% in bkd_retx.
+Every build meets 360 MHz at the slow corner, with little margin. The Format 2 datapath (the
+packer's word rotator and six-way residue writes, the lane selection of the arbiter, one CRC per
+lane in the formatter and the unpacker's Format 2 grid and realignment) raised the dual build's
+area from about 70,000 to 95,857 square micrometres. The split of the flops among the units was
+not measured again.
 
 Synthesis spends time that a path does not need on smaller cells, so the layout estimate of the
-worst path stays small by design and can move by a few hundred picoseconds between runs of
-slightly different RTL. Its estimate for a build aimed at speed leaves 680 to 710 ps to spare in
-every build, and that is the margin to compare against the layout.
+worst path stays small by design and can move by a hundred picoseconds or more between runs of
+slightly different RTL. While the Format 2 datapath was closed, runs of nearly the same RTL gave
+-145 to +18 ps in the dual build, and each failing path was fixed in the RTL. Its estimate for a
+build aimed at speed leaves about 710 ps to spare, and that is the margin to compare against the
+layout.
 
 3. Worst Paths
 ==============
 
 The worst path of each kind in the dual build is listed below, as measured by ``make synth``.
-Slacks are layout estimates. The worst path of the timing report is the input-to-output path,
-with 241 ps.
+Slacks are layout estimates.
 
 =================  =====================  ===========================  ========================================  ==========
 Kind               Start                  End                          Logic                                     Slack (ps)
 =================  =====================  ===========================  ========================================  ==========
-register-register  u_pex.cfg_fmt_q        u_parity.u_tx_win.win_acc_q  format decode, packer lane select and     130
-                                                                       load, parity fold into the accumulator
-input-output       apb_paddr              apb_prdata                   register address decode and read select   270
-register-output    u_fdi.u_rxq read row   fdi_pl_data                  receive FIFO read select                  455
-input-register     apb_paddr              u_csr.ue_log_hdr_q           register write decode                     1,043
+register-register  u_parity.u_rx_win      u_rxunpack.u_f2.fill_left_q  parity slot classes of the received       5
+                   .win_old                                            beat, Format 2 fill count
+register-output    u_fdi.u_rxq read       fdi_pl_data                  receive FIFO read select                  145
+                   pointer
+input-output       apb_paddr              apb_prdata                   register address decode and read select   294
+input-register     fdi_lp_protid          u_fdi.u_txq entry            transmit queue lane check and write       596
 =================  =====================  ===========================  ========================================  ==========
 
-The format register (u_pex.cfg_fmt_q) starts the latest register path of the dual, single and
-quad builds, because it selects the framing in the arbiter, formatter, packer and parity units.
-It changes only while the datapath is idle, but it is still timed as a single-cycle path and
-carries no exception. In the narrow build the latest path runs from the arbiter output register
-through the formatter's CRC XOR tree to u_txfmt.txf_data_q.
+The receive sequence check (u_rxseq) evaluates up to four Format 2 flits in one stage. It
+compares every header with every value that the expected number can take after the flits ahead
+in parallel, so that only small selects ripple from lane to lane, and its first-error log
+(rxs_err_hdr_q) is within 15 ps of the worst path. The retry buffer finds its last replay read
+from the remaining distance, ahead of the late load select, and each stack's Active flag is a
+register of its own (bkd_lsm_stack), because it gates the arbiter and the FDI queue.
 
 4. Constraints
 ==============
@@ -129,7 +134,7 @@ repairs these limits, and synthesis leaves them.
 ============================
 
 Three places hold logic whose form follows from a late input, so that the arbiter, the packer
-and the registers do not wait for it. Each gives the same outputs in every cycle as the plain
+and the registers do not wait for it (besides those of section 3). Each gives the same outputs in every cycle as the plain
 form. For bkd_retx_ctl this holds while fewer than 255 flits are unacknowledged, which the window
 limit of 254 ensures.
 
