@@ -124,10 +124,14 @@ module bkd_retx_buf (
 
   assign rtx_wr_beat_on = arb_valid_a1 && rtx_buf_en && cfg_run;
 
+  // NEW lanes of the a1 beat, before the run and buffer qualification
+  wire [S-1:0] rtx_a1_new_lanes;
+
   generate
     for (lane = 0; lane < S; lane = lane + 1) begin : g_new_lane
-      assign rtx_new_lanes[lane] = rtx_wr_beat_on && arb_lanes_a1[lane] &&
-                                   (arb_kind_a1[2*lane+:2] == BKD_KIND_NEW);
+      assign rtx_a1_new_lanes[lane] = arb_lanes_a1[lane] &&
+                                      (arb_kind_a1[2*lane+:2] == BKD_KIND_NEW);
+      assign rtx_new_lanes[lane] = rtx_wr_beat_on && rtx_a1_new_lanes[lane];
     end
   endgenerate
 
@@ -233,16 +237,8 @@ module bkd_retx_buf (
   // check leaves out cfg_run, which reaches every register of the read side
   // through rtx_abort anyway, so that the run flag's wide fan-out stays off
   // the replay decision.
-  wire [S-1:0] rtx_busy_lanes;
-
-  generate
-    for (lane = 0; lane < S; lane = lane + 1) begin : g_busy_lane
-      assign rtx_busy_lanes[lane] = arb_lanes_a1[lane] && (arb_kind_a1[2*lane+:2] == BKD_KIND_NEW);
-    end
-  endgenerate
-
   wire rtx_wr_busy = arb_valid_a1 && rtx_buf_en &&
-      (rtx_f2 ? (rtx_busy_lanes != {S{1'b0}}) : rtx_busy_lanes[0]);
+      (rtx_f2 ? (rtx_a1_new_lanes != {S{1'b0}}) : rtx_a1_new_lanes[0]);
 
   assign rtx_port_busy = rtx_wr_busy || rtx_wr_open;
 
