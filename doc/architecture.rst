@@ -132,7 +132,8 @@ txq_pop      arb to fdi    blocks taken in this cycle, 0 to S. The queue advance
 rxq_wr       rxseq to fdi  write one group into this stack's FIFO (registered in bkd_rxseq)
 rxq_lanes    rxseq to fdi  valid lanes of the group. A 256-byte flit fills all four
 rxq_data     rxseq to fdi  group data, 4 blocks, shared by both stacks
-rxq_room     fdi to rxseq  registered: room for two more groups of 4 blocks
+rxq_room     fdi to rxseq  room for a group of 4 blocks beside the write on rxq_wr, one gate after
+                           registers (room for two groups, or for one with rxq_wr low)
 ===========  ============  =========================================================================
 
 The transmit queue holds 8 blocks and offers a 256-byte flit only when all four of its blocks are
@@ -145,6 +146,9 @@ The receive FIFO holds 32 blocks in four banks, block b in bank b mod 4. Each gr
 with its marked lanes packed in lane order, so a Format 2 group of any pattern takes one block per
 lane. The FIFO offers S blocks per FDI transfer, in Format 2 as many flits as it holds up to S, and
 keeps the offered lane count until the transfer so that a later write does not change the offer.
+A group let in by rxq_room lands two edges after the check, behind the write then on rxq_wr,
+which the count does not hold yet. rxq_room therefore takes rxq_wr into account, and it stays one
+gate after registers because rxq_wr is the bkd_rxseq register itself.
 
 4.2 Arbiter stage a1
 --------------------

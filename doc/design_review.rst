@@ -84,7 +84,8 @@ The findings of the first review are listed below.
        held up the other stack and escalated to LinkError.
      - The receive FIFO is sized for a stated stall bound at the advertised rate. Longer stalls
        cost replays, and the effect on the other stack is specified (13.2).
-     - dr7_rx_backpressure (100% rate). The 50% rate has no test yet
+     - dr7_rx_backpressure, mux_rx_backpressure_full (100% rate), mux_rx_backpressure_half
+       (50% rate), f2_mux_rx_backpressure_full and _half (Format 2)
    * - DR-8
      - serious
      - One stack goes through LinkReset with flits in flight or in replay. A replayed flit

@@ -1202,33 +1202,51 @@ flit of the same throttled stack waits one flit position, filled with a NOP.
 13.2 Receive
 ------------
 
-Each accepted payload flit goes to the FIFO of the stack named in its header. A FIFO reports room
-while at least two more flits fit, and a flit is written only while room is reported, so a write
-already in flight always fits. A flit refused for lack of room is handled as a CRC-bad flit
-(section 12.3) and sets CE OVERFLOW, or UE OVERFLOW with retry off.
+Each accepted payload flit goes to the FIFO of the stack named in its header. The FIFO of 32
+blocks (section 4.2) holds 8 flits of 256 bytes or 32 Format 2 flits. The flits that one RDI beat
+completes for a stack are written together as a group of up to four blocks, two lclk after the
+room check that let them in, so one earlier group can still be on its way in at that check. The
+FIFO reports room while four more blocks fit beside that group, which is counted as four blocks
+whatever it holds. A flit is written only while room is reported, so every write fits. A flit
+refused for lack of room is handled as a CRC-bad flit (section 12.3) and sets CE OVERFLOW, or UE
+OVERFLOW with retry off.
 
 From normal flow, the sink may hold fdi_lp_ready low without any loss for the number of
-consecutive flit times listed below, at the rate the adapter advertised for that stack. At 100% the
-arrivals keep pace with delivery, so the FIFO does not recover between stalls and the figure is a
-total over all stalls until the arrival rate drops.
+consecutive flit times listed below, at the rate the adapter advertised for that stack. The
+bounds hold at 64, 128 and 256 bytes. At 100% the arrivals keep pace with delivery, so the FIFO
+does not recover between stalls and the figure is a total over all stalls until the arrival rate
+drops.
 
 ==================  ================  ===========================================
 Advertised rate     Stall bound       Checked by
 ==================  ================  ===========================================
-100%                5 flit times      dr7_rx_backpressure
-50%                 12 flit times     no test yet
-100%, Format 2      5 flit times      no test yet
-50%, Format 2       10 flit times     no test yet
+100%                5 flit times      dr7_rx_backpressure, mux_rx_backpressure_full,
+                                      mux_rx_backpressure_full_w64
+50%                 12 flit times     mux_rx_backpressure_half,
+                                      mux_rx_backpressure_half_w64
+100%, Format 2      5 flit times      f2_mux_rx_backpressure_full,
+                                      f2_mux_rx_backpressure_full_w64
+50%, Format 2       10 flit times     f2_mux_rx_backpressure_half,
+                                      f2_mux_rx_backpressure_half_w64
 ==================  ================  ===========================================
 
 A longer stall discards flits as overflow, and the replay recovers them (correctable with retry
 on). Because both stacks share one sequence space, such a stall holds up the other stack as well,
 and a sink that stalls past the replay and retrain limits takes the link to LinkError.
 
-In Format 2 the FIFO holds 32 flits of 68 bytes and reports room while 8 more fit, which is two
-groups of four lanes. From normal flow it holds at most one group, so at least 20 more flits are
-taken without loss. The RDI carries at most 256/68 such flits per flit time, which gives the
-Format 2 rows of the table.
+The rows for the 256-byte formats are derived at 256 bytes, where a flit time is one lclk. When
+the stall begins, the FIFO holds at most one flit and one more can be on its way in. The room
+check sees a transfer one lclk late, so the flits of the stall and of the flit time of the first
+transfer after it are let in against a count that has not dropped. A stall of L flit times is
+therefore lossless while the flits of L + 3 consecutive flit positions fit in 8 flits. At 100%
+this allows L = 5. At 50% at most half of those positions, rounded up, carry the stack, which
+allows L = 13 and leaves one flit time above the table. At 128 and 64 bytes the room check lags
+by less than a flit time, and the same bounds hold with margin.
+
+In Format 2 a group is written in nearly every lclk, so the room check leaves 8 blocks beside the
+count, which is two groups of four lanes. From normal flow the FIFO holds at most one group, so at
+least 20 more flits are taken without loss. The RDI carries at most 256/68 such flits per flit
+time, which gives the Format 2 rows of the table.
 
 13.3 Stack state and the retry buffer
 -------------------------------------

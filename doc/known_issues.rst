@@ -34,10 +34,6 @@ The checks below are not complete, as the verification plan describes in its sec
 The tests below are in the suite, marked ``known:`` in ``dv/tests.list``, and fail as the design
 and the testbench stand. Each line gives the reason.
 
-* mux_rx_backpressure_half: stack 0 advertised at 50% at 256 bytes, and the sink holds ready low
-  for 12 flit times three times. The specification's stall bound at 50% is 12 flit times, but two
-  replays follow, so the bound is not met at 256 bytes (the 64-byte variant passes). Either the
-  bound of the interface specification, section 13.2, or the receive FIFO needs rework.
 * f2_goodput_dual: the Format 2 goodput ratio at a 100-lclk round trip is 78.8% to 84.5% against
   85% in recent runs. The 254-number window limits Format 2 there to about 55% payload even
   without errors, so each loss costs a large share (architecture, section 11, and design review

@@ -421,47 +421,91 @@ The tests listed below run both stacks (section 13 of the interface specificatio
 is set on each side by +HALF_A and +HALF_B, and every test with a bit set checks on the wire that
 the partner never sends two consecutive flits of that stack, across pauses and replays included,
 and that STATUS.THROTTLE shows the partner's bits. The share tests measure the payload share and
-the split between the stacks over the middle three quarters of the traffic. A lone throttled stack
-must fill half the flit positions, and two saturated stacks must each take 45% to 55%.
+the split between stacks over the middle three quarters of the traffic. A lone throttled stack
+must fill half the flit positions, and two saturated stacks must each take 45% to 55%. A test that
+runs with +TEST=mux chooses its variant with +MUX (share by default, rx_stall, f2_rx_stall,
+stack_linkreset or goodput).
 
-============================  =====  ====  ====================================================================
-Test                          Bytes  Fmt   Intent
-============================  =====  ====  ====================================================================
-mux_saturated_f3              256    3     both stacks saturated, share at least 99%, even split
-mux_saturated_f6_w64          64     6     as mux_saturated_f3
-mux_half_s0_f3                256    3     stack 0 at 50% both ways, both stacks saturated, share at least 99%
-mux_half_both_f6              256    6     both stacks at 50% both ways, share at least 99%, even split
-mux_half_idle_f3              256    3     stack 0 at 50%, stack 1 idle, share 50%
-mux_half_idle_f6_w64          64     6     stack 1 at 50%, stack 0 idle, share 50%
-mux_idle_f3                   256    3     stack 1 idle, no throttle, share at least 99%
-mux_half_replay_f3            256    3     throttle on both sides, one flit in 20 corrupted, replays keep the rule
-mux_half_replay_f6_w64        64     6     as mux_half_replay_f3
-mux_pause_f3                  256    3     single stack 0 flits between pauses, throttled, each restart after a
-                                           NOP, no replay
-mux_pause_f6_w64              64     6     as mux_pause_f3
-mux_rx_backpressure_half      256    3     stack 0 at 50%, sink stalls of 12 flit times without replay, then a far
-                                           longer one recovered by replay
-mux_rx_backpressure_half_w64  64     3     as mux_rx_backpressure_half
-mux_stack_linkreset_f6        256    6     LinkReset of stack 1 under CRC errors while stack 0 runs, throttled
-f2_mux_saturated_dual         256    2     both stacks saturated, no throttle, share at least 98% of the
-                                           ceiling, even split
-f2_mux_saturated_w64_dual     64     2     as f2_mux_saturated_dual
-f2_mux_half_s0_dual           256    2     stack 0 at 50% both ways, both stacks saturated, share and split as
-                                           f2_mux_saturated_dual
-f2_mux_half_s1_w64_dual       64     2     as f2_mux_half_s0_dual, with stack 1 at 50%
-f2_mux_half_both_dual         256    2     both stacks at 50% both ways, share and split as
-                                           f2_mux_saturated_dual
-f2_mux_half_both_w64_dual     64     2     as f2_mux_half_both_dual
-f2_mux_half_idle_dual         256    2     stack 0 at 50%, stack 1 idle, at most half the flit positions, share
-                                           at least 98% of half the ceiling
-f2_mux_half_idle_w64_dual     64     2     as f2_mux_half_idle_dual, with stack 1 at 50% and stack 0 idle
-f2_mux_half_replay_dual       256    2     both stacks at 50% both ways, one flit in 20 corrupted, replayed
-                                           flits behind a flit of their own stack keep the rule
-f2_mux_half_replay_w64_dual   64     2     as f2_mux_half_replay_dual, with only stack 0 at 50% from B to A
-f2_mux_pause_dual             256    2     side A stack 0 in bursts of 1 to S flits between pauses, throttled,
-                                           restarts after a PDS with the same stack, no replay
-f2_mux_pause_w64_dual         64     2     as f2_mux_pause_dual
-============================  =====  ====  ====================================================================
+===============================  =====  ====  ================================================================
+Test                             Bytes  Fmt   Intent
+===============================  =====  ====  ================================================================
+mux_saturated_f3                 256    3     both stacks saturated, share at least 99%, even split
+mux_saturated_f6_w64             64     6     as mux_saturated_f3
+mux_half_s0_f3                   256    3     stack 0 at 50% both ways, both stacks saturated, share at least
+                                              99%
+mux_half_s1_f3_w64               64     3     as mux_half_s0_f3, with stack 1 at 50%
+mux_half_both_f6                 256    6     both stacks at 50% both ways, share at least 99%, even split
+mux_half_both_f3_w64             64     3     as mux_half_both_f6
+mux_half_idle_f3                 256    3     stack 0 at 50%, stack 1 idle, share 50%
+mux_half_idle_f6_w64             64     6     stack 1 at 50%, stack 0 idle, share 50%
+mux_idle_f3                      256    3     stack 1 idle, no throttle, share at least 99%
+mux_idle_f6_w64                  64     6     as mux_idle_f3, with stack 0 idle
+mux_half_replay_f3               256    3     throttle on both sides, one flit in 20 corrupted, replays keep
+                                              the rule, and on each side a replayed flit follows a flit of its
+                                              own throttled stack at least once
+mux_half_replay_f6_w64           64     6     as mux_half_replay_f3
+mux_pause_f3                     256    3     single stack 0 flits between pauses, throttled, each restart
+                                              after a NOP, no replay, and at least one pause directly behind a
+                                              stack 0 flit
+mux_pause_f6_w64                 64     6     as mux_pause_f3
+mux_rx_backpressure_half         256    3     stack 0 at 50%, sink stalls of 12 flit times without replay,
+                                              then a far longer one recovered by replay
+mux_rx_backpressure_half_w64     64     3     as mux_rx_backpressure_half
+mux_rx_backpressure_full         256    3     stack 0 alone at 100%, sink stalls of the bound (5 flit times),
+                                              three alone and one split in two with the arrivals running
+                                              between: no replay, CE OVERFLOW clear, every flit delivered.
+                                              Then a stall of 50 times the bound with stack 1 running:
+                                              CE OVERFLOW, a replay, streams exact, no LinkError
+mux_rx_backpressure_full_w64     64     3     as mux_rx_backpressure_full
+mux_stack_linkreset_f6           256    6     LinkReset of stack 1 under CRC errors while stack 0 runs,
+                                              throttled
+mux_stack_linkreset_f3           256    3     as mux_stack_linkreset_f6 without throttle, also checking
+                                              corrupted flits, replays on both sides and exactly one closure
+                                              of the stack 1 session
+mux_stack_linkreset_w64          64     3     as mux_stack_linkreset_f3, with stack 1 at 50% from A and stack 0
+                                              from B, and throttled flits checked to reach the wire
+mux_goodput_f3, _f6              256    3, 6  as tb_goodput_f3 and tb_goodput_f6, and a mean Ack round trip of
+                                              at least 100 lclk on both sides
+f2_mux_saturated_dual            256    2     both stacks saturated, no throttle, share at least 98% of the
+                                              ceiling, even split
+f2_mux_saturated_w64_dual        64     2     as f2_mux_saturated_dual
+f2_mux_half_s0_dual              256    2     stack 0 at 50% both ways, both stacks saturated, share and split
+                                              as f2_mux_saturated_dual
+f2_mux_half_s1_w64_dual          64     2     as f2_mux_half_s0_dual, with stack 1 at 50%
+f2_mux_half_both_dual            256    2     both stacks at 50% both ways, share and split as
+                                              f2_mux_saturated_dual
+f2_mux_half_both_w64_dual        64     2     as f2_mux_half_both_dual
+f2_mux_half_idle_dual            256    2     stack 0 at 50%, stack 1 idle, at most half the flit positions,
+                                              share at least 98% of half the ceiling
+f2_mux_half_idle_w64_dual        64     2     as f2_mux_half_idle_dual, with stack 1 at 50% and stack 0 idle
+f2_mux_idle_dual                 256    2     stack 1 idle, no throttle, share at least 98% of the ceiling, no
+                                              flit of stack 1
+f2_mux_idle_w64_dual             64     2     as f2_mux_idle_dual, with stack 0 idle
+f2_mux_half_replay_dual          256    2     both stacks at 50% both ways, one flit in 20 corrupted, replayed
+                                              flits behind a flit of their own stack keep the rule
+f2_mux_half_replay_w64_dual      64     2     as f2_mux_half_replay_dual, with only stack 0 at 50% from B to A
+f2_mux_pause_dual                256    2     side A stack 0 in bursts of 1 to S flits between pauses,
+                                              throttled, restarts after a PDS with the same stack, no replay
+f2_mux_pause_w64_dual            64     2     as f2_mux_pause_dual
+f2_mux_rx_backpressure_full      256    2     as mux_rx_backpressure_full, in Format 2 with every lane filled
+f2_mux_rx_backpressure_full_w64  64     2     as f2_mux_rx_backpressure_full
+f2_mux_rx_backpressure_half      256    2     as f2_mux_rx_backpressure_full with stack 0 at 50% and stalls of
+                                              10 flit times, none split
+f2_mux_rx_backpressure_half_w64  64     2     as f2_mux_rx_backpressure_half
+===============================  =====  ====  ================================================================
+
+In Formats 3 to 6 a wire watch of the test group cuts each side's transmit stream into flits from
+reset and counts the positions where the throttle rule has work to do. These are a replayed flit
+of a throttled stack whose previous payload flit was of the same stack, and the first payload flit
+after a pause when the flit just before the pause was of that stack. A replay run fails when no
+replayed flit of a side followed its own stack, and a pause run when no pause followed a stack 0
+flit directly, because a NOP there meets the rule by itself.
+
+The stall tests hold the sink of side B stack 0 low while side A sends stack 0 alone at the full
+rate that B advertises, and take the bound from the table of the interface specification, section
+13.2, with +STALL_FLITS to override it. Between stalls the source stops for 60 lclk and then runs
+for 80 lclk. Before the long stall the source stops and every flit sent so far must be delivered.
+The long stall lasts 50 times the bound, while side A stack 1 sends at half rate beside it.
 
 The Format 2 runs write CTRL with Format 2 alone and each side's STACK_HALF while the PHY trains.
 The flit tap of the testbench cuts 256-byte flits only, so these runs decode each transmit stream
@@ -473,11 +517,94 @@ throttled stack. A run fails when no flit of a throttled stack reached the wire 
 when no replayed flit followed a flit of its own stack, and a pause run when fewer than FLITS/(2S)
 bursts restarted with the stack sent before the PDS.
 
-Against the RTL every Format 2 run listed above passes except f2_mux_half_replay_dual. There a
-replay that starts after a PDS, behind a flit of its own throttled stack, begins with a NOP in the
-first data lane and no implicit PDS, and the transmit check stops the run. In the pause runs at
-256 bytes the flit position before each PDS held a fill NOP, so the restarts were checked but the
-fill alone met the rule. At 64 bytes the PDS followed a stack 0 flit in 199 of the 200 bursts.
+The requirements on multiplexing map to the tests as listed below. Each test named was read to
+confirm that it fails when its item is not met.
+
+======================  ======================================  ====================================
+Requirement             Tests                                   Asserted
+======================  ======================================  ====================================
+Shares, S = 4           mux_saturated_f3, mux_half_s0_f3,       payload share against the ceiling, a
+                        mux_half_both_f6, mux_half_idle_f3,     split of 45% to 55% with both stacks
+                        mux_idle_f3, f2_mux_saturated_dual,     running, no flit of an idle stack,
+                        f2_mux_half_s0_dual,                    the throttle on every flit,
+                        f2_mux_half_both_dual,                  STATUS.THROTTLE, streams exact
+                        f2_mux_half_idle_dual,
+                        f2_mux_idle_dual
+Shares, S = 1           mux_saturated_f6_w64,                   as at S = 4
+                        mux_half_s1_f3_w64,
+                        mux_half_both_f3_w64,
+                        mux_half_idle_f6_w64, mux_idle_f6_w64,
+                        f2_mux_saturated_w64_dual,
+                        f2_mux_half_s1_w64_dual,
+                        f2_mux_half_both_w64_dual,
+                        f2_mux_half_idle_w64_dual,
+                        f2_mux_idle_w64_dual
+Throttled replays       mux_half_replay_f3,                     the throttle on every replayed flit,
+                        mux_half_replay_f6_w64,                 replays on both sides, a replayed
+                        f2_mux_half_replay_dual,                flit behind a flit of its own
+                        f2_mux_half_replay_w64_dual             throttled stack at least once,
+                                                                streams exact
+Pause and restart       mux_pause_f3, mux_pause_f6_w64,         the throttle across every pause, a
+                        f2_mux_pause_dual,                      restart with the stack sent before
+                        f2_mux_pause_w64_dual                   the pause in at least half the
+                                                                pauses (FLITS/(2S) bursts in
+                                                                Format 2), at least one pause
+                                                                directly behind a stack 0 flit in
+                                                                Formats 3 and 6, no replay
+Stall bound, 100%       dr7_rx_backpressure,                    within the bound: sink held low for
+                        mux_rx_backpressure_full,               exactly the bound, no replay,
+                        mux_rx_backpressure_full_w64            CNT_REPLAY at 0, CE OVERFLOW clear.
+                                                                Past it: CE OVERFLOW set, CNT_REPLAY
+                                                                above 0, UE_STATUS clear, no
+                                                                LinkError. Streams exact at the end,
+                                                                and in the mux_rx_backpressure_full
+                                                                runs also before the long stall
+Stall bound, 50%        mux_rx_backpressure_half,               as dr7_rx_backpressure
+                        mux_rx_backpressure_half_w64
+Stall bound, Format 2   f2_mux_rx_backpressure_full,            as mux_rx_backpressure_full, with
+                        f2_mux_rx_backpressure_full_w64,        the Format 2 throttle check on the
+                        f2_mux_rx_backpressure_half,            wire
+                        f2_mux_rx_backpressure_half_w64
+Stack LinkReset (DR-8)  dr8_stack_linkreset,                    stack 1 reaches LinkReset, stack 0
+                        dr8_stack_linkreset_both,               keeps sending and stays Active on
+                        mux_stack_linkreset_f6,                 both sides, no flit of the closed
+                        mux_stack_linkreset_f3,                 session delivered, the new session
+                        mux_stack_linkreset_w64                 carries flits, no retrain, UE_STATUS
+                                                                clear, streams exact. Only
+                                                                mux_stack_linkreset_f3 and _w64 also
+                                                                check that flits were corrupted and
+                                                                replayed
+Efficiency with parity  c_parity_eff_f3, c_parity_eff_f6,       both stacks of both sides saturated
+                        f2_efficiency_dual                      on the 256-byte dual build, parity
+                                                                on in STATUS, no bit errors, a
+                                                                payload share of at least 99% (93%
+                                                                in Format 2) on both sides
+Goodput                 tb_goodput_f3, tb_goodput_f6,           47 lclk channel latency each way,
+                        mux_goodput_f3, mux_goodput_f6,         one flit in 1,000 corrupted by one
+                        f2_goodput_dual                         to three bits, a ratio to the
+                                                                error-free share of at least 85%
+                                                                with at least 30 flits corrupted
+                                                                each way. The mux_goodput runs also
+                                                                check a mean Ack round trip of at
+                                                                least 100 lclk. f2_goodput_dual
+                                                                measures and reports the Format 2
+                                                                ratio, which misses 85% (a known
+                                                                issue)
+======================  ======================================  ====================================
+
+Every test listed in this section and in the table above was run against the RTL. Every Formats 3
+and 6 run passes, mux_rx_backpressure_half included. In the pause runs a pause followed a stack 0
+flit directly in 198 of 200 bursts at 256 bytes and in 98 of 100 at 64 bytes. With +STALL_FLITS one
+flit time past the bound, the 100% runs at 256 bytes in Formats 3 and 2 replay, so the bound is
+sharp there. The other rows pass one flit time past their bound. The mux_goodput runs measure a
+goodput of 90.7% (Format 3) and 90.9% (Format 6) with a mean Ack round trip of 109 lclk, and
+c_parity_eff_f3 and c_parity_eff_f6 measure a payload share of 99.9%.
+
+Every Format 2 run listed above passes as well, f2_mux_half_replay_dual included. In the pause runs
+at 256 bytes the flit position before each PDS held a fill NOP, and the same was seen in one run at
+128 bytes outside the list, so the restarts there were checked but the fill alone met the rule. At
+64 bytes the PDS followed a stack 0 flit in 199 of the 200 bursts. f2_efficiency_dual measures
+94.0%, and f2_goodput_dual a ratio of 78.8% to 80.5%, which stays a known miss (DR-6).
 
 3.10 Random runs
 ----------------
@@ -707,7 +834,8 @@ Checker            Cover properties and the event each one covers
 =================  ========================================================================
 bkd_fdi_chk        c_tx_drop (header-check drop), c_tx_full (transmit queue full), c_rx_full
                    (receive FIFO full), c_rx_stall (ready low for 4 cycles with a transfer
-                   offered), c_rx_no_room (room for two groups lost)
+                   offered), c_rx_no_room (room withdrawn), c_rx_room_behind_write (room
+                   given for one group behind a write)
 bkd_arb_chk        c_replay (replay flit), c_hs_nop (handshake NOP), c_throttle_gap (gap after
                    a throttled stack), c_both_stacks (stack change), c_drain (stack flit cut
                    by the datapath stopping), c_fill_nop (NOP sent for txp_need_fill)

@@ -43,7 +43,7 @@ module bkd_fdi_chk #(
   localparam int BEATS = 4 / S;
   localparam int TXQ_BLOCKS = 8;
   localparam int RXQ_BLOCKS = 32;
-  localparam int RXQ_ROOM = 8;
+  localparam int RXQ_GROUP = 4;
 
   wire fmt_flit = cfg_fmt inside {3'd3, 3'd4, 3'd5, 3'd6};
   wire fmt_raw = (cfg_fmt == 3'd1);
@@ -308,14 +308,21 @@ module bkd_fdi_chk #(
   a_rx_bounds :
   assert property (@(posedge lclk) disable iff (!rst_n) rx_count <= RXQ_BLOCKS);
 
+  // Room means one more group fits behind the write in flight, taken as a
+  // whole group whatever its lanes
+  wire [6:0] rx_claimed = 7'(rx_count) + (rxq_wr ? 7'(RXQ_GROUP) : 7'd0);
+
   a_rx_room_safe :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      rxq_room |-> rx_count <= RXQ_BLOCKS - RXQ_ROOM);
+      rxq_room |-> rx_claimed <= 7'(RXQ_BLOCKS - RXQ_GROUP));
 
   a_rx_room_given :
   assert property (@(posedge lclk) disable iff (!rst_n) $past(
       rst_n
-  ) && (rx_count <= RXQ_BLOCKS - RXQ_ROOM) |-> rxq_room);
+  ) && (rx_claimed <= 7'(RXQ_BLOCKS - RXQ_GROUP)) |-> rxq_room);
+
+  a_rx_write_with_room :
+  assert property (@(posedge lclk) disable iff (!rst_n) rxq_wr |-> $past(rxq_room));
 
   a_rx_no_underflow :
   assert property (@(posedge lclk) disable iff (!rst_n) fdi_pl_valid |-> rx_count != 0);
@@ -402,5 +409,9 @@ module bkd_fdi_chk #(
 
   c_rx_no_room :
   cover property (@(posedge lclk) disable iff (!rst_n) !rxq_room);
+
+  c_rx_room_behind_write :
+  cover property (@(posedge lclk) disable iff (!rst_n)
+      rxq_room && rx_count > 6'(RXQ_BLOCKS - 2 * RXQ_GROUP));
 
 endmodule

@@ -30,9 +30,11 @@ module bkd_fdi_rxq (
   localparam integer BANK_W = 2;
   localparam integer ROW_W = PTR_W - BANK_W;
   localparam integer CNT_W = 6;
-  localparam integer ROOM_BLOCKS = 2 * BKD_GROUP_LANES;
+  localparam integer ONE_GROUP = BKD_GROUP_LANES;
+  localparam integer TWO_GROUPS = 2 * BKD_GROUP_LANES;
   localparam [CNT_W-1:0] QUEUE_CNT = BKD_RXQ_BLOCKS[CNT_W-1:0];
-  localparam [CNT_W-1:0] ROOM_CNT = ROOM_BLOCKS[CNT_W-1:0];
+  localparam [CNT_W-1:0] ONE_GROUP_CNT = ONE_GROUP[CNT_W-1:0];
+  localparam [CNT_W-1:0] TWO_GROUPS_CNT = TWO_GROUPS[CNT_W-1:0];
   localparam [CNT_W-1:0] BEAT_CNT = S[CNT_W-1:0];
 
   input wire lclk;
@@ -77,7 +79,8 @@ module bkd_fdi_rxq (
   reg  [CNT_W-1:0] fdi_rx_count;
   reg  [      2:0] fdi_rx_offer;
   reg              fdi_rx_valid;
-  reg              fdi_rx_room;
+  reg              fdi_rx_room_one;
+  reg              fdi_rx_room_two;
 
   wire [      2:0] fdi_rx_wr_blocks;
 
@@ -112,30 +115,37 @@ module bkd_fdi_rxq (
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
-      fdi_rx_wr_ptr <= {PTR_W{1'b0}};
-      fdi_rx_rd_ptr <= {PTR_W{1'b0}};
-      fdi_rx_count  <= {CNT_W{1'b0}};
-      fdi_rx_offer  <= 3'd0;
-      fdi_rx_valid  <= 1'b0;
-      fdi_rx_room   <= 1'b0;
+      fdi_rx_wr_ptr   <= {PTR_W{1'b0}};
+      fdi_rx_rd_ptr   <= {PTR_W{1'b0}};
+      fdi_rx_count    <= {CNT_W{1'b0}};
+      fdi_rx_offer    <= 3'd0;
+      fdi_rx_valid    <= 1'b0;
+      fdi_rx_room_one <= 1'b0;
+      fdi_rx_room_two <= 1'b0;
     end else if (lsm_flush) begin
-      fdi_rx_wr_ptr <= {PTR_W{1'b0}};
-      fdi_rx_rd_ptr <= {PTR_W{1'b0}};
-      fdi_rx_count  <= {CNT_W{1'b0}};
-      fdi_rx_offer  <= 3'd0;
-      fdi_rx_valid  <= 1'b0;
-      fdi_rx_room   <= 1'b1;
+      fdi_rx_wr_ptr   <= {PTR_W{1'b0}};
+      fdi_rx_rd_ptr   <= {PTR_W{1'b0}};
+      fdi_rx_count    <= {CNT_W{1'b0}};
+      fdi_rx_offer    <= 3'd0;
+      fdi_rx_valid    <= 1'b0;
+      fdi_rx_room_one <= 1'b1;
+      fdi_rx_room_two <= 1'b1;
     end else begin
-      fdi_rx_wr_ptr <= fdi_rx_wr_ptr + fdi_rx_push_n[PTR_W-1:0];
-      fdi_rx_rd_ptr <= fdi_rx_rd_next;
-      fdi_rx_count  <= fdi_rx_count_next;
-      fdi_rx_offer  <= fdi_rx_offer_next;
-      fdi_rx_valid  <= (fdi_rx_offer_next != 3'd0);
-      fdi_rx_room   <= (QUEUE_CNT - fdi_rx_count_next) >= ROOM_CNT;
+      fdi_rx_wr_ptr   <= fdi_rx_wr_ptr + fdi_rx_push_n[PTR_W-1:0];
+      fdi_rx_rd_ptr   <= fdi_rx_rd_next;
+      fdi_rx_count    <= fdi_rx_count_next;
+      fdi_rx_offer    <= fdi_rx_offer_next;
+      fdi_rx_valid    <= (fdi_rx_offer_next != 3'd0);
+      fdi_rx_room_one <= (QUEUE_CNT - fdi_rx_count_next) >= ONE_GROUP_CNT;
+      fdi_rx_room_two <= (QUEUE_CNT - fdi_rx_count_next) >= TWO_GROUPS_CNT;
     end
   end
 
-  assign rxq_room = fdi_rx_room;
+  // A group let in now is written one edge after the write in flight, which
+  // the count does not hold yet. Room for one group is therefore enough while
+  // rxq_wr is low. rxq_wr comes straight from a register in bkd_rxseq, so the
+  // report stays one gate behind registers.
+  assign rxq_room = fdi_rx_room_two | (fdi_rx_room_one & ~rxq_wr);
 
   // --------------------------------------------------------------------------
   // Banks
