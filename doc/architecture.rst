@@ -431,6 +431,19 @@ bkd_rxseq applies the receive rules to each valid lane in stream order in one st
 Ack or Nak found in a CRC-good flit (NOPs included) to bkd_retx, zeroes the adapter bytes and
 writes accepted payload to the stack's FIFO.
 
+bkd_rxseq registers the format decode of cfg_fmt and is built from the submodules listed below.
+Their registers all load at the s1 edge, so the split adds no stage.
+
+==================  ============================================================================
+Submodule           Function
+==================  ============================================================================
+bkd_rxseq_decide    compares each lane header with E and L, chains the lanes in stream order and
+                    holds E, G, L, KNOWN, the scheduled Nak and ACK_PENDING
+bkd_rxseq_lane      receive rules of one flit, selected by the state the lanes ahead left
+bkd_rxseq_ack       last Ack or Nak of a group for bkd_retx, Nak count, CRC and overflow events
+bkd_rxseq_demux     adapter byte masks, one lane mask per stack and the rxq_* registers
+==================  ============================================================================
+
 4.8 Link control
 ----------------
 

@@ -20,6 +20,9 @@ rtl/rxunpack/bkd_rxunpack_grid.v
 rtl/rxunpack/bkd_rxunpack_f2.v
 rtl/rxunpack/bkd_rxunpack.v
 rtl/rxseq/bkd_rxseq_lane.v
+rtl/rxseq/bkd_rxseq_decide.v
+rtl/rxseq/bkd_rxseq_ack.v
+rtl/rxseq/bkd_rxseq_demux.v
 rtl/rxseq/bkd_rxseq.v
 rtl/retx/bkd_retx_ctl.v
 rtl/retx/bkd_retx_buf.v

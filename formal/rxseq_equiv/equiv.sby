@@ -19,8 +19,8 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-dual: read_slang -I rtl/include -G STACKS=2 --top equiv_rxseq reference/bkd_rxseq_lane.v reference/bkd_rxseq.v rtl/rxseq/bkd_rxseq_lane.v rtl/rxseq/bkd_rxseq.v equiv_rxseq.sv
-single: read_slang -I rtl/include -G STACKS=1 --top equiv_rxseq reference/bkd_rxseq_lane.v reference/bkd_rxseq.v rtl/rxseq/bkd_rxseq_lane.v rtl/rxseq/bkd_rxseq.v equiv_rxseq.sv
+dual: read_slang -I rtl/include -G STACKS=2 --top equiv_rxseq reference/bkd_rxseq_lane.v reference/bkd_rxseq.v rtl/rxseq/bkd_rxseq_lane.v rtl/rxseq/bkd_rxseq_decide.v rtl/rxseq/bkd_rxseq_ack.v rtl/rxseq/bkd_rxseq_demux.v rtl/rxseq/bkd_rxseq.v equiv_rxseq.sv
+single: read_slang -I rtl/include -G STACKS=1 --top equiv_rxseq reference/bkd_rxseq_lane.v reference/bkd_rxseq.v rtl/rxseq/bkd_rxseq_lane.v rtl/rxseq/bkd_rxseq_decide.v rtl/rxseq/bkd_rxseq_ack.v rtl/rxseq/bkd_rxseq_demux.v rtl/rxseq/bkd_rxseq.v equiv_rxseq.sv
 prep -top equiv_rxseq
 
 [files]

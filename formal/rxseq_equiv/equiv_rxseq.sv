@@ -106,7 +106,7 @@ module equiv_rxseq #(
   always_comb begin
     if (!started) begin
       assume (!rst_n);
-      assume (u_reference.rxq_data_q == u_current.rxq_data_q);
+      assume (u_reference.rxq_data_q == u_current.u_demux.rxq_data_q);
     end
   end
 
@@ -143,28 +143,28 @@ module equiv_rxseq #(
     assert (u_reference.rxs_fmt_f56_q == u_current.rxs_fmt_f56_q);
     assert (u_reference.rxs_fmt_raw_q == u_current.rxs_fmt_raw_q);
     assert (u_reference.rxs_retry_q == u_current.rxs_retry_q);
-    assert (u_reference.rxs_expect_q == u_current.rxs_expect_q);
-    assert (u_reference.rxs_good_q == u_current.rxs_good_q);
-    assert (u_reference.rxs_last_q == u_current.rxs_last_q);
-    assert (u_reference.rxs_known_q == u_current.rxs_known_q);
-    assert (u_reference.rxs_nak_sched_q == u_current.rxs_nak_sched_q);
-    assert (u_reference.rxs_ack_pend_q == u_current.rxs_ack_pend_q);
-    assert (u_reference.rxs_good_sent_q == u_current.rxs_good_sent_q);
-    assert (u_reference.rxs_ack_valid_q == u_current.rxs_ack_valid_q);
-    assert (u_reference.rxs_ack_nak_q == u_current.rxs_ack_nak_q);
-    assert (u_reference.rxs_ack_seq_q == u_current.rxs_ack_seq_q);
-    assert (u_reference.rxs_ce_crc_q == u_current.rxs_ce_crc_q);
-    assert (u_reference.rxs_ue_crc_q == u_current.rxs_ue_crc_q);
-    assert (u_reference.rxs_ce_overflow_q == u_current.rxs_ce_overflow_q);
-    assert (u_reference.rxs_ue_overflow_q == u_current.rxs_ue_overflow_q);
-    assert (u_reference.rxs_err_hdr_q == u_current.rxs_err_hdr_q);
-    assert (u_reference.rxs_crc_cnt_q == u_current.rxs_crc_cnt_q);
-    assert (u_reference.rxs_nak_cnt_q == u_current.rxs_nak_cnt_q);
-    assert (u_reference.rxq_wr_q == u_current.rxq_wr_q);
-    assert (u_reference.rxq_lanes_q == u_current.rxq_lanes_q);
-    assert (u_reference.rxq_data_q == u_current.rxq_data_q);
-    assert (u_reference.rxq_wr_q == '0 || u_reference.rxq_protid_q == u_current.rxq_protid_q);
-    assert (u_reference.rxs_raw_overflow_q == u_current.rxs_raw_overflow_q);
+    assert (u_reference.rxs_expect_q == u_current.u_decide.rxs_expect_q);
+    assert (u_reference.rxs_good_q == u_current.u_decide.rxs_good_q);
+    assert (u_reference.rxs_last_q == u_current.u_decide.rxs_last_q);
+    assert (u_reference.rxs_known_q == u_current.u_decide.rxs_known_q);
+    assert (u_reference.rxs_nak_sched_q == u_current.u_decide.rxs_nak_sched_q);
+    assert (u_reference.rxs_ack_pend_q == u_current.u_decide.rxs_ack_pend_q);
+    assert (u_reference.rxs_good_sent_q == u_current.u_decide.rxs_good_sent_q);
+    assert (u_reference.rxs_ack_valid_q == u_current.u_ack.rxs_ack_valid_q);
+    assert (u_reference.rxs_ack_nak_q == u_current.u_ack.rxs_ack_nak_q);
+    assert (u_reference.rxs_ack_seq_q == u_current.u_ack.rxs_ack_seq_q);
+    assert (u_reference.rxs_ce_crc_q == u_current.u_ack.rxs_ce_crc_q);
+    assert (u_reference.rxs_ue_crc_q == u_current.u_ack.rxs_ue_crc_q);
+    assert (u_reference.rxs_ce_overflow_q == u_current.u_ack.rxs_ce_overflow_q);
+    assert (u_reference.rxs_ue_overflow_q == u_current.u_ack.rxs_ue_overflow_q);
+    assert (u_reference.rxs_err_hdr_q == u_current.u_ack.rxs_err_hdr_q);
+    assert (u_reference.rxs_crc_cnt_q == u_current.u_ack.rxs_crc_cnt_q);
+    assert (u_reference.rxs_nak_cnt_q == u_current.u_ack.rxs_nak_cnt_q);
+    assert (u_reference.rxq_wr_q == u_current.u_demux.rxq_wr_q);
+    assert (u_reference.rxq_lanes_q == u_current.u_demux.rxq_lanes_q);
+    assert (u_reference.rxq_data_q == u_current.u_demux.rxq_data_q);
+    assert (u_reference.rxq_wr_q == '0 || u_reference.rxq_protid_q == u_current.u_demux.rxq_protid_q);
+    assert (u_reference.rxs_raw_overflow_q == u_current.u_demux.rxs_raw_overflow_q);
   end
 
 endmodule

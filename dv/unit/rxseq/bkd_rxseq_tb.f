@@ -1,4 +1,7 @@
 +incdir+rtl/include
 rtl/rxseq/bkd_rxseq_lane.v
+rtl/rxseq/bkd_rxseq_decide.v
+rtl/rxseq/bkd_rxseq_ack.v
+rtl/rxseq/bkd_rxseq_demux.v
 rtl/rxseq/bkd_rxseq.v
 dv/unit/rxseq/bkd_rxseq_tb.sv

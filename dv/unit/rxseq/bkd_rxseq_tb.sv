@@ -475,13 +475,13 @@ module bkd_rxseq_tb #(
         if (debug)
           $display(
               "      design: known_in %0d stray %b dup %b accept %b resync %0d dp_start %0d last %0d",
-              u_rxseq.rxs_known_chain[0],
+              u_rxseq.u_decide.rxs_known_chain[0],
               u_rxseq.rxs_stray_of,
               u_rxseq.rxs_dup_of,
               u_rxseq.rxs_accept_of,
               rxu_resync_u3,
               dp_start,
-              u_rxseq.rxs_last_q
+              u_rxseq.u_decide.rxs_last_q
           );
       end
     end

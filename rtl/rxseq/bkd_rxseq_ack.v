@@ -1,0 +1,118 @@
+// ============================================================================
+// bkd_rxseq_ack.v : received Ack and Nak, receive error events
+// ============================================================================
+
+module bkd_rxseq_ack (
+    lclk,
+    rst_n,
+    lsm_clear,
+    rxs_retry,
+    rxu_hdr_u3,
+    rxs_acks_of,
+    rxs_crc_bad_of,
+    rxs_overflow_of,
+    rxs_ack_valid_q,
+    rxs_ack_nak_q,
+    rxs_ack_seq_q,
+    rxs_nak_cnt_q,
+    rxs_ce_crc_q,
+    rxs_ue_crc_q,
+    rxs_ce_overflow_q,
+    rxs_ue_overflow_q,
+    rxs_err_hdr_q,
+    rxs_crc_cnt_q
+);
+
+  `include "bkd_defs.vh"
+
+  localparam integer LANES = BKD_GROUP_LANES;
+
+  input wire lclk;
+  input wire rst_n;
+  input wire lsm_clear;
+  input wire rxs_retry;
+  input wire [16*LANES-1:0] rxu_hdr_u3;
+  input wire [LANES-1:0] rxs_acks_of;
+  input wire [LANES-1:0] rxs_crc_bad_of;
+  input wire [LANES-1:0] rxs_overflow_of;
+  output reg rxs_ack_valid_q;
+  output reg rxs_ack_nak_q;
+  output reg [7:0] rxs_ack_seq_q;
+  output reg [2:0] rxs_nak_cnt_q;
+  output reg rxs_ce_crc_q;
+  output reg rxs_ue_crc_q;
+  output reg rxs_ce_overflow_q;
+  output reg rxs_ue_overflow_q;
+  output reg [15:0] rxs_err_hdr_q;
+  output reg [2:0] rxs_crc_cnt_q;
+
+  // ==========================================================================
+  // Ack and Nak to the retry buffer, error events
+  // ==========================================================================
+  // Only the last Ack or Nak of a group is passed. A receiver sends Nak until
+  // it accepts a flit, so an Ack that follows a Nak names a newer number and
+  // shows the loss recovered, and a Nak is never hidden by an older Ack.
+  reg            rxs_ack_hit;
+  reg            rxs_ack_is_nak;
+  reg     [ 7:0] rxs_ack_field;
+  reg            rxs_err_hit;
+  reg     [15:0] rxs_err_first;
+  reg     [ 2:0] rxs_crc_lanes;
+  reg     [ 2:0] rxs_nak_lanes;
+  integer        pick;
+
+  always @(*) begin
+    rxs_ack_hit    = 1'b0;
+    rxs_ack_is_nak = 1'b0;
+    rxs_ack_field  = 8'd0;
+    rxs_err_hit    = 1'b0;
+    rxs_err_first  = rxu_hdr_u3[15:0];
+    rxs_crc_lanes  = 3'd0;
+    rxs_nak_lanes  = 3'd0;
+    for (pick = 0; pick < LANES; pick = pick + 1) begin
+      rxs_nak_lanes = rxs_nak_lanes +
+                      {2'b00, rxs_acks_of[pick] && rxu_hdr_u3[16*pick+8+BKD_HB1_CMD_LO]};
+      if (rxs_acks_of[pick]) begin
+        rxs_ack_hit = 1'b1;
+        rxs_ack_is_nak = rxu_hdr_u3[16*pick+8+BKD_HB1_CMD_LO];
+        rxs_ack_field = {
+          rxu_hdr_u3[16*pick+BKD_HB0_SEQHI_LO+:4], rxu_hdr_u3[16*pick+8+BKD_HB1_SEQLO_LO+:4]
+        };
+      end
+      if ((rxs_crc_bad_of[pick] || rxs_overflow_of[pick]) && !rxs_err_hit) begin
+        rxs_err_hit   = 1'b1;
+        rxs_err_first = rxu_hdr_u3[16*pick+:16];
+      end
+      rxs_crc_lanes = rxs_crc_lanes + {2'b00, rxs_crc_bad_of[pick]};
+    end
+  end
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxs_ack_valid_q   <= 1'b0;
+      rxs_ack_nak_q     <= 1'b0;
+      rxs_ack_seq_q     <= 8'd0;
+      rxs_ce_crc_q      <= 1'b0;
+      rxs_ue_crc_q      <= 1'b0;
+      rxs_ce_overflow_q <= 1'b0;
+      rxs_ue_overflow_q <= 1'b0;
+      rxs_err_hdr_q     <= 16'd0;
+      rxs_crc_cnt_q     <= 3'd0;
+      rxs_nak_cnt_q     <= 3'd0;
+    end else begin
+      rxs_ack_valid_q   <= rxs_ack_hit && !lsm_clear;
+      rxs_ack_nak_q     <= rxs_ack_is_nak;
+      rxs_ack_seq_q     <= rxs_ack_field;
+      rxs_ce_crc_q      <= (|rxs_crc_bad_of) && rxs_retry;
+      rxs_ue_crc_q      <= (|rxs_crc_bad_of) && !rxs_retry;
+      rxs_ce_overflow_q <= (|rxs_overflow_of) && rxs_retry;
+      rxs_ue_overflow_q <= (|rxs_overflow_of) && !rxs_retry;
+      rxs_crc_cnt_q     <= rxs_crc_lanes;
+      rxs_nak_cnt_q     <= lsm_clear ? 3'd0 : rxs_nak_lanes;
+      if (rxs_err_hit) begin
+        rxs_err_hdr_q <= rxs_err_first;
+      end
+    end
+  end
+
+endmodule

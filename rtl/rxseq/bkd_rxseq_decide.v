@@ -1,0 +1,451 @@
+// ============================================================================
+// bkd_rxseq_decide.v : sequence check over the lanes of a group
+// ============================================================================
+
+module bkd_rxseq_decide (
+    lclk,
+    rst_n,
+    cfg_run,
+    dp_start,
+    lsm_clear,
+    lsm_rx_keep,
+    rxq_room,
+    txf_ack_sent,
+    rxs_fmt_f2_q,
+    rxs_fmt_flit,
+    rxs_retry,
+    rxu_valid_u3,
+    rxu_lanes_u3,
+    rxu_hdr_u3,
+    rxu_crc_ok_u3,
+    rxu_resync_u3,
+    rxu_pds_u3,
+    rxs_lane_valid,
+    rxs_stack_of,
+    rxs_protid_of,
+    rxs_crc_good_of,
+    rxs_crc_bad_of,
+    rxs_marked_of,
+    rxs_explicit_of,
+    rxs_accept_of,
+    rxs_dup_of,
+    rxs_stray_of,
+    rxs_overflow_of,
+    rxs_deliver_of,
+    rxs_pds_of,
+    rxs_acks_of,
+    rxs_expect_q,
+    rxs_good_q,
+    rxs_known_q,
+    rxs_nak_sched_q,
+    rxs_ack_pend_q
+);
+
+  parameter integer STACKS = 2;
+
+  `include "bkd_defs.vh"
+
+  localparam integer LANES = BKD_GROUP_LANES;
+  localparam integer STEPS = LANES + 1;
+  localparam integer ANCHORS = LANES + 1;
+  localparam integer POINTS = ANCHORS * STEPS;
+  localparam integer SHIFTS = 2 * LANES;
+  localparam integer SHIFT_ZERO = LANES;
+  localparam [STEPS-1:0] STEP_ONE = 1;
+  localparam [POINTS-1:0] POINT_ONE = 1;
+  localparam integer LEADS = LANES;
+  localparam integer SMALLS = LANES + 1;
+  localparam integer GAPS = LEADS + SMALLS;
+  localparam [GAPS-1:0] GAP_ONE = 1;
+
+  input wire lclk;
+  input wire rst_n;
+  input wire cfg_run;
+  input wire dp_start;
+  input wire lsm_clear;
+  input wire [STACKS-1:0] lsm_rx_keep;
+  input wire [STACKS-1:0] rxq_room;
+  input wire txf_ack_sent;
+  input wire rxs_fmt_f2_q;
+  input wire rxs_fmt_flit;
+  input wire rxs_retry;
+  input wire rxu_valid_u3;
+  input wire [LANES-1:0] rxu_lanes_u3;
+  input wire [16*LANES-1:0] rxu_hdr_u3;
+  input wire [LANES-1:0] rxu_crc_ok_u3;
+  input wire rxu_resync_u3;
+  input wire [LANES-1:0] rxu_pds_u3;
+  output wire [LANES-1:0] rxs_lane_valid;
+  output wire [LANES-1:0] rxs_stack_of;
+  output wire [2*LANES-1:0] rxs_protid_of;
+  output wire [LANES-1:0] rxs_crc_good_of;
+  output wire [LANES-1:0] rxs_crc_bad_of;
+  output wire [LANES-1:0] rxs_marked_of;
+  output wire [LANES-1:0] rxs_explicit_of;
+  output wire [LANES-1:0] rxs_accept_of;
+  output wire [LANES-1:0] rxs_dup_of;
+  output wire [LANES-1:0] rxs_stray_of;
+  output wire [LANES-1:0] rxs_overflow_of;
+  output wire [LANES-1:0] rxs_deliver_of;
+  output wire [LANES-1:0] rxs_pds_of;
+  output wire [LANES-1:0] rxs_acks_of;
+  output reg [7:0] rxs_expect_q;
+  output reg [7:0] rxs_good_q;
+  output reg rxs_known_q;
+  output reg rxs_nak_sched_q;
+  output reg rxs_ack_pend_q;
+
+  genvar lane;
+  genvar anchor;
+  genvar shift;
+  genvar step;
+  integer             pick;
+
+  // ==========================================================================
+  // Sequence state
+  // ==========================================================================
+  reg     [      7:0] rxs_last_q;
+  reg     [      7:0] rxs_good_sent_q;
+
+  // ==========================================================================
+  // Lanes in stream order
+  // ==========================================================================
+  // A 256-byte flit is handled in lane 0, and a resync is taken ahead of it.
+  // In Format 2 each lane is a flit, each lane starts from the state the
+  // lanes ahead of it left, and a resync takes effect after the last lane.
+  wire    [  LANES:0] rxs_known_chain;
+  wire    [  LANES:0] rxs_nak_chain;
+  wire    [LANES-1:0] rxs_step_of;
+  wire    [LANES-1:0] rxs_take_of;
+  wire    [LANES-1:0] rxs_ack_set;
+  wire    [      1:0] rxs_keep_pair;
+  wire    [      1:0] rxs_room_pair;
+  wire                rxs_group;
+
+  assign rxs_group          = rxu_valid_u3 && cfg_run && rxs_fmt_flit;
+  assign rxs_keep_pair      = {lsm_rx_keep[STACKS-1], lsm_rx_keep[0]};
+  assign rxs_room_pair      = {rxq_room[STACKS-1], rxq_room[0]};
+
+  assign rxs_known_chain[0] = rxs_known_q && !dp_start && (rxs_fmt_f2_q || !rxu_resync_u3);
+  assign rxs_nak_chain[0]   = rxs_nak_sched_q;
+
+  // --------------------------------------------------------------------------
+  // Numbers a lane can be compared against
+  // --------------------------------------------------------------------------
+  // E before a lane is E advanced by the accepts ahead of it. L is an anchor
+  // (the L register or the number in a lane header ahead) advanced by the
+  // implicit flits taken since. Every compare is made here from the
+  // registers and headers, so only one-hot selects ripple across the lanes.
+  wire [       8*LANES-1:0] rxs_seq_of;
+  wire [       8*STEPS-1:0] rxs_expect_step;
+  wire [     8*ANCHORS-1:0] rxs_anchor;
+  wire [    10*ANCHORS-1:0] rxs_diff;
+  wire [ANCHORS*SHIFTS-1:0] rxs_base_hit;
+  wire [ANCHORS*SHIFTS-1:0] rxs_base_near;
+  wire [      8*POINTS-1:0] rxs_last_step;
+
+  assign rxs_anchor[7:0] = rxs_last_q;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_seq
+      assign rxs_seq_of[8*lane+:8] = {
+        rxu_hdr_u3[16*lane+BKD_HB0_SEQHI_LO+:4], rxu_hdr_u3[16*lane+8+BKD_HB1_SEQLO_LO+:4]
+      };
+      assign rxs_anchor[8*lane+8+:8] = rxs_seq_of[8*lane+:8];
+    end
+
+    for (step = 0; step < STEPS; step = step + 1) begin : g_expect
+      assign rxs_expect_step[8*step+:8] = seq_step(rxs_expect_q, step);
+    end
+
+    // One subtract per anchor, then constant compares for every offset in
+    // use. Numbers are taken modulo 255, so 255 needs no special case here.
+    for (anchor = 0; anchor < ANCHORS; anchor = anchor + 1) begin : g_anchor
+      assign rxs_diff[10*anchor+:10] = seq_diff(rxs_expect_q, rxs_anchor[8*anchor+:8]);
+
+      for (shift = 0; shift < SHIFTS; shift = shift + 1) begin : g_shift
+        assign rxs_base_hit[SHIFTS*anchor+shift] = dist_zero(
+            rxs_diff[10*anchor+:10], shift - SHIFT_ZERO
+        );
+        assign rxs_base_near[SHIFTS*anchor+shift] = dist_near(
+            rxs_diff[10*anchor+:10], shift - SHIFT_ZERO
+        );
+      end
+
+      for (step = 0; step < STEPS; step = step + 1) begin : g_last
+        assign rxs_last_step[8*(STEPS*anchor+step)+:8] = seq_step(rxs_anchor[8*anchor+:8], step);
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Select chain
+  // --------------------------------------------------------------------------
+  // Three one-hot words ripple from lane to lane: the accepts ahead
+  // (rxs_count_chain), the anchor and count that make up L
+  // (rxs_point_chain), and the distance from L+1 back to E (rxs_gap_chain,
+  // coded as bkd_rxseq_lane describes).
+  wire [ STEPS*(LANES+1)-1:0] rxs_count_chain;
+  wire [POINTS*(LANES+1)-1:0] rxs_point_chain;
+  wire [  GAPS*(LANES+1)-1:0] rxs_gap_chain;
+  wire [            GAPS-1:0] rxs_gap_hits;
+  wire [            GAPS-1:0] rxs_gap_nears;
+
+  assign rxs_count_chain[STEPS-1:0]  = STEP_ONE;
+  assign rxs_point_chain[POINTS-1:0] = POINT_ONE;
+  assign rxs_gap_chain[GAPS-1:0]     = GAP_ONE;
+
+  // L+1 against E for every gap. The register distance less each count of
+  // repeats comes from the table, and a distance known to be below the
+  // span is 0 only in its first bit.
+  generate
+    for (shift = 0; shift < LEADS; shift = shift + 1) begin : g_lead
+      assign rxs_gap_hits[shift]  = rxs_base_hit[SHIFT_ZERO-1-shift];
+      assign rxs_gap_nears[shift] = rxs_base_near[SHIFT_ZERO-1-shift];
+    end
+  endgenerate
+
+  assign rxs_gap_hits[GAPS-1:LEADS]  = {{(SMALLS - 1) {1'b0}}, 1'b1};
+  assign rxs_gap_nears[GAPS-1:LEADS] = {{(SMALLS - 1) {1'b1}}, 1'b0};
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire [       STEPS-1:0] rxs_seq_hits;
+      wire [       STEPS-1:0] rxs_seq_nears;
+      wire [STEPS*SMALLS-1:0] rxs_seq_gaps;
+
+      // Header number against E advanced by each count. E is never 0, so a
+      // header number of 0 never matches. No lane sees LANES accepts ahead.
+      for (step = 0; step < STEPS; step = step + 1) begin : g_step
+        if (step < LANES) begin : g_used
+          assign rxs_seq_hits[step]  = rxs_base_hit[SHIFTS*(lane+1)+SHIFT_ZERO+step] &&
+                                       (rxs_seq_of[8*lane+:8] != 8'd0);
+          assign rxs_seq_nears[step] = rxs_base_near[SHIFTS*(lane+1)+SHIFT_ZERO+step];
+
+          // Distance left after a repeat of this flit
+          for (shift = 0; shift < LEADS; shift = shift + 1) begin : g_small
+            assign rxs_seq_gaps[SMALLS*step+shift] =
+                rxs_base_hit[SHIFTS*(lane+1)+SHIFT_ZERO+step-1-shift];
+          end
+          assign rxs_seq_gaps[SMALLS*step+LEADS] = ~|rxs_seq_gaps[SMALLS*step+:LEADS];
+        end else begin : g_unused
+          assign rxs_seq_hits[step]                = 1'b0;
+          assign rxs_seq_nears[step]               = 1'b0;
+          assign rxs_seq_gaps[SMALLS*step+:SMALLS] = {SMALLS{1'b0}};
+        end
+      end
+
+      assign rxs_lane_valid[lane] = rxs_group && rxu_lanes_u3[lane] &&
+                                    (rxs_fmt_f2_q || (lane == 0));
+
+      bkd_rxseq_lane #(
+          .STACKS (STACKS),
+          .LANE   (lane),
+          .STEPS  (STEPS),
+          .LEADS  (LEADS),
+          .ANCHORS(ANCHORS)
+      ) u_lane (
+          .rxs_valid      (rxs_lane_valid[lane]),
+          .rxs_retry      (rxs_retry),
+          .rxs_hdr        (rxu_hdr_u3[16*lane+:16]),
+          .rxs_crc_ok     (rxu_crc_ok_u3[lane]),
+          .rxs_cand       (rxs_fmt_f2_q && rxu_pds_u3[lane]),
+          .rxs_keep_pair  (rxs_keep_pair),
+          .rxs_room_pair  (rxs_room_pair),
+          .rxs_seq_hits   (rxs_seq_hits),
+          .rxs_seq_nears  (rxs_seq_nears),
+          .rxs_seq_gaps   (rxs_seq_gaps),
+          .rxs_next_hits  (rxs_gap_hits),
+          .rxs_next_nears (rxs_gap_nears),
+          .rxs_count_in   (rxs_count_chain[STEPS*lane+:STEPS]),
+          .rxs_point_in   (rxs_point_chain[POINTS*lane+:POINTS]),
+          .rxs_gap_in     (rxs_gap_chain[GAPS*lane+:GAPS]),
+          .rxs_known_in   (rxs_known_chain[lane]),
+          .rxs_nak_in     (rxs_nak_chain[lane]),
+          .rxs_count_out  (rxs_count_chain[STEPS*(lane+1)+:STEPS]),
+          .rxs_point_out  (rxs_point_chain[POINTS*(lane+1)+:POINTS]),
+          .rxs_gap_out    (rxs_gap_chain[GAPS*(lane+1)+:GAPS]),
+          .rxs_known_out  (rxs_known_chain[lane+1]),
+          .rxs_nak_out    (rxs_nak_chain[lane+1]),
+          .rxs_step       (rxs_step_of[lane]),
+          .rxs_take       (rxs_take_of[lane]),
+          .rxs_ack_set    (rxs_ack_set[lane]),
+          .rxs_stack      (rxs_stack_of[lane]),
+          .rxs_protid     (rxs_protid_of[2*lane+:2]),
+          .rxs_crc_good   (rxs_crc_good_of[lane]),
+          .rxs_crc_bad    (rxs_crc_bad_of[lane]),
+          .rxs_marked_nop (rxs_marked_of[lane]),
+          .rxs_explicit   (rxs_explicit_of[lane]),
+          .rxs_accept     (rxs_accept_of[lane]),
+          .rxs_dup        (rxs_dup_of[lane]),
+          .rxs_stray      (rxs_stray_of[lane]),
+          .rxs_overflow   (rxs_overflow_of[lane]),
+          .rxs_deliver    (rxs_deliver_of[lane]),
+          .rxs_pds_drop   (rxs_pds_of[lane]),
+          .rxs_carries_ack(rxs_acks_of[lane])
+      );
+    end
+  endgenerate
+
+  // ==========================================================================
+  // State update
+  // ==========================================================================
+  // E, G and L are selected from the state ahead of the last lane, and that
+  // lane only picks between the results, which keeps its decision off the
+  // wide selects.
+  wire [ STEPS-1:0] rxs_count_last;
+  wire [POINTS-1:0] rxs_point_last;
+  wire              rxs_step_last;
+  wire              rxs_take_last;
+  wire              rxs_explicit_last;
+  reg  [       7:0] rxs_expect_hold;
+  reg  [       7:0] rxs_expect_up;
+  reg  [       7:0] rxs_good_hold;
+  reg  [       7:0] rxs_last_hold;
+  reg  [       7:0] rxs_last_up;
+  wire [       7:0] rxs_expect_next;
+  wire [       7:0] rxs_good_next;
+  wire [       7:0] rxs_last_next;
+  wire              rxs_ack_any;
+  wire              rxs_ack_done;
+
+  assign rxs_count_last    = rxs_count_chain[STEPS*(LANES-1)+:STEPS];
+  assign rxs_point_last    = rxs_point_chain[POINTS*(LANES-1)+:POINTS];
+  assign rxs_step_last     = rxs_step_of[LANES-1];
+  assign rxs_take_last     = rxs_take_of[LANES-1];
+  assign rxs_explicit_last = rxs_explicit_of[LANES-1];
+
+  // G is the E that the last accepted flit matched
+  always @(*) begin
+    rxs_expect_hold = 8'd0;
+    rxs_expect_up   = 8'd0;
+    rxs_good_hold   = {8{rxs_count_last[0]}} & rxs_good_q;
+    rxs_last_hold   = 8'd0;
+    rxs_last_up     = 8'd0;
+    for (pick = 0; pick < STEPS - 1; pick = pick + 1) begin
+      rxs_expect_hold = rxs_expect_hold | ({8{rxs_count_last[pick]}} & rxs_expect_step[8*pick+:8]);
+      rxs_expect_up   = rxs_expect_up | ({8{rxs_count_last[pick]}} & rxs_expect_step[8*pick+8+:8]);
+      if (pick > 0) begin
+        rxs_good_hold = rxs_good_hold | ({8{rxs_count_last[pick]}} & rxs_expect_step[8*pick-8+:8]);
+      end
+    end
+    for (pick = 0; pick < POINTS; pick = pick + 1) begin
+      rxs_last_hold = rxs_last_hold | ({8{rxs_point_last[pick]}} & rxs_last_step[8*pick+:8]);
+      if (pick % STEPS < STEPS - 1) begin
+        rxs_last_up = rxs_last_up | ({8{rxs_point_last[pick]}} & rxs_last_step[8*pick+8+:8]);
+      end
+    end
+  end
+
+  assign rxs_expect_next = rxs_step_last ? rxs_expect_up : rxs_expect_hold;
+  assign rxs_good_next = rxs_step_last ? rxs_expect_hold : rxs_good_hold;
+  assign rxs_last_next   = !rxs_take_last ? rxs_last_hold :
+                           rxs_explicit_last ? rxs_seq_of[8*(LANES-1)+:8] : rxs_last_up;
+
+  assign rxs_ack_any = |rxs_ack_set;
+
+  // The formatter takes G one cycle before txf_ack_sent. An Ack sent with an
+  // older G leaves ACK_PENDING set, so a flit accepted in between is still
+  // acknowledged.
+  assign rxs_ack_done = txf_ack_sent && (rxs_good_sent_q == rxs_good_q);
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxs_expect_q    <= BKD_SEQ_FIRST;
+      rxs_good_q      <= 8'd0;
+      rxs_last_q      <= 8'd0;
+      rxs_known_q     <= 1'b0;
+      rxs_nak_sched_q <= 1'b0;
+      rxs_ack_pend_q  <= 1'b0;
+      rxs_good_sent_q <= 8'd0;
+    end else if (lsm_clear) begin
+      rxs_expect_q    <= BKD_SEQ_FIRST;
+      rxs_good_q      <= 8'd0;
+      rxs_last_q      <= 8'd0;
+      rxs_known_q     <= 1'b0;
+      rxs_nak_sched_q <= 1'b0;
+      rxs_ack_pend_q  <= 1'b0;
+      rxs_good_sent_q <= 8'd0;
+    end else begin
+      rxs_good_sent_q <= rxs_good_q;
+      rxs_expect_q    <= rxs_expect_next;
+      rxs_good_q      <= rxs_good_next;
+      rxs_last_q      <= rxs_last_next;
+      rxs_known_q     <= rxs_known_chain[LANES] && !(rxs_fmt_f2_q && rxu_resync_u3);
+      rxs_nak_sched_q <= rxs_nak_chain[LANES];
+
+      if (rxs_ack_any) begin
+        rxs_ack_pend_q <= 1'b1;
+      end else if (rxs_ack_done) begin
+        rxs_ack_pend_q <= 1'b0;
+      end
+    end
+  end
+
+  // The state words after the last lane have no reader
+  wire rxs_unused_state;
+  assign rxs_unused_state = ^{rxs_count_chain[STEPS*LANES+:STEPS],
+                              rxs_point_chain[POINTS*LANES+:POINTS],
+                              rxs_gap_chain[GAPS*LANES+:GAPS]};
+
+  // ==========================================================================
+  // Sequence steps
+  // ==========================================================================
+  // A number advanced by count steps of the 1..255 cycle, where 255 + 1 = 1
+  // and 0 + 1 = 1
+  function automatic [7:0] seq_step;
+    input [7:0] value;
+    input integer count;
+    reg [8:0] sum;
+    begin
+      sum = {1'b0, value} + count[8:0];
+      if (count == 0) seq_step = value;
+      else if (value == 8'd0) seq_step = count[7:0];
+      else if (sum > 9'd255) seq_step = sum[7:0] + 8'd1;
+      else seq_step = sum[7:0];
+    end
+  endfunction
+
+  // E - A in 10 bits, with the high nibble chosen by the borrow of the low
+  // one. This keeps the subtract off one long carry chain, which synthesis
+  // would otherwise build for area.
+  function automatic [9:0] seq_diff;
+    input [7:0] later;
+    input [7:0] earlier;
+    reg [4:0] low;
+    reg [5:0] high;
+    reg [5:0] high_borrow;
+    begin
+      low         = {1'b0, later[3:0]} - {1'b0, earlier[3:0]};
+      high        = {2'b00, later[7:4]} - {2'b00, earlier[7:4]};
+      high_borrow = {2'b00, later[7:4]} + {2'b11, ~earlier[7:4]};
+      seq_diff    = {(low[4] ? high_borrow : high), low[3:0]};
+    end
+  endfunction
+
+  // E - A + offset is 0 modulo 255, from diff = E - A in 10 bits. The offset
+  // is folded into the constants, so no adder is built.
+  function automatic dist_zero;
+    input [9:0] diff;
+    input integer offset;
+    integer value;
+    begin
+      value     = $signed({{22{diff[9]}}, diff});
+      dist_zero = (value == -offset) || (value == 255 - offset) || (value == -255 - offset);
+    end
+  endfunction
+
+  // E - A + offset is 1 to BKD_SEQ_DUP_SPAN modulo 255
+  function automatic dist_near;
+    input [9:0] diff;
+    input integer offset;
+    integer value;
+    begin
+      value = $signed({{22{diff[9]}}, diff});
+      dist_near = ((value >= 1 - offset) && (value <= BKD_SEQ_DUP_SPAN - offset)) ||
+                  ((value >= 1 + 255 - offset) && (value <= BKD_SEQ_DUP_SPAN + 255 - offset)) ||
+                  ((value >= 1 - 255 - offset) && (value <= BKD_SEQ_DUP_SPAN - 255 - offset));
+    end
+  endfunction
+
+endmodule
