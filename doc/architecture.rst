@@ -176,7 +176,10 @@ arb_protid_a1      per lane: protocol identifier (Format 2), header B0[7:6] othe
 A 256-byte flit occupies 4/S consecutive beats with no gap. The selection priority per flit is
 replay beats, then a handshake NOP, then stack flits by round robin with the throttle, then a NOP
 carrying a pending Ack or Nak, then a fill NOP. arb_rp_take pulses when the arbiter consumes the
-current replay beat. The Format 2 lane selection is in ``bkd_arb_lanes``.
+current replay beat. The Format 2 lane selection is in ``bkd_arb_lanes``. A fill NOP is sent during
+the sequence-number handshake too. A handshake that runs past its timeout while a Retrain waits
+can meet a parity group, and a handshake NOP would otherwise stay in the packer residue until the
+next one pushed it out.
 
 bkd_fdi, bkd_arb and bkd_txfmt each decode cfg_fmt into format class flags held in their own
 registers, which load every cycle. cfg_fmt is set one cycle before dp_run rises and changes only
@@ -236,8 +239,9 @@ rxs_ack_*             rxseq to retx            one Ack or Nak number per cycle, 
                                                last of its group in stream order
 rxs_nak_cnt           rxseq to retx            Naks in the group, 0 to 4, for CNT_NAK_RX
 arb_hs_a1             arb to retx              per lane: handshake NOP on a1
-rdi_lp_valid,         pins to retx             RDI transfers, to space handshake NOPs where they
-rdi_pl_trdy                                    leave
+rdi_lp_valid,         pins to retx             RDI transfers and the output register, to space
+rdi_pl_trdy,                                   handshake NOPs where they leave
+rdi_lp_data
 dp_run                lsm to retx              receive run. An Ack that arrives while it is 1 and
                                                the transmit run is not yet 1 is held for the
                                                handshake

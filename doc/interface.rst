@@ -1104,19 +1104,20 @@ and the escalation does not run on to LinkError in the meantime.
 ------------------------------
 
 On each Active entry the transmitter runs the sequence-number handshake. It sends one NOP flit
-marked with B0[5] = 1 every 4 flit times, and no payload. In the 256-byte formats without parity
-the spacing holds at the RDI: the first beats of two handshake NOPs transfer (rdi_lp_valid and
+marked with B0[5] = 1 every 4 flit times, and no payload. The spacing holds at the RDI in every
+format, with and without parity: the first beats of two handshake NOPs transfer (rdi_lp_valid and
 rdi_pl_trdy both 1) at least 4 flit times apart, also under rdi_pl_trdy backpressure, because the
-next NOP is selected only after the previous one has transferred. In Format 2 and with parity the
-spacing is kept where the NOPs are selected. It leaves the handshake on the first
-CRC-good flit carrying an Ack or a Nak that was received since the RDI entered Active, even one
-received before the local handshake began. On leaving it purges as that flit says and then replays
+next NOP is selected only after the previous one has transferred. In Format 2 the first beat is the
+one that holds the NOP's header, and a flit time is still that of a 256-byte flit. The transmitter
+leaves the handshake on the first CRC-good flit carrying an Ack or a Nak that was received since the
+RDI entered Active, even one received before the local handshake began. On leaving it purges as that flit says and then replays
 from the oldest unacknowledged flit, if any. This replay is not counted, and it stores the number
 of the flit just before its first flit as the stored Nak number, as a timeout replay does. Later
 copies of a Nak that ended the handshake are therefore ignored. If the handshake has sent 128
 marked NOPs without leaving, the transmitter requests Retrain, and the request counts toward
-RETRAIN_LIMIT. In Format 2 a handshake NOP can share its beat with unmarked fill NOPs
-(section 8.1), which do not count.
+RETRAIN_LIMIT. Unmarked fill NOPs (section 8.1) do not count. In Format 2 they can share a beat
+with a handshake NOP, and in the 256-byte formats they follow a handshake NOP where parity has
+moved the flit grid.
 
 Because each CRC-good marked NOP makes an Ack pending at its receiver, each side answers the
 other's handshake NOPs, and both sides leave the handshake even when one of them leaves first.

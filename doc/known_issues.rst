@@ -64,9 +64,6 @@ Each line gives the effect and its cause.
 * Packer residue buffer area. The residue buffer holds 5S+4 blocks in flops, 12,288 flops at 256
   bytes, and the Format 2 path doubles the packer's area with its word rotator and the six-way
   write choice per entry.
-* Handshake NOP spacing in Format 2 and with parity. Handshake NOPs are spaced 4 flit times apart
-  where they are selected. At the RDI the spacing is enforced and checked only in the 256-byte
-  formats without parity.
 * The M1 case at the top level. m1_ack_ends_replay passes, but the RTL replays flits that an Ack
   has already purged, so a replay never skips ahead there and the number condition of the
   interface specification, section 12.1, is reached only by the front-end unit test

@@ -444,6 +444,7 @@ module bkd_adapter (
       .arb_eof_a1          (arb_eof_a1),
       .rdi_lp_valid        (rdi_lp_valid),
       .rdi_pl_trdy         (rdi_pl_trdy),
+      .rdi_lp_data         (rdi_lp_data),
       .rxs_ack_valid       (rxs_ack_valid),
       .rxs_ack_nak         (rxs_ack_nak),
       .rxs_ack_seq         (rxs_ack_seq),

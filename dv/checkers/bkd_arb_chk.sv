@@ -143,7 +143,7 @@ module bkd_arb_chk #(
   // runs dry inside a flit
   a_fill_served :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      cfg_run && fmt_flit && !rtx_hs && txp_need_fill && txp_credit == 3'(S) |=>
+      cfg_run && fmt_flit && txp_need_fill && txp_credit == 3'(S) |=>
           !cfg_run || arb_valid_a1);
 
   a_take_valid :
@@ -160,10 +160,14 @@ module bkd_arb_chk #(
       flit_sof && arb_kind_lane0 == 2'b01 |->
       (arb_stack_lane0 ? new_ok[STACKS-1] : new_ok[0]));
 
+  // Only marked NOPs during the handshake, and unmarked fill NOPs where the
+  // stream cannot pause
   a_hs_nop_only :
   assert property (@(posedge lclk) disable iff (!rst_n) flit_sof && $past(
       rtx_hs && !rtx_replay
-  ) |-> arb_kind_lane0 == 2'b11 && arb_hs_lane0);
+  ) |-> arb_kind_lane0 == 2'b11 && (arb_hs_lane0 || $past(
+      txp_need_fill
+  )));
 
   a_hs_bit_nop :
   assert property (@(posedge lclk) disable iff (!rst_n)
@@ -215,6 +219,12 @@ module bkd_arb_chk #(
   cover property (@(posedge lclk) disable iff (!rst_n)
       flit_sof && arb_kind_lane0 == 2'b11 && !arb_hs_lane0 && $past(
       txp_need_fill
+  ));
+
+  c_hs_fill_nop :
+  cover property (@(posedge lclk) disable iff (!rst_n)
+      flit_sof && arb_kind_lane0 == 2'b11 && !arb_hs_lane0 && $past(
+      rtx_hs && txp_need_fill
   ));
 
   c_drain :

@@ -7,7 +7,8 @@
 bind bkd_adapter bkd_retx_chk #(
     .RDI_BYTES  (RDI_BYTES),
     .RETRY_DEPTH(RETRY_DEPTH),
-    .STACKS     (STACKS)
+    .STACKS     (STACKS),
+    .MODULES    (MODULES)
 ) u_retx_chk (
     .lclk                (lclk),
     .rst_n               (u_retx.rst_n),
@@ -26,6 +27,9 @@ bind bkd_adapter bkd_retx_chk #(
     .lsm_clear           (u_retx.lsm_clear),
     .csr_replay_limit    (u_retx.csr_replay_limit),
     .arb_valid_a1        (u_retx.arb_valid_a1),
+    .arb_lanes_a1        (u_retx.arb_lanes_a1),
+    .arb_kind_a1         (u_retx.arb_kind_a1),
+    .arb_hs_a1           (u_retx.arb_hs_a1),
     .arb_kind_lane0      (u_retx.arb_kind_a1[1:0]),
     .arb_seq_lane0       (u_retx.arb_seq_a1[7:0]),
     .arb_sof_a1          (u_retx.arb_sof_a1),

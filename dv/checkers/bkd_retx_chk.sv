@@ -5,7 +5,8 @@
 module bkd_retx_chk #(
     parameter int RDI_BYTES   = 256,
     parameter int RETRY_DEPTH = 128,
-    parameter int STACKS      = 2
+    parameter int STACKS      = 2,
+    parameter int MODULES     = 1
 ) (
     input logic                           lclk,
     input logic                           rst_n,
@@ -24,6 +25,9 @@ module bkd_retx_chk #(
     input logic                           lsm_clear,
     input logic [                    3:0] csr_replay_limit,
     input logic                           arb_valid_a1,
+    input logic [       RDI_BYTES/64-1:0] arb_lanes_a1,
+    input logic [     2*RDI_BYTES/64-1:0] arb_kind_a1,
+    input logic [       RDI_BYTES/64-1:0] arb_hs_a1,
     input logic [                    1:0] arb_kind_lane0,
     input logic [                    7:0] arb_seq_lane0,
     input logic                           arb_sof_a1,
@@ -82,7 +86,6 @@ module bkd_retx_chk #(
   endfunction
 
   localparam int S = RDI_BYTES / 64;
-  localparam int BEATS = 4 / S;
   localparam int F = 256 / RDI_BYTES;
 
   // Replay start at the arbiter stage, counted from the Ack/Nak port or the
@@ -141,59 +144,167 @@ module bkd_retx_chk #(
   // ==========================================================================
   // Handshake NOPs at the RDI
   // ==========================================================================
-  // Without parity a 256-byte flit starts on a beat, so the header beat is
-  // found by counting transfers from the start of the datapath run. Format 2
-  // and parity move flits off the beat grid and are not measured.
-  localparam int HDR_F3 = 236;
-  localparam int HDR_BEAT_F3 = HDR_F3 / RDI_BYTES;
-  localparam int HDR_BYTE_F3 = HDR_F3 % RDI_BYTES;
+  // The transmit stream is cut at the RDI with its own parity slot count. A
+  // 256-byte flit starts on a data block and its header lies in block 0, or
+  // in block 3 in Format 3. A Format 2 flit starts on any 4-byte word, and a
+  // marked NOP header is found by its pattern while a handshake NOP taken
+  // from a1 is still on its way, because nothing but NOPs, PDS, fill and
+  // parity can lie ahead of it. Each handshake NOP is timed by the transfer
+  // of the beat that holds its first byte.
+  localparam int WORDS = 16;
+  localparam int GROUPS = (MODULES >= 4) ? 4 : (MODULES >= 2) ? 2 : 1;
 
   logic [31:0] lclk_count;
-  logic [1:0] rdi_beat_q;
-  logic [31:0] rdi_flit_at_q;
+  logic par_tx_q;
+  int par_n_q;
+  int slot_data_q;
+  int slot_parity_q;
+  logic [1:0] flit_block_q;
+  logic [31:0] flit_at_q;
+  int hs_ahead_q;
   logic [31:0] hs_rdi_at_q;
   logic hs_rdi_seen_q;
-  logic par_tx_q;
+  logic hs_rdi_close_q;
+  int hs_rdi_gap_q;
+
+  int slot_data;
+  int slot_parity;
+  logic [1:0] flit_block;
+  logic [31:0] flit_at;
+  int hs_ahead;
+  logic [31:0] hs_rdi_at;
+  logic hs_rdi_seen;
+  logic hs_rdi_close;
+  int hs_rdi_found;
+  int hs_rdi_gap;
 
   wire rdi_xfer = rdi_lp_valid && rdi_pl_trdy;
-  wire hdr_f3 = (cfg_fmt == 3'd3);
-  wire [1:0] hdr_beat = hdr_f3 ? 2'(HDR_BEAT_F3) : 2'd0;
-  wire [15:0] rdi_hdr = hdr_f3 ? rdi_lp_data[HDR_BYTE_F3*8+:16] : rdi_lp_data[15:0];
-  wire rdi_hs_nop = (rdi_hdr[7:4] == 4'b0010) && (rdi_hdr[15:14] == 2'b00);
-  wire [31:0] rdi_flit_at = (rdi_beat_q == 2'd0) ? lclk_count : rdi_flit_at_q;
-  wire         hs_rdi_xfer = on && !f2 && cfg_run && !par_tx_q && rdi_xfer &&
-      (rdi_beat_q == hdr_beat) && rdi_hs_nop;
+  wire f3 = (cfg_fmt == 3'd3);
+  wire framed = cfg_fmt inside {3'd3, 3'd4, 3'd5, 3'd6};
   wire [5:0] hs_period = 6'((csr_flit_time == 4'd0) ? 4 : 4 * csr_flit_time);
+  wire [2:0] par_n_eff = ((cfg_par_n == 3'd4) && (GROUPS >= 4)) ? 3'd4 :
+      ((cfg_par_n >= 3'd2) && (GROUPS >= 2)) ? 3'd2 : 3'd1;
 
-  always_ff @(posedge lclk or negedge rst_n) begin
-    if (!rst_n) begin
-      lclk_count    <= '0;
-      rdi_beat_q    <= '0;
-      rdi_flit_at_q <= '0;
-      hs_rdi_at_q   <= '0;
-      hs_rdi_seen_q <= 1'b0;
-      par_tx_q      <= 1'b0;
-    end else begin
-      lclk_count <= lclk_count + 1;
-      if (dp_start) par_tx_q <= cfg_par_tx;
-      if (!cfg_run || dp_start) begin
-        rdi_beat_q    <= '0;
-        hs_rdi_seen_q <= 1'b0;
-      end else if (rdi_xfer) begin
-        rdi_beat_q <= (rdi_beat_q == 2'(BEATS - 1)) ? 2'd0 : rdi_beat_q + 2'd1;
-        if (rdi_beat_q == 2'd0) rdi_flit_at_q <= lclk_count;
-        if (hs_rdi_xfer) begin
-          hs_rdi_at_q   <= rdi_flit_at;
-          hs_rdi_seen_q <= 1'b1;
+  function automatic logic hs_marked(logic [15:0] hdr);
+    return hdr[7:6] == 2'b00 && hdr[5] && !hdr[4] && hdr[15:14] == 2'b00;
+  endfunction
+
+  function automatic int hs_on_a1();
+    int count;
+    count = 0;
+    for (int lane = 0; lane < S; lane++)
+    if (arb_lanes_a1[lane] && arb_hs_a1[lane] && arb_kind_a1[2*lane+:2] == 2'b11) count++;
+    return count;
+  endfunction
+
+  always_comb begin
+    slot_data    = slot_data_q;
+    slot_parity  = slot_parity_q;
+    flit_block   = flit_block_q;
+    flit_at      = flit_at_q;
+    hs_ahead     = hs_ahead_q;
+    hs_rdi_at    = hs_rdi_at_q;
+    hs_rdi_seen  = hs_rdi_seen_q;
+    hs_rdi_close = 1'b0;
+    hs_rdi_found = 0;
+    hs_rdi_gap   = 0;
+    if (on && cfg_run && rdi_xfer) begin
+      for (int lane = 0; lane < S; lane++) begin
+        logic [511:0] block;
+        logic [ 31:0] first_at;
+        bit           parity_slot;
+        block       = rdi_lp_data[lane*512+:512];
+        parity_slot = 1'b0;
+        if (par_tx_q) begin
+          if (slot_parity > 0) begin
+            slot_parity--;
+            parity_slot = 1'b1;
+          end else if (++slot_data == 1024 * par_n_q) begin
+            slot_data   = 0;
+            slot_parity = par_n_q;
+          end
+        end
+        if (parity_slot) continue;
+        for (int word = 0; word < WORDS; word++) begin
+          bit found;
+          found = 1'b0;
+          if (f2) begin
+            found = hs_ahead > 0 && hs_marked(block[word*32+:16]);
+            if (found) hs_ahead--;
+            first_at = lclk_count;
+          end else if (framed && word == 0) begin
+            if (flit_block == 2'd0) flit_at = lclk_count;
+            first_at = flit_at;
+            found = (flit_block == (f3 ? 2'd3 : 2'd0)) &&
+                hs_marked(block[(f3?8*(236-192) : 0)+:16]);
+            flit_block++;
+          end
+          if (found) begin
+            hs_rdi_found++;
+            if (hs_rdi_seen && first_at - hs_rdi_at < 32'(hs_period)) begin
+              hs_rdi_close = 1'b1;
+              hs_rdi_gap   = int'(first_at - hs_rdi_at);
+            end
+            hs_rdi_at   = first_at;
+            hs_rdi_seen = 1'b1;
+          end
         end
       end
     end
   end
 
-  // The first beats of two handshake NOPs transfer at least 4 flit times apart
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      lclk_count     <= '0;
+      par_tx_q       <= 1'b0;
+      par_n_q        <= 1;
+      slot_data_q    <= 0;
+      slot_parity_q  <= 0;
+      flit_block_q   <= '0;
+      flit_at_q      <= '0;
+      hs_ahead_q     <= 0;
+      hs_rdi_at_q    <= '0;
+      hs_rdi_seen_q  <= 1'b0;
+      hs_rdi_close_q <= 1'b0;
+      hs_rdi_gap_q   <= 0;
+    end else begin
+      lclk_count     <= lclk_count + 1;
+      hs_rdi_close_q <= hs_rdi_close;
+      if (hs_rdi_close) hs_rdi_gap_q <= hs_rdi_gap;
+      if (dp_start) begin
+        par_tx_q <= cfg_par_tx;
+        par_n_q  <= int'(par_n_eff);
+      end
+      if (!cfg_run || dp_start) begin
+        slot_data_q   <= 0;
+        slot_parity_q <= 0;
+        flit_block_q  <= '0;
+        hs_ahead_q    <= 0;
+        hs_rdi_seen_q <= 1'b0;
+      end else begin
+        slot_data_q   <= slot_data;
+        slot_parity_q <= slot_parity;
+        flit_block_q  <= flit_block;
+        flit_at_q     <= flit_at;
+        hs_ahead_q    <= hs_ahead + ((f2 && arb_valid_a1) ? hs_on_a1() : 0);
+        hs_rdi_at_q   <= hs_rdi_at;
+        hs_rdi_seen_q <= hs_rdi_seen;
+      end
+    end
+  end
+
+  // The first beats of two handshake NOPs transfer at least 4 flit times
+  // apart, in every format and with parity. The result is registered, so
+  // the assertion fails one lclk after the second transfer.
   a_hs_nop_rdi_spacing :
-  assert property (@(posedge lclk) disable iff (!rst_n)
-      hs_rdi_xfer && hs_rdi_seen_q |-> (rdi_flit_at - hs_rdi_at_q) >= 32'(hs_period));
+  assert property (@(posedge lclk) disable iff (!rst_n) !hs_rdi_close_q)
+  else $error("handshake NOPs %0d lclk apart at the RDI, %0d needed", hs_rdi_gap_q, hs_period);
+
+  c_hs_rdi_f2 :
+  cover property (@(posedge lclk) disable iff (!rst_n) f2 && hs_rdi_found > 0 && hs_rdi_seen_q);
+  c_hs_rdi_parity :
+  cover property (@(posedge lclk) disable iff (!rst_n)
+      par_tx_q && hs_rdi_found > 0 && hs_rdi_seen_q);
 
   // ==========================================================================
   // Replay-start bound

@@ -213,7 +213,10 @@ module bkd_arb (
   wire arb_any_new = arb_new_open & (|arb_eligible);
   wire arb_run_nop = arb_new_open & (|(arb_has_flit & arb_run_block));
   wire arb_ack_nop = ~rtx_hs & rxs_ack_pend & (arb_ack_hold == {HOLD_W{1'b0}});
-  wire arb_fill_nop = ~rtx_hs & txp_need_fill;
+  // Fill NOPs go out during the handshake too. A handshake that runs past its
+  // timeout can meet a parity group, and its NOP would otherwise wait in the
+  // packer residue until the next one pushed it out.
+  wire arb_fill_nop = txp_need_fill;
 
   wire arb_can_start = arb_fmt_flit & arb_credit_ok & ~arb_busy;
   wire arb_start_replay = arb_can_start & arb_rp_ready & ~arb_rp_block;

@@ -26,6 +26,7 @@ module bkd_retx (
     arb_eof_a1,
     rdi_lp_valid,
     rdi_pl_trdy,
+    rdi_lp_data,
     rxs_ack_valid,
     rxs_ack_nak,
     rxs_ack_seq,
@@ -85,6 +86,7 @@ module bkd_retx (
   input wire arb_eof_a1;
   input wire rdi_lp_valid;
   input wire rdi_pl_trdy;
+  input wire [8*RDI_BYTES-1:0] rdi_lp_data;
   input wire rxs_ack_valid;
   input wire rxs_ack_nak;
   input wire [7:0] rxs_ack_seq;
@@ -148,6 +150,7 @@ module bkd_retx (
       .arb_sof_a1          (arb_sof_a1),
       .arb_eof_a1          (arb_eof_a1),
       .rdi_xfer            (rdi_lp_valid && rdi_pl_trdy),
+      .rdi_data            (rdi_lp_data),
       .rxs_ack_valid       (rxs_ack_valid),
       .rxs_ack_nak         (rxs_ack_nak),
       .rxs_ack_seq         (rxs_ack_seq),

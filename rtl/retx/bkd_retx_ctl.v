@@ -23,6 +23,7 @@ module bkd_retx_ctl (
     arb_sof_a1,
     arb_eof_a1,
     rdi_xfer,
+    rdi_data,
     rxs_ack_valid,
     rxs_ack_nak,
     rxs_ack_seq,
@@ -61,7 +62,7 @@ module bkd_retx_ctl (
   localparam integer RTX_WINDOW_F2 = (RTX_BLOCKS < BKD_MAX_UNACKED) ? RTX_BLOCKS : BKD_MAX_UNACKED;
   localparam [8:0] RTX_TIMER_MAX = 9'h1FF;
   localparam [7:0] RTX_HS_FLITS = BKD_HS_TIMEOUT[7:0];
-  localparam integer RTX_FLIGHT_W = 5;
+  localparam integer RTX_WORDS = BKD_BLOCK_BYTES / 4;
 
   // Room is given while two more flits fit when a flit is one beat, because
   // one flit may then already be on its way from the arbiter when the
@@ -95,6 +96,7 @@ module bkd_retx_ctl (
   input wire arb_sof_a1;
   input wire arb_eof_a1;
   input wire rdi_xfer;
+  input wire [8*RDI_BYTES-1:0] rdi_data;
   input wire rxs_ack_valid;
   input wire rxs_ack_nak;
   input wire [7:0] rxs_ack_seq;
@@ -126,6 +128,7 @@ module bkd_retx_ctl (
   reg  rtx_bypass_q;
   reg  rtx_on_q;
   reg  rtx_f2_q;
+  reg  rtx_f3_q;
 
   wire rtx_bypass;
   wire rtx_on;
@@ -135,6 +138,7 @@ module bkd_retx_ctl (
       rtx_bypass_q <= 1'b0;
       rtx_on_q     <= 1'b0;
       rtx_f2_q     <= 1'b0;
+      rtx_f3_q     <= 1'b0;
     end else begin
       rtx_bypass_q <= !cfg_retry || (cfg_fmt == BKD_FMT_RAW);
       rtx_on_q     <= cfg_retry && ((cfg_fmt == BKD_FMT_68B) ||
@@ -143,6 +147,7 @@ module bkd_retx_ctl (
                                     (cfg_fmt == BKD_FMT_LAT_OPT) ||
                                     (cfg_fmt == BKD_FMT_LAT_FULL));
       rtx_f2_q <= (cfg_fmt == BKD_FMT_68B);
+      rtx_f3_q <= (cfg_fmt == BKD_FMT_STD_END);
     end
   end
 
@@ -546,51 +551,66 @@ module bkd_retx_ctl (
   end
 
   // ==========================================================================
+  // Handshake NOP headers on the RDI
+  // ==========================================================================
+  // During the handshake the RDI carries only NOPs, PDS, fill and parity, and
+  // of those only a marked NOP header has B0[5] set with B0[7:4] = 0010b, so
+  // its departure is found from the output register itself. A 256-byte flit
+  // has its header at byte 0 of a block, or at byte 44 of its last block in
+  // Format 3. A Format 2 flit can start at any 4-byte word.
+  wire [RTX_WORDS*S-1:0] rtx_rdi_marks;
+
+  genvar word;
+  generate
+    for (lane = 0; lane < S; lane = lane + 1) begin : g_rdi_lane
+      for (word = 0; word < RTX_WORDS; word = word + 1) begin : g_rdi_word
+        localparam integer RDI_BYTE = lane * BKD_BLOCK_BYTES + 4 * word;
+        localparam integer HDR_WORD_F3 = (BKD_HDR_OFS_F3 % BKD_BLOCK_BYTES) / 4;
+
+        wire [15:0] rtx_rdi_hdr = rdi_data[8*RDI_BYTE+:16];
+        wire rtx_rdi_unused;
+        assign rtx_rdi_unused = ^{rdi_data[8*RDI_BYTE+16+:16], rtx_rdi_hdr[13:8], rtx_rdi_hdr[3:0]};
+        wire rtx_rdi_place = rtx_f2_q || ((word == HDR_WORD_F3) && rtx_f3_q) ||
+                             ((word == 0) && !rtx_f3_q);
+
+        assign rtx_rdi_marks[RTX_WORDS*lane+word] = rtx_rdi_place &&
+            (rtx_rdi_hdr[BKD_HB0_PROTID_HI:BKD_HB0_PROTID_LO] == BKD_PROTID_ADAPTER) &&
+            rtx_rdi_hdr[BKD_HB0_STACK] && !rtx_rdi_hdr[BKD_HB0_PDS] &&
+            (rtx_rdi_hdr[BKD_HB1_PDSMK_HI+8:BKD_HB1_PDSMK_LO+8] == 2'b00);
+      end
+    end
+  endgenerate
+
+  wire rtx_rdi_hs = rdi_xfer && (|rtx_rdi_marks);
+
+  // ==========================================================================
   // Sequence-number handshake
   // ==========================================================================
-  // NOPs are spaced where they leave on the RDI. A request waits until the
-  // previous handshake NOP has transferred and 4 flit times less 4 lclk have
-  // passed, because a request takes at least 4 lclk to reach the RDI. In
-  // Format 2 a1 beats do not map onto RDI beats, so the wait is not applied.
-  reg  [RTX_FLIGHT_W-1:0] rtx_flight_q;
+  // A request waits until the previous handshake NOP has left on the RDI and
+  // 4 flit times less 4 lclk have passed, because a request takes at least
+  // 4 lclk to reach the RDI. In Format 3 the header leaves in the last beat
+  // of its flit, so the wait is shortened by the beats ahead of it.
   reg                     rtx_hs_wait_q;
-  reg                     rtx_hs_seen_q;
-  reg  [RTX_FLIGHT_W-1:0] rtx_hs_ahead_q;
   reg  [             5:0] rtx_hs_gap_q;
   reg  [             5:0] rtx_hs_count_q;
 
   wire [             5:0] rtx_hs_period;
+  wire [             5:0] rtx_hs_lead;
   wire [             5:0] rtx_hs_gap;
   wire                    rtx_hs_fast;
-  wire                    rtx_hs_on_a1;
   wire                    rtx_hs_left;
   wire                    rtx_hs_req;
 
+  localparam [5:0] RTX_HDR_BEATS = RTX_BEATS[5:0] - 6'd1;
+
   assign rtx_hs_period = {rtx_flit_time, 2'b00};
-  assign rtx_hs_fast = (rtx_flit_time == 4'd1);
-  assign rtx_hs_gap = rtx_hs_fast ? 6'd0 : rtx_hs_period - 6'd5;
-  assign rtx_hs_on_a1 = arb_valid_a1 && arb_sof_a1 && (|rtx_hs_lanes);
-  assign rtx_hs_left = rtx_hs_seen_q && rdi_xfer && (rtx_hs_ahead_q == {RTX_FLIGHT_W{1'b0}});
+  assign rtx_hs_lead = rtx_f3_q ? 6'd4 + RTX_HDR_BEATS : 6'd4;
+  assign rtx_hs_fast = (rtx_hs_period <= rtx_hs_lead);
+  assign rtx_hs_gap = rtx_hs_fast ? 6'd0 : rtx_hs_period - rtx_hs_lead - 6'd1;
+  assign rtx_hs_left = rtx_hs_wait_q && rtx_rdi_hs;
   assign rtx_hs_req = rtx_hs_q && !rtx_hs_exit && (rtx_hs_count_q >= rtx_hs_period - 6'd1) &&
                       ((!rtx_hs_wait_q && (rtx_hs_gap_q == 6'd0)) ||
                        (rtx_hs_left && rtx_hs_fast));
-
-  // Beats that were on a1 and have not yet transferred on the RDI
-  always @(posedge lclk or negedge rst_n) begin
-    if (!rst_n) begin
-      rtx_flight_q <= {RTX_FLIGHT_W{1'b0}};
-    end else if (!cfg_run) begin
-      rtx_flight_q <= {RTX_FLIGHT_W{1'b0}};
-    end else if (arb_valid_a1 && !rdi_xfer) begin
-      if (rtx_flight_q != {RTX_FLIGHT_W{1'b1}}) begin
-        rtx_flight_q <= rtx_flight_q + 1'b1;
-      end
-    end else if (!arb_valid_a1 && rdi_xfer) begin
-      if (rtx_flight_q != {RTX_FLIGHT_W{1'b0}}) begin
-        rtx_flight_q <= rtx_flight_q - 1'b1;
-      end
-    end
-  end
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -599,8 +619,6 @@ module bkd_retx_ctl (
       rtx_hs_flits_q <= 8'd0;
       rtx_hs_count_q <= 6'd0;
       rtx_hs_wait_q  <= 1'b0;
-      rtx_hs_seen_q  <= 1'b0;
-      rtx_hs_ahead_q <= {RTX_FLIGHT_W{1'b0}};
       rtx_hs_gap_q   <= 6'd0;
     end else if (lsm_clear || !cfg_run) begin
       rtx_hs_q       <= 1'b0;
@@ -608,16 +626,13 @@ module bkd_retx_ctl (
       rtx_hs_flits_q <= 8'd0;
       rtx_hs_count_q <= 6'd0;
       rtx_hs_wait_q  <= 1'b0;
-      rtx_hs_seen_q  <= 1'b0;
-      rtx_hs_ahead_q <= {RTX_FLIGHT_W{1'b0}};
       rtx_hs_gap_q   <= 6'd0;
     end else if (dp_start) begin
       rtx_hs_q       <= rtx_on;
       rtx_hs_nop_q   <= rtx_on;
       rtx_hs_flits_q <= 8'd0;
       rtx_hs_count_q <= 6'd0;
-      rtx_hs_wait_q  <= rtx_on && !rtx_f2_q;
-      rtx_hs_seen_q  <= 1'b0;
+      rtx_hs_wait_q  <= rtx_on;
       rtx_hs_gap_q   <= 6'd0;
     end else begin
       if (rtx_hs_exit) begin
@@ -632,22 +647,10 @@ module bkd_retx_ctl (
         rtx_hs_count_q <= rtx_hs_count_q + 6'd1;
       end
 
-      // Track the requested NOP from a1 to its first RDI transfer
       if (rtx_hs_req) begin
-        rtx_hs_wait_q <= !rtx_f2_q;
-        rtx_hs_seen_q <= 1'b0;
+        rtx_hs_wait_q <= 1'b1;
       end else if (rtx_hs_left) begin
         rtx_hs_wait_q <= 1'b0;
-        rtx_hs_seen_q <= 1'b0;
-      end else if (rtx_hs_wait_q && !rtx_hs_seen_q && rtx_hs_on_a1) begin
-        rtx_hs_seen_q <= 1'b1;
-      end
-
-      if (rtx_hs_wait_q && !rtx_hs_seen_q && rtx_hs_on_a1) begin
-        rtx_hs_ahead_q <= (rdi_xfer && (rtx_flight_q != {RTX_FLIGHT_W{1'b0}})) ?
-                          rtx_flight_q - 1'b1 : rtx_flight_q;
-      end else if (rtx_hs_seen_q && rdi_xfer && (rtx_hs_ahead_q != {RTX_FLIGHT_W{1'b0}})) begin
-        rtx_hs_ahead_q <= rtx_hs_ahead_q - 1'b1;
       end
 
       if (rtx_hs_left) begin

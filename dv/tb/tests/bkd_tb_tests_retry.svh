@@ -705,30 +705,133 @@ endtask
 
 // Handshake NOPs counted where the RDI takes them, with rdi_pl_trdy low at
 // random from reset (+TRDY_START) and a PHY skew at every Active entry, so
-// that the early side sends several of them
+// that the early side sends several of them. +F2 runs Format 2, whose
+// stream is cut here with the reference stream model, and +PARITY_N turns
+// parity on with its own retrain before the counted retrains. With
+// +LONG_HS every flit from A to B is lost across one more PHY retrain, so
+// B's handshake runs past its timeout and goes on while its Retrain request
+// waits (+RETRAIN_SERVE), long enough to meet parity groups.
 task automatic test_handshake_spacing();
-  int retrains;
+  int     retrains;
+  int     long_nops;
+  int     long_need;
+  bit     format2;
+  int     hs_nops   [2];
+  longint hs_gap_min[2];
+  longint hs_last   [2];
   retrains = 3;
   void'($value$plusargs("RETRAINS=%d", retrains));
-  wait_link_up(40000, "bring-up");
+  format2 = $test$plusargs("F2");
+  for (int x = 0; x < 2; x++) begin
+    hs_nops[x]    = 0;
+    hs_gap_min[x] = -1;
+    hs_last[x]    = -1;
+  end
+
+  // Format 2 handshake NOPs, timed by the beat that holds their header
+  if (format2) begin
+    for (int x = 0; x < 2; x++) begin
+      fork
+        automatic int side = x;
+        begin
+          parity_slots slots;
+          f2_tx_stream stream;
+          f2_unit_t    unit;
+          hdr_t        h;
+          slots  = new(0);
+          stream = new();
+          forever begin
+            @(posedge clk);
+            if (rdi_pl_state_sts[side] != BKD_ST_ACTIVE || !adapter_rst_n[side] ||
+                fdi_pl_format[side] != FMT_68B) begin
+              slots.n = monitor[side].parity_n;
+              slots.restart();
+              stream.restart();
+              hs_last[side] = -1;
+            end else if (rdi_lp_valid[side] && rdi_pl_trdy[side]) begin
+              for (int lane = 0; lane < S; lane++)
+              if (!slots.next_slot()) stream.block(rdi_lp_data[side][lane*512+:512], cycle);
+              stream.end_beat();
+              stream.errors.delete();
+              while (stream.done.size() > 0) begin
+                unit = stream.done.pop_front();
+                h    = hdr_decode(unit.hdr);
+                if (unit.kind != F2_FLIT || h.protid != 2'b00 || !h.stack_id) continue;
+                if (hs_last[side] >= 0 &&
+                    (hs_gap_min[side] < 0 || unit.cycle - hs_last[side] < hs_gap_min[side]))
+                  hs_gap_min[side] = unit.cycle - hs_last[side];
+                hs_last[side] = unit.cycle;
+                hs_nops[side]++;
+              end
+            end
+          end
+        end
+      join_none
+    end
+    f2_start(1'b1);
+  end else begin
+    wait_link_up(40000, "bring-up");
+  end
+  if (parity_n > 0) enable_parity(parity_n);
+
   start_sources(3, flits, 100);
   for (int i = 0; i < retrains; i++) begin
     wait_until_sent(0, 0, (i + 1) * flits / (retrains + 2), 100000, "traffic");
     u_phy.request_retrain();
-    wait_retrain(i, "PHY retrain");
+    wait_retrain(i + ((parity_n > 0) ? 1 : 0), "PHY retrain");
   end
   wait_drain(200000);
+
+  if ($test$plusargs("LONG_HS")) begin
+    int retrains_before;
+    int waited;
+    retrains_before                 = u_phy.retrains;
+    long_nops                       = format2 ? hs_nops[1] : tap_hs_nops[1];
+    g_link[0].u_channel.error_every = 1;
+    u_phy.request_retrain();
+    wait_retrain(retrains_before, "PHY retrain ahead of the long handshake");
+    waited = 0;
+    while (rdi_lp_state_req[1] != BKD_REQ_RETRAIN && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    while (rdi_pl_state_sts[1] == BKD_ST_ACTIVE && waited < 40000) begin
+      @(posedge clk);
+      waited++;
+    end
+    g_link[0].u_channel.error_every = 0;
+    if (waited >= 40000)
+      finish_test(1'b0, "window missed: side 1 left no handshake by its own Retrain");
+    // A 256-byte NOP takes 4 data slots and a Format 2 NOP at least 2, so
+    // this many NOPs reach the first parity group at 1024*N data slots
+    long_need = (format2 ? 512 : 256) * ((parity_n > 0) ? parity_n : 1);
+    long_nops = (format2 ? hs_nops[1] : tap_hs_nops[1]) - long_nops;
+    $display("  side 1: %0d handshake NOPs in the long handshake, %0d needed", long_nops,
+             long_need);
+    if (long_nops < long_need)
+      finish_test(1'b0, $sformatf(
+                  "window missed: %0d handshake NOPs in the long handshake", long_nops));
+    wait_link_up(40000, "recovery after the long handshake");
+    wait_cycles(2000);
+  end
+
+  if (!format2) begin
+    for (int x = 0; x < 2; x++) begin
+      hs_nops[x]    = tap_hs_nops[x];
+      hs_gap_min[x] = tap_hs_gap_min[x];
+    end
+  end
   for (int x = 0; x < 2; x++) begin
     $display("  side %0d: %0d handshake NOPs taken by the RDI, closest two %0d lclk apart", x,
-             tap_hs_nops[x], tap_hs_gap_min[x]);
-    if (tap_hs_gap_min[x] < 0)
+             hs_nops[x], hs_gap_min[x]);
+    if (hs_gap_min[x] < 0)
       finish_test(1'b0, $sformatf("window missed: side %0d sent no two handshake NOPs in a row", x
                   ));
-    if (tap_hs_gap_min[x] < 4 * flit_lclk())
+    if (hs_gap_min[x] < 4 * flit_lclk())
       report_error($sformatf(
                    "side %0d: handshake NOPs %0d lclk apart at the RDI, below 4 flit times (%0d)",
                    x,
-                   tap_hs_gap_min[x],
+                   hs_gap_min[x],
                    4 * flit_lclk()
                    ));
   end

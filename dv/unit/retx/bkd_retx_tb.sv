@@ -67,46 +67,47 @@ module bkd_retx_tb #(
   // ==========================================================================
   // Arbiter stage a1 and Ack port
   // ==========================================================================
-  logic                 arb_valid_a1;
-  logic [        S-1:0] arb_lanes_a1;
-  logic [BEAT_BITS-1:0] arb_data_a1;
-  logic [      2*S-1:0] arb_kind_a1;
-  logic [        S-1:0] arb_stack_a1;
-  logic [      2*S-1:0] arb_protid_a1;
-  logic [      8*S-1:0] arb_seq_a1;
-  logic [        S-1:0] arb_hs_a1;
-  logic                 arb_sof_a1;
-  logic                 arb_eof_a1;
-  logic                 arb_rp_take;
-  logic                 rxs_ack_valid;
-  logic                 rxs_ack_nak;
-  logic [          7:0] rxs_ack_seq;
-  logic                 rdi_lp_valid;
-  logic                 rdi_pl_trdy;
+  logic                   arb_valid_a1;
+  logic [          S-1:0] arb_lanes_a1;
+  logic [  BEAT_BITS-1:0] arb_data_a1;
+  logic [        2*S-1:0] arb_kind_a1;
+  logic [          S-1:0] arb_stack_a1;
+  logic [        2*S-1:0] arb_protid_a1;
+  logic [        8*S-1:0] arb_seq_a1;
+  logic [          S-1:0] arb_hs_a1;
+  logic                   arb_sof_a1;
+  logic                   arb_eof_a1;
+  logic                   arb_rp_take;
+  logic                   rxs_ack_valid;
+  logic                   rxs_ack_nak;
+  logic [            7:0] rxs_ack_seq;
+  logic                   rdi_lp_valid;
+  logic                   rdi_pl_trdy;
+  logic [RDI_BYTES*8-1:0] rdi_lp_data;
 
   // ==========================================================================
   // Design outputs
   // ==========================================================================
-  logic [          7:0] rtx_next_seq;
-  logic                 rtx_room;
-  logic                 rtx_replay;
-  logic                 rtx_hs;
-  logic                 rtx_hs_nop;
-  logic                 rtx_rp_valid;
-  logic [        S-1:0] rtx_rp_lanes;
-  logic [BEAT_BITS-1:0] rtx_rp_data;
-  logic [        S-1:0] rtx_rp_stack;
-  logic [      2*S-1:0] rtx_rp_protid;
-  logic [      8*S-1:0] rtx_rp_seq;
-  logic                 rtx_rp_sof;
-  logic                 rtx_rp_eof;
-  logic                 rtx_rp_first;
-  logic                 rtx_retrain_req;
-  logic                 rtx_empty;
-  logic [   STACKS-1:0] rtx_stack_pend;
-  logic                 rtx_ce_replay;
-  logic                 rtx_ue_retrain_limit;
-  logic [          2:0] rtx_nak_rx_cnt;
+  logic [            7:0] rtx_next_seq;
+  logic                   rtx_room;
+  logic                   rtx_replay;
+  logic                   rtx_hs;
+  logic                   rtx_hs_nop;
+  logic                   rtx_rp_valid;
+  logic [          S-1:0] rtx_rp_lanes;
+  logic [  BEAT_BITS-1:0] rtx_rp_data;
+  logic [          S-1:0] rtx_rp_stack;
+  logic [        2*S-1:0] rtx_rp_protid;
+  logic [        8*S-1:0] rtx_rp_seq;
+  logic                   rtx_rp_sof;
+  logic                   rtx_rp_eof;
+  logic                   rtx_rp_first;
+  logic                   rtx_retrain_req;
+  logic                   rtx_empty;
+  logic [     STACKS-1:0] rtx_stack_pend;
+  logic                   rtx_ce_replay;
+  logic                   rtx_ue_retrain_limit;
+  logic [            2:0] rtx_nak_rx_cnt;
 
   bkd_retx #(
       .RDI_BYTES  (RDI_BYTES),
@@ -136,6 +137,7 @@ module bkd_retx_tb #(
       .arb_eof_a1          (arb_eof_a1),
       .rdi_lp_valid        (rdi_lp_valid),
       .rdi_pl_trdy         (rdi_pl_trdy),
+      .rdi_lp_data         (rdi_lp_data),
       .rxs_ack_valid       (rxs_ack_valid),
       .rxs_ack_nak         (rxs_ack_nak),
       .rxs_ack_seq         (rxs_ack_seq),
@@ -534,14 +536,24 @@ module bkd_retx_tb #(
   // An a1 beat passes a formatter stage and reaches the RDI register one lclk
   // later at the earliest, then waits there for rdi_pl_trdy. The arbiter
   // model starts no flit while more than six beats wait, as the packer's
-  // credit would.
-  int trdy_percent;
-  bit f1_valid;
-  bit f1_hs;
-  bit rdi_wait_hs  [$];
-  bit rdi_reg_hs;
-  int hs_rdi_last;
-  int hs_rdi_nops;
+  // credit would. The RDI beat is zero except for the header of a handshake
+  // NOP: in Format 3 at byte 236 of the flit, in the beat that holds it, and
+  // in Format 2 at a random lane and 4-byte word, as the packer's word grid
+  // can place it. Unmarked NOP headers stand in the other words of that
+  // beat, which the design must pass over.
+  typedef struct {
+    bit first;
+    bit header;
+  } rdi_beat_t;
+
+  int        trdy_percent;
+  bit        f1_valid;
+  rdi_beat_t f1_beat;
+  bit        f1_flit_hs;
+  rdi_beat_t rdi_wait_hs  [$];
+  rdi_beat_t rdi_reg_beat;
+  int        hs_rdi_last;
+  int        hs_rdi_nops;
 
   function automatic bit rdi_full();
     return rdi_wait_hs.size() > 6;
@@ -549,14 +561,34 @@ module bkd_retx_tb #(
 
   always @(negedge lclk) rdi_pl_trdy = ($urandom_range(99) < trdy_percent);
 
+  function automatic logic [RDI_BYTES*8-1:0] rdi_beat_data(bit header);
+    logic [RDI_BYTES*8-1:0] data;
+    int                     lane;
+    int                     word;
+    data = '0;
+    if (!header) return data;
+    if (f2) begin
+      lane = $urandom_range(S - 1);
+      word = $urandom_range(15);
+      for (int other = 0; other < 16 * S; other++)
+      if ($urandom_range(3) == 0) data[32*other+:16] = 16'h2001;
+    end else begin
+      lane = S - 1;
+      word = (BKD_HDR_OFS_F3 % 64) / 4;
+    end
+    data[(64*lane+4*word)*8+:16] = {2'b00, 2'b10, 4'(hs_rdi_nops), 8'h20};
+    return data;
+  endfunction
+
   task automatic rdi_model();
     if (!cfg_run) begin
       f1_valid = 1'b0;
       rdi_wait_hs.delete();
       rdi_lp_valid <= 1'b0;
+      rdi_lp_data  <= '0;
       return;
     end
-    if (rdi_lp_valid && rdi_pl_trdy && rdi_reg_hs) begin
+    if (rdi_lp_valid && rdi_pl_trdy && rdi_reg_beat.first) begin
       hs_rdi_nops++;
       check(cycle - hs_rdi_last >= 4 * flit_time, $sformatf(
             "handshake NOPs transferred %0d lclk apart on the RDI, at least %0d needed",
@@ -565,18 +597,24 @@ module bkd_retx_tb #(
             ));
       hs_rdi_last = cycle;
     end
-    if (f1_valid) rdi_wait_hs.push_back(f1_hs);
+    if (f1_valid) rdi_wait_hs.push_back(f1_beat);
     if (!rdi_lp_valid || rdi_pl_trdy) begin
       if (rdi_wait_hs.size() > 0) begin
-        rdi_reg_hs = rdi_wait_hs.pop_front();
+        rdi_reg_beat = rdi_wait_hs.pop_front();
         rdi_lp_valid <= 1'b1;
+        rdi_lp_data  <= rdi_beat_data(rdi_reg_beat.header);
       end else begin
-        rdi_reg_hs = 1'b0;
+        rdi_reg_beat = '{first: 1'b0, header: 1'b0};
         rdi_lp_valid <= 1'b0;
+        rdi_lp_data  <= '0;
       end
     end
+
+    // The handshake mark of a 256-byte flit comes with its first beat
     f1_valid = arb_valid_a1;
-    f1_hs    = arb_valid_a1 && arb_sof_a1 && arb_kind_a1[1:0] == BKD_KIND_NOP && arb_hs_a1[0];
+    if (arb_valid_a1 && arb_sof_a1) f1_flit_hs = arb_kind_a1[1:0] == BKD_KIND_NOP && arb_hs_a1[0];
+    f1_beat.first  = arb_valid_a1 && arb_sof_a1 && f1_flit_hs;
+    f1_beat.header = arb_valid_a1 && f1_flit_hs && (f2 || arb_eof_a1);
   endtask
 
   // ==========================================================================
@@ -1204,7 +1242,9 @@ module bkd_retx_tb #(
     timer_exact       = 1'b0;
     hs_nop_pending    = 1'b0;
     rdi_lp_valid      = 1'b0;
-    rdi_reg_hs        = 1'b0;
+    rdi_lp_data       = '0;
+    rdi_reg_beat      = '{first: 1'b0, header: 1'b0};
+    f1_flit_hs        = 1'b0;
     f1_valid          = 1'b0;
     hs_rdi_last       = -1000;
     beats_left        = 0;
