@@ -264,11 +264,36 @@ replay beat reads the next min(S, flits left) positions, one per bank, and turns
 lane order. Its lanes are contiguous from lane 0, with rtx_rp_sof and rtx_rp_eof set on every
 beat and rtx_rp_first on the first.
 
+bkd_retx is built from the submodules listed below.
+
+==============  ===================================================================================
+Submodule       Function
+==============  ===================================================================================
+bkd_retx_ctl    window, Ack and Nak handling, replay and retrain decisions, replay timer, stacks
+bkd_retx_hs     sequence-number handshake, handshake NOP requests and their spacing, timeout
+bkd_retx_buf    banks, buffer write, replay reads and the prefetch queue
+==============  ===================================================================================
+
 A handshake NOP is requested only after the previous one has transferred on the RDI and 4 flit
-times less 4 lclk more have passed, which keeps the 4-flit-time spacing at the RDI under
-rdi_pl_trdy backpressure. The transfer is found by counting the beats between a1 and the RDI,
-which match one to one only in the 256-byte formats without parity. In Format 2 the wait is not
-applied and the requests alone keep the spacing.
+times less 4 lclk more have passed, because a request takes at least 4 lclk to reach the RDI. This
+keeps the spacing at the RDI under rdi_pl_trdy backpressure, behind the packer residue and across
+parity slots. In Format 3 the header leaves with the last beat of its flit, so the wait is
+shortened by the 4/S - 1 beats ahead of it. Where 4 flit times are no longer than those 4 lclk
+(RETRY_CTRL.FLIT_TIME = 1), the request is made in the cycle of the transfer itself.
+
+The transfer is found in the RDI output register. During the handshake the stream holds only NOPs,
+PDS headers, fill and parity blocks, and of these only a marked NOP header has B0[7:4] = 0010b and
+B1[7:6] = 00b. bkd_retx compares these six bits at the positions listed below in every lane of
+each beat that transfers. The compare runs from the output register, so only rdi_pl_trdy and one
+OR over the lanes lie ahead of the request register.
+
+=============  ==============================  ==========
+Format         Header position in each lane    Compares
+=============  ==============================  ==========
+2              every 4-byte word               16S
+3              byte 44                         S
+4, 5, 6        byte 0                          S
+=============  ==============================  ==========
 
 An Ack or Nak that arrives while only the receive side runs, or in the dp_start cycle, is held and
 handled in the first cycle of the handshake, which it ends. Once retry has requested Retrain or

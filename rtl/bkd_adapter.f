@@ -24,6 +24,7 @@ rtl/rxseq/bkd_rxseq_decide.v
 rtl/rxseq/bkd_rxseq_ack.v
 rtl/rxseq/bkd_rxseq_demux.v
 rtl/rxseq/bkd_rxseq.v
+rtl/retx/bkd_retx_hs.v
 rtl/retx/bkd_retx_ctl.v
 rtl/retx/bkd_retx_buf.v
 rtl/retx/bkd_retx.v

@@ -61,8 +61,6 @@ module bkd_retx_ctl (
   localparam [11:0] RTX_BLOCKS_12 = RTX_BLOCKS[11:0];
   localparam integer RTX_WINDOW_F2 = (RTX_BLOCKS < BKD_MAX_UNACKED) ? RTX_BLOCKS : BKD_MAX_UNACKED;
   localparam [8:0] RTX_TIMER_MAX = 9'h1FF;
-  localparam [7:0] RTX_HS_FLITS = BKD_HS_TIMEOUT[7:0];
-  localparam integer RTX_WORDS = BKD_BLOCK_BYTES / 4;
 
   // Room is given while two more flits fit when a flit is one beat, because
   // one flit may then already be on its way from the arbiter when the
@@ -172,9 +170,6 @@ module bkd_retx_ctl (
   reg  [            8:0] rtx_timer_q;
   reg  [            3:0] rtx_tick_cnt_q;
   reg                    rtx_sent_q;
-  reg                    rtx_hs_q;
-  reg                    rtx_hs_nop_q;
-  reg  [            7:0] rtx_hs_flits_q;
   reg                    rtx_retrain_req_q;
   reg                    rtx_ue_q;
   reg                    rtx_ce_replay_q;
@@ -184,7 +179,6 @@ module bkd_retx_ctl (
   // ==========================================================================
   wire [          S-1:0] rtx_new_lanes;
   wire [          S-1:0] rtx_new_marks;
-  wire [          S-1:0] rtx_hs_lanes;
   wire [            2:0] rtx_new_f2;
   wire [            2:0] rtx_lanes_f2;
   wire [            2:0] rtx_new_cnt;
@@ -203,8 +197,6 @@ module bkd_retx_ctl (
                                    (arb_kind_a1[2*lane+:2] == BKD_KIND_NEW);
       assign rtx_new_marks[lane] = rtx_f2_q ? rtx_new_lanes[lane] :
                                    ((lane == 0) && rtx_new_lanes[0] && arb_sof_a1);
-      assign rtx_hs_lanes[lane] = arb_lanes_a1[lane] && arb_hs_a1[lane] &&
-                                  (arb_kind_a1[2*lane+:2] == BKD_KIND_NOP);
     end
   endgenerate
 
@@ -221,19 +213,6 @@ module bkd_retx_ctl (
       .bits (arb_lanes_a1 & {S{arb_valid_a1}}),
       .count(rtx_lanes_f2)
   );
-
-  // Format 2 counts only the marked NOPs of the handshake, because every
-  // handshake beat is filled to its credit with unmarked NOPs
-  wire [2:0] rtx_hs_f2;
-
-  bkd_popcount #(
-      .WIDTH(S)
-  ) u_hs_f2 (
-      .bits (rtx_hs_lanes & {S{arb_valid_a1}}),
-      .count(rtx_hs_f2)
-  );
-
-  wire [2:0] rtx_hs_cnt = rtx_f2_q ? rtx_hs_f2 : rtx_flit_cnt;
 
   assign rtx_new_cnt  = rtx_f2_q ? rtx_new_f2 : {2'b00, rtx_new_marks[0]};
   assign rtx_flit_cnt = rtx_f2_q ? rtx_lanes_f2 : {2'b00, arb_valid_a1 && arb_eof_a1};
@@ -285,7 +264,7 @@ module bkd_retx_ctl (
     end
   end
 
-  assign rtx_early_use = rtx_early_q && rtx_hs_q && !rxs_ack_valid;
+  assign rtx_early_use = rtx_early_q && rtx_hs && !rxs_ack_valid;
   assign rtx_ack_nak = rxs_ack_valid ? rxs_ack_nak : rtx_early_nak_q;
   assign rtx_ack_seq = rxs_ack_valid ? rxs_ack_seq : rtx_early_seq_q;
   assign rtx_ack = ((rxs_ack_valid && !dp_start) || rtx_early_use) && rtx_on && cfg_run;
@@ -326,14 +305,9 @@ module bkd_retx_ctl (
   wire       rtx_own_store;
   wire [7:0] rtx_acked_next;
 
-  assign rtx_hs_exit = rtx_hs_q && rtx_ack;
-  assign rtx_hs_timeout = rtx_hs_q && !rtx_ack && (rtx_hs_cnt != 3'd0) && !rtx_escalated_q &&
-                          (rtx_hs_flits_q < RTX_HS_FLITS) &&
-                          ({1'b0, rtx_hs_flits_q} + {6'd0, rtx_hs_cnt} >= {1'b0, RTX_HS_FLITS});
-
   assign rtx_nak_trig = rtx_ack && rtx_ack_nak && rtx_ack_inside && !rtx_nak_repeat &&
-                        rtx_nonempty && !rtx_hs_q;
-  assign rtx_timer_trig = rtx_on && cfg_run && !rtx_hs_q && (rtx_timer_q >= BKD_REPLAY_TIMEOUT) &&
+                        rtx_nonempty && !rtx_hs;
+  assign rtx_timer_trig = rtx_on && cfg_run && !rtx_hs && (rtx_timer_q >= BKD_REPLAY_TIMEOUT) &&
                           (rtx_unacked_q != {RTX_COUNT_W{1'b0}});
   assign rtx_counted = rtx_nak_trig || rtx_timer_trig;
 
@@ -348,7 +322,7 @@ module bkd_retx_ctl (
   assign rtx_hs_replay = rtx_hs_exit && rtx_nonempty;
   assign rtx_retrain_need = (rtx_counted && rtx_replay_full) || rtx_hs_timeout;
   assign rtx_decide = (rtx_counted && !rtx_replay_full) || rtx_hs_replay;
-  assign rtx_nak_store = rtx_ack && rtx_ack_nak && rtx_ack_inside && !rtx_nak_repeat && !rtx_hs_q;
+  assign rtx_nak_store = rtx_ack && rtx_ack_nak && rtx_ack_inside && !rtx_nak_repeat && !rtx_hs;
 
   // Timeout and handshake replays store A, the number just before their
   // first flit, so the receiver's Nak for the same loss is taken as a repeat.
@@ -516,7 +490,7 @@ module bkd_retx_ctl (
 
   // A Format 2 beat can send up to S flits, each of which counts
   assign rtx_timer_sum = {1'b0, rtx_timer_q} + (rtx_flit_end ? {7'd0, rtx_flit_cnt} : 10'd1);
-  assign rtx_timer_run = rtx_on && cfg_run && !rtx_hs_q &&
+  assign rtx_timer_run = rtx_on && cfg_run && !rtx_hs &&
                          ((rtx_unacked_q != {RTX_COUNT_W{1'b0}}) || rtx_new_sof);
   assign rtx_timer_clear = dp_start || rtx_purge || rtx_decide || rtx_retrain_need;
 
@@ -551,119 +525,34 @@ module bkd_retx_ctl (
   end
 
   // ==========================================================================
-  // Handshake NOP headers on the RDI
-  // ==========================================================================
-  // During the handshake the RDI carries only NOPs, PDS, fill and parity, and
-  // of those only a marked NOP header has B0[5] set with B0[7:4] = 0010b, so
-  // its departure is found from the output register itself. A 256-byte flit
-  // has its header at byte 0 of a block, or at byte 44 of its last block in
-  // Format 3. A Format 2 flit can start at any 4-byte word.
-  wire [RTX_WORDS*S-1:0] rtx_rdi_marks;
-
-  genvar word;
-  generate
-    for (lane = 0; lane < S; lane = lane + 1) begin : g_rdi_lane
-      for (word = 0; word < RTX_WORDS; word = word + 1) begin : g_rdi_word
-        localparam integer RDI_BYTE = lane * BKD_BLOCK_BYTES + 4 * word;
-        localparam integer HDR_WORD_F3 = (BKD_HDR_OFS_F3 % BKD_BLOCK_BYTES) / 4;
-
-        wire [15:0] rtx_rdi_hdr = rdi_data[8*RDI_BYTE+:16];
-        wire rtx_rdi_unused;
-        assign rtx_rdi_unused = ^{rdi_data[8*RDI_BYTE+16+:16], rtx_rdi_hdr[13:8], rtx_rdi_hdr[3:0]};
-        wire rtx_rdi_place = rtx_f2_q || ((word == HDR_WORD_F3) && rtx_f3_q) ||
-                             ((word == 0) && !rtx_f3_q);
-
-        assign rtx_rdi_marks[RTX_WORDS*lane+word] = rtx_rdi_place &&
-            (rtx_rdi_hdr[BKD_HB0_PROTID_HI:BKD_HB0_PROTID_LO] == BKD_PROTID_ADAPTER) &&
-            rtx_rdi_hdr[BKD_HB0_STACK] && !rtx_rdi_hdr[BKD_HB0_PDS] &&
-            (rtx_rdi_hdr[BKD_HB1_PDSMK_HI+8:BKD_HB1_PDSMK_LO+8] == 2'b00);
-      end
-    end
-  endgenerate
-
-  wire rtx_rdi_hs = rdi_xfer && (|rtx_rdi_marks);
-
-  // ==========================================================================
   // Sequence-number handshake
   // ==========================================================================
-  // A request waits until the previous handshake NOP has left on the RDI and
-  // 4 flit times less 4 lclk have passed, because a request takes at least
-  // 4 lclk to reach the RDI. In Format 3 the header leaves in the last beat
-  // of its flit, so the wait is shortened by the beats ahead of it.
-  reg                     rtx_hs_wait_q;
-  reg  [             5:0] rtx_hs_gap_q;
-  reg  [             5:0] rtx_hs_count_q;
-
-  wire [             5:0] rtx_hs_period;
-  wire [             5:0] rtx_hs_lead;
-  wire [             5:0] rtx_hs_gap;
-  wire                    rtx_hs_fast;
-  wire                    rtx_hs_left;
-  wire                    rtx_hs_req;
-
-  localparam [5:0] RTX_HDR_BEATS = RTX_BEATS[5:0] - 6'd1;
-
-  assign rtx_hs_period = {rtx_flit_time, 2'b00};
-  assign rtx_hs_lead = rtx_f3_q ? 6'd4 + RTX_HDR_BEATS : 6'd4;
-  assign rtx_hs_fast = (rtx_hs_period <= rtx_hs_lead);
-  assign rtx_hs_gap = rtx_hs_fast ? 6'd0 : rtx_hs_period - rtx_hs_lead - 6'd1;
-  assign rtx_hs_left = rtx_hs_wait_q && rtx_rdi_hs;
-  assign rtx_hs_req = rtx_hs_q && !rtx_hs_exit && (rtx_hs_count_q >= rtx_hs_period - 6'd1) &&
-                      ((!rtx_hs_wait_q && (rtx_hs_gap_q == 6'd0)) ||
-                       (rtx_hs_left && rtx_hs_fast));
-
-  always @(posedge lclk or negedge rst_n) begin
-    if (!rst_n) begin
-      rtx_hs_q       <= 1'b0;
-      rtx_hs_nop_q   <= 1'b0;
-      rtx_hs_flits_q <= 8'd0;
-      rtx_hs_count_q <= 6'd0;
-      rtx_hs_wait_q  <= 1'b0;
-      rtx_hs_gap_q   <= 6'd0;
-    end else if (lsm_clear || !cfg_run) begin
-      rtx_hs_q       <= 1'b0;
-      rtx_hs_nop_q   <= 1'b0;
-      rtx_hs_flits_q <= 8'd0;
-      rtx_hs_count_q <= 6'd0;
-      rtx_hs_wait_q  <= 1'b0;
-      rtx_hs_gap_q   <= 6'd0;
-    end else if (dp_start) begin
-      rtx_hs_q       <= rtx_on;
-      rtx_hs_nop_q   <= rtx_on;
-      rtx_hs_flits_q <= 8'd0;
-      rtx_hs_count_q <= 6'd0;
-      rtx_hs_wait_q  <= rtx_on;
-      rtx_hs_gap_q   <= 6'd0;
-    end else begin
-      if (rtx_hs_exit) begin
-        rtx_hs_q <= 1'b0;
-      end
-
-      rtx_hs_nop_q <= rtx_hs_req;
-
-      if (rtx_hs_req) begin
-        rtx_hs_count_q <= 6'd0;
-      end else if (rtx_hs_count_q != 6'h3F) begin
-        rtx_hs_count_q <= rtx_hs_count_q + 6'd1;
-      end
-
-      if (rtx_hs_req) begin
-        rtx_hs_wait_q <= 1'b1;
-      end else if (rtx_hs_left) begin
-        rtx_hs_wait_q <= 1'b0;
-      end
-
-      if (rtx_hs_left) begin
-        rtx_hs_gap_q <= rtx_hs_gap;
-      end else if (rtx_hs_gap_q != 6'd0) begin
-        rtx_hs_gap_q <= rtx_hs_gap_q - 6'd1;
-      end
-
-      if (rtx_hs_q && (rtx_hs_cnt != 3'd0) && (rtx_hs_flits_q < RTX_HS_FLITS)) begin
-        rtx_hs_flits_q <= rtx_hs_flits_q + {5'd0, rtx_hs_cnt};
-      end
-    end
-  end
+  bkd_retx_hs #(
+      .RDI_BYTES(RDI_BYTES)
+  ) u_hs (
+      .lclk          (lclk),
+      .rst_n         (rst_n),
+      .cfg_run       (cfg_run),
+      .dp_start      (dp_start),
+      .lsm_clear     (lsm_clear),
+      .rtx_on        (rtx_on),
+      .rtx_f2        (rtx_f2_q),
+      .rtx_f3        (rtx_f3_q),
+      .rtx_flit_time (rtx_flit_time),
+      .rtx_flit_cnt  (rtx_flit_cnt),
+      .rtx_ack       (rtx_ack),
+      .rtx_escalated (rtx_escalated_q),
+      .arb_valid_a1  (arb_valid_a1),
+      .arb_lanes_a1  (arb_lanes_a1),
+      .arb_kind_a1   (arb_kind_a1),
+      .arb_hs_a1     (arb_hs_a1),
+      .rdi_xfer      (rdi_xfer),
+      .rdi_data      (rdi_data),
+      .rtx_hs        (rtx_hs),
+      .rtx_hs_nop    (rtx_hs_nop),
+      .rtx_hs_exit   (rtx_hs_exit),
+      .rtx_hs_timeout(rtx_hs_timeout)
+  );
 
   // ==========================================================================
   // Unacknowledged flits per stack
@@ -719,8 +608,6 @@ module bkd_retx_ctl (
   // ==========================================================================
   assign rtx_next_seq         = !rtx_on ? 8'd0 : seq_add(rtx_next_q, rtx_new_cnt);
   assign rtx_room             = rtx_bypass || (rtx_on && rtx_room_q);
-  assign rtx_hs               = rtx_hs_q;
-  assign rtx_hs_nop           = rtx_hs_nop_q;
   assign rtx_retrain_req      = rtx_retrain_req_q;
   assign rtx_ue_retrain_limit = rtx_ue_q;
   assign rtx_ce_replay        = rtx_ce_replay_q;

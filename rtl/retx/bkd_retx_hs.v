@@ -1,0 +1,217 @@
+// ============================================================================
+// bkd_retx_hs.v : sequence-number handshake and its NOP spacing
+// ============================================================================
+
+module bkd_retx_hs (
+    lclk,
+    rst_n,
+    cfg_run,
+    dp_start,
+    lsm_clear,
+    rtx_on,
+    rtx_f2,
+    rtx_f3,
+    rtx_flit_time,
+    rtx_flit_cnt,
+    rtx_ack,
+    rtx_escalated,
+    arb_valid_a1,
+    arb_lanes_a1,
+    arb_kind_a1,
+    arb_hs_a1,
+    rdi_xfer,
+    rdi_data,
+    rtx_hs,
+    rtx_hs_nop,
+    rtx_hs_exit,
+    rtx_hs_timeout
+);
+
+  parameter integer RDI_BYTES = 256;
+
+  `include "bkd_defs.vh"
+
+  localparam integer S = RDI_BYTES / 64;
+  localparam integer RTX_WORDS = BKD_BLOCK_BYTES / 4;
+  localparam integer RTX_BEATS = BKD_FLIT_BLOCKS * 64 / RDI_BYTES;
+  localparam [7:0] RTX_HS_FLITS = BKD_HS_TIMEOUT[7:0];
+  localparam [5:0] RTX_HDR_BEATS = RTX_BEATS[5:0] - 6'd1;
+
+  input wire lclk;
+  input wire rst_n;
+  input wire cfg_run;
+  input wire dp_start;
+  input wire lsm_clear;
+  input wire rtx_on;
+  input wire rtx_f2;
+  input wire rtx_f3;
+  input wire [3:0] rtx_flit_time;
+  input wire [2:0] rtx_flit_cnt;
+  input wire rtx_ack;
+  input wire rtx_escalated;
+  input wire arb_valid_a1;
+  input wire [S-1:0] arb_lanes_a1;
+  input wire [2*S-1:0] arb_kind_a1;
+  input wire [S-1:0] arb_hs_a1;
+  input wire rdi_xfer;
+  input wire [8*RDI_BYTES-1:0] rdi_data;
+  output wire rtx_hs;
+  output wire rtx_hs_nop;
+  output wire rtx_hs_exit;
+  output wire rtx_hs_timeout;
+
+  reg          rtx_hs_q;
+  reg          rtx_hs_nop_q;
+  reg  [  7:0] rtx_hs_flits_q;
+
+  // ==========================================================================
+  // Handshake NOPs on the arbiter output
+  // ==========================================================================
+  // Format 2 counts only the marked NOPs of the handshake, because every
+  // handshake beat is filled to its credit with unmarked NOPs
+  wire [S-1:0] rtx_hs_lanes;
+  wire [  2:0] rtx_hs_f2;
+  wire [  2:0] rtx_hs_cnt;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < S; lane = lane + 1) begin : g_lane
+      assign rtx_hs_lanes[lane] = arb_lanes_a1[lane] && arb_hs_a1[lane] &&
+                                  (arb_kind_a1[2*lane+:2] == BKD_KIND_NOP);
+    end
+  endgenerate
+
+  bkd_popcount #(
+      .WIDTH(S)
+  ) u_hs_f2 (
+      .bits (rtx_hs_lanes & {S{arb_valid_a1}}),
+      .count(rtx_hs_f2)
+  );
+
+  assign rtx_hs_cnt = rtx_f2 ? rtx_hs_f2 : rtx_flit_cnt;
+
+  // ==========================================================================
+  // Handshake NOP headers on the RDI
+  // ==========================================================================
+  // During the handshake the RDI carries only NOPs, PDS, fill and parity, and
+  // of those only a marked NOP header has B0[5] set with B0[7:4] = 0010b, so
+  // its departure is found from the output register itself. A 256-byte flit
+  // has its header at byte 0 of a block, or at byte 44 of its last block in
+  // Format 3. A Format 2 flit can start at any 4-byte word.
+  wire [RTX_WORDS*S-1:0] rtx_rdi_marks;
+
+  genvar word;
+  generate
+    for (lane = 0; lane < S; lane = lane + 1) begin : g_rdi_lane
+      for (word = 0; word < RTX_WORDS; word = word + 1) begin : g_rdi_word
+        localparam integer RDI_BYTE = lane * BKD_BLOCK_BYTES + 4 * word;
+        localparam integer HDR_WORD_F3 = (BKD_HDR_OFS_F3 % BKD_BLOCK_BYTES) / 4;
+
+        wire [15:0] rtx_rdi_hdr = rdi_data[8*RDI_BYTE+:16];
+        wire        rtx_rdi_unused;
+        assign rtx_rdi_unused = ^{rdi_data[8*RDI_BYTE+16+:16], rtx_rdi_hdr[13:8], rtx_rdi_hdr[3:0]};
+        wire rtx_rdi_place = rtx_f2 || ((word == HDR_WORD_F3) && rtx_f3) ||
+                             ((word == 0) && !rtx_f3);
+
+        assign rtx_rdi_marks[RTX_WORDS*lane+word] = rtx_rdi_place &&
+            (rtx_rdi_hdr[BKD_HB0_PROTID_HI:BKD_HB0_PROTID_LO] == BKD_PROTID_ADAPTER) &&
+            rtx_rdi_hdr[BKD_HB0_STACK] && !rtx_rdi_hdr[BKD_HB0_PDS] &&
+            (rtx_rdi_hdr[BKD_HB1_PDSMK_HI+8:BKD_HB1_PDSMK_LO+8] == 2'b00);
+      end
+    end
+  endgenerate
+
+  wire rtx_rdi_hs = rdi_xfer && (|rtx_rdi_marks);
+
+  // ==========================================================================
+  // Exit and timeout
+  // ==========================================================================
+  assign rtx_hs_exit = rtx_hs_q && rtx_ack;
+  assign rtx_hs_timeout = rtx_hs_q && !rtx_ack && (rtx_hs_cnt != 3'd0) && !rtx_escalated &&
+                          (rtx_hs_flits_q < RTX_HS_FLITS) &&
+                          ({1'b0, rtx_hs_flits_q} + {6'd0, rtx_hs_cnt} >= {1'b0, RTX_HS_FLITS});
+
+  // ==========================================================================
+  // NOP requests
+  // ==========================================================================
+  // A request waits until the previous handshake NOP has left on the RDI and
+  // 4 flit times less 4 lclk have passed, because a request takes at least
+  // 4 lclk to reach the RDI. In Format 3 the header leaves in the last beat
+  // of its flit, so the wait is shortened by the beats ahead of it.
+  reg        rtx_hs_wait_q;
+  reg  [5:0] rtx_hs_gap_q;
+  reg  [5:0] rtx_hs_count_q;
+
+  wire [5:0] rtx_hs_period;
+  wire [5:0] rtx_hs_lead;
+  wire [5:0] rtx_hs_gap;
+  wire       rtx_hs_fast;
+  wire       rtx_hs_left;
+  wire       rtx_hs_req;
+
+  assign rtx_hs_period = {rtx_flit_time, 2'b00};
+  assign rtx_hs_lead = rtx_f3 ? 6'd4 + RTX_HDR_BEATS : 6'd4;
+  assign rtx_hs_fast = (rtx_hs_period <= rtx_hs_lead);
+  assign rtx_hs_gap = rtx_hs_fast ? 6'd0 : rtx_hs_period - rtx_hs_lead - 6'd1;
+  assign rtx_hs_left = rtx_hs_wait_q && rtx_rdi_hs;
+  assign rtx_hs_req = rtx_hs_q && !rtx_hs_exit && (rtx_hs_count_q >= rtx_hs_period - 6'd1) &&
+                      ((!rtx_hs_wait_q && (rtx_hs_gap_q == 6'd0)) ||
+                       (rtx_hs_left && rtx_hs_fast));
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_hs_q       <= 1'b0;
+      rtx_hs_nop_q   <= 1'b0;
+      rtx_hs_flits_q <= 8'd0;
+      rtx_hs_count_q <= 6'd0;
+      rtx_hs_wait_q  <= 1'b0;
+      rtx_hs_gap_q   <= 6'd0;
+    end else if (lsm_clear || !cfg_run) begin
+      rtx_hs_q       <= 1'b0;
+      rtx_hs_nop_q   <= 1'b0;
+      rtx_hs_flits_q <= 8'd0;
+      rtx_hs_count_q <= 6'd0;
+      rtx_hs_wait_q  <= 1'b0;
+      rtx_hs_gap_q   <= 6'd0;
+    end else if (dp_start) begin
+      rtx_hs_q       <= rtx_on;
+      rtx_hs_nop_q   <= rtx_on;
+      rtx_hs_flits_q <= 8'd0;
+      rtx_hs_count_q <= 6'd0;
+      rtx_hs_wait_q  <= rtx_on;
+      rtx_hs_gap_q   <= 6'd0;
+    end else begin
+      if (rtx_hs_exit) begin
+        rtx_hs_q <= 1'b0;
+      end
+
+      rtx_hs_nop_q <= rtx_hs_req;
+
+      if (rtx_hs_req) begin
+        rtx_hs_count_q <= 6'd0;
+      end else if (rtx_hs_count_q != 6'h3F) begin
+        rtx_hs_count_q <= rtx_hs_count_q + 6'd1;
+      end
+
+      if (rtx_hs_req) begin
+        rtx_hs_wait_q <= 1'b1;
+      end else if (rtx_hs_left) begin
+        rtx_hs_wait_q <= 1'b0;
+      end
+
+      if (rtx_hs_left) begin
+        rtx_hs_gap_q <= rtx_hs_gap;
+      end else if (rtx_hs_gap_q != 6'd0) begin
+        rtx_hs_gap_q <= rtx_hs_gap_q - 6'd1;
+      end
+
+      if (rtx_hs_q && (rtx_hs_cnt != 3'd0) && (rtx_hs_flits_q < RTX_HS_FLITS)) begin
+        rtx_hs_flits_q <= rtx_hs_flits_q + {5'd0, rtx_hs_cnt};
+      end
+    end
+  end
+
+  assign rtx_hs     = rtx_hs_q;
+  assign rtx_hs_nop = rtx_hs_nop_q;
+
+endmodule
