@@ -490,7 +490,8 @@ sequence rule of section 12.3, and continues with the 68-byte grid from there. W
 first-lane flit that fails CRC while the receiver realigns is discarded like the rest of the data,
 with no CRC error and no Nak. With retry off the
 receiver reports UE REALIGN if the fill of a PDS contains a non-zero byte, or if the first non-zero
-first-lane header found while realigning belongs to a flit that fails CRC.
+first-lane header found while realigning belongs to a flit that fails CRC. The header logged with
+UE REALIGN is that flit's header as received, or for a non-zero fill the header of the PDS.
 
 The fill that is checked runs from the byte after the PDS header to the end of the beat in which
 the fill of section 8.1 ends, with the multiples of 256 data bytes counted over data slots since
@@ -863,6 +864,13 @@ AdvCap stall instead, the first at once and then every 4 ms, and holds the local
 adapter resolves the configuration in the cycle after it has both sent its AdvCap and received
 the partner's. STATUS.PEX_DONE then stays 1 until the RDI enters Reset, and the configuration
 changes only while the datapath is stopped.
+
+"Reset" above is the RDI state. After an adapter reset with the RDI in any other state, the
+adapter sends neither AdvCap nor AdvCap stall until rdi_pl_state_sts has shown Reset, because
+that bring-up starts from RDI Reset (section 3) and the partner, whose exchange is done, would
+take the message as unexpected. The exchange samples CTRL on the edge that loads AdvCap onto
+rdi_lp_sb_data, so a CTRL write that ends its access phase on that edge or later is not
+advertised (section 17).
 
 The exchange timer starts when the RDI enters Active and runs only while it is Active. Each AdvCap
 stall received restarts it. The tolerance of the reference is -0%/+50% (8*LCLK_KHZ to

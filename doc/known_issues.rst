@@ -42,6 +42,12 @@ and the testbench stand. Each line gives the reason.
   tb_bringup_sbskew2000_w64_par: the concurrent property a_prop_stream fires with one-way
   sideband skew at 64 bytes, while the scoreboards pass and CNT_CRC reads 0. The property's flit
   assembly is suspected.
+* lk_reset_exchange_dual: after an adapter reset in mid-traffic with the RDI Active, the adapter
+  sends AdvCap before its RDI has shown Reset, against the interface specification, section 11.1,
+  and the partner sets CE SB_UNEXP. The exchange start in bkd_pex is not held for RDI Reset.
+* lk_err_realign_dual, lk_err_realign_masked_dual and lk_err_realign_fill_dual: UE REALIGN sets its
+  status bit, irq and LinkError, but UE_LOG holds a zero header instead of the flit or PDS header
+  that the interface specification, section 8.2, names.
 * r2_pds_explicit_corrupt_dual: the stimulus of the retry model's counterexample R2 cannot be
   reached at 256 bytes, because the Ack NOP that opens the first beat after a PDS makes the later
   payload lanes of that beat explicit (interface specification, section 12.1). The 64-byte line

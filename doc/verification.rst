@@ -1101,3 +1101,260 @@ The ten not hit are c_saturate and c_slverr (csr), c_tx_drop and c_tx_lane_drop 
 (lsm and pex), c_group_spans_beats (parity), c_pds_candidate_bad (rxseq), c_lane_break (txfmt)
 and c_rescue (txpack). Whether the builds that the run left out reach them, and the units below
 target, is open until a full run.
+
+10. Error cases and registers
+=============================
+
+Each error event of the interface specification (section 15) sets its bit in UE_STATUS or
+CE_STATUS, is captured by the first-error log of its class with the flit header where section 16.7
+gives one, and raises irq unless its mask bit is 1. The tests of this section check these outcomes
+at the top level. Expected register values come from the tables of the specification, and every
+count comes from the wire monitors and the reference model.
+
+The error tests share one check. It reads the status bit and the other bits of the class,
+IRQ_STATUS, and irq as the status and mask registers imply. It then flips the event's mask bit,
+checks that irq follows in the next cycle, restores the mask and reads the log last. With
+``+MASKED`` a UE test sets the event's mask bit before the event, and with ``+UNMASKED`` a CE test
+clears it. A masked event must not raise irq at any time. Every test of the group also fails on an
+APB access phase with PREADY at 0 from the third edge after lrst_n rises, because the registers add
+no wait states.
+
+10.1 Error events
+-----------------
+
+The error events are mapped to their tests in the table below. The unmasked and masked columns name
+the tests in which the event occurs with its mask bit at 0 and at 1.
+
+===============  ======  ==================================  =================================
+Event            Header  Unmasked                            Masked
+===============  ======  ==================================  =================================
+UE PEX_TIMEOUT   no      lk_pex_edge_after,                  lk_pex_edge_after_masked
+                         c_error_log_pex_expire
+UE LSM_TIMEOUT   no      lk_lsm_edge_after,                  lk_lsm_edge_after_masked
+                         lk_parity_timer_after
+UE NO_FORMAT     no      lk_err_no_format_dual               lk_err_no_format_masked_dual
+UE CRC           yes     lk_err_crc_noretry_dual             lk_err_crc_noretry_masked_dual
+UE OVERFLOW      yes     lk_err_overflow_dual                lk_err_overflow_masked_dual
+UE RETRAIN_LIM   no      lk_escalation_zero,                 lk_escalation_zero_masked
+                         r6_replay_limit_linkerror
+UE TX_HDR        yes     lk_err_tx_hdr_dual,                 lk_err_tx_hdr_masked_dual
+                         lk_err_tx_hdr_w64_single
+UE REALIGN       yes     lk_err_realign_dual,                lk_err_realign_masked_dual
+                         lk_err_realign_fill_dual
+CE CRC           yes     lk_err_crc_unmasked_dual            lk_err_crc_dual
+CE REPLAY        no      lk_err_crc_unmasked_dual            lk_err_crc_dual
+CE OVERFLOW      yes     lk_err_overflow_unmasked_dual       lk_err_overflow_retry_dual
+CE PARITY        no      lk_reg_race_events_dual             lk_parity_modules_m1, _m4_n4,
+                                                             _w64_m4_n4
+CE PARITY_NAK    no      lk_parity_nak_m4 (side A)           lk_parity_nak_m4 (side B)
+CE SB_UNEXP      no      sb_unexpected_lm                    sb_unexpected_lm
+===============  ======  ==================================  =================================
+
+Each UE test also checks the action of section 15. Every UE event but TX_HDR takes the link to
+LinkError and the link comes back, TX_HDR pulses fdi_pl_error once and keeps the link up, and no CE
+event causes a LinkError. The logged header is compared whole with the header that the sender put
+on the wire (CRC, TX_HDR) or that the receiver took (REALIGN, with the PDS header C010h for a bad
+fill). For OVERFLOW the log must hold a stack 0 payload header. With retry off every such header is
+{10h, B0} with B0[5:0] at 0, so only the protocol identifier is left open. With retry on the
+sequence number of the refused flit is not predicted, and only the stack and the command are
+checked.
+
+10.2 Registers
+--------------
+
+The register checks are mapped to their tests in the table below.
+
+=================================================  ===================================================
+Check                                              Tests
+=================================================  ===================================================
+reset value of every register over APB, and        lk_reg_reset_dual, lk_reg_reset_w64_m4_d32_single,
+bkd_regs.vh against the map                        lk_reg_reset_w128_m2_d192_dual
+sw/bkd_regs.h and bkd_regs.vh against the          bkd_regs_header
+offsets, reset values, fields and codes
+every register at its reset value from the first   lk_reg_reset_mid_dual
+access phase after a reset in traffic, having
+held other values
+RO registers refuse writes with PSLVERR, also      lk_reg_access_dual, lk_reg_access_m4_single,
+while the logs hold events                         lk_reg_reset_mid_dual
+unmapped offsets, PADDR[1:0], PPROT                lk_reg_access_dual, lk_reg_access_m4_single
+PSTRB on RW, W1C, WC and W1S, reserved bits        lk_reg_access_dual, lk_reg_access_m4_single,
+                                                   lk_reg_reset_mid_dual
+W1C clears the bit and releases the log            lk_reg_races_dual, lk_err_crc_dual,
+                                                   lk_parity_modules_m1
+PAR_N and FLIT_TIME keep their values on illegal   lk_reg_access_dual, lk_reg_access_m4_single
+writes
+PREADY 0 in reset, access completed in the first   bkd_tb_top (a_apb_ready_in_reset),
+cycle out of reset, no wait state                  lk_reset_first_dual, every test of the group
+CNT_REPLAY, CNT_NAK_TX, CNT_NAK_RX and CNT_CRC     lk_counters_dual, lk_counters_w64_single
+equal to the wire counts, errors in both
+directions
+CNT_PARITY and CNT_PAR_MODm exact per module       lk_parity_modules_m1, _m4_n4, _w64_m4_n4
+counters stop at FFFF_FFFFh, CNT_PARITY also when  lk_cnt_saturate_m4 (CNT_NAK_TX, CNT_NAK_RX,
+one beat adds 4                                    CNT_PARITY), cov_counter_limit_dual (CNT_CRC,
+                                                   CNT_REPLAY)
+=================================================  ===================================================
+
+In lk_counters_* the counters are cleared with the link idle and read once it is quiet again.
+CNT_CRC is compared with the CRC-bad flits that the partner's wire monitor saw arrive, CNT_NAK_TX
+with the Nak headers sent, CNT_NAK_RX with the CRC-good Nak headers received and CNT_REPLAY with the
+replays that the transmit checker found on the wire. A lost NOP leaves a Nak scheduled on an idle
+link, so the run ends with a few clean flits each way and fails if Nak headers still flow. The
+256-byte run counts 62 replays, 1,727 Nak headers sent, 1,647 received and 217 CRC errors on each
+side, all equal to the reference.
+
+No traffic takes a 32-bit counter to its limit, so lk_cnt_saturate_m4 forces the counter's register
+to a value near FFFF_FFFFh for one cycle and releases it, and reads the value back before it counts
+on. CNT_PARITY starts 3 below the limit and one beat then carries a mismatch on all four modules,
+so a counter that wrapped would read 0000_0000h. The preload names the counter registers inside
+bkd_csr, so the test runs only with the RTL on both sides.
+
+10.3 Concurrent requests
+------------------------
+
+The rows of section 17 of the interface specification are mapped to their tests in the table below.
+The last column says whether the test places both requests on one edge and checks that it did
+(window check), or whether the requests only meet in the course of the run.
+
+==================================================  ===================================  ==========
+Requests in one cycle                               Tests                                One edge
+==================================================  ===================================  ==========
+W1C of a status bit and a new event of that bit     lk_reg_races_dual                    yes
+W1C of the logged bit and a new event of any bit    lk_reg_races_dual,                   yes
+                                                    lk_reg_race_events_dual
+two or more events of one class                     lk_reg_race_events_dual              yes
+a UE event and a CE event                           lk_race_ue_ce_dual                   yes
+counter read and increment                          lk_reg_races_dual (CNT_PARITY)       yes
+counter clear and increment                         lk_reg_races_dual (CNT_PARITY)       yes
+write to CTRL and the exchange sampling it          lk_race_ctrl_before, _at, _after     yes
+SW_RETRAIN and a retry Retrain request              lk_sw_retrain_race_dual              yes
+SW_RETRAIN while the RDI is not Active              lk_sw_retrain_idle_dual              yes
+parity Req timer expiry and its Ack or Nak          lk_parity_timer_at                   yes
+LM Rsp stall and handshake timer expiry             lk_lsm_edge_at                       yes
+RxRun, a received beat and LM Req or Rsp Active     tb_bringup_sbskew* (section 3.1)     no
+Ack and Nak decoded together (Format 2 lanes)       rxseq_f2_dual (unit)                 no
+Nak and timer reaching 375                          dr3_nak_at_timeout,                  yes
+                                                    dr3_nak_at_timeout_probe
+AdvCap stall and exchange timer expiry              lk_pex_edge_at, c_pex_stall_edge     yes
+Nak during a replay, new number                     retx_nak_restart_* (unit),           unit only
+                                                    dr4_nak_replay_retrain
+Nak during a replay, stored number                  retx_stored_nak_* (unit)             unit only
+Ack during a replay                                 m1_ack_ends_replay                   no
+Nak or Ack during the handshake                     m3_handshake_nak_repeat,             no
+                                                    r3_handshake_skew
+replay decided while a new flit is being sent       retx_nak_* (unit)                    unit only
+stall request during a PDS or in mid-flit           c_parity_retrain_midflit,            no
+                                                    lk_parity_cut_*
+stall request while a replay is pending             dr4_nak_replay_retrain               no
+RDI LinkError and LinkReset or Disabled             lk_state_priority_dual               yes
+LinkError request and LinkReset or Disabled Req     lk_state_priority_dual,              yes
+                                                    s_linkerror_priority
+Disabled and LinkReset                              lk_state_priority_dual               yes
+LM Req Active from both sides                       tb_bringup_dual                      no
+LM Req LinkReset or Disabled from both sides        s1_linkreset_crossing,               no
+                                                    s1_linkreset_crossing_disabled
+LM Req L1 or L2 crossing a LinkReset or Disabled    lk_pm_crossing_dual                  yes
+Req
+RDI leaves Active during a LinkMgmt handshake       lk_pm_crossing_dual                  no
+FIFO write and FDI read of one stack                lk_race_fifo_dual,                   yes
+                                                    lk_race_fifo_w64_single
+APB access during reset                             bkd_tb_top (a_apb_ready_in_reset)    yes
+FDI transfer during reset                           bkd_tb_top (a_fdi_ready_in_reset)    yes
+APB access in the first cycle after reset           lk_reset_first_dual,                 yes
+                                                    lk_reset_first_w64_single
+==================================================  ===================================  ==========
+
+The races of the register rows are placed from latencies that each test measures first, from irq
+or from the ports, and each test stops with "window missed" when the planned edge is not hit. In
+lk_race_ctrl_* the exchange samples CTRL on the edge that loads AdvCap onto rdi_lp_sb_data, so a
+write on that edge or after it must leave Formats 3 and 4 advertised and resolve Format 4, and a
+write one edge earlier must resolve Format 3. In lk_sw_retrain_race_dual REPLAY_LIMIT is 0 and
+RETRAIN_LIMIT 2 on side A, and every flit to B is lost after the merged Retrain, so exactly one
+more Retrain and then LinkError with UE RETRAIN_LIM show that the merged request counted once. In
+lk_race_fifo_* retry is off and the sink stalls for the 5 flit times of section 13.2, after which
+the FIFO stays at its fullest with a write and a read on every edge for 40 flit times, and any loss
+would end in UE OVERFLOW.
+
+10.4 Reset
+----------
+
+The reset checks are mapped to their tests in the table below.
+
+=================================================  ===================================================
+Check                                              Tests
+=================================================  ===================================================
+outputs and ports quiet in reset                   bkd_tb_top (a_*_in_reset), every top-level test
+adapter reset alone in traffic, LinkError          tb_reset_mid_* (section 3.1), lk_reset_first_dual,
+requested with the RDI Active (DR-15), restart     lk_reset_first_w64_single, lk_reg_reset_mid_dual
+APB read, RDI beat, ParityFeature Req and FDI      lk_reset_first_dual, lk_reset_first_w64_single
+transfer offered in the first cycle after reset
+reset with the RDI in Reset, bring-up from the     lk_reg_reset_dual, lk_reg_reset_w64_m4_d32_single,
+reset values                                       lk_reg_reset_w128_m2_d192_dual
+no exchange before the RDI has reported Reset      lk_reset_exchange_dual
+PHY reset alone                                    reset_phy (planned, section 3.7)
+=================================================  ===================================================
+
+In lk_reset_first_* the test stops with "window missed" unless the beat from B and the FDI offer
+of A's stack 0 are present in the first cycle, and it fails when A's fdi_pl_ready is 1 there.
+
+10.5 Tests added
+----------------
+
+The tests added for this section are listed below. All run on the build 2, 256, 1, 128 unless the
+name says otherwise.
+
+================================  ===================================================================
+Test                              Intent
+================================  ===================================================================
+lk_err_*_masked_*, lk_*_masked    the error test of the same name with the event's UE mask bit set
+                                  first: status and log set, irq never rises, rises when unmasked
+lk_err_*_unmasked_dual            the CE test of the same name with the event's mask bit cleared
+lk_err_realign_dual               Format 2, retry off, first flit after a PDS hit by one bit: UE
+                                  REALIGN with the flit header as B took it, LinkError, restart
+lk_err_realign_fill_dual          as lk_err_realign_dual with one non-zero fill byte instead, the PDS
+                                  header logged
+lk_counters_dual, _w64_single     one flit in 20 (15 at 64 bytes) corrupted both ways, the four
+                                  retry counters equal to the wire counts, parity counters 0
+lk_race_ue_ce_dual                TX_HDR and SB_UNEXP set on one edge: each class logs its own event
+lk_race_ctrl_before, _at, _after  CTRL written one edge before, on and after the AdvCap load edge
+lk_sw_retrain_idle_dual           SW_RETRAIN in RDI Reset and in a PHY retrain dropped, in Active one
+                                  Retrain
+lk_sw_retrain_race_dual           SW_RETRAIN on the edge of a retry Retrain request: one Retrain,
+                                  counted once toward RETRAIN_LIMIT
+lk_reg_reset_mid_dual             every register set away from its reset value, RO writes and
+                                  UE strobes, then a reset of A in traffic and every register at
+                                  its reset value from the first access phase
+lk_reset_exchange_dual            reset of A in traffic: no AdvCap before A's RDI reports Reset, no
+                                  SB_UNEXP on B
+lk_race_fifo_dual, _w64_single    retry off, a sink stall at the bound, then a FIFO write and read
+                                  on every edge at the fullest level, no loss and no overflow
+lk_cnt_saturate_m4                4 modules, parity N = 4: CNT_PARITY 3 below the limit takes 4 in
+                                  one beat and stops at FFFF_FFFFh, CNT_NAK_TX and CNT_NAK_RX 4
+                                  below it stop there under corruption
+================================  ===================================================================
+
+10.6 Results
+------------
+
+The 66 tests of ``dv/tests.list`` that ``bkd_tb_tests_link.svh`` dispatches and bkd_regs_header
+were run in the simulator. 63 pass and the 4 listed below fail. They are marked known in
+``dv/tests.list``. Of the tests of other groups named above, sb_unexpected_lm,
+c_error_log_pex_expire, r6_replay_limit_linkerror, tb_reset_mid_dual, tb_reset_mid_single and
+cov_counter_limit_dual were run as well and pass. The others were not run for this section.
+
+==========================  ========================================================================
+Test                        Failure
+==========================  ========================================================================
+lk_err_realign_dual         UE_LOG reads 8007_0000h, so UE REALIGN is logged with header 0 where the
+                            flit header is specified (10C0h in this run)
+lk_err_realign_masked_dual  as lk_err_realign_dual. Status, mask and irq are correct
+lk_err_realign_fill_dual    as lk_err_realign_dual, with the PDS header C010h expected
+lk_reset_exchange_dual      after a reset of A with the RDI Active, A sends AdvCap 9 lclk before
+                            its RDI reports Reset, and B sets CE SB_UNEXP
+==========================  ========================================================================
+
+The points below are not covered by a test.
+
+* CNT_PAR_MOD0 to CNT_PAR_MOD3 are not taken to their limit.
+* The RxRun, LM Req Active and Ack during a replay rows of section 10.3, and the others marked
+  "no" there, meet in the course of their runs and are not placed on one edge.
+* The PHY reset alone waits for reset_phy (section 3.7).

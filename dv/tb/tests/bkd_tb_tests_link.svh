@@ -153,6 +153,99 @@ task automatic link_set_requests(int x, logic [3:0] request);
 endtask
 
 // ============================================================================
+// Error status, log, mask and interrupt
+// ============================================================================
+// Rising edges of irq, per side
+int   link_irq_rises[2] = '{0, 0};
+logic link_irq_last [2] = '{1'b0, 1'b0};
+always @(posedge clk) begin
+  for (int x = 0; x < 2; x++) begin
+    if (irq[x] === 1'b1 && link_irq_last[x] !== 1'b1) link_irq_rises[x]++;
+    link_irq_last[x] = irq[x];
+  end
+end
+
+// Every access phase from the third edge after lrst_n rises must complete
+// at once, because the registers add no wait states
+bit link_apb_watch = 1'b0;
+int link_out_of_reset     [2] = '{0, 0};
+always @(posedge clk) begin
+  for (int x = 0; x < 2; x++) begin
+    link_out_of_reset[x] = adapter_rst_n[x] ? link_out_of_reset[x] + 1 : 0;
+    if (link_apb_watch && link_out_of_reset[x] >= 3 && apb_psel[x] && apb_penable[x] &&
+        !apb_pready[x])
+      report_error($sformatf("side %0d APB wait state at lclk %0d", x, cycle));
+  end
+end
+
+// +MASKED sets the UE mask bit of the event under test before it happens,
+// and +UNMASKED clears the CE mask bit, which resets to 1
+function automatic bit link_event_masked(bit ue);
+  return ue ? $test$plusargs("MASKED") : !$test$plusargs("UNMASKED");
+endfunction
+
+int link_rises_at_arm[2] = '{0, 0};
+
+task automatic link_arm_mask(int x, bit ue, int bit_index);
+  logic [31:0] mask;
+  apb_read(x, ue ? BKD_REG_UE_MASK : BKD_REG_CE_MASK, mask);
+  mask[bit_index] = link_event_masked(ue);
+  apb_write(x, ue ? BKD_REG_UE_MASK : BKD_REG_CE_MASK, mask);
+  link_rises_at_arm[x] = link_irq_rises[x];
+endtask
+
+// IRQ_STATUS and irq as the status and mask registers imply
+task automatic link_expect_sources(int x, string what);
+  logic [31:0] ue_status;
+  logic [31:0] ue_mask;
+  logic [31:0] ce_status;
+  logic [31:0] ce_mask;
+  logic [31:0] sources;
+  apb_read(x, BKD_REG_UE_STATUS, ue_status);
+  apb_read(x, BKD_REG_UE_MASK, ue_mask);
+  apb_read(x, BKD_REG_CE_STATUS, ce_status);
+  apb_read(x, BKD_REG_CE_MASK, ce_mask);
+  sources                        = '0;
+  sources[BKD_IRQ_STATUS_UE_BIT] = (ue_status & ~ue_mask) != 0;
+  sources[BKD_IRQ_STATUS_CE_BIT] = (ce_status & ~ce_mask) != 0;
+  expect_register(x, BKD_REG_IRQ_STATUS, '1, sources, {"IRQ_STATUS ", what});
+  link_expect_irq(x, sources != 0, what);
+endtask
+
+// After an event of one class: the status bit (and no other bit under
+// others) and the interrupt with the mask as armed. A masked event must not
+// have raised irq at all. The mask bit is then flipped, irq must follow in
+// the next cycle, and the mask goes back. The log is checked last, with its
+// header when header_known.
+task automatic link_check_error(int x, bit ue, int bit_index, logic [31:0] others, bit header_known,
+                                logic [15:0] header, string what);
+  logic [11:0] status_reg;
+  logic [11:0] mask_reg;
+  logic [11:0] log_reg;
+  logic [31:0] mask;
+  logic [31:0] bit_value;
+  status_reg = ue ? BKD_REG_UE_STATUS : BKD_REG_CE_STATUS;
+  mask_reg   = ue ? BKD_REG_UE_MASK : BKD_REG_CE_MASK;
+  log_reg    = ue ? BKD_REG_UE_LOG : BKD_REG_CE_LOG;
+  bit_value  = 32'd1 << bit_index;
+  expect_register(x, status_reg, others | bit_value, bit_value, {what, " status"});
+  apb_read(x, mask_reg, mask);
+  if (mask[bit_index] != link_event_masked(ue))
+    report_error($sformatf("side %0d %s: mask %08h not as armed", x, what, mask));
+  if (mask[bit_index] && link_irq_rises[x] != link_rises_at_arm[x])
+    report_error($sformatf("side %0d irq rose with %s masked", x, what));
+  link_expect_sources(x, {what, mask[bit_index] ? ", masked" : ", unmasked"});
+  apb_write(x, mask_reg, mask ^ bit_value);
+  wait_cycles(1);
+  if (mask[bit_index]) link_expect_irq(x, 1'b1, {what, " unmasked after the event"});
+  link_expect_sources(x, {what, " with its mask bit flipped"});
+  apb_write(x, mask_reg, mask);
+  wait_cycles(1);
+  if (header_known) expect_register(x, log_reg, '1, link_log(bit_index, header), {what, " log"});
+  else expect_register(x, log_reg, 32'hFFFF_0000, link_log(bit_index, 16'h0000), {what, " log"});
+endtask
+
+// ============================================================================
 // Parity slot positions
 // ============================================================================
 // Beat and lane of parity block p of group g, counted from the start of the
@@ -432,6 +525,7 @@ task automatic test_lk_pex_edge();
   value[BKD_CTRL_HOLDBACK_BIT] = 1'b1;
   link_hold_line_to(0, 1'b1);
   apb_write(1, BKD_REG_CTRL, value);
+  link_arm_mask(0, 1'b1, BKD_UE_PEX_TIMEOUT);
   link_wait_state(0, BKD_ST_ACTIVE, 20000, "bring-up");
 
   first_stall  = cycle + 20;
@@ -477,18 +571,8 @@ task automatic test_lk_pex_edge();
                    expiry
                    ));
     wait_cycles(4);
-    expect_register(0, BKD_REG_UE_STATUS, '1, 32'd1 << BKD_UE_PEX_TIMEOUT, "UE_STATUS");
-    expect_register(0, BKD_REG_UE_LOG, '1, link_log(BKD_UE_PEX_TIMEOUT, 0), "UE_LOG");
-    expect_register(0, BKD_REG_IRQ_STATUS, '1, 32'd1 << BKD_IRQ_STATUS_UE_BIT, "IRQ_STATUS");
-    link_expect_irq(0, 1'b1, "with PEX_TIMEOUT unmasked");
+    link_check_error(0, 1'b1, BKD_UE_PEX_TIMEOUT, '1, 1'b1, 16'h0000, "UE PEX_TIMEOUT");
     expect_register(1, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
-
-    // Masking keeps the status and the log and drops the interrupt
-    apb_write(0, BKD_REG_UE_MASK, 32'd1 << BKD_UE_PEX_TIMEOUT);
-    wait_cycles(1);
-    link_expect_irq(0, 1'b0, "with PEX_TIMEOUT masked");
-    expect_register(0, BKD_REG_UE_STATUS, '1, 32'd1 << BKD_UE_PEX_TIMEOUT, "UE_STATUS masked");
-    expect_register(0, BKD_REG_UE_LOG, '1, link_log(BKD_UE_PEX_TIMEOUT, 0), "UE_LOG masked");
 
     // Restart without the hold-back
     value[BKD_CTRL_HOLDBACK_BIT] = 1'b0;
@@ -537,6 +621,7 @@ task automatic test_lk_lsm_edge();
   wait_cycles(100);
 
   // A alone asks for Active, with the line from B held
+  link_arm_mask(0, 1'b1, BKD_UE_LSM_TIMEOUT);
   link_hold_line_to(0, 1'b1);
   hold_from = cycle;
   @(negedge clk);
@@ -588,9 +673,7 @@ task automatic test_lk_lsm_edge();
                    expiry
                    ));
     wait_cycles(4);
-    expect_register(0, BKD_REG_UE_STATUS, '1, 32'd1 << BKD_UE_LSM_TIMEOUT, "UE_STATUS");
-    expect_register(0, BKD_REG_UE_LOG, '1, link_log(BKD_UE_LSM_TIMEOUT, 0), "UE_LOG");
-    link_expect_irq(0, 1'b1, "with LSM_TIMEOUT unmasked");
+    link_check_error(0, 1'b1, BKD_UE_LSM_TIMEOUT, '1, 1'b1, 16'h0000, "UE LSM_TIMEOUT");
     expect_register(1, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
     link_hold_line_to(0, 1'b0);
     @(negedge clk);
@@ -835,6 +918,7 @@ task automatic test_lk_escalation();
 
   if (retrain_limit == 0) begin
     link_errors_allowed = 1;
+    link_arm_mask(0, 1'b1, BKD_UE_RETRAIN_LIM);
     value = BKD_RETRY_CTRL_RESET_BASE | (32'(flit_lclk()) << BKD_RETRY_CTRL_FLIT_TIME_LSB);
     value[BKD_RETRY_CTRL_REPLAY_LIMIT_LSB+:BKD_RETRY_CTRL_REPLAY_LIMIT_W] = 4'd0;
     value[BKD_RETRY_CTRL_RETRAIN_LIMIT_LSB+:BKD_RETRY_CTRL_RETRAIN_LIMIT_W] = 4'd0;
@@ -851,9 +935,7 @@ task automatic test_lk_escalation();
              first_linkerror[0], u_phy.retrains, tx_check[0].replays);
     if (u_phy.retrains != 0 || retrain_requested[0])
       report_error("a Retrain was requested with RETRAIN_LIMIT 0");
-    expect_register(0, BKD_REG_UE_STATUS, '1, 32'd1 << BKD_UE_RETRAIN_LIM, "UE_STATUS");
-    expect_register(0, BKD_REG_UE_LOG, '1, link_log(BKD_UE_RETRAIN_LIM, 0), "UE_LOG");
-    link_expect_irq(0, 1'b1, "with RETRAIN_LIM unmasked");
+    link_check_error(0, 1'b1, BKD_UE_RETRAIN_LIM, '1, 1'b1, 16'h0000, "UE RETRAIN_LIM");
     expect_register(0, BKD_REG_CNT_REPLAY, '1, 0, "CNT_REPLAY");
     expect_register(0, BKD_REG_CE_STATUS, 32'd1 << BKD_CE_REPLAY, 0, "CE_STATUS");
     wait_link_up(40000, "restart after LinkError");
@@ -932,22 +1014,21 @@ task automatic test_lk_err_crc();
   wait_link_up(20000, "bring-up");
   for (int x = 0; x < 2; x++)
     expect_format_status(x, FMT_STD_END, retry, (STACKS == 2) ? 2'b11 : 2'b01);
+  if (retry) begin
+    link_arm_mask(1, 1'b0, BKD_CE_CRC);
+    link_arm_mask(0, 1'b0, BKD_CE_REPLAY);
+  end else begin
+    link_arm_mask(1, 1'b1, BKD_UE_CRC);
+  end
   start_sources(3, flits, 100);
   wait_until_sent(0, 0, flits / 8, 50000, "traffic");
   link_corrupt_ahead(20, header);
   wait_cycles(60);
 
   if (retry) begin
-    expect_register(1, BKD_REG_CE_STATUS, 32'd1 << BKD_CE_CRC, 32'd1 << BKD_CE_CRC, "CE_STATUS");
-    expect_register(1, BKD_REG_CE_LOG, '1, link_log(BKD_CE_CRC, header), "CE_LOG");
     expect_register(1, BKD_REG_CNT_CRC, '1, 1, "CNT_CRC");
-    link_expect_irq(1, 1'b0, "with CE CRC masked");
-    apb_write(1, BKD_REG_CE_MASK, BKD_CE_MASK_RESET & ~(32'd1 << BKD_CE_CRC));
-    wait_cycles(1);
-    link_expect_irq(1, 1'b1, "with CE CRC unmasked");
-    expect_register(0, BKD_REG_CE_STATUS, 32'd1 << BKD_CE_REPLAY, 32'd1 << BKD_CE_REPLAY,
-                    "CE_STATUS of the replaying side");
-    expect_register(0, BKD_REG_CE_LOG, '1, link_log(BKD_CE_REPLAY, 0), "CE_LOG");
+    link_check_error(1, 1'b0, BKD_CE_CRC, '1, 1'b1, header, "CE CRC");
+    link_check_error(0, 1'b0, BKD_CE_REPLAY, '1, 1'b1, 16'h0000, "CE REPLAY");
     apb_write(1, BKD_REG_CE_STATUS, BKD_CE_MASK_RESET);
     wait_cycles(1);
     link_expect_irq(1, 1'b0, "after CE_STATUS was cleared");
@@ -959,9 +1040,7 @@ task automatic test_lk_err_crc();
     if (header[15:8] != 8'h10 || header[4:0] != 5'd0)
       report_error($sformatf("header %04h sent with retry off", header));
     wait_first_linkerror(4000, "CRC error with retry off");
-    expect_register(1, BKD_REG_UE_STATUS, '1, 32'd1 << BKD_UE_CRC, "UE_STATUS");
-    expect_register(1, BKD_REG_UE_LOG, '1, link_log(BKD_UE_CRC, header), "UE_LOG");
-    link_expect_irq(1, 1'b1, "with UE CRC unmasked");
+    link_check_error(1, 1'b1, BKD_UE_CRC, '1, 1'b1, header, "UE CRC");
     expect_register(1, BKD_REG_CE_STATUS, '1, 0, "CE_STATUS");
     expect_register(0, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
     wait_link_up(40000, "restart after LinkError");
@@ -983,6 +1062,7 @@ task automatic test_lk_err_overflow();
     for (int x = 0; x < 2; x++) monitor[x].retry = 1'b0;
   end
   wait_link_up(20000, "bring-up");
+  link_arm_mask(1, !retry, retry ? BKD_CE_OVERFLOW : BKD_UE_OVERFLOW);
   start_sources(3, flits, 100);
   wait_until_sent(0, 0, flits / 8, 50000, "traffic");
   for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_CE_STATUS, '1, 0, "CE_STATUS");
@@ -996,12 +1076,12 @@ task automatic test_lk_err_overflow();
     end
     if (first_linkerror[1] < 0) finish_test(1'b0, "no LinkError from B with its FIFO full");
     wait_cycles(4);
-    expect_register(1, BKD_REG_UE_STATUS, '1, 32'd1 << BKD_UE_OVERFLOW, "UE_STATUS");
+    link_check_error(1, 1'b1, BKD_UE_OVERFLOW, '1, 1'b0, 16'h0000, "UE OVERFLOW");
     apb_read(1, BKD_REG_UE_LOG, value);
   end else begin
     wait_cycles(200);
-    expect_register(1, BKD_REG_CE_STATUS, 32'd1 << BKD_CE_OVERFLOW, 32'd1 << BKD_CE_OVERFLOW,
-                    "CE_STATUS");
+    link_check_error(1, 1'b0, BKD_CE_OVERFLOW, 32'd1 << BKD_CE_OVERFLOW, 1'b0, 16'h0000,
+                     "CE OVERFLOW");
     expect_register(1, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
     apb_read(1, BKD_REG_CE_LOG, value);
   end
@@ -1014,8 +1094,6 @@ task automatic test_lk_err_overflow();
           (!retry && (value[15:8] != 8'h10 || value[3:0] != 4'h0)) ||
           (retry && value[13:12] == 2'b00))
     report_error($sformatf("side 1 log %08h, a stack 0 payload flit expected", value));
-  if (!retry) link_expect_irq(1, 1'b1, "with UE OVERFLOW unmasked");
-  else link_expect_irq(1, 1'b0, "with CE OVERFLOW masked");
   @(negedge clk);
   sink[1][0].hold = 1'b0;
   if (!retry) wait_link_up(40000, "restart after LinkError");
@@ -1031,14 +1109,15 @@ task automatic test_lk_err_no_format();
     apb_write(0, BKD_REG_CTRL, ctrl_value(6'b000100));
     apb_write(1, BKD_REG_CTRL, ctrl_value(6'b001000));
   join
+  for (int x = 0; x < 2; x++) link_arm_mask(x, 1'b1, BKD_UE_NO_FORMAT);
+  if (rdi_pl_state_sts[0] != BKD_ST_RESET)
+    finish_test(1'b0, "the RDI left Reset before the masks were set, raise +TRAIN");
   wait_first_linkerror(40000, "no common format");
   wait_cycles(4);
   for (int x = 0; x < 2; x++) begin
-    expect_register(x, BKD_REG_UE_STATUS, 32'd1 << BKD_UE_NO_FORMAT, 32'd1 << BKD_UE_NO_FORMAT,
-                    "UE_STATUS");
-    expect_register(x, BKD_REG_UE_LOG, '1, link_log(BKD_UE_NO_FORMAT, 0), "UE_LOG");
+    link_check_error(x, 1'b1, BKD_UE_NO_FORMAT, 32'd1 << BKD_UE_NO_FORMAT, 1'b1, 16'h0000,
+                     "UE NO_FORMAT");
     expect_register(x, BKD_REG_STATUS, 32'h0007_0000, 0, "STATUS");
-    link_expect_irq(x, 1'b1, "with NO_FORMAT unmasked");
   end
   apb_write(1, BKD_REG_CTRL, ctrl_value(FORMAT3_ONLY));
   wait_link_up(40000, "bring-up with a common format");
@@ -1072,6 +1151,7 @@ task automatic test_lk_err_tx_hdr();
   start_sources(3, flits, 100);
   wait_until_sent(0, 0, flits / 4, 50000, "traffic");
   for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+  link_arm_mask(0, 1'b1, BKD_UE_TX_HDR);
 
   // The next transfer of stack 0 that carries the header
   offset = hdr_offset(FMT_STD_END);
@@ -1098,9 +1178,7 @@ task automatic test_lk_err_tx_hdr();
     report_error($sformatf(
                  "fdi_pl_error high in %0d lclk, one pulse of one lclk expected", link_error_pulses
                  ));
-  expect_register(0, BKD_REG_UE_STATUS, '1, 32'd1 << BKD_UE_TX_HDR, "UE_STATUS");
-  expect_register(0, BKD_REG_UE_LOG, '1, link_log(BKD_UE_TX_HDR, header), "UE_LOG");
-  link_expect_irq(0, 1'b1, "with TX_HDR unmasked");
+  link_check_error(0, 1'b1, BKD_UE_TX_HDR, '1, 1'b1, header, "UE TX_HDR");
   wait_drain(200000);
   if (u_phy.link_errors != 0 || first_linkerror[0] >= 0)
     report_error("TX_HDR took the link to LinkError");
@@ -1948,6 +2026,8 @@ task automatic test_lk_reset_first();
   longint        done_edge;
   longint        nak_at;
   bit            beat_in_first;
+  bit            offer_in_first;
+  bit            ready_in_first;
   int            sent_before;
   int            waited;
   link_errors_allowed = 1;
@@ -1981,7 +2061,9 @@ task automatic test_lk_reset_first();
     begin
       link_to_edge(first_edge, "first cycle");
       @(posedge clk);
-      beat_in_first = rdi_pl_valid[0];
+      beat_in_first  = rdi_pl_valid[0];
+      offer_in_first = fdi_lp_valid[0][0];
+      ready_in_first = fdi_pl_ready[0][0];
     end
   join
   link_hold_line_to(0, 1'b0);
@@ -1999,6 +2081,9 @@ task automatic test_lk_reset_first();
   if (value != BKD_CE_MASK_RESET)
     report_error($sformatf("CE_MASK reads %08h at reset release", value));
   if (!beat_in_first) finish_test(1'b0, "window missed: no beat from B in the first cycle");
+  if (!offer_in_first)
+    finish_test(1'b0, "window missed: no FDI transfer offered in the first cycle");
+  if (ready_in_first) report_error("side A FDI ready in the first cycle out of reset");
 
   // Nothing taken or delivered on A's FDI until the RDI has been through Reset
   link_wait_state(0, BKD_ST_LINKERROR, 2000, "LinkError after the reset");
@@ -2043,10 +2128,868 @@ task automatic test_lk_reset_first();
 endtask
 
 // ============================================================================
+// Counters against the reference
+// ============================================================================
+// Random corruption in both directions with the counters cleared before the
+// traffic. Once the link is quiet each counter must equal its count on the
+// wire: CNT_CRC the CRC-bad flits from the partner, CNT_NAK_TX the Nak
+// headers sent, CNT_NAK_RX the CRC-good Nak headers received, CNT_REPLAY the
+// replays sent. No parity is in effect, so the parity counters stay at 0.
+task automatic link_reference_counts(int x, output longint counts[5]);
+  counts[0] = tx_check[x].replays;
+  counts[1] = tx_check[x].nak_headers;
+  counts[2] = monitor[x].nak_rx_cycles.size();
+  counts[3] = monitor[1-x].rx_crc_bad;
+  counts[4] = 0;
+endtask
+
+// A lost NOP leaves a Nak scheduled until a flit is accepted, and an idle
+// link then carries Nak NOPs, so a few clean flits end the run
+task automatic link_clean_tail();
+  int naks[2];
+  resume_sources(source[0][0].limit + 8);
+  wait_drain(100000);
+  wait_cycles(400);
+  for (int x = 0; x < 2; x++) naks[x] = tx_check[x].nak_headers;
+  wait_cycles(200);
+  for (int x = 0; x < 2; x++)
+    if (tx_check[x].nak_headers != naks[x])
+      finish_test(1'b0, $sformatf("side %0d still sends Naks on a quiet link", x));
+endtask
+
+task automatic test_lk_counters();
+  logic   [11:0] address     [5];
+  string         names       [5];
+  longint        count_before[2] [5];
+  longint        count_after [2] [5];
+  logic   [31:0] value;
+  int            corrupt;
+  address = '{
+      BKD_REG_CNT_REPLAY,
+      BKD_REG_CNT_NAK_TX,
+      BKD_REG_CNT_NAK_RX,
+      BKD_REG_CNT_CRC,
+      BKD_REG_CNT_PARITY
+  };
+  names = '{"CNT_REPLAY", "CNT_NAK_TX", "CNT_NAK_RX", "CNT_CRC", "CNT_PARITY"};
+  corrupt = (error_every > 0) ? error_every : 20;
+  wait_link_up(20000, "bring-up");
+  wait_cycles(400);
+
+  // Clear with the link idle, then count
+  for (int x = 0; x < 2; x++) begin
+    for (int c = 0; c < 5; c++) apb_write(x, address[c], 32'hFFFF_FFFF);
+    for (int m = 0; m < 4; m++) apb_write(x, BKD_REG_CNT_MOD_BASE + 12'(4 * m), 32'd0);
+  end
+  wait_cycles(2);
+  for (int x = 0; x < 2; x++) begin
+    link_reference_counts(x, count_before[x]);
+    for (int c = 0; c < 5; c++) expect_register(x, address[c], '1, 0, {names[c], " cleared"});
+  end
+  g_link[0].u_channel.error_every = corrupt;
+  g_link[1].u_channel.error_every = corrupt;
+  set_sinks(90);
+  start_sources(3, flits, 95);
+  wait_drain(400000);
+  g_link[0].u_channel.error_every = 0;
+  g_link[1].u_channel.error_every = 0;
+  link_clean_tail();
+
+  for (int x = 0; x < 2; x++) begin
+    link_reference_counts(x, count_after[x]);
+    for (int c = 0; c < 5; c++) begin
+      apb_read(x, address[c], value);
+      $display("  side %0d %s %0d, reference %0d", x, names[c], value,
+               count_after[x][c] - count_before[x][c]);
+      if (longint'(value) != count_after[x][c] - count_before[x][c])
+        report_error($sformatf(
+                     "side %0d %s reads %0d, the reference counts %0d",
+                     x,
+                     names[c],
+                     value,
+                     count_after[x][c] - count_before[x][c]
+                     ));
+    end
+    check_parity_counters(x, 0, 0);
+    if (count_after[x][0] == count_before[x][0] || count_after[x][3] == count_before[x][3])
+      finish_test(1'b0, $sformatf("side %0d: no replay or no CRC error in the run", x));
+    expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+  end
+endtask
+
+// ============================================================================
+// Concurrent requests: a UE and a CE event on one edge
+// ============================================================================
+// A's stack 0 hands over a header with bits [7:6] = 00b (UE TX_HDR) on the
+// edge that makes an unexpected LM Rsp on A's sideband input (CE SB_UNEXP)
+// set its status bit together with TX_HDR. The latencies from the FDI
+// transfer and from the message to the status are measured first from irq.
+logic [STACKS*S*512-1:0] link_hdr_data;
+
+task automatic link_try_tx_hdr(logic [15:0] header, output bit hit);
+  int offset;
+  int sent_before;
+  offset = hdr_offset(int'(fdi_pl_format[0]));
+  hit    = fdi_lp_valid[0][0] && fdi_pl_ready[0][0] &&
+      g_side[0].g_stack[0].u_src.transfer == offset / RDI_BYTES;
+  if (!hit) return;
+  link_hdr_data                           = fdi_lp_data[0];
+  link_hdr_data[(offset%RDI_BYTES)*8+:16] = header;
+  sent_before                             = source[0][0].sent;
+  force fdi_lp_data[0] = link_hdr_data;
+  @(negedge clk);
+  release fdi_lp_data[0];
+  if (source[0][0].sent != sent_before + 1)
+    finish_test(1'b0, "the forced transfer was not the last of a flit, or was not taken");
+  dut_board[0][0].mark_lossy();
+  model_board[0][0].mark_lossy();
+endtask
+
+// Forces the next header transfer of A's stack 0 and returns its edge
+task automatic link_force_tx_hdr(logic [15:0] header, output longint edge_cycle);
+  bit hit;
+  int waited;
+  @(negedge clk);
+  waited = 0;
+  do begin
+    edge_cycle = cycle;
+    link_try_tx_hdr(header, hit);
+    if (!hit) @(negedge clk);
+    waited++;
+  end while (!hit && waited < 20000);
+  if (!hit) finish_test(1'b0, "no header transfer of A's stack 0");
+endtask
+
+task automatic test_lk_race_ue_ce();
+  logic   [15:0] header;
+  longint        transfer_edge;
+  longint        message_edge;
+  longint        set_edge;
+  longint        target;
+  int            hdr_latency;
+  int            message_latency;
+  int            shift;
+  bit            hit;
+  logic   [31:0] rsp_word;
+  if (RDI_BYTES != 256) finish_test(1'b0, "lk_race_ue_ce runs at 256 bytes");
+  rsp_word = {BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'h0000};
+  wait_link_up(20000, "bring-up");
+  start_sources(3, flits, 100);
+  wait_until_sent(0, 0, flits / 8, 50000, "traffic");
+  link_hold_line_to(0, 1'b1);
+
+  // TX_HDR latency, from irq with UE unmasked
+  header = 16'h1A2B & 16'hFF3F;
+  link_force_tx_hdr(header, transfer_edge);
+  link_irq_edge(0, 1'b1, 20, set_edge);
+  if (set_edge < 0) finish_test(1'b0, "irq did not rise after a header error");
+  hdr_latency = int'(set_edge - transfer_edge);
+  apb_write(0, BKD_REG_UE_STATUS, 32'd1 << BKD_UE_TX_HDR);
+
+  // SB_UNEXP latency, from irq with SB_UNEXP unmasked
+  apb_write(0, BKD_REG_CE_MASK, BKD_CE_MASK_RESET & ~(32'd1 << BKD_CE_SB_UNEXP));
+  wait_cycles(2);
+  message_edge = cycle + 6;
+  link_inject_at(0, message_edge, rsp_word, "message");
+  link_irq_edge(0, 1'b1, 20, set_edge);
+  if (set_edge < 0) finish_test(1'b0, "irq did not rise after an unexpected message");
+  message_latency = int'(set_edge - message_edge);
+  apb_write(0, BKD_REG_CE_STATUS, 32'd1 << BKD_CE_SB_UNEXP);
+  apb_write(0, BKD_REG_CE_MASK, BKD_CE_MASK_RESET);
+  wait_cycles(2);
+  expect_register(0, BKD_REG_UE_LOG, '1, 0, "UE_LOG before the race");
+  expect_register(0, BKD_REG_CE_LOG, '1, 0, "CE_LOG before the race");
+  $display("  status set %0d lclk after the FDI transfer, %0d after the message", hdr_latency,
+           message_latency);
+
+  // Both on one edge. Only UE is unmasked, so irq times the TX_HDR bit.
+  shift = hdr_latency - message_latency;
+  hit   = 1'b0;
+  for (int attempt = 0; attempt < 40 && !hit; attempt++) begin
+    @(negedge clk);
+    target = cycle + 4 + ((shift < 0) ? -shift : 0);
+    fork
+      link_inject_at(0, target + shift, rsp_word, "racing message");
+      begin
+        link_to_edge(target, "racing header");
+        link_try_tx_hdr(header ^ 16'h0101, hit);
+      end
+    join
+    if (!hit) begin
+      wait_cycles(8);
+      apb_write(0, BKD_REG_CE_STATUS, 32'd1 << BKD_CE_SB_UNEXP);
+      wait_cycles(2);
+    end
+  end
+  if (!hit) finish_test(1'b0, "window missed: no header transfer on a planned edge");
+  link_irq_edge(0, 1'b1, 20, set_edge);
+  $display("  header transfer on edge %0d, message on edge %0d, UE status from edge %0d", target,
+           target + shift, set_edge);
+  if (set_edge != target + hdr_latency)
+    finish_test(1'b0, $sformatf(
+                "window missed: TX_HDR set on edge %0d, planned %0d", set_edge, target + hdr_latency
+                ));
+  wait_cycles(4);
+  expect_register(0, BKD_REG_UE_STATUS, '1, 32'd1 << BKD_UE_TX_HDR, "UE_STATUS after the race");
+  expect_register(0, BKD_REG_UE_LOG, '1, link_log(BKD_UE_TX_HDR, header ^ 16'h0101),
+                  "UE_LOG after the race");
+  expect_register(0, BKD_REG_CE_STATUS, '1, 32'd1 << BKD_CE_SB_UNEXP, "CE_STATUS after the race");
+  expect_register(0, BKD_REG_CE_LOG, '1, link_log(BKD_CE_SB_UNEXP, 16'h0000),
+                  "CE_LOG after the race");
+  link_expect_sources(0, "after the race");
+  link_hold_line_to(0, 1'b0);
+  wait_drain(200000);
+  if (u_phy.link_errors != 0) report_error("TX_HDR took the link to LinkError");
+endtask
+
+// ============================================================================
+// Concurrent requests: CTRL written as the exchange samples it
+// ============================================================================
+// The exchange samples CTRL on the edge that loads A's AdvCap onto the
+// sideband output. Both sides advertise Formats 3 and 4. A is reset twice
+// with the RDI Active. The second bring-up gives the lclk from RDI Reset to
+// Active and from Active to the AdvCap load, and in the third A's CTRL is
+// written with Format 3 alone on the edge +OFFSET from the load. A write on
+// the load edge or later must leave the old value in the advertisement and
+// in the decision (Format 4), one edge earlier must be used (Format 3).
+longint link_advcap_load = -1;
+always @(posedge clk) begin
+  if (adapter_rst_n[0] && rdi_lp_sb_valid[0] && link_advcap_load < 0 &&
+      rdi_lp_sb_data[0][31:16] == {BKD_SB_ADVCAP, BKD_SB_SUB_CAP})
+    link_advcap_load = cycle - 1;
+end
+
+// First edge that samples the RDI in a state, seen from the falling edge
+// before it
+task automatic link_wait_state_edge(int x, logic [3:0] state, int limit, output longint edge_cycle);
+  int waited;
+  waited = 0;
+  @(negedge clk);
+  while (rdi_pl_state_sts[x] != state && waited < limit) begin
+    @(negedge clk);
+    waited++;
+  end
+  if (waited >= limit) finish_test(1'b0, $sformatf("side %0d RDI not in state %h", x, state));
+  edge_cycle = cycle;
+endtask
+
+// A reset with the RDI Active, so the link goes through LinkError to Reset.
+// What A sends before the RDI reports Reset is taken off the line to B,
+// because lk_reset_exchange covers it and B must not keep it.
+task automatic link_reset_a(logic [31:0] ctrl, output longint reset_edge);
+  @(negedge clk);
+  g_link[0].u_sideband.hold = 1'b1;
+  adapter_rst_n[0]          = 1'b0;
+  repeat (8) @(negedge clk);
+  adapter_rst_n[0] = 1'b1;
+  apb_write(0, BKD_REG_CTRL, ctrl);
+  link_wait_state_edge(0, BKD_ST_RESET, 4000, reset_edge);
+  g_link[0].u_sideband.line.delete();
+  g_link[0].u_sideband.hold = 1'b0;
+  link_advcap_load          = -1;
+endtask
+
+task automatic test_lk_race_ctrl();
+  logic   [31:0] both;
+  logic   [31:0] narrow;
+  logic   [31:0] word;
+  longint        reset_edge;
+  longint        active_edge;
+  longint        write_edge;
+  int            train_delay;
+  int            load_delay;
+  int            offset;
+  int            expected;
+  offset = 0;
+  void'($value$plusargs("OFFSET=%d", offset));
+  link_errors_allowed = 2;
+  both                = ctrl_value(6'b001100);
+  narrow              = ctrl_value(6'b000100);
+  fork
+    apb_write(0, BKD_REG_CTRL, both);
+    apb_write(1, BKD_REG_CTRL, both);
+  join
+  if (rdi_pl_state_sts[0] != BKD_ST_RESET) finish_test(1'b0, "RDI Active before CTRL was set");
+  wait_link_up(40000, "first bring-up");
+  for (int x = 0; x < 2; x++) check_status(x, FMT_STD_START);
+
+  // Second bring-up: the delays
+  link_reset_a(both, reset_edge);
+  link_wait_state_edge(0, BKD_ST_ACTIVE, 40000, active_edge);
+  wait_link_up(40000, "second bring-up");
+  if (link_advcap_load < 0) finish_test(1'b0, "A sent no AdvCap");
+  train_delay = int'(active_edge - reset_edge);
+  load_delay  = int'(link_advcap_load - active_edge);
+  $display("  RDI Reset on edge %0d, Active on %0d, AdvCap loaded on %0d", reset_edge, active_edge,
+           link_advcap_load);
+  for (int x = 0; x < 2; x++) check_status(x, FMT_STD_START);
+
+  // Third bring-up: the write on the planned edge
+  link_reset_a(both, reset_edge);
+  write_edge = reset_edge + train_delay + load_delay + offset;
+  link_write_at(0, write_edge, BKD_REG_CTRL, narrow, "racing CTRL write");
+  wait_link_up(40000, "third bring-up");
+  $display("  RDI Reset on edge %0d, CTRL written on edge %0d, AdvCap loaded on %0d", reset_edge,
+           write_edge, link_advcap_load);
+  if (link_advcap_load != reset_edge + train_delay + load_delay)
+    finish_test(1'b0, $sformatf(
+                "window missed: AdvCap loaded on edge %0d, planned %0d",
+                link_advcap_load,
+                reset_edge + train_delay + load_delay
+                ));
+  word = 0;
+  for (int i = 0; i < link_out_cycle[0].size(); i++)
+    if (link_out_cycle[0][i] > link_advcap_load &&
+        link_out_word[0][i][31:16] == {BKD_SB_ADVCAP, BKD_SB_SUB_CAP})
+      word = link_out_word[0][i];
+  expected = (offset < 0) ? FMT_STD_END : FMT_STD_START;
+  if (word[5:0] != ((offset < 0) ? 6'b000100 : 6'b001100))
+    report_error($sformatf(
+                 "AdvCap %08h sent with the CTRL write %0d lclk from its load", word, offset));
+  for (int x = 0; x < 2; x++) check_status(x, expected);
+  expect_register(0, BKD_REG_CTRL, '1, narrow, "CTRL after the write");
+  start_sources(3, flits, 100);
+  wait_drain(200000);
+  for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+endtask
+
+// ============================================================================
+// SW_RETRAIN outside Active
+// ============================================================================
+// Written while the RDI trains after reset and while it is in a PHY retrain,
+// SW_RETRAIN must be dropped. A write in Active then gives one Retrain.
+task automatic test_lk_sw_retrain_idle();
+  logic [31:0] value;
+  int          retrains_before;
+  int          waited;
+  if (rdi_pl_state_sts[0] != BKD_ST_RESET) finish_test(1'b0, "RDI Active before the write");
+  software_retrain(0);
+  software_retrain(1);
+  if (rdi_pl_state_sts[0] != BKD_ST_RESET)
+    finish_test(1'b0, "the RDI left Reset during the writes, raise +TRAIN");
+  wait_link_up(40000, "bring-up");
+  start_sources(3, flits, 100);
+  hold_quiet(2000, "after SW_RETRAIN in Reset");
+
+  // In a PHY retrain
+  retrains_before = u_phy.retrains;
+  u_phy.request_retrain();
+  waited = 0;
+  while (rdi_pl_state_sts[0] == BKD_ST_ACTIVE && waited < 4000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (rdi_pl_state_sts[0] != BKD_ST_RETRAIN) finish_test(1'b0, "the PHY retrain was not seen");
+  software_retrain(0);
+  if (rdi_pl_state_sts[0] != BKD_ST_RETRAIN)
+    finish_test(1'b0, "window missed: the RDI left Retrain during the write");
+  wait_link_up(20000, "Active after the PHY retrain");
+  retrain_requested[0] = 1'b0;
+  retrain_requested[1] = 1'b0;
+  hold_quiet(2000, "after SW_RETRAIN in Retrain");
+  if (u_phy.retrains != retrains_before + 1)
+    report_error($sformatf("%0d retrains, one expected", u_phy.retrains - retrains_before));
+
+  // In Active it acts
+  retrains_before = u_phy.retrains;
+  software_retrain(0);
+  wait_retrain(retrains_before, "software retrain in Active");
+  if (u_phy.retrains != retrains_before + 1)
+    report_error($sformatf("%0d retrains for one SW_RETRAIN", u_phy.retrains - retrains_before));
+  apb_read(0, BKD_REG_CTRL, value);
+  if (value[BKD_CTRL_SW_RETRAIN_BIT]) report_error("SW_RETRAIN reads 1");
+  wait_drain(200000);
+  for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+endtask
+
+// ============================================================================
+// Concurrent requests: SW_RETRAIN with a retry Retrain request
+// ============================================================================
+// REPLAY_LIMIT 0 on A turns the Nak of one lost flit into a Retrain request.
+// The lclk from a write of SW_RETRAIN to A's request, and from B's first Nak
+// header on the wire to A's request, are measured first. The race then
+// places the write so that both requests fall on one edge. The merged
+// Retrain must count once toward RETRAIN_LIMIT 2: with every flit to B lost
+// from then on, one more escalation asks for Retrain and the next for
+// LinkError with UE RETRAIN_LIM.
+longint link_nak_edge = -1;
+int     link_nak_seen = 0;
+int     link_retrain_rises = 0;
+logic   link_retrain_last = 1'b0;
+always @(posedge clk) begin
+  if (tx_check[1] != null && tx_check[1].nak_headers != link_nak_seen) begin
+    if (link_nak_edge < 0) link_nak_edge = cycle;
+    link_nak_seen = tx_check[1].nak_headers;
+  end
+  if (adapter_rst_n[0] && rdi_lp_state_req[0] == BKD_REQ_RETRAIN && !link_retrain_last)
+    link_retrain_rises++;
+  link_retrain_last = adapter_rst_n[0] && rdi_lp_state_req[0] == BKD_REQ_RETRAIN;
+end
+
+task automatic link_arm_nak();
+  @(negedge clk);
+  link_nak_edge            = -1;
+  first_retrain_request[0] = -1;
+  retrain_requested[0]     = 1'b0;
+endtask
+
+task automatic test_lk_sw_retrain_race();
+  logic   [31:0] value;
+  logic   [15:0] header;
+  longint        write_edge;
+  int            sw_latency;
+  int            nak_latency;
+  int            retrains_before;
+  int            rises_before;
+  int            waited;
+  wait_link_up(20000, "bring-up");
+  value = BKD_RETRY_CTRL_RESET_BASE | (32'(flit_lclk()) << BKD_RETRY_CTRL_FLIT_TIME_LSB);
+  value[BKD_RETRY_CTRL_REPLAY_LIMIT_LSB+:BKD_RETRY_CTRL_REPLAY_LIMIT_W] = 4'd0;
+  value[BKD_RETRY_CTRL_RETRAIN_LIMIT_LSB+:BKD_RETRY_CTRL_RETRAIN_LIMIT_W] = 4'd2;
+  apb_write(0, BKD_REG_RETRY_CTRL, value);
+  value[BKD_RETRY_CTRL_RETRAIN_LIMIT_LSB+:BKD_RETRY_CTRL_RETRAIN_LIMIT_W] = 4'd15;
+  value[BKD_RETRY_CTRL_REPLAY_LIMIT_LSB+:BKD_RETRY_CTRL_REPLAY_LIMIT_W]   = 4'd15;
+  apb_write(1, BKD_REG_RETRY_CTRL, value);
+  set_sinks(100);
+  start_sources(3, flits, 100);
+  wait_until_sent(0, 0, flits / 8, 50000, "traffic");
+
+  // Software request alone
+  apb_read(0, BKD_REG_CTRL, value);
+  value[BKD_CTRL_SW_RETRAIN_BIT] = 1'b1;
+  link_arm_nak();
+  retrains_before = u_phy.retrains;
+  write_edge      = cycle + 4;
+  link_write_at(0, write_edge, BKD_REG_CTRL, value, "SW_RETRAIN");
+  wait_retrain(retrains_before, "software retrain");
+  sw_latency = int'(first_retrain_request[0] - write_edge);
+
+  // Retry request alone
+  link_arm_nak();
+  retrains_before = u_phy.retrains;
+  link_corrupt_ahead(20, header);
+  wait_retrain(retrains_before, "retry Retrain");
+  if (link_nak_edge < 0) finish_test(1'b0, "B sent no Nak");
+  nak_latency = int'(first_retrain_request[0] - link_nak_edge);
+  $display("  A asks for Retrain %0d lclk after SW_RETRAIN and %0d after B's Nak", sw_latency,
+           nak_latency);
+  if (nak_latency - sw_latency < 2) finish_test(1'b0, "the Nak leaves no room to place the write");
+  wait_until_sent(0, 0, source[0][0].sent + flits / 8, 50000, "traffic after the retrain");
+
+  // Both on one edge
+  link_arm_nak();
+  retrains_before = u_phy.retrains;
+  g_link[0].u_channel.corrupt_beat(g_link[0].u_channel.beats_sent + 20, 100 * 8 + 3);
+  waited = 0;
+  while (link_nak_edge < 0 && waited < 20000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (link_nak_edge < 0) finish_test(1'b0, "B sent no Nak in the race");
+  write_edge   = link_nak_edge + nak_latency - sw_latency;
+  rises_before = link_retrain_rises;
+  link_write_at(0, write_edge, BKD_REG_CTRL, value, "racing SW_RETRAIN");
+  g_link[0].u_channel.error_every = 1;
+  waited                          = 0;
+  while (u_phy.retrains == retrains_before && waited < 40000) begin
+    @(posedge clk);
+    waited++;
+  end
+  $display("  Nak on edge %0d, SW_RETRAIN written on edge %0d, Retrain asked on edge %0d",
+           link_nak_edge, write_edge, first_retrain_request[0]);
+  if (first_retrain_request[0] != write_edge + sw_latency)
+    finish_test(1'b0, $sformatf(
+                "window missed: Retrain asked on edge %0d, planned %0d",
+                first_retrain_request[0],
+                write_edge + sw_latency
+                ));
+
+  // No progress from here: one more Retrain, then LinkError
+  link_errors_allowed = 1;
+  waited              = 0;
+  while (u_phy.link_errors == 0 && waited < 200000) begin
+    @(posedge clk);
+    waited++;
+  end
+  g_link[0].u_channel.error_every = 0;
+  if (u_phy.link_errors == 0) finish_test(1'b0, "no LinkError with every flit to B lost");
+  $display("  %0d Retrain requests by A and %0d PHY retrains from the race to LinkError",
+           link_retrain_rises - rises_before, u_phy.retrains - retrains_before);
+  if (link_retrain_rises - rises_before != 2 || u_phy.retrains - retrains_before != 2)
+    report_error($sformatf(
+                 "%0d Retrain requests and %0d retrains from the race on, 2 expected",
+                 link_retrain_rises - rises_before,
+                 u_phy.retrains - retrains_before
+                 ));
+  expect_register(0, BKD_REG_UE_STATUS, '1, 32'd1 << BKD_UE_RETRAIN_LIM, "UE_STATUS");
+  wait_link_up(40000, "restart after LinkError");
+  wait_drain(400000);
+endtask
+
+// ============================================================================
+// Registers after an adapter reset in mid-traffic
+// ============================================================================
+// Every register of A is given a value other than its reset value, by
+// writes and by events, and checked for it. A is then reset in traffic and
+// every register is read from the first access phase after the reset, with
+// the sideband line to A held. STATUS may show the RDI state only. B keeps
+// its counts. Read-only writes, reserved bits and strobes on UE_STATUS and
+// UE_MASK are checked with the logs holding events.
+task automatic test_lk_reg_reset_mid();
+  link_reg_t        map        [$];
+  logic      [31:0] value;
+  logic      [31:0] previous;
+  logic      [31:0] b_crc;
+  logic      [15:0] header;
+  longint           edge_cycle;
+  bit               error;
+  link_reg_map(map);
+  link_errors_allowed = 1;
+  wait_link_up(20000, "bring-up");
+  set_sinks(90);
+  start_sources(3, flits, 90);
+  wait_until_sent(0, 0, flits / 8, 50000, "traffic");
+
+  // Events and counts on A
+  g_link[0].u_channel.error_every = 10;
+  g_link[1].u_channel.error_every = 10;
+  wait_until_sent(1, 0, source[1][0].sent + 60, 50000, "traffic with errors");
+  g_link[0].u_channel.error_every = 0;
+  g_link[1].u_channel.error_every = 0;
+  link_hold_line_to(0, 1'b1);
+  link_inject_at(0, cycle + 4, {BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'h0000}, "message");
+  link_force_tx_hdr(16'h0713, edge_cycle);
+  wait_cycles(20);
+  apb_write(0, BKD_REG_UE_MASK, 32'h0000_005A);
+  apb_write(0, BKD_REG_CE_MASK, 32'h0000_0012);
+  apb_write(0, BKD_REG_RETRY_CTRL, 32'h0003_0906);
+  apb_write(0, BKD_REG_CTRL, ctrl_value(6'b000100, 3) | (32'd1 << BKD_CTRL_PAR_EN_BIT));
+  foreach (map[i]) begin
+    if (map[i].offset == BKD_REG_CNT_PAR_MOD0 || map[i].offset == BKD_REG_CNT_PAR_MOD1 ||
+        map[i].offset == BKD_REG_CNT_PAR_MOD2 || map[i].offset == BKD_REG_CNT_PAR_MOD3 ||
+        map[i].offset == BKD_REG_CNT_PARITY || map[i].offset == BKD_REG_STATUS)
+      continue;
+    apb_read(0, map[i].offset, value);
+    $display("  side 0 %s %08h before the reset", map[i].name, value);
+    if (map[i].offset != BKD_REG_CAP0 && map[i].offset != BKD_REG_CAP1 && value == map[i].reset)
+      report_error($sformatf("side 0 %s still at its reset value %08h", map[i].name, value));
+  end
+
+  // Read-only writes with the logs holding events
+  foreach (map[i]) begin
+    if (map[i].access != BKD_ACC_RO) continue;
+    apb_read(0, map[i].offset, previous);
+    link_expect_access(0, 1'b1, map[i].offset, ~previous, 4'hF, 1'b1, 0, {"write of ", map[i].name
+                       });
+    if (map[i].offset != BKD_REG_STATUS)
+      expect_register(0, map[i].offset, '1, previous, {map[i].name, " after a refused write"});
+  end
+
+  // W1C and mask strobes and reserved bits on the UE registers
+  link_expect_access(0, 1'b1, BKD_REG_UE_STATUS, 32'hFFFF_FFFF, 4'hE, 1'b0, 0, "W1C, PSTRB E");
+  link_expect_access(0, 1'b1, BKD_REG_UE_STATUS, 32'hFFFF_FF00, 4'hF, 1'b0, 0, "W1C of 0s");
+  expect_register(0, BKD_REG_UE_STATUS, '1, 32'd1 << BKD_UE_TX_HDR, "UE_STATUS after no clear");
+  link_expect_access(0, 1'b1, BKD_REG_UE_MASK, 32'hFFFF_FFFF, 4'hE, 1'b0, 0, "UE_MASK, PSTRB E");
+  expect_register(0, BKD_REG_UE_MASK, '1, 32'h0000_005A, "UE_MASK after PSTRB E");
+  link_expect_access(0, 1'b1, BKD_REG_UE_MASK, 32'hFFFF_FF81, 4'hF, 1'b0, 0, "UE_MASK write");
+  expect_register(0, BKD_REG_UE_MASK, '1, 32'h0000_0081, "UE_MASK reserved bits");
+  link_expect_access(0, 1'b1, BKD_REG_CE_MASK, 32'hFFFF_FFC0, 4'hF, 1'b0, 0, "CE_MASK write");
+  expect_register(0, BKD_REG_CE_MASK, '1, 32'h0000_0000, "CE_MASK reserved bits");
+  link_expect_sources(0, "before the reset");
+  apb_read(1, BKD_REG_CNT_CRC, b_crc);
+
+  // Reset of A, and every register from the first access phase after it
+  @(negedge clk);
+  adapter_rst_n[0] = 1'b0;
+  mark_all_lossy();
+  repeat (8) @(negedge clk);
+  adapter_rst_n[0] = 1'b1;
+  link_apb(0, 1'b0, BKD_REG_STATUS, 32'd0, 4'h0, value, error);
+  if (error || value[31:4] != 0)
+    report_error($sformatf(
+                 "side 0 STATUS reads %08h%s after reset", value, error ? " with PSLVERR" : ""));
+  foreach (map[i]) begin
+    if (map[i].offset == BKD_REG_STATUS) continue;
+    link_apb(0, 1'b0, map[i].offset, 32'd0, 4'h0, value, error);
+    if (error || value != map[i].reset)
+      report_error($sformatf(
+                   "side 0 %s reads %08h%s after reset in traffic, expected %08h",
+                   map[i].name,
+                   value,
+                   error ? " with PSLVERR" : "",
+                   map[i].reset
+                   ));
+  end
+  link_expect_irq(0, 1'b0, "after reset");
+  apb_read(1, BKD_REG_CNT_CRC, value);
+  if (value < b_crc) report_error($sformatf("B's CNT_CRC fell from %0d to %0d", b_crc, value));
+  link_hold_line_to(0, 1'b0);
+  configure(FORMAT3_ONLY);
+  wait_link_up(40000, "restart after the reset");
+  wait_drain(400000);
+endtask
+
+// ============================================================================
+// Adapter reset in traffic: no exchange before the RDI Reset
+// ============================================================================
+// After a reset of A with the RDI Active, bring-up starts again from RDI
+// Reset, so A must not send AdvCap before its RDI has reported Reset, and B,
+// whose exchange is done, must see no unexpected message.
+task automatic test_lk_reset_exchange();
+  logic   [31:0] value;
+  longint        release_edge;
+  longint        reset_edge;
+  longint        early;
+  link_errors_allowed = 1;
+  wait_link_up(20000, "bring-up");
+  set_sinks(90);
+  start_sources(3, flits, 90);
+  wait_until_sent(0, 0, flits / 4, 50000, "traffic");
+  for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_CE_STATUS, '1, 0, "CE_STATUS");
+  @(negedge clk);
+  adapter_rst_n[0] = 1'b0;
+  mark_all_lossy();
+  repeat (8) @(negedge clk);
+  adapter_rst_n[0] = 1'b1;
+  release_edge     = cycle;
+  link_wait_state_edge(0, BKD_ST_RESET, 4000, reset_edge);
+  early = link_sent_at(0, {BKD_SB_ADVCAP, BKD_SB_SUB_CAP}, release_edge);
+  $display("  reset released before edge %0d, RDI Reset from edge %0d, first AdvCap on edge %0d",
+           release_edge, reset_edge, early);
+  wait_link_up(40000, "restart after the reset");
+  wait_drain(400000);
+  apb_read(1, BKD_REG_CE_STATUS, value);
+  $display("  side 1 CE_STATUS %08h", value);
+  if ((early >= 0 && early < reset_edge) || value[BKD_CE_SB_UNEXP])
+    report_error($sformatf(
+                 "A sent AdvCap on edge %0d, its RDI in Reset from %0d, B's SB_UNEXP %0d",
+                 early,
+                 reset_edge,
+                 value[BKD_CE_SB_UNEXP]
+                 ));
+  for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+endtask
+
+// ============================================================================
+// UE REALIGN: Format 2 with retry off
+// ============================================================================
+// A's stream pauses after a burst, so it ends in a PDS. The first flit of the
+// next burst is then corrupted by one bit, or with +FILL one byte of the PDS
+// fill is made non-zero. B must set UE REALIGN, log the flit header as B took
+// it (the PDS header for a bad fill) and go to LinkError.
+logic [15:0] link_rx_header = '0;
+bit          link_rx_armed = 1'b0;
+always @(posedge clk) begin
+  if (link_rx_armed && rdi_pl_valid[1] && rx_bad[1] != '0) begin
+    link_rx_header = rdi_pl_data[1][15:0];
+    link_rx_armed  = 1'b0;
+  end
+end
+
+task automatic test_lk_err_realign();
+  logic [15:0] header;
+  bit          fill;
+  fill = $test$plusargs("FILL");
+  if (RDI_BYTES != 256 || MODULES != 1) finish_test(1'b0, "lk_err_realign runs at 256 bytes");
+  link_errors_allowed = 1;
+  f2_start(1'b0);
+  link_arm_mask(1, 1'b1, BKD_UE_REALIGN);
+  burst_a(16, 16'h0000, 20000, "first burst");
+  wait_cycles(200);
+  if (fill) begin
+    g_link[0].u_channel.fill_flips = 1;
+    header                         = pds_make(8'd0);
+  end else begin
+    g_link[0].u_channel.force_bits  = 1;
+    g_link[0].u_channel.force_flits = 1;
+    link_rx_armed                   = 1'b1;
+  end
+  source[0][0].limit = source[0][0].sent + 8;
+  wait_first_linkerror(20000, "realignment error with retry off");
+  if (fill) begin
+    if (g_link[0].u_channel.fills_corrupted != 1) finish_test(1'b0, "no PDS fill was corrupted");
+    if (monitor[0].rx_fill_errors != 1)
+      finish_test(1'b0, "the reference receiver found no bad fill");
+  end else begin
+    if (g_link[0].u_channel.flits_corrupted != 1) finish_test(1'b0, "no flit was corrupted");
+    if (link_rx_armed) finish_test(1'b0, "B took no corrupted beat");
+    header = link_rx_header;
+  end
+  $display("  header expected in the log %04h", header);
+  wait_cycles(4);
+  link_check_error(1, 1'b1, BKD_UE_REALIGN, '1, 1'b1, header, "UE REALIGN");
+  expect_register(1, BKD_REG_CE_STATUS, '1, 0, "CE_STATUS");
+  expect_register(0, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+  wait_format(FMT_68B, STACKS, 40000, "restart after LinkError");
+  wait_drain(100000);
+endtask
+
+// ============================================================================
+// Concurrent requests: FIFO write and FDI read of one stack
+// ============================================================================
+// Retry off, so a lost flit ends in UE OVERFLOW. A sends stack 0 alone at
+// the full rate. B's sink holds ready low for the 5 flit times that the
+// stall bound allows and then reads on; the arrivals keep pace, so the FIFO
+// stays at its fullest with a write and a read on the same edges. Nothing
+// may be lost and no overflow may be reported.
+int link_fifo_reads = 0;
+int link_fifo_beats = 0;
+bit link_fifo_watch = 1'b0;
+always @(posedge clk) begin
+  if (link_fifo_watch && fdi_pl_valid[1][0] && fdi_lp_ready[1][0]) link_fifo_reads++;
+  if (link_fifo_watch && rdi_pl_valid[1]) link_fifo_beats++;
+end
+
+task automatic test_lk_race_fifo();
+  int window;
+  link_errors_allowed = 0;
+  format_configure(FORMAT3_ONLY, 1'b0, 1'b1);
+  for (int x = 0; x < 2; x++) monitor[x].retry = 1'b0;
+  wait_link_up(20000, "bring-up");
+  source[0][0].limit         = flits;
+  source[0][0].valid_percent = 100;
+  source[0][0].enable        = 1'b1;
+  wait_until_sent(0, 0, 40, 20000, "traffic");
+  ready_low_max[1][0] = 0;
+  @(negedge clk);
+  sink[1][0].hold = 1'b1;
+  wait_cycles(5 * flit_lclk());
+  @(negedge clk);
+  sink[1][0].hold = 1'b0;
+  wait_cycles(4);
+  window          = 40 * flit_lclk();
+  link_fifo_watch = 1'b1;
+  wait_cycles(window);
+  link_fifo_watch = 1'b0;
+  $display("  over %0d lclk after the stall: %0d FDI reads and %0d RDI beats at B", window,
+           link_fifo_reads, link_fifo_beats);
+  if (link_fifo_beats < window - 2 || link_fifo_reads * flit_lclk() < window - 2)
+    finish_test(1'b0, "window missed: the FIFO was not written and read on the same edges");
+  wait_drain(100000);
+  if (ready_low_max[1][0] != 5 * flit_lclk())
+    finish_test(1'b0, $sformatf("sink stalled %0d lclk", ready_low_max[1][0]));
+  expect_register(1, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+  expect_register(1, BKD_REG_CE_STATUS, '1, 0, "CE_STATUS");
+endtask
+
+// ============================================================================
+// Counters at their limit
+// ============================================================================
+// A 32-bit counter cannot reach FFFF_FFFFh through traffic, so its register
+// is forced near the limit for one cycle on both sides and released, and it
+// counts on from there. The hook exists only where both sides are the RTL.
+int          link_preload_index = -1;
+logic [31:0] link_preload_value;
+event        link_preload_go;
+event        link_preload_done;
+
+if (PARTNER == 0) begin : g_link_preload
+  always @(link_preload_go) begin
+    @(negedge clk);
+    case (link_preload_index)
+      BKD_CNT_NAK_TX: begin
+        force g_side[0].g_rtl.u_dut.u_csr.g_cnt[BKD_CNT_NAK_TX].u_cnt.cnt_q = link_preload_value;
+        force g_side[1].g_rtl.u_dut.u_csr.g_cnt[BKD_CNT_NAK_TX].u_cnt.cnt_q = link_preload_value;
+        @(negedge clk);
+        release g_side[0].g_rtl.u_dut.u_csr.g_cnt[BKD_CNT_NAK_TX].u_cnt.cnt_q;
+        release g_side[1].g_rtl.u_dut.u_csr.g_cnt[BKD_CNT_NAK_TX].u_cnt.cnt_q;
+      end
+      BKD_CNT_NAK_RX: begin
+        force g_side[0].g_rtl.u_dut.u_csr.g_cnt[BKD_CNT_NAK_RX].u_cnt.cnt_q = link_preload_value;
+        force g_side[1].g_rtl.u_dut.u_csr.g_cnt[BKD_CNT_NAK_RX].u_cnt.cnt_q = link_preload_value;
+        @(negedge clk);
+        release g_side[0].g_rtl.u_dut.u_csr.g_cnt[BKD_CNT_NAK_RX].u_cnt.cnt_q;
+        release g_side[1].g_rtl.u_dut.u_csr.g_cnt[BKD_CNT_NAK_RX].u_cnt.cnt_q;
+      end
+      BKD_CNT_PARITY: begin
+        force g_side[0].g_rtl.u_dut.u_csr.g_cnt[BKD_CNT_PARITY].u_cnt.cnt_q = link_preload_value;
+        force g_side[1].g_rtl.u_dut.u_csr.g_cnt[BKD_CNT_PARITY].u_cnt.cnt_q = link_preload_value;
+        @(negedge clk);
+        release g_side[0].g_rtl.u_dut.u_csr.g_cnt[BKD_CNT_PARITY].u_cnt.cnt_q;
+        release g_side[1].g_rtl.u_dut.u_csr.g_cnt[BKD_CNT_PARITY].u_cnt.cnt_q;
+      end
+      default: ;
+    endcase
+    ->link_preload_done;
+  end
+end
+
+task automatic link_preload(int index, logic [11:0] address, logic [31:0] value);
+  if (PARTNER != 0) finish_test(1'b0, "counter preload needs the RTL adapter on both sides");
+  link_preload_index = index;
+  link_preload_value = value;
+  fork
+    @(link_preload_done);
+    ->link_preload_go;
+  join
+  for (int x = 0; x < 2; x++) expect_register(x, address, '1, value, "counter after the preload");
+endtask
+
+// CNT_PARITY starts 3 below the limit, and one beat of B's input then holds
+// a mismatch on all four modules, so it must add 4 and stop at the limit.
+// CNT_NAK_TX and CNT_NAK_RX start 4 below it under random corruption.
+task automatic test_lk_cnt_saturate();
+  longint        base;
+  longint        beat;
+  longint        nak_tx_before[2];
+  longint        nak_rx_before[2];
+  logic   [31:0] value;
+  if (MODULES != 4 || S != 4 || parity_n != 4)
+    finish_test(1'b0, "lk_cnt_saturate runs with four modules at 256 bytes and +PARITY_N=4");
+  wait_link_up(20000, "bring-up");
+  enable_parity(4);
+  start_sources(3, flits, 100);
+  link_wait_beats(0, 4, 20000, "traffic");
+
+  // Four modules in one beat, 3 below the limit
+  link_preload(BKD_CNT_PARITY, BKD_REG_CNT_PARITY, BKD_CNT_MAX - 32'd3);
+  base = link_beat_base(0);
+  beat = link_parity_beat(4, 0, 0);
+  if (link_active_beats(0) + 8 > beat) finish_test(1'b0, "the parity group passed too early");
+  for (int p = 0; p < 4; p++) begin
+    if (link_parity_beat(4, 0, p) != beat) finish_test(1'b0, "the group spans two beats");
+    link_flip(0, base + beat, link_parity_lane(4, 0, p) * 512 + 8 * (16 * p));
+  end
+  link_wait_beats(0, beat + 4, 200000, "flipped parity group");
+  wait_cycles(40);
+  expect_register(1, BKD_REG_CNT_PARITY, '1, BKD_CNT_MAX, "CNT_PARITY after four at once");
+  expect_register(0, BKD_REG_CNT_PARITY, '1, BKD_CNT_MAX - 32'd3, "CNT_PARITY of A");
+  for (int m = 0; m < 4; m++)
+    expect_register(1, BKD_REG_CNT_MOD_BASE + 12'(4 * m), '1, 1, $sformatf("CNT_PAR_MOD%0d", m));
+
+  // Nak counters under corruption
+  link_preload(BKD_CNT_NAK_TX, BKD_REG_CNT_NAK_TX, BKD_CNT_MAX - 32'd4);
+  link_preload(BKD_CNT_NAK_RX, BKD_REG_CNT_NAK_RX, BKD_CNT_MAX - 32'd4);
+  for (int x = 0; x < 2; x++) begin
+    nak_tx_before[x] = tx_check[x].nak_headers;
+    nak_rx_before[x] = monitor[x].nak_rx_cycles.size();
+  end
+  g_link[0].u_channel.error_every = 20;
+  g_link[1].u_channel.error_every = 20;
+  wait_drain(400000);
+  g_link[0].u_channel.error_every = 0;
+  g_link[1].u_channel.error_every = 0;
+  link_clean_tail();
+  for (int x = 0; x < 2; x++) begin
+    $display("  side %0d sent %0d Nak headers and received %0d since the preload", x,
+             tx_check[x].nak_headers - nak_tx_before[x],
+             monitor[x].nak_rx_cycles.size() - nak_rx_before[x]);
+    if (tx_check[x].nak_headers - nak_tx_before[x] < 8 ||
+        monitor[x].nak_rx_cycles.size() - nak_rx_before[x] < 8)
+      finish_test(1'b0, "window missed: too few Naks to pass the limit");
+    expect_register(x, BKD_REG_CNT_NAK_TX, '1, BKD_CNT_MAX, "CNT_NAK_TX at the limit");
+    expect_register(x, BKD_REG_CNT_NAK_RX, '1, BKD_CNT_MAX, "CNT_NAK_RX at the limit");
+    apb_write(x, BKD_REG_CNT_NAK_TX, 32'd0);
+    expect_register(x, BKD_REG_CNT_NAK_TX, '1, 0, "CNT_NAK_TX after a clear");
+  end
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic run_tests_link(input string name, output bit found);
-  found = 1'b1;
+  found          = 1'b1;
+  link_apb_watch = 1'b1;
   case (name)
     "lk_parity_modules":  test_lk_parity_modules();
     "lk_parity_cut":      test_lk_parity_cut();
@@ -2067,6 +3010,16 @@ task automatic run_tests_link(input string name, output bit found);
     "lk_reg_race_events": test_lk_reg_race_events();
     "lk_parity_timer":    test_lk_parity_timer();
     "lk_reset_first":     test_lk_reset_first();
+    "lk_counters":        test_lk_counters();
+    "lk_race_ue_ce":      test_lk_race_ue_ce();
+    "lk_race_ctrl":       test_lk_race_ctrl();
+    "lk_sw_retrain_idle": test_lk_sw_retrain_idle();
+    "lk_sw_retrain_race": test_lk_sw_retrain_race();
+    "lk_reg_reset_mid":   test_lk_reg_reset_mid();
+    "lk_reset_exchange":  test_lk_reset_exchange();
+    "lk_err_realign":     test_lk_err_realign();
+    "lk_race_fifo":       test_lk_race_fifo();
+    "lk_cnt_saturate":    test_lk_cnt_saturate();
     default:              found = 1'b0;
   endcase
 endtask
