@@ -572,10 +572,12 @@ its lanes, so that the units can be built and tested apart.
   reports rxu_ue_realign with retry off as the specification's section 8.2 says. A flit position
   is judged once all 68 of its bytes are in, so a PDS or an all-zero header whose position ends
   in the next beat comes with that beat's group, and a group never holds more than S lanes. A PDS
-  lane carries rxu_crc_ok_u3 = 0 and no defined data. The flit that ends a realignment is lane 0
-  of its group. When its bytes 64 to 67 lie in the next beat, the group comes with the next beat
-  that carries a data lane. That flit can itself meet the candidate rule, and it is then a PDS
-  lane that starts a new realignment.
+  lane carries rxu_crc_ok_u3 = 0 and no defined data. rxu_pds_u3 is 0 in every lane outside
+  rxu_lanes_u3 and in every cycle in which rxu_valid_u3 is 0. A group that is still in the
+  pipeline when dp_run falls is dropped with its PDS flags. The flit that ends a realignment is
+  lane 0 of its group. When its bytes 64 to 67 lie in the next beat, the group comes with the
+  next beat that carries a data lane. That flit can itself meet the candidate rule, and it is
+  then a PDS lane that starts a new realignment.
 * PDS candidate rule. With retry on, a header is a candidate when it meets at least two of
   conditions 1 to 3, or at least one of them with B1[5:4] = 00b. Every PDS with up to two bit
   errors is then a candidate. With retry off it is a candidate when conditions 1 and 2 hold.

@@ -27,7 +27,10 @@ module bkd_rxunpack_chk #(
     input logic                    rxu_take,
     input logic [             2:0] rxu_data_count,
     input logic [             1:0] rxu_held_count_q,
-    input logic                    rxu_flit_done
+    input logic                    rxu_flit_done,
+    input logic                    rxu_valid_u2,
+    input logic                    rxu_f2_u2,
+    input logic [             3:0] rxu_pds_u2
 );
 
   `include "bkd_defs.vh"
@@ -192,6 +195,11 @@ module bkd_rxunpack_chk #(
 
   c_f2_pds :
   cover property (@(posedge lclk) disable iff (!rst_n) rxu_valid_u3 && rxu_pds_u3 != 4'b0000);
+
+  // PDS flags dropped with a group at a stop
+  c_f2_pds_cut_by_stop :
+  cover property (@(posedge lclk) disable iff (!rst_n)
+      rxu_f2_u2 && rxu_pds_u2 != 4'b0000 && !(rxu_run && rxu_valid_u2));
 
   c_f2_realign_error :
   cover property (@(posedge lclk) disable iff (!rst_n) rxu_ue_realign);

@@ -496,6 +496,10 @@ module bkd_rxunpack (
   // Format 2 drops its all-zero headers in u1, before they reach a lane
   wire rxu_zero_hdr = rxu_valid_u2 && !rxu_raw_u2 && !rxu_f2_u2 && (rxu_hdr_u2 == 16'd0);
 
+  // The PDS flags are cleared with a group that dp_run drops in u2, because
+  // a flag may only mark a lane that is presented
+  wire rxu_group_u2 = rxu_run && rxu_valid_u2;
+
   reg rxu_out_valid_u3;
   reg rxu_out_resync_u3;
   reg [BKD_GROUP_LANES-1:0] rxu_out_lanes_u3;
@@ -515,12 +519,12 @@ module bkd_rxunpack (
       rxu_out_pds_u3    <= {BKD_GROUP_LANES{1'b0}};
       rxu_out_ue_u3     <= 1'b0;
     end else if (rxu_f2_u2) begin
-      rxu_out_valid_u3  <= rxu_run && rxu_valid_u2;
+      rxu_out_valid_u3  <= rxu_group_u2;
       rxu_out_resync_u3 <= rxu_start_u2 || (rxu_run && rxu_resync_u2);
       rxu_out_lanes_u3  <= rxu_lanes_u2;
       rxu_out_crc_ok_u3 <= rxu_lane_crc_u2;
       rxu_out_hdr_u3    <= rxu_lane_hdr_u2;
-      rxu_out_pds_u3    <= rxu_pds_u2;
+      rxu_out_pds_u3    <= rxu_group_u2 ? rxu_pds_u2 : {BKD_GROUP_LANES{1'b0}};
       rxu_out_ue_u3     <= rxu_run && rxu_ue_u2;
     end else begin
       rxu_out_valid_u3  <= rxu_run && rxu_valid_u2 && !rxu_zero_hdr;
