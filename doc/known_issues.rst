@@ -38,10 +38,6 @@ and the testbench stand. Each line gives the reason.
   85% in recent runs. The 254-number window limits Format 2 there to about 55% payload even
   without errors, so each loss costs a large share (architecture, section 11, and design review
   DR-6). The run corrupts about 20 flits each way, below the 30 that the Format 3 and 6 runs use.
-* tb_bringup_sbskew200_w64, tb_bringup_sbskew200_w64_par, tb_bringup_sbskew2000_w64 and
-  tb_bringup_sbskew2000_w64_par: the concurrent property a_prop_stream fires with one-way
-  sideband skew at 64 bytes, while the scoreboards pass and CNT_CRC reads 0. The property's flit
-  assembly is suspected.
 * lk_reset_exchange_dual: after an adapter reset in mid-traffic with the RDI Active, the adapter
   sends AdvCap before its RDI has shown Reset, against the interface specification, section 11.1,
   and the partner sets CE SB_UNEXP. The exchange start in bkd_pex is not held for RDI Reset.
@@ -79,10 +75,16 @@ Each line gives the effect and its cause.
   has already purged, so a replay never skips ahead there and the number condition of the
   interface specification, section 12.1, is reached only by the front-end unit test
   (front_f6_m1_w256_dual) and checked by the formatter's checker in every test.
-* Testbench sources across state changes. The FDI source restarts a partly sent flit from its
-  first transfer whenever its stack leaves Active, and the channel model delivers beats sent
-  before a Retrain once the receiver is Active again when its latency exceeds the Retrain. Tests
-  stop their sources at a flit boundary before a state change and cap random latency at 24 lclk.
+* Part flit lost at a stack LinkReset. At 64 and 128 bytes, the transfers of a part flit that
+  the adapter took before a stack's LinkReset are lost while the RDI stays Active, and the rest of
+  that flit goes out joined to the start of the next one. The wire monitor then reports a new flit
+  that the FDI never gave. The interface specification, section 4.1, keeps a part flit in every
+  state and drops it only at an adapter reset or an RDI Reset, so the transmit queue of bkd_fdi is
+  at fault. dr8_stack_linkreset built at 64 bytes with seed 21, or at 128 bytes with seed 22,
+  shows it, and no test of the suite fails on it. The random runs and the c_parity_l1 runs still
+  stop their sources at a flit boundary before each state change, and the random runs keep the
+  channel latency at 24 lclk, although the FDI source and the channel now behave as the
+  specification requires across state changes.
 * The four-lane sequence check in bkd_rxseq and the replay lane walk in bkd_retx and bkd_arb run
   one flit after another in one cycle. The synthesis of the dual build meets 360 MHz with them,
   but their layout margin is small (doc/synthesis.rst).

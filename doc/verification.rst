@@ -53,7 +53,9 @@ channel model       dv/model/bkd_channel_model.sv     one direction of the main 
                                                       In Format 2 the channel follows the sender's 68-byte grid,
                                                       places flips anywhere in a flit, and corrupts chosen header
                                                       bits of the next PDS or payload flit, or one byte of a PDS
-                                                      fill. Each received block is marked when a bit of it flipped
+                                                      fill. Each received block is marked when a bit of it flipped.
+                                                      The testbench top drops the beats on the line while the
+                                                      receiving RDI is out of Active, so no beat crosses a Retrain
 sideband channel    dv/model/bkd_sb_channel.sv        configurable latency, its own valid and ready
 partner model       dv/model/bkd_partner_model.sv     behavioral adapter with the ports of bkd_adapter, written
                                                       from the reference model's rules (Formats 2 to 6 with
@@ -63,7 +65,11 @@ FDI source, sink    dv/tb/bkd_tb_fdi_src.sv, _snk.sv  per stack, random and dire
                                                       transfer holds one to S flits with random protocol
                                                       identifiers, and the sink takes the lanes and identifiers
                                                       of fdi_pl_lanes and fdi_pl_protid. In Format 1 each
-                                                      transfer is one raw beat of stack 0
+                                                      transfer is one raw beat of stack 0. A source holds an
+                                                      offered transfer until it is taken and keeps a part flit
+                                                      across state changes. It starts again with the first
+                                                      transfer of a flit only after an adapter reset or when
+                                                      the format returns to 0 (RDI Reset)
 APB master          dv/tb/bkd_tb_apb.sv               register access with offsets from bkd_regs.vh
 wire monitor        dv/tb/bkd_tb_wire_mon.sv          decodes every RDI beat with the reference model: flit
                                                       boundaries, pauses, CRC of every uncorrupted flit, header
@@ -618,10 +624,11 @@ the scoreboards, the wire monitor and the reference model, and ends with no Link
 UE_STATUS clear. The 120 runs are named rnd_<n>_w<bytes>_m<modules>_d<depth>_s<stacks>. Format 2 is
 not drawn yet.
 
-Three limits of the testbench shape the draws. The channel latency stays at 24 lclk or less,
-because the channel model delivers beats sent before a Retrain to a receiver that is Active again
-when the latency exceeds the Retrain. The sources stop at a flit boundary before a Retrain, L1 or
-LinkReset, because they restart a flit from its first transfer when their stack leaves Active. And
+Three limits of the testbench shape the draws. The channel latency stays at 24 lclk or less, and
+the sources stop at a flit boundary before a Retrain, L1 or LinkReset. Both limits were set for
+faults of the channel and source models that have since been corrected (section 2). With both
+taken out in a scratch copy (latency drawn up to 200 lclk), rnd_000 to rnd_019 passed except
+rnd_007, which met the loss of a part flit at a stack LinkReset listed in doc/known_issues.rst. And
 rdi_pl_trdy gaps are off around each Active entry, because dr10_handshake_spacing covers the
 handshake under those gaps.
 
@@ -1042,6 +1049,18 @@ The stream proof keeps the retry logic real and abstracts the rest of the link a
 A delivered flit must carry its stack and the next count of that stack. The cover task reaches
 the delivery of a flit after a CRC-bad flit and a replay. The stream proof runs on Yices, which
 decides it several times faster than Bitwuzla.
+
+The simulation version of the stream rule (``a_prop_stream``) works on the FDI ports of both
+adapters in Formats 3 to 6. It assembles each sent flit from the transfers taken, keeps a part flit
+across every state change and drops it only at an adapter reset or when the format returns to 0
+(RDI Reset). Each delivered flit must equal the oldest sent flit of its stack that has not been
+delivered. A flit may be skipped only when it was pending at a reset of either adapter, at the entry
+of the receiving stack to Reset, LinkReset, LinkError or Disabled, or at the entry of the sending
+stack to Reset, or when it was sent while the receiving stack was in LinkReset, LinkError or
+Disabled. A part of a delivered flit is dropped on the same entries of the receiving stack. The
+receiving stack keeps and delivers its flits in Reset from the cycle in which it sends LM Rsp Active
+(interface specification, section 10.3), so the time in Reset alone neither drops transfers nor
+allows a loss. A transfer removed in that window of tb_bringup_sbskew200_w64 makes the rule fire.
 
 The lsm, throttle, replay and stream harnesses read the RTL with every function made automatic, because read_slang keeps the
 variables of a static function as module storage and then reports multiple drivers where the

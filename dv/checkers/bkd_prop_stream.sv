@@ -25,7 +25,8 @@ module bkd_prop_stream #(
   typedef logic [2047:0] flit_t;
 
   // A sent flit may be lost only once a reset or a flush path has been seen
-  // while it was pending
+  // while it was pending, or when it was sent while the receiving stack drops
+  // its flits
   typedef struct {
     flit_t data;
     bit    may_lose;
@@ -34,13 +35,15 @@ module bkd_prop_stream #(
   // ==========================================================================
   // Streams, one per sending side and stack
   // ==========================================================================
-  record_t sent      [2][STACKS]                                [$];
-  flit_t   tx_flit   [2][STACKS];
-  flit_t   rx_flit   [2][STACKS];
-  int      tx_count  [2][STACKS];
-  int      rx_count  [2][STACKS];
-  logic    mismatch_q[2][STACKS] = '{default: '{default: 1'b0}};
-  logic    matched_q [2][STACKS] = '{default: '{default: 1'b0}};
+  record_t       sent      [2][STACKS]                                [$];
+  flit_t         tx_flit   [2][STACKS];
+  flit_t         rx_flit   [2][STACKS];
+  int            tx_count  [2][STACKS];
+  int            rx_count  [2][STACKS];
+  logic    [3:0] tx_state_q[2][STACKS] = '{default: '{default: 4'h0}};
+  logic    [3:0] rx_state_q[2][STACKS] = '{default: '{default: 4'h0}};
+  logic          mismatch_q[2][STACKS] = '{default: '{default: 1'b0}};
+  logic          matched_q [2][STACKS] = '{default: '{default: 1'b0}};
 
   function automatic bit flit_format(logic [2:0] format);
     return format >= 3'd3 && format <= 3'd6;
@@ -54,22 +57,39 @@ module bkd_prop_stream #(
     return state inside {4'h0, 4'h9, 4'hA, 4'hC};
   endfunction
 
+  // States in which a stack never keeps its flits. Reset is left out, because
+  // a stack keeps them there from the cycle it sends LM Rsp Active.
+  function automatic bit drop_state(logic [3:0] state);
+    return state inside {4'h9, 4'hA, 4'hC};
+  endfunction
+
   for (genvar side = 0; side < 2; side++) begin : g_side
     for (genvar stack = 0; stack < STACKS; stack++) begin : g_stack
       localparam int PEER = 1 - side;
 
       always @(posedge clk) begin
+        logic [3:0] tx_state;
+        logic [3:0] rx_state;
+        bit         rx_flush;
+        bit         lossy;
         mismatch_q[side][stack] <= 1'b0;
         matched_q[side][stack]  <= 1'b0;
+        tx_state = fdi_pl_state_sts[side][stack*4+:4];
+        rx_state = fdi_pl_state_sts[PEER][stack*4+:4];
 
-        // Losses are allowed from a reset or a flush of either end
-        if (!rst_n[side] || !rst_n[PEER] || flush_state(
-                fdi_pl_state_sts[side][stack*4+:4]
-            ) || flush_state(
-                fdi_pl_state_sts[PEER][stack*4+:4]
-            )) begin
+        // The receiving FIFO is flushed on entry to a flush state only, and
+        // it keeps its flits in Reset once LM Rsp Active has been sent
+        rx_flush = flush_state(rx_state) && rx_state != rx_state_q[side][stack];
+
+        // Losses are allowed from a reset of either end, a flush of the
+        // receiving stack, or the sender's entry to Reset (RDI Reset, which
+        // can reach the receiver first)
+        if (!rst_n[side] || !rst_n[PEER] || rx_flush ||
+            (tx_state == 4'h0 && tx_state_q[side][stack] != 4'h0)) begin
           for (int i = 0; i < sent[side][stack].size(); i++) sent[side][stack][i].may_lose = 1'b1;
         end
+        tx_state_q[side][stack] = tx_state;
+        rx_state_q[side][stack] = rx_state;
 
         // Sent flits
         if (!rst_n[side] || !flit_format(fdi_pl_format[side])) begin
@@ -81,7 +101,8 @@ module bkd_prop_stream #(
           if (tx_count[side][stack] == TRANSFERS && flit_protid(
                   tx_flit[side][stack], fdi_pl_format[side]
               ) != 2'b00) begin
-            sent[side][stack].push_back('{tx_flit[side][stack], 1'b0});
+            lossy = !rst_n[PEER] || drop_state(rx_state);
+            sent[side][stack].push_back('{tx_flit[side][stack], lossy});
             tx_count[side][stack] = 0;
           end else if (tx_count[side][stack] == TRANSFERS) begin
             tx_count[side][stack] = 0;
@@ -89,11 +110,7 @@ module bkd_prop_stream #(
         end
 
         // Delivered flits, matched against the oldest pending one
-        if (!rst_n[PEER] || !flit_format(
-                fdi_pl_format[PEER]
-            ) || flush_state(
-                fdi_pl_state_sts[PEER][stack*4+:4]
-            )) begin
+        if (!rst_n[PEER] || !flit_format(fdi_pl_format[PEER]) || rx_flush) begin
           rx_count[side][stack] = 0;
         end else if (fdi_pl_valid[PEER][stack] && fdi_lp_ready[PEER][stack]) begin
           rx_flit[side][stack][rx_count[side][stack]*S*512+:S*512] = fdi_pl_data[PEER][stack*W+:W];

@@ -128,18 +128,19 @@ module bkd_tb_fdi_src #(
         end
       end
 
-      // A flit cut by a link-down is sent again from its first transfer
-      if (state_sts != ST_ACTIVE) transfer = 0;
+      // The adapter keeps a part flit across every state but RDI Reset, which
+      // clears the format, so only then does the flit start again from its
+      // first transfer
+      if (!format_known()) transfer = 0;
 
-      if (valid && !ready && state_sts == ST_ACTIVE) begin
+      if (valid && !ready && format_known()) begin
         valid <= 1'b1;
       end else if (source[SIDE][STACK].offer && state_sts != ST_ACTIVE) begin
         // Offered whatever the link state, to check that nothing is taken
-        if (!offered) flit = make_flit(FMT_STD_END);
-        offered  = 1'b1;
-        transfer = 0;
+        if (transfer == 0 && !offered) flit = make_flit(FMT_STD_END);
+        offered = 1'b1;
         valid <= 1'b1;
-        data  <= flit[0+:S*512];
+        data  <= flit[transfer*S*512+:S*512];
       end else if (idle > 0) begin
         idle--;
         valid <= 1'b0;

@@ -269,6 +269,16 @@ module bkd_tb_top #(
         .rx_bad   (rx_bad[1-x])
     );
 
+    // The PHY holds no beat across a state change. Beats still on the line
+    // while the receiving RDI is out of Active are dropped, so that none is
+    // delivered after a Retrain or L1 exit whatever the channel latency.
+    always @(negedge clk) begin
+      if (rdi_pl_state_sts[1-x] != BKD_ST_ACTIVE && u_channel.line.size() > 0) begin
+        u_channel.beats_dropped += u_channel.line.size();
+        u_channel.line.delete();
+      end
+    end
+
     bkd_sb_channel u_sideband (
         .clk     (clk),
         .rst_n   (tb_rst_n),
