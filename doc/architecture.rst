@@ -508,6 +508,11 @@ lsm_ce_sb_unexp     lsm to top  registered pulse: an LSM dropped an unexpected L
 The top collects every unit's uncorrectable event pulses on ue_event, and bkd_lsm requests
 LinkError for every bit except TX_HDR.
 
+lsm_clear is also 1 in the first cycle after adapter reset, which is not a sample of the RDI.
+bkd_pex therefore sends no AdvCap or AdvCap stall and holds the exchange timer until it has seen
+lsm_clear in a later cycle. After an adapter reset with the RDI out of Reset, the exchange then
+starts only once the link has passed through Reset (interface specification, section 11.1).
+
 4.9 Format 2 lanes
 ------------------
 

@@ -141,6 +141,25 @@ module bkd_pex_chk #(
       cfg_fmt == BKD_FMT_RAW |-> !cfg_par_tx && !cfg_par_rx);
 
   // ==========================================================================
+  // Exchange after an adapter reset
+  // ==========================================================================
+  // lsm_clear shows its reset value in the first cycle, so only later cycles
+  // count as an RDI Reset sample
+  logic reset_seen;
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b0;
+    end else if (chk_valid && lsm_clear) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  a_cap_after_reset :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      rdi_lp_sb_valid && rdi_lp_sb_data[31:24] == BKD_SB_ADVCAP |-> reset_seen);
+
+  // ==========================================================================
   // Unexpected messages
   // ==========================================================================
   // LinkMgmt messages, parity requests and RxRun are never judged here; the

@@ -158,6 +158,24 @@ module bkd_pex (
     end
   end
 
+  // An adapter reset with the RDI out of Reset leaves the partner's exchange
+  // done, so the exchange waits for a real RDI Reset sample. lsm_clear holds
+  // its reset value in the first cycle, which is not a sample.
+  reg pex_first_q;
+  reg rdi_reset_seen_q;
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      pex_first_q      <= 1'b1;
+      rdi_reset_seen_q <= 1'b0;
+    end else begin
+      pex_first_q <= 1'b0;
+      if (lsm_clear && !pex_first_q) begin
+        rdi_reset_seen_q <= 1'b1;
+      end
+    end
+  end
+
   // ==========================================================================
   // Received message decode
   // ==========================================================================
@@ -367,8 +385,10 @@ module bkd_pex (
   wire               stall_run;
   wire               stall_load;
 
-  assign xchg_run  = lsm_rdi_active && !pex_done_q && !pex_fail_q && !csr_holdback;
-  assign stall_run = lsm_rdi_active && !pex_done_q && !pex_fail_q && csr_holdback && !cap_sent_q;
+  assign xchg_run = lsm_rdi_active && rdi_reset_seen_q && !pex_done_q && !pex_fail_q &&
+                    !csr_holdback;
+  assign stall_run = lsm_rdi_active && rdi_reset_seen_q && !pex_done_q && !pex_fail_q &&
+                     csr_holdback && !cap_sent_q;
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -602,7 +622,8 @@ module bkd_pex (
 
   assign out_free = !out_valid_q || rdi_pl_sb_ready;
   assign out_sent = out_valid_q && rdi_pl_sb_ready;
-  assign cap_want = lsm_rdi_active && !lsm_clear && !cap_sent_q && !pex_fail_q && !csr_holdback;
+  assign cap_want = lsm_rdi_active && rdi_reset_seen_q && !lsm_clear && !cap_sent_q &&
+                    !pex_fail_q && !csr_holdback;
 
   // One RxRun per datapath start
   always @(posedge lclk or negedge rst_n) begin
