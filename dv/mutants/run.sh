@@ -54,8 +54,8 @@ fi
 
 all_rows=$($mutate rows --table "$table" --all | wc -l)
 if [[ -z ${units// /} ]]; then
-  echo "no unit is enabled for mutants (MUTANT_UNITS), 0 of $all_rows rows run"
-  exit 0
+  echo "run.sh: no unit is enabled for mutants (MUTANT_UNITS), 0 of $all_rows rows would run" >&2
+  exit 1
 fi
 
 $mutate rows --table "$table" --units "$units" > "$out/selected"
@@ -63,11 +63,21 @@ if [[ -n $ids ]]; then
   awk -F'\t' -v ids=" $ids " 'index(ids, " " $1 " ")' "$out/selected" > "$out/selected.ids"
   mv "$out/selected.ids" "$out/selected"
 fi
+# A name that is neither a unit of the table nor an RTL folder is a slip
+# that would otherwise pass with nothing run
 for unit in $units; do
   if ! cut -f2 "$out/selected" | grep -qx "$unit"; then
-    echo "note: enabled unit $unit has no rows selected"
+    if [[ ! -d $root/rtl/$unit ]]; then
+      echo "run.sh: $unit is not a unit" >&2
+      exit 1
+    fi
+    echo "note: unit $unit has no rows in the table"
   fi
 done
+if [[ ! -s $out/selected ]]; then
+  echo "run.sh: no row of $table is selected" >&2
+  exit 1
+fi
 if [[ ! -s $out/selected ]]; then
   echo "run.sh: no mutant selected for units '$units'" >&2
   exit 1
