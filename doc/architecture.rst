@@ -427,7 +427,10 @@ The Format 2 grid is cut in 4-byte words, because every flit, PDS header and fil
 4-byte boundary. The realignment test of a beat needs the CRC of the flit at its first data lane
 before the beat's group is registered, so u1 holds its own low-half engine on that lane. When the
 flit's bytes 64 to 67 lie in the next beat, its low-half CRC and its block are held and the test
-finishes with the next beat that carries a data lane. The Format 2 state of u1 is listed below.
+finishes with the next beat that carries a data lane. The header for rxu_ue_realign is chosen
+one stage later from registered cause flags, the header of the held block and the header of the
+last PDS lane, which keeps the choice off the u0 to u1 path. The Format 2 state of u1 is listed
+below.
 
 ================  =====  ========================================================================
 Register          Bits   Use
@@ -454,6 +457,7 @@ rxu_crc_ok_u3    per lane, every CRC of the flit matched
 rxu_resync_u3    pulse on a PDS, an all-zero header or dp_start
 rxu_pds_u3       per lane, Format 2: the lane is a PDS candidate (header only)
 rxu_ue_realign   pulse with the group of the beat that shows a realignment error, retry off
+rxu_ue_hdr_u3    header {B1, B0} for UE_LOG while rxu_ue_realign is 1, otherwise 0
 ===============  ===========================================================================
 
 bkd_rxseq applies the receive rules to each valid lane in stream order in one stage, passes every
@@ -574,7 +578,12 @@ its lanes, so that the units can be built and tested apart.
   Either pulses rxu_resync_u3 with its group, which takes effect after the group's lanes. While
   realigning, the unpacker discards data until the first data lane of a beat starts with a
   non-zero header and that flit passes CRC, and then continues the grid from that flit. It
-  reports rxu_ue_realign with retry off as the specification's section 8.2 says. A flit position
+  reports rxu_ue_realign with retry off as the specification's section 8.2 says, with the logged
+  header on rxu_ue_hdr_u3. That header is never 0 while rxu_ue_realign is 1 and is 0 in every
+  other cycle. When one beat shows several errors, it is taken from the first of these: the PDS
+  for a non-zero fill of an earlier PDS, a failed candidate held from the beat before, a failed
+  candidate at the first data lane of the beat, and the PDS for a non-zero fill of a PDS in the
+  beat. A flit position
   is judged once all 68 of its bytes are in, so a PDS or an all-zero header whose position ends
   in the next beat comes with that beat's group, and a group never holds more than S lanes. A PDS
   lane carries rxu_crc_ok_u3 = 0 and no defined data. rxu_pds_u3 is 0 in every lane outside

@@ -492,6 +492,9 @@ with no CRC error and no Nak. With retry off the
 receiver reports UE REALIGN if the fill of a PDS contains a non-zero byte, or if the first non-zero
 first-lane header found while realigning belongs to a flit that fails CRC. The header logged with
 UE REALIGN is that flit's header as received, or for a non-zero fill the header of the PDS.
+Where one beat shows several such errors, the log takes the one earliest in the stream: a bad
+fill after a PDS of an earlier beat, then a failed flit held from the beat before, then a failed
+flit at the first data lane, then a bad fill after a PDS of the same beat.
 
 The fill that is checked runs from the byte after the PDS header to the end of the beat in which
 the fill of section 8.1 ends, with the multiples of 256 data bytes counted over data slots since

@@ -38,10 +38,6 @@ and the testbench stand. Each line gives the reason.
   85% in recent runs. The 254-number window limits Format 2 there to about 55% payload even
   without errors, so each loss costs a large share (architecture, section 11, and design review
   DR-6). The run corrupts about 20 flits each way, below the 30 that the Format 3 and 6 runs use.
-* lk_err_realign_dual, lk_err_realign_masked_dual and lk_err_realign_fill_dual: UE REALIGN sets its
-  status bit, irq and LinkError, but UE_LOG holds a zero header instead of the flit or PDS header
-  that the interface specification, section 8.2, names. bkd_rxunpack passes no header with
-  rxu_ue_realign, and no other unit holds it.
 * r2_pds_explicit_corrupt_dual: the stimulus of the retry model's counterexample R2 cannot be
   reached at 256 bytes, because the Ack NOP that opens the first beat after a PDS makes the later
   payload lanes of that beat explicit (interface specification, section 12.1). The 64-byte line

@@ -274,6 +274,7 @@ module bkd_adapter (
   wire                                 rxu_resync_u3;
   wire [          BKD_GROUP_LANES-1:0] rxu_pds_u3;
   wire                                 rxu_ue_realign;
+  wire [                         15:0] rxu_ue_hdr_u3;
 
   wire [                          7:0] rxs_expect_seq;
   wire [                   STACKS-1:0] rxq_wr;
@@ -590,7 +591,8 @@ module bkd_adapter (
       .rxu_crc_ok_u3    (rxu_crc_ok_u3),
       .rxu_resync_u3    (rxu_resync_u3),
       .rxu_pds_u3       (rxu_pds_u3),
-      .rxu_ue_realign   (rxu_ue_realign)
+      .rxu_ue_realign   (rxu_ue_realign),
+      .rxu_ue_hdr_u3    (rxu_ue_hdr_u3)
   );
 
   bkd_rxseq #(
@@ -751,6 +753,7 @@ module bkd_adapter (
   assign ue_hdr = (rxs_ue_crc || rxs_ue_overflow) ? rxs_err_hdr :
                   (fdi_ue_tx_hdr[0])              ? fdi_ue_hdr[15:0] :
                   (|fdi_ue_tx_hdr)                ? fdi_ue_hdr[STACKS*16-1 -: 16] :
+                  (rxu_ue_realign)                ? rxu_ue_hdr_u3 :
                                                     rxs_err_hdr;
 
   assign ce_event[BKD_CE_CRC] = rxs_ce_crc;

@@ -21,6 +21,7 @@ module bkd_rxunpack_chk #(
     input logic                    rxu_resync_u3,
     input logic [             3:0] rxu_pds_u3,
     input logic                    rxu_ue_realign,
+    input logic [            15:0] rxu_ue_hdr_u3,
     input logic                    rxu_run,
     input logic                    rxu_framed_q,
     input logic                    rxu_f2_q,
@@ -122,6 +123,14 @@ module bkd_rxunpack_chk #(
   a_realign_error_f2 :
   assert property (@(posedge lclk) disable iff (!rst_n)
       rxu_ue_realign |-> cfg_fmt == BKD_FMT_68B && !cfg_retry);
+
+  // A logged header is never zero, because a retry-off PDS candidate has
+  // B0[4] and B1[7] set and a realignment candidate needs a non-zero header
+  a_realign_header :
+  assert property (@(posedge lclk) disable iff (!rst_n) rxu_ue_realign |-> rxu_ue_hdr_u3 != 16'd0);
+
+  a_realign_header_idle :
+  assert property (@(posedge lclk) disable iff (!rst_n) !rxu_ue_realign |-> rxu_ue_hdr_u3 == 16'd0);
 
   a_pds_only_f2 :
   assert property (@(posedge lclk) disable iff (!rst_n)

@@ -22,7 +22,8 @@ module bkd_rxunpack (
     rxu_crc_ok_u3,
     rxu_resync_u3,
     rxu_pds_u3,
-    rxu_ue_realign
+    rxu_ue_realign,
+    rxu_ue_hdr_u3
 );
 
   parameter integer RDI_BYTES = 256;
@@ -54,6 +55,7 @@ module bkd_rxunpack (
   output wire rxu_resync_u3;
   output wire [BKD_GROUP_LANES-1:0] rxu_pds_u3;
   output wire rxu_ue_realign;
+  output wire [15:0] rxu_ue_hdr_u3;
 
   // ==========================================================================
   // Format classes
@@ -219,23 +221,31 @@ module bkd_rxunpack (
   wire [              S-1:0] rxu_f2_pds;
   wire                       rxu_f2_resync;
   wire                       rxu_f2_ue;
+  wire                       rxu_f2_ue_fill;
+  wire                       rxu_f2_ue_held;
+  wire                       rxu_f2_ue_fresh;
+  wire [               15:0] rxu_f2_held_hdr;
 
   bkd_rxunpack_f2 #(
       .RDI_BYTES(RDI_BYTES)
   ) u_f2 (
-      .lclk      (lclk),
-      .rst_n     (rst_n),
-      .run       (rxu_run && rxu_f2_q),
-      .retry     (cfg_retry),
-      .take      (rxu_take && rxu_f2_q),
-      .blocks    (rxu_packed),
-      .data_count(rxu_data_count),
-      .f2_valid  (rxu_f2_valid),
-      .f2_flits  (rxu_f2_flits),
-      .f2_lanes  (rxu_f2_lanes),
-      .f2_pds    (rxu_f2_pds),
-      .f2_resync (rxu_f2_resync),
-      .f2_ue     (rxu_f2_ue)
+      .lclk       (lclk),
+      .rst_n      (rst_n),
+      .run        (rxu_run && rxu_f2_q),
+      .retry      (cfg_retry),
+      .take       (rxu_take && rxu_f2_q),
+      .blocks     (rxu_packed),
+      .data_count (rxu_data_count),
+      .f2_valid   (rxu_f2_valid),
+      .f2_flits   (rxu_f2_flits),
+      .f2_lanes   (rxu_f2_lanes),
+      .f2_pds     (rxu_f2_pds),
+      .f2_resync  (rxu_f2_resync),
+      .f2_ue      (rxu_f2_ue),
+      .f2_ue_fill (rxu_f2_ue_fill),
+      .f2_ue_held (rxu_f2_ue_held),
+      .f2_ue_fresh(rxu_f2_ue_fresh),
+      .f2_held_hdr(rxu_f2_held_hdr)
   );
 
   // Flit bytes 0 to 63 of each lane go to the group, bytes 64 to 67 beside it
@@ -269,6 +279,10 @@ module bkd_rxunpack (
   reg [   BKD_GROUP_LANES-1:0] rxu_pds_u1;
   reg                          rxu_resync_u1;
   reg                          rxu_ue_u1;
+  reg                          rxu_ue_fill_u1;
+  reg                          rxu_ue_held_u1;
+  reg                          rxu_ue_fresh_u1;
+  reg [                  15:0] rxu_held_hdr_u1;
   reg [BKD_GROUP_LANES*32-1:0] rxu_tails_u1;
 
   reg [    BKD_GROUP_BITS-1:0] rxu_raw_group;
@@ -282,23 +296,29 @@ module bkd_rxunpack (
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
-      rxu_valid_u1  <= 1'b0;
-      rxu_raw_u1    <= 1'b0;
-      rxu_start_u1  <= 1'b0;
-      rxu_f2_u1     <= 1'b0;
-      rxu_lanes_u1  <= {BKD_GROUP_LANES{1'b0}};
-      rxu_pds_u1    <= {BKD_GROUP_LANES{1'b0}};
-      rxu_resync_u1 <= 1'b0;
-      rxu_ue_u1     <= 1'b0;
+      rxu_valid_u1    <= 1'b0;
+      rxu_raw_u1      <= 1'b0;
+      rxu_start_u1    <= 1'b0;
+      rxu_f2_u1       <= 1'b0;
+      rxu_lanes_u1    <= {BKD_GROUP_LANES{1'b0}};
+      rxu_pds_u1      <= {BKD_GROUP_LANES{1'b0}};
+      rxu_resync_u1   <= 1'b0;
+      rxu_ue_u1       <= 1'b0;
+      rxu_ue_fill_u1  <= 1'b0;
+      rxu_ue_held_u1  <= 1'b0;
+      rxu_ue_fresh_u1 <= 1'b0;
     end else begin
-      rxu_valid_u1  <= rxu_flit_done || (rxu_take && rxu_raw_q) || (rxu_f2_take && rxu_f2_valid);
-      rxu_raw_u1    <= rxu_raw_q;
-      rxu_start_u1  <= dp_start;
-      rxu_f2_u1     <= rxu_f2_q;
-      rxu_lanes_u1  <= rxu_f2_take ? rxu_f2_lane_mask : {BKD_GROUP_LANES{1'b0}};
-      rxu_pds_u1    <= rxu_f2_take ? rxu_f2_pds_mask : {BKD_GROUP_LANES{1'b0}};
-      rxu_resync_u1 <= rxu_f2_take && rxu_f2_resync;
-      rxu_ue_u1     <= rxu_f2_take && rxu_f2_ue;
+      rxu_valid_u1    <= rxu_flit_done || (rxu_take && rxu_raw_q) || (rxu_f2_take && rxu_f2_valid);
+      rxu_raw_u1      <= rxu_raw_q;
+      rxu_start_u1    <= dp_start;
+      rxu_f2_u1       <= rxu_f2_q;
+      rxu_lanes_u1    <= rxu_f2_take ? rxu_f2_lane_mask : {BKD_GROUP_LANES{1'b0}};
+      rxu_pds_u1      <= rxu_f2_take ? rxu_f2_pds_mask : {BKD_GROUP_LANES{1'b0}};
+      rxu_resync_u1   <= rxu_f2_take && rxu_f2_resync;
+      rxu_ue_u1       <= rxu_f2_take && rxu_f2_ue;
+      rxu_ue_fill_u1  <= rxu_f2_take && rxu_f2_ue_fill;
+      rxu_ue_held_u1  <= rxu_f2_take && rxu_f2_ue_held;
+      rxu_ue_fresh_u1 <= rxu_f2_take && rxu_f2_ue_fresh;
     end
   end
 
@@ -310,10 +330,41 @@ module bkd_rxunpack (
     end else if (rxu_take && rxu_raw_q) begin
       rxu_data_u1 <= rxu_raw_group;
     end else if (rxu_f2_take) begin
-      rxu_data_u1  <= rxu_f2_group;
-      rxu_tails_u1 <= rxu_f2_tails;
+      rxu_data_u1     <= rxu_f2_group;
+      rxu_tails_u1    <= rxu_f2_tails;
+      rxu_held_hdr_u1 <= rxu_f2_held_hdr;
     end
   end
+
+  // ==========================================================================
+  // u2: header of a realignment error
+  // ==========================================================================
+  // The PDS lane header is kept for an error in its fill, which the
+  // unpacker finds in a later beat
+  reg     [15:0] rxu_pds_hdr;
+  reg     [15:0] rxu_pds_hdr_q;
+  integer        pds_lane;
+
+  always @(*) begin
+    rxu_pds_hdr = 16'd0;
+    for (pds_lane = 0; pds_lane < S; pds_lane = pds_lane + 1) begin
+      if (rxu_pds_u1[pds_lane]) begin
+        rxu_pds_hdr = rxu_pds_hdr | rxu_data_u1[pds_lane*BKD_BLOCK_BITS+:16];
+      end
+    end
+  end
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxu_pds_hdr_q <= 16'd0;
+    end else if (rxu_pds_u1 != {BKD_GROUP_LANES{1'b0}}) begin
+      rxu_pds_hdr_q <= rxu_pds_hdr;
+    end
+  end
+
+  // A failed fresh candidate is lane 0 of the beat's group
+  wire [15:0] rxu_ue_hdr = rxu_ue_fill_u1 ? rxu_pds_hdr_q : rxu_ue_held_u1 ? rxu_held_hdr_u1 :
+      rxu_ue_fresh_u1 ? rxu_data_u1[15:0] : rxu_pds_hdr;
 
   // ==========================================================================
   // u2: CRC check and header
@@ -460,6 +511,7 @@ module bkd_rxunpack (
   reg [BKD_GROUP_LANES*16-1:0] rxu_lane_hdr_u2;
   reg                          rxu_resync_u2;
   reg                          rxu_ue_u2;
+  reg [                  15:0] rxu_ue_hdr_u2;
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -470,6 +522,7 @@ module bkd_rxunpack (
       rxu_lane_hdr_u2 <= {BKD_GROUP_LANES * 16{1'b0}};
       rxu_resync_u2   <= 1'b0;
       rxu_ue_u2       <= 1'b0;
+      rxu_ue_hdr_u2   <= 16'd0;
     end else begin
       rxu_f2_u2       <= rxu_f2_u1;
       rxu_lanes_u2    <= rxu_valid_u1 ? rxu_lanes_u1 : {BKD_GROUP_LANES{1'b0}};
@@ -478,6 +531,7 @@ module bkd_rxunpack (
       rxu_lane_hdr_u2 <= rxu_valid_u1 ? rxu_f2_hdr : {BKD_GROUP_LANES * 16{1'b0}};
       rxu_resync_u2   <= rxu_resync_u1;
       rxu_ue_u2       <= rxu_ue_u1;
+      rxu_ue_hdr_u2   <= rxu_ue_u1 ? rxu_ue_hdr : 16'd0;
     end
   end
 
@@ -507,6 +561,7 @@ module bkd_rxunpack (
   reg [BKD_GROUP_LANES*16-1:0] rxu_out_hdr_u3;
   reg [BKD_GROUP_LANES-1:0] rxu_out_pds_u3;
   reg rxu_out_ue_u3;
+  reg [15:0] rxu_out_ue_hdr_u3;
   reg [BKD_GROUP_BITS-1:0] rxu_out_data_u3;
 
   always @(posedge lclk or negedge rst_n) begin
@@ -518,6 +573,7 @@ module bkd_rxunpack (
       rxu_out_hdr_u3    <= {BKD_GROUP_LANES * 16{1'b0}};
       rxu_out_pds_u3    <= {BKD_GROUP_LANES{1'b0}};
       rxu_out_ue_u3     <= 1'b0;
+      rxu_out_ue_hdr_u3 <= 16'd0;
     end else if (rxu_f2_u2) begin
       rxu_out_valid_u3  <= rxu_group_u2;
       rxu_out_resync_u3 <= rxu_start_u2 || (rxu_run && rxu_resync_u2);
@@ -526,6 +582,7 @@ module bkd_rxunpack (
       rxu_out_hdr_u3    <= rxu_lane_hdr_u2;
       rxu_out_pds_u3    <= rxu_group_u2 ? rxu_pds_u2 : {BKD_GROUP_LANES{1'b0}};
       rxu_out_ue_u3     <= rxu_run && rxu_ue_u2;
+      rxu_out_ue_hdr_u3 <= (rxu_run && rxu_ue_u2) ? rxu_ue_hdr_u2 : 16'd0;
     end else begin
       rxu_out_valid_u3  <= rxu_run && rxu_valid_u2 && !rxu_zero_hdr;
       rxu_out_resync_u3 <= rxu_start_u2 || (rxu_run && rxu_zero_hdr);
@@ -534,6 +591,7 @@ module bkd_rxunpack (
       rxu_out_hdr_u3    <= {BKD_GROUP_LANES{rxu_hdr_u2}};
       rxu_out_pds_u3    <= {BKD_GROUP_LANES{1'b0}};
       rxu_out_ue_u3     <= 1'b0;
+      rxu_out_ue_hdr_u3 <= 16'd0;
     end
   end
 
@@ -551,6 +609,7 @@ module bkd_rxunpack (
   assign rxu_resync_u3  = rxu_out_resync_u3;
   assign rxu_pds_u3     = rxu_out_pds_u3;
   assign rxu_ue_realign = rxu_out_ue_u3;
+  assign rxu_ue_hdr_u3  = rxu_out_ue_hdr_u3;
 
   // Condition 4 of the PDS rule is left to bkd_rxseq
   (* unused *) wire rxu_unused = ^rxs_expect_seq;

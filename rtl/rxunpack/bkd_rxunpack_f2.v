@@ -15,7 +15,11 @@ module bkd_rxunpack_f2 (
     f2_lanes,
     f2_pds,
     f2_resync,
-    f2_ue
+    f2_ue,
+    f2_ue_fill,
+    f2_ue_held,
+    f2_ue_fresh,
+    f2_held_hdr
 );
 
   parameter integer RDI_BYTES = 256;
@@ -37,6 +41,10 @@ module bkd_rxunpack_f2 (
   output wire [S-1:0] f2_pds;
   output wire f2_resync;
   output wire f2_ue;
+  output wire f2_ue_fill;
+  output wire f2_ue_held;
+  output wire f2_ue_fresh;
+  output wire [15:0] f2_held_hdr;
 
   // ==========================================================================
   // State
@@ -192,7 +200,14 @@ module bkd_rxunpack_f2 (
   wire pds_dirty = pick_pds_stop && !pick_fill_clean;
   wire header_bad = armed_q && (held_failed || fresh_failed);
 
-  assign f2_ue = !retry && (fill_dirty || pds_dirty || header_bad);
+  assign f2_ue       = !retry && (fill_dirty || pds_dirty || header_bad);
+
+  // Sources of the logged header, chosen in u1 in this order. A held and a
+  // fresh candidate can both fail in one beat, and the held one came first.
+  assign f2_ue_fill  = fill_dirty;
+  assign f2_ue_held  = armed_q && held_failed;
+  assign f2_ue_fresh = armed_q && fresh_failed;
+  assign f2_held_hdr = residue_q[15:0];
 
   // ==========================================================================
   // State update

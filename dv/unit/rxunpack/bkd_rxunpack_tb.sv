@@ -31,6 +31,8 @@ module bkd_rxunpack_tb #(
   int                             crc_err_pct;
   int                             first_err_pct;
   int                             fill_err_pct;
+  int                             fill_flit_pct;
+  int                             fill_flits;
   int                             rule_errors;
 
   // ==========================================================================
@@ -55,6 +57,7 @@ module bkd_rxunpack_tb #(
   logic                           rxu_resync_u3;
   logic  [   BKD_GROUP_LANES-1:0] rxu_pds_u3;
   logic                           rxu_ue_realign;
+  logic  [                  15:0] rxu_ue_hdr_u3;
 
   bkd_rxunpack #(
       .RDI_BYTES(RDI_BYTES)
@@ -78,7 +81,8 @@ module bkd_rxunpack_tb #(
       .rxu_crc_ok_u3    (rxu_crc_ok_u3),
       .rxu_resync_u3    (rxu_resync_u3),
       .rxu_pds_u3       (rxu_pds_u3),
-      .rxu_ue_realign   (rxu_ue_realign)
+      .rxu_ue_realign   (rxu_ue_realign),
+      .rxu_ue_hdr_u3    (rxu_ue_hdr_u3)
   );
 
   initial lclk = 1'b0;
@@ -280,9 +284,12 @@ module bkd_rxunpack_tb #(
     bytes_t        flit;
     logic   [15:0] header;
     longint        header_pos;
+    longint        fill_pos;
+    logic   [15:0] fill_crc;
     int            fill_bytes;
     int            pick;
     int            first_beat;
+    bit            seen_close;
 
     build_beat  = '0;
     build_slot  = 0;
@@ -292,7 +299,8 @@ module bkd_rxunpack_tb #(
     session_first.push_back(beat_data.size());
     // The fill of the implicit PDS at Active entry may be left out
     if ($urandom_range(1)) push_fill(0);
-    number = $urandom_range(1, 255);
+    number     = $urandom_range(1, 255);
+    seen_close = 1'b1;
 
     while (build_index < beats_min) begin
       first_beat = beat_data.size();
@@ -306,7 +314,7 @@ module bkd_rxunpack_tb #(
             (index != 0) && ($urandom_range(
                 99) < false_pds_pct)
         );
-        if (index == 0 && pick >= first_err_pct) begin
+        if (index == 0 && pick >= first_err_pct && seen_close) begin
           // Good first flit of a run that starts on a beat
           run_start_good.push_back(first_beat);
         end
@@ -329,6 +337,9 @@ module bkd_rxunpack_tb #(
         end else if (pick < pds_flip2_pct + pds_flip3_pct) begin
           header = flip_bits(header, 3);
         end
+        // A PDS header that misses the receive rule is taken as a flit, and
+        // the zeros after it may then reach into the next run's first beat
+        seen_close = pds_candidate(header, retry != 0);
         header_pos = data_pos + pending.size();
         pending.push_back(header[7:0]);
         pending.push_back(header[15:8]);
@@ -337,9 +348,25 @@ module bkd_rxunpack_tb #(
         if ($urandom_range(99) < fill_err_pct) begin
           pending[pending.size()-1-$urandom_range(0, fill_bytes-1)] = 8'($urandom_range(1, 255));
         end
+        // A good flit with a PDS header opens the last beat of the fill, so
+        // that beat shows a dirty fill of both the old and the new PDS
+        fill_pos = header_pos + 2 + fill_bytes - 64 * S;
+        if (!retry && parity_n == 0 && S > 1 && fill_pos >= header_pos + 2 && $urandom_range(
+                99
+            ) < fill_flit_pct) begin
+          flit       = make_flit(number, 1'b0, 1'b0);
+          flit[0][4] = 1'b1;
+          flit[1][7] = 1'b1;
+          fill_crc   = crc_of(flit[0:65]);
+          flit[66]   = fill_crc[7:0];
+          flit[67]   = fill_crc[15:8];
+          foreach (flit[byte_index]) pending[fill_pos-data_pos+byte_index] = flit[byte_index];
+          fill_flits++;
+        end
         drain();
         pad_beat();
       end else begin
+        seen_close = 1'b1;
         push_fill(data_pos + pending.size());
       end
     end
@@ -356,10 +383,27 @@ module bkd_rxunpack_tb #(
     bit [511:0] payload;
   } lane_t;
 
-  lane_t expect_lanes [int] [$];
-  bit    expect_resync[int];
-  bit    expect_ue    [int];
-  int    realign_beats[$];
+  lane_t        expect_lanes    [int] [$];
+  bit           expect_resync   [int];
+  bit           expect_ue       [int];
+  int           realign_beats   [$];
+
+  // Header logged with a realignment error. Of several errors in one beat
+  // the first in the stream is logged: the fill of an earlier PDS (rank 0),
+  // a failed first-lane flit (rank 1), the fill of a PDS in the beat (rank 2).
+  logic  [15:0] expect_ue_hdr   [int];
+  int           expect_ue_rank  [int];
+  bit    [ 2:0] expect_ue_causes[int];
+
+  function automatic void set_ue(input int beat, input logic [15:0] header, input int rank);
+    if (!expect_ue[beat] || rank < expect_ue_rank[beat]) begin
+      expect_ue_hdr[beat]  = header;
+      expect_ue_rank[beat] = rank;
+    end
+    if (!expect_ue[beat]) expect_ue_causes[beat] = 3'b000;
+    expect_ue_causes[beat][rank] = 1'b1;
+    expect_ue[beat]              = 1'b1;
+  endfunction
 
   function automatic bytes_t beat_bytes(input int beat);
     bytes_t data;
@@ -393,6 +437,7 @@ module bkd_rxunpack_tb #(
     longint        fill_from;
     longint        fill_end;
     logic   [15:0] header;
+    logic   [15:0] pds_header;
     int            next_data;
     int            decide;
     int            fill_last;
@@ -424,7 +469,7 @@ module bkd_rxunpack_tb #(
       // its last byte
       if (!retry && dpos < fill_end) begin
         for (int index = 0; index < data.size(); index++) begin
-          if (dpos + index >= fill_from && data[index] != 0) expect_ue[beat] = 1'b1;
+          if (dpos + index >= fill_from && data[index] != 0) set_ue(beat, pds_header, 0);
         end
       end
       if (beat == fill_last) fill_end = 0;
@@ -453,7 +498,7 @@ module bkd_rxunpack_tb #(
             fill_last = decide;
             if (decide == beat) fill_end = 0;
           end else begin
-            if (armed && !retry) expect_ue[decide] = 1'b1;
+            if (armed && !retry) set_ue(decide, header, 1);
             armed = 1'b0;
           end
         end
@@ -476,10 +521,11 @@ module bkd_rxunpack_tb #(
             expect_lanes[beat].push_back(lane);
             if (!retry) begin
               for (int index = 2; index < span.size(); index++) begin
-                if (span[index] != 0) expect_ue[beat] = 1'b1;
+                if (span[index] != 0) set_ue(beat, header, 2);
               end
-              fill_from = span_pos + 2;
-              fill_end  = round_up(round_up(span_pos + 2, 64) + 128, 256);
+              pds_header = header;
+              fill_from  = span_pos + 2;
+              fill_end   = round_up(round_up(span_pos + 2, 64) + 128, 256);
             end
           end else begin
             lane.header = header;
@@ -519,6 +565,8 @@ module bkd_rxunpack_tb #(
   int     pds_seen;
   int     resync_seen;
   int     ue_seen;
+  int     ue_rank_seen    [3];
+  int     ue_several_seen;
   int     crc_bad_seen;
   int     realign_seen;
 
@@ -555,6 +603,7 @@ module bkd_rxunpack_tb #(
     if (index_u3 < 0) begin
       if (rxu_valid_u3) fail("group without a beat");
       if (rxu_ue_realign) fail("realignment error without a beat");
+      if (rxu_ue_hdr_u3 != 16'd0) fail($sformatf("error header %h without a beat", rxu_ue_hdr_u3));
       if (rxu_resync_u3 != start_u3)
         fail($sformatf("resync %0b, start %0b", rxu_resync_u3, start_u3));
       return;
@@ -617,6 +666,21 @@ module bkd_rxunpack_tb #(
            expect_ue[index_u3]
            ));
     end
+    if (rxu_ue_realign && expect_ue[index_u3]) begin
+      if (rxu_ue_hdr_u3 != expect_ue_hdr[index_u3]) begin
+        fail($sformatf(
+             "beat %0d: error header %h, expected %h (rank %0d)",
+             index_u3,
+             rxu_ue_hdr_u3,
+             expect_ue_hdr[index_u3],
+             expect_ue_rank[index_u3]
+             ));
+      end
+      ue_rank_seen[expect_ue_rank[index_u3]]++;
+      if ($countones(expect_ue_causes[index_u3]) > 1) ue_several_seen++;
+    end else if (rxu_ue_hdr_u3 != 16'd0) begin
+      fail($sformatf("beat %0d: error header %h without an error", index_u3, rxu_ue_hdr_u3));
+    end
     if (rxu_resync_u3) resync_seen++;
     if (rxu_ue_realign) ue_seen++;
   endtask
@@ -643,13 +707,17 @@ module bkd_rxunpack_tb #(
     if (!$value$plusargs("CRC_ERR_PCT=%d", crc_err_pct)) crc_err_pct = 3;
     if (!$value$plusargs("FIRST_ERR_PCT=%d", first_err_pct)) first_err_pct = 10;
     if (!$value$plusargs("FILL_ERR_PCT=%d", fill_err_pct)) fill_err_pct = retry ? 0 : 10;
+    if (!$value$plusargs("FILL_FLIT_PCT=%d", fill_flit_pct)) fill_flit_pct = retry ? 0 : 10;
 
     this_session = 0;
     rule_errors  = 0;
+    fill_flits   = 0;
     repeat (sessions) build_session();
     reference();
+    errors        = rule_errors;
 
-    // Every run that starts with a good flit is a realignment point
+    // Every run that starts with a good flit after a PDS or implicit PDS
+    // that the receiver sees is a realignment point
     intent_missed = 0;
     parity_beats  = 0;
     foreach (run_start_good[index]) begin
@@ -667,7 +735,6 @@ module bkd_rxunpack_tb #(
     rdi_pl_valid = 1'b0;
     rdi_pl_data  = '0;
     drive_index  = -1;
-    errors       = rule_errors;
     rst_n        = 1'b0;
     repeat (3) @(negedge lclk);
     rst_n = 1'b1;
@@ -704,6 +771,11 @@ module bkd_rxunpack_tb #(
         "%s: %0d beats (%0d with parity), %0d lanes, %0d PDS lanes, %0d CRC-bad lanes, %0d resyncs, %0d realignments, %0d realignment errors",
         name, beat_data.size(), parity_beats, lanes_seen, pds_seen, crc_bad_seen, resync_seen,
         realign_beats.size(), ue_seen);
+    $display(
+        "%s: realignment error headers from an earlier fill %0d, a first flit %0d, a PDS fill %0d",
+        name, ue_rank_seen[0], ue_rank_seen[1], ue_rank_seen[2]);
+    $display("%s: %0d beats with several realignment errors, %0d PDS flits placed in a fill", name,
+             ue_several_seen, fill_flits);
     if (lanes_seen == 0 || realign_beats.size() == 0) fail("nothing was presented");
     if (pds_seen == 0) fail("no PDS lane was presented");
     if (!retry && ue_seen == 0) fail("no realignment error was reported");
