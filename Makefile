@@ -52,10 +52,11 @@ TAGS       ?=
 # ----------------------------------------------------------------------------
 # Formal proofs
 # ----------------------------------------------------------------------------
-PROOFS ?= lsm throttle replay stream crc
+# Longest first, because the tasks start in this order
+PROOFS ?= stream crc replay throttle lsm
 
 formal:
-	formal/run.sh $(BUILD)/formal $(PROOFS)
+	JOBS=$(JOBS) formal/run.sh $(BUILD)/formal $(PROOFS)
 
 # ----------------------------------------------------------------------------
 # Coverage
@@ -113,7 +114,7 @@ help:
 	@echo "make mutants               enabled units' mutants (MUTANT_UNITS)"
 	@echo "make mutants-draw          draw the mutant table once"
 	@echo "make model                 Murphi models"
-	@echo "make formal                SymbiYosys proofs (about 12 minutes on 8 cores)"
+	@echo "make formal                SymbiYosys proofs (about 5 minutes on 8 cores)"
 	@echo "make coverage              line, branch and cover point coverage of the RTL"
 	@echo "make synth                 synthesis of the dual build"
 	@echo "make synth-corners         synthesis of the single and corner builds"

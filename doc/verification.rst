@@ -819,13 +819,11 @@ model retry            Murphi model of the Ack/Nak replay over a lossy channel a
 model sideband         Murphi model of the exchange, LinkMgmt and parity handshakes       passes
 =====================  =================================================================  =========
 
-The CRC proof (``formal/crc``) checks ``rtl/common/bkd_crc16_blk.v`` in a harness that holds no
-state. The free inputs of the first step reach every message and every error pattern, so bounded
-model checking at depth 2 is a complete proof. The error patterns are split by the position of the
-first flipped bit into 32 tasks of equal work, and every task must report a pass. The run takes
-about 10 minutes on 8 idle cores and about 40 minutes on 2, so ``make formal`` runs outside CI
-for now. The same property runs in simulation as crc_property. The other proofs, their depths and
-abstractions are described in section 9.
+The CRC proof (``formal/crc``) compares the CRC engine, the Format 2 lane and the 256-byte
+formatter with the bitwise LFSR one message bit at a time, proves every two-bit error detected,
+and derives the one- and three-bit cases from linearity (section 9.1). The same properties run in
+simulation in ``bkd_prop_crc.sv``, and the detection assertion of the harness also runs as
+crc_property. The other proofs, their depths and abstractions are described in section 9.
 
 The models are run by ``make model`` outside CI. Their sizes, omissions, runs and counterexamples
 are described in doc/models.rst, and each counterexample becomes a directed top-level test.
@@ -941,9 +939,9 @@ coverage           ``make coverage`` (section 9.2) over every top-level test, 90
                    branches, every exclusion with a reason, and every cover point of section 6
                    hit. The testbench needs one Verilator build per parameter set of the test list
                    (116 sets), which a full run must fit
-proofs             ``make formal`` runs the five proofs of section 9.1. The throttle, replay and
-                   stream proofs are bounded at the depths stated there, and the target joins CI
-                   once a whole run fits its time limits on an idle machine
+proofs             ``make formal`` runs the five proofs of section 9.1 in about 311 s on 8 idle
+                   cores (the script's estimate). The throttle, replay, stream and flit CRC proofs
+                   are bounded at the depths stated there
 =================  ===============================================================================
 
 Coverage and formal join CI once every unit runs at the top level. A check that cannot run fails.
@@ -954,42 +952,57 @@ Coverage and formal join CI once every unit runs at the top level. A check that 
 9.1 Proofs
 ----------
 
-``make formal`` runs the SymbiYosys proofs listed below side by side through ``formal/run.sh``.
-Each proof has a folder in ``formal/`` with a harness and a ``.sby`` file. A harness reads the units
-under proof from their folders in ``rtl/`` and drives only the ports that it constrains, and the
-script makes every other input free, so a port added to a unit becomes a free input of the proof.
-The property of each proof is a clocked assertion of one expression. The same rule runs in every
-simulation as a concurrent assertion in ``dv/checkers/bkd_prop_*.sv``, bound by
-``bkd_prop_bind.sv``. The simulation versions held in the 17 top-level tests run with them so
-far (among them tb_saturated_dual, tb_crc_errors_dual, r6_replay_limit_recovers, the
-mux_half_replay tests and the LinkReset and reset tests), and each fired when its rule was broken
-in a scratch copy. Each proof but the CRC proof also has cover tasks, which must reach an LSM entering
-Active, a throttled flit after a payload flit and a throttled replay, a replay behind a new flit,
-or a delivery after a CRC-bad flit and its replay, so an assumption that hid the property would
-fail the run. The target fails when any task
-fails, ends in an error, stays undecided or passes the proof's time limit.
+``make formal`` runs the SymbiYosys proofs listed below through ``formal/run.sh``. Each proof has
+a folder in ``formal/`` with a harness and a ``.sby`` file. A harness reads the units under proof
+from their folders in ``rtl/`` and drives only the ports that it constrains, and the script makes
+every other input free, so a port added to a unit becomes a free input of the proof. The script
+runs ``JOBS`` tasks at a time over all proofs and starts them in the order of ``PROOFS`` in the
+Makefile, longest proof first. It fails when a task fails, ends in an error, stays undecided or
+passes its time limit, and when a tool or a ``.sby`` file is missing. It prints one verdict line
+per proof with the method and depth of its proof tasks, the wall time from the first task's start
+to the last task's end, and the processor time of its tasks. The last line gives the totals and an
+estimate of the wall time on 8 idle cores, made from the processor times with the tasks started
+in the same order.
 
-The proofs are listed below with the results of one run of ``make formal``, which took 725 s on
-the shared 8-core machine with the five proofs side by side.
+Every harness that constrains its inputs also has cover tasks, which must reach an LSM entering
+Active, a throttled flit after a payload flit, a throttled replay and a gap in each format group,
+a replay behind a new flit, a delivery after a CRC-bad flit and its replay, a replay of a full
+retry buffer, and a whole flit on f1 of the formatter, so an assumption that hid the property
+would fail the run.
 
-=========  ==============================================  ===================  ====================  =========  ========
-Proof      Property                                        Units, build         Method                Result     Time
-=========  ==============================================  ===================  ====================  =========  ========
-lsm        no LSM is Active unless lsm_rdi_sts is Active,  bkd_lsm, STACKS 2,   k-induction, closes   pass       10 s
-           and lsm_tx_en is 0 unless lsm_rdi_active is 1   LCLK_KHZ 1           (complete)
-throttle   no two consecutive flit positions on a1 carry   bkd_arb, STACKS 2,   bounded, depth 40     pass       91 s
-           the same throttled stack, across beats, pauses  RDI_BYTES 64, 256
-           and replays
-replay     the first replayed beat is on a1 within 2F+1    bkd_retx and         bounded, depth 32     pass       107 s
+The proofs are listed below with the results of one run of ``make formal JOBS=3``. The time is
+the processor time of all tasks of the proof, cover tasks included.
+
+=========  ==============================================  ===================  ====================  ======  ========
+Proof      Property                                        Units, build         Method                Result  Time
+=========  ==============================================  ===================  ====================  ======  ========
+lsm        no LSM is Active unless lsm_rdi_sts is Active,  bkd_lsm, STACKS 2,   k-induction,          pass    3 s
+           and lsm_tx_en is 0 unless lsm_rdi_active is 1   LCLK_KHZ 1           depth 8 (complete)
+throttle   no two consecutive flit positions on a1 carry   bkd_arb, STACKS 2,   bounded, depth 40     pass    128 s
+           the same throttled stack, within a beat and     Formats 3 to 6 at
+           across beats, pauses and replays                RDI_BYTES 64, 256,
+                                                           Format 2 at 64,
+                                                           128, 256
+replay     the first replayed beat is on a1 within 2F+1    bkd_retx and         bounded, depth 32     pass    278 s
            lclk of the Ack or Nak on rxs_ack_* that        bkd_arb,             (64), 28 (128) and
            starts the replay, 3F+1 with a throttled stack  RETRY_DEPTH 4        24 (256)
-stream     each stack's delivered stream equals its sent   bkd_arb, bkd_retx,   bounded, depth 20     pass       631 s
+stream     each stack's delivered stream equals its sent   bkd_arb, bkd_retx,   bounded, depth 19     pass    257 s
            stream, nothing lost, duplicated or reordered   bkd_txfmt,
                                                            bkd_rxseq,
                                                            RETRY_DEPTH 4
-crc        every error of one to three bits in a 128-byte  bkd_crc16_blk        bounded, depth 2      pass       724 s
-           message is detected                                                  (complete)
-=========  ==============================================  ===================  ====================  =========  ========
+crc        every error of one to three bits in a 128-byte  bkd_crc16_blk,       bounded, depth 2      pass    666 s
+           message is detected, and the engine, the        bkd_txfmt_lane,      (complete), flits
+           Format 2 lane and the 256-byte formatter        bkd_txfmt at         to the first after
+           compute the CRC of section 7 of the interface   RDI_BYTES 64, 128,   reset
+           specification                                   256
+=========  ==============================================  ===================  ====================  ======  ========
+
+The run took 485 s of wall time with 3 jobs while the shared machine carried a load average of
+about 10 to 30 on its 8 cores, so these wall times are those of a loaded machine. The tasks used
+1332 s of processor time in all, and the longest task (f64 of the CRC proof) used 311 s. The
+script's estimate for 8 idle cores is 311 s, set by that task, within the 8 minutes that CI
+allows the target. The previous form of the proofs took 725 s on the 8 cores, most of it in 32 CRC
+tasks over all three-bit patterns and in the stream proof at depth 20.
 
 The proofs assume only what the specification guarantees of the neighbours of the units, as
 listed below. Every input not named is free in every cycle.
@@ -999,30 +1012,73 @@ Proof      Environment
 =========  ==========================================================================================
 lsm        reset in the first cycle. The RDI status, the sideband, the protocol layer requests and
            every other input are free
-throttle   reset in the first cycle, Formats 3 to 6, cfg_fmt, cfg_stack_en and cfg_throttle held
-           while cfg_run is 1, txp_credit at most S, txq_count at most 8 per stack. The replay
-           stream, the handshake requests and the credit are free
+throttle   reset in the first cycle, Format 2 in the f2 tasks and Formats 3 to 6 in the others,
+           cfg_fmt, cfg_stack_en and cfg_throttle held while cfg_run is 1, txp_credit at most S,
+           txq_count at most 8 per stack. The replay stream, the handshake requests, txp_level and
+           the credit are free
 replay     reset in the first cycle, Formats 3 to 6 with retry, full credit and no parity (P = 0),
            every a1 beat taken on the RDI two lclk later, no further Ack or Nak and no stop of the
            datapath while a start is timed, and no stop inside a new flit (the PHY leaves Active
            only after the stall handshake of section 4.5 of the interface specification)
 stream     listed below
+crc        none in the single, double and lane tasks, whose harness holds no state. The flit tasks
+           have reset in the first cycle, a fixed cfg_fmt of 3 to 6, cfg_run at 1 and no dp_start,
+           the first a1 beat once the format is registered, and arb_sof_a1 and arb_eof_a1 by the
+           beat count. A flit carries either one payload bit at a free position and a fixed header
+           (an explicit NEW flit of protocol 01b and stack 0 with retry off) or no payload and a
+           free header. Every other input of bkd_txfmt is free
 =========  ==========================================================================================
 
+The CRC proof checks the engine (``bkd_crc16_blk``, the two 64-byte terms of a 128-byte message),
+the Format 2 lane (``bkd_txfmt_lane``) and the CRC bytes of the 256-byte formats in
+``bkd_txfmt``. Each CRC bit of these is the parity of a fixed set of message bits, so all are
+linear over GF(2), and two linear functions that agree on every single-bit message agree on every
+message. The tasks of the proof are listed below.
+
+=======  ===========================================================================================
+Task     Assertions
+=======  ===========================================================================================
+single   for each of the 1024 single-bit messages, the engine gives the CRC of the bitwise LFSR of
+         section 7 of the interface specification, and that CRC has an odd number of ones
+double   every pattern of two bit errors gives a CRC other than 0
+lane     for each of the 528 single-bit messages in flit bytes 0 to 65, the lane passes bytes 0 to
+         65 unchanged and writes the LFSR's CRC of those bytes into bytes 66 and 67
+f256,    for each single payload bit of a flit with a fixed header, and for every header with no
+f128,    payload, both CRCs of the flit on f1 are the LFSR's CRCs of its two messages as sent
+f64      (interface specification, section 5.1), in Formats 3 to 6 at RDI_BYTES 256, 128 and 64
+=======  ===========================================================================================
+
+Detection of one- and three-bit errors follows from the single task rather than from a solver
+run. By linearity the CRC of an error pattern is the XOR of the CRCs of its bits, and with an odd
+number of ones in each, the CRC of one or three flipped bits has an odd number of ones and cannot
+be 0. The ones are odd because the polynomial x^16 + x^15 + x^2 + 1 has the factor x + 1. A solver
+run over all three-bit patterns took about 12 minutes on 8 cores in 32 tasks. Two more direct
+forms did not finish within 4 and 5 minutes, because parity trees are hard for SAT solvers: the
+engine against the LFSR on a free 64-byte block, and a flit task with a payload bit and a free
+header together. The formatter adds the header term apart from the payload terms, so the two
+cases of the flit tasks reach every flit by linearity. The flit tasks are bounded to depth 5 at
+256 bytes, 6 at 128 and 8 at 64, which reaches the check of the first flit after reset. The
+formatter restarts its CRC sums at every first beat, so a later flit differs from the first only
+in a header value that the first can carry. The check of the CRC in the receivers
+(``bkd_rxunpack``, ``bkd_rxunpack_f2``) is not proved. It is checked in simulation by the
+testbench's reference model and the CRC error tests.
+
 The throttle proof counts a flit position at the first beat of each 256-byte flit and at each
-Format 2 lane, keeps the last stack across pauses and forgets it when cfg_run falls, as section
-13.1 of the interface specification states. The proof was written before the arbiter sent
-Format 2 lanes and leaves Format 2 out, so the Format 2 throttle rule is held only by the
-arbiter checker's assertion, and no top-level test runs Format 2 with a throttled stack yet.
-Neither the throttle nor
-the replay proof closes by induction at the ports, because the arbiter's memory of the last stack
-and the retry buffer's state are not visible there.
+Format 2 lane, so two lanes of one beat are consecutive positions, and REPLAY lanes count like NEW
+ones. It keeps the last stack across pauses and forgets it when cfg_run falls, as section 13.1 of
+the interface specification states. Depth 40 covers 10 flits at 64 bytes and 40 flits at 256 bytes
+in Formats 3 to 6, and 40 beats of up to S lanes in Format 2. Neither the throttle nor the replay
+proof closes by induction at the ports, because the arbiter's memory of the last stack and the
+retry buffer's state are not visible there.
 
 The replay proof starts the count in the cycle in which an Ack or Nak on rxs_ack_* raises
 rtx_replay, and stops it at the first beat of a REPLAY flit on a1. A replay that ends with
 rtx_empty at 1 had nothing to send (the handshake ended on the newest number) and ends the count.
 The bound is the figure at the arbiter stage of the interface specification, section 12.9, with
-F = 256/RDI_BYTES, plus F for a throttled stack.
+F = 256/RDI_BYTES, plus F for a throttled stack. The proof leaves out Format 2, parity and RDI
+back-pressure. The simulation version adds the parity term and skips the cycles after a held beat
+or a stall request, and it too leaves out Format 2, so the Format 2 replay bound is checked by no
+property.
 
 The stream proof keeps the retry logic real and abstracts the rest of the link as listed below.
 
@@ -1046,9 +1102,16 @@ The stream proof keeps the retry logic real and abstracts the rest of the link a
   375 flit times and the sequence numbers 255 flits, so neither a timeout replay nor a wrap is
   reached within the depth.
 
-A delivered flit must carry its stack and the next count of that stack. The cover task reaches
-the delivery of a flit after a CRC-bad flit and a replay. The stream proof runs on Yices, which
-decides it several times faster than Bitwuzla.
+The depth of 4 in the stream property is RETRY_DEPTH, the number of flits that the retry buffer
+holds, so at most four flits are sent and not yet acknowledged. The bound of the proof is counted
+in lclk, and depth 19 checks steps 0 to 18. The cover point cp_full_replay reaches, at step 17, a
+replay that starts with four flits sent and none delivered and ends with all four delivered from
+the replay, so every such trace that completes within the bound is checked. Each further step
+costs about twice the one before, and depth 20 took about 450 s of processor time against about
+200 s for depth 19. A delivered flit must carry its stack and the next count of that stack. The
+stream proof runs on Yices, which decides it several times faster than Bitwuzla. It leaves out
+Formats 2 and 3, the 64- and 128-byte builds, timeout replays, sequence wrap and every trace
+longer than 19 lclk.
 
 The simulation version of the stream rule (``a_prop_stream``) works on the FDI ports of both
 adapters in Formats 3 to 6. It assembles each sent flit from the transfers taken, keeps a part flit
@@ -1062,10 +1125,41 @@ receiving stack keeps and delivers its flits in Reset from the cycle in which it
 (interface specification, section 10.3), so the time in Reset alone neither drops transfers nor
 allows a loss. A transfer removed in that window of tb_bringup_sbskew200_w64 makes the rule fire.
 
-The lsm, throttle, replay and stream harnesses read the RTL with every function made automatic, because read_slang keeps the
-variables of a static function as module storage and then reports multiple drivers where the
-function is called in a loop (``bkd_arb_lanes.v``). The RTL functions keep no value from one call
-to the next, so the logic is the same.
+Every proved property also runs in simulation as a concurrent assertion in
+``dv/checkers/bkd_prop_*.sv``. ``bkd_prop_bind.sv`` binds the versions in the top-level testbench,
+so every top-level test runs them, and ``bkd_prop_front_bind.sv`` binds the throttle and CRC
+versions in the front testbench, whose Format 2 tests run throttled stacks. The versions are
+listed below.
+
+=========  ===================================  ============  ==================================================
+Proof      Simulation property                  Bound to      Difference from the proof
+=========  ===================================  ============  ==================================================
+lsm        a_prop_lsm_active, a_prop_lsm_tx_en  bkd_lsm       none
+throttle   a_prop_throttle                      bkd_arb       none, in every format and build
+replay     a_prop_replay_start                  bkd_adapter   counts from the replay decision, adds the parity
+                                                              term and skips cycles after a held beat or a
+                                                              stall request
+stream     a_prop_stream                        bkd_tb_top    works on the FDI ports of both adapters
+crc        a_prop_crc_engine,                   bkd_txfmt     compares the engine with the LFSR on the f1 data
+           a_prop_crc_detect,                                 of every beat, checks one pattern of one to three
+           a_prop_crc_lane                                    bits in each lclk and every Format 2 lane on f1
+=========  ===================================  ============  ==================================================
+
+With the versions bound, the CRC unit tests, the 11 front tests and the top-level tests
+tb_saturated_dual, tb_crc_errors_dual, tb_crc_errors_w64_dual, f2_crc_errors_dual and
+f2_crc_errors_w64_d32_single pass. The CRC version fired on a copy of the CRC table with one bit
+flipped, and the throttle version and the w64_f2 proof task both fired on a copy of
+``bkd_arb_lanes.v`` without the Format 2 throttle gap, as did the f256 proof task on copies of
+``bkd_txfmt.v`` with the header term or a lane term taken from the wrong half of the table.
+Earlier runs of the lsm, replay and stream versions held in 17 top-level tests (among them
+tb_saturated_dual, tb_crc_errors_dual, r6_replay_limit_recovers, the mux_half_replay tests and the
+LinkReset and reset tests), and each fired when its rule was broken in a copy. The crc_property
+unit test also runs the detection assertion of the CRC harness on 50,000 random patterns.
+
+The harnesses that read whole units read the RTL with every function made automatic, because
+read_slang keeps the variables of a static function as module storage and then reports multiple
+drivers where the function is called in a loop (``bkd_arb_lanes.v``). The RTL functions keep no
+value from one call to the next, so the logic is the same.
 
 9.2 Coverage
 ------------

@@ -7,7 +7,8 @@
 #
 # PROOF names a folder of formal/ that holds bkd_PROOF_prop.sby. Every task
 # of each file must end in PASS within the proof's time limit. A failure, an
-# error, an undecided result or a time-out fails the run.
+# error, an undecided result, a time-out or a missing tool or file fails the
+# run. JOBS sets how many tasks run at once over all proofs.
 
 set -uo pipefail
 
@@ -21,16 +22,21 @@ out=$(realpath -m "$1")
 shift
 jobs=${JOBS:-$(nproc)}
 
-# Wall-clock limits in seconds
+# Wall-clock limit of one task in seconds
 declare -A limit=(
-  [crc]=2400
-  [lsm]=300
-  [throttle]=900
-  [replay]=1200
-  [stream]=2400
+  [crc]=900
+  [lsm]=120
+  [throttle]=600
+  [replay]=600
+  [stream]=1200
 )
 
-for program in sby yosys yosys-smtbmc bitwuzla timeout; do
+# What the method line cannot tell
+declare -A note=(
+  [crc]="depth 2 complete without state, flits to the first"
+)
+
+for program in sby yosys yosys-smtbmc bitwuzla yices-smt2 timeout; do
   if ! command -v "$program" > /dev/null; then
     echo "formal: $program not on PATH"
     exit 1
@@ -39,73 +45,158 @@ done
 
 cd "$root" || exit 1
 mkdir -p "$out"
+rm -f "$out"/*.verdict "$out/summary.txt"
 
 # ----------------------------------------------------------------------------
-# Proofs
+# Task list
 # ----------------------------------------------------------------------------
-# The proofs run side by side, each with up to JOBS tasks at once, so the
-# long CRC proof overlaps the others. Each writes one verdict line.
-prove() {
-  local proof=$1
-  local sby_file=formal/$proof/bkd_${proof}_prop.sby
-  local seconds_limit=${limit[$proof]:-600}
-  local tasks bad status start seconds rc verdict task
+# Tasks start in the order of the proofs on the command line and of the
+# tasks in each file, so the longest proof goes first.
+queue=()
+declare -A tasks_of
+declare -A method_of
 
-  if [[ ! -f $sby_file ]]; then
-    printf '%-9s %s\n' "$proof" "FAIL, $sby_file not found" > "$out/$proof.verdict"
-    return
-  fi
-  mapfile -t tasks < <(sed -n '/^\[tasks\]/,/^\[/p' "$sby_file" | awk 'NF && $1 !~ /^\[/ {print $1}')
-  rm -rf "$out/$proof"
+for proof in "$@"; do
+  sby_file=formal/$proof/bkd_${proof}_prop.sby
+  rm -rf "${out:?}/$proof"
   mkdir -p "$out/$proof"
+  if [[ ! -f $sby_file ]]; then
+    tasks_of[$proof]=""
+    continue
+  fi
+  mapfile -t names < <(sby --dumptasks "$sby_file" 2> /dev/null)
+  tasks_of[$proof]="${names[*]}"
+
+  # Mode and depth of the proof tasks, as the verdict states them
+  depths=()
+  mode=""
+  for task in "${names[@]}"; do
+    config=$(sby --dumpcfg "$sby_file" "$task" 2> /dev/null)
+    task_mode=$(awk '$1 == "mode" {print $2}' <<< "$config")
+    task_depth=$(awk '$1 == "depth" {print $2}' <<< "$config")
+    [[ $task_mode == cover ]] && continue
+    mode=$task_mode
+    depths+=("${task_depth:-20}")
+  done
+  if [[ ${#depths[@]} -gt 0 ]]; then
+    low=$(printf '%s\n' "${depths[@]}" | sort -n | head -1)
+    high=$(printf '%s\n' "${depths[@]}" | sort -n | tail -1)
+    depth=$low
+    [[ $low != "$high" ]] && depth="$low to $high"
+    case $mode in
+      prove) method_of[$proof]="k-induction, depth $depth" ;;
+      bmc) method_of[$proof]="bounded, depth $depth" ;;
+      *) method_of[$proof]="$mode, depth $depth" ;;
+    esac
+    if [[ -n ${note[$proof]:-} ]]; then
+      method_of[$proof]+=" (${note[$proof]})"
+    fi
+  fi
+
+  for task in "${names[@]}"; do
+    queue+=("$proof:$task")
+  done
+done
+
+# ----------------------------------------------------------------------------
+# Tasks
+# ----------------------------------------------------------------------------
+run_task() {
+  local proof=$1
+  local task=$2
+  local start rc
 
   start=$(date +%s)
-  timeout --kill-after=30 "$seconds_limit" \
-    sby -f -j "$jobs" --prefix "$out/$proof/p" "$sby_file" > "$out/$proof/sby.log" 2>&1
+  timeout --kill-after=30 "${limit[$proof]:-600}" \
+    sby -f --prefix "$out/$proof/p" "formal/$proof/bkd_${proof}_prop.sby" "$task" \
+    > "$out/$proof/$task.log" 2>&1
   rc=$?
-  seconds=$(( $(date +%s) - start ))
-
-  # Each task must have written PASS
-  bad=()
-  for task in "${tasks[@]}"; do
-    status=$(awk '{print $1; exit}' "$out/$proof/p_$task/status" 2> /dev/null)
-    [[ $status == PASS ]] || bad+=("$task:${status:-none}")
-  done
-  if [[ ${#tasks[@]} -eq 0 ]]; then
-    verdict="FAIL, no tasks in $sby_file"
-  elif [[ $rc -eq 124 || $rc -eq 137 ]]; then
-    verdict="FAIL, timed out after ${seconds_limit} s"
-  elif [[ $rc -ne 0 || ${#bad[@]} -ne 0 ]]; then
-    verdict="FAIL (sby exit $rc; ${bad[*]})"
-  else
-    verdict="PASS"
-  fi
-  printf '%-9s %-52s %6d s  %2d tasks\n' "$proof" "$verdict" "$seconds" "${#tasks[@]}" \
-    | tee "$out/$proof.verdict"
+  echo "$rc" > "$out/$proof/$task.rc"
+  echo "$start $(date +%s)" > "$out/$proof/$task.time"
 }
 
 total_start=$(date +%s)
-rm -f "$out"/*.verdict
-for proof in "$@"; do
-  prove "$proof" &
+for item in "${queue[@]}"; do
+  while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
+    wait -n
+  done
+  run_task "${item%%:*}" "${item#*:}" &
 done
 wait
 
 # ----------------------------------------------------------------------------
 # Verdict
 # ----------------------------------------------------------------------------
-echo
-failed=0
-: > "$out/summary.txt"
+# One line per proof: the result, the method of its proof tasks, the wall
+# time from its first task's start to its last task's end, and the processor
+# time of its tasks as SymbiYosys reports it. The processor time hardly
+# depends on the load of the machine, so the summary also estimates the wall
+# time on 8 idle cores from it, with the tasks started in the same order.
+cpu_of() {
+  sed -n 's/.*summary: Elapsed process time.*(\([0-9]*\)).*/\1/p' "$1" 2> /dev/null | tail -1
+}
+
+: > "$out/cpu.txt"
 for proof in "$@"; do
-  if [[ -f $out/$proof.verdict ]]; then
-    cat "$out/$proof.verdict" >> "$out/summary.txt"
+  read -r -a names <<< "${tasks_of[$proof]}"
+  bad=()
+  first=0
+  last=0
+  cpu=0
+  timed_out=0
+  for task in "${names[@]}"; do
+    rc=$(cat "$out/$proof/$task.rc" 2> /dev/null || echo none)
+    status=$(awk '{print $1; exit}' "$out/$proof/p_$task/status" 2> /dev/null)
+    [[ $rc == 124 || $rc == 137 ]] && timed_out=1
+    [[ $rc == 0 && $status == PASS ]] || bad+=("$task:${status:-none}")
+    if read -r start end < "$out/$proof/$task.time" 2> /dev/null; then
+      [[ $first -eq 0 || $start -lt $first ]] && first=$start
+      [[ $end -gt $last ]] && last=$end
+    fi
+    task_cpu=$(cpu_of "$out/$proof/p_$task/logfile.txt")
+    cpu=$((cpu + ${task_cpu:-0}))
+    echo "$proof $task ${task_cpu:-0}" >> "$out/cpu.txt"
+  done
+
+  if [[ ! -f formal/$proof/bkd_${proof}_prop.sby ]]; then
+    verdict="FAIL, formal/$proof/bkd_${proof}_prop.sby not found"
+  elif [[ ${#names[@]} -eq 0 ]]; then
+    verdict="FAIL, no tasks"
+  elif [[ $timed_out -ne 0 ]]; then
+    verdict="FAIL, time-out after ${limit[$proof]:-600} s (${bad[*]})"
+  elif [[ ${#bad[@]} -ne 0 ]]; then
+    verdict="FAIL (${bad[*]})"
   else
-    printf '%-9s %s\n' "$proof" "FAIL, no verdict" >> "$out/summary.txt"
+    verdict="PASS"
+  fi
+  result=PASS
+  [[ $verdict != PASS ]] && result=FAIL
+  printf '%-9s %-5s %-40s wall %5d s  cpu %5d s  %2d tasks\n' "$proof" "$result" \
+    "${method_of[$proof]:-}" $((last - first)) "$cpu" "${#names[@]}" > "$out/$proof.verdict"
+  if [[ $verdict != PASS ]]; then
+    printf '%-9s %s\n' "" "$verdict" >> "$out/$proof.verdict"
   fi
 done
-grep -qv ' PASS ' "$out/summary.txt" && failed=1
-echo "total $(( $(date +%s) - total_start )) s" >> "$out/summary.txt"
+
+failed=0
+for proof in "$@"; do
+  cat "$out/$proof.verdict" >> "$out/summary.txt"
+  grep -q '^[^ ]* *PASS ' "$out/$proof.verdict" || failed=1
+done
+awk -v wall=$(($(date +%s) - total_start)) -v jobs="$jobs" '
+  { cpu[NR] = $3; sum += $3; if ($3 > longest) longest = $3 }
+  END {
+    for (slot = 1; slot <= 8; slot++) free[slot] = 0
+    for (n = 1; n <= NR; n++) {
+      best = 1
+      for (slot = 2; slot <= 8; slot++) if (free[slot] < free[best]) best = slot
+      free[best] += cpu[n]
+    }
+    span = 0
+    for (slot = 1; slot <= 8; slot++) if (free[slot] > span) span = free[slot]
+    printf "total     wall %d s with %d jobs, cpu %d s, longest task %d s, about %d s on 8 idle cores\n", wall, jobs, sum, longest, span
+  }' "$out/cpu.txt" >> "$out/summary.txt"
+echo
 cat "$out/summary.txt"
 if [[ $failed -ne 0 ]]; then
   echo "formal: FAIL, logs in $out"

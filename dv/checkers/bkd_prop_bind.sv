@@ -28,6 +28,17 @@ bind bkd_arb bkd_prop_throttle #(
     .arb_sof_a1  (arb_sof_a1)
 );
 
+bind bkd_txfmt bkd_prop_crc #(
+    .RDI_BYTES(RDI_BYTES)
+) u_prop_crc (
+    .lclk        (lclk),
+    .rst_n       (rst_n),
+    .cfg_fmt     (cfg_fmt),
+    .txf_valid_f1(txf_valid_f1),
+    .txf_lanes_f1(txf_lanes_f1),
+    .txf_data_f1 (txf_data_f1)
+);
+
 // The replay bound spans the receive path, the retry buffer and the arbiter,
 // so it is bound to the top and reads the wires between the units
 bind bkd_adapter bkd_prop_replay #(

@@ -34,6 +34,7 @@ dv/checkers/bkd_txfmt_chk.sv
 dv/checkers/bkd_txfmt_bind.sv
 dv/checkers/bkd_txpack_chk.sv
 dv/checkers/bkd_txpack_bind.sv
+dv/checkers/bkd_prop_crc.sv
 dv/checkers/bkd_prop_lsm.sv
 dv/checkers/bkd_prop_throttle.sv
 dv/checkers/bkd_prop_replay.sv

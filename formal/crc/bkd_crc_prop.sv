@@ -47,17 +47,6 @@ module bkd_crc_prop (
 
   assign pattern_crc = crc_low ^ crc_high;
 
-`ifdef BKD_CRC_P0_LOW
-  // Case split for the proof. Positions in increasing order reach every set
-  // of one to three bits once, and the tasks' ranges of position0 together
-  // cover 0 to 1023.
-  always_comb begin
-    assume (int'(position0) >= `BKD_CRC_P0_LOW && int'(position0) < `BKD_CRC_P0_HIGH);
-    assume (!enable1 || position1 > position0);
-    assume (!enable2 || (enable1 && position2 > position1));
-  end
-`endif
-
   // Detection
   ap_detect :
   assert property (@(posedge clk) (pattern == '0) || (pattern_crc != 16'h0000));

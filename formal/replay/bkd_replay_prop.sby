@@ -4,7 +4,8 @@
 #
 # bkd_retx and bkd_arb run together with full credit and no parity. The
 # receive side is free, and an input that the harness leaves open is made
-# free as well. The t tasks let the stacks be throttled.
+# free as well. The t tasks let the stacks be throttled. The prove tasks are
+# bounded to depth 32 at 64 bytes, 28 at 128 and 24 at 256 (one lclk a step).
 #
 # read_slang keeps the variables of a static function as module storage,
 # which gives latches and multiple drivers where a function is called in a

@@ -2,6 +2,11 @@
 # bkd_stream_prop.sby : per-stack stream order at RETRY_DEPTH 4
 # ============================================================================
 #
+# RETRY_DEPTH 4 lets at most four flits be sent and not yet acknowledged.
+# The prove task is bounded to depth 19 (steps 0 to 18, one lclk each). The
+# cover task reaches a replay that starts with four flits sent and none
+# delivered, and the delivery of all four from the replay, at step 17.
+#
 # The retry buffer is mapped to flops and the multi-bit cells are split a few
 # times over, so that the payload bits the property never reads drop out of
 # the model. One pass leaves most of them, because each split frees the next
@@ -19,7 +24,7 @@ cover
 
 [options]
 prove: mode bmc
-prove: depth 20
+prove: depth 19
 cover: mode cover
 cover: depth 20
 

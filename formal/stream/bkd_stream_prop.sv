@@ -475,4 +475,57 @@ module bkd_stream_prop #(
   cp_replayed :
   cover property (@(posedge lclk) rst_n && replayed_q && rxq_wr[0] && delivered_q[0] == 4'd2);
 
+  // Reachability: a replay that starts with RETRY_DEPTH flits sent and none
+  // delivered, and the delivery of all of them from the replay. Flits sent
+  // before the replay reach the receiver ahead of the first replayed flit, so
+  // no delivery before that flit arrives means every later one was replayed.
+  localparam logic [1:0] KIND_REPLAY = 2'b10;
+
+  logic [COUNT_W:0] sent_total;
+  logic [COUNT_W:0] delivered_total;
+  logic [COUNT_W:0] delivered_next;
+  logic             replay_q;
+  logic             full_replay_q;
+  logic [      2:0] replay_flits_q;
+  logic [      1:0] replay_seen_q;
+  logic             replay_arrived_q;
+  logic             early_q;
+  logic             replay_flit;
+
+  assign sent_total      = sent_q[0] + sent_q[1];
+  assign delivered_total = delivered_q[0] + delivered_q[1];
+  assign delivered_next  = delivered_total + rxq_wr[0] + rxq_wr[1];
+  assign replay_flit     = arb_valid_a1 && arb_sof_a1 && arb_kind_a1[1:0] == KIND_REPLAY;
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_q         <= 1'b0;
+      full_replay_q    <= 1'b0;
+      replay_flits_q   <= '0;
+      replay_seen_q    <= '0;
+      replay_arrived_q <= 1'b0;
+      early_q          <= 1'b0;
+    end else begin
+      replay_q <= rtx_replay;
+      if (rtx_replay && !replay_q && !rtx_hs && rxq_wr == 2'b00 &&
+          sent_total - delivered_total == RETRY_DEPTH) begin
+        full_replay_q    <= 1'b1;
+        replay_flits_q   <= '0;
+        replay_seen_q    <= '0;
+        replay_arrived_q <= 1'b0;
+        early_q          <= 1'b0;
+      end else if (full_replay_q) begin
+        if (replay_flit && replay_flits_q != 3'd7) replay_flits_q <= replay_flits_q + 3'd1;
+        replay_seen_q <= {replay_seen_q[0], replay_flit && replay_flits_q == 3'd0};
+        if (replay_seen_q[1]) replay_arrived_q <= 1'b1;
+        if (rxq_wr != 2'b00 && !replay_seen_q[1] && !replay_arrived_q) early_q <= 1'b1;
+      end
+    end
+  end
+
+  cp_full_replay :
+  cover property (@(posedge lclk) rst_n && full_replay_q && !early_q &&
+                  replay_flits_q >= 3'(RETRY_DEPTH) && rxq_wr != 2'b00 &&
+                  delivered_next == sent_total);
+
 endmodule

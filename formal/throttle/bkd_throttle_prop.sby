@@ -4,7 +4,10 @@
 #
 # Every input of bkd_arb is free apart from the reset, the configuration held
 # while the datapath runs and the ranges of the credit and queue counts. An
-# input that the harness leaves open is made free as well.
+# input that the harness leaves open is made free as well. The f2 tasks run
+# Format 2, where every lane of a beat is a flit position, and the others
+# Formats 3 to 6. The prove tasks are bounded to depth 40 (steps 0 to 39, one
+# lclk each).
 #
 # read_slang keeps the variables of a static function as module storage,
 # which gives latches and multiple drivers where a function is called in a
@@ -13,10 +16,16 @@
 # one call to the next.
 
 [tasks]
-w64_flit  b64flit  prove
 w256_flit b256flit prove
-c64_flit  b64flit  cover
+w64_flit  b64flit  prove
+w256_f2   b256f2   prove
+w128_f2   b128f2   prove
+w64_f2    b64f2    prove
 c256_flit b256flit cover
+c64_flit  b64flit  cover
+c256_f2   b256f2   cover
+c128_f2   b128f2   cover
+c64_f2    b64f2    cover
 
 [options]
 prove: mode bmc
@@ -31,6 +40,9 @@ smtbmc bitwuzla
 exec -- sed -i -E 's/^( *)function (automatic )?/\1function automatic /' rtl/*/*.v
 b64flit:  read_slang -G RDI_BYTES=64 -I rtl/include --top bkd_throttle_prop rtl/common/*.v rtl/arb/*.v formal/throttle/bkd_throttle_prop.sv
 b256flit: read_slang -G RDI_BYTES=256 -I rtl/include --top bkd_throttle_prop rtl/common/*.v rtl/arb/*.v formal/throttle/bkd_throttle_prop.sv
+b64f2:    read_slang -D BKD_FMT2 -G RDI_BYTES=64 -I rtl/include --top bkd_throttle_prop rtl/common/*.v rtl/arb/*.v formal/throttle/bkd_throttle_prop.sv
+b128f2:   read_slang -D BKD_FMT2 -G RDI_BYTES=128 -I rtl/include --top bkd_throttle_prop rtl/common/*.v rtl/arb/*.v formal/throttle/bkd_throttle_prop.sv
+b256f2:   read_slang -D BKD_FMT2 -G RDI_BYTES=256 -I rtl/include --top bkd_throttle_prop rtl/common/*.v rtl/arb/*.v formal/throttle/bkd_throttle_prop.sv
 prep -flatten -top bkd_throttle_prop
 setundef -undriven -anyseq
 

@@ -33,7 +33,8 @@ module bkd_throttle_prop #(
     input logic               rxs_ack_pend,
     input logic [        2:0] txp_credit,
     input logic               txp_need_fill,
-    input logic               txp_pause_req
+    input logic               txp_pause_req,
+    input logic [        4:0] txp_level
 );
 
   localparam logic [1:0] KIND_NEW = 2'b01;
@@ -91,6 +92,7 @@ module bkd_throttle_prop #(
       .txp_credit     (txp_credit),
       .txp_need_fill  (txp_need_fill),
       .txp_pause_req  (txp_pause_req),
+      .txp_level      (txp_level),
       .arb_valid_a1   (arb_valid_a1),
       .arb_lanes_a1   (arb_lanes_a1),
       .arb_data_a1    (arb_data_a1),
@@ -122,9 +124,8 @@ module bkd_throttle_prop #(
     throttle_q <= cfg_throttle;
   end
 
-  // Reset first, a configuration that changes only while the datapath is
-  // stopped, and a 256-byte format. Format 2 is left out, because the
-  // arbiter sends no Format 2 lane.
+  // Reset first, and a configuration that changes only while the datapath is
+  // stopped
   always_comb begin
     if (first_q) assume (!rst_n);
     if (!first_q && cfg_run) begin
@@ -132,7 +133,11 @@ module bkd_throttle_prop #(
       assume (cfg_stack_en == stack_en_q);
       assume (cfg_throttle == throttle_q);
     end
+`ifdef BKD_FMT2
+    assume (cfg_fmt == 3'd2);
+`else
     assume (cfg_fmt >= 3'd3 && cfg_fmt <= 3'd6);
+`endif
     assume (txp_credit <= 3'(S));
     assume (txq_count[3:0] <= 4'd8 && txq_count[7:4] <= 4'd8);
   end

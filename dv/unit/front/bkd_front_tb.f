@@ -14,4 +14,7 @@ dv/checkers/bkd_arb_chk.sv
 dv/checkers/bkd_arb_bind.sv
 dv/checkers/bkd_txfmt_chk.sv
 dv/checkers/bkd_txfmt_bind.sv
+dv/checkers/bkd_prop_throttle.sv
+dv/checkers/bkd_prop_crc.sv
+dv/checkers/bkd_prop_front_bind.sv
 dv/unit/front/bkd_front_tb.sv
