@@ -83,8 +83,8 @@ dp_tx_run       lsm      registered: dp_run and the partner's receiver known to 
                          send and count only while it is 1
 dp_tx_start     lsm      one-cycle pulse in the first cycle of dp_tx_run
 lsm_clear       lsm      level while the registered RDI status is Reset, and in the first cycle
-                         after adapter reset. Clears the retry buffer, the sequence state and the
-                         exchange
+                         after adapter reset. Clears the retry buffer, the sequence state, the
+                         exchange and the part flit of each FDI transmit queue
 lsm_tx_en[s]    lsm      stack s's LSM is Active. bkd_fdi and bkd_arb take its flits only then
 lsm_rx_keep[s]  lsm      stack s's LSM is in Active, Active.PMNAK, Retrain or L1, or has sent its LM
                          Rsp Active, so its flits are stored
@@ -141,6 +141,14 @@ held, so the header check comes before selection and a source stall never splits
 link. The queue head is the storage itself, which keeps FDI to RDI at 4 lclk. In Format 2 the
 kept lanes of a transfer are written packed from the write index, so a queue entry is always one
 flit. fdi_pl_ready asks for room for S blocks in every format, so S flits a clock pass at full rate.
+
+A flush (lsm_flush) drops the whole flits that the arbiter has not started. At 64 and 128 bytes
+the arbiter takes a 256-byte flit over several cycles and does not ask the queue again after the
+first beat, so the rest of a started flit stays visible until the arbiter has taken it. The blocks
+of a part flit stay in place, together with its transfer count and the header of its first
+transfer, and the protocol layer finishes that flit once the stack is Active again. Only lsm_clear,
+that is an adapter reset or an RDI Reset, drops the part flit. Both remnants are smaller than one
+flit, so a flushed queue always has room for the next transfer.
 
 The receive FIFO holds 32 blocks in four banks, block b in bank b mod 4. Each group is written
 with its marked lanes packed in lane order, so a Format 2 group of any pattern takes one block per

@@ -69,16 +69,6 @@ Each line gives the effect and its cause.
   has already purged, so a replay never skips ahead there and the number condition of the
   interface specification, section 12.1, is reached only by the front-end unit test
   (front_f6_m1_w256_dual) and checked by the formatter's checker in every test.
-* Part flit lost at a stack LinkReset. At 64 and 128 bytes, the transfers of a part flit that
-  the adapter took before a stack's LinkReset are lost while the RDI stays Active, and the rest of
-  that flit goes out joined to the start of the next one. The wire monitor then reports a new flit
-  that the FDI never gave. The interface specification, section 4.1, keeps a part flit in every
-  state and drops it only at an adapter reset or an RDI Reset, so the transmit queue of bkd_fdi is
-  at fault. dr8_stack_linkreset built at 64 bytes with seed 21, or at 128 bytes with seed 22,
-  shows it, and no test of the suite fails on it. The random runs and the c_parity_l1 runs still
-  stop their sources at a flit boundary before each state change, and the random runs keep the
-  channel latency at 24 lclk, although the FDI source and the channel now behave as the
-  specification requires across state changes.
 * The four-lane sequence check in bkd_rxseq and the replay lane walk in bkd_retx and bkd_arb run
   one flit after another in one cycle. The synthesis of the dual build meets 360 MHz with them,
   but their layout margin is small (doc/synthesis.rst).

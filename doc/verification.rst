@@ -624,13 +624,11 @@ the scoreboards, the wire monitor and the reference model, and ends with no Link
 UE_STATUS clear. The 120 runs are named rnd_<n>_w<bytes>_m<modules>_d<depth>_s<stacks>. Format 2 is
 not drawn yet.
 
-Three limits of the testbench shape the draws. The channel latency stays at 24 lclk or less, and
-the sources stop at a flit boundary before a Retrain, L1 or LinkReset. Both limits were set for
-faults of the channel and source models that have since been corrected (section 2). With both
-taken out in a scratch copy (latency drawn up to 200 lclk), rnd_000 to rnd_019 passed except
-rnd_007, which met the loss of a part flit at a stack LinkReset listed in doc/known_issues.rst. And
-rdi_pl_trdy gaps are off around each Active entry, because dr10_handshake_spacing covers the
-handshake under those gaps.
+The channel latency is drawn from 4 to 200 lclk. The sources keep offering the rest of a part flit
+through every event, so a Retrain, L1 or LinkReset can fall between the transfers of a flit, and a
+stack LinkReset can fall while the arbiter sends a flit over several beats (rnd_083 meets the
+second case). One limit of the testbench shapes the draws: rdi_pl_trdy gaps are off around each
+Active entry, because dr10_handshake_spacing covers the handshake under those gaps.
 
 3.11 Link states, parity and registers
 --------------------------------------

@@ -344,6 +344,7 @@ module bkd_adapter (
           .lsm_inband_pres   (lsm_inband_pres[stack]),
           .lsm_tx_en         (lsm_tx_en[stack]),
           .lsm_flush         (lsm_flush[stack]),
+          .lsm_clear         (lsm_clear),
           .fdi_state_req     (fdi_state_req[stack*4+:4]),
           .fdi_linkerror_req (fdi_linkerror_req[stack]),
           .txq_count         (txq_count[stack*4+:4]),

@@ -10,6 +10,7 @@ bind bkd_fdi bkd_fdi_chk #(
     .cfg_fmt      (cfg_fmt),
     .lsm_tx_en    (lsm_tx_en),
     .lsm_flush    (lsm_flush),
+    .lsm_clear    (lsm_clear),
     .fdi_lp_valid (fdi_lp_valid),
     .fdi_lp_lanes (fdi_lp_lanes),
     .fdi_lp_data  (fdi_lp_data),

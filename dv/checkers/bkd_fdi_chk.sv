@@ -10,6 +10,7 @@ module bkd_fdi_chk #(
     input logic [             2:0] cfg_fmt,
     input logic                    lsm_tx_en,
     input logic                    lsm_flush,
+    input logic                    lsm_clear,
     input logic                    fdi_lp_valid,
     input logic [RDI_BYTES/64-1:0] fdi_lp_lanes,
     input logic [ RDI_BYTES*8-1:0] fdi_lp_data,
@@ -59,6 +60,8 @@ module bkd_fdi_chk #(
   // ==========================================================================
   // Transmit shadow: transfers of the current flit and its header
   // ==========================================================================
+  // The transfers of a part flit survive every flush, and only an RDI Reset
+  // drops them
   int tx_beat;
   logic [15:0] tx_hdr_first;
 
@@ -78,7 +81,7 @@ module bkd_fdi_chk #(
     if (!rst_n) begin
       tx_beat      <= 0;
       tx_hdr_first <= '0;
-    end else if (lsm_flush) begin
+    end else if (lsm_clear) begin
       tx_beat <= 0;
     end else if (tx_xfer && fmt_flit) begin
       if (tx_beat == 0) tx_hdr_first <= fdi_lp_data[15:0];
@@ -90,20 +93,31 @@ module bkd_fdi_chk #(
   // Transmit reference queue
   // ==========================================================================
   // Blocks in the order the arbiter must see them, built from the FDI
-  // transfers alone
-  logic [511:0] tx_model    [$];
-  logic [  1:0] tx_model_pid[$];
-  logic [511:0] tx_flit     [$];
+  // transfers alone. A flush keeps the rest of a flit that the arbiter has
+  // started.
+  logic [511:0] tx_model     [$];
+  logic [  1:0] tx_model_pid [$];
+  logic [511:0] tx_flit      [$];
+  int           tx_head_sent;
+  int           tx_sent_next;
+  int           tx_keep;
+
+  always_comb begin
+    tx_sent_next = fmt_flit ? (tx_head_sent + int'(txq_pop)) % 4 : 0;
+    tx_keep      = (tx_sent_next == 0) ? 0 : 4 - tx_sent_next;
+  end
 
   always_ff @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       tx_model.delete();
       tx_model_pid.delete();
       tx_flit.delete();
-    end else if (lsm_flush) begin
+      tx_head_sent <= 0;
+    end else if (lsm_clear) begin
       tx_model.delete();
       tx_model_pid.delete();
       tx_flit.delete();
+      tx_head_sent <= 0;
     end else begin
       for (int pop = 0; pop < int'(txq_pop); pop++) begin
         if (tx_model.size() != 0) begin
@@ -111,7 +125,13 @@ module bkd_fdi_chk #(
           void'(tx_model_pid.pop_front());
         end
       end
-      if (tx_xfer && fmt_flit) begin
+      tx_head_sent <= tx_sent_next;
+      if (lsm_flush) begin
+        while (tx_model.size() > tx_keep) begin
+          void'(tx_model.pop_back());
+          void'(tx_model_pid.pop_back());
+        end
+      end else if (tx_xfer && fmt_flit) begin
         for (int lane = 0; lane < S; lane++) tx_flit.push_back(fdi_lp_data[lane*512+:512]);
         if (tx_beat == BEATS - 1) begin
           if (!tx_bad) begin
@@ -237,8 +257,31 @@ module bkd_fdi_chk #(
   assert property (@(posedge lclk) disable iff (!rst_n)
       fdi_ue_tx_hdr |-> fdi_ue_hdr[7:6] == 2'b00 && fdi_pl_error);
 
+  // Only the rest of a flit that the arbiter has started outlives a flush
   a_tx_flush :
-  assert property (@(posedge lclk) disable iff (!rst_n) lsm_flush |=> txq_count == 4'd0);
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      lsm_flush && !lsm_clear |=> int'(txq_count) == $past(
+      tx_keep
+  ));
+
+  // The rest of a started flit stays visible until the arbiter takes it
+  a_tx_started_held :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      fmt_flit && tx_head_sent != 0 |-> int'(txq_count) >= 4 - tx_head_sent);
+
+  // Part flit kept through a flush, dropped at RDI Reset
+  a_tx_part_shadow :
+  assert property (@(posedge lclk) disable iff (!rst_n) fmt_flit |-> int'(tx_part) == tx_beat * S);
+
+  a_tx_part_kept :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      lsm_flush && !lsm_clear |=> tx_part == $past(
+      tx_part
+  ));
+
+  a_tx_clear :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      lsm_clear |=> tx_part == 2'd0 && txq_count == 4'd0);
 
   // S flits in every cycle while the arbiter keeps pace
   a_tx_full_rate :
@@ -393,6 +436,12 @@ module bkd_fdi_chk #(
 
   c_tx_lane_drop :
   cover property (@(posedge lclk) disable iff (!rst_n) lane_drop && lane_keep != '0);
+
+  c_tx_flush_started :
+  cover property (@(posedge lclk) disable iff (!rst_n) lsm_flush && !lsm_clear && tx_keep != 0);
+
+  c_tx_part_flushed :
+  cover property (@(posedge lclk) disable iff (!rst_n) lsm_flush && !lsm_clear && tx_part != 2'd0);
 
   c_tx_full :
   cover property (@(posedge lclk) disable iff (!rst_n) tx_vis == 4'(TXQ_BLOCKS));

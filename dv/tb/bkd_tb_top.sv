@@ -767,24 +767,6 @@ module bkd_tb_top #(
     end
   endtask
 
-  // The FDI sources restart a flit from its first transfer whenever their
-  // stack leaves Active, while the adapter keeps the transfers it has taken
-  // (interface specification, section 4.1). Before a Retrain, L1 or stack
-  // LinkReset the sources therefore stop at a flit boundary, and
-  // resume_sources lets them go on.
-  task automatic stop_at_flit_boundary();
-    int waited;
-    for (int x = 0; x < 2; x++)
-      for (int s = 0; s < STACKS; s++)
-        if (source[x][s].limit > source[x][s].sent + 1) source[x][s].limit = source[x][s].sent + 1;
-    waited = 0;
-    while (!sources_done() && waited < 20000) begin
-      @(posedge clk);
-      waited++;
-    end
-    if (waited >= 20000) finish_test(1'b0, "sources did not stop at a flit boundary");
-  endtask
-
   task automatic resume_sources(int count);
     for (int x = 0; x < 2; x++) for (int s = 0; s < STACKS; s++) source[x][s].limit = count;
   endtask

@@ -25,6 +25,7 @@ module bkd_fdi (
     lsm_inband_pres,
     lsm_tx_en,
     lsm_flush,
+    lsm_clear,
     fdi_state_req,
     fdi_linkerror_req,
     txq_count,
@@ -70,6 +71,7 @@ module bkd_fdi (
   input wire lsm_inband_pres;
   input wire lsm_tx_en;
   input wire lsm_flush;
+  input wire lsm_clear;
   output wire [3:0] fdi_state_req;
   output wire fdi_linkerror_req;
   output wire [3:0] txq_count;
@@ -99,6 +101,7 @@ module bkd_fdi (
       .cfg_fmt      (cfg_fmt),
       .lsm_tx_en    (lsm_tx_en),
       .lsm_flush    (lsm_flush),
+      .lsm_clear    (lsm_clear),
       .fdi_lp_valid (fdi_lp_valid),
       .fdi_lp_lanes (fdi_lp_lanes),
       .fdi_lp_data  (fdi_lp_data),

@@ -8,6 +8,7 @@ module bkd_fdi_txq (
     cfg_fmt,
     lsm_tx_en,
     lsm_flush,
+    lsm_clear,
     fdi_lp_valid,
     fdi_lp_lanes,
     fdi_lp_data,
@@ -45,6 +46,7 @@ module bkd_fdi_txq (
   input wire [2:0] cfg_fmt;
   input wire lsm_tx_en;
   input wire lsm_flush;
+  input wire lsm_clear;
   input wire fdi_lp_valid;
   input wire [S-1:0] fdi_lp_lanes;
   input wire [W-1:0] fdi_lp_data;
@@ -204,6 +206,17 @@ module bkd_fdi_txq (
       {{(CNT_W - PART_W) {1'b0}}, fdi_tx_part_next};
   wire fdi_tx_room_next = (QUEUE_BLOCKS - fdi_tx_used_next) >= BEAT_BLOCKS;
 
+  // Flush
+  // Flits start on 4-block boundaries in the 256-byte formats. A read index
+  // off a boundary means that the arbiter has sent the first beats of a flit
+  // and will send the rest without asking again, so a flush keeps that rest
+  // visible and drops the unstarted flits at the next boundary. A part flit
+  // stays in place. Both remnants are below one flit, so room stays 1.
+  wire [IDX_W-1:0] fdi_tx_rd_next = fdi_tx_rd_idx + txq_pop[IDX_W-1:0];
+  wire [PART_W-1:0] fdi_tx_rd_ofs = fdi_tx_rd_next[PART_W-1:0];
+  wire fdi_tx_started = fdi_tx_fmt_flit & (fdi_tx_rd_ofs != {PART_W{1'b0}});
+  wire [CNT_W-1:0] fdi_tx_rest = FLIT_BLOCKS - {{(CNT_W - PART_W) {1'b0}}, fdi_tx_rd_ofs};
+
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       fdi_tx_rd_idx <= {IDX_W{1'b0}};
@@ -212,15 +225,19 @@ module bkd_fdi_txq (
       fdi_tx_vis    <= {CNT_W{1'b0}};
       fdi_tx_part   <= {PART_W{1'b0}};
       fdi_tx_room   <= 1'b0;
-    end else if (lsm_flush) begin
+    end else if (lsm_clear) begin
       fdi_tx_rd_idx <= {IDX_W{1'b0}};
       fdi_tx_wr_idx <= {IDX_W{1'b0}};
       fdi_tx_cm_idx <= {IDX_W{1'b0}};
       fdi_tx_vis    <= {CNT_W{1'b0}};
       fdi_tx_part   <= {PART_W{1'b0}};
       fdi_tx_room   <= 1'b1;
+    end else if (lsm_flush) begin
+      fdi_tx_rd_idx <= fdi_tx_started ? fdi_tx_rd_next : fdi_tx_cm_idx;
+      fdi_tx_vis    <= fdi_tx_started ? fdi_tx_rest : {CNT_W{1'b0}};
+      fdi_tx_room   <= 1'b1;
     end else begin
-      fdi_tx_rd_idx <= fdi_tx_rd_idx + txq_pop[IDX_W-1:0];
+      fdi_tx_rd_idx <= fdi_tx_rd_next;
       if (fdi_tx_drop) begin
         fdi_tx_wr_idx <= fdi_tx_cm_idx;
       end else if (fdi_tx_commit_lane) begin

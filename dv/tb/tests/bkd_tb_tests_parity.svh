@@ -95,7 +95,6 @@ task automatic test_parity_l1();
   wait_until_sent(0, 0, flits / 4, 100000, "traffic");
 
   // L1 right behind the traffic
-  stop_at_flit_boundary();
   for (int x = 0; x < 2; x++) for (int s = 0; s < STACKS; s++) state_request[x][s] = BKD_REQ_L1;
   waited = 0;
   while (!(rdi_pl_state_sts[0] == BKD_ST_L1 && rdi_pl_state_sts[1] == BKD_ST_L1) && waited < 50000)
@@ -119,7 +118,6 @@ task automatic test_parity_l1();
   // Exit, then two parity windows each way
   for (int x = 0; x < 2; x++) for (int s = 0; s < STACKS; s++) state_request[x][s] = BKD_REQ_ACTIVE;
   wait_link_up(20000, "L1 exit");
-  resume_sources(flits);
   for (int x = 0; x < 2; x++)
     expect_register(x, BKD_REG_STATUS, status_mask, status_mask, "STATUS after L1");
   waited = 0;

@@ -5,9 +5,7 @@
 // Every knob is drawn from the run's seed, so a line of dv/tests.list always
 // repeats the same run. rdi_pl_trdy gaps are switched off around each Active
 // entry, because the handshake NOP spacing under trdy gaps has its own test
-// (dr10_handshake_spacing). The channel latency stays below the shortest
-// Retrain, because the channel model delivers beats sent before a Retrain
-// to a receiver that is already Active again.
+// (dr10_handshake_spacing).
 typedef enum int {
   EV_PHY_RETRAIN,
   EV_SW_RETRAIN,
@@ -46,7 +44,6 @@ task automatic random_event(random_event_e kind);
   int waited;
   int lclk;
   $display("[%0d] event %s", cycle, kind.name());
-  if (kind != EV_STALL) stop_at_flit_boundary();
   case (kind)
     EV_PHY_RETRAIN: begin
       random_trdy_off();
@@ -104,7 +101,6 @@ task automatic random_event(random_event_e kind);
   endcase
   wait_cycles(100);
   random_trdy_on();
-  resume_sources(flits);
 endtask
 
 task automatic test_random();
@@ -122,7 +118,7 @@ task automatic test_random();
   ready_percent = $urandom_range(100, 50);
   random_trdy   = ($urandom_range(99, 0) < 50) ? $urandom_range(100, 60) : 100;
   error_every   = ($urandom_range(99, 0) < 60) ? $urandom_range(400, 20) : 0;
-  latency       = $urandom_range(24, 4);
+  latency       = $urandom_range(200, 4);
   random_parity = ($urandom_range(99, 0) < 30) ? (1 << $urandom_range($clog2(MODULES), 0)) : 0;
   random_events = $urandom_range(4, 0);
   for (int i = 0; i < random_events; i++) begin

@@ -180,6 +180,7 @@ module bkd_front_tb #(
         .lsm_inband_pres   (1'b1),
         .lsm_tx_en         (lsm_tx_en[stack]),
         .lsm_flush         (1'b0),
+        .lsm_clear         (1'b0),
         .fdi_state_req     (),
         .fdi_linkerror_req (),
         .txq_count         (txq_count[stack*4+:4]),

@@ -10,6 +10,7 @@ module equiv_fdi_txq #(
     input logic [             2:0] cfg_fmt,
     input logic                    lsm_tx_en,
     input logic                    lsm_flush,
+    input logic                    lsm_clear,
     input logic                    fdi_lp_valid,
     input logic [RDI_BYTES/64-1:0] fdi_lp_lanes,
     input logic [ RDI_BYTES*8-1:0] fdi_lp_data,
@@ -31,6 +32,7 @@ module equiv_fdi_txq #(
       .cfg_fmt      (cfg_fmt), \
       .lsm_tx_en    (lsm_tx_en), \
       .lsm_flush    (lsm_flush), \
+      .lsm_clear    (lsm_clear), \
       .fdi_lp_valid (fdi_lp_valid), \
       .fdi_lp_lanes (fdi_lp_lanes), \
       .fdi_lp_data  (fdi_lp_data), \
