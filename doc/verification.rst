@@ -1162,56 +1162,164 @@ value from one call to the next, so the logic is the same.
 9.2 Coverage
 ------------
 
-``make coverage`` (``scripts/coverage.py``) builds the top-level testbench in Verilator with line,
-branch and user coverage, once for each parameter set of the top-level tests in
-``dv/tests.list``, runs each of those tests with its seed and plusargs, and merges the counts. Only
-points in ``rtl/`` count toward the figures, and ``dv/cov/bkd_cov.vlt`` turns coverage off in the
-models and the testbench. A line counts as covered when a block that holds it has run, and a branch
-when its arm has run. Exclusions go in ``dv/cov/exclusions.txt``, one range a line with its reason,
-and there are none. The cover properties of section 6 and those of the proof checkers are listed in
-``dv/cov/plan_points.txt``. The target fails when a build fails, when a test that is not marked
-known fails or writes no data, when a line of the data cannot be parsed, when lines or branches
-stay under 90%, when a listed cover point is missing or not hit, and when only part of the tests
-ran.
+``make coverage`` runs ``scripts/coverage.py``. The script builds the top-level testbench in
+Verilator with line, branch and user coverage once for each build listed below, runs the chosen
+tests of each build with their seeds and plusargs, and merges the counts of all runs with
+``verilator_coverage`` into ``$(BUILD)/coverage/merged.dat``. Only points in ``rtl/`` count toward
+the line and branch figures. ``dv/cov/bkd_cov.vlt`` turns coverage off in the models and the
+testbench, and the points of the bound checkers are read for their cover properties alone. A line
+counts as covered when a block that holds it has run, and a branch when its arm has run. The
+points of one source line are merged over instances and builds. The report,
+``$(BUILD)/coverage/report.txt``, gives lines and branches per file, per unit and in total, and
+then the cover properties that were not hit.
 
-No complete run has been made. The top-level tests need 116 builds, and at about 3 minutes per
-build without optimization a full run takes several hours on the shared machine. The testbench
-also fails to build in Verilator 5.052 as it stands, on ``$past`` of an element of an unpacked
-array in a procedural block (``dv/tb/tests/bkd_tb_tests_link.svh``, ``link_error_long``).
+Each build is verilated on one core with Verilator's gate optimization off, which took 395 of the
+440 s of verilation and leaves the same coverage points, and is compiled without C++
+optimization. The testbench top with its tests becomes one function of over 30 MB of C++, which
+gcc compiles on one core in about 3.5 minutes and in about 5 GB, so a build costs about 5 CPU
+minutes. The builds and the runs share the JOBS cores. The compile of a build takes two of them,
+and at most three builds compile at a time.
 
-A partial run was made with that one statement replaced by a registered copy in a scratch
-include folder. It covered the 128 top-level tests of three builds: dual (96 tests), single at
-256 bytes (10) and dual at 64 bytes (22). Nine tests wrote no data, because Verilator writes
-the counts only when a test ends normally: the seven marked known in the list, and
-lk_reg_reset_dual and lk_reg_access_dual, which pass in the simulator but read CAP1 as 0 after
-reset in Verilator. The figures of that run are listed below, without exclusions.
+9.2.1 Builds and tests
+~~~~~~~~~~~~~~~~~~~~~~
 
-=========  =====  ========  ========  =========
-Unit       Lines  Line %    Branches  Branch %
-=========  =====  ========  ========  =========
-arb        163    100.0     176       97.2
-common     12     100.0     8         100.0
-csr        101    96.0      56        83.9
-fdi        95     95.8      56        98.2
-include    24     100.0     12        100.0
-lsm        144    97.2      122       90.2
-parity     38     78.9      36        88.9
-pex        118    91.5      66        90.9
-retx       260    96.5      164       97.0
-rxseq      68     100.0     44        100.0
-rxunpack   130    100.0     120       99.2
-top        0      none      6         66.7
-txfmt      68     91.2      86        97.7
-txpack     121    100.0     157       99.4
-all        1342   96.6      1109      95.7
-=========  =====  ========  ========  =========
+The builds are listed below with the number of tests that ran in each in the run of
+section 9.2.4. Together they take every value of STACKS, RDI_BYTES and MODULES, retry buffers of
+short and of tall macro tiles, and the short millisecond timers, and they include the two shipped
+builds.
 
-Both totals are above the 90% target, and the parity unit's lines, the csr unit's branches and
-the top's error collection are below it. Of the 90 cover properties in the build, 80 were hit.
-The ten not hit are c_saturate and c_slverr (csr), c_tx_drop and c_tx_lane_drop (fdi), c_stall
-(lsm and pex), c_group_spans_beats (parity), c_pds_candidate_bad (rxseq), c_lane_break (txfmt)
-and c_rescue (txpack). Whether the builds that the run left out reach them, and the units below
-target, is open until a full run.
+======  ======  =========  =======  ===========  ========  =====
+Build   STACKS  RDI_BYTES  MODULES  RETRY_DEPTH  LCLK_KHZ  Tests
+======  ======  =========  =======  ===========  ========  =====
+dual    2       256        1        128          360000    127
+single  1       256        1        128          360000    10
+w64     2       64         1        128          360000    41
+w128    2       128        1        128          360000    15
+quad    2       256        4        128          360000    3
+w64_m2  2       64         2        128          360000    3
+timers  2       256        1        128          50        15
+d32     2       256        1        32           360000    1
+======  ======  =========  =======  ===========  ========  =====
+
+A top-level test of ``dv/tests.list`` runs when its parameters equal those of one build, it is not
+marked known, it sends at most 10,000 flits a stack and it is not one of the Verilator-only
+failures of section 9.2.2. The rule is written in ``scripts/coverage.py``. The top-level tests left
+out of that run are listed below with the reason for each.
+
+============================  =====  ==============================================================
+Left out                      Tests  Reason
+============================  =====  ==============================================================
+other parameter sets          193    each further build costs about 5 CPU minutes, and the builds
+                                     above already hold every value that selects RTL
+longer than 10,000 flits      4      tb_goodput_f3, tb_goodput_f6, mux_goodput_f3 and
+                                     mux_goodput_f6 take over 3 CPU minutes each in Verilator
+marked known                  2      a failing run ends before Verilator writes its counts
+failing in Verilator only     2      section 9.2.2
+============================  =====  ==============================================================
+
+The unit testbenches are not run by ``make coverage``. The txpack unit testbench was built once
+at 64 bytes with the same options, and none of its ten tests reached c_held or c_rescue.
+
+The tests below were added in the coverage block of ``dv/tests.list`` for points that the other
+tests did not reach. Their expected values come from the interface specification.
+
+==========================  ======  ==================================================================
+Test                        Build   Intent
+==========================  ======  ==================================================================
+cov_counter_limit_dual      dual    CNT_CRC and CNT_REPLAY forced to FFFF_FFFCh for one cycle, then
+                                    one flit in 20 corrupted: both read FFFF_FFFFh (interface
+                                    specification, section 16.9),
+                                    then 0 after a write of any value
+cov_refused_access_dual     dual    unmapped read and write and writes of CAP0 and STATUS answered
+                                    with PSLVERR, read data 0, CAP0 and CTRL unchanged (interface
+                                    specification, section 16.1)
+cov_stack_linkreset_stall   timers  the stack LinkReset test with short timers, which reaches the LM
+                                    Rsp stall message
+==========================  ======  ==================================================================
+
+9.2.2 Differences between Verilator and the simulator
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tests below pass in the simulator and fail in Verilator 5.052, so they are left out of the
+coverage run. Their causes have not been found. dr8_stack_linkreset passed in Verilator in an
+earlier run and failed after the testbench and the RTL had changed.
+
+==============================  ================================================================
+Test                            Outcome in Verilator
+==============================  ================================================================
+dr10_handshake_spacing_f2_par   a_f2_pds_in_lanes of bkd_rxunpack_chk fails at lclk 2619
+dr8_stack_linkreset             stack 0 stops during the stack 1 LinkReset at lclk 2849
+==============================  ================================================================
+
+Verilator keeps the earlier of two nonblocking writes to one variable made in one time step by a
+task that waits on a clock, where the standard applies the later one (Verilator issue 8346). The
+APB master of ``dv/tb/bkd_tb_apb.sv`` therefore drives PSEL from counts of started and ended
+accesses, so that back-to-back accesses write each variable once per time step. Before that
+change eleven register and parity tests read 0 from the second register of a loop in Verilator,
+and all eleven pass in it now.
+
+9.2.3 Pass criteria and exclusions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The target fails when a build fails, when a chosen test fails, times out or writes no counts, when
+a line of the data cannot be parsed, when an RTL unit of ``rtl/bkd_adapter.f`` has no points,
+when lines or branches stay under 90%, when a cover property of ``dv/cov/plan_points.txt`` is
+missing from the builds or not hit, when an exclusion matches nothing or an excluded cover
+property is hit, and when only part of the builds or tests ran. The plan points are the cover
+properties of section 6 and those of the proof checkers. The other cover properties of the
+checkers are reported and do not fail the target.
+
+Exclusions are kept in ``dv/cov/exclusions.txt``, one a line with its reason, as a range of RTL
+lines (``FILE:FIRST-LAST``) or as a cover property (``cover CHECKER.PROPERTY``). No RTL line is
+excluded. The one excluded cover property is listed below.
+
+======================  ==========================================================================
+Cover property          Reason
+======================  ==========================================================================
+bkd_txpack_chk.         the arbiter sends the remaining beats of a started flit back to back
+c_rescue                without credit (architecture, section 4.3), so the packer never owes
+                        credit to a stopped flit
+======================  ==========================================================================
+
+9.2.4 Results
+~~~~~~~~~~~~~
+
+The figures below were measured by ``make coverage`` with JOBS=3 on the shared machine. In that
+run 215 tests ran in the eight builds. One of them, dr8_stack_linkreset, failed in Verilator only
+(section 9.2.2), so the run failed, and the figures are those of the 214 runs that passed.
+
+=========  =====  ======  ========  =========
+Unit       Lines  Line %  Branches  Branch %
+=========  =====  ======  ========  =========
+arb        163    100.0   170       98.8
+common     15     100.0   10        90.0
+csr        101    100.0   56        87.5
+fdi        102    100.0   60        98.3
+include    13     100.0   6         100.0
+lsm        145    99.3    124       92.7
+parity     38     89.5    36        97.2
+pex        119    100.0   70        97.1
+retx       243    93.8    158       98.1
+rxseq      199    100.0   104       94.2
+rxunpack   139    100.0   136       98.5
+top        0      none    8         87.5
+txfmt      68     91.2    86        100.0
+txpack     121    100.0   157       99.4
+all        1466   98.2    1181      97.0
+=========  =====  ======  ========  =========
+
+Both totals are above the 90% target. The parity unit's lines and the csr unit's branches are
+below it. Of the 100 cover properties in the builds, 96 were hit, among them every plan point but
+the excluded c_rescue. The three others not hit are c_tx_lane_drop (fdi), c_prop_replay_restart
+and c_lane_break (txfmt), which are not plan points. cov_counter_limit_dual hit c_saturate,
+cov_refused_access_dual hit c_slverr and cov_stack_linkreset_stall hit c_stall of the LSM
+checker.
+
+The run took 32 minutes of wall time and 71 CPU minutes, 42 of them in the eight builds and 29 in
+the 215 runs. With JOBS=8 the same work needs at least 9 minutes of CPU time per core, and the
+limit of three compiles at a time makes the eight compiles take three rounds of about 3.5
+minutes, so a run is expected to take about 12 minutes on an idle machine. It has not been run
+with JOBS=8.
 
 10. Error cases and registers
 =============================

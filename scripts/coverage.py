@@ -6,11 +6,12 @@
 import argparse
 import collections
 import concurrent.futures
-import hashlib
 import os
 import re
+import shutil
 import subprocess
 import sys
+import threading
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -18,39 +19,181 @@ import run_tests  # noqa: E402
 
 TB_FLIST = "dv/tb/bkd_tb.f"
 TB_TOP = "bkd_tb_top"
+RTL_FLIST = "rtl/bkd_adapter.f"
 VLT = "dv/cov/bkd_cov.vlt"
 EXCLUDE = "dv/cov/exclusions.txt"
 PLAN_POINTS = "dv/cov/plan_points.txt"
 TARGET = 90.0
+BUILD_JOBS = 2
+COMPILES = threading.BoundedSemaphore(3)
+LONG_FLITS = 10000
 
-# Optimization is off, because the testbench top with its tests becomes one
-# C++ file of over 20 MB, which gcc took over 20 minutes to compile at -Os
+# ----------------------------------------------------------------------------
+# Builds and test selection
+# ----------------------------------------------------------------------------
+# A top-level test of the list runs when its parameters are exactly those of
+# one build below, it is not marked known and it sends at most LONG_FLITS
+# flits a stack. Every other top-level test is left out, because one more
+# build costs about 5 CPU minutes and the builds below already take every
+# value of STACKS, RDI_BYTES and MODULES, retry buffers of short and of tall
+# macro tiles, and the short millisecond timers. The goodput runs send 32,000
+# flits a stack and take over 3 CPU minutes each in Verilator. Known failures
+# end before Verilator writes its counts, so they would add nothing.
+BUILDS = (
+    ("dual", "STACKS=2,RDI_BYTES=256,MODULES=1,RETRY_DEPTH=128"),
+    ("single", "STACKS=1,RDI_BYTES=256,MODULES=1,RETRY_DEPTH=128"),
+    ("w64", "STACKS=2,RDI_BYTES=64,MODULES=1,RETRY_DEPTH=128"),
+    ("w128", "STACKS=2,RDI_BYTES=128,MODULES=1,RETRY_DEPTH=128"),
+    ("quad", "STACKS=2,RDI_BYTES=256,MODULES=4,RETRY_DEPTH=128"),
+    ("w64_m2", "STACKS=2,RDI_BYTES=64,MODULES=2,RETRY_DEPTH=128"),
+    ("timers", "STACKS=2,RDI_BYTES=256,MODULES=1,RETRY_DEPTH=128,LCLK_KHZ=50"),
+    ("d32", "STACKS=2,RDI_BYTES=256,MODULES=1,RETRY_DEPTH=32"),
+)
+
+# Tests that pass in the simulator and fail only in Verilator 5.052, for a
+# reason not yet found. They are left out of the coverage runs.
+VERILATOR_ONLY_FAILS = {
+    "dr10_handshake_spacing_f2_par": "a_f2_pds_in_lanes fails at lclk 2619, cause open",
+    "dr8_stack_linkreset": "stack 0 stops during the stack 1 LinkReset, cause open",
+}
+
+
+def flits_of(test):
+    for plusarg in test.plusargs:
+        match = re.fullmatch(r"\+FLITS=(\d+)", plusarg)
+        if match:
+            return int(match.group(1))
+    return 0
+
+
+# Verilation runs on one core and the C++ compile on BUILD_JOBS, at most three
+# compiles at a time, because gcc needs about 5 GB for the testbench top. Verilator's
+# gate optimization is off, because it took 395 of the 440 s of verilation
+# and leaves the same coverage points. C++ optimization is off, because the
+# testbench top with its tests becomes one function of over 30 MB of C++,
+# which gcc took over 20 minutes to compile at -Os.
 VERILATOR = [
-    "verilator", "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
-    "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", TB_TOP,
-    "--output-split", "20000", "--output-split-cfuncs", "20000",
-    "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+    "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line",
+    "--coverage-user", "-fno-gate", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module",
+    TB_TOP, "--output-split", "20000", "--output-split-cfuncs", "20000", "-j", "1"
 ]
+COMPILE = ["make", "OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+
+
+def choose(tests):
+    chosen = {name: [] for name, _ in BUILDS}
+    params_of = {params: name for name, params in BUILDS}
+    left_out = []
+    for test in tests:
+        name = params_of.get(",".join(test.params))
+        if name is None:
+            left_out.append((test, "parameter set not built"))
+        elif test.known:
+            left_out.append((test, "known: " + test.known))
+        elif flits_of(test) > LONG_FLITS:
+            left_out.append((test, f"more than {LONG_FLITS} flits a stack"))
+        elif test.name in VERILATOR_ONLY_FAILS:
+            left_out.append((test, "Verilator only: " + VERILATOR_ONLY_FAILS[test.name]))
+        else:
+            chosen[name].append(test)
+    return chosen, left_out
+
+
+# ----------------------------------------------------------------------------
+# Cores
+# ----------------------------------------------------------------------------
+class Cores:
+    """Counts the cores in use, so that builds and runs together stay in JOBS."""
+
+    def __init__(self, count):
+        self.count = count
+        self.free = count
+        self.waiting = []
+        self.runs = 0
+        self.run_share = count % BUILD_JOBS if count > BUILD_JOBS else 0
+        self.condition = threading.Condition()
+
+    # Builds take cores in the order of their rank, the build with the most
+    # tests first. While builds wait, runs keep only the cores that no whole
+    # build step fits in, because the builds are the longest steps and their
+    # tests wait on them.
+    def take(self, wanted, rank=None):
+        wanted = min(wanted, self.count)
+        with self.condition:
+            if rank is not None:
+                self.waiting.append(rank)
+                self.condition.wait_for(
+                    lambda: self.free >= wanted and rank == min(self.waiting))
+                self.waiting.remove(rank)
+            else:
+                self.condition.wait_for(lambda: self.free >= wanted and (
+                    not self.waiting or self.runs < self.run_share))
+                self.runs += 1
+            self.free -= wanted
+            self.condition.notify_all()
+        return wanted
+
+    def give(self, taken, build_step=False):
+        with self.condition:
+            self.free += taken
+            if not build_step:
+                self.runs -= 1
+            self.condition.notify_all()
 
 
 # ----------------------------------------------------------------------------
 # Builds and runs
 # ----------------------------------------------------------------------------
-def build(params, out, extra):
-    tag = hashlib.sha1(",".join(params).encode()).hexdigest()[:10]
-    mdir = os.path.join(out, "build", tag)
-    os.makedirs(mdir, exist_ok=True)
-    command = VERILATOR + ["-Mdir", mdir, "-j", "4", VLT] + extra + ["-f", TB_FLIST]
-    command += [f"-G{param}" for param in params]
-    with open(os.path.join(mdir, "build.log"), "w", encoding="utf-8") as log:
-        log.write(" ".join(command) + "\n")
-        log.flush()
-        result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, check=False)
+def execute(command, log, limit=None):
+    """Run a command, return its exit code (None on time-out) and its CPU seconds."""
+    process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT)
+    timer = threading.Timer(limit, process.kill) if limit else None
+    if timer:
+        timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    expired = timer is not None and not timer.is_alive() and process.returncode < 0
+    if timer:
+        timer.cancel()
+    return (None if expired else process.returncode), usage.ru_utime + usage.ru_stime
+
+
+def build(name, rank, params, out, extra, cores, reuse):
+    mdir = os.path.join(out, "build", name)
     binary = os.path.join(mdir, f"V{TB_TOP}")
-    return tag, binary if result.returncode == 0 and os.path.exists(binary) else None
+    if reuse and os.path.exists(binary):
+        return name, binary, 0.0, 0.0
+    if os.path.isdir(mdir):
+        shutil.rmtree(mdir)
+    os.makedirs(mdir)
+    start = time.time()
+    verilate = VERILATOR + ["-Mdir", mdir, VLT] + extra + ["-f", TB_FLIST]
+    verilate += [f"-G{param}" for param in params.split(",")]
+    with open(os.path.join(mdir, "build.log"), "w", encoding="utf-8") as log:
+        log.write(" ".join(verilate) + "\n")
+        log.flush()
+        taken = cores.take(1, rank)
+        try:
+            code, cpu = execute(verilate, log)
+        finally:
+            cores.give(taken, build_step=True)
+        if code == 0:
+            COMPILES.acquire()
+            taken = cores.take(BUILD_JOBS, rank)
+            compile_step = COMPILE + ["-C", mdir, "-f", f"V{TB_TOP}.mk", "-j", str(taken)]
+            log.write(" ".join(compile_step) + "\n")
+            log.flush()
+            try:
+                code, compile_cpu = execute(compile_step, log)
+            finally:
+                cores.give(taken, build_step=True)
+                COMPILES.release()
+            cpu += compile_cpu
+    ok = code == 0 and os.path.exists(binary)
+    return name, binary if ok else None, time.time() - start, cpu
 
 
-def run(test, binary, out):
+def run(test, binary, out, cores):
     directory = os.path.join(out, "run", test.name)
     os.makedirs(directory, exist_ok=True)
     data = os.path.join(directory, "coverage.dat")
@@ -59,15 +202,16 @@ def run(test, binary, out):
     command = [binary] + test.plusargs + [
         f"+verilator+seed+{test.seed}", f"+verilator+coverage+file+{data}"
     ]
+    taken = cores.take(1)
     start = time.time()
-    with open(os.path.join(directory, "sim.log"), "w", encoding="utf-8") as log:
-        try:
-            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                    timeout=test.limit, check=False)
-            code = result.returncode
-        except subprocess.TimeoutExpired:
-            code = None
-    text = open(os.path.join(directory, "sim.log"), encoding="utf-8", errors="replace").read()
+    try:
+        with open(os.path.join(directory, "sim.log"), "w", encoding="utf-8") as log:
+            code, cpu = execute(command, log, test.limit)
+    finally:
+        cores.give(taken)
+    seconds = time.time() - start
+    with open(os.path.join(directory, "sim.log"), encoding="utf-8", errors="replace") as log:
+        text = log.read()
     if code is None:
         outcome = "timeout"
     elif f"{run_tests.FAIL_PREFIX} {test.name}" in text:
@@ -76,7 +220,20 @@ def run(test, binary, out):
         outcome = "pass"
     else:
         outcome = f"error {code}"
-    return test, outcome, data if os.path.exists(data) else None, time.time() - start
+    return test, outcome, data if os.path.exists(data) else None, seconds, cpu
+
+
+def expected_seconds(out):
+    """Run times of the last run, to start the longest tests first."""
+    times = {}
+    path = os.path.join(out, "times.txt")
+    if os.path.exists(path):
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                words = line.split()
+                if len(words) == 2 and re.fullmatch(r"\d+(\.\d+)?", words[1]):
+                    times[words[0]] = float(words[1])
+    return times
 
 
 # ----------------------------------------------------------------------------
@@ -120,24 +277,42 @@ def lines_of(span):
 
 def read_exclusions(path):
     rules = []
-    if not os.path.exists(path):
-        return rules
+    covers = {}
     with open(path, encoding="utf-8") as handle:
         for number, raw in enumerate(handle, 1):
             line = raw.strip()
             if not line or line.startswith("#"):
                 continue
-            match = re.fullmatch(r"(\S+):(\d+)(?:-(\d+))?\s+(.+)", line)
+            match = re.fullmatch(r"cover\s+(\w+\.\w+)\s+(\S.{9,})", line)
+            if match:
+                covers[match.group(1)] = match.group(2)
+                continue
+            match = re.fullmatch(r"(rtl/\S+):(\d+)(?:-(\d+))?\s+(\S.{9,})", line)
             if not match:
-                raise ValueError(f"{path}:{number}: expected FILE:LINE[-LINE] REASON")
+                raise ValueError(f"{path}:{number}: expected rtl/FILE:LINE[-LINE] REASON "
+                                 "or cover CHECKER.PROPERTY REASON")
             first = int(match.group(2))
-            rules.append((match.group(1), first, int(match.group(3) or first), match.group(4)))
-    return rules
+            rules.append([match.group(1), first, int(match.group(3) or first), match.group(4), 0])
+    return rules, covers
 
 
 def excluded(rules, name, span):
-    return any(name == rule[0] and set(lines_of(span)) <= set(range(rule[1], rule[2] + 1))
-               for rule in rules)
+    lines = set(lines_of(span))
+    for rule in rules:
+        if name == rule[0] and lines <= set(range(rule[1], rule[2] + 1)):
+            rule[4] += 1
+            return True
+    return False
+
+
+def rtl_units():
+    units = set()
+    with open(RTL_FLIST, encoding="utf-8") as handle:
+        for line in handle:
+            line = line.split("//")[0].strip()
+            if line.startswith("rtl/") and line.endswith(".v"):
+                units.add(unit_of(line))
+    return units
 
 
 def unit_of(name):
@@ -145,7 +320,11 @@ def unit_of(name):
     return parts[1] if len(parts) > 2 else "top"
 
 
-def report(points, rules, plan, out):
+def percent(hit, count):
+    return 100.0 * hit / count if count else 0.0
+
+
+def report(points, rules, cover_rules, plan, out, notes):
     lines = collections.defaultdict(dict)
     branches = collections.defaultdict(lambda: [0, 0])
     covers = {}
@@ -160,147 +339,223 @@ def report(points, rules, plan, out):
         if excluded(rules, name, span):
             skipped += 1
             continue
-        unit = unit_of(name)
         if kind == "v_line":
             for line in lines_of(span):
-                key = (name, line)
-                lines[unit][key] = lines[unit].get(key, 0) + count
+                lines[name][line] = lines[name].get(line, 0) + count
         else:
-            branches[unit][0] += 1
-            branches[unit][1] += count > 0
+            branches[name][0] += 1
+            branches[name][1] += count > 0
 
-    text = []
-    text.append(f"{'unit':<10} {'lines':>7} {'hit':>7} {'line %':>7} "
-                f"{'branches':>9} {'hit':>7} {'branch %':>8}")
+    text = list(notes)
+    text.append("")
+    text.append(f"{'file':<36} {'lines':>6} {'hit':>6} {'line %':>7} "
+                f"{'branches':>9} {'hit':>6} {'branch %':>9}")
     total = [0, 0, 0, 0]
-    for unit in sorted(set(lines) | set(branches)):
-        line_count = len(lines[unit])
-        line_hit = sum(1 for count in lines[unit].values() if count > 0)
-        branch_count, branch_hit = branches[unit]
-        total = [total[0] + line_count, total[1] + line_hit,
-                 total[2] + branch_count, total[3] + branch_hit]
-        text.append(f"{unit:<10} {line_count:>7} {line_hit:>7} "
-                    f"{100.0 * line_hit / max(line_count, 1):>7.1f} {branch_count:>9} "
-                    f"{branch_hit:>7} {100.0 * branch_hit / max(branch_count, 1):>8.1f}")
-    line_pct = 100.0 * total[1] / max(total[0], 1)
-    branch_pct = 100.0 * total[3] / max(total[2], 1)
-    text.append(f"{'all':<10} {total[0]:>7} {total[1]:>7} {line_pct:>7.1f} {total[2]:>9} "
-                f"{total[3]:>7} {branch_pct:>8.1f}")
+    units = collections.defaultdict(lambda: [0, 0, 0, 0])
+    for name in sorted(set(lines) | set(branches)):
+        row = [len(lines[name]), sum(1 for count in lines[name].values() if count > 0),
+               branches[name][0], branches[name][1]]
+        total = [a + b for a, b in zip(total, row)]
+        units[unit_of(name)] = [a + b for a, b in zip(units[unit_of(name)], row)]
+        text.append(f"{name:<36} {row[0]:>6} {row[1]:>6} {percent(row[1], row[0]):>7.1f} "
+                    f"{row[2]:>9} {row[3]:>6} {percent(row[3], row[2]):>9.1f}")
+    line_pct = percent(total[1], total[0])
+    branch_pct = percent(total[3], total[2])
+    text.append(f"{'all':<36} {total[0]:>6} {total[1]:>6} {line_pct:>7.1f} "
+                f"{total[2]:>9} {total[3]:>6} {branch_pct:>9.1f}")
     text.append(f"points excluded: {skipped} ({len(rules)} rules)")
 
     text.append("")
-    text.append("cover points not hit:")
+    text.append(f"{'unit':<36} {'lines':>6} {'hit':>6} {'line %':>7} "
+                f"{'branches':>9} {'hit':>6} {'branch %':>9}")
+    for unit, row in sorted(units.items()):
+        text.append(f"{unit:<36} {row[0]:>6} {row[1]:>6} {percent(row[1], row[0]):>7.1f} "
+                    f"{row[2]:>9} {row[3]:>6} {percent(row[3], row[2]):>9.1f}")
+
+    text.append("")
     missing = sorted(label for label, count in covers.items() if count == 0)
-    text.extend(f"  {label}" for label in missing)
     absent = sorted(label for label in plan if label not in covers)
-    text.append("plan cover points without a property in the build:")
+    text.append("cover points not hit:")
+    for label in missing:
+        if label in cover_rules:
+            text.append(f"  {label} (excluded: {cover_rules[label]})")
+        else:
+            text.append(f"  {label}{'' if label in plan else ' (not in the plan)'}")
+    text.append("plan cover points without a property in the builds:")
     text.extend(f"  {label}" for label in absent)
     text.append(f"cover points: {len(covers) - len(missing)} of {len(covers)} hit")
 
     with open(os.path.join(out, "report.txt"), "w", encoding="utf-8") as handle:
         handle.write("\n".join(text) + "\n")
     print("\n".join(text))
-    return line_pct, branch_pct, missing, absent, total[0] > 0 and total[2] > 0
+    seen_units = {unit for unit, row in units.items() if row[0] or row[2]}
+    missing = [label for label in missing if label in plan and label not in cover_rules]
+    return line_pct, branch_pct, missing, absent, seen_units, covers
 
 
 # ----------------------------------------------------------------------------
 # Main
 # ----------------------------------------------------------------------------
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description="Line, branch and cover-point coverage.")
     parser.add_argument("--list", default="dv/tests.list")
     parser.add_argument("--out", required=True)
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--name", default="")
+    parser.add_argument("--name", default="", help="run only these tests (the check then fails)")
     parser.add_argument("--limit", type=int, default=600)
     parser.add_argument("--vflags", default="", help="further Verilator options")
+    parser.add_argument("--builds", default="", help="only these builds (the check then fails)")
+    parser.add_argument("--reuse", action="store_true",
+                        help="keep binaries of an earlier run (the check then fails)")
     parser.add_argument("--report-only", action="store_true",
                         help="merge the data of an earlier run without building or running")
     args = parser.parse_args()
+    started = time.time()
+
+    for program in ("verilator", "verilator_coverage", "make"):
+        if shutil.which(program) is None:
+            print(f"coverage: {program} not found")
+            print("coverage: FAIL")
+            return 1
 
     tests, errors = run_tests.parse_list(args.list, args.limit)
     if errors:
         print("\n".join(errors))
         return 1
     tests = [t for t in tests if t.flist == TB_FLIST and t.top == TB_TOP]
-    tests = run_tests.select(tests, args.name, "")
-    if not tests:
+    chosen, left_out = choose(tests)
+    if args.name:
+        chosen = {name: run_tests.select(group, args.name, "") for name, group in chosen.items()}
+    if args.builds:
+        chosen = {name: group for name, group in chosen.items() if name in args.builds.split(",")}
+    chosen = {name: group for name, group in chosen.items() if group}
+    if not chosen:
         print("coverage: no top-level tests selected")
         return 1
     os.makedirs(args.out, exist_ok=True)
-
-    groups = collections.defaultdict(list)
-    for test in tests:
-        groups[tuple(test.params)].append(test)
-    print(f"coverage: {len(tests)} tests in {len(groups)} builds")
+    count = sum(len(group) for group in chosen.values())
+    print(f"coverage: {count} tests in {len(chosen)} builds, {len(left_out)} top-level "
+          f"tests left out")
 
     problems = []
-    points = collections.Counter()
-    if args.report_only:
-        problems.append("report of an earlier run")
-        for test in tests:
-            data = os.path.join(args.out, "run", test.name, "coverage.dat")
-            if not os.path.exists(data):
-                problems.append(f"{test.name} has no coverage data")
-                continue
-            try:
-                read_points(data, points)
-            except ValueError as error:
-                problems.append(str(error))
-        groups = {}
-    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // 2)) as builders, \
-            concurrent.futures.ThreadPoolExecutor(args.jobs) as runners:
-        built = {
-            builders.submit(build, list(params), args.out, args.vflags.split()): params
-            for params in groups
-        }
-        runs = []
-        for future in concurrent.futures.as_completed(built):
-            params = built[future]
-            tag, binary = future.result()
-            if binary is None:
-                problems.append(f"build {tag} ({','.join(params)}) failed")
-                print(f"coverage: build {tag} failed, see {args.out}/build/{tag}/build.log")
-                continue
-            runs += [runners.submit(run, test, binary, args.out) for test in groups[params]]
-        for future in concurrent.futures.as_completed(runs):
-            test, outcome, data, seconds = future.result()
-            note = f" (known: {test.known})" if test.known else ""
-            print(f"coverage: {test.name:<36} {outcome:<8} {seconds:6.0f} s{note}")
-            if outcome != "pass" and not test.known:
-                problems.append(f"{test.name} {outcome}")
-            if data is None:
-                problems.append(f"{test.name} wrote no coverage data")
-                continue
-            try:
-                read_points(data, points)
-            except ValueError as error:
-                problems.append(str(error))
-
-    try:
-        rules = read_exclusions(EXCLUDE)
-        plan = [line.split()[0] for line in open(PLAN_POINTS, encoding="utf-8")
-                if line.strip() and not line.startswith("#")]
-    except (OSError, ValueError) as error:
-        print(f"coverage: {error}")
-        return 1
-
-    line_pct, branch_pct, missing, absent, complete = report(points, rules, plan, args.out)
-    if not complete:
-        problems.append("no RTL lines or branches in the data")
-    if line_pct < TARGET or branch_pct < TARGET:
-        problems.append(f"lines {line_pct:.1f}% and branches {branch_pct:.1f}%, "
-                        f"target {TARGET:.0f}%")
-    if missing:
-        problems.append(f"{len(missing)} cover points not hit")
-    if absent:
-        problems.append(f"{len(absent)} plan cover points have no property")
     if args.name:
         problems.append("a subset of the tests was run")
     if args.vflags:
         problems.append(f"built with further options {args.vflags}")
+    if args.builds:
+        problems.append("a subset of the builds was run")
+    if args.reuse:
+        problems.append("binaries of an earlier run may have been used")
+    for name, params in BUILDS:
+        if name not in chosen and not args.name and not args.builds:
+            problems.append(f"build {name} ({params}) has no test")
+
+    data_files = []
+    times = {}
+    cpu_total = 0.0
+    if args.report_only:
+        problems.append("report of an earlier run")
+        for group in chosen.values():
+            for test in group:
+                data = os.path.join(args.out, "run", test.name, "coverage.dat")
+                if os.path.exists(data):
+                    data_files.append(data)
+                else:
+                    problems.append(f"{test.name} has no coverage data")
+    else:
+        cores = Cores(max(1, args.jobs))
+        previous = expected_seconds(args.out)
+        params_of = dict(BUILDS)
+        order = sorted(chosen,
+                       key=lambda name: -sum(previous.get(t.name, 60) for t in chosen[name]))
+        workers = len(order) + max(1, args.jobs)
+        with concurrent.futures.ThreadPoolExecutor(workers) as pool:
+            builds = [pool.submit(build, name, rank, params_of[name], args.out,
+                                  args.vflags.split(), cores, args.reuse)
+                      for rank, name in enumerate(order)]
+            runs = []
+            for future in concurrent.futures.as_completed(builds):
+                name, binary, seconds, cpu = future.result()
+                print(f"coverage: build {name:<30} {'done' if binary else 'FAILED':<8} "
+                      f"{seconds:6.0f} s {cpu:6.0f} s CPU")
+                times[f"build:{name}"] = cpu
+                cpu_total += cpu
+                if binary is None:
+                    problems.append(f"build {name} failed, see {args.out}/build/{name}/build.log")
+                    continue
+                group = sorted(chosen[name], key=lambda t: -previous.get(t.name, 60))
+                runs += [pool.submit(run, test, binary, args.out, cores) for test in group]
+            for future in concurrent.futures.as_completed(runs):
+                test, outcome, data, seconds, cpu = future.result()
+                times[test.name] = cpu
+                cpu_total += cpu
+                print(f"coverage: {test.name:<38} {outcome:<8} {seconds:6.0f} s {cpu:6.0f} s CPU")
+                if outcome != "pass":
+                    problems.append(f"{test.name} {outcome}, see {args.out}/run/{test.name}")
+                if data is None:
+                    problems.append(f"{test.name} wrote no coverage data")
+                else:
+                    data_files.append(data)
+        with open(os.path.join(args.out, "times.txt"), "w", encoding="utf-8") as handle:
+            handle.writelines(f"{name} {seconds:.1f}\n" for name, seconds in sorted(times.items()))
+
+    # Merge
+    merged = os.path.join(args.out, "merged.dat")
+    points = collections.Counter()
+    if data_files and shutil.which("verilator_coverage") is None:
+        problems.append("verilator_coverage not found")
+    elif data_files:
+        result = subprocess.run(["verilator_coverage", "--write", merged] + sorted(data_files),
+                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                check=False)
+        if result.returncode != 0 or not os.path.exists(merged):
+            problems.append("verilator_coverage could not merge the data: " +
+                            result.stdout.strip()[-300:])
+        else:
+            try:
+                read_points(merged, points)
+            except ValueError as error:
+                problems.append(str(error))
+
+    try:
+        rules, cover_rules = read_exclusions(EXCLUDE)
+        with open(PLAN_POINTS, encoding="utf-8") as handle:
+            plan = [line.split()[0] for line in handle
+                    if line.strip() and not line.startswith("#")]
+    except (OSError, ValueError) as error:
+        print(f"coverage: {error}")
+        return 1
+
+    notes = [f"builds: {', '.join(f'{name} ({params})' for name, params in BUILDS)}",
+             f"tests run: {count}",
+             "top-level tests left out:"]
+    reasons = collections.Counter(reason if not reason.startswith("known") else "known"
+                                  for _, reason in left_out)
+    notes += [f"  {number:>4} {reason}" for reason, number in sorted(reasons.items())]
+    line_pct, branch_pct, missing, absent, seen_units, properties = report(
+        points, rules, cover_rules, plan, args.out, notes)
+
+    # Verdict
+    for unit in sorted(rtl_units() - seen_units):
+        problems.append(f"no coverage points for unit {unit}")
+    for rule in rules:
+        if rule[4] == 0:
+            problems.append(f"exclusion {rule[0]}:{rule[1]}-{rule[2]} matches no point")
+    for label in sorted(cover_rules):
+        if label not in properties:
+            problems.append(f"exclusion of cover point {label} matches no property")
+        elif properties[label] > 0:
+            problems.append(f"excluded cover point {label} was hit")
+    if line_pct < TARGET or branch_pct < TARGET:
+        problems.append(f"lines {line_pct:.1f}% and branches {branch_pct:.1f}%, "
+                        f"target {TARGET:.0f}%")
+    if missing:
+        problems.append(f"{len(missing)} plan cover points not hit")
+    if absent:
+        problems.append(f"{len(absent)} plan cover points have no property")
     for problem in problems:
         print(f"coverage: {problem}")
+    print(f"coverage: {time.time() - started:.0f} s wall, {cpu_total:.0f} s CPU in builds and runs")
     print("coverage: " + ("FAIL" if problems else "PASS"))
     return 1 if problems else 0
 

@@ -19,8 +19,15 @@ module bkd_tb_apb (
   int wait_limit = 2000;
   int accesses = 0;
 
+  // PSEL follows two counters rather than being cleared and set again by
+  // back-to-back accesses in one time step. Verilator 5.052 keeps the first
+  // of two such assignments made in a task that waits on a clock.
+  int started = 0;
+  int ended = 0;
+
+  assign psel = (started != ended);
+
   initial begin
-    psel    = 1'b0;
     penable = 1'b0;
     pwrite  = 1'b0;
     paddr   = '0;
@@ -34,7 +41,7 @@ module bkd_tb_apb (
   task automatic access (input bit write, input logic [11:0] address, input logic [31:0] value,
                          output logic [31:0] result, output bit error);
     int waited;
-    psel    <= 1'b1;
+    started <= started + 1;
     penable <= 1'b0;
     pwrite  <= write;
     paddr   <= address;
@@ -54,7 +61,7 @@ module bkd_tb_apb (
       bkd_tb_pkg::report_error(
           $sformatf(
           "APB %s of %03h not ready in %0d lclk", write ? "write" : "read", address, wait_limit));
-    psel    <= 1'b0;
+    ended   <= ended + 1;
     penable <= 1'b0;
     accesses++;
   endtask
