@@ -123,9 +123,10 @@ help:
 check-rtl:
 	@test -f $(RTL_F) || { echo "$(RTL_F) not found"; exit 1; }
 
-# Programs that lint, test, elab and mutants run
+# Programs that lint, test, elab, mutants, coverage and formal run
 CI_PROGRAMS := $(firstword $(SIM)) $(firstword $(ELAB)) verilator slang \
-               verible-verilog-format python3 timeout tar
+               verible-verilog-format python3 timeout tar verilator_coverage \
+               sby yosys yosys-smtbmc bitwuzla yices-smt2
 
 check-tools:
 	@missing=""; \
