@@ -12,10 +12,16 @@ registers. The items below are limits of the testbench rather than of the design
 * The partner model carries Format 2 with retry on and without parity only. Format 2 runs with
   parity or with retry off are checked against the RTL of the other side and the reference model.
 * The random top-level runs draw Formats 3 to 6 only. Format 2 is covered by its directed tests.
-* Line and branch coverage was measured over 128 tests in three builds (96.6% of lines and 95.7%
-  of branches, section 9 of doc/verification.rst), not over the whole suite, because the whole
-  suite needs one Verilator build per parameter set (116). Ten cover points were not hit in that
-  run, and lk_reg_reset_dual and lk_reg_access_dual read CAP1 as 0 in Verilator only.
+* Coverage (``make coverage``) runs the top-level tests of eight builds that together take
+  every parameter value that selects RTL, not the whole suite, and no unit testbench. Two tests
+  fail in Verilator only, for causes not found, and are left out of it: dr8_stack_linkreset and
+  dr10_handshake_spacing_f2_par (doc/verification.rst, section 9.2.2). One plan cover point,
+  c_rescue of the packer, is excluded as unreachable.
+* The replay bound of the interface specification, section 12.9, is proved and checked in
+  simulation for the 256-byte formats only. For Format 2 it rests on the analysis given there.
+* The stream proof is bounded at 19 lclk with a retry buffer of four flits, and the proofs of a
+  whole flit's CRC in the formatter cover the first flit after reset (doc/verification.rst,
+  section 9.1). The receive CRC check is checked in simulation only.
 
 2. Sign-off checks not complete
 ===============================

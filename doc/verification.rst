@@ -21,10 +21,11 @@ seeds. Where the design and the model disagree, the specification decides which 
 
 The tests of ``dv/tests.list`` run in ``make test``. A line marked ``known:`` runs and is reported
 but does not fail the target, and each such line is listed in doc/known_issues.rst. The CRC proof
-and the four other proofs run in ``make formal`` outside CI and pass (section 9). The Murphi models
-run in ``make model`` outside CI. They pass, and each run with a review fix taken out fails as
-expected (doc/models.rst). Line and branch coverage has been measured over part of the suite only
-(section 9). The 30 mutants run in ``make mutants`` and are all settled (section 8).
+and the four other proofs run in ``make formal`` in CI (section 9.1), and line, branch and cover
+point coverage runs in ``make coverage`` in CI over the tests of eight builds (section 9.2). The
+Murphi models run in ``make model`` outside CI. They pass, and each run with a review fix taken
+out fails as expected (doc/models.rst). The 30 mutants run in ``make mutants`` and are all settled
+(section 8).
 
 2. Testbench components
 =======================
@@ -898,8 +899,8 @@ efficiency, Formats 3 to 6  99% or more   both stacks saturated, parity on (N = 
                                           errors, 8 lclk channel latency each way, payload       c_parity_eff_f6. Without
                                           share of the window                                    parity: tb_saturated_dual,
                                                                                                  tb_saturated_f4_dual
-efficiency, Format 2        93% or more   the same, a Format 2 flit counting one block           efficiency_f2 (planned,
-                                                                                                 Format 2 not built)
+efficiency, Format 2        93% or more   the same, a Format 2 flit counting one block           f2_efficiency_dual
+
 FDI to RDI latency          4 lclk        Format 6, link empty, handshake edge to handshake      tb_latency_f6
                                           edge, largest value over at least 20 flits
 RDI to FDI latency          6 lclk        the same                                               tb_latency_f6
@@ -914,35 +915,24 @@ goodput with errors         85% or more   47 lclk channel latency each way (a 10
 ==========================  ============  =====================================================  ==============================
 
 Format 2 at a 100-lclk round trip is limited by the 254-number window to about 2.5 flits per lclk,
-so its goodput is near 79% by calculation. It will be measured and reported by goodput_f2 once
-Format 2 is built, and a miss there will be a known issue with that reason.
+so its goodput is near 79% by calculation. f2_goodput_dual measures and reports it under the same
+conditions, and its miss is a known issue with that reason.
 
 8. Regression and plan
 ======================
 
-CI runs ``make lint``, ``make test``, ``make elab`` and ``make mutants`` on every change. The
-mutants of ``dv/mutants/mutants.tsv`` are 30 one-line RTL faults drawn once across the units, half
-in control logic, and every unit takes part. Each mutant is killed by the test named in the table
-(some of them added for it, section 3.5), or it is proved equivalent at the ports by a proof in
-``formal/mutants/``. Two of them (20 and 21) are waived with a reason, because their proofs
-finished only at some widths. The work that remains is listed below.
+CI runs ``make lint``, ``make test``, ``make elab``, ``make mutants``, ``make coverage`` and
+``make formal`` on every change. The mutants of ``dv/mutants/mutants.tsv`` are 30 one-line RTL
+faults drawn once across the units, half in control logic. The draw placed no row in bkd_rxseq or
+bkd_arb, and every other unit has rows. Each mutant
+is killed by the test named in the table (some of them added for it, section 3.5), or it is proved
+equivalent at the ports by a proof in ``formal/mutants/``. Two of them (20 and 28) are waived with
+a reason, because their proofs finished only at some widths or only the base case.
 
-=================  ===============================================================================
-Item               Plan
-=================  ===============================================================================
-Format 2 tests     the f2_*, pds_*, false_pds_implicit, efficiency_f2 and goodput_f2 tests of
-                   section 3.7, written with the Format 2 datapath
-other tests        the remaining tests of section 3.7 (registers, errors, power states, throttle)
-coverage           ``make coverage`` (section 9.2) over every top-level test, 90% of lines and
-                   branches, every exclusion with a reason, and every cover point of section 6
-                   hit. The testbench needs one Verilator build per parameter set of the test list
-                   (116 sets), which a full run must fit
-proofs             ``make formal`` runs the five proofs of section 9.1 in about 311 s on 8 idle
-                   cores (the script's estimate). The throttle, replay, stream and flit CRC proofs
-                   are bounded at the depths stated there
-=================  ===============================================================================
+Place and route (``make pnr``), the equivalence check of the routed netlist and the gate-level
+reset test belong to a release and have not been run.
 
-Coverage and formal join CI once every unit runs at the top level. A check that cannot run fails.
+A check that cannot run fails.
 
 9. Proofs and coverage
 ======================
