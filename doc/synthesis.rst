@@ -42,17 +42,20 @@ slack is 0 ps or more.
 Build    Cells    Flops   Macros  Area    Worst setup      Layout estimate  TNS (ps)
                                           slack (ps)       slack (ps)
 =======  =======  ======  ======  ======  ===============  ===============  ========
-dual     496,971  83,575  8       95,857  10               5                0
-single   406,519  62,847  8       81,410  63               22               0
-narrow   231,196  63,100  6       54,988  138              96               0
-quad     515,454  84,077  8       97,209  4                5                0
+dual     503,660  83,636  8       95,872  30               33               0
+single   406,070  62,907  8       81,461  190              5                0
+narrow   229,250  63,160  6       54,958  55               49               0
+quad     516,024  84,138  8       97,183  -88              13               -1,415
 =======  =======  ======  ======  ======  ===============  ===============  ========
 
-Every build meets 360 MHz at the slow corner, with little margin. The Format 2 datapath (the
-packer's word rotator and six-way residue writes, the lane selection of the arbiter, one CRC per
-lane in the formatter and the unpacker's Format 2 grid and realignment) raised the dual build's
-area from about 70,000 to 95,857 square micrometres. The split of the flops among the units was
-not measured again.
+The dual, single and narrow builds meet 360 MHz at the slow corner, with little margin. The quad
+build misses it by 88 ps at ideal clocks (14 endpoints), on the four-lane sequence check of
+bkd_rxseq, from the received header register rxu_out_hdr_u3 to rxs_last_q and the first-error log
+rxs_err_hdr_q, although its layout estimate leaves 13 ps. doc/known_issues.rst lists it. The
+Format 2 datapath (the packer's word rotator and six-way residue writes, the lane selection of the
+arbiter, one CRC per lane in the formatter and the unpacker's Format 2 grid and realignment) raised
+the dual build's area from about 70,000 to 95,872 square micrometres. The split of the flops among
+the units was not measured again.
 
 Synthesis spends time that a path does not need on smaller cells, so the layout estimate of the
 worst path stays small by design and can move by a hundred picoseconds or more between runs of
@@ -70,12 +73,12 @@ Slacks are layout estimates.
 =================  =====================  ===========================  ========================================  ==========
 Kind               Start                  End                          Logic                                     Slack (ps)
 =================  =====================  ===========================  ========================================  ==========
-register-register  u_parity.u_rx_win      u_rxunpack.u_f2.fill_left_q  parity slot classes of the received       5
-                   .win_old                                            beat, Format 2 fill count
-register-output    u_fdi.u_rxq read       fdi_pl_data                  receive FIFO read select                  145
+register-register  u_txpack.txp_f2        u_parity.u_tx_win            Format 2 parity slot classes of the       33
+                                          .win_acc_q                   transmitted beat, window accumulate
+register-output    u_fdi.u_rxq read       fdi_pl_data                  receive FIFO read select                  159
                    pointer
-input-output       apb_paddr              apb_prdata                   register address decode and read select   294
-input-register     fdi_lp_protid          u_fdi.u_txq entry            transmit queue lane check and write       596
+input-output       apb_paddr              apb_prdata                   register address decode and read select   326
+input-register     fdi_lp_protid          u_fdi.u_txq entry            transmit queue lane check and write       576
 =================  =====================  ===========================  ========================================  ==========
 
 The receive sequence check (u_rxseq) evaluates up to four Format 2 flits in one stage. It
