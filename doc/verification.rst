@@ -988,8 +988,9 @@ crc        every error of one to three bits in a 128-byte  bkd_crc16_blk,       
 The run took 485 s of wall time with 3 jobs while the shared machine carried a load average of
 about 10 to 30 on its 8 cores, so these wall times are those of a loaded machine. The tasks used
 1332 s of processor time in all, and the longest task (f64 of the CRC proof) used 311 s. The
-script's estimate for 8 idle cores is 311 s, set by that task, within the 8 minutes that CI
-allows the target. The previous form of the proofs took 725 s on the 8 cores, most of it in 32 CRC
+script's estimate for 8 idle cores is 311 s, set by that task. In a run of ``.ci/run`` from a clean
+clone with JOBS=8, ``make formal`` took 295 s of wall time and 1230 s of processor time. The
+previous form of the proofs took 725 s on the 8 cores, most of it in 32 CRC
 tasks over all three-bit patterns and in the stream proof at depth 20.
 
 The proofs assume only what the specification guarantees of the neighbours of the units, as
@@ -1181,12 +1182,12 @@ builds.
 ======  ======  =========  =======  ===========  ========  =====
 Build   STACKS  RDI_BYTES  MODULES  RETRY_DEPTH  LCLK_KHZ  Tests
 ======  ======  =========  =======  ===========  ========  =====
-dual    2       256        1        128          360000    127
+dual    2       256        1        128          360000    130
 single  1       256        1        128          360000    10
 w64     2       64         1        128          360000    41
 w128    2       128        1        128          360000    15
-quad    2       256        4        128          360000    3
-w64_m2  2       64         2        128          360000    3
+quad    2       256        4        128          360000    9
+w64_m2  2       64         2        128          360000    4
 timers  2       256        1        128          50        15
 d32     2       256        1        32           360000    1
 ======  ======  =========  =======  ===========  ========  =====
@@ -1274,42 +1275,38 @@ c_rescue                without credit (architecture, section 4.3), so the packe
 9.2.4 Results
 ~~~~~~~~~~~~~
 
-The figures below were measured by ``make coverage`` with JOBS=3 on the shared machine. In that
-run 215 tests ran in the eight builds. One of them, dr8_stack_linkreset, failed in Verilator only
-(section 9.2.2), so the run failed, and the figures are those of the 214 runs that passed.
+The figures below were measured by ``make coverage`` in a run of ``.ci/run`` from a clean clone
+with JOBS=8. In that run 225 tests ran in the eight builds and all passed.
 
 =========  =====  ======  ========  =========
 Unit       Lines  Line %  Branches  Branch %
 =========  =====  ======  ========  =========
 arb        163    100.0   170       98.8
 common     15     100.0   10        90.0
-csr        101    100.0   56        87.5
+csr        101    100.0   56        98.2
 fdi        102    100.0   60        98.3
 include    13     100.0   6         100.0
 lsm        145    99.3    124       92.7
-parity     38     89.5    36        97.2
+parity     38     100.0   36        100.0
 pex        119    100.0   70        97.1
 retx       243    93.8    158       98.1
-rxseq      199    100.0   104       94.2
+rxseq      117    100.0   62        100.0
 rxunpack   139    100.0   136       98.5
 top        0      none    8         87.5
 txfmt      68     91.2    86        100.0
 txpack     121    100.0   157       99.4
-all        1466   98.2    1181      97.0
+all        1384   98.4    1139      98.0
 =========  =====  ======  ========  =========
 
-Both totals are above the 90% target. The parity unit's lines and the csr unit's branches are
-below it. Of the 100 cover properties in the builds, 96 were hit, among them every plan point but
-the excluded c_rescue. The three others not hit are c_tx_lane_drop (fdi), c_prop_replay_restart
-and c_lane_break (txfmt), which are not plan points. cov_counter_limit_dual hit c_saturate,
+Both totals are above the 90% target, and only the top level's eight branches are below it by
+unit. Of the 100 cover properties in the builds, 96 were hit, among them every plan point but the
+excluded c_rescue. The three others not hit are c_tx_lane_drop (fdi), c_prop_replay_restart and
+c_lane_break (txfmt), which are not plan points. cov_counter_limit_dual hit c_saturate,
 cov_refused_access_dual hit c_slverr and cov_stack_linkreset_stall hit c_stall of the LSM
 checker.
 
-The run took 32 minutes of wall time and 71 CPU minutes, 42 of them in the eight builds and 29 in
-the 215 runs. With JOBS=8 the same work needs at least 9 minutes of CPU time per core, and the
-limit of three compiles at a time makes the eight compiles take three rounds of about 3.5
-minutes, so a run is expected to take about 12 minutes on an idle machine. It has not been run
-with JOBS=8.
+The run took 785 s of wall time and 4,472 CPU seconds in builds and runs. The eight compiles run
+at most three at a time, in three rounds of about four minutes.
 
 10. Error cases and registers
 =============================
