@@ -101,6 +101,10 @@ done
 # ----------------------------------------------------------------------------
 # Tasks
 # ----------------------------------------------------------------------------
+# Each task gets a work folder of its own with its own status database.
+# With --prefix the tasks of one file share one database, and a task that
+# starts with -f may clear it while another task still writes to it; the
+# writer then stops without a status file.
 run_task() {
   local proof=$1
   local task=$2
@@ -108,7 +112,7 @@ run_task() {
 
   start=$(date +%s)
   timeout --kill-after=30 "${limit[$proof]:-600}" \
-    sby -f --prefix "$out/$proof/p" "formal/$proof/bkd_${proof}_prop.sby" "$task" \
+    sby -f -d "$out/$proof/p_$task" "formal/$proof/bkd_${proof}_prop.sby" "$task" \
     > "$out/$proof/$task.log" 2>&1
   rc=$?
   echo "$rc" > "$out/$proof/$task.rc"
