@@ -476,11 +476,12 @@ saturated source needs no such NOP.
 --------------------------------
 
 In Format 2 the transmitter applies an implicit PDS at each replay and at each Active entry.
-It fills with zeros as for a PDS, without the header, and starts the next flit in the first data
-lane of a new beat. The first payload flit after a PDS or an implicit PDS carries an explicit
-number. The first flit after an Active entry, and a replay that starts after a pause, already start
-in the first data lane of a beat, so the fill of their implicit PDS may be left out. Anywhere else
-the fill is sent in full. The next flit may be a NOP ahead of the first replayed flit, where the
+It fills with zeros by the steps of section 8.1, counted from the flit position that the header
+would have taken. At a 64-byte boundary step 1 adds nothing, so the two whole zero blocks start at
+that position. The next flit starts in the first data lane of a new beat. The first payload flit
+after a PDS or an implicit PDS carries an explicit number. The first flit after an Active entry,
+and a replay that starts after a pause, already start in the first data lane of a beat, so the
+fill of their implicit PDS may be left out. Anywhere else the fill is sent in full. The next flit may be a NOP ahead of the first replayed flit, where the
 50% throttle needs a gap after a flit of the same stack (section 13.1).
 
 After a PDS, an all-zero header or an Active entry, the Format 2 receiver discards data until it

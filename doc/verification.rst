@@ -735,6 +735,161 @@ it is acknowledged only when the flit grid is back on the beat grid, about 775 l
 flits, so the cut window ends inside a flit only in the beat sense, where its last data slot shares
 a beat with parity and the next flit.
 
+3.12 Corner cases across the parameter range
+--------------------------------------------
+
+The corner cases named in the requirements are run at the ends of the parameter range by the
+corner block of ``dv/tests.list`` and by earlier tests whose own checks show that the corner was
+met. The tasks written for the block are in ``bkd_tb_tests_corner.svh`` and are listed below. Each
+stops with "window missed" when its stimulus did not meet the corner, so a pass shows that the
+corner was reached.
+
+=========================  ======================================================================
+Task                       Stimulus and checks
+=========================  ======================================================================
+corner_nak_replay_retrain  One flit from A to B is lost at a channel latency of 40 lclk. While A
+                           replays, rdi_pl_trdy of A is high in 25% of lclk, so the replay
+                           outlasts the round trip, and the third replayed flit is lost too. The
+                           next replay must begin while the first still has flits to go, at n+1
+                           of B's Nak, where n is B's last good number (interface specification,
+                           section 17). A PHY retrain is then requested, and the RDI of A must
+                           leave Active with replayed flits still to go. After the retrain A must
+                           replay and send handshake NOPs, in Format 2 B must realign, CNT_REPLAY
+                           must be at least 2 and UE_STATUS 0
+corner_seq_wrap            A sends while B's Acks come back late. For at least one lclk the
+                           unacknowledged flits must be at the buffer's limit with the window
+                           across the wrap from 255 to 1. The limit is RETRY_DEPTH, and in Format 2
+                           it is 4*RETRY_DEPTH, at most 254, less 2S-1 (section 12.4). With
+                           +WRAP_NAK the flit after number 250 is lost and replayed across the wrap
+corner_parity_cut          Parity on, then a PHY retrain requested a few beats before the first
+                           parity slot of a chosen group. The corner is met when that slot leaves
+                           A while the stall request is pending and the window ends inside a
+                           68-byte flit of the stream (Format 2) or inside a beat (256-byte
+                           formats). An attempt that misses is repeated after the retrain with the
+                           request moved by one beat, up to 10 times. Parity counters must stay 0,
+                           CE PARITY clear, and PAR_TX and PAR_RX set after every retrain
+corner_reset               Reset of A, of B, or of the PHY with its channels, for 12 lclk in
+                           traffic. In the first cycle after the reset an APB read of CE_MASK has
+                           its access phase, stack 0 of the side offers an FDI transfer and, after
+                           an adapter reset, a beat of the partner arrives. CE_MASK must read its
+                           reset value after an adapter reset and the value written before after a
+                           PHY reset (section 3), the read must end in that cycle, the FDI must
+                           take nothing until the stack is Active, and LinkError must follow an
+                           adapter reset only
+=========================  ======================================================================
+
+The PDS lines run the f2_pds_2bit and f2_pds_3bit tasks, which fail unless the channel flipped the
+planned header bits of exactly two PDS (one PDS) and B's CRC, Nak and replay counts match the
+reference. The timeout lines run lk_pex_edge and lk_lsm_edge with LCLK_KHZ = 50, which fail when a
+stall misses its planned edge.
+
+The matrix below gives, for each corner case and format, whether a passing test meets the corner
+at each end of the range (yes), only a known failure does (known), no test does (no), or the case
+cannot arise (n/a). Each column is taken alone, so a yes names one test at that value and not
+every combination of values. PDS exist in Format 2 only, the exchange ends before a format is in
+effect, and at S = 1 a window of a 256-byte format ends on both a flit and a beat boundary.
+
+==========================  ======  ======  ======  ======  ======  ======  ======  ======  ======
+Corner case                 Format  64 B    256 B   M = 1   M = 4   D 32    D 192   single  dual
+==========================  ======  ======  ======  ======  ======  ======  ======  ======  ======
+PDS with two bits flipped   2       yes     yes     yes     yes     yes     yes     yes     yes
+PDS with three bits         2       yes     yes     yes     yes     yes     yes     yes     yes
+Nak in a replay, retrain    2       yes     yes     yes     yes     yes     yes     yes     yes
+Nak in a replay, retrain    3       yes     yes     yes     yes     yes     yes     yes     yes
+sequence wrap, full buffer  2       yes     yes     yes     yes     yes     yes     yes     yes
+sequence wrap, full buffer  3       yes     yes     yes     yes     yes     yes     yes     yes
+parity window cut           2       yes     yes     yes     yes     yes     yes     yes     yes
+parity window cut           3       n/a     yes     yes     yes     yes     yes     yes     yes
+stall at the timeout edge   2       n/a     n/a     n/a     n/a     n/a     n/a     n/a     n/a
+stall at the timeout edge   3       yes     yes     yes     yes     yes     yes     yes     yes
+reset of A                  2       no      no      no      no      no      no      no      no
+reset of A                  3       yes     yes     yes     yes     yes     yes     yes     yes
+reset of B                  2       no      no      no      no      no      no      no      no
+reset of B                  3       yes     yes     yes     yes     yes     yes     yes     yes
+reset of the PHY            2       known   no      known   no      no      no      no      known
+reset of the PHY            3       yes     known   no      yes     yes     known   yes     known
+==========================  ======  ======  ======  ======  ======  ======  ======  ======  ======
+
+The tests behind each row are listed below. A name without w, m or d runs at 256 bytes, MODULES 1
+and depth 128, and the builds of the earlier tests are given in sections 3.1, 3.4, 3.8 and 3.11.
+In Format 2 at depth 192 the 254-number window is reached before the buffer fills. No adapter
+reset runs in Format 2, because the FDI source cannot yet offer a transfer outside Active in that
+format (corner_reset_phy_f2_w64_dual below).
+
+==========================  ======  ==============================================================
+Corner case                 Format  Tests
+==========================  ======  ==============================================================
+PDS with two bits flipped   2       f2_pds_2bit_dual, f2_pds_2bit_w64_single,
+                                    corner_pds_2bit_w128_single, corner_pds_2bit_w64_m4_d32_dual,
+                                    corner_pds_2bit_m4_d192_single
+PDS with three bits         2       f2_pds_3bit_dual, f2_pds_3bit_w128_single,
+                                    corner_pds_3bit_w64_single, corner_pds_3bit_w64_m4_d32_dual,
+                                    corner_pds_3bit_m4_d192_single
+Nak in a replay, retrain    2       corner_nak_replay_retrain_f2_m4_d192_dual, _f2_w128_dual,
+                                    _f2_w64_d192_dual, _f2_w128_d32_single,
+                                    _f2_w64_m4_d32_single
+Nak in a replay, retrain    3       corner_nak_replay_retrain_w64_m4_d32_single, _m4_d192_dual,
+                                    _w128_dual
+sequence wrap, full buffer  2       corner_seq_wrap_f2_w64_m4_d32_single, _f2_m4_d192_dual,
+                                    _f2_w128_dual
+sequence wrap, full buffer  3       tb_seq_wrap_dual, _single, _w64_d32_single, _d32_dual,
+                                    _d192_dual, c_seq_wrap_nak_d192_dual, ri_seq_wrap_w128_dual
+                                    (128, 4, 192), corner_seq_wrap_w64_m4_d192_dual,
+                                    corner_seq_wrap_nak_m4_d32_single
+parity window cut           2       corner_parity_cut_f2_w64_m4_d32_single (N = 4),
+                                    _f2_m4_d192_dual, _f2_w128_dual (N = 1)
+parity window cut           3       corner_parity_cut_dual, _m4_d192_dual, _w128_m4_d32_single
+                                    (N = 1, group 1)
+stall at the timeout edge   3       lk_pex_edge_before, _at, _after, c_pex_stall_edge,
+                                    lk_lsm_edge_before, _at, _after, corner_pex_edge_at and
+                                    _after at _w64_m4_d32_single and _m4_d192_dual,
+                                    corner_lsm_edge_at_w64_m4_d32_dual
+reset of A                  3       lk_reset_first_dual, _w64_single,
+                                    corner_reset_a_w64_m4_d32_single, _a_m4_d192_dual
+reset of B                  3       corner_reset_b_w64_m4_d32_single, _b_m4_d192_dual,
+                                    _b_w128_dual
+reset of the PHY            2       corner_reset_phy_f2_w64_dual (known)
+reset of the PHY            3       corner_reset_phy_w64_m4_d32_single,
+                                    corner_reset_phy_m4_d192_dual (known)
+==========================  ======  ==============================================================
+
+The earlier tests below were named for these corner cases but are not counted, for the reasons
+given.
+
+=================================  =============================================================
+Tests                              Reason
+=================================  =============================================================
+dr4_nak_replay_retrain             A watch of A's replays found the retrain inside a replay (23
+                                   flits to go), but the Nak of the second loss arrived after the
+                                   first replay had ended. The test checks neither point
+f2_nak_replay_retrain_dual, _w64   as dr4_nak_replay_retrain, with 98 and 22 flits to go
+lk_parity_cut_g1, _w128_m2_n2      the group ends inside a beat with the stall pending by
+                                   construction, which the tests do not check
+lk_parity_cut_g0, _g0_late         group 0 starts a beat, so the window ends on a beat boundary
+lk_parity_cut_w64_m4_n4            at S = 1 the window ends on a flit and a beat boundary
+c_parity_retrain_midflit           the retrain is placed by the flit grid, not by a window end
+tb_reset_mid_* (section 3.1)       the APB access after the release is not checked to fall in
+                                   the first cycle
+=================================  =============================================================
+
+All 38 tests of the corner block and the earlier tests counted above were run against the RTL.
+The corner block takes about 200 CPU seconds. 36 of its tests pass, and the 2 below fail and are
+marked known in ``dv/tests.list``.
+
+==============================================  ==================================================
+Test                                            Failure
+==============================================  ==================================================
+corner_reset_phy_m4_d192_dual                   bkd_txfmt_chk (a_crc0, a_crc1, a_hdr_not_pds)
+                                                takes the flit layout from cfg_fmt in the cycle
+                                                after the flit's last beat, which a PHY reset has
+                                                cleared to 0. The flit is never sent, and the
+                                                wire monitors find no error
+corner_reset_phy_f2_w64_dual                    the FDI source, asked to offer a transfer outside
+                                                Active in Format 2, offers a 256-byte flit that it
+                                                never built, so fdi_lp_data is X, and A sends it
+                                                after the restart with a wrong CRC
+==============================================  ==================================================
+
 4. Unit tests
 =============
 

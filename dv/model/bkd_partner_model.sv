@@ -359,7 +359,7 @@ module bkd_partner_model #(
     logic   [15:0] hdr;
     longint        fill_end;
     hdr      = with_header ? pds_make(seq_next(newest)) : 16'h0000;
-    fill_end = f2_fill_end(tx_stream_bytes);
+    fill_end = f2_fill_end(tx_stream_bytes, !with_header);
     tx_bytes.push_back(hdr[7:0]);
     tx_bytes.push_back(hdr[15:8]);
     tx_stream_bytes += 2;

@@ -221,9 +221,12 @@ package bkd_ref_pkg;
   // byte position (counted from the stream start): the rest of its block, two
   // more blocks, then up to a multiple of 256. The fill then runs on to the
   // end of its beat, which only the stream knows.
-  function automatic longint f2_fill_end(longint position);
+  // An implicit PDS on a 64-byte boundary has no header to close its block,
+  // so its two zero blocks start at the position itself
+  function automatic longint f2_fill_end(longint position, bit implicit = 1'b0);
     longint boundary;
-    boundary = (position / 64 + 1) * 64 + 128;
+    if (implicit) boundary = ((position + 63) / 64) * 64 + 128;
+    else boundary = (position / 64 + 1) * 64 + 128;
     return ((boundary + 255) / 256) * 256;
   endfunction
 
@@ -723,7 +726,7 @@ package bkd_ref_pkg;
               if (current.kind == F2_PDS) pds_count++;
               else implicit_count++;
               done.push_back(current);
-              fill_end = f2_fill_end(position);
+              fill_end = f2_fill_end(position, current.kind == F2_IMPLICIT);
               state    = FILL;
             end else if (count == F2_BYTES) begin
               current.kind                = F2_FLIT;

@@ -1007,6 +1007,7 @@ module bkd_tb_top #(
   `include "bkd_tb_tests_f2.svh"
   `include "bkd_tb_tests_link.svh"
   `include "bkd_tb_tests_cov.svh"
+  `include "bkd_tb_tests_corner.svh"
 
   // ==========================================================================
   // Sequence
@@ -1110,6 +1111,7 @@ module bkd_tb_top #(
         run_tests_f2(test_name, found_test);
         if (!found_test) run_tests_link(test_name, found_test);
         if (!found_test) run_tests_cov(test_name, found_test);
+        if (!found_test) run_tests_corner(test_name, found_test);
         if (!found_test) finish_test(1'b0, {"unknown test ", test_name});
       end
     endcase

@@ -662,7 +662,13 @@ task automatic test_f2_model();
           124
       ) != 256 || f2_fill_end(
           128
-      ) != 512)
+      ) != 512 || f2_fill_end(
+          128, 1'b1
+      ) != 256 || f2_fill_end(
+          132, 1'b1
+      ) != 512 || f2_fill_end(
+          0, 1'b1
+      ) != 256)
     report_error("PDS fill end wrong");
 
   // Stream: 21 flits, PDS, 5 flits, implicit PDS, 3 flits, PDS, on beats of S blocks
