@@ -266,15 +266,18 @@ c_parity_m2_n1, _n2             2, 256, 2, 128                 parity N = 1 and 
 c_parity_w64_m2_n1, _n2         2, 64, 2, 128                  as c_parity_m2_n1, on module 1 (N = 1) and module 0 (N = 2)
 ==============================  =============================  =============================================================================
 
-The corner cases named in the requirements are covered as listed below.
+The corner cases named in the requirements are covered as listed below. Section 3.12 runs them
+at the ends of the parameter range and lists the earlier tests that do not reach their corner.
 
 =========================================================  ==================================================
 Corner case                                                Test
 =========================================================  ==================================================
-PDS header with two bits corrupted, and with three         f2_pds_2bit_*, f2_pds_3bit_* (section 3.8)
-Nak during a replay, then retrain and realignment          dr4_nak_replay_retrain, f2_nak_replay_retrain_*
-sequence wrap with a full buffer                           tb_seq_wrap_* runs, c_seq_wrap_nak_d192_dual
-parity window ending mid-flit as the RDI leaves Active     c_parity_retrain_midflit, lk_parity_cut_*
+PDS header with two bits corrupted, and with three         f2_pds_2bit_*, f2_pds_3bit_* (section 3.8),
+                                                           corner_pds_*
+Nak during a replay, then retrain and realignment          corner_nak_replay_retrain_*
+sequence wrap with a full buffer                           tb_seq_wrap_* runs, c_seq_wrap_nak_d192_dual,
+                                                           corner_seq_wrap_*
+parity window ending mid-flit as the RDI leaves Active     corner_parity_cut_*
 stall at the edge of the timeout                           c_pex_stall_edge, c_pex_stall_expire,
                                                            lk_pex_edge_*, lk_lsm_edge_*
 =========================================================  ==================================================
