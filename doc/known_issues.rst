@@ -13,10 +13,11 @@ registers. The items below are limits of the testbench rather than of the design
   parity or with retry off are checked against the RTL of the other side and the reference model.
 * The random top-level runs draw Formats 3 to 6 only. Format 2 is covered by its directed tests.
 * Coverage (``make coverage``) runs the top-level tests of eight builds that together take
-  every parameter value that selects RTL, not the whole suite, and no unit testbench. Two tests
-  fail in Verilator only, for causes not found, and are left out of it: dr8_stack_linkreset and
-  dr10_handshake_spacing_f2_par (doc/verification.rst, section 9.2.2). One plan cover point,
-  c_rescue of the packer, is excluded as unreachable.
+  every parameter value that selects RTL, not the whole suite, and of the unit testbenches only
+  that of retx at 256 bytes and 32 flits. The 21 rxunpack unit tests fail in Verilator 5.052,
+  which returns one element for a queue slice that should be empty, and pass in the simulator
+  (doc/verification.rst, section 9.2.1). One plan cover point, c_rescue of the packer, is excluded
+  as unreachable.
 * The replay bound of the interface specification, section 12.9, is proved and checked in
   simulation for the 256-byte formats only. For Format 2 it rests on the analysis given there.
 * The stream proof is bounded at 19 lclk with a retry buffer of four flits, and the proofs of a

@@ -1351,8 +1351,8 @@ d32     2       256        1        32           360000    1
 ======  ======  =========  =======  ===========  ========  =====
 
 A top-level test of ``dv/tests.list`` runs when its parameters equal those of one build, it is not
-marked known, it sends at most 10,000 flits a stack and it is not one of the Verilator-only
-failures of section 9.2.2. The rule is written in ``scripts/coverage.py``. The top-level tests left
+marked known and it sends at most 10,000 flits a stack. The rule is written in
+``scripts/coverage.py``. The top-level tests left
 out of that run are listed below with the reason for each.
 
 ============================  =====  ==============================================================
@@ -1363,11 +1363,38 @@ other parameter sets          193    each further build costs about 5 CPU minute
 longer than 10,000 flits      4      tb_goodput_f3, tb_goodput_f6, mux_goodput_f3 and
                                      mux_goodput_f6 take over 3 CPU minutes each in Verilator
 marked known                  2      a failing run ends before Verilator writes its counts
-failing in Verilator only     2      section 9.2.2
 ============================  =====  ==============================================================
 
-The unit testbenches are not run by ``make coverage``. The txpack unit testbench was built once
-at 64 bytes with the same options, and none of its ten tests reached c_held or c_rescue.
+``make coverage`` also builds the retx unit testbench at RDI_BYTES = 256 and RETRY_DEPTH = 32 and
+runs its 16 tests, because they reach points that no top-level test reaches: the Ack or Nak held
+until the transmit side runs (``bkd_retx_ctl.v``, lines 258 to 261) and the read branch of the
+64-entry RAM model. The unit builds compile after the top-level builds. The gain and cost of the
+unit testbenches were measured against the counts of the run of section 9.2.4, as listed below.
+The build CPU time covers verilation and compile.
+
+====================  ======  =====  ===========  ==============  =====================================
+Unit testbench        Builds  Tests  Build CPU s  Gain            Outcome
+====================  ======  =====  ===========  ==============  =====================================
+retx, 256 bytes,      1       16     44           4 lines,        all pass, built by make coverage
+32 flits                                          1 branch
+retx, all five        5       102    about 200    the same        the other four builds add no point
+parameter sets
+rxunpack, 64, 128     3       21     about 100    2 branches      all 21 fail in Verilator 5.052 and
+and 256 bytes                                     with the        pass in the simulator, not run
+                                                  workaround
+====================  ======  =====  ===========  ==============  =====================================
+
+With the retx build the totals of section 9.2.4 rise from 98.4% to 98.7% of lines and from 98.0%
+to 98.1% of branches. The 16 unit tests take about 1 CPU second in all.
+
+The rxunpack unit testbench drops the head of its byte queues with slices such as
+``pending[64:$]``. Verilator 5.052 returns one element for such a slice when the queue holds
+exactly 64 entries, where the standard gives an empty queue (Verilator issue 7355), so every
+later flit is shifted by one byte and no lane is presented. In a copy with the two slices
+replaced by ``pop_front`` calls all 21 tests passed in Verilator, and the 64-byte build alone
+reached the two branches of ``bkd_rxunpack_f2.v`` (line 247) that no top-level test reaches,
+which would bring rxunpack to 100% of branches for about 40 CPU seconds. The txpack unit testbench was built once at 64 bytes with the same options, and none of its ten
+tests reached c_held or c_rescue. The other unit testbenches were not measured.
 
 The tests below were added in the coverage block of ``dv/tests.list`` for points that the other
 tests did not reach. Their expected values come from the interface specification.
@@ -1389,15 +1416,28 @@ cov_stack_linkreset_stall   timers  the stack LinkReset test with short timers, 
 9.2.2 Differences between Verilator and the simulator
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The tests below pass in the simulator and fail in Verilator 5.052, so they are left out of the
-coverage run. Their causes have not been found. dr8_stack_linkreset passed in Verilator in an
-earlier run and failed after the testbench and the RTL had changed.
+Verilator and the simulator draw different random streams from the same seed, so one test line
+runs different data, gaps and bit errors in each. Two tests that once passed in the simulator and
+failed in Verilator were traced to this. Both failed in the simulator too under other seeds, and
+both now pass in both simulators and run in the coverage build.
 
 ==============================  ================================================================
-Test                            Outcome in Verilator
+Test                            Cause of the failure in Verilator
 ==============================  ================================================================
-dr10_handshake_spacing_f2_par   a_f2_pds_in_lanes of bkd_rxunpack_chk fails at lclk 2619
-dr8_stack_linkreset             stack 0 stops during the stack 1 LinkReset at lclk 2849
+dr10_handshake_spacing_f2_par   RTL fault. a_f2_pds_in_lanes of bkd_rxunpack_chk fired at
+                                lclk 2619, when a PHY Retrain stopped the datapath while a
+                                Format 2 group with a PDS candidate moved from u2 to u3, and the
+                                PDS flags marked lanes of a group that was not presented. Before
+                                the correction of the flags (architecture, section 4.9) the
+                                same assertion fired in the simulator with 12 of 30 seeds.
+dr8_stack_linkreset             Test window. The test gave stack 0 of side A 400 lclk to move
+                                after stack 1 reached LinkReset. When the first flit of a replay
+                                is lost again, the Nak for it repeats the stored number and
+                                only the replay timer sends the flit again (interface
+                                specification, sections 12.4 and 12.5), so a full retry buffer
+                                can hold stack 0 for 375 flit times and a replay. The test now
+                                waits for 16 stack 0 flits for up to two such timer replays of
+                                a full buffer. Seed 9 failed the old window in the simulator.
 ==============================  ================================================================
 
 Verilator keeps the earlier of two nonblocking writes to one variable made in one time step by a

@@ -50,12 +50,16 @@ BUILDS = (
     ("d32", "STACKS=2,RDI_BYTES=256,MODULES=1,RETRY_DEPTH=32"),
 )
 
-# Tests that pass in the simulator and fail only in Verilator 5.052, for a
-# reason not yet found. They are left out of the coverage runs.
-VERILATOR_ONLY_FAILS = {
-    "dr10_handshake_spacing_f2_par": "a_f2_pds_in_lanes fails at lclk 2619, cause open",
-    "dr8_stack_linkreset": "stack 0 stops during the stack 1 LinkReset, cause open",
-}
+# Unit testbench builds: name, file list, top and parameters. A unit build is
+# listed only where its tests reach RTL points that the top-level builds
+# leave. The retx unit tests at 256 bytes and 32 flits reach the Ack held
+# before the transmit side runs, and its other four parameter sets add no
+# point beyond that. All tests of a unit build run unless marked known.
+UNIT_BUILDS = (
+    ("unit_retx_w256_d32", "dv/unit/retx/bkd_retx_tb.f", "bkd_retx_tb",
+     "RDI_BYTES=256,RETRY_DEPTH=32"),
+)
+ALL_BUILDS = tuple((name, TB_FLIST, TB_TOP, params) for name, params in BUILDS) + UNIT_BUILDS
 
 
 def flits_of(test):
@@ -74,28 +78,30 @@ def flits_of(test):
 # which gcc took over 20 minutes to compile at -Os.
 VERILATOR = [
     "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line",
-    "--coverage-user", "-fno-gate", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module",
-    TB_TOP, "--output-split", "20000", "--output-split-cfuncs", "20000", "-j", "1"
+    "--coverage-user", "-fno-gate", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--output-split",
+    "20000", "--output-split-cfuncs", "20000", "-j", "1"
 ]
 COMPILE = ["make", "OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
 
 
 def choose(tests):
-    chosen = {name: [] for name, _ in BUILDS}
-    params_of = {params: name for name, params in BUILDS}
+    chosen = {entry[0]: [] for entry in ALL_BUILDS}
+    build_of = {(flist, top, params): name for name, flist, top, params in ALL_BUILDS}
     left_out = []
     for test in tests:
-        name = params_of.get(",".join(test.params))
+        name = build_of.get((test.flist, test.top, ",".join(test.params)))
         if name is None:
-            left_out.append((test, "parameter set not built"))
+            reason = "parameter set not built"
         elif test.known:
-            left_out.append((test, "known: " + test.known))
+            reason = "known: " + test.known
         elif flits_of(test) > LONG_FLITS:
-            left_out.append((test, f"more than {LONG_FLITS} flits a stack"))
-        elif test.name in VERILATOR_ONLY_FAILS:
-            left_out.append((test, "Verilator only: " + VERILATOR_ONLY_FAILS[test.name]))
+            reason = f"more than {LONG_FLITS} flits a stack"
         else:
             chosen[name].append(test)
+            continue
+        # Only top-level tests are counted as left out
+        if test.flist == TB_FLIST and test.top == TB_TOP:
+            left_out.append((test, reason))
     return chosen, left_out
 
 
@@ -158,16 +164,16 @@ def execute(command, log, limit=None):
     return (None if expired else process.returncode), usage.ru_utime + usage.ru_stime
 
 
-def build(name, rank, params, out, extra, cores, reuse):
+def build(name, rank, flist, top, params, out, extra, cores, reuse):
     mdir = os.path.join(out, "build", name)
-    binary = os.path.join(mdir, f"V{TB_TOP}")
+    binary = os.path.join(mdir, f"V{top}")
     if reuse and os.path.exists(binary):
         return name, binary, 0.0, 0.0
     if os.path.isdir(mdir):
         shutil.rmtree(mdir)
     os.makedirs(mdir)
     start = time.time()
-    verilate = VERILATOR + ["-Mdir", mdir, VLT] + extra + ["-f", TB_FLIST]
+    verilate = VERILATOR + ["--top-module", top, "-Mdir", mdir, VLT] + extra + ["-f", flist]
     verilate += [f"-G{param}" for param in params.split(",")]
     with open(os.path.join(mdir, "build.log"), "w", encoding="utf-8") as log:
         log.write(" ".join(verilate) + "\n")
@@ -180,7 +186,7 @@ def build(name, rank, params, out, extra, cores, reuse):
         if code == 0:
             COMPILES.acquire()
             taken = cores.take(BUILD_JOBS, rank)
-            compile_step = COMPILE + ["-C", mdir, "-f", f"V{TB_TOP}.mk", "-j", str(taken)]
+            compile_step = COMPILE + ["-C", mdir, "-f", f"V{top}.mk", "-j", str(taken)]
             log.write(" ".join(compile_step) + "\n")
             log.flush()
             try:
@@ -422,7 +428,6 @@ def main():
     if errors:
         print("\n".join(errors))
         return 1
-    tests = [t for t in tests if t.flist == TB_FLIST and t.top == TB_TOP]
     chosen, left_out = choose(tests)
     if args.name:
         chosen = {name: run_tests.select(group, args.name, "") for name, group in chosen.items()}
@@ -430,7 +435,7 @@ def main():
         chosen = {name: group for name, group in chosen.items() if name in args.builds.split(",")}
     chosen = {name: group for name, group in chosen.items() if group}
     if not chosen:
-        print("coverage: no top-level tests selected")
+        print("coverage: no tests selected")
         return 1
     os.makedirs(args.out, exist_ok=True)
     count = sum(len(group) for group in chosen.values())
@@ -446,9 +451,9 @@ def main():
         problems.append("a subset of the builds was run")
     if args.reuse:
         problems.append("binaries of an earlier run may have been used")
-    for name, params in BUILDS:
+    for name, _, top, params in ALL_BUILDS:
         if name not in chosen and not args.name and not args.builds:
-            problems.append(f"build {name} ({params}) has no test")
+            problems.append(f"build {name} ({top}, {params}) has no test")
 
     data_files = []
     times = {}
@@ -465,12 +470,15 @@ def main():
     else:
         cores = Cores(max(1, args.jobs))
         previous = expected_seconds(args.out)
-        params_of = dict(BUILDS)
+        build_of = {entry[0]: entry[1:] for entry in ALL_BUILDS}
+        # Unit builds compile last, because their tests take under a second
+        units = {entry[0] for entry in UNIT_BUILDS}
         order = sorted(chosen,
-                       key=lambda name: -sum(previous.get(t.name, 60) for t in chosen[name]))
+                       key=lambda name: (name in units,
+                                         -sum(previous.get(t.name, 60) for t in chosen[name])))
         workers = len(order) + max(1, args.jobs)
         with concurrent.futures.ThreadPoolExecutor(workers) as pool:
-            builds = [pool.submit(build, name, rank, params_of[name], args.out,
+            builds = [pool.submit(build, name, rank, *build_of[name], args.out,
                                   args.vflags.split(), cores, args.reuse)
                       for rank, name in enumerate(order)]
             runs = []
@@ -526,7 +534,7 @@ def main():
         print(f"coverage: {error}")
         return 1
 
-    notes = [f"builds: {', '.join(f'{name} ({params})' for name, params in BUILDS)}",
+    notes = [f"builds: {', '.join(f'{name} ({params})' for name, _, _, params in ALL_BUILDS)}",
              f"tests run: {count}",
              "top-level tests left out:"]
     reasons = collections.Counter(reason if not reason.startswith("known") else "known"

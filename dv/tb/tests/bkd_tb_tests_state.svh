@@ -6,6 +6,7 @@
 // and bring it back together; otherwise only side A does
 task automatic test_stack_linkreset();
   int sent_before;
+  int progress_limit;
   int waited;
   bit both_sides;
   wait_link_up(20000, "bring-up");
@@ -33,11 +34,25 @@ task automatic test_stack_linkreset();
     report_error($sformatf(
                  "side A stack 1 in state %h, expected LinkReset", fdi_pl_state_sts[0][4+:4]));
 
-  // Stack 0 keeps running while stack 1 is down
-  sent_before = source[0][0].sent;
-  wait_cycles(400);
-  if (source[0][0].sent == sent_before)
-    report_error("stack 0 stopped during the stack 1 LinkReset");
+  // Stack 0 keeps running while stack 1 is down. A replayed flit that is
+  // lost again is sent once more only by the replay timer, because the Nak
+  // for it repeats the stored number, so the window allows two timer
+  // replays of a full retry buffer before stack 0 must move.
+  sent_before    = source[0][0].sent;
+  progress_limit = 2 * (BKD_REPLAY_TIMEOUT + window_full()) * flit_lclk() + 200;
+  waited         = 0;
+  while (source[0][0].sent < sent_before + 16 && waited < progress_limit) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (source[0][0].sent < sent_before + 16)
+    report_error($sformatf(
+                 "stack 0 stopped during the stack 1 LinkReset, %0d flits sent in %0d lclk",
+                 source[0][0].sent - sent_before,
+                 waited
+                 ));
+  else $display("  stack 0 sent 16 flits %0d lclk into the stack 1 LinkReset", waited);
+  if (waited < 400) wait_cycles(400 - waited);
   if (fdi_pl_state_sts[0][0+:4] != BKD_ST_ACTIVE || fdi_pl_state_sts[1][0+:4] != BKD_ST_ACTIVE)
     report_error("stack 0 left Active during the stack 1 LinkReset");
 
