@@ -805,19 +805,17 @@ parity window cut           2       yes     yes     yes     yes     yes     yes 
 parity window cut           3       n/a     yes     yes     yes     yes     yes     yes     yes
 stall at the timeout edge   2       n/a     n/a     n/a     n/a     n/a     n/a     n/a     n/a
 stall at the timeout edge   3       yes     yes     yes     yes     yes     yes     yes     yes
-reset of A                  2       no      no      no      no      no      no      no      no
+reset of A                  2       yes     no      yes     no      no      no      no      yes
 reset of A                  3       yes     yes     yes     yes     yes     yes     yes     yes
-reset of B                  2       no      no      no      no      no      no      no      no
+reset of B                  2       no      yes     no      yes     no      yes     yes     no
 reset of B                  3       yes     yes     yes     yes     yes     yes     yes     yes
-reset of the PHY            2       known   no      known   no      no      no      no      known
+reset of the PHY            2       yes     no      yes     no      no      no      no      yes
 reset of the PHY            3       yes     known   no      yes     yes     known   yes     known
 ==========================  ======  ======  ======  ======  ======  ======  ======  ======  ======
 
 The tests behind each row are listed below. A name without w, m or d runs at 256 bytes, MODULES 1
 and depth 128, and the builds of the earlier tests are given in sections 3.1, 3.4, 3.8 and 3.11.
-In Format 2 at depth 192 the 254-number window is reached before the buffer fills. No adapter
-reset runs in Format 2, because the FDI source cannot yet offer a transfer outside Active in that
-format (corner_reset_phy_f2_w64_dual below).
+In Format 2 at depth 192 the 254-number window is reached before the buffer fills.
 
 ==========================  ======  ==============================================================
 Corner case                 Format  Tests
@@ -847,11 +845,13 @@ stall at the timeout edge   3       lk_pex_edge_before, _at, _after, c_pex_stall
                                     lk_lsm_edge_before, _at, _after, corner_pex_edge_at and
                                     _after at _w64_m4_d32_single and _m4_d192_dual,
                                     corner_lsm_edge_at_w64_m4_d32_dual
+reset of A                  2       corner_reset_a_f2_w64_dual
 reset of A                  3       lk_reset_first_dual, _w64_single,
                                     corner_reset_a_w64_m4_d32_single, _a_m4_d192_dual
+reset of B                  2       corner_reset_b_f2_m4_d192_single
 reset of B                  3       corner_reset_b_w64_m4_d32_single, _b_m4_d192_dual,
                                     _b_w128_dual
-reset of the PHY            2       corner_reset_phy_f2_w64_dual (known)
+reset of the PHY            2       corner_reset_phy_f2_w64_dual
 reset of the PHY            3       corner_reset_phy_w64_m4_d32_single,
                                     corner_reset_phy_m4_d192_dual (known)
 ==========================  ======  ==============================================================
@@ -875,8 +875,8 @@ tb_reset_mid_* (section 3.1)       the APB access after the release is not check
                                    the first cycle
 =================================  =============================================================
 
-All 38 tests of the corner block and the earlier tests counted above were run against the RTL.
-The corner block takes about 200 CPU seconds. 36 of its tests pass, and the 2 below fail and are
+All 40 tests of the corner block and the earlier tests counted above were run against the RTL.
+The corner block takes about 210 CPU seconds. 39 of its tests pass, and the one below fails and is
 marked known in ``dv/tests.list``.
 
 ==============================================  ==================================================
@@ -887,10 +887,6 @@ corner_reset_phy_m4_d192_dual                   bkd_txfmt_chk (a_crc0, a_crc1, a
                                                 after the flit's last beat, which a PHY reset has
                                                 cleared to 0. The flit is never sent, and the
                                                 wire monitors find no error
-corner_reset_phy_f2_w64_dual                    the FDI source, asked to offer a transfer outside
-                                                Active in Format 2, offers a 256-byte flit that it
-                                                never built, so fdi_lp_data is X, and A sends it
-                                                after the restart with a wrong CRC
 ==============================================  ==================================================
 
 4. Unit tests

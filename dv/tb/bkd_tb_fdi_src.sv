@@ -35,6 +35,8 @@ module bkd_tb_fdi_src #(
   longint cycle = 0;
   int     made = 0;
   bit     offered = 1'b0;
+  int     offered_format = 0;
+  bit     rebuild;
 
   function automatic flit_t make_flit(int fmt);
     flit_t result;
@@ -60,6 +62,7 @@ module bkd_tb_fdi_src #(
 
   // Format 2 transfer: one to S lanes from lane 0, each with its own flit
   function automatic void make_lanes();
+    offered_format = FMT_68B;
     lane_count = (source[SIDE][STACK].lane_mix == 1) ? $urandom_range(S, 1) : S;
     for (int i = 0; i < S; i++) begin
       if (i < lane_count) begin
@@ -93,7 +96,10 @@ module bkd_tb_fdi_src #(
       lanes  <= '1;
       protid <= {S{2'b01}};
       if (source[SIDE][STACK] != null && source[SIDE][STACK].offer) begin
-        if (!offered) flit = make_flit(FMT_STD_END);
+        if (!offered || offered_format == FMT_68B) begin
+          flit           = make_flit(FMT_STD_END);
+          offered_format = FMT_STD_END;
+        end
         offered = 1'b1;
         valid <= 1'b1;
         data  <= flit[0+:S*512];
@@ -133,14 +139,35 @@ module bkd_tb_fdi_src #(
       // first transfer
       if (!format_known()) transfer = 0;
 
-      if (valid && !ready && format_known()) begin
+      // A transfer offered outside Active before the format was resolved is
+      // built again as Format 2 lanes once Format 2 is resolved, because the
+      // part flit was dropped at the RDI Reset that cleared the format
+      rebuild = offered && format == FMT_68B && offered_format != FMT_68B &&
+          state_sts != ST_ACTIVE;
+      if (rebuild) offered = 1'b0;
+
+      if (valid && !ready && format_known() && !rebuild) begin
         valid <= 1'b1;
       end else if (source[SIDE][STACK].offer && state_sts != ST_ACTIVE) begin
         // Offered whatever the link state, to check that nothing is taken
-        if (transfer == 0 && !offered) flit = make_flit(FMT_STD_END);
+        if (format == FMT_68B) begin
+          if (!offered) make_lanes();
+          for (int i = 0; i < S; i++) begin
+            data[i*512+:512] <= lane_view[i][0+:512];
+            protid[2*i+:2]   <= (i < lane_count) ? lane_view[i][F2_PAYLOAD_BITS+:2] : 2'b00;
+            lanes[i]         <= (i < lane_count);
+          end
+        end else begin
+          if (transfer == 0 && (!offered || offered_format == FMT_68B)) begin
+            flit           = make_flit(FMT_STD_END);
+            offered_format = FMT_STD_END;
+          end
+          data   <= flit[transfer*S*512+:S*512];
+          lanes  <= '1;
+          protid <= {S{2'b01}};
+        end
         offered = 1'b1;
         valid <= 1'b1;
-        data  <= flit[transfer*S*512+:S*512];
       end else if (idle > 0) begin
         idle--;
         valid <= 1'b0;
@@ -161,7 +188,10 @@ module bkd_tb_fdi_src #(
             lanes[i]         <= (i < lane_count);
           end
         end else begin
-          if (transfer == 0 && !offered) flit = make_flit(int'(format));
+          if (transfer == 0 && !offered) begin
+            flit           = make_flit(int'(format));
+            offered_format = int'(format);
+          end
           if (format == FMT_RAW) offered = 1'b1;
           valid  <= 1'b1;
           data   <= flit[transfer*S*512+:S*512];
