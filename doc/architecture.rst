@@ -437,8 +437,16 @@ before the beat's group is registered, so u1 holds its own low-half engine on th
 flit's bytes 64 to 67 lie in the next beat, its low-half CRC and its block are held and the test
 finishes with the next beat that carries a data lane. The header for rxu_ue_realign is chosen
 one stage later from registered cause flags, the header of the held block and the header of the
-last PDS lane, which keeps the choice off the u0 to u1 path. The Format 2 state of u1 is listed
-below.
+last PDS lane, which keeps the choice off the u0 to u1 path. The choice between the continued and
+the fresh grid, the fill count and the residue are computed from the beat's data and the state
+alone. The beat strobe, which carries dp_run and the format flag to several hundred loads, only
+gates the outputs to u1 and enables the state registers, so it is never ahead of the grid
+arithmetic. The fill count of each flit position and the decrement of fill_left_q carry a keep
+attribute, because synthesis would otherwise merge them into one subtract behind the late PDS and
+grid selects. The proof in ``formal/rxunpack_f2`` (run by hand with its ``run.sh``) shows
+bkd_rxunpack_f2 equal at its ports, cycle for cycle, to its form at commit b1ab546, in which the
+strobe gated the choice itself, by k-induction at RDI_BYTES 64, 128 and 256. The Format 2 state of
+u1 is listed below.
 
 ================  =====  ========================================================================
 Register          Bits   Use
@@ -484,6 +492,18 @@ bkd_rxseq_lane      receive rules of one flit, selected by the state the lanes a
 bkd_rxseq_ack       last Ack or Nak of a group for bkd_retx, Nak count, CRC and overflow events
 bkd_rxseq_demux     adapter byte masks, one lane mask per stack and the rxq_* registers
 ==================  ============================================================================
+
+bkd_rxseq_decide has no subtract on the path from a lane header to the lane chain. Each cycle it
+registers, from E, every number E + k (modulo 255) in use and the first number of the duplicate
+span behind it, and it registers one-hot how far E moves in the group (rxs_delta_q). Each header
+and L are compared with all of these in parallel by equality and magnitude compares, and the
+registered distance selects the compare that stands for the current E. L is also held inverted in
+a second register, and each copy serves half of the compares. The proof in
+``formal/rxseq_split`` (run by hand with its ``run.sh``) shows the five modules equal at the
+bkd_rxseq ports, cycle for cycle, to those of commit b1ab546, which took one subtract per anchor, by
+k-induction for both stack counts. It also shows that E is never 0 after reset. bkd_rxseq_ack
+takes the header of the first failing lane for the error log through a one-hot select, so the late
+lanes of the chain only gate an AND-OR of the headers.
 
 4.8 Link control
 ----------------

@@ -78,21 +78,18 @@ Each line gives the effect and its cause.
   (front_f6_m1_w256_dual) and checked by the formatter's checker in every test.
 * The four-lane sequence check in bkd_rxseq and the replay lane walk in bkd_retx and bkd_arb run
   one flit after another in one cycle. The synthesis of the dual build meets 360 MHz with them,
-  but their layout margin is small (doc/synthesis.rst). The unpacker's Format 2 fill count
-  (fill_left_q) is reached from rxu_f2_q through a run gate of several hundred loads and is within
-  a few tens of picoseconds of the limit on the layout estimate.
+  but their layout margin is small (doc/synthesis.rst).
 
 5. Missed targets
 =================
 
 The targets below are measured and missed. Each names the make target that measured it.
 
-* 360 MHz at the slow corner in the quad build (MODULES = 4): worst setup slack -88 ps at ideal
-  clocks on 14 endpoints of the four-lane sequence check of bkd_rxseq (``make synth-quad``). The
-  dual, single and narrow builds meet it. A form of the check that compares each header with
-  registered windows of E+k, proved equal to the RTL by induction, gave +79 ps in the quad build,
-  but the dual build then missed by 563 ps on the fill count path of bkd_rxunpack above, so it was
-  not taken.
+* 360 MHz at the slow corner in the single and narrow builds: worst setup slack -40 and -46 ps at
+  ideal clocks on the four-lane sequence check of bkd_rxseq, to the G register rxs_good_q
+  (``make synth-single``, ``make synth-narrow``). The dual and quad builds meet it (+94 and
+  +44 ps), and the layout estimates of all four builds leave 6 ps or more. The check has the same
+  form in every build, so the spread is that of synthesis.
 
 * Format 2 goodput with errors at a 100-lclk round trip: 78.8% to 84.5% of the error-free figure
   against 85% (``make test T=f2_goodput_dual``). This was expected from the window (DR-6).

@@ -32,59 +32,67 @@ Each build can also be run alone as ``make synth-NAME``. Reports and netlists ar
 ==========
 
 The table below gives the figures of each build at the slow corner, measured on the RTL as it
-stands. The dual row was measured by ``make synth`` and the other rows by ``make synth-corners``.
-Area is in square micrometres and includes the macros. The worst setup slack is taken from the
-timing report, on estimated wires and an ideal clock. The layout estimate adds a clock tree of
-about 260 ps of latency and buffers at the ports and on wide nets. The target of every column of
-slack is 0 ps or more.
+stands, each by the make target in its row. Area is in square micrometres and includes the macros.
+The worst setup slack is taken from the timing report, on estimated wires and an ideal clock. The
+layout estimate adds a clock tree of about 260 ps of latency and buffers at the ports and on wide
+nets. The target of every column of slack is 0 ps or more.
 
-=======  =======  ======  ======  ======  ===============  ===============  ========
-Build    Cells    Flops   Macros  Area    Worst setup      Layout estimate  TNS (ps)
-                                          slack (ps)       slack (ps)
-=======  =======  ======  ======  ======  ===============  ===============  ========
-dual     503,660  83,636  8       95,872  30               33               0
-single   406,070  62,907  8       81,461  190              5                0
-narrow   229,250  63,160  6       54,958  55               49               0
-quad     516,024  84,138  8       97,183  -88              13               -1,415
-=======  =======  ======  ======  ======  ===============  ===============  ========
+=======  ======================  =======  ======  ======  ======  ============  ============  ========
+Build    Target                  Cells    Flops   Macros  Area    Worst setup   Layout        TNS (ps)
+                                                                  slack (ps)    estimate
+                                                                                slack (ps)
+=======  ======================  =======  ======  ======  ======  ============  ============  ========
+dual     ``make synth-dual``     503,266  83,907  8       96,235  94            7             0
+single   ``make synth-single``   410,130  63,163  8       81,977  -40           6             -314
+narrow   ``make synth-narrow``   229,011  63,397  6       54,985  -46           105           -313
+quad     ``make synth-quad``     489,249  84,409  8       95,959  44            12            0
+=======  ======================  =======  ======  ======  ======  ============  ============  ========
 
-The dual, single and narrow builds meet 360 MHz at the slow corner, with little margin. The quad
-build misses it by 88 ps at ideal clocks (14 endpoints), on the four-lane sequence check of
-bkd_rxseq, from the received header register rxu_out_hdr_u3 to rxs_last_q and the first-error log
-rxs_err_hdr_q, although its layout estimate leaves 13 ps. doc/known_issues.rst lists it. The
-Format 2 datapath (the packer's word rotator and six-way residue writes, the lane selection of the
-arbiter, one CRC per lane in the formatter and the unpacker's Format 2 grid and realignment) raised
-the dual build's area from about 70,000 to 95,872 square micrometres. The split of the flops among
-the units was not measured again.
+The dual and quad builds meet 360 MHz at the slow corner. The single and narrow builds miss it by
+40 and 46 ps at ideal clocks, on the four-lane sequence check of bkd_rxseq, from the L register
+(rxs_last_q) or a received header (rxu_out_hdr_u3) to the G register (rxs_good_q), although their
+layout estimates leave 6 and 105 ps. doc/known_issues.rst lists them. The sequence check has the
+same form in all four builds, so the spread of its worst path from -46 to +94 ps comes from
+synthesis alone.
+The Format 2 datapath (the packer's word rotator and six-way residue writes, the lane selection of
+the arbiter, one CRC per lane in the formatter and the unpacker's Format 2 grid and realignment)
+raised the dual build's area from about 70,000 to about 96,000 square micrometres. The split of the
+flops among the units was not measured again.
 
 Synthesis spends time that a path does not need on smaller cells, so the layout estimate of the
 worst path stays small by design and can move by a hundred picoseconds or more between runs of
 slightly different RTL. While the Format 2 datapath was closed, runs of nearly the same RTL gave
 -145 to +18 ps in the dual build, and each failing path was fixed in the RTL. Its estimate for a
-build aimed at speed leaves about 710 ps to spare, and that is the margin to compare against the
+build aimed at speed leaves about 680 ps to spare, and that is the margin to compare against the
 layout.
 
 3. Worst Paths
 ==============
 
-The worst path of each kind in the dual build is listed below, as measured by ``make synth``.
-Slacks are layout estimates.
+The worst path of each kind in the dual build is listed below, as measured by
+``make synth-dual``. Slacks are layout estimates.
 
 =================  =====================  ===========================  ========================================  ==========
 Kind               Start                  End                          Logic                                     Slack (ps)
 =================  =====================  ===========================  ========================================  ==========
-register-register  u_txpack.txp_f2        u_parity.u_tx_win            Format 2 parity slot classes of the       33
-                                          .win_acc_q                   transmitted beat, window accumulate
-register-output    u_fdi.u_rxq read       fdi_pl_data                  receive FIFO read select                  159
+register-register  u_lsm.dp_tx_run_q      u_parity.u_tx_win            transmit run flag into the parity slot    7
+                                          .win_acc_q                   classes, window accumulate
+register-output    u_fdi.u_rxq read       fdi_pl_data                  receive FIFO read select                  255
                    pointer
-input-output       apb_paddr              apb_prdata                   register address decode and read select   326
-input-register     fdi_lp_protid          u_fdi.u_txq entry            transmit queue lane check and write       576
+input-output       apb_paddr              apb_prdata                   register address decode and read select   199
+input-register     fdi_lp_protid          u_fdi.u_txq entry            transmit queue lane check and write       518
 =================  =====================  ===========================  ========================================  ==========
 
 The receive sequence check (u_rxseq) evaluates up to four Format 2 flits in one stage. It
-compares every header with every value that the expected number can take after the flits ahead
-in parallel, so that only small selects ripple from lane to lane, and its first-error log
-(rxs_err_hdr_q) is within 15 ps of the worst path. The retry buffer finds its last replay read
+compares every header and L with registered windows of the values that the expected number can
+take after the flits ahead, so that no subtract is on the path and only small selects ripple from
+lane to lane. At ideal clocks it holds the worst path of every build: from L (rxs_last_q) to the
+first-error log (rxs_err_hdr_q) at +94 ps in the dual build, and from a received header or L to
+rxs_good_q at +44, -40 and -46 ps in the quad, single and narrow builds. The first-error log takes
+the header of the first failing lane through a one-hot select rather than a priority chain. In the
+unpacker's Format 2 logic the beat strobe, which carries dp_run to several hundred loads, only
+enables the registers and gates the outputs, and the fill counts are kept apart from one another,
+so the fill count (fill_left_q) is off the worst paths. The retry buffer finds its last replay read
 from the remaining distance, ahead of the late load select, and each stack's Active flag is a
 register of its own (bkd_lsm_stack), because it gates the arbiter and the FDI queue.
 

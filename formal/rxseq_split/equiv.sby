@@ -1,8 +1,8 @@
 # ============================================================================
-# equiv.sby : split bkd_rxseq against the single-file copy
+# equiv.sby : bkd_rxseq against its reference copy
 # ============================================================================
 #
-# Unbounded proof by k-induction at depth 2, for STACKS = 2 and STACKS = 1.
+# Unbounded proof by k-induction at depth 3, for STACKS = 2 and STACKS = 1.
 # bkd_rxseq has no RDI_BYTES parameter and its group bus is four lanes wide
 # in every build, so these two tasks cover the 64-, 128- and 256-byte builds
 # of both stack counts. Both copies start in reset and take the same free
@@ -14,14 +14,14 @@ single
 
 [options]
 mode prove
-depth 2
+depth 3
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-dual: read_slang -I rtl/include -G STACKS=2 --top equiv_rxseq_split reference/bkd_rxseq_lane.v reference/bkd_rxseq.v rtl/rxseq/bkd_rxseq_lane.v rtl/rxseq/bkd_rxseq_decide.v rtl/rxseq/bkd_rxseq_ack.v rtl/rxseq/bkd_rxseq_demux.v rtl/rxseq/bkd_rxseq.v equiv_rxseq_split.sv
-single: read_slang -I rtl/include -G STACKS=1 --top equiv_rxseq_split reference/bkd_rxseq_lane.v reference/bkd_rxseq.v rtl/rxseq/bkd_rxseq_lane.v rtl/rxseq/bkd_rxseq_decide.v rtl/rxseq/bkd_rxseq_ack.v rtl/rxseq/bkd_rxseq_demux.v rtl/rxseq/bkd_rxseq.v equiv_rxseq_split.sv
+dual: read_slang -I rtl/include -G STACKS=2 --top equiv_rxseq_split reference/bkd_rxseq_lane.v reference/bkd_rxseq_decide.v reference/bkd_rxseq_ack.v reference/bkd_rxseq_demux.v reference/bkd_rxseq.v rtl/rxseq/bkd_rxseq_lane.v rtl/rxseq/bkd_rxseq_decide.v rtl/rxseq/bkd_rxseq_ack.v rtl/rxseq/bkd_rxseq_demux.v rtl/rxseq/bkd_rxseq.v equiv_rxseq_split.sv
+single: read_slang -I rtl/include -G STACKS=1 --top equiv_rxseq_split reference/bkd_rxseq_lane.v reference/bkd_rxseq_decide.v reference/bkd_rxseq_ack.v reference/bkd_rxseq_demux.v reference/bkd_rxseq.v rtl/rxseq/bkd_rxseq_lane.v rtl/rxseq/bkd_rxseq_decide.v rtl/rxseq/bkd_rxseq_ack.v rtl/rxseq/bkd_rxseq_demux.v rtl/rxseq/bkd_rxseq.v equiv_rxseq_split.sv
 prep -top equiv_rxseq_split
 
 [files]

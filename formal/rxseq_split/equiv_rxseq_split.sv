@@ -1,5 +1,5 @@
 // ============================================================================
-// equiv_rxseq_split.sv : single-file and split bkd_rxseq side by side
+// equiv_rxseq_split.sv : bkd_rxseq against its reference copy
 // ============================================================================
 
 `include "bkd_defs.vh"
@@ -29,7 +29,7 @@ module equiv_rxseq_split #(
   localparam int LANES = BKD_GROUP_LANES;
 
   // ==========================================================================
-  // Copies, index 0 the reference and 1 the split
+  // Copies, index 0 the reference and 1 the current
   // ==========================================================================
   logic [               7:0] expect_seq[2];
   logic [        STACKS-1:0] wr        [2];
@@ -105,7 +105,7 @@ module equiv_rxseq_split #(
   always_comb begin
     if (!started) begin
       assume (!rst_n);
-      assume (u_reference.rxq_data_q == u_current.u_demux.rxq_data_q);
+      assume (u_reference.u_demux.rxq_data_q == u_current.u_demux.rxq_data_q);
     end
   end
 
@@ -136,9 +136,12 @@ module equiv_rxseq_split #(
   // ==========================================================================
   // Registers
   // ==========================================================================
-  // Every register of the reference is matched with its place in the split,
-  // which makes the port checks inductive
+  // Every register of the reference is matched with its copy. The window
+  // registers of the current decision have no counterpart and are left out.
+  // E is never 0 after reset.
   always_comb begin
+    assert (u_reference.u_decide.rxs_expect_q != 8'd0);
+
     assert (u_reference.rxs_fmt_f2_q == u_current.rxs_fmt_f2_q);
     assert (u_reference.rxs_fmt_f3_q == u_current.rxs_fmt_f3_q);
     assert (u_reference.rxs_fmt_f4_q == u_current.rxs_fmt_f4_q);
@@ -146,30 +149,30 @@ module equiv_rxseq_split #(
     assert (u_reference.rxs_fmt_raw_q == u_current.rxs_fmt_raw_q);
     assert (u_reference.rxs_retry_q == u_current.rxs_retry_q);
 
-    assert (u_reference.rxs_expect_q == u_current.u_decide.rxs_expect_q);
-    assert (u_reference.rxs_good_q == u_current.u_decide.rxs_good_q);
-    assert (u_reference.rxs_last_q == u_current.u_decide.rxs_last_q);
-    assert (u_reference.rxs_known_q == u_current.u_decide.rxs_known_q);
-    assert (u_reference.rxs_nak_sched_q == u_current.u_decide.rxs_nak_sched_q);
-    assert (u_reference.rxs_ack_pend_q == u_current.u_decide.rxs_ack_pend_q);
-    assert (u_reference.rxs_good_sent_q == u_current.u_decide.rxs_good_sent_q);
+    assert (u_reference.u_decide.rxs_expect_q == u_current.u_decide.rxs_expect_q);
+    assert (u_reference.u_decide.rxs_good_q == u_current.u_decide.rxs_good_q);
+    assert (u_reference.u_decide.rxs_last_q == u_current.u_decide.rxs_last_q);
+    assert (u_reference.u_decide.rxs_known_q == u_current.u_decide.rxs_known_q);
+    assert (u_reference.u_decide.rxs_nak_sched_q == u_current.u_decide.rxs_nak_sched_q);
+    assert (u_reference.u_decide.rxs_ack_pend_q == u_current.u_decide.rxs_ack_pend_q);
+    assert (u_reference.u_decide.rxs_good_sent_q == u_current.u_decide.rxs_good_sent_q);
 
-    assert (u_reference.rxs_ack_valid_q == u_current.u_ack.rxs_ack_valid_q);
-    assert (u_reference.rxs_ack_nak_q == u_current.u_ack.rxs_ack_nak_q);
-    assert (u_reference.rxs_ack_seq_q == u_current.u_ack.rxs_ack_seq_q);
-    assert (u_reference.rxs_nak_cnt_q == u_current.u_ack.rxs_nak_cnt_q);
-    assert (u_reference.rxs_ce_crc_q == u_current.u_ack.rxs_ce_crc_q);
-    assert (u_reference.rxs_ue_crc_q == u_current.u_ack.rxs_ue_crc_q);
-    assert (u_reference.rxs_ce_overflow_q == u_current.u_ack.rxs_ce_overflow_q);
-    assert (u_reference.rxs_ue_overflow_q == u_current.u_ack.rxs_ue_overflow_q);
-    assert (u_reference.rxs_err_hdr_q == u_current.u_ack.rxs_err_hdr_q);
-    assert (u_reference.rxs_crc_cnt_q == u_current.u_ack.rxs_crc_cnt_q);
+    assert (u_reference.u_ack.rxs_ack_valid_q == u_current.u_ack.rxs_ack_valid_q);
+    assert (u_reference.u_ack.rxs_ack_nak_q == u_current.u_ack.rxs_ack_nak_q);
+    assert (u_reference.u_ack.rxs_ack_seq_q == u_current.u_ack.rxs_ack_seq_q);
+    assert (u_reference.u_ack.rxs_nak_cnt_q == u_current.u_ack.rxs_nak_cnt_q);
+    assert (u_reference.u_ack.rxs_ce_crc_q == u_current.u_ack.rxs_ce_crc_q);
+    assert (u_reference.u_ack.rxs_ue_crc_q == u_current.u_ack.rxs_ue_crc_q);
+    assert (u_reference.u_ack.rxs_ce_overflow_q == u_current.u_ack.rxs_ce_overflow_q);
+    assert (u_reference.u_ack.rxs_ue_overflow_q == u_current.u_ack.rxs_ue_overflow_q);
+    assert (u_reference.u_ack.rxs_err_hdr_q == u_current.u_ack.rxs_err_hdr_q);
+    assert (u_reference.u_ack.rxs_crc_cnt_q == u_current.u_ack.rxs_crc_cnt_q);
 
-    assert (u_reference.rxq_wr_q == u_current.u_demux.rxq_wr_q);
-    assert (u_reference.rxq_lanes_q == u_current.u_demux.rxq_lanes_q);
-    assert (u_reference.rxq_data_q == u_current.u_demux.rxq_data_q);
-    assert (u_reference.rxq_protid_q == u_current.u_demux.rxq_protid_q);
-    assert (u_reference.rxs_raw_overflow_q == u_current.u_demux.rxs_raw_overflow_q);
+    assert (u_reference.u_demux.rxq_wr_q == u_current.u_demux.rxq_wr_q);
+    assert (u_reference.u_demux.rxq_lanes_q == u_current.u_demux.rxq_lanes_q);
+    assert (u_reference.u_demux.rxq_data_q == u_current.u_demux.rxq_data_q);
+    assert (u_reference.u_demux.rxq_protid_q == u_current.u_demux.rxq_protid_q);
+    assert (u_reference.u_demux.rxs_raw_overflow_q == u_current.u_demux.rxs_raw_overflow_q);
   end
 
 endmodule

@@ -52,21 +52,17 @@ module bkd_rxseq_ack (
   // Only the last Ack or Nak of a group is passed. A receiver sends Nak until
   // it accepts a flit, so an Ack that follows a Nak names a newer number and
   // shows the loss recovered, and a Nak is never hidden by an older Ack.
-  reg            rxs_ack_hit;
-  reg            rxs_ack_is_nak;
-  reg     [ 7:0] rxs_ack_field;
-  reg            rxs_err_hit;
-  reg     [15:0] rxs_err_first;
-  reg     [ 2:0] rxs_crc_lanes;
-  reg     [ 2:0] rxs_nak_lanes;
-  integer        pick;
+  reg           rxs_ack_hit;
+  reg           rxs_ack_is_nak;
+  reg     [7:0] rxs_ack_field;
+  reg     [2:0] rxs_crc_lanes;
+  reg     [2:0] rxs_nak_lanes;
+  integer       pick;
 
   always @(*) begin
     rxs_ack_hit    = 1'b0;
     rxs_ack_is_nak = 1'b0;
     rxs_ack_field  = 8'd0;
-    rxs_err_hit    = 1'b0;
-    rxs_err_first  = rxu_hdr_u3[15:0];
     rxs_crc_lanes  = 3'd0;
     rxs_nak_lanes  = 3'd0;
     for (pick = 0; pick < LANES; pick = pick + 1) begin
@@ -79,11 +75,34 @@ module bkd_rxseq_ack (
           rxu_hdr_u3[16*pick+BKD_HB0_SEQHI_LO+:4], rxu_hdr_u3[16*pick+8+BKD_HB1_SEQLO_LO+:4]
         };
       end
-      if ((rxs_crc_bad_of[pick] || rxs_overflow_of[pick]) && !rxs_err_hit) begin
-        rxs_err_hit   = 1'b1;
-        rxs_err_first = rxu_hdr_u3[16*pick+:16];
-      end
       rxs_crc_lanes = rxs_crc_lanes + {2'b00, rxs_crc_bad_of[pick]};
+    end
+  end
+
+  // First lane with an error, one-hot, so that the late lanes only gate an
+  // AND-OR of the headers instead of a priority chain
+  wire    [LANES-1:0] rxs_err_lanes = rxs_crc_bad_of | rxs_overflow_of;
+  wire    [LANES-1:0] rxs_err_ahead;
+  wire    [LANES-1:0] rxs_err_one;
+  wire                rxs_err_hit = |rxs_err_lanes;
+  reg     [     15:0] rxs_err_first;
+  integer             slot;
+
+  assign rxs_err_ahead[0] = 1'b0;
+
+  genvar lane;
+  generate
+    for (lane = 1; lane < LANES; lane = lane + 1) begin : g_ahead
+      assign rxs_err_ahead[lane] = rxs_err_ahead[lane-1] || rxs_err_lanes[lane-1];
+    end
+  endgenerate
+
+  assign rxs_err_one = rxs_err_lanes & ~rxs_err_ahead;
+
+  always @(*) begin
+    rxs_err_first = 16'd0;
+    for (slot = 0; slot < LANES; slot = slot + 1) begin
+      rxs_err_first = rxs_err_first | ({16{rxs_err_one[slot]}} & rxu_hdr_u3[16*slot+:16]);
     end
   end
 

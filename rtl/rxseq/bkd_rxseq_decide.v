@@ -57,6 +57,7 @@ module bkd_rxseq_decide (
   localparam integer SMALLS = LANES + 1;
   localparam integer GAPS = LEADS + SMALLS;
   localparam [GAPS-1:0] GAP_ONE = 1;
+  localparam integer WINDOWS = SHIFTS + LANES;
 
   input wire lclk;
   input wire rst_n;
@@ -99,12 +100,14 @@ module bkd_rxseq_decide (
   genvar anchor;
   genvar shift;
   genvar step;
+  genvar window;
   integer             pick;
 
   // ==========================================================================
   // Sequence state
   // ==========================================================================
   reg     [      7:0] rxs_last_q;
+  reg     [      7:0] rxs_last_flip_q;
   reg     [      7:0] rxs_good_sent_q;
 
   // ==========================================================================
@@ -136,13 +139,24 @@ module bkd_rxseq_decide (
   // (the L register or the number in a lane header ahead) advanced by the
   // implicit flits taken since. Every compare is made here from the
   // registers and headers, so only one-hot selects ripple across the lanes.
+  //
+  // Numbers are taken modulo 255. The window registers hold, for each
+  // offset, the E of the previous cycle plus the offset and the first number
+  // of the duplicate span behind it (its last is the mark one offset down).
+  // rxs_delta_q holds one-hot how far E has moved since.
+  // An anchor then meets an equality and two magnitude compares against
+  // registers, and the registered distance selects among them, so neither a
+  // subtract nor the late accept count is on the compare path.
   wire [       8*LANES-1:0] rxs_seq_of;
   wire [       8*STEPS-1:0] rxs_expect_step;
   wire [     8*ANCHORS-1:0] rxs_anchor;
-  wire [    10*ANCHORS-1:0] rxs_diff;
   wire [ANCHORS*SHIFTS-1:0] rxs_base_hit;
   wire [ANCHORS*SHIFTS-1:0] rxs_base_near;
   wire [      8*POINTS-1:0] rxs_last_step;
+  reg  [ 8*(WINDOWS+1)-1:0] rxs_mark_q;
+  reg  [     8*WINDOWS-1:0] rxs_low_q;
+  reg  [       WINDOWS-1:0] rxs_wrap_q;
+  reg  [         STEPS-1:0] rxs_delta_q;
 
   assign rxs_anchor[7:0] = rxs_last_q;
 
@@ -158,18 +172,46 @@ module bkd_rxseq_decide (
       assign rxs_expect_step[8*step+:8] = seq_step(rxs_expect_q, step);
     end
 
-    // One subtract per anchor, then constant compares for every offset in
-    // use. Numbers are taken modulo 255, so 255 needs no special case here.
     for (anchor = 0; anchor < ANCHORS; anchor = anchor + 1) begin : g_anchor
-      assign rxs_diff[10*anchor+:10] = seq_diff(rxs_expect_q, rxs_anchor[8*anchor+:8]);
+      wire [WINDOWS-1:0] rxs_window_hit;
+      wire [WINDOWS-1:0] rxs_window_near;
+
+      // 255 stands for 0. L is also held inverted, so that synthesis keeps
+      // both registers, and each serves half of the windows, which splits
+      // the fan-out of L.
+      for (window = 0; window < WINDOWS; window = window + 1) begin : g_window
+        wire [7:0] rxs_probe;
+        wire       rxs_ones;
+        wire [7:0] rxs_mark;
+        wire [7:0] rxs_low;
+        wire [7:0] rxs_high;
+        wire       rxs_above_low;
+        wire       rxs_below_high;
+
+        if ((anchor == 0) && (window >= LANES)) begin : g_flip
+          assign rxs_probe = ~rxs_last_flip_q;
+          assign rxs_ones  = ~|rxs_last_flip_q;
+        end else begin : g_plain
+          assign rxs_probe = rxs_anchor[8*anchor+:8];
+          assign rxs_ones  = &rxs_anchor[8*anchor+:8];
+        end
+
+        assign rxs_mark = rxs_mark_q[8*window+8+:8];
+        assign rxs_low = rxs_low_q[8*window+:8];
+        assign rxs_high = rxs_mark_q[8*window+:8];
+
+        assign rxs_window_hit[window] = (rxs_probe == rxs_mark) || (rxs_ones && (rxs_mark == 8'd0));
+
+        assign rxs_above_low = rxs_ones ? (rxs_low == 8'd0) : at_least(rxs_probe, rxs_low);
+        assign rxs_below_high = rxs_ones || at_least(rxs_high, rxs_probe);
+        assign rxs_window_near[window] = rxs_wrap_q[window] ?
+                                         (rxs_above_low || rxs_below_high) :
+                                         (rxs_above_low && rxs_below_high);
+      end
 
       for (shift = 0; shift < SHIFTS; shift = shift + 1) begin : g_shift
-        assign rxs_base_hit[SHIFTS*anchor+shift] = dist_zero(
-            rxs_diff[10*anchor+:10], shift - SHIFT_ZERO
-        );
-        assign rxs_base_near[SHIFTS*anchor+shift] = dist_near(
-            rxs_diff[10*anchor+:10], shift - SHIFT_ZERO
-        );
+        assign rxs_base_hit[SHIFTS*anchor+shift]  = |(rxs_delta_q & rxs_window_hit[shift+:STEPS]);
+        assign rxs_base_near[SHIFTS*anchor+shift] = |(rxs_delta_q & rxs_window_near[shift+:STEPS]);
       end
 
       for (step = 0; step < STEPS; step = step + 1) begin : g_last
@@ -349,11 +391,52 @@ module bkd_rxseq_decide (
   // acknowledged.
   assign rxs_ack_done = txf_ack_sent && (rxs_good_sent_q == rxs_good_q);
 
+  // Windows of the E before this group, and the distance moved
+  generate
+    for (window = 0; window < WINDOWS; window = window + 1) begin : g_window_q
+      always @(posedge lclk or negedge rst_n) begin
+        if (!rst_n) begin
+          {rxs_wrap_q[window], rxs_low_q[8*window+:8]} <=
+              seq_window(BKD_SEQ_FIRST, window - SHIFT_ZERO);
+        end else if (lsm_clear) begin
+          {rxs_wrap_q[window], rxs_low_q[8*window+:8]} <=
+              seq_window(BKD_SEQ_FIRST, window - SHIFT_ZERO);
+        end else begin
+          {rxs_wrap_q[window], rxs_low_q[8*window+:8]} <=
+              seq_window(rxs_expect_q, window - SHIFT_ZERO);
+        end
+      end
+    end
+
+    for (window = 0; window <= WINDOWS; window = window + 1) begin : g_mark_q
+      always @(posedge lclk or negedge rst_n) begin
+        if (!rst_n) begin
+          rxs_mark_q[8*window+:8] <= seq_mark(BKD_SEQ_FIRST, window - SHIFT_ZERO - 1);
+        end else if (lsm_clear) begin
+          rxs_mark_q[8*window+:8] <= seq_mark(BKD_SEQ_FIRST, window - SHIFT_ZERO - 1);
+        end else begin
+          rxs_mark_q[8*window+:8] <= seq_mark(rxs_expect_q, window - SHIFT_ZERO - 1);
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxs_delta_q <= STEP_ONE;
+    end else if (lsm_clear) begin
+      rxs_delta_q <= STEP_ONE;
+    end else begin
+      rxs_delta_q <= rxs_step_last ? {rxs_count_last[STEPS-2:0], 1'b0} : rxs_count_last;
+    end
+  end
+
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       rxs_expect_q    <= BKD_SEQ_FIRST;
       rxs_good_q      <= 8'd0;
       rxs_last_q      <= 8'd0;
+      rxs_last_flip_q <= 8'hff;
       rxs_known_q     <= 1'b0;
       rxs_nak_sched_q <= 1'b0;
       rxs_ack_pend_q  <= 1'b0;
@@ -362,6 +445,7 @@ module bkd_rxseq_decide (
       rxs_expect_q    <= BKD_SEQ_FIRST;
       rxs_good_q      <= 8'd0;
       rxs_last_q      <= 8'd0;
+      rxs_last_flip_q <= 8'hff;
       rxs_known_q     <= 1'b0;
       rxs_nak_sched_q <= 1'b0;
       rxs_ack_pend_q  <= 1'b0;
@@ -371,6 +455,7 @@ module bkd_rxseq_decide (
       rxs_expect_q    <= rxs_expect_next;
       rxs_good_q      <= rxs_good_next;
       rxs_last_q      <= rxs_last_next;
+      rxs_last_flip_q <= ~rxs_last_next;
       rxs_known_q     <= rxs_known_chain[LANES] && !(rxs_fmt_f2_q && rxu_resync_u3);
       rxs_nak_sched_q <= rxs_nak_chain[LANES];
 
@@ -406,45 +491,58 @@ module bkd_rxseq_decide (
     end
   endfunction
 
-  // E - A in 10 bits, with the high nibble chosen by the borrow of the low
-  // one. This keeps the subtract off one long carry chain, which synthesis
-  // would otherwise build for area.
-  function automatic [9:0] seq_diff;
-    input [7:0] later;
-    input [7:0] earlier;
-    reg [4:0] low;
-    reg [5:0] high;
-    reg [5:0] high_borrow;
+  // E + offset modulo 255, as 0 to 254
+  function automatic [7:0] seq_mark;
+    input [7:0] value;
+    input integer offset;
+    integer sum;
     begin
-      low         = {1'b0, later[3:0]} - {1'b0, earlier[3:0]};
-      high        = {2'b00, later[7:4]} - {2'b00, earlier[7:4]};
-      high_borrow = {2'b00, later[7:4]} + {2'b11, ~earlier[7:4]};
-      seq_diff    = {(low[4] ? high_borrow : high), low[3:0]};
+      sum = offset + 255;
+      if (value != 8'd255) sum = sum + $signed({24'd0, value});
+      if (sum >= 510) sum = sum - 510;
+      else if (sum >= 255) sum = sum - 255;
+      seq_mark = sum[7:0];
     end
   endfunction
 
-  // E - A + offset is 0 modulo 255, from diff = E - A in 10 bits. The offset
-  // is folded into the constants, so no adder is built.
-  function automatic dist_zero;
-    input [9:0] diff;
+  // First number of the duplicate span behind E + offset, and whether the
+  // span runs through 0
+  function automatic [8:0] seq_window;
+    input [7:0] value;
     input integer offset;
-    integer value;
+    reg [7:0] low;
+    reg [7:0] high;
     begin
-      value     = $signed({{22{diff[9]}}, diff});
-      dist_zero = (value == -offset) || (value == 255 - offset) || (value == -255 - offset);
+      low        = seq_mark(value, offset - BKD_SEQ_DUP_SPAN);
+      high       = seq_mark(value, offset - 1);
+      seq_window = {(low > high), low};
     end
   endfunction
 
-  // E - A + offset is 1 to BKD_SEQ_DUP_SPAN modulo 255
-  function automatic dist_near;
-    input [9:0] diff;
-    input integer offset;
-    integer value;
+  // a >= b as a tree of bit pairs, kept free of a carry chain
+  function automatic at_least;
+    input [7:0] a;
+    input [7:0] b;
+    reg     [7:0] more;
+    reg     [7:0] same;
+    reg     [3:0] more_pair;
+    reg     [3:0] same_pair;
+    reg     [1:0] more_quad;
+    reg     [1:0] same_quad;
+    integer       bit_index;
     begin
-      value = $signed({{22{diff[9]}}, diff});
-      dist_near = ((value >= 1 - offset) && (value <= BKD_SEQ_DUP_SPAN - offset)) ||
-                  ((value >= 1 + 255 - offset) && (value <= BKD_SEQ_DUP_SPAN + 255 - offset)) ||
-                  ((value >= 1 - 255 - offset) && (value <= BKD_SEQ_DUP_SPAN - 255 - offset));
+      more = a & ~b;
+      same = ~(a ^ b);
+      for (bit_index = 0; bit_index < 4; bit_index = bit_index + 1) begin
+        more_pair[bit_index] = more[2*bit_index+1] || (same[2*bit_index+1] && more[2*bit_index]);
+        same_pair[bit_index] = same[2*bit_index+1] && same[2*bit_index];
+      end
+      for (bit_index = 0; bit_index < 2; bit_index = bit_index + 1) begin
+        more_quad[bit_index] = more_pair[2*bit_index+1] ||
+                               (same_pair[2*bit_index+1] && more_pair[2*bit_index]);
+        same_quad[bit_index] = same_pair[2*bit_index+1] && same_pair[2*bit_index];
+      end
+      at_least = more_quad[1] || (same_quad[1] && (more_quad[0] || same_quad[0]));
     end
   endfunction
 

@@ -171,47 +171,80 @@ module bkd_rxunpack_f2 (
       .crc  (first_tail_crc)
   );
 
+  // ==========================================================================
+  // Choice of grid
+  // ==========================================================================
+  // The choice is made from the beat's data alone. beat, which carries run
+  // and reaches several hundred loads, gates only the outputs and the
+  // register enables, so it stays off the grid and fill arithmetic.
   wire beat = take && (data_count != 3'd0);
   wire held_good = held_q && ((held_crc_q ^ first_tail_crc) == first_dword[31:16]);
   wire fresh_good = (data_count >= 3'd2) && first_header_set &&
       ((first_crc ^ second_tail_crc) == second_dword[31:16]);
 
-  // ==========================================================================
-  // Choice of grid
-  // ==========================================================================
-  wire use_cont = beat && (aligned_q || held_good);
-  wire use_fresh = beat && !use_cont && fresh_good;
-  wire fresh_tried = beat && !aligned_q && !held_good;
-  wire held_failed = beat && held_q && !held_good;
-  wire fresh_failed = fresh_tried && (data_count >= 3'd2) && first_header_set && !fresh_good;
-  wire hold_next = fresh_tried && (data_count == 3'd1) && first_header_set;
-  wire decided = (beat && held_q) || (fresh_tried && (data_count >= 3'd2) && first_header_set);
+  wire choose_cont = aligned_q || held_good;
+  wire choose_fresh = !choose_cont && fresh_good;
+  wire choose_any = choose_cont || choose_fresh;
+  wire fresh_checked = !choose_cont && (data_count >= 3'd2) && first_header_set;
+  wire held_failed = held_q && !held_good;
+  wire fresh_failed = fresh_checked && !fresh_good;
+  wire hold_next = !choose_cont && (data_count == 3'd1) && first_header_set;
+  wire decided = held_q || fresh_checked;
 
-  wire [S-1:0] pick_lanes = use_cont ? cont_lanes : use_fresh ? fresh_lanes : {S{1'b0}};
-  wire pick_stop = use_cont ? cont_stop : use_fresh && fresh_stop;
-  wire pick_pds_stop = use_cont ? cont_pds_stop : use_fresh && fresh_pds_stop;
-  wire pick_fill_clean = use_cont ? cont_fill_clean : !use_fresh || fresh_fill_clean;
-  wire [2:0] pick_fill_left = use_cont ? cont_fill_left : fresh_fill_left;
+  wire [S-1:0] pick_lanes = choose_cont ? cont_lanes : choose_fresh ? fresh_lanes : {S{1'b0}};
+  wire [S-1:0] pick_pds = choose_cont ? cont_pds : choose_fresh ? fresh_pds : {S{1'b0}};
+  wire pick_stop = choose_cont ? cont_stop : choose_fresh && fresh_stop;
+  wire pick_pds_stop = choose_cont ? cont_pds_stop : choose_fresh && fresh_pds_stop;
+  wire pick_fill_clean = choose_cont ? cont_fill_clean : !choose_fresh || fresh_fill_clean;
+  wire [2:0] pick_fill_left = choose_cont ? cont_fill_left : fresh_fill_left;
 
   // ==========================================================================
   // Realignment errors, retry off
   // ==========================================================================
-  wire fill_dirty = beat && (fill_left_q != 3'd0) && (|blocks);
+  wire fill_dirty = (fill_left_q != 3'd0) && (|blocks);
   wire pds_dirty = pick_pds_stop && !pick_fill_clean;
   wire header_bad = armed_q && (held_failed || fresh_failed);
 
-  assign f2_ue       = !retry && (fill_dirty || pds_dirty || header_bad);
+  assign f2_ue       = beat && !retry && (fill_dirty || pds_dirty || header_bad);
 
   // Sources of the logged header, chosen in u1 in this order. A held and a
   // fresh candidate can both fail in one beat, and the held one came first.
-  assign f2_ue_fill  = fill_dirty;
-  assign f2_ue_held  = armed_q && held_failed;
-  assign f2_ue_fresh = armed_q && fresh_failed;
+  assign f2_ue_fill  = beat && fill_dirty;
+  assign f2_ue_held  = beat && armed_q && held_failed;
+  assign f2_ue_fresh = beat && armed_q && fresh_failed;
   assign f2_held_hdr = residue_q[15:0];
 
   // ==========================================================================
   // State update
   // ==========================================================================
+  wire [1:0] phase_next = phase_q + data_count[1:0];
+
+  // Kept apart from the grid's fill counts, which synthesis would otherwise
+  // merge with this subtract behind the late choice of grid
+  (* keep *)
+  wire [2:0] fill_left_down = (fill_left_q > data_count) ? fill_left_q - data_count : 3'd0;
+  reg        aligned_next;
+  reg        held_next;
+  reg  [4:0] residue_len_next;
+  reg  [2:0] fill_left_next;
+  reg        armed_next;
+
+  always @(*) begin
+    if (choose_any) begin
+      aligned_next     = !pick_stop;
+      held_next        = 1'b0;
+      residue_len_next = choose_cont ? cont_residue_len : fresh_residue_len;
+      fill_left_next   = (pick_pds_stop && !retry) ? pick_fill_left : 3'd0;
+      armed_next       = pick_stop;
+    end else begin
+      aligned_next     = 1'b0;
+      held_next        = hold_next;
+      residue_len_next = hold_next ? 5'd16 : 5'd0;
+      fill_left_next   = fill_left_down;
+      armed_next       = armed_q && !decided;
+    end
+  end
+
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       aligned_q       <= 1'b0;
@@ -230,31 +263,21 @@ module bkd_rxunpack_f2 (
       fill_left_q     <= 3'd0;
       armed_q         <= 1'b1;
     end else if (beat) begin
-      phase_q <= phase_q + data_count[1:0];
-
-      if (use_cont || use_fresh) begin
-        aligned_q       <= !pick_stop;
-        held_q          <= 1'b0;
-        residue_len_q   <= use_cont ? cont_residue_len : fresh_residue_len;
-        residue_words_q <= use_cont ? cont_residue_len : fresh_residue_len;
-        fill_left_q     <= (pick_pds_stop && !retry) ? pick_fill_left : 3'd0;
-        armed_q         <= pick_stop;
-      end else begin
-        aligned_q       <= 1'b0;
-        held_q          <= hold_next;
-        residue_len_q   <= hold_next ? 5'd16 : 5'd0;
-        residue_words_q <= hold_next ? 5'd16 : 5'd0;
-        fill_left_q     <= (fill_left_q > data_count) ? fill_left_q - data_count : 3'd0;
-        armed_q         <= armed_q && !decided;
-      end
+      aligned_q       <= aligned_next;
+      held_q          <= held_next;
+      residue_len_q   <= residue_len_next;
+      residue_words_q <= residue_len_next;
+      phase_q         <= phase_next;
+      fill_left_q     <= fill_left_next;
+      armed_q         <= armed_next;
     end
   end
 
   // A beat of one data lane leaves that block as the fresh residue, which is
-  // the held candidate, so the data select waits for use_cont alone
+  // the held candidate, so the data select waits for choose_cont alone
   always @(posedge lclk) begin
     if (beat) begin
-      residue_q  <= use_cont ? cont_residue : fresh_residue;
+      residue_q  <= choose_cont ? cont_residue : fresh_residue;
       held_crc_q <= first_crc;
     end
   end
@@ -262,10 +285,10 @@ module bkd_rxunpack_f2 (
   // ==========================================================================
   // Group for u1
   // ==========================================================================
-  assign f2_valid  = |pick_lanes;
-  assign f2_flits  = use_cont ? cont_flits : fresh_flits;
-  assign f2_lanes  = pick_lanes;
-  assign f2_pds    = use_cont ? cont_pds : use_fresh ? fresh_pds : {S{1'b0}};
-  assign f2_resync = pick_stop;
+  assign f2_valid  = beat && (|pick_lanes);
+  assign f2_flits  = (beat && choose_cont) ? cont_flits : fresh_flits;
+  assign f2_lanes  = {S{beat}} & pick_lanes;
+  assign f2_pds    = {S{beat}} & pick_pds;
+  assign f2_resync = beat && pick_stop;
 
 endmodule

@@ -139,7 +139,12 @@ module bkd_rxunpack_grid (
         endcase
       end
 
-      assign fill_here[flit*3+:3] = (fill_blocks > blocks_after) ? fill_blocks - blocks_after : 3'd0;
+      // Kept as a net of its own so that synthesis cannot share one subtract
+      // among the flits behind the late PDS select
+      (* keep *)
+      wire [2:0] fill_count = (fill_blocks > blocks_after) ? fill_blocks - blocks_after : 3'd0;
+
+      assign fill_here[flit*3+:3] = fill_count;
       (* unused *) wire flit_unused = ^offset[3:0];
     end
   endgenerate
