@@ -247,9 +247,10 @@ rxs_ack_*             rxseq to retx            one Ack or Nak number per cycle, 
                                                last of its group in stream order
 rxs_nak_cnt           rxseq to retx            Naks in the group, 0 to 4, for CNT_NAK_RX
 arb_hs_a1             arb to retx              per lane: handshake NOP on a1
-rdi_lp_valid,         pins to retx             RDI transfers and the output register, to space
-rdi_pl_trdy,                                   handshake NOPs where they leave
-rdi_lp_data
+rdi_lp_valid,         pins to retx             RDI transfers, to space handshake NOPs where they
+rdi_pl_trdy                                    leave
+txp_hs_p1             txpack to retx           per lane of the RDI output register: the lane
+                                               holds the header of a handshake NOP
 dp_run                lsm to retx              receive run. An Ack that arrives while it is 1 and
                                                the transmit run is not yet 1 is held for the
                                                handshake
@@ -289,19 +290,34 @@ parity slots. In Format 3 the header leaves with the last beat of its flit, so t
 shortened by the 4/S - 1 beats ahead of it. Where 4 flit times are no longer than those 4 lclk
 (RETRY_CTRL.FLIT_TIME = 1), the request is made in the cycle of the transfer itself.
 
-The transfer is found in the RDI output register. During the handshake the stream holds only NOPs,
-PDS headers, fill and parity blocks, and of these only a marked NOP header has B0[7:4] = 0010b and
-B1[7:6] = 00b. bkd_retx compares these six bits at the positions listed below in every lane of
-each beat that transfers. The compare runs from the output register, so only rdi_pl_trdy and one
-OR over the lanes lie ahead of the request register.
+The transfer is found from a tag that travels with the NOP, not from the bytes on the RDI. As the
+design stands, no other word that can reach the RDI during the handshake matches a marked NOP
+header, because NOP payload is zero and a parity byte carries only bit 0. The tag keeps the
+spacing independent of what the other words hold. The tag is one
+bit per lane and moves in step with the bytes of the header, so it follows the flit through
+rdi_pl_trdy stalls, parity slots, PDS and restart fill and the Format 2 word rotator. bkd_retx
+takes a transfer with any bit of txp_hs_p1 set as the departure, so only rdi_pl_trdy and an OR
+over the lanes lie ahead of the request register. The tag's path is listed below.
 
-=============  ==============================  ==========
-Format         Header position in each lane    Compares
-=============  ==============================  ==========
-2              every 4-byte word               16S
-3              byte 44                         S
-4, 5, 6        byte 0                          S
-=============  ==============================  ==========
+==========  ==================  ==========================================================
+Unit        Tag                 Lane or block that carries it
+==========  ==================  ==========================================================
+bkd_arb     arb_hs_a1           every lane of the NOP, and every beat of a 256-byte NOP
+bkd_txfmt   txf_hs_f1           the f1 lane that holds the header: lane 0 of the first beat,
+                                in Format 3 lane S-1 of the last beat, in Format 2 the NOP's
+                                own lane
+bkd_txpack  residue entry bit   the block that holds the header, through the residue buffer
+bkd_txpack  word bit            Format 2: the header's word, through the word rotator into the
+                                block that holds it
+bkd_txpack  txp_hs_p1           the lane of the RDI output register, 0 in parity and fill lanes
+                                and while rdi_lp_valid is 0
+==========  ==================  ==========================================================
+
+A 68-byte flit is longer than a block, so a block holds the header of at most one flit and one
+bit per block is enough. For the same reason the first word of a flit never waits in the carry
+register, which therefore has no tag. When the transmit run falls, the tags in the residue buffer and the
+output register are dropped with the data, and bkd_retx restarts its handshake state in the same
+cycle.
 
 An Ack or Nak that arrives while only the receive side runs, or in the dp_start cycle, is held and
 handled in the first cycle of the handshake, which it ends. Once retry has requested Retrain or
@@ -327,7 +343,8 @@ bkd_txfmt builds the header of each flit from the a1 fields and the receiver's A
 bus. Each f1 lane is 544 bits. In the 256-byte formats the low 512 bits are the block with its
 header and CRC bytes filled in. In Format 2 a lane is one whole 68-byte flit. txf_ack_sent pulses
 when a header that carries the Ack/Nak command leaves, and txf_nak_sent_cnt counts the headers of
-the beat that carry a Nak. txf_restart_f1 marks a Format 2 implicit PDS before the beat. Each CRC
+the beat that carry a Nak. txf_restart_f1 marks a Format 2 implicit PDS before the beat, and
+txf_hs_f1 marks the lane that holds the header of a handshake NOP (section 4.4). Each CRC
 is the XOR of two 64-byte block contributions (``rtl/common/bkd_crc16_blk.v``, one instance per
 128-byte half), because a CRC that starts from 0000h is linear. At S = 1 and 2 the contributions
 are accumulated across the beats of a flit.
@@ -385,6 +402,9 @@ entry tags          2 each     zero blocks owed after a closing entry (0, 1 or 2
 fill count          3          zero blocks still owed by a closed stream
 slot count          2          data slots since the transmit datapath started, modulo 4
 ==================  =========  ====================================================================
+
+In every framed format each residue entry also holds one handshake tag bit, set when its block
+holds the header of a handshake NOP (section 4.4).
 
 The fill sizes that follow from this are listed below, in data blocks after the block that holds
 the PDS header or ends the closed stream.
@@ -584,10 +604,12 @@ its lanes, so that the units can be built and tested apart.
   follow arb_restart_a1 and arb_pds_a1 by one stage. The PDS header is B0 = {000b, 1, n[7:4]} and
   B1 = {11b, 00b, n[3:0]} with n = arb_pds_seq_a1. Once a lane has carried the Ack/Nak command, the
   later payload lanes of the same beat carry explicit numbers, while NOP lanes always carry it.
+  txf_hs_f1 is set in the lane of each handshake NOP.
 * bkd_txpack. The flits of a stream follow each other in the data slots with no gap. On
   txf_pds_f1 the PDS header takes the next flit position and the fill of the interface
   specification, section 8.1, follows. On txf_restart_f1 the stream running is closed with the
   same fill and no header, and the beat's lanes start in the first data lane of a new beat.
+  txp_hs_p1 is set in the RDI lane that holds the first word of a flit that came with txf_hs_f1.
   txp_credit counts flit lanes from 0 to S and is given only where the packer can take that many
   flits and the fill that may follow them. txp_need_fill stays 0, and txp_level reports the
   blocks held in the residue buffer (registered) for the arbiter's fill rule. On rdi_pl_stallreq the packer

@@ -105,9 +105,10 @@ The findings of the first review are listed below.
      - The 128-flit handshake timeout at one NOP per lclk left about one sideband message of
        margin for the skew between the two sides' Active entry.
      - Handshake NOPs go at most one per 4 flit times, and an Ack received before the local
-       handshake starts still ends it (12.7).
+       handshake starts still ends it (12.7). The spacing is timed at the RDI from a tag that
+       travels with each NOP, not from its header bits (architecture, section 4.4).
      - r3_handshake_skew, tb_bringup_skew_dual, tb_bringup_skew_single, retx_handshake_* unit
-       tests (handshake timeout)
+       tests (handshake timeout), retx_*hs_mimic_* unit tests (header pattern in untagged beats)
    * - DR-11
      - minor
      - The packing ratio was stated as 17 flits per 16 blocks. A credit built on it overflows the

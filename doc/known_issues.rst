@@ -67,11 +67,6 @@ Each line gives the effect and its cause.
 * Packer residue buffer area. The residue buffer holds 5S+4 blocks in flops, 12,288 flops at 256
   bytes, and the Format 2 path doubles the packer's area with its word rotator and the six-way
   write choice per entry.
-* Handshake NOP departure found by header pattern. bkd_retx takes a word of the RDI output
-  register with B0[7:4] = 0010b, B0[5] = 1 and B1[7:6] = 00b for a departing handshake NOP. A parity
-  block carries XOR data, and a word of it that matches this pattern while a NOP waits would
-  shorten one spacing gap. No test has shown it, and a mark carried with the NOP through the
-  packer would remove the case.
 * The M1 case at the top level. m1_ack_ends_replay passes, but the RTL replays flits that an Ack
   has already purged, so a replay never skips ahead there and the number condition of the
   interface specification, section 12.1, is reached only by the front-end unit test

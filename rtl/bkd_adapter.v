@@ -244,6 +244,7 @@ module bkd_adapter (
   wire                                 txf_restart_f1;
   wire                                 txf_pds_f1;
   wire [                         15:0] txf_pds_hdr_f1;
+  wire [                        S-1:0] txf_hs_f1;
   wire                                 txf_ack_sent;
   wire [                          2:0] txf_nak_sent_cnt;
 
@@ -255,6 +256,7 @@ module bkd_adapter (
   wire [                          4:0] txp_level;
   wire                                 txp_load;
   wire [                BEAT_BITS-1:0] txp_next_data;
+  wire [                        S-1:0] txp_hs_p1;
 
   // Parity
   wire [                        S-1:0] par_tx_mask;
@@ -446,7 +448,7 @@ module bkd_adapter (
       .arb_eof_a1          (arb_eof_a1),
       .rdi_lp_valid        (rdi_lp_valid),
       .rdi_pl_trdy         (rdi_pl_trdy),
-      .rdi_lp_data         (rdi_lp_data),
+      .txp_hs_p1           (txp_hs_p1),
       .rxs_ack_valid       (rxs_ack_valid),
       .rxs_ack_nak         (rxs_ack_nak),
       .rxs_ack_seq         (rxs_ack_seq),
@@ -509,7 +511,8 @@ module bkd_adapter (
       .txf_eof_f1      (txf_eof_f1),
       .txf_restart_f1  (txf_restart_f1),
       .txf_pds_f1      (txf_pds_f1),
-      .txf_pds_hdr_f1  (txf_pds_hdr_f1)
+      .txf_pds_hdr_f1  (txf_pds_hdr_f1),
+      .txf_hs_f1       (txf_hs_f1)
   );
 
   bkd_txpack #(
@@ -528,6 +531,7 @@ module bkd_adapter (
       .txf_restart_f1 (txf_restart_f1),
       .txf_pds_f1     (txf_pds_f1),
       .txf_pds_hdr_f1 (txf_pds_hdr_f1),
+      .txf_hs_f1      (txf_hs_f1),
       .txp_credit     (txp_credit),
       .txp_need_fill  (txp_need_fill),
       .txp_paused     (txp_paused),
@@ -540,6 +544,7 @@ module bkd_adapter (
       .par_tx_data    (par_tx_data),
       .rdi_lp_valid   (rdi_lp_valid),
       .rdi_lp_data    (rdi_lp_data),
+      .txp_hs_p1      (txp_hs_p1),
       .rdi_pl_trdy    (rdi_pl_trdy),
       .rdi_pl_stallreq(rdi_pl_stallreq),
       .rdi_lp_stallack(rdi_lp_stallack)

@@ -24,6 +24,7 @@ bind bkd_adapter bkd_retx_chk #(
     .rdi_lp_valid        (rdi_lp_valid),
     .rdi_pl_trdy         (rdi_pl_trdy),
     .rdi_lp_data         (rdi_lp_data),
+    .txp_hs_p1           (txp_hs_p1),
     .lsm_clear           (u_retx.lsm_clear),
     .csr_replay_limit    (u_retx.csr_replay_limit),
     .arb_valid_a1        (u_retx.arb_valid_a1),

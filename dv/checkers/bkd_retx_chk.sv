@@ -22,6 +22,7 @@ module bkd_retx_chk #(
     input logic                           rdi_lp_valid,
     input logic                           rdi_pl_trdy,
     input logic [        RDI_BYTES*8-1:0] rdi_lp_data,
+    input logic [       RDI_BYTES/64-1:0] txp_hs_p1,
     input logic                           lsm_clear,
     input logic [                    3:0] csr_replay_limit,
     input logic                           arb_valid_a1,
@@ -177,6 +178,10 @@ module bkd_retx_chk #(
   logic hs_rdi_close;
   int hs_rdi_found;
   int hs_rdi_gap;
+  logic [S-1:0] hs_rdi_lanes;
+  logic hs_tag_bad_q;
+  logic [S-1:0] hs_tag_seen_q;
+  logic [S-1:0] hs_tag_want_q;
 
   wire rdi_xfer = rdi_lp_valid && rdi_pl_trdy;
   wire f3 = (cfg_fmt == 3'd3);
@@ -208,6 +213,7 @@ module bkd_retx_chk #(
     hs_rdi_close = 1'b0;
     hs_rdi_found = 0;
     hs_rdi_gap   = 0;
+    hs_rdi_lanes = '0;
     if (on && cfg_run && rdi_xfer) begin
       for (int lane = 0; lane < S; lane++) begin
         logic [511:0] block;
@@ -240,6 +246,7 @@ module bkd_retx_chk #(
             flit_block++;
           end
           if (found) begin
+            hs_rdi_lanes[lane] = 1'b1;
             hs_rdi_found++;
             if (hs_rdi_seen && first_at - hs_rdi_at < 32'(hs_period)) begin
               hs_rdi_close = 1'b1;
@@ -267,8 +274,14 @@ module bkd_retx_chk #(
       hs_rdi_seen_q  <= 1'b0;
       hs_rdi_close_q <= 1'b0;
       hs_rdi_gap_q   <= 0;
+      hs_tag_bad_q   <= 1'b0;
+      hs_tag_seen_q  <= '0;
+      hs_tag_want_q  <= '0;
     end else begin
       lclk_count     <= lclk_count + 1;
+      hs_tag_bad_q   <= cfg_run && rdi_xfer && (txp_hs_p1 != hs_rdi_lanes);
+      hs_tag_seen_q  <= txp_hs_p1;
+      hs_tag_want_q  <= hs_rdi_lanes;
       hs_rdi_close_q <= hs_rdi_close;
       if (hs_rdi_close) hs_rdi_gap_q <= hs_rdi_gap;
       if (dp_start) begin
@@ -299,6 +312,21 @@ module bkd_retx_chk #(
   a_hs_nop_rdi_spacing :
   assert property (@(posedge lclk) disable iff (!rst_n) !hs_rdi_close_q)
   else $error("handshake NOPs %0d lclk apart at the RDI, %0d needed", hs_rdi_gap_q, hs_period);
+
+  // The packer's tag marks exactly the lanes in which a handshake NOP header
+  // leaves, as the header scan above finds them
+  a_hs_tag_with_header :
+  assert property (@(posedge lclk) disable iff (!rst_n) !hs_tag_bad_q)
+  else
+    $error(
+        "txp_hs_p1 %b on a transfer whose handshake NOP headers are in lanes %b",
+        $sampled(
+            hs_tag_seen_q
+        ),
+        $sampled(
+            hs_tag_want_q
+        )
+    );
 
   c_hs_rdi_f2 :
   cover property (@(posedge lclk) disable iff (!rst_n) f2 && hs_rdi_found > 0 && hs_rdi_seen_q);

@@ -40,5 +40,6 @@ bind bkd_txfmt bkd_txfmt_chk #(
     .txf_pds_f1        (txf_pds_f1),
     .txf_pds_hdr_f1    (txf_pds_hdr_f1),
     .txf_lanes_f1      (txf_lanes_f1),
+    .txf_hs_f1         (txf_hs_f1),
     .txf_next_beat     (txf_next_beat)
 );

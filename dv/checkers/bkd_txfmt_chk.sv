@@ -40,6 +40,7 @@ module bkd_txfmt_chk #(
     input logic                        txf_pds_f1,
     input logic [                15:0] txf_pds_hdr_f1,
     input logic [    RDI_BYTES/64-1:0] txf_lanes_f1,
+    input logic [    RDI_BYTES/64-1:0] txf_hs_f1,
     input logic [                 1:0] txf_next_beat
 );
 
@@ -122,6 +123,40 @@ module bkd_txfmt_chk #(
   wire [15:0] crc1 = f34 ? flit[244*8+:16] : flit[254*8+:16];
   wire [15:0] crc0_ref = crc_of(flit, 0, f34 ? 128 : 126);
   wire [15:0] crc1_ref = crc_of(flit, 128, f34 ? 114 : 126);
+
+  // ==========================================================================
+  // Handshake NOP tag
+  // ==========================================================================
+  // The tag marks exactly the f1 lanes that hold a marked NOP header: each
+  // Format 2 lane at its bytes 0 and 1, the header block of a 256-byte flit.
+  // A payload header never has protocol identifier 00b, so the pattern is
+  // exact at f1.
+  function automatic logic hs_marked(logic [15:0] hdr);
+    return hdr[7:6] == 2'b00 && hdr[5] && !hdr[4] && hdr[15:14] == 2'b00;
+  endfunction
+
+  logic [S-1:0] hs_want;
+
+  always_comb begin
+    hs_want = '0;
+    if (txf_valid_f1 && cfg_fmt == 3'd2) begin
+      for (int lane = 0; lane < S; lane++) begin
+        hs_want[lane] = txf_lanes_f1[lane] && hs_marked(txf_data_f1[lane*544+:16]);
+      end
+    end else if (f1_hdr_beat && hs_marked(f1_hdr)) begin
+      hs_want[hdr_is_f3?S-1 : 0] = 1'b1;
+    end
+  end
+
+  a_hs_tag_f1 :
+  assert property (@(posedge lclk) disable iff (!rst_n) txf_hs_f1 == hs_want)
+  else
+    $error(
+        "txf_hs_f1 %b, handshake NOP headers in lanes %b", $sampled(txf_hs_f1), $sampled(hs_want)
+    );
+
+  c_hs_tag_f1 :
+  cover property (@(posedge lclk) disable iff (!rst_n) txf_hs_f1 != '0);
 
   // ==========================================================================
   // Stage and framing

@@ -14,6 +14,7 @@ module bkd_txpack_chk #(
     input logic                    txf_sof_f1,
     input logic                    txf_restart_f1,
     input logic                    txf_pds_f1,
+    input logic [RDI_BYTES/64-1:0] txf_hs_f1,
     input logic [             2:0] txp_credit,
     input logic                    txp_need_fill,
     input logic                    txp_paused,
@@ -24,6 +25,7 @@ module bkd_txpack_chk #(
     input logic [ RDI_BYTES*8-1:0] txp_next_data,
     input logic                    rdi_lp_valid,
     input logic [ RDI_BYTES*8-1:0] rdi_lp_data,
+    input logic [RDI_BYTES/64-1:0] txp_hs_p1,
     input logic                    rdi_pl_trdy,
     input logic                    rdi_pl_stallreq,
     input logic                    rdi_lp_stallack,
@@ -284,6 +286,92 @@ module bkd_txpack_chk #(
   // ==========================================================================
   c_residue :
   cover property (@(posedge lclk) disable iff (!rst_n) txp_count_q != 0 && txp_load);
+
+  // ==========================================================================
+  // Handshake NOP tag
+  // ==========================================================================
+  // A tagged RDI lane holds a marked NOP header where a flit header can lie:
+  // byte 0 of the block, byte 44 in Format 3, any 4-byte word in Format 2.
+  // Every tag taken from f1 leaves exactly once, unless the run drops first.
+  function automatic logic hs_marked(logic [15:0] hdr);
+    return hdr[7:6] == 2'b00 && hdr[5] && !hdr[4] && hdr[15:14] == 2'b00;
+  endfunction
+
+  function automatic logic hs_in_block(logic [511:0] block);
+    logic hit;
+    hit = 1'b0;
+    if (txp_f2) begin
+      for (int word = 0; word < 16; word++) hit |= hs_marked(block[word*32+:16]);
+    end else if (cfg_fmt == 3'd3) begin
+      hit = hs_marked(block[44*8+:16]);
+    end else begin
+      hit = hs_marked(block[15:0]);
+    end
+    return hit;
+  endfunction
+
+  logic [S-1:0] hs_bad_lanes;
+
+  always_comb begin
+    for (int l = 0; l < S; l++) begin
+      hs_bad_lanes[l] = txp_hs_p1[l] && !hs_in_block(rdi_lp_data[l*512+:512]);
+    end
+  end
+
+  int hs_held_q;
+  int hs_held_next;
+
+  always_comb begin
+    hs_held_next = hs_held_q;
+    if ((txp_run || txp_f2_run) && txf_valid_f1) hs_held_next += $countones(txf_hs_f1);
+    if (rdi_lp_valid && rdi_pl_trdy) hs_held_next -= $countones(txp_hs_p1);
+  end
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      hs_held_q <= 0;
+    end else if (!cfg_run) begin
+      hs_held_q <= 0;
+    end else begin
+      hs_held_q <= hs_held_next;
+    end
+  end
+
+  a_hs_tag_valid :
+  assert property (@(posedge lclk) disable iff (!rst_n) !rdi_lp_valid |-> txp_hs_p1 == 0);
+
+  a_hs_tag_header :
+  assert property (@(posedge lclk) disable iff (!rst_n) rdi_lp_valid |-> hs_bad_lanes == 0)
+  else
+    $error(
+        "txp_hs_p1 %b on lanes %b without a handshake NOP header",
+        $sampled(
+            txp_hs_p1
+        ),
+        $sampled(
+            hs_bad_lanes
+        )
+    );
+
+  a_hs_tag_not_parity :
+  assert property (@(posedge lclk) disable iff (!rst_n) txp_load |=> (txp_hs_p1 & $past(
+      par_tx_mask
+  )) == 0);
+
+  a_hs_tag_once :
+  assert property (@(posedge lclk) disable iff (!rst_n) cfg_run |-> hs_held_next >= 0)
+  else $error("a handshake NOP tag left the packer without entering it");
+
+  a_hs_tag_kept :
+  assert property (@(posedge lclk) disable iff (!rst_n) txp_paused && !rdi_lp_valid |-> hs_held_q == 0)
+  else $error("%0d handshake NOP tags lost in the packer", $sampled(hs_held_q));
+
+  c_hs_tag :
+  cover property (@(posedge lclk) disable iff (!rst_n) rdi_lp_valid && rdi_pl_trdy && txp_hs_p1 != 0);
+
+  c_hs_tag_parity :
+  cover property (@(posedge lclk) disable iff (!rst_n)
+      rdi_lp_valid && txp_hs_p1 != 0 && par_tx_shift);
 
   c_parity_lane :
   cover property (@(posedge lclk) disable iff (!rst_n) txp_load && (par_tx_mask != 0) && txp_framed);

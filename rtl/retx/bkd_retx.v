@@ -26,7 +26,7 @@ module bkd_retx (
     arb_eof_a1,
     rdi_lp_valid,
     rdi_pl_trdy,
-    rdi_lp_data,
+    txp_hs_p1,
     rxs_ack_valid,
     rxs_ack_nak,
     rxs_ack_seq,
@@ -86,7 +86,7 @@ module bkd_retx (
   input wire arb_eof_a1;
   input wire rdi_lp_valid;
   input wire rdi_pl_trdy;
-  input wire [8*RDI_BYTES-1:0] rdi_lp_data;
+  input wire [S-1:0] txp_hs_p1;
   input wire rxs_ack_valid;
   input wire rxs_ack_nak;
   input wire [7:0] rxs_ack_seq;
@@ -150,7 +150,7 @@ module bkd_retx (
       .arb_sof_a1          (arb_sof_a1),
       .arb_eof_a1          (arb_eof_a1),
       .rdi_xfer            (rdi_lp_valid && rdi_pl_trdy),
-      .rdi_data            (rdi_lp_data),
+      .txp_hs_p1           (txp_hs_p1),
       .rxs_ack_valid       (rxs_ack_valid),
       .rxs_ack_nak         (rxs_ack_nak),
       .rxs_ack_seq         (rxs_ack_seq),

@@ -23,7 +23,7 @@ module bkd_retx_ctl (
     arb_sof_a1,
     arb_eof_a1,
     rdi_xfer,
-    rdi_data,
+    txp_hs_p1,
     rxs_ack_valid,
     rxs_ack_nak,
     rxs_ack_seq,
@@ -94,7 +94,7 @@ module bkd_retx_ctl (
   input wire arb_sof_a1;
   input wire arb_eof_a1;
   input wire rdi_xfer;
-  input wire [8*RDI_BYTES-1:0] rdi_data;
+  input wire [S-1:0] txp_hs_p1;
   input wire rxs_ack_valid;
   input wire rxs_ack_nak;
   input wire [7:0] rxs_ack_seq;
@@ -547,7 +547,7 @@ module bkd_retx_ctl (
       .arb_kind_a1   (arb_kind_a1),
       .arb_hs_a1     (arb_hs_a1),
       .rdi_xfer      (rdi_xfer),
-      .rdi_data      (rdi_data),
+      .txp_hs_p1     (txp_hs_p1),
       .rtx_hs        (rtx_hs),
       .rtx_hs_nop    (rtx_hs_nop),
       .rtx_hs_exit   (rtx_hs_exit),

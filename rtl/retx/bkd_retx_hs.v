@@ -20,7 +20,7 @@ module bkd_retx_hs (
     arb_kind_a1,
     arb_hs_a1,
     rdi_xfer,
-    rdi_data,
+    txp_hs_p1,
     rtx_hs,
     rtx_hs_nop,
     rtx_hs_exit,
@@ -32,7 +32,6 @@ module bkd_retx_hs (
   `include "bkd_defs.vh"
 
   localparam integer S = RDI_BYTES / 64;
-  localparam integer RTX_WORDS = BKD_BLOCK_BYTES / 4;
   localparam integer RTX_BEATS = BKD_FLIT_BLOCKS * 64 / RDI_BYTES;
   localparam [7:0] RTX_HS_FLITS = BKD_HS_TIMEOUT[7:0];
   localparam [5:0] RTX_HDR_BEATS = RTX_BEATS[5:0] - 6'd1;
@@ -54,7 +53,7 @@ module bkd_retx_hs (
   input wire [2*S-1:0] arb_kind_a1;
   input wire [S-1:0] arb_hs_a1;
   input wire rdi_xfer;
-  input wire [8*RDI_BYTES-1:0] rdi_data;
+  input wire [S-1:0] txp_hs_p1;
   output wire rtx_hs;
   output wire rtx_hs_nop;
   output wire rtx_hs_exit;
@@ -93,35 +92,9 @@ module bkd_retx_hs (
   // ==========================================================================
   // Handshake NOP headers on the RDI
   // ==========================================================================
-  // During the handshake the RDI carries only NOPs, PDS, fill and parity, and
-  // of those only a marked NOP header has B0[5] set with B0[7:4] = 0010b, so
-  // its departure is found from the output register itself. A 256-byte flit
-  // has its header at byte 0 of a block, or at byte 44 of its last block in
-  // Format 3. A Format 2 flit can start at any 4-byte word.
-  wire [RTX_WORDS*S-1:0] rtx_rdi_marks;
-
-  genvar word;
-  generate
-    for (lane = 0; lane < S; lane = lane + 1) begin : g_rdi_lane
-      for (word = 0; word < RTX_WORDS; word = word + 1) begin : g_rdi_word
-        localparam integer RDI_BYTE = lane * BKD_BLOCK_BYTES + 4 * word;
-        localparam integer HDR_WORD_F3 = (BKD_HDR_OFS_F3 % BKD_BLOCK_BYTES) / 4;
-
-        wire [15:0] rtx_rdi_hdr = rdi_data[8*RDI_BYTE+:16];
-        wire        rtx_rdi_unused;
-        assign rtx_rdi_unused = ^{rdi_data[8*RDI_BYTE+16+:16], rtx_rdi_hdr[13:8], rtx_rdi_hdr[3:0]};
-        wire rtx_rdi_place = rtx_f2 || ((word == HDR_WORD_F3) && rtx_f3) ||
-                             ((word == 0) && !rtx_f3);
-
-        assign rtx_rdi_marks[RTX_WORDS*lane+word] = rtx_rdi_place &&
-            (rtx_rdi_hdr[BKD_HB0_PROTID_HI:BKD_HB0_PROTID_LO] == BKD_PROTID_ADAPTER) &&
-            rtx_rdi_hdr[BKD_HB0_STACK] && !rtx_rdi_hdr[BKD_HB0_PDS] &&
-            (rtx_rdi_hdr[BKD_HB1_PDSMK_HI+8:BKD_HB1_PDSMK_LO+8] == 2'b00);
-      end
-    end
-  endgenerate
-
-  wire rtx_rdi_hs = rdi_xfer && (|rtx_rdi_marks);
+  // The packer tags the RDI lane that holds a handshake NOP header. The tag
+  // is used instead of the header bits, which payload or parity can repeat.
+  wire rtx_rdi_hs = rdi_xfer && (|txp_hs_p1);
 
   // ==========================================================================
   // Exit and timeout

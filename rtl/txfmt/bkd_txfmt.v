@@ -35,7 +35,8 @@ module bkd_txfmt (
     txf_eof_f1,
     txf_restart_f1,
     txf_pds_f1,
-    txf_pds_hdr_f1
+    txf_pds_hdr_f1,
+    txf_hs_f1
 );
 
   parameter integer RDI_BYTES = 256;
@@ -107,6 +108,7 @@ module bkd_txfmt (
   output wire txf_restart_f1;
   output wire txf_pds_f1;
   output wire [15:0] txf_pds_hdr_f1;
+  output wire [S-1:0] txf_hs_f1;
 
   // --------------------------------------------------------------------------
   // Byte masks
@@ -241,6 +243,7 @@ module bkd_txfmt (
   wire [  CRC_BITS-1:0] txf_crc0_now;
   wire [  CRC_BITS-1:0] txf_crc1_now;
   wire [ BEAT_BITS-1:0] txf_beat_data;
+  wire [         S-1:0] txf_blk_hs;
 
   genvar lane;
   generate
@@ -271,7 +274,8 @@ module bkd_txfmt (
       end
 
       assign txf_lane_clean[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = txf_block & txf_keep;
-      assign txf_lane_msg[lane]                                  = txf_blk[1];
+      assign txf_lane_msg[lane] = txf_blk[1];
+      assign txf_blk_hs[lane] = txf_beat_valid & txf_is_nop & arb_hs_a1[0] & txf_blk_hdr;
 
       if (S == 1) begin : g_crc_both
         wire [CRC_BITS-1:0] txf_crc_lo;
@@ -362,6 +366,7 @@ module bkd_txfmt (
   reg     [S*HDR_BITS-1:0] txf_lane_hdr;
   reg     [         S-1:0] txf_lane_carry;
   reg     [         S-1:0] txf_lane_nak;
+  reg     [         S-1:0] txf_lane_hs;
   reg                      txf_lane_expl_out;
   reg     [           7:0] txf_lane_seq_out;
 
@@ -397,6 +402,7 @@ module bkd_txfmt (
       lane_hdr_seq = ~cfg_retry ? 8'd0 : txf_lane_carry[hdr_lane] ? rxs_good_seq : lane_seq;
       lane_protid = lane_nop ? BKD_PROTID_ADAPTER : arb_protid_a1[2*hdr_lane+:2];
       lane_stack_bit = lane_nop ? arb_hs_a1[hdr_lane] : arb_stack_a1[hdr_lane];
+      txf_lane_hs[hdr_lane] = txf_lane_valid & lane_used & lane_nop & arb_hs_a1[hdr_lane];
       txf_lane_hdr[hdr_lane*HDR_BITS+:HDR_BITS] = {
         2'b00, lane_cmd, lane_hdr_seq[3:0], lane_protid, lane_stack_bit, 1'b0, lane_hdr_seq[7:4]
       };
@@ -474,6 +480,7 @@ module bkd_txfmt (
   reg                        txf_restart_q;
   reg                        txf_pds_q;
   reg  [       HDR_BITS-1:0] txf_pds_hdr_q;
+  reg  [              S-1:0] txf_hs_q;
   reg  [S*BKD_LANE_BITS-1:0] txf_data_q;
 
   wire                       txf_raw_valid = arb_valid_a1 & cfg_run & txf_fmt_raw;
@@ -498,6 +505,7 @@ module bkd_txfmt (
       txf_restart_q <= 1'b0;
       txf_pds_q     <= 1'b0;
       txf_pds_hdr_q <= {HDR_BITS{1'b0}};
+      txf_hs_q      <= {S{1'b0}};
     end else begin
       txf_valid_q <= txf_send;
       txf_lanes_q <= txf_send ? arb_lanes_a1 : {S{1'b0}};
@@ -511,6 +519,7 @@ module bkd_txfmt (
       if (txf_lane_valid && arb_pds_a1) begin
         txf_pds_hdr_q <= txf_pds_hdr;
       end
+      txf_hs_q <= txf_lane_hs | txf_blk_hs;
     end
   end
 
@@ -537,6 +546,7 @@ module bkd_txfmt (
   assign txf_restart_f1   = txf_restart_q;
   assign txf_pds_f1       = txf_pds_q;
   assign txf_pds_hdr_f1   = txf_pds_hdr_q;
+  assign txf_hs_f1        = txf_hs_q;
   assign txf_ack_sent     = txf_ack_q;
   assign txf_nak_sent_cnt = txf_nak_q;
 

@@ -16,6 +16,7 @@ module bkd_txpack (
     txf_restart_f1,
     txf_pds_f1,
     txf_pds_hdr_f1,
+    txf_hs_f1,
     txp_credit,
     txp_need_fill,
     txp_paused,
@@ -28,6 +29,7 @@ module bkd_txpack (
     par_tx_data,
     rdi_lp_valid,
     rdi_lp_data,
+    txp_hs_p1,
     rdi_pl_trdy,
     rdi_pl_stallreq,
     rdi_lp_stallack
@@ -64,6 +66,7 @@ module bkd_txpack (
   input wire txf_restart_f1;
   input wire txf_pds_f1;
   input wire [15:0] txf_pds_hdr_f1;
+  input wire [S-1:0] txf_hs_f1;
   output wire [2:0] txp_credit;
   output wire txp_need_fill;
   output wire txp_paused;
@@ -76,6 +79,7 @@ module bkd_txpack (
   input wire [S*BKD_BLOCK_BITS-1:0] par_tx_data;
   output wire rdi_lp_valid;
   output wire [W-1:0] rdi_lp_data;
+  output wire [S-1:0] txp_hs_p1;
   input wire rdi_pl_trdy;
   input wire rdi_pl_stallreq;
   output wire rdi_lp_stallack;
@@ -104,6 +108,7 @@ module bkd_txpack (
   reg                             txp_f2;
 
   wire [DEPTH*BKD_BLOCK_BITS-1:0] txp_fifo;
+  wire [               DEPTH-1:0] txp_fifo_hs;
 
   // ==========================================================================
   // Format
@@ -181,6 +186,10 @@ module bkd_txpack (
   wire [DEPTH*BKD_BLOCK_BITS-1:0] txp_f2_block;
   wire txp_f2_load;
   wire [S*BKD_BLOCK_BITS-1:0] txp_f2_beat;
+  wire [S-1:0] txp_head_hs;
+  wire [S-1:0] txp_out_hs;
+  wire [DEPTH-1:0] txp_f2_hs;
+  wire [S-1:0] txp_f2_beat_hs;
 
   genvar lane;
   generate
@@ -192,41 +201,51 @@ module bkd_txpack (
       wire from_residue = {{(TXP_PTR_W - 3) {1'b0}}, rank} < txp_count_q;
       wire [2:0] in_lane = rank - txp_count_q[2:0];
       reg [BKD_BLOCK_BITS-1:0] head_block;
+      reg head_hs;
       reg [BKD_BLOCK_BITS-1:0] in_block;
+      reg in_hs;
       integer position;
       integer source;
 
       always @(*) begin
         head_block = {BKD_BLOCK_BITS{1'b0}};
+        head_hs    = 1'b0;
         for (position = 0; position < DEPTH; position = position + 1) begin
           if (read_index == position[TXP_PTR_W:0]) begin
             head_block = txp_fifo[position*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+            head_hs    = txp_fifo_hs[position];
           end
         end
       end
 
       always @(*) begin
         in_block = {BKD_BLOCK_BITS{1'b0}};
+        in_hs    = 1'b0;
         for (source = 0; source < S; source = source + 1) begin
           if (in_lane == source[2:0]) begin
             in_block = txf_data_f1[source*BKD_LANE_BITS+:BKD_BLOCK_BITS];
+            in_hs    = txf_hs_f1[source];
           end
         end
       end
 
       assign txp_head_blocks[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = head_block;
+      assign txp_head_hs[lane]                                    = head_hs;
     end
 
     for (lane = 0; lane < S; lane = lane + 1) begin : g_pick
       reg     [BKD_BLOCK_BITS-1:0] residue_block;
+      reg                          residue_hs;
       wire    [BKD_BLOCK_BITS-1:0] block;
       integer                      source;
 
       always @(*) begin
         residue_block = {BKD_BLOCK_BITS{1'b0}};
+        residue_hs    = 1'b0;
         for (source = 0; source < S; source = source + 1) begin
           if (g_lane[lane].rank == source[2:0]) begin
             residue_block = txp_head_blocks[source*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+            residue_hs    = txp_head_hs[source];
           end
         end
       end
@@ -242,6 +261,10 @@ module bkd_txpack (
       // Parity blocks from bkd_parity go into the reserved lanes
       assign txp_out_beat[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = out_parity ?
           par_tx_data[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] : out_block;
+
+      // Handshake NOP tag of the block
+      wire framed_hs = g_lane[lane].from_residue ? residue_hs : g_lane[lane].in_hs;
+      assign txp_out_hs[lane] = !out_parity && (txp_f2 ? txp_f2_beat_hs[lane] : framed_hs);
     end
   endgenerate
 
@@ -274,13 +297,17 @@ module bkd_txpack (
       wire write = txp_f2 ? txp_f2_write[entry] : txp_in && (offset < {1'b0, S_SIZED});
       reg [BKD_BLOCK_BITS-1:0] block_q;
       reg [BKD_BLOCK_BITS-1:0] block_in;
+      reg hs_q;
+      reg hs_in;
       integer source;
 
       always @(*) begin
         block_in = {BKD_BLOCK_BITS{1'b0}};
+        hs_in    = 1'b0;
         for (source = 0; source < S; source = source + 1) begin
           if (offset == source[TXP_PTR_W:0]) begin
             block_in = txf_data_f1[source*BKD_LANE_BITS+:BKD_BLOCK_BITS];
+            hs_in    = txf_hs_f1[source];
           end
         end
       end
@@ -291,7 +318,17 @@ module bkd_txpack (
         end
       end
 
+      // The tag is reset, unlike the block, so that an idle entry never shows a tag
+      always @(posedge lclk or negedge rst_n) begin
+        if (!rst_n) begin
+          hs_q <= 1'b0;
+        end else if (write) begin
+          hs_q <= txp_f2 ? txp_f2_hs[entry] : hs_in;
+        end
+      end
+
       assign txp_fifo[entry*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = block_q;
+      assign txp_fifo_hs[entry]                             = hs_q;
     end
   endgenerate
 
@@ -433,15 +470,19 @@ module bkd_txpack (
       .txf_restart_f1 (txf_restart_f1),
       .txf_pds_f1     (txf_pds_f1),
       .txf_pds_hdr_f1 (txf_pds_hdr_f1),
+      .txf_hs_f1      (txf_hs_f1),
       .par_tx_mask    (par_tx_mask),
       .out_valid      (txp_valid_p1),
       .out_free       (txp_out_free),
       .rdi_pl_stallreq(rdi_pl_stallreq),
       .f2_fifo        (txp_fifo),
+      .f2_fifo_hs     (txp_fifo_hs),
       .f2_write       (txp_f2_write),
       .f2_block       (txp_f2_block),
+      .f2_block_hs    (txp_f2_hs),
       .f2_load        (txp_f2_load),
       .f2_beat        (txp_f2_beat),
+      .f2_beat_hs     (txp_f2_beat_hs),
       .f2_credit      (txp_f2_credit),
       .f2_pause_req   (txp_f2_pause_req),
       .f2_level       (txp_f2_level),
@@ -475,8 +516,20 @@ module bkd_txpack (
     end
   end
 
+  // The tag loads with the data and reads as 0 while the register is empty
+  reg [S-1:0] txp_hs_q;
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      txp_hs_q <= {S{1'b0}};
+    end else if (txp_load) begin
+      txp_hs_q <= txp_out_hs;
+    end
+  end
+
   assign rdi_lp_valid = txp_valid_p1;
   assign rdi_lp_data  = txp_data_p1;
+  assign txp_hs_p1    = txp_hs_q & {S{txp_valid_p1}};
 
   // ==========================================================================
   // Unused inputs

@@ -12,15 +12,19 @@ module bkd_txpack_f2 (
     txf_restart_f1,
     txf_pds_f1,
     txf_pds_hdr_f1,
+    txf_hs_f1,
     par_tx_mask,
     out_valid,
     out_free,
     rdi_pl_stallreq,
     f2_fifo,
+    f2_fifo_hs,
     f2_write,
     f2_block,
+    f2_block_hs,
     f2_load,
     f2_beat,
+    f2_beat_hs,
     f2_credit,
     f2_pause_req,
     f2_level,
@@ -53,15 +57,19 @@ module bkd_txpack_f2 (
   input wire txf_restart_f1;
   input wire txf_pds_f1;
   input wire [15:0] txf_pds_hdr_f1;
+  input wire [S-1:0] txf_hs_f1;
   input wire [S-1:0] par_tx_mask;
   input wire out_valid;
   input wire out_free;
   input wire rdi_pl_stallreq;
   input wire [DEPTH*BKD_BLOCK_BITS-1:0] f2_fifo;
+  input wire [DEPTH-1:0] f2_fifo_hs;
   output wire [DEPTH-1:0] f2_write;
   output wire [DEPTH*BKD_BLOCK_BITS-1:0] f2_block;
+  output wire [DEPTH-1:0] f2_block_hs;
   output wire f2_load;
   output wire [S*BKD_BLOCK_BITS-1:0] f2_beat;
+  output wire [S-1:0] f2_beat_hs;
   output wire [2:0] f2_credit;
   output wire f2_pause_req;
   output wire [TXP_PTR_W-1:0] f2_level;
@@ -116,8 +124,12 @@ module bkd_txpack_f2 (
   // ==========================================================================
   // Word stream of the beat
   // ==========================================================================
-  // Flit words with the PDS header word after the last valid lane
+  // Flit words with the PDS header word after the last valid lane, and the
+  // handshake NOP tag on the first word of its flit. A flit is longer than a
+  // block, so its first word never waits in the carry, and the carry needs no
+  // tag.
   wire [(IN_WORDS+1)*WB-1:0] f2_words;
+  wire [IN_WORDS:0] f2_words_hs;
 
   genvar word;
   generate
@@ -134,10 +146,12 @@ module bkd_txpack_f2 (
       wire hdr_here = (FIRST != 0) && f2_pds_close && !txf_lanes_f1[LANE] && prev_on;
       assign f2_words[word*WB+:WB] = lane_on ? txf_data_f1[word*WB+:WB] :
           hdr_here ? f2_hdr_word : {WB{1'b0}};
+      assign f2_words_hs[word] = (FIRST != 0) && lane_on && txf_hs_f1[LANE];
     end
   endgenerate
 
   assign f2_words[IN_WORDS*WB+:WB] = (f2_pds_close && txf_lanes_f1[S-1]) ? f2_hdr_word : {WB{1'b0}};
+  assign f2_words_hs[IN_WORDS] = 1'b0;
 
   // Rotator
   // Window word q is carry word q below the shift and stream word q - shift
@@ -149,17 +163,22 @@ module bkd_txpack_f2 (
     {PAD_HIGH * WB{1'b0}}, f2_words, {PAD_LOW * WB{1'b0}}
   };
   wire [WIN_WORDS*WB-1:0] f2_window;
+  wire [WIN_WORDS+PAD_LOW-1:0] f2_padded_hs = {{PAD_HIGH{1'b0}}, f2_words_hs, {PAD_LOW{1'b0}}};
+  wire [WIN_WORDS-1:0] f2_window_hs;
 
   generate
     for (word = 0; word < WIN_WORDS; word = word + 1) begin : g_win
       reg     [WB-1:0] value;
+      reg              value_hs;
       integer          shift;
 
       always @(*) begin
-        value = {WB{1'b0}};
+        value    = {WB{1'b0}};
+        value_hs = 1'b0;
         for (shift = 0; shift < TXP_BLOCK_WORDS; shift = shift + 1) begin
           if (f2_shift == shift[3:0]) begin
-            value = f2_padded[(word-shift+PAD_LOW)*WB+:WB];
+            value    = f2_padded[(word-shift+PAD_LOW)*WB+:WB];
+            value_hs = f2_padded_hs[word-shift+PAD_LOW];
           end
         end
       end
@@ -170,6 +189,8 @@ module bkd_txpack_f2 (
       end else begin : g_stream
         assign f2_window[word*WB+:WB] = value;
       end
+
+      assign f2_window_hs[word] = value_hs;
     end
   endgenerate
 
@@ -200,9 +221,11 @@ module bkd_txpack_f2 (
 
   wire [1:0] f2_restart_tag = (f2_carry_count_q != 4'd0) ? TXP_TAG_CLOSE : TXP_TAG_ZERO;
 
+
   // New entry list in stream order
   wire [NEW_BLOCKS*BKD_BLOCK_BITS-1:0] f2_new;
   wire [2*NEW_BLOCKS-1:0] f2_new_tag;
+  wire [NEW_BLOCKS-1:0] f2_new_hs;
 
   genvar block;
   generate
@@ -211,9 +234,11 @@ module bkd_txpack_f2 (
       wire [1:0] win_tag = (f2_pds_close && (f2_full_blocks == BLOCK_SIZED)) ? TXP_TAG_CLOSE :
           TXP_TAG_DATA;
       wire [BKD_BLOCK_BITS-1:0] win_block = f2_window[block*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+      wire win_hs = |f2_window_hs[block*TXP_BLOCK_WORDS+:TXP_BLOCK_WORDS];
       if (block == 0) begin : g_head
         assign f2_new[0+:BKD_BLOCK_BITS] = f2_restart_close ? f2_restart_block : win_block;
         assign f2_new_tag[1:0]           = f2_restart_close ? f2_restart_tag : win_tag;
+        assign f2_new_hs[0]              = !f2_restart_close && win_hs;
       end else begin : g_rest
         localparam [2:0] PREV_SIZED = block - 1;
         wire [1:0] prev_tag = (f2_pds_close && (f2_full_blocks == PREV_SIZED)) ? TXP_TAG_CLOSE :
@@ -221,6 +246,8 @@ module bkd_txpack_f2 (
         assign f2_new[block*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = f2_restart_close ?
             f2_window[(block-1)*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] : win_block;
         assign f2_new_tag[block*2+:2] = f2_restart_close ? prev_tag : win_tag;
+        assign f2_new_hs[block] = f2_restart_close ?
+            (|f2_window_hs[(block-1)*TXP_BLOCK_WORDS+:TXP_BLOCK_WORDS]) : win_hs;
       end
     end
   endgenerate
@@ -259,6 +286,7 @@ module bkd_txpack_f2 (
   // Source of each rank: residue head, else the new entries
   wire [S*BKD_BLOCK_BITS-1:0] f2_src;
   wire [2*S-1:0] f2_src_tag;
+  wire [S-1:0] f2_src_hs;
   wire [S-1:0] f2_close;
 
   genvar rank;
@@ -271,18 +299,22 @@ module bkd_txpack_f2 (
       wire [2:0] new_index = RANK_SIZED[2:0] - f2_count_q[2:0];
       reg [BKD_BLOCK_BITS-1:0] head_block;
       reg [1:0] head_tag;
+      reg head_hs;
       reg [BKD_BLOCK_BITS-1:0] new_block;
       reg [1:0] new_tag;
+      reg new_hs;
       integer position;
       integer source;
 
       always @(*) begin
         head_block = {BKD_BLOCK_BITS{1'b0}};
         head_tag   = TXP_TAG_DATA;
+        head_hs    = 1'b0;
         for (position = 0; position < DEPTH; position = position + 1) begin
           if (read_index == position[TXP_PTR_W:0]) begin
             head_block = f2_fifo[position*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
             head_tag   = f2_tag_q[position*2+:2];
+            head_hs    = f2_fifo_hs[position];
           end
         end
       end
@@ -290,16 +322,19 @@ module bkd_txpack_f2 (
       always @(*) begin
         new_block = {BKD_BLOCK_BITS{1'b0}};
         new_tag   = TXP_TAG_DATA;
+        new_hs    = 1'b0;
         for (source = 0; source <= rank; source = source + 1) begin
           if (new_index == source[2:0]) begin
             new_block = f2_new[source*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
             new_tag   = f2_new_tag[source*2+:2];
+            new_hs    = f2_new_hs[source];
           end
         end
       end
 
       assign f2_src[rank*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = from_residue ? head_block : new_block;
       assign f2_src_tag[rank*2+:2] = from_residue ? head_tag : new_tag;
+      assign f2_src_hs[rank] = from_residue ? head_hs : new_hs;
       assign f2_close[rank] = (RANK_SIZED < f2_avail) && (f2_src_tag[rank*2+:2] != TXP_TAG_DATA);
     end
   endgenerate
@@ -364,19 +399,23 @@ module bkd_txpack_f2 (
     for (lane = 0; lane < S; lane = lane + 1) begin : g_out
       wire    [               2:0] rank_of = f2_rank[lane*3+:3];
       reg     [BKD_BLOCK_BITS-1:0] block_out;
+      reg                          block_out_hs;
       integer                      source;
 
       always @(*) begin
-        block_out = {BKD_BLOCK_BITS{1'b0}};
+        block_out    = {BKD_BLOCK_BITS{1'b0}};
+        block_out_hs = 1'b0;
         for (source = 0; source < S; source = source + 1) begin
           if ((rank_of == source[2:0]) && f2_take[source]) begin
-            block_out = f2_src[source*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+            block_out    = f2_src[source*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+            block_out_hs = f2_src_hs[source];
           end
         end
       end
 
       assign f2_beat[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
           (par_tx_mask[lane] || f2_fill_beat) ? {BKD_BLOCK_BITS{1'b0}} : block_out;
+      assign f2_beat_hs[lane] = !par_tx_mask[lane] && !f2_fill_beat && block_out_hs;
     end
   endgenerate
 
@@ -408,21 +447,25 @@ module bkd_txpack_f2 (
           ENTRY_SIZED + DEPTH_SIZED - tail;
       reg [BKD_BLOCK_BITS-1:0] block_in;
       reg [1:0] tag_in;
+      reg hs_in;
       integer source;
 
       always @(*) begin
         block_in = {BKD_BLOCK_BITS{1'b0}};
         tag_in   = TXP_TAG_DATA;
+        hs_in    = 1'b0;
         for (source = 0; source < NEW_BLOCKS; source = source + 1) begin
           if (offset == source[TXP_PTR_W:0]) begin
             block_in = f2_new[source*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
             tag_in   = f2_new_tag[source*2+:2];
+            hs_in    = f2_new_hs[source];
           end
         end
       end
 
       assign f2_write[entry] = offset < {{(TXP_PTR_W - 2) {1'b0}}, f2_new_count};
       assign f2_block[entry*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = block_in;
+      assign f2_block_hs[entry] = hs_in;
       assign f2_tag_in[entry*2+:2] = f2_write[entry] ? tag_in : f2_tag_q[entry*2+:2];
     end
   endgenerate

@@ -84,6 +84,7 @@ module bkd_retx_tb #(
   logic                   rdi_lp_valid;
   logic                   rdi_pl_trdy;
   logic [RDI_BYTES*8-1:0] rdi_lp_data;
+  logic [          S-1:0] txp_hs_p1;
 
   // ==========================================================================
   // Design outputs
@@ -137,7 +138,7 @@ module bkd_retx_tb #(
       .arb_eof_a1          (arb_eof_a1),
       .rdi_lp_valid        (rdi_lp_valid),
       .rdi_pl_trdy         (rdi_pl_trdy),
-      .rdi_lp_data         (rdi_lp_data),
+      .txp_hs_p1           (txp_hs_p1),
       .rxs_ack_valid       (rxs_ack_valid),
       .rxs_ack_nak         (rxs_ack_nak),
       .rxs_ack_seq         (rxs_ack_seq),
@@ -539,18 +540,28 @@ module bkd_retx_tb #(
   // credit would. The RDI beat is zero except for the header of a handshake
   // NOP: in Format 3 at byte 236 of the flit, in the beat that holds it, and
   // in Format 2 at a random lane and 4-byte word, as the packer's word grid
-  // can place it. Unmarked NOP headers stand in the other words of that
-  // beat, which the design must pass over.
+  // can place it. txp_hs_p1 tags the lane of that header. Unmarked NOP
+  // headers stand in the other words of that beat, which the design must
+  // pass over.
+  //
+  // With +MIMIC=PCT a beat that carries the marked NOP header pattern at a
+  // header position, with no tag, goes ahead of that share of the handshake
+  // NOPs, as a parity or payload word would. The design must not take it for
+  // the NOP. rdi_lp_data keeps the bytes, so that the same stimulus can drive
+  // a design that reads the header bits.
   typedef struct {
     bit first;
     bit header;
+    bit mimic;
   } rdi_beat_t;
 
   int        trdy_percent;
+  int        mimic_percent;
+  int        mimic_beats;
   bit        f1_valid;
   rdi_beat_t f1_beat;
   bit        f1_flit_hs;
-  rdi_beat_t rdi_wait_hs  [$];
+  rdi_beat_t rdi_wait_hs   [$];
   rdi_beat_t rdi_reg_beat;
   int        hs_rdi_last;
   int        hs_rdi_nops;
@@ -561,31 +572,36 @@ module bkd_retx_tb #(
 
   always @(negedge lclk) rdi_pl_trdy = ($urandom_range(99) < trdy_percent);
 
-  function automatic logic [RDI_BYTES*8-1:0] rdi_beat_data(bit header);
-    logic [RDI_BYTES*8-1:0] data;
-    int                     lane;
-    int                     word;
+  // Data of an RDI beat, and the lane of its marked header pattern
+  task automatic rdi_beat_data(input rdi_beat_t beat, output logic [RDI_BYTES*8-1:0] data,
+                               output logic [S-1:0] tag);
+    int lane;
+    int word;
     data = '0;
-    if (!header) return data;
+    tag  = '0;
+    if (!beat.header && !beat.mimic) return;
     if (f2) begin
       lane = $urandom_range(S - 1);
       word = $urandom_range(15);
       for (int other = 0; other < 16 * S; other++)
       if ($urandom_range(3) == 0) data[32*other+:16] = 16'h2001;
     end else begin
-      lane = S - 1;
+      lane = beat.header ? S - 1 : $urandom_range(S - 1);
       word = (BKD_HDR_OFS_F3 % 64) / 4;
     end
     data[(64*lane+4*word)*8+:16] = {2'b00, 2'b10, 4'(hs_rdi_nops), 8'h20};
-    return data;
-  endfunction
+    if (beat.header) tag[lane] = 1'b1;
+  endtask
 
   task automatic rdi_model();
+    logic [RDI_BYTES*8-1:0] data;
+    logic [          S-1:0] tag;
     if (!cfg_run) begin
       f1_valid = 1'b0;
       rdi_wait_hs.delete();
       rdi_lp_valid <= 1'b0;
       rdi_lp_data  <= '0;
+      txp_hs_p1    <= '0;
       return;
     end
     if (rdi_lp_valid && rdi_pl_trdy && rdi_reg_beat.first) begin
@@ -597,16 +613,25 @@ module bkd_retx_tb #(
             ));
       hs_rdi_last = cycle;
     end
-    if (f1_valid) rdi_wait_hs.push_back(f1_beat);
+    if (f1_valid) begin
+      if (f1_beat.first && ($urandom_range(99) < mimic_percent)) begin
+        rdi_wait_hs.push_back('{first: 1'b0, header: 1'b0, mimic: 1'b1});
+        mimic_beats++;
+      end
+      rdi_wait_hs.push_back(f1_beat);
+    end
     if (!rdi_lp_valid || rdi_pl_trdy) begin
       if (rdi_wait_hs.size() > 0) begin
         rdi_reg_beat = rdi_wait_hs.pop_front();
+        rdi_beat_data(rdi_reg_beat, data, tag);
         rdi_lp_valid <= 1'b1;
-        rdi_lp_data  <= rdi_beat_data(rdi_reg_beat.header);
+        rdi_lp_data  <= data;
+        txp_hs_p1    <= tag;
       end else begin
-        rdi_reg_beat = '{first: 1'b0, header: 1'b0};
+        rdi_reg_beat = '{first: 1'b0, header: 1'b0, mimic: 1'b0};
         rdi_lp_valid <= 1'b0;
         rdi_lp_data  <= '0;
+        txp_hs_p1    <= '0;
       end
     end
 
@@ -615,6 +640,7 @@ module bkd_retx_tb #(
     if (arb_valid_a1 && arb_sof_a1) f1_flit_hs = arb_kind_a1[1:0] == BKD_KIND_NOP && arb_hs_a1[0];
     f1_beat.first  = arb_valid_a1 && arb_sof_a1 && f1_flit_hs;
     f1_beat.header = arb_valid_a1 && f1_flit_hs && (f2 || arb_eof_a1);
+    f1_beat.mimic  = 1'b0;
   endtask
 
   // ==========================================================================
@@ -1243,7 +1269,8 @@ module bkd_retx_tb #(
     hs_nop_pending    = 1'b0;
     rdi_lp_valid      = 1'b0;
     rdi_lp_data       = '0;
-    rdi_reg_beat      = '{first: 1'b0, header: 1'b0};
+    txp_hs_p1         = '0;
+    rdi_reg_beat      = '{first: 1'b0, header: 1'b0, mimic: 1'b0};
     f1_flit_hs        = 1'b0;
     f1_valid          = 1'b0;
     hs_rdi_last       = -1000;
@@ -1910,6 +1937,8 @@ module bkd_retx_tb #(
     if (!$value$plusargs("WATCHDOG=%d", watchdog_cycles)) watchdog_cycles = 300000;
     if (!$value$plusargs("FLIT_TIME=%d", flit_time)) flit_time = FLIT_TIME;
     if (!$value$plusargs("TRDY_PERCENT=%d", trdy_percent)) trdy_percent = 100;
+    if (!$value$plusargs("MIMIC=%d", mimic_percent)) mimic_percent = 0;
+    mimic_beats = 0;
     f2          = $test$plusargs("F2");
     f2_full     = $test$plusargs("F2_FULL");
     fbeats      = f2 ? 1 : BEATS;
@@ -1957,6 +1986,10 @@ module bkd_retx_tb #(
              checks, replays_seen, replays_hs, retrain_pulses);
     $display("%0d limit errors, %0d Naks, %0d new flits", ue_pulses, naks_sent, new_flits);
     $display("at most %0d flits unacknowledged, next number %0d", max_unacked, arb_next_seq);
+    if (mimic_percent != 0) begin
+      $display("%0d untagged beats with the marked NOP header pattern", mimic_beats);
+      check(mimic_beats > 0, "no beat with the marked NOP header pattern was sent");
+    end
     if (errors == 0 && checks > 0) begin
       $display("BKD_TEST PASS %s", test_name);
     end else begin

@@ -32,6 +32,7 @@ module bkd_txpack_tb #(
   logic                        txf_restart_f1;
   logic                        txf_pds_f1;
   logic [                15:0] txf_pds_hdr_f1;
+  logic [               S-1:0] txf_hs_f1;
   logic [                 2:0] txp_credit;
   logic                        txp_need_fill;
   logic                        txp_paused;
@@ -43,6 +44,7 @@ module bkd_txpack_tb #(
   logic [S*BKD_BLOCK_BITS-1:0] par_tx_data;
   logic                        rdi_lp_valid;
   logic [               W-1:0] rdi_lp_data;
+  logic [               S-1:0] txp_hs_p1;
   logic                        rdi_pl_trdy;
   logic                        rdi_pl_stallreq;
   logic                        rdi_lp_stallack;
@@ -66,6 +68,7 @@ module bkd_txpack_tb #(
       .txf_restart_f1 (txf_restart_f1),
       .txf_pds_f1     (txf_pds_f1),
       .txf_pds_hdr_f1 (txf_pds_hdr_f1),
+      .txf_hs_f1      (txf_hs_f1),
       .txp_credit     (txp_credit),
       .txp_need_fill  (txp_need_fill),
       .txp_paused     (txp_paused),
@@ -77,6 +80,7 @@ module bkd_txpack_tb #(
       .par_tx_data    (par_tx_data),
       .rdi_lp_valid   (rdi_lp_valid),
       .rdi_lp_data    (rdi_lp_data),
+      .txp_hs_p1      (txp_hs_p1),
       .rdi_pl_trdy    (rdi_pl_trdy),
       .rdi_pl_stallreq(rdi_pl_stallreq),
       .rdi_lp_stallack(rdi_lp_stallack)
@@ -144,13 +148,17 @@ module bkd_txpack_tb #(
   // The pending stream holds flit and header bytes and CLOSE marks where a
   // PDS or restart fill begins. Fill runs to a 64-byte boundary, two more
   // blocks, a multiple of 256 data bytes since dp_run rose, and the end of
-  // the beat.
+  // the beat. The first byte of a handshake NOP carries HS_TAG beside its
+  // value, so the model knows the lane that must show txp_hs_p1.
+  localparam int HS_TAG = 256;
+
   int             stream                [$];
   int             fill_phase = 0;
   int             fill_left = 0;
   longint         data_bytes = 0;
   bit             model_running = 1'b0;
   logic   [W-1:0] expected              [$];
+  logic   [S-1:0] expected_hs           [$];
 
   // Restart delay: lclk from a restart beat on f1 to the load of its first flit
   longint         bytes_pushed = 0;
@@ -162,6 +170,7 @@ module bkd_txpack_tb #(
   function automatic void model_clear();
     stream.delete();
     expected.delete();
+    expected_hs.delete();
     restart_byte.delete();
     restart_cycle.delete();
     bytes_pushed  = 0;
@@ -225,14 +234,19 @@ module bkd_txpack_tb #(
     return 1'b0;
   endfunction
 
-  function automatic logic [W-1:0] model_beat(logic [S-1:0] mask, longint beat);
+  function automatic logic [W-1:0] model_beat(logic [S-1:0] mask, longint beat,
+                                              output logic [S-1:0] tag);
     logic [W-1:0] value;
+    int           item;
+    tag = '0;
     for (int l = 0; l < S; l++) begin
       if (mask[l]) begin
         value[l*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = parity_block(beat, l);
       end else begin
         for (int b = 0; b < BKD_BLOCK_BYTES; b++) begin
-          value[(l*BKD_BLOCK_BYTES+b)*8+:8] = 8'(next_byte());
+          item = next_byte();
+          if (item >= HS_TAG) tag[l] = 1'b1;
+          value[(l*BKD_BLOCK_BYTES+b)*8+:8] = 8'(item);
         end
       end
     end
@@ -257,6 +271,7 @@ module bkd_txpack_tb #(
     bit                         pds;
     logic [15:0]                pds_hdr;
     logic [S*BKD_LANE_BITS-1:0] data;
+    logic [S-1:0]               hs;
   } beat_t;
 
   beat_t  choice_beat;
@@ -271,6 +286,8 @@ module bkd_txpack_tb #(
   longint window_end = -1;
   int     window_flits = 0;
   int     flit_serial = 0;
+  int     hs_flits = 0;
+  int     hs_tags_seen = 0;
 
   function automatic beat_t idle_beat();
     beat_t value;
@@ -280,6 +297,7 @@ module bkd_txpack_tb #(
     value.pds     = 1'b0;
     value.pds_hdr = '0;
     value.data    = '0;
+    value.hs      = '0;
     return value;
   endfunction
 
@@ -326,6 +344,19 @@ module bkd_txpack_tb #(
       for (int w = 0; w < FLIT_BYTES / 4; w++) value.data[l*BKD_LANE_BITS+w*32+:32] = $urandom;
       value.data[l*BKD_LANE_BITS+:16]    = 16'(flit_serial) | 16'h0001;
       value.data[l*BKD_LANE_BITS+16+:16] = 16'(flit_serial >> 16);
+
+      // Every eleventh flit is a handshake NOP with a marked header. Every
+      // third other flit carries the same header pattern in a payload word,
+      // which must not take the tag.
+      if (flit_serial % 11 == 5) begin
+        value.hs[l]                     = 1'b1;
+        value.data[l*BKD_LANE_BITS+:16] = {4'h0, 4'(flit_serial), 4'h2, 4'(flit_serial >> 4)};
+        hs_flits++;
+      end else if (flit_serial % 3 == 0) begin
+        value.data[l*BKD_LANE_BITS+32*(1+flit_serial%16)+:16] = {
+          4'h0, 4'(flit_serial), 4'h2, 4'(flit_serial >> 4)
+        };
+      end
       flit_serial++;
     end
     for (int l = value.lanes; l < S; l++) begin
@@ -354,7 +385,8 @@ module bkd_txpack_tb #(
     end
     for (int l = 0; l < value.lanes; l++) begin
       for (int b = 0; b < FLIT_BYTES; b++) begin
-        stream.push_back(int'(value.data[l*BKD_LANE_BITS+b*8+:8]));
+        stream.push_back(
+            int'(value.data[l*BKD_LANE_BITS+b*8+:8]) + ((b == 0 && value.hs[l]) ? HS_TAG : 0));
         bytes_pushed++;
       end
       model_running = 1'b1;
@@ -389,6 +421,7 @@ module bkd_txpack_tb #(
     txf_restart_f1 = value.restart;
     txf_pds_f1     = value.pds;
     txf_pds_hdr_f1 = value.pds_hdr;
+    txf_hs_f1      = cfg_run ? value.hs : '0;
     txf_sof_f1     = 1'b1;
     txf_eof_f1     = 1'b1;
   endtask
@@ -420,6 +453,8 @@ module bkd_txpack_tb #(
   logic [S-1:0] load_mask;
   bit           load_ready;
   logic [W-1:0] want;
+  logic [S-1:0] want_hs;
+  logic [S-1:0] load_hs;
   logic [  2:0] txp_credit_d1;
   logic [  2:0] txp_credit_d2;
   logic         stallreq_d1;
@@ -448,7 +483,11 @@ module bkd_txpack_tb #(
         if (expected.size() == 0) begin
           error("RDI beat with no beat expected");
         end else begin
-          want = expected.pop_front();
+          want    = expected.pop_front();
+          want_hs = expected_hs.pop_front();
+          check(txp_hs_p1 === want_hs, $sformatf(
+                "txp_hs_p1 %b, handshake NOP headers in lanes %b", txp_hs_p1, want_hs));
+          hs_tags_seen += $countones(txp_hs_p1);
           checks++;
           if (want !== rdi_lp_data) begin
             for (int b = 0; b < RDI_BYTES; b++) begin
@@ -481,7 +520,8 @@ module bkd_txpack_tb #(
         end
       end
       if (txp_load) begin
-        expected.push_back(model_beat(load_mask, beats_loaded));
+        expected.push_back(model_beat(load_mask, beats_loaded, load_hs));
+        expected_hs.push_back(load_hs);
         beats_loaded++;
         beats_total++;
         parity_slots += S - mask_data_lanes(load_mask);
@@ -703,6 +743,7 @@ module bkd_txpack_tb #(
              restart_closes, parity_slots);
     $display("restart to first flit loaded: at most %0d lclk", restart_delay_max);
     $display("%0d lclk with the output idle inside a running stream", gaps);
+    $display("%0d handshake NOPs sent, %0d tags seen on the RDI", hs_flits, hs_tags_seen);
     if (restart_max >= 0) begin
       check(restart_delay_max <= restart_max, $sformatf(
             "restart to first flit loaded took %0d lclk, bound %0d", restart_delay_max, restart_max
@@ -711,6 +752,7 @@ module bkd_txpack_tb #(
 
     // Each test must have reached what it is about
     check(pds_closes > 0, "no PDS closed a stream");
+    check(hs_tags_seen > 0, "no handshake NOP tag reached the RDI");
     if (parity_n != 0) check(parity_slots > 0, "no parity slot in the run");
     if (restart_percent != 0) check(restart_closes > 0, "no restart closed a stream");
     if (stall_percent != 0) check(stall_episodes > 0, "no stall request");
