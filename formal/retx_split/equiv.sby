@@ -3,8 +3,9 @@
 # ============================================================================
 #
 # Unbounded proof by k-induction at each RDI width, with RETRY_DEPTH 8. Both
-# copies start in reset and take the same free inputs, with no other
-# assumption.
+# copies start in reset and take the same free inputs. The current copy's
+# handshake NOP tag is set on the lanes where the reference finds a NOP
+# header, which is the only assumption.
 
 [tasks]
 w64

@@ -34,7 +34,37 @@ module equiv_retx_ctl #(
     input logic [               2:0] rxs_nak_cnt
 );
 
+  `include "bkd_defs.vh"
+
   localparam int POS_W = $clog2(4 * RETRY_DEPTH);
+  localparam int S = RDI_BYTES / 64;
+  localparam int WORDS = BKD_BLOCK_BYTES / 4;
+  localparam int HDR_WORD_F3 = (BKD_HDR_OFS_F3 % BKD_BLOCK_BYTES) / 4;
+
+  // ==========================================================================
+  // Handshake NOP tag
+  // ==========================================================================
+  // The reference finds a departing handshake NOP by its header bits in the
+  // RDI output register. The current copy takes the packer's tag instead,
+  // which is given here on exactly the lanes where the reference finds one.
+  logic [S-1:0] hs_tag;
+
+  always_comb begin
+    logic [15:0] hdr;
+    logic        place;
+    for (int lane = 0; lane < S; lane++) begin
+      hs_tag[lane] = 1'b0;
+      for (int word = 0; word < WORDS; word++) begin
+        hdr = rdi_data[8*(lane*BKD_BLOCK_BYTES+4*word)+:16];
+        place = u_reference.rtx_f2_q || ((word == HDR_WORD_F3) && u_reference.rtx_f3_q) ||
+            ((word == 0) && !u_reference.rtx_f3_q);
+        if (place && (hdr[BKD_HB0_PROTID_HI:BKD_HB0_PROTID_LO] == BKD_PROTID_ADAPTER) &&
+            hdr[BKD_HB0_STACK] && !hdr[BKD_HB0_PDS] &&
+            (hdr[BKD_HB1_PDSMK_HI+8:BKD_HB1_PDSMK_LO+8] == 2'b00))
+          hs_tag[lane] = 1'b1;
+      end
+    end
+  end
 
   // ==========================================================================
   // Outputs of each copy
@@ -79,7 +109,6 @@ module equiv_retx_ctl #(
       .arb_sof_a1          (arb_sof_a1), \
       .arb_eof_a1          (arb_eof_a1), \
       .rdi_xfer            (rdi_xfer), \
-      .rdi_data            (rdi_data), \
       .rxs_ack_valid       (rxs_ack_valid), \
       .rxs_ack_nak         (rxs_ack_nak), \
       .rxs_ack_seq         (rxs_ack_seq), \
@@ -108,6 +137,7 @@ module equiv_retx_ctl #(
       .RETRY_DEPTH(RETRY_DEPTH),
       .STACKS     (STACKS)
   ) u_reference (
+      .rdi_data(rdi_data),
       `EQUIV_RETX_PORTS(0)
   );
 
@@ -116,6 +146,7 @@ module equiv_retx_ctl #(
       .RETRY_DEPTH(RETRY_DEPTH),
       .STACKS     (STACKS)
   ) u_current (
+      .txp_hs_p1(hs_tag),
       `EQUIV_RETX_PORTS(1)
   );
 
