@@ -427,9 +427,10 @@ txp_pause_req is 1. Under saturation at S = 4 the unit testbench measured 3.766 
 itself. txp_paused is 1 in Format 2 when the stream is closed, the residue is empty, no fill is
 owed and the output register is empty.
 
-A restart waits behind the flits already held, so the first replayed flit can reach the RDI
-register later than the interface specification, section 12.9, allows. The unit testbench saw up
-to 12, 7 and 4 lclk beyond the packer's own lclk at 64, 128 and 256 bytes, against 7, 4 and 3.
+A restart waits behind the flits already held and behind the fill of every closing entry among
+them. txp_credit counts residue entries only, so the fill owed after closing entries is not
+bounded by the credit, and the replay proof found a start at 128 bytes 1 lclk past the Format 2
+bound of the interface specification, section 12.9 (doc/known_issues.rst).
 
 On the receive side bkd_parity marks the parity lanes of each input beat in par_rx_mask, checks
 them and registers the result, so par_err_module pulses for the module that carried a mismatching

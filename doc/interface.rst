@@ -1159,8 +1159,10 @@ low and a stall are not counted.
 
 The figures are listed below in lclk. The retx unit testbench checks the F+2 figure at the
 Ack/Nak port for every replay it starts, in all of its tests at 64, 128 and 256 bytes. The retry
-checker asserts the 2F+1 figure at the Ack/Nak port for every replay started by a Nak or the timer
-in every top-level test, counting only the lclk in which the packer grants credit.
+checker asserts the 2F+1 figure with P and the throttle term at the Ack/Nak port for every replay
+decided in a cycle with an Ack or Nak on that port, in every top-level test of Formats 3 to 6. It
+does not count an lclk that follows a held RDI beat or a stall request by up to three lclk,
+because the packer's credit passes these on to the arbiter that late.
 
 =========  ======  ===================  ====================  ===========================
 RDI bytes  F       Nothing in progress  A flit in progress    Bound
@@ -1178,8 +1180,7 @@ In Format 2 a replay beat holds whole flits, so no flit in progress delays it in
 the implicit PDS waits behind the flits that the packer already holds. The packer's residue
 buffer holds at most 5S+4 blocks, which leave in at most ceil((5S+4)/S) beats. The fill then needs
 at most ceil(6/S) beats, and one more beat starts the replay on a new beat. The Format 2 bound is
-therefore 9 + ceil((5S+4)/S) + ceil(6/S) + 1 lclk, listed below. The packer unit testbench checks
-the residue and fill part for every restart it sends.
+therefore 9 + ceil((5S+4)/S) + ceil(6/S) + 1 lclk, listed below.
 
 =========  ==============  ==================  ===========================
 RDI bytes  Residue drain   Implicit PDS fill   Format 2 bound
@@ -1188,6 +1189,18 @@ RDI bytes  Residue drain   Implicit PDS fill   Format 2 bound
 128        7 beats         3 beats             20 + P
 256        6 beats         2 beats             18 + P
 =========  ==============  ==================  ===========================
+
+The first beat of the replayed flit is the beat that holds its header. A replayed flit that waits
+for the 50% throttle adds F lclk in Format 2 as well. The throttle NOP lane ahead of it can reopen
+a stream that a PDS closed while the replay was read from the retry buffer, and the restart then
+closes the stream again with a second fill.
+
+The packer unit testbench checks the residue and fill part for every restart it sends. The retry
+checker asserts the Format 2 figure less the 4 lclk up to the Ack/Nak register, from the Ack/Nak
+port to the load of the RDI output register, for every replay decided there in every top-level
+Format 2 test. It adds P and leaves out the same cycles as above. The replay proof checks the
+same figure without parity at 64, 128 and 256 bytes, bounded in depth (verification plan, section
+9.1).
 
 13. Stacks
 ==========

@@ -18,8 +18,11 @@ registers. The items below are limits of the testbench rather than of the design
   which returns one element for a queue slice that should be empty, and pass in the simulator
   (doc/verification.rst, section 9.2.1). One plan cover point, c_rescue of the packer, is excluded
   as unreachable.
-* The replay bound of the interface specification, section 12.9, is proved and checked in
-  simulation for the 256-byte formats only. For Format 2 it rests on the analysis given there.
+* The Format 2 replay bound of the interface specification, section 12.9, is checked in every
+  top-level Format 2 test, but its proof is bounded. It leaves out parity and throttled stacks at
+  256 bytes, and covers only replays that start by 12 lclk after reset, 10 at 256 bytes. The
+  longest start seen in a top-level test is 3 lclk below the bound. Section 5 lists the start
+  that the proof found past the bound at 128 bytes.
 * The stream proof is bounded at 19 lclk with a retry buffer of four flits, and the proofs of a
   whole flit's CRC in the formatter cover the first flit after reset (doc/verification.rst,
   section 9.1). The receive CRC check is checked in simulation only.
@@ -85,6 +88,16 @@ The targets below are measured and missed. Each names the make target that measu
   (``make synth-single``, ``make synth-narrow``). The dual and quad builds meet it (+94 and
   +44 ps), and the layout estimates of all four builds leave 6 ps or more. The check has the same
   form in every build, so the spread is that of synthesis.
+
+* The Format 2 replay-start bound of the interface specification, section 12.9, at 128 bytes. The
+  replay proof (``make formal``, tasks f128 and tf128 of the replay proof, reported as known
+  failures) loads the first replayed block 17 lclk after the Ack/Nak register against 16, with
+  two PDS closing entries in the packer's residue ahead of the restart. The packer's credit counts
+  residue entries but not the fill owed after each closing entry, and the arbiter closes the
+  stream with a PDS in every idle credit cycle, so with sparse traffic several fills can wait
+  ahead of a replay. The bound of section 12.9 allows one fill. Counting owed fill in txp_credit,
+  or holding back the PDS while a replay is read, would bound the wait; neither is built, and no
+  deeper search for the longest wait was run.
 
 * Format 2 goodput with errors at a 100-lclk round trip: 78.8% to 84.5% of the error-free figure
   against 85% (``make test T=f2_goodput_dual``). This was expected from the window (DR-6).

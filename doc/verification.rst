@@ -1108,9 +1108,9 @@ in the same order.
 
 Every harness that constrains its inputs also has cover tasks, which must reach an LSM entering
 Active, a throttled flit after a payload flit, a throttled replay and a gap in each format group,
-a replay behind a new flit, a delivery after a CRC-bad flit and its replay, a replay of a full
-retry buffer, and a whole flit on f1 of the formatter, so an assumption that hid the property
-would fail the run.
+a replay behind a new flit, a Format 2 replay behind packer residue and fill, a delivery after a
+CRC-bad flit and its replay, a replay of a full retry buffer, and a whole flit on f1 of the
+formatter, so an assumption that hid the property would fail the run.
 
 The proofs are listed below with the results of one run of ``make formal JOBS=3``. The time is
 the processor time of all tasks of the proof, cover tasks included.
@@ -1125,9 +1125,14 @@ throttle   no two consecutive flit positions on a1 carry   bkd_arb, STACKS 2,   
            across beats, pauses and replays                RDI_BYTES 64, 256,
                                                            Format 2 at 64,
                                                            128, 256
-replay     the first replayed beat is on a1 within 2F+1    bkd_retx and         bounded, depth 32     pass    278 s
-           lclk of the Ack or Nak on rxs_ack_* that        bkd_arb,             (64), 28 (128) and
-           starts the replay, 3F+1 with a throttled stack  RETRY_DEPTH 4        24 (256)
+replay     the first replayed beat is on a1 within 2F+1    bkd_retx and         bounded, depth 32     fail    584 s
+           lclk of the Ack or Nak on rxs_ack_* that        bkd_arb,             (64), 28 (128) and    (f128,
+           starts the replay, 3F+1 with a throttled        RETRY_DEPTH 4.       24 (256). Format 2:   tf128
+           stack. In Format 2 the RDI output register      Format 2 adds        33 (64), 28 (128)     known)
+           loads it within the Format 2 bound of section   bkd_txfmt and        and 24 (256)
+           12.9 of the interface specification, less 4     bkd_txpack at
+           lclk                                            RDI_BYTES 64, 128,
+                                                           256
 stream     each stack's delivered stream equals its sent   bkd_arb, bkd_retx,   bounded, depth 19     pass    257 s
            stream, nothing lost, duplicated or reordered   bkd_txfmt,
                                                            bkd_rxseq,
@@ -1145,7 +1150,9 @@ about 10 to 30 on its 8 cores, so these wall times are those of a loaded machine
 script's estimate for 8 idle cores is 311 s, set by that task. In a run of ``.ci/run`` from a clean
 clone with JOBS=8, ``make formal`` took 295 s of wall time and 1230 s of processor time. The
 previous form of the proofs took 725 s on the 8 cores, most of it in 32 CRC
-tasks over all three-bit patterns and in the stream proof at depth 20.
+tasks over all three-bit patterns and in the stream proof at depth 20. These figures predate the
+Format 2 replay tasks. The replay row gives a later run of the replay proof alone, described with
+the replay proof below, and its time is that of the 14 tasks that ended.
 
 The proofs assume only what the specification guarantees of the neighbours of the units, as
 listed below. Every input not named is free in every cycle.
@@ -1162,7 +1169,11 @@ throttle   reset in the first cycle, Format 2 in the f2 tasks and Formats 3 to 6
 replay     reset in the first cycle, Formats 3 to 6 with retry, full credit and no parity (P = 0),
            every a1 beat taken on the RDI two lclk later, no further Ack or Nak and no stop of the
            datapath while a start is timed, and no stop inside a new flit (the PHY leaves Active
-           only after the stall handshake of section 4.5 of the interface specification)
+           only after the stall handshake of section 4.5 of the interface specification). The
+           Format 2 tasks run Format 2 through the formatter and the packer, with the packer's
+           credit and no parity. The formatter's Ack state and the handshake NOP departures are
+           free, and so is txp_level in the other tasks. rdi_pl_trdy and rdi_pl_stallreq are
+           free, except 1 and 0 while a start is timed
 stream     listed below
 crc        none in the single, double and lane tasks, whose harness holds no state. The flit tasks
            have reset in the first cycle, a fixed cfg_fmt of 3 to 6, cfg_run at 1 and no dp_start,
@@ -1215,13 +1226,60 @@ proof closes by induction at the ports, because the arbiter's memory of the last
 retry buffer's state are not visible there.
 
 The replay proof starts the count in the cycle in which an Ack or Nak on rxs_ack_* raises
-rtx_replay, and stops it at the first beat of a REPLAY flit on a1. A replay that ends with
-rtx_empty at 1 had nothing to send (the handshake ended on the newest number) and ends the count.
-The bound is the figure at the arbiter stage of the interface specification, section 12.9, with
-F = 256/RDI_BYTES, plus F for a throttled stack. The proof leaves out Format 2, parity and RDI
-back-pressure. The simulation version adds the parity term and skips the cycles after a held beat
-or a stall request, and it too leaves out Format 2, so the Format 2 replay bound is checked by no
-property.
+rtx_replay. In Formats 3 to 6 it stops the count at the first beat of a REPLAY flit on a1. A replay
+that ends with rtx_empty at 1 had nothing to send (the handshake ended on the newest number) and
+ends the count. The bound is the figure at the arbiter stage of the interface specification,
+section 12.9, with F = 256/RDI_BYTES, plus F for a throttled stack.
+
+The Format 2 tasks (f64, f128 and f256, and tf64 and tf128 with throttled stacks) follow the
+replay to the RDI output register. The restart beat places its lane k in block k of a new beat,
+and k is 1 when a throttle NOP comes first. When that beat enters the packer, the harness takes
+the residue count, the closing entry and k as the number of entries ahead of the replayed flit's
+first block, and subtracts the entries that each load takes. The count stops at the load that
+takes that block. The bound is the Format 2 figure of section 12.9 less the 4 lclk up to the
+Ack/Nak register, which gives 21 lclk at 64 bytes, 16 at 128 and 14 at 256, plus F with a
+throttled stack. The earliest start is at step 5, and a start is followed over its whole bound
+when it comes by step 12 (depth 33 at 64 bytes and 28 at 128) or step 10 (depth 24 at 256).
+
+At 64 bytes and depth 30 the longest start without a throttled stack is 19 lclk, 2 below the
+bound: f64 fails at step 27 with the bound cut to 18 lclk and passes with it cut to 19. At depth
+36, which took 242 s of processor time, f64 passes with the full bound and with the bound cut to
+20. With a throttled stack and no throttle term in the bound, tf64 fails at step 31. In its trace
+a Nak arrives while the packer still owes the fill of a PDS. The arbiter closes the stream with
+another PDS while the replay is read, and the packer withholds credit for 8 lclk while the fill
+leaves. The throttle NOP then takes a beat of its own and reopens the stream, so the restart owes
+a second fill, and the first replayed block is not loaded 21 lclk after the Ack/Nak register.
+With the bound raised by 2 lclk tf64 passes. The throttle term of F lclk in section 12.9 covers
+these starts, and the interface specification states that it applies in Format 2.
+
+At 128 bytes the proof fails. f128 and tf128 reach a counterexample at step 27, the last of depth
+28, with no throttled stack in the trace. From step 4 the stack offers a flit in every other
+cycle, so a1 alternates between a beat of a NEW flit and a fill NOP and a PDS beat, while the PHY
+holds rdi_pl_trdy low in every other cycle. A Nak arrives at step 10. The arbiter sends a PDS at
+step 11 while the replay is read, txp_credit stays 0 from step 11 to step 14, and the restart beat
+is on a1 at step 16. It enters the packer at step 17 behind 6 residue entries, and the fills of
+two PDS closing entries among them add two beats each. The first replayed block is loaded 17 lclk
+after the Ack/Nak register (21 lclk after the RDI receive edge), 1 lclk beyond the bound. The
+packer's credit counts residue entries, but the fill that follows each closing entry is made on
+the output side, so the residue can hold more drain time than the ceil((5S+4)/S) + ceil(6/S)
+beats of section 12.9. In the task with throttled stacks the longest start found at depth 28 is
+18 lclk: it fails with the bound set to 17 and passes with 18. The finding points at bkd_txpack
+and the PDS that bkd_arb sends in every idle credit cycle. The proof leaves out parity, RDI
+back-pressure and stalls while a start is timed, throttled stacks at 256 bytes, and every start
+after step 12.
+
+The replay proof alone was run through ``formal/run.sh`` with JOBS=8 while the shared machine
+carried a load average of about 25 to 50. It ended in FAIL after 600 s of wall time. f128 reached
+its counterexample after 579 s and was stopped at the 600 s limit while it wrote the trace, and
+tf128 was stopped at step 26. The other 14 tasks passed with 584 s of processor time in all, the
+longest (tf64) with 80 s. At a lower load f128 and tf128 reached their counterexamples with 147 s
+and 187 s of processor time. ``formal/run.sh`` lists f128 and tf128 as known failures, so
+``make formal`` reports their outcome without failing, and reports them if they pass.
+
+The simulation version adds the parity term and skips the cycles after a held beat or a stall
+request. In Format 2 it counts from the replay decision to the load that takes the replayed flit's
+first block, found as in the proof, and a second assertion (a_prop_replay_block_f2) checks that this
+load carries the block that the formatter sent with the restart.
 
 The stream proof keeps the retry logic real and abstracts the rest of the link as listed below.
 
@@ -1279,9 +1337,11 @@ Proof      Simulation property                  Bound to      Difference from th
 =========  ===================================  ============  ==================================================
 lsm        a_prop_lsm_active, a_prop_lsm_tx_en  bkd_lsm       none
 throttle   a_prop_throttle                      bkd_arb       none, in every format and build
-replay     a_prop_replay_start                  bkd_adapter   counts from the replay decision, adds the parity
-                                                              term and skips cycles after a held beat or a
-                                                              stall request
+replay     a_prop_replay_start,                 bkd_adapter   counts from the replay decision, adds the parity
+           a_prop_replay_start_f2,                            term and skips cycles after a held beat or a
+           a_prop_replay_restart_f2,                          stall request. In Format 2 also checks that the
+           a_prop_replay_block_f2                             restart reaches the packer and that the load
+                                                              found carries the replayed flit's first block
 stream     a_prop_stream                        bkd_tb_top    works on the FDI ports of both adapters
 crc        a_prop_crc_engine,                   bkd_txfmt     compares the engine with the LFSR on the f1 data
            a_prop_crc_detect,                                 of every beat, checks one pattern of one to three
@@ -1298,6 +1358,26 @@ Earlier runs of the lsm, replay and stream versions held in 17 top-level tests (
 tb_saturated_dual, tb_crc_errors_dual, r6_replay_limit_recovers, the mux_half_replay tests and the
 LinkReset and reset tests), and each fired when its rule was broken in a copy. The crc_property
 unit test also runs the detection assertion of the CRC harness on 50,000 random patterns.
+
+The Format 2 replay versions run in every top-level Format 2 test that has an RTL side, which
+leaves out only the f2_self tests with the partner model on both sides. A copy that prints each
+timed replay ran all 68 Format 2 tests. It timed 1,152 replays in 28 of them, and every one met the
+bound. The longest starts seen, counted from the Ack/Nak register to the load of the RDI output
+register, are listed below.
+
+=========  ======  ========  =======  ================================  ============
+RDI bytes  Parity  Throttle  Longest  Test                              Bound (lclk)
+=========  ======  ========  =======  ================================  ============
+64         off     on        14       f2_mux_half_replay_w64_dual       25
+64         off     off       11       f2_crc_errors_w64_d32_single      21
+128        off     off       13       f2_crc_errors_w128_m4_d192_dual   16
+128        N = 2   off       13       f2_crc_errors_par_w128_m4_dual    17
+256        off     off       7        f2_crc_errors_dual and 2 others   14
+=========  ======  ========  =======  ================================  ============
+
+No test reaches its bound, so a copy with the bound one lclk short still passed in the three tests
+with the longest starts. A copy with the 128-byte bound cut to 12 lclk, one below the longest
+start seen, made a_prop_replay_start_f2 fire in f2_crc_errors_w128_m4_d192_dual.
 
 The harnesses that read whole units read the RTL with every function made automatic, because
 read_slang keeps the variables of a static function as module storage and then reports multiple

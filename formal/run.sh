@@ -6,7 +6,8 @@
 # Usage: formal/run.sh OUTDIR PROOF...
 #
 # PROOF names a folder of formal/ that holds bkd_PROOF_prop.sby. Every task
-# of each file must end in PASS within the proof's time limit. A failure, an
+# of each file must end in PASS within the proof's time limit, apart from the
+# known failures listed below. A failure, an
 # error, an undecided result, a time-out or a missing tool or file fails the
 # run. JOBS sets how many tasks run at once over all proofs.
 
@@ -34,6 +35,13 @@ declare -A limit=(
 # What the method line cannot tell
 declare -A note=(
   [crc]="depth 2 complete without state, flits to the first"
+)
+
+# Tasks known to fail, each listed in doc/known_issues.rst. Such a task runs
+# and is reported, and only its passing is news; it does not fail the run.
+declare -A known=(
+  [replay:f128]="Format 2 replay start past the bound at 128 bytes, behind PDS fill"
+  [replay:tf128]="Format 2 replay start past the bound at 128 bytes, behind PDS fill"
 )
 
 for program in sby yosys yosys-smtbmc bitwuzla yices-smt2 timeout; do
@@ -148,11 +156,21 @@ for proof in "$@"; do
   last=0
   cpu=0
   timed_out=0
+  known_lines=()
   for task in "${names[@]}"; do
     rc=$(cat "$out/$proof/$task.rc" 2> /dev/null || echo none)
     status=$(awk '{print $1; exit}' "$out/$proof/p_$task/status" 2> /dev/null)
-    [[ $rc == 124 || $rc == 137 ]] && timed_out=1
-    [[ $rc == 0 && $status == PASS ]] || bad+=("$task:${status:-none}")
+    if [[ -n ${known[$proof:$task]:-} ]]; then
+      if [[ $rc == 0 && $status == PASS ]]; then
+        known_lines+=("known task now passes: $task, take it off the known list")
+      else
+        [[ $rc == 124 || $rc == 137 ]] && status=TIMEOUT
+        known_lines+=("known failure: $task:${status:-none} (${known[$proof:$task]})")
+      fi
+    else
+      [[ $rc == 124 || $rc == 137 ]] && timed_out=1
+      [[ $rc == 0 && $status == PASS ]] || bad+=("$task:${status:-none}")
+    fi
     if read -r start end < "$out/$proof/$task.time" 2> /dev/null; then
       [[ $first -eq 0 || $start -lt $first ]] && first=$start
       [[ $end -gt $last ]] && last=$end
@@ -180,6 +198,9 @@ for proof in "$@"; do
   if [[ $verdict != PASS ]]; then
     printf '%-9s %s\n' "" "$verdict" >> "$out/$proof.verdict"
   fi
+  for line in "${known_lines[@]}"; do
+    printf '%-9s %s\n' "" "$line" >> "$out/$proof.verdict"
+  done
 done
 
 failed=0

@@ -7,6 +7,12 @@
 # free as well. The t tasks let the stacks be throttled. The prove tasks are
 # bounded to depth 32 at 64 bytes, 28 at 128 and 24 at 256 (one lclk a step).
 #
+# The f tasks run Format 2 on through bkd_txfmt and bkd_txpack to the RDI
+# output register, tf with throttled stacks. Depth 33 at 64 bytes, 28 at 128
+# and 24 at 256 follow a replay that starts by step 12, 12 or 10 over its
+# whole bound, F steps earlier with a throttled stack. The 128-byte tasks run
+# on Yices, which reached their last step where Bitwuzla ran past the limit.
+#
 # read_slang keeps the variables of a static function as module storage,
 # which gives latches and multiple drivers where a function is called in a
 # loop. The copy of the RTL is therefore read with every function automatic,
@@ -14,37 +20,66 @@
 # one call to the next.
 
 [tasks]
-p64  r64   prove
-p128 r128  prove
-p256 r256  prove
-t64  r64t  prove
-t128 r128t prove
-t256 r256t prove
-c64  r64   cover
-c128 r128  cover
-c256 r256  cover
+tf64  r64ft  prove
+f64   r64f   prove
+tf128 r128ft prove
+f128  r128f  prove
+f256  r256f  prove
+p64   r64    prove
+p128  r128   prove
+p256  r256   prove
+t64   r64t   prove
+t128  r128t  prove
+t256  r256t  prove
+cf64  r64f   cover
+cf128 r128f  cover
+c64   r64    cover
+c128  r128   cover
+c256  r256   cover
 
 [options]
-prove: mode bmc
-cover: mode cover
-r64:   depth 32
-r64t:  depth 32
-r128:  depth 28
-r128t: depth 28
-r256:  depth 24
-r256t: depth 24
+prove:  mode bmc
+cover:  mode cover
+r64:    depth 32
+r64t:   depth 32
+r128:   depth 28
+r128t:  depth 28
+r256:   depth 24
+r256t:  depth 24
+r64f:   depth 33
+r64ft:  depth 33
+r128f:  depth 28
+r128ft: depth 28
+r256f:  depth 24
+cf64:   vcd off
+cf128:  vcd off
 
 [engines]
-smtbmc bitwuzla
+r64:    smtbmc bitwuzla
+r128:   smtbmc bitwuzla
+r256:   smtbmc bitwuzla
+r64t:   smtbmc bitwuzla
+r128t:  smtbmc bitwuzla
+r256t:  smtbmc bitwuzla
+r64f:   smtbmc bitwuzla
+r64ft:  smtbmc bitwuzla
+r128f:  smtbmc yices
+r128ft: smtbmc yices
+r256f:  smtbmc bitwuzla
 
 [script]
 exec -- sed -i -E 's/^( *)function (automatic )?/\1function automatic /' rtl/*/*.v
-r64:   read_slang -G RDI_BYTES=64 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v formal/replay/bkd_replay_prop.sv
-r128:  read_slang -G RDI_BYTES=128 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v formal/replay/bkd_replay_prop.sv
-r256:  read_slang -G RDI_BYTES=256 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v formal/replay/bkd_replay_prop.sv
-r64t:  read_slang -D BKD_THROTTLE -G RDI_BYTES=64 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v formal/replay/bkd_replay_prop.sv
-r128t: read_slang -D BKD_THROTTLE -G RDI_BYTES=128 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v formal/replay/bkd_replay_prop.sv
-r256t: read_slang -D BKD_THROTTLE -G RDI_BYTES=256 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v formal/replay/bkd_replay_prop.sv
+r64:    read_slang -G RDI_BYTES=64 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v formal/replay/bkd_replay_prop.sv
+r128:   read_slang -G RDI_BYTES=128 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v formal/replay/bkd_replay_prop.sv
+r256:   read_slang -G RDI_BYTES=256 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v formal/replay/bkd_replay_prop.sv
+r64t:   read_slang -D BKD_THROTTLE -G RDI_BYTES=64 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v formal/replay/bkd_replay_prop.sv
+r128t:  read_slang -D BKD_THROTTLE -G RDI_BYTES=128 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v formal/replay/bkd_replay_prop.sv
+r256t:  read_slang -D BKD_THROTTLE -G RDI_BYTES=256 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v formal/replay/bkd_replay_prop.sv
+r64f:   read_slang -D BKD_F2 -G RDI_BYTES=64 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v rtl/txfmt/*.v rtl/txpack/*.v formal/replay/bkd_replay_prop.sv
+r128f:  read_slang -D BKD_F2 -G RDI_BYTES=128 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v rtl/txfmt/*.v rtl/txpack/*.v formal/replay/bkd_replay_prop.sv
+r256f:  read_slang -D BKD_F2 -G RDI_BYTES=256 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v rtl/txfmt/*.v rtl/txpack/*.v formal/replay/bkd_replay_prop.sv
+r64ft:  read_slang -D BKD_F2 -D BKD_THROTTLE -G RDI_BYTES=64 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v rtl/txfmt/*.v rtl/txpack/*.v formal/replay/bkd_replay_prop.sv
+r128ft: read_slang -D BKD_F2 -D BKD_THROTTLE -G RDI_BYTES=128 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v rtl/txfmt/*.v rtl/txpack/*.v formal/replay/bkd_replay_prop.sv
 prep -flatten -top bkd_replay_prop
 setundef -undriven -anyseq
 

@@ -1,5 +1,5 @@
 // ============================================================================
-// bkd_replay_prop.sv : replay-start bound, retry buffer and arbiter
+// bkd_replay_prop.sv : replay-start bound, retry to the packer
 // ============================================================================
 
 module bkd_replay_prop #(
@@ -24,7 +24,10 @@ module bkd_replay_prop #(
     input logic               rxs_ack_valid,
     input logic               rxs_ack_nak,
     input logic [        7:0] rxs_ack_seq,
-    input logic               rxs_ack_pend
+    input logic               rxs_ack_pend,
+    input logic [        4:0] txp_level_free,
+    input logic               rdi_pl_trdy,
+    input logic               rdi_pl_stallreq
 );
 
   // A replayed flit that follows a flit of its own throttled stack waits one
@@ -35,6 +38,12 @@ module bkd_replay_prop #(
 `else
   localparam int BOUND = 2 * F + 1;
 `endif
+
+  // Format 2 bound to the RDI output register, counted from the Ack/Nak
+  // register: 5 lclk of pipeline, the residue drain, the PDS fill and one beat
+  localparam int F2_DRAIN = (5 * S + 4 + S - 1) / S;
+  localparam int F2_FILL = (6 + S - 1) / S;
+  localparam int F2_BOUND = 5 + F2_DRAIN + F2_FILL + 1;
 
   localparam logic [1:0] KIND_REPLAY = 2'b10;
 
@@ -78,6 +87,12 @@ module bkd_replay_prop #(
   logic             dp_start;
   logic             run_q;
   logic [      1:0] rdi_valid_q;
+  logic [      2:0] txp_credit;
+  logic             txp_need_fill;
+  logic             txp_pause_req;
+  logic [      4:0] txp_level;
+  logic             rdi_lp_valid;
+  logic             rdi_ready;
 
   // Datapath start, as bkd_lsm forms it
   assign dp_start = cfg_run && !run_q;
@@ -116,9 +131,10 @@ module bkd_replay_prop #(
       .rtx_rp_first   (rtx_rp_first),
       .arb_rp_take    (arb_rp_take),
       .rxs_ack_pend   (rxs_ack_pend),
-      .txp_credit     (3'(S)),
-      .txp_need_fill  (1'b0),
-      .txp_pause_req  (1'b0),
+      .txp_credit     (txp_credit),
+      .txp_need_fill  (txp_need_fill),
+      .txp_pause_req  (txp_pause_req),
+      .txp_level      (txp_level),
       .arb_valid_a1   (arb_valid_a1),
       .arb_lanes_a1   (arb_lanes_a1),
       .arb_data_a1    (arb_data_a1),
@@ -161,8 +177,8 @@ module bkd_replay_prop #(
       .arb_hs_a1           (arb_hs_a1),
       .arb_sof_a1          (arb_sof_a1),
       .arb_eof_a1          (arb_eof_a1),
-      .rdi_lp_valid        (rdi_valid_q[1]),
-      .rdi_pl_trdy         (1'b1),
+      .rdi_lp_valid        (rdi_lp_valid),
+      .rdi_pl_trdy         (rdi_ready),
       .rxs_ack_valid       (rxs_ack_valid),
       .rxs_ack_nak         (rxs_ack_nak),
       .rxs_ack_seq         (rxs_ack_seq),
@@ -189,6 +205,89 @@ module bkd_replay_prop #(
       .rtx_nak_rx_cnt      (rtx_nak_rx_cnt)
   );
 
+`ifdef BKD_F2
+  // Format 2 runs on through the formatter and the packer, without parity
+  logic             txf_valid_f1;
+  logic [    S-1:0] txf_lanes_f1;
+  logic [S*544-1:0] txf_data_f1;
+  logic             txf_sof_f1;
+  logic             txf_eof_f1;
+  logic             txf_restart_f1;
+  logic             txf_pds_f1;
+  logic [     15:0] txf_pds_hdr_f1;
+
+  bkd_txfmt #(
+      .RDI_BYTES(RDI_BYTES)
+  ) u_txfmt (
+      .lclk           (lclk),
+      .rst_n          (rst_n),
+      .cfg_fmt        (cfg_fmt),
+      .cfg_retry      (1'b1),
+      .cfg_run        (cfg_run),
+      .dp_start       (dp_start),
+      .arb_valid_a1   (arb_valid_a1),
+      .arb_lanes_a1   (arb_lanes_a1),
+      .arb_data_a1    (arb_data_a1),
+      .arb_kind_a1    (arb_kind_a1),
+      .arb_stack_a1   (arb_stack_a1),
+      .arb_protid_a1  (arb_protid_a1),
+      .arb_seq_a1     (arb_seq_a1),
+      .arb_sof_a1     (arb_sof_a1),
+      .arb_eof_a1     (arb_eof_a1),
+      .arb_explicit_a1(arb_explicit_a1),
+      .arb_hs_a1      (arb_hs_a1),
+      .arb_pds_a1     (arb_pds_a1),
+      .arb_pds_seq_a1 (arb_pds_seq_a1),
+      .arb_restart_a1 (arb_restart_a1),
+      .rxs_ack_pend   (rxs_ack_pend),
+      .txf_valid_f1   (txf_valid_f1),
+      .txf_lanes_f1   (txf_lanes_f1),
+      .txf_data_f1    (txf_data_f1),
+      .txf_sof_f1     (txf_sof_f1),
+      .txf_eof_f1     (txf_eof_f1),
+      .txf_restart_f1 (txf_restart_f1),
+      .txf_pds_f1     (txf_pds_f1),
+      .txf_pds_hdr_f1 (txf_pds_hdr_f1)
+  );
+
+  bkd_txpack #(
+      .RDI_BYTES(RDI_BYTES)
+  ) u_txpack (
+      .lclk           (lclk),
+      .rst_n          (rst_n),
+      .cfg_fmt        (cfg_fmt),
+      .cfg_run        (cfg_run),
+      .dp_start       (dp_start),
+      .txf_valid_f1   (txf_valid_f1),
+      .txf_lanes_f1   (txf_lanes_f1),
+      .txf_data_f1    (txf_data_f1),
+      .txf_sof_f1     (txf_sof_f1),
+      .txf_eof_f1     (txf_eof_f1),
+      .txf_restart_f1 (txf_restart_f1),
+      .txf_pds_f1     (txf_pds_f1),
+      .txf_pds_hdr_f1 (txf_pds_hdr_f1),
+      .txp_credit     (txp_credit),
+      .txp_need_fill  (txp_need_fill),
+      .txp_pause_req  (txp_pause_req),
+      .txp_level      (txp_level),
+      .par_tx_mask    ('0),
+      .par_tx_shift   (1'b0),
+      .par_tx_data    ('0),
+      .rdi_lp_valid   (rdi_lp_valid),
+      .rdi_pl_trdy    (rdi_pl_trdy),
+      .rdi_pl_stallreq(rdi_pl_stallreq)
+  );
+
+  assign rdi_ready = rdi_pl_trdy;
+`else
+  assign txp_credit    = 3'(S);
+  assign txp_need_fill = 1'b0;
+  assign txp_pause_req = 1'b0;
+  assign txp_level     = txp_level_free;
+  assign rdi_lp_valid  = rdi_valid_q[1];
+  assign rdi_ready     = 1'b1;
+`endif
+
   // ==========================================================================
   // Environment
   // ==========================================================================
@@ -210,9 +309,9 @@ module bkd_replay_prop #(
     flit_time_q <= csr_flit_time;
   end
 
-  // Every beat reaches the RDI two stages after a1 and is taken at once. The
-  // PHY leaves Active only after the stall handshake, so the datapath never
-  // stops inside a new flit.
+  // Without the packer every beat reaches the RDI two stages after a1 and is
+  // taken at once. The PHY leaves Active only after the stall handshake, so
+  // the datapath never stops inside a new flit.
   always_ff @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       run_q       <= 1'b0;
@@ -228,11 +327,15 @@ module bkd_replay_prop #(
     end
   end
 
-  // A 256-byte format with retry, a configuration held while the datapath
-  // runs, and no new Ack or Nak while a replay start is timed
+  // A format with retry, a configuration held while the datapath runs, and
+  // no new Ack or Nak, RDI back-pressure or stall while a start is timed
   always_comb begin
     if (first_q) assume (!rst_n);
+`ifdef BKD_F2
+    assume (cfg_fmt == 3'd2);
+`else
     assume (cfg_fmt >= 3'd3 && cfg_fmt <= 3'd6);
+`endif
     assume (txq_count[3:0] <= 4'd8 && txq_count[7:4] <= 4'd8);
     assume (!lsm_clear || !cfg_run);
 `ifndef BKD_THROTTLE
@@ -247,6 +350,8 @@ module bkd_replay_prop #(
     if (pending_q) begin
       assume (cfg_run);
       assume (!rxs_ack_valid);
+      assume (rdi_pl_trdy);
+      assume (!rdi_pl_stallreq);
     end
     assume (cfg_run || !new_open_q);
   end
@@ -255,14 +360,64 @@ module bkd_replay_prop #(
   // Replay start
   // ==========================================================================
   // A Nak or Ack that raises rtx_replay starts a replay. The count runs from
-  // that cycle to the first replayed beat in the a1 register. A replay that
-  // ends with the buffer empty had nothing to send, which happens when the
+  // that cycle to the first replayed beat in the a1 register, or in Format 2
+  // to the load of the RDI output register that takes it. A replay that ends
+  // with the buffer empty had nothing to send, which happens when the
   // handshake ends on a number that leaves no flit unacknowledged.
   logic start;
   logic replay_beat;
+  logic ended;
+  logic done;
 
   assign start       = rst_n && cfg_run && rxs_ack_valid && rtx_replay && !replay_q;
   assign replay_beat = arb_valid_a1 && arb_sof_a1 && arb_kind_a1[1:0] == KIND_REPLAY;
+  assign ended       = !rtx_replay && rtx_empty;
+
+`ifdef BKD_F2
+  // No replay beat is taken in the cycle before a start, so the first restart
+  // beat on a1 while the count runs belongs to this replay. A throttle NOP
+  // can precede its first replayed flit, and lane k of a restart beat starts
+  // inside block k of a new beat. The packer entry of that block follows the
+  // restart's closing entry, the residue and k blocks, and each load consumes
+  // the entries that the packer takes.
+  logic [2:0] restart_lane;
+  logic [2:0] lane_q;
+  logic       marked_q;
+  logic       track_q;
+  logic [5:0] ahead_q;
+  logic       track_now;
+  logic [5:0] ahead_now;
+  logic       loaded;
+
+  always_comb begin
+    restart_lane = 3'd0;
+    for (int lane = S - 1; lane >= 0; lane--) begin
+      if (arb_lanes_a1[lane] && arb_kind_a1[2*lane+:2] == KIND_REPLAY) restart_lane = 3'(lane);
+    end
+  end
+
+  assign track_now = marked_q || track_q;
+  assign ahead_now = marked_q ?
+      6'(txp_level) + 6'(u_txpack.u_f2.f2_restart_close) + 6'(lane_q) : ahead_q;
+  assign loaded = track_now && (6'(u_txpack.u_f2.f2_taken) > ahead_now);
+  assign done = loaded;
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_q   <= '0;
+      marked_q <= 1'b0;
+      track_q  <= 1'b0;
+      ahead_q  <= '0;
+    end else begin
+      lane_q   <= restart_lane;
+      marked_q <= pending_q && !start && arb_valid_a1 && arb_restart_a1;
+      track_q  <= track_now && !loaded;
+      if (track_now) ahead_q <= ahead_now - 6'(u_txpack.u_f2.f2_taken);
+    end
+  end
+`else
+  assign done = replay_beat;
+`endif
 
   always_ff @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -273,17 +428,34 @@ module bkd_replay_prop #(
       wait_q    <= '0;
     end else if (pending_q) begin
       wait_q <= wait_q + 5'd1;
-      if (replay_beat || (!rtx_replay && rtx_empty)) pending_q <= 1'b0;
+      if (done || ended) pending_q <= 1'b0;
     end
   end
 
+  // ==========================================================================
   // Bound
+  // ==========================================================================
+`ifdef BKD_F2
+  // The load edge ends the cycle in which the packer takes the block, one
+  // edge later than an a1 beat is seen. A throttled stack adds F, as in the
+  // other formats.
   ap_replay_start :
-  assert property (@(posedge lclk) !rst_n || !pending_q || replay_beat || (!rtx_replay && rtx_empty) ||
-                   (wait_q < BOUND - 1));
+  assert property (@(posedge lclk) !rst_n || !pending_q || done || ended ||
+                   (wait_q < F2_BOUND - 2 + ((cfg_throttle != 2'b00) ? F : 0)));
+
+  ap_restart_in :
+  assert property (@(posedge lclk) !rst_n || !marked_q || (txf_valid_f1 && txf_restart_f1));
+
+  // Reachability of a replay behind held residue
+  cp_behind_residue :
+  cover property (@(posedge lclk) rst_n && pending_q && done && wait_q >= 5'(F2_FILL + 4));
+`else
+  ap_replay_start :
+  assert property (@(posedge lclk) !rst_n || !pending_q || done || ended || (wait_q < BOUND - 1));
 
   // Reachability of a replay start behind a new flit
   cp_behind_flit :
-  cover property (@(posedge lclk) rst_n && pending_q && replay_beat && wait_q == F + 1);
+  cover property (@(posedge lclk) rst_n && pending_q && done && wait_q == F + 1);
+`endif
 
 endmodule
