@@ -118,6 +118,9 @@ help:
 	@echo "make coverage              line, branch and cover point coverage of the RTL"
 	@echo "make synth                 synthesis of the dual build"
 	@echo "make synth-corners         synthesis of the single and corner builds"
+	@echo "make gl                    one top-level test on the synthesized dual netlist"
+	@echo "make gl-reset              netlist reset from X, control outputs known"
+	@echo "make eqcheck               equivalence of the dual netlist with the RTL"
 	@echo "make format FILES=...      format files in place"
 
 check-rtl:
@@ -229,6 +232,11 @@ synth-%: $(BUILD)/synth/rtl.f
 	SYN_OUT=$(BUILD)/synth/$* \
 	    $(call syn_script,$(BUILD)/synth/$*.run.json) \
 	    2>&1 | tee $(BUILD)/synth/$*.log
+
+# ----------------------------------------------------------------------------
+# Gate level: the dual netlist in simulation and equivalence
+# ----------------------------------------------------------------------------
+include tools/gl.mk
 
 # ----------------------------------------------------------------------------
 # Housekeeping

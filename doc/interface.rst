@@ -54,7 +54,10 @@ single  1       256        1        128          no stack arbitration logic
 The adapter has one clock, lclk, at 360 MHz, and all ports are synchronous to its rising edge.
 There is one reset input, lrst_n, active low. It is asserted asynchronously and released
 synchronously through a two-stage synchronizer, so the logic leaves reset on the second rising
-edge of lclk after lrst_n rises. The adapter forms a single clock and reset domain. The PHY and
+edge of lclk after lrst_n rises. lrst_n must be held at 0 for at least two rising edges of lclk.
+The adapter needs no defined state at power-up, because the reset alone brings the outputs to the
+values below, and every output but the data buses named after the table is 0 or 1 from then on.
+The adapter forms a single clock and reset domain. The PHY and
 the link partner have separate resets, which the adapter sees only through the RDI state.
 
 While the adapter is in reset, no port accepts a transfer and the outputs hold the values

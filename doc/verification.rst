@@ -1083,8 +1083,9 @@ is killed by the test named in the table (some of them added for it, section 3.5
 equivalent at the ports by a proof in ``formal/mutants/``. Two of them (20 and 28) are waived with
 a reason, because their proofs finished only at some widths or only the base case.
 
-Place and route (``make pnr``), the equivalence check of the routed netlist and the gate-level
-reset test belong to a release and have not been run.
+Place and route (``make pnr``) and the equivalence check of the routed netlist belong to a
+release and have not been run. The gate-level test and the reset from X on the synthesized netlist
+run outside CI (section 11).
 
 A check that cannot run fails.
 
@@ -1838,3 +1839,118 @@ The points below are not covered by a test.
 * The RxRun, LM Req Active and Ack during a replay rows of section 10.3, and the others marked
   "no" there, meet in the course of their runs and are not placed on one edge.
 * The PHY reset alone waits for reset_phy (section 3.7).
+
+11. Gate level
+==============
+
+11.1 Set-up
+-----------
+
+The synthesized netlist of the dual build (``make synth``) is simulated in place of the RTL, with
+the PDK's behavioural models of the RVT standard cells and the RAM models of ``rtl/common``. The
+timing paths and checks of the cell models are turned off, so the netlist runs on zero delays.
+Nothing is given a start value, so every flop and every RAM word begins at X and only the reset
+clears it. The targets below reuse the netlist while it is newer than the RTL, the constraints
+and the synthesis script, and synthesize it again otherwise. A netlist that misses setup is still
+simulated, and the run says so. Each run first checks that the netlist, every model named in
+``dv/gl/bkd_gl.f`` and the simulator are present, and fails naming what is missing.
+
+11.2 Top-level test
+-------------------
+
+``make gl`` runs the top-level testbench of section 2 with the dual netlist on both sides (file list
+``dv/gl/bkd_gl_tb.f``, define ``BKD_GL``). The test is gl_crc_errors_dual, which is
+tb_crc_errors_dual with the same plusargs and seed: each stack of each side sends 400 flits while
+both channels corrupt one flit in 20, so the run carries data on both stacks, detects CRC errors,
+sends Naks and replays in both directions. The reference model, the scoreboards, the wire monitors
+and the port checks of the testbench stay. The bound checkers of ``dv/checkers`` are left out,
+because they bind into the internals of RTL units that the flat netlist no longer has. The same
+test then runs on the RTL, and the logs of the two runs must agree line by line from the
+testbench's first line on. This compares every counter, flit count, replay count and latency that
+the test prints.
+
+The places where the testbench reaches into the design are listed below, with what ``BKD_GL`` does
+with each. Every other hierarchical reference of the testbench goes into its own models (PHY,
+channels, sideband channels, APB masters) and is kept.
+
+=====================================  ==================================  ====================================
+File                                   Reference into the design           Under BKD_GL
+=====================================  ==================================  ====================================
+``dv/tb/bkd_tb_top.sv``                parameters of the adapter instance  left out, the netlist has the dual
+                                       ``g_side[x].g_rtl.u_dut``           build's values built in
+``dv/tb/tests/bkd_tb_tests_cov.svh``   force and release of                hook left out, and a test that calls
+                                       ``u_csr.g_cnt[i].u_cnt.cnt_q``      cov_preload fails
+                                       (counter preload)
+``dv/tb/tests/bkd_tb_tests_link.svh``  the same, for link_preload          hook left out, and a test that calls
+                                                                           link_preload fails
+``dv/checkers/*_bind.sv``              bind into unit internals            not in the file list
+=====================================  ==================================  ====================================
+
+11.3 Reset from X
+-----------------
+
+``make gl-reset`` runs ``dv/gl/bkd_gl_reset_tb.sv`` on one netlist. The control inputs are held
+idle: the valids, fdi_lp_ready, the stall request, the LinkError requests, PSEL and PENABLE at 0,
+fdi_lp_state_req at NOP and rdi_pl_state_sts at Reset. Every data input whose qualifier is 0 (FDI
+and RDI data, lanes and identifiers, the sideband word, PWRITE, PADDR, PWDATA, PSTRB and PPROT) is
+driven to X. The test runs the steps below and fails on any X or Z that they find.
+
+1. Before the first edge, with lrst_n at 1, the control outputs are sampled. At least one of them
+   must be X, which shows that the netlist started from X.
+2. lrst_n falls between two edges and stays at 0 for two rising edges of lclk, the minimum of the
+   interface specification, section 3. Just after it falls and after each of the two edges,
+   every output of the reset table there must hold its reset value.
+3. lrst_n rises. On each of the 32 edges from the first edge after lrst_n rises, which include
+   the edge on which the logic leaves reset, every control output must be 0 or 1. The outputs are
+   sampled between edges. The control outputs are fdi_pl_ready, fdi_pl_valid, fdi_pl_state_sts,
+   fdi_pl_inband_pres, fdi_pl_error, fdi_pl_format, rdi_lp_valid, rdi_lp_state_req,
+   rdi_lp_linkerror, rdi_lp_stallack, rdi_lp_sb_valid, apb_pready, apb_pslverr, irq and
+   apb_prdata, 62 bits in all. apb_prdata is held to this rule because the specification gives it
+   a reset value and no cycles in which it is not defined.
+4. The data outputs fdi_pl_data, fdi_pl_lanes and fdi_pl_protid of each stack, rdi_lp_data and
+   rdi_lp_sb_data may be X only while their valid is 0, as section 3 of the interface
+   specification allows. Their X bits are counted in those cycles, and an X bit while the valid is
+   1 fails the test.
+
+The test prints what it checked and every failed check. In a copy of the bench that never asserts
+lrst_n it failed with 227 failed checks.
+
+11.4 Results
+------------
+
+The runs below were made on three netlists of the dual build, each synthesized by a target from
+the RTL as it stood at the time, within about 80 minutes: netlist 1 (495,560 cells, 83,915
+flops), netlist 2 (503,302 cells, 83,907 flops) and netlist 3 (502,474 cells, 83,892 flops). They
+miss setup at ideal clocks by 56, 20 and 173 ps, a synthesis figure that does not bear on these
+runs. Netlists 1 and 3 were also checked for equivalence with the RTL (doc/synthesis.rst,
+section 9). The machine was heavily loaded, so the wall times are upper bounds. On a lightly
+loaded machine the netlist run of gl_crc_errors_dual took 26 s and up to 1.6 GB of memory, and
+the synthesis about 3 minutes.
+
+==================  =======  ============================  ======  ======================================  =========
+Target              Netlist  Run                           Result  Figures                                 Wall time
+==================  =======  ============================  ======  ======================================  =========
+``make gl``         1        synthesis of the dual build   done    495,560 cells                           10.5 min
+``make gl``         1        gl_crc_errors_dual, netlist   pass    400 flits per stack and side            58 s
+                                                                   delivered, 50 and 52 replays, 159 and
+                                                                   167 flits corrupted
+``make gl``         1        the same test on the RTL      pass    logs of the two runs equal on all 30    14 s
+                                                                   lines
+``make gl-reset``   1        gl_reset_dual                 pass    29 of 62 control output bits X at       10 s
+                                                                   power-up, the reset values held at 3
+                                                                   points, 62 bits known on 32 edges,
+                                                                   data buses X only while their valid
+                                                                   was 0
+``make gl-reset``   2        gl_reset_dual                 pass    as on netlist 1                         5 s
+``make gl``         2        gl_crc_errors_dual, netlist   pass    as on netlist 1, logs equal to the RTL  72 s
+                                                                   run on all 30 lines
+``make gl-reset``   3        gl_reset_dual                 pass    as on netlist 1                         3 s
+``make gl``         3        gl_crc_errors_dual, netlist   pass    as on netlist 1, logs equal to the RTL  49 s
+                                                                   run on all 30 lines
+==================  =======  ============================  ======  ======================================  =========
+
+``make gl-reset`` failed, naming what was missing, when it was given a cell model folder that does
+not exist or a simulator that is not installed, and the test script failed in the same way on a
+netlist that does not exist. In a copy of the netlist where the inverter that drives
+rdi_lp_data[100] was replaced by a buffer, gl_crc_errors_dual failed on the first flit, which the
+wire monitor found with a wrong CRC.

@@ -169,12 +169,15 @@ module bkd_tb_top #(
           `BKD_TB_ADAPTER_PORTS
       );
     end else begin : g_rtl
+      // The netlist of the gate-level build has its parameters built in
       bkd_adapter #(
+`ifndef BKD_GL
           .RDI_BYTES  (RDI_BYTES),
           .MODULES    (MODULES),
           .RETRY_DEPTH(RETRY_DEPTH),
           .STACKS     (STACKS),
           .LCLK_KHZ   (LCLK_KHZ)
+`endif
       ) u_dut (
           `BKD_TB_ADAPTER_PORTS
       );

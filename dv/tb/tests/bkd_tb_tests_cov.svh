@@ -49,6 +49,8 @@ logic [31:0] cov_preload_value;
 event        cov_preload_go;
 event        cov_preload_done;
 
+// The hook reaches into the RTL, which the synthesized netlist lacks
+`ifndef BKD_GL
 if (PARTNER == 0) begin : g_cov_preload
   always @(cov_preload_go) begin
     @(negedge clk);
@@ -72,9 +74,13 @@ if (PARTNER == 0) begin : g_cov_preload
     ->cov_preload_done;
   end
 end
+`endif
 
 task automatic cov_preload(int index, logic [31:0] value);
   if (PARTNER != 0) finish_test(1'b0, "counter preload needs the RTL adapter on both sides");
+`ifdef BKD_GL
+  finish_test(1'b0, "counter preload needs the RTL adapter, not the netlist");
+`endif
   cov_preload_index = index;
   cov_preload_value = value;
   fork

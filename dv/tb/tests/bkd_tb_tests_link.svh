@@ -2883,6 +2883,8 @@ logic [31:0] link_preload_value;
 event        link_preload_go;
 event        link_preload_done;
 
+// The hook reaches into the RTL, which the synthesized netlist lacks
+`ifndef BKD_GL
 if (PARTNER == 0) begin : g_link_preload
   always @(link_preload_go) begin
     @(negedge clk);
@@ -2913,9 +2915,13 @@ if (PARTNER == 0) begin : g_link_preload
     ->link_preload_done;
   end
 end
+`endif
 
 task automatic link_preload(int index, logic [11:0] address, logic [31:0] value);
   if (PARTNER != 0) finish_test(1'b0, "counter preload needs the RTL adapter on both sides");
+`ifdef BKD_GL
+  finish_test(1'b0, "counter preload needs the RTL adapter, not the netlist");
+`endif
   link_preload_index = index;
   link_preload_value = value;
   fork
