@@ -28,7 +28,7 @@ module bkd_tb_fdi_src #(
   // State
   // ==========================================================================
   flit_t  flit;
-  flit_t  lane_view      [S];
+  flit_t  lane_view          [S];
   int     lane_count;
   int     transfer;
   int     idle;
@@ -63,7 +63,7 @@ module bkd_tb_fdi_src #(
   // Format 2 transfer: one to S lanes from lane 0, each with its own flit
   function automatic void make_lanes();
     offered_format = FMT_68B;
-    lane_count = (source[SIDE][STACK].lane_mix == 1) ? $urandom_range(S, 1) : S;
+    lane_count     = (source[SIDE][STACK].lane_mix == 1) ? $urandom_range(S, 1) : S;
     for (int i = 0; i < S; i++) begin
       if (i < lane_count) begin
         lane_view[i] = make_flit(FMT_68B);
@@ -142,8 +142,7 @@ module bkd_tb_fdi_src #(
       // A transfer offered outside Active before the format was resolved is
       // built again as Format 2 lanes once Format 2 is resolved, because the
       // part flit was dropped at the RDI Reset that cleared the format
-      rebuild = offered && format == FMT_68B && offered_format != FMT_68B &&
-          state_sts != ST_ACTIVE;
+      rebuild = offered && format == FMT_68B && offered_format != FMT_68B && state_sts != ST_ACTIVE;
       if (rebuild) offered = 1'b0;
 
       if (valid && !ready && format_known() && !rebuild) begin
