@@ -634,6 +634,15 @@ stack LinkReset can fall while the arbiter sends a flit over several beats (rnd_
 second case). One limit of the testbench shapes the draws: rdi_pl_trdy gaps are off around each
 Active entry, because dr10_handshake_spacing covers the handshake under those gaps.
 
+The stress task (``bkd_tb_tests_stress.svh``) draws what the random task draws and adds Format 2
+in about a third of its runs. Each draw can be pinned by a +PIN_ plusarg, which is how a failing
+run is cut down. The rs_ block of ``dv/tests.list`` runs 7 random and 5 stress seeds at depths 32
+and 192 over 64, 128 and 256 bytes, one, two and four modules and both stack counts, and two
+stress_l1_nak runs, which corrupt an Ack NOP and then a Nak NOP on a drained link and require L1
+entry and the return of traffic. About 680 further seeds were run once outside the list: 300
+random runs over 36 builds passed, and of 240 stress runs 7 did not enter L1. Two runs that still
+fail are kept as known failures (doc/known_issues.rst).
+
 3.11 Link states, parity and registers
 --------------------------------------
 
