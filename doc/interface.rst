@@ -733,7 +733,10 @@ The PHY and the adapter follow the rules below. The testbench PHY model implemen
   every LSM is in LinkError and no protocol layer holds fdi_lp_linkerror. The PHY goes to Reset
   when neither side asserts rdi_lp_linkerror.
 * The adapter requests L1 or L2 only when all enabled LSMs are in that state, the retry buffer is
-  empty and the transmit stream is paused. The PHY enters the state when both sides request it.
+  empty and the transmit stream is paused. Once made, the request is held while the LSMs and the
+  retry buffer stay so, also when the stream starts again, because a Nak scheduled on an idle link
+  is sent in NOP flits until a flit is accepted (section 12.3). The PHY enters the state when both
+  sides request it, after the stall handshake.
   The adapter leaves it by requesting Active, which it does as soon as an enabled LSM is no
   longer in that state or a protocol layer of a stack in that state requests Active, and each
   local ParityFeature Req sent on the way out has its answer. The RDI re-enters Active as after a

@@ -334,6 +334,8 @@ module bkd_lsm_chk #(
   // ==========================================================================
   logic [3:0] sts_d;
   logic       pm_ok_d;
+  logic       pm_held_d;
+  logic [3:0] req_d;
   logic       retrain_ok_d;
   logic       par_done_d;
   logic       link_cause_d;
@@ -343,6 +345,8 @@ module bkd_lsm_chk #(
     if (!rst_n) begin
       sts_d        <= BKD_ST_RESET;
       pm_ok_d      <= 1'b0;
+      pm_held_d    <= 1'b0;
+      req_d        <= BKD_REQ_NOP;
       retrain_ok_d <= 1'b0;
       par_done_d   <= 1'b1;
       link_cause_d <= 1'b0;
@@ -350,6 +354,8 @@ module bkd_lsm_chk #(
     end else begin
       sts_d <= lsm_rdi_sts;
       pm_ok_d <= rtx_empty && txp_paused;
+      pm_held_d <= rtx_empty && (rdi_lp_state_req inside {BKD_REQ_L1, BKD_REQ_L2});
+      req_d <= rdi_lp_state_req;
       retrain_ok_d <= pex_par_done && !any_active;
       par_done_d <= pex_par_done;
       link_cause_d <= (|(ue_event & ~(8'h01 << BKD_UE_TX_HDR))) || (|fdi_linkerror_req) ||
@@ -360,7 +366,8 @@ module bkd_lsm_chk #(
 
   a_pm_request :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      sts_d == BKD_ST_ACTIVE && rdi_lp_state_req inside {BKD_REQ_L1, BKD_REQ_L2} |-> pm_ok_d);
+      sts_d == BKD_ST_ACTIVE && rdi_lp_state_req inside {BKD_REQ_L1, BKD_REQ_L2} |->
+      pm_ok_d || (pm_held_d && rdi_lp_state_req == req_d));
 
   a_retrain_exit :
   assert property (@(posedge lclk) disable iff (!rst_n)

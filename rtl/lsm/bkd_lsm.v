@@ -432,6 +432,10 @@ module bkd_lsm (
   assign pm_exit = ((lsm_rdi_sts_q == BKD_ST_L1) || (lsm_rdi_sts_q == BKD_ST_L2)) &&
                    (any_pm_wake || !all_en_pm);
 
+  // An L1 or L2 request is held when the stream starts again. A Nak that is
+  // scheduled on an idle link goes out in NOP flits until a flit is accepted,
+  // and dropping the request for each of them can keep the two sides out of
+  // step for good.
   always @(*) begin
     case (lsm_rdi_sts_q)
       BKD_ST_RESET: begin
@@ -442,9 +446,11 @@ module bkd_lsm (
           rdi_req_n = any_en_disabled ? BKD_REQ_DISABLED : BKD_REQ_LINKRESET;
         end else if (retrain_pend_q) begin
           rdi_req_n = BKD_REQ_RETRAIN;
-        end else if (all_en_l2 && !any_pm_wake && rtx_empty && txp_paused) begin
+        end else if (all_en_l2 && !any_pm_wake && rtx_empty &&
+                     (txp_paused || (rdi_req_q == BKD_REQ_L2))) begin
           rdi_req_n = BKD_REQ_L2;
-        end else if (all_en_l1 && !any_pm_wake && rtx_empty && txp_paused) begin
+        end else if (all_en_l1 && !any_pm_wake && rtx_empty &&
+                     (txp_paused || (rdi_req_q == BKD_REQ_L1))) begin
           rdi_req_n = BKD_REQ_L1;
         end else begin
           rdi_req_n = BKD_REQ_ACTIVE;
