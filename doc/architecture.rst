@@ -516,10 +516,11 @@ bkd_rxseq_demux     adapter byte masks, one lane mask per stack and the rxq_* re
 
 bkd_rxseq_decide has no subtract on the path from a lane header to the lane chain. Each cycle it
 registers, from E, every number E + k (modulo 255) in use and the first number of the duplicate
-span behind it, and it registers one-hot how far E moves in the group (rxs_delta_q). Each header
-and L are compared with all of these in parallel by equality and magnitude compares, and the
-registered distance selects the compare that stands for the current E. L is also held inverted in
-a second register, and each copy serves half of the compares. The proof in
+span behind it, and it registers one-hot how far E moves in the group (rxs_delta_q). The
+registered distance selects from these registers the windows that stand for the current E, and
+each header and L are compared with every selected window in parallel by equality and magnitude
+compares, so no select follows a compare. L is also held inverted in a second register, and each
+copy serves half of the compares. The proof in
 ``formal/rxseq_split`` (run by hand with its ``run.sh``) shows the five modules equal at the
 bkd_rxseq ports, cycle for cycle, to those of commit b1ab546, which took one subtract per anchor, by
 k-induction for both stack counts. It also shows that E is never 0 after reset. bkd_rxseq_ack

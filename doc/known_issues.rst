@@ -93,12 +93,6 @@ Each line gives the effect and its cause.
 
 The targets below are measured and missed. Each names the make target that measured it.
 
-* 360 MHz at the slow corner in the single and narrow builds: worst setup slack -40 and -46 ps at
-  ideal clocks on the four-lane sequence check of bkd_rxseq, to the G register rxs_good_q
-  (``make synth-single``, ``make synth-narrow``). The dual and quad builds meet it (+94 and
-  +44 ps), and the layout estimates of all four builds leave 6 ps or more. The check has the same
-  form in every build, so the spread is that of synthesis.
-
 * The Format 2 replay-start bound of the interface specification, section 12.9, at 128 bytes. The
   replay proof (``make formal``, tasks f128 and tf128 of the replay proof, reported as known
   failures) loads the first replayed block 17 lclk after the Ack/Nak register against 16, with

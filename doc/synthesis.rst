@@ -42,18 +42,14 @@ Build    Target                  Cells    Flops   Macros  Area    Worst setup   
                                                                   slack (ps)    estimate
                                                                                 slack (ps)
 =======  ======================  =======  ======  ======  ======  ============  ============  ========
-dual     ``make synth-dual``     503,266  83,907  8       96,235  94            7             0
-single   ``make synth-single``   410,130  63,163  8       81,977  -40           6             -314
-narrow   ``make synth-narrow``   229,011  63,397  6       54,985  -46           105           -313
-quad     ``make synth-quad``     489,249  84,409  8       95,959  44            12            0
+dual     ``make synth-dual``     501,401  83,892  8       96,085  135           5             0
+single   ``make synth-single``   409,622  63,163  8       81,847  151           0             0
+narrow   ``make synth-narrow``   234,628  63,397  6       55,028  114           19            0
+quad     ``make synth-quad``     498,913  84,394  8       96,851  199           85            0
 =======  ======================  =======  ======  ======  ======  ============  ============  ========
 
-The dual and quad builds meet 360 MHz at the slow corner. The single and narrow builds miss it by
-40 and 46 ps at ideal clocks, on the four-lane sequence check of bkd_rxseq, from the L register
-(rxs_last_q) or a received header (rxu_out_hdr_u3) to the G register (rxs_good_q), although their
-layout estimates leave 6 and 105 ps. doc/known_issues.rst lists them. The sequence check has the
-same form in all four builds, so the spread of its worst path from -46 to +94 ps comes from
-synthesis alone.
+All four builds meet 360 MHz at the slow corner. The single build's layout estimate leaves less
+than 1 ps, on the path from the packer's Format 2 flag (txp_f2) into the parity window accumulate.
 The Format 2 datapath (the packer's word rotator and six-way residue writes, the lane selection of
 the arbiter, one CRC per lane in the formatter and the unpacker's Format 2 grid and realignment)
 raised the dual build's area from about 70,000 to about 96,000 square micrometres. The split of the
@@ -75,20 +71,24 @@ The worst path of each kind in the dual build is listed below, as measured by
 =================  =====================  ===========================  ========================================  ==========
 Kind               Start                  End                          Logic                                     Slack (ps)
 =================  =====================  ===========================  ========================================  ==========
-register-register  u_lsm.dp_tx_run_q      u_parity.u_tx_win            transmit run flag into the parity slot    7
-                                          .win_acc_q                   classes, window accumulate
-register-output    u_fdi.u_rxq read       fdi_pl_data                  receive FIFO read select                  255
+register-register  u_txpack.u_f2          u_parity.u_tx_win            Format 2 head of the packer into the      5
+                   .f2_head_q             .win_acc_q                   parity slot classes, window accumulate
+register-output    u_fdi.u_rxq read       fdi_pl_data                  receive FIFO read select                  213
                    pointer
-input-output       apb_paddr              apb_prdata                   register address decode and read select   199
-input-register     fdi_lp_protid          u_fdi.u_txq entry            transmit queue lane check and write       518
+input-output       apb_paddr              apb_prdata                   register address decode and read select   218
+input-register     fdi_lp_protid          u_fdi.u_txq entry            transmit queue lane check and write       568
 =================  =====================  ===========================  ========================================  ==========
 
 The receive sequence check (u_rxseq) evaluates up to four Format 2 flits in one stage. It
 compares every header and L with registered windows of the values that the expected number can
 take after the flits ahead, so that no subtract is on the path and only small selects ripple from
-lane to lane. At ideal clocks it holds the worst path of every build: from L (rxs_last_q) to the
-first-error log (rxs_err_hdr_q) at +94 ps in the dual build, and from a received header or L to
-rxs_good_q at +44, -40 and -46 ps in the quad, single and narrow builds. The first-error log takes
+lane to lane. The registered distance that E moved in the last group picks the windows of the
+current E before the compares, from registers alone, so a header or L meets one set of compares
+and no select after them. At ideal clocks the worst path of the unit is from a received header
+(rxu_out_hdr_u3) to the first-error log (rxs_err_hdr_q) at +145 ps in the dual build and from a
+header to L at +215 ps in the quad build. In the single and narrow builds no register of the unit
+is among the ten worst endpoints, so its paths leave more than 153 and 144 ps. The first-error
+log takes
 the header of the first failing lane through a one-hot select rather than a priority chain. In the
 unpacker's Format 2 logic the beat strobe, which carries dp_run to several hundred loads, only
 enables the registers and gates the outputs, and the fill counts are kept apart from one another,

@@ -102,6 +102,7 @@ module bkd_rxseq_decide (
   genvar step;
   genvar window;
   integer             pick;
+  integer             distance;
 
   // ==========================================================================
   // Sequence state
@@ -143,10 +144,12 @@ module bkd_rxseq_decide (
   // Numbers are taken modulo 255. The window registers hold, for each
   // offset, the E of the previous cycle plus the offset and the first number
   // of the duplicate span behind it (its last is the mark one offset down).
-  // rxs_delta_q holds one-hot how far E has moved since.
-  // An anchor then meets an equality and two magnitude compares against
-  // registers, and the registered distance selects among them, so neither a
-  // subtract nor the late accept count is on the compare path.
+  // rxs_delta_q holds one-hot how far E has moved since. The registered
+  // distance first selects the windows that stand for the current E, and an
+  // anchor then meets an equality and two magnitude compares against each.
+  // The selects load from registers only, so neither a subtract nor the
+  // late accept count is on the compare path, and the header and L only see
+  // the compares that are used.
   wire [       8*LANES-1:0] rxs_seq_of;
   wire [       8*STEPS-1:0] rxs_expect_step;
   wire [     8*ANCHORS-1:0] rxs_anchor;
@@ -157,8 +160,24 @@ module bkd_rxseq_decide (
   reg  [     8*WINDOWS-1:0] rxs_low_q;
   reg  [       WINDOWS-1:0] rxs_wrap_q;
   reg  [         STEPS-1:0] rxs_delta_q;
+  reg  [  8*(SHIFTS+1)-1:0] rxs_mark_now;
+  reg  [      8*SHIFTS-1:0] rxs_low_now;
+  reg  [        SHIFTS-1:0] rxs_wrap_now;
 
   assign rxs_anchor[7:0] = rxs_last_q;
+
+  // Windows of the current E
+  always @(*) begin
+    rxs_mark_now = {8 * (SHIFTS + 1) {1'b0}};
+    rxs_low_now  = {8 * SHIFTS{1'b0}};
+    rxs_wrap_now = {SHIFTS{1'b0}};
+    for (distance = 0; distance < STEPS; distance = distance + 1) begin
+      rxs_mark_now = rxs_mark_now |
+          ({8 * (SHIFTS + 1) {rxs_delta_q[distance]}} & rxs_mark_q[8*distance+:8*(SHIFTS+1)]);
+      rxs_low_now = rxs_low_now | ({8 * SHIFTS{rxs_delta_q[distance]}} & rxs_low_q[8*distance+:8*SHIFTS]);
+      rxs_wrap_now = rxs_wrap_now | ({SHIFTS{rxs_delta_q[distance]}} & rxs_wrap_q[distance+:SHIFTS]);
+    end
+  end
 
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_seq
@@ -173,13 +192,10 @@ module bkd_rxseq_decide (
     end
 
     for (anchor = 0; anchor < ANCHORS; anchor = anchor + 1) begin : g_anchor
-      wire [WINDOWS-1:0] rxs_window_hit;
-      wire [WINDOWS-1:0] rxs_window_near;
-
       // 255 stands for 0. L is also held inverted, so that synthesis keeps
-      // both registers, and each serves half of the windows, which splits
+      // both registers, and each serves half of the shifts, which splits
       // the fan-out of L.
-      for (window = 0; window < WINDOWS; window = window + 1) begin : g_window
+      for (shift = 0; shift < SHIFTS; shift = shift + 1) begin : g_shift
         wire [7:0] rxs_probe;
         wire       rxs_ones;
         wire [7:0] rxs_mark;
@@ -188,7 +204,7 @@ module bkd_rxseq_decide (
         wire       rxs_above_low;
         wire       rxs_below_high;
 
-        if ((anchor == 0) && (window >= LANES)) begin : g_flip
+        if ((anchor == 0) && (shift >= LEADS / 2)) begin : g_flip
           assign rxs_probe = ~rxs_last_flip_q;
           assign rxs_ones  = ~|rxs_last_flip_q;
         end else begin : g_plain
@@ -196,22 +212,18 @@ module bkd_rxseq_decide (
           assign rxs_ones  = &rxs_anchor[8*anchor+:8];
         end
 
-        assign rxs_mark = rxs_mark_q[8*window+8+:8];
-        assign rxs_low = rxs_low_q[8*window+:8];
-        assign rxs_high = rxs_mark_q[8*window+:8];
+        assign rxs_mark = rxs_mark_now[8*shift+8+:8];
+        assign rxs_low = rxs_low_now[8*shift+:8];
+        assign rxs_high = rxs_mark_now[8*shift+:8];
 
-        assign rxs_window_hit[window] = (rxs_probe == rxs_mark) || (rxs_ones && (rxs_mark == 8'd0));
+        assign rxs_base_hit[SHIFTS*anchor+shift] = (rxs_probe == rxs_mark) ||
+                                                   (rxs_ones && (rxs_mark == 8'd0));
 
         assign rxs_above_low = rxs_ones ? (rxs_low == 8'd0) : at_least(rxs_probe, rxs_low);
         assign rxs_below_high = rxs_ones || at_least(rxs_high, rxs_probe);
-        assign rxs_window_near[window] = rxs_wrap_q[window] ?
-                                         (rxs_above_low || rxs_below_high) :
-                                         (rxs_above_low && rxs_below_high);
-      end
-
-      for (shift = 0; shift < SHIFTS; shift = shift + 1) begin : g_shift
-        assign rxs_base_hit[SHIFTS*anchor+shift]  = |(rxs_delta_q & rxs_window_hit[shift+:STEPS]);
-        assign rxs_base_near[SHIFTS*anchor+shift] = |(rxs_delta_q & rxs_window_near[shift+:STEPS]);
+        assign rxs_base_near[SHIFTS*anchor+shift] = rxs_wrap_now[shift] ?
+                                                    (rxs_above_low || rxs_below_high) :
+                                                    (rxs_above_low && rxs_below_high);
       end
 
       for (step = 0; step < STEPS; step = step + 1) begin : g_last

@@ -197,8 +197,8 @@ module bkd_rxunpack_tb #(
   function automatic void drain();
     bytes_t block;
     while (pending.size() >= 64) begin
-      block   = pending[0:63];
-      pending = pending[64:$];
+      block = pending[0:63];
+      repeat (64) void'(pending.pop_front());
       place_block(block);
     end
   endfunction
@@ -533,7 +533,7 @@ module bkd_rxunpack_tb #(
             lane.crc_ok = flit_good(flit);
             for (int index = 0; index < 64; index++) lane.payload[index*8+:8] = flit[2+index];
             expect_lanes[beat].push_back(lane);
-            span = span[68:$];
+            repeat (68) void'(span.pop_front());
             span_pos += 68;
           end
         end
