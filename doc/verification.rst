@@ -819,7 +819,7 @@ reset of A                  3       yes     yes     yes     yes     yes     yes 
 reset of B                  2       no      yes     no      yes     no      yes     yes     no
 reset of B                  3       yes     yes     yes     yes     yes     yes     yes     yes
 reset of the PHY            2       yes     no      yes     no      no      no      no      yes
-reset of the PHY            3       yes     known   no      yes     yes     known   yes     known
+reset of the PHY            3       yes     yes     no      yes     yes     yes     yes     yes
 ==========================  ======  ======  ======  ======  ======  ======  ======  ======  ======
 
 The tests behind each row are listed below. A name without w, m or d runs at 256 bytes, MODULES 1
@@ -862,7 +862,7 @@ reset of B                  3       corner_reset_b_w64_m4_d32_single, _b_m4_d192
                                     _b_w128_dual
 reset of the PHY            2       corner_reset_phy_f2_w64_dual
 reset of the PHY            3       corner_reset_phy_w64_m4_d32_single,
-                                    corner_reset_phy_m4_d192_dual (known)
+                                    corner_reset_phy_m4_d192_dual
 ==========================  ======  ==============================================================
 
 The earlier tests below were named for these corner cases but are not counted, for the reasons
@@ -884,19 +884,11 @@ tb_reset_mid_* (section 3.1)       the APB access after the release is not check
                                    the first cycle
 =================================  =============================================================
 
-All 40 tests of the corner block and the earlier tests counted above were run against the RTL.
-The corner block takes about 210 CPU seconds. 39 of its tests pass, and the one below fails and is
-marked known in ``dv/tests.list``.
-
-==============================================  ==================================================
-Test                                            Failure
-==============================================  ==================================================
-corner_reset_phy_m4_d192_dual                   bkd_txfmt_chk (a_crc0, a_crc1, a_hdr_not_pds)
-                                                takes the flit layout from cfg_fmt in the cycle
-                                                after the flit's last beat, which a PHY reset has
-                                                cleared to 0. The flit is never sent, and the
-                                                wire monitors find no error
-==============================================  ==================================================
+All 40 tests of the corner block and the earlier tests counted above were run against the RTL,
+and all pass. The corner block takes about 210 CPU seconds. A PHY reset first failed
+corner_reset_phy_m4_d192_dual in the formatter's checker, which took the layout of a finished flit
+from cfg_fmt a cycle after its last beat, when the reset had already cleared it. The checker now
+keeps the format of each flit with its data.
 
 4. Unit tests
 =============

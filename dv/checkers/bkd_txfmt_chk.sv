@@ -58,6 +58,7 @@ module bkd_txfmt_chk #(
   logic [2047:0] flit;
   int            beat;
   logic          done;
+  logic [   2:0] done_fmt;
   logic          prev_expl;
   logic [   7:0] prev_seq;
 
@@ -75,7 +76,6 @@ module bkd_txfmt_chk #(
   endfunction
 
   wire         hdr_is_f3 = (cfg_fmt == 3'd3);
-  wire         f34 = cfg_fmt inside {3'd3, 3'd4};
   wire         f1_flit = txf_valid_f1 && fmt_flit;
   wire  [ 1:0] f1_beat = txf_sof_f1 ? 2'd0 : 2'(beat);
   wire         f1_hdr_beat = f1_flit && (f1_beat == (hdr_is_f3 ? 2'(BEATS - 1) : 2'd0));
@@ -101,9 +101,11 @@ module bkd_txfmt_chk #(
       done      <= 1'b0;
       prev_expl <= 1'b0;
       flit      <= '0;
+      done_fmt  <= 3'd0;
     end else begin
       done <= 1'b0;
       if (f1_flit) begin
+        done_fmt <= cfg_fmt;
         for (int lane = 0; lane < S; lane++) begin
           flit[(int'(f1_beat)*S+lane)*512+:512] <= txf_data_f1[lane*544+:512];
         end
@@ -118,11 +120,15 @@ module bkd_txfmt_chk #(
     end
   end
 
-  wire [15:0] hdr = hdr_is_f3 ? flit[236*8+:16] : flit[15:0];
-  wire [15:0] crc0 = f34 ? flit[242*8+:16] : flit[126*8+:16];
-  wire [15:0] crc1 = f34 ? flit[244*8+:16] : flit[254*8+:16];
-  wire [15:0] crc0_ref = crc_of(flit, 0, f34 ? 128 : 126);
-  wire [15:0] crc1_ref = crc_of(flit, 128, f34 ? 114 : 126);
+  // The whole flit is checked a cycle after its last beat, in the format it
+  // was built in, because a PHY reset can clear cfg_fmt in that cycle
+  wire        done_f3 = (done_fmt == 3'd3);
+  wire        done_f34 = done_fmt inside {3'd3, 3'd4};
+  wire [15:0] hdr = done_f3 ? flit[236*8+:16] : flit[15:0];
+  wire [15:0] crc0 = done_f34 ? flit[242*8+:16] : flit[126*8+:16];
+  wire [15:0] crc1 = done_f34 ? flit[244*8+:16] : flit[254*8+:16];
+  wire [15:0] crc0_ref = crc_of(flit, 0, done_f34 ? 128 : 126);
+  wire [15:0] crc1_ref = crc_of(flit, 128, done_f34 ? 114 : 126);
 
   // ==========================================================================
   // Handshake NOP tag
@@ -196,7 +202,7 @@ module bkd_txfmt_chk #(
   assert property (@(posedge lclk) disable iff (!rst_n) done |-> crc1 == crc1_ref);
 
   a_tail_zero :
-  assert property (@(posedge lclk) disable iff (!rst_n) done && f34 |-> flit[2047-:80] == '0);
+  assert property (@(posedge lclk) disable iff (!rst_n) done && done_f34 |-> flit[2047-:80] == '0);
 
   a_hdr_not_pds :
   assert property (@(posedge lclk) disable iff (!rst_n)
