@@ -948,8 +948,13 @@ retx_timeout_ft8_w64_d32        64, 32        timer replays, four counted replay
 retx_handshake_ft8_w64_d32      64, 32        handshake NOP spacing, early Ack, exit replay, 128-flit timeout, flit time 8 lclk
 ==============================  ============  ==================================================================================
 
-Testbenches for bkd_txpack (packing at S = 1, 2 and 4, parity slots, credit, stall) and for
-bkd_rxunpack (extraction, parity removal, CRC check, all-zero headers) are planned.
+The retx_hs_mimic_bp and retx_f2_hs_mimic_bp tests place an untagged beat with the header
+pattern of a handshake NOP ahead of 60% of the handshake NOPs, with rdi_pl_trdy high in 40% of
+lclk, and check the NOP spacing, which is timed from the packer's tag alone. bkd_txpack and
+bkd_rxunpack have testbenches of their own as well (``dv/unit/txpack``, ``dv/unit/rxunpack``),
+whose tests carry the unit's tag in ``dv/tests.list``. Every txpack unit test sends a tagged NOP
+in every eleventh flit and the NOP header pattern in the payload of every third other flit, and
+checks that each tag leaves with its NOP header.
 
 5. Proofs and model checking
 ============================
@@ -967,7 +972,11 @@ formal order           at RETRY_DEPTH = 4, each stack's delivered stream equals 
                        stream under arbitrary corruption
 formal throttle        a throttled stack never sends two consecutive flits                passes
 formal lsm_active      no LSM is Active unless the registered RDI status is Active        passes
-formal replay_bound    a replay starts within the bound of the interface specification    passes
+formal replay_bound    a replay starts within the bound of the interface specification    passes,
+                                                                                          but
+                                                                                          Format 2
+                                                                                          fails at
+                                                                                          128 bytes
 model retry            Murphi model of the Ack/Nak replay over a lossy channel and of     passes
                        the transmit pipeline, with each review fix removable
 model sideband         Murphi model of the exchange, LinkMgmt and parity handshakes       passes
