@@ -42,14 +42,18 @@ Build    Target                  Cells    Flops   Macros  Area    Worst setup   
                                                                   slack (ps)    estimate
                                                                                 slack (ps)
 =======  ======================  =======  ======  ======  ======  ============  ============  ========
-dual     ``make synth-dual``     501,401  83,892  8       96,085  135           5             0
-single   ``make synth-single``   409,622  63,163  8       81,847  151           0             0
-narrow   ``make synth-narrow``   234,628  63,397  6       55,028  114           19            0
-quad     ``make synth-quad``     498,913  84,394  8       96,851  199           85            0
+dual     ``make synth-dual``     503,241  83,892  8       96,169  29            16            0
+single   ``make synth-single``   414,081  63,163  8       82,157  137           47            0
+narrow   ``make synth-narrow``   228,994  63,397  6       54,959  162           6             0
+quad     ``make synth-quad``     498,313  84,394  8       96,708  38            36            0
 =======  ======================  =======  ======  ======  ======  ============  ============  ========
 
-All four builds meet 360 MHz at the slow corner. The single build's layout estimate leaves less
-than 1 ps, on the path from the packer's Format 2 flag (txp_f2) into the parity window accumulate.
+All four builds meet 360 MHz at the slow corner. At ideal clocks the worst path of the dual build
+runs from the retry buffer's FIFO count (rtx_fifo_count_q) into the arbiter's data register, and
+that of the quad build from the retry enable (rtx_on_q) to the buffer's read number. The smallest
+layout estimate, 6 ps in the narrow build, runs from the receive Ack register (rxs_ack_valid_q) into
+the arbiter's data register. A run of the same RTL without the L1 request hold of bkd_lsm gave
++135, +151, +114 and +199 ps in the four builds, and section 3 gives its paths.
 The Format 2 datapath (the packer's word rotator and six-way residue writes, the lane selection of
 the arbiter, one CRC per lane in the formatter and the unpacker's Format 2 grid and realignment)
 raised the dual build's area from about 70,000 to about 96,000 square micrometres. The split of the
@@ -66,7 +70,7 @@ layout.
 ==============
 
 The worst path of each kind in the dual build is listed below, as measured by
-``make synth-dual``. Slacks are layout estimates.
+``make synth-dual`` in the run without the L1 request hold. Slacks are layout estimates.
 
 =================  =====================  ===========================  ========================================  ==========
 Kind               Start                  End                          Logic                                     Slack (ps)
