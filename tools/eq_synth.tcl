@@ -1,5 +1,5 @@
 # ============================================================================
-# eq_synth.tcl : synthesis of one build with stages for eqcheck
+# eq_synth.tcl : synthesis with stages for eqcheck
 # ============================================================================
 
 # The stages only guide eqcheck and leave the netlist as it is, so this run

@@ -19,6 +19,10 @@ set threads  [expr {[info exists ::env(SYN_THREADS)]  ? $::env(SYN_THREADS)  : 1
 set mem_bits [expr {[info exists ::env(SYN_MEMORY_MAX_BITS)] ? $::env(SYN_MEMORY_MAX_BITS) : 4096}]
 set resets   [expr {[info exists ::env(SYN_RESETS)]   ? $::env(SYN_RESETS)   : ""}]
 
+# A unit synthesized for layout leaves the verdict on setup to the routed
+# timing, so SYN_SLACK_GATE=0 reports a negative slack without failing
+set gate     [expr {![info exists ::env(SYN_SLACK_GATE)] || $::env(SYN_SLACK_GATE) ne "0"}]
+
 # ----------------------------------------------------------------------------
 # File list
 # ----------------------------------------------------------------------------
@@ -117,6 +121,9 @@ if {$wns >= 1e29} {
 }
 if {$wns < 0} {
   puts "synth.tcl: setup slack $wns ps at the slow corner"
-  exit 1
+  if {$gate} {
+    exit 1
+  }
+} else {
+  puts "synth.tcl: setup met, worst slack $wns ps"
 }
-puts "synth.tcl: setup met, worst slack $wns ps"
