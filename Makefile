@@ -99,6 +99,31 @@ SYNTH_MEMORY_MAX_BITS := 4096
 PARAMS_narrow := STACKS=2 RDI_BYTES=64 MODULES=1 RETRY_DEPTH=192
 PARAMS_quad   := STACKS=2 RDI_BYTES=256 MODULES=4 RETRY_DEPTH=128
 
+# ----------------------------------------------------------------------------
+# Place and route on ASAP7, unit by unit
+# ----------------------------------------------------------------------------
+# Units whose dual build passes 40,000 cells are laid out at the largest
+# RDI_BYTES that stays below it, from the same configuration and constraints.
+# bkd_fdi is laid out whole, because its queues hold the same number of bytes
+# at every RDI_BYTES.
+PNR_CONFIG := syn/pnr/config.mk
+PNR_SDC    := syn/pnr/bkd_unit.sdc
+PNR_UNITS  ?= lsm pex csr parity rxseq arb txfmt retx txpack rxunpack fdi
+
+PNR_PARAMS_fdi      := RDI_BYTES=256 STACK_ID=0
+PNR_PARAMS_arb      := RDI_BYTES=256 STACKS=2
+PNR_PARAMS_retx     := RDI_BYTES=128 RETRY_DEPTH=128 STACKS=2
+PNR_PARAMS_txfmt    := RDI_BYTES=256
+PNR_PARAMS_txpack   := RDI_BYTES=64
+PNR_PARAMS_parity   := RDI_BYTES=256 MODULES=1
+PNR_PARAMS_rxunpack := RDI_BYTES=64
+PNR_PARAMS_rxseq    := STACKS=2
+PNR_PARAMS_lsm      := STACKS=2 LCLK_KHZ=360000
+PNR_PARAMS_pex      := STACKS=2 MODULES=1 LCLK_KHZ=360000
+PNR_PARAMS_csr      := RDI_BYTES=256 MODULES=1 RETRY_DEPTH=128 STACKS=2
+
+include tools/pnr.mk
+
 # ============================================================================
 # Targets
 # ============================================================================
@@ -118,6 +143,7 @@ help:
 	@echo "make coverage              line, branch and cover point coverage of the RTL"
 	@echo "make synth                 synthesis of the dual build"
 	@echo "make synth-corners         synthesis of the single and corner builds"
+	@echo "make pnr [PNR_UNITS=a b]   layout, checks and equivalence of each unit"
 	@echo "make gl                    one top-level test on the synthesized dual netlist"
 	@echo "make gl-reset              netlist reset from X, control outputs known"
 	@echo "make eqcheck               equivalence of the dual netlist with the RTL"
@@ -232,6 +258,28 @@ synth-%: $(BUILD)/synth/rtl.f
 	SYN_OUT=$(BUILD)/synth/$* \
 	    $(call syn_script,$(BUILD)/synth/$*.run.json) \
 	    2>&1 | tee $(BUILD)/synth/$*.log
+
+# ----------------------------------------------------------------------------
+# Place and route
+# ----------------------------------------------------------------------------
+.PHONY: pnr
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+pnr-%: $(BUILD)/synth/rtl.f
+	@test -n "$(PNR_PARAMS_$*)" || { echo "no unit named $*"; exit 1; }
+	@test -f $(PNR_CONFIG) -a -f $(PNR_SDC) || { echo "$(PNR_CONFIG) or $(PNR_SDC) not found"; exit 1; }
+	@test -x "$(PNR_EXE)" || { echo "$(PNR) not found"; exit 1; }
+	@mkdir -p $(BUILD)/pnr/$*/synth
+	@date +%s > $(BUILD)/pnr/$*/time.start
+	$(call pnr_synth,bkd_$*,$(PNR_PARAMS_$*),$(BUILD)/pnr/$*) 2>&1 | tee $(BUILD)/pnr/$*/synth.log
+	$(call pnr_ref,bkd_$*,$(PNR_PARAMS_$*),$(BUILD)/pnr/$*) 2>&1 | tee $(BUILD)/pnr/$*/ref.log
+	$(call pnr_flow,bkd_$*,$(PNR_PARAMS_$*),$(BUILD)/pnr/$*) 2>&1 | tee $(BUILD)/pnr/$*/flow.log
+	python3 tools/pnr_check.py --flow $(BUILD)/pnr/$*/flow --design bkd_$* \
+	    --synth-log $(BUILD)/pnr/$*/synth.log --out $(BUILD)/pnr/$*/check.json
+	$(call pnr_eq,bkd_$*,$(PNR_PARAMS_$*),$(BUILD)/pnr/$*) 2>&1 | tee $(BUILD)/pnr/$*/eq.log
+	@date +%s > $(BUILD)/pnr/$*/time.end
+	@echo "pnr-$*: routed, checked and equivalent in $$(( $$(cat $(BUILD)/pnr/$*/time.end) - $$(cat $(BUILD)/pnr/$*/time.start) )) s"
 
 # ----------------------------------------------------------------------------
 # Gate level: the dual netlist in simulation and equivalence

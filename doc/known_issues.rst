@@ -32,8 +32,14 @@ registers. The items below are limits of the testbench rather than of the design
 
 The checks below are not complete, as the verification plan describes in its section 8.
 
-* Place and route (``make pnr``), the routed equivalence check and the gate-level reset test have
-  not been run. The synthesis figures of doc/synthesis.rst are estimates before placement.
+* Place and route runs unit by unit (doc/synthesis.rst, section 8). Each of the 11 units passed
+  ``make pnr-NAME`` on its own, bkd_retx, bkd_txpack and bkd_rxunpack at reduced RDI_BYTES, but
+  one ``make pnr`` call over all units has not run to its end. The adapter is not laid out as one
+  block, so a path through two units is timed only in two parts against port budgets, and the
+  second bkd_fdi instance, DRC and LVS beyond the router's own check, and power were not run.
+* The equivalence proof of the synthesized dual netlist (``make eqcheck``) runs with the check
+  for pulses on clocks and resets turned off, because with it on the checker gave no answer
+  (doc/synthesis.rst, section 9).
 * Mutant 20 of ``dv/mutants/mutants.tsv`` is waived because its equivalence proof finished at 64
   bytes only. Mutant 28 is waived because its proof finished the base case at 64 and 256 bytes
   and not the induction step. Mutant 21 is proved at 64 and 256 bytes, not at 128.

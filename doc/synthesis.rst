@@ -169,5 +169,230 @@ The following steps were not run on these figures:
 
 * place and route (``make pnr``), with real wires, a real clock tree and a buffered reset net,
 * hold timing, which synthesis does not check, and any timing at the fast corner,
-* equivalence of the netlist with the RTL, and simulation of the netlist,
+* simulation of the netlist and its equivalence with the RTL, which were run on later netlists
+  (section 9 and doc/verification.rst, section 11),
 * power.
+
+8. Layout
+=========
+
+The adapter is laid out unit by unit, because the dual build holds about 500,000 cells. Each unit
+instance of ``bkd_adapter`` is synthesized alone with the libraries and rules of section 1, then
+placed, given a clock tree, routed and extracted by OpenROAD-flow-scripts on the ASAP7 platform.
+All units share one configuration (``syn/pnr/config.mk``) and one set of constraints
+(``syn/pnr/bkd_unit.sdc``). The routed design is timed after extraction at the slow corner WC
+(SS, 0.63 V, 100 C) and at the fast corner BC (FF, 0.77 V, 25 C), each on its own, with the clock
+tree propagated. The routed netlist is then proved equivalent to the unit's RTL. The slack that
+synthesis reports, at ideal clocks, does not decide whether a unit passes, and the routed timing
+does.
+
+``make pnr`` runs every unit in turn, and ``make pnr-NAME`` runs one (``make pnr-retx``). Results
+are written under ``build/pnr/NAME``. A unit passes when all of the following hold, and a report
+that is missing or cannot be read fails it:
+
+* every net with two or more pins has wires in the final DEF, and the router reports none
+  unrouted,
+* the detailed router ends with no DRC violation,
+* every port but lclk carries a minimum and a maximum delay in the routed constraints,
+* the worst setup and hold slack are 0 ps or more at WC and at BC,
+* the equivalence check of the routed netlist against the RTL ends with a proof.
+
+8.1 Units
+---------
+
+The units and the parameters at which they are laid out are listed below. A unit whose netlist at
+the dual build's parameters passes 40,000 cells is laid out at the largest RDI_BYTES that stays
+below that size, from the same configuration and constraints. bkd_fdi is the exception. Its
+queues hold the same number of bytes at every RDI_BYTES (76,856 cells at 64 bytes), so it is laid
+out whole. Of the two bkd_fdi instances, the one with STACK_ID = 0 is laid out, and the other
+differs in that constant only.
+
+============  ===========================================  ============  ============  ==========
+Unit          Parameters laid out                          Cells, dual   Cells, laid   Reduced
+                                                           build         out size
+============  ===========================================  ============  ============  ==========
+bkd_lsm       STACKS=2 LCLK_KHZ=360000                     1,114         1,114         no
+bkd_pex       STACKS=2 MODULES=1 LCLK_KHZ=360000           863           863           no
+bkd_csr       RDI_BYTES=256 MODULES=1 RETRY_DEPTH=128      1,622         1,622         no
+              STACKS=2
+bkd_parity    RDI_BYTES=256 MODULES=1                      4,799         4,799         no
+bkd_rxseq     STACKS=2                                     8,780         8,780         no
+bkd_arb       RDI_BYTES=256 STACKS=2                       26,119        26,119        no
+bkd_txfmt     RDI_BYTES=256                                21,741        21,741        no
+bkd_retx      RDI_BYTES=128 RETRY_DEPTH=128 STACKS=2       42,105        21,678        yes
+bkd_txpack    RDI_BYTES=64                                 153,384       30,198        yes
+bkd_rxunpack  RDI_BYTES=64                                 70,352        39,012        yes
+bkd_fdi       RDI_BYTES=256 STACK_ID=0                     93,542        93,542        no
+============  ===========================================  ============  ============  ==========
+
+Cell counts are those of synthesis, and the dual-build counts of the reduced units are those of
+section 8.5. At 128 bytes bkd_retx keeps four of the eight RAM macros of
+the dual build. The reset synchronizer (bkd_rst_sync) and the parity error count (bkd_popcount)
+at the top level are a few cells each and are not laid out on their own.
+
+8.2 Floorplan
+-------------
+
+Most units have thousands of port bits (8,387 in bkd_arb), more than the edge of a die sized by
+cell area can hold. The die is therefore square, and its side is the larger of the side at 45%
+utilization and the side whose edge holds every port bit at 0.035 um each. Pins are placed on M4
+and M6 on the left and right edges and on M5 and M7 on the top and bottom, one track apart. The
+core is 2 um inside the die, and placement density is 0.60. Hold is repaired to 10 ps beyond the
+constraint, so that the slack after extraction stays positive. The RAM macros of bkd_retx
+(fakeram7_256x256 and fakeram7_64x256) are placed by the flow's macro placer with a halo of 2 um.
+
+8.3 Constraints
+---------------
+
+The unit constraints take the clock, uncertainty, port delay, drive and load values of section 4.
+They differ from the adapter's constraints in three points.
+
+* Port delays count from the clock at a register of the unit (``-reference_pin``), not from lclk
+  at the port. Inside the adapter, the register of the neighbouring unit that launches or
+  captures the data is on the same clock tree. Counted from the port, every input bit would need
+  a hold buffer as long as the tree. In bkd_rxseq the hold repair then found 2,389 failing
+  endpoints, reached its buffer limit and left -69 ps of hold slack at WC.
+* The unit's rst_n is timed like the other inputs, with no exception, because inside the adapter
+  it is driven by the register of bkd_rst_sync. Recovery and removal are timed on the buffered
+  reset net.
+* Each unit port is budgeted with 30% of the period outside the unit, as an adapter port is. A
+  path through logic in two units, such as the arbiter's select on the retry buffer's replay
+  decision, is therefore checked in two parts against budgets that were not derived from that
+  path. The unit results do not time such a path as a whole.
+
+The unit constraints hold no timing exception.
+
+8.4 Results
+-----------
+
+The tables below give the figures of each unit, measured by ``make pnr-NAME`` (the target that
+``make pnr`` runs for each unit) on the RTL as it stood at each run, with 3 cores for the flow
+and 3 threads for synthesis and equivalence. Cells are the standard cells after layout, with
+buffers, tap and tie cells and without fill cells. Area is the area of the standard cells and macros in square
+micrometres, and utilization is that area over the core area. Routed nets counts the nets with
+wires. The nets without wires have one pin only, such as an input bit that the unit does not
+read. Run time is that of the whole target, synthesis and equivalence included, on a shared
+machine whose load varied between runs.
+
+============  =======  ======  ======  ===========  ==================  ===  ===========  ============
+Unit          Cells    Macros  Area    Utilization  Routed nets         DRC  Equivalence  Run time (s)
+============  =======  ======  ======  ===========  ==================  ===  ===========  ============
+bkd_lsm       1,417    0       165     50%          1,338 of 1,355      0    proved       48
+bkd_pex       1,229    0       154     52%          1,197 of 1,197      0    proved       90
+bkd_csr       2,056    0       256     51%          2,024 of 2,041      0    proved       90
+bkd_parity    6,187    0       554     22%          6,246 of 10,237     0    proved       101
+bkd_rxseq     14,068   0       1,673   58%          15,620 of 15,620    0    proved       66
+bkd_arb       37,784   0       4,416   56%          42,887 of 42,891    0    proved       318
+bkd_txfmt     29,136   0       3,771   52%          30,178 of 35,256    0    proved       144
+bkd_retx      30,090   4       14,535  47%          28,538 of 28,542    0    proved       181
+bkd_txpack    36,804   0       4,784   50%          36,630 of 36,633    0    proved       123
+bkd_rxunpack  47,870   0       6,482   50%          46,700 of 50,104    0    proved       306
+bkd_fdi       112,048  0       14,538  49%          113,026 of 113,030  0    proved       450
+============  =======  ======  ======  ===========  ==================  ===  ===========  ============
+
+The timing of each unit after extraction is given below, in picoseconds. Each WNS column is the
+worst slack of one check at one corner, and the TNS column after it is the total negative slack
+of the same check. Every unit meets setup and hold at both corners.
+
+============  ============  ===  ===========  ===  ============  ===  ===========  ===
+Unit          WC setup WNS  TNS  WC hold WNS  TNS  BC setup WNS  TNS  BC hold WNS  TNS
+============  ============  ===  ===========  ===  ============  ===  ===========  ===
+bkd_lsm       679.9         0    26.3         0    898.9         0    19.1         0
+bkd_pex       631.1         0    22.2         0    853.0         0    20.3         0
+bkd_csr       497.1         0    39.6         0    791.2         0    24.4         0
+bkd_parity    648.3         0    81.8         0    864.3         0    27.1         0
+bkd_rxseq     203.8         0    35.7         0    1079.9        0    10.7         0
+bkd_arb       127.1         0    46.6         0    614.7         0    13.3         0
+bkd_txfmt     635.3         0    24.4         0    1296.0        0    15.8         0
+bkd_retx      257.0         0    45.3         0    669.5         0    13.8         0
+bkd_txpack    263.0         0    22.4         0    656.3         0    15.6         0
+bkd_rxunpack  681.6         0    26.0         0    1306.8        0    11.1         0
+bkd_fdi       756.4         0    31.6         0    952.8         0    14.5         0
+============  ============  ===  ===========  ===  ============  ===  ===========  ===
+
+The smallest setup margin is that of bkd_arb, 127 ps at WC, on the path from txq_count to
+txq_pop, which gives the number of blocks taken from the FDI queue in the same cycle. Both ends
+are ports, so the path is the arbiter's share of a path that starts and ends in bkd_fdi (section
+8.3).
+
+The equivalence check compares the routed netlist, without fill and tap cells, with the unit's
+RTL. The RAM macros are compared at their pins. Registers are matched freely, not one to one,
+and every start state of the netlist is shown to act as some start state of the RTL. Glitches and
+clock crossings are not covered by the proof.
+
+8.5 Units at Full Size
+----------------------
+
+The three reduced units were also laid out at the dual build's parameters, outside ``make pnr``,
+with the same target and a parameter override, such as ``make pnr-retx
+PNR_PARAMS_retx="RDI_BYTES=256 RETRY_DEPTH=128 STACKS=2"``. bkd_retx then holds the eight RAM
+macros of the dual build. The figures are given below, in the form of section 8.4.
+
+============  =======  ======  ======  ===========  ==================  ===  ===========  ============
+Unit          Cells    Macros  Area    Utilization  Routed nets         DRC  Equivalence  Run time (s)
+============  =======  ======  ======  ===========  ==================  ===  ===========  ============
+bkd_retx      64,876   8       29,620  48%          62,069 of 62,073    0    proved       365
+bkd_rxunpack  93,352   0       11,475  52%          92,944 of 95,651    0    proved       602
+bkd_txpack    200,932  0       25,320  53%          200,345 of 200,348  0    proved       1816
+============  =======  ======  ======  ===========  ==================  ===  ===========  ============
+
+============  ============  ===  ===========  ===  ============  ===  ===========  ===
+Unit          WC setup WNS  TNS  WC hold WNS  TNS  BC setup WNS  TNS  BC hold WNS  TNS
+============  ============  ===  ===========  ===  ============  ===  ===========  ===
+bkd_retx      89.4          0    30.9         0    576.3         0    13.9         0
+bkd_rxunpack  165.4         0    15.3         0    1042.5        0    10.7         0
+bkd_txpack    1.6           0    35.3         0    503.8         0    10.4         0
+============  ============  ===  ===========  ===  ============  ===  ===========  ===
+
+At full size the smallest margin of bkd_retx is 89 ps at WC, on the path from rxs_ack_seq to
+rtx_replay. This is the replay decision that the arbiter's select uses in the same cycle (section
+6), so its other part lies in bkd_arb and the whole path is not timed here. bkd_txpack meets the
+clock by 1.6 ps at WC, on the path from txf_valid_f1 to txp_next_data, which feeds bkd_parity.
+Its synthesis estimate missed the clock by 20 ps, and the layout's repair closed it. A small
+change of the packer or of its budget can open this path again.
+
+8.6 Not Run
+-----------
+
+The following were not run:
+
+* layout of the adapter as one block, and timing of paths that cross units other than by the
+  budgets of section 8.3,
+* the second bkd_fdi instance (STACK_ID = 1),
+* DRC and LVS beyond the router's own check, and power and IR drop.
+
+9. Equivalence of the Synthesized Netlist
+=========================================
+
+``make eqcheck`` proves the synthesized netlist of the dual build equal to the RTL. The netlist is
+synthesized once more with the inner stages of synthesis written out as hints for the checker.
+The stages leave the netlist as it is, and the target fails unless this netlist is byte for byte
+the one that ``make synth`` writes and ``make gl`` simulates. The reference is the RTL of the dual
+build read flat, with the retry buffer RAMs kept as macros and compared at their pins. lclk is the
+only clock. Registers need not pair one to one, but every power-up state of the netlist must act
+as some power-up state of the RTL. An X in the reference, which the default arms of some case
+statements leave, may take any value in the netlist. The run has a wall-clock budget of 3,600 s
+and passes only when the checker ends with a proof, so a difference, a refused input and a run
+that ends without an answer all fail it.
+
+The check does not look for pulses on clocks and clears. With that rule on, the run ended without
+an answer, because the last flop of the reset synchronizer, which drives every clear, has no
+partner of its own in the reference. Since lclk is the only clock, no clock crossing goes
+unchecked.
+
+The runs of the check are listed below. Netlists 1 and 3 are those of doc/verification.rst,
+section 11, each synthesized from the RTL as it stood at the time. The machine was heavily loaded
+during all of them. The wall time is that of the checker alone. The whole ``make eqcheck`` run on
+netlist 3 took 1,264 s, because it synthesized the netlist twice, once as ``make synth`` does and
+once with the stages. A run with the control rule on and the clocks and clears held to plain
+structures (buffers and one synchronizer) was stopped undecided after 1,260 s to free the machine.
+
+============================  =======  ============  ============================  =========  ===========
+Target                        Netlist  Control rule  Result                        Wall time  Peak memory
+============================  =======  ============  ============================  =========  ===========
+``make eqcheck``              1        on            no answer, for the reason     1,853 s    9.0 GB
+                                                     given above
+the job of ``make eqcheck``,  1        off           proved                        882 s      6.2 GB
+run on the same inputs
+``make eqcheck``              3        off           proved                        809 s      8.9 GB
+============================  =======  ============  ============================  =========  ===========
