@@ -363,8 +363,12 @@ endtask
 // CE_MASK was written away from its reset value before, so an adapter reset
 // must show the reset value and a PHY reset the written one (interface
 // specification, section 3).
+// Sampled at the falling edge, where the access phase that completes on the
+// next rising edge is stable. The count of that edge is the one cycle holds
+// until it rises. Sampling on the rising edge itself raced with the APB
+// master in Verilator.
 longint corner_apb_done[2][$];
-always @(posedge clk) begin
+always @(negedge clk) begin
   for (int x = 0; x < 2; x++) begin
     if (apb_psel[x] && apb_penable[x] && apb_pready[x]) corner_apb_done[x].push_back(cycle);
   end
