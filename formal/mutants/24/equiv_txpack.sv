@@ -18,6 +18,7 @@ module equiv_txpack #(
     input logic                         txf_restart_f1,
     input logic                         txf_pds_f1,
     input logic [                 15:0] txf_pds_hdr_f1,
+    input logic [      RDI_BYTES/64-1:0] txf_hs_f1,
     input logic [      RDI_BYTES/64-1:0] par_tx_mask,
     input logic                         par_tx_shift,
     input logic [     RDI_BYTES*8-1:0] par_tx_data,
@@ -50,6 +51,7 @@ module equiv_txpack #(
       .txf_restart_f1 (txf_restart_f1), \
       .txf_pds_f1     (txf_pds_f1), \
       .txf_pds_hdr_f1 (txf_pds_hdr_f1), \
+      .txf_hs_f1      (txf_hs_f1), \
       .txp_credit     (out[2:0]), \
       .txp_need_fill  (out[3]), \
       .txp_paused     (out[4]), \
