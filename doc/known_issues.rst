@@ -42,7 +42,9 @@ The checks below are not complete, as the verification plan describes in its sec
   (doc/synthesis.rst, section 9).
 * Mutant 20 of ``dv/mutants/mutants.tsv`` is waived because its equivalence proof finished at 64
   bytes only. Mutant 28 is waived because its proof finished the base case at 64 and 256 bytes
-  and not the induction step. Mutant 21 is proved at 64 and 256 bytes, not at 128.
+  and not the induction step. Mutant 21 is proved at 64 and 256 bytes, not at 128. Mutant 24 is
+  proved at 64 and 128 bytes on the current bkd_txpack, and at 256 bytes only on the form before
+  the handshake tag, because the task did not finish in 60 minutes (formal/mutants/README.rst).
 
 3. Failing tests
 ================
