@@ -1093,9 +1093,9 @@ is killed by the test named in the table (some of them added for it, section 3.5
 equivalent at the ports by a proof in ``formal/mutants/``. Two of them (20 and 28) are waived with
 a reason, because their proofs finished only at some widths or only the base case.
 
-Place and route (``make pnr``) and the equivalence check of the routed netlist belong to a
-release and have not been run. The gate-level test and the reset from X on the synthesized netlist
-run outside CI (section 11).
+Place and route with the equivalence check of each routed netlist (``make pnr``), the gate-level
+test and the reset from X on the synthesized netlist (section 11) belong to a release and run
+outside CI. Each unit passed ``make pnr-NAME`` on its own (doc/synthesis.rst, section 8).
 
 A check that cannot run fails.
 
