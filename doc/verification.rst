@@ -1163,7 +1163,10 @@ clone with JOBS=8, ``make formal`` took 295 s of wall time and 1230 s of process
 previous form of the proofs took 725 s on the 8 cores, most of it in 32 CRC
 tasks over all three-bit patterns and in the stream proof at depth 20. These figures predate the
 Format 2 replay tasks. The replay row gives a later run of the replay proof alone, described with
-the replay proof below, and its time is that of the 14 tasks that ended.
+the replay proof below, and its time is that of the 14 tasks that ended. In the run of
+``.ci/run`` from a clean clone on the final RTL, with the Format 2 replay tasks, ``make formal``
+took 353 s of wall time and 2,167 s of processor time, and reported f128 and tf128 of the replay
+proof as known failures.
 
 The proofs assume only what the specification guarantees of the neighbours of the units, as
 listed below. Every input not named is free in every cycle.
@@ -1471,17 +1474,18 @@ and 256 bytes                                     with the        pass in the si
                                                   workaround
 ====================  ======  =====  ===========  ==============  =====================================
 
-With the retx build the totals of section 9.2.4 rise from 98.4% to 98.7% of lines and from 98.0%
-to 98.1% of branches. The 16 unit tests take about 1 CPU second in all.
+In a run on an earlier RTL the retx build raised the totals from 98.4% to 98.7% of lines and from
+98.0% to 98.1% of branches. The 16 unit tests take about 1 CPU second in all.
 
-The rxunpack unit testbench drops the head of its byte queues with slices such as
+The rxunpack unit testbench dropped the head of its byte queues with slices such as
 ``pending[64:$]``. Verilator 5.052 returns one element for such a slice when the queue holds
 exactly 64 entries, where the standard gives an empty queue (Verilator issue 7355), so every
-later flit is shifted by one byte and no lane is presented. In a copy with the two slices
-replaced by ``pop_front`` calls all 21 tests passed in Verilator, and the 64-byte build alone
-reached the two branches of ``bkd_rxunpack_f2.v`` (line 247) that no top-level test reaches,
-which would bring rxunpack to 100% of branches for about 40 CPU seconds. The txpack unit testbench was built once at 64 bytes with the same options, and none of its ten
-tests reached c_held or c_rescue. The other unit testbenches were not measured.
+later flit was shifted by one byte. In a copy with the two slices replaced by ``pop_front`` calls
+all 21 tests passed in Verilator, and the 64-byte build alone reached the two branches of
+``bkd_rxunpack_f2.v`` that no top-level test reaches. The testbench now pops, and its tests pass
+in the simulator, but the rxunpack unit build is not yet part of ``make coverage``. The txpack
+unit testbench was built once at 64 bytes with the same options, and none of its ten tests
+reached c_held or c_rescue. The other unit testbenches were not measured.
 
 The tests below were added in the coverage block of ``dv/tests.list`` for points that the other
 tests did not reach. Their expected values come from the interface specification.
@@ -1561,37 +1565,37 @@ c_rescue                without credit (architecture, section 4.3), so the packe
 ~~~~~~~~~~~~~
 
 The figures below were measured by ``make coverage`` in a run of ``.ci/run`` from a clean clone
-with JOBS=8. In that run 225 tests ran in the eight builds and all passed.
+with JOBS=8. In that run 252 tests ran in the eight top-level builds and the retx unit build, and
+all passed.
 
 =========  =====  ======  ========  =========
 Unit       Lines  Line %  Branches  Branch %
 =========  =====  ======  ========  =========
 arb        163    100.0   170       98.8
-common     15     100.0   10        90.0
+common     15     100.0   10        100.0
 csr        101    100.0   56        98.2
 fdi        102    100.0   60        98.3
 include    13     100.0   6         100.0
-lsm        145    99.3    124       92.7
+lsm        147    99.3    124       92.7
 parity     38     100.0   36        100.0
 pex        119    100.0   70        97.1
-retx       243    93.8    158       98.1
-rxseq      117    100.0   62        100.0
-rxunpack   139    100.0   136       98.5
+retx       243    95.5    158       98.1
+rxseq      167    100.0   70        100.0
+rxunpack   140    100.0   132       98.5
 top        0      none    8         87.5
-txfmt      68     91.2    86        100.0
-txpack     121    100.0   157       99.4
-all        1384   98.4    1139      98.0
+txfmt      69     91.3    86        100.0
+txpack     136    100.0   168       99.4
+all        1453   98.8    1154      98.1
 =========  =====  ======  ========  =========
 
 Both totals are above the 90% target, and only the top level's eight branches are below it by
-unit. Of the 100 cover properties in the builds, 96 were hit, among them every plan point but the
-excluded c_rescue. The three others not hit are c_tx_lane_drop (fdi), c_prop_replay_restart and
-c_lane_break (txfmt), which are not plan points. cov_counter_limit_dual hit c_saturate,
-cov_refused_access_dual hit c_slverr and cov_stack_linkreset_stall hit c_stall of the LSM
-checker.
+unit. Of the 104 cover properties in the builds, 101 were hit, among them every plan point but the
+excluded c_rescue. The two others not hit are c_tx_lane_drop (fdi) and c_lane_break (txfmt),
+which are not plan points. cov_counter_limit_dual hit c_saturate, cov_refused_access_dual hit
+c_slverr and cov_stack_linkreset_stall hit c_stall of the LSM checker.
 
-The run took 785 s of wall time and 4,472 CPU seconds in builds and runs. The eight compiles run
-at most three at a time, in three rounds of about four minutes.
+The run took 943 s of wall time and 5,290 CPU seconds in builds and runs. The eight top-level
+compiles run at most three at a time, in three rounds, and the retx unit build after them.
 
 10. Error cases and registers
 =============================
