@@ -221,7 +221,6 @@ module bkd_txpack_f2 (
 
   wire [1:0] f2_restart_tag = (f2_carry_count_q != 4'd0) ? TXP_TAG_CLOSE : TXP_TAG_ZERO;
 
-
   // New entry list in stream order
   wire [NEW_BLOCKS*BKD_BLOCK_BITS-1:0] f2_new;
   wire [2*NEW_BLOCKS-1:0] f2_new_tag;
