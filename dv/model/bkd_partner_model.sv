@@ -2,9 +2,12 @@
 // bkd_partner_model.sv : behavioral link partner with the adapter's ports
 // ============================================================================
 
-// Formats 2 to 6 with retry, both stacks, no parity and no power states.
-// The rules are the reference model's, so a testbench run with two of these
-// checks the testbench rather than the design.
+// Formats 2 to 6 with retry, both stacks and the 50% throttle. Format 2
+// also runs with retry off and with parity, and the LSMs take L1 and a
+// stack LinkReset. Parity is set up in Format 2 only, and any other format
+// answers a ParityFeature Req with a Nak. The rules are the reference
+// model's, so a testbench run with two of these checks the testbench rather
+// than the design.
 module bkd_partner_model #(
     parameter integer RDI_BYTES   = 256,
     parameter integer MODULES     = 1,
@@ -79,6 +82,8 @@ module bkd_partner_model #(
   logic         [31:0] count_nak_tx;
   logic         [31:0] count_nak_rx;
   logic         [31:0] count_crc;
+  logic         [31:0] count_parity;
+  logic         [ 7:0] ue_status;
 
   // Exchange
   bit                  cap_sent;
@@ -90,6 +95,24 @@ module bkd_partner_model #(
   bit                  dp_run;
   bit                  linkerror_hold;
   logic         [31:0] sb_queue         [$];
+  bit                  retry_on;
+  bit                  throttle         [2];
+  int                  last_stack;
+  bit                  sw_retrain;
+  bit                  l1_held;
+  bit                  leaving_l1;
+
+  // Parity in effect for this Active period, the answers since the last
+  // Active entry, and the local Req waiting for its answer
+  int                  par_tx_n;
+  int                  par_rx_n;
+  int                  par_tx_next;
+  int                  par_rx_next;
+  bit                  par_req_wait;
+  longint              tx_slot;
+  longint              rx_slot;
+  logic         [63:0] tx_par_acc       [4];
+  logic         [63:0] rx_par_acc       [4];
 
   // Link state per stack
   logic         [ 3:0] lsm              [2];
@@ -97,6 +120,11 @@ module bkd_partner_model #(
   bit                  req_got          [2];
   bit                  rsp_sent         [2];
   bit                  rsp_got          [2];
+  bit                  pm_req_sent      [2];
+  bit                  pm_rsp_sent      [2];
+  bit                  pm_rsp_got       [2];
+  bit                  lr_req_sent      [2];
+  bit                  lr_leaving       [2];
 
   // FDI queues
   flit_t               tx_queue         [2]         [$];
@@ -158,8 +186,12 @@ module bkd_partner_model #(
     value[BKD_STATUS_LSM1_LSB+:4]     = lsm[1];
     value[BKD_STATUS_PEX_DONE_BIT]    = pex_done;
     value[BKD_STATUS_FMT_LSB+:3]      = pex_done ? 3'(fmt) : 3'd0;
-    value[BKD_STATUS_RETRY_BIT]       = pex_done;
+    value[BKD_STATUS_RETRY_BIT]       = pex_done && retry_on;
     value[BKD_STATUS_STACK_EN_LSB+:2] = pex_done ? stack_en : 2'b00;
+    value[BKD_STATUS_THROTTLE_LSB]    = pex_done && throttle[0];
+    value[BKD_STATUS_THROTTLE_LSB+1]  = pex_done && throttle[1];
+    value[BKD_STATUS_PAR_TX_BIT]      = par_tx_n > 0;
+    value[BKD_STATUS_PAR_RX_BIT]      = par_rx_n > 0;
     return value;
   endfunction
 
@@ -177,6 +209,8 @@ module bkd_partner_model #(
       BKD_REG_CNT_NAK_TX: apb_prdata = count_nak_tx;
       BKD_REG_CNT_NAK_RX: apb_prdata = count_nak_rx;
       BKD_REG_CNT_CRC: apb_prdata = count_crc;
+      BKD_REG_CNT_PARITY: apb_prdata = count_parity;
+      BKD_REG_UE_STATUS: apb_prdata = 32'(ue_status);
       default: apb_prdata = '0;
     endcase
   end
@@ -195,9 +229,83 @@ module bkd_partner_model #(
     logic [15:0] caps;
     caps                  = '0;
     caps[5:0]             = ctrl[BKD_CTRL_FMT_EN_LSB+:6] & 6'b111110;
-    caps[BKD_CAP_RETRY]   = 1'b1;
+    caps[BKD_CAP_RETRY]   = ctrl[BKD_CTRL_RETRY_EN_BIT];
     caps[BKD_CAP_ENH_MUX] = (STACKS == 2) && ctrl[BKD_CTRL_MUX_EN_BIT];
+    caps[BKD_CAP_S0_HALF] = ctrl[BKD_CTRL_STACK_HALF_LSB];
+    caps[BKD_CAP_S1_HALF] = ctrl[BKD_CTRL_STACK_HALF_LSB+1];
     return caps;
+  endfunction
+
+  // PAR_N reduced to the largest legal N that the build allows
+  function automatic int parity_n_legal();
+    int n;
+    n = int'(ctrl[BKD_CTRL_PAR_N_LSB+:BKD_CTRL_PAR_N_W]);
+    if ((n == 1 || n == 2 || n == 4) && n <= MODULES) return n;
+    return (MODULES >= 4) ? 4 : (MODULES >= 2) ? 2 : 1;
+  endfunction
+
+  function automatic void send_parity_req();
+    if (!ctrl[BKD_CTRL_PAR_EN_BIT] || fmt != FMT_68B) return;
+    send_message(BKD_SB_PARITY, BKD_SB_SUB_PAR_REQ, 16'(parity_n_legal()));
+    par_req_wait = 1'b1;
+  endfunction
+
+  // Slot j of the stream: parity block p, or data of group p
+  function automatic bit parity_slot(longint j, int n, output int p);
+    longint m;
+    p = 0;
+    if (n == 0) return 1'b0;
+    m = j % (1025 * n);
+    if (m >= 1024 * n) begin
+      p = int'(m - 1024 * n);
+      return 1'b1;
+    end
+    p = int'(m % n);
+    return 1'b0;
+  endfunction
+
+  function automatic int data_slots(longint j);
+    int p;
+    int count;
+    count = 0;
+    for (int lane = 0; lane < S; lane++) if (!parity_slot(j + lane, par_tx_n, p)) count++;
+    return count;
+  endfunction
+
+  function automatic logic [63:0] parity_bits(logic [511:0] data);
+    logic [63:0] bits;
+    for (int b = 0; b < 64; b++) bits[b] = data[b*8];
+    return bits;
+  endfunction
+
+  function automatic bit unacked_of_stack(int stack);
+    bit [7:0] number;
+    number = newest;
+    for (int i = 0; i < unacked; i++) begin
+      if (buffer_stack[number] == stack) return 1'b1;
+      number = (number == 8'd1) ? 8'd255 : number - 8'd1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void clear_handshakes(int s);
+    req_sent[s]    = 1'b0;
+    req_got[s]     = 1'b0;
+    rsp_sent[s]    = 1'b0;
+    rsp_got[s]     = 1'b0;
+    pm_req_sent[s] = 1'b0;
+    pm_rsp_sent[s] = 1'b0;
+    pm_rsp_got[s]  = 1'b0;
+    lr_req_sent[s] = 1'b0;
+  endfunction
+
+  function automatic void enter_linkreset(int s);
+    lsm[s] = BKD_ST_LINKRESET;
+    clear_handshakes(s);
+    tx_queue[s].delete();
+    rx_queue[s].delete();
+    tx_parts[s] = 0;
+    rx_parts[s] = 0;
   endfunction
 
   function automatic void clear_link();
@@ -214,13 +322,22 @@ module bkd_partner_model #(
     stored_nak_valid = 1'b0;
     have_prev        = 1'b0;
     nak_to_send      = 1'b0;
+    retry_on         = 1'b0;
+    last_stack       = -1;
+    sw_retrain       = 1'b0;
+    l1_held          = 1'b0;
+    leaving_l1       = 1'b0;
+    par_tx_n         = 0;
+    par_rx_n         = 0;
+    par_tx_next      = 0;
+    par_rx_next      = 0;
+    par_req_wait     = 1'b0;
     receiver.clear();
     for (int s = 0; s < 2; s++) begin
-      lsm[s]      = BKD_ST_RESET;
-      req_sent[s] = 1'b0;
-      req_got[s]  = 1'b0;
-      rsp_sent[s] = 1'b0;
-      rsp_got[s]  = 1'b0;
+      lsm[s] = BKD_ST_RESET;
+      clear_handshakes(s);
+      throttle[s]   = 1'b0;
+      lr_leaving[s] = 1'b0;
       tx_queue[s].delete();
       rx_queue[s].delete();
       tx_parts[s] = 0;
@@ -271,17 +388,23 @@ module bkd_partner_model #(
     raw    = flit_hdr(fmt, rx_flit);
     h      = hdr_decode(raw);
     if (!crc_ok) count_crc++;
+    if (!crc_ok && !retry_on) begin
+      ue_status[BKD_UE_CRC] = 1'b1;
+      linkerror_hold        = 1'b1;
+      return;
+    end
     nak_before = receiver.nak_scheduled;
     action     = receiver.take(crc_ok, raw);
     if (receiver.nak_scheduled && !nak_before) nak_to_send = 1'b1;
-    if (crc_ok && raw != 0 && (h.cmd == CMD_ACK || h.cmd == CMD_NAK)) begin
+    if (retry_on && crc_ok && raw != 0 && (h.cmd == CMD_ACK || h.cmd == CMD_NAK)) begin
       ack_seen = 1'b1;
       take_ack(h.cmd == CMD_NAK, h.seq);
     end
     // A stack keeps flits from the moment it has sent its Active Rsp,
     // because the partner may enter Active up to one sideband latency first
     if (action == RX_ACCEPT && h.stack_id < STACKS) begin
-      if (lsm[h.stack_id] == BKD_ST_ACTIVE || lsm[h.stack_id] == BKD_ST_RETRAIN || rsp_sent[h.stack_id])
+      if (lsm[h.stack_id] == BKD_ST_ACTIVE || lsm[h.stack_id] == BKD_ST_PMNAK ||
+          lsm[h.stack_id] == BKD_ST_RETRAIN || lsm[h.stack_id] == BKD_ST_L1 || rsp_sent[h.stack_id])
         rx_queue[h.stack_id].push_back(fdi_view(fmt, rx_flit));
     end
   endfunction
@@ -294,6 +417,11 @@ module bkd_partner_model #(
     bit   [ 1:0] command;
     bit   [ 1:0] protid;
     logic [15:0] hdr;
+    if (!retry_on) begin
+      protid = (fmt == FMT_68B) ? payload[F2_PAYLOAD_BITS+:2] : payload[hdr_offset(fmt)*8+6+:2];
+      hdr = hdr_make(is_payload ? protid : 2'b00, is_payload ? stack : marked, CMD_EXPLICIT, 8'd0);
+      return flit_seal(fmt, payload, hdr);
+    end
     pending  = receiver.ack_pending || nak_to_send;
     command  = receiver.nak_scheduled ? CMD_NAK : CMD_ACK;
     protid   = (fmt == FMT_68B) ? payload[F2_PAYLOAD_BITS+:2] : payload[hdr_offset(fmt)*8+6+:2];
@@ -315,10 +443,41 @@ module bkd_partner_model #(
   endfunction
 
   // Choose the next flit; returns 0 when there is nothing to send
+  function automatic bit throttle_gap(int stack);
+    return throttle[stack] && last_stack == stack;
+  endfunction
+
   function automatic bit next_flit();
     int stack;
+    bit held;
+    held = 1'b0;
+    if (!retry_on) begin
+      for (int k = 0; k < STACKS; k++) begin
+        stack = (next_stack + k) % STACKS;
+        if (tx_queue[stack].size() > 0 && lsm[stack] == BKD_ST_ACTIVE) begin
+          if (throttle_gap(stack)) begin
+            held = 1'b1;
+            continue;
+          end
+          next_stack = (stack + 1) % STACKS;
+          last_stack = stack;
+          current    = seal(tx_queue[stack].pop_front(), 1'b1, 8'd0, 1'b0, 1'(stack));
+          return 1'b1;
+        end
+      end
+      if (!held) return 1'b0;
+      last_stack = -1;
+      current    = seal('0, 1'b0, 8'd0, 1'b0, 1'b0);
+      return 1'b1;
+    end
+    if (replaying && replay_left > 0 && throttle_gap(buffer_stack[replay_seq])) begin
+      last_stack = -1;
+      current    = seal('0, 1'b0, 8'd0, 1'b0, 1'b0);
+      return 1'b1;
+    end
     if (replaying && replay_left > 0) begin
       if (replay_first) force_explicit = 1'b1;
+      last_stack = buffer_stack[replay_seq];
       replay_first = 1'b0;
       current = seal(buffer_data[replay_seq], 1'b1, replay_seq, 1'b0, 1'(buffer_stack[replay_seq]));
       replay_seq = seq_next(replay_seq);
@@ -326,9 +485,12 @@ module bkd_partner_model #(
       if (replay_left == 0) replaying = 1'b0;
       return 1'b1;
     end
+    // In Format 2 a NOP is queued up to a beat ahead of the wire and a parity
+    // slot can push it out one beat more, so the spacing has two lclk to spare
     if (handshake) begin
       if (handshake_gap > 0) return 1'b0;
-      handshake_gap = 4 * FLIT_TIME;
+      handshake_gap = 4 * FLIT_TIME + 2;
+      last_stack    = -1;
       current       = seal('0, 1'b0, 8'd0, 1'b1, 1'b0);
       return 1'b1;
     end
@@ -336,6 +498,11 @@ module bkd_partner_model #(
       for (int k = 0; k < STACKS; k++) begin
         stack = (next_stack + k) % STACKS;
         if (tx_queue[stack].size() > 0 && lsm[stack] == BKD_ST_ACTIVE) begin
+          if (throttle_gap(stack)) begin
+            held = 1'b1;
+            continue;
+          end
+          last_stack           = stack;
           newest               = seq_next(newest);
           buffer_data[newest]  = tx_queue[stack].pop_front();
           buffer_stack[newest] = stack;
@@ -346,20 +513,31 @@ module bkd_partner_model #(
         end
       end
     end
-    if (receiver.ack_pending || nak_to_send) begin
-      current = seal('0, 1'b0, 8'd0, 1'b0, 1'b0);
+    if (receiver.ack_pending || nak_to_send || held) begin
+      last_stack = -1;
+      current    = seal('0, 1'b0, 8'd0, 1'b0, 1'b0);
       return 1'b1;
     end
     return 1'b0;
   endfunction
 
   // Format 2: zeros from the next flit position as for a PDS, with or
-  // without its header, to the multiple of 256 data bytes (a whole beat here)
+  // without its header, to the multiple of 256 data bytes and on to the end
+  // of that beat, which parity slots can move off the multiple
   function automatic void append_fill(bit with_header);
     logic   [15:0] hdr;
     longint        fill_end;
-    hdr      = with_header ? pds_make(seq_next(newest)) : 16'h0000;
+    longint        beat_end;
+    longint        slot;
+    hdr      = with_header ? pds_make(retry_on ? seq_next(newest) : 8'd0) : 16'h0000;
     fill_end = f2_fill_end(tx_stream_bytes, !with_header);
+    beat_end = tx_stream_bytes - tx_bytes.size();
+    slot     = tx_slot;
+    while (beat_end < fill_end) begin
+      beat_end += 64 * data_slots(slot);
+      slot += S;
+    end
+    fill_end = beat_end;
     tx_bytes.push_back(hdr[7:0]);
     tx_bytes.push_back(hdr[15:8]);
     tx_stream_bytes += 2;
@@ -371,10 +549,11 @@ module bkd_partner_model #(
     force_explicit = 1'b1;
   endfunction
 
-  // Format 2: flits until a beat is full, a fill where the stream must pause
-  function automatic void fill_beat();
-    while (tx_bytes.size() < RDI_BYTES) begin
-      if (replaying && replay_left > 0 && replay_first && grid_open) append_fill(1'b0);
+  // Format 2: flits until the data slots of a beat are full, a fill where
+  // the stream must pause
+  function automatic void fill_beat(int need);
+    while (tx_bytes.size() < need) begin
+      if (retry_on && replaying && replay_left > 0 && replay_first && grid_open) append_fill(1'b0);
       if (!next_flit()) begin
         if (grid_open) append_fill(1'b1);
         return;
@@ -396,6 +575,8 @@ module bkd_partner_model #(
       count_nak_tx   <= 0;
       count_nak_rx   <= 0;
       count_crc      <= 0;
+      count_parity   <= 0;
+      ue_status      <= 0;
       dp_run         <= 1'b0;
       linkerror_hold <= 1'b0;
       current_valid  <= 1'b0;
@@ -446,42 +627,102 @@ module bkd_partner_model #(
       end
       if (rdi_sts != BKD_ST_ACTIVE && sts_before == BKD_ST_ACTIVE) begin
         for (int s = 0; s < 2; s++) begin
-          if (lsm[s] == BKD_ST_ACTIVE) lsm[s] = BKD_ST_RETRAIN;
-          req_sent[s] = 1'b0;
-          req_got[s]  = 1'b0;
-          rsp_sent[s] = 1'b0;
-          rsp_got[s]  = 1'b0;
+          if (lsm[s] == BKD_ST_ACTIVE || lsm[s] == BKD_ST_PMNAK) lsm[s] = BKD_ST_RETRAIN;
+          clear_handshakes(s);
         end
+        sw_retrain = 1'b0;
+        l1_held    = 1'b0;
+        leaving_l1 = 1'b0;
+        if (rdi_sts == BKD_ST_RETRAIN) send_parity_req();
       end
-      rdi_lp_state_req <= BKD_REQ_ACTIVE;
       rdi_lp_linkerror <= linkerror_hold;
 
       // APB writes
       if (apb_psel && apb_penable && apb_pwrite) begin
         case (apb_paddr)
-          BKD_REG_CTRL:       ctrl = apb_pwdata & BKD_CTRL_RW_MASK;
+          BKD_REG_CTRL: begin
+            ctrl = apb_pwdata & BKD_CTRL_RW_MASK;
+            if (apb_pwdata[BKD_CTRL_SW_RETRAIN_BIT] && rdi_sts == BKD_ST_ACTIVE) sw_retrain = 1'b1;
+          end
           BKD_REG_CNT_REPLAY: count_replay = 0;
           BKD_REG_CNT_NAK_TX: count_nak_tx = 0;
           BKD_REG_CNT_NAK_RX: count_nak_rx = 0;
           BKD_REG_CNT_CRC:    count_crc = 0;
+          BKD_REG_CNT_PARITY: count_parity = 0;
+          BKD_REG_UE_STATUS:  ue_status = ue_status & ~apb_pwdata[7:0];
           default:            ;
         endcase
       end
 
       // Sideband receive
       if (rdi_pl_sb_valid) begin
-        case (rdi_pl_sb_data[31:24])
+        logic [7:0] code;
+        logic [7:0] sub;
+        int         stack;
+        code  = rdi_pl_sb_data[31:24];
+        sub   = rdi_pl_sb_data[23:16];
+        stack = (code == BKD_SB_LM_REQ_S1 || code == BKD_SB_LM_RSP_S1) ? 1 : 0;
+        case (code)
           BKD_SB_ADVCAP: begin
-            if (rdi_pl_sb_data[23:16] == BKD_SB_SUB_CAP) begin
+            if (sub == BKD_SB_SUB_CAP) begin
               partner_caps = rdi_pl_sb_data[15:0];
               cap_got      = 1'b1;
             end
           end
-          BKD_SB_LM_REQ_S0: if (rdi_pl_sb_data[19:16] == BKD_ST_ACTIVE) req_got[0] = 1'b1;
-          BKD_SB_LM_REQ_S1: if (rdi_pl_sb_data[19:16] == BKD_ST_ACTIVE) req_got[1] = 1'b1;
-          BKD_SB_LM_RSP_S0: if (rdi_pl_sb_data[19:16] == BKD_ST_ACTIVE) rsp_got[0] = 1'b1;
-          BKD_SB_LM_RSP_S1: if (rdi_pl_sb_data[19:16] == BKD_ST_ACTIVE) rsp_got[1] = 1'b1;
-          default:          ;
+
+          // Requests: Active is kept until it can be answered, a PM request
+          // is answered at once, LinkReset is answered and entered
+          BKD_SB_LM_REQ_S0, BKD_SB_LM_REQ_S1: begin
+            if (rdi_sts != BKD_ST_RESET && lsm[stack] != BKD_ST_LINKERROR) begin
+              if (sub == 8'(BKD_ST_ACTIVE)) begin
+                req_got[stack] = 1'b1;
+              end else if (sub == 8'(BKD_ST_L1)) begin
+                if ((lsm[stack] == BKD_ST_ACTIVE && fdi_lp_state_req[stack*4+:4] == BKD_REQ_L1) ||
+                    pm_req_sent[stack]) begin
+                  send_message(stack == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, 8'(BKD_ST_L1), '0);
+                  pm_rsp_sent[stack] = 1'b1;
+                end else begin
+                  send_message(stack == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, 8'(BKD_ST_PMNAK),
+                               '0);
+                end
+              end else if (sub == 8'(BKD_ST_LINKRESET)) begin
+                send_message(stack == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, 8'(BKD_ST_LINKRESET),
+                             '0);
+                if (lsm[stack] != BKD_ST_LINKRESET) enter_linkreset(stack);
+              end
+            end
+          end
+          BKD_SB_LM_RSP_S0, BKD_SB_LM_RSP_S1: begin
+            if (sub == 8'(BKD_ST_ACTIVE)) rsp_got[stack] = 1'b1;
+            if (sub == 8'(BKD_ST_L1) && pm_req_sent[stack]) pm_rsp_got[stack] = 1'b1;
+            if (sub == 8'(BKD_ST_PMNAK) && pm_req_sent[stack] && lsm[stack] == BKD_ST_ACTIVE) begin
+              lsm[stack] = BKD_ST_PMNAK;
+              clear_handshakes(stack);
+            end
+            if (sub == 8'(BKD_ST_LINKRESET) && lr_req_sent[stack] && lsm[stack] != BKD_ST_LINKRESET)
+              enter_linkreset(stack);
+          end
+
+          // Parity: the answer takes effect at the next Active entry
+          BKD_SB_PARITY: begin
+            if (sub == BKD_SB_SUB_PAR_REQ) begin
+              if (ctrl[BKD_CTRL_PAR_EN_BIT] && fmt == FMT_68B &&
+                  int'(rdi_pl_sb_data[2:0]) == parity_n_legal() && rdi_sts != BKD_ST_RESET &&
+                  rdi_sts != BKD_ST_LINKERROR) begin
+                send_message(BKD_SB_PARITY, BKD_SB_SUB_PAR_ACK, 16'(rdi_pl_sb_data[2:0]));
+                par_rx_next = int'(rdi_pl_sb_data[2:0]);
+              end else begin
+                send_message(BKD_SB_PARITY, BKD_SB_SUB_PAR_NAK, 16'(rdi_pl_sb_data[2:0]));
+              end
+            end else if (par_req_wait && sub == BKD_SB_SUB_PAR_ACK) begin
+              par_tx_next  = int'(rdi_pl_sb_data[2:0]);
+              par_req_wait = 1'b0;
+            end else if (par_req_wait && sub == BKD_SB_SUB_PAR_NAK) begin
+              par_tx_next  = 0;
+              par_req_wait = 1'b0;
+            end
+          end
+          default: ;
         endcase
       end
 
@@ -498,14 +739,53 @@ module bkd_partner_model #(
         if (fmt == 0) begin
           linkerror_hold = 1'b1;
         end else begin
-          pex_done = 1'b1;
-          stack_en = (own_caps() & partner_caps & 16'h0080) != 0 ? 2'b11 : 2'b01;
+          pex_done        = 1'b1;
+          stack_en        = (own_caps() & partner_caps & 16'h0080) != 0 ? 2'b11 : 2'b01;
+          retry_on        = partner_caps[BKD_CAP_RETRY] && own_caps() [BKD_CAP_RETRY];
+          receiver.retry  = retry_on;
+          rx_stream.retry = retry_on;
+          throttle[0]     = partner_caps[BKD_CAP_S0_HALF];
+          throttle[1]     = stack_en[1] && partner_caps[BKD_CAP_S1_HALF];
         end
       end
 
-      // Stack bring-up through LinkMgmt Req and Rsp
+      // LinkReset, PMNAK and L1 requests of the protocol layer
       for (int s = 0; s < STACKS; s++) begin
+        logic [3:0] request;
+        request = fdi_lp_state_req[s*4+:4];
+        if (!pex_done || !stack_en[s] || rdi_sts == BKD_ST_LINKERROR) continue;
+        // A partner's Req Active kept in LinkReset is answered from Reset
+        if (lsm[s] == BKD_ST_LINKRESET && request == BKD_REQ_ACTIVE) begin
+          lsm[s]        = BKD_ST_RESET;
+          lr_leaving[s] = 1'b1;
+        end
+        if (lsm[s] == BKD_ST_PMNAK && request == BKD_REQ_ACTIVE) begin
+          lsm[s] = BKD_ST_ACTIVE;
+          clear_handshakes(s);
+        end
+        if (rdi_sts == BKD_ST_ACTIVE && request == BKD_REQ_LINKRESET && !lr_req_sent[s] &&
+            lsm[s] != BKD_ST_LINKRESET) begin
+          send_message(s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1, 8'(BKD_ST_LINKRESET), '0);
+          lr_req_sent[s] = 1'b1;
+        end
+        if (rdi_sts == BKD_ST_ACTIVE && lsm[s] == BKD_ST_ACTIVE && request == BKD_REQ_L1 &&
+            !pm_req_sent[s]) begin
+          send_message(s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1, 8'(BKD_ST_L1), '0);
+          pm_req_sent[s] = 1'b1;
+        end
+        if (lsm[s] == BKD_ST_ACTIVE && pm_req_sent[s] && pm_rsp_got[s] && pm_rsp_sent[s]) begin
+          lsm[s] = BKD_ST_L1;
+          clear_handshakes(s);
+        end
+      end
+
+      // Stack bring-up through LinkMgmt Req and Rsp; a stack leaving
+      // LinkReset waits until none of its flits is unacknowledged
+      for (int s = 0; s < STACKS; s++) begin
+        if (lr_leaving[s] && !unacked_of_stack(s)) lr_leaving[s] = 1'b0;
         if (pex_done && stack_en[s] && rdi_sts == BKD_ST_ACTIVE && lsm[s] != BKD_ST_ACTIVE &&
+            lsm[s] != BKD_ST_PMNAK && lsm[s] != BKD_ST_LINKRESET &&
+            lsm[s] != BKD_ST_LINKERROR && !lr_leaving[s] &&
             fdi_lp_state_req[s*4+:4] == BKD_REQ_ACTIVE) begin
           if (!req_sent[s]) begin
             send_message(s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1, 8'(BKD_ST_ACTIVE), '0);
@@ -515,8 +795,48 @@ module bkd_partner_model #(
             send_message(s == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, 8'(BKD_ST_ACTIVE), '0);
             rsp_sent[s] = 1'b1;
           end
-          if (rsp_sent[s] && rsp_got[s]) lsm[s] = BKD_ST_ACTIVE;
+          if (rsp_sent[s] && rsp_got[s]) begin
+            lsm[s] = BKD_ST_ACTIVE;
+            clear_handshakes(s);
+          end
         end
+      end
+
+      // RDI request: Retrain for software, L1 once every enabled LSM is in
+      // L1 with nothing unacknowledged and the stream paused, and Retrain
+      // exit or the way out of L1 only after the parity answer
+      begin
+        bit         all_l1;
+        bit         wake;
+        logic [3:0] request;
+        all_l1 = pex_done;
+        wake   = 1'b0;
+        for (int s = 0; s < STACKS; s++) begin
+          if (!stack_en[s]) continue;
+          if (lsm[s] != BKD_ST_L1) all_l1 = 1'b0;
+          if (lsm[s] == BKD_ST_L1 && fdi_lp_state_req[s*4+:4] == BKD_REQ_ACTIVE) wake = 1'b1;
+        end
+        request = BKD_REQ_ACTIVE;
+        if (rdi_sts == BKD_ST_ACTIVE) begin
+          if (sw_retrain) begin
+            request = BKD_REQ_RETRAIN;
+          end else if (all_l1 && !wake && unacked == 0 &&
+                       (l1_held || (tx_bytes.size() == 0 && !grid_open && !current_valid))) begin
+            request = BKD_REQ_L1;
+            l1_held = 1'b1;
+          end else begin
+            l1_held = 1'b0;
+          end
+        end else if (rdi_sts == BKD_ST_RETRAIN) begin
+          if (par_req_wait) request = BKD_REQ_RETRAIN;
+        end else if (rdi_sts == BKD_ST_L1) begin
+          if (!leaving_l1 && (wake || !all_l1)) begin
+            leaving_l1 = 1'b1;
+            send_parity_req();
+          end
+          if (!leaving_l1 || par_req_wait) request = BKD_REQ_L1;
+        end
+        rdi_lp_state_req <= request;
       end
 
       // Sideband transmit
@@ -528,7 +848,7 @@ module bkd_partner_model #(
       run_before = dp_run;
       dp_run     = rdi_sts == BKD_ST_ACTIVE && pex_done;
       if (dp_run && !run_before) begin
-        handshake        = 1'b1;
+        handshake        = retry_on;
         ack_seen         = 1'b0;
         handshake_gap    = 0;
         force_explicit   = 1'b1;
@@ -536,17 +856,41 @@ module bkd_partner_model #(
         replay_timer     = 0;
         stored_nak_valid = 1'b0;
         receiver.resync();
+        par_tx_n    = par_tx_next;
+        par_rx_n    = par_rx_next;
+        par_tx_next = 0;
+        par_rx_next = 0;
+        tx_slot     = 0;
+        rx_slot     = 0;
+        for (int p = 0; p < 4; p++) begin
+          tx_par_acc[p] = '0;
+          rx_par_acc[p] = '0;
+        end
       end
       if (!dp_run) begin
         current_valid = 1'b0;
         rx_blocks     = 0;
+        last_stack    = -1;
       end
 
       // Receive framing restarts at every gap
       if (!dp_run) rx_stream.restart();
       if (dp_run && rdi_pl_valid && fmt == FMT_68B) begin
         f2_rx_event_t event_in;
-        for (int lane = 0; lane < S; lane++) rx_stream.block(rdi_pl_data[lane*512+:512], 1'b0);
+        bit           mismatch;
+        int           p;
+        mismatch = 1'b0;
+        for (int lane = 0; lane < S; lane++) begin
+          if (parity_slot(rx_slot, par_rx_n, p)) begin
+            if (parity_bits(rdi_pl_data[lane*512+:512]) != rx_par_acc[p]) mismatch = 1'b1;
+            rx_par_acc[p] = '0;
+          end else begin
+            rx_par_acc[p] ^= parity_bits(rdi_pl_data[lane*512+:512]);
+            rx_stream.block(rdi_pl_data[lane*512+:512], 1'b0);
+          end
+          rx_slot++;
+        end
+        if (mismatch) count_parity++;
         rx_stream.end_beat();
         while (rx_stream.next(
             receiver.expect_seq, event_in
@@ -556,6 +900,9 @@ module bkd_partner_model #(
             receive_flit();
           end else if (event_in.kind == RXE_PDS || event_in.kind == RXE_ZERO) begin
             receiver.resync();
+          end else if (event_in.kind == RXE_FILL_ERROR || event_in.kind == RXE_REALIGN_ERROR) begin
+            ue_status[BKD_UE_REALIGN] = 1'b1;
+            linkerror_hold            = 1'b1;
           end
         end
       end else if (dp_run && rdi_pl_valid) begin
@@ -598,10 +945,27 @@ module bkd_partner_model #(
         tx_stream_bytes = 0;
         grid_open       = 1'b0;
       end else if (output_free && fmt == FMT_68B) begin
-        if (!rdi_pl_stallreq || grid_open || tx_bytes.size() > 0) fill_beat();
-        if (tx_bytes.size() >= RDI_BYTES) begin
+        int need;
+        need = 64 * data_slots(tx_slot);
+
+        // A beat of parity slots only goes out ahead of data
+        if (!rdi_pl_stallreq || grid_open || tx_bytes.size() > 0) fill_beat((need > 0) ? need : 1);
+        if (tx_bytes.size() >= need && (need > 0 || tx_bytes.size() > 0)) begin
           logic [W-1:0] beat;
-          for (int i = 0; i < RDI_BYTES; i++) beat[i*8+:8] = tx_bytes.pop_front();
+          logic [511:0] block;
+          int           p;
+          for (int lane = 0; lane < S; lane++) begin
+            if (parity_slot(tx_slot, par_tx_n, p)) begin
+              block = '0;
+              for (int b = 0; b < 64; b++) block[b*8] = tx_par_acc[p][b];
+              tx_par_acc[p] = '0;
+            end else begin
+              for (int i = 0; i < 64; i++) block[i*8+:8] = tx_bytes.pop_front();
+              tx_par_acc[p] ^= parity_bits(block);
+            end
+            beat[lane*512+:512] = block;
+            tx_slot++;
+          end
           valid_next = 1'b1;
           rdi_lp_data <= beat;
         end
