@@ -49,6 +49,10 @@ TEST_LIMIT ?= 300
 T          ?=
 TAGS       ?=
 
+# Seed sweep of the Format 2 random task, outside CI
+N     ?= 100
+FIRST ?= 100000
+
 # ----------------------------------------------------------------------------
 # Formal proofs
 # ----------------------------------------------------------------------------
@@ -128,13 +132,14 @@ include tools/pnr.mk
 # Targets
 # ============================================================================
 .PHONY: all lint lint-verilator lint-slang lint-format format test elab model formal coverage \
-        mutants mutants-draw synth synth-corners clean check-rtl check-tools help
+        mutants mutants-draw synth synth-corners clean check-rtl check-tools help sweep
 
 all: lint test elab
 
 help:
 	@echo "make lint                  Verilator, slang and Verible format check"
 	@echo "make test [T=a,b] [TAGS=x] run dv/tests.list in parallel"
+	@echo "make sweep [N=n] [FIRST=s] seeds of the Format 2 random task over drawn builds"
 	@echo "make elab                  synthesis read of each shipped build"
 	@echo "make mutants               enabled units' mutants (MUTANT_UNITS)"
 	@echo "make mutants-draw          draw the mutant table once"
@@ -202,6 +207,10 @@ test:
 	@python3 scripts/run_tests.py --list $(TEST_LIST) --out $(BUILD)/test \
 	    --sim $(SIM_RUN) --jobs $(JOBS) --limit $(TEST_LIMIT) \
 	    --name '$(T)' --tags '$(TAGS)'
+
+sweep:
+	@python3 scripts/sweep.py --n $(N) --first $(FIRST) --jobs $(JOBS) --sim $(SIM_RUN) \
+	    --out $(BUILD)/sweep --limit $(TEST_LIMIT)
 
 # ----------------------------------------------------------------------------
 # Elaboration by synthesis
