@@ -470,32 +470,97 @@ endtask
 // ============================================================================
 // Goodput against the error-free figure at the same round trip
 // ============================================================================
+// One measurement window of the F2 goodput run, with the corrupted flits,
+// replays and Ack round trips of each direction counted inside it
+task automatic f2_goodput_window(int from_flits, int to_flits, output real share[2],
+                                 output int corrupted[2], output int replays[2],
+                                 output longint round_trip[2]);
+  longint trip_sum[2];
+  int     trips   [2];
+  while (source[0][0].sent < from_flits) @(posedge clk);
+  corrupted[0] = g_link[0].u_channel.flits_corrupted;
+  corrupted[1] = g_link[1].u_channel.flits_corrupted;
+  for (int x = 0; x < 2; x++) begin
+    replays[x]  = tx_check[x].replays;
+    trip_sum[x] = tx_check[x].round_trip_sum;
+    trips[x]    = tx_check[x].round_trips;
+  end
+
+  measure_share_window(from_flits, to_flits);
+
+  corrupted[0] = g_link[0].u_channel.flits_corrupted - corrupted[0];
+  corrupted[1] = g_link[1].u_channel.flits_corrupted - corrupted[1];
+  for (int x = 0; x < 2; x++) begin
+    share[x]      = side_payload_share(x);
+    replays[x]    = tx_check[x].replays - replays[x];
+    trips[x]      = tx_check[x].round_trips - trips[x];
+    round_trip[x] = (trips[x] > 0) ? (tx_check[x].round_trip_sum - trip_sum[x]) / trips[x] : 0;
+  end
+endtask
+
 task automatic test_f2_goodput();
-  real clean [2];
-  real noisy [2];
-  real ratio;
+  real    clean           [2];
+  real    noisy           [2];
+  real    ratio           [2];
+  int     corrupted       [2];
+  int     replays         [2];
+  longint round_trip      [2];
+  int     clean_corrupted [2];
+  int     clean_replays   [2];
+  longint clean_round_trip[2];
+  int     free_flits;
+  int     corrupt_min;
+  real    goodput_min;
+  free_flits  = 4000;
+  corrupt_min = 30;
+  goodput_min = 85.0;
+  void'($value$plusargs("FREE_FLITS=%d", free_flits));
+  void'($value$plusargs("MIN_CORRUPT=%d", corrupt_min));
+  void'($value$plusargs("GOODPUT_MIN=%f", goodput_min));
+  if (error_every == 0) error_every = 1000;
   f2_start(1'b1, 2);
-  start_sources(3, flits, 100);
-  measure_share_window(flits / 10, flits * 4 / 10);
-  for (int x = 0; x < 2; x++) clean[x] = side_payload_share(x);
+  start_sources(3, free_flits + flits, 100);
+
+  // Error-free phase
+  f2_goodput_window(free_flits / 8, free_flits * 7 / 8, clean, clean_corrupted, clean_replays,
+                    clean_round_trip);
+  while (source[0][0].sent < free_flits) @(posedge clk);
+
+  // Phase with corrupted flits
   g_link[0].u_channel.error_every = error_every;
   g_link[1].u_channel.error_every = error_every;
-  measure_share_window(flits * 5 / 10, flits * 9 / 10);
+  f2_goodput_window(free_flits + flits / 8, free_flits + flits * 7 / 8, noisy, corrupted, replays,
+                    round_trip);
   g_link[0].u_channel.error_every = 0;
   g_link[1].u_channel.error_every = 0;
+
   for (int x = 0; x < 2; x++) begin
-    noisy[x] = side_payload_share(x);
-    ratio    = (clean[x] > 0.0) ? 100.0 * noisy[x] / clean[x] : 0.0;
-    $display("  side %0d Format 2 goodput %0.2f%% with errors, %0.2f%% without, ratio %0.1f%%", x,
-             noisy[x], clean[x], ratio);
+    ratio[x] = (clean[x] > 0.0) ? 100.0 * noisy[x] / clean[x] : 0.0;
+    $display("  side %0d error-free: share %0.2f%%, Ack round trip mean %0d lclk, %0d replays", x,
+             clean[x], clean_round_trip[x], clean_replays[x]);
+    $display(
+        "  side %0d with errors: share %0.2f%%, ratio %0.2f%%, %0d flits corrupted, %0d replays, Ack round trip mean %0d lclk",
+        x, noisy[x], ratio[x], corrupted[x], replays[x], round_trip[x]);
   end
   wait_drain(200000);
-  if (g_link[0].u_channel.flits_corrupted == 0) finish_test(1'b0, "no flit corrupted");
   for (int x = 0; x < 2; x++) begin
-    ratio = (clean[x] > 0.0) ? 100.0 * noisy[x] / clean[x] : 0.0;
-    if (ratio < efficiency_min)
-      finish_test(1'b0, $sformatf(
-                  "side %0d goodput ratio %0.1f%% below %0.1f%%", x, ratio, efficiency_min));
+    if (clean_corrupted[x] != 0 || clean_replays[x] != 0)
+      report_error($sformatf(
+                   "side %0d: %0d flits corrupted and %0d replays in the error-free window",
+                   x,
+                   clean_corrupted[x],
+                   clean_replays[x]
+                   ));
+    if (corrupted[x] < corrupt_min)
+      report_error($sformatf(
+                   "side %0d: only %0d flits corrupted in the measurement, %0d needed",
+                   x,
+                   corrupted[x],
+                   corrupt_min
+                   ));
+    if (ratio[x] < goodput_min)
+      report_error($sformatf(
+                   "side %0d goodput ratio %0.2f%% below %0.1f%%", x, ratio[x], goodput_min));
   end
 endtask
 
