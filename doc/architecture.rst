@@ -700,3 +700,72 @@ There is one clock. The reset input passes through ``bkd_rst_sync`` (two stages,
 assertion, synchronous release) and every flop is reset by its output. Control state is reset
 and nothing relies on initial values. The RAM contents are not reset, and the buffer pointers make
 stale contents unreachable.
+
+7. Format 2 goodput
+===================
+
+Go-back-N retry with the 254-number window sets the goodput of Format 2 at the round trip of the
+goodput measurement, 100 lclk, which is 47 lclk of channel latency each way and the adapter
+stages. The figures below follow from the interface specification and are set beside the
+measurement of ``make test T=f2_goodput_dual``.
+
+At 256 bytes the RDI carries up to 256/68 = 3.76 Format 2 flits per lclk, so full rate needs 376
+flits in flight over one round trip. A sequence number is reused only after its Ack is back, and
+at most 254 flits are unacknowledged (interface specification, section 12.1). Without errors the
+transmitter therefore sends at most 254 flits per round trip, which is 2.54 flits per lclk or a
+payload share of 63.5%.
+
+When a flit that the receiver would accept is corrupted, the receiver discards it and every later
+flit until the replay. The Nak comes back one round trip later, as an Ack would, and by then the
+transmitter has filled the window, so all 254 flits in flight are replayed and hold the window for
+one more round trip. The replay also starts later than a new flit does after an Ack. The
+replay-start bound of the interface specification, section 12.9, is 18 lclk at 256 bytes without
+parity. The 9 lclk of a replay with nothing ahead of it (section 2) are taken as the path of a new
+flit after an Ack, and the other 9 lclk are the residue drain and the implicit PDS fill. A
+corrupted flit therefore costs L = 254 + 2.54t flits, with t from 0 to 9 lclk, and with one such
+flit in 1,000 the goodput is 1/(1 + L/1000) of the error-free figure.
+
+The terms and the result are listed below.
+
+==============================  =================  ============================================
+Term                            Value              Source
+==============================  =================  ============================================
+Round trip R                    100 lclk           test setting, 47 lclk each way
+RDI rate                        3.76 flits/lclk    256-byte beat, 68-byte flit
+Window W                        254 flits          interface specification, section 12.1
+Error-free rate W/R             2.54 flits/lclk    calculated, payload share 63.5%
+Replay start past a new flit t  0 to 9 lclk        estimate, bound of section 12.9 less 9 lclk
+Flits lost per corrupted flit   254 to 277         estimate, W + tW/R
+Corrupted flits p               1 in 1,000         test setting
+Ratio to error-free             78.3% to 79.7%     calculated, 1/(1 + pL)
+Measured ratio                  79.90% and 80.71%  ``make test T=f2_goodput_dual``, sides 0, 1
+==============================  =================  ============================================
+
+The loss per corrupted flit is one window whatever the round trip, so a longer round trip lowers
+the error-free rate but hardly the ratio. The ratio reaches 85% only when at most 176 flits are
+lost per corrupted flit, which needs fewer flits in flight or a retry that replays less than the
+window. In Formats 3 and 6 the RDI rather than the window limits the flits in flight, to one per
+lclk over the mean Ack round trip of 110 lclk and the 9-lclk replay start, and the same count
+gives 1/(1 + 0.119) = 89%, against 89.22% and 91.31% measured (``make test T=tb_goodput_f3`` and
+``make test T=tb_goodput_f6``).
+
+The calculation leaves out the effects below, which is why L is an estimate.
+
+* The window is taken as full at each error. The Format 2 credit stops new flits up to 2S-1 = 7
+  flits below it (section 4.4).
+* The channel corrupts one in 1,000 of every flit on the wire, replayed, discarded and NOP flits
+  included. A corrupted flit that is already due for replay costs nothing, so the run counts more
+  corrupted flits than cost a window. In the error window of the run about half the flits on the
+  wire are replays.
+* A replayed flit whose number the receiver has passed by more than 127 is taken as out of order
+  rather than as a duplicate (interface specification, section 12.3). It draws a Nak with a newer
+  number and a further replay. At 2.5 flits per lclk more than 127 flits are accepted in a round
+  trip, so a Nak that a corrupted NOP leaves behind can start such a chain. The run counts 316 and
+  313 replays for 133 and 128 corrupted flits.
+
+The measured ratio lies 0.2 to 1.0 points above the calculated range, so the last two effects
+roughly cancel at this error rate, but neither was measured apart. The measured error-free share is
+55.08% and 54.99%, below the calculated 63.5%, which corresponds to 254 flits per 115 lclk. The
+testbench measures a mean Ack round trip of 101 lclk from the first beat of a flit on the wire to
+the arrival of its Ack at the RDI, and the receive stages, the path to the next new flit, the
+credit stop and the PDS fill at each pause make up the rest.
