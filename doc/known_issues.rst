@@ -52,10 +52,11 @@ The checks below are not complete, as the verification plan describes in its sec
 The tests below are in the suite, marked ``known:`` in ``dv/tests.list``, and fail as the design
 and the testbench stand. Each line gives the reason.
 
-* f2_goodput_dual: the Format 2 goodput ratio at a 100-lclk round trip is 78.8% to 84.5% against
-  85% in recent runs. The 254-number window limits Format 2 there to about 55% payload even
-  without errors, so each loss costs a large share (architecture, section 11, and design review
-  DR-6). The run corrupts about 20 flits each way, below the 30 that the Format 3 and 6 runs use.
+* f2_goodput_dual: the Format 2 goodput ratio at a 100-lclk round trip is 79.90% (side 0) and
+  80.71% (side 1) against 85%, with 133 and 128 flits corrupted in the measurement. Go-back-N with
+  the 254-number window allows 78.3% to 79.7% there by calculation (architecture, section 7, and
+  design review DR-6). Without errors the window holds Format 2 to about 55% payload, and each
+  corrupted flit costs a replay of the whole window.
 * r2_pds_explicit_corrupt_dual: the stimulus of the retry model's counterexample R2 cannot be
   reached at 256 bytes, because the Ack NOP that opens the first beat after a PDS makes the later
   payload lanes of that beat explicit (interface specification, section 12.1). The 64-byte line
@@ -95,6 +96,14 @@ Each line gives the effect and its cause.
 * The four-lane sequence check in bkd_rxseq and the replay lane walk in bkd_retx and bkd_arb run
   one flit after another in one cycle. The synthesis of the dual build meets 360 MHz with them,
   but their layout margin is small (doc/synthesis.rst).
+* Replay chains in Format 2. A replayed flit whose number the receiver has passed by more than 127
+  is taken as out of order rather than as a duplicate (interface specification, section 12.3), and
+  its Nak carries a newer number, which starts a further replay. In Format 2 at 256 bytes more than
+  127 flits are accepted in one round trip, so a Nak that was not needed, such as one sent for a
+  corrupted NOP before the next flit is accepted, can start a chain of replays of flits already
+  delivered. A trace of f2_goodput_dual shows such chains, and the run counts 316 and 313 replays
+  for 133 and 128 corrupted flits. No flit is lost or delivered twice, but the chains take RDI time
+  (architecture, section 7).
 
 5. Missed targets
 =================
@@ -111,5 +120,7 @@ The targets below are measured and missed. Each names the make target that measu
   or holding back the PDS while a replay is read, would bound the wait; neither is built, and no
   deeper search for the longest wait was run.
 
-* Format 2 goodput with errors at a 100-lclk round trip: 78.8% to 84.5% of the error-free figure
-  against 85% (``make test T=f2_goodput_dual``). This was expected from the window (DR-6).
+* Format 2 goodput with errors at a 100-lclk round trip: 79.90% and 80.71% of the error-free figure
+  against 85%, with 133 and 128 flits corrupted (``make test T=f2_goodput_dual``). Go-back-N with
+  the 254-number window allows 78.3% to 79.7% at that round trip by calculation (architecture,
+  section 7), so the target is out of reach of this retry scheme (DR-6).
