@@ -148,7 +148,10 @@ module bkd_partner_model #(
   int                  flit_time_count;
   bit                  handshake;
   bit                  ack_seen;
-  int                  handshake_gap;
+  longint              lclk_count;
+  longint              hs_taken;
+  longint              hs_position;
+  bit                  hs_in_output;
   bit                  force_explicit;
   bit                  have_prev;
   bit                  prev_explicit;
@@ -485,13 +488,14 @@ module bkd_partner_model #(
       if (replay_left == 0) replaying = 1'b0;
       return 1'b1;
     end
-    // In Format 2 a NOP is queued up to a beat ahead of the wire and a parity
-    // slot can push it out one beat more, so the spacing has two lclk to spare
+    // Handshake NOPs are spaced from the lclk in which the RDI took the last
+    // one, because a Format 2 NOP can wait in the byte queue and behind trdy
     if (handshake) begin
-      if (handshake_gap > 0) return 1'b0;
-      handshake_gap = 4 * FLIT_TIME + 2;
-      last_stack    = -1;
-      current       = seal('0, 1'b0, 8'd0, 1'b1, 1'b0);
+      if (hs_position >= 0 || hs_in_output || lclk_count - hs_taken <= 4 * FLIT_TIME) return 1'b0;
+      hs_position  = (fmt == FMT_68B) ? tx_stream_bytes : -1;
+      hs_in_output = (fmt != FMT_68B);
+      last_stack   = -1;
+      current      = seal('0, 1'b0, 8'd0, 1'b1, 1'b0);
       return 1'b1;
     end
     if (unacked < ((fmt == FMT_68B) ? WINDOW_F2 : WINDOW)) begin
@@ -850,7 +854,9 @@ module bkd_partner_model #(
       if (dp_run && !run_before) begin
         handshake        = retry_on;
         ack_seen         = 1'b0;
-        handshake_gap    = 0;
+        hs_taken         = lclk_count - 4 * FLIT_TIME - 1;
+        hs_position      = -1;
+        hs_in_output     = 1'b0;
         force_explicit   = 1'b1;
         replaying        = 1'b0;
         replay_timer     = 0;
@@ -923,7 +929,6 @@ module bkd_partner_model #(
         handshake = 1'b0;
         start_replay(1'b0);
       end
-      if (handshake_gap > 0) handshake_gap--;
 
       // Replay timer in flit times
       if (dp_run && unacked > 0 && !handshake) begin
@@ -937,6 +942,11 @@ module bkd_partner_model #(
 
       // RDI output register; a stall is acknowledged once the output is empty
       // at a flit boundary
+      lclk_count++;
+      if (rdi_lp_valid && rdi_pl_trdy && hs_in_output) begin
+        hs_taken     = lclk_count;
+        hs_in_output = 1'b0;
+      end
       output_free = !rdi_lp_valid || rdi_pl_trdy;
       valid_next  = rdi_lp_valid && !rdi_pl_trdy;
       if (!dp_run) begin
@@ -954,6 +964,10 @@ module bkd_partner_model #(
           logic [W-1:0] beat;
           logic [511:0] block;
           int           p;
+          if (hs_position >= 0 && hs_position < tx_stream_bytes - tx_bytes.size() + need) begin
+            hs_position  = -1;
+            hs_in_output = 1'b1;
+          end
           for (int lane = 0; lane < S; lane++) begin
             if (parity_slot(tx_slot, par_tx_n, p)) begin
               block = '0;
