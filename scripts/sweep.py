@@ -25,13 +25,13 @@ def build_of(seed, partner_percent):
     return width, modules, depth, stacks, partner
 
 
-def test_line(seed, build, cycles):
+def test_line(seed, build, cycles, flits_max):
     width, modules, depth, stacks, partner = build
     name = f"sw_{seed}_w{width}_m{modules}_d{depth}_s{stacks}" + ("_p" if partner else "")
     params = f"STACKS={stacks},RDI_BYTES={width},MODULES={modules},RETRY_DEPTH={depth}"
     if partner:
         params += ",PARTNER=1"
-    plusargs = f"+TEST=random_f2,+CYCLES={cycles},+NAME={name}"
+    plusargs = f"+TEST=random_f2,+CYCLES={cycles},+FLITS_MAX={flits_max},+NAME={name}"
     return name, f"{name} dv/tb/bkd_tb.f bkd_tb_top top,random {params} {plusargs} {seed}"
 
 
@@ -48,6 +48,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--cycles", type=int, default=400000, help="watchdog in lclk")
     parser.add_argument("--limit", type=int, default=300, help="wall-clock limit of a run in s")
+    parser.add_argument("--flits-max", type=int, default=500, help="flits per stack and side, at most")
     parser.add_argument("--partner", type=int, default=25, help="share of runs with PARTNER=1, percent")
     parser.add_argument("--sim", required=True, help="simulator wrapper")
     parser.add_argument("--out", default="build/sweep")
@@ -56,53 +57,59 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     lines = {}
     for seed in range(args.first, args.first + args.n):
-        name, line = test_line(seed, build_of(seed, args.partner), args.cycles)
+        name, line = test_line(seed, build_of(seed, args.partner), args.cycles, args.flits_max)
         lines[name] = line
     list_path = os.path.join(args.out, "sweep.list")
     with open(list_path, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines.values()) + "\n")
 
-    # The runner's own exit code only says whether something failed
+    # The runner prints one verdict line per run as it ends, so the summary
+    # is rewritten as the sweep goes and holds whatever has run when stopped
     command = [sys.executable, "scripts/run_tests.py", "--list", os.path.abspath(list_path),
                "--out", os.path.join(args.out, "test"), "--sim", args.sim,
                "--jobs", str(args.jobs), "--limit", str(args.limit)]
-    subprocess.run(command, check=False)
-
-    results_path = os.path.join(args.out, "test", "results.tsv")
-    if not os.path.exists(results_path):
-        print(f"{results_path} not written")
-        print("0 passed, 1 failed")
-        return 1
+    summary_path = os.path.join(args.out, "summary.txt")
     passed = 0
     groups = collections.OrderedDict()
     seen = set()
-    with open(results_path, encoding="utf-8") as handle:
-        next(handle)
-        for row in handle:
-            name, verdict, _, seconds, detail = row.rstrip("\n").split("\t", 4)
-            seen.add(name)
-            if verdict == "pass":
-                passed += 1
+    verdict_line = re.compile(r"(PASS|FAIL|NOBUILD|TIMEOUT|ERROR)\s+(\S+)\s+([\d.]+) s(?:  (.*))?$")
+    with subprocess.Popen(command, stdout=subprocess.PIPE, text=True) as runner:
+        for text in runner.stdout:
+            print(text, end="", flush=True)
+            match = verdict_line.match(text.rstrip("\n"))
+            if not match or match.group(2) not in lines:
                 continue
-            kind = message_kind(detail) if verdict == "fail" else verdict
-            groups.setdefault(kind, []).append((name, detail, seconds))
+            verdict, name, seconds, detail = match.groups()
+            seen.add(name)
+            if verdict == "PASS":
+                passed += 1
+            else:
+                kind = message_kind(detail or "") if verdict == "FAIL" else verdict.lower()
+                groups.setdefault(kind, []).append((name, detail or "", seconds))
+            write_summary(summary_path, args, lines, passed, groups, len(seen))
+
     missing = sorted(set(lines) - seen)
     if missing:
         groups.setdefault("not run", []).extend((name, "", "0") for name in missing)
     failed = sum(len(runs) for runs in groups.values())
+    write_summary(summary_path, args, lines, passed, groups, len(seen))
+    print(f"summary in {summary_path}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
 
-    summary_path = os.path.join(args.out, "summary.txt")
-    with open(summary_path, "w", encoding="utf-8") as handle:
-        handle.write(f"seeds {args.first} to {args.first + args.n - 1}, watchdog {args.cycles} lclk\n")
+
+def write_summary(path, args, lines, passed, groups, ran):
+    failed = sum(len(runs) for runs in groups.values())
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write(f"seeds {args.first} to {args.first + args.n - 1}, watchdog {args.cycles} lclk, "
+                     f"at most {args.flits_max} flits\n")
+        handle.write(f"{ran} of {len(lines)} ended\n")
         handle.write(f"{passed} passed, {failed} failed\n")
         for kind, runs in sorted(groups.items(), key=lambda item: -len(item[1])):
             handle.write(f"\n{len(runs)} x {kind}\n")
             for name, detail, seconds in runs:
                 handle.write(f"  {lines[name]}\n")
                 handle.write(f"    {seconds} s: {detail}\n")
-    print(f"summary in {summary_path}")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
 
 
 if __name__ == "__main__":

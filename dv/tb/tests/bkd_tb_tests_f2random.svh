@@ -106,11 +106,14 @@ task automatic test_random_f2();
   int            latency;
   int            gap;
   int            events;
+  int            flits_max;
 
   f2random_configure();
   session_watch = 1'b1;
 
-  flits = pin_or_draw("FLITS", $urandom_range(1000, 200));
+  flits_max     = 1000;
+  void'($value$plusargs("FLITS_MAX=%d", flits_max));
+  flits = pin_or_draw("FLITS", $urandom_range(flits_max, flits_max / 5));
   valid_percent = pin_or_draw("VALID", $urandom_range(100, 30));
   ready_percent = pin_or_draw("READY", f2random_retry ? $urandom_range(100, 50) : 100);
   random_trdy = pin_or_draw("TRDY", ($urandom_range(99, 0) < 50) ? $urandom_range(100, 60) : 100);
