@@ -156,10 +156,18 @@ task automatic test_random_f2();
   g_link[1].u_channel.error_every = 0;
   f2_wire_report();
 
-  // End checks
-  if (error_every > 0 && g_link[0].u_channel.flits_corrupted + g_link[1].u_channel.flits_corrupted > 0 &&
-      tx_check[0].replays + tx_check[1].replays == 0)
-    report_error("flits corrupted but nothing replayed");
+  // End checks. In Format 2 a corrupted block can hold only fill or a beat
+  // that the PHY drops, so a Nak is required only for a flit that reached
+  // the reference receiver with a bad CRC.
+  for (int x = 0; x < 2; x++) begin
+    if (f2random_retry && monitor[x].rx_crc_bad > 0 && tx_check[1-x].nak_headers == 0)
+      report_error($sformatf(
+                   "%0d flits from side %0d arrived with a bad CRC, but side %0d sent no Nak",
+                   monitor[x].rx_crc_bad,
+                   x,
+                   1 - x
+                   ));
+  end
   if (!f2random_retry && tx_check[0].replays + tx_check[1].replays != 0)
     report_error("replay with retry off");
   for (int x = 0; x < 2; x++) begin
