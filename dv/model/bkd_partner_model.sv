@@ -999,9 +999,12 @@ module bkd_partner_model #(
       rdi_lp_stallack <= rdi_pl_stallreq && !current_valid && !valid_next &&
           tx_bytes.size() == 0 && !grid_open;
 
-      // FDI transmit
+      // FDI transmit. A transfer taken in the cycle in which the stack's
+      // queue is flushed belongs to the closed session and is dropped with it.
       for (int s = 0; s < STACKS; s++) begin
-        if (fdi_lp_valid[s] && fdi_pl_ready[s] && fmt == FMT_68B) begin
+        if (lsm[s] == BKD_ST_LINKRESET || lsm[s] == BKD_ST_LINKERROR || lsm[s] == BKD_ST_RESET) begin
+          tx_parts[s] = 0;
+        end else if (fdi_lp_valid[s] && fdi_pl_ready[s] && fmt == FMT_68B) begin
           for (int i = 0; i < S && fdi_lp_lanes[s*S+i]; i++) begin
             flit_t view;
             view                     = '0;
