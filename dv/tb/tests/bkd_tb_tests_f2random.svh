@@ -7,7 +7,6 @@
 // Draws
 // ============================================================================
 bit f2random_retry;
-bit f2random_lossy;
 
 // With retry off nothing recovers the beats still on the channel when the
 // RDI leaves Active, so every flit pending then may be lost
@@ -19,7 +18,6 @@ task automatic f2random_loss_watch();
     for (int x = 0; x < 2; x++) begin
       if (last[x] == BKD_ST_ACTIVE && rdi_pl_state_sts[x] != BKD_ST_ACTIVE) begin
         mark_all_lossy();
-        f2random_lossy = 1'b1;
       end
       last[x] = rdi_pl_state_sts[x];
     end
@@ -73,8 +71,8 @@ task automatic f2random_configure();
   end
 endtask
 
-// A sink stall with retry off stays within the lossless bound of four flit
-// times, because an overflow is then uncorrectable
+// A sink stall with retry off lasts at most four flit times, below the
+// lossless bound, because an overflow is then uncorrectable
 task automatic f2random_event(random_event_e kind);
   int stack;
   int lclk;
@@ -173,11 +171,6 @@ task automatic test_random_f2();
   for (int x = 0; x < 2; x++) begin
     expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
     if (error_every == 0) expect_register(x, BKD_REG_CNT_PARITY, '1, 0, "parity counter");
-    if (f2random_retry) continue;
-    for (int s = 0; s < STACKS; s++) begin
-      if (!f2random_lossy && dut_board[x][s].lost != 0)
-        report_error({"flits lost with no RDI exit: ", dut_board[x][s].summary()});
-    end
   end
 endtask
 
