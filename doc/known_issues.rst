@@ -9,9 +9,16 @@ Every feature of the interface specification is built: Formats 1 to 6 at 64, 128
 retry, both stacks with the 50% throttle, parity, the Adapter LSMs, the parameter exchange and the
 registers. The items below are limits of the testbench rather than of the design.
 
-* The partner model carries Format 2 with retry on and without parity only. Format 2 runs with
-  parity or with retry off are checked against the RTL of the other side and the reference model.
-* The random top-level runs draw Formats 3 to 6 only. Format 2 is covered by its directed tests.
+* The partner model carries Formats 2 to 6 with retry, both stacks, the 50% throttle, software
+  retrain, L1 and stack LinkReset, and Format 2 also with retry off and with parity. It sets up
+  parity in Format 2 only, answers a ParityFeature Req in Formats 3 to 6 with a Nak, and has no
+  L2, Disabled or hold-back.
+* The rnd_ random runs draw Formats 3 to 6. The Format 2 random task (the rf2_ lines and
+  ``make sweep``) draws Format 2 at every width with retry on and off, parity, both stack counts,
+  the 50% throttle and every link event, also with the partner model as side B. With retry off it
+  corrupts no flit, keeps the sinks at 100% and stalls a sink for at most four flit times, because
+  the link would go to LinkError. Its one sweep ran 2,000 seeds, of which 86 failed
+  (doc/verification.rst, section 3.10).
 * Coverage (``make coverage``) runs the top-level tests of eight builds that together take
   every parameter value that selects RTL, not the whole suite, and of the unit testbenches only
   that of retx at 256 bytes and 32 flits. The 21 rxunpack unit tests fail in Verilator 5.052,
@@ -20,9 +27,10 @@ registers. The items below are limits of the testbench rather than of the design
   as unreachable.
 * The Format 2 replay bound of the interface specification, section 12.9, is checked in every
   top-level Format 2 test, but its proof is bounded. It leaves out parity and throttled stacks at
-  256 bytes, and covers only replays that start by 12 lclk after reset, 10 at 256 bytes. The
-  longest start seen in a top-level test is 3 lclk below the bound. Section 5 lists the start
-  that the proof found past the bound at 128 bytes.
+  256 bytes, and covers only replays that start by 12 lclk after reset, 10 at 256 bytes. In the
+  directed tests the longest start seen is 3 lclk below the bound, and one Format 2 random run
+  with parity passes it (section 3). Section 5 lists the start that the proof found past the
+  bound at 128 bytes.
 * The stream proof is bounded at 19 lclk with a retry buffer of four flits, and the proofs of a
   whole flit's CRC in the formatter cover the first flit after reset (doc/verification.rst,
   section 9.1). The receive CRC check is checked in simulation only.
@@ -75,6 +83,31 @@ and the testbench stand. Each line gives the reason.
   L1, the wire monitor finds a flit from side A with a bad CRC and no channel error. The receiver
   drops the flit by its CRC and no wrong data is delivered, but whether the transmitter or the
   monitor's framing is at fault has not been found.
+* rf2_009_w128_m1_d192_s1, rf2_010_w128_m4_d32_s1 and rs_f2_l1_nak_1 to rs_f2_l1_nak_3: in Format 2
+  with retry on and flits corrupted, L1 is not entered within 50,000 lclk of the request. In
+  rs_f2_l1_nak_1_w128_m1_d192_s1 both LSMs are in L1 from lclk 311, and the channel keeps corrupting
+  one flit in 395, so each side holds a Nak that no later flit can clear. From lclk 2768 every flit
+  of both sides is acknowledged (side A's Naks carry 132, B's newest number, and B's carry 104, A's
+  newest), and each side sends a Nak NOP and a PDS every 4 lclk to the end, while the RDI stays
+  Active. The interface specification, section 10.2, has the L1 request made at a pause and held
+  while such Naks restart the stream. Of the 32 sweep runs that failed this way, 27 had the RTL on
+  both sides (24 at 128 bytes, 3 at 64 bytes) and 5 the partner model as side B at 64 bytes. In
+  rs_f2_l1_nak_2_w64_m2_d32_s2_p, from lclk 1035 the partner has nothing unacknowledged and no
+  Nak, its LSMs are in L1 and its stream is paused, while side A sends Nak NOPs of B's newest
+  number, 235, every 4 lclk to the end. This is the symptom of rs_l1_nak_phase_f2_w128_s1, and its
+  cause has not been traced. No data is lost.
+* rs_f2_stale_1 to rs_f2_stale_3: with retry off, a flit of a stack that is still on the channel
+  when the stack enters LinkReset is delivered after the stack restarts, as the first flit of the
+  new session, when the restart comes within the channel latency. The same happens with partner
+  models on both sides (rs_f2_stale_3_w128_m1_d32_s2_self), so the design follows its rules here.
+  The interface specification, section 13.3, keeps the old flits out through the retry buffer
+  only, and says nothing for retry off. Either a rule for retry off or a statement that retry off
+  gives no session boundary at LinkReset is needed.
+* rs_f2_replay_bound_1_w128_m2_d111_s1: the checker a_prop_replay_start_f2 of side A fails at lclk
+  1879 in a Format 2 run at 128 bytes, one stack, parity N = 1, one flit in 368 corrupted and two
+  PHY retrains, so a replay starts later than the bound of the interface specification, section
+  12.9. The run delivers every flit. The proof of the bound leaves out parity (section 1), and the
+  cause has not been traced.
 
 4. Weaknesses
 =============

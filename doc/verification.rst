@@ -60,7 +60,9 @@ channel model       dv/model/bkd_channel_model.sv     one direction of the main 
 sideband channel    dv/model/bkd_sb_channel.sv        configurable latency, its own valid and ready
 partner model       dv/model/bkd_partner_model.sv     behavioral adapter with the ports of bkd_adapter, written
                                                       from the reference model's rules (Formats 2 to 6 with
-                                                      retry, both stacks, no parity and no power states)
+                                                      retry, both stacks, the 50% throttle, software retrain,
+                                                      L1 and stack LinkReset, and in Format 2 also retry off
+                                                      and parity with N = 1, 2 or 4)
 FDI source, sink    dv/tb/bkd_tb_fdi_src.sv, _snk.sv  per stack, random and directed backpressure, source gaps in
                                                       mid-flit, sink stalls of a set length. In Format 2 a
                                                       transfer holds one to S flits with random protocol
@@ -193,6 +195,35 @@ tb_self_crc_errors_dual         2, 256, 1, 128                 partner models on
 tb_self_reset_mid_w64_dual      2, 64, 1, 128                  partner models on both sides, side A reset in traffic
 tb_self_bringup_skew_dual       2, 256, 1, 128                 partner models on both sides, skewed bring-up
 ==============================  =============================  =======================================================
+
+The runs listed below put the partner model in Format 2 with parity or with retry off (+TEST=f2_modes).
+Each checks both streams in full, STATUS.RETRY, PAR_TX and PAR_RX on both sides and UE_STATUS clear.
+Without channel errors the parity counters of both sides must read 0, and with errors and parity
+both must count, because a flipped bit 0 of a data byte breaks its group. Each parity run must send
+at least one parity group in each direction, which sets its flit count.
+
+============================================  =============================  ==========================================
+Test                                          Stacks, bytes, modules, depth  Intent
+============================================  =============================  ==========================================
+tb_partner_f2_parity_w64_m2_dual              2, 64, 2, 128                  partner as side B, parity N = 2
+tb_partner_f2_parity_err_w64_d32_dual         2, 64, 1, 32                   partner as side B, parity N = 1, one flit
+                                                                             in 30 corrupted, replays
+tb_partner_f2_parity_w256_m4_dual             2, 256, 4, 128                 partner as side B, parity N = 4
+tb_partner_f2_parity_err_w256_m2_d192_single  1, 256, 2, 192                 partner as side B, parity N = 2, one flit
+                                                                             in 30 corrupted, replays
+tb_partner_f2_noretry_w64_single              1, 64, 1, 32                   partner as side B, retry off
+tb_partner_f2_noretry_w256_dual               2, 256, 1, 128                 partner as side B, retry off
+tb_partner_f2_noretry_par_w64_m2_dual         2, 64, 2, 128                  partner as side B, retry off, N = 2
+tb_partner_f2_noretry_par_w256_m4_dual        2, 256, 4, 128                 partner as side B, retry off, N = 4
+tb_self_f2_parity_err_w128_m4_dual            2, 128, 4, 128                 partner models on both sides, N = 4,
+                                                                             one flit in 30 corrupted
+tb_self_f2_noretry_par_w64_m2_single          1, 64, 2, 32                   partner models on both sides, retry off,
+                                                                             N = 2
+============================================  =============================  ==========================================
+
+The partner model sets up parity only in Format 2 and answers a ParityFeature Req in any other
+format with a Nak. Its own handshake NOPs are spaced from the lclk in which the RDI took the
+previous one, because a Format 2 NOP can wait in its byte queue and behind rdi_pl_trdy.
 
 3.4 Design review and corner cases
 ----------------------------------
@@ -625,8 +656,8 @@ with the generator named in ``dv/tests.list``) and everything else from the run'
 corruption of one flit in 20 to 400 or none, channel latency, parity, and up to four events among
 PHY retrain, software retrain, L1, LinkReset of a stack and a sink stall. Every run is checked by
 the scoreboards, the wire monitor and the reference model, and ends with no LinkError and
-UE_STATUS clear. The 120 runs are named rnd_<n>_w<bytes>_m<modules>_d<depth>_s<stacks>. Format 2 is
-not drawn yet.
+UE_STATUS clear. The 120 runs are named rnd_<n>_w<bytes>_m<modules>_d<depth>_s<stacks>. They draw
+Formats 3 to 6 only, and their draws are those of the seeds listed.
 
 The channel latency is drawn from 4 to 200 lclk. The sources keep offering the rest of a part flit
 through every event, so a Retrain, L1 or LinkReset can fall between the transfers of a flit, and a
@@ -642,6 +673,60 @@ stress_l1_nak runs, which corrupt an Ack NOP and then a Nak NOP on a drained lin
 entry and the return of traffic. About 680 further seeds were run once outside the list: 300
 random runs over 36 builds passed, and of 240 stress runs 7 did not enter L1. Two runs that still
 fail are kept as known failures (doc/known_issues.rst).
+
+The Format 2 random task (+TEST=random_f2, ``bkd_tb_tests_f2random.svh``) runs Format 2 in every
+run and draws from the seed: retry on (70%) or off, the 50% bits of each side (25%), the lane mix
+of the sources, 200 to 1000 flits per stack and side (or up to +FLITS_MAX), source, sink and
+rdi_pl_trdy rates, source gaps, corruption of one flit in 20 to 400 in 60% of the runs with retry
+on, channel latency from 4 to 200 lclk, parity with N = 1, 2 or 4 up to MODULES in 40% of the
+runs, and up to four events among PHY retrain, software retrain, L1, LinkReset of a stack and a
+sink stall. L1 is drawn with parity as well. With retry off no flit is corrupted, the sinks take
+every transfer and a sink stall lasts at most four flit times, because an overflow or a CRC error
+then takes the link to LinkError. Every flit pending when an RDI leaves Active may then be lost,
+since nothing recovers the beats still on the channel. The draws of the stress task can be pinned
+by the same +PIN_ plusargs, and +PIN_RETRY pins retry. The wire decoders of the Format 2 tests
+check the 50% throttle of both sides. A run ends with both streams checked, UE_STATUS clear, a Nak
+for every flit that reached the reference receiver with a bad CRC, and without errors both parity
+counters at 0. With PARTNER = 1 side B is the partner model.
+
+The rf2_ block of ``dv/tests.list`` runs one seed on each of 24 builds (64, 128 and 256 bytes, one
+and two stacks, one and four modules, depths 32 and 192), with the partner model as side B on six.
+rf2_009 and rf2_010 fail as known. The 24 lines took 309 s of simulator time in all, and the ten
+runs of section 3.3 with f2_modes 89 s, each measured in one run with three jobs while the
+machine's load average was 50 to 70. A second run of the 24 lines with two jobs at a load average
+near 90 took 772 s. The rs_f2_ lines are the failures of the task, cut down with +PIN_ plusargs
+where their line carries them. The seven of them took about 220 s in all, from runs at load
+averages between 50 and 90, most of it in the L1 runs, which wait 50,000 lclk. A quiet machine
+takes less for all of these.
+
+``make sweep N=... FIRST=...`` (scripts/sweep.py, not in CI) runs the seeds FIRST to FIRST+N-1 of
+random_f2, each on a build drawn from its seed: width, modules, depth of 32, 192 or one drawn from
+32 to 192, stacks, and PARTNER = 1 in a quarter of the runs. It runs at most 500 flits per stack
+and side with a 400,000-lclk watchdog, and writes build/sweep/summary.txt, which groups the
+failures by first message and gives each failing seed's line.
+
+One sweep ran seeds 100000 to 101999 on commit 642ef51 with four jobs, 2,000 seeds over 670
+distinct builds, 511 of the runs with the partner model, in 108 minutes while the machine's load
+average was 50 to 90. 1,914 runs passed and 86 failed. The failures are listed below by first
+message. After that commit the Nak end check was replaced and the partner model was corrected, so
+every failing seed of the first and third groups, and each failing L1 seed with the partner model
+and a LinkReset, was run again on the final commit. The other L1 seeds were not run again.
+
+=================================================  =====  ===================================================
+First failure                                      Runs   Cause and state on the final commit
+=================================================  =====  ===================================================
+flit of a closed session delivered (A or B side)   50     29 with retry off, of which 27 still fail
+                                                          (rs_f2_stale_). 21 with retry on and the partner
+                                                          model, which took an FDI transfer in the cycle
+                                                          its stack entered LinkReset, all pass
+L1 not entered                                     32     27 with the RTL on both sides (24 at 128 bytes, 3
+                                                          at 64 bytes), 5 with the partner model at 64
+                                                          bytes (rf2_009, rf2_010, rs_f2_l1_nak_)
+flits corrupted but nothing replayed               3      an end check that does not hold in Format 2,
+                                                          replaced, all pass
+simulator exit code 1 (a_prop_replay_start_f2)     1      replay start past the bound, still fails
+                                                          (rs_f2_replay_bound_)
+=================================================  =====  ===================================================
 
 3.11 Link states, parity and registers
 --------------------------------------
