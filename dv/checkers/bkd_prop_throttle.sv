@@ -74,6 +74,46 @@ module bkd_prop_throttle #(
   a_prop_throttle :
   assert property (@(posedge lclk) disable iff (!rst_n) cfg_run |-> !back_to_back);
 
+  // ==========================================================================
+  // Arbiter state behind the rule
+  // ==========================================================================
+  // The invariants that close the proof by induction. The arbiter's memory
+  // of the last position is read through the instance this checker is bound
+  // into.
+  logic settled_q;
+  logic known_format;
+  logic lane_mode;
+  logic arb_last_vld;
+  logic arb_last_stack;
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) settled_q <= 1'b0;
+    else settled_q <= 1'b1;
+  end
+
+  assign known_format   = cfg_fmt >= 3'd2 && cfg_fmt <= 3'd6;
+  assign lane_mode      = cfg_fmt == 3'd2;
+  assign arb_last_vld   = lane_mode ? bkd_arb.u_lanes.lane_last_vld_q : bkd_arb.arb_last_vld;
+  assign arb_last_stack = lane_mode ? bkd_arb.u_lanes.lane_last_stack_q : bkd_arb.arb_last_stack;
+
+  a_prop_throttle_format :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+                   settled_q && cfg_run && known_format |->
+                   bkd_arb.arb_fmt_flit == !lane_mode && bkd_arb.arb_fmt_lane == lane_mode &&
+                   !bkd_arb.arb_fmt_raw);
+
+  a_prop_throttle_lane_path :
+  assert property (@(posedge lclk) disable iff (!rst_n) lane_mode |-> !bkd_arb.arb_busy);
+
+  a_prop_throttle_lane_order :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+                   lane_mode && arb_valid_a1 |-> (arb_lanes_a1 & (arb_lanes_a1 + 1'b1)) == '0);
+
+  a_prop_throttle_last :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+                   cfg_run && known_format |->
+                   arb_last_vld == last_payload_n && (!arb_last_vld || arb_last_stack == last_stack_n));
+
   c_prop_throttle_gap :
   cover property (@(posedge lclk) disable iff (!rst_n) cfg_run && gap_sent);
 

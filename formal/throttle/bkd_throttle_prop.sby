@@ -6,8 +6,10 @@
 # while the datapath runs and the ranges of the credit and queue counts. An
 # input that the harness leaves open is made free as well. The f2 tasks run
 # Format 2, where every lane of a beat is a flit position, and the others
-# Formats 3 to 6. The prove tasks are bounded to depth 40 (steps 0 to 39, one
-# lclk each).
+# Formats 3 to 6. The prove tasks close by k-induction at depth 4, with the
+# invariants of the harness that tie the arbiter's last-position registers
+# and its format flops to the positions seen on a1, so the rule holds at every
+# depth.
 #
 # read_slang keeps the variables of a static function as module storage,
 # which gives latches and multiple drivers where a function is called in a
@@ -28,8 +30,8 @@ c128_f2   b128f2   cover
 c64_f2    b64f2    cover
 
 [options]
-prove: mode bmc
-prove: depth 40
+prove: mode prove
+prove: depth 4
 cover: mode cover
 cover: depth 24
 

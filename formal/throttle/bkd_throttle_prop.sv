@@ -205,6 +205,43 @@ module bkd_throttle_prop #(
   ap_throttle :
   assert property (@(posedge lclk) !rst_n || !cfg_run || !back_to_back);
 
+  // ==========================================================================
+  // Induction invariants
+  // ==========================================================================
+  // The arbiter's memory of the last flit position must match the last
+  // position seen on a1, the current beat included, whenever the datapath
+  // runs. The format flops follow cfg_fmt one cycle after reset.
+  logic settled_q;
+  logic flit_mode;
+  logic arb_last_vld;
+  logic arb_last_stack;
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) settled_q <= 1'b0;
+    else settled_q <= 1'b1;
+  end
+
+  assign flit_mode = cfg_fmt != 3'd2;
+  assign arb_last_vld = flit_mode ? u_arb.arb_last_vld : u_arb.u_lanes.lane_last_vld_q;
+  assign arb_last_stack = flit_mode ? u_arb.arb_last_stack : u_arb.u_lanes.lane_last_stack_q;
+
+  ai_format :
+  assert property (@(posedge lclk) !rst_n || !settled_q || !cfg_run ||
+                   (u_arb.arb_fmt_flit == flit_mode && u_arb.arb_fmt_lane == !flit_mode &&
+                    !u_arb.arb_fmt_raw));
+
+  // Format 2 beats never use the flit path, and their lanes run from lane 0
+  ai_lane_path :
+  assert property (@(posedge lclk) !rst_n || flit_mode || !u_arb.arb_busy);
+
+  ai_lane_order :
+  assert property (@(posedge lclk) !rst_n || flit_mode || !arb_valid_a1 ||
+                   (arb_lanes_a1 & (arb_lanes_a1 + 1'b1)) == '0);
+
+  ai_last :
+  assert property (@(posedge lclk) !rst_n || !cfg_run || (arb_last_vld == last_payload_n &&
+                   (!arb_last_vld || arb_last_stack == last_stack_n)));
+
   // Reachability
   cp_throttled :
   cover property (@(posedge lclk) rst_n && cfg_run && throttled_sent && last_payload_q);
