@@ -35,6 +35,7 @@ declare -A limit=(
 # What the method line cannot tell
 declare -A note=(
   [crc]="depth 2 complete without state, flits to the first"
+  [stream]="19 for the rule, 13 for the window invariants"
 )
 
 # Tasks known to fail, each listed in doc/known_issues.rst. Such a task runs

@@ -5,7 +5,15 @@
 # RETRY_DEPTH 4 lets at most four flits be sent and not yet acknowledged.
 # The prove task is bounded to depth 19 (steps 0 to 18, one lclk each). The
 # cover task reaches a replay that starts with four flits sent and none
-# delivered, and the delivery of all four from the replay, at step 17.
+# delivered, with the delivery of all four from the replay, at step 17, a
+# Nak that restarts a replay still offering flits at step 13 (all delivered
+# at step 16), and two replays back to back at step 13 (all delivered at
+# step 18).
+#
+# The lemma task checks the window invariants of the harness, bounded to
+# depth 13. With them, k-induction of the stream rule did not close: at
+# depth 6 and at depth 4 the induction step stayed undecided after 10
+# minutes, so the rule is proved only to the bound.
 #
 # The retry buffer is mapped to flops and the multi-bit cells are split a few
 # times over, so that the payload bits the property never reads drop out of
@@ -20,11 +28,14 @@
 
 [tasks]
 prove
+lemma
 cover
 
 [options]
 prove: mode bmc
 prove: depth 19
+lemma: mode bmc
+lemma: depth 13
 cover: mode cover
 cover: depth 20
 
@@ -33,7 +44,8 @@ smtbmc yices
 
 [script]
 exec -- sed -i -E 's/^( *)function (automatic )?/\1function automatic /' rtl/*/*.v
-read_slang -I rtl/include --top bkd_stream_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v rtl/txfmt/*.v rtl/rxseq/*.v formal/stream/bkd_stream_prop.sv
+~lemma: read_slang -I rtl/include --top bkd_stream_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v rtl/txfmt/*.v rtl/rxseq/*.v formal/stream/bkd_stream_prop.sv
+lemma:  read_slang -D BKD_STREAM_LEMMAS -I rtl/include --top bkd_stream_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v rtl/txfmt/*.v rtl/rxseq/*.v formal/stream/bkd_stream_prop.sv
 prep -flatten -top bkd_stream_prop
 setundef -undriven -anyseq
 memory_map

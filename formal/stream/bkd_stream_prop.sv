@@ -31,6 +31,8 @@ module bkd_stream_prop #(
   localparam int KEEP = TAG_LO + COUNT_W + 1;
 
   localparam logic [1:0] PROTID = 2'b01;
+  localparam logic [1:0] KIND_NEW = 2'b01;
+  localparam logic [1:0] KIND_REPLAY = 2'b10;
 
   // ==========================================================================
   // Link control
@@ -461,6 +463,370 @@ module bkd_stream_prop #(
   ap_order :
   assert property (@(posedge lclk) !rst_n || !misorder);
 
+`ifdef BKD_STREAM_LEMMAS
+  // ==========================================================================
+  // Window invariants
+  // ==========================================================================
+  // These tie the transmit window, the buffer and side memory, the replay
+  // queue, the flits in flight and the receiver's E, G and L to the counts
+  // of the scoreboard. They are true to the depth of the lemma task, but
+  // k-induction with them does not close, so the stream rule is bounded.
+  // Numbers run 1..255 and wrap to 1, and distances count 255 as 0
+  function automatic logic [7:0] seq_norm(input logic [7:0] value);
+    return (value == 8'd255) ? 8'd0 : value;
+  endfunction
+
+  function automatic logic [7:0] seq_dist(input logic [7:0] later, input logic [7:0] earlier);
+    logic [8:0] diff;
+    diff = {1'b0, seq_norm(later)} - {1'b0, seq_norm(earlier)};
+    return diff[8] ? diff[7:0] + 8'd255 : diff[7:0];
+  endfunction
+
+  function automatic logic [7:0] seq_add(input logic [7:0] value, input logic [2:0] count);
+    logic [8:0] sum;
+    sum = {1'b0, value} + {6'd0, count};
+    return (sum > 9'd255) ? sum[7:0] + 8'd1 : sum[7:0];
+  endfunction
+
+  // Transmit window
+  logic [7:0] win_next;
+  logic [7:0] win_base;
+  logic [7:0] win_top;
+  logic [8:0] win_unacked;
+  logic [3:0] win_pos;
+  logic [3:0] win_wr_pos;
+  logic [7:0] win_old;
+  logic [7:0] win_expect;
+  logic [7:0] win_good;
+  logic [7:0] win_held;
+  logic [7:0] win_ahead;
+
+  assign win_next    = u_retx.u_ctl.rtx_next_q;
+  assign win_base    = u_retx.u_ctl.rtx_base_q;
+  assign win_top     = u_retx.u_ctl.rtx_top_q;
+  assign win_unacked = u_retx.u_ctl.rtx_unacked_q;
+  assign win_pos     = u_retx.u_ctl.rtx_old_pos_q;
+  assign win_wr_pos  = u_retx.u_buf.rtx_wr_pos_q;
+  assign win_old     = seq_add(win_base, 3'd1);
+  assign win_expect  = u_rxseq.u_decide.rxs_expect_q;
+  assign win_good    = u_rxseq.u_decide.rxs_good_q;
+  assign win_held    = seq_dist(win_next, win_old);
+  assign win_ahead   = seq_dist(win_expect, win_old);
+
+  ai_next :
+  assert property (@(posedge lclk) !rst_n || (win_next != 8'd0 && win_base != 8'd255 &&
+                   win_top == seq_norm(win_next == 8'd1 ? 8'd255 : win_next - 8'd1)));
+
+  // A 256-byte flit is one beat
+  ai_beat :
+  assert property (@(posedge lclk) !rst_n || (!u_arb.arb_busy && u_arb.arb_beat == '0 &&
+                   u_retx.u_buf.rtx_rd_beat_q == '0 && u_retx.u_buf.rtx_wr_beat_q == '0 &&
+                   (!arb_valid_a1 || (arb_sof_a1 && arb_eof_a1))));
+
+  ai_closed :
+  assert property (@(posedge lclk) !rst_n || !u_retx.u_ctl.rtx_open_q);
+
+  ai_unacked :
+  assert property (@(posedge lclk) !rst_n || (win_unacked == {1'b0, win_held} &&
+                   win_held <= 8'(RETRY_DEPTH)));
+
+  ai_wr_pos :
+  assert property (@(posedge lclk) !rst_n || win_wr_pos == 4'(win_pos + 4 * win_held));
+
+  ai_expect :
+  assert property (@(posedge lclk) !rst_n || (win_ahead <= win_held &&
+                   seq_dist(win_expect, win_good) == 8'd1 && win_expect != 8'd0));
+
+  // An Ack or Nak on its way back, or held for the handshake, never names a
+  // number past G
+  ai_return :
+  assert property (@(posedge lclk) !rst_n || ((!rxs_ack_valid ||
+                   seq_dist(win_good, rxs_ack_seq) <= 8'd8) && (!u_retx.u_ctl.rtx_early_q ||
+                   seq_dist(win_good, u_retx.u_ctl.rtx_early_seq_q) <= 8'd8)));
+
+  // Stack and count of each flit held, from the side memory and the bank
+  logic [       3:0] held_stack;
+  logic [       3:0] held_protid_ok;
+  logic [COUNT_W:0] held_tag    [4];
+  logic [COUNT_W:0] held_want   [4];
+  logic [       3:0] held_valid;
+  logic [COUNT_W-1:0] pend_count[2];
+  logic [COUNT_W-1:0] taken_count[2];
+  logic               a1_new;
+  logic [        1:0] last_slot;
+
+  assign a1_new = arb_valid_a1 && arb_sof_a1 && arb_kind_a1[1:0] == KIND_NEW;
+
+  always_comb begin
+    for (int slot = 0; slot < 4; slot++) begin
+      logic [3:0] pos;
+      pos              = 4'(win_pos + 4 * slot);
+      held_valid[slot] = 8'(slot) < win_held;
+      held_stack[slot] = u_retx.u_buf.rtx_side[seq_add(win_old, 3'(slot))][0];
+      held_protid_ok[slot] = u_retx.u_buf.rtx_side[seq_add(win_old, 3'(slot))][2:1] == PROTID;
+      held_tag[slot]   = u_retx.u_buf.g_bank[0].u_ram.g_flops.ram_array[pos[3:2]][TAG_LO+:COUNT_W+1];
+    end
+    // A flit accepted in the previous cycle is written to the receive FIFO now
+    for (int stack = 0; stack < 2; stack++) taken_count[stack] = delivered_q[stack] + rxq_wr[stack];
+    for (int stack = 0; stack < 2; stack++) begin
+      pend_count[stack] = '0;
+      for (int slot = 0; slot < 4; slot++) begin
+        if (held_valid[slot] && 8'(slot) >= win_ahead && held_stack[slot] == stack[0])
+          pend_count[stack] = pend_count[stack] + 1'b1;
+      end
+      if (a1_new && arb_stack_a1[0] == stack[0]) pend_count[stack] = pend_count[stack] + 1'b1;
+    end
+    for (int slot = 0; slot < 4; slot++) begin
+      logic [COUNT_W-1:0] count;
+      count = taken_count[held_stack[slot]];
+      for (int other = 0; other < 4; other++) begin
+        if (held_valid[other] && held_stack[other] == held_stack[slot]) begin
+          if (8'(other) >= win_ahead && other < slot) count = count + 1'b1;
+          if (8'(other) < win_ahead && other >= slot) count = count - 1'b1;
+        end
+      end
+      held_want[slot] = {held_stack[slot], count};
+    end
+  end
+
+  ai_sent :
+  assert property (@(posedge lclk) !rst_n || (sent_q[0] - taken_count[0] == pend_count[0] &&
+                   sent_q[1] - taken_count[1] == pend_count[1]));
+
+  // A write to the receive FIFO carries the flit numbered G, still held
+  assign last_slot = 2'(win_ahead - 8'd1);
+
+  ai_write :
+  assert property (@(posedge lclk) !rst_n || rxq_wr == 2'b00 || (win_ahead != 8'd0 &&
+                   rxq_wr == (held_stack[last_slot] ? 2'b10 : 2'b01) &&
+                   rxq_data[TAG_LO+:COUNT_W+1] == held_tag[last_slot]));
+
+  ai_held :
+  assert property (@(posedge lclk) !rst_n || ((!held_valid[0] || held_tag[0] == held_want[0]) &&
+                   (!held_valid[1] || held_tag[1] == held_want[1]) &&
+                   (!held_valid[2] || held_tag[2] == held_want[2]) &&
+                   (!held_valid[3] || held_tag[3] == held_want[3]) &&
+                   (held_protid_ok | ~held_valid) == 4'hf));
+
+  ai_a1 :
+  assert property (@(posedge lclk) !rst_n || !a1_new || (arb_seq_a1[7:0] == win_next &&
+                   arb_data_a1[TAG_LO+:COUNT_W+1] ==
+                   {arb_stack_a1[0], sent_q[arb_stack_a1[0]] - 1'b1}));
+
+  // Room is registered, so a NEW flit on a1 was started with at most three
+  // flits held
+  ai_room :
+  assert property (@(posedge lclk) !rst_n || ((!u_retx.u_ctl.rtx_room_q || win_unacked <= 9'd2) &&
+                   (!a1_new || win_held <= 8'd3)));
+
+  // Flits in flight and in the replay queue. Each carries a number at most 8
+  // behind the next one, and the tag of that number while it is held.
+  localparam int HELD_SPAN = 8;
+
+  logic [3:0] fresh_q;
+
+  logic [        7:0] fly_num     [6];
+  logic [COUNT_W:0]   fly_tag     [6];
+  logic [        5:0] fly_on;
+  logic [        5:0] fly_stack;
+  logic [        5:0] fly_ok;
+  logic [        1:0] fly_protid[6];
+  logic [        7:0] link_num_q;
+  logic [        7:0] rx_num_q;
+  logic [        1:0] fifo_index  [3];
+  logic [       15:0] f1_hdr;
+  logic               f1_payload;
+  logic               link_payload;
+
+  localparam int META_SEQ = 3 * S;
+  localparam int META_LANES = META_SEQ + 8 * S + $clog2(S);
+  localparam int META_EOF = META_LANES + S;
+  localparam int META_SOF = META_EOF + 1;
+
+  logic [2:0] fifo_whole;
+
+  assign f1_hdr       = txf_data_f1[15:0];
+  assign f1_payload   = txf_valid_f1 && txf_sof_f1 && f1_hdr[7:6] != 2'b00;
+  assign link_payload = link_valid_q && link_hdr_q[7:6] != 2'b00;
+
+  // Number of the last payload flit on f1 and on the link, lost ones too
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      link_num_q <= '0;
+      rx_num_q   <= '0;
+    end else begin
+      link_num_q <= u_txfmt.txf_prev_seq;
+      if (cfg_run && link_payload) rx_num_q <= link_num_q;
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < 3; entry++) begin
+      logic [2:0] index;
+      index             = 3'(u_retx.u_buf.rtx_fifo_rd_q) + 3'(entry);
+      fifo_index[entry] = 2'(index >= 3'd3 ? index - 3'd3 : index);
+    end
+
+    // a1, the replay queue (three entries), the bank read, f1 and the link
+    fly_on[0]    = arb_valid_a1 && arb_sof_a1 && arb_kind_a1[1:0] inside {KIND_NEW, KIND_REPLAY};
+    fly_num[0]   = arb_seq_a1[7:0];
+    fly_tag[0]   = arb_data_a1[TAG_LO+:COUNT_W+1];
+    fly_stack[0] = arb_stack_a1[0];
+    fly_protid[0] = arb_protid_a1[1:0];
+    for (int entry = 0; entry < 3; entry++) begin
+      logic [META_SOF:0] meta;
+      logic [S*512-1:0] data;
+      case (fifo_index[entry])
+        2'd1: begin
+          meta = u_retx.u_buf.rtx_fifo_meta_1;
+          data = u_retx.u_buf.rtx_fifo_data_1;
+        end
+        2'd2: begin
+          meta = u_retx.u_buf.rtx_fifo_meta_2;
+          data = u_retx.u_buf.rtx_fifo_data_2;
+        end
+        default: begin
+          meta = u_retx.u_buf.rtx_fifo_meta_0;
+          data = u_retx.u_buf.rtx_fifo_data_0;
+        end
+      endcase
+      fly_on[1+entry]    = 2'(entry) < u_retx.u_buf.rtx_fifo_count_q;
+      fly_num[1+entry]   = meta[META_SEQ+:8];
+      fly_tag[1+entry]   = data[TAG_LO+:COUNT_W+1];
+      fly_stack[1+entry] = meta[0];
+      fifo_whole[entry] = !fly_on[1+entry] || (meta[META_SOF] && meta[META_EOF] &&
+                                               meta[META_LANES+:S] == '1);
+      fly_protid[1+entry] = meta[2:1];
+    end
+    fly_on[4]    = f1_payload;
+    fly_num[4]   = u_txfmt.txf_prev_seq;
+    fly_tag[4]   = txf_data_f1[TAG_LO+:COUNT_W+1];
+    fly_stack[4] = f1_hdr[5];
+    fly_protid[4] = f1_hdr[7:6];
+    fly_on[5]    = link_payload;
+    fly_num[5]   = link_num_q;
+    fly_tag[5]   = link_data_q[TAG_LO+:COUNT_W+1];
+    fly_stack[5] = link_hdr_q[5];
+    fly_protid[5] = link_hdr_q[7:6];
+
+    for (int stage = 0; stage < 6; stage++) begin
+      logic [7:0] slot;
+      slot = seq_dist(fly_num[stage], win_old);
+      fly_ok[stage] = !fly_on[stage] || (fly_num[stage] != 8'd0 &&
+          (seq_dist(win_next, fly_num[stage]) >= 8'd1 || stage == 0) &&
+          seq_dist(win_next, fly_num[stage]) <= 8'(RETRY_DEPTH + (stage < 4 ? 0 : stage - 3)) &&
+          fly_protid[stage] == PROTID &&
+          (slot >= win_held ? seq_dist(win_next, fly_num[stage]) <= 8'(fresh_q) :
+                              (fly_tag[stage][COUNT_W] == fly_stack[stage] &&
+                               fly_stack[stage] == held_stack[slot[1:0]] &&
+                               fly_tag[stage] == held_tag[slot[1:0]])));
+    end
+  end
+
+  // Positions step by one flit, and the replay read position follows its
+  // number, which may fall behind A when an Ack arrives during the replay
+  logic [7:0] read_seq;
+  logic [3:0] read_pos;
+  logic [7:0] read_ahead;
+  logic [7:0] read_behind;
+
+  assign read_seq    = u_retx.u_buf.rtx_rd_seq_q;
+  assign read_pos    = u_retx.u_buf.rtx_rd_pos_q;
+  assign read_ahead  = seq_dist(read_seq, win_old);
+  assign read_behind = seq_dist(win_old, read_seq);
+
+  ai_positions :
+  assert property (@(posedge lclk) !rst_n || (win_pos[1:0] == 2'd0 && win_wr_pos[1:0] == 2'd0));
+
+  ai_read :
+  assert property (@(posedge lclk) !rst_n || (!u_retx.u_buf.rtx_mid_q &&
+                   (!u_retx.u_buf.rtx_active_q || u_retx.u_buf.rtx_pend_q ||
+                   (read_seq != 8'd0 && read_pos[1:0] == 2'd0 &&
+                    seq_dist(win_next, read_seq) <= 8'(RETRY_DEPTH) &&
+                    (read_ahead <= win_held ? read_pos == 4'(win_pos + 4 * read_ahead) :
+                                              4'(read_pos + 4 * read_behind) == win_pos)))));
+
+  // The replay queue, the bank read and the read number run in order
+  logic [2:0] fifo_order;
+  logic [2:0] queued;
+
+  assign queued = 3'(u_retx.u_buf.rtx_fifo_count_q) + 3'(u_retx.u_buf.rtx_rd_valid_r1);
+
+  always_comb begin
+    for (int entry = 0; entry < 3; entry++) begin
+      fifo_order[entry] = !fly_on[1+entry] ||
+          seq_add(fly_num[1+entry], queued - 3'(entry)) == read_seq;
+    end
+  end
+
+  ai_order :
+  assert property (@(posedge lclk) !rst_n || !u_retx.u_buf.rtx_active_q ||
+                   u_retx.u_buf.rtx_pend_q || (fifo_order == 3'b111 &&
+                   (!u_retx.u_buf.rtx_rd_valid_r1 ||
+                    seq_add(u_retx.u_buf.rtx_rd_meta_r1[META_SEQ+:8], 3'd1) == read_seq)));
+
+  ai_fifo :
+  assert property (@(posedge lclk) !rst_n || (u_retx.u_buf.rtx_fifo_rd_q != 2'd3 &&
+                   u_retx.u_buf.rtx_fifo_wr_q == fifo_index[u_retx.u_buf.rtx_fifo_count_q == 2'd3 ?
+                                                            2'd0 : u_retx.u_buf.rtx_fifo_count_q] &&
+                   (u_retx.u_buf.rtx_active_q || (u_retx.u_buf.rtx_fifo_count_q == 2'd0 &&
+                                                  !u_retx.u_buf.rtx_pend_q &&
+                                                  !u_retx.u_buf.rtx_rd_valid_r1)) &&
+                   fifo_whole == 3'b111 && (!u_retx.u_buf.rtx_rd_valid_r1 ||
+                   (u_retx.u_buf.rtx_rd_meta_r1[META_SOF] && u_retx.u_buf.rtx_rd_meta_r1[META_EOF]))));
+
+  // Numbers given out since the window was cleared, up to HELD_SPAN. The
+  // side memory holds the protocol of each of them.
+  logic [7:0] fresh_ok;
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) fresh_q <= '0;
+    else if (clear_q) fresh_q <= '0;
+    else if (a1_new && cfg_run && fresh_q != 4'(HELD_SPAN)) fresh_q <= fresh_q + 1'b1;
+  end
+
+  always_comb begin
+    for (int back = 1; back <= HELD_SPAN; back++) begin
+      logic [7:0] number;
+      number = win_next;
+      for (int step = 0; step < back; step++) number = (number == 8'd1) ? 8'd255 : number - 8'd1;
+      fresh_ok[back-1] = back > fresh_q || u_retx.u_buf.rtx_side[number][2:1] == PROTID;
+    end
+  end
+
+  ai_fresh :
+  assert property (@(posedge lclk) !rst_n || (fresh_ok == 8'hff && fresh_q <= 4'(HELD_SPAN) &&
+                   8'(fresh_q) >= win_held));
+
+  ai_replay_only :
+  assert property (@(posedge lclk) !rst_n || !a1_new || !u_retx.u_buf.rtx_active_q);
+
+  ai_fly :
+  assert property (@(posedge lclk) !rst_n || fly_ok == 6'h3f);
+
+  // Explicit headers carry the flit's own number. An implicit one follows
+  // the payload flit ahead of it on the link.
+  ai_f1_number :
+  assert property (@(posedge lclk) !rst_n || !f1_payload ||
+                   (f1_hdr[13:12] == 2'b01 ? {f1_hdr[3:0], f1_hdr[11:8]} == u_txfmt.txf_prev_seq :
+                    u_txfmt.txf_prev_seq == seq_add(link_payload ? link_num_q : rx_num_q, 3'd1)));
+
+  // The formatter's last number is that of the newest payload flit on f1,
+  // on the link or past it
+  ai_prev_number :
+  assert property (@(posedge lclk) !rst_n || !u_txfmt.txf_prev_expl || f1_payload ||
+                   u_txfmt.txf_prev_seq == (link_payload ? link_num_q : rx_num_q));
+
+  ai_link_number :
+  assert property (@(posedge lclk) !rst_n || !link_payload ||
+                   (link_hdr_q[13:12] == 2'b01 ? {link_hdr_q[3:0], link_hdr_q[11:8]} == link_num_q :
+                    link_num_q == seq_add(rx_num_q, 3'd1)));
+
+  ai_known :
+  assert property (@(posedge lclk) !rst_n || !u_rxseq.u_decide.rxs_known_q ||
+                   u_rxseq.u_decide.rxs_last_q == rx_num_q);
+`endif
+
   // Reachability: delivery after a replay
   logic replayed_q;
 
@@ -479,7 +845,6 @@ module bkd_stream_prop #(
   // delivered, and the delivery of all of them from the replay. Flits sent
   // before the replay reach the receiver ahead of the first replayed flit, so
   // no delivery before that flit arrives means every later one was replayed.
-  localparam logic [1:0] KIND_REPLAY = 2'b10;
 
   logic [COUNT_W:0] sent_total;
   logic [COUNT_W:0] delivered_total;
@@ -527,5 +892,66 @@ module bkd_stream_prop #(
   cover property (@(posedge lclk) rst_n && full_replay_q && !early_q &&
                   replay_flits_q >= 3'(RETRY_DEPTH) && rxq_wr != 2'b00 &&
                   delivered_next == sent_total);
+
+  // Reachability: a Nak that restarts a replay while the replay is still
+  // offering flits, and two replays back to back with no NEW flit between
+  // them, the first ended before the second is decided. Each is followed by
+  // the delivery of every flit sent.
+  logic       new_flit;
+  logic       nak_q;
+  logic       replaying_q;
+  logic       replay_sent_q;
+  logic       during_q;
+  logic       nak_replay_q;
+  logic [1:0] pair_q;
+  logic       caught_up;
+
+  assign new_flit  = arb_valid_a1 && arb_sof_a1 && arb_kind_a1[1:0] == KIND_NEW;
+  assign caught_up = rxq_wr != 2'b00 && delivered_next == sent_total;
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      nak_q         <= 1'b0;
+      replaying_q   <= 1'b0;
+      replay_sent_q <= 1'b0;
+      during_q      <= 1'b0;
+      nak_replay_q  <= 1'b0;
+      pair_q        <= 2'd0;
+    end else begin
+      nak_q    <= rxs_ack_valid && rxs_ack_nak;
+      during_q <= replaying_q && replay_sent_q && rtx_rp_valid;
+
+      if (rtx_ce_replay) replaying_q <= 1'b1;
+      else if (!rtx_replay) replaying_q <= 1'b0;
+
+      if (rtx_ce_replay) replay_sent_q <= 1'b0;
+      else if (replaying_q && replay_flit) replay_sent_q <= 1'b1;
+
+      if (rtx_ce_replay && nak_q && during_q) nak_replay_q <= 1'b1;
+
+      case (pair_q)
+        2'd0: if (rtx_ce_replay) pair_q <= 2'd1;
+        2'd1:
+        if (new_flit) pair_q <= 2'd0;
+        else if (!rtx_replay && !rtx_ce_replay && replay_sent_q) pair_q <= 2'd2;
+        2'd2:
+        if (new_flit) pair_q <= 2'd0;
+        else if (rtx_ce_replay) pair_q <= 2'd3;
+        default: ;
+      endcase
+    end
+  end
+
+  cp_nak_in_replay :
+  cover property (@(posedge lclk) rst_n && rtx_ce_replay && nak_q && during_q);
+
+  cp_nak_in_replay_delivered :
+  cover property (@(posedge lclk) rst_n && nak_replay_q && !rtx_replay && caught_up);
+
+  cp_replay_pair :
+  cover property (@(posedge lclk) rst_n && pair_q == 2'd2 && rtx_ce_replay);
+
+  cp_replay_pair_delivered :
+  cover property (@(posedge lclk) rst_n && pair_q == 2'd3 && !rtx_replay && caught_up);
 
 endmodule
