@@ -40,7 +40,8 @@ module bkd_channel_model #(
   // Format 2: the channel follows the sender's 68-byte grid. Each queued
   // mask is XORed into the header {B1, B0} of the next payload flit, or of
   // the next PDS after a payload flit (clear payload_seen when queueing), and
-  // each fill flip sets a bit in byte 10 of the next PDS.
+  // each fill flip sets a bit in byte 10 of the next PDS. rx_sof marks a block
+  // whose byte 0 starts a flit on that grid.
   int            format = 0;
   bit            payload_seen = 1'b0;
   logic   [15:0] pds_flips             [$];
@@ -218,6 +219,7 @@ module bkd_channel_model #(
           block                    = beat.data[lane*512+:512];
           beat.bad[lane]           = corrupt_f2(block);
           beat.data[lane*512+:512] = block;
+          beat.sof[lane]           = (stream.role[0] == ROLE_FLIT && stream.offset[0] == 0);
         end else begin
           if (block_in_flit == 0) begin
             beat.sof[lane] = 1'b1;

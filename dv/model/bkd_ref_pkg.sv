@@ -776,6 +776,7 @@ package bkd_ref_pkg;
     flit_t       flit;
     bit          crc_ok;
     bit          bad;
+    bit          on_grid;
     longint      position;
   } f2_rx_event_t;
 
@@ -785,13 +786,18 @@ package bkd_ref_pkg;
     longint       beat;
     bit           first;
     bit           bad;
+    bit           sof;
   } f2_block_t;
 
   // The receiver's rules: grid after a flit, PDS test, realignment on the
-  // first data lane of a beat, and with retry off the fill check
+  // first data lane of a beat, and with retry off the fill check. A window
+  // inside a flit can pass CRC by chance, so a realignment may land off the
+  // sender's grid. on_grid says whether it did, where the caller passes the
+  // channel's flit-start marks.
   class f2_rx_stream;
     bit        retry;
     bit        aligned;
+    bit        on_grid;
     bit        searching_first;
     bit        fill_check;
     bit        fill_bad;
@@ -812,6 +818,7 @@ package bkd_ref_pkg;
     function void restart();
       blocks.delete();
       aligned         = 1'b0;
+      on_grid         = 1'b1;
       searching_first = 1'b1;
       fill_check      = 1'b0;
       offset          = 0;
@@ -825,13 +832,15 @@ package bkd_ref_pkg;
       beat_fresh = 1'b1;
     endfunction
 
-    function void block(logic [511:0] data, bit bad);
+    // sof: a flit of the sender starts at byte 0 of the block
+    function void block(logic [511:0] data, bit bad, bit sof = 1'b1);
       f2_block_t entry;
       entry.data  = data;
       entry.start = data_bytes;
       entry.beat  = beat;
       entry.first = beat_fresh;
       entry.bad   = bad;
+      entry.sof   = sof;
       beat_fresh  = 1'b0;
       data_bytes += 64;
       blocks.push_back(entry);
@@ -858,8 +867,9 @@ package bkd_ref_pkg;
     // applies each flit before asking again, so expect_seq is exact.
     function bit next(bit [7:0] expect_seq, output f2_rx_event_t event_out);
       logic [15:0] raw;
-      event_out.flit = '0;
-      event_out.bad  = 1'b0;
+      event_out.flit    = '0;
+      event_out.bad     = 1'b0;
+      event_out.on_grid = on_grid;
       forever begin
         if (blocks.size() == 0) return 1'b0;
 
@@ -899,7 +909,9 @@ package bkd_ref_pkg;
           event_out.flit = assemble(0);
           if (flit_crc_ok(FMT_68B, event_out.flit)) begin
             aligned            = 1'b1;
+            on_grid            = blocks[0].sof;
             offset             = 0;
+            event_out.on_grid  = on_grid;
             event_out.kind     = RXE_REALIGNED;
             event_out.hdr      = event_out.flit[15:0];
             event_out.position = blocks[0].start;

@@ -659,12 +659,14 @@ module bkd_tb_top #(
     end
     $display("  Ack NOPs with no Ack pending: %0d from A, %0d from B",
              g_link[0].u_monitor.idle_nops, g_link[1].u_monitor.idle_nops);
-    $display("  wire A to B: flits sent %0d received %0d with bad CRC %0d",
-             g_link[0].u_monitor.tx_flits, g_link[0].u_monitor.rx_flits,
-             g_link[0].u_monitor.rx_crc_bad);
-    $display("  wire B to A: flits sent %0d received %0d with bad CRC %0d",
-             g_link[1].u_monitor.tx_flits, g_link[1].u_monitor.rx_flits,
-             g_link[1].u_monitor.rx_crc_bad);
+    $display(
+        "  wire A to B: flits sent %0d received %0d with bad CRC %0d realigned off the grid %0d",
+        g_link[0].u_monitor.tx_flits, g_link[0].u_monitor.rx_flits, g_link[0].u_monitor.rx_crc_bad,
+        g_link[0].u_monitor.rx_off_grid);
+    $display(
+        "  wire B to A: flits sent %0d received %0d with bad CRC %0d realigned off the grid %0d",
+        g_link[1].u_monitor.tx_flits, g_link[1].u_monitor.rx_flits, g_link[1].u_monitor.rx_crc_bad,
+        g_link[1].u_monitor.rx_off_grid);
     $display("  channels: flits corrupted %0d and %0d, beats dropped outside Active %0d and %0d",
              g_link[0].u_channel.flits_corrupted, g_link[1].u_channel.flits_corrupted,
              g_link[0].u_channel.beats_dropped, g_link[1].u_channel.beats_dropped);

@@ -40,6 +40,7 @@ module bkd_tb_wire_mon #(
   int                tx_flits = 0;
   int                rx_flits = 0;
   int                rx_crc_bad = 0;
+  int                rx_off_grid = 0;
   int                idle_nops = 0;
 
   f2_tx_stream       tx_stream;
@@ -310,7 +311,7 @@ module bkd_tb_wire_mon #(
     end
   endfunction
 
-  function automatic void rx_complete(int fmt);
+  function automatic void rx_complete(int fmt, bit on_grid);
     bit                crc_ok;
     logic       [15:0] raw;
     hdr_t              h;
@@ -321,10 +322,11 @@ module bkd_tb_wire_mon #(
     raw    = flit_hdr(fmt, rx_flit);
     h      = hdr_decode(raw);
     // Format 2 flits share blocks, and the channel marks blocks, so only a bad
-    // CRC without a marked block is certain
+    // CRC without a marked block is certain. After a realignment off the
+    // sender's grid the windows fail without a flip, so they are not checked.
     if (rx_flit_bad && crc_ok && fmt != FMT_68B)
       report_error($sformatf("reference CRC passes a flit corrupted by the channel, side %0d", RX));
-    if (!rx_flit_bad && !crc_ok)
+    if (!rx_flit_bad && !crc_ok && on_grid)
       report_error($sformatf("flit from side %0d arrives with a bad CRC and no channel error", TX));
     if (!crc_ok) begin
       rx_crc_bad++;
@@ -366,7 +368,7 @@ module bkd_tb_wire_mon #(
   function automatic void rx_f2_beat();
     f2_rx_event_t event_in;
     for (int lane = 0; lane < S; lane++) begin
-      if (!rx_parity[lane]) rx_stream.block(rx_data[lane*512+:512], rx_bad[lane]);
+      if (!rx_parity[lane]) rx_stream.block(rx_data[lane*512+:512], rx_bad[lane], rx_sof[lane]);
     end
     rx_stream.end_beat();
     while (rx_stream.next(
@@ -376,7 +378,7 @@ module bkd_tb_wire_mon #(
         RXE_FLIT: begin
           rx_flit     = event_in.flit;
           rx_flit_bad = event_in.bad;
-          rx_complete(FMT_68B);
+          rx_complete(FMT_68B, event_in.on_grid);
         end
         RXE_PDS: begin
           monitor[TX].rx_pds++;
@@ -387,7 +389,12 @@ module bkd_tb_wire_mon #(
           monitor[TX].rx_zero++;
           rx_model[RX].resync();
         end
-        RXE_REALIGNED: monitor[TX].rx_realigns++;
+        RXE_REALIGNED: begin
+          monitor[TX].rx_realigns++;
+          if (!event_in.on_grid) rx_off_grid++;
+          if (trace && !event_in.on_grid)
+            $display("[%0d] rx %0d realigned off the grid at %0d", cycle, RX, event_in.position);
+        end
         RXE_FILL_ERROR: begin
           monitor[TX].rx_fill_errors++;
           mark_link_lossy();
@@ -439,7 +446,7 @@ module bkd_tb_wire_mon #(
             rx_flit_bad |= rx_bad[lane];
             rx_blocks++;
             if (rx_blocks == 4) begin
-              rx_complete(int'(rx_format));
+              rx_complete(int'(rx_format), 1'b1);
               rx_blocks = 0;
             end
           end
