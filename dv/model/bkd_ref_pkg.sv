@@ -464,7 +464,6 @@ package bkd_ref_pkg;
       h          = hdr_decode(raw);
       after_fill = realigned;
       realigned  = 1'b0;
-      if (!flit_crc_ok(fmt, flit)) return {"transmitted CRC wrong, ", hdr_text(raw)};
       if ((fmt == FMT_STD_END || fmt == FMT_STD_START) && flit[246*8+:80] != '0)
         return "bytes 246 to 255 not zero";
       if (raw == 16'h0000) begin

@@ -51,6 +51,8 @@ module bkd_tb_wire_mon #(
   flit_t             tx_flit;
   int                tx_blocks;
   longint            tx_first_cycle;
+  longint            tx_position;
+  longint            tx_data_bytes;
   logic        [3:0] tx_sts_last;
   logic              tx_stallack_last;
   bit                tx_rst_seen;
@@ -74,6 +76,7 @@ module bkd_tb_wire_mon #(
     tx_stream         = new();
     rx_stream         = new();
     tx_blocks         = 0;
+    tx_data_bytes     = 0;
     rx_blocks         = 0;
     tx_sts_last       = ST_RESET;
     rx_sts_last       = ST_RESET;
@@ -150,6 +153,23 @@ module bkd_tb_wire_mon #(
     if (raw != 0 && h.protid == 2'b00 && h.stack_id && monitor[TX].first_hs_tx < 0)
       monitor[TX].first_hs_tx = tx_first_cycle;
     if (trace) $display("[%0d] tx %0d %s", cycle, TX, hdr_text(raw));
+
+    // Bad CRC at the source. The channel has not touched the flit yet, and
+    // PDS, fill and parity slots never reach this point.
+    if (!flit_crc_ok(fmt, tx_flit)) begin
+      report_error($sformatf(
+                   "side %0d sends a bad CRC at lclk %0d, format %0d, data byte %0d, %s",
+                   TX,
+                   tx_first_cycle,
+                   fmt,
+                   tx_position,
+                   hdr_text(
+                       raw
+                   )
+                   ));
+      return;
+    end
+
     new_before     = tx_check[TX].new_flits;
     replays_before = tx_check[TX].replays;
     error          = tx_check[TX].take(fmt, tx_flit, tx_first_cycle);
@@ -195,6 +215,7 @@ module bkd_tb_wire_mon #(
         F2_FLIT: begin
           tx_flit        = unit.flit;
           tx_first_cycle = unit.cycle;
+          tx_position    = unit.position;
           tx_complete(FMT_68B);
         end
         F2_PDS: begin
@@ -249,7 +270,8 @@ module bkd_tb_wire_mon #(
       tx_slots.n = monitor[TX].parity_n;
       tx_slots.restart();
       tx_stream.restart();
-      tx_blocks = 0;
+      tx_blocks     = 0;
+      tx_data_bytes = 0;
     end
 
     if (tx_stallack && !tx_stallack_last && (tx_blocks != 0 || !tx_stream.may_pause()))
@@ -274,9 +296,13 @@ module bkd_tb_wire_mon #(
         end else begin
           for (int lane = 0; lane < S; lane++) begin
             if (!tx_slots.next_slot()) begin
-              if (tx_blocks == 0) tx_first_cycle = cycle;
+              if (tx_blocks == 0) begin
+                tx_first_cycle = cycle;
+                tx_position    = tx_data_bytes;
+              end
               tx_flit[tx_blocks*512+:512] = tx_data[lane*512+:512];
               tx_blocks++;
+              tx_data_bytes += 64;
               if (tx_blocks == 4) begin
                 tx_complete(int'(tx_format));
                 tx_blocks = 0;
