@@ -71,10 +71,13 @@ and the testbench stand. Each line gives the reason.
   (interface specification, section 10.2), but this run still fails: side A keeps 8 flits
   unacknowledged to the end while both sides send Nak NOPs, so A never requests L1. The cause has
   not been traced. The run stalls there and loses no data.
-* rs_f2_crc_w128_s2: in a Format 2 stress run at 128 bytes with retrains, LinkReset, a stall and
-  L1, the wire monitor finds a flit from side A with a bad CRC and no channel error. The receiver
-  drops the flit by its CRC and no wrong data is delivered, but whether the transmitter or the
-  monitor's framing is at fault has not been found.
+* rs_f2_crc_w128_s2: L1 is not entered in a Format 2 stress run at 128 bytes with one flit in
+  eight corrupted, after retrains, a LinkReset and a stall. At the L1 request every LSM of both
+  sides enters L1 and both retry buffers empty, but both sides go on sending Nak NOPs, and side B
+  never requests L1 on the RDI while side A does. The run looks like rs_l1_nak_phase_f2_w128_s1,
+  and the cause has not been traced. The run used to stop earlier on a flit that the wire monitor
+  framed with a bad CRC, which was a realignment off the sender's grid (section 4) and not a
+  transmit fault.
 
 4. Weaknesses
 =============
@@ -93,6 +96,16 @@ Each line gives the effect and its cause.
   has already purged, so a replay never skips ahead there and the number condition of the
   interface specification, section 12.1, is reached only by the front-end unit test
   (front_f6_m1_w256_dual) and checked by the formatter's checker in every test.
+* False realignment in Format 2. A realigning receiver takes the first beat whose first data
+  lane starts with a non-zero header and a 68-byte window that passes CRC (interface
+  specification, section 8.2). A window inside a flit passes by chance about once in 65,536, so
+  after a lost first flit the receiver can lock off the sender's grid. It then applies the
+  window's Ack/Nak field, which in range would purge flits not yet received, and delivers the
+  window when it reads as a payload flit with an explicit number equal to E. The flits after it
+  fail CRC and are recovered by a Nak. In rs_f2_crc_w128_s2 the RTL receiver of side B and the
+  reference receiver both realigned so on the beat received at lclk 42711, on a window that read
+  as a marked NOP, with no effect beyond the Nak. The wire monitor counts these realignments and
+  leaves the flits framed after them unchecked for CRC.
 * The four-lane sequence check in bkd_rxseq and the replay lane walk in bkd_retx and bkd_arb run
   one flit after another in one cycle. The synthesis of the dual build meets 360 MHz with them,
   but their layout margin is small (doc/synthesis.rst).

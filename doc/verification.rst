@@ -54,8 +54,9 @@ channel model       dv/model/bkd_channel_model.sv     one direction of the main 
                                                       In Format 2 the channel follows the sender's 68-byte grid,
                                                       places flips anywhere in a flit, and corrupts chosen header
                                                       bits of the next PDS or payload flit, or one byte of a PDS
-                                                      fill. Each received block is marked when a bit of it flipped.
-                                                      The testbench top drops the beats on the line while the
+                                                      fill. Each received block is marked when a bit of it flipped,
+                                                      and in Format 2 also when a flit starts at its byte 0. The
+                                                      testbench top drops the beats on the line while the
                                                       receiving RDI is out of Active, so no beat crosses a Retrain
 sideband channel    dv/model/bkd_sb_channel.sv        configurable latency, its own valid and ready
 partner model       dv/model/bkd_partner_model.sv     behavioral adapter with the ports of bkd_adapter, written
@@ -73,11 +74,13 @@ FDI source, sink    dv/tb/bkd_tb_fdi_src.sv, _snk.sv  per stack, random and dire
                                                       the format returns to 0 (RDI Reset)
 APB master          dv/tb/bkd_tb_apb.sv               register access with offsets from bkd_regs.vh
 wire monitor        dv/tb/bkd_tb_wire_mon.sv          decodes every RDI beat with the reference model: flit
-                                                      boundaries, pauses, CRC of every uncorrupted flit, header
-                                                      fields, numbering and alternation, payload share. In
-                                                      Format 2 also PDS headers and fill, implicit PDS at replays,
-                                                      the receiver's realignment points and the PDS test. In
-                                                      Format 1 every beat against the FDI stream
+                                                      boundaries, pauses, CRC of every flit at the sender's
+                                                      output, CRC of every flit that the channel left clean and
+                                                      the reference receiver frames on the sender's grid, header
+                                                      fields, numbering and alternation, payload share. In Format
+                                                      2 also PDS headers and fill, implicit PDS at replays, the
+                                                      receiver's realignment points and the PDS test. In Format 1
+                                                      every beat against the FDI stream
 scoreboards         dv/tb/bkd_tb_pkg.sv               per-stack stream boards of 256-byte flits, Format 2 flits
                                                       (payload and protocol identifier) or Format 1 beats, and
                                                       the controls of the sources, sinks and monitors
