@@ -54,10 +54,11 @@ channel model       dv/model/bkd_channel_model.sv     one direction of the main 
                                                       In Format 2 the channel follows the sender's 68-byte grid,
                                                       places flips anywhere in a flit, and corrupts chosen header
                                                       bits of the next PDS or payload flit, or one byte of a PDS
-                                                      fill. Each received block is marked when a bit of it flipped,
-                                                      and in Format 2 also when a flit starts at its byte 0. The
-                                                      testbench top drops the beats on the line while the
-                                                      receiving RDI is out of Active, so no beat crosses a Retrain
+                                                      fill, or forges a window inside a flit that passes CRC. Each
+                                                      received block is marked when a bit of it flipped, and in
+                                                      Format 2 also when a flit starts at its byte 0. The testbench
+                                                      top drops the beats on the line while the receiving RDI is
+                                                      out of Active, so no beat crosses a Retrain
 sideband channel    dv/model/bkd_sb_channel.sv        configurable latency, its own valid and ready
 partner model       dv/model/bkd_partner_model.sv     behavioral adapter with the ports of bkd_adapter, written
                                                       from the reference model's rules (Formats 2 to 6 with
@@ -383,6 +384,10 @@ r2_pds_explicit_corrupt_dual       2, 256 or 1, 64                B streams to A
                                                                   a Nak, one replay, streams exact (R2). The stimulus is checked
                                                                   on the wire over 64 rounds with swept start times, and the
                                                                   _w64_single run repeats it at S = 1
+txcrc_false_lock_dual, _w128_dual  2, 256 or 128, 1, 128          the first flit after a pause from A is corrupted and a window
+                                                                  inside a flit two beats later is forged to pass CRC: both
+                                                                  receivers lock off the grid, CNT_CRC of B is not 0, a replay,
+                                                                  streams exact. The channel cannot forge at 64 bytes
 f2_nak_replay_retrain_dual, _w64   2, 256 or 64, 1, 128           Nak inside a replay, then a retrain inside the next replay and
                                                                   realignment at the Active entry, nothing lost (DR-4)
 f2_lost_ack_dual, _w64_single      2, 256 or 1, 64                Acks of an idle tail lost, timer replay recovers, no retrain

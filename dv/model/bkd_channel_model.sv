@@ -58,6 +58,15 @@ module bkd_channel_model #(
   int            parity_flip_byte = 0;
   int            parity_flip_lane = -1;
 
+  // Format 2 false lock, one shot, S of 2 or more and no parity. The first
+  // flit after the next pause is corrupted, so the receiver realigns, and the
+  // window at byte 0 of lane 0 of the beat false_lock_beats beats later,
+  // which lies inside a flit, is rewritten into an unmarked NOP whose CRC
+  // matches. A realigning receiver then locks off the sender's grid.
+  int            false_lock_beats = 0;
+  int            false_lock_wait = -1;
+  int            false_locks = 0;
+
   // Counts
   longint        beats_sent = 0;
   longint        active_beats = 0;
@@ -184,6 +193,36 @@ module bkd_channel_model #(
     return data != original;
   endfunction
 
+  // Lane 0 of a beat that starts the stream again carries the first flit, and
+  // a later lane 0 whose byte 0 is inside a flit carries the forged window
+  function automatic void false_lock(ref beat_t beat, input bit restart_beat,
+                                     input bit second_in_flit);
+    flit_t        window;
+    logic  [15:0] crc;
+    if (false_lock_beats == 0) return;
+    if (false_lock_wait < 0) begin
+      if (restart_beat && beat.sof[0]) begin
+        beat.data[2*8] ^= 1'b1;
+        beat.bad[0] = 1'b1;
+        flits_corrupted++;
+        false_lock_wait = false_lock_beats;
+      end
+      return;
+    end
+    false_lock_wait--;
+    if (false_lock_wait > 0) return;
+    false_lock_beats = 0;
+    false_lock_wait  = -1;
+    if (restart_beat || beat.sof[0] || !second_in_flit) return;
+    beat.data[0+:16]   = hdr_make(2'b00, 1'b0, CMD_EXPLICIT, 8'd0);
+    window             = '0;
+    window[0+:528]     = beat.data[0+:528];
+    crc                = crc16(window, 0, 66);
+    beat.data[528+:16] = crc;
+    beat.bad[1:0]      = 2'b11;
+    false_locks++;
+  endfunction
+
   // ==========================================================================
   // Send side
   // ==========================================================================
@@ -201,11 +240,15 @@ module bkd_channel_model #(
     end
 
     if (tx_valid && tx_trdy) begin
-      beat.due    = cycle + latency - 1;
-      beat.data   = tx_data;
-      beat.sof    = '0;
-      beat.parity = '0;
-      beat.bad    = '0;
+      bit restart_beat;
+      bit second_in_flit;
+      restart_beat   = stream.may_pause();
+      second_in_flit = 1'b0;
+      beat.due       = cycle + latency - 1;
+      beat.data      = tx_data;
+      beat.sof       = '0;
+      beat.parity    = '0;
+      beat.bad       = '0;
       for (int lane = 0; lane < S; lane++) begin
         if (slots.next_slot()) begin
           beat.parity[lane] = 1'b1;
@@ -220,6 +263,8 @@ module bkd_channel_model #(
           beat.bad[lane]           = corrupt_f2(block);
           beat.data[lane*512+:512] = block;
           beat.sof[lane]           = (stream.role[0] == ROLE_FLIT && stream.offset[0] == 0);
+          if (lane == 1)
+            second_in_flit = (stream.role[2] == ROLE_FLIT && stream.role[3] == ROLE_FLIT);
         end else begin
           if (block_in_flit == 0) begin
             beat.sof[lane] = 1'b1;
@@ -243,6 +288,8 @@ module bkd_channel_model #(
           block_in_flit = (block_in_flit + 1) % 4;
         end
       end
+      if (format == FMT_68B && S > 1 && beat.parity == '0)
+        false_lock(beat, restart_beat, second_in_flit);
       for (int i = flip_beat.size() - 1; i >= 0; i--) begin
         if (flip_beat[i] == beats_sent) begin
           beat.data[flip_bit[i]] ^= 1'b1;
