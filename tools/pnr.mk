@@ -35,11 +35,14 @@ pnr_ref = mkdir -p $(3)/ref && \
 # ----------------------------------------------------------------------------
 # The netlist is copied in as the flow's own synthesis result, with its time
 # kept, and -o stops the flow from running its synthesis again. Under -o the
-# flow no longer sees a new netlist or SDC, so a layout is kept only if the
-# sum of both matches the one stamped after it finished, and is removed
-# otherwise. The hook after the final report times each corner on its own.
-pnr_stamp = $(abspath $(3))/flow/inputs.sha256
-pnr_flow = { inputs=$$(cat $(3)/synth/$(1).v $(PNR_SDC) | sha256sum) && \
+# flow no longer sees a new netlist or SDC, and it never sees a change of the
+# layout settings or of the scripts it is given, so a layout is kept only if
+# the sum of all of them matches the one stamped after it finished, and is
+# removed otherwise. The hook after the final report times each corner on its
+# own.
+pnr_stamp  = $(abspath $(3))/flow/inputs.sha256
+pnr_inputs = $(3)/synth/$(1).v $(PNR_SDC) $(PNR_CONFIG) tools/pnr_die.py tools/pnr_corners.tcl
+pnr_flow = { inputs=$$(cat $(pnr_inputs) | sha256sum) && \
            { [ "$$(cat $(pnr_stamp) 2> /dev/null)" = "$$inputs" ] || rm -rf $(abspath $(3))/flow; } && \
            mkdir -p $(call pnr_results,$(1),$(2),$(3)) && \
            cp -p $(3)/synth/$(1).v $(call pnr_results,$(1),$(2),$(3))/1_2_yosys.v && \
