@@ -147,6 +147,7 @@ help:
 	@echo "make gl                    one top-level test on the synthesized dual netlist"
 	@echo "make gl-reset              netlist reset from X, control outputs known"
 	@echo "make eqcheck               equivalence of the dual netlist with the RTL"
+	@echo "make signoff               every step above from synth on, with a summary"
 	@echo "make format FILES=...      format files in place"
 
 check-rtl:
@@ -285,6 +286,19 @@ pnr-%: $(BUILD)/synth/rtl.f
 # Gate level: the dual netlist in simulation and equivalence
 # ----------------------------------------------------------------------------
 include tools/gl.mk
+
+# ----------------------------------------------------------------------------
+# Sign-off
+# ----------------------------------------------------------------------------
+# Every step runs, in this order, even after one fails. Corner builds and
+# units are steps of their own, so that one failure leaves the rest to run.
+SIGNOFF_STEPS := synth $(addprefix synth-,$(SYN_CORNER_BUILDS)) $(addprefix pnr-,$(PNR_UNITS)) \
+                 gl gl-reset eqcheck
+
+.PHONY: signoff
+
+signoff:
+	MAKE='$(MAKE)' scripts/signoff.sh $(BUILD)/signoff $(SIGNOFF_STEPS)
 
 # ----------------------------------------------------------------------------
 # Housekeeping
