@@ -32,11 +32,12 @@ registers. The items below are limits of the testbench rather than of the design
 
 The checks below are not complete, as the verification plan describes in its section 8.
 
-* Place and route runs unit by unit (doc/synthesis.rst, section 8). Each of the 11 units passed
-  ``make pnr-NAME`` on its own, bkd_retx, bkd_txpack and bkd_rxunpack at reduced RDI_BYTES, but
-  one ``make pnr`` call over all units has not run to its end. The adapter is not laid out as one
-  block, so a path through two units is timed only in two parts against port budgets, and the
-  second bkd_fdi instance, DRC and LVS beyond the router's own check, and power were not run.
+* Place and route runs unit by unit (doc/synthesis.rst, section 8), bkd_retx, bkd_txpack and
+  bkd_rxunpack at reduced RDI_BYTES. One ``make pnr`` call over all 11 units ran to its end with
+  every unit passing, in 2,948 s on a heavily loaded machine, on RTL that gave the figures of
+  doc/synthesis.rst, section 8.4. The adapter is not laid out as one block, so a path through two
+  units is timed only in two parts against port budgets, and the second bkd_fdi instance, DRC and
+  LVS beyond the router's own check, and power were not run.
 * The equivalence proof of the synthesized dual netlist (``make eqcheck``) runs with the check
   for pulses on clocks and resets turned off, because with it on the checker gave no answer
   (doc/synthesis.rst, section 9).
@@ -52,10 +53,11 @@ The checks below are not complete, as the verification plan describes in its sec
 The tests below are in the suite, marked ``known:`` in ``dv/tests.list``, and fail as the design
 and the testbench stand. Each line gives the reason.
 
-* f2_goodput_dual: the Format 2 goodput ratio at a 100-lclk round trip is 78.8% to 84.5% against
-  85% in recent runs. The 254-number window limits Format 2 there to about 55% payload even
-  without errors, so each loss costs a large share (architecture, section 11, and design review
-  DR-6). The run corrupts about 20 flits each way, below the 30 that the Format 3 and 6 runs use.
+* f2_goodput_dual: the Format 2 goodput ratio at a 100-lclk round trip is 79.90% (side 0) and
+  80.71% (side 1) against 85%, with 133 and 128 flits corrupted in the measurement. Go-back-N with
+  the 254-number window allows 78.3% to 79.7% there by calculation (architecture, section 7, and
+  design review DR-6). Without errors the window holds Format 2 to about 55% payload, and each
+  corrupted flit costs a replay of the whole window.
 * r2_pds_explicit_corrupt_dual: the stimulus of the retry model's counterexample R2 cannot be
   reached at 256 bytes, because the Ack NOP that opens the first beat after a PDS makes the later
   payload lanes of that beat explicit (interface specification, section 12.1). The 64-byte line
@@ -70,10 +72,13 @@ and the testbench stand. Each line gives the reason.
   (interface specification, section 10.2), but this run still fails: side A keeps 8 flits
   unacknowledged to the end while both sides send Nak NOPs, so A never requests L1. The cause has
   not been traced. The run stalls there and loses no data.
-* rs_f2_crc_w128_s2: in a Format 2 stress run at 128 bytes with retrains, LinkReset, a stall and
-  L1, the wire monitor finds a flit from side A with a bad CRC and no channel error. The receiver
-  drops the flit by its CRC and no wrong data is delivered, but whether the transmitter or the
-  monitor's framing is at fault has not been found.
+* rs_f2_crc_w128_s2: L1 is not entered in a Format 2 stress run at 128 bytes with one flit in
+  eight corrupted, after retrains, a LinkReset and a stall. At the L1 request every LSM of both
+  sides enters L1 and both retry buffers empty, but both sides go on sending Nak NOPs, and side B
+  never requests L1 on the RDI while side A does. The run looks like rs_l1_nak_phase_f2_w128_s1,
+  and the cause has not been traced. The run used to stop earlier on a flit that the wire monitor
+  framed with a bad CRC, which was a realignment off the sender's grid (section 4) and not a
+  transmit fault.
 
 4. Weaknesses
 =============
@@ -92,9 +97,27 @@ Each line gives the effect and its cause.
   has already purged, so a replay never skips ahead there and the number condition of the
   interface specification, section 12.1, is reached only by the front-end unit test
   (front_f6_m1_w256_dual) and checked by the formatter's checker in every test.
+* False realignment in Format 2. A realigning receiver takes the first beat whose first data
+  lane starts with a non-zero header and a 68-byte window that passes CRC (interface
+  specification, section 8.2). A window inside a flit passes by chance about once in 65,536, so
+  after a lost first flit the receiver can lock off the sender's grid. It then applies the
+  window's Ack/Nak field, which in range would purge flits not yet received, and delivers the
+  window when it reads as a payload flit with an explicit number equal to E. The flits after it
+  fail CRC and are recovered by a Nak. In rs_f2_crc_w128_s2 the RTL receiver of side B and the
+  reference receiver both realigned so on the beat received at lclk 42711, on a window that read
+  as a marked NOP, with no effect beyond the Nak. The wire monitor counts these realignments and
+  leaves the flits framed after them unchecked for CRC.
 * The four-lane sequence check in bkd_rxseq and the replay lane walk in bkd_retx and bkd_arb run
   one flit after another in one cycle. The synthesis of the dual build meets 360 MHz with them,
   but their layout margin is small (doc/synthesis.rst).
+* Replay chains in Format 2. A replayed flit whose number the receiver has passed by more than 127
+  is taken as out of order rather than as a duplicate (interface specification, section 12.3), and
+  its Nak carries a newer number, which starts a further replay. In Format 2 at 256 bytes more than
+  127 flits are accepted in one round trip, so a Nak that was not needed, such as one sent for a
+  corrupted NOP before the next flit is accepted, can start a chain of replays of flits already
+  delivered. A trace of f2_goodput_dual shows such chains, and the run counts 316 and 313 replays
+  for 133 and 128 corrupted flits. No flit is lost or delivered twice, but the chains take RDI time
+  (architecture, section 7).
 
 5. Missed targets
 =================
@@ -111,5 +134,7 @@ The targets below are measured and missed. Each names the make target that measu
   or holding back the PDS while a replay is read, would bound the wait; neither is built, and no
   deeper search for the longest wait was run.
 
-* Format 2 goodput with errors at a 100-lclk round trip: 78.8% to 84.5% of the error-free figure
-  against 85% (``make test T=f2_goodput_dual``). This was expected from the window (DR-6).
+* Format 2 goodput with errors at a 100-lclk round trip: 79.90% and 80.71% of the error-free figure
+  against 85%, with 133 and 128 flits corrupted (``make test T=f2_goodput_dual``). Go-back-N with
+  the 254-number window allows 78.3% to 79.7% at that round trip by calculation (architecture,
+  section 7), so the target is out of reach of this retry scheme (DR-6).

@@ -40,6 +40,7 @@ module bkd_tb_wire_mon #(
   int                tx_flits = 0;
   int                rx_flits = 0;
   int                rx_crc_bad = 0;
+  int                rx_off_grid = 0;
   int                idle_nops = 0;
 
   f2_tx_stream       tx_stream;
@@ -50,6 +51,8 @@ module bkd_tb_wire_mon #(
   flit_t             tx_flit;
   int                tx_blocks;
   longint            tx_first_cycle;
+  longint            tx_position;
+  longint            tx_data_bytes;
   logic        [3:0] tx_sts_last;
   logic              tx_stallack_last;
   bit                tx_rst_seen;
@@ -73,6 +76,7 @@ module bkd_tb_wire_mon #(
     tx_stream         = new();
     rx_stream         = new();
     tx_blocks         = 0;
+    tx_data_bytes     = 0;
     rx_blocks         = 0;
     tx_sts_last       = ST_RESET;
     rx_sts_last       = ST_RESET;
@@ -149,6 +153,23 @@ module bkd_tb_wire_mon #(
     if (raw != 0 && h.protid == 2'b00 && h.stack_id && monitor[TX].first_hs_tx < 0)
       monitor[TX].first_hs_tx = tx_first_cycle;
     if (trace) $display("[%0d] tx %0d %s", cycle, TX, hdr_text(raw));
+
+    // Bad CRC at the source. The channel has not touched the flit yet, and
+    // PDS, fill and parity slots never reach this point.
+    if (!flit_crc_ok(fmt, tx_flit)) begin
+      report_error($sformatf(
+                   "side %0d sends a bad CRC at lclk %0d, format %0d, data byte %0d, %s",
+                   TX,
+                   tx_first_cycle,
+                   fmt,
+                   tx_position,
+                   hdr_text(
+                       raw
+                   )
+                   ));
+      return;
+    end
+
     new_before     = tx_check[TX].new_flits;
     replays_before = tx_check[TX].replays;
     error          = tx_check[TX].take(fmt, tx_flit, tx_first_cycle);
@@ -194,6 +215,7 @@ module bkd_tb_wire_mon #(
         F2_FLIT: begin
           tx_flit        = unit.flit;
           tx_first_cycle = unit.cycle;
+          tx_position    = unit.position;
           tx_complete(FMT_68B);
         end
         F2_PDS: begin
@@ -248,7 +270,8 @@ module bkd_tb_wire_mon #(
       tx_slots.n = monitor[TX].parity_n;
       tx_slots.restart();
       tx_stream.restart();
-      tx_blocks = 0;
+      tx_blocks     = 0;
+      tx_data_bytes = 0;
     end
 
     if (tx_stallack && !tx_stallack_last && (tx_blocks != 0 || !tx_stream.may_pause()))
@@ -273,9 +296,13 @@ module bkd_tb_wire_mon #(
         end else begin
           for (int lane = 0; lane < S; lane++) begin
             if (!tx_slots.next_slot()) begin
-              if (tx_blocks == 0) tx_first_cycle = cycle;
+              if (tx_blocks == 0) begin
+                tx_first_cycle = cycle;
+                tx_position    = tx_data_bytes;
+              end
               tx_flit[tx_blocks*512+:512] = tx_data[lane*512+:512];
               tx_blocks++;
+              tx_data_bytes += 64;
               if (tx_blocks == 4) begin
                 tx_complete(int'(tx_format));
                 tx_blocks = 0;
@@ -310,7 +337,7 @@ module bkd_tb_wire_mon #(
     end
   endfunction
 
-  function automatic void rx_complete(int fmt);
+  function automatic void rx_complete(int fmt, bit on_grid);
     bit                crc_ok;
     logic       [15:0] raw;
     hdr_t              h;
@@ -321,10 +348,11 @@ module bkd_tb_wire_mon #(
     raw    = flit_hdr(fmt, rx_flit);
     h      = hdr_decode(raw);
     // Format 2 flits share blocks, and the channel marks blocks, so only a bad
-    // CRC without a marked block is certain
+    // CRC without a marked block is certain. After a realignment off the
+    // sender's grid the windows fail without a flip, so they are not checked.
     if (rx_flit_bad && crc_ok && fmt != FMT_68B)
       report_error($sformatf("reference CRC passes a flit corrupted by the channel, side %0d", RX));
-    if (!rx_flit_bad && !crc_ok)
+    if (!rx_flit_bad && !crc_ok && on_grid)
       report_error($sformatf("flit from side %0d arrives with a bad CRC and no channel error", TX));
     if (!crc_ok) begin
       rx_crc_bad++;
@@ -366,7 +394,7 @@ module bkd_tb_wire_mon #(
   function automatic void rx_f2_beat();
     f2_rx_event_t event_in;
     for (int lane = 0; lane < S; lane++) begin
-      if (!rx_parity[lane]) rx_stream.block(rx_data[lane*512+:512], rx_bad[lane]);
+      if (!rx_parity[lane]) rx_stream.block(rx_data[lane*512+:512], rx_bad[lane], rx_sof[lane]);
     end
     rx_stream.end_beat();
     while (rx_stream.next(
@@ -376,7 +404,7 @@ module bkd_tb_wire_mon #(
         RXE_FLIT: begin
           rx_flit     = event_in.flit;
           rx_flit_bad = event_in.bad;
-          rx_complete(FMT_68B);
+          rx_complete(FMT_68B, event_in.on_grid);
         end
         RXE_PDS: begin
           monitor[TX].rx_pds++;
@@ -387,7 +415,12 @@ module bkd_tb_wire_mon #(
           monitor[TX].rx_zero++;
           rx_model[RX].resync();
         end
-        RXE_REALIGNED: monitor[TX].rx_realigns++;
+        RXE_REALIGNED: begin
+          monitor[TX].rx_realigns++;
+          if (!event_in.on_grid) rx_off_grid++;
+          if (trace && !event_in.on_grid)
+            $display("[%0d] rx %0d realigned off the grid at %0d", cycle, RX, event_in.position);
+        end
         RXE_FILL_ERROR: begin
           monitor[TX].rx_fill_errors++;
           mark_link_lossy();
@@ -439,7 +472,7 @@ module bkd_tb_wire_mon #(
             rx_flit_bad |= rx_bad[lane];
             rx_blocks++;
             if (rx_blocks == 4) begin
-              rx_complete(int'(rx_format));
+              rx_complete(int'(rx_format), 1'b1);
               rx_blocks = 0;
             end
           end
