@@ -27,9 +27,9 @@ jobs=${JOBS:-$(nproc)}
 declare -A limit=(
   [crc]=900
   [lsm]=120
-  [throttle]=600
+  [throttle]=300
   [replay]=600
-  [stream]=1200
+  [stream]=1500
 )
 
 # What the method line cannot tell

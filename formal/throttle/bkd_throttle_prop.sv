@@ -221,8 +221,8 @@ module bkd_throttle_prop #(
     else settled_q <= 1'b1;
   end
 
-  assign flit_mode = cfg_fmt != 3'd2;
-  assign arb_last_vld = flit_mode ? u_arb.arb_last_vld : u_arb.u_lanes.lane_last_vld_q;
+  assign flit_mode      = cfg_fmt != 3'd2;
+  assign arb_last_vld   = flit_mode ? u_arb.arb_last_vld : u_arb.u_lanes.lane_last_vld_q;
   assign arb_last_stack = flit_mode ? u_arb.arb_last_stack : u_arb.u_lanes.lane_last_stack_q;
 
   ai_format :
