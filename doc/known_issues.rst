@@ -23,9 +23,14 @@ registers. The items below are limits of the testbench rather than of the design
   256 bytes, and covers only replays that start by 12 lclk after reset, 10 at 256 bytes. The
   longest start seen in a top-level test is 3 lclk below the bound. Section 5 lists the start
   that the proof found past the bound at 128 bytes.
-* The stream proof is bounded at 19 lclk with a retry buffer of four flits, and the proofs of a
-  whole flit's CRC in the formatter cover the first flit after reset (doc/verification.rst,
-  section 9.1). The receive CRC check is checked in simulation only.
+* The stream proof is bounded at 19 lclk with a retry buffer of four flits at RDI_BYTES 256 in
+  Formats 4 to 6. Within that bound it reaches a replay of a full buffer, a Nak during a replay and
+  two replays back to back, but not sequence wrap or a timeout replay. k-induction did not close:
+  with the window invariants of the harness the induction step stayed undecided after 10 minutes
+  at depths 4 and 6, and its earlier counterexamples started from states that the invariants then
+  excluded. The handshake, stored Nak and Ack-pending state are not yet covered by an invariant
+  (doc/verification.rst, section 9.1). The proofs of a whole flit's CRC in the formatter cover the
+  first flit after reset, and the receive CRC check is checked in simulation only.
 
 2. Sign-off checks not complete
 ===============================

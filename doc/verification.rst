@@ -1131,8 +1131,8 @@ in the same order.
 Every harness that constrains its inputs also has cover tasks, which must reach an LSM entering
 Active, a throttled flit after a payload flit, a throttled replay and a gap in each format group,
 a replay behind a new flit, a Format 2 replay behind packer residue and fill, a delivery after a
-CRC-bad flit and its replay, a replay of a full retry buffer, and a whole flit on f1 of the
-formatter, so an assumption that hid the property would fail the run.
+CRC-bad flit and its replay, a replay of a full retry buffer, a Nak during a replay, two replays
+back to back, and a whole flit on f1 of the formatter, so an assumption that hid the property would fail the run.
 
 The proofs are listed below with the results of one run of ``make formal JOBS=3``. The time is
 the processor time of all tasks of the proof, cover tasks included.
@@ -1142,8 +1142,8 @@ Proof      Property                                        Units, build         
 =========  ==============================================  ===================  ====================  ======  ========
 lsm        no LSM is Active unless lsm_rdi_sts is Active,  bkd_lsm, STACKS 2,   k-induction,          pass    3 s
            and lsm_tx_en is 0 unless lsm_rdi_active is 1   LCLK_KHZ 1           depth 8 (complete)
-throttle   no two consecutive flit positions on a1 carry   bkd_arb, STACKS 2,   bounded, depth 40     pass    128 s
-           the same throttled stack, within a beat and     Formats 3 to 6 at
+throttle   no two consecutive flit positions on a1 carry   bkd_arb, STACKS 2,   k-induction,          pass    34 s
+           the same throttled stack, within a beat and     Formats 3 to 6 at    depth 4
            across beats, pauses and replays                RDI_BYTES 64, 256,
                                                            Format 2 at 64,
                                                            128, 256
@@ -1155,9 +1155,9 @@ replay     the first replayed beat is on a1 within 2F+1    bkd_retx and         
            12.9 of the interface specification, less 4     bkd_txpack at
            lclk                                            RDI_BYTES 64, 128,
                                                            256
-stream     each stack's delivered stream equals its sent   bkd_arb, bkd_retx,   bounded, depth 19     pass    257 s
-           stream, nothing lost, duplicated or reordered   bkd_txfmt,
-                                                           bkd_rxseq,
+stream     each stack's delivered stream equals its sent   bkd_arb, bkd_retx,   bounded, depth 19,    pass    948 s
+           stream, nothing lost, duplicated or reordered   bkd_txfmt,           window invariants
+                                                           bkd_rxseq,           to depth 13
                                                            RETRY_DEPTH 4
 crc        every error of one to three bits in a 128-byte  bkd_crc16_blk,       bounded, depth 2      pass    666 s
            message is detected, and the engine, the        bkd_txfmt_lane,      (complete), flits
@@ -1166,18 +1166,18 @@ crc        every error of one to three bits in a 128-byte  bkd_crc16_blk,       
            specification                                   256
 =========  ==============================================  ===================  ====================  ======  ========
 
-The run took 485 s of wall time with 3 jobs while the shared machine carried a load average of
-about 10 to 30 on its 8 cores, so these wall times are those of a loaded machine. The tasks used
+The throttle and stream rows give a later run of those two proofs alone, described with each proof
+below. The run took 485 s of wall time with 3 jobs while the shared machine carried a load average
+of about 10 to 30 on its 8 cores, so these wall times are those of a loaded machine. The tasks used
 1332 s of processor time in all, and the longest task (f64 of the CRC proof) used 311 s. The
 script's estimate for 8 idle cores is 311 s, set by that task. In a run of ``.ci/run`` from a clean
 clone with JOBS=8, ``make formal`` took 295 s of wall time and 1230 s of processor time. The
-previous form of the proofs took 725 s on the 8 cores, most of it in 32 CRC
-tasks over all three-bit patterns and in the stream proof at depth 20. These figures predate the
-Format 2 replay tasks. The replay row gives a later run of the replay proof alone, described with
-the replay proof below, and its time is that of the 14 tasks that ended. In the run of
-``.ci/run`` from a clean clone on the final RTL, with the Format 2 replay tasks, ``make formal``
-took 353 s of wall time and 2,167 s of processor time, and reported f128 and tf128 of the replay
-proof as known failures.
+previous form of the proofs took 725 s on the 8 cores, most of it in 32 CRC tasks over all three-bit
+patterns and in the stream proof at depth 20. These figures predate the Format 2 replay tasks. The
+replay row gives a later run of the replay proof alone, described with the replay proof below, and
+its time is that of the 14 tasks that ended. In the run of ``.ci/run`` from a clean clone on the
+final RTL, with the Format 2 replay tasks, ``make formal`` took 353 s of wall time and 2,167 s of
+processor time, and reported f128 and tf128 of the replay proof as known failures.
 
 The proofs assume only what the specification guarantees of the neighbours of the units, as
 listed below. Every input not named is free in every cycle.
@@ -1245,10 +1245,30 @@ testbench's reference model and the CRC error tests.
 The throttle proof counts a flit position at the first beat of each 256-byte flit and at each
 Format 2 lane, so two lanes of one beat are consecutive positions, and REPLAY lanes count like NEW
 ones. It keeps the last stack across pauses and forgets it when cfg_run falls, as section 13.1 of
-the interface specification states. Depth 40 covers 10 flits at 64 bytes and 40 flits at 256 bytes
-in Formats 3 to 6, and 40 beats of up to S lanes in Format 2. Neither the throttle nor the replay
-proof closes by induction at the ports, because the arbiter's memory of the last stack and the
-retry buffer's state are not visible there.
+the interface specification states. The prove tasks close by k-induction at depth 4, so the rule
+holds at every depth of run for these builds, where it was bounded at depth 40 before. The rule alone is not
+inductive, because it does not fix the arbiter's own memory of the last position, so the harness
+asserts the invariants below and the induction proves them together with the rule.
+
+=================  ==========================================================================
+Invariant          Assertion
+=================  ==========================================================================
+ai_last            while cfg_run is 1, the arbiter's last-position register (arb_last_vld and
+                   arb_last_stack, or lane_last_vld_q and lane_last_stack_q in Format 2) equals
+                   the last position seen on a1, the beat on a1 included
+ai_format          the format flops of bkd_arb decode cfg_fmt while the datapath runs
+ai_lane_path       in Format 2 the flit path is idle (arb_busy is 0)
+ai_lane_order      in Format 2 the lanes of an a1 beat run from lane 0 without a hole
+=================  ==========================================================================
+
+The simulation checker ``bkd_prop_throttle`` asserts the same four in Formats 2 to 6
+(a_prop_throttle_last, a_prop_throttle_format, a_prop_throttle_lane_path and
+a_prop_throttle_lane_order), reading the arbiter's registers through the instance it is bound into.
+With the throttle of stack 1 removed in a copy of bkd_arb and bkd_arb_lanes, w256_flit and w128_f2
+fail in the base case. The throttle proof alone took 34 s of processor time in its 10 tasks
+(``make formal PROOFS=throttle JOBS=1``), the longest 6 s, and 77 s of wall time at a load average
+of about 70. The replay proof does not close by induction at the ports, because the retry buffer's
+state is not visible there.
 
 The replay proof starts the count in the cycle in which an Ack or Nak on rxs_ack_* raises
 rtx_replay. In Formats 3 to 6 it stops the count at the first beat of a REPLAY flit on a1. A replay
@@ -1332,12 +1352,68 @@ The depth of 4 in the stream property is RETRY_DEPTH, the number of flits that t
 holds, so at most four flits are sent and not yet acknowledged. The bound of the proof is counted
 in lclk, and depth 19 checks steps 0 to 18. The cover point cp_full_replay reaches, at step 17, a
 replay that starts with four flits sent and none delivered and ends with all four delivered from
-the replay, so every such trace that completes within the bound is checked. Each further step
-costs about twice the one before, and depth 20 took about 450 s of processor time against about
-200 s for depth 19. A delivered flit must carry its stack and the next count of that stack. The
+the replay, so every such trace that completes within the bound is checked. cp_nak_in_replay
+reaches, at step 13, a Nak that restarts a replay while the replay still offers flits (in the
+trace found, the second of three replayed flits was corrupted), and cp_nak_in_replay_delivered
+the delivery of every flit sent after it at step 16. cp_replay_pair reaches, at step 13, a second
+replay decided after the first has ended with no NEW flit between them, and
+cp_replay_pair_delivered the delivery of every flit after it at step 18. In that trace a single
+flit is replayed twice. Each further step costs about twice the one before, and depth 20 took about
+450 s of processor time against about 200 s for depth 19 on a quiet machine. The stream proof alone
+(``make formal PROOFS=stream JOBS=3``) took 948 s of processor time, 478 s in the prove task, 227 s
+in the lemma task and 243 s in the cover task, and 945 s of wall time at a load average of about
+65. A delivered flit must carry its stack and the next count of that stack. The
 stream proof runs on Yices, which decides it several times faster than Bitwuzla. It leaves out
 Formats 2 and 3, the 64- and 128-byte builds, timeout replays, sequence wrap and every trace
 longer than 19 lclk.
+
+The stream rule was not closed by induction. The harness holds the invariants that were written
+for it, and the lemma task checks them and the rule to depth 13, because they make the bounded
+check several times slower (13 steps took about 4 minutes, 15 steps 17 minutes). They are listed
+below.
+
+==============  ===============================================================================
+Invariant       Assertion
+==============  ===============================================================================
+ai_next         T follows the next number, A is normalized, and no flit is half written
+ai_unacked      the unacknowledged count is the distance from A to T, at most RETRY_DEPTH, and
+                registered room means at most two held
+ai_wr_pos       the write position is the oldest position plus four per held flit
+ai_expect       E lies between A+1 and the next number, and G is E less one
+ai_return       an Ack or Nak on its way back, or held for the handshake, names no number past G
+ai_sent         per stack, sent less delivered (counting a write in this cycle) equals the held
+                flits of that stack at or past E, plus a NEW flit on a1
+ai_held         each held flit's bank tag is its stack and the count that its place in the stream
+                gives, and its side memory entry names protocol 01b
+ai_write        a write to the receive FIFO carries the flit numbered G, of the stack it names
+ai_fly          every payload flit on a1, in the replay queue, on f1 and on the link carries
+                protocol 01b and a number at most RETRY_DEPTH (plus its stage) behind the next,
+                with the held tag of that number while it is held
+ai_f1_number,   an explicit header carries the flit's own number, an implicit one follows the
+ai_link_number  payload flit ahead of it on the link
+ai_prev_number  the formatter's last number is that of the newest payload flit in flight or past
+ai_known        while the receiver knows its last number, it is that of the last payload flit
+                from the link
+ai_read,        the replay read number and position agree, the queue pointers and count agree,
+ai_fifo,        the queued flits run in order up to the read number, and every entry is a whole
+ai_order        flit
+ai_room,        a NEW flit on a1 was started with room, no replay is active at the same time,
+ai_replay_only  and every flit is one beat (ai_beat, ai_positions)
+==============  ===============================================================================
+
+Two attempts were made. The first added the invariants one by one against the counterexamples of
+the induction step at depths 4 and 6 with Yices. Each counterexample began in a state that no run
+reaches from reset: a window whose top did not follow the next number, flits on a1 or the link
+whose header stack or protocol disagreed with the tag, a formatter whose last number was not that
+of the last flit sent, a replay queue pointer of 3, a replay read beat count of 1 in a one-beat
+flit, or a replayed flit whose number had fallen out of the window after new flits followed it.
+After the last of these the induction step at depth 6 had not finished after 13 minutes. The
+second attempt added ai_return, after a counterexample at depth 3 in which an Ack on the return
+path named a number that the receiver had not yet accepted, and narrowed the spans of the flits in
+flight. At depth 4 the step was then still undecided after 10 minutes. The state not yet covered by any
+invariant is the sequence-number handshake (bkd_retx_hs), the stored Nak, the replay and retrain
+counts, the receiver's Nak and Ack-pending flags and the arbiter's handshake and Ack-hold state.
+A run of abc pdr on the model without invariants reached frame 10 in 45 minutes without a result.
 
 The simulation version of the stream rule (``a_prop_stream``) works on the FDI ports of both
 adapters in Formats 3 to 6. It assembles each sent flit from the transfers taken, keeps a part flit
