@@ -66,12 +66,6 @@ and the testbench stand. Each line gives the reason.
   fewer lanes than the credit and no fill NOPs, which the arbiter no longer sends (architecture,
   section 4.9). The packer then leaves the RDI idle inside the stream. The tests stay to show the
   packer's behaviour on such input.
-* rs_l1_nak_phase_f2_w128_s1: L1 is not entered in a stress run in Format 2 at 128 bytes with one
-  flit in five corrupted. Runs of this kind first failed because each side dropped its L1 request
-  whenever a NOP carried its scheduled Nak, in turn with the other side. The request is now held
-  (interface specification, section 10.2), but this run still fails: side A keeps 8 flits
-  unacknowledged to the end while both sides send Nak NOPs, so A never requests L1. The cause has
-  not been traced. The run stalls there and loses no data.
 * rs_f2_crc_w128_s2: L1 is not entered in a Format 2 stress run at 128 bytes with one flit in
   eight corrupted, after retrains, a LinkReset and a stall. At the L1 request every LSM of both
   sides enters L1 and both retry buffers empty, but both sides go on sending Nak NOPs, and side B
