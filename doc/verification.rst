@@ -126,8 +126,9 @@ run with its bound.
 
 The 349 top-level lines outside the random and stress blocks were run with the bound in place
 (``make test`` with those names) and it did not fire. The longest armed wait was 1527 lclk against
-a bound of 1562, in tb_lost_ack_w64_dual, where only the replay timer recovers a lost Ack. The 141
-random and stress lines have not been run with it yet. With the replay timer turned off in a copy
+a bound of 1562, in tb_lost_ack_w64_dual, where only the replay timer recovers a lost Ack. Of the 141
+random and stress lines, the 16 of the rs_ block and rnd_000 to rnd_005 passed with it, as did 46 more
+random lines in a second run that was stopped for time. The rest have not been run with it. With the replay timer turned off in a copy
 of bkd_retx_ctl, the assertion fired in tb_lost_ack_dual.
 
 3. Top-level tests
