@@ -102,6 +102,8 @@ module bkd_txpack_tb #(
   int     run_drop_percent = 0;
   int     eff_min = 0;
   int     restart_max = -1;
+  int     replay_max = -1;
+  int     episodes = 0;
   bit     gap_check = 1'b0;
   int     gaps = 0;
 
@@ -167,12 +169,27 @@ module bkd_txpack_tb #(
   longint         restart_cycle         [$];
   longint         restart_delay_max = 0;
 
+  // Replay start: lclk from the Nak to the load of the replayed flit's first
+  // block, counted as the replay proof counts from the Ack/Nak register
+  longint         replay_byte           [$];
+  longint         replay_nak            [$];
+  longint         replay_delay_max = 0;
+  int             replays_timed = 0;
+  int             closes_ahead_max = 0;
+  bit             trdy_force = 1'b0;
+  bit             trdy_arm = 1'b0;
+  bit             trdy_low = 1'b0;
+
   function automatic void model_clear();
     stream.delete();
     expected.delete();
     expected_hs.delete();
     restart_byte.delete();
     restart_cycle.delete();
+    replay_byte.delete();
+    replay_nak.delete();
+    trdy_force    = 1'b0;
+    trdy_arm      = 1'b0;
     bytes_pushed  = 0;
     bytes_popped  = 0;
     fill_phase    = 0;
@@ -216,6 +233,17 @@ module bkd_txpack_tb #(
       end
       void'(restart_byte.pop_front());
       void'(restart_cycle.pop_front());
+    end
+    if (replay_byte.size() != 0 && replay_byte[0] == bytes_popped) begin
+      if (cycle - replay_nak[0] > replay_delay_max) replay_delay_max = cycle - replay_nak[0];
+      if (replay_max >= 0) begin
+        check(cycle - replay_nak[0] <= replay_max, $sformatf(
+              "replay start %0d lclk after the Nak, bound %0d", cycle - replay_nak[0], replay_max));
+      end
+      void'(replay_byte.pop_front());
+      void'(replay_nak.pop_front());
+      replays_timed++;
+      trdy_force = 1'b0;
     end
     bytes_popped++;
     return stream.pop_front();
@@ -272,6 +300,8 @@ module bkd_txpack_tb #(
     logic [15:0]                pds_hdr;
     logic [S*BKD_LANE_BITS-1:0] data;
     logic [S-1:0]               hs;
+    bit                         timed;
+    longint                     nak;
   } beat_t;
 
   beat_t  choice_beat;
@@ -289,6 +319,14 @@ module bkd_txpack_tb #(
   int     hs_flits = 0;
   int     hs_tags_seen = 0;
 
+  // Sparse source and replay request
+  int     sparse_period = 0;
+  int     credit_turn = 0;
+  bit     nak_request = 1'b0;
+  int     stall_pulses = 0;
+  bit     replay_wait = 1'b0;
+  longint replay_nak_cycle = 0;
+
   function automatic beat_t idle_beat();
     beat_t value;
     value.valid   = 1'b0;
@@ -298,6 +336,8 @@ module bkd_txpack_tb #(
     value.pds_hdr = '0;
     value.data    = '0;
     value.hs      = '0;
+    value.timed   = 1'b0;
+    value.nak     = 0;
     return value;
   endfunction
 
@@ -311,6 +351,7 @@ module bkd_txpack_tb #(
 
   function automatic beat_t arbiter_choice(int credit, bit pause);
     beat_t value = idle_beat();
+    bit    sparse_skip;
     if (!cfg_run) return value;
     if (pause) begin
       if (arb_running || ($urandom_range(99) < stray_percent)) begin
@@ -322,18 +363,36 @@ module bkd_txpack_tb #(
       return value;
     end
     if (credit == 0) return value;
-    if (source_on && flits_left > 0 && ($urandom_range(99) < lane_percent)) begin
-      value.lanes = (lane_percent == 100) ? credit : $urandom_range(credit, 1);
-      if (value.lanes > flits_left) value.lanes = flits_left;
-    end
-    value.restart = $urandom_range(99) < restart_percent;
-    if (value.restart) arb_running = 1'b0;
-    if (value.lanes != 0) arb_running = 1'b1;
-    value.pds = arb_running && ((value.lanes == 0) || ($urandom_range(99) < pds_percent));
-    if (!value.pds && !arb_running && value.lanes == 0 && ($urandom_range(
-            99
-        ) < stray_percent)) begin
-      value.pds = 1'b1;
+
+    // Replay: no new flits while it is read, then a restart beat of replayed
+    // flits in the first credit cycle from two lclk after the Nak
+    if (replay_wait) begin
+      if (cycle >= replay_nak_cycle + 2) begin
+        value.restart = 1'b1;
+        value.lanes   = credit;
+        value.timed   = 1'b1;
+        value.nak     = replay_nak_cycle;
+        replay_wait   = 1'b0;
+        arb_running   = 1'b1;
+      end else begin
+        value.pds = arb_running;
+      end
+    end else begin
+      credit_turn++;
+      sparse_skip = (sparse_period != 0) && (credit_turn % sparse_period != 0);
+      if (source_on && flits_left > 0 && !sparse_skip && ($urandom_range(99) < lane_percent)) begin
+        value.lanes = (lane_percent == 100) ? credit : $urandom_range(credit, 1);
+        if (value.lanes > flits_left) value.lanes = flits_left;
+      end
+      value.restart = $urandom_range(99) < restart_percent;
+      if (value.restart) arb_running = 1'b0;
+      if (value.lanes != 0) arb_running = 1'b1;
+      value.pds = arb_running && ((value.lanes == 0) || ($urandom_range(99) < pds_percent));
+      if (!value.pds && !arb_running && value.lanes == 0 && ($urandom_range(
+              99
+          ) < stray_percent)) begin
+        value.pds = 1'b1;
+      end
     end
     if (value.pds) begin
       value.pds_hdr = random_pds_header();
@@ -382,6 +441,13 @@ module bkd_txpack_tb #(
         restart_byte.push_back(bytes_pushed);
         restart_cycle.push_back(cycle);
       end
+    end
+    if (value.timed) begin
+      int closes = (fill_phase != 0) ? 1 : 0;
+      foreach (stream[i]) closes += (stream[i] == CLOSE) ? 1 : 0;
+      if (closes > closes_ahead_max) closes_ahead_max = closes;
+      replay_byte.push_back(bytes_pushed);
+      replay_nak.push_back(value.nak);
     end
     for (int l = 0; l < value.lanes; l++) begin
       for (int b = 0; b < FLIT_BYTES; b++) begin
@@ -432,6 +498,12 @@ module bkd_txpack_tb #(
       credit_seen = int'(txp_credit);
       f1_beat     = a1_beat;
       a1_beat     = choice_beat;
+      if (nak_request && cfg_run) begin
+        nak_request      = 1'b0;
+        replay_wait      = 1'b1;
+        replay_nak_cycle = cycle;
+        trdy_arm         = 1'b1;
+      end
       choice_beat = arbiter_choice(credit_seen, txp_pause_req);
       if (!cfg_run) begin
         choice_beat = idle_beat();
@@ -443,7 +515,21 @@ module bkd_txpack_tb #(
       for (int l = 0; l < S; l++) begin
         par_tx_data[l*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = parity_block(beats_loaded, l);
       end
-      rdi_pl_trdy = $urandom_range(99) < trdy_percent;
+      rdi_pl_trdy = trdy_force || (!trdy_low && ($urandom_range(99) < trdy_percent));
+
+      // Short stall requests, dropped before their acknowledge, make the
+      // arbiter close the stream with a PDS
+      if (test == "nak_sparse") begin
+        case (stall_pulses)
+          1:       rdi_pl_stallreq = !trdy_force && ($urandom_range(1) == 0);
+          2:       rdi_pl_stallreq = !trdy_force && !rdi_pl_stallreq;
+          default: rdi_pl_stallreq = 1'b0;
+        endcase
+      end
+
+      // As in the replay proof, the PHY is free in the cycle of the Nak
+      trdy_force = trdy_force || trdy_arm;
+      trdy_arm   = 1'b0;
     end
   end
 
@@ -653,6 +739,43 @@ module bkd_txpack_tb #(
     end
   endtask
 
+  // Nak behind sparse traffic: a flit in every first to third credit cycle
+  // and short stall requests, so that PDS closing entries gather in the
+  // residue. rdi_pl_trdy is low at random up to the Nak and high from the
+  // next lclk until the replay's first block loads, with no stall request.
+  task automatic test_nak_sparse();
+    int waited;
+    flits_left = 32'h7fff_ffff;
+    for (int episode = 0; episode < episodes; episode++) begin
+      sparse_period = $urandom_range(3, 1);
+      trdy_percent  = ($urandom_range(2) == 0) ? 100 : $urandom_range(70, 30);
+      stall_pulses  = $urandom_range(2);
+      source_on     = 1'b1;
+      clocks($urandom_range(24, 3));
+
+      // The residue grows while the PHY holds its beats just before the Nak
+      trdy_low = 1'b1;
+      clocks($urandom_range(6));
+      nak_request = 1'b1;
+      clocks(1);
+      trdy_low = 1'b0;
+      waited   = 0;
+      while (replays_timed <= episode && waited < 200) begin
+        clocks(1);
+        waited++;
+      end
+      check(replays_timed > episode, "replayed flit never loaded");
+      clocks($urandom_range(6));
+      if ($urandom_range(1) == 0) begin
+        source_on = 1'b0;
+        clocks($urandom_range(12, 2));
+      end
+    end
+    trdy_percent = 100;
+    stall_pulses = 0;
+    flits_left   = 0;
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -664,6 +787,8 @@ module bkd_txpack_tb #(
     void'($value$plusargs("FLITS=%d", flits_total));
     void'($value$plusargs("EFF_MIN=%d", eff_min));
     void'($value$plusargs("RESTART_MAX=%d", restart_max));
+    void'($value$plusargs("REPLAY_MAX=%d", replay_max));
+    void'($value$plusargs("EPISODES=%d", episodes));
     gap_check = $test$plusargs("GAP_CHECK");
 
     case (test)
@@ -692,6 +817,9 @@ module bkd_txpack_tb #(
         pds_percent     = 2;
         stray_percent   = 5;
         stall_percent   = 10;
+      end
+      "nak_sparse": begin
+        lane_percent = 100;
       end
       "rundrop": begin
         lane_percent     = 80;
@@ -725,6 +853,8 @@ module bkd_txpack_tb #(
       begin
         if (test == "saturated") begin
           test_saturated();
+        end else if (test == "nak_sparse") begin
+          test_nak_sparse();
         end else begin
           run_traffic(flits_total);
         end
@@ -742,6 +872,11 @@ module bkd_txpack_tb #(
     $display("%0d PDS, %0d restarts closing a stream, %0d parity slots", pds_closes,
              restart_closes, parity_slots);
     $display("restart to first flit loaded: at most %0d lclk", restart_delay_max);
+    if (test == "nak_sparse") begin
+      $display("%0d replays, Nak to first replayed block loaded: at most %0d lclk", replays_timed,
+               replay_delay_max);
+      $display("closing entries ahead of a restart: at most %0d", closes_ahead_max);
+    end
     $display("%0d lclk with the output idle inside a running stream", gaps);
     $display("%0d handshake NOPs sent, %0d tags seen on the RDI", hs_flits, hs_tags_seen);
     if (restart_max >= 0) begin
@@ -756,6 +891,11 @@ module bkd_txpack_tb #(
     if (parity_n != 0) check(parity_slots > 0, "no parity slot in the run");
     if (restart_percent != 0) check(restart_closes > 0, "no restart closed a stream");
     if (stall_percent != 0) check(stall_episodes > 0, "no stall request");
+    if (test == "nak_sparse") begin
+      check(replays_timed == episodes && episodes > 0, $sformatf(
+            "%0d of %0d replays timed", replays_timed, episodes));
+      check(closes_ahead_max > 0, "no replay waited behind a PDS closing entry");
+    end
     if (errors == 0 && checks > 0) begin
       $display("BKD_TEST PASS %s", test_name);
     end else begin
