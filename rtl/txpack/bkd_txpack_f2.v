@@ -531,16 +531,25 @@ module bkd_txpack_f2 (
   // ==========================================================================
   // Credit assumes that nothing leaves before the lanes granted now arrive,
   // so a PHY that holds rdi_pl_trdy low never overruns the residue.
-  // The fill still owed counts against the room as well. Otherwise a stream
-  // that is closed by a PDS in every other cycle queues several fills ahead
-  // of a restart, past the replay-start bound.
+  //
+  // The fill still owed counts against the room while the residue holds at
+  // least HELD_FROM entries. Otherwise a stream closed by PDS beats in quick
+  // succession queues several fills ahead of a restart, past the replay-start
+  // bound. Below that level the fill is left out, because a running stream
+  // behind it would lose its credit and the RDI would idle inside it. At 64
+  // bytes two entries were seen to be too few for that.
   localparam integer COMMIT_W = TXP_PTR_W + 2;
   localparam [COMMIT_W-1:0] DEPTH_WIDE = DEPTH[COMMIT_W-1:0];
+  localparam integer HELD_FROM = (S == 1) ? 3 : 2 * S;
+  localparam [TXP_PTR_W-1:0] HELD_SIZED = HELD_FROM[TXP_PTR_W-1:0];
 
+  wire [COMMIT_W-1:0] f2_fill_ahead = {1'b0, f2_owed_q} +
+      {{(COMMIT_W - 4) {1'b0}}, f2_new_owed} + {{(COMMIT_W - 3) {1'b0}}, f2_fill_q};
+  wire f2_held_full = f2_count_next >= HELD_SIZED;
+  wire [COMMIT_W-1:0] f2_fill_held = f2_held_full ? f2_fill_ahead : {COMMIT_W{1'b0}};
   wire [COMMIT_W-1:0] f2_committed = {2'b00, f2_count_next} +
       {{(COMMIT_W - 3) {1'b0}}, f2_credit_q} + {{(COMMIT_W - 3) {1'b0}}, f2_credit_d1_q} +
-      {1'b0, RESERVE_SIZED} + {1'b0, f2_owed_q} + {{(COMMIT_W - 4) {1'b0}}, f2_new_owed} +
-      {{(COMMIT_W - 3) {1'b0}}, f2_fill_q};
+      {1'b0, RESERVE_SIZED} + f2_fill_held;
   wire [COMMIT_W-1:0] f2_room = (f2_committed >= DEPTH_WIDE) ? {COMMIT_W{1'b0}} :
       DEPTH_WIDE - f2_committed;
   wire f2_pause_next = f2_run && rdi_pl_stallreq;
