@@ -543,18 +543,31 @@ module bkd_txpack_f2 (
   localparam integer HELD_FROM = (S == 1) ? 3 : 2 * S;
   localparam [TXP_PTR_W-1:0] HELD_SIZED = HELD_FROM[TXP_PTR_W-1:0];
 
+  // Room before the entries of this cycle
+  // Both forms come from registers and f1 alone, so the late entry count
+  // only meets one subtract per form and the final select.
   wire [COMMIT_W-1:0] f2_fill_ahead = {1'b0, f2_owed_q} +
       {{(COMMIT_W - 4) {1'b0}}, f2_new_owed} + {{(COMMIT_W - 3) {1'b0}}, f2_fill_q};
+  wire [COMMIT_W-1:0] f2_early = {{(COMMIT_W - 3) {1'b0}}, f2_credit_q} +
+      {{(COMMIT_W - 3) {1'b0}}, f2_credit_d1_q} + {1'b0, RESERVE_SIZED};
+  wire [COMMIT_W-1:0] f2_left_free = DEPTH_WIDE - f2_early;
+  wire [COMMIT_W-1:0] f2_left_held = (f2_fill_ahead >= f2_left_free) ? {COMMIT_W{1'b0}} :
+      f2_left_free - f2_fill_ahead;
+
+  wire [COMMIT_W-1:0] f2_count_wide = {2'b00, f2_count_next};
+  wire [COMMIT_W-1:0] f2_room_free = (f2_count_wide >= f2_left_free) ? {COMMIT_W{1'b0}} :
+      f2_left_free - f2_count_wide;
+  wire [COMMIT_W-1:0] f2_room_held = (f2_count_wide >= f2_left_held) ? {COMMIT_W{1'b0}} :
+      f2_left_held - f2_count_wide;
+  wire [2:0] f2_grant_free = (f2_room_free >= {{(COMMIT_W - 3) {1'b0}}, S_SIZED}) ? S_SIZED :
+      f2_room_free[2:0];
+  wire [2:0] f2_grant_held = (f2_room_held >= {{(COMMIT_W - 3) {1'b0}}, S_SIZED}) ? S_SIZED :
+      f2_room_held[2:0];
   wire f2_held_full = f2_count_next >= HELD_SIZED;
-  wire [COMMIT_W-1:0] f2_fill_held = f2_held_full ? f2_fill_ahead : {COMMIT_W{1'b0}};
-  wire [COMMIT_W-1:0] f2_committed = {2'b00, f2_count_next} +
-      {{(COMMIT_W - 3) {1'b0}}, f2_credit_q} + {{(COMMIT_W - 3) {1'b0}}, f2_credit_d1_q} +
-      {1'b0, RESERVE_SIZED} + f2_fill_held;
-  wire [COMMIT_W-1:0] f2_room = (f2_committed >= DEPTH_WIDE) ? {COMMIT_W{1'b0}} :
-      DEPTH_WIDE - f2_committed;
+
   wire f2_pause_next = f2_run && rdi_pl_stallreq;
   wire [2:0] f2_credit_next = (!f2_run || f2_pause_next) ? 3'd0 :
-      (f2_room >= {{(COMMIT_W - 3) {1'b0}}, S_SIZED}) ? S_SIZED : f2_room[2:0];
+      f2_held_full ? f2_grant_held : f2_grant_free;
 
   wire f2_valid_next = f2_load_now || (out_valid && !out_free);
   wire f2_empty_next = !f2_running_next && (f2_count_next == {TXP_PTR_W{1'b0}}) &&
