@@ -449,6 +449,20 @@ module bkd_replay_prop #(
   // Reachability of a replay behind held residue
   cp_behind_residue :
   cover property (@(posedge lclk) rst_n && pending_q && done && wait_q >= 5'(F2_FILL + 4));
+
+`ifdef BKD_LONGEST
+  // Longest start
+  // One cover for each start length in lclk from the Ack/Nak register to the
+  // load, which is wait_q + 2 at the load, up to one past the bound with a
+  // throttled stack. The longest length reached is the longest start within
+  // the depth.
+  localparam int LENGTH_TOP = F2_BOUND + F + 1;
+
+  for (genvar length = 5; length <= LENGTH_TOP; length++) begin : g_length
+    cp_length :
+    cover property (@(posedge lclk) rst_n && pending_q && done && wait_q == 5'(length - 2));
+  end
+`endif
 `else
   ap_replay_start :
   assert property (@(posedge lclk) !rst_n || !pending_q || done || ended || (wait_q < BOUND - 1));
