@@ -20,9 +20,7 @@ registers. The items below are limits of the testbench rather than of the design
   as unreachable.
 * The Format 2 replay bound of the interface specification, section 12.9, is checked in every
   top-level Format 2 test, but its proof is bounded. It leaves out parity and throttled stacks at
-  256 bytes, and covers only replays that start by 12 lclk after reset, 10 at 256 bytes. The
-  longest start seen in a top-level test is 3 lclk below the bound. Section 5 lists the start
-  that the proof found past the bound at 128 bytes.
+  256 bytes, and covers only replays that start by 12 lclk after reset, 10 at 256 bytes.
 * The stream proof is bounded at 19 lclk with a retry buffer of four flits, and the proofs of a
   whole flit's CRC in the formatter cover the first flit after reset (doc/verification.rst,
   section 9.1). The receive CRC check is checked in simulation only.
@@ -84,6 +82,13 @@ Each line gives the effect and its cause.
   pause only when the flit grid is back on the beat grid, which at S = 4 and N = 1 can take about
   three parity windows. An idle link sends fill NOPs for that long, and a PHY stall waits as long
   for its acknowledge (896 lclk is the longest seen).
+* Fill in the Format 2 packer credit. The packer counts the fill owed after its closing entries
+  against txp_credit only while its residue holds at least 2S entries (3 at S = 1). The level was
+  found by tests, not derived. With 2 entries at S = 1 the RDI idled inside a running stream, and
+  with 5 at S = 2 a replay started past the bound of the interface specification, section 12.9,
+  in txpack_nak_sparse_w128. The replay proof and the gap tests pass at the chosen levels, but
+  there is no margin at 128 bytes, where that test and the cover search of the replay proof both
+  reach the bound of 16 lclk exactly. No proof shows that the RDI never idles inside a stream.
 * Packer residue buffer area. The residue buffer holds 5S+4 blocks in flops, 12,288 flops at 256
   bytes, and the Format 2 path doubles the packer's area with its word rotator and the six-way
   write choice per entry.
@@ -117,16 +122,6 @@ Each line gives the effect and its cause.
 =================
 
 The targets below are measured and missed. Each names the make target that measured it.
-
-* The Format 2 replay-start bound of the interface specification, section 12.9, at 128 bytes. The
-  replay proof (``make formal``, tasks f128 and tf128 of the replay proof, reported as known
-  failures) loads the first replayed block 17 lclk after the Ack/Nak register against 16, with
-  two PDS closing entries in the packer's residue ahead of the restart. The packer's credit counts
-  residue entries but not the fill owed after each closing entry, and the arbiter closes the
-  stream with a PDS in every idle credit cycle, so with sparse traffic several fills can wait
-  ahead of a replay. The bound of section 12.9 allows one fill. Counting owed fill in txp_credit,
-  or holding back the PDS while a replay is read, would bound the wait; neither is built, and no
-  deeper search for the longest wait was run.
 
 * Format 2 goodput with errors at a 100-lclk round trip: 79.90% and 80.71% of the error-free figure
   against 85%, with 133 and 128 flits corrupted (``make test T=f2_goodput_dual``). Go-back-N with

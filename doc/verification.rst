@@ -1028,6 +1028,17 @@ whose tests carry the unit's tag in ``dv/tests.list``. Every txpack unit test se
 in every eleventh flit and the NOP header pattern in the payload of every third other flit, and
 checks that each tag leaves with its NOP header.
 
+The txpack_nak_sparse tests at 64, 128 and 256 bytes follow the event order of the replay proof's
+counterexample at 128 bytes (section 9.1). The arbiter model sends a flit in every first to third
+credit cycle, short stall requests make it close the stream with PDS beats, and the PHY holds its
+beats for up to 6 lclk just before a Nak. From the Nak on, rdi_pl_trdy is 1 and no stall is
+requested, and the model sends the restart beat in the first credit cycle from 2 lclk after the
+Nak, as the replay decision and the retry buffer read allow. Each of 3,000 replays is timed from
+the Nak to the load of its first block and checked against the Format 2 bound of the interface
+specification, section 12.9, less the 4 lclk up to the Ack/Nak register (21, 16 and 14 lclk). On
+the RTL before the packer's credit counted the owed fill, txpack_nak_sparse_w128 failed with
+starts of 17 lclk, and the other two passed.
+
 5. Proofs and model checking
 ============================
 
@@ -1212,10 +1223,10 @@ throttle   no two consecutive flit positions on a1 carry   bkd_arb, STACKS 2,   
            across beats, pauses and replays                RDI_BYTES 64, 256,
                                                            Format 2 at 64,
                                                            128, 256
-replay     the first replayed beat is on a1 within 2F+1    bkd_retx and         bounded, depth 32     fail    584 s
-           lclk of the Ack or Nak on rxs_ack_* that        bkd_arb,             (64), 28 (128) and    (f128,
-           starts the replay, 3F+1 with a throttled        RETRY_DEPTH 4.       24 (256). Format 2:   tf128
-           stack. In Format 2 the RDI output register      Format 2 adds        33 (64), 28 (128)     known)
+replay     the first replayed beat is on a1 within 2F+1    bkd_retx and         bounded, depth 32     pass    1674 s
+           lclk of the Ack or Nak on rxs_ack_* that        bkd_arb,             (64), 28 (128) and
+           starts the replay, 3F+1 with a throttled        RETRY_DEPTH 4.       24 (256). Format 2:
+           stack. In Format 2 the RDI output register      Format 2 adds        33 (64), 28 (128)
            loads it within the Format 2 bound of section   bkd_txfmt and        and 24 (256)
            12.9 of the interface specification, less 4     bkd_txpack at
            lclk                                            RDI_BYTES 64, 128,
@@ -1231,16 +1242,16 @@ crc        every error of one to three bits in a 128-byte  bkd_crc16_blk,       
            specification                                   256
 =========  ==============================================  ===================  ====================  ======  ========
 
-The run took 485 s of wall time with 3 jobs while the shared machine carried a load average of
-about 10 to 30 on its 8 cores, so these wall times are those of a loaded machine. The tasks used
-1332 s of processor time in all, and the longest task (f64 of the CRC proof) used 311 s. The
-script's estimate for 8 idle cores is 311 s, set by that task. In a run of ``.ci/run`` from a clean
-clone with JOBS=8, ``make formal`` took 295 s of wall time and 1230 s of processor time. The
-previous form of the proofs took 725 s on the 8 cores, most of it in 32 CRC
-tasks over all three-bit patterns and in the stream proof at depth 20. These figures predate the
-Format 2 replay tasks. The replay row gives a later run of the replay proof alone, described with
-the replay proof below, and its time is that of the 14 tasks that ended. In the run of
-``.ci/run`` from a clean clone on the final RTL, with the Format 2 replay tasks, ``make formal``
+The run took 485 s of wall time with 3 jobs while the shared machine carried a load average of about
+10 to 30 on its 8 cores, so these wall times are those of a loaded machine. The tasks used 1332 s of
+processor time in all, and the longest task (f64 of the CRC proof) used 311 s. The script's estimate
+for 8 idle cores is 311 s, set by that task. In a run of ``.ci/run`` from a clean clone with JOBS=8,
+``make formal`` took 295 s of wall time and 1230 s of processor time. The previous form of the
+proofs took 725 s on the 8 cores, most of it in 32 CRC tasks over all three-bit patterns and in the
+stream proof at depth 20. These figures predate the Format 2 replay tasks. The replay row gives the
+Format 2 tasks of the replay proof, run one at a time on the current RTL as described with the
+replay proof below, and its time is theirs. In the run of ``.ci/run`` from a clean clone on the RTL
+before the packer's credit counted the owed fill, with the Format 2 replay tasks, ``make formal``
 took 353 s of wall time and 2,167 s of processor time, and reported f128 and tf128 of the replay
 proof as known failures.
 
@@ -1342,29 +1353,68 @@ a second fill, and the first replayed block is not loaded 21 lclk after the Ack/
 With the bound raised by 2 lclk tf64 passes. The throttle term of F lclk in section 12.9 covers
 these starts, and the interface specification states that it applies in Format 2.
 
-At 128 bytes the proof fails. f128 and tf128 reach a counterexample at step 27, the last of depth
-28, with no throttled stack in the trace. From step 4 the stack offers a flit in every other
-cycle, so a1 alternates between a beat of a NEW flit and a fill NOP and a PDS beat, while the PHY
-holds rdi_pl_trdy low in every other cycle. A Nak arrives at step 10. The arbiter sends a PDS at
-step 11 while the replay is read, txp_credit stays 0 from step 11 to step 14, and the restart beat
-is on a1 at step 16. It enters the packer at step 17 behind 6 residue entries, and the fills of
-two PDS closing entries among them add two beats each. The first replayed block is loaded 17 lclk
-after the Ack/Nak register (21 lclk after the RDI receive edge), 1 lclk beyond the bound. The
-packer's credit counts residue entries, but the fill that follows each closing entry is made on
-the output side, so the residue can hold more drain time than the ceil((5S+4)/S) + ceil(6/S)
-beats of section 12.9. In the task with throttled stacks the longest start found at depth 28 is
-18 lclk: it fails with the bound set to 17 and passes with 18. The finding points at bkd_txpack
-and the PDS that bkd_arb sends in every idle credit cycle. The proof leaves out parity, RDI
-back-pressure and stalls while a start is timed, throttled stacks at 256 bytes, and every start
-after step 12.
+Before the packer's credit counted the fill owed after its closing entries, the proof failed at
+128 bytes. In the trace of f128 (``sby -f formal/replay/bkd_replay_prop.sby f128``, step 26 of
+depth 28) the stack offers a flit in every credit cycle and the PHY raises rdi_pl_stallreq in
+every other cycle and drops it again, so a1 alternates between a beat of a NEW flit and a PDS beat
+sent on txp_pause_req. The PHY holds rdi_pl_trdy low from step 6 to step 10, and the residue
+fills. A Nak arrives at step 10, txp_credit stays 0 from step 10 to step 14 while the fills of
+the closing entries leave, and the restart beat is on a1 at step 16. It enters the packer behind
+6 residue entries and a fill still owed, and the first replayed block is loaded 17 lclk after
+the Ack/Nak register against the bound of 16. tf128 was listed as a known failure for the same
+start. The credit counted
+residue entries only, so both the credit and the restart waited for the same fills.
 
-The replay proof alone was run through ``formal/run.sh`` with JOBS=8 while the shared machine
-carried a load average of about 25 to 50. It ended in FAIL after 600 s of wall time. f128 reached
-its counterexample after 579 s and was stopped at the 600 s limit while it wrote the trace, and
-tf128 was stopped at step 26. The other 14 tasks passed with 584 s of processor time in all, the
-longest (tf64) with 80 s. At a lower load f128 and tf128 reached their counterexamples with 147 s
-and 187 s of processor time. ``formal/run.sh`` lists f128 and tf128 as known failures, so
-``make formal`` reports their outcome without failing, and reports them if they pass.
+The credit now also counts the fill still owed, each closing entry in the residue at its largest
+fill, while the residue holds at least 2S entries (3 at S = 1), as described in the
+architecture, section 4.6. Below that level the fill is left out so that a running stream is not
+starved of credit. Counting the fill at every level let the RDI idle inside running streams in
+the packer's gap tests and in top-level Format 2 tests at all three widths. The directed unit
+tests txpack_nak_sparse_w64, _w128 and _w256 (section 4) reproduce the event order of the trace
+in simulation. txpack_nak_sparse_w128 failed on the earlier RTL with starts of 17 lclk and
+passes now with a longest start of 16 lclk, at the bound, so the margin at 128 bytes is small.
+
+The proof leaves out parity, RDI back-pressure and stalls while a start is timed, throttled
+stacks at 256 bytes, and every start after step 12.
+
+The Format 2 tasks were run on the current RTL one at a time with ``sby -f
+formal/replay/bkd_replay_prop.sby TASK``, five at once, while the shared machine carried a load
+average of about 70 to 90. Under that load ``formal/run.sh`` would have stopped f128 and tf128 at
+its 600 s limit, so it was not used for them. The results are listed below. The tasks of Formats 3
+to 6 (p and t) read neither the formatter nor the packer and were not run again.
+
+=====  ======  ==============  =================  ================
+Task   Result  Depth           Processor time     Wall time
+=====  ======  ==============  =================  ================
+f64    pass    33              120 s              739 s
+tf64   pass    33              132 s              810 s
+f128   pass    28              492 s              1,943 s
+tf128  pass    28              780 s              2,500 s
+f256   pass    24              115 s              743 s
+cf64   pass    33 (cover)      21 s               69 s
+cf128  pass    28 (cover)      14 s               51 s
+=====  ======  ==============  =================  ================
+
+The longest start was searched with the cover tasks of ``formal/replay/bkd_replay_longest.sby``
+(``sby -f formal/replay/bkd_replay_longest.sby l128``, and l64 and l256), whose harness covers
+each start length from 5 lclk to one past the bound with a throttled stack. The log names each
+length reached and the step at which its trace ends. None of the runs reached its full depth
+(34, 30 and 28 steps) in the time available, so the table below gives the longest start within
+the steps searched, from the Ack/Nak register to the load, without a throttled stack. The
+throttled tasks tl64, tl128 and tl256 were not run.
+
+=========  ==============  =============  =======  =====
+RDI bytes  Steps searched  Longest found  At step  Bound
+=========  ==============  =============  =======  =====
+64         0 to 14         9 lclk         14       21
+128        0 to 27         16 lclk        26       16
+256        0 to 14         7 lclk         14       14
+=========  ==============  =============  =======  =====
+
+At 128 bytes a start at the bound itself is reached, so the design has no margin there. The 64-
+and 256-byte searches end too early to say much, because a start that waits behind the residue
+needs more steps than they reached. In simulation, txpack_nak_sparse_w64, _w128 and _w256 found
+longest starts of 19, 16 and 10 lclk on the current RTL.
 
 The simulation version adds the parity term and skips the cycles after a held beat or a stall
 request. In Format 2 it counts from the replay decision to the load that takes the replayed flit's
