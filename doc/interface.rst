@@ -733,10 +733,13 @@ The PHY and the adapter follow the rules below. The testbench PHY model implemen
   every LSM is in LinkError and no protocol layer holds fdi_lp_linkerror. The PHY goes to Reset
   when neither side asserts rdi_lp_linkerror.
 * The adapter requests L1 or L2 only when all enabled LSMs are in that state, the retry buffer is
-  empty and the transmit stream is paused. Once made, the request is held while the LSMs and the
-  retry buffer stay so, also when the stream starts again, because a Nak scheduled on an idle link
-  is sent in NOP flits until a flit is accepted (section 12.3). The PHY enters the state when both
-  sides request it, after the stall handshake.
+  empty, and either the transmit stream is paused or the receiver owes nothing but a scheduled Nak
+  (NAK_SCHEDULED set and ACK_PENDING clear). The second case is needed because a Nak scheduled on
+  an idle link is sent in NOP flits until a flit is accepted (section 12.2). Once the partner has
+  nothing left to send, no flit is accepted, and in Format 2 these NOPs follow each other too
+  closely for the stream to pause. Once made, the request is held while the LSMs and the retry
+  buffer stay so, also when the stream starts again. The PHY enters the state when both sides
+  request it, after the stall handshake.
   The adapter leaves it by requesting Active, which it does as soon as an enabled LSM is no
   longer in that state or a protocol layer of a stack in that state requests Active, and each
   local ParityFeature Req sent on the way out has its answer. The RDI re-enters Active as after a
@@ -1002,7 +1005,8 @@ sent leaves ACK_PENDING set, so the next header acknowledges it. A sent Nak leav
 set. When nothing else is
 to be sent and ACK_PENDING or NAK_SCHEDULED is set, the adapter sends a NOP flit to carry it.
 Because a sent Nak stays scheduled, an otherwise idle link carries NOPs with the Nak until a flit
-is accepted.
+is accepted. When the partner has nothing left to send, that lasts as long as the RDI stays Active,
+so an L1 or L2 request does not wait for the stream to pause in this state (section 10.2).
 
 12.3 Receiver
 -------------
@@ -1118,6 +1122,52 @@ but these replays are not counted and request nothing more until the datapath st
 until the RDI leaves Active. A PHY that is slow to serve the Retrain therefore sees one request,
 and the escalation does not run on to LinkError in the meantime.
 
+12.6.1 Progress
+~~~~~~~~~~~~~~~
+
+Retry makes progress on a clean channel whatever Naks arrive. While the RDI is Active on both
+sides, the sequence-number handshake is over, no stall is requested, the transmitter has requested
+neither Retrain nor LinkError since the RDI entered Active, and no flit is corrupted on the channel
+or dropped by a receiver for a full FIFO, the transmitter purges its oldest unacknowledged flit, or
+requests Retrain or LinkError, within B lclk of the latest of these three moments: the start of
+these conditions, the previous purge, and the moment its retry buffer stopped being empty.
+
+B = 375 T + 2 S + 4 F + L_AB + L_BA
+
+T is the flit time in lclk (RETRY_CTRL.FLIT_TIME) and F = 256/RDI_BYTES. S is the replay-start
+bound of section 12.9 for the format in use, which is 2F + 7 lclk in Formats 3 to 6 and the Format 2
+bound in Format 2, with P and the throttle term where they apply. L_AB and L_BA are the channel
+latencies in lclk from the RDI transfer at one side to the receive port of the other. An lclk in
+which rdi_pl_trdy is low at either side is not counted. Because every unacknowledged flit becomes
+the oldest in turn, each is acknowledged within B times one more than the number of flits ahead of
+it. With reset values, no parity, no throttled stack and zero channel latency B is as listed below.
+
+=========  ===  ==============  ==============
+RDI bytes  T    Formats 3 to 6  Format 2
+=========  ===  ==============  ==============
+64         4    1546            1566
+128        2    780             798
+256        1    397             415
+=========  ===  ==============  ==============
+
+The bound is derived as follows. The replay timer counts at least once per flit time while the
+buffer holds a flit, and only a purge, a replay decision or an escalation clears it, so a decision
+falls at most 375 T after the start. A Nak can only bring it forward, because a Nak whose number is
+stored is ignored and any other Nak in range starts a replay at once. The limits decide what the
+decision is, not when it falls. With the replay count at REPLAY_LIMIT it is a Retrain request, and
+with the retrain count at RETRAIN_LIMIT a LinkError request. A replay decided on a clean channel
+sends the oldest unacknowledged flit first and explicit, and loads its first beat into the RDI
+output register within S - 4 lclk (section 12.9 less the receive stages). Its last beat follows
+F - 1 lclk later and reaches the partner after L_AB. The partner accepts the flit or takes it as a
+duplicate, and either way its next header carries the Ack. That header is a NOP within
+F + 1 lclk or one of the partner's next two payload flits, one flit position more with a
+throttled stack, so it is at most 3F lclk later than a replayed flit would be, and it takes the
+replay-start path of section 12.9 from the partner's receive port to its RDI output register
+within S + 3F lclk. It arrives after L_BA and purges the flit at the Ack/Nak register 4 lclk
+later. The sum is 375 T + 2S + 4F + L_AB + L_BA - 1 lclk. On a channel that keeps corrupting, the
+same timer argument still gives a purge or an escalation request within (REPLAY_LIMIT + 1)
+timer periods, because each counted replay without a purge raises the replay count.
+
 12.7 Sequence-number handshake
 ------------------------------
 
@@ -1184,9 +1234,11 @@ in progress and a parity group.
 
 In Format 2 a replay beat holds whole flits, so no flit in progress delays it in the arbiter, but
 the implicit PDS waits behind the flits that the packer already holds. The packer's residue
-buffer holds at most 5S+4 blocks, which leave in at most ceil((5S+4)/S) beats. The fill then needs
-at most ceil(6/S) beats, and one more beat starts the replay on a new beat. The Format 2 bound is
-therefore 9 + ceil((5S+4)/S) + ceil(6/S) + 1 lclk, listed below.
+buffer holds at most 5S+4 blocks, which leave in at most ceil((5S+4)/S) beats. Once the residue
+holds 2S entries (3 at S = 1), the packer's credit also counts the fill owed after the closing
+entries among them, so that the fills of earlier PDS do not add to this drain. The fill of the
+implicit PDS then needs at most ceil(6/S) beats, and one more beat starts the replay on a new
+beat. The Format 2 bound is therefore 9 + ceil((5S+4)/S) + ceil(6/S) + 1 lclk, listed below.
 
 =========  ==============  ==================  ===========================
 RDI bytes  Residue drain   Implicit PDS fill   Format 2 bound

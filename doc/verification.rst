@@ -96,6 +96,41 @@ With PARTNER = 1 side B is the partner model, which checks the RTL against an in
 implementation of the same rules. With PARTNER = 2 both sides are partner models, which checks the
 testbench itself.
 
+The retry checker asserts the progress bound of the interface specification, section 12.6.1
+(a_progress_bound), in every top-level test. Its count of lclk starts again at every purge,
+whenever the retry buffer is empty and in every lclk in which the bound is not armed, so every
+event that disarms it also starts a new interval. The count leaves out the lclk in which
+rdi_pl_trdy is low on either side, and the bound takes the channel latencies of the run
+(link_latency). The bound is armed in an lclk in which all of the conditions below hold. The
+testbench top combines the last four into link_clean.
+
+===================================================  ======================================================
+Condition                                            Keeps out
+===================================================  ======================================================
+retry on, Formats 2 to 6, datapath running,          retry off, Format 1, the RDI out of Active
+lsm_clear low
+sequence-number handshake over                       the handshake after each Active entry
+no Retrain or LinkError requested by the             escalation while the PHY has not yet served it
+transmitter since the datapath started
+both RDIs Active                                     Retrain, L1, L2, LinkReset and LinkError once entered
+no rdi_pl_stallreq at either side                    the PHY stall before it leaves Active (L1 or L2 entry,
+                                                     Retrain)
+no corrupted beat sent by either channel             random, forced, header, PDS, fill and parity flips
+no flit dropped for a full receive FIFO at either    receive backpressure beyond the FIFO bound
+side (CE or UE OVERFLOW)
+===================================================  ======================================================
+
+An L1 or L2 request needs an empty retry buffer, so the bound has nothing to check while one is
+held. The partner model's FIFOs do not overflow. The checker prints the longest armed wait of each
+run with its bound.
+
+The 349 top-level lines outside the random and stress blocks were run with the bound in place
+(``make test`` with those names) and it did not fire. The longest armed wait was 1527 lclk against
+a bound of 1562, in tb_lost_ack_w64_dual, where only the replay timer recovers a lost Ack. Of the 141
+random and stress lines, the 16 of the rs_ block and rnd_000 to rnd_005 passed with it, as did 46 more
+random lines in a second run that was stopped for time. The rest have not been run with it. With the replay timer turned off in a copy
+of bkd_retx_ctl, the assertion fired in tb_lost_ack_dual.
+
 3. Top-level tests
 ==================
 
@@ -648,8 +683,37 @@ run is cut down. The rs_ block of ``dv/tests.list`` runs 7 random and 5 stress s
 and 192 over 64, 128 and 256 bytes, one, two and four modules and both stack counts, and two
 stress_l1_nak runs, which corrupt an Ack NOP and then a Nak NOP on a drained link and require L1
 entry and the return of traffic. About 680 further seeds were run once outside the list: 300
-random runs over 36 builds passed, and of 240 stress runs 7 did not enter L1. Two runs that still
-fail are kept as known failures (doc/known_issues.rst).
+random runs over 36 builds passed, and of 240 stress runs 7 did not enter L1. One run that still
+fails is kept as a known failure (doc/known_issues.rst).
+
+The progress task (``bkd_tb_tests_progress.svh``, test l1_nak_only) builds on a drained link the
+state in which side A repeats a Nak after side B's last flit, and then asks both sides for L1.
+Corrupted flits are placed by count, and each forced flip lies in byte 20, away from the Format 2
+header. A corrupted NOP that is the first flit after a PDS is dropped by realignment without a
+Nak, so the loss from B is placed where a flit precedes it in the same run. Two orders are used.
+In the first, A sends one flit and the second Ack NOP from B is corrupted (+B_SKIP=1). In the
+second, B sends two flits, A's Ack NOP for them is corrupted, B's timer replays both, and the
+second copy is corrupted (+B_BURST=2, +A_SKIP=0, +B_SKIP=3). The test fails unless A still sends
+Nak NOPs before the L1 request, and then requires L1 within 20,000 lclk, the exit and one more
+round of traffic. The pg_l1_nak lines are listed below. Each was also run on the RTL before the
+L1 request of the interface specification, section 10.2, took the Nak case.
+
+======================  ==========================  ======  ==================  ==================
+Test                    Build                       Format  Order, trdy         Before the change
+======================  ==========================  ======  ==================  ==================
+pg_l1_nak_f2_w64_s1     single, 64 bytes, depth 32  2       replay              L1 not entered
+pg_l1_nak_f2_w128_s1    single, 128, depth 32       2       replay              L1 not entered
+pg_l1_nak_f2_w128_dual  dual, 128, depth 128        2       replay              L1 not entered
+pg_l1_nak_f2_w256_s1    single, 256, depth 32       2       lost Ack, 40%       L1 not entered
+pg_l1_nak_f6_w64_s1     single, 64, depth 32        6       replay              passes
+pg_l1_nak_f6_w128_dual  dual, 128, depth 128        6       replay              passes
+pg_l1_nak_f6_w256_dual  dual, 256, depth 128        6       replay, 40%         passes
+======================  ==========================  ======  ==================  ==================
+
+In Format 6 the Nak NOPs leave idle lclk between them at every width, so the stream pauses and the
+old request rule was met as well. These lines check the new rule in the 256-byte formats but do
+not show the hang. In Format 2 at 256 bytes with rdi_pl_trdy always high the stream also pauses
+between the NOPs, so that line holds rdi_pl_trdy at 40% while L1 is asked for.
 
 3.11 Link states, parity and registers
 --------------------------------------
@@ -964,6 +1028,17 @@ whose tests carry the unit's tag in ``dv/tests.list``. Every txpack unit test se
 in every eleventh flit and the NOP header pattern in the payload of every third other flit, and
 checks that each tag leaves with its NOP header.
 
+The txpack_nak_sparse tests at 64, 128 and 256 bytes follow the event order of the replay proof's
+counterexample at 128 bytes (section 9.1). The arbiter model sends a flit in every first to third
+credit cycle, short stall requests make it close the stream with PDS beats, and the PHY holds its
+beats for up to 6 lclk just before a Nak. From the Nak on, rdi_pl_trdy is 1 and no stall is
+requested, and the model sends the restart beat in the first credit cycle from 2 lclk after the
+Nak, as the replay decision and the retry buffer read allow. Each of 3,000 replays is timed from
+the Nak to the load of its first block and checked against the Format 2 bound of the interface
+specification, section 12.9, less the 4 lclk up to the Ack/Nak register (21, 16 and 14 lclk). On
+the RTL before the packer's credit counted the owed fill, txpack_nak_sparse_w128 failed with
+starts of 17 lclk, and the other two passed.
+
 5. Proofs and model checking
 ============================
 
@@ -1018,7 +1093,8 @@ bkd_arb_chk        c_replay (replay flit), c_hs_nop (handshake NOP), c_throttle_
 bkd_retx_chk       c_replay, c_restart (decision during a replay), c_hs_exit_replay,
                    c_timeout, c_retrain, c_retrain_limit, c_full (rtx_room low), c_wrap
                    (number 255 sent), c_prefetch_full, c_purge (purge during a replay),
-                   c_ack_in_hs (Ack during the handshake)
+                   c_ack_in_hs (Ack during the handshake), c_progress_purge (purge after a
+                   wait while the progress bound is armed)
 bkd_txfmt_chk      c_implicit (payload flit with an Ack/Nak command), c_nak_nop (NOP carrying
                    a Nak), c_multi_beat (flit over several beats)
 bkd_txpack_chk     c_residue, c_parity_lane, c_need_fill, c_trdy_hold (rdi_pl_trdy low),
@@ -1147,10 +1223,10 @@ throttle   no two consecutive flit positions on a1 carry   bkd_arb, STACKS 2,   
            across beats, pauses and replays                RDI_BYTES 64, 256,
                                                            Format 2 at 64,
                                                            128, 256
-replay     the first replayed beat is on a1 within 2F+1    bkd_retx and         bounded, depth 32     fail    584 s
-           lclk of the Ack or Nak on rxs_ack_* that        bkd_arb,             (64), 28 (128) and    (f128,
-           starts the replay, 3F+1 with a throttled        RETRY_DEPTH 4.       24 (256). Format 2:   tf128
-           stack. In Format 2 the RDI output register      Format 2 adds        33 (64), 28 (128)     known)
+replay     the first replayed beat is on a1 within 2F+1    bkd_retx and         bounded, depth 32     pass    1674 s
+           lclk of the Ack or Nak on rxs_ack_* that        bkd_arb,             (64), 28 (128) and
+           starts the replay, 3F+1 with a throttled        RETRY_DEPTH 4.       24 (256). Format 2:
+           stack. In Format 2 the RDI output register      Format 2 adds        33 (64), 28 (128)
            loads it within the Format 2 bound of section   bkd_txfmt and        and 24 (256)
            12.9 of the interface specification, less 4     bkd_txpack at
            lclk                                            RDI_BYTES 64, 128,
@@ -1174,10 +1250,11 @@ script's estimate for 8 idle cores is 311 s, set by that task. In a run of ``.ci
 clone with JOBS=8, ``make formal`` took 295 s of wall time and 1230 s of processor time. The
 previous form of the proofs took 725 s on the 8 cores, most of it in 32 CRC tasks over all three-bit
 patterns and in the stream proof at depth 20. These figures predate the Format 2 replay tasks. The
-replay row gives a later run of the replay proof alone, described with the replay proof below, and
-its time is that of the 14 tasks that ended. In the run of ``.ci/run`` from a clean clone on the
-final RTL, with the Format 2 replay tasks, ``make formal`` took 353 s of wall time and 2,167 s of
-processor time, and reported f128 and tf128 of the replay proof as known failures.
+replay row gives the Format 2 tasks of the replay proof, run one at a time on the current RTL as
+described with the replay proof below, and its time is theirs. In the run of ``.ci/run`` from a
+clean clone on the RTL before the packer's credit counted the owed fill, with the Format 2 replay
+tasks, ``make formal`` took 353 s of wall time and 2,167 s of processor time, and reported f128 and
+tf128 of the replay proof as known failures.
 
 The proofs assume only what the specification guarantees of the neighbours of the units, as
 listed below. Every input not named is free in every cycle.
@@ -1297,29 +1374,68 @@ a second fill, and the first replayed block is not loaded 21 lclk after the Ack/
 With the bound raised by 2 lclk tf64 passes. The throttle term of F lclk in section 12.9 covers
 these starts, and the interface specification states that it applies in Format 2.
 
-At 128 bytes the proof fails. f128 and tf128 reach a counterexample at step 27, the last of depth
-28, with no throttled stack in the trace. From step 4 the stack offers a flit in every other
-cycle, so a1 alternates between a beat of a NEW flit and a fill NOP and a PDS beat, while the PHY
-holds rdi_pl_trdy low in every other cycle. A Nak arrives at step 10. The arbiter sends a PDS at
-step 11 while the replay is read, txp_credit stays 0 from step 11 to step 14, and the restart beat
-is on a1 at step 16. It enters the packer at step 17 behind 6 residue entries, and the fills of
-two PDS closing entries among them add two beats each. The first replayed block is loaded 17 lclk
-after the Ack/Nak register (21 lclk after the RDI receive edge), 1 lclk beyond the bound. The
-packer's credit counts residue entries, but the fill that follows each closing entry is made on
-the output side, so the residue can hold more drain time than the ceil((5S+4)/S) + ceil(6/S)
-beats of section 12.9. In the task with throttled stacks the longest start found at depth 28 is
-18 lclk: it fails with the bound set to 17 and passes with 18. The finding points at bkd_txpack
-and the PDS that bkd_arb sends in every idle credit cycle. The proof leaves out parity, RDI
-back-pressure and stalls while a start is timed, throttled stacks at 256 bytes, and every start
-after step 12.
+Before the packer's credit counted the fill owed after its closing entries, the proof failed at
+128 bytes. In the trace of f128 (``sby -f formal/replay/bkd_replay_prop.sby f128``, step 26 of
+depth 28) the stack offers a flit in every credit cycle and the PHY raises rdi_pl_stallreq in
+every other cycle and drops it again, so a1 alternates between a beat of a NEW flit and a PDS beat
+sent on txp_pause_req. The PHY holds rdi_pl_trdy low from step 6 to step 10, and the residue
+fills. A Nak arrives at step 10, txp_credit stays 0 from step 10 to step 14 while the fills of
+the closing entries leave, and the restart beat is on a1 at step 16. It enters the packer behind
+6 residue entries and a fill still owed, and the first replayed block is loaded 17 lclk after
+the Ack/Nak register against the bound of 16. tf128 was listed as a known failure for the same
+start. The credit counted
+residue entries only, so both the credit and the restart waited for the same fills.
 
-The replay proof alone was run through ``formal/run.sh`` with JOBS=8 while the shared machine
-carried a load average of about 25 to 50. It ended in FAIL after 600 s of wall time. f128 reached
-its counterexample after 579 s and was stopped at the 600 s limit while it wrote the trace, and
-tf128 was stopped at step 26. The other 14 tasks passed with 584 s of processor time in all, the
-longest (tf64) with 80 s. At a lower load f128 and tf128 reached their counterexamples with 147 s
-and 187 s of processor time. ``formal/run.sh`` lists f128 and tf128 as known failures, so
-``make formal`` reports their outcome without failing, and reports them if they pass.
+The credit now also counts the fill still owed, each closing entry in the residue at its largest
+fill, while the residue holds at least 2S entries (3 at S = 1), as described in the
+architecture, section 4.6. Below that level the fill is left out so that a running stream is not
+starved of credit. Counting the fill at every level let the RDI idle inside running streams in
+the packer's gap tests and in top-level Format 2 tests at all three widths. The directed unit
+tests txpack_nak_sparse_w64, _w128 and _w256 (section 4) reproduce the event order of the trace
+in simulation. txpack_nak_sparse_w128 failed on the earlier RTL with starts of 17 lclk and
+passes now with a longest start of 16 lclk, at the bound, so the margin at 128 bytes is small.
+
+The proof leaves out parity, RDI back-pressure and stalls while a start is timed, throttled
+stacks at 256 bytes, and every start after step 12.
+
+The Format 2 tasks were run on the current RTL one at a time with ``sby -f
+formal/replay/bkd_replay_prop.sby TASK``, five at once, while the shared machine carried a load
+average of about 70 to 90. Under that load ``formal/run.sh`` would have stopped f128 and tf128 at
+its 600 s limit, so it was not used for them. The results are listed below. The tasks of Formats 3
+to 6 (p and t) read neither the formatter nor the packer and were not run again.
+
+=====  ======  ==============  =================  ================
+Task   Result  Depth           Processor time     Wall time
+=====  ======  ==============  =================  ================
+f64    pass    33              120 s              739 s
+tf64   pass    33              132 s              810 s
+f128   pass    28              492 s              1,943 s
+tf128  pass    28              780 s              2,500 s
+f256   pass    24              115 s              743 s
+cf64   pass    33 (cover)      21 s               69 s
+cf128  pass    28 (cover)      14 s               51 s
+=====  ======  ==============  =================  ================
+
+The longest start was searched with the cover tasks of ``formal/replay/bkd_replay_longest.sby``
+(``sby -f formal/replay/bkd_replay_longest.sby l128``, and l64 and l256), whose harness covers
+each start length from 5 lclk to one past the bound with a throttled stack. The log names each
+length reached and the step at which its trace ends. None of the runs reached its full depth
+(34, 30 and 28 steps) in the time available, so the table below gives the longest start within
+the steps searched, from the Ack/Nak register to the load, without a throttled stack. The
+throttled tasks tl64, tl128 and tl256 were not run.
+
+=========  ==============  =============  =======  =====
+RDI bytes  Steps searched  Longest found  At step  Bound
+=========  ==============  =============  =======  =====
+64         0 to 14         9 lclk         14       21
+128        0 to 27         16 lclk        26       16
+256        0 to 14         7 lclk         14       14
+=========  ==============  =============  =======  =====
+
+At 128 bytes a start at the bound itself is reached, so the design has no margin there. The 64-
+and 256-byte searches end too early to say much, because a start that waits behind the residue
+needs more steps than they reached. In simulation, txpack_nak_sparse_w64, _w128 and _w256 found
+longest starts of 19, 16 and 10 lclk on the current RTL.
 
 The simulation version adds the parity term and skips the cycles after a held beat or a stall
 request. In Format 2 it counts from the replay decision to the load that takes the replayed flit's
