@@ -1231,7 +1231,7 @@ replay     the first replayed beat is on a1 within 2F+1    bkd_retx and         
            12.9 of the interface specification, less 4     bkd_txpack at
            lclk                                            RDI_BYTES 64, 128,
                                                            256
-stream     each stack's delivered stream equals its sent   bkd_arb, bkd_retx,   bounded, depth 19,    pass    948 s
+stream     each stack's delivered stream equals its sent   bkd_arb, bkd_retx,   bounded, depth 19,    pass    914 s
            stream, nothing lost, duplicated or reordered   bkd_txfmt,           window invariants
                                                            bkd_rxseq,           to depth 13
                                                            RETRY_DEPTH 4
@@ -1343,8 +1343,8 @@ The simulation checker ``bkd_prop_throttle`` asserts the same four in Formats 2 
 a_prop_throttle_lane_order), reading the arbiter's registers through the instance it is bound into.
 With the throttle of stack 1 removed in a copy of bkd_arb and bkd_arb_lanes, w256_flit and w128_f2
 fail in the base case. The throttle proof alone took 34 s of processor time in its 10 tasks
-(``make formal PROOFS=throttle JOBS=1``), the longest 6 s, and 77 s of wall time at a load average
-of about 70. The replay proof does not close by induction at the ports, because the retry buffer's
+(``make formal PROOFS=throttle JOBS=1``), the longest 6 s, and 55 s of wall time at a load average
+of about 40. The replay proof does not close by induction at the ports, because the retry buffer's
 state is not visible there.
 
 The replay proof starts the count in the cycle in which an Ack or Nak on rxs_ack_* raises
@@ -1476,9 +1476,9 @@ replay decided after the first has ended with no NEW flit between them, and
 cp_replay_pair_delivered the delivery of every flit after it at step 18. In that trace a single
 flit is replayed twice. Each further step costs about twice the one before, and depth 20 took about
 450 s of processor time against about 200 s for depth 19 on a quiet machine. The stream proof alone
-(``make formal PROOFS=stream JOBS=3``) took 948 s of processor time, 478 s in the prove task, 227 s
-in the lemma task and 243 s in the cover task, and 945 s of wall time at a load average of about
-65. A delivered flit must carry its stack and the next count of that stack. The
+(``make formal PROOFS=stream JOBS=3``) took 914 s of processor time, 459 s in the prove task, 221 s
+in the lemma task and 234 s in the cover task, and 666 s of wall time at a load average of about
+40 to 60. A delivered flit must carry its stack and the next count of that stack. The
 stream proof runs on Yices, which decides it several times faster than Bitwuzla. It leaves out
 Formats 2 and 3, the 64- and 128-byte builds, timeout replays, sequence wrap and every trace
 longer than 19 lclk.
