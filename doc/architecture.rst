@@ -466,7 +466,10 @@ The Format 2 grid is cut in 4-byte words, because every flit, PDS header and fil
 4-byte boundary. The realignment test of a beat needs the CRC of the flit at its first data lane
 before the beat's group is registered, so u1 holds its own low-half engine on that lane. When the
 flit's bytes 64 to 67 lie in the next beat, its low-half CRC and its block are held and the test
-finishes with the next beat that carries a data lane. The header for rxu_ue_realign is chosen
+finishes with the next beat that carries a data lane. The header rule of the candidate
+(interface specification, section 8.2) takes a few gates on the header bits of the registered beat
+and joins the CRC compare only at its final AND, and for a held candidate its result is registered
+with the low-half CRC. The header for rxu_ue_realign is chosen
 one stage later from registered cause flags, the header of the held block and the header of the
 last PDS lane, which keeps the choice off the u0 to u1 path. The choice between the continued and
 the fresh grid, the fill count and the residue are computed from the beat's data and the state
@@ -474,9 +477,11 @@ alone. The beat strobe, which carries dp_run and the format flag to several hund
 gates the outputs to u1 and enables the state registers, so it is never ahead of the grid
 arithmetic. The fill count of each flit position and the decrement of fill_left_q carry a keep
 attribute, because synthesis would otherwise merge them into one subtract behind the late PDS and
-grid selects. The proof in ``formal/rxunpack_f2`` (run by hand with its ``run.sh``) shows
+grid selects. The proof in ``formal/rxunpack_f2`` (run by hand with its ``run.sh``) showed
 bkd_rxunpack_f2 equal at its ports, cycle for cycle, to its form at commit b1ab546, in which the
-strobe gated the choice itself, by k-induction at RDI_BYTES 64, 128 and 256. The Format 2 state of
+strobe gated the choice itself, by k-induction at RDI_BYTES 64, 128 and 256. The header rule of
+the realignment candidate was added later and changes the ports' behaviour, so the proof against
+that form no longer applies and has not been run since. The Format 2 state of
 u1 is listed below.
 
 ================  =====  ========================================================================
@@ -488,6 +493,7 @@ residue_len_q     5      words held, 0 to 16
 residue_words_q   5      copy of residue_len_q for the flit positions, off the shifter's fanout
 held_q            1      a realignment candidate waits for its bytes 64 to 67
 held_crc_q        16     low-half CRC of the held block
+held_fit_q        1      the held block's header meets the realignment header rule
 phase_q           2      data blocks since dp_start, modulo 4, for the fill length
 fill_left_q       3      blocks of PDS fill still to check, retry off
 armed_q           1      no non-zero first-lane header judged yet in this realignment
@@ -642,7 +648,8 @@ its lanes, so that the units can be built and tested apart.
   group, and starts realignment. An all-zero header produces no lane and starts realignment.
   Either pulses rxu_resync_u3 with its group, which takes effect after the group's lanes. While
   realigning, the unpacker discards data until the first data lane of a beat starts with a
-  non-zero header and that flit passes CRC, and then continues the grid from that flit. It
+  header that meets the header rule of the specification's section 8.2 and that flit passes CRC,
+  and then continues the grid from that flit. It
   reports rxu_ue_realign with retry off as the specification's section 8.2 says, with the logged
   header on rxu_ue_hdr_u3. That header is never 0 while rxu_ue_realign is 1 and is 0 in every
   other cycle. When one beat shows several errors, it is taken from the first of these: the PDS
@@ -655,8 +662,8 @@ its lanes, so that the units can be built and tested apart.
   rxu_lanes_u3 and in every cycle in which rxu_valid_u3 is 0. A group that is still in the
   pipeline when dp_run falls is dropped with its PDS flags. The flit that ends a realignment is
   lane 0 of its group. When its bytes 64 to 67 lie in the next beat, the group comes with the
-  next beat that carries a data lane. That flit can itself meet the candidate rule, and it is
-  then a PDS lane that starts a new realignment.
+  next beat that carries a data lane. Its header meets none of PDS conditions 1 to 3 and has a
+  command other than 00b, so it is never a PDS lane.
 * PDS candidate rule. With retry on, a header is a candidate when it meets at least two of
   conditions 1 to 3, or at least one of them with B1[5:4] = 00b. Every PDS with up to two bit
   errors is then a candidate. With retry off it is a candidate when conditions 1 and 2 hold.

@@ -488,14 +488,33 @@ fill of their implicit PDS may be left out. Anywhere else the fill is sent in fu
 50% throttle needs a gap after a flit of the same stack (section 13.1).
 
 After a PDS, an all-zero header or an Active entry, the Format 2 receiver discards data until it
-finds a beat whose first data lane starts with a non-zero header and whose flit passes CRC,
-whatever its command. It then applies that flit's Ack or Nak, accepts its payload only by the
-sequence rule of section 12.3, and continues with the 68-byte grid from there. With retry on, a
-first-lane flit that fails CRC while the receiver realigns is discarded like the rest of the data,
-with no CRC error and no Nak. With retry off the
-receiver reports UE REALIGN if the fill of a PDS contains a non-zero byte, or if the first non-zero
-first-lane header found while realigning belongs to a flit that fails CRC. The header logged with
-UE REALIGN is that flit's header as received, or for a non-zero fill the header of the PDS.
+finds a beat whose first data lane starts with a flit that meets the header rule below and passes
+CRC. It then applies that flit's Ack or Nak, accepts its payload only by the sequence rule of
+section 12.3, and continues with the 68-byte grid from there. Every flit header of section 6.1
+meets the header rule, which is listed below. B1[0] is not tested with retry off.
+
+=========  ==================  ==================
+Field      With retry          Without retry
+=========  ==================  ==================
+B0[4]      0                   0
+B0[3:0]    any                 0
+B1[7:6]    00b                 00b
+B1[5:4]    01b, 10b or 11b     01b
+B1[3:1]    any                 000b
+=========  ==================  ==================
+
+While a flit is lost, the receiver tests beats whose first data lane lies inside a flit. As
+calculated for random flit bytes, such a window passes the header rule with a chance of 3/32 with retry on and
+1/4096 with retry off, and its CRC with a chance of 1/65,536. A false realignment therefore
+follows a tested beat with a chance of about 1.4 x 10^-6 with retry on and 3.7 x 10^-9 with
+retry off. Two thirds of the false realignments with retry on carry an Ack or Nak.
+
+With retry on, a first-lane flit that fails the header rule or CRC while the receiver realigns is
+discarded like the rest of the data, with no CRC error and no Nak. With retry off the receiver
+reports UE REALIGN if the fill of a PDS contains a non-zero byte, or if the first non-zero
+first-lane header found while realigning fails the header rule or belongs to a flit that fails
+CRC. The header logged with UE REALIGN is that flit's header as received, or for a non-zero fill
+the header of the PDS.
 Where one beat shows several such errors, the log takes the one earliest in the stream: a bad
 fill after a PDS of an earlier beat, then a failed flit held from the beat before, then a failed
 flit at the first data lane, then a bad fill after a PDS of the same beat.

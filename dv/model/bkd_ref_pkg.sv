@@ -212,6 +212,15 @@ package bkd_ref_pkg;
     return pds_conditions(raw, expect_seq) >= 2;
   endfunction
 
+  // Header that a realigning Format 2 receiver takes for a first flit.
+  // B1[0] stays free with retry off.
+  function automatic bit realign_header_fit(logic [15:0] raw, bit retry);
+    bit flit_header;
+    flit_header = !raw[4] && (raw[15:14] == 2'b00) && (raw[13:12] != 2'b00);
+    if (retry) return flit_header;
+    return flit_header && (raw[3:0] == 4'h0) && (raw[13:12] == 2'b01) && (raw[11:9] == 3'b000);
+  endfunction
+
   // A header that a transmitter means as a PDS carries at least one PDS mark
   function automatic bit pds_marked(logic [15:0] raw);
     return raw[4] || raw[15] || raw[14];
@@ -866,6 +875,7 @@ package bkd_ref_pkg;
     // applies each flit before asking again, so expect_seq is exact.
     function bit next(bit [7:0] expect_seq, output f2_rx_event_t event_out);
       logic [15:0] raw;
+      bit          fit;
       event_out.flit    = '0;
       event_out.bad     = 1'b0;
       event_out.on_grid = on_grid;
@@ -906,7 +916,8 @@ package bkd_ref_pkg;
           end
           if (blocks.size() < 2) return 1'b0;
           event_out.flit = assemble(0);
-          if (flit_crc_ok(FMT_68B, event_out.flit)) begin
+          fit            = realign_header_fit(event_out.flit[15:0], retry);
+          if (fit && flit_crc_ok(FMT_68B, event_out.flit)) begin
             aligned            = 1'b1;
             on_grid            = blocks[0].sof;
             offset             = 0;

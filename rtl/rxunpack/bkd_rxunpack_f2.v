@@ -27,6 +27,7 @@ module bkd_rxunpack_f2 (
   `include "bkd_defs.vh"
 
   localparam integer S = RDI_BYTES / 64;
+  localparam integer HDR_B1 = 8;
 
   input wire lclk;
   input wire rst_n;
@@ -57,6 +58,7 @@ module bkd_rxunpack_f2 (
   // span shifter stays off the stop and residue select path
   reg  [                4:0] residue_words_q;
   reg  [               15:0] held_crc_q;
+  reg                        held_fit_q;
   reg  [                1:0] phase_q;
   reg  [                2:0] fill_left_q;
   reg                        armed_q;
@@ -146,6 +148,18 @@ module bkd_rxunpack_f2 (
     end
   endgenerate
 
+  // Header rule of a first flit, off the CRC path
+  wire [1:0] first_mark = first_header[HDR_B1+BKD_HB1_PDSMK_HI:HDR_B1+BKD_HB1_PDSMK_LO];
+  wire [1:0] first_cmd = first_header[HDR_B1+BKD_HB1_CMD_HI:HDR_B1+BKD_HB1_CMD_LO];
+  wire [3:0] first_seq_high = first_header[BKD_HB0_SEQHI_HI:BKD_HB0_SEQHI_LO];
+  wire [2:0] first_seq_low = first_header[HDR_B1+BKD_HB1_SEQLO_HI:HDR_B1+BKD_HB1_SEQLO_LO+1];
+  wire first_flit_hdr = !first_header[BKD_HB0_PDS] && (first_mark == 2'b00) &&
+      (first_cmd != BKD_CMD_PDS);
+  // B1[0] is left free with retry off
+  wire first_plain_hdr = (first_seq_high == 4'd0) && (first_cmd == BKD_CMD_EXPLICIT) &&
+      (first_seq_low == 3'd0);
+  wire first_header_fit = first_flit_hdr && (retry || first_plain_hdr);
+
   wire [15:0] first_crc;
   wire [15:0] second_tail_crc;
   wire [15:0] first_tail_crc;
@@ -178,8 +192,8 @@ module bkd_rxunpack_f2 (
   // and reaches several hundred loads, gates only the outputs and the
   // register enables, so it stays off the grid and fill arithmetic.
   wire beat = take && (data_count != 3'd0);
-  wire held_good = held_q && ((held_crc_q ^ first_tail_crc) == first_dword[31:16]);
-  wire fresh_good = (data_count >= 3'd2) && first_header_set &&
+  wire held_good = held_q && held_fit_q && ((held_crc_q ^ first_tail_crc) == first_dword[31:16]);
+  wire fresh_good = (data_count >= 3'd2) && first_header_fit &&
       ((first_crc ^ second_tail_crc) == second_dword[31:16]);
 
   wire choose_cont = aligned_q || held_good;
@@ -279,6 +293,7 @@ module bkd_rxunpack_f2 (
     if (beat) begin
       residue_q  <= choose_cont ? cont_residue : fresh_residue;
       held_crc_q <= first_crc;
+      held_fit_q <= first_header_fit;
     end
   end
 

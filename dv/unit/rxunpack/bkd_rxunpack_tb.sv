@@ -30,6 +30,7 @@ module bkd_rxunpack_tb #(
   int                             false_pds_pct;
   int                             crc_err_pct;
   int                             first_err_pct;
+  int                             first_hdr_pct;
   int                             fill_err_pct;
   int                             fill_flit_pct;
   int                             fill_flits;
@@ -143,12 +144,13 @@ module bkd_rxunpack_tb #(
   // ==========================================================================
   // Each session starts at dp_start. Beats are numbered within the session
   // for the slot count and across the test for the expectations.
-  logic   [W-1:0] beat_data     [$];
-  bit     [S-1:0] beat_parity   [$];
-  int             beat_session  [$];
-  int             beat_gap      [$];
-  int             session_first [$];
-  int             run_start_good[$];
+  logic   [W-1:0] beat_data        [$];
+  bit     [S-1:0] beat_parity      [$];
+  int             beat_session     [$];
+  int             beat_gap         [$];
+  int             session_first    [$];
+  int             run_start_good   [$];
+  int             run_start_refused[$];
 
   logic   [W-1:0] build_beat;
   int             build_slot;
@@ -230,8 +232,8 @@ module bkd_rxunpack_tb #(
     pad_beat();
   endfunction
 
-  function automatic bytes_t make_flit(input int number, input bit corrupt_crc,
-                                       input bit false_pds);
+  function automatic bytes_t make_flit(input int number, input bit corrupt_crc, input bit false_pds,
+                                       input bit refused);
     bytes_t        flit;
     logic   [15:0] crc;
     logic   [ 7:0] b0;
@@ -244,6 +246,7 @@ module bkd_rxunpack_tb #(
     b0       = {protocol, 1'($urandom), 1'b0, retry ? 4'(number >> 4) : 4'h0};
     b1       = {2'b00, command, retry ? 4'(number) : 4'h0};
     flit     = {};
+    if (refused) {b1, b0} = refused_header({b1, b0});
     flit.push_back(b0);
     flit.push_back(b1);
     for (int index = 0; index < 64; index++) begin
@@ -261,6 +264,36 @@ module bkd_rxunpack_tb #(
       flit[1][7] = 1'b1;
     end
     return flit;
+  endfunction
+
+  // Header rule of the first flit of a realignment
+  function automatic bit first_fit(input logic [15:0] header);
+    bit flit_header;
+    flit_header = !header[4] && (header[15:14] == 2'b00) && (header[13:12] != 2'b00);
+    if (retry) return flit_header;
+    return flit_header && (header[3:0] == 4'h0) && (header[13:12] == 2'b01) &&
+        (header[11:9] == 3'b000);
+  endfunction
+
+  // A first flit with a good CRC whose header the realignment must refuse
+  function automatic logic [15:0] refused_header(input logic [15:0] header);
+    logic [15:0] value;
+    int          rules;
+    int          rule;
+    rules = retry ? 2 : 5;
+    forever begin
+      value = header;
+      rule  = $urandom_range(rules);
+      case (rule)
+        0:       value[15:14] = 2'($urandom_range(1, 3));
+        1:       value[13:12] = 2'b00;
+        2:       value[4] = 1'b1;
+        3:       value[3:0] = 4'($urandom_range(1, 15));
+        4:       value[11:9] = 3'($urandom_range(1, 7));
+        default: value[13:12] = 2'($urandom_range(2, 3));
+      endcase
+      if (value != 16'h0000 && !first_fit(value)) return value;
+    end
   endfunction
 
   // Half of the flips fall on the bits that the PDS rule reads
@@ -290,6 +323,7 @@ module bkd_rxunpack_tb #(
     int            pick;
     int            first_beat;
     bit            seen_close;
+    bit            refused;
 
     build_beat  = '0;
     build_slot  = 0;
@@ -308,13 +342,18 @@ module bkd_rxunpack_tb #(
       flits = ($urandom_range(3) == 0) ? $urandom_range(17, 60) : $urandom_range(1, 12);
       for (int index = 0; index < flits; index++) begin
         pick = $urandom_range(99);
+        refused = (index == 0) && seen_close && (first_hdr_pct != 0) &&
+            ($urandom_range(99) < first_hdr_pct);
         flit = make_flit(
             number,
             (index == 0) ? (pick < first_err_pct) : (pick < crc_err_pct),
             (index != 0) && ($urandom_range(
-                99) < false_pds_pct)
+                99
+            ) < false_pds_pct),
+            refused
         );
-        if (index == 0 && pick >= first_err_pct && seen_close) begin
+        if (refused && pick >= first_err_pct) run_start_refused.push_back(first_beat);
+        if (index == 0 && pick >= first_err_pct && !refused && seen_close) begin
           // Good first flit of a run that starts on a beat
           run_start_good.push_back(first_beat);
         end
@@ -354,7 +393,7 @@ module bkd_rxunpack_tb #(
         if (!retry && parity_n == 0 && S > 1 && fill_pos >= header_pos + 2 && $urandom_range(
                 99
             ) < fill_flit_pct) begin
-          flit       = make_flit(number, 1'b0, 1'b0);
+          flit       = make_flit(number, 1'b0, 1'b0, 1'b0);
           flit[0][4] = 1'b1;
           flit[1][7] = 1'b1;
           fill_crc   = crc_of(flit[0:65]);
@@ -489,7 +528,7 @@ module bkd_rxunpack_tb #(
           next_data++;
         end
         if (header != 0 && look.size() >= FLIT_BYTES) begin
-          if (flit_good(look[0:67])) begin
+          if (first_fit(header) && flit_good(look[0:67])) begin
             aligned  = 1'b1;
             span     = {};
             span_pos = dpos;
@@ -706,6 +745,7 @@ module bkd_rxunpack_tb #(
     if (!$value$plusargs("FALSE_PDS_PCT=%d", false_pds_pct)) false_pds_pct = 2;
     if (!$value$plusargs("CRC_ERR_PCT=%d", crc_err_pct)) crc_err_pct = 3;
     if (!$value$plusargs("FIRST_ERR_PCT=%d", first_err_pct)) first_err_pct = 10;
+    if (!$value$plusargs("FIRST_HDR_PCT=%d", first_hdr_pct)) first_hdr_pct = 0;
     if (!$value$plusargs("FILL_ERR_PCT=%d", fill_err_pct)) fill_err_pct = retry ? 0 : 10;
     if (!$value$plusargs("FILL_FLIT_PCT=%d", fill_flit_pct)) fill_flit_pct = retry ? 0 : 10;
 
@@ -726,6 +766,20 @@ module bkd_rxunpack_tb #(
     if (intent_missed != 0) begin
       fail($sformatf("%0d good run starts not taken for realignment", intent_missed));
     end
+
+    // A first flit with a good CRC and a refused header is never one
+    if (first_hdr_pct != 0 && run_start_refused.size() == 0) begin
+      fail("no run start with a refused header was built");
+    end
+    foreach (run_start_refused[index]) begin
+      if (run_start_refused[index] inside {realign_beats}) begin
+        fail($sformatf(
+             "run start at beat %0d with a refused header taken for realignment",
+             run_start_refused[index]
+             ));
+      end
+    end
+    $display("  %0d run starts with a good CRC and a refused header", run_start_refused.size());
 
     // Reset and run each session
     cfg_fmt      = BKD_FMT_68B;
