@@ -423,6 +423,10 @@ txcrc_false_lock_dual, _w128_dual  2, 256 or 128, 1, 128          the first flit
                                                                   inside a flit two beats later is forged to pass CRC: both
                                                                   receivers lock off the grid, CNT_CRC of B is not 0, a replay,
                                                                   streams exact. The channel cannot forge at 64 bytes
+realign_refused_w128_dual, _cmd    2, 128 or 256, 1, 128          as txcrc_false_lock, but the forged window has B1[7:6] = 01b
+                                                                  (_w128_dual) or command 00b (_cmd_dual), which the
+                                                                  realignment header rule refuses: no realignment off the grid,
+                                                                  CNT_CRC of B is 0, a replay, streams exact
 f2_nak_replay_retrain_dual, _w64   2, 256 or 64, 1, 128           Nak inside a replay, then a retrain inside the next replay and
                                                                   realignment at the Active entry, nothing lost (DR-4)
 f2_lost_ack_dual, _w64_single      2, 256 or 1, 64                Acks of an idle tail lost, timer replay recovers, no retrain
@@ -1038,6 +1042,11 @@ the Nak to the load of its first block and checked against the Format 2 bound of
 specification, section 12.9, less the 4 lclk up to the Ack/Nak register (21, 16 and 14 lclk). On
 the RTL before the packer's credit counted the owed fill, txpack_nak_sparse_w128 failed with
 starts of 17 lclk, and the other two passed.
+
+The rxunpack unit tests whose names contain _hdr_ give 20% of the first flits after a PDS a header
+that the realignment header rule refuses (interface specification, section 8.2) and a good CRC. The
+testbench checks that none of them ends a realignment, and with retry off that each one the
+receiver judges first reports UE REALIGN.
 
 5. Proofs and model checking
 ============================

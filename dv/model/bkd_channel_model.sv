@@ -46,13 +46,13 @@ module bkd_channel_model #(
   // whose byte 0 starts a flit on that grid.
   int            format = 0;
   bit            payload_seen = 1'b0;
-  logic   [15:0] pds_flips             [$];
-  logic   [15:0] hdr_flips             [$];
+  logic   [15:0] pds_flips               [$];
+  logic   [15:0] hdr_flips               [$];
   int            fill_flips = 0;
 
   // Directed flips: absolute transmitted beat number and bit of the beat
-  longint        flip_beat             [$];
-  int            flip_bit              [$];
+  longint        flip_beat               [$];
+  int            flip_bit                [$];
 
   // Parity flip: bit 0 of one byte of the parity slot that follows
   // parity_flip_skip further parity slots; the lane used is reported back
@@ -65,7 +65,9 @@ module bkd_channel_model #(
   // window at byte 0 of lane 0 of the beat false_lock_beats beats later,
   // which lies inside a flit, is rewritten into an unmarked NOP whose CRC
   // matches. A realigning receiver then locks off the sender's grid.
+  // false_lock_hdr can replace the NOP header.
   int            false_lock_beats = 0;
+  int            false_lock_hdr = 'h1000;
   int            false_lock_wait = -1;
   int            false_locks = 0;
 
@@ -231,7 +233,7 @@ module bkd_channel_model #(
     false_lock_beats = 0;
     false_lock_wait  = -1;
     if (restart_beat || beat.sof[0] || !second_in_flit) return;
-    beat.data[0+:16]   = hdr_make(2'b00, 1'b0, CMD_EXPLICIT, 8'd0);
+    beat.data[0+:16]   = false_lock_hdr[15:0];
     window             = '0;
     window[0+:528]     = beat.data[0+:528];
     crc                = crc16(window, 0, 66);

@@ -1059,6 +1059,7 @@ module bkd_tb_top #(
   `include "bkd_tb_tests_stress.svh"
   `include "bkd_tb_tests_txcrc.svh"
   `include "bkd_tb_tests_progress.svh"
+  `include "bkd_tb_tests_realign.svh"
 
   // ==========================================================================
   // Sequence
@@ -1166,6 +1167,7 @@ module bkd_tb_top #(
         if (!found_test) run_tests_stress(test_name, found_test);
         if (!found_test) run_tests_txcrc(test_name, found_test);
         if (!found_test) run_tests_progress(test_name, found_test);
+        if (!found_test) run_tests_realign(test_name, found_test);
         if (!found_test) finish_test(1'b0, {"unknown test ", test_name});
       end
     endcase
