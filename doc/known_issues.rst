@@ -97,15 +97,20 @@ Each line gives the effect and its cause.
   interface specification, section 12.1, is reached only by the front-end unit test
   (front_f6_m1_w256_dual) and checked by the formatter's checker in every test.
 * False realignment in Format 2. A realigning receiver takes the first beat whose first data
-  lane starts with a non-zero header and a 68-byte window that passes CRC (interface
-  specification, section 8.2). A window inside a flit passes by chance about once in 65,536, so
-  after a lost first flit the receiver can lock off the sender's grid. It then applies the
-  window's Ack/Nak field, which in range would purge flits not yet received, and delivers the
-  window when it reads as a payload flit with an explicit number equal to E. The flits after it
-  fail CRC and are recovered by a Nak. In rs_f2_crc_w128_s2 the RTL receiver of side B and the
-  reference receiver both realigned so on the beat received at lclk 42711, on a window that read
-  as a marked NOP, with no effect beyond the Nak. The wire monitor counts these realignments and
-  leaves the flits framed after them unchecked for CRC.
+  lane starts with a header that meets the realignment header rule and a 68-byte window that
+  passes CRC (interface specification, section 8.2). After a lost first flit it tests beats whose
+  first data lane lies inside a flit, and such a window is taken, as calculated for random flit
+  bytes, with a chance of about 1.4 x 10^-6 per tested beat with retry on and 3.7 x 10^-9 with
+  retry off, against 1/65,536 before the rule. The receiver then locks off the sender's grid. It
+  applies the window's Ack/Nak field, which in range would purge flits not yet received, and
+  delivers the window when it reads as a payload flit with an explicit number equal to E. The
+  flits after it fail CRC and are recovered by a Nak. In rs_f2_crc_w128_s2 the RTL receiver of
+  side B and the reference receiver both realigned so on the beat received at lclk 42711, on a
+  window that read as a marked NOP, with no effect beyond the Nak. That run predates the rule and
+  has not been repeated. The wire monitor counts these realignments and leaves the flits framed
+  after them unchecked for CRC. txcrc_false_lock_dual and _w128_dual show a forged window that
+  meets the rule still taken, and realign_refused_w128_dual and _cmd_dual show one that misses it
+  passed by.
 * The four-lane sequence check in bkd_rxseq and the replay lane walk in bkd_retx and bkd_arb run
   one flit after another in one cycle. The synthesis of the dual build meets 360 MHz with them,
   but their layout margin is small (doc/synthesis.rst).
