@@ -141,9 +141,17 @@ module bkd_rxunpack_chk #(
   // ==========================================================================
   // Realigning from a resync until the next group. The first group after it
   // starts with the flit that ended the realignment, so its lane 0 carries a
-  // non-zero header and a good CRC. That flit can itself be a PDS candidate,
-  // whose lane shows no CRC result.
+  // good CRC and a header that meets the realignment header rule.
   logic realigning;
+  logic first_fit;
+
+  always_comb begin
+    first_fit = !rxu_hdr_u3[4] && (rxu_hdr_u3[15:14] == 2'b00) && (rxu_hdr_u3[13:12] != 2'b00);
+    if (!cfg_retry) begin
+      first_fit = first_fit && (rxu_hdr_u3[3:0] == 4'h0) && (rxu_hdr_u3[13:12] == 2'b01) &&
+          (rxu_hdr_u3[11:9] == 3'b000);
+    end
+  end
 
   always_ff @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -170,7 +178,7 @@ module bkd_rxunpack_chk #(
   a_f2_no_lane_realigning :
   assert property (@(posedge lclk) disable iff (!rst_n)
       rxu_valid_u3 && cfg_fmt == BKD_FMT_68B && realigning |->
-          (rxu_crc_ok_u3[0] || rxu_pds_u3[0]) && rxu_hdr_u3[15:0] != 16'd0);
+          rxu_crc_ok_u3[0] && !rxu_pds_u3[0] && first_fit);
 
   a_f2_pds_closes_group :
   assert property (@(posedge lclk) disable iff (!rst_n)
