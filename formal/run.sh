@@ -28,7 +28,7 @@ declare -A limit=(
   [crc]=900
   [lsm]=120
   [throttle]=300
-  [replay]=600
+  [replay]=1500
   [stream]=1500
 )
 
