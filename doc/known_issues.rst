@@ -69,13 +69,6 @@ and the testbench stand. Each line gives the reason.
   fewer lanes than the credit and no fill NOPs, which the arbiter no longer sends (architecture,
   section 4.9). The packer then leaves the RDI idle inside the stream. The tests stay to show the
   packer's behaviour on such input.
-* rs_f2_crc_w128_s2: L1 is not entered in a Format 2 stress run at 128 bytes with one flit in
-  eight corrupted, after retrains, a LinkReset and a stall. At the L1 request every LSM of both
-  sides enters L1 and both retry buffers empty, but both sides go on sending Nak NOPs, and side B
-  never requests L1 on the RDI while side A does. The run looks like rs_l1_nak_phase_f2_w128_s1,
-  and the cause has not been traced. The run used to stop earlier on a flit that the wire monitor
-  framed with a bad CRC, which was a realignment off the sender's grid (section 4) and not a
-  transmit fault.
 
 4. Weaknesses
 =============
