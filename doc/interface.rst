@@ -733,10 +733,13 @@ The PHY and the adapter follow the rules below. The testbench PHY model implemen
   every LSM is in LinkError and no protocol layer holds fdi_lp_linkerror. The PHY goes to Reset
   when neither side asserts rdi_lp_linkerror.
 * The adapter requests L1 or L2 only when all enabled LSMs are in that state, the retry buffer is
-  empty and the transmit stream is paused. Once made, the request is held while the LSMs and the
-  retry buffer stay so, also when the stream starts again, because a Nak scheduled on an idle link
-  is sent in NOP flits until a flit is accepted (section 12.3). The PHY enters the state when both
-  sides request it, after the stall handshake.
+  empty, and either the transmit stream is paused or the receiver owes nothing but a scheduled Nak
+  (NAK_SCHEDULED set and ACK_PENDING clear). The second case is needed because a Nak scheduled on
+  an idle link is sent in NOP flits until a flit is accepted (section 12.2). Once the partner has
+  nothing left to send, no flit is accepted, and in Format 2 these NOPs follow each other too
+  closely for the stream to pause. Once made, the request is held while the LSMs and the retry
+  buffer stay so, also when the stream starts again. The PHY enters the state when both sides
+  request it, after the stall handshake.
   The adapter leaves it by requesting Active, which it does as soon as an enabled LSM is no
   longer in that state or a protocol layer of a stack in that state requests Active, and each
   local ParityFeature Req sent on the way out has its answer. The RDI re-enters Active as after a
@@ -1002,7 +1005,8 @@ sent leaves ACK_PENDING set, so the next header acknowledges it. A sent Nak leav
 set. When nothing else is
 to be sent and ACK_PENDING or NAK_SCHEDULED is set, the adapter sends a NOP flit to carry it.
 Because a sent Nak stays scheduled, an otherwise idle link carries NOPs with the Nak until a flit
-is accepted.
+is accepted. When the partner has nothing left to send, that lasts as long as the RDI stays Active,
+so an L1 or L2 request does not wait for the stream to pause in this state (section 10.2).
 
 12.3 Receiver
 -------------
