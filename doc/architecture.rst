@@ -553,6 +553,9 @@ pex_par_first       pex to lsm  level from a resolution with CTRL.PAR_EN set unt
 pex_rx_run          pex to lsm  the partner's RxRun matches the local Active entry count
 pex_sb_sent         pex to lsm  pulse: the LinkMgmt message taken last leaves on the sideband
                                 pins. The LSM handshake timers start from it
+rxs_nak_only        rxseq to    NAK_SCHEDULED set and ACK_PENDING clear, so that the stream
+                    lsm         carries only repeats of the Nak. Lets the L1 or L2 request be
+                                made while the stream runs
 pex_ue_par_timeout  pex to top  pulse: a ParityFeature Req got no answer in 8 ms, joins UE
                                 LSM_TIMEOUT
 lsm_ce_sb_unexp     lsm to top  registered pulse: an LSM dropped an unexpected LinkMgmt message,

@@ -290,6 +290,7 @@ module bkd_adapter (
   wire [                          2:0] rxs_nak_cnt;
   wire                                 rxs_ack_pend;
   wire                                 rxs_nak_sched;
+  wire                                 rxs_nak_only;
   wire [                          7:0] rxs_good_seq;
   wire                                 rxs_ce_crc;
   wire                                 rxs_ue_crc;
@@ -631,6 +632,7 @@ module bkd_adapter (
       .rxs_nak_cnt    (rxs_nak_cnt),
       .rxs_ack_pend   (rxs_ack_pend),
       .rxs_nak_sched  (rxs_nak_sched),
+      .rxs_nak_only   (rxs_nak_only),
       .rxs_good_seq   (rxs_good_seq),
       .txf_ack_sent   (txf_ack_sent),
       .rxs_ce_crc     (rxs_ce_crc),
@@ -674,6 +676,7 @@ module bkd_adapter (
       .rtx_empty        (rtx_empty),
       .rtx_stack_pend   (rtx_stack_pend),
       .txp_paused       (txp_paused),
+      .rxs_nak_only     (rxs_nak_only),
       .csr_sw_retrain   (csr_sw_retrain),
       .lsm_rdi_sts      (lsm_rdi_sts),
       .lsm_rdi_active   (lsm_rdi_active),

@@ -27,6 +27,7 @@ module bkd_lsm_chk #(
     input logic [         7:0] ue_event,
     input logic                rtx_empty,
     input logic                txp_paused,
+    input logic                rxs_nak_only,
     input logic [         3:0] lsm_rdi_sts,
     input logic                lsm_rdi_active,
     input logic                lsm_retrain,
@@ -353,7 +354,7 @@ module bkd_lsm_chk #(
       linkerror_d  <= 1'b0;
     end else begin
       sts_d <= lsm_rdi_sts;
-      pm_ok_d <= rtx_empty && txp_paused;
+      pm_ok_d <= rtx_empty && (txp_paused || rxs_nak_only);
       pm_held_d <= rtx_empty && (rdi_lp_state_req inside {BKD_REQ_L1, BKD_REQ_L2});
       req_d <= rdi_lp_state_req;
       retrain_ok_d <= pex_par_done && !any_active;

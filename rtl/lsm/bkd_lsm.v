@@ -29,6 +29,7 @@ module bkd_lsm (
     rtx_empty,
     rtx_stack_pend,
     txp_paused,
+    rxs_nak_only,
     csr_sw_retrain,
     lsm_rdi_sts,
     lsm_rdi_active,
@@ -80,6 +81,7 @@ module bkd_lsm (
   input wire rtx_empty;
   input wire [STACKS-1:0] rtx_stack_pend;
   input wire txp_paused;
+  input wire rxs_nak_only;
   input wire csr_sw_retrain;
   output wire [3:0] lsm_rdi_sts;
   output wire lsm_rdi_active;
@@ -413,6 +415,7 @@ module bkd_lsm (
   reg        unexp_q;
   reg  [3:0] rdi_req_n;
   wire       pm_exit;
+  wire       pm_quiet;
   reg  [3:0] rdi_req_q;
   reg        linkerror_q;
   wire       ue_link;
@@ -432,10 +435,14 @@ module bkd_lsm (
   assign pm_exit = ((lsm_rdi_sts_q == BKD_ST_L1) || (lsm_rdi_sts_q == BKD_ST_L2)) &&
                    (any_pm_wake || !all_en_pm);
 
-  // An L1 or L2 request is held when the stream starts again. A Nak that is
-  // scheduled on an idle link goes out in NOP flits until a flit is accepted,
-  // and dropping the request for each of them can keep the two sides out of
-  // step for good.
+  // A Nak that is scheduled on an idle link goes out in NOP flits until a
+  // flit is accepted, which never happens once the partner has nothing left
+  // to send, and in Format 2 these NOPs come too close for the stream to
+  // pause. The L1 or L2 request is therefore also made while the receiver
+  // owes nothing but that Nak, and once made it is held when the stream
+  // starts again, so that the two sides cannot take turns.
+  assign pm_quiet = txp_paused || rxs_nak_only;
+
   always @(*) begin
     case (lsm_rdi_sts_q)
       BKD_ST_RESET: begin
@@ -447,10 +454,10 @@ module bkd_lsm (
         end else if (retrain_pend_q) begin
           rdi_req_n = BKD_REQ_RETRAIN;
         end else if (all_en_l2 && !any_pm_wake && rtx_empty &&
-                     (txp_paused || (rdi_req_q == BKD_REQ_L2))) begin
+                     (pm_quiet || (rdi_req_q == BKD_REQ_L2))) begin
           rdi_req_n = BKD_REQ_L2;
         end else if (all_en_l1 && !any_pm_wake && rtx_empty &&
-                     (txp_paused || (rdi_req_q == BKD_REQ_L1))) begin
+                     (pm_quiet || (rdi_req_q == BKD_REQ_L1))) begin
           rdi_req_n = BKD_REQ_L1;
         end else begin
           rdi_req_n = BKD_REQ_ACTIVE;

@@ -30,6 +30,7 @@ module bkd_rxseq (
     rxs_nak_cnt,
     rxs_ack_pend,
     rxs_nak_sched,
+    rxs_nak_only,
     rxs_good_seq,
     txf_ack_sent,
     rxs_ce_crc,
@@ -73,6 +74,7 @@ module bkd_rxseq (
   output wire [2:0] rxs_nak_cnt;
   output wire rxs_ack_pend;
   output wire rxs_nak_sched;
+  output wire rxs_nak_only;
   output wire [7:0] rxs_good_seq;
   input wire txf_ack_sent;
   output wire rxs_ce_crc;
@@ -282,6 +284,7 @@ module bkd_rxseq (
   assign rxs_good_seq    = rxs_good_q;
   assign rxs_ack_pend    = rxs_ack_pend_q || rxs_nak_sched_q;
   assign rxs_nak_sched   = rxs_nak_sched_q;
+  assign rxs_nak_only    = rxs_nak_sched_q && !rxs_ack_pend_q;
   assign rxs_ack_valid   = rxs_ack_valid_q;
   assign rxs_ack_nak     = rxs_ack_nak_q;
   assign rxs_ack_seq     = rxs_ack_seq_q;
