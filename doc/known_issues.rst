@@ -64,12 +64,6 @@ and the testbench stand. Each line gives the reason.
   fewer lanes than the credit and no fill NOPs, which the arbiter no longer sends (architecture,
   section 4.9). The packer then leaves the RDI idle inside the stream. The tests stay to show the
   packer's behaviour on such input.
-* rs_l1_nak_phase_f2_w128_s1: L1 is not entered in a stress run in Format 2 at 128 bytes with one
-  flit in five corrupted. Runs of this kind first failed because each side dropped its L1 request
-  whenever a NOP carried its scheduled Nak, in turn with the other side. The request is now held
-  (interface specification, section 10.2), but this run still fails: side A keeps 8 flits
-  unacknowledged to the end while both sides send Nak NOPs, so A never requests L1. The cause has
-  not been traced. The run stalls there and loses no data.
 * rs_f2_crc_w128_s2: in a Format 2 stress run at 128 bytes with retrains, LinkReset, a stall and
   L1, the wire monitor finds a flit from side A with a bad CRC and no channel error. The receiver
   drops the flit by its CRC and no wrong data is delivered, but whether the transmitter or the

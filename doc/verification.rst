@@ -640,8 +640,37 @@ run is cut down. The rs_ block of ``dv/tests.list`` runs 7 random and 5 stress s
 and 192 over 64, 128 and 256 bytes, one, two and four modules and both stack counts, and two
 stress_l1_nak runs, which corrupt an Ack NOP and then a Nak NOP on a drained link and require L1
 entry and the return of traffic. About 680 further seeds were run once outside the list: 300
-random runs over 36 builds passed, and of 240 stress runs 7 did not enter L1. Two runs that still
-fail are kept as known failures (doc/known_issues.rst).
+random runs over 36 builds passed, and of 240 stress runs 7 did not enter L1. One run that still
+fails is kept as a known failure (doc/known_issues.rst).
+
+The progress task (``bkd_tb_tests_progress.svh``, test l1_nak_only) builds on a drained link the
+state in which side A repeats a Nak after side B's last flit, and then asks both sides for L1.
+Corrupted flits are placed by count, and each forced flip lies in byte 20, away from the Format 2
+header. A corrupted NOP that is the first flit after a PDS is dropped by realignment without a
+Nak, so the loss from B is placed where a flit precedes it in the same run. Two orders are used.
+In the first, A sends one flit and the second Ack NOP from B is corrupted (+B_SKIP=1). In the
+second, B sends two flits, A's Ack NOP for them is corrupted, B's timer replays both, and the
+second copy is corrupted (+B_BURST=2, +A_SKIP=0, +B_SKIP=3). The test fails unless A still sends
+Nak NOPs before the L1 request, and then requires L1 within 20,000 lclk, the exit and one more
+round of traffic. The pg_l1_nak lines are listed below. Each was also run on the RTL before the
+L1 request of the interface specification, section 10.2, took the Nak case.
+
+======================  ==========================  ======  ==================  ==================
+Test                    Build                       Format  Order, trdy         Before the change
+======================  ==========================  ======  ==================  ==================
+pg_l1_nak_f2_w64_s1     single, 64 bytes, depth 32  2       replay              L1 not entered
+pg_l1_nak_f2_w128_s1    single, 128, depth 32       2       replay              L1 not entered
+pg_l1_nak_f2_w128_dual  dual, 128, depth 128        2       replay              L1 not entered
+pg_l1_nak_f2_w256_s1    single, 256, depth 32       2       lost Ack, 40%       L1 not entered
+pg_l1_nak_f6_w64_s1     single, 64, depth 32        6       replay              passes
+pg_l1_nak_f6_w128_dual  dual, 128, depth 128        6       replay              passes
+pg_l1_nak_f6_w256_dual  dual, 256, depth 128        6       replay, 40%         passes
+======================  ==========================  ======  ==================  ==================
+
+In Format 6 the Nak NOPs leave idle lclk between them at every width, so the stream pauses and the
+old request rule was met as well. These lines check the new rule in the 256-byte formats but do
+not show the hang. In Format 2 at 256 bytes with rdi_pl_trdy always high the stream also pauses
+between the NOPs, so that line holds rdi_pl_trdy at 40% while L1 is asked for.
 
 3.11 Link states, parity and registers
 --------------------------------------

@@ -36,6 +36,8 @@ module bkd_channel_model #(
   int            parity_n = 0;
   int            force_flits = 0;
   int            force_bits = 1;
+  int            force_at = -1;
+  int            force_skip = 0;
 
   // Format 2: the channel follows the sender's 68-byte grid. Each queued
   // mask is XORed into the header {B1, B0} of the next payload flit, or of
@@ -122,6 +124,18 @@ module bkd_channel_model #(
     end
   endfunction
 
+  // The forced flits follow force_skip flits that pass intact, and each takes
+  // the bit force_at when it is set, so that a test can keep a flip off the
+  // Format 2 header, where it can read as a PDS
+  function automatic void choose_forced();
+    if (force_at >= 0) begin
+      flips.delete();
+      flips.push_back(force_at);
+    end else begin
+      choose_flips(force_bits);
+    end
+  endfunction
+
   // Format 2 block: flips by byte role on the sender's grid. Returns 1 when
   // a bit of the block was flipped.
   function automatic bit corrupt_f2(ref logic [511:0] data);
@@ -134,10 +148,12 @@ module bkd_channel_model #(
         ROLE_FLIT: begin
           if (stream.offset[b] == 0) begin
             raw = data[b*8+:16];
-            if (force_flits > 0) begin
+            if (force_flits > 0 && force_skip > 0) begin
+              force_skip--;
+            end else if (force_flits > 0) begin
               force_flits--;
               bad_unit = stream.unit_of[b];
-              choose_flips(force_bits);
+              choose_forced();
             end else if (error_every > 0 && $urandom_range(error_every - 1, 0) == 0) begin
               bad_unit = stream.unit_of[b];
               choose_flips($urandom_range(3, 1));
@@ -222,10 +238,12 @@ module bkd_channel_model #(
           if (block_in_flit == 0) begin
             beat.sof[lane] = 1'b1;
             flit_bad       = 1'b0;
-            if (force_flits > 0) begin
+            if (force_flits > 0 && force_skip > 0) begin
+              force_skip--;
+            end else if (force_flits > 0) begin
               force_flits--;
               flit_bad = 1'b1;
-              choose_flips(force_bits);
+              choose_forced();
             end else if (error_every > 0 && $urandom_range(error_every - 1, 0) == 0) begin
               flit_bad = 1'b1;
               choose_flips($urandom_range(3, 1));

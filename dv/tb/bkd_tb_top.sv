@@ -1012,6 +1012,7 @@ module bkd_tb_top #(
   `include "bkd_tb_tests_cov.svh"
   `include "bkd_tb_tests_corner.svh"
   `include "bkd_tb_tests_stress.svh"
+  `include "bkd_tb_tests_progress.svh"
 
   // ==========================================================================
   // Sequence
@@ -1117,6 +1118,7 @@ module bkd_tb_top #(
         if (!found_test) run_tests_cov(test_name, found_test);
         if (!found_test) run_tests_corner(test_name, found_test);
         if (!found_test) run_tests_stress(test_name, found_test);
+        if (!found_test) run_tests_progress(test_name, found_test);
         if (!found_test) finish_test(1'b0, {"unknown test ", test_name});
       end
     endcase
