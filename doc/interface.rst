@@ -1122,6 +1122,52 @@ but these replays are not counted and request nothing more until the datapath st
 until the RDI leaves Active. A PHY that is slow to serve the Retrain therefore sees one request,
 and the escalation does not run on to LinkError in the meantime.
 
+12.6.1 Progress
+~~~~~~~~~~~~~~~
+
+Retry makes progress on a clean channel whatever Naks arrive. While the RDI is Active on both
+sides, the sequence-number handshake is over, no stall is requested, the transmitter has requested
+neither Retrain nor LinkError since the RDI entered Active, and no flit is corrupted on the channel
+or dropped by a receiver for a full FIFO, the transmitter purges its oldest unacknowledged flit, or
+requests Retrain or LinkError, within B lclk of the latest of these three moments: the start of
+these conditions, the previous purge, and the moment its retry buffer stopped being empty.
+
+B = 375 T + 2 S + 4 F + L_AB + L_BA
+
+T is the flit time in lclk (RETRY_CTRL.FLIT_TIME) and F = 256/RDI_BYTES. S is the replay-start
+bound of section 12.9 for the format in use, which is 2F + 7 lclk in Formats 3 to 6 and the Format 2
+bound in Format 2, with P and the throttle term where they apply. L_AB and L_BA are the channel
+latencies in lclk from the RDI transfer at one side to the receive port of the other. An lclk in
+which rdi_pl_trdy is low at either side is not counted. Because every unacknowledged flit becomes
+the oldest in turn, each is acknowledged within B times one more than the number of flits ahead of
+it. With reset values, no parity, no throttled stack and zero channel latency B is as listed below.
+
+=========  ===  ==============  ==============
+RDI bytes  T    Formats 3 to 6  Format 2
+=========  ===  ==============  ==============
+64         4    1546            1566
+128        2    780             798
+256        1    397             415
+=========  ===  ==============  ==============
+
+The bound is derived as follows. The replay timer counts at least once per flit time while the
+buffer holds a flit, and only a purge, a replay decision or an escalation clears it, so a decision
+falls at most 375 T after the start. A Nak can only bring it forward, because a Nak whose number is
+stored is ignored and any other Nak in range starts a replay at once. The limits decide what the
+decision is, not when it falls. With the replay count at REPLAY_LIMIT it is a Retrain request, and
+with the retrain count at RETRAIN_LIMIT a LinkError request. A replay decided on a clean channel
+sends the oldest unacknowledged flit first and explicit, and loads its first beat into the RDI
+output register within S - 4 lclk (section 12.9 less the receive stages). Its last beat follows
+F - 1 lclk later and reaches the partner after L_AB. The partner accepts the flit or takes it as a
+duplicate, and either way its next header carries the Ack. That header is a NOP within
+F + 1 lclk or one of the partner's next two payload flits, one flit position more with a
+throttled stack, so it is at most 3F lclk later than a replayed flit would be, and it takes the
+replay-start path of section 12.9 from the partner's receive port to its RDI output register
+within S + 3F lclk. It arrives after L_BA and purges the flit at the Ack/Nak register 4 lclk
+later. The sum is 375 T + 2S + 4F + L_AB + L_BA - 1 lclk. On a channel that keeps corrupting, the
+same timer argument still gives a purge or an escalation request within (REPLAY_LIMIT + 1)
+timer periods, because each counted replay without a purge raises the replay count.
+
 12.7 Sequence-number handshake
 ------------------------------
 
