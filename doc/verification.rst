@@ -92,6 +92,34 @@ With PARTNER = 1 side B is the partner model, which checks the RTL against an in
 implementation of the same rules. With PARTNER = 2 both sides are partner models, which checks the
 testbench itself.
 
+The retry checker asserts the progress bound of the interface specification, section 12.6.1
+(a_progress_bound), in every top-level test. Its count of lclk starts again at every purge,
+whenever the retry buffer is empty and in every lclk in which the bound is not armed, so every
+event that disarms it also starts a new interval. The count leaves out the lclk in which
+rdi_pl_trdy is low on either side, and the bound takes the channel latencies of the run
+(link_latency). The bound is armed in an lclk in which all of the conditions below hold. The
+testbench top combines the last four into link_clean.
+
+===================================================  ======================================================
+Condition                                            Keeps out
+===================================================  ======================================================
+retry on, Formats 2 to 6, datapath running,          retry off, Format 1, the RDI out of Active
+lsm_clear low
+sequence-number handshake over                       the handshake after each Active entry
+no Retrain or LinkError requested by the             escalation while the PHY has not yet served it
+transmitter since the datapath started
+both RDIs Active                                     Retrain, L1, L2, LinkReset and LinkError once entered
+no rdi_pl_stallreq at either side                    the PHY stall before it leaves Active (L1 or L2 entry,
+                                                     Retrain)
+no corrupted beat sent by either channel             random, forced, header, PDS, fill and parity flips
+no flit dropped for a full receive FIFO at either    receive backpressure beyond the FIFO bound
+side (CE or UE OVERFLOW)
+===================================================  ======================================================
+
+An L1 or L2 request needs an empty retry buffer, so the bound has nothing to check while one is
+held. The partner model's FIFOs do not overflow. The checker prints the longest armed wait of each
+run with its bound.
+
 3. Top-level tests
 ==================
 
@@ -1039,7 +1067,8 @@ bkd_arb_chk        c_replay (replay flit), c_hs_nop (handshake NOP), c_throttle_
 bkd_retx_chk       c_replay, c_restart (decision during a replay), c_hs_exit_replay,
                    c_timeout, c_retrain, c_retrain_limit, c_full (rtx_room low), c_wrap
                    (number 255 sent), c_prefetch_full, c_purge (purge during a replay),
-                   c_ack_in_hs (Ack during the handshake)
+                   c_ack_in_hs (Ack during the handshake), c_progress_purge (purge after a
+                   wait while the progress bound is armed)
 bkd_txfmt_chk      c_implicit (payload flit with an Ack/Nak command), c_nak_nop (NOP carrying
                    a Nak), c_multi_beat (flit over several beats)
 bkd_txpack_chk     c_residue, c_parity_lane, c_need_fill, c_trdy_hold (rdi_pl_trdy low),

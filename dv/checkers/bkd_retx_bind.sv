@@ -3,7 +3,8 @@
 // ============================================================================
 
 // Bound to the top, so that the checker also sees the RDI beats and the
-// packer's credit.
+// packer's credit. The clean link, both sides' rdi_pl_trdy and the channel
+// latency come from the testbench top for the progress bound.
 bind bkd_adapter bkd_retx_chk #(
     .RDI_BYTES  (RDI_BYTES),
     .RETRY_DEPTH(RETRY_DEPTH),
@@ -73,5 +74,8 @@ bind bkd_adapter bkd_retx_chk #(
     .rtx_wr_now          (u_retx.u_buf.rtx_wr_now),
     .rtx_load            (u_retx.u_buf.rtx_load),
     .rtx_mid_q           (u_retx.u_buf.rtx_mid_q),
-    .rtx_pend_q          (u_retx.u_buf.rtx_pend_q)
+    .rtx_pend_q          (u_retx.u_buf.rtx_pend_q),
+    .tb_link_clean       (bkd_tb_top.link_clean),
+    .tb_link_trdy        (bkd_tb_top.link_trdy),
+    .tb_link_latency     (bkd_tb_top.link_latency)
 );

@@ -71,7 +71,10 @@ module bkd_retx_chk #(
     input logic                           rtx_wr_now,
     input logic                           rtx_load,
     input logic                           rtx_mid_q,
-    input logic                           rtx_pend_q
+    input logic                           rtx_pend_q,
+    input logic                           tb_link_clean,
+    input logic                           tb_link_trdy,
+    input int                             tb_link_latency
 );
 
   localparam int WINDOW = (RETRY_DEPTH < 254) ? RETRY_DEPTH : 254;
@@ -370,6 +373,83 @@ module bkd_retx_chk #(
   assert property (@(posedge lclk) disable iff (!rst_n)
       rp_wait_q && rp_first_taken |->
       rp_lclk_q + 8'd1 <= 8'(REPLAY_BOUND) + rp_parity + rp_throttle);
+
+  // ==========================================================================
+  // Progress bound
+  // ==========================================================================
+  // While the link is clean, the oldest unacknowledged flit is purged, or
+  // Retrain or LinkError is requested, within the bound of the interface
+  // specification, section 12.6.1. The count starts again at every purge,
+  // while the buffer is empty and in every lclk in which the bound is not
+  // armed, and leaves out the lclk in which either rdi_pl_trdy is low.
+  localparam int START_256 = 2 * F + 7;
+  localparam int START_F2 = 9 + (5 * S + 4 + S - 1) / S + (6 + S - 1) / S + 1;
+
+  logic pg_escalated_q;
+  logic [31:0] pg_lclk_q;
+  logic [31:0] pg_max_q;
+  int pg_max_bound_q;
+
+  wire [3:0] pg_flit_time = (csr_flit_time == 4'd0) ? 4'd1 : csr_flit_time;
+  wire pg_armed = on && cfg_run && !lsm_clear && !rtx_hs && !pg_escalated_q && tb_link_clean;
+  wire pg_waiting = pg_armed && rtx_unacked_q != 9'd0;
+  int pg_start;
+  int pg_bound;
+
+  always_comb begin
+    pg_start = (f2 ? START_F2 : START_256) + int'(rp_parity) + int'(rp_throttle);
+    pg_bound = 375 * int'(pg_flit_time) + 2 * pg_start + 4 * F + tb_link_latency;
+  end
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      pg_escalated_q <= 1'b0;
+      pg_lclk_q      <= '0;
+      pg_max_q       <= '0;
+      pg_max_bound_q <= 0;
+    end else begin
+      if (!cfg_run) begin
+        pg_escalated_q <= 1'b0;
+      end else if (rtx_retrain_req || rtx_ue_retrain_limit) begin
+        pg_escalated_q <= 1'b1;
+      end
+
+      if (!pg_waiting || rtx_purge) begin
+        pg_lclk_q <= '0;
+      end else if (tb_link_trdy) begin
+        pg_lclk_q <= pg_lclk_q + 32'd1;
+      end
+
+      if (pg_waiting && pg_lclk_q > pg_max_q) begin
+        pg_max_q       <= pg_lclk_q;
+        pg_max_bound_q <= pg_bound;
+      end
+    end
+  end
+
+  a_progress_bound :
+  assert property (@(posedge lclk) disable iff (!rst_n) pg_waiting |-> int'(pg_lclk_q) <= pg_bound)
+  else
+    $error(
+        "%0d unacknowledged flits, no purge or escalation for %0d lclk on a clean link, bound %0d",
+        $sampled(
+            rtx_unacked_q
+        ),
+        $sampled(
+            pg_lclk_q
+        ),
+        $sampled(
+            pg_bound
+        )
+    );
+
+  c_progress_purge :
+  cover property (@(posedge lclk) disable iff (!rst_n) pg_waiting && rtx_purge && pg_lclk_q > 32'd0);
+
+  final begin
+    if (pg_max_q > 0)
+      $display("%m: longest clean wait for a purge %0d lclk, bound %0d", pg_max_q, pg_max_bound_q);
+  end
 
   a_escalation_exclusive :
   assert property (@(posedge lclk) disable iff (!rst_n) !(rtx_retrain_req && rtx_ue_retrain_limit));

@@ -64,6 +64,7 @@ module bkd_channel_model #(
   longint        active_beats = 0;
   longint        beats_dropped = 0;
   int            flits_corrupted = 0;
+  longint        beats_corrupted = 0;
   int            headers_corrupted = 0;
   int            pds_corrupted = 0;
   int            fills_corrupted = 0;
@@ -268,6 +269,7 @@ module bkd_channel_model #(
         end
       end
       if (format == FMT_68B) stream.end_beat();
+      if (beat.data != tx_data) beats_corrupted++;
       beats_sent++;
       active_beats++;
       line.push_back(beat);

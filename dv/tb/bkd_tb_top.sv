@@ -153,6 +153,9 @@ module bkd_tb_top #(
   logic        sb_inject_valid[2] = '{1'b0, 1'b0};
   logic [31:0] sb_inject_data [2] = '{32'd0, 32'd0};
 
+  // Receive FIFO overflow of each side, for the clean link below
+  logic        rx_overflow    [2];
+
   // ==========================================================================
   // Adapters, FDI agents and APB masters
   // ==========================================================================
@@ -168,6 +171,9 @@ module bkd_tb_top #(
       ) u_dut (
           `BKD_TB_ADAPTER_PORTS
       );
+
+      // The partner model's FIFOs never overflow
+      assign rx_overflow[x] = 1'b0;
     end else begin : g_rtl
       // The netlist of the gate-level build has its parameters built in
       bkd_adapter #(
@@ -181,6 +187,12 @@ module bkd_tb_top #(
       ) u_dut (
           `BKD_TB_ADAPTER_PORTS
       );
+
+`ifndef BKD_GL
+      assign rx_overflow[x] = u_dut.u_rxseq.rxs_ce_overflow || u_dut.u_rxseq.rxs_ue_overflow;
+`else
+      assign rx_overflow[x] = 1'b0;
+`endif
     end
 
     bkd_tb_apb u_apb (
@@ -599,6 +611,37 @@ module bkd_tb_top #(
       rdi_sts_last[x] = rdi_pl_state_sts[x];
     end
   end
+
+  // ==========================================================================
+  // Clean link
+  // ==========================================================================
+  // link_clean is 1 in an lclk in which both RDIs are Active with no stall
+  // request, neither channel has sent a corrupted beat and neither receiver
+  // has dropped a flit for a full FIFO. The retry checker arms its progress
+  // bound on it, and the bound counts the lclk in which both rdi_pl_trdy are
+  // high. link_latency is the channel latency of both directions together.
+  logic   link_clean = 1'b0;
+  logic   link_trdy;
+  int     link_latency;
+  longint corrupt_seen      [2] = '{0, 0};
+
+  always @(posedge clk) begin
+    bit quiet;
+    quiet = tb_rst_n;
+    if (g_link[0].u_channel.beats_corrupted != corrupt_seen[0] ||
+        g_link[1].u_channel.beats_corrupted != corrupt_seen[1])
+      quiet = 1'b0;
+    corrupt_seen[0] = g_link[0].u_channel.beats_corrupted;
+    corrupt_seen[1] = g_link[1].u_channel.beats_corrupted;
+    for (int x = 0; x < 2; x++) begin
+      if (rdi_pl_state_sts[x] != BKD_ST_ACTIVE || rdi_pl_stallreq[x] || rx_overflow[x])
+        quiet = 1'b0;
+    end
+    link_clean <= quiet;
+  end
+
+  assign link_trdy    = rdi_pl_trdy[0] && rdi_pl_trdy[1];
+  assign link_latency = g_link[0].u_channel.latency + g_link[1].u_channel.latency;
 
   // ==========================================================================
   // Test control
