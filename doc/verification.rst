@@ -120,6 +120,12 @@ An L1 or L2 request needs an empty retry buffer, so the bound has nothing to che
 held. The partner model's FIFOs do not overflow. The checker prints the longest armed wait of each
 run with its bound.
 
+The 349 top-level lines outside the random and stress blocks were run with the bound in place
+(``make test`` with those names) and it did not fire. The longest armed wait was 1527 lclk against
+a bound of 1562, in tb_lost_ack_w64_dual, where only the replay timer recovers a lost Ack. The 141
+random and stress lines have not been run with it yet. With the replay timer turned off in a copy
+of bkd_retx_ctl, the assertion fired in tb_lost_ack_dual.
+
 3. Top-level tests
 ==================
 
