@@ -371,17 +371,19 @@ where it cannot pause, and during the sequence-number handshake.
 The flit header is two bytes, B0 at the lower address. The layout is the specification's own and
 is listed below. No flit header is all zero, so zero fill cannot be taken for a flit.
 
-=======  ================================================  =========================
+=======  ================================================  ===============================================
 Bits     With retry                                        Without retry
-=======  ================================================  =========================
+=======  ================================================  ===============================================
 B0[7:6]  protocol identifier, 00b for an adapter flit      same
 B0[5]    stack (payload flit), handshake mark (NOP)        same
 B0[4]    0 in a flit, 1 in a PDS                           same
 B0[3:0]  sequence field bits [7:4]                         0
 B1[7:6]  00b in a flit, 11b in a PDS                       same
 B1[5:4]  command: 01b explicit, 10b Ack, 11b Nak           01b
-B1[3:0]  sequence field bits [3:0]                         0
-=======  ================================================  =========================
+B1[3:1]  sequence field bits [3:1]                         0
+B1[0]    sequence field bit 0                              session bit of the flit's stack (payload flit),
+                                                           0 in a NOP
+=======  ================================================  ===============================================
 
 The sequence field holds the flit's number when the command is explicit, and the receiver's
 last good number when it is Ack or Nak. B0[5] is the stack of a payload flit. In a NOP it is 1 for
@@ -405,7 +407,7 @@ No.  Condition
 ===  ======================================================================
 
 With retry on, a header that meets any two conditions is a PDS. With retry off, conditions 1 and
-2 must both hold. A normal flit header meets none of them, so a false PDS needs at least two bit
+2 must both hold, so the session bit in B1[0] has no part in it. A normal flit header meets none of them, so a false PDS needs at least two bit
 errors, and a PDS with up to two bit errors is still found. A false PDS, or a PDS missed because
 of three bit errors, is recovered by retry, because the receiver then realigns and discards until
 an explicit number matches (section 12.3). PDS are used in Format 2 only.
@@ -1194,9 +1196,14 @@ other's handshake NOPs, and both sides leave the handshake even when one of them
 --------------
 
 With retry off, flits take no number and are not stored. Payload flits and NOPs carry command
-01b with a sequence field of 0, and there is no handshake, replay or timer. A CRC-bad flit is not
-delivered and sets UE CRC. A flit for a full FIFO sets UE OVERFLOW. Both take the link to
-LinkError.
+01b, and there is no handshake, replay or timer. The sequence field of a NOP is 0, and that of a
+payload flit is 0 but for B1[0], which carries the session bit of the flit's stack (section 13.3).
+A CRC-bad flit is not delivered and sets UE CRC. A flit for a full FIFO sets UE OVERFLOW. Both
+take the link to LinkError.
+
+The receiver drops a payload flit whose B1[0] differs from its own session bit for the flit's
+stack. The drop is made before delivery and before the FIFO room check, sets no error bit and is
+counted nowhere, in the same way as a flit for a stack that does not keep its FIFO.
 
 12.9 Replay-start bound
 -----------------------
@@ -1341,6 +1348,22 @@ The rules below keep flits sent before a stack goes down out of its traffic afte
 * A stack's LSM sends or answers an Active request after LinkReset or Disabled only when the local
   retry buffer holds no unacknowledged flit of that stack. Until the stack is Active again, the
   partner's receiver accepts, acknowledges and drops its flits.
+* With retry off no flit is held back, and the sideband handshake can overtake payload flits still
+  on the main band. Each side therefore keeps a session bit per stack, which is 0 after the RDI
+  has been in Reset and toggles each time that stack's LSM enters Active for the first time after
+  LinkReset or Disabled. Entries from Retrain, L1, L2 or Active.PMNAK, and the first entry after
+  the RDI has been in Reset, leave it unchanged. The transmitter writes the bit into B1[0] of
+  every payload flit of the stack (section 6.1), and the receiver drops a flit whose bit differs
+  from its own (section 12.8).
+
+Both LSMs of a stack enter Active through the same LM Req and Rsp exchange, so the two bits agree
+in every session. The receiver compares against the new value from the cycle in which the LSM
+sends its LM Rsp Active, when its FIFO starts to keep flits (section 10.3), because the partner
+can enter Active and send in the new session up to one sideband latency before the local LSM
+enters Active. The bit itself toggles in the cycle in which the LSM enters Active. A flit of the
+new session cannot arrive before that Rsp has been sent, because the partner enters Active only
+after receiving it, and a flit of the old session that arrives before it is dropped because the
+stack does not keep its FIFO.
 
 14. Latency
 ===========
