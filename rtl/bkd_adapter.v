@@ -167,6 +167,9 @@ module bkd_adapter (
   wire [                   STACKS-1:0] lsm_inband_pres;
   wire [                   STACKS-1:0] lsm_tx_en;
   wire [                   STACKS-1:0] lsm_rx_keep;
+  wire [                   STACKS-1:0] lsm_session;
+  wire [                   STACKS-1:0] lsm_rx_session;
+  wire [                          1:0] txf_session;
   wire [                   STACKS-1:0] lsm_flush;
   wire                                 lsm_ue_timeout;
   wire [                 STACKS*4-1:0] fdi_state_req;
@@ -477,6 +480,9 @@ module bkd_adapter (
       .rtx_nak_rx_cnt      (rtx_nak_rx_cnt)
   );
 
+  // Session bits by stack, stack 0's in both in a single-stack build
+  assign txf_session = {lsm_session[STACKS-1], lsm_session[0]};
+
   bkd_txfmt #(
       .RDI_BYTES(RDI_BYTES)
   ) u_txfmt (
@@ -484,6 +490,7 @@ module bkd_adapter (
       .rst_n           (rst_n),
       .cfg_fmt         (cfg_fmt),
       .cfg_retry       (cfg_retry),
+      .lsm_session     (txf_session),
       .cfg_run         (dp_tx_run),
       .dp_start        (dp_tx_start),
       .arb_valid_a1    (arb_valid_a1),
@@ -613,6 +620,7 @@ module bkd_adapter (
       .dp_start       (dp_start),
       .lsm_clear      (lsm_clear),
       .lsm_rx_keep    (lsm_rx_keep),
+      .lsm_rx_session (lsm_rx_session),
       .rxu_valid_u3   (rxu_valid_u3),
       .rxu_lanes_u3   (rxu_lanes_u3),
       .rxu_data_u3    (rxu_data_u3),
@@ -689,6 +697,8 @@ module bkd_adapter (
       .lsm_clear        (lsm_clear),
       .lsm_tx_en        (lsm_tx_en),
       .lsm_rx_keep      (lsm_rx_keep),
+      .lsm_session      (lsm_session),
+      .lsm_rx_session   (lsm_rx_session),
       .lsm_flush        (lsm_flush),
       .lsm_ue_timeout   (lsm_ue_timeout),
       .lsm_ce_sb_unexp  (lsm_ce_sb_unexp)

@@ -9,11 +9,13 @@ module bkd_txfmt_chk #(
     input logic                        rst_n,
     input logic [                 2:0] cfg_fmt,
     input logic                        cfg_retry,
+    input logic [                 1:0] lsm_session,
     input logic                        cfg_run,
     input logic                        dp_start,
     input logic                        arb_valid_a1,
     input logic [                 1:0] arb_kind_lane0,
     input logic [                 7:0] arb_seq_lane0,
+    input logic                        arb_stack_lane0,
     input logic                        arb_explicit_lane0,
     input logic [    RDI_BYTES/64-1:0] arb_lanes_a1,
     input logic [     RDI_BYTES*8-1:0] arb_data_a1,
@@ -86,13 +88,17 @@ module bkd_txfmt_chk #(
   logic [ 7:0] f1_a1_seq;
   logic        f1_a1_forced;
   logic        f1_a1_nak;
+  logic        f1_a1_stack;
+  logic [ 1:0] f1_a1_session;
   wire         f1_payload = f1_kind inside {2'b01, 2'b10};
 
   always_ff @(posedge lclk) begin
-    f1_kind      <= arb_kind_lane0;
-    f1_a1_seq    <= arb_seq_lane0;
-    f1_a1_forced <= arb_explicit_lane0;
-    f1_a1_nak    <= rxs_nak_sched;
+    f1_kind       <= arb_kind_lane0;
+    f1_a1_seq     <= arb_seq_lane0;
+    f1_a1_forced  <= arb_explicit_lane0;
+    f1_a1_nak     <= rxs_nak_sched;
+    f1_a1_stack   <= arb_stack_lane0;
+    f1_a1_session <= lsm_session;
   end
 
   always_ff @(posedge lclk or negedge rst_n) begin
@@ -210,7 +216,8 @@ module bkd_txfmt_chk #(
 
   a_hdr_no_retry :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      f1_hdr_beat && !cfg_retry |-> f1_cmd == 2'b01 && f1_seq == 8'd0);
+      f1_hdr_beat && !cfg_retry |->
+      f1_cmd == 2'b01 && f1_seq == {7'd0, f1_payload && f1_a1_session[f1_a1_stack]});
 
   a_hdr_nop :
   assert property (@(posedge lclk) disable iff (!rst_n)
@@ -286,6 +293,7 @@ module bkd_txfmt_chk #(
   logic [    S-1:0] l_stack;
   logic [  2*S-1:0] l_protid;
   logic [  8*S-1:0] l_seq;
+  logic [      1:0] l_session;
   logic [    S-1:0] l_explicit;
   logic [    S-1:0] l_hs;
   logic             l_restart;
@@ -302,6 +310,7 @@ module bkd_txfmt_chk #(
     l_stack    <= arb_stack_a1;
     l_protid   <= arb_protid_a1;
     l_seq      <= arb_seq_a1;
+    l_session  <= lsm_session;
     l_explicit <= arb_explicit_a1;
     l_hs       <= arb_hs_a1;
     l_restart  <= arb_restart_a1;
@@ -358,7 +367,7 @@ module bkd_txfmt_chk #(
           if (hdr[7:6] != l_protid[2*lane+:2] || hdr[7:6] == 2'b00 || hdr[5] != l_stack[lane])
             lane_rules = 1'b0;
           if (!cfg_retry) begin
-            if (cmd != 2'b01 || field != 8'd0) lane_rules = 1'b0;
+            if (cmd != 2'b01 || field != {7'd0, l_session[l_stack[lane]]}) lane_rules = 1'b0;
           end else if (cmd == 2'b01) begin
             if (field != l_seq[8*lane+:8]) lane_rules = 1'b0;
           end else begin

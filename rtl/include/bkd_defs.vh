@@ -57,6 +57,7 @@ localparam integer BKD_HB1_CMD_HI    = 5;
 localparam integer BKD_HB1_CMD_LO    = 4;
 localparam integer BKD_HB1_SEQLO_HI  = 3;
 localparam integer BKD_HB1_SEQLO_LO  = 0;
+localparam integer BKD_HB1_SESSION   = 0;
 
 localparam [1:0] BKD_PROTID_ADAPTER = 2'b00;
 

@@ -42,6 +42,8 @@ module bkd_lsm (
     lsm_clear,
     lsm_tx_en,
     lsm_rx_keep,
+    lsm_session,
+    lsm_rx_session,
     lsm_flush,
     lsm_ue_timeout,
     lsm_ce_sb_unexp
@@ -94,6 +96,8 @@ module bkd_lsm (
   output wire lsm_clear;
   output wire [STACKS-1:0] lsm_tx_en;
   output wire [STACKS-1:0] lsm_rx_keep;
+  output wire [STACKS-1:0] lsm_session;
+  output wire [STACKS-1:0] lsm_rx_session;
   output wire [STACKS-1:0] lsm_flush;
   output wire lsm_ue_timeout;
   output wire lsm_ce_sb_unexp;
@@ -244,6 +248,8 @@ module bkd_lsm (
           .state        (lsm_state[stack*4+:4]),
           .tx_en        (lsm_tx_en[stack]),
           .rx_open      (rx_open[stack]),
+          .session      (lsm_session[stack]),
+          .rx_session   (lsm_rx_session[stack]),
           .unexp        (stack_unexp[stack]),
           .timeout      (stack_timeout[stack])
       );

@@ -28,6 +28,8 @@ module bkd_lsm_stack (
     state,
     tx_en,
     rx_open,
+    session,
+    rx_session,
     unexp,
     timeout
 );
@@ -77,6 +79,8 @@ module bkd_lsm_stack (
   output wire [3:0] state;
   output wire tx_en;
   output wire rx_open;
+  output wire session;
+  output wire rx_session;
   output wire unexp;
   output wire timeout;
 
@@ -494,6 +498,45 @@ module bkd_lsm_stack (
   // a sideband latency before this LSM sees the partner's response. Receive is
   // therefore opened when the response has been sent.
   assign rx_open    = lsm_rsp_sent_q && (lsm_rsp_st_q == BKD_ST_ACTIVE);
+
+  // ==========================================================================
+  // Session bit
+  // ==========================================================================
+  // The bit toggles on the first entry to Active after LinkReset or Disabled.
+  // Receive takes the new value in the cycle it opens, because the partner can
+  // send in the new session a sideband latency before this LSM is Active, and
+  // old flits may still arrive then.
+  reg  lsm_down_q;
+  reg  lsm_session_q;
+  wire lsm_enter_down;
+  wire lsm_enter_active;
+
+  assign lsm_enter_down = ((lsm_state_n == BKD_ST_LINKRESET) || (lsm_state_n == BKD_ST_DISABLED)) &&
+                          !hold_state;
+  assign lsm_enter_active = (lsm_state_n == BKD_ST_ACTIVE) && (lsm_state_q != BKD_ST_ACTIVE) &&
+                            (lsm_state_q != BKD_ST_PMNAK);
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      lsm_down_q    <= 1'b0;
+      lsm_session_q <= 1'b0;
+    end else if (rdi_sts == BKD_ST_RESET) begin
+      lsm_down_q    <= 1'b0;
+      lsm_session_q <= 1'b0;
+    end else begin
+      if (lsm_enter_down) begin
+        lsm_down_q <= 1'b1;
+      end else if (lsm_enter_active) begin
+        lsm_down_q <= 1'b0;
+      end
+      if (lsm_enter_active && lsm_down_q) begin
+        lsm_session_q <= !lsm_session_q;
+      end
+    end
+  end
+
+  assign session    = lsm_session_q;
+  assign rx_session = lsm_session_q ^ (lsm_down_q && rx_open);
 
   assign state      = lsm_state_q;
   assign tx_en      = lsm_tx_en_q;

@@ -11,6 +11,7 @@ module bkd_rxseq (
     dp_start,
     lsm_clear,
     lsm_rx_keep,
+    lsm_rx_session,
     rxu_valid_u3,
     rxu_lanes_u3,
     rxu_data_u3,
@@ -55,6 +56,7 @@ module bkd_rxseq (
   input wire dp_start;
   input wire lsm_clear;
   input wire [STACKS-1:0] lsm_rx_keep;
+  input wire [STACKS-1:0] lsm_rx_session;
   input wire rxu_valid_u3;
   input wire [LANES-1:0] rxu_lanes_u3;
   input wire [BKD_GROUP_BITS-1:0] rxu_data_u3;
@@ -154,6 +156,7 @@ module bkd_rxseq (
       .dp_start       (dp_start),
       .lsm_clear      (lsm_clear),
       .lsm_rx_keep    (lsm_rx_keep),
+      .lsm_rx_session (lsm_rx_session),
       .rxq_room       (rxq_room),
       .txf_ack_sent   (txf_ack_sent),
       .rxs_fmt_f2_q   (rxs_fmt_f2_q),

@@ -9,6 +9,7 @@ module bkd_rxseq_decide (
     dp_start,
     lsm_clear,
     lsm_rx_keep,
+    lsm_rx_session,
     rxq_room,
     txf_ack_sent,
     rxs_fmt_f2_q,
@@ -65,6 +66,7 @@ module bkd_rxseq_decide (
   input wire dp_start;
   input wire lsm_clear;
   input wire [STACKS-1:0] lsm_rx_keep;
+  input wire [STACKS-1:0] lsm_rx_session;
   input wire [STACKS-1:0] rxq_room;
   input wire txf_ack_sent;
   input wire rxs_fmt_f2_q;
@@ -123,11 +125,13 @@ module bkd_rxseq_decide (
   wire    [LANES-1:0] rxs_take_of;
   wire    [LANES-1:0] rxs_ack_set;
   wire    [      1:0] rxs_keep_pair;
+  wire    [      1:0] rxs_session_pair;
   wire    [      1:0] rxs_room_pair;
   wire                rxs_group;
 
   assign rxs_group          = rxu_valid_u3 && cfg_run && rxs_fmt_flit;
   assign rxs_keep_pair      = {lsm_rx_keep[STACKS-1], lsm_rx_keep[0]};
+  assign rxs_session_pair   = {lsm_rx_session[STACKS-1], lsm_rx_session[0]};
   assign rxs_room_pair      = {rxq_room[STACKS-1], rxq_room[0]};
 
   assign rxs_known_chain[0] = rxs_known_q && !dp_start && (rxs_fmt_f2_q || !rxu_resync_u3);
@@ -299,44 +303,45 @@ module bkd_rxseq_decide (
           .LEADS  (LEADS),
           .ANCHORS(ANCHORS)
       ) u_lane (
-          .rxs_valid      (rxs_lane_valid[lane]),
-          .rxs_retry      (rxs_retry),
-          .rxs_hdr        (rxu_hdr_u3[16*lane+:16]),
-          .rxs_crc_ok     (rxu_crc_ok_u3[lane]),
-          .rxs_cand       (rxs_fmt_f2_q && rxu_pds_u3[lane]),
-          .rxs_keep_pair  (rxs_keep_pair),
-          .rxs_room_pair  (rxs_room_pair),
-          .rxs_seq_hits   (rxs_seq_hits),
-          .rxs_seq_nears  (rxs_seq_nears),
-          .rxs_seq_gaps   (rxs_seq_gaps),
-          .rxs_next_hits  (rxs_gap_hits),
-          .rxs_next_nears (rxs_gap_nears),
-          .rxs_count_in   (rxs_count_chain[STEPS*lane+:STEPS]),
-          .rxs_point_in   (rxs_point_chain[POINTS*lane+:POINTS]),
-          .rxs_gap_in     (rxs_gap_chain[GAPS*lane+:GAPS]),
-          .rxs_known_in   (rxs_known_chain[lane]),
-          .rxs_nak_in     (rxs_nak_chain[lane]),
-          .rxs_count_out  (rxs_count_chain[STEPS*(lane+1)+:STEPS]),
-          .rxs_point_out  (rxs_point_chain[POINTS*(lane+1)+:POINTS]),
-          .rxs_gap_out    (rxs_gap_chain[GAPS*(lane+1)+:GAPS]),
-          .rxs_known_out  (rxs_known_chain[lane+1]),
-          .rxs_nak_out    (rxs_nak_chain[lane+1]),
-          .rxs_step       (rxs_step_of[lane]),
-          .rxs_take       (rxs_take_of[lane]),
-          .rxs_ack_set    (rxs_ack_set[lane]),
-          .rxs_stack      (rxs_stack_of[lane]),
-          .rxs_protid     (rxs_protid_of[2*lane+:2]),
-          .rxs_crc_good   (rxs_crc_good_of[lane]),
-          .rxs_crc_bad    (rxs_crc_bad_of[lane]),
-          .rxs_marked_nop (rxs_marked_of[lane]),
-          .rxs_explicit   (rxs_explicit_of[lane]),
-          .rxs_accept     (rxs_accept_of[lane]),
-          .rxs_dup        (rxs_dup_of[lane]),
-          .rxs_stray      (rxs_stray_of[lane]),
-          .rxs_overflow   (rxs_overflow_of[lane]),
-          .rxs_deliver    (rxs_deliver_of[lane]),
-          .rxs_pds_drop   (rxs_pds_of[lane]),
-          .rxs_carries_ack(rxs_acks_of[lane])
+          .rxs_valid       (rxs_lane_valid[lane]),
+          .rxs_retry       (rxs_retry),
+          .rxs_hdr         (rxu_hdr_u3[16*lane+:16]),
+          .rxs_crc_ok      (rxu_crc_ok_u3[lane]),
+          .rxs_cand        (rxs_fmt_f2_q && rxu_pds_u3[lane]),
+          .rxs_keep_pair   (rxs_keep_pair),
+          .rxs_session_pair(rxs_session_pair),
+          .rxs_room_pair   (rxs_room_pair),
+          .rxs_seq_hits    (rxs_seq_hits),
+          .rxs_seq_nears   (rxs_seq_nears),
+          .rxs_seq_gaps    (rxs_seq_gaps),
+          .rxs_next_hits   (rxs_gap_hits),
+          .rxs_next_nears  (rxs_gap_nears),
+          .rxs_count_in    (rxs_count_chain[STEPS*lane+:STEPS]),
+          .rxs_point_in    (rxs_point_chain[POINTS*lane+:POINTS]),
+          .rxs_gap_in      (rxs_gap_chain[GAPS*lane+:GAPS]),
+          .rxs_known_in    (rxs_known_chain[lane]),
+          .rxs_nak_in      (rxs_nak_chain[lane]),
+          .rxs_count_out   (rxs_count_chain[STEPS*(lane+1)+:STEPS]),
+          .rxs_point_out   (rxs_point_chain[POINTS*(lane+1)+:POINTS]),
+          .rxs_gap_out     (rxs_gap_chain[GAPS*(lane+1)+:GAPS]),
+          .rxs_known_out   (rxs_known_chain[lane+1]),
+          .rxs_nak_out     (rxs_nak_chain[lane+1]),
+          .rxs_step        (rxs_step_of[lane]),
+          .rxs_take        (rxs_take_of[lane]),
+          .rxs_ack_set     (rxs_ack_set[lane]),
+          .rxs_stack       (rxs_stack_of[lane]),
+          .rxs_protid      (rxs_protid_of[2*lane+:2]),
+          .rxs_crc_good    (rxs_crc_good_of[lane]),
+          .rxs_crc_bad     (rxs_crc_bad_of[lane]),
+          .rxs_marked_nop  (rxs_marked_of[lane]),
+          .rxs_explicit    (rxs_explicit_of[lane]),
+          .rxs_accept      (rxs_accept_of[lane]),
+          .rxs_dup         (rxs_dup_of[lane]),
+          .rxs_stray       (rxs_stray_of[lane]),
+          .rxs_overflow    (rxs_overflow_of[lane]),
+          .rxs_deliver     (rxs_deliver_of[lane]),
+          .rxs_pds_drop    (rxs_pds_of[lane]),
+          .rxs_carries_ack (rxs_acks_of[lane])
       );
     end
   endgenerate

@@ -9,6 +9,7 @@ module bkd_rxseq_lane (
     rxs_crc_ok,
     rxs_cand,
     rxs_keep_pair,
+    rxs_session_pair,
     rxs_room_pair,
     rxs_seq_hits,
     rxs_seq_nears,
@@ -63,6 +64,7 @@ module bkd_rxseq_lane (
   input wire rxs_crc_ok;
   input wire rxs_cand;
   input wire [1:0] rxs_keep_pair;
+  input wire [1:0] rxs_session_pair;
   input wire [1:0] rxs_room_pair;
   input wire [STEPS-1:0] rxs_seq_hits;
   input wire [STEPS-1:0] rxs_seq_nears;
@@ -155,6 +157,7 @@ module bkd_rxseq_lane (
   wire rxs_payload;
   wire rxs_in_seq;
   wire rxs_stack_ok;
+  wire rxs_session_ok;
   wire rxs_keep;
   wire rxs_room;
   wire rxs_repeat;
@@ -177,9 +180,11 @@ module bkd_rxseq_lane (
 
   // Flits of a stack that is not kept, or not built, are acknowledged and
   // dropped. Any payload flit for a kept stack without room counts as lost,
-  // whatever its number.
+  // whatever its number. With retry off a flit of an earlier session of its
+  // stack is dropped the same way, with no error.
   assign rxs_stack_ok = !rxs_stack || (STACKS > 1);
-  assign rxs_keep = rxs_stack_ok && rxs_keep_pair[rxs_stack];
+  assign rxs_session_ok = rxs_retry || (rxs_b1[BKD_HB1_SESSION] == rxs_session_pair[rxs_stack]);
+  assign rxs_keep = rxs_stack_ok && rxs_keep_pair[rxs_stack] && rxs_session_ok;
   assign rxs_room = rxs_room_pair[rxs_stack];
 
   assign rxs_overflow = rxs_payload && rxs_keep && !rxs_room;

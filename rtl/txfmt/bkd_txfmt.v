@@ -7,6 +7,7 @@ module bkd_txfmt (
     rst_n,
     cfg_fmt,
     cfg_retry,
+    lsm_session,
     cfg_run,
     dp_start,
     arb_valid_a1,
@@ -79,6 +80,7 @@ module bkd_txfmt (
   input wire rst_n;
   input wire [2:0] cfg_fmt;
   input wire cfg_retry;
+  input wire [1:0] lsm_session;
   input wire cfg_run;
   input wire dp_start;
   input wire arb_valid_a1;
@@ -194,7 +196,9 @@ module bkd_txfmt (
   wire txf_carry_ack = cfg_retry & (txf_is_nop | txf_implicit);
   wire [1:0] txf_ack_cmd = rxs_nak_sched ? BKD_CMD_NAK : BKD_CMD_ACK;
   wire [1:0] txf_cmd = txf_carry_ack ? txf_ack_cmd : BKD_CMD_EXPLICIT;
-  wire [7:0] txf_hdr_seq = ~cfg_retry ? 8'd0 : txf_carry_ack ? rxs_good_seq : txf_seq;
+  wire txf_session = ~txf_is_nop & lsm_session[arb_stack_a1[0]];
+  wire [7:0] txf_hdr_seq = ~cfg_retry ? {7'd0, txf_session} :
+      txf_carry_ack ? rxs_good_seq : txf_seq;
   wire [1:0] txf_protid = txf_is_nop ? BKD_PROTID_ADAPTER : arb_protid_a1[1:0];
   wire txf_stack_bit = txf_is_nop ? arb_hs_a1[0] : arb_stack_a1[0];
 
@@ -383,6 +387,7 @@ module bkd_txfmt (
   reg     [           1:0] lane_cmd;
   reg     [           1:0] lane_protid;
   reg                      lane_stack_bit;
+  reg                      lane_session;
 
   always @(*) begin
     lane_expl     = txf_prev_expl & ~arb_restart_a1;
@@ -399,7 +404,9 @@ module bkd_txfmt (
       txf_lane_carry[hdr_lane] = cfg_retry & lane_used & (lane_nop | lane_implicit);
       txf_lane_nak[hdr_lane] = txf_lane_carry[hdr_lane] & rxs_nak_sched;
       lane_cmd = txf_lane_carry[hdr_lane] ? txf_ack_cmd : BKD_CMD_EXPLICIT;
-      lane_hdr_seq = ~cfg_retry ? 8'd0 : txf_lane_carry[hdr_lane] ? rxs_good_seq : lane_seq;
+      lane_session = lane_payload & lsm_session[arb_stack_a1[hdr_lane]];
+      lane_hdr_seq = ~cfg_retry ? {7'd0, lane_session} :
+          txf_lane_carry[hdr_lane] ? rxs_good_seq : lane_seq;
       lane_protid = lane_nop ? BKD_PROTID_ADAPTER : arb_protid_a1[2*hdr_lane+:2];
       lane_stack_bit = lane_nop ? arb_hs_a1[hdr_lane] : arb_stack_a1[hdr_lane];
       txf_lane_hs[hdr_lane] = txf_lane_valid & lane_used & lane_nop & arb_hs_a1[hdr_lane];
