@@ -125,6 +125,8 @@ module bkd_partner_model #(
   bit                  pm_rsp_got       [2];
   bit                  lr_req_sent      [2];
   bit                  lr_leaving       [2];
+  bit                  session          [2];
+  bit                  session_down     [2];
 
   // FDI queues
   flit_t               tx_queue         [2]         [$];
@@ -302,8 +304,15 @@ module bkd_partner_model #(
     lr_req_sent[s] = 1'b0;
   endfunction
 
+  // Session bit of a stack as the receiver checks it, already the new one
+  // once the Active Rsp is out after LinkReset
+  function automatic bit rx_session(int s);
+    return session[s] ^ (session_down[s] && rsp_sent[s]);
+  endfunction
+
   function automatic void enter_linkreset(int s);
-    lsm[s] = BKD_ST_LINKRESET;
+    lsm[s]          = BKD_ST_LINKRESET;
+    session_down[s] = 1'b1;
     clear_handshakes(s);
     tx_queue[s].delete();
     rx_queue[s].delete();
@@ -339,8 +348,10 @@ module bkd_partner_model #(
     for (int s = 0; s < 2; s++) begin
       lsm[s] = BKD_ST_RESET;
       clear_handshakes(s);
-      throttle[s]   = 1'b0;
-      lr_leaving[s] = 1'b0;
+      throttle[s]     = 1'b0;
+      lr_leaving[s]   = 1'b0;
+      session[s]      = 1'b0;
+      session_down[s] = 1'b0;
       tx_queue[s].delete();
       rx_queue[s].delete();
       tx_parts[s] = 0;
@@ -404,8 +415,11 @@ module bkd_partner_model #(
       take_ack(h.cmd == CMD_NAK, h.seq);
     end
     // A stack keeps flits from the moment it has sent its Active Rsp,
-    // because the partner may enter Active up to one sideband latency first
-    if (action == RX_ACCEPT && h.stack_id < STACKS) begin
+    // because the partner may enter Active up to one sideband latency first.
+    // With retry off a flit of a closed session is dropped.
+    if (action == RX_ACCEPT && h.stack_id < STACKS && (retry_on || h.seq[0] == rx_session(
+            h.stack_id
+        ))) begin
       if (lsm[h.stack_id] == BKD_ST_ACTIVE || lsm[h.stack_id] == BKD_ST_PMNAK ||
           lsm[h.stack_id] == BKD_ST_RETRAIN || lsm[h.stack_id] == BKD_ST_L1 || rsp_sent[h.stack_id])
         rx_queue[h.stack_id].push_back(fdi_view(fmt, rx_flit));
@@ -422,7 +436,14 @@ module bkd_partner_model #(
     logic [15:0] hdr;
     if (!retry_on) begin
       protid = (fmt == FMT_68B) ? payload[F2_PAYLOAD_BITS+:2] : payload[hdr_offset(fmt)*8+6+:2];
-      hdr = hdr_make(is_payload ? protid : 2'b00, is_payload ? stack : marked, CMD_EXPLICIT, 8'd0);
+      hdr = hdr_make(
+          is_payload ? protid : 2'b00,
+          is_payload ? stack : marked,
+          CMD_EXPLICIT,
+          {
+            7'd0, is_payload && session[stack]
+          }
+      );
       return flit_seal(fmt, payload, hdr);
     end
     pending  = receiver.ack_pending || nak_to_send;
@@ -801,6 +822,8 @@ module bkd_partner_model #(
           end
           if (rsp_sent[s] && rsp_got[s]) begin
             lsm[s] = BKD_ST_ACTIVE;
+            if (session_down[s]) session[s] = !session[s];
+            session_down[s] = 1'b0;
             clear_handshakes(s);
           end
         end

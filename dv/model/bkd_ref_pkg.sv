@@ -474,9 +474,10 @@ package bkd_ref_pkg;
       if (h.pds || h.mark != 2'b00) return {"PDS marking on a flit, ", hdr_text(raw)};
       if (h.cmd == CMD_PDS) return {"command 00 outside a PDS, ", hdr_text(raw)};
 
-      // Retry off: command 01b and a sequence field of 0 on every flit
+      // Retry off: command 01b, and a sequence field of 0 but for the session
+      // bit of a payload flit
       if (!retry) begin
-        if (h.cmd != CMD_EXPLICIT || h.seq != 0)
+        if (h.cmd != CMD_EXPLICIT || h.seq[7:1] != 0 || (h.protid == 2'b00 && h.seq != 0))
           return {"header with retry off is not explicit 0, ", hdr_text(raw)};
         if (h.protid == 2'b00) begin
           nop_flits++;
