@@ -247,6 +247,11 @@ r1_retrain_no_loss         2, 256, 1, 128                 PHY and software retra
 r3_handshake_skew          2, 256, 1, 128                 B Active 60 lclk before A, B's handshake NOP reaches A before A's handshake starts
 r3_handshake_skew_corrupt  2, 256, 1, 128                 as r3_handshake_skew, with handshake flits corrupted
 r5_linkreset_old_flits     2, 256, 1, 128                 stack 0 LinkReset behind a stack 1 overflow, no stale flit delivered
+ss_noretry_f2_w64_dual     2, 64, 1, 128                  retry off, stack 0 LinkReset with flits of the old session on a 300-lclk channel, Format 2
+ss_noretry_f2_w256_dual    2, 256, 1, 128                 as ss_noretry_f2_w64_dual at 256 bytes
+ss_noretry_f6_w64_dual     2, 64, 1, 128                  as ss_noretry_f2_w64_dual in Format 6
+ss_noretry_f6_w256_dual    2, 256, 1, 128                 as ss_noretry_f6_w64_dual at 256 bytes
+ss_noretry_*_p             2, 64 and 256, 1, 128          the four lines above with the partner model as side B
 r6_replay_limit_recovers   2, 256, 1, 128                 every flit corrupted until Retrain, then recovery
 r6_replay_limit_linkerror  2, 256, 1, 128                 every flit corrupted for ever, RETRAIN_LIM and LinkError
 c_seq_wrap_nak_d192_dual   2, 256, 1, 192                 number wrap with a full 192-flit buffer and a Nak

@@ -1057,6 +1057,7 @@ module bkd_tb_top #(
   `include "bkd_tb_tests_stress.svh"
   `include "bkd_tb_tests_progress.svh"
   `include "bkd_tb_tests_f2random.svh"
+  `include "bkd_tb_tests_session.svh"
 
   // ==========================================================================
   // Sequence
@@ -1164,6 +1165,7 @@ module bkd_tb_top #(
         if (!found_test) run_tests_stress(test_name, found_test);
         if (!found_test) run_tests_progress(test_name, found_test);
         if (!found_test) run_tests_f2random(test_name, found_test);
+        if (!found_test) run_tests_session(test_name, found_test);
         if (!found_test) finish_test(1'b0, {"unknown test ", test_name});
       end
     endcase
