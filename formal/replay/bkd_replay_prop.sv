@@ -223,6 +223,7 @@ module bkd_replay_prop #(
       .rst_n          (rst_n),
       .cfg_fmt        (cfg_fmt),
       .cfg_retry      (1'b1),
+      .lsm_session    (2'b00),
       .cfg_run        (cfg_run),
       .dp_start       (dp_start),
       .arb_valid_a1   (arb_valid_a1),

@@ -88,7 +88,12 @@ module equiv_rxseq_split #(
       .rxs_crc_cnt    (crc_cnt[copy])
 
   bkd_rxseq_reference #(.STACKS(STACKS)) u_reference (`RXSEQ_SPLIT_PORTS(0));
-  bkd_rxseq #(.STACKS(STACKS)) u_current (`RXSEQ_SPLIT_PORTS(1));
+  bkd_rxseq #(
+      .STACKS(STACKS)
+  ) u_current (
+      `RXSEQ_SPLIT_PORTS(1),
+      .lsm_rx_session('0)
+  );
 
   `undef RXSEQ_SPLIT_PORTS
 
@@ -100,6 +105,14 @@ module equiv_rxseq_split #(
 
   always_ff @(posedge lclk) begin
     started <= 1'b1;
+  end
+
+  // The reference predates the session bit, so with retry off every header
+  // carries the session bit 0 that the current copy expects
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!cfg_retry) assume (!rxu_hdr_u3[16*lane+8]);
+    end
   end
 
   always_comb begin

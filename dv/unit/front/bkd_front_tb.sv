@@ -255,6 +255,7 @@ module bkd_front_tb #(
       .rst_n           (rst_n),
       .cfg_fmt         (cfg_fmt),
       .cfg_retry       (cfg_retry),
+      .lsm_session     (2'b00),
       .cfg_run         (dp_run),
       .dp_start        (dp_start),
       .arb_valid_a1    (arb_valid_a1),

@@ -22,6 +22,7 @@ module bkd_rxseq_tb #(
   logic                    dp_start;
   logic                    lsm_clear;
   logic [      STACKS-1:0] lsm_rx_keep;
+  logic [      STACKS-1:0] lsm_rx_session;
   logic                    rxu_valid_u3;
   logic [       LANES-1:0] rxu_lanes_u3;
   logic [ LANES*BLOCK-1:0] rxu_data_u3;
@@ -64,6 +65,7 @@ module bkd_rxseq_tb #(
       .dp_start       (dp_start),
       .lsm_clear      (lsm_clear),
       .lsm_rx_keep    (lsm_rx_keep),
+      .lsm_rx_session (lsm_rx_session),
       .rxu_valid_u3   (rxu_valid_u3),
       .rxu_lanes_u3   (rxu_lanes_u3),
       .rxu_data_u3    (rxu_data_u3),
@@ -167,7 +169,8 @@ module bkd_rxseq_tb #(
 
   // Section 12.3 of the interface specification, one flit
   function automatic void step(inout rx_state_t st, input lane_t ln, input int lane,
-                               input int stack_keep, input int stack_room, inout group_t grp);
+                               input int stack_keep, input int stack_room, input int stack_session,
+                               inout group_t grp);
     logic [1:0] protid;
     bit         stack;
     logic [1:0] cmd;
@@ -216,7 +219,8 @@ module bkd_rxseq_tb #(
     begin
       bit keep;
       bit room;
-      keep = (stack == 1'b0 || STACKS > 1) && stack_keep[stack];
+      keep = (stack == 1'b0 || STACKS > 1) && stack_keep[stack] &&
+          (retry_on || ln.hdr[8] == stack_session[stack]);
       room = stack_room[stack];
       if (keep && !room) begin
         grp.overflow = 1'b1;
@@ -353,7 +357,7 @@ module bkd_rxseq_tb #(
     for (int lane = 0; lane < next_count; lane++) begin
       next_lanes[lane] = random_lane(probe);
       scratch          = '{default: 0};
-      step(probe, next_lanes[lane], lane, '1, '1, scratch);
+      step(probe, next_lanes[lane], lane, '1, '1, lsm_rx_session, scratch);
       if (next_lanes[lane].cand) begin
         next_count  = lane + 1;
         next_resync = 1'b1;
@@ -419,6 +423,7 @@ module bkd_rxseq_tb #(
   bit     group_in;
   int     stack_keep_bits;
   int     stack_room_bits;
+  int     stack_session_bits;
   int     delivered;
   int     pds_seen;
   int     lost_ack_saves;
@@ -432,10 +437,11 @@ module bkd_rxseq_tb #(
   task automatic reference();
     group_t grp;
     int     acks;
-    grp             = '{default: 0};
-    acks            = 0;
-    stack_keep_bits = lsm_rx_keep;
-    stack_room_bits = rxq_room;
+    grp                = '{default: 0};
+    acks               = 0;
+    stack_keep_bits    = lsm_rx_keep;
+    stack_room_bits    = rxq_room;
+    stack_session_bits = lsm_rx_session;
     if (lsm_clear) begin
       model        = '{expect_n: 1, good: 0, last: 0, known: 0, nak: 0, pend: 0};
       expect_valid = 1'b1;
@@ -455,7 +461,7 @@ module bkd_rxseq_tb #(
         ln.cand   = rxu_pds_u3[lane];
         if (ln.cand && (!retry_on || pds_conditions(ln.hdr, model.expect_n) >= 2)) pds_seen++;
         if (retry_on && ln.crc_ok && !ln.cand && ln.hdr[13]) acks++;
-        step(model, ln, lane, stack_keep_bits, stack_room_bits, grp);
+        step(model, ln, lane, stack_keep_bits, stack_room_bits, stack_session_bits, grp);
         if (debug)
           $display(
               "[%0d] lane %0d hdr %h crc %0d cand %0d keep %b room %b: E %0d G %0d L %0d K %0d N %0d",
@@ -601,25 +607,26 @@ module bkd_rxseq_tb #(
     if (!$value$plusargs("BAD_PERCENT=%d", bad_percent)) bad_percent = 4;
     if (!$value$plusargs("PDS_PERCENT=%d", pds_percent)) pds_percent = 5;
     if (!$value$plusargs("ACK_PERCENT=%d", ack_percent)) ack_percent = 50;
-    f2            = $test$plusargs("F2");
-    debug         = $test$plusargs("DEBUG");
-    retry_on      = !$test$plusargs("RETRY_OFF");
+    f2             = $test$plusargs("F2");
+    debug          = $test$plusargs("DEBUG");
+    retry_on       = !$test$plusargs("RETRY_OFF");
 
-    rst_n         = 1'b0;
-    cfg_fmt       = f2 ? BKD_FMT_68B : BKD_FMT_LAT_FULL;
-    cfg_retry     = retry_on;
-    cfg_run       = 1'b0;
-    dp_start      = 1'b0;
-    lsm_clear     = 1'b1;
-    lsm_rx_keep   = '1;
-    rxq_room      = '1;
-    rxu_valid_u3  = 1'b0;
-    rxu_lanes_u3  = '0;
-    rxu_data_u3   = '0;
-    rxu_hdr_u3    = '0;
-    rxu_crc_ok_u3 = '0;
-    rxu_resync_u3 = 1'b0;
-    rxu_pds_u3    = '0;
+    rst_n          = 1'b0;
+    cfg_fmt        = f2 ? BKD_FMT_68B : BKD_FMT_LAT_FULL;
+    cfg_retry      = retry_on;
+    cfg_run        = 1'b0;
+    dp_start       = 1'b0;
+    lsm_clear      = 1'b1;
+    lsm_rx_keep    = '1;
+    lsm_rx_session = '0;
+    rxq_room       = '1;
+    rxu_valid_u3   = 1'b0;
+    rxu_lanes_u3   = '0;
+    rxu_data_u3    = '0;
+    rxu_hdr_u3     = '0;
+    rxu_crc_ok_u3  = '0;
+    rxu_resync_u3  = 1'b0;
+    rxu_pds_u3     = '0;
     repeat (3) @(negedge lclk);
     rst_n = 1'b1;
     repeat (3) @(negedge lclk);
@@ -632,8 +639,9 @@ module bkd_rxseq_tb #(
 
     for (int g = 0; g < groups; g++) begin
       for (int s = 0; s < STACKS; s++) begin
-        lsm_rx_keep[s] = ($urandom_range(99) < keep_percent);
-        rxq_room[s]    = ($urandom_range(99) < room_percent);
+        lsm_rx_keep[s]    = ($urandom_range(99) < keep_percent);
+        lsm_rx_session[s] = 1'($urandom);
+        rxq_room[s]       = ($urandom_range(99) < room_percent);
       end
       if ($urandom_range(99) < 70) drive_group();
       else begin

@@ -9,6 +9,7 @@ module equiv_txfmt #(
     input logic                    rst_n,
     input logic [             2:0] cfg_fmt,
     input logic                    cfg_retry,
+    input logic [             1:0] lsm_session,
     input logic                    cfg_run,
     input logic                    dp_start,
     input logic                    arb_valid_a1,
@@ -51,6 +52,7 @@ module equiv_txfmt #(
       .rst_n           (rst_n), \
       .cfg_fmt         (cfg_fmt), \
       .cfg_retry       (cfg_retry), \
+      .lsm_session     (lsm_session), \
       .cfg_run         (cfg_run), \
       .dp_start        (dp_start), \
       .arb_valid_a1    (arb_valid_a1), \
