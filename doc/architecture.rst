@@ -88,6 +88,13 @@ lsm_clear       lsm      level while the registered RDI status is Reset, and in 
 lsm_tx_en[s]    lsm      stack s's LSM is Active. bkd_fdi and bkd_arb take its flits only then
 lsm_rx_keep[s]  lsm      stack s's LSM is in Active, Active.PMNAK, Retrain or L1, or has sent its LM
                          Rsp Active, so its flits are stored
+lsm_session[s]  lsm      registered: stack s's session bit, 0 while the RDI status is Reset, toggled
+                         on the first Active entry after LinkReset or Disabled. bkd_txfmt writes
+                         it into B1[0] of stack s's payload flits with retry off
+lsm_rx_session  lsm      per stack s, the session bit that bkd_rxseq expects with retry off. It is
+                         already the new value while the LM Rsp Active is out on the way from
+                         LinkReset or Disabled, so a flit of the old session is dropped as soon
+                         as lsm_rx_keep[s] rises
 lsm_flush[s]    lsm      flush of stack s's FIFOs on paths through Reset, LinkReset, Disabled or
                          LinkError, never while lsm_rx_keep[s] is 1. bkd_fdi holds fdi_pl_valid
                          at 0 during a flush and abandons a partly delivered flit
