@@ -13,7 +13,8 @@ listed in section 4, and all six are fixed. Section numbers in the "Fix" columns
 interface specification. The "Covered by" column names tests of ``dv/tests.list``, unit tests by
 their name pattern, and the Murphi models (the retry and sideband models, described in
 doc/models.rst). A test marked "planned" does not exist yet, and a known failure is listed in
-doc/known_issues.rst. Section 5 lists the faults found while the Format 2 datapath was built.
+doc/known_issues.rst. Section 5 lists the faults found while the Format 2 datapath was built, and
+section 6 those found by the release verification of Format 2, the proofs and the seed sweep.
 
 2. First review
 ===============
@@ -381,3 +382,83 @@ faults listed below. Each was shown by a failing case and fixed at its cause.
      - The NOP is allowed there, because the throttle needs the gap and the receiver realigns on
        the NOP (8.2). The design was right and the reference model now follows the rule.
      - f2_mux_half_replay_dual, f2_mux_half_replay_w64_dual
+
+6. Faults found in release verification
+=======================================
+
+The stress runs, the seed sweep of the Format 2 random task, the replay proof and the goodput
+measurement raised the cases listed below. Five are fixed at their cause. The last is a property
+of the retry rules and has no fix in this release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - RV-1
+     - serious
+     - L1 requested while side B's last flit reaches side A corrupted. A schedules a Nak that no
+       later flit clears, because B sends no more payload, and repeats it in NOP flits. In
+       Format 2 these NOPs come too close for A's stream to pause, and the first L1 request
+       waited for a paused stream, so the link stayed Active and both sides sent Nak NOPs for
+       good (rs_l1_nak_phase_f2_w128_s1 and 20 sweep seeds).
+     - The L1 or L2 request is also made while the receiver owes nothing but a scheduled Nak
+       (10.2, 12.2). The progress rule of 12.6.1 bounds the wait for a purge on a clean channel,
+       and the retry checker asserts it in every top-level test.
+     - pg_l1_nak_f2_w64_s1, pg_l1_nak_f2_w128_s1, pg_l1_nak_f2_w128_dual, pg_l1_nak_f2_w256_s1,
+       pg_l1_nak_f6_*, rs_l1_nak_phase_f2_w128_s1, rs_f2_l1_nak_1 to _3, a_progress_bound
+   * - RV-2
+     - serious
+     - A Format 2 receiver that lost the first flit after a pause hunts at beat starts that lie
+       inside the sender's flits. A window there passes CRC about once in 65,536 beats, and the
+       receiver then locked off the grid, applied the window's Ack or Nak (a purge in range loses
+       flits that the partner has not received) and could deliver the window. In
+       rs_f2_crc_w128_s2 the wire monitor took the flits framed after such a lock for transmit
+       faults.
+     - A realignment header must meet B0[4] = 0, B1[7:6] = 00b and a command other than 00b, and
+       with retry off command 01b and a zero sequence field apart from B1[0] (8.2). About
+       1.4 x 10^-6 per hunted beat remains with retry on (known issues, section 4). The wire
+       monitor checks the transmit CRC at the sender and the receive CRC on the sender's grid.
+     - realign_refused_w128_dual, realign_refused_cmd_dual, txcrc_false_lock_dual,
+       txcrc_false_lock_w128_dual, rxunpack_f2_*_hdr_*, rs_f2_crc_w128_s2
+   * - RV-3
+     - serious
+     - Format 2 replay at 128 bytes after sparse traffic whose stream the arbiter closes with a
+       PDS in every idle credit cycle. The packer's credit counted residue entries but not the
+       fill owed after each closing entry, and the first replayed block reached the RDI output
+       register 17 lclk after the Ack/Nak register against the bound of 16 (replay proof).
+     - The credit also counts the fill owed after closing entries while the residue holds at least
+       2S entries (12.9, architecture 4.6). The level was found by tests (known issues, section 4).
+     - replay proof tasks f128 and tf128, txpack_nak_sparse_w64, _w128, _w256
+   * - RV-4
+     - serious
+     - Stack LinkReset with retry off while flits of the stack are still on the main band and the
+       sideband is faster. Both LSMs re-entered Active before the last old flit arrived, and the
+       receiver delivered it into the new session (rs_f2_stale_1 to _3 and 36 sweep seeds).
+     - Each side keeps a session bit per stack, toggled on the first Active entry after LinkReset
+       or Disabled. With retry off it is sent in B1[0] of payload flits, and the receiver drops a
+       payload flit whose bit differs from its own (6.1, 12.8, 13.3).
+     - ss_noretry_f2_w64_dual, ss_noretry_f2_w256_dual, ss_noretry_f6_w64_dual,
+       ss_noretry_f6_w256_dual and their _p lines, rs_f2_stale_1 to _3
+   * - RV-5
+     - minor
+     - The partner model took an FDI transfer in the cycle its stack's queue was flushed, and
+       spaced its handshake NOPs from the wrong lclk. Both were testbench faults shown by the
+       sweep.
+     - The partner model drops that transfer and spaces the NOPs from the lclk in which the RDI
+       took the last one.
+     - tb_partner_f2_* lines, rf2_*_p lines
+   * - RV-6
+     - minor
+     - Format 2 at 256 bytes with one flit in 1,000 corrupted and a 100-lclk round trip. A replayed
+       flit that the receiver has passed by more than 127 numbers is taken as out of order, and its
+       Nak starts a further replay of flits already delivered. f2_goodput_dual counts about 2.4
+       replays per corrupted flit.
+     - None in this release. The duplicate window of 127 numbers is the rule of 12.3, and nothing
+       is lost or delivered twice. The effect is listed in doc/known_issues.rst, section 4, and the
+       goodput that go-back-N allows is calculated in the architecture, section 7.
+     - f2_goodput_dual (known failure, goodput below 85%)
