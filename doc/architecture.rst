@@ -88,6 +88,13 @@ lsm_clear       lsm      level while the registered RDI status is Reset, and in 
 lsm_tx_en[s]    lsm      stack s's LSM is Active. bkd_fdi and bkd_arb take its flits only then
 lsm_rx_keep[s]  lsm      stack s's LSM is in Active, Active.PMNAK, Retrain or L1, or has sent its LM
                          Rsp Active, so its flits are stored
+lsm_session[s]  lsm      registered: stack s's session bit, 0 while the RDI status is Reset, toggled
+                         on the first Active entry after LinkReset or Disabled. bkd_txfmt writes
+                         it into B1[0] of stack s's payload flits with retry off
+lsm_rx_session  lsm      per stack s, the session bit that bkd_rxseq expects with retry off. It is
+                         already the new value while the LM Rsp Active is out on the way from
+                         LinkReset or Disabled, so a flit of the old session is dropped as soon
+                         as lsm_rx_keep[s] rises
 lsm_flush[s]    lsm      flush of stack s's FIFOs on paths through Reset, LinkReset, Disabled or
                          LinkError, never while lsm_rx_keep[s] is 1. bkd_fdi holds fdi_pl_valid
                          at 0 during a flush and abandons a partly delivered flit
@@ -400,6 +407,7 @@ Item                Bits       Use
 carry register      480        words of the incomplete block, with a 4-bit count
 entry tags          2 each     zero blocks owed after a closing entry (0, 1 or 2)
 fill count          3          zero blocks still owed by a closed stream
+owed fill count     6          zero blocks owed by the closing entries in the residue
 slot count          2          data slots since the transmit datapath started, modulo 4
 ==================  =========  ====================================================================
 
@@ -419,18 +427,27 @@ to the end of the beat                      0 to S-1          0 without parity
 
 A beat of k flits adds at most k+2 entries (one for the block its carry completes and one for a
 closing entry), and three such beats can be on their way when credit is given. txp_credit is
-therefore the number of free entries of the 5S+4, less 6 and less the credit of the two previous
-cycles, capped at S. The free entries are counted after the current cycle with no beat assumed to
-leave, so a PHY that holds rdi_pl_trdy low cannot overrun the buffer. The credit is 0 while
-txp_pause_req is 1. Under saturation at S = 4 the unit testbench measured 3.766 flits per lclk
-(94.15% payload) without parity and 3.761 (94.03%) with N = 1, which is the rate of the RDI
-itself. txp_paused is 1 in Format 2 when the stream is closed, the residue is empty, no fill is
-owed and the output register is empty.
+therefore the number of free entries of the 5S+4, less 6, less the credit of the two previous cycles
+and, while the residue holds at least 2S entries (3 at S = 1), less the fill still owed, capped at
+S. The free entries are counted after the current cycle with no beat assumed to leave, so a PHY that
+holds rdi_pl_trdy low cannot overrun the buffer. The fill still owed is the fill count plus the owed
+fill count. The pad of a closing entry to a multiple of 256 data bytes is known only when the entry
+loads, so the owed fill count takes each closing entry at its largest fill, 5 blocks after a PDS or
+a restart with a carry and 4 after a restart with none. Below the entry level the fill is left out
+of the credit, because a running stream behind a fill would otherwise lose its credit and leave the
+RDI idle inside the stream. The level was set by tests. With 2 entries at S = 1 the RDI idled inside
+a stream in the packer's gap tests and in top-level Format 2 tests at 64 bytes, and with 5 at S = 2
+a replay in txpack_nak_sparse_w128 started past the bound. The credit is 0 while txp_pause_req is 1.
+Under saturation at S = 4 the unit testbench measured 3.766 flits per lclk (94.15% payload) without
+parity and 3.761 (94.03%) with N = 1, which is the rate of the RDI itself. txp_paused is 1 in Format
+2 when the stream is closed, the residue is empty, no fill is owed and the output register is empty.
 
 A restart waits behind the flits already held and behind the fill of every closing entry among
-them. txp_credit counts residue entries only, so the fill owed after closing entries is not
-bounded by the credit, and the replay proof found a start at 128 bytes 1 lclk past the Format 2
-bound of the interface specification, section 12.9 (doc/known_issues.rst).
+them. Because txp_credit counts that fill once the residue holds a few beats, fills no longer
+pile up ahead of a restart, and the replay proof holds the Format 2 bound of the interface
+specification, section 12.9, at 64, 128 and 256 bytes (verification plan, section 9.1). Without
+the fill in the credit, a stream closed by a PDS in every other cycle queued two fills ahead of a
+restart at 128 bytes, and the proof found a start 1 lclk past the bound.
 
 On the receive side bkd_parity marks the parity lanes of each input beat in par_rx_mask, checks
 them and registers the result, so par_err_module pulses for the module that carried a mismatching
@@ -456,7 +473,10 @@ The Format 2 grid is cut in 4-byte words, because every flit, PDS header and fil
 4-byte boundary. The realignment test of a beat needs the CRC of the flit at its first data lane
 before the beat's group is registered, so u1 holds its own low-half engine on that lane. When the
 flit's bytes 64 to 67 lie in the next beat, its low-half CRC and its block are held and the test
-finishes with the next beat that carries a data lane. The header for rxu_ue_realign is chosen
+finishes with the next beat that carries a data lane. The header rule of the candidate
+(interface specification, section 8.2) takes a few gates on the header bits of the registered beat
+and joins the CRC compare only at its final AND, and for a held candidate its result is registered
+with the low-half CRC. The header for rxu_ue_realign is chosen
 one stage later from registered cause flags, the header of the held block and the header of the
 last PDS lane, which keeps the choice off the u0 to u1 path. The choice between the continued and
 the fresh grid, the fill count and the residue are computed from the beat's data and the state
@@ -464,9 +484,11 @@ alone. The beat strobe, which carries dp_run and the format flag to several hund
 gates the outputs to u1 and enables the state registers, so it is never ahead of the grid
 arithmetic. The fill count of each flit position and the decrement of fill_left_q carry a keep
 attribute, because synthesis would otherwise merge them into one subtract behind the late PDS and
-grid selects. The proof in ``formal/rxunpack_f2`` (run by hand with its ``run.sh``) shows
+grid selects. The proof in ``formal/rxunpack_f2`` (run by hand with its ``run.sh``) showed
 bkd_rxunpack_f2 equal at its ports, cycle for cycle, to its form at commit b1ab546, in which the
-strobe gated the choice itself, by k-induction at RDI_BYTES 64, 128 and 256. The Format 2 state of
+strobe gated the choice itself, by k-induction at RDI_BYTES 64, 128 and 256. The header rule of
+the realignment candidate was added later and changes the ports' behaviour, so the proof against
+that form no longer applies and has not been run since. The Format 2 state of
 u1 is listed below.
 
 ================  =====  ========================================================================
@@ -478,6 +500,7 @@ residue_len_q     5      words held, 0 to 16
 residue_words_q   5      copy of residue_len_q for the flit positions, off the shifter's fanout
 held_q            1      a realignment candidate waits for its bytes 64 to 67
 held_crc_q        16     low-half CRC of the held block
+held_fit_q        1      the held block's header meets the realignment header rule
 phase_q           2      data blocks since dp_start, modulo 4, for the fill length
 fill_left_q       3      blocks of PDS fill still to check, retry off
 armed_q           1      no non-zero first-lane header judged yet in this realignment
@@ -553,6 +576,9 @@ pex_par_first       pex to lsm  level from a resolution with CTRL.PAR_EN set unt
 pex_rx_run          pex to lsm  the partner's RxRun matches the local Active entry count
 pex_sb_sent         pex to lsm  pulse: the LinkMgmt message taken last leaves on the sideband
                                 pins. The LSM handshake timers start from it
+rxs_nak_only        rxseq to    NAK_SCHEDULED set and ACK_PENDING clear, so that the stream
+                    lsm         carries only repeats of the Nak. Lets the L1 or L2 request be
+                                made while the stream runs
 pex_ue_par_timeout  pex to top  pulse: a ParityFeature Req got no answer in 8 ms, joins UE
                                 LSM_TIMEOUT
 lsm_ce_sb_unexp     lsm to top  registered pulse: an LSM dropped an unexpected LinkMgmt message,
@@ -629,7 +655,8 @@ its lanes, so that the units can be built and tested apart.
   group, and starts realignment. An all-zero header produces no lane and starts realignment.
   Either pulses rxu_resync_u3 with its group, which takes effect after the group's lanes. While
   realigning, the unpacker discards data until the first data lane of a beat starts with a
-  non-zero header and that flit passes CRC, and then continues the grid from that flit. It
+  header that meets the header rule of the specification's section 8.2 and that flit passes CRC,
+  and then continues the grid from that flit. It
   reports rxu_ue_realign with retry off as the specification's section 8.2 says, with the logged
   header on rxu_ue_hdr_u3. That header is never 0 while rxu_ue_realign is 1 and is 0 in every
   other cycle. When one beat shows several errors, it is taken from the first of these: the PDS
@@ -642,8 +669,8 @@ its lanes, so that the units can be built and tested apart.
   rxu_lanes_u3 and in every cycle in which rxu_valid_u3 is 0. A group that is still in the
   pipeline when dp_run falls is dropped with its PDS flags. The flit that ends a realignment is
   lane 0 of its group. When its bytes 64 to 67 lie in the next beat, the group comes with the
-  next beat that carries a data lane. That flit can itself meet the candidate rule, and it is
-  then a PDS lane that starts a new realignment.
+  next beat that carries a data lane. Its header meets none of PDS conditions 1 to 3 and has a
+  command other than 00b, so it is never a PDS lane.
 * PDS candidate rule. With retry on, a header is a candidate when it meets at least two of
   conditions 1 to 3, or at least one of them with B1[5:4] = 00b. Every PDS with up to two bit
   errors is then a candidate. With retry off it is a candidate when conditions 1 and 2 hold.

@@ -371,17 +371,19 @@ where it cannot pause, and during the sequence-number handshake.
 The flit header is two bytes, B0 at the lower address. The layout is the specification's own and
 is listed below. No flit header is all zero, so zero fill cannot be taken for a flit.
 
-=======  ================================================  =========================
+=======  ================================================  ===============================================
 Bits     With retry                                        Without retry
-=======  ================================================  =========================
+=======  ================================================  ===============================================
 B0[7:6]  protocol identifier, 00b for an adapter flit      same
 B0[5]    stack (payload flit), handshake mark (NOP)        same
 B0[4]    0 in a flit, 1 in a PDS                           same
 B0[3:0]  sequence field bits [7:4]                         0
 B1[7:6]  00b in a flit, 11b in a PDS                       same
 B1[5:4]  command: 01b explicit, 10b Ack, 11b Nak           01b
-B1[3:0]  sequence field bits [3:0]                         0
-=======  ================================================  =========================
+B1[3:1]  sequence field bits [3:1]                         0
+B1[0]    sequence field bit 0                              session bit of the flit's stack (payload flit),
+                                                           0 in a NOP
+=======  ================================================  ===============================================
 
 The sequence field holds the flit's number when the command is explicit, and the receiver's
 last good number when it is Ack or Nak. B0[5] is the stack of a payload flit. In a NOP it is 1 for
@@ -405,7 +407,7 @@ No.  Condition
 ===  ======================================================================
 
 With retry on, a header that meets any two conditions is a PDS. With retry off, conditions 1 and
-2 must both hold. A normal flit header meets none of them, so a false PDS needs at least two bit
+2 must both hold, so the session bit in B1[0] has no part in it. A normal flit header meets none of them, so a false PDS needs at least two bit
 errors, and a PDS with up to two bit errors is still found. A false PDS, or a PDS missed because
 of three bit errors, is recovered by retry, because the receiver then realigns and discards until
 an explicit number matches (section 12.3). PDS are used in Format 2 only.
@@ -488,14 +490,33 @@ fill of their implicit PDS may be left out. Anywhere else the fill is sent in fu
 50% throttle needs a gap after a flit of the same stack (section 13.1).
 
 After a PDS, an all-zero header or an Active entry, the Format 2 receiver discards data until it
-finds a beat whose first data lane starts with a non-zero header and whose flit passes CRC,
-whatever its command. It then applies that flit's Ack or Nak, accepts its payload only by the
-sequence rule of section 12.3, and continues with the 68-byte grid from there. With retry on, a
-first-lane flit that fails CRC while the receiver realigns is discarded like the rest of the data,
-with no CRC error and no Nak. With retry off the
-receiver reports UE REALIGN if the fill of a PDS contains a non-zero byte, or if the first non-zero
-first-lane header found while realigning belongs to a flit that fails CRC. The header logged with
-UE REALIGN is that flit's header as received, or for a non-zero fill the header of the PDS.
+finds a beat whose first data lane starts with a flit that meets the header rule below and passes
+CRC. It then applies that flit's Ack or Nak, accepts its payload only by the sequence rule of
+section 12.3, and continues with the 68-byte grid from there. Every flit header of section 6.1
+meets the header rule, which is listed below. B1[0] is not tested with retry off.
+
+=========  ==================  ==================
+Field      With retry          Without retry
+=========  ==================  ==================
+B0[4]      0                   0
+B0[3:0]    any                 0
+B1[7:6]    00b                 00b
+B1[5:4]    01b, 10b or 11b     01b
+B1[3:1]    any                 000b
+=========  ==================  ==================
+
+While a flit is lost, the receiver tests beats whose first data lane lies inside a flit. As
+calculated for random flit bytes, such a window passes the header rule with a chance of 3/32 with retry on and
+1/4096 with retry off, and its CRC with a chance of 1/65,536. A false realignment therefore
+follows a tested beat with a chance of about 1.4 x 10^-6 with retry on and 3.7 x 10^-9 with
+retry off. Two thirds of the false realignments with retry on carry an Ack or Nak.
+
+With retry on, a first-lane flit that fails the header rule or CRC while the receiver realigns is
+discarded like the rest of the data, with no CRC error and no Nak. With retry off the receiver
+reports UE REALIGN if the fill of a PDS contains a non-zero byte, or if the first non-zero
+first-lane header found while realigning fails the header rule or belongs to a flit that fails
+CRC. The header logged with UE REALIGN is that flit's header as received, or for a non-zero fill
+the header of the PDS.
 Where one beat shows several such errors, the log takes the one earliest in the stream: a bad
 fill after a PDS of an earlier beat, then a failed flit held from the beat before, then a failed
 flit at the first data lane, then a bad fill after a PDS of the same beat.
@@ -733,10 +754,13 @@ The PHY and the adapter follow the rules below. The testbench PHY model implemen
   every LSM is in LinkError and no protocol layer holds fdi_lp_linkerror. The PHY goes to Reset
   when neither side asserts rdi_lp_linkerror.
 * The adapter requests L1 or L2 only when all enabled LSMs are in that state, the retry buffer is
-  empty and the transmit stream is paused. Once made, the request is held while the LSMs and the
-  retry buffer stay so, also when the stream starts again, because a Nak scheduled on an idle link
-  is sent in NOP flits until a flit is accepted (section 12.3). The PHY enters the state when both
-  sides request it, after the stall handshake.
+  empty, and either the transmit stream is paused or the receiver owes nothing but a scheduled Nak
+  (NAK_SCHEDULED set and ACK_PENDING clear). The second case is needed because a Nak scheduled on
+  an idle link is sent in NOP flits until a flit is accepted (section 12.2). Once the partner has
+  nothing left to send, no flit is accepted, and in Format 2 these NOPs follow each other too
+  closely for the stream to pause. Once made, the request is held while the LSMs and the retry
+  buffer stay so, also when the stream starts again. The PHY enters the state when both sides
+  request it, after the stall handshake.
   The adapter leaves it by requesting Active, which it does as soon as an enabled LSM is no
   longer in that state or a protocol layer of a stack in that state requests Active, and each
   local ParityFeature Req sent on the way out has its answer. The RDI re-enters Active as after a
@@ -1002,7 +1026,8 @@ sent leaves ACK_PENDING set, so the next header acknowledges it. A sent Nak leav
 set. When nothing else is
 to be sent and ACK_PENDING or NAK_SCHEDULED is set, the adapter sends a NOP flit to carry it.
 Because a sent Nak stays scheduled, an otherwise idle link carries NOPs with the Nak until a flit
-is accepted.
+is accepted. When the partner has nothing left to send, that lasts as long as the RDI stays Active,
+so an L1 or L2 request does not wait for the stream to pause in this state (section 10.2).
 
 12.3 Receiver
 -------------
@@ -1118,6 +1143,52 @@ but these replays are not counted and request nothing more until the datapath st
 until the RDI leaves Active. A PHY that is slow to serve the Retrain therefore sees one request,
 and the escalation does not run on to LinkError in the meantime.
 
+12.6.1 Progress
+~~~~~~~~~~~~~~~
+
+Retry makes progress on a clean channel whatever Naks arrive. While the RDI is Active on both
+sides, the sequence-number handshake is over, no stall is requested, the transmitter has requested
+neither Retrain nor LinkError since the RDI entered Active, and no flit is corrupted on the channel
+or dropped by a receiver for a full FIFO, the transmitter purges its oldest unacknowledged flit, or
+requests Retrain or LinkError, within B lclk of the latest of these three moments: the start of
+these conditions, the previous purge, and the moment its retry buffer stopped being empty.
+
+B = 375 T + 2 S + 4 F + L_AB + L_BA
+
+T is the flit time in lclk (RETRY_CTRL.FLIT_TIME) and F = 256/RDI_BYTES. S is the replay-start
+bound of section 12.9 for the format in use, which is 2F + 7 lclk in Formats 3 to 6 and the Format 2
+bound in Format 2, with P and the throttle term where they apply. L_AB and L_BA are the channel
+latencies in lclk from the RDI transfer at one side to the receive port of the other. An lclk in
+which rdi_pl_trdy is low at either side is not counted. Because every unacknowledged flit becomes
+the oldest in turn, each is acknowledged within B times one more than the number of flits ahead of
+it. With reset values, no parity, no throttled stack and zero channel latency B is as listed below.
+
+=========  ===  ==============  ==============
+RDI bytes  T    Formats 3 to 6  Format 2
+=========  ===  ==============  ==============
+64         4    1546            1566
+128        2    780             798
+256        1    397             415
+=========  ===  ==============  ==============
+
+The bound is derived as follows. The replay timer counts at least once per flit time while the
+buffer holds a flit, and only a purge, a replay decision or an escalation clears it, so a decision
+falls at most 375 T after the start. A Nak can only bring it forward, because a Nak whose number is
+stored is ignored and any other Nak in range starts a replay at once. The limits decide what the
+decision is, not when it falls. With the replay count at REPLAY_LIMIT it is a Retrain request, and
+with the retrain count at RETRAIN_LIMIT a LinkError request. A replay decided on a clean channel
+sends the oldest unacknowledged flit first and explicit, and loads its first beat into the RDI
+output register within S - 4 lclk (section 12.9 less the receive stages). Its last beat follows
+F - 1 lclk later and reaches the partner after L_AB. The partner accepts the flit or takes it as a
+duplicate, and either way its next header carries the Ack. That header is a NOP within
+F + 1 lclk or one of the partner's next two payload flits, one flit position more with a
+throttled stack, so it is at most 3F lclk later than a replayed flit would be, and it takes the
+replay-start path of section 12.9 from the partner's receive port to its RDI output register
+within S + 3F lclk. It arrives after L_BA and purges the flit at the Ack/Nak register 4 lclk
+later. The sum is 375 T + 2S + 4F + L_AB + L_BA - 1 lclk. On a channel that keeps corrupting, the
+same timer argument still gives a purge or an escalation request within (REPLAY_LIMIT + 1)
+timer periods, because each counted replay without a purge raises the replay count.
+
 12.7 Sequence-number handshake
 ------------------------------
 
@@ -1144,9 +1215,14 @@ other's handshake NOPs, and both sides leave the handshake even when one of them
 --------------
 
 With retry off, flits take no number and are not stored. Payload flits and NOPs carry command
-01b with a sequence field of 0, and there is no handshake, replay or timer. A CRC-bad flit is not
-delivered and sets UE CRC. A flit for a full FIFO sets UE OVERFLOW. Both take the link to
-LinkError.
+01b, and there is no handshake, replay or timer. The sequence field of a NOP is 0, and that of a
+payload flit is 0 but for B1[0], which carries the session bit of the flit's stack (section 13.3).
+A CRC-bad flit is not delivered and sets UE CRC. A flit for a full FIFO sets UE OVERFLOW. Both
+take the link to LinkError.
+
+The receiver drops a payload flit whose B1[0] differs from its own session bit for the flit's
+stack. The drop is made before delivery and before the FIFO room check, sets no error bit and is
+counted nowhere, in the same way as a flit for a stack that does not keep its FIFO.
 
 12.9 Replay-start bound
 -----------------------
@@ -1184,9 +1260,11 @@ in progress and a parity group.
 
 In Format 2 a replay beat holds whole flits, so no flit in progress delays it in the arbiter, but
 the implicit PDS waits behind the flits that the packer already holds. The packer's residue
-buffer holds at most 5S+4 blocks, which leave in at most ceil((5S+4)/S) beats. The fill then needs
-at most ceil(6/S) beats, and one more beat starts the replay on a new beat. The Format 2 bound is
-therefore 9 + ceil((5S+4)/S) + ceil(6/S) + 1 lclk, listed below.
+buffer holds at most 5S+4 blocks, which leave in at most ceil((5S+4)/S) beats. Once the residue
+holds 2S entries (3 at S = 1), the packer's credit also counts the fill owed after the closing
+entries among them, so that the fills of earlier PDS do not add to this drain. The fill of the
+implicit PDS then needs at most ceil(6/S) beats, and one more beat starts the replay on a new
+beat. The Format 2 bound is therefore 9 + ceil((5S+4)/S) + ceil(6/S) + 1 lclk, listed below.
 
 =========  ==============  ==================  ===========================
 RDI bytes  Residue drain   Implicit PDS fill   Format 2 bound
@@ -1291,6 +1369,22 @@ The rules below keep flits sent before a stack goes down out of its traffic afte
 * A stack's LSM sends or answers an Active request after LinkReset or Disabled only when the local
   retry buffer holds no unacknowledged flit of that stack. Until the stack is Active again, the
   partner's receiver accepts, acknowledges and drops its flits.
+* With retry off no flit is held back, and the sideband handshake can overtake payload flits still
+  on the main band. Each side therefore keeps a session bit per stack, which is 0 after the RDI
+  has been in Reset and toggles each time that stack's LSM enters Active for the first time after
+  LinkReset or Disabled. Entries from Retrain, L1, L2 or Active.PMNAK, and the first entry after
+  the RDI has been in Reset, leave it unchanged. The transmitter writes the bit into B1[0] of
+  every payload flit of the stack (section 6.1), and the receiver drops a flit whose bit differs
+  from its own (section 12.8).
+
+Both LSMs of a stack enter Active through the same LM Req and Rsp exchange, so the two bits agree
+in every session. The receiver compares against the new value from the cycle in which the LSM
+sends its LM Rsp Active, when its FIFO starts to keep flits (section 10.3), because the partner
+can enter Active and send in the new session up to one sideband latency before the local LSM
+enters Active. The bit itself toggles in the cycle in which the LSM enters Active. A flit of the
+new session cannot arrive before that Rsp has been sent, because the partner enters Active only
+after receiving it, and a flit of the old session that arrives before it is dropped because the
+stack does not keep its FIFO.
 
 14. Latency
 ===========

@@ -27,24 +27,29 @@ registers. The items below are limits of the testbench rather than of the design
   as unreachable.
 * The Format 2 replay bound of the interface specification, section 12.9, is checked in every
   top-level Format 2 test, but its proof is bounded. It leaves out parity and throttled stacks at
-  256 bytes, and covers only replays that start by 12 lclk after reset, 10 at 256 bytes. In the
-  directed tests the longest start seen is 3 lclk below the bound, and one Format 2 random run
-  with parity passes it (section 3). Section 5 lists the start that the proof found past the
-  bound at 128 bytes.
-* The stream proof is bounded at 19 lclk with a retry buffer of four flits, and the proofs of a
-  whole flit's CRC in the formatter cover the first flit after reset (doc/verification.rst,
-  section 9.1). The receive CRC check is checked in simulation only.
+  256 bytes, and covers only replays that start by 12 lclk after reset, 10 at 256 bytes. One
+  Format 2 random run with parity started a replay past the bound on commit 642ef51
+  (doc/verification.rst, section 3.10).
+* The stream proof is bounded at 19 lclk with a retry buffer of four flits at RDI_BYTES 256 in
+  Formats 4 to 6. Within that bound it reaches a replay of a full buffer, a Nak during a replay and
+  two replays back to back, but not sequence wrap or a timeout replay. k-induction did not close:
+  with the window invariants of the harness the induction step stayed undecided after 10 minutes
+  at depths 4 and 6, and its earlier counterexamples started from states that the invariants then
+  excluded. The handshake, stored Nak and Ack-pending state are not yet covered by an invariant
+  (doc/verification.rst, section 9.1). The proofs of a whole flit's CRC in the formatter cover the
+  first flit after reset, and the receive CRC check is checked in simulation only.
 
 2. Sign-off checks not complete
 ===============================
 
 The checks below are not complete, as the verification plan describes in its section 8.
 
-* Place and route runs unit by unit (doc/synthesis.rst, section 8). Each of the 11 units passed
-  ``make pnr-NAME`` on its own, bkd_retx, bkd_txpack and bkd_rxunpack at reduced RDI_BYTES, but
-  one ``make pnr`` call over all units has not run to its end. The adapter is not laid out as one
-  block, so a path through two units is timed only in two parts against port budgets, and the
-  second bkd_fdi instance, DRC and LVS beyond the router's own check, and power were not run.
+* Place and route runs unit by unit (doc/synthesis.rst, section 8), bkd_retx, bkd_txpack and
+  bkd_rxunpack at reduced RDI_BYTES. One ``make pnr`` call over all 11 units ran to its end with
+  every unit passing, in 2,948 s on a heavily loaded machine, on RTL that gave the figures of
+  doc/synthesis.rst, section 8.4. The adapter is not laid out as one block, so a path through two
+  units is timed only in two parts against port budgets, and the second bkd_fdi instance, DRC and
+  LVS beyond the router's own check, and power were not run.
 * The equivalence proof of the synthesized dual netlist (``make eqcheck``) runs with the check
   for pulses on clocks and resets turned off, because with it on the checker gave no answer
   (doc/synthesis.rst, section 9).
@@ -73,41 +78,6 @@ and the testbench stand. Each line gives the reason.
   fewer lanes than the credit and no fill NOPs, which the arbiter no longer sends (architecture,
   section 4.9). The packer then leaves the RDI idle inside the stream. The tests stay to show the
   packer's behaviour on such input.
-* rs_l1_nak_phase_f2_w128_s1: L1 is not entered in a stress run in Format 2 at 128 bytes with one
-  flit in five corrupted. Runs of this kind first failed because each side dropped its L1 request
-  whenever a NOP carried its scheduled Nak, in turn with the other side. The request is now held
-  (interface specification, section 10.2), but this run still fails: side A keeps 8 flits
-  unacknowledged to the end while both sides send Nak NOPs, so A never requests L1. The cause has
-  not been traced. The run stalls there and loses no data.
-* rs_f2_crc_w128_s2: in a Format 2 stress run at 128 bytes with retrains, LinkReset, a stall and
-  L1, the wire monitor finds a flit from side A with a bad CRC and no channel error. The receiver
-  drops the flit by its CRC and no wrong data is delivered, but whether the transmitter or the
-  monitor's framing is at fault has not been found.
-* rf2_009_w128_m1_d192_s1, rf2_010_w128_m4_d32_s1 and rs_f2_l1_nak_1 to rs_f2_l1_nak_3: in Format 2
-  with retry on and flits corrupted, L1 is not entered within 50,000 lclk of the request. In
-  rs_f2_l1_nak_1_w128_m1_d192_s1 both LSMs are in L1 from lclk 311, and the channel keeps corrupting
-  one flit in 395, so each side holds a Nak that no later flit can clear. From lclk 2768 every flit
-  of both sides is acknowledged (side A's Naks carry 132, B's newest number, and B's carry 104, A's
-  newest), and each side sends a Nak NOP and a PDS every 4 lclk to the end, while the RDI stays
-  Active. The interface specification, section 10.2, has the L1 request made at a pause and held
-  while such Naks restart the stream. Of the 32 sweep runs that failed this way, 27 had the RTL on
-  both sides (24 at 128 bytes, 3 at 64 bytes) and 5 the partner model as side B at 64 bytes. In
-  rs_f2_l1_nak_2_w64_m2_d32_s2_p, from lclk 1035 the partner has nothing unacknowledged and no
-  Nak, its LSMs are in L1 and its stream is paused, while side A sends Nak NOPs of B's newest
-  number, 235, every 4 lclk to the end. This is the symptom of rs_l1_nak_phase_f2_w128_s1, and its
-  cause has not been traced. No data is lost.
-* rs_f2_stale_1 to rs_f2_stale_3: with retry off, a flit of a stack that is still on the channel
-  when the stack enters LinkReset is delivered after the stack restarts, as the first flit of the
-  new session, when the restart comes within the channel latency. The same happens with partner
-  models on both sides (rs_f2_stale_3_w128_m1_d32_s2_self), so the design follows its rules here.
-  The interface specification, section 13.3, keeps the old flits out through the retry buffer
-  only, and says nothing for retry off. Either a rule for retry off or a statement that retry off
-  gives no session boundary at LinkReset is needed.
-* rs_f2_replay_bound_1_w128_m2_d111_s1: the checker a_prop_replay_start_f2 of side A fails at lclk
-  1879 in a Format 2 run at 128 bytes, one stack, parity N = 1, one flit in 368 corrupted and two
-  PHY retrains, so a replay starts later than the bound of the interface specification, section
-  12.9. The run delivers every flit. The proof of the bound leaves out parity (section 1), and the
-  cause has not been traced.
 
 4. Weaknesses
 =============
@@ -119,6 +89,13 @@ Each line gives the effect and its cause.
   pause only when the flit grid is back on the beat grid, which at S = 4 and N = 1 can take about
   three parity windows. An idle link sends fill NOPs for that long, and a PHY stall waits as long
   for its acknowledge (896 lclk is the longest seen).
+* Fill in the Format 2 packer credit. The packer counts the fill owed after its closing entries
+  against txp_credit only while its residue holds at least 2S entries (3 at S = 1). The level was
+  found by tests, not derived. With 2 entries at S = 1 the RDI idled inside a running stream, and
+  with 5 at S = 2 a replay started past the bound of the interface specification, section 12.9,
+  in txpack_nak_sparse_w128. The replay proof and the gap tests pass at the chosen levels, but
+  there is no margin at 128 bytes, where that test and the cover search of the replay proof both
+  reach the bound of 16 lclk exactly. No proof shows that the RDI never idles inside a stream.
 * Packer residue buffer area. The residue buffer holds 5S+4 blocks in flops, 12,288 flops at 256
   bytes, and the Format 2 path doubles the packer's area with its word rotator and the six-way
   write choice per entry.
@@ -126,6 +103,21 @@ Each line gives the effect and its cause.
   has already purged, so a replay never skips ahead there and the number condition of the
   interface specification, section 12.1, is reached only by the front-end unit test
   (front_f6_m1_w256_dual) and checked by the formatter's checker in every test.
+* False realignment in Format 2. A realigning receiver takes the first beat whose first data
+  lane starts with a header that meets the realignment header rule and a 68-byte window that
+  passes CRC (interface specification, section 8.2). After a lost first flit it tests beats whose
+  first data lane lies inside a flit, and such a window is taken, as calculated for random flit
+  bytes, with a chance of about 1.4 x 10^-6 per tested beat with retry on and 3.7 x 10^-9 with
+  retry off, against 1/65,536 before the rule. The receiver then locks off the sender's grid. It
+  applies the window's Ack/Nak field, which in range would purge flits not yet received, and
+  delivers the window when it reads as a payload flit with an explicit number equal to E. The
+  flits after it fail CRC and are recovered by a Nak. In rs_f2_crc_w128_s2 the RTL receiver of
+  side B and the reference receiver both realigned so on the beat received at lclk 42711, on a
+  window that read as a marked NOP, with no effect beyond the Nak. That run predates the rule and
+  has not been repeated. The wire monitor counts these realignments and leaves the flits framed
+  after them unchecked for CRC. txcrc_false_lock_dual and _w128_dual show a forged window that
+  meets the rule still taken, and realign_refused_w128_dual and _cmd_dual show one that misses it
+  passed by.
 * The four-lane sequence check in bkd_rxseq and the replay lane walk in bkd_retx and bkd_arb run
   one flit after another in one cycle. The synthesis of the dual build meets 360 MHz with them,
   but their layout margin is small (doc/synthesis.rst).
@@ -142,16 +134,6 @@ Each line gives the effect and its cause.
 =================
 
 The targets below are measured and missed. Each names the make target that measured it.
-
-* The Format 2 replay-start bound of the interface specification, section 12.9, at 128 bytes. The
-  replay proof (``make formal``, tasks f128 and tf128 of the replay proof, reported as known
-  failures) loads the first replayed block 17 lclk after the Ack/Nak register against 16, with
-  two PDS closing entries in the packer's residue ahead of the restart. The packer's credit counts
-  residue entries but not the fill owed after each closing entry, and the arbiter closes the
-  stream with a PDS in every idle credit cycle, so with sparse traffic several fills can wait
-  ahead of a replay. The bound of section 12.9 allows one fill. Counting owed fill in txp_credit,
-  or holding back the PDS while a replay is read, would bound the wait; neither is built, and no
-  deeper search for the longest wait was run.
 
 * Format 2 goodput with errors at a 100-lclk round trip: 79.90% and 80.71% of the error-free figure
   against 85%, with 133 and 128 flits corrupted (``make test T=f2_goodput_dual``). Go-back-N with

@@ -54,9 +54,11 @@ channel model       dv/model/bkd_channel_model.sv     one direction of the main 
                                                       In Format 2 the channel follows the sender's 68-byte grid,
                                                       places flips anywhere in a flit, and corrupts chosen header
                                                       bits of the next PDS or payload flit, or one byte of a PDS
-                                                      fill. Each received block is marked when a bit of it flipped.
-                                                      The testbench top drops the beats on the line while the
-                                                      receiving RDI is out of Active, so no beat crosses a Retrain
+                                                      fill, or forges a window inside a flit that passes CRC. Each
+                                                      received block is marked when a bit of it flipped, and in
+                                                      Format 2 also when a flit starts at its byte 0. The testbench
+                                                      top drops the beats on the line while the receiving RDI is
+                                                      out of Active, so no beat crosses a Retrain
 sideband channel    dv/model/bkd_sb_channel.sv        configurable latency, its own valid and ready
 partner model       dv/model/bkd_partner_model.sv     behavioral adapter with the ports of bkd_adapter, written
                                                       from the reference model's rules (Formats 2 to 6 with
@@ -75,11 +77,13 @@ FDI source, sink    dv/tb/bkd_tb_fdi_src.sv, _snk.sv  per stack, random and dire
                                                       the format returns to 0 (RDI Reset)
 APB master          dv/tb/bkd_tb_apb.sv               register access with offsets from bkd_regs.vh
 wire monitor        dv/tb/bkd_tb_wire_mon.sv          decodes every RDI beat with the reference model: flit
-                                                      boundaries, pauses, CRC of every uncorrupted flit, header
-                                                      fields, numbering and alternation, payload share. In
-                                                      Format 2 also PDS headers and fill, implicit PDS at replays,
-                                                      the receiver's realignment points and the PDS test. In
-                                                      Format 1 every beat against the FDI stream
+                                                      boundaries, pauses, CRC of every flit at the sender's
+                                                      output, CRC of every flit that the channel left clean and
+                                                      the reference receiver frames on the sender's grid, header
+                                                      fields, numbering and alternation, payload share. In Format
+                                                      2 also PDS headers and fill, implicit PDS at replays, the
+                                                      receiver's realignment points and the PDS test. In Format 1
+                                                      every beat against the FDI stream
 scoreboards         dv/tb/bkd_tb_pkg.sv               per-stack stream boards of 256-byte flits, Format 2 flits
                                                       (payload and protocol identifier) or Format 1 beats, and
                                                       the controls of the sources, sinks and monitors
@@ -93,6 +97,41 @@ By default both sides are RTL, so every test checks the transmitter and the rece
 With PARTNER = 1 side B is the partner model, which checks the RTL against an independent
 implementation of the same rules. With PARTNER = 2 both sides are partner models, which checks the
 testbench itself.
+
+The retry checker asserts the progress bound of the interface specification, section 12.6.1
+(a_progress_bound), in every top-level test. Its count of lclk starts again at every purge,
+whenever the retry buffer is empty and in every lclk in which the bound is not armed, so every
+event that disarms it also starts a new interval. The count leaves out the lclk in which
+rdi_pl_trdy is low on either side, and the bound takes the channel latencies of the run
+(link_latency). The bound is armed in an lclk in which all of the conditions below hold. The
+testbench top combines the last four into link_clean.
+
+===================================================  ======================================================
+Condition                                            Keeps out
+===================================================  ======================================================
+retry on, Formats 2 to 6, datapath running,          retry off, Format 1, the RDI out of Active
+lsm_clear low
+sequence-number handshake over                       the handshake after each Active entry
+no Retrain or LinkError requested by the             escalation while the PHY has not yet served it
+transmitter since the datapath started
+both RDIs Active                                     Retrain, L1, L2, LinkReset and LinkError once entered
+no rdi_pl_stallreq at either side                    the PHY stall before it leaves Active (L1 or L2 entry,
+                                                     Retrain)
+no corrupted beat sent by either channel             random, forced, header, PDS, fill and parity flips
+no flit dropped for a full receive FIFO at either    receive backpressure beyond the FIFO bound
+side (CE or UE OVERFLOW)
+===================================================  ======================================================
+
+An L1 or L2 request needs an empty retry buffer, so the bound has nothing to check while one is
+held. The partner model's FIFOs do not overflow. The checker prints the longest armed wait of each
+run with its bound.
+
+The 349 top-level lines outside the random and stress blocks were run with the bound in place
+(``make test`` with those names) and it did not fire. The longest armed wait was 1527 lclk against
+a bound of 1562, in tb_lost_ack_w64_dual, where only the replay timer recovers a lost Ack. Of the 141
+random and stress lines, the 16 of the rs_ block and rnd_000 to rnd_005 passed with it, as did 46 more
+random lines in a second run that was stopped for time. The rest have not been run with it. With the replay timer turned off in a copy
+of bkd_retx_ctl, the assertion fired in tb_lost_ack_dual.
 
 3. Top-level tests
 ==================
@@ -244,6 +283,11 @@ r1_retrain_no_loss         2, 256, 1, 128                 PHY and software retra
 r3_handshake_skew          2, 256, 1, 128                 B Active 60 lclk before A, B's handshake NOP reaches A before A's handshake starts
 r3_handshake_skew_corrupt  2, 256, 1, 128                 as r3_handshake_skew, with handshake flits corrupted
 r5_linkreset_old_flits     2, 256, 1, 128                 stack 0 LinkReset behind a stack 1 overflow, no stale flit delivered
+ss_noretry_f2_w64_dual     2, 64, 1, 128                  retry off, stack 0 LinkReset with flits of the old session on a 300-lclk channel, Format 2
+ss_noretry_f2_w256_dual    2, 256, 1, 128                 as ss_noretry_f2_w64_dual at 256 bytes
+ss_noretry_f6_w64_dual     2, 64, 1, 128                  as ss_noretry_f2_w64_dual in Format 6
+ss_noretry_f6_w256_dual    2, 256, 1, 128                 as ss_noretry_f6_w64_dual at 256 bytes
+ss_noretry_*_p             2, 64 and 256, 1, 128          the four lines above with the partner model as side B
 r6_replay_limit_recovers   2, 256, 1, 128                 every flit corrupted until Retrain, then recovery
 r6_replay_limit_linkerror  2, 256, 1, 128                 every flit corrupted for ever, RETRAIN_LIM and LinkError
 c_seq_wrap_nak_d192_dual   2, 256, 1, 192                 number wrap with a full 192-flit buffer and a Nak
@@ -411,6 +455,14 @@ r2_pds_explicit_corrupt_dual       2, 256 or 1, 64                B streams to A
                                                                   a Nak, one replay, streams exact (R2). The stimulus is checked
                                                                   on the wire over 64 rounds with swept start times, and the
                                                                   _w64_single run repeats it at S = 1
+txcrc_false_lock_dual, _w128_dual  2, 256 or 128, 1, 128          the first flit after a pause from A is corrupted and a window
+                                                                  inside a flit two beats later is forged to pass CRC: both
+                                                                  receivers lock off the grid, CNT_CRC of B is not 0, a replay,
+                                                                  streams exact. The channel cannot forge at 64 bytes
+realign_refused_w128_dual, _cmd    2, 128 or 256, 1, 128          as txcrc_false_lock, but the forged window has B1[7:6] = 01b
+                                                                  (_w128_dual) or command 00b (_cmd_dual), which the
+                                                                  realignment header rule refuses: no realignment off the grid,
+                                                                  CNT_CRC of B is 0, a replay, streams exact
 f2_nak_replay_retrain_dual, _w64   2, 256 or 64, 1, 128           Nak inside a replay, then a retrain inside the next replay and
                                                                   realignment at the Active entry, nothing lost (DR-4)
 f2_lost_ack_dual, _w64_single      2, 256 or 1, 64                Acks of an idle tail lost, timer replay recovers, no retrain
@@ -671,8 +723,37 @@ run is cut down. The rs_ block of ``dv/tests.list`` runs 7 random and 5 stress s
 and 192 over 64, 128 and 256 bytes, one, two and four modules and both stack counts, and two
 stress_l1_nak runs, which corrupt an Ack NOP and then a Nak NOP on a drained link and require L1
 entry and the return of traffic. About 680 further seeds were run once outside the list: 300
-random runs over 36 builds passed, and of 240 stress runs 7 did not enter L1. Two runs that still
-fail are kept as known failures (doc/known_issues.rst).
+random runs over 36 builds passed, and of 240 stress runs 7 did not enter L1. One run that still
+fails is kept as a known failure (doc/known_issues.rst).
+
+The progress task (``bkd_tb_tests_progress.svh``, test l1_nak_only) builds on a drained link the
+state in which side A repeats a Nak after side B's last flit, and then asks both sides for L1.
+Corrupted flits are placed by count, and each forced flip lies in byte 20, away from the Format 2
+header. A corrupted NOP that is the first flit after a PDS is dropped by realignment without a
+Nak, so the loss from B is placed where a flit precedes it in the same run. Two orders are used.
+In the first, A sends one flit and the second Ack NOP from B is corrupted (+B_SKIP=1). In the
+second, B sends two flits, A's Ack NOP for them is corrupted, B's timer replays both, and the
+second copy is corrupted (+B_BURST=2, +A_SKIP=0, +B_SKIP=3). The test fails unless A still sends
+Nak NOPs before the L1 request, and then requires L1 within 20,000 lclk, the exit and one more
+round of traffic. The pg_l1_nak lines are listed below. Each was also run on the RTL before the
+L1 request of the interface specification, section 10.2, took the Nak case.
+
+======================  ==========================  ======  ==================  ==================
+Test                    Build                       Format  Order, trdy         Before the change
+======================  ==========================  ======  ==================  ==================
+pg_l1_nak_f2_w64_s1     single, 64 bytes, depth 32  2       replay              L1 not entered
+pg_l1_nak_f2_w128_s1    single, 128, depth 32       2       replay              L1 not entered
+pg_l1_nak_f2_w128_dual  dual, 128, depth 128        2       replay              L1 not entered
+pg_l1_nak_f2_w256_s1    single, 256, depth 32       2       lost Ack, 40%       L1 not entered
+pg_l1_nak_f6_w64_s1     single, 64, depth 32        6       replay              passes
+pg_l1_nak_f6_w128_dual  dual, 128, depth 128        6       replay              passes
+pg_l1_nak_f6_w256_dual  dual, 256, depth 128        6       replay, 40%         passes
+======================  ==========================  ======  ==================  ==================
+
+In Format 6 the Nak NOPs leave idle lclk between them at every width, so the stream pauses and the
+old request rule was met as well. These lines check the new rule in the 256-byte formats but do
+not show the hang. In Format 2 at 256 bytes with rdi_pl_trdy always high the stream also pauses
+between the NOPs, so that line holds rdi_pl_trdy at 40% while L1 is asked for.
 
 The Format 2 random task (+TEST=random_f2, ``bkd_tb_tests_f2random.svh``) runs Format 2 in every
 run and draws from the seed: retry on (70%) or off, the 50% bits of each side (25%), the lane mix
@@ -691,7 +772,7 @@ counters at 0. With PARTNER = 1 side B is the partner model.
 
 The rf2_ block of ``dv/tests.list`` runs one seed on each of 24 builds (64, 128 and 256 bytes, one
 and two stacks, one and four modules, depths 32 and 192), with the partner model as side B on six.
-rf2_009 and rf2_010 fail as known. The 24 lines took 309 s of simulator time in all, and the ten
+rf2_009 and rf2_010 failed on commit 9806d2b and pass after the merge of main described below. The 24 lines took 309 s of simulator time in all, and the ten
 runs of section 3.3 with f2_modes 89 s, each measured in one run with three jobs while the
 machine's load average was 50 to 70. A second run of the 24 lines with two jobs at a load average
 near 90 took 772 s. The rs_f2_ lines are the failures of the task, cut down with +PIN_ plusargs
@@ -710,10 +791,16 @@ distinct builds, 511 of the runs with the partner model, in 108 minutes while th
 average was 50 to 90. 1,914 runs passed and 86 failed. The failures are listed below by first
 message. After that commit the Nak end check was replaced and the partner model was corrected, so
 every failing seed of the first and third groups, and each failing L1 seed with the partner model
-and a LinkReset, was run again on the final commit. The other L1 seeds were not run again.
+and a LinkReset, was run again on commit 9806d2b. The other L1 seeds were not run again. The last
+column gives the state on 9806d2b. After main was merged into that tree, with the stack session
+bit among its changes, the rf2_ and rs_f2_ lines all pass, but their draws differ from before,
+because a change in the testbench's processes moves the simulator's random streams, so a seed line
+does not repeat its run across such a change. The three rs_f2_ lines that pin every draw of the
+test (rs_f2_l1_nak_4, rs_f2_stale_4, rs_f2_replay_bound_2) fail on 9806d2b and pass after the
+merge. The sweep was not run again after the merge.
 
 =================================================  =====  ===================================================
-First failure                                      Runs   Cause and state on the final commit
+First failure                                      Runs   Cause and state on 9806d2b
 =================================================  =====  ===================================================
 flit of a closed session delivered (A or B side)   50     29 with retry off, of which 27 still fail
                                                           (rs_f2_stale_). 21 with retry on and the partner
@@ -1041,6 +1128,22 @@ whose tests carry the unit's tag in ``dv/tests.list``. Every txpack unit test se
 in every eleventh flit and the NOP header pattern in the payload of every third other flit, and
 checks that each tag leaves with its NOP header.
 
+The txpack_nak_sparse tests at 64, 128 and 256 bytes follow the event order of the replay proof's
+counterexample at 128 bytes (section 9.1). The arbiter model sends a flit in every first to third
+credit cycle, short stall requests make it close the stream with PDS beats, and the PHY holds its
+beats for up to 6 lclk just before a Nak. From the Nak on, rdi_pl_trdy is 1 and no stall is
+requested, and the model sends the restart beat in the first credit cycle from 2 lclk after the
+Nak, as the replay decision and the retry buffer read allow. Each of 3,000 replays is timed from
+the Nak to the load of its first block and checked against the Format 2 bound of the interface
+specification, section 12.9, less the 4 lclk up to the Ack/Nak register (21, 16 and 14 lclk). On
+the RTL before the packer's credit counted the owed fill, txpack_nak_sparse_w128 failed with
+starts of 17 lclk, and the other two passed.
+
+The rxunpack unit tests whose names contain _hdr_ give 20% of the first flits after a PDS a header
+that the realignment header rule refuses (interface specification, section 8.2) and a good CRC. The
+testbench checks that none of them ends a realignment, and with retry off that each one the
+receiver judges first reports UE REALIGN.
+
 5. Proofs and model checking
 ============================
 
@@ -1095,7 +1198,8 @@ bkd_arb_chk        c_replay (replay flit), c_hs_nop (handshake NOP), c_throttle_
 bkd_retx_chk       c_replay, c_restart (decision during a replay), c_hs_exit_replay,
                    c_timeout, c_retrain, c_retrain_limit, c_full (rtx_room low), c_wrap
                    (number 255 sent), c_prefetch_full, c_purge (purge during a replay),
-                   c_ack_in_hs (Ack during the handshake)
+                   c_ack_in_hs (Ack during the handshake), c_progress_purge (purge after a
+                   wait while the progress bound is armed)
 bkd_txfmt_chk      c_implicit (payload flit with an Ack/Nak command), c_nak_nop (NOP carrying
                    a Nak), c_multi_beat (flit over several beats)
 bkd_txpack_chk     c_residue, c_parity_lane, c_need_fill, c_trdy_hold (rdi_pl_trdy low),
@@ -1180,7 +1284,10 @@ a reason, because their proofs finished only at some widths or only the base cas
 
 Place and route with the equivalence check of each routed netlist (``make pnr``), the gate-level
 test and the reset from X on the synthesized netlist (section 11) belong to a release and run
-outside CI. Each unit passed ``make pnr-NAME`` on its own (doc/synthesis.rst, section 8).
+outside CI. Each unit passed ``make pnr-NAME`` on its own, and all 11 passed in one ``make pnr``
+call (doc/synthesis.rst, section 8). ``make signoff`` runs synthesis, the corner builds, every
+unit's layout, both gate-level runs and the equivalence proof in that order and tabulates the
+result and wall time of each.
 
 A check that cannot run fails.
 
@@ -1205,8 +1312,8 @@ in the same order.
 Every harness that constrains its inputs also has cover tasks, which must reach an LSM entering
 Active, a throttled flit after a payload flit, a throttled replay and a gap in each format group,
 a replay behind a new flit, a Format 2 replay behind packer residue and fill, a delivery after a
-CRC-bad flit and its replay, a replay of a full retry buffer, and a whole flit on f1 of the
-formatter, so an assumption that hid the property would fail the run.
+CRC-bad flit and its replay, a replay of a full retry buffer, a Nak during a replay, two replays
+back to back, and a whole flit on f1 of the formatter, so an assumption that hid the property would fail the run.
 
 The proofs are listed below with the results of one run of ``make formal JOBS=3``. The time is
 the processor time of all tasks of the proof, cover tasks included.
@@ -1216,22 +1323,22 @@ Proof      Property                                        Units, build         
 =========  ==============================================  ===================  ====================  ======  ========
 lsm        no LSM is Active unless lsm_rdi_sts is Active,  bkd_lsm, STACKS 2,   k-induction,          pass    3 s
            and lsm_tx_en is 0 unless lsm_rdi_active is 1   LCLK_KHZ 1           depth 8 (complete)
-throttle   no two consecutive flit positions on a1 carry   bkd_arb, STACKS 2,   bounded, depth 40     pass    128 s
-           the same throttled stack, within a beat and     Formats 3 to 6 at
+throttle   no two consecutive flit positions on a1 carry   bkd_arb, STACKS 2,   k-induction,          pass    34 s
+           the same throttled stack, within a beat and     Formats 3 to 6 at    depth 4
            across beats, pauses and replays                RDI_BYTES 64, 256,
                                                            Format 2 at 64,
                                                            128, 256
-replay     the first replayed beat is on a1 within 2F+1    bkd_retx and         bounded, depth 32     fail    584 s
-           lclk of the Ack or Nak on rxs_ack_* that        bkd_arb,             (64), 28 (128) and    (f128,
-           starts the replay, 3F+1 with a throttled        RETRY_DEPTH 4.       24 (256). Format 2:   tf128
-           stack. In Format 2 the RDI output register      Format 2 adds        33 (64), 28 (128)     known)
+replay     the first replayed beat is on a1 within 2F+1    bkd_retx and         bounded, depth 32     pass    1674 s
+           lclk of the Ack or Nak on rxs_ack_* that        bkd_arb,             (64), 28 (128) and
+           starts the replay, 3F+1 with a throttled        RETRY_DEPTH 4.       24 (256). Format 2:
+           stack. In Format 2 the RDI output register      Format 2 adds        33 (64), 28 (128)
            loads it within the Format 2 bound of section   bkd_txfmt and        and 24 (256)
            12.9 of the interface specification, less 4     bkd_txpack at
            lclk                                            RDI_BYTES 64, 128,
                                                            256
-stream     each stack's delivered stream equals its sent   bkd_arb, bkd_retx,   bounded, depth 19     pass    257 s
-           stream, nothing lost, duplicated or reordered   bkd_txfmt,
-                                                           bkd_rxseq,
+stream     each stack's delivered stream equals its sent   bkd_arb, bkd_retx,   bounded, depth 19,    pass    914 s
+           stream, nothing lost, duplicated or reordered   bkd_txfmt,           window invariants
+                                                           bkd_rxseq,           to depth 13
                                                            RETRY_DEPTH 4
 crc        every error of one to three bits in a 128-byte  bkd_crc16_blk,       bounded, depth 2      pass    666 s
            message is detected, and the engine, the        bkd_txfmt_lane,      (complete), flits
@@ -1240,18 +1347,19 @@ crc        every error of one to three bits in a 128-byte  bkd_crc16_blk,       
            specification                                   256
 =========  ==============================================  ===================  ====================  ======  ========
 
-The run took 485 s of wall time with 3 jobs while the shared machine carried a load average of
-about 10 to 30 on its 8 cores, so these wall times are those of a loaded machine. The tasks used
+The throttle and stream rows give a later run of those two proofs alone, described with each proof
+below. The run took 485 s of wall time with 3 jobs while the shared machine carried a load average
+of about 10 to 30 on its 8 cores, so these wall times are those of a loaded machine. The tasks used
 1332 s of processor time in all, and the longest task (f64 of the CRC proof) used 311 s. The
 script's estimate for 8 idle cores is 311 s, set by that task. In a run of ``.ci/run`` from a clean
 clone with JOBS=8, ``make formal`` took 295 s of wall time and 1230 s of processor time. The
-previous form of the proofs took 725 s on the 8 cores, most of it in 32 CRC
-tasks over all three-bit patterns and in the stream proof at depth 20. These figures predate the
-Format 2 replay tasks. The replay row gives a later run of the replay proof alone, described with
-the replay proof below, and its time is that of the 14 tasks that ended. In the run of
-``.ci/run`` from a clean clone on the final RTL, with the Format 2 replay tasks, ``make formal``
-took 353 s of wall time and 2,167 s of processor time, and reported f128 and tf128 of the replay
-proof as known failures.
+previous form of the proofs took 725 s on the 8 cores, most of it in 32 CRC tasks over all three-bit
+patterns and in the stream proof at depth 20. These figures predate the Format 2 replay tasks. The
+replay row gives the Format 2 tasks of the replay proof, run one at a time on the current RTL as
+described with the replay proof below, and its time is theirs. In the run of ``.ci/run`` from a
+clean clone on the RTL before the packer's credit counted the owed fill, with the Format 2 replay
+tasks, ``make formal`` took 353 s of wall time and 2,167 s of processor time, and reported f128 and
+tf128 of the replay proof as known failures.
 
 The proofs assume only what the specification guarantees of the neighbours of the units, as
 listed below. Every input not named is free in every cycle.
@@ -1319,10 +1427,30 @@ testbench's reference model and the CRC error tests.
 The throttle proof counts a flit position at the first beat of each 256-byte flit and at each
 Format 2 lane, so two lanes of one beat are consecutive positions, and REPLAY lanes count like NEW
 ones. It keeps the last stack across pauses and forgets it when cfg_run falls, as section 13.1 of
-the interface specification states. Depth 40 covers 10 flits at 64 bytes and 40 flits at 256 bytes
-in Formats 3 to 6, and 40 beats of up to S lanes in Format 2. Neither the throttle nor the replay
-proof closes by induction at the ports, because the arbiter's memory of the last stack and the
-retry buffer's state are not visible there.
+the interface specification states. The prove tasks close by k-induction at depth 4, so the rule
+holds at every depth of run for these builds, where it was bounded at depth 40 before. The rule alone is not
+inductive, because it does not fix the arbiter's own memory of the last position, so the harness
+asserts the invariants below and the induction proves them together with the rule.
+
+=================  ==========================================================================
+Invariant          Assertion
+=================  ==========================================================================
+ai_last            while cfg_run is 1, the arbiter's last-position register (arb_last_vld and
+                   arb_last_stack, or lane_last_vld_q and lane_last_stack_q in Format 2) equals
+                   the last position seen on a1, the beat on a1 included
+ai_format          the format flops of bkd_arb decode cfg_fmt while the datapath runs
+ai_lane_path       in Format 2 the flit path is idle (arb_busy is 0)
+ai_lane_order      in Format 2 the lanes of an a1 beat run from lane 0 without a hole
+=================  ==========================================================================
+
+The simulation checker ``bkd_prop_throttle`` asserts the same four in Formats 2 to 6
+(a_prop_throttle_last, a_prop_throttle_format, a_prop_throttle_lane_path and
+a_prop_throttle_lane_order), reading the arbiter's registers through the instance it is bound into.
+With the throttle of stack 1 removed in a copy of bkd_arb and bkd_arb_lanes, w256_flit and w128_f2
+fail in the base case. The throttle proof alone took 34 s of processor time in its 10 tasks
+(``make formal PROOFS=throttle JOBS=1``), the longest 6 s, and 55 s of wall time at a load average
+of about 40. The replay proof does not close by induction at the ports, because the retry buffer's
+state is not visible there.
 
 The replay proof starts the count in the cycle in which an Ack or Nak on rxs_ack_* raises
 rtx_replay. In Formats 3 to 6 it stops the count at the first beat of a REPLAY flit on a1. A replay
@@ -1351,29 +1479,68 @@ a second fill, and the first replayed block is not loaded 21 lclk after the Ack/
 With the bound raised by 2 lclk tf64 passes. The throttle term of F lclk in section 12.9 covers
 these starts, and the interface specification states that it applies in Format 2.
 
-At 128 bytes the proof fails. f128 and tf128 reach a counterexample at step 27, the last of depth
-28, with no throttled stack in the trace. From step 4 the stack offers a flit in every other
-cycle, so a1 alternates between a beat of a NEW flit and a fill NOP and a PDS beat, while the PHY
-holds rdi_pl_trdy low in every other cycle. A Nak arrives at step 10. The arbiter sends a PDS at
-step 11 while the replay is read, txp_credit stays 0 from step 11 to step 14, and the restart beat
-is on a1 at step 16. It enters the packer at step 17 behind 6 residue entries, and the fills of
-two PDS closing entries among them add two beats each. The first replayed block is loaded 17 lclk
-after the Ack/Nak register (21 lclk after the RDI receive edge), 1 lclk beyond the bound. The
-packer's credit counts residue entries, but the fill that follows each closing entry is made on
-the output side, so the residue can hold more drain time than the ceil((5S+4)/S) + ceil(6/S)
-beats of section 12.9. In the task with throttled stacks the longest start found at depth 28 is
-18 lclk: it fails with the bound set to 17 and passes with 18. The finding points at bkd_txpack
-and the PDS that bkd_arb sends in every idle credit cycle. The proof leaves out parity, RDI
-back-pressure and stalls while a start is timed, throttled stacks at 256 bytes, and every start
-after step 12.
+Before the packer's credit counted the fill owed after its closing entries, the proof failed at
+128 bytes. In the trace of f128 (``sby -f formal/replay/bkd_replay_prop.sby f128``, step 26 of
+depth 28) the stack offers a flit in every credit cycle and the PHY raises rdi_pl_stallreq in
+every other cycle and drops it again, so a1 alternates between a beat of a NEW flit and a PDS beat
+sent on txp_pause_req. The PHY holds rdi_pl_trdy low from step 6 to step 10, and the residue
+fills. A Nak arrives at step 10, txp_credit stays 0 from step 10 to step 14 while the fills of
+the closing entries leave, and the restart beat is on a1 at step 16. It enters the packer behind
+6 residue entries and a fill still owed, and the first replayed block is loaded 17 lclk after
+the Ack/Nak register against the bound of 16. tf128 was listed as a known failure for the same
+start. The credit counted
+residue entries only, so both the credit and the restart waited for the same fills.
 
-The replay proof alone was run through ``formal/run.sh`` with JOBS=8 while the shared machine
-carried a load average of about 25 to 50. It ended in FAIL after 600 s of wall time. f128 reached
-its counterexample after 579 s and was stopped at the 600 s limit while it wrote the trace, and
-tf128 was stopped at step 26. The other 14 tasks passed with 584 s of processor time in all, the
-longest (tf64) with 80 s. At a lower load f128 and tf128 reached their counterexamples with 147 s
-and 187 s of processor time. ``formal/run.sh`` lists f128 and tf128 as known failures, so
-``make formal`` reports their outcome without failing, and reports them if they pass.
+The credit now also counts the fill still owed, each closing entry in the residue at its largest
+fill, while the residue holds at least 2S entries (3 at S = 1), as described in the
+architecture, section 4.6. Below that level the fill is left out so that a running stream is not
+starved of credit. Counting the fill at every level let the RDI idle inside running streams in
+the packer's gap tests and in top-level Format 2 tests at all three widths. The directed unit
+tests txpack_nak_sparse_w64, _w128 and _w256 (section 4) reproduce the event order of the trace
+in simulation. txpack_nak_sparse_w128 failed on the earlier RTL with starts of 17 lclk and
+passes now with a longest start of 16 lclk, at the bound, so the margin at 128 bytes is small.
+
+The proof leaves out parity, RDI back-pressure and stalls while a start is timed, throttled
+stacks at 256 bytes, and every start after step 12.
+
+The Format 2 tasks were run on the current RTL one at a time with ``sby -f
+formal/replay/bkd_replay_prop.sby TASK``, five at once, while the shared machine carried a load
+average of about 70 to 90. Under that load ``formal/run.sh`` would have stopped f128 and tf128 at
+its 600 s limit, so it was not used for them. The results are listed below. The tasks of Formats 3
+to 6 (p and t) read neither the formatter nor the packer and were not run again.
+
+=====  ======  ==============  =================  ================
+Task   Result  Depth           Processor time     Wall time
+=====  ======  ==============  =================  ================
+f64    pass    33              120 s              739 s
+tf64   pass    33              132 s              810 s
+f128   pass    28              492 s              1,943 s
+tf128  pass    28              780 s              2,500 s
+f256   pass    24              115 s              743 s
+cf64   pass    33 (cover)      21 s               69 s
+cf128  pass    28 (cover)      14 s               51 s
+=====  ======  ==============  =================  ================
+
+The longest start was searched with the cover tasks of ``formal/replay/bkd_replay_longest.sby``
+(``sby -f formal/replay/bkd_replay_longest.sby l128``, and l64 and l256), whose harness covers
+each start length from 5 lclk to one past the bound with a throttled stack. The log names each
+length reached and the step at which its trace ends. None of the runs reached its full depth
+(34, 30 and 28 steps) in the time available, so the table below gives the longest start within
+the steps searched, from the Ack/Nak register to the load, without a throttled stack. The
+throttled tasks tl64, tl128 and tl256 were not run.
+
+=========  ==============  =============  =======  =====
+RDI bytes  Steps searched  Longest found  At step  Bound
+=========  ==============  =============  =======  =====
+64         0 to 14         9 lclk         14       21
+128        0 to 27         16 lclk        26       16
+256        0 to 14         7 lclk         14       14
+=========  ==============  =============  =======  =====
+
+At 128 bytes a start at the bound itself is reached, so the design has no margin there. The 64-
+and 256-byte searches end too early to say much, because a start that waits behind the residue
+needs more steps than they reached. In simulation, txpack_nak_sparse_w64, _w128 and _w256 found
+longest starts of 19, 16 and 10 lclk on the current RTL.
 
 The simulation version adds the parity term and skips the cycles after a held beat or a stall
 request. In Format 2 it counts from the replay decision to the load that takes the replayed flit's
@@ -1406,12 +1573,68 @@ The depth of 4 in the stream property is RETRY_DEPTH, the number of flits that t
 holds, so at most four flits are sent and not yet acknowledged. The bound of the proof is counted
 in lclk, and depth 19 checks steps 0 to 18. The cover point cp_full_replay reaches, at step 17, a
 replay that starts with four flits sent and none delivered and ends with all four delivered from
-the replay, so every such trace that completes within the bound is checked. Each further step
-costs about twice the one before, and depth 20 took about 450 s of processor time against about
-200 s for depth 19. A delivered flit must carry its stack and the next count of that stack. The
+the replay, so every such trace that completes within the bound is checked. cp_nak_in_replay
+reaches, at step 13, a Nak that restarts a replay while the replay still offers flits (in the
+trace found, the second of three replayed flits was corrupted), and cp_nak_in_replay_delivered
+the delivery of every flit sent after it at step 16. cp_replay_pair reaches, at step 13, a second
+replay decided after the first has ended with no NEW flit between them, and
+cp_replay_pair_delivered the delivery of every flit after it at step 18. In that trace a single
+flit is replayed twice. Each further step costs about twice the one before, and depth 20 took about
+450 s of processor time against about 200 s for depth 19 on a quiet machine. The stream proof alone
+(``make formal PROOFS=stream JOBS=3``) took 914 s of processor time, 459 s in the prove task, 221 s
+in the lemma task and 234 s in the cover task, and 666 s of wall time at a load average of about
+40 to 60. A delivered flit must carry its stack and the next count of that stack. The
 stream proof runs on Yices, which decides it several times faster than Bitwuzla. It leaves out
 Formats 2 and 3, the 64- and 128-byte builds, timeout replays, sequence wrap and every trace
 longer than 19 lclk.
+
+The stream rule was not closed by induction. The harness holds the invariants that were written
+for it, and the lemma task checks them and the rule to depth 13, because they make the bounded
+check several times slower (13 steps took about 4 minutes, 15 steps 17 minutes). They are listed
+below.
+
+==============  ===============================================================================
+Invariant       Assertion
+==============  ===============================================================================
+ai_next         T follows the next number, A is normalized, and no flit is half written
+ai_unacked      the unacknowledged count is the distance from A to T, at most RETRY_DEPTH, and
+                registered room means at most two held
+ai_wr_pos       the write position is the oldest position plus four per held flit
+ai_expect       E lies between A+1 and the next number, and G is E less one
+ai_return       an Ack or Nak on its way back, or held for the handshake, names no number past G
+ai_sent         per stack, sent less delivered (counting a write in this cycle) equals the held
+                flits of that stack at or past E, plus a NEW flit on a1
+ai_held         each held flit's bank tag is its stack and the count that its place in the stream
+                gives, and its side memory entry names protocol 01b
+ai_write        a write to the receive FIFO carries the flit numbered G, of the stack it names
+ai_fly          every payload flit on a1, in the replay queue, on f1 and on the link carries
+                protocol 01b and a number at most RETRY_DEPTH (plus its stage) behind the next,
+                with the held tag of that number while it is held
+ai_f1_number,   an explicit header carries the flit's own number, an implicit one follows the
+ai_link_number  payload flit ahead of it on the link
+ai_prev_number  the formatter's last number is that of the newest payload flit in flight or past
+ai_known        while the receiver knows its last number, it is that of the last payload flit
+                from the link
+ai_read,        the replay read number and position agree, the queue pointers and count agree,
+ai_fifo,        the queued flits run in order up to the read number, and every entry is a whole
+ai_order        flit
+ai_room,        a NEW flit on a1 was started with room, no replay is active at the same time,
+ai_replay_only  and every flit is one beat (ai_beat, ai_positions)
+==============  ===============================================================================
+
+Two attempts were made. The first added the invariants one by one against the counterexamples of
+the induction step at depths 4 and 6 with Yices. Each counterexample began in a state that no run
+reaches from reset: a window whose top did not follow the next number, flits on a1 or the link
+whose header stack or protocol disagreed with the tag, a formatter whose last number was not that
+of the last flit sent, a replay queue pointer of 3, a replay read beat count of 1 in a one-beat
+flit, or a replayed flit whose number had fallen out of the window after new flits followed it.
+After the last of these the induction step at depth 6 had not finished after 13 minutes. The
+second attempt added ai_return, after a counterexample at depth 3 in which an Ack on the return
+path named a number that the receiver had not yet accepted, and narrowed the spans of the flits in
+flight. At depth 4 the step was then still undecided after 10 minutes. The state not yet covered by any
+invariant is the sequence-number handshake (bkd_retx_hs), the stored Nak, the replay and retrain
+counts, the receiver's Nak and Ack-pending flags and the arbiter's handshake and Ack-hold state.
+A run of abc pdr on the model without invariants reached frame 10 in 45 minutes without a result.
 
 The simulation version of the stream rule (``a_prop_stream``) works on the FDI ports of both
 adapters in Formats 3 to 6. It assembles each sent flit from the transfers taken, keeps a part flit

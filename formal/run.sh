@@ -27,22 +27,20 @@ jobs=${JOBS:-$(nproc)}
 declare -A limit=(
   [crc]=900
   [lsm]=120
-  [throttle]=600
-  [replay]=600
-  [stream]=1200
+  [throttle]=300
+  [replay]=1500
+  [stream]=1500
 )
 
 # What the method line cannot tell
 declare -A note=(
   [crc]="depth 2 complete without state, flits to the first"
+  [stream]="19 for the rule, 13 for the window invariants"
 )
 
 # Tasks known to fail, each listed in doc/known_issues.rst. Such a task runs
 # and is reported, and only its passing is news; it does not fail the run.
-declare -A known=(
-  [replay:f128]="Format 2 replay start past the bound at 128 bytes, behind PDS fill"
-  [replay:tf128]="Format 2 replay start past the bound at 128 bytes, behind PDS fill"
-)
+declare -A known=()
 
 for program in sby yosys yosys-smtbmc bitwuzla yices-smt2 timeout; do
   if ! command -v "$program" > /dev/null; then

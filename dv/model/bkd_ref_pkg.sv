@@ -212,6 +212,15 @@ package bkd_ref_pkg;
     return pds_conditions(raw, expect_seq) >= 2;
   endfunction
 
+  // Header that a realigning Format 2 receiver takes for a first flit.
+  // B1[0] stays free with retry off.
+  function automatic bit realign_header_fit(logic [15:0] raw, bit retry);
+    bit flit_header;
+    flit_header = !raw[4] && (raw[15:14] == 2'b00) && (raw[13:12] != 2'b00);
+    if (retry) return flit_header;
+    return flit_header && (raw[3:0] == 4'h0) && (raw[13:12] == 2'b01) && (raw[11:9] == 3'b000);
+  endfunction
+
   // A header that a transmitter means as a PDS carries at least one PDS mark
   function automatic bit pds_marked(logic [15:0] raw);
     return raw[4] || raw[15] || raw[14];
@@ -464,7 +473,6 @@ package bkd_ref_pkg;
       h          = hdr_decode(raw);
       after_fill = realigned;
       realigned  = 1'b0;
-      if (!flit_crc_ok(fmt, flit)) return {"transmitted CRC wrong, ", hdr_text(raw)};
       if ((fmt == FMT_STD_END || fmt == FMT_STD_START) && flit[246*8+:80] != '0)
         return "bytes 246 to 255 not zero";
       if (raw == 16'h0000) begin
@@ -474,9 +482,10 @@ package bkd_ref_pkg;
       if (h.pds || h.mark != 2'b00) return {"PDS marking on a flit, ", hdr_text(raw)};
       if (h.cmd == CMD_PDS) return {"command 00 outside a PDS, ", hdr_text(raw)};
 
-      // Retry off: command 01b and a sequence field of 0 on every flit
+      // Retry off: command 01b, and a sequence field of 0 but for the session
+      // bit of a payload flit
       if (!retry) begin
-        if (h.cmd != CMD_EXPLICIT || h.seq != 0)
+        if (h.cmd != CMD_EXPLICIT || h.seq[7:1] != 0 || (h.protid == 2'b00 && h.seq != 0))
           return {"header with retry off is not explicit 0, ", hdr_text(raw)};
         if (h.protid == 2'b00) begin
           nop_flits++;
@@ -776,6 +785,7 @@ package bkd_ref_pkg;
     flit_t       flit;
     bit          crc_ok;
     bit          bad;
+    bit          on_grid;
     longint      position;
   } f2_rx_event_t;
 
@@ -785,13 +795,18 @@ package bkd_ref_pkg;
     longint       beat;
     bit           first;
     bit           bad;
+    bit           sof;
   } f2_block_t;
 
   // The receiver's rules: grid after a flit, PDS test, realignment on the
-  // first data lane of a beat, and with retry off the fill check
+  // first data lane of a beat, and with retry off the fill check. A window
+  // inside a flit can pass CRC by chance, so a realignment may land off the
+  // sender's grid. on_grid says whether it did, where the caller passes the
+  // channel's flit-start marks.
   class f2_rx_stream;
     bit        retry;
     bit        aligned;
+    bit        on_grid;
     bit        searching_first;
     bit        fill_check;
     bit        fill_bad;
@@ -812,6 +827,7 @@ package bkd_ref_pkg;
     function void restart();
       blocks.delete();
       aligned         = 1'b0;
+      on_grid         = 1'b1;
       searching_first = 1'b1;
       fill_check      = 1'b0;
       offset          = 0;
@@ -825,13 +841,15 @@ package bkd_ref_pkg;
       beat_fresh = 1'b1;
     endfunction
 
-    function void block(logic [511:0] data, bit bad);
+    // sof: a flit of the sender starts at byte 0 of the block
+    function void block(logic [511:0] data, bit bad, bit sof = 1'b1);
       f2_block_t entry;
       entry.data  = data;
       entry.start = data_bytes;
       entry.beat  = beat;
       entry.first = beat_fresh;
       entry.bad   = bad;
+      entry.sof   = sof;
       beat_fresh  = 1'b0;
       data_bytes += 64;
       blocks.push_back(entry);
@@ -858,8 +876,10 @@ package bkd_ref_pkg;
     // applies each flit before asking again, so expect_seq is exact.
     function bit next(bit [7:0] expect_seq, output f2_rx_event_t event_out);
       logic [15:0] raw;
-      event_out.flit = '0;
-      event_out.bad  = 1'b0;
+      bit          fit;
+      event_out.flit    = '0;
+      event_out.bad     = 1'b0;
+      event_out.on_grid = on_grid;
       forever begin
         if (blocks.size() == 0) return 1'b0;
 
@@ -897,9 +917,12 @@ package bkd_ref_pkg;
           end
           if (blocks.size() < 2) return 1'b0;
           event_out.flit = assemble(0);
-          if (flit_crc_ok(FMT_68B, event_out.flit)) begin
+          fit            = realign_header_fit(event_out.flit[15:0], retry);
+          if (fit && flit_crc_ok(FMT_68B, event_out.flit)) begin
             aligned            = 1'b1;
+            on_grid            = blocks[0].sof;
             offset             = 0;
+            event_out.on_grid  = on_grid;
             event_out.kind     = RXE_REALIGNED;
             event_out.hdr      = event_out.flit[15:0];
             event_out.position = blocks[0].start;

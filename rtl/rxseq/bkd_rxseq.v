@@ -11,6 +11,7 @@ module bkd_rxseq (
     dp_start,
     lsm_clear,
     lsm_rx_keep,
+    lsm_rx_session,
     rxu_valid_u3,
     rxu_lanes_u3,
     rxu_data_u3,
@@ -30,6 +31,7 @@ module bkd_rxseq (
     rxs_nak_cnt,
     rxs_ack_pend,
     rxs_nak_sched,
+    rxs_nak_only,
     rxs_good_seq,
     txf_ack_sent,
     rxs_ce_crc,
@@ -54,6 +56,7 @@ module bkd_rxseq (
   input wire dp_start;
   input wire lsm_clear;
   input wire [STACKS-1:0] lsm_rx_keep;
+  input wire [STACKS-1:0] lsm_rx_session;
   input wire rxu_valid_u3;
   input wire [LANES-1:0] rxu_lanes_u3;
   input wire [BKD_GROUP_BITS-1:0] rxu_data_u3;
@@ -73,6 +76,7 @@ module bkd_rxseq (
   output wire [2:0] rxs_nak_cnt;
   output wire rxs_ack_pend;
   output wire rxs_nak_sched;
+  output wire rxs_nak_only;
   output wire [7:0] rxs_good_seq;
   input wire txf_ack_sent;
   output wire rxs_ce_crc;
@@ -152,6 +156,7 @@ module bkd_rxseq (
       .dp_start       (dp_start),
       .lsm_clear      (lsm_clear),
       .lsm_rx_keep    (lsm_rx_keep),
+      .lsm_rx_session (lsm_rx_session),
       .rxq_room       (rxq_room),
       .txf_ack_sent   (txf_ack_sent),
       .rxs_fmt_f2_q   (rxs_fmt_f2_q),
@@ -282,6 +287,7 @@ module bkd_rxseq (
   assign rxs_good_seq    = rxs_good_q;
   assign rxs_ack_pend    = rxs_ack_pend_q || rxs_nak_sched_q;
   assign rxs_nak_sched   = rxs_nak_sched_q;
+  assign rxs_nak_only    = rxs_nak_sched_q && !rxs_ack_pend_q;
   assign rxs_ack_valid   = rxs_ack_valid_q;
   assign rxs_ack_nak     = rxs_ack_nak_q;
   assign rxs_ack_seq     = rxs_ack_seq_q;
