@@ -13,7 +13,7 @@ registers. The items below are limits of the testbench rather than of the design
   retrain, L1 and stack LinkReset, and Format 2 also with retry off and with parity. It sets up
   parity in Format 2 only, answers a ParityFeature Req in Formats 3 to 6 with a Nak, and has no
   L2, Disabled or hold-back.
-* The rnd_ random runs draw Formats 3 to 6. The Format 2 random task (the rf2_ lines and
+* The ``rnd_`` random runs draw Formats 3 to 6. The Format 2 random task (the ``rf2_`` lines and
   ``make sweep``) draws Format 2 at every width with retry on and off, parity, both stack counts,
   the 50% throttle and every link event, also with the partner model as side B. With retry off it
   corrupts no flit, keeps the sinks at 100% and stalls a sink for at most four flit times, because

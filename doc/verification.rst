@@ -129,7 +129,7 @@ run with its bound.
 The 349 top-level lines outside the random and stress blocks were run with the bound in place
 (``make test`` with those names) and it did not fire. The longest armed wait was 1527 lclk against
 a bound of 1562, in tb_lost_ack_w64_dual, where only the replay timer recovers a lost Ack. Of the 141
-random and stress lines, the 16 of the rs_ block and rnd_000 to rnd_005 passed with it, as did 46 more
+random and stress lines, the 16 of the ``rs_`` block and rnd_000 to rnd_005 passed with it, as did 46 more
 random lines in a second run that was stopped for time. The rest have not been run with it. With the replay timer turned off in a copy
 of bkd_retx_ctl, the assertion fired in tb_lost_ack_dual.
 
@@ -719,7 +719,7 @@ Active entry, because dr10_handshake_spacing covers the handshake under those ga
 
 The stress task (``bkd_tb_tests_stress.svh``) draws what the random task draws and adds Format 2
 in about a third of its runs. Each draw can be pinned by a +PIN_ plusarg, which is how a failing
-run is cut down. The rs_ block of ``dv/tests.list`` runs 7 random and 5 stress seeds at depths 32
+run is cut down. The ``rs_`` block of ``dv/tests.list`` runs 7 random and 5 stress seeds at depths 32
 and 192 over 64, 128 and 256 bytes, one, two and four modules and both stack counts, and two
 stress_l1_nak runs, which corrupt an Ack NOP and then a Nak NOP on a drained link and require L1
 entry and the return of traffic. About 680 further seeds were run once outside the list: 300
@@ -770,12 +770,12 @@ check the 50% throttle of both sides. A run ends with both streams checked, UE_S
 for every flit that reached the reference receiver with a bad CRC, and without errors both parity
 counters at 0. With PARTNER = 1 side B is the partner model.
 
-The rf2_ block of ``dv/tests.list`` runs one seed on each of 24 builds (64, 128 and 256 bytes, one
+The ``rf2_`` block of ``dv/tests.list`` runs one seed on each of 24 builds (64, 128 and 256 bytes, one
 and two stacks, one and four modules, depths 32 and 192), with the partner model as side B on six.
 rf2_009 and rf2_010 failed on commit 9806d2b and pass after the merge of main described below. The 24 lines took 309 s of simulator time in all, and the ten
 runs of section 3.3 with f2_modes 89 s, each measured in one run with three jobs while the
 machine's load average was 50 to 70. A second run of the 24 lines with two jobs at a load average
-near 90 took 772 s. The rs_f2_ lines are the failures of the task, cut down with +PIN_ plusargs
+near 90 took 772 s. The ``rs_f2_`` lines are the failures of the task, cut down with +PIN_ plusargs
 where their line carries them. The seven of them took about 220 s in all, from runs at load
 averages between 50 and 90, most of it in the L1 runs, which wait 50,000 lclk. A quiet machine
 takes less for all of these.
@@ -793,9 +793,9 @@ message. After that commit the Nak end check was replaced and the partner model 
 every failing seed of the first and third groups, and each failing L1 seed with the partner model
 and a LinkReset, was run again on commit 9806d2b. The other L1 seeds were not run again. The last
 column gives the state on 9806d2b. After main was merged into that tree, with the stack session
-bit among its changes, the rf2_ and rs_f2_ lines all pass, but their draws differ from before,
+bit among its changes, the ``rf2_`` and ``rs_f2_`` lines all pass, but their draws differ from before,
 because a change in the testbench's processes moves the simulator's random streams, so a seed line
-does not repeat its run across such a change. The three rs_f2_ lines that pin every draw of the
+does not repeat its run across such a change. The three ``rs_f2_`` lines that pin every draw of the
 test (rs_f2_l1_nak_4, rs_f2_stale_4, rs_f2_replay_bound_2) fail on 9806d2b and pass after the
 merge. The sweep was not run again after the merge.
 
@@ -803,16 +803,16 @@ merge. The sweep was not run again after the merge.
 First failure                                      Runs   Cause and state on 9806d2b
 =================================================  =====  ===================================================
 flit of a closed session delivered (A or B side)   50     29 with retry off, of which 27 still fail
-                                                          (rs_f2_stale_). 21 with retry on and the partner
+                                                          (``rs_f2_stale_``). 21 with retry on and the partner
                                                           model, which took an FDI transfer in the cycle
                                                           its stack entered LinkReset, all pass
 L1 not entered                                     32     27 with the RTL on both sides (24 at 128 bytes, 3
                                                           at 64 bytes), 5 with the partner model at 64
-                                                          bytes (rf2_009, rf2_010, rs_f2_l1_nak_)
+                                                          bytes (rf2_009, rf2_010, ``rs_f2_l1_nak_``)
 flits corrupted but nothing replayed               3      an end check that does not hold in Format 2,
                                                           replaced, all pass
 simulator exit code 1 (a_prop_replay_start_f2)     1      replay start past the bound, still fails
-                                                          (rs_f2_replay_bound_)
+                                                          (``rs_f2_replay_bound_``)
 =================================================  =====  ===================================================
 
 3.11 Link states, parity and registers
