@@ -17,8 +17,13 @@ registers. The items below are limits of the testbench rather than of the design
   ``make sweep``) draws Format 2 at every width with retry on and off, parity, both stack counts,
   the 50% throttle and every link event, also with the partner model as side B. With retry off it
   corrupts no flit, keeps the sinks at 100% and stalls a sink for at most four flit times, because
-  the link would go to LinkError. Its one sweep ran 2,000 seeds, of which 86 failed
-  (doc/verification.rst, section 3.10).
+  the link would go to LinkError. Its first sweep of 2,000 seeds ran on the RTL before the fixes
+  RV-1 to RV-4 of the design review record and found 86 failures, and a second sweep ran on the
+  release RTL (doc/verification.rst, section 3.10).
+* A seed line of ``dv/tests.list`` repeats its run only on the testbench it was recorded on. A
+  change of the testbench shifts the simulator's random streams, so after one the line draws a
+  different run. The failing sweep seeds are therefore also kept as lines with every draw pinned
+  by a +PIN_ plusarg (the ``rs_f2_`` lines), which repeat on any testbench.
 * Coverage (``make coverage``) runs the top-level tests of eight builds that together take
   every parameter value that selects RTL, not the whole suite, and of the unit testbenches only
   that of retx at 256 bytes and 32 flits. The 21 rxunpack unit tests fail in Verilator 5.052,
@@ -28,8 +33,9 @@ registers. The items below are limits of the testbench rather than of the design
 * The Format 2 replay bound of the interface specification, section 12.9, is checked in every
   top-level Format 2 test, but its proof is bounded. It leaves out parity and throttled stacks at
   256 bytes, and covers only replays that start by 12 lclk after reset, 10 at 256 bytes. One
-  Format 2 random run with parity started a replay past the bound on commit 642ef51
-  (doc/verification.rst, section 3.10).
+  Format 2 random run with parity at 128 bytes started a replay past the bound on the RTL before
+  the packer's credit counted the owed fill (design review RV-3). Its pinned line
+  rs_f2_replay_bound_2_w128_m2_d111_s1 passes on the release RTL.
 * The stream proof is bounded at 19 lclk with a retry buffer of four flits at RDI_BYTES 256 in
   Formats 4 to 6. Within that bound it reaches a replay of a full buffer, a Nak during a replay and
   two replays back to back, but not sequence wrap or a timeout replay. k-induction did not close:
@@ -53,6 +59,12 @@ The checks below are not complete, as the verification plan describes in its sec
 * The equivalence proof of the synthesized dual netlist (``make eqcheck``) runs with the check
   for pulses on clocks and resets turned off, because with it on the checker gave no answer
   (doc/synthesis.rst, section 9).
+* Three proofs that run by hand, outside ``make formal``, were not run on the release RTL.
+  formal/rxunpack_f2 proves bkd_rxunpack_f2 equal to an earlier form that predates the
+  realignment header rule of the interface specification, section 8.2, so it no longer applies
+  and needs a new reference. formal/rxseq_split and the proof of mutant 21 had their harnesses
+  connected to the stack session bits, and the rxseq_split proof now assumes B1[0] = 0 with retry
+  off because its reference predates the bit.
 * Mutant 20 of ``dv/mutants/mutants.tsv`` is waived because its equivalence proof finished at 64
   bytes only. Mutant 28 is waived because its proof finished the base case at 64 and 256 bytes
   and not the induction step. Mutant 21 is proved at 64 and 256 bytes, not at 128. Mutant 24 is
