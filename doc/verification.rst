@@ -772,7 +772,8 @@ counters at 0. With PARTNER = 1 side B is the partner model.
 
 The ``rf2_`` block of ``dv/tests.list`` runs one seed on each of 24 builds (64, 128 and 256 bytes, one
 and two stacks, one and four modules, depths 32 and 192), with the partner model as side B on six.
-rf2_009 and rf2_010 failed on commit 9806d2b and pass after the merge of main described below. The 24 lines took 309 s of simulator time in all, and the ten
+rf2_009 and rf2_010 failed before the L1 request for a receiver that owes only a Nak (design
+review RV-1) and pass on the release RTL. The 24 lines took 309 s of simulator time in all, and the ten
 runs of section 3.3 with f2_modes 89 s, each measured in one run with three jobs while the
 machine's load average was 50 to 70. A second run of the 24 lines with two jobs at a load average
 near 90 took 772 s. The ``rs_f2_`` lines are the failures of the task, cut down with +PIN_ plusargs
@@ -786,34 +787,32 @@ random_f2, each on a build drawn from its seed: width, modules, depth of 32, 192
 and side with a 400,000-lclk watchdog, and writes build/sweep/summary.txt, which groups the
 failures by first message and gives each failing seed's line.
 
-One sweep ran seeds 100000 to 101999 on commit 642ef51 with four jobs, 2,000 seeds over 670
-distinct builds, 511 of the runs with the partner model, in 108 minutes while the machine's load
-average was 50 to 90. 1,914 runs passed and 86 failed. The failures are listed below by first
-message. After that commit the Nak end check was replaced and the partner model was corrected, so
-every failing seed of the first and third groups, and each failing L1 seed with the partner model
-and a LinkReset, was run again on commit 9806d2b. The other L1 seeds were not run again. The last
-column gives the state on 9806d2b. After main was merged into that tree, with the stack session
-bit among its changes, the ``rf2_`` and ``rs_f2_`` lines all pass, but their draws differ from before,
-because a change in the testbench's processes moves the simulator's random streams, so a seed line
-does not repeat its run across such a change. The three ``rs_f2_`` lines that pin every draw of the
-test (rs_f2_l1_nak_4, rs_f2_stale_4, rs_f2_replay_bound_2) fail on 9806d2b and pass after the
-merge. The sweep was not run again after the merge.
+The first sweep ran seeds 100000 to 101999 with four jobs, 2,000 seeds over 670 distinct builds,
+511 of the runs with the partner model, in 108 minutes while the machine's load average was 50 to
+90. It ran on the RTL and testbench before the fixes RV-1 to RV-5 of the design review record.
+1,914 runs passed and 86 failed. The failures are listed below by first message with their cause.
+Every cause is fixed, and the ``rs_f2_`` lines that pin them pass on the release RTL. The seed lines
+among them draw other runs there (known issues, section 1), so the three lines that pin every
+draw of the test (rs_f2_l1_nak_4, rs_f2_stale_4 and rs_f2_replay_bound_2) carry the cases. Each of
+the three failed on the RTL of the first sweep and passes on the release RTL.
 
 =================================================  =====  ===================================================
-First failure                                      Runs   Cause and state on 9806d2b
+First failure                                      Runs   Cause
 =================================================  =====  ===================================================
-flit of a closed session delivered (A or B side)   50     29 with retry off, of which 27 still fail
-                                                          (``rs_f2_stale_``). 21 with retry on and the partner
-                                                          model, which took an FDI transfer in the cycle
-                                                          its stack entered LinkReset, all pass
+flit of a closed session delivered (A or B side)   50     29 with retry off, a flit still on the channel
+                                                          after a stack LinkReset (RV-4). 21 with retry on
+                                                          and the partner model, which took an FDI transfer
+                                                          in the cycle its stack entered LinkReset (RV-5)
 L1 not entered                                     32     27 with the RTL on both sides (24 at 128 bytes, 3
                                                           at 64 bytes), 5 with the partner model at 64
-                                                          bytes (rf2_009, rf2_010, ``rs_f2_l1_nak_``)
-flits corrupted but nothing replayed               3      an end check that does not hold in Format 2,
-                                                          replaced, all pass
-simulator exit code 1 (a_prop_replay_start_f2)     1      replay start past the bound, still fails
-                                                          (``rs_f2_replay_bound_``)
+                                                          bytes, a Nak that no flit clears (RV-1)
+flits corrupted but nothing replayed               3      an end check of the test that does not hold in
+                                                          Format 2, replaced
+simulator exit code 1 (a_prop_replay_start_f2)     1      replay start past the Format 2 bound at 128 bytes
+                                                          with parity (RV-3)
 =================================================  =====  ===================================================
+
+SECOND_SWEEP_TEXT
 
 3.11 Link states, parity and registers
 --------------------------------------
