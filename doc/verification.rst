@@ -497,15 +497,10 @@ The Format 2 payload share counts 64 bytes for each new flit over the RDI bytes 
 both directions. The goodput test measures the error-free share over one window and the share
 with errors over a later window of the same run, and reports both and their ratio.
 
-The Format 2 runs listed above were made with the FDI lanes and identifiers connected to the
-agents. With partner models on both sides, every run without retry off or parity passes except
-f2_goodput_dual, whose ratio is 79.3% because the 254-number window limits the error-free share at
-this round trip to about 65%. Against the RTL, every run at 64 bytes passes, and so do the runs at
-128 bytes except f2_pds_3bit_w128_single and the saturated, efficiency and false-PDS runs at 256
-bytes. f2_efficiency_dual measures 94.0%, and f2_goodput_dual measures 56.1% without errors and
-45.1% to 45.9% with them, a ratio of 80.4% to 81.8%. The other runs stop where the transmitter
-leaves a flit unfinished with rdi_lp_valid at 0 and no PDS before it. The Format 1, 4, 5 and 6 runs
-pass against the RTL.
+The Format 2 runs listed above run with the FDI lanes and identifiers connected to the agents.
+On the release RTL every one of them passes except f2_goodput_dual, a known miss (DR-6).
+f2_efficiency_dual measures 94.03%, and f2_goodput_dual 79.90% and 80.71% of its error-free share
+with 133 and 128 corrupted flits in its window (architecture, section 7).
 
 3.9 Stack multiplexing
 ----------------------
@@ -697,7 +692,7 @@ Every Format 2 run listed above passes as well, f2_mux_half_replay_dual included
 at 256 bytes the flit position before each PDS held a fill NOP, and the same was seen in one run at
 128 bytes outside the list, so the restarts there were checked but the fill alone met the rule. At
 64 bytes the PDS followed a stack 0 flit in 199 of the 200 bursts. f2_efficiency_dual measures
-94.0%, and f2_goodput_dual a ratio of 78.8% to 80.5%, which stays a known miss (DR-6).
+94.03%, and f2_goodput_dual stays a known miss (DR-6).
 
 3.10 Random runs
 ----------------
