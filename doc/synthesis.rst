@@ -42,18 +42,21 @@ Build    Target                  Cells    Flops   Macros  Area    Worst setup   
                                                                   slack (ps)    estimate
                                                                                 slack (ps)
 =======  ======================  =======  ======  ======  ======  ============  ============  ========
-dual     ``make synth-dual``     503,241  83,892  8       96,169  29            16            0
-single   ``make synth-single``   414,081  63,163  8       82,157  137           47            0
-narrow   ``make synth-narrow``   228,994  63,397  6       54,959  162           6             0
-quad     ``make synth-quad``     498,313  84,394  8       96,708  38            36            0
+dual     ``make synth-dual``     497,543  83,903  8       95,730  85            22            0
+single   ``make synth-single``   409,457  63,172  8       81,985  180           56            0
+narrow   ``make synth-narrow``   230,461  63,407  6       55,180  138           2             0
+quad     ``make synth-quad``     502,177  84,405  8       97,074  100           24            0
 =======  ======================  =======  ======  ======  ======  ============  ============  ========
 
-All four builds meet 360 MHz at the slow corner. At ideal clocks the worst path of the dual build
-runs from the retry buffer's FIFO count (rtx_fifo_count_q) into the arbiter's data register, and
-that of the quad build from the retry enable (rtx_on_q) to the buffer's read number. The smallest
-layout estimate, 6 ps in the narrow build, runs from the receive Ack register (rxs_ack_valid_q) into
-the arbiter's data register. A run of the same RTL without the L1 request hold of bkd_lsm gave
-+135, +151, +114 and +199 ps in the four builds, and section 3 gives its paths.
+All four builds meet 360 MHz at the slow corner, measured on the release RTL by ``make signoff``.
+By the layout estimate the latest path of the dual build runs from the head of the packer's Format
+2 residue (f2_head_q) into the parity window accumulator. Those of the single and quad builds end
+there as well, from the packer's Format 2 flag (txp_f2) and from the run flag of bkd_lsm
+(dp_tx_run_q). The smallest layout estimate, 2 ps in the narrow build, runs from the
+arbiter's start-of-flit register (arb_sof_q) into the formatter's data register. An earlier run of
+the RTL before the release fixes gave +29, +137, +162 and +38 ps at ideal clocks in the four
+builds, and section 3 gives the paths of a run before that.
+
 The Format 2 datapath (the packer's word rotator and six-way residue writes, the lane selection of
 the arbiter, one CRC per lane in the formatter and the unpacker's Format 2 grid and realignment)
 raised the dual build's area from about 70,000 to about 96,000 square micrometres. The split of the
