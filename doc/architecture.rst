@@ -407,7 +407,6 @@ Item                Bits       Use
 carry register      480        words of the incomplete block, with a 4-bit count
 entry tags          2 each     zero blocks owed after a closing entry (0, 1 or 2)
 fill count          3          zero blocks still owed by a closed stream
-owed fill count     6          zero blocks owed by the closing entries in the residue
 slot count          2          data slots since the transmit datapath started, modulo 4
 ==================  =========  ====================================================================
 
@@ -427,27 +426,21 @@ to the end of the beat                      0 to S-1          0 without parity
 
 A beat of k flits adds at most k+2 entries (one for the block its carry completes and one for a
 closing entry), and three such beats can be on their way when credit is given. txp_credit is
-therefore the number of free entries of the 5S+4, less 6, less the credit of the two previous cycles
-and, while the residue holds at least 2S entries (3 at S = 1), less the fill still owed, capped at
-S. The free entries are counted after the current cycle with no beat assumed to leave, so a PHY that
-holds rdi_pl_trdy low cannot overrun the buffer. The fill still owed is the fill count plus the owed
-fill count. The pad of a closing entry to a multiple of 256 data bytes is known only when the entry
-loads, so the owed fill count takes each closing entry at its largest fill, 5 blocks after a PDS or
-a restart with a carry and 4 after a restart with none. Below the entry level the fill is left out
-of the credit, because a running stream behind a fill would otherwise lose its credit and leave the
-RDI idle inside the stream. The level was set by tests. With 2 entries at S = 1 the RDI idled inside
-a stream in the packer's gap tests and in top-level Format 2 tests at 64 bytes, and with 5 at S = 2
-a replay in txpack_nak_sparse_w128 started past the bound. The credit is 0 while txp_pause_req is 1.
-Under saturation at S = 4 the unit testbench measured 3.766 flits per lclk (94.15% payload) without
-parity and 3.761 (94.03%) with N = 1, which is the rate of the RDI itself. txp_paused is 1 in Format
-2 when the stream is closed, the residue is empty, no fill is owed and the output register is empty.
+therefore the number of free entries of the 5S+4, less 6 and less the credit of the two previous
+cycles, capped at S. The free entries are counted after the current cycle with no beat assumed to
+leave, so a PHY that holds rdi_pl_trdy low cannot overrun the buffer. The credit is 0 while
+txp_pause_req is 1. Under saturation at S = 4 the unit testbench measured 3.766 flits per lclk
+(94.15% payload) without parity and 3.761 (94.03%) with N = 1, which is the rate of the RDI
+itself. txp_paused is 1 in Format 2 when the stream is closed, the residue is empty, no fill is
+owed and the output register is empty.
 
 A restart waits behind the flits already held and behind the fill of every closing entry among
-them. Because txp_credit counts that fill once the residue holds a few beats, fills no longer
-pile up ahead of a restart, and the replay proof holds the Format 2 bound of the interface
-specification, section 12.9, at 64, 128 and 256 bytes (verification plan, section 9.1). Without
-the fill in the credit, a stream closed by a PDS in every other cycle queued two fills ahead of a
-restart at 128 bytes, and the proof found a start 1 lclk past the bound.
+them. txp_credit counts residue entries only, so the fill owed after closing entries is not
+bounded by the credit, and the replay proof finds a start at 128 bytes 1 lclk past the Format 2
+bound of the interface specification, section 12.9 (doc/known_issues.rst). Counting that fill in
+the credit while the residue held at least 2S entries held the bound in the proof, but a Format 2
+random run at 128 bytes then left the RDI idle inside a stream (rs_f2_gap_1_w128_m1_d192_s1), so
+the credit was restored to the entry count.
 
 On the receive side bkd_parity marks the parity lanes of each input beat in par_rx_mask, checks
 them and registers the result, so par_err_module pulses for the module that carried a mismatching

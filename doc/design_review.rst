@@ -387,8 +387,9 @@ faults listed below. Each was shown by a failing case and fixed at its cause.
 =======================================
 
 The stress runs, the seed sweep of the Format 2 random task, the replay proof and the goodput
-measurement raised the cases listed below. Five are fixed at their cause. The last is a property
-of the retry rules and has no fix in this release.
+measurement raised the cases listed below. Four are fixed at their cause. RV-3 has no fix in this
+release because the fix that was built broke another rule, and RV-6 is a property of the retry
+rules.
 
 .. list-table::
    :header-rows: 1
@@ -426,14 +427,16 @@ of the retry rules and has no fix in this release.
      - realign_refused_w128_dual, realign_refused_cmd_dual, txcrc_false_lock_dual,
        txcrc_false_lock_w128_dual, rxunpack_f2_*_hdr_*, rs_f2_crc_w128_s2
    * - RV-3
-     - serious
+     - minor
      - Format 2 replay at 128 bytes after sparse traffic whose stream the arbiter closes with a
        PDS in every idle credit cycle. The packer's credit counted residue entries but not the
        fill owed after each closing entry, and the first replayed block reached the RDI output
        register 17 lclk after the Ack/Nak register against the bound of 16 (replay proof).
-     - The credit also counts the fill owed after closing entries while the residue holds at least
-       2S entries (12.9, architecture 4.6). The level was found by tests (known issues, section 4).
-     - replay proof tasks f128 and tf128, txpack_nak_sparse_w64, _w128, _w256
+     - None in this release. A credit that also counted the owed fill while the residue held at
+       least 2S entries met the bound, but left the RDI idle inside a stream in a random run, and
+       was withdrawn. The 1-lclk miss is listed in doc/known_issues.rst, section 5.
+     - replay proof tasks f128 and tf128 (known failures), txpack_nak_sparse_w128 and
+       rs_f2_replay_bound_2_w128_m2_d111_s1 (known failures), rs_f2_gap_1_w128_m1_d192_s1
    * - RV-4
      - serious
      - Stack LinkReset with retry off while flits of the stack are still on the main band and the

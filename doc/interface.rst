@@ -1260,11 +1260,12 @@ in progress and a parity group.
 
 In Format 2 a replay beat holds whole flits, so no flit in progress delays it in the arbiter, but
 the implicit PDS waits behind the flits that the packer already holds. The packer's residue
-buffer holds at most 5S+4 blocks, which leave in at most ceil((5S+4)/S) beats. Once the residue
-holds 2S entries (3 at S = 1), the packer's credit also counts the fill owed after the closing
-entries among them, so that the fills of earlier PDS do not add to this drain. The fill of the
-implicit PDS then needs at most ceil(6/S) beats, and one more beat starts the replay on a new
-beat. The Format 2 bound is therefore 9 + ceil((5S+4)/S) + ceil(6/S) + 1 lclk, listed below.
+buffer holds at most 5S+4 blocks, which leave in at most ceil((5S+4)/S) beats. The fill then needs
+at most ceil(6/S) beats, and one more beat starts the replay on a new beat. The Format 2 bound is
+therefore 9 + ceil((5S+4)/S) + ceil(6/S) + 1 lclk, listed below. The derivation allows the fill of
+one closing entry. The packer's credit counts residue entries but not the fill owed after them, so
+several fills can wait ahead of a restart after sparse traffic, and the bound is then missed at
+128 bytes by 1 lclk (doc/known_issues.rst).
 
 =========  ==============  ==================  ===========================
 RDI bytes  Residue drain   Implicit PDS fill   Format 2 bound

@@ -18,7 +18,7 @@ registers. The items below are limits of the testbench rather than of the design
   the 50% throttle and every link event, also with the partner model as side B. With retry off it
   corrupts no flit, keeps the sinks at 100% and stalls a sink for at most four flit times, because
   the link would go to LinkError. Its first sweep of 2,000 seeds ran on the RTL before the fixes
-  RV-1 to RV-4 of the design review record and found 86 failures, and a second sweep ran on the
+  RV-1, RV-2, RV-4 and RV-5 of the design review record and found 86 failures, and a second sweep ran on the
   release RTL (doc/verification.rst, section 3.10).
 * A seed line of ``dv/tests.list`` repeats its run only on the testbench it was recorded on. A
   change of the testbench shifts the simulator's random streams, so after one the line draws a
@@ -32,10 +32,8 @@ registers. The items below are limits of the testbench rather than of the design
   as unreachable.
 * The Format 2 replay bound of the interface specification, section 12.9, is checked in every
   top-level Format 2 test, but its proof is bounded. It leaves out parity and throttled stacks at
-  256 bytes, and covers only replays that start by 12 lclk after reset, 10 at 256 bytes. One
-  Format 2 random run with parity at 128 bytes started a replay past the bound on the RTL before
-  the packer's credit counted the owed fill (design review RV-3). Its pinned line
-  rs_f2_replay_bound_2_w128_m2_d111_s1 passes on the release RTL.
+  256 bytes, and covers only replays that start by 12 lclk after reset, 10 at 256 bytes. At 128
+  bytes the proof and two tests miss the bound by 1 lclk (sections 3 and 5).
 * The stream proof is bounded at 19 lclk with a retry buffer of four flits at RDI_BYTES 256 in
   Formats 4 to 6. Within that bound it reaches a replay of a full buffer, a Nak during a replay and
   two replays back to back, but not sequence wrap or a timeout replay. k-induction did not close:
@@ -91,6 +89,11 @@ and the testbench stand. Each line gives the reason.
   section 4.9). The packer then leaves the RDI idle inside the stream. The tests stay to show the
   packer's behaviour on such input.
 
+* txpack_nak_sparse_w128 and rs_f2_replay_bound_2_w128_m2_d111_s1: a Format 2 replay at 128 bytes
+  after sparse traffic starts 17 lclk after the Ack/Nak register against the bound of 16, behind the
+  fill owed after PDS closing entries in the packer's residue (section 5). The second line has
+  parity on and was found by the seed sweep.
+
 4. Weaknesses
 =============
 
@@ -101,13 +104,6 @@ Each line gives the effect and its cause.
   pause only when the flit grid is back on the beat grid, which at S = 4 and N = 1 can take about
   three parity windows. An idle link sends fill NOPs for that long, and a PHY stall waits as long
   for its acknowledge (896 lclk is the longest seen).
-* Fill in the Format 2 packer credit. The packer counts the fill owed after its closing entries
-  against txp_credit only while its residue holds at least 2S entries (3 at S = 1). The level was
-  found by tests, not derived. With 2 entries at S = 1 the RDI idled inside a running stream, and
-  with 5 at S = 2 a replay started past the bound of the interface specification, section 12.9,
-  in txpack_nak_sparse_w128. The replay proof and the gap tests pass at the chosen levels, but
-  there is no margin at 128 bytes, where that test and the cover search of the replay proof both
-  reach the bound of 16 lclk exactly. No proof shows that the RDI never idles inside a stream.
 * Packer residue buffer area. The residue buffer holds 5S+4 blocks in flops, 12,288 flops at 256
   bytes, and the Format 2 path doubles the packer's area with its word rotator and the six-way
   write choice per entry.
@@ -146,6 +142,18 @@ Each line gives the effect and its cause.
 =================
 
 The targets below are measured and missed. Each names the make target that measured it.
+
+* The Format 2 replay-start bound of the interface specification, section 12.9, at 128 bytes. The
+  replay proof (``make formal``, tasks f128 and tf128, reported as known failures) loads the first
+  replayed block 17 lclk after the Ack/Nak register against 16, with two PDS closing entries in the
+  packer's residue ahead of the restart. The packer's credit counts residue entries but not the
+  fill owed after each closing entry, and the arbiter closes the stream with a PDS in every idle
+  credit cycle, so with sparse traffic several fills can wait ahead of a replay, where the bound
+  allows one. A credit that counted the owed fill while the residue held at least 2S entries met
+  the bound in every task of the proof and in txpack_nak_sparse_w128, but a Format 2 random run at
+  128 bytes then found the RDI idle inside a stream without a PDS (rs_f2_gap_1_w128_m1_d192_s1,
+  which passes on the release RTL), so it was withdrawn. Holding back the PDS while a replay is read
+  is the other way, and it is not built. The start is late by one lclk and no flit is lost.
 
 * Format 2 goodput with errors at a 100-lclk round trip: 79.90% and 80.71% of the error-free figure
   against 85%, with 133 and 128 flits corrupted (``make test T=f2_goodput_dual``). Go-back-N with

@@ -784,12 +784,14 @@ failures by first message and gives each failing seed's line.
 
 The first sweep ran seeds 100000 to 101999 with four jobs, 2,000 seeds over 670 distinct builds,
 511 of the runs with the partner model, in 108 minutes while the machine's load average was 50 to
-90. It ran on the RTL and testbench before the fixes RV-1 to RV-5 of the design review record.
+90. It ran on the RTL and testbench before the fixes RV-1, RV-2, RV-4 and RV-5 of the design review
+record.
 1,914 runs passed and 86 failed. The failures are listed below by first message with their cause.
-Every cause is fixed, and the ``rs_f2_`` lines that pin them pass on the release RTL. The seed lines
+Every cause but the replay start is fixed, and the ``rs_f2_`` lines that pin them pass on the
+release RTL. The replay start past the bound (RV-3) stays a known failure. The seed lines
 among them draw other runs there (known issues, section 1), so the three lines that pin every
-draw of the test (rs_f2_l1_nak_4, rs_f2_stale_4 and rs_f2_replay_bound_2) carry the cases. Each of
-the three failed on the RTL of the first sweep and passes on the release RTL.
+draw of the test (rs_f2_l1_nak_4, rs_f2_stale_4 and rs_f2_replay_bound_2) carry the cases. The
+first two failed on the RTL of the first sweep and pass on the release RTL.
 
 =================================================  =====  ===================================================
 First failure                                      Runs   Cause
@@ -1129,9 +1131,10 @@ beats for up to 6 lclk just before a Nak. From the Nak on, rdi_pl_trdy is 1 and 
 requested, and the model sends the restart beat in the first credit cycle from 2 lclk after the
 Nak, as the replay decision and the retry buffer read allow. Each of 3,000 replays is timed from
 the Nak to the load of its first block and checked against the Format 2 bound of the interface
-specification, section 12.9, less the 4 lclk up to the Ack/Nak register (21, 16 and 14 lclk). On
-the RTL before the packer's credit counted the owed fill, txpack_nak_sparse_w128 failed with
-starts of 17 lclk, and the other two passed.
+specification, section 12.9, less the 4 lclk up to the Ack/Nak register (21, 16 and 14 lclk).
+txpack_nak_sparse_w128 fails with starts of 17 lclk, a known failure (doc/known_issues.rst), and
+the other two pass. With the owed fill counted in the credit, which was tried and withdrawn
+(section 9.1), all three passed with longest starts of 19, 16 and 10 lclk.
 
 The rxunpack unit tests whose names contain _hdr_ give 20% of the first flits after a PDS a header
 that the realignment header rule refuses (interface specification, section 8.2) and a good CRC. The
@@ -1349,11 +1352,10 @@ script's estimate for 8 idle cores is 311 s, set by that task. In a run of ``.ci
 clone with JOBS=8, ``make formal`` took 295 s of wall time and 1230 s of processor time. The
 previous form of the proofs took 725 s on the 8 cores, most of it in 32 CRC tasks over all three-bit
 patterns and in the stream proof at depth 20. These figures predate the Format 2 replay tasks. The
-replay row gives the Format 2 tasks of the replay proof, run one at a time on the current RTL as
-described with the replay proof below, and its time is theirs. In the run of ``.ci/run`` from a
-clean clone on the RTL before the packer's credit counted the owed fill, with the Format 2 replay
-tasks, ``make formal`` took 353 s of wall time and 2,167 s of processor time, and reported f128 and
-tf128 of the replay proof as known failures.
+replay row gives the Format 2 tasks of the replay proof, run one at a time as described with the
+replay proof below, and its time is theirs. In an earlier run of ``.ci/run`` from a clean clone,
+with the Format 2 replay tasks, ``make formal`` took 353 s of wall time and 2,167 s of processor
+time, and reported f128 and tf128 of the replay proof as known failures.
 
 The proofs assume only what the specification guarantees of the neighbours of the units, as
 listed below. Every input not named is free in every cycle.
@@ -1473,68 +1475,43 @@ a second fill, and the first replayed block is not loaded 21 lclk after the Ack/
 With the bound raised by 2 lclk tf64 passes. The throttle term of F lclk in section 12.9 covers
 these starts, and the interface specification states that it applies in Format 2.
 
-Before the packer's credit counted the fill owed after its closing entries, the proof failed at
-128 bytes. In the trace of f128 (``sby -f formal/replay/bkd_replay_prop.sby f128``, step 26 of
+The proof fails at 128 bytes. In the trace of f128 (``sby -f formal/replay/bkd_replay_prop.sby f128``, step 26 of
 depth 28) the stack offers a flit in every credit cycle and the PHY raises rdi_pl_stallreq in
 every other cycle and drops it again, so a1 alternates between a beat of a NEW flit and a PDS beat
 sent on txp_pause_req. The PHY holds rdi_pl_trdy low from step 6 to step 10, and the residue
 fills. A Nak arrives at step 10, txp_credit stays 0 from step 10 to step 14 while the fills of
 the closing entries leave, and the restart beat is on a1 at step 16. It enters the packer behind
 6 residue entries and a fill still owed, and the first replayed block is loaded 17 lclk after
-the Ack/Nak register against the bound of 16. tf128 was listed as a known failure for the same
-start. The credit counted
-residue entries only, so both the credit and the restart waited for the same fills.
+the Ack/Nak register against the bound of 16. tf128 fails with the same start, and
+``formal/run.sh`` reports both as known failures. The credit counts residue entries only, so both
+the credit and the restart wait for the same fills.
 
-The credit now also counts the fill still owed, each closing entry in the residue at its largest
-fill, while the residue holds at least 2S entries (3 at S = 1), as described in the
-architecture, section 4.6. Below that level the fill is left out so that a running stream is not
-starved of credit. Counting the fill at every level let the RDI idle inside running streams in
-the packer's gap tests and in top-level Format 2 tests at all three widths. The directed unit
-tests txpack_nak_sparse_w64, _w128 and _w256 (section 4) reproduce the event order of the trace
-in simulation. txpack_nak_sparse_w128 failed on the earlier RTL with starts of 17 lclk and
-passes now with a longest start of 16 lclk, at the bound, so the margin at 128 bytes is small.
+A credit that also counted the fill still owed, each closing entry in the residue at its largest
+fill, while the residue held at least 2S entries (3 at S = 1), was built and passed every task of
+the proof, but it was withdrawn before the release. The level had been set by tests, because
+counting the fill at every level let the RDI idle inside running streams, and a Format 2 random
+run at 128 bytes (rs_f2_gap_1_w128_m1_d192_s1) still found such a gap at the chosen level. A pause
+without a PDS breaks the byte stream rule of section 8.1 of the interface specification, which
+weighs more than a start 1 lclk late. The directed unit tests txpack_nak_sparse_w64, _w128 and
+_w256 (section 4) reproduce the event order of the trace in simulation.
 
 The proof leaves out parity, RDI back-pressure and stalls while a start is timed, throttled
 stacks at 256 bytes, and every start after step 12.
 
-The Format 2 tasks were run on the current RTL one at a time with ``sby -f
-formal/replay/bkd_replay_prop.sby TASK``, five at once, while the shared machine carried a load
-average of about 70 to 90. Under that load ``formal/run.sh`` would have stopped f128 and tf128 at
-its 600 s limit, so it was not used for them. The results are listed below. The tasks of Formats 3
-to 6 (p and t) read neither the formatter nor the packer and were not run again.
+The Format 2 tasks were run one at a time on the RTL with the owed fill in the credit, with ``sby
+-f formal/replay/bkd_replay_prop.sby TASK``, while the shared machine carried a load average of
+about 70 to 90. f64, tf64, f128, tf128 and f256 passed, in up to 780 s of processor time (tf128),
+and the cover tasks cf64 and cf128 were reached. On the release RTL, ``make formal`` runs them with
+a limit of 1,500 s a task and reports f128 and tf128 as known failures.
 
-=====  ======  ==============  =================  ================
-Task   Result  Depth           Processor time     Wall time
-=====  ======  ==============  =================  ================
-f64    pass    33              120 s              739 s
-tf64   pass    33              132 s              810 s
-f128   pass    28              492 s              1,943 s
-tf128  pass    28              780 s              2,500 s
-f256   pass    24              115 s              743 s
-cf64   pass    33 (cover)      21 s               69 s
-cf128  pass    28 (cover)      14 s               51 s
-=====  ======  ==============  =================  ================
-
-The longest start was searched with the cover tasks of ``formal/replay/bkd_replay_longest.sby``
-(``sby -f formal/replay/bkd_replay_longest.sby l128``, and l64 and l256), whose harness covers
-each start length from 5 lclk to one past the bound with a throttled stack. The log names each
-length reached and the step at which its trace ends. None of the runs reached its full depth
-(34, 30 and 28 steps) in the time available, so the table below gives the longest start within
-the steps searched, from the Ack/Nak register to the load, without a throttled stack. The
-throttled tasks tl64, tl128 and tl256 were not run.
-
-=========  ==============  =============  =======  =====
-RDI bytes  Steps searched  Longest found  At step  Bound
-=========  ==============  =============  =======  =====
-64         0 to 14         9 lclk         14       21
-128        0 to 27         16 lclk        26       16
-256        0 to 14         7 lclk         14       14
-=========  ==============  =============  =======  =====
-
-At 128 bytes a start at the bound itself is reached, so the design has no margin there. The 64-
-and 256-byte searches end too early to say much, because a start that waits behind the residue
-needs more steps than they reached. In simulation, txpack_nak_sparse_w64, _w128 and _w256 found
-longest starts of 19, 16 and 10 lclk on the current RTL.
+The longest start was searched on that RTL with the cover tasks of
+``formal/replay/bkd_replay_longest.sby`` (``sby -f formal/replay/bkd_replay_longest.sby l128``, and
+l64 and l256), whose harness covers each start length from 5 lclk to one past the bound with a
+throttled stack. None of the runs reached its full depth (34, 30 and 28 steps). Within the steps
+searched (0 to 14, 0 to 27 and 0 to 14) the longest starts without a throttled stack were 9, 16 and
+7 lclk at 64, 128 and 256 bytes, against bounds of 21, 16 and 14. The search was not run on the
+release RTL, whose proof finds 17 lclk at 128 bytes. The throttled tasks tl64, tl128 and tl256 were
+not run.
 
 The simulation version adds the parity term and skips the cycles after a held beat or a stall
 request. In Format 2 it counts from the replay decision to the load that takes the replayed flit's
