@@ -809,7 +809,14 @@ simulator exit code 1 (a_prop_replay_start_f2)     1      replay start past the 
                                                           with parity (RV-3)
 =================================================  =====  ===================================================
 
-SECOND_SWEEP_TEXT
+A second sweep of seeds 200000 to 200599 ran with three jobs on the RTL with the fixes and with a
+packer credit that counted the fill owed after closing entries (section 9.1). It was stopped after
+512 runs, of which 510 passed. One run at 128 bytes found the RDI idle inside a stream without a
+PDS, which led to the credit change being withdrawn, and its line rs_f2_gap_1_w128_m1_d192_s1
+passes on the release RTL. The other, rs_f2_nak_check_1_w256_m4_d32_s1, is a known failure of the
+end check (doc/known_issues.rst, section 3).
+
+THIRD_SWEEP_TEXT
 
 3.11 Link states, parity and registers
 --------------------------------------

@@ -84,9 +84,10 @@ if [[ -n $rtl_flist ]]; then
   fi
 
   # Compiler messages differ between the two builds, so the logs are
-  # compared from the testbench's first line on
+  # compared from the testbench's first line on. The bound checkers sit in
+  # the RTL only, so their own end-of-run lines are left out.
   for side in netlist rtl; do
-    sed -n '/^BKD_TB /,$p' "$dir/$side/sim.log" > "$dir/$side.summary"
+    sed -n '/^BKD_TB /,$p' "$dir/$side/sim.log" | { grep -v '\.u_dut\..*_chk: ' || true; } > "$dir/$side.summary"
   done
   lines=$(wc -l < "$dir/rtl.summary")
   if [[ $lines -eq 0 ]] || ! diff "$dir/rtl.summary" "$dir/netlist.summary" > "$dir/summary.diff"; then
