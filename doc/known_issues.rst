@@ -95,12 +95,12 @@ and the testbench stand. Each line gives the reason.
   parity on and was found by the seed sweep.
 
 * rs_f2_nak_check_1_w256_m4_d32_s1 and rs_f2_nak_check_2_w128_m4_d192_s1: seeds of the second and
-  third sweeps. The end check of the Format 2
-  random task wants a Nak for every flit that reached the reference receiver with a bad CRC. Here
-  the corrupted flit was a NOP, and the next payload flit was accepted before any
-  header carried the scheduled Nak, which clears it (interface specification, section 12.2). Both
-  streams are exact and the lost Ack was recovered by the replay timer, so the check, not the
-  design, is wrong. It needs the reference receiver's Nak state at each header the RTL sends.
+  third sweeps. The end check of the Format 2 random task wants a Nak for every flit that reached
+  the reference receiver with a bad CRC. In both the corrupted flit was a NOP, and the next
+  payload flit was accepted before any header carried the scheduled Nak, which clears it
+  (interface specification, section 12.2). Both streams are exact and a lost Ack was recovered by
+  the replay timer, so the check, not the design, is wrong. It needs the reference receiver's Nak
+  state at each header the RTL sends.
 
 4. Weaknesses
 =============
