@@ -18,8 +18,9 @@ registers. The items below are limits of the testbench rather than of the design
   the 50% throttle and every link event, also with the partner model as side B. With retry off it
   corrupts no flit, keeps the sinks at 100% and stalls a sink for at most four flit times, because
   the link would go to LinkError. Its first sweep of 2,000 seeds ran on the RTL before the fixes
-  RV-1, RV-2, RV-4 and RV-5 of the design review record and found 86 failures, and a second sweep ran on the
-  release RTL (doc/verification.rst, section 3.10).
+  RV-1, RV-2, RV-4 and RV-5 of the design review record and found 86 failures. A third sweep of 400
+  seeds on the release RTL found only a false failure of an end check (section 3, and
+  doc/verification.rst, section 3.10).
 * A seed line of ``dv/tests.list`` repeats its run only on the testbench it was recorded on. A
   change of the testbench shifts the simulator's random streams, so after one the line draws a
   different run. The failing sweep seeds are therefore also kept as lines with every draw pinned

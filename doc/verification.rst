@@ -816,7 +816,9 @@ PDS, which led to the credit change being withdrawn, and its line rs_f2_gap_1_w1
 passes on the release RTL. The other, rs_f2_nak_check_1_w256_m4_d32_s1, is a known failure of the
 end check (doc/known_issues.rst, section 3).
 
-THIRD_SWEEP_TEXT
+A third sweep of seeds 300000 to 300399 ran with two jobs on the release RTL, 400 seeds in all.
+399 passed, and the one failure, rs_f2_nak_check_2_w128_m4_d192_s1, is the same false failure of
+the end check. No data loss, corruption or hang was seen in it.
 
 3.11 Link states, parity and registers
 --------------------------------------
