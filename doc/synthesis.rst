@@ -42,20 +42,20 @@ Build    Target                  Cells    Flops   Macros  Area    Worst setup   
                                                                   slack (ps)    estimate
                                                                                 slack (ps)
 =======  ======================  =======  ======  ======  ======  ============  ============  ========
-dual     ``make synth-dual``     497,543  83,903  8       95,730  85            22            0
-single   ``make synth-single``   409,457  63,172  8       81,985  180           56            0
-narrow   ``make synth-narrow``   230,461  63,407  6       55,180  138           2             0
-quad     ``make synth-quad``     502,177  84,405  8       97,074  100           24            0
+dual     ``make synth-dual``     501,270  83,897  8       95,793  50            3             0
+single   ``make synth-single``   409,323  63,166  8       81,858  98            20            0
+narrow   ``make synth-narrow``   228,845  63,401  6       54,937  228           98            0
+quad     ``make synth-quad``     503,723  84,399  8       96,987  178           21            0
 =======  ======================  =======  ======  ======  ======  ============  ============  ========
 
-All four builds meet 360 MHz at the slow corner, measured on the release RTL by ``make signoff``.
-By the layout estimate the latest path of the dual build runs from the head of the packer's Format
-2 residue (f2_head_q) into the parity window accumulator. Those of the single and quad builds end
-there as well, from the packer's Format 2 flag (txp_f2) and from the run flag of bkd_lsm
-(dp_tx_run_q). The smallest layout estimate, 2 ps in the narrow build, runs from the
-arbiter's start-of-flit register (arb_sof_q) into the formatter's data register. An earlier run of
-the RTL before the release fixes gave +29, +137, +162 and +38 ps at ideal clocks in the four
-builds, and section 3 gives the paths of a run before that.
+All four builds meet 360 MHz at the slow corner, measured on the release RTL by ``make synth``
+and ``make synth-corners``. By the layout estimate the latest path of the dual build runs from
+the packer's Format 2 flag (txp_f2) into the parity window accumulator, with 3 ps to spare. Those
+of the single and quad builds end there as well, from the same flag and from the head of the
+packer's Format 2 residue (f2_head_q). The narrow build's runs from the receive Ack register
+(rxs_ack_valid_q) into the arbiter's data register. Runs of the RTL before the release fixes gave
++29, +137, +162 and +38 ps at ideal clocks in the four builds, and section 3 gives the paths of a
+run before that.
 
 The Format 2 datapath (the packer's word rotator and six-way residue writes, the lane selection of
 the arbiter, one CRC per lane in the formatter and the unpacker's Format 2 grid and realignment)
