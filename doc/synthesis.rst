@@ -268,8 +268,11 @@ The unit constraints hold no timing exception.
 8.4 Results
 -----------
 
-The tables below give the figures of each unit, measured by ``make pnr-NAME`` (the target that
-``make pnr`` runs for each unit) on the RTL as it stood at each run, with 3 cores for the flow
+The tables below give the figures of each unit on the release RTL, measured by ``make pnr-NAME``
+(the target that ``make pnr`` runs for each unit). bkd_lsm, bkd_rxseq, bkd_txfmt, bkd_txpack and
+bkd_rxunpack, whose RTL changed for the release, were laid out again one by one. The other six
+units come from one ``make pnr`` call over all 11 units on earlier RTL, in which their RTL was the
+same as now, and that call gave the same figures as the runs before it. Each run used 3 cores for the flow
 and 3 threads for synthesis and equivalence. Cells are the standard cells after layout, with
 buffers, tap and tie cells and without fill cells. Area is the area of the standard cells and macros in square
 micrometres, and utilization is that area over the core area. Routed nets counts the nets with
@@ -280,16 +283,16 @@ machine whose load varied between runs.
 ============  =======  ======  ======  ===========  ==================  ===  ===========  ============
 Unit          Cells    Macros  Area    Utilization  Routed nets         DRC  Equivalence  Run time (s)
 ============  =======  ======  ======  ===========  ==================  ===  ===========  ============
-bkd_lsm       1,417    0       165     50%          1,338 of 1,355      0    proved       48
+bkd_lsm       1,449    0       169     50%          1,369 of 1,386      0    proved       376
 bkd_pex       1,229    0       154     52%          1,197 of 1,197      0    proved       90
 bkd_csr       2,056    0       256     51%          2,024 of 2,041      0    proved       90
 bkd_parity    6,187    0       554     22%          6,246 of 10,237     0    proved       101
-bkd_rxseq     14,068   0       1,673   58%          15,620 of 15,620    0    proved       66
+bkd_rxseq     14,073   0       1,673   58%          15,627 of 15,627    0    proved       381
 bkd_arb       37,784   0       4,416   56%          42,887 of 42,891    0    proved       318
-bkd_txfmt     29,136   0       3,771   52%          30,178 of 35,256    0    proved       144
+bkd_txfmt     29,180   0       3,782   52%          30,224 of 35,255    0    proved       465
 bkd_retx      30,090   4       14,535  47%          28,538 of 28,542    0    proved       181
 bkd_txpack    36,804   0       4,784   50%          36,630 of 36,633    0    proved       123
-bkd_rxunpack  47,870   0       6,482   50%          46,700 of 50,104    0    proved       306
+bkd_rxunpack  49,281   0       6,612   51%          48,111 of 51,459    0    proved       447
 bkd_fdi       112,048  0       14,538  49%          113,026 of 113,030  0    proved       450
 ============  =======  ======  ======  ===========  ==================  ===  ===========  ============
 
@@ -300,16 +303,16 @@ of the same check. Every unit meets setup and hold at both corners.
 ============  ============  ===  ===========  ===  ============  ===  ===========  ===
 Unit          WC setup WNS  TNS  WC hold WNS  TNS  BC setup WNS  TNS  BC hold WNS  TNS
 ============  ============  ===  ===========  ===  ============  ===  ===========  ===
-bkd_lsm       679.9         0    26.3         0    898.9         0    19.1         0
+bkd_lsm       738.4         0    33.8         0    904.4         0    19.5         0
 bkd_pex       631.1         0    22.2         0    853.0         0    20.3         0
 bkd_csr       497.1         0    39.6         0    791.2         0    24.4         0
 bkd_parity    648.3         0    81.8         0    864.3         0    27.1         0
-bkd_rxseq     203.8         0    35.7         0    1079.9        0    10.7         0
+bkd_rxseq     210.9         0    37.1         0    1081.3        0    11.5         0
 bkd_arb       127.1         0    46.6         0    614.7         0    13.3         0
-bkd_txfmt     635.3         0    24.4         0    1296.0        0    15.8         0
+bkd_txfmt     687.0         0    27.5         0    1305.0        0    12.3         0
 bkd_retx      257.0         0    45.3         0    669.5         0    13.8         0
 bkd_txpack    263.0         0    22.4         0    656.3         0    15.6         0
-bkd_rxunpack  681.6         0    26.0         0    1306.8        0    11.1         0
+bkd_rxunpack  702.4         0    22.0         0    1305.9        0    10.1         0
 bkd_fdi       756.4         0    31.6         0    952.8         0    14.5         0
 ============  ============  ===  ===========  ===  ============  ===  ===========  ===
 
@@ -329,7 +332,9 @@ clock crossings are not covered by the proof.
 The three reduced units were also laid out at the dual build's parameters, outside ``make pnr``,
 with the same target and a parameter override, such as ``make pnr-retx
 PNR_PARAMS_retx="RDI_BYTES=256 RETRY_DEPTH=128 STACKS=2"``. bkd_retx then holds the eight RAM
-macros of the dual build. The figures are given below, in the form of section 8.4.
+macros of the dual build. The figures are given below, in the form of section 8.4. They were
+measured before the release, and the bkd_rxunpack row predates its realignment header rule. The
+full-size layouts were not run again on the release RTL.
 
 ============  =======  ======  ======  ===========  ==================  ===  ===========  ============
 Unit          Cells    Macros  Area    Utilization  Routed nets         DRC  Equivalence  Run time (s)
