@@ -51,10 +51,12 @@ The checks below are not complete, as the verification plan describes in its sec
 
 * Place and route runs unit by unit (doc/synthesis.rst, section 8), bkd_retx, bkd_txpack and
   bkd_rxunpack at reduced RDI_BYTES. One ``make pnr`` call over all 11 units ran to its end with
-  every unit passing, in 2,948 s on a heavily loaded machine, on RTL that gave the figures of
-  doc/synthesis.rst, section 8.4. The adapter is not laid out as one block, so a path through two
-  units is timed only in two parts against port budgets, and the second bkd_fdi instance, DRC and
-  LVS beyond the router's own check, and power were not run.
+  every unit passing, in 2,948 s on a heavily loaded machine, on the RTL before the release fixes.
+  The five units whose RTL changed since (bkd_lsm, bkd_rxseq, bkd_txfmt, bkd_txpack and
+  bkd_rxunpack) were laid out again one by one on the release RTL and pass, but no single ``make
+  pnr`` call was run over the release RTL. The adapter is not laid out as one block, so a path
+  through two units is timed only in two parts against port budgets, and the second bkd_fdi
+  instance, DRC and LVS beyond the router's own check, and power were not run.
 * The equivalence proof of the synthesized dual netlist (``make eqcheck``) runs with the check
   for pulses on clocks and resets turned off, because with it on the checker gave no answer
   (doc/synthesis.rst, section 9).

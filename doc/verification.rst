@@ -1291,7 +1291,8 @@ a reason, because their proofs finished only at some widths or only the base cas
 Place and route with the equivalence check of each routed netlist (``make pnr``), the gate-level
 test and the reset from X on the synthesized netlist (section 11) belong to a release and run
 outside CI. Each unit passed ``make pnr-NAME`` on its own, and all 11 passed in one ``make pnr``
-call (doc/synthesis.rst, section 8). ``make signoff`` runs synthesis, the corner builds, every
+call on the RTL before the release fixes. The five units whose RTL changed since were laid out
+again on the release RTL and pass (doc/synthesis.rst, section 8). ``make signoff`` runs synthesis, the corner builds, every
 unit's layout, both gate-level runs and the equivalence proof in that order and tabulates the
 result and wall time of each.
 
