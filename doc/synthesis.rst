@@ -403,4 +403,8 @@ Target                        Netlist  Control rule  Result                     
 the job of ``make eqcheck``,  1        off           proved                        882 s      6.2 GB
 run on the same inputs
 ``make eqcheck``              3        off           proved                        809 s      8.9 GB
+``make eqcheck``, release     release  off           proved                        1,402 s    9.0 GB
 ============================  =======  ============  ============================  =========  ===========
+
+The last row is the release RTL, checked in its own build folder while the machine was loaded by
+other runs.
