@@ -2250,7 +2250,16 @@ Target              Netlist  Run                           Result  Figures      
 ``make gl-reset``   3        gl_reset_dual                 pass    as on netlist 1                         3 s
 ``make gl``         3        gl_crc_errors_dual, netlist   pass    as on netlist 1, logs equal to the RTL  49 s
                                                                    run on all 30 lines
+``make gl``         release  gl_crc_errors_dual, netlist   pass    logs equal to the RTL run on all 30     not kept
+                                                                   lines outside the bound checkers
+``make gl-reset``   release  gl_reset_dual                 pass    29 of 62 control output bits X at       not kept
+                                                                   power-up, 62 bits known on 32 edges
 ==================  =======  ============================  ======  ======================================  =========
+
+The release netlist (501,270 cells, 83,897 flops) is the one of ``make synth`` on the release RTL
+(doc/synthesis.rst, section 2). Its first ``make gl`` failed on the comparison alone, because the
+retry checker's end-of-run line appears only in the RTL log. The comparison now leaves the bound
+checkers' lines out, and the run then passed.
 
 ``make gl-reset`` failed, naming what was missing, when it was given a cell model folder that does
 not exist or a simulator that is not installed, and the test script failed in the same way on a
