@@ -1820,6 +1820,13 @@ dr8_stack_linkreset             Test window. The test gave stack 0 of side A 400
                                 a full buffer. Seed 9 failed the old window in the simulator.
 ==============================  ================================================================
 
+Two later tests, pg_l1_nak_f2_w128_dual and txcrc_false_lock_w128_dual, place their event by the
+testbench's random draws and fail when they did not reach it. In Verilator the first ended with
+"side A sends no Nak NOPs, so the state under test was not reached" and the second with "no
+window after the false lock failed its CRC", with both streams exact and no assertion fired.
+They carry the tag simonly in ``dv/tests.list``, and ``make coverage`` leaves them out with that
+reason. Both run and pass in ``make test``, and the other widths of each test run in coverage.
+
 Verilator keeps the earlier of two nonblocking writes to one variable made in one time step by a
 task that waits on a clock, where the standard applies the later one (Verilator issue 8346). The
 APB master of ``dv/tb/bkd_tb_apb.sv`` therefore drives PSEL from counts of started and ended

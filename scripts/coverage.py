@@ -28,6 +28,11 @@ BUILD_JOBS = 2
 COMPILES = threading.BoundedSemaphore(3)
 LONG_FLITS = 10000
 
+# Tag of a test that places its event by the testbench's random draws and
+# checks that it reached it. Verilator draws other random streams, so there
+# it can miss the state and fail, and it is left out of coverage.
+SIM_ONLY = "simonly"
+
 # ----------------------------------------------------------------------------
 # Builds and test selection
 # ----------------------------------------------------------------------------
@@ -94,6 +99,8 @@ def choose(tests):
             reason = "parameter set not built"
         elif test.known:
             reason = "known: " + test.known
+        elif SIM_ONLY in test.tags:
+            reason = "reaches its state only with the simulator's random streams"
         elif flits_of(test) > LONG_FLITS:
             reason = f"more than {LONG_FLITS} flits a stack"
         else:
