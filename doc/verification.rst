@@ -1825,7 +1825,8 @@ testbench's random draws and fail when they did not reach it. In Verilator the f
 "side A sends no Nak NOPs, so the state under test was not reached" and the second with "no
 window after the false lock failed its CRC", with both streams exact and no assertion fired.
 They carry the tag simonly in ``dv/tests.list``, and ``make coverage`` leaves them out with that
-reason. Both run and pass in ``make test``, and the other widths of each test run in coverage.
+reason. Both run and pass in ``make test``, and pg_l1_nak_f6_w128_dual and txcrc_false_lock_dual
+run in coverage.
 
 Verilator keeps the earlier of two nonblocking writes to one variable made in one time step by a
 task that waits on a clock, where the standard applies the later one (Verilator issue 8346). The
