@@ -1861,9 +1861,13 @@ c_rescue                without credit (architecture, section 4.3), so the packe
 9.2.4 Results
 ~~~~~~~~~~~~~
 
-The figures below were measured by ``make coverage`` in a run of ``.ci/run`` from a clean clone
-with JOBS=8. In that run 252 tests ran in the eight top-level builds and the retx unit build, and
-all passed.
+The figures below were measured on the release RTL by ``make coverage`` in a run of ``.ci/run``
+from a clean clone with JOBS=8, on a machine loaded by other runs. In that run 264 tests ran in the
+eight top-level builds and the retx unit build. 262 passed, and pg_l1_nak_f2_w128_dual and
+txcrc_false_lock_w128_dual failed in Verilator (section 9.2.2) and wrote no counts, so the figures
+are those of the 262. The two now carry the tag simonly and are left out. ``make coverage`` was not
+run again after that change. Its report of the same counts with the new selection (the option
+--report-only of ``scripts/coverage.py``) lists no problem but its being a report of an earlier run.
 
 =========  =====  ======  ========  =========
 Unit       Lines  Line %  Branches  Branch %
@@ -1873,20 +1877,20 @@ common     15     100.0   10        100.0
 csr        101    100.0   56        98.2
 fdi        102    100.0   60        98.3
 include    13     100.0   6         100.0
-lsm        147    99.3    124       92.7
+lsm        157    99.4    128       93.0
 parity     38     100.0   36        100.0
 pex        119    100.0   70        97.1
 retx       243    95.5    158       98.1
 rxseq      167    100.0   70        100.0
-rxunpack   140    100.0   132       98.5
+rxunpack   140    100.0   132       99.2
 top        0      none    8         87.5
-txfmt      69     91.3    86        100.0
+txfmt      70     91.4    86        100.0
 txpack     136    100.0   168       99.4
-all        1453   98.8    1154      98.1
+all        1464   98.8    1158      98.2
 =========  =====  ======  ========  =========
 
 Both totals are above the 90% target, and only the top level's eight branches are below it by
-unit. Of the 104 cover properties in the builds, 101 were hit, among them every plan point but the
+unit. Of the 105 cover properties in the builds, 102 were hit, among them every plan point but the
 excluded c_rescue. The two others not hit are c_tx_lane_drop (fdi) and c_lane_break (txfmt),
 which are not plan points. cov_counter_limit_dual hit c_saturate, cov_refused_access_dual hit
 c_slverr and cov_stack_linkreset_stall hit c_stall of the LSM checker.
