@@ -66,6 +66,11 @@ The checks below are not complete, as the verification plan describes in its sec
   and needs a new reference. formal/rxseq_split and the proof of mutant 21 had their harnesses
   connected to the stack session bits, and the rxseq_split proof now assumes B1[0] = 0 with retry
   off because its reference predates the bit.
+* CI time. The run of ``.ci/run`` on the release RTL took 4,321 s on a machine loaded by the
+  sign-off runs (test 1,383 s, then coverage 2,723 s and formal 1,751 s side by side). Coverage
+  used 9,005 s and formal 3,407 s of processor time, so an idle 8-core machine needs about 35 to
+  40 minutes, over the half-hour aim. That run failed coverage only on the two tests now tagged
+  simonly (doc/verification.rst, section 9.2.2), and the full run was not repeated after the change.
 * Mutant 20 of ``dv/mutants/mutants.tsv`` is waived because its equivalence proof finished at 64
   bytes only. Mutant 28 is waived because its proof finished the base case at 64 and 256 bytes
   and not the induction step. Mutant 21 is proved at 64 and 256 bytes, not at 128. Mutant 24 is
