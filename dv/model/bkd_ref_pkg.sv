@@ -221,6 +221,15 @@ package bkd_ref_pkg;
     return flit_header && (raw[3:0] == 4'h0) && (raw[13:12] == 2'b01) && (raw[11:9] == 3'b000);
   endfunction
 
+  // Header that the unpacker takes for a PDS before condition 4 is known:
+  // two of conditions 1 to 3, or one of them with command 00b
+  function automatic bit pds_candidate(logic [15:0] raw, bit retry);
+    int marks;
+    if (!retry) return raw[4] && raw[15];
+    marks = int'(raw[4]) + int'(raw[15]) + int'(raw[14]);
+    return marks >= 2 || (marks == 1 && raw[13:12] == 2'b00);
+  endfunction
+
   // A header that a transmitter means as a PDS carries at least one PDS mark
   function automatic bit pds_marked(logic [15:0] raw);
     return raw[4] || raw[15] || raw[14];
@@ -799,10 +808,11 @@ package bkd_ref_pkg;
   } f2_block_t;
 
   // The receiver's rules: grid after a flit, PDS test, realignment on the
-  // first data lane of a beat, and with retry off the fill check. A window
-  // inside a flit can pass CRC by chance, so a realignment may land off the
-  // sender's grid. on_grid says whether it did, where the caller passes the
-  // channel's flit-start marks.
+  // first data lane of a beat confirmed by the flit position after it, and
+  // with retry off the fill check. A pair of windows inside flits can still
+  // pass by chance, so a realignment may land off the sender's grid. on_grid
+  // says whether it did, where the caller passes the channel's flit-start
+  // marks.
   class f2_rx_stream;
     bit        retry;
     bit        aligned;
@@ -858,12 +868,24 @@ package bkd_ref_pkg;
     // 68 bytes from byte 'first' of the oldest block on
     function flit_t assemble(int first);
       flit_t flit;
+      int    at;
       flit = '0;
       for (int i = 0; i < F2_BYTES; i++) begin
-        if (first + i < 64) flit[i*8+:8] = blocks[0].data[(first+i)*8+:8];
-        else flit[i*8+:8] = blocks[1].data[(first+i-64)*8+:8];
+        at           = first + i;
+        flit[i*8+:8] = blocks[at/64].data[(at%64)*8+:8];
       end
       return flit;
+    endfunction
+
+    // The position after a candidate confirms it when it is a flit that
+    // would itself be a candidate, or a PDS or all-zero header with zeros
+    // in the rest of its 68 bytes
+    function bit follower_confirms(flit_t follower);
+      logic [15:0] raw;
+      raw = follower[15:0];
+      if (realign_header_fit(raw, retry) && flit_crc_ok(FMT_68B, follower)) return 1'b1;
+      if (raw != 16'h0000 && !pds_candidate(raw, retry)) return 1'b0;
+      return follower[F2_BYTES*8-1:16] == '0;
     endfunction
 
     function void start_realign();
@@ -917,8 +939,13 @@ package bkd_ref_pkg;
           end
           if (blocks.size() < 2) return 1'b0;
           event_out.flit = assemble(0);
-          fit            = realign_header_fit(event_out.flit[15:0], retry);
-          if (fit && flit_crc_ok(FMT_68B, event_out.flit)) begin
+          fit = realign_header_fit(event_out.flit[15:0], retry) &&
+              flit_crc_ok(FMT_68B, event_out.flit);
+
+          // A candidate waits for the last byte of its follower, which may
+          // lie two data blocks on
+          if (fit && blocks.size() < 3) return 1'b0;
+          if (fit && follower_confirms(assemble(F2_BYTES))) begin
             aligned            = 1'b1;
             on_grid            = blocks[0].sof;
             offset             = 0;
