@@ -41,6 +41,7 @@ module bkd_tb_wire_mon #(
   int                rx_flits = 0;
   int                rx_crc_bad = 0;
   int                rx_off_grid = 0;
+  int                rx_off_grid_expected = 0;
   int                idle_nops = 0;
 
   f2_tx_stream       tx_stream;
@@ -84,6 +85,18 @@ module bkd_tb_wire_mon #(
     last_ack_valid    = 1'b0;
     last_ackhdr_cycle = 0;
   end
+
+  // A test that forges windows on purpose sets rx_off_grid_expected first and
+  // calls this at its end
+  function automatic void check_off_grid();
+    if (rx_off_grid != rx_off_grid_expected)
+      report_error($sformatf(
+                   "the reference receiver of side %0d realigned off the grid %0d times, expected %0d",
+                   RX,
+                   rx_off_grid,
+                   rx_off_grid_expected
+                   ));
+  endfunction
 
   function automatic bit format_known(logic [2:0] format);
     return format >= FMT_RAW && format <= FMT_LAT_FULL;
@@ -349,7 +362,8 @@ module bkd_tb_wire_mon #(
     h      = hdr_decode(raw);
     // Format 2 flits share blocks, and the channel marks blocks, so only a bad
     // CRC without a marked block is certain. After a realignment off the
-    // sender's grid the windows fail without a flip, so they are not checked.
+    // sender's grid the windows fail without a flip, so they are not checked,
+    // and the realignment itself is an error unless the test forged it.
     if (rx_flit_bad && crc_ok && fmt != FMT_68B)
       report_error($sformatf("reference CRC passes a flit corrupted by the channel, side %0d", RX));
     if (!rx_flit_bad && !crc_ok && on_grid)
@@ -417,9 +431,18 @@ module bkd_tb_wire_mon #(
         end
         RXE_REALIGNED: begin
           monitor[TX].rx_realigns++;
-          if (!event_in.on_grid) rx_off_grid++;
-          if (trace && !event_in.on_grid)
-            $display("[%0d] rx %0d realigned off the grid at %0d", cycle, RX, event_in.position);
+          if (!event_in.on_grid) begin
+            rx_off_grid++;
+            if (trace)
+              $display("[%0d] rx %0d realigned off the grid at %0d", cycle, RX, event_in.position);
+            if (rx_off_grid > rx_off_grid_expected)
+              report_error($sformatf(
+                           "the reference receiver of side %0d realigns off the grid at data byte %0d, header %04h",
+                           RX,
+                           event_in.position,
+                           event_in.hdr
+                           ));
+          end
         end
         RXE_FILL_ERROR: begin
           monitor[TX].rx_fill_errors++;
