@@ -520,7 +520,7 @@ task automatic test_lk_pex_edge();
   int            waited;
   offset = 0;
   void'($value$plusargs("OFFSET=%d", offset));
-  expiry                       = 8 * LCLK_KHZ;
+  expiry                       = TIMER_EXPIRY_LCLK;
   value                        = ctrl_value(FORMAT3_ONLY);
   value[BKD_CTRL_HOLDBACK_BIT] = 1'b1;
   link_hold_line_to(0, 1'b1);
@@ -532,7 +532,7 @@ task automatic test_lk_pex_edge();
   second_stall = first_stall + expiry + offset;
   link_inject_at(0, first_stall, {BKD_SB_ADVCAP, BKD_SB_SUB_STALL, 16'h0000}, "first stall");
   link_inject_at(0, second_stall, {BKD_SB_ADVCAP, BKD_SB_SUB_STALL, 16'h0000}, "second stall");
-  $display("  stalls on A's input at lclk %0d and %0d, %0d lclk apart (8 ms is %0d lclk)",
+  $display("  stalls on A's input at lclk %0d and %0d, %0d lclk apart (the timer counts %0d lclk)",
            first_stall, second_stall, second_stall - first_stall, expiry);
   if (stall_arrivals[0].size() != 2 || stall_arrivals[0][0] != first_stall ||
       stall_arrivals[0][1] != second_stall)
@@ -564,12 +564,7 @@ task automatic test_lk_pex_edge();
     if (first_linkerror[0] < 0) finish_test(1'b0, "no LinkError after the exchange timeout");
     $display("  A requested LinkError %0d lclk after the first stall",
              first_linkerror[0] - first_stall);
-    if (first_linkerror[0] < first_stall + expiry || first_linkerror[0] > first_stall + expiry + 4)
-      report_error($sformatf(
-                   "LinkError %0d lclk after the restart, the timer expires after %0d",
-                   first_linkerror[0] - first_stall,
-                   expiry
-                   ));
+    check_timer_expiry("the exchange timer", first_linkerror[0] - first_stall);
     wait_cycles(4);
     link_check_error(0, 1'b1, BKD_UE_PEX_TIMEOUT, '1, 1'b1, 16'h0000, "UE PEX_TIMEOUT");
     expect_register(1, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
@@ -600,7 +595,7 @@ task automatic test_lk_lsm_edge();
   int     waited;
   offset = 0;
   void'($value$plusargs("OFFSET=%d", offset));
-  expiry = 8 * LCLK_KHZ;
+  expiry = TIMER_EXPIRY_LCLK;
   if (STACKS != 2) finish_test(1'b0, "lk_lsm_edge needs two stacks");
   wait_link_up(20000, "bring-up");
   set_sinks(90);
@@ -643,7 +638,7 @@ task automatic test_lk_lsm_edge();
           "A received %08h at lclk %0d with the line held", link_in_word[0][i], link_in_cycle[0][i]
           ));
   $display(
-      "  Req sent by A at lclk %0d, Rsp stall on its input at %0d, %0d lclk later (8 ms is %0d)",
+      "  Req sent by A at lclk %0d, Rsp stall on its input at %0d, %0d lclk later (the timer counts %0d)",
       req_at, stall_at, stall_at - req_at, expiry);
 
   if (offset <= 0) begin
@@ -666,12 +661,7 @@ task automatic test_lk_lsm_edge();
     end
     if (first_linkerror[0] < 0) finish_test(1'b0, "no LinkError after the handshake timeout");
     $display("  A requested LinkError %0d lclk after its Req", first_linkerror[0] - req_at);
-    if (first_linkerror[0] < req_at + expiry || first_linkerror[0] > req_at + expiry + 4)
-      report_error($sformatf(
-                   "LinkError %0d lclk after the Req, the timer expires after %0d",
-                   first_linkerror[0] - req_at,
-                   expiry
-                   ));
+    check_timer_expiry("the LinkMgmt Req timer", first_linkerror[0] - req_at);
     wait_cycles(4);
     link_check_error(0, 1'b1, BKD_UE_LSM_TIMEOUT, '1, 1'b1, 16'h0000, "UE LSM_TIMEOUT");
     expect_register(1, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
@@ -1927,7 +1917,7 @@ task automatic test_lk_parity_timer();
   int            waited;
   offset = 0;
   void'($value$plusargs("OFFSET=%d", offset));
-  expiry = 8 * LCLK_KHZ;
+  expiry = TIMER_EXPIRY_LCLK;
   wait_link_up(20000, "bring-up");
   for (int x = 0; x < 2; x++) begin
     apb_read(x, BKD_REG_CTRL, value);
@@ -1958,8 +1948,9 @@ task automatic test_lk_parity_timer();
     finish_test(1'b0, "window missed: B's answer reached A before the line was held");
   answer_at = req_at + expiry + offset;
   link_inject_at(0, answer_at, {BKD_SB_PARITY, BKD_SB_SUB_PAR_ACK, 16'h0001}, "ParityFeature Ack");
-  $display("  Req sent by A at lclk %0d, Ack on its input at %0d, %0d lclk later (8 ms is %0d)",
-           req_at, answer_at, answer_at - req_at, expiry);
+  $display(
+      "  Req sent by A at lclk %0d, Ack on its input at %0d, %0d lclk later (the timer counts %0d)",
+      req_at, answer_at, answer_at - req_at, expiry);
   wait_cycles(20);
 
   if (offset <= 0) begin
@@ -1987,6 +1978,7 @@ task automatic test_lk_parity_timer();
       apb_write(1, BKD_REG_CTRL, ctrl_value(FORMAT3_ONLY));
     join
     $display("  A requested LinkError %0d lclk after its Req", first_linkerror[0] - req_at);
+    check_timer_expiry("the ParityFeature Req timer", first_linkerror[0] - req_at);
     expect_register(0, BKD_REG_UE_STATUS, '1, 32'd1 << BKD_UE_LSM_TIMEOUT, "UE_STATUS");
     expect_register(0, BKD_REG_UE_LOG, '1, link_log(BKD_UE_LSM_TIMEOUT, 0), "UE_LOG");
     link_expect_irq(0, 1'b1, "with LSM_TIMEOUT unmasked");

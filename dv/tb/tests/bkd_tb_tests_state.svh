@@ -2,6 +2,33 @@
 // bkd_tb_tests_state.svh : Retrain, L1, LinkReset and exchange tests
 // ============================================================================
 
+// ============================================================================
+// Timer counts
+// ============================================================================
+// The 8 ms exchange and Req timeouts are counted as 10 ms nominal, inside
+// their 8 to 12 ms window
+localparam longint TIMER_MIN_LCLK = 8 * LCLK_KHZ;
+localparam longint TIMER_EXPIRY_LCLK = 10 * LCLK_KHZ;
+localparam longint TIMER_MAX_LCLK = 12 * LCLK_KHZ;
+
+// Expiry measured from the event that started the timer; the LinkError
+// request follows the expiry by up to 4 lclk
+function automatic void check_timer_expiry(string what, longint measured);
+  if (measured < TIMER_MIN_LCLK)
+    report_error($sformatf(
+                 "%s expires after %0d lclk, under 8 ms (%0d)", what, measured, TIMER_MIN_LCLK));
+  if (measured > TIMER_MAX_LCLK)
+    report_error($sformatf(
+                 "%s expires after %0d lclk, over 12 ms (%0d)", what, measured, TIMER_MAX_LCLK));
+  if (measured < TIMER_EXPIRY_LCLK || measured > TIMER_EXPIRY_LCLK + 4)
+    report_error(
+        $sformatf(
+        "%s expires after %0d lclk, the timer counts %0d", what, measured, TIMER_EXPIRY_LCLK));
+endfunction
+
+// ============================================================================
+// Stack LinkReset
+// ============================================================================
 // With +BOTH_SIDES the protocol layers of both sides take the stack down
 // and bring it back together; otherwise only side A does
 task automatic test_stack_linkreset();
@@ -211,7 +238,7 @@ task automatic test_pex_stall();
   bit            expire;
   int            waited;
   expire                       = $test$plusargs("EXPIRE");
-  expiry                       = 8 * LCLK_KHZ;
+  expiry                       = TIMER_EXPIRY_LCLK;
   value                        = ctrl_value(FORMAT3_ONLY);
   value[BKD_CTRL_HOLDBACK_BIT] = 1'b1;
   apb_write(1, BKD_REG_CTRL, value);
@@ -255,12 +282,9 @@ task automatic test_pex_stall();
     link_errors_allowed = 1;
     while (first_linkerror[0] < 0 && cycle < last + 2 * expiry) @(posedge clk);
     if (first_linkerror[0] < 0) finish_test(1'b0, "no LinkError after the exchange timeout");
-    $display("  LinkError requested %0d lclk after the last stall (8 ms is %0d lclk)",
+    $display("  LinkError requested %0d lclk after the last stall (the timer counts %0d lclk)",
              first_linkerror[0] - last, expiry);
-    if (first_linkerror[0] - last < expiry)
-      report_error($sformatf("timeout after %0d lclk, under 8 ms", first_linkerror[0] - last));
-    if (first_linkerror[0] - last > expiry * 3 / 2 + 4)
-      report_error($sformatf("timeout after %0d lclk, over 12 ms", first_linkerror[0] - last));
+    check_timer_expiry("the exchange timer", first_linkerror[0] - last);
     expect_register(0, BKD_REG_UE_STATUS, 32'd1 << BKD_UE_PEX_TIMEOUT, 32'd1 << BKD_UE_PEX_TIMEOUT,
                     "UE_STATUS");
     expect_register(1, BKD_REG_UE_STATUS, 32'd1 << BKD_UE_PEX_TIMEOUT, 0, "UE_STATUS");
