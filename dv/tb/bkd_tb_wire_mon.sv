@@ -70,6 +70,21 @@ module bkd_tb_wire_mon #(
   bit                trace;
   bit                nop_check;
 
+  // Realignment timing: for the first flits of each realignment, the lclk of
+  // the beat from which the flit may be delivered, keyed like the FDI probes
+  typedef struct {
+    logic [63:0] key;
+    longint      ready_cycle;
+    int          index;
+  } realign_probe_t;
+
+  bit             realign_watch = 1'b0;
+  int             realign_count = 0;
+  realign_probe_t realign_probes       [$];
+  longint         rx_block_cycle       [longint];
+  longint         realign_start;
+  int             realign_index = -1;
+
   initial begin
     trace             = $test$plusargs("TRACE");
     nop_check         = $test$plusargs("NOP_CHECK");
@@ -404,11 +419,33 @@ module bkd_tb_wire_mon #(
     end
   endfunction
 
+  // A candidate is decided in the beat that holds the last byte of its
+  // follower, and any later flit of the realignment in the beat that holds
+  // its own last byte. Only flits that the reference accepts are timed.
+  function automatic void realign_probe(flit_t flit, bit taken);
+    realign_probe_t probe;
+    longint         last;
+    if (realign_index < 0) return;
+    last = realign_start + ((realign_index == 0) ? 2 * F2_BYTES : (realign_index + 1) * F2_BYTES) - 1;
+    last = (last / 64) * 64;
+    if (taken && rx_block_cycle.exists(last)) begin
+      probe.key         = flit_key(fdi_view(FMT_68B, flit));
+      probe.ready_cycle = rx_block_cycle[last];
+      probe.index       = realign_index;
+      realign_probes.push_back(probe);
+    end
+    realign_index = (realign_index < 3) ? realign_index + 1 : -1;
+  endfunction
+
   // Format 2: the receiver's rules over the data lanes of the beat just taken
   function automatic void rx_f2_beat();
     f2_rx_event_t event_in;
+    int           accepted;
     for (int lane = 0; lane < S; lane++) begin
-      if (!rx_parity[lane]) rx_stream.block(rx_data[lane*512+:512], rx_bad[lane], rx_sof[lane]);
+      if (!rx_parity[lane]) begin
+        if (realign_watch) rx_block_cycle[rx_stream.data_bytes] = cycle;
+        rx_stream.block(rx_data[lane*512+:512], rx_bad[lane], rx_sof[lane]);
+      end
     end
     rx_stream.end_beat();
     while (rx_stream.next(
@@ -418,19 +455,28 @@ module bkd_tb_wire_mon #(
         RXE_FLIT: begin
           rx_flit     = event_in.flit;
           rx_flit_bad = event_in.bad;
+          accepted    = rx_model[RX].accepted;
           rx_complete(FMT_68B, event_in.on_grid);
+          realign_probe(event_in.flit, rx_model[RX].accepted != accepted);
         end
         RXE_PDS: begin
+          realign_index = -1;
           monitor[TX].rx_pds++;
           rx_model[RX].resync();
           if (trace) $display("[%0d] rx %0d PDS %04h", cycle, RX, event_in.hdr);
         end
         RXE_ZERO: begin
+          realign_index = -1;
           monitor[TX].rx_zero++;
           rx_model[RX].resync();
         end
         RXE_REALIGNED: begin
           monitor[TX].rx_realigns++;
+          if (realign_watch) begin
+            realign_count++;
+            realign_start = event_in.position;
+            realign_index = 0;
+          end
           if (!event_in.on_grid) begin
             rx_off_grid++;
             if (trace)
