@@ -291,7 +291,7 @@ ss_noretry_*_p             2, 64 and 256, 1, 128          the four lines above w
 r6_replay_limit_recovers   2, 256, 1, 128                 every flit corrupted until Retrain, then recovery
 r6_replay_limit_linkerror  2, 256, 1, 128                 every flit corrupted for ever, RETRAIN_LIM and LinkError
 c_seq_wrap_nak_d192_dual   2, 256, 1, 192                 number wrap with a full 192-flit buffer and a Nak
-c_pex_stall_edge           2, 256, 1, 128                 AdvCap stall one lclk before the 8 ms exchange timeout, no PEX_TIMEOUT
+c_pex_stall_edge           2, 256, 1, 128                 AdvCap stall one lclk before the exchange timeout, no PEX_TIMEOUT
 c_pex_stall_expire         2, 256, 1, 128                 AdvCap stalls stop, PEX_TIMEOUT and LinkError
 c_parity_retrain_midflit   2, 256, 1, 128                 PHY retrain while parity has moved the flit grid
 c_parity_s4_n1             2, 256, 4, 128                 parity on, then one flipped parity bit on a chosen module, logged and counted
@@ -456,9 +456,21 @@ r2_pds_explicit_corrupt_dual       2, 256 or 1, 64                B streams to A
                                                                   on the wire over 64 rounds with swept start times, and the
                                                                   _w64_single run repeats it at S = 1
 txcrc_false_lock_dual, _w128_dual  2, 256 or 128, 1, 128          the first flit after a pause from A is corrupted and a window
-                                                                  inside a flit two beats later is forged to pass CRC: both
-                                                                  receivers lock off the grid, CNT_CRC of B is not 0, a replay,
-                                                                  streams exact. The channel cannot forge at 64 bytes
+                                                                  inside a flit two beats later is forged to pass CRC. Its
+                                                                  follower fails, so both receivers pass it by: no realignment
+                                                                  off the grid, no CRC error in the reference, CNT_CRC of B 0,
+                                                                  a replay, streams exact. The channel cannot forge at 64 bytes
+realign2_pair_dual, _w128_dual     2, 256 or 128, 1, 128          as txcrc_false_lock, with the follower also forged into a NOP
+                                                                  that passes CRC and the position after it given a NOP header
+                                                                  and a bad CRC: the pair is taken, exactly one realignment off
+                                                                  the grid in the reference, CNT_CRC of B from 1 to the
+                                                                  reference count, a replay, streams exact
+realign2_time_dual, _w128, _w64    2, 256, 128 or 64, 1, 128      realignments after PDS of a sparse stream, after replays, after
+                                                                  a retrain and after a LinkReset of stack 1, each first flit
+                                                                  that the reference accepts timed from the RDI receive edge of
+                                                                  the beat that holds the follower's last byte to its FDI
+                                                                  transfer at B: at most 6 lclk
+realign2_time_noretry_*            2, 256, 128 or 64, 1, 128      as realign2_time, retry off, without the replay step
 realign_refused_w128_dual, _cmd    2, 128 or 256, 1, 128          as txcrc_false_lock, but the forged window has B1[7:6] = 01b
                                                                   (_w128_dual) or command 00b (_cmd_dual), which the
                                                                   realignment header rule refuses: no realignment off the grid,
@@ -825,12 +837,14 @@ the end check. No data loss, corruption or hang was seen in it.
 
 The tests listed below check the link states, runtime parity, the error reporting and the
 registers at the top level. The build column gives STACKS, RDI_BYTES, MODULES and RETRY_DEPTH,
-and the exchange, handshake and parity timer tests build with LCLK_KHZ = 50, so that 8 ms is
-400 lclk.
+and the exchange, handshake and parity timer tests build with LCLK_KHZ = 50, and the _k40 and
+_k64 lines with 40 and 64. The 8 ms timeout is counted as 10 ms nominal, so it expires after
+10*LCLK_KHZ lclk (500 lclk at 50), in the middle of its 8 to 12 ms window.
 Sideband messages that a test places on an exact edge are put on the adapter's input while the
 partner's line is held. The timer tests count from the edge that restarts the timer (the stall's
 arrival, or the edge on which the LM Req is taken by the sideband), and a stall on the edge that
-ends 8*LCLK_KHZ lclk must still win. Expected register values come from the specification's
+ends 10*LCLK_KHZ lclk must still win. An expiry must fall between 8*LCLK_KHZ and 12*LCLK_KHZ lclk
+after that edge and at 10*LCLK_KHZ, with up to 4 lclk more for the LinkError request. Expected register values come from the specification's
 tables, and the parity counts from the module map of section 8.4 applied to the flipped bytes.
 
 ==============================  ===============  ================================================================
@@ -857,7 +871,7 @@ lk_parity_nak_m4                2, 256, 4, 128   A asks for N = 2 and B for N = 
 lk_parity_nak_off               2, 256, 1, 128   B has parity off: A gets the Nak, B sets no CE bit
 lk_pex_edge_before              2, 256, 1, 128   AdvCap stall 1 lclk before the exchange timer expires
 lk_pex_edge_at                  2, 256, 1, 128   AdvCap stall on the expiry edge: the stall wins, no PEX_TIMEOUT
-lk_pex_edge_after               2, 256, 1, 128   stall 1 lclk late: PEX_TIMEOUT, log, irq, LinkError 8 ms after
+lk_pex_edge_after               2, 256, 1, 128   stall 1 lclk late: PEX_TIMEOUT, log, irq, LinkError 10 ms after
                                                  the restart, masking drops irq and keeps the status and log
 lk_lsm_edge_before              2, 256, 1, 128   LM Rsp stall 1 lclk before the handshake timer expires
 lk_lsm_edge_at                  2, 256, 1, 128   LM Rsp stall on the expiry edge wins
@@ -866,6 +880,8 @@ lk_parity_timer_before          2, 256, 1, 128   ParityFeature Ack 1 lclk before
                                                  answer then unexpected (SB_UNEXP), parity on
 lk_parity_timer_at              2, 256, 1, 128   Ack on the expiry edge wins, no LSM_TIMEOUT
 lk_parity_timer_after           2, 256, 1, 128   Ack 1 lclk late: LSM_TIMEOUT, log, irq and LinkError
+lk_*_before_k40, _after_k40     2, 256, 1, 128   the before and after lines of the three timers at LCLK_KHZ = 40
+lk_*_before_k64, _after_k64     2, 256, 1, 128   the same at LCLK_KHZ = 64 (expiry 640 lclk)
 lk_pm_dual, lk_pm_w64_single    2 or 1, 256      L1 asked for under traffic with slow sinks: no flit unacknowledged
                                 or 64, 1, 128    at RDI L1, none taken in L1, exit with traffic waiting, then L2
                                                  entry and exit through Reset, then PMNAK and the return to Active
