@@ -2,10 +2,9 @@
 // bkd_partner_model.sv : behavioral link partner with the adapter's ports
 // ============================================================================
 
-// Formats 2 to 6 with retry, both stacks and the 50% throttle. Format 2
-// also runs with retry off and with parity, and the LSMs take L1 and a
-// stack LinkReset. Parity is set up in Format 2 only, and any other format
-// answers a ParityFeature Req with a Nak. The rules are the reference
+// Formats 2 to 6 with retry, both stacks, the 50% throttle and parity.
+// Format 2 also runs with retry off. The LSMs take L1, L2, LinkReset and
+// Disabled, and the exchange can be held back. The rules are the reference
 // model's, so a testbench run with two of these checks the testbench rather
 // than the design.
 module bkd_partner_model #(
@@ -72,6 +71,8 @@ module bkd_partner_model #(
   localparam integer FLIT_TIME = 256 / RDI_BYTES;
   localparam integer WINDOW = (RETRY_DEPTH < MAX_UNACKED) ? RETRY_DEPTH : MAX_UNACKED;
   localparam integer WINDOW_F2 = (4 * RETRY_DEPTH < MAX_UNACKED) ? 4 * RETRY_DEPTH : MAX_UNACKED;
+  localparam longint PEX_EXPIRY = 10 * longint'(LCLK_KHZ);
+  localparam longint STALL_PERIOD = 4 * longint'(LCLK_KHZ);
 
   // ==========================================================================
   // State
@@ -83,6 +84,7 @@ module bkd_partner_model #(
   logic         [31:0] count_nak_rx;
   logic         [31:0] count_crc;
   logic         [31:0] count_parity;
+  logic         [31:0] count_module     [4];
   logic         [ 7:0] ue_status;
 
   // Exchange
@@ -99,8 +101,24 @@ module bkd_partner_model #(
   bit                  throttle         [2];
   int                  last_stack;
   bit                  sw_retrain;
-  bit                  l1_held;
-  bit                  leaving_l1;
+  bit                  pm_held;
+  bit                  leaving_pm;
+
+  // Exchange timer and hold-back; nothing is advertised after an adapter
+  // reset until the RDI has shown Reset
+  bit                  rdi_reset_seen;
+  longint              pex_timer;
+  bit                  pex_stopped;
+  bit                  stall_sent;
+  longint              stall_timer;
+
+  // Transmit start: Active entries since RDI Reset, the last RxRun, and
+  // evidence that the partner's receiver runs
+  logic         [ 7:0] active_count;
+  logic         [ 7:0] rxrun_count;
+  bit                  rxrun_valid;
+  bit                  tx_evidence;
+  bit                  tx_run;
 
   // Parity in effect for this Active period, the answers since the last
   // Active entry, and the local Req waiting for its answer
@@ -121,6 +139,8 @@ module bkd_partner_model #(
   bit                  rsp_sent         [2];
   bit                  rsp_got          [2];
   bit                  pm_req_sent      [2];
+  logic         [ 3:0] pm_req_state     [2];
+  bit                  dis_req_sent     [2];
   bit                  pm_rsp_sent      [2];
   bit                  pm_rsp_got       [2];
   bit                  lr_req_sent      [2];
@@ -163,8 +183,7 @@ module bkd_partner_model #(
 
   // Transmit and receive framing
   flit_t               current;
-  int                  current_beat;
-  bit                  current_valid;
+  logic         [511:0] tx_blocks        [$];
   flit_t               rx_flit;
   int                  rx_blocks;
 
@@ -218,6 +237,8 @@ module bkd_partner_model #(
       BKD_REG_UE_STATUS: apb_prdata = 32'(ue_status);
       default: apb_prdata = '0;
     endcase
+    for (int m = 0; m < BKD_CNT_MODULES; m++)
+      if (apb_paddr == BKD_REG_CNT_MOD_BASE + 12'(4 * m)) apb_prdata = count_module[m];
   end
 
   assign irq          = 1'b0;
@@ -250,7 +271,7 @@ module bkd_partner_model #(
   endfunction
 
   function automatic void send_parity_req();
-    if (!ctrl[BKD_CTRL_PAR_EN_BIT] || fmt != FMT_68B) return;
+    if (!ctrl[BKD_CTRL_PAR_EN_BIT] || fmt < FMT_68B) return;
     send_message(BKD_SB_PARITY, BKD_SB_SUB_PAR_REQ, 16'(parity_n_legal()));
     par_req_wait = 1'b1;
   endfunction
@@ -283,6 +304,24 @@ module bkd_partner_model #(
     return bits;
   endfunction
 
+  // Modules that carry a mismatching byte of a parity block in this lane
+  function automatic logic [3:0] parity_mismatch(int lane, logic [511:0] block, logic [63:0] expected);
+    logic [63:0] wrong;
+    logic [ 3:0] modules;
+    wrong   = parity_bits(block) ^ expected;
+    modules = '0;
+    for (int c = 0; c < 64; c++) if (wrong[c]) modules[(64*lane+c)/(RDI_BYTES/MODULES)] = 1'b1;
+    return modules;
+  endfunction
+
+  function automatic void count_mismatch(logic [3:0] modules);
+    for (int m = 0; m < 4; m++) begin
+      if (!modules[m]) continue;
+      if (count_parity != '1) count_parity++;
+      if (count_module[m] != '1) count_module[m]++;
+    end
+  endfunction
+
   function automatic bit unacked_of_stack(int stack);
     bit [7:0] number;
     number = newest;
@@ -302,6 +341,7 @@ module bkd_partner_model #(
     pm_rsp_sent[s] = 1'b0;
     pm_rsp_got[s]  = 1'b0;
     lr_req_sent[s] = 1'b0;
+    dis_req_sent[s] = 1'b0;
   endfunction
 
   // Session bit of a stack as the receiver checks it, already the new one
@@ -310,8 +350,9 @@ module bkd_partner_model #(
     return session[s] ^ (session_down[s] && rsp_sent[s]);
   endfunction
 
-  function automatic void enter_linkreset(int s);
-    lsm[s]          = BKD_ST_LINKRESET;
+  // LinkReset or Disabled, entered with the stack's queues flushed
+  function automatic void enter_held(int s, logic [3:0] state);
+    lsm[s]          = state;
     session_down[s] = 1'b1;
     clear_handshakes(s);
     tx_queue[s].delete();
@@ -320,7 +361,17 @@ module bkd_partner_model #(
     rx_parts[s] = 0;
   endfunction
 
-  function automatic void clear_link();
+  function automatic bit held_state(logic [3:0] state);
+    return state == BKD_ST_LINKRESET || state == BKD_ST_DISABLED;
+  endfunction
+
+  // An LSM held in LinkReset or Disabled by its protocol layer stays there
+  // through RDI Reset
+  function automatic bit kept_through_reset(int s);
+    return held_state(lsm[s]) && fdi_lp_state_req[s*4+:4] != BKD_REQ_ACTIVE;
+  endfunction
+
+  function automatic void clear_link(bit keep_held);
     cap_sent = 1'b0;
     cap_got  = 1'b0;
     pex_done = 1'b0;
@@ -337,8 +388,14 @@ module bkd_partner_model #(
     retry_on         = 1'b0;
     last_stack       = -1;
     sw_retrain       = 1'b0;
-    l1_held          = 1'b0;
-    leaving_l1       = 1'b0;
+    pm_held          = 1'b0;
+    leaving_pm       = 1'b0;
+    pex_timer        = 0;
+    pex_stopped      = 1'b0;
+    active_count     = 8'd0;
+    rxrun_valid      = 1'b0;
+    stall_sent       = 1'b0;
+    stall_timer      = 0;
     par_tx_n         = 0;
     par_rx_n         = 0;
     par_tx_next      = 0;
@@ -346,7 +403,7 @@ module bkd_partner_model #(
     par_req_wait     = 1'b0;
     receiver.clear();
     for (int s = 0; s < 2; s++) begin
-      lsm[s] = BKD_ST_RESET;
+      if (!(keep_held && s < STACKS && kept_through_reset(s))) lsm[s] = BKD_ST_RESET;
       clear_handshakes(s);
       throttle[s]     = 1'b0;
       lr_leaving[s]   = 1'b0;
@@ -601,10 +658,11 @@ module bkd_partner_model #(
       count_nak_rx   <= 0;
       count_crc      <= 0;
       count_parity   <= 0;
+      count_module   <= '{0, 0, 0, 0};
       ue_status      <= 0;
+      rdi_reset_seen <= 1'b0;
       dp_run         <= 1'b0;
       linkerror_hold <= 1'b0;
-      current_valid  <= 1'b0;
       rx_blocks      <= 0;
       next_stack     <= 0;
       sb_queue.delete();
@@ -614,6 +672,7 @@ module bkd_partner_model #(
       fdi_pl_lanes  <= '1;
       fdi_pl_protid <= '0;
       tx_bytes.delete();
+      tx_blocks.delete();
       tx_stream_bytes = 0;
       grid_open       = 1'b0;
       fdi_pl_state_sts   <= '0;
@@ -626,18 +685,25 @@ module bkd_partner_model #(
       rdi_lp_stallack    <= 1'b0;
       rdi_lp_sb_valid    <= 1'b0;
       rdi_lp_sb_data     <= '0;
-      if (receiver != null) clear_link();
+      if (receiver != null) clear_link(1'b0);
     end else begin
       logic [3:0] sts_before;
       bit         run_before;
       bit         output_free;
       bit         valid_next;
+      bit         stall_in;
+      stall_in = 1'b0;
 
       // Registered RDI state
       sts_before = rdi_sts;
       rdi_sts    = rdi_pl_state_sts;
       if (rdi_lp_state_req == BKD_REQ_NOP && rdi_sts != BKD_ST_RESET) linkerror_hold = 1'b1;
-      if (rdi_sts == BKD_ST_RESET && sts_before != BKD_ST_RESET) clear_link();
+      if (rdi_sts == BKD_ST_RESET && sts_before != BKD_ST_RESET) clear_link(1'b1);
+      if (rdi_sts == BKD_ST_RESET) rdi_reset_seen = 1'b1;
+      if (rdi_sts == BKD_ST_ACTIVE && sts_before != BKD_ST_ACTIVE) begin
+        active_count++;
+        tx_evidence = 1'b0;
+      end
       if (rdi_sts == BKD_ST_LINKERROR) begin
         linkerror_hold = 1'b0;
         for (int s = 0; s < 2; s++) begin
@@ -652,15 +718,19 @@ module bkd_partner_model #(
       end
       if (rdi_sts != BKD_ST_ACTIVE && sts_before == BKD_ST_ACTIVE) begin
         for (int s = 0; s < 2; s++) begin
-          if (lsm[s] == BKD_ST_ACTIVE || lsm[s] == BKD_ST_PMNAK) lsm[s] = BKD_ST_RETRAIN;
+          if (rdi_sts == BKD_ST_DISABLED && s < STACKS && stack_en[s] && lsm[s] != BKD_ST_DISABLED)
+            enter_held(s, BKD_ST_DISABLED);
+          else if (rdi_sts == BKD_ST_LINKRESET && s < STACKS && stack_en[s] && !held_state(lsm[s]))
+            enter_held(s, BKD_ST_LINKRESET);
+          else if (lsm[s] == BKD_ST_ACTIVE || lsm[s] == BKD_ST_PMNAK) lsm[s] = BKD_ST_RETRAIN;
           clear_handshakes(s);
         end
         sw_retrain = 1'b0;
-        l1_held    = 1'b0;
-        leaving_l1 = 1'b0;
+        pm_held    = 1'b0;
+        leaving_pm = 1'b0;
         if (rdi_sts == BKD_ST_RETRAIN) send_parity_req();
       end
-      rdi_lp_linkerror <= linkerror_hold;
+      rdi_lp_linkerror <= linkerror_hold || fdi_lp_linkerror != 0;
 
       // APB writes
       if (apb_psel && apb_penable && apb_pwrite) begin
@@ -677,6 +747,8 @@ module bkd_partner_model #(
           BKD_REG_UE_STATUS:  ue_status = ue_status & ~apb_pwdata[7:0];
           default:            ;
         endcase
+        for (int m = 0; m < BKD_CNT_MODULES; m++)
+          if (apb_paddr == BKD_REG_CNT_MOD_BASE + 12'(4 * m)) count_module[m] = 0;
       end
 
       // Sideband receive
@@ -693,18 +765,21 @@ module bkd_partner_model #(
               partner_caps = rdi_pl_sb_data[15:0];
               cap_got      = 1'b1;
             end
+            if (sub == BKD_SB_SUB_STALL) stall_in = 1'b1;
           end
 
           // Requests: Active is kept until it can be answered, a PM request
-          // is answered at once, LinkReset is answered and entered
+          // is answered at once, LinkReset and Disabled are answered and
+          // entered, and Disabled wins over a crossing LinkReset
           BKD_SB_LM_REQ_S0, BKD_SB_LM_REQ_S1: begin
             if (rdi_sts != BKD_ST_RESET && lsm[stack] != BKD_ST_LINKERROR) begin
               if (sub == 8'(BKD_ST_ACTIVE)) begin
                 req_got[stack] = 1'b1;
-              end else if (sub == 8'(BKD_ST_L1)) begin
-                if ((lsm[stack] == BKD_ST_ACTIVE && fdi_lp_state_req[stack*4+:4] == BKD_REQ_L1) ||
-                    pm_req_sent[stack]) begin
-                  send_message(stack == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, 8'(BKD_ST_L1), '0);
+                if (rdi_sts == BKD_ST_ACTIVE) tx_evidence = 1'b1;
+              end else if (sub == 8'(BKD_ST_L1) || sub == 8'(BKD_ST_L2)) begin
+                if ((lsm[stack] == BKD_ST_ACTIVE && fdi_lp_state_req[stack*4+:4] == sub[3:0]) ||
+                    (pm_req_sent[stack] && pm_req_state[stack] == sub[3:0])) begin
+                  send_message(stack == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, sub, '0);
                   pm_rsp_sent[stack] = 1'b1;
                 end else begin
                   send_message(stack == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, 8'(BKD_ST_PMNAK),
@@ -713,26 +788,32 @@ module bkd_partner_model #(
               end else if (sub == 8'(BKD_ST_LINKRESET)) begin
                 send_message(stack == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, 8'(BKD_ST_LINKRESET),
                              '0);
-                if (lsm[stack] != BKD_ST_LINKRESET) enter_linkreset(stack);
+                if (!held_state(lsm[stack])) enter_held(stack, BKD_ST_LINKRESET);
+              end else if (sub == 8'(BKD_ST_DISABLED)) begin
+                send_message(stack == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, 8'(BKD_ST_DISABLED),
+                             '0);
+                if (lsm[stack] != BKD_ST_DISABLED) enter_held(stack, BKD_ST_DISABLED);
               end
             end
           end
           BKD_SB_LM_RSP_S0, BKD_SB_LM_RSP_S1: begin
             if (sub == 8'(BKD_ST_ACTIVE)) rsp_got[stack] = 1'b1;
-            if (sub == 8'(BKD_ST_L1) && pm_req_sent[stack]) pm_rsp_got[stack] = 1'b1;
+            if (sub == 8'(BKD_ST_ACTIVE) && rdi_sts == BKD_ST_ACTIVE) tx_evidence = 1'b1;
+            if (pm_req_sent[stack] && sub == 8'(pm_req_state[stack])) pm_rsp_got[stack] = 1'b1;
             if (sub == 8'(BKD_ST_PMNAK) && pm_req_sent[stack] && lsm[stack] == BKD_ST_ACTIVE) begin
               lsm[stack] = BKD_ST_PMNAK;
               clear_handshakes(stack);
             end
-            if (sub == 8'(BKD_ST_LINKRESET) && lr_req_sent[stack] && lsm[stack] != BKD_ST_LINKRESET)
-              enter_linkreset(stack);
+            if (sub == 8'(BKD_ST_LINKRESET) && lr_req_sent[stack] && !held_state(lsm[stack]))
+              enter_held(stack, BKD_ST_LINKRESET);
+            if (sub == 8'(BKD_ST_DISABLED) && dis_req_sent[stack] && lsm[stack] != BKD_ST_DISABLED)
+              enter_held(stack, BKD_ST_DISABLED);
           end
 
           // Parity: the answer takes effect at the next Active entry
           BKD_SB_PARITY: begin
             if (sub == BKD_SB_SUB_PAR_REQ) begin
-              if (ctrl[BKD_CTRL_PAR_EN_BIT] && fmt == FMT_68B &&
-                  int'(rdi_pl_sb_data[2:0]) == parity_n_legal() && rdi_sts != BKD_ST_RESET &&
+              if (ctrl[BKD_CTRL_PAR_EN_BIT] && int'(rdi_pl_sb_data[2:0]) == parity_n_legal() && rdi_sts != BKD_ST_RESET &&
                   rdi_sts != BKD_ST_LINKERROR) begin
                 send_message(BKD_SB_PARITY, BKD_SB_SUB_PAR_ACK, 16'(rdi_pl_sb_data[2:0]));
                 par_rx_next = int'(rdi_pl_sb_data[2:0]);
@@ -747,16 +828,43 @@ module bkd_partner_model #(
               par_req_wait = 1'b0;
             end
           end
+          BKD_SB_RX_RUN: begin
+            rxrun_count = rdi_pl_sb_data[7:0];
+            rxrun_valid = 1'b1;
+          end
           default: ;
         endcase
       end
 
-      // Capability exchange and format resolution
-      if (rdi_sts == BKD_ST_ACTIVE && !cap_sent) begin
-        send_message(BKD_SB_ADVCAP, BKD_SB_SUB_CAP, own_caps());
-        cap_sent = 1'b1;
+      // Capability exchange, or stalls every 4 ms while it is held back
+      if (rdi_sts == BKD_ST_ACTIVE && rdi_reset_seen && !pex_done && !pex_stopped) begin
+        if (ctrl[BKD_CTRL_HOLDBACK_BIT] && !cap_sent) begin
+          if (stall_sent) stall_timer++;
+          if (!stall_sent || stall_timer >= STALL_PERIOD) begin
+            send_message(BKD_SB_ADVCAP, BKD_SB_SUB_STALL, '0);
+            stall_sent  = 1'b1;
+            stall_timer = 0;
+          end
+        end else if (!cap_sent) begin
+          send_message(BKD_SB_ADVCAP, BKD_SB_SUB_CAP, own_caps());
+          cap_sent = 1'b1;
+        end
       end
-      if (cap_sent && cap_got && !pex_done) begin
+
+      // Exchange timer over RDI Active time, paused by the local hold-back;
+      // a stall in the cycle of expiry wins
+      if (rdi_sts == BKD_ST_ACTIVE && rdi_reset_seen && !pex_done && !pex_stopped) begin
+        if (stall_in) pex_timer = 0;
+        else if (!ctrl[BKD_CTRL_HOLDBACK_BIT] && sts_before == BKD_ST_ACTIVE) pex_timer++;
+        if (pex_timer >= PEX_EXPIRY && !(cap_sent && cap_got)) begin
+          ue_status[BKD_UE_PEX_TIMEOUT] = 1'b1;
+          pex_stopped                   = 1'b1;
+          linkerror_hold                = 1'b1;
+        end
+      end
+
+      // Format resolution, and the Retrain that sets up parity
+      if (cap_sent && cap_got && !pex_done && !pex_stopped) begin
         logic [5:0] common;
         common = own_caps() & partner_caps[5:0];
         fmt    = 0;
@@ -771,35 +879,46 @@ module bkd_partner_model #(
           rx_stream.retry = retry_on;
           throttle[0]     = partner_caps[BKD_CAP_S0_HALF];
           throttle[1]     = stack_en[1] && partner_caps[BKD_CAP_S1_HALF];
+          if (ctrl[BKD_CTRL_PAR_EN_BIT] && parity_n_legal() == int'(ctrl[BKD_CTRL_PAR_N_LSB+:BKD_CTRL_PAR_N_W]))
+            sw_retrain = 1'b1;
         end
       end
 
-      // LinkReset, PMNAK and L1 requests of the protocol layer
+      // LinkReset, Disabled, PMNAK, L1 and L2 requests of the protocol layer
       for (int s = 0; s < STACKS; s++) begin
         logic [3:0] request;
         request = fdi_lp_state_req[s*4+:4];
-        if (!pex_done || !stack_en[s] || rdi_sts == BKD_ST_LINKERROR) continue;
-        // A partner's Req Active kept in LinkReset is answered from Reset
-        if (lsm[s] == BKD_ST_LINKRESET && request == BKD_REQ_ACTIVE) begin
+        if (rdi_sts == BKD_ST_LINKERROR) continue;
+
+        // A partner's Req Active kept in LinkReset or Disabled is answered
+        // from Reset, also when the LSM was kept there through RDI Reset
+        if (held_state(lsm[s]) && request == BKD_REQ_ACTIVE) begin
           lsm[s]        = BKD_ST_RESET;
-          lr_leaving[s] = 1'b1;
+          lr_leaving[s] = pex_done;
         end
+        if (!pex_done || !stack_en[s]) continue;
         if (lsm[s] == BKD_ST_PMNAK && request == BKD_REQ_ACTIVE) begin
           lsm[s] = BKD_ST_ACTIVE;
           clear_handshakes(s);
         end
         if (rdi_sts == BKD_ST_ACTIVE && request == BKD_REQ_LINKRESET && !lr_req_sent[s] &&
-            lsm[s] != BKD_ST_LINKRESET) begin
+            !held_state(lsm[s])) begin
           send_message(s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1, 8'(BKD_ST_LINKRESET), '0);
           lr_req_sent[s] = 1'b1;
         end
-        if (rdi_sts == BKD_ST_ACTIVE && lsm[s] == BKD_ST_ACTIVE && request == BKD_REQ_L1 &&
-            !pm_req_sent[s]) begin
-          send_message(s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1, 8'(BKD_ST_L1), '0);
-          pm_req_sent[s] = 1'b1;
+        if (rdi_sts == BKD_ST_ACTIVE && request == BKD_REQ_DISABLED && !dis_req_sent[s] &&
+            lsm[s] != BKD_ST_DISABLED) begin
+          send_message(s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1, 8'(BKD_ST_DISABLED), '0);
+          dis_req_sent[s] = 1'b1;
+        end
+        if (rdi_sts == BKD_ST_ACTIVE && lsm[s] == BKD_ST_ACTIVE &&
+            (request == BKD_REQ_L1 || request == BKD_REQ_L2) && !pm_req_sent[s]) begin
+          send_message(s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1, 8'(request), '0);
+          pm_req_sent[s]  = 1'b1;
+          pm_req_state[s] = request;
         end
         if (lsm[s] == BKD_ST_ACTIVE && pm_req_sent[s] && pm_rsp_got[s] && pm_rsp_sent[s]) begin
-          lsm[s] = BKD_ST_L1;
+          lsm[s] = pm_req_state[s];
           clear_handshakes(s);
         end
       end
@@ -809,7 +928,7 @@ module bkd_partner_model #(
       for (int s = 0; s < STACKS; s++) begin
         if (lr_leaving[s] && !unacked_of_stack(s)) lr_leaving[s] = 1'b0;
         if (pex_done && stack_en[s] && rdi_sts == BKD_ST_ACTIVE && lsm[s] != BKD_ST_ACTIVE &&
-            lsm[s] != BKD_ST_PMNAK && lsm[s] != BKD_ST_LINKRESET &&
+            lsm[s] != BKD_ST_PMNAK && !held_state(lsm[s]) &&
             lsm[s] != BKD_ST_LINKERROR && !lr_leaving[s] &&
             fdi_lp_state_req[s*4+:4] == BKD_REQ_ACTIVE) begin
           if (!req_sent[s]) begin
@@ -829,39 +948,60 @@ module bkd_partner_model #(
         end
       end
 
-      // RDI request: Retrain for software, L1 once every enabled LSM is in
-      // L1 with nothing unacknowledged and the stream paused, and Retrain
-      // exit or the way out of L1 only after the parity answer
+      // RDI request: Retrain for software, L1 or L2 once every enabled LSM
+      // is in it with nothing unacknowledged and the stream paused,
+      // LinkReset or Disabled once every enabled LSM is held in one of them,
+      // and Retrain exit or the way out of L1 or L2 only after the parity
+      // answer
       begin
-        bit         all_l1;
+        logic [3:0] pm_state;
+        bit         all_pm;
+        bit         all_held;
+        bit         any_disabled;
         bit         wake;
         logic [3:0] request;
-        all_l1 = pex_done;
-        wake   = 1'b0;
+        pm_state     = lsm[0];
+        all_pm       = pex_done && (pm_state == BKD_ST_L1 || pm_state == BKD_ST_L2);
+        all_held     = pex_done;
+        any_disabled = 1'b0;
+        wake         = 1'b0;
         for (int s = 0; s < STACKS; s++) begin
-          if (!stack_en[s]) continue;
-          if (lsm[s] != BKD_ST_L1) all_l1 = 1'b0;
-          if (lsm[s] == BKD_ST_L1 && fdi_lp_state_req[s*4+:4] == BKD_REQ_ACTIVE) wake = 1'b1;
+          if (!(pex_done ? stack_en[s] : 1'b1)) continue;
+          if (lsm[s] != pm_state) all_pm = 1'b0;
+          if (!held_state(lsm[s])) all_held = 1'b0;
+          if (lsm[s] == BKD_ST_DISABLED) any_disabled = 1'b1;
+          if ((lsm[s] == BKD_ST_L1 || lsm[s] == BKD_ST_L2) &&
+              fdi_lp_state_req[s*4+:4] == BKD_REQ_ACTIVE)
+            wake = 1'b1;
         end
         request = BKD_REQ_ACTIVE;
         if (rdi_sts == BKD_ST_ACTIVE) begin
-          if (sw_retrain) begin
+          if (all_held) begin
+            request = any_disabled ? BKD_REQ_DISABLED : BKD_REQ_LINKRESET;
+          end else if (sw_retrain) begin
             request = BKD_REQ_RETRAIN;
-          end else if (all_l1 && !wake && unacked == 0 &&
-                       (l1_held || (tx_bytes.size() == 0 && !grid_open && !current_valid))) begin
-            request = BKD_REQ_L1;
-            l1_held = 1'b1;
+          end else if (all_pm && !wake && unacked == 0 &&
+                       (pm_held || (tx_bytes.size() == 0 && !grid_open && tx_blocks.size() == 0)))
+          begin
+            request = pm_state;
+            pm_held = 1'b1;
           end else begin
-            l1_held = 1'b0;
+            pm_held = 1'b0;
           end
         end else if (rdi_sts == BKD_ST_RETRAIN) begin
           if (par_req_wait) request = BKD_REQ_RETRAIN;
-        end else if (rdi_sts == BKD_ST_L1) begin
-          if (!leaving_l1 && (wake || !all_l1)) begin
-            leaving_l1 = 1'b1;
+        end else if (rdi_sts == BKD_ST_L1 || rdi_sts == BKD_ST_L2) begin
+          if (!leaving_pm && (wake || !all_pm || lsm[0] != rdi_sts)) begin
+            leaving_pm = 1'b1;
             send_parity_req();
           end
-          if (!leaving_l1 || par_req_wait) request = BKD_REQ_L1;
+          if (!leaving_pm || par_req_wait) request = rdi_sts;
+        end else if (rdi_sts == BKD_ST_LINKRESET || rdi_sts == BKD_ST_DISABLED) begin
+          if (all_held) request = any_disabled ? BKD_REQ_DISABLED : BKD_REQ_LINKRESET;
+        end else if (rdi_sts == BKD_ST_RESET) begin
+          all_held = STACKS > 0;
+          for (int s = 0; s < STACKS; s++) if (!kept_through_reset(s)) all_held = 1'b0;
+          if (all_held) request = BKD_REQ_NOP;
         end
         rdi_lp_state_req <= request;
       end
@@ -875,29 +1015,21 @@ module bkd_partner_model #(
       run_before = dp_run;
       dp_run     = rdi_sts == BKD_ST_ACTIVE && pex_done;
       if (dp_run && !run_before) begin
-        handshake        = retry_on;
-        ack_seen         = 1'b0;
-        hs_taken         = lclk_count - 4 * FLIT_TIME - 1;
-        hs_position      = -1;
-        hs_in_output     = 1'b0;
-        force_explicit   = 1'b1;
-        replaying        = 1'b0;
-        replay_timer     = 0;
-        stored_nak_valid = 1'b0;
+        ack_seen  = 1'b0;
+        handshake = 1'b0;
+        tx_run    = 1'b0;
         receiver.resync();
         par_tx_n    = par_tx_next;
         par_rx_n    = par_rx_next;
         par_tx_next = 0;
         par_rx_next = 0;
-        tx_slot     = 0;
         rx_slot     = 0;
-        for (int p = 0; p < 4; p++) begin
-          tx_par_acc[p] = '0;
-          rx_par_acc[p] = '0;
-        end
+        for (int p = 0; p < 4; p++) rx_par_acc[p] = '0;
+        send_message(BKD_SB_RX_RUN, BKD_SB_SUB_RX_RUN, 16'(active_count));
       end
       if (!dp_run) begin
-        current_valid = 1'b0;
+        tx_run = 1'b0;
+        tx_blocks.delete();
         rx_blocks     = 0;
         last_stack    = -1;
       end
@@ -906,12 +1038,12 @@ module bkd_partner_model #(
       if (!dp_run) rx_stream.restart();
       if (dp_run && rdi_pl_valid && fmt == FMT_68B) begin
         f2_rx_event_t event_in;
-        bit           mismatch;
+        logic [3:0]   mismatch;
         int           p;
-        mismatch = 1'b0;
+        mismatch = '0;
         for (int lane = 0; lane < S; lane++) begin
           if (parity_slot(rx_slot, par_rx_n, p)) begin
-            if (parity_bits(rdi_pl_data[lane*512+:512]) != rx_par_acc[p]) mismatch = 1'b1;
+            mismatch |= parity_mismatch(lane, rdi_pl_data[lane*512+:512], rx_par_acc[p]);
             rx_par_acc[p] = '0;
           end else begin
             rx_par_acc[p] ^= parity_bits(rdi_pl_data[lane*512+:512]);
@@ -919,7 +1051,7 @@ module bkd_partner_model #(
           end
           rx_slot++;
         end
-        if (mismatch) count_parity++;
+        count_mismatch(mismatch);
         rx_stream.end_beat();
         while (rx_stream.next(
             receiver.expect_seq, event_in
@@ -935,16 +1067,45 @@ module bkd_partner_model #(
           end
         end
       end else if (dp_run && rdi_pl_valid) begin
+        logic [3:0] mismatch;
+        int         p;
+        mismatch = '0;
         for (int lane = 0; lane < S; lane++) begin
-          rx_flit[rx_blocks*512+:512] = rdi_pl_data[lane*512+:512];
-          rx_blocks++;
-          if (rx_blocks == 4) begin
-            receive_flit();
-            rx_blocks = 0;
+          if (parity_slot(rx_slot, par_rx_n, p)) begin
+            mismatch |= parity_mismatch(lane, rdi_pl_data[lane*512+:512], rx_par_acc[p]);
+            rx_par_acc[p] = '0;
+          end else begin
+            rx_par_acc[p] ^= parity_bits(rdi_pl_data[lane*512+:512]);
+            rx_flit[rx_blocks*512+:512] = rdi_pl_data[lane*512+:512];
+            rx_blocks++;
+            if (rx_blocks == 4) begin
+              receive_flit();
+              rx_blocks = 0;
+            end
           end
+          rx_slot++;
         end
+        count_mismatch(mismatch);
       end else begin
         rx_blocks = 0;
+      end
+
+      // The transmit side, its handshake and its parity count start once
+      // the partner's receiver is known to run
+      if (dp_run && rdi_pl_valid) tx_evidence = 1'b1;
+      if (rxrun_valid && rxrun_count == active_count) tx_evidence = 1'b1;
+      if (dp_run && !tx_run && tx_evidence) begin
+        tx_run           = 1'b1;
+        handshake        = retry_on;
+        hs_taken         = lclk_count - 4 * FLIT_TIME - 1;
+        hs_position      = -1;
+        hs_in_output     = 1'b0;
+        force_explicit   = 1'b1;
+        replaying        = 1'b0;
+        replay_timer     = 0;
+        stored_nak_valid = 1'b0;
+        tx_slot          = 0;
+        for (int p = 0; p < 4; p++) tx_par_acc[p] = '0;
       end
 
       // Handshake exit, then a replay of everything unacknowledged
@@ -954,7 +1115,7 @@ module bkd_partner_model #(
       end
 
       // Replay timer in flit times
-      if (dp_run && unacked > 0 && !handshake) begin
+      if (tx_run && unacked > 0 && !handshake) begin
         flit_time_count++;
         if (flit_time_count >= FLIT_TIME) begin
           flit_time_count = 0;
@@ -972,7 +1133,7 @@ module bkd_partner_model #(
       end
       output_free = !rdi_lp_valid || rdi_pl_trdy;
       valid_next  = rdi_lp_valid && !rdi_pl_trdy;
-      if (!dp_run) begin
+      if (!tx_run) begin
         valid_next = 1'b0;
         tx_bytes.delete();
         tx_stream_bytes = 0;
@@ -1007,25 +1168,49 @@ module bkd_partner_model #(
           rdi_lp_data <= beat;
         end
       end else if (output_free) begin
-        if (!current_valid && !rdi_pl_stallreq) begin
-          current_valid = next_flit();
-          current_beat  = 0;
-        end
-        if (current_valid) begin
+        int need;
+        need = data_slots(tx_slot);
+
+        // A flit starts a beat only where the flit grid meets the beat grid.
+        // Off the grid the beat is topped up with NOP flits, and during a
+        // stall request with nothing else, to reach the next pause point.
+        if (tx_blocks.size() == 0 && !rdi_pl_stallreq && next_flit())
+          for (int b = 0; b < 4; b++) tx_blocks.push_back(current[b*512+:512]);
+        if (tx_blocks.size() > 0) begin
+          logic [W-1:0] beat;
+          logic [511:0] block;
+          int           p;
+          while (tx_blocks.size() < need) begin
+            if (rdi_pl_stallreq || !next_flit()) begin
+              last_stack = -1;
+              current    = seal('0, 1'b0, 8'd0, 1'b0, 1'b0);
+            end
+            for (int b = 0; b < 4; b++) tx_blocks.push_back(current[b*512+:512]);
+          end
+          for (int lane = 0; lane < S; lane++) begin
+            if (parity_slot(tx_slot, par_tx_n, p)) begin
+              block = '0;
+              for (int b = 0; b < 64; b++) block[b*8] = tx_par_acc[p][b];
+              tx_par_acc[p] = '0;
+            end else begin
+              block = tx_blocks.pop_front();
+              tx_par_acc[p] ^= parity_bits(block);
+            end
+            beat[lane*512+:512] = block;
+            tx_slot++;
+          end
           valid_next = 1'b1;
-          rdi_lp_data <= current[current_beat*W+:W];
-          current_beat++;
-          if (current_beat == TRANSFERS) current_valid = 1'b0;
+          rdi_lp_data <= beat;
         end
       end
       rdi_lp_valid <= valid_next;
-      rdi_lp_stallack <= rdi_pl_stallreq && !current_valid && !valid_next &&
+      rdi_lp_stallack <= rdi_pl_stallreq && !valid_next && tx_blocks.size() == 0 &&
           tx_bytes.size() == 0 && !grid_open;
 
       // FDI transmit. A transfer taken in the cycle in which the stack's
       // queue is flushed belongs to the closed session and is dropped with it.
       for (int s = 0; s < STACKS; s++) begin
-        if (lsm[s] == BKD_ST_LINKRESET || lsm[s] == BKD_ST_LINKERROR || lsm[s] == BKD_ST_RESET) begin
+        if (held_state(lsm[s]) || lsm[s] == BKD_ST_LINKERROR || lsm[s] == BKD_ST_RESET) begin
           tx_parts[s] = 0;
         end else if (fdi_lp_valid[s] && fdi_pl_ready[s] && fmt == FMT_68B) begin
           for (int i = 0; i < S && fdi_lp_lanes[s*S+i]; i++) begin
