@@ -1062,6 +1062,7 @@ module bkd_tb_top #(
   `include "bkd_tb_tests_realign.svh"
   `include "bkd_tb_tests_f2random.svh"
   `include "bkd_tb_tests_session.svh"
+  `include "bkd_tb_tests_partner.svh"
 
   // ==========================================================================
   // Sequence
@@ -1172,6 +1173,7 @@ module bkd_tb_top #(
         if (!found_test) run_tests_realign(test_name, found_test);
         if (!found_test) run_tests_f2random(test_name, found_test);
         if (!found_test) run_tests_session(test_name, found_test);
+        if (!found_test) run_tests_partner(test_name, found_test);
         if (!found_test) finish_test(1'b0, {"unknown test ", test_name});
       end
     endcase
