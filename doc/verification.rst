@@ -260,9 +260,49 @@ tb_self_f2_noretry_par_w64_m2_single          1, 64, 2, 32                   par
                                                                              N = 2
 ============================================  =============================  ==========================================
 
-The partner model sets up parity only in Format 2 and answers a ParityFeature Req in any other
-format with a Nak. Its own handshake NOPs are spaced from the lclk in which the RDI took the
-previous one, because a Format 2 NOP can wait in its byte queue and behind rdi_pl_trdy.
+The runs listed below check the partner model in Formats 3 to 6 with parity, in L2, in Disabled and
+with the advertisement hold-back. The parity runs (+TEST=partner_parity) need two parity windows in
+each direction with both counters at 0, and with +FLIP_BYTE one flipped parity byte in each
+direction must be counted once against its module. With +ERR_N both counters must count. The L2 and
+Disabled runs watch every lclk that a side asks the RDI for L1, L2, LinkReset or Disabled only while
+its own stacks are in that state, and that the RDI stays in L2 or Disabled until both protocol
+layers ask for Active. The hold-back runs build with LCLK_KHZ = 50, so 4 ms is 200 lclk.
+
+============================================  =============================  ==========================================
+Test                                          Stacks, bytes, modules, depth  Intent
+============================================  =============================  ==========================================
+tb_partner_parity_f3_w64_dual                 2, 64, 1, 128                  Format 3, N = 1, a flip each way
+tb_partner_parity_f4_w128_m2_single           1, 128, 2, 128                 Format 4, N = 2, a flip each way
+tb_partner_parity_f5_s4_n1_dual               2, 256, 4, 128                 Format 5, N = 1, flit grid off the beat
+                                                                             grid, a flip each way
+tb_partner_parity_f6_w256_m4_dual             2, 256, 4, 128                 Format 6, N = 4, a flip each way
+tb_partner_parity_err_f3_w256_m2_d192_single  1, 256, 2, 192                 Format 3, N = 2, one flit in 30 corrupted
+tb_partner_parity_err_f4_w64_m4_dual          2, 64, 4, 128                  Format 4, N = 4, one flit in 30 corrupted
+tb_partner_parity_l1_w64_dual                 2, 64, 1, 128                  parity kept across L1 (+TEST=parity_l1)
+tb_partner_parity_retrain_dual                2, 256, 1, 128                 Retrain with a flit across beats
+                                                                             (+TEST=parity_retrain)
+tb_partner_l2_w64_dual                        2, 64, 1, 128                  L2 in traffic, A wakes first, refusals
+tb_partner_l2_w128_single                     1, 128, 1, 128                 L2 in traffic, B wakes first, refusals
+tb_partner_l2_w256_dual                       2, 256, 1, 128                 as above in Format 6
+tb_partner_disabled_w64_single                1, 64, 1, 128                  B asks for Disabled first
+tb_partner_disabled_w128_dual                 2, 128, 1, 128                 A asks 8 lclk before B, crossing Reqs
+tb_partner_disabled_mixed_w256_dual           2, 256, 1, 128                 stack 1 asks for LinkReset, Disabled wins
+tb_partner_holdback_a_w256_dual               2, 256, 1, 128                 A holds back for 30 ms, stalls every 4 ms
+tb_partner_holdback_b_w64_single              1, 64, 1, 128                  B holds back for 30 ms
+tb_partner_holdback_b_w128_dual               2, 128, 1, 128                 B holds back, Format 5
+tb_partner_holdback_expire_b_w128_dual        2, 128, 1, 128                 stalls to B cut, B times out at 10 ms
+tb_partner_holdback_expire_a_w256_single      1, 256, 1, 128                 stalls to A cut, A times out in 8 to 12 ms
+============================================  =============================  ==========================================
+
+The partner model inserts and checks parity in every format it carries and counts mismatches per
+module. Its exchange timer expires after 10*LCLK_KHZ lclk of RDI Active time, the middle of the 8 to
+12 ms window, and it sends AdvCap stalls every 4*LCLK_KHZ lclk while CTRL.HOLDBACK is 1. Its
+transmit side starts only on evidence that the partner's receiver runs, and it sends RxRun at each
+datapath start. It has no LinkMgmt or ParityFeature timer and sends no LM Rsp stall. Its own
+handshake NOPs are spaced from the lclk in which the RDI took the previous one, because a Format 2
+NOP can wait in its byte queue and behind rdi_pl_trdy. With PARTNER = 1 both random tasks also draw
+a hold-back at bring-up and an L2 or Disabled event when no parity is drawn, because the way out of
+L2 and Disabled passes through RDI Reset and the next Active period starts without parity.
 
 3.4 Design review and corner cases
 ----------------------------------
