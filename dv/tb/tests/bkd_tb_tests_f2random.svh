@@ -45,6 +45,15 @@ task automatic f2random_configure();
     apb_write(0, BKD_REG_CTRL, f2random_ctrl(0));
     apb_write(1, BKD_REG_CTRL, f2random_ctrl(1));
   join
+  if (PARTNER == 1 && pin_or_draw("HOLDBACK", $urandom_range(99, 0) < 30)) begin
+    int side;
+    int lclk;
+    side = $urandom_range(1, 0);
+    lclk = $urandom_range(2000, 50);
+    fork
+      random_holdback(side, lclk);
+    join_none
+  end
   for (int x = 0; x < 2; x++)
     throttle_expect[x] = 2'(half_mask[1-x]) & ((STACKS == 2) ? 2'b11 : 2'b01);
   throttle_watch = (throttle_expect[0] != 0 || throttle_expect[1] != 0);
@@ -128,6 +137,8 @@ task automatic test_random_f2();
     while (kind == EV_LINKRESET && STACKS == 1);
     kinds.push_back(kind);
   end
+  if (PARTNER == 1 && random_parity == 0 && $urandom_range(99, 0) < 40)
+    kinds.push_back(random_event_e'($urandom_range(EV_DISABLED, EV_L2)));
   if (pinned_events(pinned)) kinds = pinned;
   random_events = kinds.size();
   $display(

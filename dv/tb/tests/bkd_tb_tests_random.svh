@@ -11,7 +11,9 @@ typedef enum int {
   EV_SW_RETRAIN,
   EV_L1,
   EV_LINKRESET,
-  EV_STALL
+  EV_STALL,
+  EV_L2,
+  EV_DISABLED
 } random_event_e;
 
 int random_trdy = 100;
@@ -35,6 +37,36 @@ endtask
 task automatic random_trdy_off();
   g_link[0].u_channel.trdy_percent = 100;
   g_link[1].u_channel.trdy_percent = 100;
+endtask
+
+// One side holds its advertisement back for a while at bring-up
+task automatic random_holdback(int side, int lclk);
+  logic [31:0] value;
+  $display("[%0d] hold-back on side %0d for %0d lclk", cycle, side, lclk);
+  apb_read(side, BKD_REG_CTRL, value);
+  value[BKD_CTRL_HOLDBACK_BIT] = 1'b1;
+  apb_write(side, BKD_REG_CTRL, value);
+  wait_cycles(lclk);
+  value[BKD_CTRL_HOLDBACK_BIT] = 1'b0;
+  apb_write(side, BKD_REG_CTRL, value);
+endtask
+
+// L2 or Disabled on every stack of both sides, left through RDI Reset
+task automatic random_exit_through_reset(logic [3:0] request, logic [3:0] state);
+  int waited;
+  random_trdy_off();
+  @(negedge clk);
+  for (int x = 0; x < 2; x++) for (int s = 0; s < STACKS; s++) state_request[x][s] = request;
+  waited = 0;
+  while (!(rdi_pl_state_sts[0] == state && rdi_pl_state_sts[1] == state) && waited < 50000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (waited >= 50000) finish_test(1'b0, $sformatf("RDI state %h not entered", state));
+  wait_cycles($urandom_range(300, 20));
+  @(negedge clk);
+  for (int x = 0; x < 2; x++) for (int s = 0; s < STACKS; s++) state_request[x][s] = BKD_REQ_ACTIVE;
+  wait_link_up(40000, "exit through Reset");
 endtask
 
 task automatic random_event(random_event_e kind);
@@ -88,6 +120,8 @@ task automatic random_event(random_event_e kind);
       state_request[1][stack] = BKD_REQ_ACTIVE;
       wait_link_up(40000, "stack restart");
     end
+    EV_L2:       random_exit_through_reset(BKD_REQ_L2, BKD_ST_L2);
+    EV_DISABLED: random_exit_through_reset(BKD_REQ_DISABLED, BKD_ST_DISABLED);
     EV_STALL: begin
       stack = $urandom_range(STACKS - 1, 0);
       lclk  = $urandom_range(60, 1) * flit_lclk();
@@ -109,6 +143,8 @@ task automatic test_random();
   int            valid_percent;
   int            ready_percent;
   int            latency;
+  if (PARTNER == 1 && $urandom_range(99, 0) < 30)
+    random_holdback($urandom_range(1, 0), $urandom_range(2000, 50));
   wait_link_up(40000, "bring-up");
   session_watch = 1'b1;
 
@@ -127,6 +163,8 @@ task automatic test_random();
     while ((kind == EV_LINKRESET && STACKS == 1) || (kind == EV_L1 && random_parity > 0));
     kinds.push_back(kind);
   end
+  if (PARTNER == 1 && random_parity == 0 && $urandom_range(99, 0) < 40)
+    kinds.push_back(random_event_e'($urandom_range(EV_DISABLED, EV_L2)));
   $display(
       "  random: format %0d half %0d %0d flits %0d valid %0d%% ready %0d%% trdy %0d%% error 1 in %0d latency %0d parity %0d events %p",
       expect_format, half_mask[0], half_mask[1], flits, valid_percent, ready_percent, random_trdy,
