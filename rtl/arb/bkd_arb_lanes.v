@@ -267,6 +267,27 @@ module bkd_arb_lanes (
   assign lane_unused_enable = cfg_stack_en[STACKS-1];
 
   // --------------------------------------------------------------------------
+  // Fill level
+  // --------------------------------------------------------------------------
+  // The packer cannot present a partial beat, and a running stream may stop
+  // only behind a PDS. When the packer's residue, the lanes on a1 and f1 and
+  // one lane of this beat could fall short of the three beats that leave
+  // before this beat arrives, the beat is filled to its credit with NOPs.
+  // Counting a flit as one block keeps the estimate on the safe side.
+  localparam integer LOW_BLOCKS = 3 * S;
+  localparam [5:0] LOW_SIZED = LOW_BLOCKS[5:0];
+
+  reg [2:0] lane_sent_a1_q;
+  reg [2:0] lane_sent_f1_q;
+  wire [5:0] lane_ahead = {1'b0, txp_level} + {3'b000, lane_sent_a1_q} +
+      {3'b000, lane_sent_f1_q} + 6'd1;
+  wire lane_short = lane_ahead < LOW_SIZED;
+
+  // Without a beat of its own the stream is dry, and it is kept running by a
+  // fill NOP while a replay is read, or closed when there is no credit
+  wire lane_dry = lane_ahead <= LOW_SIZED;
+
+  // --------------------------------------------------------------------------
   // Mode of the beat
   // --------------------------------------------------------------------------
   wire lane_hs_want = rtx_hs & (lane_hs_pend_q | rtx_hs_nop);
@@ -279,7 +300,9 @@ module bkd_arb_lanes (
   wire lane_do_new = ~lane_do_replay & ~lane_do_hs & ~rtx_replay & ~rtx_hs & rtx_room &
       lane_new_any;
   wire lane_do_ack = ~lane_do_replay & ~lane_do_hs & ~lane_do_new & lane_ack_nop;
-  wire lane_nop_one = (lane_do_hs | lane_do_ack) & (lane_room != 3'd0);
+  wire lane_do_fill = ~lane_do_replay & ~lane_do_hs & ~lane_do_new & ~lane_do_ack & rtx_replay &
+      lane_stream_q & lane_dry;
+  wire lane_nop_one = (lane_do_hs | lane_do_ack | lane_do_fill) & (lane_room != 3'd0);
 
   // --------------------------------------------------------------------------
   // Replay walk
@@ -399,26 +422,13 @@ module bkd_arb_lanes (
   // --------------------------------------------------------------------------
   // Lane fields
   // --------------------------------------------------------------------------
-  wire [S-1:0] lane_nop_mask = {{(S - 1) {1'b0}}, lane_nop_one};
-  reg  [S-1:0] lane_core_mask;
-  reg  [S-1:0] lane_pad;
+  wire    [S-1:0] lane_nop_mask = {{(S - 1) {1'b0}}, lane_nop_one};
+  reg     [S-1:0] lane_core_mask;
+  reg     [S-1:0] lane_pad;
 
-  // The packer cannot present a partial beat, and a running stream may stop
-  // only behind a PDS. When the packer's residue, the lanes on a1 and f1 and
-  // one lane of this beat could fall short of the three beats that leave
-  // before this beat arrives, the beat is filled to its credit with NOPs.
-  // Counting a flit as one block keeps the estimate on the safe side.
-  localparam integer LOW_BLOCKS = 3 * S;
-  localparam [5:0] LOW_SIZED = LOW_BLOCKS[5:0];
+  wire    [  2:0] lane_sent_count;
 
-  reg [2:0] lane_sent_a1_q;
-  reg [2:0] lane_sent_f1_q;
-  wire [5:0] lane_ahead = {1'b0, txp_level} + {3'b000, lane_sent_a1_q} +
-      {3'b000, lane_sent_f1_q} + 6'd1;
-  wire lane_short = lane_ahead < LOW_SIZED;
-  wire [2:0] lane_sent_count;
-
-  integer pad_lane;
+  integer         pad_lane;
 
   always @(*) begin
     lane_core_mask = lane_do_replay ? rp_mask : lane_do_new ? new_mask : lane_nop_mask;
@@ -505,9 +515,12 @@ module bkd_arb_lanes (
   // --------------------------------------------------------------------------
   // A cycle with credit and nothing to send closes a running stream with a
   // PDS, and so does a pause request. The PDS carries the next new number.
+  // The packer withholds credit while closed streams owe more than one fill,
+  // so a dry stream is closed without credit too, like on a pause request.
+  // While a replay is pending or read, the restart closes the stream instead.
   wire lane_credit_cycle = lane_mode & cfg_run & (txp_credit != 3'd0);
   assign lane_pds = lane_mode & cfg_run & lane_stream_q & ~lane_any &
-      (lane_credit_cycle | txp_pause_req);
+      ((lane_credit_cycle & ~rtx_replay) | txp_pause_req | lane_dry);
   assign lane_pds_seq = rtx_next_seq;
   assign lane_send = lane_any | lane_pds;
 

@@ -87,6 +87,7 @@ module bkd_txpack_f2 (
   reg     [                   3:0] f2_carry_count_q;
   reg     [TXP_CARRY_WORDS*WB-1:0] f2_carry_q;
   reg     [                   2:0] f2_fill_q;
+  reg     [           TXP_PTR_W:0] f2_owed_q;
   reg     [                   1:0] f2_dmod_q;
   reg     [                   2:0] f2_credit_q;
   reg     [                   2:0] f2_credit_d1_q;
@@ -469,6 +470,19 @@ module bkd_txpack_f2 (
     end
   endgenerate
 
+  // Fill owed by the closing entries in the residue
+  // The pad of an entry is known only when it loads, so each closing entry
+  // counts its whole zero blocks and the largest pad to four data blocks.
+  localparam [3:0] PAD_MAX = 4'd3;
+  localparam [3:0] CLOSE_OWED = {2'b00, TXP_TAG_CLOSE} + PAD_MAX;
+
+  wire [3:0] f2_restart_owed = f2_restart_close ? {2'b00, f2_restart_tag} + PAD_MAX : 4'd0;
+  wire [3:0] f2_new_owed = f2_restart_owed + (f2_pds_close ? CLOSE_OWED : 4'd0);
+  wire [3:0] f2_taken_owed = (f2_load_now && !f2_fill_beat && f2_has_close) ?
+      {2'b00, f2_close_tag} + PAD_MAX : 4'd0;
+  wire [TXP_PTR_W:0] f2_owed_next = f2_owed_q + {{(TXP_PTR_W - 3) {1'b0}}, f2_new_owed} -
+      {{(TXP_PTR_W - 3) {1'b0}}, f2_taken_owed};
+
   wire f2_running_next = (f2_in_lanes != 3'd0) ? !f2_pds_close :
       (f2_running_q && !f2_restart_in && !f2_pds_close);
 
@@ -482,6 +496,7 @@ module bkd_txpack_f2 (
       f2_carry_count_q <= 4'd0;
       f2_fill_q        <= 3'd0;
       f2_dmod_q        <= 2'd0;
+      f2_owed_q        <= {(TXP_PTR_W + 1) {1'b0}};
     end else if (!f2_run) begin
       f2_head_q        <= {TXP_PTR_W{1'b0}};
       f2_tail_q        <= {TXP_PTR_W{1'b0}};
@@ -491,6 +506,7 @@ module bkd_txpack_f2 (
       f2_carry_count_q <= 4'd0;
       f2_fill_q        <= 3'd0;
       f2_dmod_q        <= 2'd0;
+      f2_owed_q        <= {(TXP_PTR_W + 1) {1'b0}};
     end else begin
       f2_head_q        <= f2_head_next;
       f2_tail_q        <= f2_tail_next;
@@ -500,6 +516,7 @@ module bkd_txpack_f2 (
       f2_carry_count_q <= f2_carry_count_next;
       f2_fill_q        <= f2_fill_next;
       f2_dmod_q        <= f2_dmod_next;
+      f2_owed_q        <= f2_owed_next;
     end
   end
 
@@ -514,14 +531,37 @@ module bkd_txpack_f2 (
   // ==========================================================================
   // Credit assumes that nothing leaves before the lanes granted now arrive,
   // so a PHY that holds rdi_pl_trdy low never overruns the residue.
-  wire [TXP_PTR_W:0] f2_committed = {1'b0, f2_count_next} +
-      {{(TXP_PTR_W - 2) {1'b0}}, f2_credit_q} + {{(TXP_PTR_W - 2) {1'b0}}, f2_credit_d1_q} +
-      RESERVE_SIZED;
-  wire [TXP_PTR_W:0] f2_room = (f2_committed >= DEPTH_SIZED) ? {(TXP_PTR_W + 1) {1'b0}} :
-      DEPTH_SIZED - f2_committed;
+  //
+  // The fill still owed by closed streams, less the fill of one closing
+  // entry, counts against the room as well. Otherwise streams closed in quick
+  // succession queue several fills ahead of a restart, past the replay-start
+  // bound. One fill is left out, so a stream opened behind a single PDS gets
+  // its credit as before, and a running stream that still runs short while
+  // credit is withheld is closed by the arbiter.
+  localparam integer COMMIT_W = TXP_PTR_W + 2;
+  localparam [COMMIT_W-1:0] DEPTH_WIDE = DEPTH[COMMIT_W-1:0];
+  localparam [COMMIT_W-1:0] ONE_FILL = {{(COMMIT_W - 4) {1'b0}}, CLOSE_OWED};
+
+  // Room before the entries of this cycle
+  // It comes from registers and f1 alone, so the late entry count only meets
+  // one subtract and the final select.
+  wire [COMMIT_W-1:0] f2_fill_ahead = {1'b0, f2_owed_q} +
+      {{(COMMIT_W - 4) {1'b0}}, f2_new_owed} + {{(COMMIT_W - 3) {1'b0}}, f2_fill_q};
+  wire [COMMIT_W-1:0] f2_fill_extra = (f2_fill_ahead > ONE_FILL) ? f2_fill_ahead - ONE_FILL :
+      {COMMIT_W{1'b0}};
+  wire [COMMIT_W-1:0] f2_early = {{(COMMIT_W - 3) {1'b0}}, f2_credit_q} +
+      {{(COMMIT_W - 3) {1'b0}}, f2_credit_d1_q} + {1'b0, RESERVE_SIZED};
+  wire [COMMIT_W-1:0] f2_left_free = DEPTH_WIDE - f2_early;
+  wire [COMMIT_W-1:0] f2_left = (f2_fill_extra >= f2_left_free) ? {COMMIT_W{1'b0}} :
+      f2_left_free - f2_fill_extra;
+
+  wire [COMMIT_W-1:0] f2_count_wide = {2'b00, f2_count_next};
+  wire [COMMIT_W-1:0] f2_room = (f2_count_wide >= f2_left) ? {COMMIT_W{1'b0}} :
+      f2_left - f2_count_wide;
+
   wire f2_pause_next = f2_run && rdi_pl_stallreq;
   wire [2:0] f2_credit_next = (!f2_run || f2_pause_next) ? 3'd0 :
-      (f2_room >= {{(TXP_PTR_W - 2) {1'b0}}, S_SIZED}) ? S_SIZED : f2_room[2:0];
+      (f2_room >= {{(COMMIT_W - 3) {1'b0}}, S_SIZED}) ? S_SIZED : f2_room[2:0];
 
   wire f2_valid_next = f2_load_now || (out_valid && !out_free);
   wire f2_empty_next = !f2_running_next && (f2_count_next == {TXP_PTR_W{1'b0}}) &&
