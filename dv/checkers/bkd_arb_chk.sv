@@ -22,6 +22,7 @@ module bkd_arb_chk #(
     input logic                    rtx_rp_first,
     input logic                    arb_rp_take,
     input logic [             2:0] txp_credit,
+    input logic [             4:0] txp_level,
     input logic                    txp_need_fill,
     input logic                    txp_pause_req,
     input logic [             7:0] rtx_next_seq,
@@ -406,12 +407,32 @@ module bkd_arb_chk #(
       rtx_next_seq
   ));
 
-  // A running stream with credit and nothing sent, or a pause request, is
-  // closed by a PDS
+  // Blocks held ahead of the arbiter's next beat, flits counted as one block
+  logic [2:0] lanes_f1_q;
+  logic [6:0] held_now;
+  logic       dry_now;
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) lanes_f1_q <= '0;
+    else lanes_f1_q <= 3'($countones(arb_lanes_a1));
+  end
+
+  assign held_now = 7'(txp_level) + 7'($countones(arb_lanes_a1)) + 7'(lanes_f1_q);
+  assign dry_now  = held_now < 7'(3 * S);
+
+  // A running stream with nothing sent is closed by a PDS on a pause request,
+  // in a credit cycle outside a replay, and when it runs dry
   a_lane_pds_due :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      cfg_run && fmt_lane && stream_at && (txp_pause_req || txp_credit != 3'd0) |=>
+      cfg_run && fmt_lane && stream_at &&
+          (txp_pause_req || (txp_credit != 3'd0 && !rtx_replay) || dry_now) |=>
       !cfg_run || arb_pds_a1 || (arb_valid_a1 && arb_lanes_a1 != '0));
+
+  // While a replay is pending or read, the restart closes a stream that is
+  // not dry
+  a_lane_pds_held :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      cfg_run && fmt_lane && rtx_replay && !txp_pause_req && !dry_now |=> !arb_pds_a1);
 
   a_lane_pds_other :
   assert property (@(posedge lclk) disable iff (!rst_n) arb_pds_a1 || arb_restart_a1 |-> fmt_lane);

@@ -253,6 +253,14 @@ module bkd_txpack_chk #(
       txp_f2_run && rdi_lp_stallack |->
           !u_f2.f2_running_q && u_f2.f2_count_q == 0 && u_f2.f2_fill_q == 0);
 
+  // Once a running stream has data or fill in the packer, the RDI register
+  // takes a beat whenever it is free, up to the end of the closing fill. The
+  // arbiter's fill NOPs and its PDS without credit are what keep this true.
+  a_f2_no_idle_in_stream :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      txp_f2_run && txp_out_free &&
+          (u_f2.f2_running_q || u_f2.f2_count_q != 0 || u_f2.f2_fill_q != 0) |-> txp_load);
+
   a_f2_no_fill_request :
   assert property (@(posedge lclk) disable iff (!rst_n) txp_f2 |-> !txp_need_fill);
 

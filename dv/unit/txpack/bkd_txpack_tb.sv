@@ -37,6 +37,7 @@ module bkd_txpack_tb #(
   logic                        txp_need_fill;
   logic                        txp_paused;
   logic                        txp_pause_req;
+  logic [                 4:0] txp_level;
   logic [               S-1:0] par_tx_mask;
   logic                        par_tx_shift;
   logic                        txp_load;
@@ -73,6 +74,7 @@ module bkd_txpack_tb #(
       .txp_need_fill  (txp_need_fill),
       .txp_paused     (txp_paused),
       .txp_pause_req  (txp_pause_req),
+      .txp_level      (txp_level),
       .par_tx_mask    (par_tx_mask),
       .par_tx_shift   (par_tx_shift),
       .txp_load       (txp_load),
@@ -105,6 +107,7 @@ module bkd_txpack_tb #(
   int     replay_max = -1;
   int     episodes = 0;
   bit     gap_check = 1'b0;
+  bit     raw_lanes = 1'b0;
   int     gaps = 0;
 
   int     errors = 0;
@@ -352,6 +355,7 @@ module bkd_txpack_tb #(
   function automatic beat_t arbiter_choice(int credit, bit pause);
     beat_t value = idle_beat();
     bit    sparse_skip;
+    int    source_lanes = 0;
     if (!cfg_run) return value;
     if (pause) begin
       if (arb_running || ($urandom_range(99) < stray_percent)) begin
@@ -362,7 +366,16 @@ module bkd_txpack_tb #(
       end
       return value;
     end
-    if (credit == 0) return value;
+    if (credit == 0) begin
+      // The arbiter closes a stream that runs short while credit is withheld
+      if (arb_running && (int'(txp_level) + a1_beat.lanes + f1_beat.lanes < 3 * S)) begin
+        value.valid   = 1'b1;
+        value.pds     = 1'b1;
+        value.pds_hdr = random_pds_header();
+        arb_running   = 1'b0;
+      end
+      return value;
+    end
 
     // Replay: no new flits while it is read, then a restart beat of replayed
     // flits in the first credit cycle from two lclk after the Nak
@@ -370,12 +383,15 @@ module bkd_txpack_tb #(
       if (cycle >= replay_nak_cycle + 2) begin
         value.restart = 1'b1;
         value.lanes   = credit;
+        source_lanes  = credit;
         value.timed   = 1'b1;
         value.nak     = replay_nak_cycle;
         replay_wait   = 1'b0;
         arb_running   = 1'b1;
       end else begin
-        value.pds = arb_running;
+        // The arbiter holds the PDS back while the replay is read, unless
+        // the packer could run dry
+        value.pds = arb_running && (int'(txp_level) + a1_beat.lanes + f1_beat.lanes < 3 * S);
       end
     end else begin
       credit_turn++;
@@ -383,6 +399,14 @@ module bkd_txpack_tb #(
       if (source_on && flits_left > 0 && !sparse_skip && ($urandom_range(99) < lane_percent)) begin
         value.lanes = (lane_percent == 100) ? credit : $urandom_range(credit, 1);
         if (value.lanes > flits_left) value.lanes = flits_left;
+      end
+      source_lanes = value.lanes;
+
+      // As the arbiter does, a beat with a lane is filled to its credit with
+      // NOP flits while the packer could run dry
+      if (!raw_lanes && value.lanes != 0 &&
+          (int'(txp_level) + a1_beat.lanes + f1_beat.lanes + 1 < 3 * S)) begin
+        value.lanes = credit;
       end
       value.restart = $urandom_range(99) < restart_percent;
       if (value.restart) arb_running = 1'b0;
@@ -421,8 +445,8 @@ module bkd_txpack_tb #(
     for (int l = value.lanes; l < S; l++) begin
       for (int w = 0; w < FLIT_BYTES / 4; w++) value.data[l*BKD_LANE_BITS+w*32+:32] = $urandom;
     end
-    flits_left -= value.lanes;
-    flits_sent += value.lanes;
+    flits_left -= source_lanes;
+    flits_sent += source_lanes;
     return value;
   endfunction
 
@@ -505,6 +529,27 @@ module bkd_txpack_tb #(
         trdy_arm         = 1'b1;
       end
       choice_beat = arbiter_choice(credit_seen, txp_pause_req);
+      if (cycle > 142 && cycle < 170)
+        $display(
+            "DBG %0d cr=%0d lvl=%0d a1=%0d f1=%0d ch=%0d/%0d/%0d run=%0d fill=%0d owed=%0d cnt=%0d load=%0d trdy=%0d pr=%0d stream=%0d par=%b",
+            cycle,
+            credit_seen,
+            txp_level,
+            a1_beat.lanes,
+            f1_beat.lanes,
+            choice_beat.lanes,
+            choice_beat.pds,
+            choice_beat.restart,
+            arb_running,
+            u_dut.u_f2.f2_fill_q,
+            u_dut.u_f2.f2_owed_q,
+            u_dut.u_f2.f2_carry_count_q,
+            txp_load,
+            rdi_pl_trdy,
+            txp_pause_req,
+            stream.size(),
+            par_tx_mask
+        );
       if (!cfg_run) begin
         choice_beat = idle_beat();
         a1_beat     = idle_beat();
@@ -790,6 +835,7 @@ module bkd_txpack_tb #(
     void'($value$plusargs("REPLAY_MAX=%d", replay_max));
     void'($value$plusargs("EPISODES=%d", episodes));
     gap_check = $test$plusargs("GAP_CHECK");
+    raw_lanes = $test$plusargs("RAW_LANES");
 
     case (test)
       "saturated": begin
