@@ -435,12 +435,10 @@ itself. txp_paused is 1 in Format 2 when the stream is closed, the residue is em
 owed and the output register is empty.
 
 A restart waits behind the flits already held and behind the fill of every closing entry among
-them. txp_credit counts residue entries only, so the fill owed after closing entries is not
-bounded by the credit, and the replay proof finds a start at 128 bytes 1 lclk past the Format 2
-bound of the interface specification, section 12.9 (doc/known_issues.rst). Counting that fill in
-the credit while the residue held at least 2S entries held the bound in the proof, but a Format 2
-random run at 128 bytes then left the RDI idle inside a stream (rs_f2_gap_1_w128_m1_d192_s1), so
-the credit was restored to the entry count.
+them. The fill still owed by closed streams therefore also counts against the credit, each closing
+entry at its whole zero blocks and the largest pad to four data blocks, less the fill of one
+closing entry. A stream opened behind a single PDS gets its credit as if no fill were owed, and
+several PDS in quick succession cannot queue more than one uncounted fill ahead of a restart.
 
 On the receive side bkd_parity marks the parity lanes of each input beat in par_rx_mask, checks
 them and registers the result, so par_err_module pulses for the module that carried a mismatching
@@ -606,7 +604,11 @@ its lanes, so that the units can be built and tested apart.
   follows the beat's lanes (a PDS beat may hold no lane), and arb_pds_seq_a1 then holds the next
   new number after those lanes (0 with retry off). The stream runs from the first lane after
   dp_start, a restart or a PDS. The arbiter sends a PDS when the stream runs and, in a cycle with
-  credit, it has no lane to send, and also when txp_pause_req is 1. While txp_pause_req is 1 it
+  credit, it has no lane to send, and also when txp_pause_req is 1. It also sends one with no
+  credit when txp_level and the lanes on a1 and f1 add up to at most 3S, because the packer can
+  withhold credit for owed fill and the stream would otherwise run dry. While rtx_replay is 1 the
+  PDS of a credit cycle is held back, so the restart closes the stream, and a stream that is that
+  short is kept running with a fill NOP lane instead. While txp_pause_req is 1 it
   sends no lane. A PDS beat holds no lane, and a PDS during a pause request needs no credit. Every
   flit position counts for the throttle, so a flit of a throttled stack that would follow its own
   stack's flit, in the same beat or across a beat, replay or pause, is preceded by a NOP lane.
@@ -632,7 +634,8 @@ its lanes, so that the units can be built and tested apart.
   same fill and no header, and the beat's lanes start in the first data lane of a new beat.
   txp_hs_p1 is set in the RDI lane that holds the first word of a flit that came with txf_hs_f1.
   txp_credit counts flit lanes from 0 to S and is given only where the packer can take that many
-  flits and the fill that may follow them. txp_need_fill stays 0, and txp_level reports the
+  flits and the fill that may follow them, with the fill owed by closed streams beyond one closing
+  entry counted against it (section 4.3). txp_need_fill stays 0, and txp_level reports the
   blocks held in the residue buffer (registered) for the arbiter's fill rule. On rdi_pl_stallreq the packer
   raises txp_pause_req, waits for the PDS that closes the stream and for its output to drain, and
   then raises rdi_lp_stallack. A beat that carries only a PDS or a restart has txf_valid_f1 set
@@ -640,7 +643,8 @@ its lanes, so that the units can be built and tested apart.
   started or since the last PDS or restart) is dropped with no header and no fill, so an arbiter
   that repeats its PDS while txp_pause_req is 1 does no harm. The packer cannot fill a partial
   beat itself, so a running stream stays on the RDI with no idle beat because the arbiter fills
-  its beats with NOP lanes whenever the residue could run dry (bkd_arb above).
+  its beats with NOP lanes whenever the residue could run dry, and closes a dry stream that has no
+  credit (bkd_arb above).
 * bkd_rxunpack. Flits are taken on the 68-byte grid from the data slots, parity slots removed.
   Lane data on u3 is the payload (flit bytes 2 to 65), rxu_hdr_u3 the header and rxu_crc_ok_u3
   the CRC result, up to S lanes per group in stream order. A flit position whose header meets the

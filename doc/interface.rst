@@ -1259,13 +1259,13 @@ first reads 375, and in the RDI output register 2 lclk after that, with the same
 in progress and a parity group.
 
 In Format 2 a replay beat holds whole flits, so no flit in progress delays it in the arbiter, but
-the implicit PDS waits behind the flits that the packer already holds. The packer's residue
-buffer holds at most 5S+4 blocks, which leave in at most ceil((5S+4)/S) beats. The fill then needs
-at most ceil(6/S) beats, and one more beat starts the replay on a new beat. The Format 2 bound is
-therefore 9 + ceil((5S+4)/S) + ceil(6/S) + 1 lclk, listed below. The derivation allows the fill of
-one closing entry. The packer's credit counts residue entries but not the fill owed after them, so
-several fills can wait ahead of a restart after sparse traffic, and the bound is then missed at
-128 bytes by 1 lclk (doc/known_issues.rst).
+the implicit PDS waits behind the flits that the packer already holds. The packer's credit keeps
+its residue entries and the fill owed by closed streams, less the fill of one closing entry, within
+5S+4 blocks, which leave in at most ceil((5S+4)/S) beats. While a replay is pending, the arbiter
+closes the stream with the restart and not with a PDS of its own, unless the stream would run dry.
+The one fill left out of the credit then needs at most ceil(6/S) beats, and one more beat starts
+the replay on a new beat. The Format 2 bound is therefore 9 + ceil((5S+4)/S) + ceil(6/S) + 1 lclk,
+listed below.
 
 =========  ==============  ==================  ===========================
 RDI bytes  Residue drain   Implicit PDS fill   Format 2 bound

@@ -1485,43 +1485,27 @@ a second fill, and the first replayed block is not loaded 21 lclk after the Ack/
 With the bound raised by 2 lclk tf64 passes. The throttle term of F lclk in section 12.9 covers
 these starts, and the interface specification states that it applies in Format 2.
 
-The proof fails at 128 bytes. In the trace of f128 (``sby -f formal/replay/bkd_replay_prop.sby f128``, step 26 of
-depth 28) the stack offers a flit in every credit cycle and the PHY raises rdi_pl_stallreq in
-every other cycle and drops it again, so a1 alternates between a beat of a NEW flit and a PDS beat
-sent on txp_pause_req. The PHY holds rdi_pl_trdy low from step 6 to step 10, and the residue
-fills. A Nak arrives at step 10, txp_credit stays 0 from step 10 to step 14 while the fills of
-the closing entries leave, and the restart beat is on a1 at step 16. It enters the packer behind
-6 residue entries and a fill still owed, and the first replayed block is loaded 17 lclk after
-the Ack/Nak register against the bound of 16. tf128 fails with the same start, and
-``formal/run.sh`` reports both as known failures. The credit counts residue entries only, so both
-the credit and the restart wait for the same fills.
-
-A credit that also counted the fill still owed, each closing entry in the residue at its largest
-fill, while the residue held at least 2S entries (3 at S = 1), was built and passed every task of
-the proof, but it was withdrawn before the release. The level had been set by tests, because
-counting the fill at every level let the RDI idle inside running streams, and a Format 2 random
-run at 128 bytes (rs_f2_gap_1_w128_m1_d192_s1) still found such a gap at the chosen level. A pause
-without a PDS breaks the byte stream rule of section 8.1 of the interface specification, which
-weighs more than a start 1 lclk late. The directed unit tests txpack_nak_sparse_w64, _w128 and
-_w256 (section 4) reproduce the event order of the trace in simulation.
+On the release RTL the proof failed at 128 bytes. In the trace of f128 the PHY raised
+rdi_pl_stallreq in every other cycle and dropped it again, so a1 alternated between a beat of a
+NEW flit and a PDS beat, and every short stream left a closing entry that owed up to 6 blocks of
+fill for 3 residue entries. The credit counted entries only, and the first replayed block was
+loaded 17 lclk after the Ack/Nak register against the bound of 16. The packer now counts the fill
+owed by closed streams, less the fill of one closing entry, against its credit, and the arbiter
+closes a dry stream with a PDS that needs no credit and holds back its idle PDS while a replay is
+pending (architecture, section 4.3). txpack_nak_sparse_w128, which reproduces the event order of
+the trace in simulation, and rs_f2_gap_1_w128_m1_d192_s1 pass on this RTL, and the packer checker's
+a_f2_no_idle_in_stream finds no idle RDI beat inside a stream in the Format 2 top-level tests.
 
 The proof leaves out parity, RDI back-pressure and stalls while a start is timed, throttled
 stacks at 256 bytes, and every start after step 12.
 
-The Format 2 tasks were run one at a time on the RTL with the owed fill in the credit, with ``sby
--f formal/replay/bkd_replay_prop.sby TASK``, while the shared machine carried a load average of
-about 70 to 90. f64, tf64, f128, tf128 and f256 passed, in up to 780 s of processor time (tf128),
-and the cover tasks cf64 and cf128 were reached. On the release RTL, ``make formal`` runs them with
-a limit of 1,500 s a task and reports f128 and tf128 as known failures.
-
-The longest start was searched on that RTL with the cover tasks of
-``formal/replay/bkd_replay_longest.sby`` (``sby -f formal/replay/bkd_replay_longest.sby l128``, and
-l64 and l256), whose harness covers each start length from 5 lclk to one past the bound with a
-throttled stack. None of the runs reached its full depth (34, 30 and 28 steps). Within the steps
-searched (0 to 14, 0 to 27 and 0 to 14) the longest starts without a throttled stack were 9, 16 and
-7 lclk at 64, 128 and 256 bytes, against bounds of 21, 16 and 14. The search was not run on the
-release RTL, whose proof finds 17 lclk at 128 bytes. The throttled tasks tl64, tl128 and tl256 were
-not run.
+The longest start was searched with the cover tasks of ``formal/replay/bkd_replay_longest.sby``
+(``sby -f formal/replay/bkd_replay_longest.sby l128``, and l64, l256, tl64, tl128 and tl256), whose
+harness covers each start length from 5 lclk to one past the bound with a throttled stack. On the
+RTL before the credit change, within the steps searched (0 to 14, 0 to 27 and 0 to 14), the longest
+starts without a throttled stack were 9, 16 and 7 lclk at 64, 128 and 256 bytes against bounds of
+21, 16 and 14. The search has not been run on the current RTL, and the throttled tasks have not
+been run at all.
 
 The simulation version adds the parity term and skips the cycles after a held beat or a stall
 request. In Format 2 it counts from the replay decision to the load that takes the replayed flit's
