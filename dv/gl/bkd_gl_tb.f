@@ -4,6 +4,7 @@
 +incdir+rtl/include
 +incdir+dv/tb/tests
 +define+BKD_GL
+dv/model/bkd_rand_pkg.sv
 -f dv/gl/bkd_gl.f
 dv/model/bkd_ref_pkg.sv
 dv/model/bkd_phy_model.sv

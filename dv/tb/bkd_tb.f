@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+dv/tb/tests
+dv/model/bkd_rand_pkg.sv
 -f rtl/bkd_adapter.f
 dv/model/bkd_ref_pkg.sv
 dv/model/bkd_phy_model.sv
