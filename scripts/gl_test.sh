@@ -53,7 +53,7 @@ run_one() {
   local what=$1 run_dir=$2 run_flist=$3 run_sim=$4
   local start outcome seconds
   start=$(date +%s)
-  SIM=$run_sim "$SIM_RUN" "$run_dir" "$run_flist" "$top" "$seed" "$limit" "${@:5}" "+NAME=$name"
+  SIM=$run_sim "$SIM_RUN" "$run_dir" "$run_flist" "$top" "$seed" "$limit" "${@:5}" "+NAME=$name" "+SEED=$seed"
   seconds=$(($(date +%s) - start))
   outcome=$(cat "$run_dir/outcome" 2> /dev/null || echo "none")
   echo "$what: outcome $outcome after $seconds s, log $run_dir/sim.log"

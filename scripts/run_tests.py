@@ -143,7 +143,7 @@ def run_one(test, args):
     directory = os.path.join(args.out, test.name)
     os.makedirs(directory, exist_ok=True)
     command = [args.sim, directory, test.flist, test.top, test.seed, str(test.limit)]
-    command += test.params + test.plusargs
+    command += test.params + test.plusargs + [f"+SEED={test.seed}"]
     with open(os.path.join(directory, "command"), "w", encoding="utf-8") as handle:
         handle.write(" ".join(command) + "\n")
     start = time.monotonic()
