@@ -184,6 +184,86 @@ package bkd_tb_pkg;
   endclass
 
   // ==========================================================================
+  // Ack and Nak history
+  // ==========================================================================
+  // Cycle stamp for the records below, set by the test that turns them on
+  longint history_cycle = 0;
+
+  // One value of the reference receiver's G, and the cycle from which a Nak
+  // was due while it held (-1 for none). Only an accepted flit or a path
+  // through RDI Reset clears a Nak, and either starts a new epoch.
+  typedef struct {
+    bit [7:0] good;
+    longint   start;
+    longint   nak;
+  } rx_epoch_t;
+
+  typedef struct {
+    bit       nak;
+    bit [7:0] good;
+    longint   cycle;
+  } ack_header_t;
+
+  class rx_seq_history extends rx_seq_model;
+    bit        record = 1'b0;
+    rx_epoch_t epochs[$];
+    longint    duplicate_cycles[bit [7:0]][$];
+
+    function void start_record();
+      record = 1'b1;
+      epochs.delete();
+      duplicate_cycles.delete();
+      open_epoch();
+    endfunction
+
+    function void open_epoch();
+      rx_epoch_t epoch;
+      epoch.good  = good_seq;
+      epoch.start = history_cycle;
+      epoch.nak   = nak_scheduled ? history_cycle : -1;
+      epochs.push_back(epoch);
+    endfunction
+
+    function void note(bit fresh);
+      if (!record) return;
+      if (fresh || epochs[$].good != good_seq) open_epoch();
+      else if (nak_scheduled && epochs[$].nak < 0) epochs[$].nak = history_cycle;
+    endfunction
+
+    function void clear();
+      super.clear();
+      note(1'b1);
+    endfunction
+
+    function rx_action_e take(bit crc_ok, logic [15:0] raw);
+      rx_action_e action;
+      action = super.take(crc_ok, raw);
+      note(action == RX_ACCEPT);
+      if (record && action == RX_DUPLICATE) duplicate_cycles[last_seq].push_back(history_cycle);
+      return action;
+    endfunction
+  endclass
+
+  class tx_seq_history extends tx_seq_checker;
+    bit          record = 1'b0;
+    ack_header_t headers[$];
+
+    function new(string name, int retry_depth, int flit_time);
+      super.new(name, retry_depth, flit_time);
+    endfunction
+
+    function string take(int fmt, flit_t flit, longint cycle);
+      logic [15:0] raw;
+      hdr_t        h;
+      raw = flit_hdr(fmt, flit);
+      h   = hdr_decode(raw);
+      if (record && retry && raw != 0 && (h.cmd == CMD_ACK || h.cmd == CMD_NAK))
+        headers.push_back('{h.cmd == CMD_NAK, h.seq, cycle});
+      return super.take(fmt, flit, cycle);
+    endfunction
+  endclass
+
+  // ==========================================================================
   // Per side state
   // ==========================================================================
   // dut[x][s]   : what side x's stack s sent, checked at the partner's FDI
@@ -191,8 +271,8 @@ package bkd_tb_pkg;
   //               receiver fed from the partner's RDI input
   stream_board dut_board[2][2];
   stream_board model_board[2][2];
-  tx_seq_checker tx_check[2];
-  rx_seq_model rx_model[2];
+  tx_seq_history tx_check[2];
+  rx_seq_history rx_model[2];
   source_control source[2][2];
   sink_control sink[2][2];
   monitor_control monitor[2];

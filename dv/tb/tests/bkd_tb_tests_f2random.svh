@@ -93,6 +93,188 @@ task automatic f2random_event(random_event_e kind);
 endtask
 
 // ============================================================================
+// Nak fields against the reference receiver
+// ============================================================================
+// A Nak that stays due while the sender moves F2NAK_BEATS beats must reach a
+// header, because the formatter samples it once per beat and a NOP carries it
+// when nothing else is sent. Lags are counted in the sender's RDI transfers,
+// so that trdy gaps and stalls do not count.
+localparam int F2NAK_BEATS = 24;
+
+longint f2nak_base;
+int     f2nak_moved[2] [$];
+longint f2nak_loss [2] [$];
+
+// The receiver can lose flits that the reference took in, on a FIFO
+// overflow and in the receive pipeline when the RDI leaves Active
+task automatic f2nak_watch();
+  int         moved[2];
+  logic [3:0] state[2];
+  moved      = '{0, 0};
+  state      = '{BKD_ST_RESET, BKD_ST_RESET};
+  f2nak_base = -1;
+  forever begin
+    @(negedge clk);
+    history_cycle = cycle;
+    if (f2nak_base < 0) f2nak_base = cycle;
+    for (int x = 0; x < 2; x++) begin
+      if (rdi_lp_valid[x] && rdi_pl_trdy[x]) moved[x]++;
+      f2nak_moved[x].push_back(moved[x]);
+      if (rx_overflow[x] || (state[x] == BKD_ST_ACTIVE && rdi_pl_state_sts[x] != BKD_ST_ACTIVE))
+        f2nak_loss[x].push_back(cycle);
+      state[x] = rdi_pl_state_sts[x];
+    end
+  end
+endtask
+
+// Transfers of side x in the lclk after first and before last
+function automatic int f2nak_moved_in(int x, longint first, longint last);
+  longint from;
+  longint upto;
+  from = first - f2nak_base;
+  upto = last - 1 - f2nak_base;
+  if (from < 0) from = 0;
+  if (upto >= f2nak_moved[x].size()) upto = f2nak_moved[x].size() - 1;
+  if (upto <= from) return 0;
+  return f2nak_moved[x][upto] - f2nak_moved[x][from];
+endfunction
+
+function automatic bit f2nak_duplicate_in(int x, bit [7:0] good, longint first, longint last);
+  if (!rx_model[x].duplicate_cycles.exists(good)) return 1'b0;
+  foreach (rx_model[x].duplicate_cycles[good][i])
+    if (rx_model[x].duplicate_cycles[good][i] > first && rx_model[x].duplicate_cycles[good][i] <= last)
+      return 1'b1;
+  return 1'b0;
+endfunction
+
+// The Ack/Nak headers of an RTL side against the reference receiver of that
+// side. A header names the G of the epoch it was formed in, however late it
+// leaves. A Nak needs a Nak due in that epoch, no Ack of an epoch follows a
+// Nak of it, and a Nak that stays due long enough is sent. A Nak that the
+// next accepted flit clears sooner need not be sent.
+//
+// After a loss the receiver is behind the reference and may owe a Nak that
+// the reference does not, so nothing is judged until it names a G that the
+// reference accepted after the loss and never received again as a duplicate,
+// which only a flit that both accepted together can give.
+function automatic void f2nak_check(int x);
+  rx_epoch_t   epochs  [$];
+  ack_header_t header;
+  rx_epoch_t   epoch;
+  longint      epoch_end;
+  longint      last_loss;
+  longint      behind_from;
+  longint      behind_spans[$];
+  int          loss_index;
+  bit          behind;
+  int          index;
+  int          found;
+  int          checked;
+  int          naks;
+  int          skipped;
+  int          cleared;
+  int          required;
+  bit          carried [int];
+  bit          acked   [int];
+
+  epochs     = rx_model[x].epochs;
+  index      = 0;
+  loss_index = 0;
+  last_loss  = -1;
+  behind     = 1'b0;
+  checked    = 0;
+  naks       = 0;
+  skipped    = 0;
+  foreach (tx_check[x].headers[h]) begin
+    header = tx_check[x].headers[h];
+    while (loss_index < f2nak_loss[x].size() && f2nak_loss[x][loss_index] <= header.cycle) begin
+      last_loss = f2nak_loss[x][loss_index];
+      if (!behind) behind_from = last_loss;
+      behind = 1'b1;
+      loss_index++;
+    end
+    while (index + 1 < epochs.size() && epochs[index+1].start <= header.cycle) index++;
+    found = -1;
+    for (int e = index; e >= 0 && e > index - 256; e--) begin
+      if (epochs[e].good == header.good) begin
+        found = e;
+        break;
+      end
+    end
+    if (found >= 0) epoch = epochs[found];
+    if (behind && found >= 0 && epoch.start > last_loss &&
+        !f2nak_duplicate_in(x, header.good, last_loss, header.cycle)) begin
+      behind = 1'b0;
+      behind_spans.push_back(behind_from);
+      behind_spans.push_back(header.cycle);
+    end
+    if (behind) begin
+      skipped++;
+      continue;
+    end
+    if (found < 0) begin
+      report_error($sformatf(
+                   "side %0d sends %s of %0d at lclk %0d, a G its reference receiver never held",
+                   x,
+                   header.nak ? "Nak" : "Ack",
+                   header.good,
+                   header.cycle
+                   ));
+      continue;
+    end
+    checked++;
+    if (header.nak) begin
+      naks++;
+      carried[found] = 1'b1;
+      if (epoch.nak < 0 || epoch.nak > header.cycle)
+        report_error($sformatf(
+                     "side %0d sends Nak of %0d at lclk %0d with no Nak due at its reference receiver",
+                     x,
+                     header.good,
+                     header.cycle
+                     ));
+    end else if (carried.exists(found) && !acked.exists(found)) begin
+      acked[found] = 1'b1;
+      report_error($sformatf(
+                   "side %0d sends Ack of %0d at lclk %0d after a Nak of the same G", x, header.good,
+                   header.cycle));
+    end
+  end
+  if (behind) begin
+    behind_spans.push_back(behind_from);
+    behind_spans.push_back(cycle);
+  end
+
+  // Naks due long enough to be sent, outside the spans spent behind
+  cleared  = 0;
+  required = 0;
+  foreach (epochs[e]) begin
+    bit judged;
+    if (epochs[e].nak < 0) continue;
+    epoch_end = (e + 1 < epochs.size()) ? epochs[e+1].start : cycle;
+    judged    = 1'b1;
+    for (int i = 0; i < behind_spans.size(); i += 2)
+      if (behind_spans[i] <= epoch_end && behind_spans[i+1] >= epochs[e].start) judged = 1'b0;
+    if (!judged || carried.exists(e)) continue;
+    if (f2nak_moved_in(x, epochs[e].nak, epoch_end) < F2NAK_BEATS) begin
+      cleared++;
+    end else begin
+      required++;
+      report_error($sformatf(
+                   "side %0d never sends the Nak of %0d due from lclk %0d to %0d at its reference receiver",
+                   x,
+                   epochs[e].good,
+                   epochs[e].nak,
+                   epoch_end
+                   ));
+    end
+  end
+  $display(
+      "  side %0d Nak fields: %0d headers checked, %0d Naks, %0d behind after a loss, %0d Naks cleared before a header",
+      x, checked, naks, skipped, cleared);
+endfunction
+
+// ============================================================================
 // Random run
 // ============================================================================
 task automatic test_random_f2();
@@ -106,6 +288,13 @@ task automatic test_random_f2();
   int            events;
   int            flits_max;
 
+  for (int x = 0; x < 2; x++) begin
+    rx_model[x].start_record();
+    tx_check[x].record = 1'b1;
+  end
+  fork
+    f2nak_watch();
+  join_none
   f2random_configure();
   session_watch = 1'b1;
 
@@ -154,17 +343,9 @@ task automatic test_random_f2();
   g_link[1].u_channel.error_every = 0;
   f2_wire_report();
 
-  // End checks. In Format 2 a corrupted block can hold only fill or a beat
-  // that the PHY drops, so a Nak is required only for a flit that reached
-  // the reference receiver with a bad CRC.
+  // End checks. The partner model's headers are not judged.
   for (int x = 0; x < 2; x++) begin
-    if (f2random_retry && monitor[x].rx_crc_bad > 0 && tx_check[1-x].nak_headers == 0)
-      report_error($sformatf(
-                   "%0d flits from side %0d arrived with a bad CRC, but side %0d sent no Nak",
-                   monitor[x].rx_crc_bad,
-                   x,
-                   1 - x
-                   ));
+    if (f2random_retry && (PARTNER == 0 || (PARTNER == 1 && x == 0))) f2nak_check(x);
   end
   if (!f2random_retry && tx_check[0].replays + tx_check[1].replays != 0)
     report_error("replay with retry off");
