@@ -647,23 +647,23 @@ its lanes, so that the units can be built and tested apart.
   PDS candidate rule below is presented as a lane with rxu_pds_u3 set and no payload, closes its
   group, and starts realignment. An all-zero header produces no lane and starts realignment.
   Either pulses rxu_resync_u3 with its group, which takes effect after the group's lanes. While
-  realigning, the unpacker discards data until the first data lane of a beat starts with a
-  header that meets the header rule of the specification's section 8.2 and that flit passes CRC,
-  and then continues the grid from that flit. It
+  realigning, the unpacker discards data until a candidate of the specification's section 8.2
+  is confirmed by its follower, and then continues the grid from the candidate. It
   reports rxu_ue_realign with retry off as the specification's section 8.2 says, with the logged
   header on rxu_ue_hdr_u3. That header is never 0 while rxu_ue_realign is 1 and is 0 in every
   other cycle. When one beat shows several errors, it is taken from the first of these: the PDS
-  for a non-zero fill of an earlier PDS, a failed candidate held from the beat before, a failed
+  for a non-zero fill of an earlier PDS, a failed candidate held from an earlier beat, a failed
   candidate at the first data lane of the beat, and the PDS for a non-zero fill of a PDS in the
   beat. A flit position
   is judged once all 68 of its bytes are in, so a PDS or an all-zero header whose position ends
   in the next beat comes with that beat's group, and a group never holds more than S lanes. A PDS
   lane carries rxu_crc_ok_u3 = 0 and no defined data. rxu_pds_u3 is 0 in every lane outside
   rxu_lanes_u3 and in every cycle in which rxu_valid_u3 is 0. A group that is still in the
-  pipeline when dp_run falls is dropped with its PDS flags. The flit that ends a realignment is
-  lane 0 of its group. When its bytes 64 to 67 lie in the next beat, the group comes with the
-  next beat that carries a data lane. Its header meets none of PDS conditions 1 to 3 and has a
-  command other than 00b, so it is never a PDS lane.
+  pipeline when dp_run falls is dropped with its PDS flags. No lane of a candidate or its
+  follower is presented before the candidate is confirmed. The confirmed candidate is lane 0 of
+  the group of the beat that holds its follower's last byte, and the follower is the next lane.
+  Positions of that beat beyond S lanes come with later groups. The candidate's header meets
+  none of PDS conditions 1 to 3 and has a command other than 00b, so it is never a PDS lane.
 * PDS candidate rule. With retry on, a header is a candidate when it meets at least two of
   conditions 1 to 3, or at least one of them with B1[5:4] = 00b. Every PDS with up to two bit
   errors is then a candidate. With retry off it is a candidate when conditions 1 and 2 hold.

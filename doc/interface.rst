@@ -489,11 +489,24 @@ and a replay that starts after a pause, already start in the first data lane of 
 fill of their implicit PDS may be left out. Anywhere else the fill is sent in full. The next flit may be a NOP ahead of the first replayed flit, where the
 50% throttle needs a gap after a flit of the same stack (section 13.1).
 
-After a PDS, an all-zero header or an Active entry, the Format 2 receiver discards data until it
-finds a beat whose first data lane starts with a flit that meets the header rule below and passes
-CRC. It then applies that flit's Ack or Nak, accepts its payload only by the sequence rule of
-section 12.3, and continues with the 68-byte grid from there. Every flit header of section 6.1
-meets the header rule, which is listed below. B1[0] is not tested with retry off.
+After a PDS, an all-zero header or an Active entry, the Format 2 receiver discards data until a
+realignment candidate is confirmed by the flit position that follows it. A candidate is a beat
+whose first data lane starts with a flit that meets the header rule below and passes CRC. Its
+follower is the 68-byte position that comes right after the candidate on the candidate's grid,
+counted over data slots. The follower confirms the candidate when either of these holds:
+
+1. The follower meets the header rule and passes CRC.
+2. The follower header is all zero or meets the PDS candidate rule (architecture specification,
+   section 4.9), and the other 66 bytes of the position are zero.
+
+The second case lets a lone flit that is followed by a PDS and its fill, or by the zeros of an
+implicit PDS of a replay, end a realignment. Until the candidate is confirmed, neither the Ack or
+Nak of the candidate nor that of the follower is applied, and neither payload is delivered. Once
+it is confirmed, the candidate is the first flit of the realignment. Its Ack or Nak is applied,
+its payload is accepted only by the sequence rule of section 12.3, and the grid continues from it.
+The follower is then handled as the next position on the grid, and a PDS or all-zero follower
+starts a new realignment after it. Every flit header of section 6.1 meets the header rule, which
+is listed below. B1[0] is not tested with retry off.
 
 =========  ==================  ==================
 Field      With retry          Without retry
@@ -505,27 +518,55 @@ B1[5:4]    01b, 10b or 11b     01b
 B1[3:1]    any                 000b
 =========  ==================  ==================
 
-While a flit is lost, the receiver tests beats whose first data lane lies inside a flit. As
-calculated for random flit bytes, such a window passes the header rule with a chance of 3/32 with retry on and
-1/4096 with retry off, and its CRC with a chance of 1/65,536. A false realignment therefore
-follows a tested beat with a chance of about 1.4 x 10^-6 with retry on and 3.7 x 10^-9 with
-retry off. Two thirds of the false realignments with retry on carry an Ack or Nak.
+A candidate is decided in the beat that holds the last byte of its follower, which is byte 135
+counted from the first byte of the candidate. A true realignment therefore completes later than
+under a test of the first flit alone, by the number of beats in the table below. The pipeline
+after the decision is unchanged, so at one beat per lclk each beat is one lclk.
 
-With retry on, a first-lane flit that fails the header rule or CRC while the receiver realigns is
-discarded like the rest of the data, with no CRC error and no Nak. With retry off the receiver
-reports UE REALIGN if the fill of a PDS contains a non-zero byte, or if the first non-zero
-first-lane header found while realigning fails the header rule or belongs to a flit that fails
-CRC. The header logged with UE REALIGN is that flit's header as received, or for a non-zero fill
-the header of the PDS.
+===========  ==============================  ================  ============
+Width        Data lanes in candidate's beat  Decided in        Extra beats
+===========  ==============================  ================  ============
+64 bytes     1                               second next beat  1
+128 bytes    2                               next beat         1
+128 bytes    1                               next beat         0
+256 bytes    3 or 4                          same beat         0
+256 bytes    2                               next beat         1
+===========  ==============================  ================  ============
+
+The candidate and the follower are presented with the group of the deciding beat, which holds at
+most S lanes. Positions that complete in that beat beyond S lanes are held and presented with
+later groups. Until that backlog is cleared, a flit can be presented one beat after the beat that
+completes it, for up to 15 beats after the realignment at 64 bytes, 7 at 128 bytes and 3 at 256
+bytes.
+
+A candidate whose follower fails is passed by, with no CRC error and no Nak, and the search goes
+on with the beat after the candidate's beat. A candidate in a beat that arrived while an earlier
+candidate was pending is therefore tested as well. The only first-lane flit that is passed by
+untested is one that arrived in a beat with one data lane that left an earlier candidate still
+pending, and that is followed by a beat with two or more data lanes. The parity slots of section 8.3 never
+produce these beats, because beats with one data lane follow each other only at 64 bytes.
+
+While a flit is lost, the receiver tests beats whose first data lane lies inside a flit. As
+calculated for random flit bytes, such a window passes the header rule with a chance of 3/32 with
+retry on and 1/4096 with retry off, and its CRC with a chance of 1/65,536. The follower is a
+second such window, so a tested beat is taken with a chance of about (3/32 x 2^-16)^2 =
+2.0 x 10^-12 with retry on and (2^-12 x 2^-16)^2 = 1.4 x 10^-17 with retry off. A follower that
+confirms as a zero or PDS position needs 66 zero bytes, which adds a term below 2^-500.
+
+With retry off the receiver reports UE REALIGN if the fill of a PDS contains a non-zero byte, or
+if the first non-zero first-lane header found while realigning fails the header rule, belongs to
+a flit that fails CRC, or belongs to a candidate whose follower fails. The header logged with UE
+REALIGN is that first-lane header as received, or for a non-zero fill the header of the PDS.
 Where one beat shows several such errors, the log takes the one earliest in the stream: a bad
-fill after a PDS of an earlier beat, then a failed flit held from the beat before, then a failed
-flit at the first data lane, then a bad fill after a PDS of the same beat.
+fill after a PDS of an earlier beat, then a failed candidate held from an earlier beat, then a
+failed flit at the first data lane, then a bad fill after a PDS of the same beat.
 
 The fill that is checked runs from the byte after the PDS header to the end of the beat in which
 the fill of section 8.1 ends, with the multiples of 256 data bytes counted over data slots since
-Active entry. The check ends with the beat that completes the first flit of the realignment. Each
-realignment reports the header error at most once, for its first non-zero first-lane header. The
-zeros after an all-zero header, which include the fill of an implicit PDS, are not checked.
+Active entry. The check ends with the beat in which the first flit of the realignment is
+confirmed. Each realignment reports the header error at most once, for its first non-zero
+first-lane header. The zeros after an all-zero header, which include the fill of an implicit PDS,
+are not checked.
 
 In the 256-byte formats the receiver keeps the flit grid from Active entry. A flit with an
 all-zero header is dropped, and it clears the receiver's knowledge of the last good number as a
