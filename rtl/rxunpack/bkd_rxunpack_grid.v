@@ -29,17 +29,19 @@ module bkd_rxunpack_grid (
   localparam integer DW = 32;
   localparam integer BLOCK_DW = BKD_BLOCK_BITS / DW;
   localparam integer FLIT_DW = BKD_LANE_BITS / DW;
-  localparam integer SPAN_DW = BLOCK_DW * (S + 1);
+  localparam integer RESIDUE_DW = 2 * BLOCK_DW;
+  localparam integer RESIDUE_BITS = RESIDUE_DW * DW;
+  localparam integer SPAN_DW = BLOCK_DW * (S + 2);
   localparam integer SPAN_BITS = SPAN_DW * DW;
 
-  // Dwords taken by 0 to 4 whole flits, modulo 32
-  localparam [24:0] USED_DW = {5'd4, 5'd19, 5'd2, 5'd17, 5'd0};
+  // Dwords taken by 0 to 4 whole flits
+  localparam [34:0] USED_DW = {7'd68, 7'd51, 7'd34, 7'd17, 7'd0};
 
   input wire retry;
   input wire [1:0] phase;
-  input wire [BKD_BLOCK_BITS-1:0] residue;
-  input wire [4:0] residue_len;
-  input wire [4:0] residue_words;
+  input wire [RESIDUE_BITS-1:0] residue;
+  input wire [5:0] residue_len;
+  input wire [5:0] residue_words;
   input wire [S*BKD_BLOCK_BITS-1:0] blocks;
   input wire [2:0] data_count;
   output reg [S*BKD_LANE_BITS-1:0] flits;
@@ -49,27 +51,27 @@ module bkd_rxunpack_grid (
   output reg pds_stop;
   output reg fill_clean;
   output reg [2:0] fill_left;
-  output reg [BKD_BLOCK_BITS-1:0] residue_next;
-  output reg [4:0] residue_len_next;
+  output reg [RESIDUE_BITS-1:0] residue_next;
+  output reg [5:0] residue_len_next;
 
   // ==========================================================================
   // Span: residue then the data blocks
   // ==========================================================================
-  reg     [BKD_BLOCK_BITS-1:0] residue_kept;
-  integer                      keep_dw;
+  reg     [RESIDUE_BITS-1:0] residue_kept;
+  integer                    keep_dw;
 
   always @(*) begin
-    for (keep_dw = 0; keep_dw < BLOCK_DW; keep_dw = keep_dw + 1) begin
-      residue_kept[keep_dw*DW+:DW] = (keep_dw[4:0] < residue_len) ?
+    for (keep_dw = 0; keep_dw < RESIDUE_DW; keep_dw = keep_dw + 1) begin
+      residue_kept[keep_dw*DW+:DW] = (keep_dw[5:0] < residue_len) ?
           residue[keep_dw*DW+:DW] : {DW{1'b0}};
     end
   end
 
-  wire [9:0] shift_bits = {residue_len, 5'b00000};
-  wire [SPAN_BITS-1:0] span_data = {{BKD_BLOCK_BITS{1'b0}}, blocks};
+  wire [10:0] shift_bits = {residue_len, 5'b00000};
+  wire [SPAN_BITS-1:0] span_data = {{RESIDUE_BITS{1'b0}}, blocks};
   wire [SPAN_BITS-1:0] span = (span_data << shift_bits) |
       {{S * BKD_BLOCK_BITS{1'b0}}, residue_kept};
-  wire [6:0] span_len = {2'b00, residue_words} + {data_count, 4'b0000};
+  wire [6:0] span_len = {1'b0, residue_words} + {data_count, 4'b0000};
 
   // Dwords holding any set bit, for the fill check
   reg [SPAN_DW-1:0] dword_set;
@@ -100,6 +102,8 @@ module bkd_rxunpack_grid (
       localparam [6:0] FLIT_START = FLIT_START_DW[6:0];
       localparam integer FLIT_END_DW = FLIT_DW * (flit + 1);
       localparam [6:0] FLIT_END = FLIT_END_DW[6:0];
+      localparam integer FLIT_BACK_DW = FLIT_START_DW + BLOCK_DW;
+      localparam [6:0] FLIT_BACK = FLIT_BACK_DW[6:0];
       localparam [SPAN_DW-1:0] AFTER_HEADER = {SPAN_DW{1'b1}} << (FLIT_DW * flit + 1);
 
       wire [15:0] header = span[flit*BKD_LANE_BITS+:16];
@@ -122,13 +126,17 @@ module bkd_rxunpack_grid (
       assign clean_here[flit] = (span[flit*BKD_LANE_BITS+16+:16] == 16'd0) &&
           !(|(dword_set & AFTER_HEADER));
 
-      // Blocks of fill still to come after this beat
-      wire       in_residue = (FLIT_START < {2'b00, residue_words});
-      wire [6:0] offset = FLIT_START - {2'b00, residue_words};
+      // Blocks of fill still to come after this beat. A header held from
+      // two blocks back is only met while realigned flits are backlogged.
+      wire in_residue = (FLIT_START < {1'b0, residue_words});
+      wire two_back = (FLIT_BACK < {1'b0, residue_words});
+      wire [6:0] offset = FLIT_START - {1'b0, residue_words};
       wire [2:0] header_block = offset[6:4];
-      wire [1:0] header_phase = in_residue ? phase - 2'd1 : phase + header_block[1:0];
-      wire [2:0] blocks_after = in_residue ? data_count : data_count - 3'd1 - header_block;
-      reg  [2:0] fill_blocks;
+      wire [1:0] header_phase = two_back ? phase - 2'd2 : in_residue ? phase - 2'd1 :
+          phase + header_block[1:0];
+      wire [2:0] blocks_after = two_back ? data_count + 3'd1 : in_residue ? data_count :
+          data_count - 3'd1 - header_block;
+      reg [2:0] fill_blocks;
 
       always @(*) begin
         case (header_phase)
@@ -178,8 +186,9 @@ module bkd_rxunpack_grid (
   // Residue for the next beat
   // ==========================================================================
   // The complete positions run from 0 without a gap, so the residue starts
-  // after the last of them. A one-hot select keeps the count out of the path,
-  // and a stop clears only the length.
+  // after the last of them, or after position S-1 when more are complete. A
+  // one-hot select keeps the count out of the path, and a stop clears only
+  // the length.
   localparam integer PAD_BITS = SPAN_BITS + S * DW;
 
   wire [PAD_BITS-1:0] span_padded = {{S * DW{1'b0}}, span};
@@ -195,24 +204,26 @@ module bkd_rxunpack_grid (
     end
   endgenerate
 
-  reg     [BKD_BLOCK_BITS-1:0] residue_pick;
-  reg     [               4:0] residue_len_pick;
-  integer                      done;
+  reg     [RESIDUE_BITS-1:0] residue_pick;
+  reg     [             6:0] residue_len_pick;
+  integer                    done;
 
   always @(*) begin
-    residue_pick     = {BKD_BLOCK_BITS{1'b0}};
-    residue_len_pick = 5'd0;
+    residue_pick     = {RESIDUE_BITS{1'b0}};
+    residue_len_pick = 7'd0;
     for (done = 0; done <= S; done = done + 1) begin
       if (residue_at[done]) begin
-        residue_pick     = residue_pick | span_padded[done*BKD_LANE_BITS+:BKD_BLOCK_BITS];
-        residue_len_pick = residue_len_pick | (span_len[4:0] - USED_DW[done*5+:5]);
+        residue_pick     = residue_pick | span_padded[done*BKD_LANE_BITS+:RESIDUE_BITS];
+        residue_len_pick = residue_len_pick | (span_len - USED_DW[done*7+:7]);
       end
     end
   end
 
   always @(*) begin
     residue_next     = residue_pick;
-    residue_len_next = stop_before[S] ? 5'd0 : residue_len_pick;
+    residue_len_next = stop_before[S] ? 6'd0 : residue_len_pick[5:0];
   end
+
+  (* unused *) wire residue_len_unused = residue_len_pick[6];
 
 endmodule

@@ -35,6 +35,10 @@ module bkd_rxunpack_tb #(
   int                             fill_flit_pct;
   int                             fill_flits;
   int                             rule_errors;
+  int                             follow_err_pct;
+  int                             follow_hdr_pct;
+  int                             lone_pct;
+  int                             decoy_pct;
 
   // ==========================================================================
   // Design under test
@@ -151,12 +155,16 @@ module bkd_rxunpack_tb #(
   int             session_first    [$];
   int             run_start_good   [$];
   int             run_start_refused[$];
+  int             run_start_passed [$];
+  int             decoy_beats      [$];
+  int             decoy_next       [$];
 
   logic   [W-1:0] build_beat;
   int             build_slot;
   longint         build_index;
   longint         data_pos;
   bytes_t         pending;
+  bytes_t         decoy_overlap;
   int             this_session;
 
   function automatic void close_beat_if_full();
@@ -309,6 +317,54 @@ module bkd_rxunpack_tb #(
     return value;
   endfunction
 
+  function automatic bit flit_is_pds(input bytes_t flit);
+    return pds_candidate({flit[1], flit[0]}, retry != 0);
+  endfunction
+
+  // Data slots left in the beat being built
+  function automatic int beat_room();
+    int room;
+    room = 0;
+    for (int lane = build_slot; lane < S; lane++) begin
+      if (!parity_slot(build_index, lane)) room += 64;
+    end
+    return room;
+  endfunction
+
+  // A lone good flit at the first data lane of a beat, with noise up to the
+  // end of the beat, so its follower fails. The next beat then starts with a
+  // flit whose header has no PDS condition. Where the decoy runs into that
+  // beat, the flit's bytes 2 and 3 are chosen to carry the decoy's CRC.
+  function automatic void add_decoy(input int number);
+    bytes_t        decoy;
+    bytes_t        next_header;
+    logic   [15:0] crc;
+    int            room;
+    if (pending.size() != 0) return;
+    skip_parity();
+    for (int lane = 0; lane < build_slot; lane++) begin
+      if (!parity_slot(build_index, lane)) return;
+    end
+    room = beat_room();
+    decoy_beats.push_back(beat_data.size());
+    decoy = make_flit(number, 1'b0, 1'b0, 1'b0);
+    if (room >= FLIT_BYTES) begin
+      foreach (decoy[byte_index]) pending.push_back(decoy[byte_index]);
+      repeat (room - FLIT_BYTES) pending.push_back(8'($urandom));
+      drain();
+      decoy_overlap = {};
+    end else begin
+      next_header = make_flit(number, 1'b0, 1'b0, 1'b0);
+      decoy[64]   = next_header[0];
+      decoy[65]   = next_header[1];
+      crc         = crc_of(decoy[0:65]);
+      for (int index = 0; index < 64; index++) pending.push_back(decoy[index]);
+      drain();
+      decoy_overlap = {next_header[0], next_header[1], crc[7:0], crc[15:8]};
+    end
+    skip_parity();
+  endfunction
+
   // One session: an implicit PDS at Active entry, then runs of flits, each
   // closed by a PDS or an implicit PDS
   function automatic void build_session();
@@ -324,6 +380,10 @@ module bkd_rxunpack_tb #(
     int            first_beat;
     bit            seen_close;
     bit            refused;
+    bit            start_good;
+    bit            follow_bad;
+    bit            fill_touched;
+    int            follow_pick;
 
     build_beat  = '0;
     build_slot  = 0;
@@ -337,25 +397,57 @@ module bkd_rxunpack_tb #(
     seen_close = 1'b1;
 
     while (build_index < beats_min) begin
+      if (seen_close && decoy_pct != 0 && $urandom_range(99) < decoy_pct) add_decoy(number);
       first_beat = beat_data.size();
       for (longint ahead = build_index; parity_beat(ahead); ahead++) first_beat++;
       flits = ($urandom_range(3) == 0) ? $urandom_range(17, 60) : $urandom_range(1, 12);
+      if (lone_pct != 0 && $urandom_range(99) < lone_pct) flits = 1;
+      start_good = 1'b0;
       for (int index = 0; index < flits; index++) begin
         pick = $urandom_range(99);
         refused = (index == 0) && seen_close && (first_hdr_pct != 0) &&
             ($urandom_range(99) < first_hdr_pct);
+        follow_bad = 1'b0;
+        if (index == 1 && start_good) begin
+          follow_pick = $urandom_range(99);
+          if (follow_pick < follow_err_pct) begin
+            follow_bad = 1'b1;
+            pick       = 0;
+          end else if (follow_pick < follow_err_pct + follow_hdr_pct) begin
+            follow_bad = 1'b1;
+            pick       = 99;
+          end
+        end
         flit = make_flit(
             number,
             (index == 0) ? (pick < first_err_pct) : (pick < crc_err_pct),
-            (index != 0) && ($urandom_range(
+            (index != 0) && !follow_bad && ($urandom_range(
                 99
             ) < false_pds_pct),
-            refused
+            refused || (follow_bad && pick == 99)
         );
+        if (index == 0 && decoy_overlap.size() != 0) begin
+          for (int byte_index = 0; byte_index < 4; byte_index++) begin
+            flit[byte_index] = decoy_overlap[byte_index];
+          end
+          fill_crc      = crc_of(flit[0:65]);
+          flit[66]      = fill_crc[7:0];
+          flit[67]      = fill_crc[15:8];
+          pick          = 99;
+          refused       = 1'b0;
+          decoy_overlap = {};
+        end
+        if (index == 0 && decoy_beats.size() > decoy_next.size()) decoy_next.push_back(first_beat);
         if (refused && pick >= first_err_pct) run_start_refused.push_back(first_beat);
-        if (index == 0 && pick >= first_err_pct && !refused && seen_close) begin
-          // Good first flit of a run that starts on a beat
-          run_start_good.push_back(first_beat);
+        if (index == 0 && pick >= first_err_pct && !refused && seen_close) start_good = 1'b1;
+        // A good first flit of a run that starts on a beat is taken when its
+        // follower confirms it
+        if (index == 1 && start_good) begin
+          if (pick >= crc_err_pct && !follow_bad && !flit_is_pds(flit)) begin
+            run_start_good.push_back(first_beat);
+          end else if (pick < crc_err_pct || follow_bad) begin
+            run_start_passed.push_back(first_beat);
+          end
         end
         foreach (flit[byte_index]) pending.push_back(flit[byte_index]);
         drain();
@@ -384,8 +476,10 @@ module bkd_rxunpack_tb #(
         pending.push_back(header[15:8]);
         fill_bytes = int'(round_up(round_up(header_pos + 2, 64) + 128, 256) - header_pos - 2);
         repeat (fill_bytes) pending.push_back(8'h00);
+        fill_touched = 1'b0;
         if ($urandom_range(99) < fill_err_pct) begin
           pending[pending.size()-1-$urandom_range(0, fill_bytes-1)] = 8'($urandom_range(1, 255));
+          fill_touched                                              = 1'b1;
         end
         // A good flit with a PDS header opens the last beat of the fill, so
         // that beat shows a dirty fill of both the old and the new PDS
@@ -401,10 +495,16 @@ module bkd_rxunpack_tb #(
           flit[67]   = fill_crc[15:8];
           foreach (flit[byte_index]) pending[fill_pos-data_pos+byte_index] = flit[byte_index];
           fill_flits++;
+          fill_touched = 1'b1;
+        end
+        // A lone first flit is confirmed by a PDS and clean fill
+        if (flits == 1 && start_good && pds_candidate(header, retry != 0) && !fill_touched) begin
+          run_start_good.push_back(first_beat);
         end
         drain();
         pad_beat();
       end else begin
+        if (flits == 1 && start_good) run_start_good.push_back(first_beat);
         seen_close = 1'b1;
         push_fill(data_pos + pending.size());
       end
@@ -426,6 +526,8 @@ module bkd_rxunpack_tb #(
   bit           expect_resync   [int];
   bit           expect_ue       [int];
   int           realign_beats   [$];
+  int           passed_beats    [$];
+  int           follow_ue;
 
   // Header logged with a realignment error. Of several errors in one beat
   // the first in the stream is logged: the fill of an earlier PDS (rank 0),
@@ -463,6 +565,19 @@ module bkd_rxunpack_tb #(
     return (crc == {flit[67], flit[66]});
   endfunction
 
+  // A follower confirms as a flit, or as a PDS or all-zero header with zeros
+  function automatic bit follower_ok(input bytes_t position);
+    logic [15:0] header;
+    bit          rest_zero;
+    header    = {position[1], position[0]};
+    rest_zero = 1'b1;
+    for (int index = 2; index < FLIT_BYTES; index++) begin
+      if (position[index] != 0) rest_zero = 1'b0;
+    end
+    if (first_fit(header) && flit_good(position)) return 1'b1;
+    return ((header == 0) || pds_candidate(header, retry != 0)) && rest_zero;
+  endfunction
+
   function automatic void reference();
     bit            aligned;
     bit            armed;
@@ -480,6 +595,11 @@ module bkd_rxunpack_tb #(
     int            next_data;
     int            decide;
     int            fill_last;
+    int            follow;
+    int            confirm_beat;
+    longint        confirm_pos;
+    bytes_t        stream;
+    longint        stream_pos;
     lane_t         lane;
     bit            stop;
 
@@ -492,13 +612,16 @@ module bkd_rxunpack_tb #(
     for (int beat = 0; beat < beat_data.size(); beat++) begin
       if (session_first.size() != 0 && beat == session_first[0]) begin
         void'(session_first.pop_front());
-        aligned   = 1'b0;
-        armed     = 1'b1;
-        span      = {};
-        dpos      = 0;
-        fill_from = 0;
-        fill_end  = 0;
-        fill_last = -1;
+        aligned      = 1'b0;
+        armed        = 1'b1;
+        span         = {};
+        stream       = {};
+        stream_pos   = 0;
+        confirm_beat = -1;
+        dpos         = 0;
+        fill_from    = 0;
+        fill_end     = 0;
+        fill_last    = -1;
       end
       data = beat_bytes(beat);
 
@@ -513,40 +636,60 @@ module bkd_rxunpack_tb #(
       end
       if (beat == fill_last) fill_end = 0;
 
-      if (!aligned) begin
-        header    = {data[1], data[0]};
-        look      = data;
-        decide    = beat;
-        next_data = beat + 1;
-        while (header != 0 && look.size() < FLIT_BYTES && next_data < beat_data.size() &&
-               beat_session[next_data] == beat_session[beat]) begin
-          ahead = beat_bytes(next_data);
-          if (ahead.size() != 0) begin
-            decide = next_data;
-            look   = {look, ahead};
+      stream = {stream, data};
+      if (!aligned && confirm_beat < 0) begin
+        header = {data[1], data[0]};
+        if (header != 0) begin
+          // Decision beats of the candidate's 68 bytes and of its follower
+          look      = data;
+          decide    = -1;
+          follow    = -1;
+          next_data = beat + 1;
+          if (look.size() >= FLIT_BYTES) decide = beat;
+          if (look.size() >= 2 * FLIT_BYTES) follow = beat;
+          while (follow < 0 && next_data < beat_data.size() &&
+                 beat_session[next_data] == beat_session[beat]) begin
+            ahead = beat_bytes(next_data);
+            look  = {look, ahead};
+            if (decide < 0 && look.size() >= FLIT_BYTES) decide = next_data;
+            if (follow < 0 && look.size() >= 2 * FLIT_BYTES) follow = next_data;
+            next_data++;
           end
-          next_data++;
-        end
-        if (header != 0 && look.size() >= FLIT_BYTES) begin
-          if (first_fit(header) && flit_good(look[0:67])) begin
-            aligned  = 1'b1;
-            span     = {};
-            span_pos = dpos;
-            realign_beats.push_back(beat);
-            // The fill check runs up to the beat that completes the first flit
-            fill_last = decide;
-            if (decide == beat) fill_end = 0;
-          end else begin
+          if (decide >= 0 && !(first_fit(header) && flit_good(look[0:67]))) begin
             if (armed && !retry) set_ue(decide, header, 1);
             armed = 1'b0;
+          end else if (follow >= 0 && !follower_ok(look[68:135])) begin
+            if (armed && !retry) begin
+              set_ue(follow, header, 1);
+              follow_ue++;
+            end
+            armed = 1'b0;
+            passed_beats.push_back(beat);
+          end else if (follow >= 0) begin
+            confirm_beat = follow;
+            confirm_pos  = dpos;
+            realign_beats.push_back(beat);
           end
         end
       end
 
-      if (aligned) begin
+      // The grid starts at the candidate in the beat that confirms it, and
+      // the fill check runs up to that beat
+      if (confirm_beat == beat) begin
+        aligned      = 1'b1;
+        span         = stream[confirm_pos-stream_pos:$];
+        span_pos     = confirm_pos;
+        confirm_beat = -1;
+        fill_last    = -1;
+        fill_end     = 0;
+      end
+
+      if (aligned && span_pos + span.size() < dpos + data.size()) begin
         span = {span, data};
+      end
+      if (aligned) begin
         stop = 1'b0;
-        while (!stop && span.size() >= FLIT_BYTES) begin
+        while (!stop && span.size() >= FLIT_BYTES && expect_lanes[beat].size() < S) begin
           flit   = span[0:67];
           header = {flit[1], flit[0]};
           if (header == 0) begin
@@ -584,6 +727,11 @@ module bkd_rxunpack_tb #(
         end
       end
       dpos += data.size();
+      // Keep the stream from the oldest byte a pending candidate can need
+      while (stream.size() > 4 * 64 * S + 2 * FLIT_BYTES) begin
+        void'(stream.pop_front());
+        stream_pos++;
+      end
     end
   endfunction
 
@@ -731,6 +879,7 @@ module bkd_rxunpack_tb #(
     int beat;
     int intent_missed;
     int parity_beats;
+    int decoy_taken;
 
     if (!$value$plusargs("NAME=%s", name)) name = "rxunpack";
     if (!$value$plusargs("RETRY=%d", retry)) retry = 1;
@@ -748,6 +897,10 @@ module bkd_rxunpack_tb #(
     if (!$value$plusargs("FIRST_HDR_PCT=%d", first_hdr_pct)) first_hdr_pct = 0;
     if (!$value$plusargs("FILL_ERR_PCT=%d", fill_err_pct)) fill_err_pct = retry ? 0 : 10;
     if (!$value$plusargs("FILL_FLIT_PCT=%d", fill_flit_pct)) fill_flit_pct = retry ? 0 : 10;
+    if (!$value$plusargs("FOLLOW_ERR_PCT=%d", follow_err_pct)) follow_err_pct = 0;
+    if (!$value$plusargs("FOLLOW_HDR_PCT=%d", follow_hdr_pct)) follow_hdr_pct = 0;
+    if (!$value$plusargs("LONE_PCT=%d", lone_pct)) lone_pct = 0;
+    if (!$value$plusargs("DECOY_PCT=%d", decoy_pct)) decoy_pct = 0;
 
     this_session = 0;
     rule_errors  = 0;
@@ -780,6 +933,37 @@ module bkd_rxunpack_tb #(
       end
     end
     $display("  %0d run starts with a good CRC and a refused header", run_start_refused.size());
+
+    // A good first flit whose follower fails is passed by
+    foreach (run_start_passed[index]) begin
+      if (run_start_passed[index] inside {realign_beats}) begin
+        fail($sformatf(
+             "run start at beat %0d with a failed follower taken for realignment",
+             run_start_passed[index]
+             ));
+      end
+    end
+    if (follow_err_pct + follow_hdr_pct != 0 && run_start_passed.size() == 0) begin
+      fail("no run start with a failed follower was built");
+    end
+
+    // After a decoy the search goes on with the next beat
+    decoy_taken = 0;
+    foreach (decoy_beats[index]) begin
+      if (decoy_beats[index] inside {realign_beats}) begin
+        fail($sformatf("decoy at beat %0d taken for realignment", decoy_beats[index]));
+      end
+      if (!(decoy_beats[index] inside {passed_beats})) begin
+        fail($sformatf("decoy at beat %0d not passed by its follower", decoy_beats[index]));
+      end
+      if (index < decoy_next.size() && decoy_next[index] == decoy_beats[index] + 1 &&
+          (decoy_next[index] inside {realign_beats})) begin
+        decoy_taken++;
+      end
+    end
+    if (decoy_pct != 0 && decoy_taken == 0) fail("no run start after a decoy was taken");
+    $display("  %0d run starts with a failed follower, %0d decoys, %0d taken in the next beat",
+             run_start_passed.size(), decoy_beats.size(), decoy_taken);
 
     // Reset and run each session
     cfg_fmt      = BKD_FMT_68B;
@@ -833,6 +1017,10 @@ module bkd_rxunpack_tb #(
     if (lanes_seen == 0 || realign_beats.size() == 0) fail("nothing was presented");
     if (pds_seen == 0) fail("no PDS lane was presented");
     if (!retry && ue_seen == 0) fail("no realignment error was reported");
+    if (!retry && (follow_err_pct + follow_hdr_pct + decoy_pct) != 0 && follow_ue == 0) begin
+      fail("no realignment error for a failed follower was expected");
+    end
+    $display("%s: %0d realignment errors for a failed follower expected", name, follow_ue);
     if (parity_n != 0 && parity_beats == 0) fail("no parity slot was placed");
     if (errors == 0) $display("BKD_TEST PASS %s", name);
     else $display("BKD_TEST FAIL %s: %0d errors", name, errors);
