@@ -47,6 +47,16 @@ module bkd_rxunpack_chk #(
     return lanes & ~(lanes >> 1);
   endfunction
 
+  // Realignment header rule of section 8.2 of the interface specification
+  function automatic bit header_fit(input logic [15:0] header, input logic retry_on);
+    bit fit;
+    fit = !header[4] && (header[15:14] == 2'b00) && (header[13:12] != 2'b00);
+    if (!retry_on) begin
+      fit = fit && (header[3:0] == 4'h0) && (header[13:12] == 2'b01) && (header[11:9] == 3'b000);
+    end
+    return fit;
+  endfunction
+
   // Previous cycle, sampled once for the properties below
   logic       run_d1;
   logic       rdi_in_d1;
@@ -144,13 +154,12 @@ module bkd_rxunpack_chk #(
   // good CRC and a header that meets the realignment header rule.
   logic realigning;
   logic first_fit;
+  logic second_fit;
+  logic follower_due;
 
   always_comb begin
-    first_fit = !rxu_hdr_u3[4] && (rxu_hdr_u3[15:14] == 2'b00) && (rxu_hdr_u3[13:12] != 2'b00);
-    if (!cfg_retry) begin
-      first_fit = first_fit && (rxu_hdr_u3[3:0] == 4'h0) && (rxu_hdr_u3[13:12] == 2'b01) &&
-          (rxu_hdr_u3[11:9] == 3'b000);
-    end
+    first_fit  = header_fit(rxu_hdr_u3[15:0], cfg_retry);
+    second_fit = header_fit(rxu_hdr_u3[31:16], cfg_retry);
   end
 
   always_ff @(posedge lclk or negedge rst_n) begin
@@ -162,6 +171,20 @@ module bkd_rxunpack_chk #(
       realigning <= 1'b1;
     end else if (rxu_valid_u3) begin
       realigning <= 1'b0;
+    end
+  end
+
+  // The follower of the flit that ended a realignment is still to come when
+  // the first group holds one lane and no stop
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      follower_due <= 1'b0;
+    end else if (!cfg_run || cfg_fmt != BKD_FMT_68B) begin
+      follower_due <= 1'b0;
+    end else if (rxu_valid_u3 && realigning) begin
+      follower_due <= !rxu_lanes_u3[1] && !rxu_resync_u3;
+    end else if (rxu_valid_u3 || rxu_resync_u3) begin
+      follower_due <= 1'b0;
     end
   end
 
@@ -179,6 +202,20 @@ module bkd_rxunpack_chk #(
   assert property (@(posedge lclk) disable iff (!rst_n)
       rxu_valid_u3 && cfg_fmt == BKD_FMT_68B && realigning |->
           rxu_crc_ok_u3[0] && !rxu_pds_u3[0] && first_fit);
+
+  // No lane leaves u3 from a candidate that its follower did not confirm.
+  // The follower is a flit that meets the header rule with a good CRC, a PDS
+  // lane, or an all-zero header that stops the grid without a lane.
+  a_f2_follower_in_group :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      rxu_valid_u3 && cfg_fmt == BKD_FMT_68B && realigning && rxu_lanes_u3[0] |->
+          rxu_lanes_u3[1] ? (rxu_pds_u3[1] || (rxu_crc_ok_u3[1] && second_fit)) :
+          (rxu_resync_u3 || S == 1));
+
+  a_f2_follower_next_group :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      follower_due && cfg_run && rxu_valid_u3 |->
+          rxu_pds_u3[0] || (rxu_crc_ok_u3[0] && first_fit));
 
   a_f2_pds_closes_group :
   assert property (@(posedge lclk) disable iff (!rst_n)
@@ -217,6 +254,16 @@ module bkd_rxunpack_chk #(
   c_f2_pds_cut_by_stop :
   cover property (@(posedge lclk) disable iff (!rst_n)
       rxu_f2_u2 && rxu_pds_u2 != 4'b0000 && !(rxu_run && rxu_valid_u2));
+
+  c_f2_follower_pds :
+  cover property (@(posedge lclk) disable iff (!rst_n) rxu_valid_u3 && realigning && rxu_pds_u3[1]);
+
+  c_f2_follower_zero :
+  cover property (@(posedge lclk) disable iff (!rst_n)
+      rxu_valid_u3 && realigning && !rxu_lanes_u3[1] && rxu_resync_u3);
+
+  c_f2_follower_next_group :
+  cover property (@(posedge lclk) disable iff (!rst_n) follower_due && rxu_valid_u3);
 
   c_f2_realign_error :
   cover property (@(posedge lclk) disable iff (!rst_n) rxu_ue_realign);
