@@ -453,7 +453,7 @@ cleared while dp_run is 0 or parity is off for that direction.
 bkd_rxunpack has four stages. u0 registers the RDI beat while dp_run is 1. u1 removes the parity
 lanes. In the 256-byte formats it assembles flits from the remaining blocks, holding at most three
 blocks of a flit that continues in the next beat, and a beat that holds only parity produces
-nothing. In Format 2 (``bkd_rxunpack_f2``) it cuts 68-byte flits from a span of up to 16 held
+nothing. In Format 2 (``bkd_rxunpack_f2``) it cuts 68-byte flits from a span of up to 32 held
 words followed by the data blocks of the beat, judges each header and runs the realignment of
 section 4.9. u2 runs the CRC engines, four on a 256-byte flit, and in Format 2 one low-half engine
 per lane with a small term for flit bytes 64 and 65. u3 drops 256-byte flits with an all-zero
@@ -463,37 +463,46 @@ and a Format 1 beat is one group. The format class is decoded from cfg_fmt into 
 which are settled before dp_run rises.
 
 The Format 2 grid is cut in 4-byte words, because every flit, PDS header and fill starts on a
-4-byte boundary. The realignment test of a beat needs the CRC of the flit at its first data lane
-before the beat's group is registered, so u1 holds its own low-half engine on that lane. When the
-flit's bytes 64 to 67 lie in the next beat, its low-half CRC and its block are held and the test
-finishes with the next beat that carries a data lane. The header rule of the candidate
-(interface specification, section 8.2) takes a few gates on the header bits of the registered beat
-and joins the CRC compare only at its final AND, and for a held candidate its result is registered
-with the low-half CRC. The header for rxu_ue_realign is chosen
-one stage later from registered cause flags, the header of the held block and the header of the
-last PDS lane, which keeps the choice off the u0 to u1 path. The choice between the continued and
-the fresh grid, the fill count and the residue are computed from the beat's data and the state
-alone. The beat strobe, which carries dp_run and the format flag to several hundred loads, only
-gates the outputs to u1 and enables the state registers, so it is never ahead of the grid
-arithmetic. The fill count of each flit position and the decrement of fill_left_q carry a keep
-attribute, because synthesis would otherwise merge them into one subtract behind the late PDS and
-grid selects. The proof in ``formal/rxunpack_f2`` (run by hand with its ``run.sh``) showed
-bkd_rxunpack_f2 equal at its ports, cycle for cycle, to its form at commit b1ab546, in which the
-strobe gated the choice itself, by k-induction at RDI_BYTES 64, 128 and 256. The header rule of
-the realignment candidate was added later and changes the ports' behaviour, so the proof against
-that form no longer applies and has not been run since. The Format 2 state of
-u1 is listed below.
+4-byte boundary. A realignment candidate is tested before the beat's group is registered, so u1
+holds its own CRC engines for it. The candidate at the first data lane uses a low-half engine on
+that lane. Its follower starts at byte 4 of the next block and ends at byte 7 of the block after,
+so each follower check sums a low-half engine on the 60 head bytes, shifted down by one word, with
+small terms for the 6 tail bytes, and compares the result with tail bytes 6 and 7. Three such
+checks cover the places a follower can lie in: the held second block with the first data lane of
+the beat, data lanes 0 and 1, and data lanes 1 and 2. Only the checks whose lanes exist in the
+build are generated. The header rules take a few gates on the header bits and join the CRC
+compares only at their final AND.
+
+A candidate whose follower is not complete in its beat is held in the residue. When only its
+first block has arrived, the block is held with its low-half CRC and header result, and the next
+beat completes the candidate. When the candidate and the first 60 bytes of its follower have
+arrived, both blocks are held and the next beat decides it. At 64 bytes a held second block also
+started a beat, so it is kept as a second candidate and is tested in turn when the first fails.
+Once a held candidate is confirmed, the continued grid starts from it, and positions that complete
+beyond S lanes stay in the residue for the next beat. The residue therefore holds up to 32 words
+and the span shifter takes shifts of 0 to 32 words.
+
+The header for rxu_ue_realign is chosen one stage later from registered cause flags, the header
+of the held candidate and the header of the last PDS lane, which keeps the choice off the u0 to u1
+path. The choice between the continued and the fresh grid, the fill count and the residue are
+computed from the beat's data and the state alone. The beat strobe, which carries dp_run and the
+format flag to several hundred loads, only gates the outputs to u1 and enables the state
+registers, so it is never ahead of the grid arithmetic. The fill count of each flit position and
+the decrement of fill_left_q carry a keep attribute, because synthesis would otherwise merge them
+into one subtract behind the late PDS and grid selects. The Format 2 state of u1 is listed below.
 
 ================  =====  ========================================================================
 Register          Bits   Use
 ================  =====  ========================================================================
 aligned_q         1      the grid runs
-residue_q         512    words of the flit that continues in the next beat, or the held block
-residue_len_q     5      words held, 0 to 16
-residue_words_q   5      copy of residue_len_q for the flit positions, off the shifter's fanout
-held_q            1      a realignment candidate waits for its bytes 64 to 67
-held_crc_q        16     low-half CRC of the held block
-held_fit_q        1      the held block's header meets the realignment header rule
+pending_q         1      a realignment candidate waits for its own bytes or for its follower
+follow_held_q     1      the candidate and the first 60 bytes of its follower are held
+second_q          1      the held second block started a beat and is the next candidate
+residue_q         1024   words of positions that continue in the next beat, or held candidates
+residue_len_q     6      words held, 0 to 32
+residue_words_q   6      copy of residue_len_q for the flit positions, off the shifter's fanout
+held_crc_q        16     low-half CRC of the first data lane of the last beat
+held_fit_q        1      that lane's header meets the realignment header rule
 phase_q           2      data blocks since dp_start, modulo 4, for the fill length
 fill_left_q       3      blocks of PDS fill still to check, retry off
 armed_q           1      no non-zero first-lane header judged yet in this realignment
