@@ -476,10 +476,9 @@ module bkd_rxunpack_tb #(
         pending.push_back(header[15:8]);
         fill_bytes = int'(round_up(round_up(header_pos + 2, 64) + 128, 256) - header_pos - 2);
         repeat (fill_bytes) pending.push_back(8'h00);
-        fill_touched = 1'b0;
-        if ($urandom_range(99) < fill_err_pct) begin
+        fill_touched = ($urandom_range(99) < fill_err_pct);
+        if (fill_touched) begin
           pending[pending.size()-1-$urandom_range(0, fill_bytes-1)] = 8'($urandom_range(1, 255));
-          fill_touched                                              = 1'b1;
         end
         // A good flit with a PDS header opens the last beat of the fill, so
         // that beat shows a dirty fill of both the old and the new PDS
