@@ -33,11 +33,13 @@ RDI_BYTES    64, 128, 256    256      RDI beat width in bytes, also the FDI widt
 MODULES      1, 2, 4         1        PHY modules behind the RDI, and the largest parity N
 RETRY_DEPTH  32 to 192       128      retry buffer capacity in 256-byte flits (4 for proofs)
 STACKS       1, 2            2        fabric stacks
-LCLK_KHZ     1 and above     360000   lclk frequency, the base of the millisecond timers
+LCLK_KHZ     1 to 214748364  360000   lclk frequency, the base of the millisecond timers
 ===========  ==============  =======  ==========================================================
 
 MODULES = 3 is not supported, because the beat must divide evenly among the modules
-(section 8.4). Tests shorten the 8 ms and 4 ms timers by building with a small LCLK_KHZ.
+(section 8.4). The 8 ms timers count 10*LCLK_KHZ lclk and the stall period is 4*LCLK_KHZ lclk
+(sections 10.3, 10.4 and 11.1). The upper bound of LCLK_KHZ keeps 10*LCLK_KHZ within a 32-bit
+integer. Tests shorten the timers by building with a small LCLK_KHZ.
 
 Two builds ship. Both are listed below.
 
@@ -792,14 +794,14 @@ the partner's LSM of the same stack:
 4. The LSM enters Active in the cycle after it has both sent its Rsp and received the partner's
    Rsp.
 
-A Req that gets no Rsp within 8 ms sets UE LSM_TIMEOUT. The timer starts in the cycle in which
-the Req is taken on the sideband pins (rdi_lp_sb_valid and rdi_pl_sb_ready both 1), runs only
-while the RDI is Active and stops when the Rsp arrives. Each Rsp stall restarts it from the cycle
-in which the stall is on rdi_pl_sb_valid. It expires when 8*LCLK_KHZ lclk have passed since the
-send or the last stall, so a Rsp or a Rsp stall that arrives exactly 8*LCLK_KHZ lclk after them
-still wins. The same exchange takes an LSM from Retrain or L1 back to Active after the RDI returns
-to Active, and from L2 as well. L1, L2, LinkReset and Disabled are requested by the protocol layer
-and use the same pattern with the state in the sub-code.
+A Req that gets no Rsp within the 8 ms timeout sets UE LSM_TIMEOUT. The timer starts in the cycle in
+which the Req is taken on the sideband pins (rdi_lp_sb_valid and rdi_pl_sb_ready both 1), runs only
+while the RDI is Active and stops when the Rsp arrives. Each Rsp stall restarts it from the cycle in
+which the stall is on rdi_pl_sb_valid. It expires when 10*LCLK_KHZ lclk (10 ms nominal) have passed
+since the send or the last stall, so a Rsp or a Rsp stall that arrives exactly 10*LCLK_KHZ lclk
+after them still wins. The same exchange takes an LSM from Retrain or L1 back to Active after the
+RDI returns to Active, and from L2 as well. L1, L2, LinkReset and Disabled are requested by the
+protocol layer and use the same pattern with the state in the sub-code.
 
 An LSM enters L1 or L2 only after a Req and a Rsp of that state have passed in both directions. It
 answers a PM Req with the same state only when it is Active and its own protocol layer requests
@@ -870,13 +872,13 @@ entry to Retrain, and when the adapter decides to leave L1 or L2:
 * The adapter answers the partner's Req as section 9.3 says. Its Ack turns receive parity on
   (STATUS.PAR_RX) with the N of the Req, which equals the local PAR_N.
 
-Parity takes effect at the next Active entry. While the RDI is in L1 or L2, STATUS.PAR_TX and
-PAR_RX keep the values of the Active period before it until the adapter decides to leave, and then
-follow the handshake on the way out. Retrain exit, and the Active request that leaves L1 or L2,
-wait until each local Req has its answer. A Req that gets no answer within 8*LCLK_KHZ lclk of the
-cycle in which it is taken on the sideband pins sets UE LSM_TIMEOUT, and an answer that arrives in
-the last of those cycles wins. This timer runs while the RDI is out of Active, because the
-handshake takes place there. Parity is never in effect in Format 1.
+Parity takes effect at the next Active entry. While the RDI is in L1 or L2, STATUS.PAR_TX and PAR_RX
+keep the values of the Active period before it until the adapter decides to leave, and then follow
+the handshake on the way out. Retrain exit, and the Active request that leaves L1 or L2, wait until
+each local Req has its answer. A Req that gets no answer within the 8 ms timeout, counted as
+10*LCLK_KHZ lclk from the cycle in which it is taken on the sideband pins, sets UE LSM_TIMEOUT, and
+an answer that arrives in the last of those cycles wins. This timer runs while the RDI is out of
+Active, because the handshake takes place there. Parity is never in effect in Format 1.
 
 The first bring-up from Reset enters Active before any handshake can run, because the format is
 resolved only in Active. When CTRL.PAR_EN is 1 and PAR_N is legal at the resolution of a format
@@ -907,11 +909,13 @@ rdi_lp_sb_data, so a CTRL write that ends its access phase on that edge or later
 advertised (section 17).
 
 The exchange timer starts when the RDI enters Active and runs only while it is Active. Each AdvCap
-stall received restarts it. The tolerance of the reference is -0%/+50% (8*LCLK_KHZ to
-12*LCLK_KHZ lclk), and the adapter expires the timer after exactly 8*LCLK_KHZ lclk of RDI Active
-time without resolution and without the local hold-back. A stall received in the cycle of expiry
-wins and restarts the timer. On expiry the adapter sets UE PEX_TIMEOUT once, the exchange stops
-until the RDI enters Reset, and the link goes to LinkError. The stall period is 4*LCLK_KHZ lclk.
+stall received restarts it. The 8 ms timeout of the reference has a tolerance of -0%/+50%
+(8*LCLK_KHZ to 12*LCLK_KHZ lclk). The adapter counts it as 10 ms nominal, the middle of that window,
+to avoid an early expiry on a fast clock. The timer expires after exactly 10*LCLK_KHZ lclk of RDI
+Active time without resolution and without the local hold-back. A stall received in the cycle of
+expiry wins and restarts the timer. On expiry the adapter sets UE PEX_TIMEOUT once, the exchange
+stops until the RDI enters Reset, and the link goes to LinkError. The stall period is 4*LCLK_KHZ
+lclk.
 
 11.2 Decision table
 -------------------
@@ -1414,8 +1418,8 @@ and their actions are listed below.
 ==============  =====  =============================================  ==============================
 Event           Class  Cause                                          Action
 ==============  =====  =============================================  ==============================
-PEX_TIMEOUT     UE     exchange not resolved within 8 ms              LinkError
-LSM_TIMEOUT     UE     LinkMgmt or parity Req unanswered in 8 ms      LinkError
+PEX_TIMEOUT     UE     exchange not resolved in the 8 ms timeout      LinkError
+LSM_TIMEOUT     UE     LinkMgmt or parity Req past the 8 ms timeout   LinkError
 NO_FORMAT       UE     no common format                               LinkError
 CRC             UE     CRC error with retry off                       flit not delivered, LinkError
 OVERFLOW        UE     FIFO full with retry off                       flit dropped, LinkError
@@ -1429,6 +1433,9 @@ PARITY          CE     parity mismatch                                counted pe
 PARITY_NAK      CE     the partner refused parity                     parity stays off
 SB_UNEXP        CE     unexpected sideband message                    message dropped
 ==============  =====  =============================================  ==============================
+
+Both timeouts are counted as 10*LCLK_KHZ lclk (10 ms nominal), as sections 10.3, 10.4 and 11.1
+describe.
 
 16. Registers
 =============
