@@ -184,7 +184,9 @@ localparam integer BKD_RXQ_BLOCKS      = 32;
 // ---------------------------------------------------------------------------
 // Timers (counts of microseconds, turned into lclk from LCLK_KHZ)
 // ---------------------------------------------------------------------------
-localparam integer BKD_TIMEOUT_US      = 8000;
+// The 8 ms timeout is counted as 10 ms, the middle of its -0%/+50% window, so
+// a fast clock or an early compare still expires it after 8 ms.
+localparam integer BKD_TIMEOUT_US      = 10000;
 localparam integer BKD_STALL_US        = 4000;
 
 // verilog_format: on

@@ -38,9 +38,9 @@ module bkd_lsm_stack (
 
   `include "bkd_defs.vh"
 
-  // 8 ms of lclk, exact at the sideband pins. The count ends one cycle later
-  // than the send because a received stall reaches the LSM through the
-  // exchange's input register.
+  // 8 ms timeout, counted as 10 ms of lclk and exact at the sideband pins.
+  // The count ends one cycle later than the send because a received stall
+  // reaches the LSM through the exchange's input register.
   localparam integer TIMEOUT_CYCLES = (BKD_TIMEOUT_US / 1000) * LCLK_KHZ;
   localparam integer TIMER_W = $clog2(TIMEOUT_CYCLES + 1);
   localparam [31:0] TIMER_LAST_WORD = TIMEOUT_CYCLES;
