@@ -41,6 +41,12 @@ module bkd_pex_chk #(
 
   `include "bkd_defs.vh"
 
+  // The timeout count 10*LCLK_KHZ is a 32-bit integer in the RTL and wraps
+  // above this bound.
+  initial
+    assert (LCLK_KHZ >= 1 && LCLK_KHZ <= 214748364)
+    else $fatal(1, "LCLK_KHZ = %0d is outside 1 to 214748364", LCLK_KHZ);
+
   // ==========================================================================
   // Previous cycle
   // ==========================================================================
