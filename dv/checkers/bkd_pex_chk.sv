@@ -31,12 +31,14 @@ module bkd_pex_chk #(
     input logic [ 2:0] cfg_par_n,
     input logic        pex_par_done,
     input logic        pex_ue_timeout,
+    input logic        pex_ue_par_timeout,
     input logic        pex_ue_no_format,
     input logic        pex_ce_parity_nak,
     input logic        pex_ce_sb_unexp,
     input logic        cap_sent_q,
     input logic        cap_rx_valid_q,
-    input logic        stall_load
+    input logic        stall_load,
+    input logic        xchg_run
 );
 
   `include "bkd_defs.vh"
@@ -196,6 +198,56 @@ module bkd_pex_chk #(
 
   a_timeout_not_done :
   assert property (@(posedge lclk) disable iff (!rst_n) pex_ue_timeout |-> !pex_done);
+
+  // ==========================================================================
+  // Timeout counts
+  // ==========================================================================
+  // The 8 ms timeouts are counted as 10 ms nominal. The count is taken from
+  // LCLK_KHZ here rather than from the RTL constant, so a wrong constant
+  // fails these checks.
+  localparam longint TIMEOUT_CYCLES = 10 * longint'(LCLK_KHZ);
+
+  logic   xchg_stall;
+  logic   par_req_taken;
+  longint xchg_count;
+  longint par_count;
+
+  assign xchg_stall = rdi_pl_sb_valid && (rdi_pl_sb_data[31:16] == {BKD_SB_ADVCAP, BKD_SB_SUB_STALL});
+  assign par_req_taken = rdi_lp_sb_valid && rdi_pl_sb_ready &&
+      (rdi_lp_sb_data[31:16] == {BKD_SB_PARITY, BKD_SB_SUB_PAR_REQ});
+
+  // Exchange time since the RDI entered Active or the last stall
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) xchg_count <= 0;
+    else if (lsm_clear || xchg_stall) xchg_count <= 0;
+    else if (xchg_run) xchg_count <= xchg_count + 1;
+  end
+
+  // Cycles since the last ParityFeature Req left on the pins, -1 before one
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) par_count <= -1;
+    else if (par_req_taken) par_count <= 0;
+    else if (par_count >= 0) par_count <= par_count + 1;
+  end
+
+  a_xchg_expiry_count :
+  assert property (@(posedge lclk) disable iff (!rst_n) pex_ue_timeout |-> $past(
+      xchg_run && !xchg_stall && (xchg_count == TIMEOUT_CYCLES - 1)
+  ));
+
+  a_xchg_expiry_due :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      xchg_run && !xchg_stall && !lsm_clear && (xchg_count == TIMEOUT_CYCLES - 1) |=> pex_ue_timeout);
+
+  a_par_expiry_count :
+  assert property (@(posedge lclk) disable iff (!rst_n) pex_ue_par_timeout |-> $past(
+      par_count == TIMEOUT_CYCLES - 1
+  ));
+
+  c_xchg_expiry :
+  cover property (@(posedge lclk) disable iff (!rst_n) pex_ue_timeout);
+  c_par_expiry :
+  cover property (@(posedge lclk) disable iff (!rst_n) pex_ue_par_timeout);
 
   c_done :
   cover property (@(posedge lclk) disable iff (!rst_n) $rose(pex_done));
