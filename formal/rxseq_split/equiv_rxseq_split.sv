@@ -15,6 +15,7 @@ module equiv_rxseq_split #(
     input logic                          dp_start,
     input logic                          lsm_clear,
     input logic [            STACKS-1:0] lsm_rx_keep,
+    input logic [            STACKS-1:0] lsm_rx_session,
     input logic                          rxu_valid_u3,
     input logic [   BKD_GROUP_LANES-1:0] rxu_lanes_u3,
     input logic [    BKD_GROUP_BITS-1:0] rxu_data_u3,
@@ -59,6 +60,7 @@ module equiv_rxseq_split #(
       .dp_start       (dp_start), \
       .lsm_clear      (lsm_clear), \
       .lsm_rx_keep    (lsm_rx_keep), \
+      .lsm_rx_session (lsm_rx_session), \
       .rxu_valid_u3   (rxu_valid_u3), \
       .rxu_lanes_u3   (rxu_lanes_u3), \
       .rxu_data_u3    (rxu_data_u3), \
@@ -88,12 +90,7 @@ module equiv_rxseq_split #(
       .rxs_crc_cnt    (crc_cnt[copy])
 
   bkd_rxseq_reference #(.STACKS(STACKS)) u_reference (`RXSEQ_SPLIT_PORTS(0));
-  bkd_rxseq #(
-      .STACKS(STACKS)
-  ) u_current (
-      `RXSEQ_SPLIT_PORTS(1),
-      .lsm_rx_session('0)
-  );
+  bkd_rxseq #(.STACKS(STACKS)) u_current (`RXSEQ_SPLIT_PORTS(1));
 
   `undef RXSEQ_SPLIT_PORTS
 
@@ -105,14 +102,6 @@ module equiv_rxseq_split #(
 
   always_ff @(posedge lclk) begin
     started <= 1'b1;
-  end
-
-  // The reference predates the session bit, so with retry off every header
-  // carries the session bit 0 that the current copy expects
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (!cfg_retry) assume (!rxu_hdr_u3[16*lane+8]);
-    end
   end
 
   always_comb begin

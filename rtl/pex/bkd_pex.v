@@ -568,9 +568,9 @@ module bkd_pex (
   // Retrain and PM exit wait for the answer to an own request
   assign pex_par_done = !(par_open && (par_open_rise ? par_want : par_wait_q));
 
-  // An unanswered request times out 8 ms after it left on the sideband pins.
-  // The timer runs while the RDI is out of Active, because that is where the
-  // handshake takes place.
+  // An unanswered request reaches the 8 ms timeout 10 ms after it left on the
+  // sideband pins. The timer runs while the RDI is out of Active, because that
+  // is where the handshake takes place.
   assign par_req_sent = out_sent && out_par_req_q;
 
   always @(posedge lclk or negedge rst_n) begin
