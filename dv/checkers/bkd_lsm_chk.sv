@@ -42,7 +42,9 @@ module bkd_lsm_chk #(
     input logic                lsm_ce_sb_unexp,
     input logic                lsm_first_q,
     input logic                all_linkerror,
-    input logic                any_active
+    input logic                any_active,
+    input logic                pex_sb_sent,
+    input logic [  STACKS-1:0] stack_timeout
 );
 
   `include "bkd_defs.vh"
@@ -401,6 +403,53 @@ module bkd_lsm_chk #(
   a_linkerror_cause :
   assert property (@(posedge lclk) disable iff (!rst_n)
       rdi_lp_linkerror && !linkerror_d |-> link_cause_d);
+
+  // ==========================================================================
+  // LinkMgmt Req timeout
+  // ==========================================================================
+  // The 8 ms timeout is counted as 10 ms nominal, from the cycle in which the
+  // Req or the last Rsp stall is on the sideband pins, over RDI Active time.
+  // A stall reaches the LSM a cycle after the pins, so the count restarts at
+  // 1 there. The count is taken from LCLK_KHZ here rather than from the RTL
+  // constant.
+  localparam longint TIMEOUT_CYCLES = 10 * longint'(LCLK_KHZ);
+
+  for (genvar s = 0; s < STACKS; s++) begin : g_timeout
+    logic   [7:0] req_code;
+    logic   [7:0] rsp_code;
+    logic         req_taken;
+    logic         req_queued;
+    logic         rsp_stall;
+    longint       count;
+
+    assign req_code = s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1;
+    assign rsp_code = s == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1;
+    assign req_taken = pex_sb_taken && lsm_sb_valid && lsm_sb_msg[31:24] == req_code;
+    assign rsp_stall = pex_lm_valid && pex_lm_msg[31:24] == rsp_code &&
+        pex_lm_msg[23:16] == BKD_SB_SUB_LM_STALL;
+
+    // Req taken by the exchange and not yet on the pins
+    always_ff @(posedge lclk or negedge rst_n) begin
+      if (!rst_n) req_queued <= 1'b0;
+      else if (req_taken) req_queued <= 1'b1;
+      else if (pex_sb_sent) req_queued <= 1'b0;
+    end
+
+    always_ff @(posedge lclk or negedge rst_n) begin
+      if (!rst_n) count <= 0;
+      else if (req_queued) count <= 0;
+      else if (rsp_stall) count <= 1;
+      else if (lsm_rdi_sts == BKD_ST_ACTIVE) count <= count + 1;
+    end
+
+    a_lsm_expiry_count :
+    assert property (@(posedge lclk) disable iff (!rst_n) stack_timeout[s] |-> $past(
+        (count == TIMEOUT_CYCLES) && (lsm_rdi_sts == BKD_ST_ACTIVE)
+    ));
+
+    c_lsm_expiry :
+    cover property (@(posedge lclk) disable iff (!rst_n) stack_timeout[s]);
+  end
 
   c_retrain_req :
   cover property (@(posedge lclk) disable iff (!rst_n) rdi_lp_state_req == BKD_REQ_RETRAIN);
