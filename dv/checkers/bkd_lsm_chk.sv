@@ -257,13 +257,20 @@ module bkd_lsm_chk #(
   cover property (@(posedge lclk) disable iff (!rst_n) lsm_ce_sb_unexp);
 
   // ==========================================================================
-  // LinkMgmt stall responses
+  // LinkMgmt stall responses and Req timeout
   // ==========================================================================
   // A partner Active request that waits for its answer gets a stall response
   // every 4 ms of RDI Active time. The slack covers an older message of the
   // other stack that still holds the send register.
   localparam int STALL_CYCLES = (BKD_STALL_US / 1000) * LCLK_KHZ;
   localparam int STALL_SLACK = 64;
+
+  // The 8 ms timeout is counted as 10 ms nominal, from the cycle in which the
+  // Req or the last Rsp stall is on the sideband pins, over RDI Active time.
+  // A stall reaches the LSM a cycle after the pins, so the count restarts at
+  // 1 there. The count is taken from LCLK_KHZ here rather than from the RTL
+  // constant.
+  localparam longint TIMEOUT_CYCLES = 10 * longint'(LCLK_KHZ);
 
   logic sb_valid_d;
 
@@ -336,6 +343,38 @@ module bkd_lsm_chk #(
 
     c_stall :
     cover property (@(posedge lclk) disable iff (!rst_n) load_stall);
+
+    // Req timeout
+    logic   req_taken;
+    logic   req_queued;
+    logic   rsp_stall;
+    longint count;
+
+    assign req_taken = pex_sb_taken && lsm_sb_valid && lsm_sb_msg[31:24] == req_code;
+    assign rsp_stall = pex_lm_valid && pex_lm_msg[31:24] == rsp_code &&
+        pex_lm_msg[23:16] == BKD_SB_SUB_LM_STALL;
+
+    // Req taken by the exchange and not yet on the pins
+    always_ff @(posedge lclk or negedge rst_n) begin
+      if (!rst_n) req_queued <= 1'b0;
+      else if (req_taken) req_queued <= 1'b1;
+      else if (pex_sb_sent) req_queued <= 1'b0;
+    end
+
+    always_ff @(posedge lclk or negedge rst_n) begin
+      if (!rst_n) count <= 0;
+      else if (req_queued) count <= 0;
+      else if (rsp_stall) count <= 1;
+      else if (lsm_rdi_sts == BKD_ST_ACTIVE) count <= count + 1;
+    end
+
+    a_lsm_expiry_count :
+    assert property (@(posedge lclk) disable iff (!rst_n) stack_timeout[s] |-> $past(
+        (count == TIMEOUT_CYCLES) && (lsm_rdi_sts == BKD_ST_ACTIVE)
+    ));
+
+    c_lsm_expiry :
+    cover property (@(posedge lclk) disable iff (!rst_n) stack_timeout[s]);
   end
 
   // ==========================================================================
@@ -403,53 +442,6 @@ module bkd_lsm_chk #(
   a_linkerror_cause :
   assert property (@(posedge lclk) disable iff (!rst_n)
       rdi_lp_linkerror && !linkerror_d |-> link_cause_d);
-
-  // ==========================================================================
-  // LinkMgmt Req timeout
-  // ==========================================================================
-  // The 8 ms timeout is counted as 10 ms nominal, from the cycle in which the
-  // Req or the last Rsp stall is on the sideband pins, over RDI Active time.
-  // A stall reaches the LSM a cycle after the pins, so the count restarts at
-  // 1 there. The count is taken from LCLK_KHZ here rather than from the RTL
-  // constant.
-  localparam longint TIMEOUT_CYCLES = 10 * longint'(LCLK_KHZ);
-
-  for (genvar s = 0; s < STACKS; s++) begin : g_timeout
-    logic   [7:0] req_code;
-    logic   [7:0] rsp_code;
-    logic         req_taken;
-    logic         req_queued;
-    logic         rsp_stall;
-    longint       count;
-
-    assign req_code = s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1;
-    assign rsp_code = s == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1;
-    assign req_taken = pex_sb_taken && lsm_sb_valid && lsm_sb_msg[31:24] == req_code;
-    assign rsp_stall = pex_lm_valid && pex_lm_msg[31:24] == rsp_code &&
-        pex_lm_msg[23:16] == BKD_SB_SUB_LM_STALL;
-
-    // Req taken by the exchange and not yet on the pins
-    always_ff @(posedge lclk or negedge rst_n) begin
-      if (!rst_n) req_queued <= 1'b0;
-      else if (req_taken) req_queued <= 1'b1;
-      else if (pex_sb_sent) req_queued <= 1'b0;
-    end
-
-    always_ff @(posedge lclk or negedge rst_n) begin
-      if (!rst_n) count <= 0;
-      else if (req_queued) count <= 0;
-      else if (rsp_stall) count <= 1;
-      else if (lsm_rdi_sts == BKD_ST_ACTIVE) count <= count + 1;
-    end
-
-    a_lsm_expiry_count :
-    assert property (@(posedge lclk) disable iff (!rst_n) stack_timeout[s] |-> $past(
-        (count == TIMEOUT_CYCLES) && (lsm_rdi_sts == BKD_ST_ACTIVE)
-    ));
-
-    c_lsm_expiry :
-    cover property (@(posedge lclk) disable iff (!rst_n) stack_timeout[s]);
-  end
 
   c_retrain_req :
   cover property (@(posedge lclk) disable iff (!rst_n) rdi_lp_state_req == BKD_REQ_RETRAIN);
