@@ -5,8 +5,9 @@
 # Unbounded proof by k-induction at depth 3, for STACKS = 2 and STACKS = 1.
 # bkd_rxseq has no RDI_BYTES parameter and its group bus is four lanes wide
 # in every build, so these two tasks cover the 64-, 128- and 256-byte builds
-# of both stack counts. Both copies start in reset and take the same free
-# inputs, with no other assumption.
+# of both stack counts. The reference copy carries the stack session bit of
+# B1[0], which run.sh adds to it. Both copies start in reset and take the
+# same free inputs, the session bits among them, with no other assumption.
 
 [tasks]
 dual
