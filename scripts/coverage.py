@@ -213,7 +213,8 @@ def run(test, binary, out, cores):
     if os.path.exists(data):
         os.remove(data)
     command = [binary] + test.plusargs + [
-        f"+verilator+seed+{test.seed}", f"+verilator+coverage+file+{data}"
+        f"+SEED={test.seed}", f"+verilator+seed+{test.seed}",
+        f"+verilator+coverage+file+{data}"
     ]
     taken = cores.take(1)
     start = time.time()
