@@ -147,13 +147,45 @@ def run_one(test, args):
     with open(os.path.join(directory, "command"), "w", encoding="utf-8") as handle:
         handle.write(" ".join(command) + "\n")
     start = time.monotonic()
-    result = subprocess.run(command, cwd=args.root, check=False,
-                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    code, output, cpu = run_timed(command, args.root)
     seconds = time.monotonic() - start
-    if result.returncode != 0:
-        return test, "error", result.stdout.strip() or f"runner exit code {result.returncode}", seconds
+    if code != 0:
+        return test, "error", output.strip() or f"runner exit code {code}", seconds, cpu
     verdict, detail = judge(test, directory)
-    return test, verdict, detail, seconds
+    return test, verdict, detail, seconds, cpu
+
+
+def run_timed(command, root):
+    """Run a command, return its exit code, its output and the CPU seconds of its process tree."""
+    process = subprocess.Popen(command, cwd=root, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True)
+    output = process.stdout.read()
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    process.stdout.close()
+    return process.returncode, output, usage.ru_utime + usage.ru_stime
+
+
+# ----------------------------------------------------------------------------
+# Order
+# ----------------------------------------------------------------------------
+# Longest first, from the processor times of dv/times.tsv. A test missing from
+# the table is placed by its wall-clock limit, which is the larger for the
+# longer tests.
+def measured_seconds(path):
+    times = {}
+    if not os.path.exists(path):
+        return times
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) == 3 and words[0] == "test" and re.fullmatch(r"\d+(\.\d+)?", words[2]):
+                times[words[1]] = float(words[2])
+    return times
+
+
+def longest_first(tests, times):
+    return sorted(tests, key=lambda test: -times.get(test.name, test.limit / 10.0))
 
 
 # ----------------------------------------------------------------------------
@@ -169,6 +201,7 @@ def main():
     parser.add_argument("--limit", type=int, default=300, help="default wall-clock limit in s")
     parser.add_argument("--name", default="", help="comma-separated names or patterns")
     parser.add_argument("--tags", default="", help="comma-separated tags, any of them")
+    parser.add_argument("--times", default="dv/times.tsv", help="measured processor times")
     args = parser.parse_args()
 
     args.root = os.path.abspath(args.root)
@@ -193,12 +226,14 @@ def main():
         return 1
 
     os.makedirs(args.out, exist_ok=True)
+    chosen = longest_first(chosen, measured_seconds(os.path.join(args.root, args.times)))
     results = []
+    started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_one, test, args) for test in chosen]
         for future in concurrent.futures.as_completed(futures):
-            test, verdict, detail, seconds = future.result()
-            results.append((test, verdict, detail, seconds))
+            test, verdict, detail, seconds, cpu = future.result()
+            results.append((test, verdict, detail, seconds, cpu))
             label = verdict.upper()
             if test.known:
                 label = "KNOWN-" + label
@@ -210,21 +245,23 @@ def main():
     # Summary
     results.sort(key=lambda item: item[0].name)
     with open(os.path.join(args.out, "results.tsv"), "w", encoding="utf-8") as handle:
-        handle.write("name\tverdict\tknown\tseconds\tdetail\n")
-        for test, verdict, detail, seconds in results:
+        handle.write("name\tverdict\tknown\tseconds\tdetail\tcpu\n")
+        for test, verdict, detail, seconds, cpu in results:
             handle.write(f"{test.name}\t{verdict}\t{'yes' if test.known else 'no'}\t"
-                         f"{seconds:.1f}\t{detail}\n")
+                         f"{seconds:.1f}\t{detail}\t{cpu:.1f}\n")
 
-    passed = sum(1 for t, v, _, _ in results if v == "pass")
-    failed = sum(1 for t, v, _, _ in results if v != "pass" and not t.known)
-    known_failing = [t for t, v, _, _ in results if v != "pass" and t.known]
-    known_passing = [t for t, v, _, _ in results if v == "pass" and t.known]
+    passed = sum(1 for t, v, *_ in results if v == "pass")
+    failed = sum(1 for t, v, *_ in results if v != "pass" and not t.known)
+    known_failing = [t for t, v, *_ in results if v != "pass" and t.known]
+    known_passing = [t for t, v, *_ in results if v == "pass" and t.known]
 
     for test in known_failing:
         print(f"known failure: {test.name} ({test.known})")
     for test in known_passing:
         print(f"known failure now passes: {test.name}, take 'known:' off its line")
     print(f"{len(known_failing)} known failures, {len(known_passing)} known now passing")
+    cpu_total = sum(cpu for *_, cpu in results)
+    print(f"{time.monotonic() - started:.0f} s wall, {cpu_total:.0f} s CPU in {len(results)} tests")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
