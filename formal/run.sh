@@ -59,8 +59,6 @@ rm -f "$out"/*.verdict "$out/summary.txt"
 # ----------------------------------------------------------------------------
 # Task list
 # ----------------------------------------------------------------------------
-# Tasks start in the order of the proofs on the command line and of the
-# tasks in each file, so the longest proof goes first.
 queue=()
 declare -A tasks_of
 declare -A method_of
@@ -106,6 +104,21 @@ for proof in "$@"; do
     queue+=("$proof:$task")
   done
 done
+
+# Longest task first, by the processor times of dv/times.tsv. A task that the
+# table lacks is placed by its proof's time limit, and ties keep the order of
+# the command line.
+declare -A measured=()
+if [[ -f $root/dv/times.tsv ]]; then
+  while read -r kind name seconds _; do
+    [[ $kind == formal ]] && measured[$name]=$seconds
+  done < "$root/dv/times.tsv"
+fi
+mapfile -t queue < <(
+  for item in "${queue[@]}"; do
+    printf '%s %s\n' "${measured[$item]:-${limit[${item%%:*}]:-600}}" "$item"
+  done | sort -s -k1,1gr | cut -d' ' -f2
+)
 
 # ----------------------------------------------------------------------------
 # Tasks
@@ -209,6 +222,9 @@ for proof in "$@"; do
   cat "$out/$proof.verdict" >> "$out/summary.txt"
   grep -q '^[^ ]* *PASS ' "$out/$proof.verdict" || failed=1
 done
+for item in "${queue[@]}"; do
+  awk -v proof="${item%%:*}" -v task="${item#*:}" '$1 == proof && $2 == task' "$out/cpu.txt"
+done > "$out/cpu_started.txt"
 awk -v wall=$(($(date +%s) - total_start)) -v jobs="$jobs" '
   { cpu[NR] = $3; sum += $3; if ($3 > longest) longest = $3 }
   END {
@@ -221,7 +237,7 @@ awk -v wall=$(($(date +%s) - total_start)) -v jobs="$jobs" '
     span = 0
     for (slot = 1; slot <= 8; slot++) if (free[slot] > span) span = free[slot]
     printf "total     wall %d s with %d jobs, cpu %d s, longest task %d s, about %d s on 8 idle cores\n", wall, jobs, sum, longest, span
-  }' "$out/cpu.txt" >> "$out/summary.txt"
+  }' "$out/cpu_started.txt" >> "$out/summary.txt"
 echo
 cat "$out/summary.txt"
 if [[ $failed -ne 0 ]]; then
