@@ -56,7 +56,8 @@ FIRST ?= 100000
 # ----------------------------------------------------------------------------
 # Formal proofs
 # ----------------------------------------------------------------------------
-# Longest first, because the tasks start in this order
+# Tasks start longest first by dv/times.tsv, and in this order where it has
+# no time
 PROOFS ?= stream crc replay throttle lsm
 
 formal:
@@ -65,9 +66,20 @@ formal:
 # ----------------------------------------------------------------------------
 # Coverage
 # ----------------------------------------------------------------------------
+COV_SELECTION := dv/cov/selection.txt
+
 coverage:
 	@python3 scripts/coverage.py --list $(TEST_LIST) --out $(BUILD)/coverage \
-	    --jobs $(JOBS) --limit $(TEST_LIMIT) --name '$(T)'
+	    --jobs $(JOBS) --limit $(TEST_LIMIT) --name '$(T)' --selection $(COV_SELECTION)
+
+# Every coverage test with its own counts kept, and the choice made from them
+coverage-all:
+	@python3 scripts/coverage.py --list $(TEST_LIST) --out $(BUILD)/coverage-all \
+	    --jobs $(JOBS) --limit $(TEST_LIMIT) --all
+
+coverage-select:
+	@python3 scripts/cov_select.py --list $(TEST_LIST) --run $(BUILD)/coverage-all \
+	    --output $(COV_SELECTION)
 
 # ----------------------------------------------------------------------------
 # Mutants
@@ -131,8 +143,9 @@ include tools/pnr.mk
 # ============================================================================
 # Targets
 # ============================================================================
-.PHONY: all lint lint-verilator lint-slang lint-format format test elab model formal coverage \
-        mutants mutants-draw synth synth-corners clean check-rtl check-tools help sweep
+.PHONY: all lint lint-verilator lint-slang lint-format format test elab model formal \
+        coverage coverage-all coverage-select mutants mutants-draw synth synth-corners clean \
+        check-rtl check-tools help sweep
 
 all: lint test elab
 
@@ -146,6 +159,8 @@ help:
 	@echo "make model                 Murphi models"
 	@echo "make formal                SymbiYosys proofs (about 5 minutes on 8 cores)"
 	@echo "make coverage              line, branch and cover point coverage of the RTL"
+	@echo "make coverage-all          every coverage test, each with its own counts"
+	@echo "make coverage-select       choose the coverage tests from make coverage-all"
 	@echo "make synth                 synthesis of the dual build"
 	@echo "make synth-corners         synthesis of the single and corner builds"
 	@echo "make pnr [PNR_UNITS=a b]   layout, checks and equivalence of each unit"

@@ -23,6 +23,7 @@ RTL_FLIST = "rtl/bkd_adapter.f"
 VLT = "dv/cov/bkd_cov.vlt"
 EXCLUDE = "dv/cov/exclusions.txt"
 PLAN_POINTS = "dv/cov/plan_points.txt"
+SELECTION = "dv/cov/selection.txt"
 TARGET = 90.0
 BUILD_JOBS = 2
 COMPILES = threading.BoundedSemaphore(3)
@@ -44,6 +45,10 @@ SIM_ONLY = "simonly"
 # macro tiles, and the short millisecond timers. The goodput runs send 32,000
 # flits a stack and take over 3 CPU minutes each in Verilator. Known failures
 # end before Verilator writes its counts, so they would add nothing.
+#
+# Of these, make coverage runs only the builds and tests named in
+# dv/cov/selection.txt, which scripts/cov_select.py chooses from the counts of
+# each test in a run of all of them (make coverage-all).
 BUILDS = (
     ("dual", "STACKS=2,RDI_BYTES=256,MODULES=1,RETRY_DEPTH=128"),
     ("single", "STACKS=1,RDI_BYTES=256,MODULES=1,RETRY_DEPTH=128"),
@@ -250,6 +255,45 @@ def expected_seconds(out):
     return times
 
 
+def read_selection(path):
+    """Builds and tests of the committed choice, with their measured CPU seconds."""
+    builds = {}
+    tests = {}
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.split("#")[0].strip()
+            if not line:
+                continue
+            words = line.split()
+            if words[0] == "build" and len(words) == 3:
+                builds[words[1]] = float(words[2])
+            elif words[0] == "test" and len(words) == 4:
+                tests[words[2]] = (words[1], float(words[3]))
+            else:
+                raise ValueError(f"{path}:{number}: expected 'build NAME CPU' or "
+                                 "'test BUILD NAME CPU'")
+    return builds, tests
+
+
+def apply_selection(chosen, builds, tests, problems):
+    """Keep the chosen builds and tests, and name every entry that no longer matches."""
+    kept = {}
+    found = set()
+    for build, group in chosen.items():
+        if build not in builds:
+            continue
+        kept[build] = [test for test in group if tests.get(test.name, ("",))[0] == build]
+        found.update(test.name for test in kept[build])
+    for build in builds:
+        if build not in chosen:
+            problems.append(f"selected build {build} is not a coverage build")
+        elif not kept.get(build):
+            problems.append(f"selected build {build} has no selected test")
+    for name in sorted(set(tests) - found):
+        problems.append(f"selected test {name} is not a coverage test of build {tests[name][0]}")
+    return kept
+
+
 # ----------------------------------------------------------------------------
 # Coverage data
 # ----------------------------------------------------------------------------
@@ -423,6 +467,10 @@ def main():
                         help="keep binaries of an earlier run (the check then fails)")
     parser.add_argument("--report-only", action="store_true",
                         help="merge the data of an earlier run without building or running")
+    parser.add_argument("--selection", default=SELECTION,
+                        help="builds and tests to run, from scripts/cov_select.py")
+    parser.add_argument("--all", action="store_true",
+                        help="run every coverage test, as scripts/cov_select.py needs")
     args = parser.parse_args()
     started = time.time()
 
@@ -437,6 +485,21 @@ def main():
         print("\n".join(errors))
         return 1
     chosen, left_out = choose(tests)
+    problems = []
+    selected = {}
+    if not args.all and not os.path.exists(args.selection):
+        print(f"coverage: {args.selection} not found, so every coverage test runs")
+        args.all = True
+    if not args.all:
+        try:
+            build_times, selected = read_selection(args.selection)
+        except (OSError, ValueError) as error:
+            print(f"coverage: {error}")
+            print("coverage: FAIL")
+            return 1
+        eligible = sum(len(group) for group in chosen.values())
+        chosen = apply_selection(chosen, build_times, selected, problems)
+        skipped = eligible - sum(len(group) for group in chosen.values())
     if args.name:
         chosen = {name: run_tests.select(group, args.name, "") for name, group in chosen.items()}
     if args.builds:
@@ -449,8 +512,9 @@ def main():
     count = sum(len(group) for group in chosen.values())
     print(f"coverage: {count} tests in {len(chosen)} builds, {len(left_out)} top-level "
           f"tests left out")
+    if not args.all:
+        print(f"coverage: {skipped} further tests of the builds left out by {args.selection}")
 
-    problems = []
     if args.name:
         problems.append("a subset of the tests was run")
     if args.vflags:
@@ -460,7 +524,7 @@ def main():
     if args.reuse:
         problems.append("binaries of an earlier run may have been used")
     for name, _, top, params in ALL_BUILDS:
-        if name not in chosen and not args.name and not args.builds:
+        if name not in chosen and not args.name and not args.builds and args.all:
             problems.append(f"build {name} ({top}, {params}) has no test")
 
     data_files = []
@@ -478,6 +542,8 @@ def main():
     else:
         cores = Cores(max(1, args.jobs))
         previous = expected_seconds(args.out)
+        for name, (_, cpu) in selected.items():
+            previous.setdefault(name, cpu)
         build_of = {entry[0]: entry[1:] for entry in ALL_BUILDS}
         # Unit builds compile last, because their tests take under a second
         units = {entry[0] for entry in UNIT_BUILDS}
@@ -542,8 +608,9 @@ def main():
         print(f"coverage: {error}")
         return 1
 
-    notes = [f"builds: {', '.join(f'{name} ({params})' for name, _, _, params in ALL_BUILDS)}",
-             f"tests run: {count}",
+    built = [f"{name} ({params})" for name, _, _, params in ALL_BUILDS if name in chosen]
+    notes = [f"builds: {', '.join(built)}",
+             f"tests run: {count}" + ("" if args.all else f", chosen by {args.selection}"),
              "top-level tests left out:"]
     reasons = collections.Counter(reason if not reason.startswith("known") else "known"
                                   for _, reason in left_out)
