@@ -13,7 +13,11 @@ import coverage  # noqa: E402
 import run_tests  # noqa: E402
 
 RANDOM_TAG = "random"
-RANDOM_MARGIN = 2
+
+# Each point is kept in this many chosen tests where the full run reached it
+# in as many, so that a changed draw of one test's random sources does not
+# lose it.
+MARGIN = 2
 
 
 # ----------------------------------------------------------------------------
@@ -142,17 +146,19 @@ def main():
         return 1
 
     reached = set().union(*hits.values())
-    directed = [name for name in hits if name not in random_tests]
-    by_directed = set().union(*(hits[name] for name in directed)) if directed else set()
-    random_only = reached - by_directed
-    hitters = collections.Counter(point for name in random_tests for point in hits[name])
+    directed = sorted(name for name in hits if name not in random_tests)
+    by_directed = collections.Counter(point for name in directed for point in hits[name])
+    by_random = collections.Counter(point for name in random_tests for point in hits[name])
+    random_only = reached - set(by_directed)
 
     # Directed lines first, then random lines for the points that only they
-    # reach, each such point twice where the full run reached it twice.
+    # reach
     taken = []
     taken_builds = set()
-    left = greedy(directed, by_directed, hits, cost, build_of, build_cost, taken, taken_builds, {})
-    need = {point: min(RANDOM_MARGIN, hitters[point]) for point in random_only}
+    need = {point: min(MARGIN, count) for point, count in by_directed.items()}
+    left = greedy(directed, set(by_directed), hits, cost, build_of, build_cost, taken,
+                  taken_builds, need)
+    need = {point: min(MARGIN, by_random[point]) for point in random_only}
     left |= greedy(sorted(random_tests), random_only, hits, cost, build_of, build_cost, taken,
                    taken_builds, need)
     if left:
@@ -171,15 +177,16 @@ def main():
         f"# from the per-test data of a full coverage run of {len(hits)} tests in "
         f"{len(build_cost)} builds",
         f"# points reached: {kinds['line']} lines, {kinds['branch']} branches, "
-        f"{kinds['cover']} cover properties, every one kept",
+        f"{kinds['cover']} cover properties, each in {MARGIN} chosen tests where "
+        "the full run had as many",
         f"# CPU seconds: {chosen_cpu:.0f} of {full_cpu:.0f} in builds and runs",
         "# points that only random lines reach:",
     ]
-    text += [f"#   {describe(point)} ({hitters[point]} lines)" for point in sorted(random_only)]
+    text += [f"#   {describe(point)} ({by_random[point]} of them)" for point in sorted(random_only)]
     text.append("#")
-    text.append("# build                  test                                     cpu")
+    text.append(f"# kind {'build':<16} {'test':<40} {'cpu s':>7}")
     for build in sorted(taken_builds, key=lambda b: -build_cost[b]):
-        text.append(f"build  {build:<40} {build_cost[build]:>7.1f}")
+        text.append(f"build  {build:<16} {'':<40} {build_cost[build]:>7.1f}")
     order = sorted(taken, key=lambda name: (build_of[name], -cost[name]))
     for name in order:
         text.append(f"test   {build_of[name]:<16} {name:<40} {cost[name]:>7.1f}")
