@@ -129,6 +129,8 @@ def estimate(args):
     table = read_table(args.table)
     builds, tests = coverage.read_selection(args.selection)
     formal = sorted(table["formal"].values(), reverse=True)
+    if not formal or not builds:
+        raise ValueError(f"{args.table} has no proof tasks or {args.selection} no builds")
     formal_jobs = (args.cores + 2) // 3
     coverage_slots = args.cores - formal_jobs + 1
 
