@@ -136,7 +136,7 @@ def main():
             if RANDOM_TAG in test.tags:
                 random_tests.add(test.name)
     build_cost = {}
-    for build in chosen:
+    for build in (name for name, group in chosen.items() if group):
         if f"build:{build}" not in times:
             problems.append(f"build {build} has no time in {args.run}")
         build_cost[build] = times.get(f"build:{build}", 0.0)
