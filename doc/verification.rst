@@ -1298,6 +1298,69 @@ result and wall time of each.
 
 A check that cannot run fails.
 
+8.1 Run time of CI
+------------------
+
+The aim is a ``.ci/run`` of at most 30 minutes on an idle 8-core machine. A run from a clean clone
+on such a machine took 2,757 s, of which 853 s were spent in ``make test`` and 1,810 s in ``make
+coverage``, with ``make formal`` (1,036 s) running beside coverage.
+
+``.ci/run`` runs ``make lint``, ``make test``, ``make elab`` and ``make mutants`` in turn with
+JOBS set to the number of cores, and then ``make coverage`` and ``make formal`` side by side.
+Formal gets a third of the cores, rounded up, and coverage the others and one more, because a
+coverage compile claims two jobs and keeps one core busy. The script prints the result and wall
+time of each target as it ends, and a summary at the close.
+
+Each runner starts its longest jobs first, from the processor times listed below.
+
+=============  ==================================  ===============================================
+Runner         Order                               Times
+=============  ==================================  ===============================================
+make test      tests, longest first                ``dv/times.tsv``, or a tenth of the line's limit
+                                                   for a test that the table lacks
+make formal    proof tasks, longest first          ``dv/times.tsv``, or the proof's limit for a
+                                                   task that the table lacks, ties in the order
+                                                   of PROOFS
+make coverage  builds by the time of their tests,  ``dv/cov/selection.txt`` (section 9.2.5)
+               then their tests, longest first
+=============  ==================================  ===============================================
+
+``scripts/ci_times.py table`` writes ``dv/times.tsv`` from the ``results.tsv`` of ``make test``,
+which holds each test's processor time, and from the ``cpu.txt`` of ``make formal``. The table
+now holds the 29 ``rf2_`` and ``rs_f2x_`` lines of ``make test T='rf2_*,rs_f2x_*'``, so the 120
+``rnd_`` lines (limit 900 s) start first and the other lines follow in list order.
+
+The wall time of a run depends on the load of the machine and its processor time hardly does, so
+the idle figure is computed from processor times. ``scripts/ci_times.py estimate`` places the
+coverage builds and tests and the proof tasks on the cores that ``.ci/run`` gives each target, in
+the order in which the runners start them, each job holding its core for its measured processor
+time, and adds the wall times of lint, test, elab and mutants. The result is bounded below by the
+longest chain (a coverage build with its longest test, or the longest proof task) and by the total
+processor time over the cores. It needs ``dv/cov/selection.txt`` and the proof rows of
+``dv/times.tsv``, and neither exists yet. On the shared machine, at load averages of 30 to 80 on
+its 8 cores, the prove task of the stream proof passed its 1,500 s limit in ``make formal`` with
+two jobs, and the command of ``make coverage-all`` with six jobs had not finished one of its nine
+builds after 28 minutes. No idle figure is therefore given here, and the 30-minute aim is not
+shown.
+
+The random lines keep their length. The random task draws 800 to 4,000 flits a stack from the
+seed and reads no plusarg for the count, and +CYCLES is only its watchdog, which a passing run
+stays far below (rnd_008_w128_m1_d179_s2 ended at lclk 10,224 of 4,000,000). A smaller CYCLES
+therefore saves no time. The Format 2 random task takes +FLITS_MAX, which was measured on a copy
+of the 24 ``rf2_`` lines with ``scripts/run_tests.py``, as listed below.
+
+============  =============  ===================================  =================================
+FLITS_MAX     Processor s    Lines with a sequence number wrap    Events and replays
+============  =============  ===================================  =================================
+1,000         287            16 of 24                             as drawn
+500           207            9 of 24                              the same events, fewer replays
+============  =============  ===================================  =================================
+
+The gain is about 10 s on 8 cores, and rf2_001, rf2_008, rf2_010, rf2_011, rf2_016, rf2_017 and
+rf2_018 no longer wrap on either side at 500, so the lines were left at the default. The five
+``rs_f2x_`` stress lines used 151 s together and were not shortened either. No long-form list is
+kept for that reason.
+
 9. Proofs and coverage
 ======================
 
@@ -1691,8 +1754,9 @@ value from one call to the next, so the logic is the same.
 ------------
 
 ``make coverage`` runs ``scripts/coverage.py``. The script builds the top-level testbench in
-Verilator with line, branch and user coverage once for each build listed below, runs the chosen
-tests of each build with their seeds and plusargs, and merges the counts of all runs with
+Verilator with line, branch and user coverage once for each build of the choice in
+``dv/cov/selection.txt`` (section 9.2.5), runs the chosen tests of each build with their seeds,
+their plusargs and +SEED set to the seed, and merges the counts of all runs with
 ``verilator_coverage`` into ``$(BUILD)/coverage/merged.dat``. Only points in ``rtl/`` count toward
 the line and branch figures. ``dv/cov/bkd_cov.vlt`` turns coverage off in the models and the
 testbench, and the points of the bound checkers are read for their cover properties alone. A line
@@ -1842,9 +1906,10 @@ The target fails when a build fails, when a chosen test fails, times out or writ
 a line of the data cannot be parsed, when an RTL unit of ``rtl/bkd_adapter.f`` has no points,
 when lines or branches stay under 90%, when a cover property of ``dv/cov/plan_points.txt`` is
 missing from the builds or not hit, when an exclusion matches nothing or an excluded cover
-property is hit, and when only part of the builds or tests ran. The plan points are the cover
-properties of section 6 and those of the proof checkers. The other cover properties of the
-checkers are reported and do not fail the target.
+property is hit, when a line of ``dv/cov/selection.txt`` names a build or test that is no longer
+a coverage build or test of that build, and when only part of the chosen builds or tests ran.
+The plan points are the cover properties of section 6 and those of the proof checkers. The other
+cover properties of the checkers are reported and do not fail the target.
 
 Exclusions are kept in ``dv/cov/exclusions.txt``, one a line with its reason, as a range of RTL
 lines (``FILE:FIRST-LAST``) or as a cover property (``cover CHECKER.PROPERTY``). No RTL line is
@@ -1897,6 +1962,38 @@ c_slverr and cov_stack_linkreset_stall hit c_stall of the LSM checker.
 
 The run took 943 s of wall time and 5,290 CPU seconds in builds and runs. The eight top-level
 compiles run at most three at a time, in three rounds, and the retx unit build after them.
+
+9.2.5 Choice of builds and tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each build costs about 5 CPU minutes before its first test runs, and a test that reaches only
+points that other tests also reach adds nothing to the totals. ``make coverage`` therefore runs
+only the builds and tests named in ``dv/cov/selection.txt``, which is chosen by measurement.
+
+``make coverage-all`` runs every test of section 9.2.1 in every build and keeps the counts of each
+test in ``$(BUILD)/coverage-all/run/TEST/coverage.dat``, with the processor time of each build and
+test in ``times.txt``. It fails as ``make coverage`` does. ``make coverage-select`` then runs
+``scripts/cov_select.py``, which reads the counts of each test with the exclusions of section
+9.2.3 applied, and takes as points every RTL line, RTL branch and checker cover property that
+the full run reached. It chooses tests by a greedy set cover, each step taking the test with the
+most points still wanted per processor second, where the first test of a build also pays for
+the build. Directed lines are chosen first. Lines tagged random are then added only for the
+points that no directed line reaches, because their draws change with their seeds. Of the
+coverage tests, rs_l1_nak_w256_s2 and rf2_020_w256_m1_d32_s2 carry that tag. Each point is kept
+in two chosen tests wherever the full run reached it in two or more, so that a changed draw in
+one test does not lose it. The script checks that the choice reaches every point of the full run
+and writes it with the processor time of each build and test and the list of points that only
+random lines reach. The first line of the file says that it is generated.
+
+The choice holds for the tests and RTL it was made on. A test added to ``dv/tests.list`` is not
+run by ``make coverage`` until the choice is made again, and a change of the RTL or of a test's
+stimulus can move points to tests outside the choice. The totals can then fall without any test
+failing, so the choice must be made again after such changes. A test named in
+the choice that is removed or moved to another build fails the target. Where
+``dv/cov/selection.txt`` is missing, ``make coverage`` runs every test of section 9.2.1.
+
+The choice has not been made yet (section 8.1), so ``dv/cov/selection.txt`` is not in the
+repository and ``make coverage`` still runs every test of section 9.2.1.
 
 10. Error cases and registers
 =============================
