@@ -128,32 +128,33 @@ def coverage_jobs(builds, tests, width):
 def estimate(args):
     table = read_table(args.table)
     builds, tests = coverage.read_selection(args.selection)
+    if not builds:
+        raise ValueError(f"{args.selection} names no build")
     formal = sorted(table["formal"].values(), reverse=True)
-    if not formal or not builds:
-        raise ValueError(f"{args.table} has no proof tasks or {args.selection} no builds")
     formal_jobs = (args.cores + 2) // 3
     coverage_slots = args.cores - formal_jobs + 1
 
     cov_cpu = sum(builds.values()) + sum(seconds for _, seconds in tests.values())
     cov_wall = makespan(coverage_jobs(builds, tests, coverage.BUILD_JOBS), coverage_slots)
-    formal_wall = makespan([(str(n), s, 1, None) for n, s in enumerate(formal)], formal_jobs)
-    longest_build = max(builds.values()) if builds else 0.0
     rows = [
-        ("lint, elab, mutants", args.before, None, "reference run"),
-        ("test", args.test, None, "reference run" if args.test_cpu is None else "estimate"),
-        ("coverage", cov_wall, cov_cpu, f"{coverage_slots} jobs, longest build "
-                                         f"{longest_build:.0f} s"),
-        ("formal", formal_wall, sum(formal), f"{formal_jobs} jobs, longest task "
-                                             f"{formal[0] if formal else 0:.0f} s"),
+        ("lint, elab, mutants", args.before, None, "given"),
+        ("test", args.test, None, "given"),
+        ("coverage", cov_wall, cov_cpu,
+         f"{coverage_slots} jobs, longest build {max(builds.values()):.0f} s"),
     ]
-    if args.test_cpu is not None:
-        rows[1] = ("test", args.test_cpu / args.cores, args.test_cpu, "CPU over the cores")
-    total = args.before + rows[1][1] + max(cov_wall, formal_wall)
+    if formal:
+        formal_wall = makespan([(str(n), s, 1, None) for n, s in enumerate(formal)], formal_jobs)
+        rows.append(("formal", formal_wall, sum(formal),
+                     f"{formal_jobs} jobs, longest task {formal[0]:.0f} s"))
+
     print(f"{'target':<22} {'wall s':>7} {'cpu s':>7}  basis")
     for name, wall, cpu, basis in rows:
         cpu_text = f"{cpu:7.0f}" if cpu is not None else f"{'':>7}"
         print(f"{name:<22} {wall:7.0f} {cpu_text}  {basis}")
-    print(f"{'total':<22} {total:7.0f}")
+    if not formal:
+        print(f"ci_times: {args.table} has no proof task, so no total")
+        return 1
+    print(f"{'total':<22} {args.before + args.test + max(cov_wall, formal_wall):7.0f}")
     return 0
 
 
@@ -175,8 +176,6 @@ def main():
                       help="wall seconds of lint, elab and mutants on the idle cores")
     idle.add_argument("--test", type=float, required=True,
                       help="wall seconds of make test on the idle cores")
-    idle.add_argument("--test-cpu", type=float, default=None,
-                      help="processor seconds of make test, in place of --test")
     args = parser.parse_args()
     try:
         return write_table(args) if args.command == "table" else estimate(args)
