@@ -1979,9 +1979,10 @@ the full run reached. It chooses tests by a greedy set cover, each step taking t
 most points still wanted per processor second, where the first test of a build also pays for
 the build. Directed lines are chosen first. Lines tagged random are then added only for the
 points that no directed line reaches, because their draws change with their seeds. Of the
-coverage tests, rs_l1_nak_w256_s2 and rf2_020_w256_m1_d32_s2 carry that tag. Each point is kept
-in two chosen tests wherever the full run reached it in two or more, so that a changed draw in
-one test does not lose it. The script checks that the choice reaches every point of the full run
+coverage tests, rs_l1_nak_w256_s2 and rf2_020_w256_m1_d32_s2 carry that tag. Further tests of
+the chosen builds are then added until each point is reached by two chosen tests wherever those
+builds reach it in two or more, so that a changed draw in one test does not lose it. This margin
+adds tests but no build. The script checks that the choice reaches every point of the full run
 and writes it with the processor time of each build and test and the list of points that only
 random lines reach. The first line of the file says that it is generated.
 

@@ -14,9 +14,9 @@ import run_tests  # noqa: E402
 
 RANDOM_TAG = "random"
 
-# Each point is kept in this many chosen tests where the full run reached it
-# in as many, so that a changed draw of one test's random sources does not
-# lose it.
+# Each point is kept in this many chosen tests where the chosen builds reach
+# it in as many, so that a changed draw of one test's random sources does not
+# lose it. The margin adds tests but never a build.
 MARGIN = 2
 
 
@@ -155,12 +155,19 @@ def main():
     # reach
     taken = []
     taken_builds = set()
-    need = {point: min(MARGIN, count) for point, count in by_directed.items()}
     left = greedy(directed, set(by_directed), hits, cost, build_of, build_cost, taken,
-                  taken_builds, need)
-    need = {point: min(MARGIN, by_random[point]) for point in random_only}
+                  taken_builds, {})
     left |= greedy(sorted(random_tests), random_only, hits, cost, build_of, build_cost, taken,
-                   taken_builds, need)
+                   taken_builds, {})
+
+    # Margin within the chosen builds
+    inside = [name for name in hits if build_of[name] in taken_builds]
+    in_reach = collections.Counter(point for name in inside for point in hits[name])
+    need = {point: min(MARGIN, count) for point, count in in_reach.items()}
+    greedy([name for name in directed if name in inside], set(need), hits, cost, build_of,
+           build_cost, taken, taken_builds, need)
+    greedy(sorted(name for name in random_tests if name in inside), set(need), hits, cost,
+           build_of, build_cost, taken, taken_builds, need)
     if left:
         print(f"cov_select: FAIL, {len(left)} points left uncovered")
         return 1
@@ -177,8 +184,8 @@ def main():
         f"# from the per-test data of a full coverage run of {len(hits)} tests in "
         f"{len(build_cost)} builds",
         f"# points reached: {kinds['line']} lines, {kinds['branch']} branches, "
-        f"{kinds['cover']} cover properties, each in {MARGIN} chosen tests where "
-        "the full run had as many",
+        f"{kinds['cover']} cover properties",
+        f"# each point in {MARGIN} chosen tests where the chosen builds reach it in as many",
         f"# CPU seconds: {chosen_cpu:.0f} of {full_cpu:.0f} in builds and runs",
         "# points that only random lines reach:",
     ]
@@ -192,7 +199,7 @@ def main():
         text.append(f"test   {build_of[name]:<16} {name:<40} {cost[name]:>7.1f}")
     with open(args.output, "w", encoding="utf-8") as handle:
         handle.write("\n".join(text) + "\n")
-    print("\n".join(text[:5]))
+    print("\n".join(text[:6]))
     print(f"cov_select: {len(taken)} tests in {len(taken_builds)} builds written to {args.output}")
     return 0
 
