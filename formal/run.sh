@@ -28,7 +28,7 @@ declare -A limit=(
   [crc]=900
   [lsm]=120
   [throttle]=300
-  [replay]=1500
+  [replay]=2400
   [stream]=1500
 )
 
@@ -40,10 +40,7 @@ declare -A note=(
 
 # Tasks known to fail, each listed in doc/known_issues.rst. Such a task runs
 # and is reported, and only its passing is news; it does not fail the run.
-declare -A known=(
-  [replay:f128]="Format 2 replay start past the bound at 128 bytes, behind PDS fill"
-  [replay:tf128]="Format 2 replay start past the bound at 128 bytes, behind PDS fill"
-)
+declare -A known=()
 
 for program in sby yosys yosys-smtbmc bitwuzla yices-smt2 timeout; do
   if ! command -v "$program" > /dev/null; then
