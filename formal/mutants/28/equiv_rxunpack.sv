@@ -32,6 +32,7 @@ module equiv_rxunpack #(
   logic                          resync    [2];
   logic [   BKD_GROUP_LANES-1:0] pds       [2];
   logic                          ue_realign[2];
+  logic [                  15:0] ue_hdr    [2];
 
   `define EQUIV_RXUNPACK_PORTS(copy) \
       .lclk             (lclk), \
@@ -53,7 +54,8 @@ module equiv_rxunpack #(
       .rxu_crc_ok_u3    (crc_ok[copy]), \
       .rxu_resync_u3    (resync[copy]), \
       .rxu_pds_u3       (pds[copy]), \
-      .rxu_ue_realign   (ue_realign[copy])
+      .rxu_ue_realign   (ue_realign[copy]), \
+      .rxu_ue_hdr_u3    (ue_hdr[copy])
 
   bkd_rxunpack #(.RDI_BYTES(RDI_BYTES)) u_original (`EQUIV_RXUNPACK_PORTS(0));
   bkd_rxunpack_mutant #(.RDI_BYTES(RDI_BYTES)) u_mutant (`EQUIV_RXUNPACK_PORTS(1));
@@ -83,6 +85,8 @@ module equiv_rxunpack #(
       assume (u_original.rxu_data_u2 == u_mutant.rxu_data_u2);
       assume (u_original.rxu_out_data_u3 == u_mutant.rxu_out_data_u3);
       assume (u_original.rxu_tails_u1 == u_mutant.rxu_tails_u1);
+      assume (u_original.rxu_held_hdr_u1 == u_mutant.rxu_held_hdr_u1);
+      assume (u_original.u_f2.held_fit_q == u_mutant.u_f2.held_fit_q);
       assume (u_original.u_f2.residue_q == u_mutant.u_f2.residue_q);
       assume (u_original.u_f2.held_crc_q == u_mutant.u_f2.held_crc_q);
     end
@@ -103,6 +107,7 @@ module equiv_rxunpack #(
     assert (resync[0] == resync[1]);
     assert (pds[0] == pds[1]);
     assert (ue_realign[0] == ue_realign[1]);
+    assert (ue_hdr[0] == ue_hdr[1]);
 
     assert (u_original.rxu_framed_q == u_mutant.rxu_framed_q);
     assert (u_original.rxu_raw_q == u_mutant.rxu_raw_q);
@@ -123,11 +128,18 @@ module equiv_rxunpack #(
     assert (u_original.rxu_resync_u1 == u_mutant.rxu_resync_u1);
     assert (u_original.rxu_ue_u1 == u_mutant.rxu_ue_u1);
     assert (u_original.rxu_tails_u1 == u_mutant.rxu_tails_u1);
+    assert (u_original.rxu_held_hdr_u1 == u_mutant.rxu_held_hdr_u1);
+    assert (u_original.rxu_ue_fill_u1 == u_mutant.rxu_ue_fill_u1);
+    assert (u_original.rxu_ue_held_u1 == u_mutant.rxu_ue_held_u1);
+    assert (u_original.rxu_ue_fresh_u1 == u_mutant.rxu_ue_fresh_u1);
+    assert (u_original.rxu_pds_hdr_q == u_mutant.rxu_pds_hdr_q);
     assert (u_original.u_f2.aligned_q == u_mutant.u_f2.aligned_q);
     assert (u_original.u_f2.held_q == u_mutant.u_f2.held_q);
     assert (u_original.u_f2.residue_q == u_mutant.u_f2.residue_q);
     assert (u_original.u_f2.residue_len_q == u_mutant.u_f2.residue_len_q);
     assert (u_original.u_f2.held_crc_q == u_mutant.u_f2.held_crc_q);
+    assert (u_original.u_f2.held_fit_q == u_mutant.u_f2.held_fit_q);
+    assert (u_original.u_f2.residue_words_q == u_mutant.u_f2.residue_words_q);
     assert (u_original.u_f2.phase_q == u_mutant.u_f2.phase_q);
     assert (u_original.u_f2.fill_left_q == u_mutant.u_f2.fill_left_q);
     assert (u_original.u_f2.armed_q == u_mutant.u_f2.armed_q);
@@ -144,6 +156,7 @@ module equiv_rxunpack #(
     assert (u_original.rxu_lane_hdr_u2 == u_mutant.rxu_lane_hdr_u2);
     assert (u_original.rxu_resync_u2 == u_mutant.rxu_resync_u2);
     assert (u_original.rxu_ue_u2 == u_mutant.rxu_ue_u2);
+    assert (u_original.rxu_ue_hdr_u2 == u_mutant.rxu_ue_hdr_u2);
     assert (u_original.rxu_out_valid_u3 == u_mutant.rxu_out_valid_u3);
     assert (u_original.rxu_out_resync_u3 == u_mutant.rxu_out_resync_u3);
     assert (u_original.rxu_out_lanes_u3 == u_mutant.rxu_out_lanes_u3);
@@ -151,6 +164,7 @@ module equiv_rxunpack #(
     assert (u_original.rxu_out_hdr_u3 == u_mutant.rxu_out_hdr_u3);
     assert (u_original.rxu_out_pds_u3 == u_mutant.rxu_out_pds_u3);
     assert (u_original.rxu_out_ue_u3 == u_mutant.rxu_out_ue_u3);
+    assert (u_original.rxu_out_ue_hdr_u3 == u_mutant.rxu_out_ue_hdr_u3);
   end
 
 endmodule
