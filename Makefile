@@ -157,7 +157,7 @@ help:
 	@echo "make mutants               enabled units' mutants (MUTANT_UNITS)"
 	@echo "make mutants-draw          draw the mutant table once"
 	@echo "make model                 Murphi models"
-	@echo "make formal                SymbiYosys proofs (about 5 minutes on 8 cores)"
+	@echo "make formal                SymbiYosys proofs of the CRC, stream, throttle, LSM and replay rules"
 	@echo "make coverage              line, branch and cover point coverage of the RTL"
 	@echo "make coverage-all          every coverage test, each with its own counts"
 	@echo "make coverage-select       choose the coverage tests from make coverage-all"

@@ -579,7 +579,7 @@ pex_sb_sent         pex to lsm  pulse: the LinkMgmt message taken last leaves on
 rxs_nak_only        rxseq to    NAK_SCHEDULED set and ACK_PENDING clear, so that the stream
                     lsm         carries only repeats of the Nak. Lets the L1 or L2 request be
                                 made while the stream runs
-pex_ue_par_timeout  pex to top  pulse: a ParityFeature Req got no answer in 8 ms, joins UE
+pex_ue_par_timeout  pex to top  pulse: a ParityFeature Req reached the 8 ms timeout, joins UE
                                 LSM_TIMEOUT
 lsm_ce_sb_unexp     lsm to top  registered pulse: an LSM dropped an unexpected LinkMgmt message,
                                 joins CE SB_UNEXP with pex_ce_sb_unexp

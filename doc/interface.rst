@@ -1646,7 +1646,7 @@ Bit  Event           Header   Cause
 4    OVERFLOW        yes      receive FIFO full with retry off
 5    RETRAIN_LIM     no       RETRAIN_LIMIT reached
 6    TX_HDR          yes      transmit flit with header byte 0 bits [7:6] = 00b, dropped
-7    REALIGN         yes      Format 2 with retry off, bad fill or bad first flit at realignment
+7    REALIGN         yes      Format 2 with retry off, bad fill, first flit or follower in realignment
 ===  ==============  =======  ===================================================================
 
 The bits of CE_STATUS and CE_MASK are listed below.
