@@ -1197,9 +1197,9 @@ requested, and the model sends the restart beat in the first credit cycle from 2
 Nak, as the replay decision and the retry buffer read allow. Each of 3,000 replays is timed from
 the Nak to the load of its first block and checked against the Format 2 bound of the interface
 specification, section 12.9, less the 4 lclk up to the Ack/Nak register (21, 16 and 14 lclk).
-txpack_nak_sparse_w128 fails with starts of 17 lclk, a known failure (doc/known_issues.rst), and
-the other two pass. With the owed fill counted in the credit, which was tried and withdrawn
-(section 9.1), all three passed with longest starts of 19, 16 and 10 lclk.
+All three pass on the release RTL, with longest starts of 19, 14 and 10 lclk. Before the packer
+counted the owed fill beyond one closing entry (section 9.1), txpack_nak_sparse_w128 saw starts of
+17 lclk.
 
 The rxunpack unit tests whose names contain _hdr_ give 20% of the first flits after a PDS a header
 that the realignment header rule refuses (interface specification, section 8.2) and a good CRC. The
@@ -1427,8 +1427,9 @@ kept for that reason.
 a folder in ``formal/`` with a harness and a ``.sby`` file. A harness reads the units under proof
 from their folders in ``rtl/`` and drives only the ports that it constrains, and the script makes
 every other input free, so a port added to a unit becomes a free input of the proof. The script
-runs ``JOBS`` tasks at a time over all proofs and starts them in the order of ``PROOFS`` in the
-Makefile, longest proof first. It fails when a task fails, ends in an error, stays undecided or
+runs ``JOBS`` tasks at a time over all proofs and starts the longest task first, by the processor
+times of ``dv/times.tsv`` or, for a task that the table lacks, by its proof's time limit, with the
+order of ``PROOFS`` breaking ties. It fails when a task fails, ends in an error, stays undecided or
 passes its time limit, and when a tool or a ``.sby`` file is missing. It prints one verdict line
 per proof with the method and depth of its proof tasks, the wall time from the first task's start
 to the last task's end, and the processor time of its tasks. The last line gives the totals and an
