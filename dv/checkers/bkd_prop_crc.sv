@@ -65,8 +65,9 @@ module bkd_prop_crc #(
   // ==========================================================================
   // Error patterns of one to three bits
   // ==========================================================================
-  // The positions come from a register of the checker, not from $urandom, to
-  // leave the test's random sequence unchanged
+  // The positions come from a register of the checker, which starts from a
+  // seed of its own so that the test's draws are not moved
+  logic [            31:0] draw_seed = bkd_rand_pkg::bkd_seed($sformatf("%m.pattern"));
   logic [            31:0] draw_q;
   logic [MESSAGE_BITS-1:0] pattern;
   logic [            15:0] pattern_low;
@@ -81,7 +82,7 @@ module bkd_prop_crc #(
   endfunction
 
   always_ff @(posedge lclk or negedge rst_n) begin
-    if (!rst_n) draw_q <= 32'h1d87_2b41;
+    if (!rst_n) draw_q <= draw_seed;
     else draw_q <= draw_next(draw_q);
   end
 

@@ -19,6 +19,7 @@ module bkd_channel_model #(
     output logic [    S-1:0] rx_bad
 );
 
+  import bkd_rand_pkg::*;
   import bkd_ref_pkg::*;
 
   localparam logic [3:0] ST_ACTIVE = 4'b0001;
@@ -92,7 +93,7 @@ module bkd_channel_model #(
     logic [S-1:0]     bad;
   } beat_t;
 
-  beat_t              line          [$];
+  beat_t              line                                           [$];
   parity_slots        slots;
   f2_tx_stream        stream;
   longint             bad_unit;
@@ -101,9 +102,14 @@ module bkd_channel_model #(
   longint             header_unit;
   int                 block_in_flit;
   bit                 flit_bad;
-  int                 flips         [$];
+  int                 flips                                          [$];
   logic               trdy_gate;
   longint             cycle;
+
+  // Random streams
+  int unsigned        trdy_stream = bkd_seed($sformatf("%m.trdy"));
+  int unsigned        error_stream = bkd_seed($sformatf("%m.error"));
+  int unsigned        flip_stream = bkd_seed($sformatf("%m.flip"));
 
   initial begin
     slots         = new(0);
@@ -130,8 +136,9 @@ module bkd_channel_model #(
     bit fresh;
     flips.delete();
     while (flips.size() < count) begin
-      position = $urandom_range((format == FMT_68B) ? F2_BYTES * 8 - 1 : COVERED_BITS - 1, 0);
-      fresh    = 1'b1;
+      position =
+          bkd_range(flip_stream, (format == FMT_68B) ? F2_BYTES * 8 - 1 : COVERED_BITS - 1, 0);
+      fresh = 1'b1;
       foreach (flips[i]) if (flips[i] == position) fresh = 1'b0;
       if (fresh) flips.push_back(position);
     end
@@ -167,9 +174,9 @@ module bkd_channel_model #(
               force_flits--;
               bad_unit = stream.unit_of[b];
               choose_forced();
-            end else if (error_every > 0 && $urandom_range(error_every - 1, 0) == 0) begin
+            end else if (error_every > 0 && bkd_range(error_stream, error_every - 1, 0) == 0) begin
               bad_unit = stream.unit_of[b];
-              choose_flips($urandom_range(3, 1));
+              choose_flips(bkd_range(error_stream, 3, 1));
             end
             if (bad_unit == stream.unit_of[b]) flits_corrupted++;
             if (raw[7:6] != 2'b00) payload_seen = 1'b1;
@@ -248,7 +255,7 @@ module bkd_channel_model #(
   always @(posedge clk) begin
     beat_t beat;
     cycle     <= cycle + 1;
-    trdy_gate <= ($urandom_range(99, 0) < trdy_percent);
+    trdy_gate <= (bkd_range(trdy_stream, 99, 0) < trdy_percent);
 
     if (tx_sts != ST_ACTIVE) begin
       slots.n = parity_n;
@@ -294,9 +301,9 @@ module bkd_channel_model #(
               force_flits--;
               flit_bad = 1'b1;
               choose_forced();
-            end else if (error_every > 0 && $urandom_range(error_every - 1, 0) == 0) begin
+            end else if (error_every > 0 && bkd_range(error_stream, error_every - 1, 0) == 0) begin
               flit_bad = 1'b1;
-              choose_flips($urandom_range(3, 1));
+              choose_flips(bkd_range(error_stream, 3, 1));
             end
             if (flit_bad) flits_corrupted++;
           end

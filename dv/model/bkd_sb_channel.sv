@@ -14,6 +14,8 @@ module bkd_sb_channel #(
     output logic [BITS-1:0] rx_data
 );
 
+  import bkd_rand_pkg::*;
+
   // ==========================================================================
   // Settings and counts
   // ==========================================================================
@@ -28,8 +30,10 @@ module bkd_sb_channel #(
     logic [BITS-1:0] data;
   } message_t;
 
-  message_t line      [$];
-  longint   cycle = 0;
+  message_t    line                                           [$];
+  longint      cycle = 0;
+
+  int unsigned ready_stream = bkd_seed($sformatf("%m.ready"));
 
   initial begin
     void'($value$plusargs("SB_LATENCY=%d", latency));
@@ -53,7 +57,7 @@ module bkd_sb_channel #(
         message.data = tx_data;
         line.push_back(message);
       end
-      tx_ready <= ($urandom_range(99, 0) < ready_percent);
+      tx_ready <= (bkd_range(ready_stream, 99, 0) < ready_percent);
       rx_valid <= 1'b0;
       if (line.size() > 0 && line[0].due <= cycle && !hold) begin
         message_t message;

@@ -17,6 +17,7 @@ module bkd_tb_fdi_snk #(
     input  logic [      3:0] state_sts
 );
 
+  import bkd_rand_pkg::*;
   import bkd_ref_pkg::*;
   import bkd_tb_pkg::*;
 
@@ -30,11 +31,12 @@ module bkd_tb_fdi_snk #(
   // ==========================================================================
   // State
   // ==========================================================================
-  flit_t        flit;
-  int           transfer;
-  longint       first_cycle;
-  longint       cycle = 0;
-  logic   [3:0] state_last = ST_RESET;
+  flit_t             flit;
+  int                transfer;
+  longint            first_cycle;
+  longint            cycle = 0;
+  logic        [3:0] state_last = ST_RESET;
+  int unsigned       ready_stream = bkd_seed($sformatf("%m.ready"));
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -127,7 +129,7 @@ module bkd_tb_fdi_snk #(
       else if (sink[SIDE][STACK].stall_every > 0 &&
           (cycle % sink[SIDE][STACK].stall_every) < sink[SIDE][STACK].stall_length)
         ready <= 1'b0;
-      else ready <= ($urandom_range(99, 0) < sink[SIDE][STACK].ready_percent);
+      else ready <= (bkd_range(ready_stream, 99, 0) < sink[SIDE][STACK].ready_percent);
     end
   end
 

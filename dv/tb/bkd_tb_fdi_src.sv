@@ -18,6 +18,7 @@ module bkd_tb_fdi_src #(
     input  logic [      2:0] format
 );
 
+  import bkd_rand_pkg::*;
   import bkd_ref_pkg::*;
   import bkd_tb_pkg::*;
 
@@ -27,21 +28,26 @@ module bkd_tb_fdi_src #(
   // ==========================================================================
   // State
   // ==========================================================================
-  flit_t  flit;
-  flit_t  lane_view          [S];
-  int     lane_count;
-  int     transfer;
-  int     idle;
-  longint cycle = 0;
-  int     made = 0;
-  bit     offered = 1'b0;
-  int     offered_format = 0;
-  bit     rebuild;
+  flit_t       flit;
+  flit_t       lane_view                                      [S];
+  int          lane_count;
+  int          transfer;
+  int          idle;
+  longint      cycle = 0;
+  int          made = 0;
+  bit          offered = 1'b0;
+  int          offered_format = 0;
+  bit          rebuild;
+
+  // Random streams
+  int unsigned flit_stream = bkd_seed($sformatf("%m.flit"));
+  int unsigned lanes_stream = bkd_seed($sformatf("%m.lanes"));
+  int unsigned valid_stream = bkd_seed($sformatf("%m.valid"));
 
   function automatic flit_t make_flit(int fmt);
     flit_t result;
     int    ofs;
-    for (int i = 0; i < FLIT_BITS / 32; i++) result[i*32+:32] = $urandom;
+    for (int i = 0; i < FLIT_BITS / 32; i++) result[i*32+:32] = bkd_next(flit_stream);
 
     // Bytes 8 to 11 name the source and count its flits, so every flit of the
     // run is unique whatever the random streams of other instances do
@@ -52,18 +58,18 @@ module bkd_tb_fdi_src #(
     end
     if (fmt == FMT_68B) begin
       result[F2_PAYLOAD_BITS+:FLIT_BITS-F2_PAYLOAD_BITS] = '0;
-      result[F2_PAYLOAD_BITS+:2]                         = 2'($urandom_range(3, 1));
+      result[F2_PAYLOAD_BITS+:2]                         = 2'(bkd_range(flit_stream, 3, 1));
       return result;
     end
     ofs                = hdr_offset(fmt);
-    result[ofs*8+6+:2] = 2'($urandom_range(3, 1));
+    result[ofs*8+6+:2] = 2'(bkd_range(flit_stream, 3, 1));
     return fdi_view(fmt, result);
   endfunction
 
   // Format 2 transfer: one to S lanes from lane 0, each with its own flit
   function automatic void make_lanes();
     offered_format = FMT_68B;
-    lane_count     = (source[SIDE][STACK].lane_mix == 1) ? $urandom_range(S, 1) : S;
+    lane_count     = (source[SIDE][STACK].lane_mix == 1) ? bkd_range(lanes_stream, S, 1) : S;
     for (int i = 0; i < S; i++) begin
       if (i < lane_count) begin
         lane_view[i] = make_flit(FMT_68B);
@@ -173,8 +179,8 @@ module bkd_tb_fdi_src #(
       end else if (source[SIDE][STACK].enable &&
                    source[SIDE][STACK].sent < source[SIDE][STACK].limit &&
                    state_sts == ST_ACTIVE && format_known() &&
-                   $urandom_range(
-              99, 0
+                   bkd_range(
+              valid_stream, 99, 0
           ) < source[SIDE][STACK].valid_percent) begin
         if (format == FMT_68B) begin
           // A transfer offered but not taken keeps its lanes until it is

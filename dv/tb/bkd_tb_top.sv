@@ -57,6 +57,7 @@ module bkd_tb_top #(
     parameter integer PARTNER     = 0
 );
 
+  import bkd_rand_pkg::*;
   import bkd_ref_pkg::*;
   import bkd_tb_pkg::*;
 

@@ -118,6 +118,8 @@ task automatic test_crc_errors();
   end
 endtask
 
+int unsigned reset_mid_stream = bkd_seed("test_reset_mid");
+
 task automatic test_reset_mid();
   logic [31:0] value;
   logic [31:0] expect_ctrl;
@@ -127,7 +129,7 @@ task automatic test_reset_mid();
   set_sinks(90);
   start_sources(3, flits, 90);
   while (!(source[0][0].sent >= flits / 4)) @(posedge clk);
-  wait_cycles($urandom_range(7, 0));
+  wait_cycles(bkd_range(reset_mid_stream, 7, 0));
 
   // Reset of side A in mid-traffic. Stack 0 of side A offers a flit through
   // the reset and after it, which must not be taken before the stack is

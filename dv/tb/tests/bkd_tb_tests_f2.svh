@@ -665,6 +665,8 @@ endtask
 // Reference model check
 // ============================================================================
 // The stream below lays out its fill byte by byte, apart from f2_fill_end
+int unsigned f2_model_stream = bkd_seed("test_f2_model");
+
 task automatic test_f2_model();
   byte unsigned         stream        [$];
   logic         [511:0] block;
@@ -744,7 +746,7 @@ task automatic test_f2_model();
     if (group == 1) second_group = stream.size();
     for (int k = 0; k < count; k++) begin
       view = '0;
-      for (int i = 0; i < 16; i++) view[i*32+:32] = $urandom;
+      for (int i = 0; i < 16; i++) view[i*32+:32] = bkd_next(f2_model_stream);
       view[F2_PAYLOAD_BITS+:2] = 2'b01;
       hdr                      = hdr_make(2'b01, 1'b0, CMD_EXPLICIT, 8'(flits_in.size() + 1));
       view                     = f2_seal(view, hdr);

@@ -6,7 +6,14 @@
 // ============================================================================
 // Draws
 // ============================================================================
-bit f2random_retry;
+bit          f2random_retry;
+
+// Random streams
+int unsigned f2random_configure_stream = bkd_seed("f2random_configure.settings");
+int unsigned f2random_holdback_stream = bkd_seed("f2random_configure.holdback");
+int unsigned f2random_event_stream = bkd_seed("f2random_event");
+int unsigned f2random_settings_stream = bkd_seed("test_random_f2.settings");
+int unsigned f2random_events_stream = bkd_seed("test_random_f2.events");
 
 // With retry off nothing recovers the beats still on the channel when the
 // RDI leaves Active, so every flit pending then may be lost
@@ -35,21 +42,36 @@ endfunction
 task automatic f2random_configure();
   int         lanes;
   logic [1:0] enabled;
-  f2random_retry = 1'(pin_or_draw("RETRY", ($urandom_range(99, 0) < 70) ? 1 : 0));
+  f2random_retry =
+      1'(pin_or_draw("RETRY", (bkd_range(f2random_configure_stream, 99, 0) < 70) ? 1 : 0));
   if (STACKS == 2) begin
-    half_mask[0] = pin_or_draw("HALF_A", ($urandom_range(99, 0) < 25) ? $urandom_range(3, 1) : 0);
-    half_mask[1] = pin_or_draw("HALF_B", ($urandom_range(99, 0) < 25) ? $urandom_range(3, 1) : 0);
+    half_mask[0] = pin_or_draw(
+        "HALF_A",
+        (bkd_range(
+            f2random_configure_stream, 99, 0
+        ) < 25) ? bkd_range(
+            f2random_configure_stream, 3, 1) : 0
+    );
+    half_mask[1] = pin_or_draw(
+        "HALF_B",
+        (bkd_range(
+            f2random_configure_stream, 99, 0
+        ) < 25) ? bkd_range(
+            f2random_configure_stream, 3, 1) : 0
+    );
   end
-  lanes = pin_or_draw("LANES", $urandom_range(2, 0));
+  lanes = pin_or_draw("LANES", bkd_range(f2random_configure_stream, 2, 0));
   fork
     apb_write(0, BKD_REG_CTRL, f2random_ctrl(0));
     apb_write(1, BKD_REG_CTRL, f2random_ctrl(1));
   join
-  if (PARTNER == 1 && pin_or_draw("HOLDBACK", $urandom_range(99, 0) < 30)) begin
+  if (PARTNER == 1 && pin_or_draw(
+          "HOLDBACK", bkd_range(f2random_holdback_stream, 99, 0) < 30
+      )) begin
     int side;
     int lclk;
-    side = $urandom_range(1, 0);
-    lclk = $urandom_range(2000, 50);
+    side = bkd_range(f2random_holdback_stream, 1, 0);
+    lclk = bkd_range(f2random_holdback_stream, 2000, 50);
     fork
       random_holdback(side, lclk);
     join_none
@@ -89,8 +111,8 @@ task automatic f2random_event(random_event_e kind);
     random_event(kind);
     return;
   end
-  stack = $urandom_range(STACKS - 1, 0);
-  lclk  = $urandom_range(4, 1) * flit_lclk();
+  stack = bkd_range(f2random_event_stream, STACKS - 1, 0);
+  lclk  = bkd_range(f2random_event_stream, 4, 1) * flit_lclk();
   $display("[%0d] event %s, %0d lclk", cycle, kind.name(), lclk);
   @(negedge clk);
   sink[1][stack].hold = 1'b1;
@@ -309,25 +331,48 @@ task automatic test_random_f2();
 
   flits_max     = 1000;
   void'($value$plusargs("FLITS_MAX=%d", flits_max));
-  flits = pin_or_draw("FLITS", $urandom_range(flits_max, flits_max / 5));
-  valid_percent = pin_or_draw("VALID", $urandom_range(100, 30));
-  ready_percent = pin_or_draw("READY", f2random_retry ? $urandom_range(100, 50) : 100);
-  random_trdy = pin_or_draw("TRDY", ($urandom_range(99, 0) < 50) ? $urandom_range(100, 60) : 100);
+  flits = pin_or_draw("FLITS", bkd_range(f2random_settings_stream, flits_max, flits_max / 5));
+  valid_percent = pin_or_draw("VALID", bkd_range(f2random_settings_stream, 100, 30));
+  ready_percent =
+      pin_or_draw("READY", f2random_retry ? bkd_range(f2random_settings_stream, 100, 50) : 100);
+  random_trdy = pin_or_draw(
+      "TRDY",
+      (bkd_range(
+          f2random_settings_stream, 99, 0
+      ) < 50) ? bkd_range(
+          f2random_settings_stream, 100, 60) : 100
+  );
   error_every = pin_or_draw(
-      "ERR", (f2random_retry && $urandom_range(99, 0) < 60) ? $urandom_range(400, 20) : 0);
-  latency = pin_or_draw("LAT", $urandom_range(200, 4));
+      "ERR",
+      (f2random_retry && bkd_range(
+          f2random_settings_stream, 99, 0
+      ) < 60) ? bkd_range(
+          f2random_settings_stream, 400, 20) : 0
+  );
+  latency = pin_or_draw("LAT", bkd_range(f2random_settings_stream, 200, 4));
   random_parity = pin_or_draw(
-      "PARITY", ($urandom_range(99, 0) < 40) ? (1 << $urandom_range($clog2(MODULES), 0)) : 0);
-  gap = pin_or_draw("GAP", ($urandom_range(99, 0) < 20) ? $urandom_range(20, 1) : 0);
-  events = $urandom_range(4, 0);
+      "PARITY",
+      (bkd_range(
+          f2random_settings_stream, 99, 0
+      ) < 40) ? (1 << bkd_range(
+          f2random_settings_stream, $clog2(MODULES), 0)) : 0
+  );
+  gap = pin_or_draw(
+      "GAP",
+      (bkd_range(
+          f2random_settings_stream, 99, 0
+      ) < 20) ? bkd_range(
+          f2random_settings_stream, 20, 1) : 0
+  );
+  events = bkd_range(f2random_events_stream, 4, 0);
   for (int i = 0; i < events; i++) begin
     do
-    kind = random_event_e'($urandom_range(EV_STALL, EV_PHY_RETRAIN));
+    kind = random_event_e'(bkd_range(f2random_events_stream, EV_STALL, EV_PHY_RETRAIN));
     while (kind == EV_LINKRESET && STACKS == 1);
     kinds.push_back(kind);
   end
-  if (PARTNER == 1 && random_parity == 0 && $urandom_range(99, 0) < 40)
-    kinds.push_back(random_event_e'($urandom_range(EV_DISABLED, EV_L2)));
+  if (PARTNER == 1 && random_parity == 0 && bkd_range(f2random_events_stream, 99, 0) < 40)
+    kinds.push_back(random_event_e'(bkd_range(f2random_events_stream, EV_DISABLED, EV_L2)));
   if (pinned_events(pinned)) kinds = pinned;
   random_events = kinds.size();
   $display(

@@ -1511,6 +1511,8 @@ function automatic bit link_par_n_legal(logic [2:0] n);
 endfunction
 
 // Run with a long +TRAIN: the first part runs while the RDI is in Reset
+int unsigned lk_reg_access_stream = bkd_seed("test_lk_reg_access");
+
 task automatic test_lk_reg_access();
   link_reg_t        map             [$];
   logic      [11:0] unmapped        [$];
@@ -1578,17 +1580,17 @@ task automatic test_lk_reg_access();
 
   // Byte strobes on RW registers
   for (int strobe = 0; strobe < 16; strobe++) begin
-    written                                       = $urandom & BKD_CTRL_RW_MASK;
-    written[BKD_CTRL_HOLDBACK_BIT]                = 1'b0;
+    written = bkd_next(lk_reg_access_stream) & BKD_CTRL_RW_MASK;
+    written[BKD_CTRL_HOLDBACK_BIT] = 1'b0;
     written[BKD_CTRL_PAR_N_LSB+:BKD_CTRL_PAR_N_W] = 3'd1;
-    mask                                          = link_strobe_mask(4'(strobe));
+    mask = link_strobe_mask(4'(strobe));
     apb_read(0, BKD_REG_CTRL, value);
     expect_ctrl = ((value & ~mask) | (written & mask)) & BKD_CTRL_RW_MASK;
     link_expect_access(0, 1'b1, BKD_REG_CTRL, written, 4'(strobe), 1'b0, 0, $sformatf(
                        "CTRL write with PSTRB %h", strobe));
     expect_register(0, BKD_REG_CTRL, '1, expect_ctrl, $sformatf("CTRL after PSTRB %h", strobe));
     apb_read(0, BKD_REG_CE_MASK, value);
-    written = $urandom;
+    written = bkd_next(lk_reg_access_stream);
     link_expect_access(0, 1'b1, BKD_REG_CE_MASK, written, 4'(strobe), 1'b0, 0, $sformatf(
                        "CE_MASK write with PSTRB %h", strobe));
     expect_register(0, BKD_REG_CE_MASK, '1, ((value & ~mask) | (written & mask)) & 32'h3F,

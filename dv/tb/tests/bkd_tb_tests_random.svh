@@ -20,12 +20,23 @@ int random_trdy = 100;
 int random_events = 0;
 int random_parity = 0;
 
+// Random streams
+int unsigned random_setup_stream = bkd_seed("random_setup");
+int unsigned random_exit_stream = bkd_seed("random_exit_through_reset");
+int unsigned random_event_stream = bkd_seed("random_event");
+int unsigned random_holdback_stream = bkd_seed("test_random.holdback");
+int unsigned random_settings_stream = bkd_seed("test_random.settings");
+int unsigned random_events_stream = bkd_seed("test_random.events");
+int unsigned random_gap_stream = bkd_seed("test_random.gap");
+
 // Drawn before the control registers are written
 function automatic void random_setup();
-  expect_format = $urandom_range(FMT_LAT_FULL, FMT_STD_END);
+  expect_format = bkd_range(random_setup_stream, FMT_LAT_FULL, FMT_STD_END);
   if (STACKS == 2) begin
-    half_mask[0] = ($urandom_range(99, 0) < 25) ? $urandom_range(3, 1) : 0;
-    half_mask[1] = ($urandom_range(99, 0) < 25) ? $urandom_range(3, 1) : 0;
+    half_mask[0] = (bkd_range(random_setup_stream, 99, 0) < 25) ?
+        bkd_range(random_setup_stream, 3, 1) : 0;
+    half_mask[1] = (bkd_range(random_setup_stream, 99, 0) < 25) ?
+        bkd_range(random_setup_stream, 3, 1) : 0;
   end
 endfunction
 
@@ -63,7 +74,7 @@ task automatic random_exit_through_reset(logic [3:0] request, logic [3:0] state)
     waited++;
   end
   if (waited >= 50000) finish_test(1'b0, $sformatf("RDI state %h not entered", state));
-  wait_cycles($urandom_range(300, 20));
+  wait_cycles(bkd_range(random_exit_stream, 300, 20));
   @(negedge clk);
   for (int x = 0; x < 2; x++) for (int s = 0; s < STACKS; s++) state_request[x][s] = BKD_REQ_ACTIVE;
   wait_link_up(40000, "exit through Reset");
@@ -86,7 +97,7 @@ task automatic random_event(random_event_e kind);
     EV_SW_RETRAIN: begin
       random_trdy_off();
       retrains_before = u_phy.retrains;
-      software_retrain($urandom_range(1, 0));
+      software_retrain(bkd_range(random_event_stream, 1, 0));
       wait_retrain(retrains_before, "software retrain");
     end
     EV_L1: begin
@@ -99,23 +110,23 @@ task automatic random_event(random_event_e kind);
         waited++;
       end
       if (waited >= 50000) finish_test(1'b0, "L1 not entered");
-      wait_cycles($urandom_range(300, 20));
+      wait_cycles(bkd_range(random_event_stream, 300, 20));
       for (int x = 0; x < 2; x++)
       for (int s = 0; s < STACKS; s++) state_request[x][s] = BKD_REQ_ACTIVE;
       wait_link_up(40000, "L1 exit");
     end
     EV_LINKRESET: begin
-      stack           = $urandom_range(STACKS - 1, 0);
+      stack           = bkd_range(random_event_stream, STACKS - 1, 0);
       closures_before = session_closures[stack];
       set_request(0, stack, BKD_REQ_LINKRESET);
-      if ($urandom_range(1, 0)) state_request[1][stack] = BKD_REQ_LINKRESET;
+      if (bkd_range(random_event_stream, 1, 0)) state_request[1][stack] = BKD_REQ_LINKRESET;
       waited = 0;
       while (session_closures[stack] == closures_before && waited < 20000) begin
         @(posedge clk);
         waited++;
       end
       if (waited >= 20000) finish_test(1'b0, $sformatf("stack %0d LinkReset not reached", stack));
-      wait_cycles($urandom_range(300, 20));
+      wait_cycles(bkd_range(random_event_stream, 300, 20));
       set_request(0, stack, BKD_REQ_ACTIVE);
       state_request[1][stack] = BKD_REQ_ACTIVE;
       wait_link_up(40000, "stack restart");
@@ -123,8 +134,8 @@ task automatic random_event(random_event_e kind);
     EV_L2:       random_exit_through_reset(BKD_REQ_L2, BKD_ST_L2);
     EV_DISABLED: random_exit_through_reset(BKD_REQ_DISABLED, BKD_ST_DISABLED);
     EV_STALL: begin
-      stack = $urandom_range(STACKS - 1, 0);
-      lclk  = $urandom_range(60, 1) * flit_lclk();
+      stack = bkd_range(random_event_stream, STACKS - 1, 0);
+      lclk  = bkd_range(random_event_stream, 60, 1) * flit_lclk();
       @(negedge clk);
       sink[1][stack].hold = 1'b1;
       wait_cycles(lclk);
@@ -143,28 +154,32 @@ task automatic test_random();
   int            valid_percent;
   int            ready_percent;
   int            latency;
-  if (PARTNER == 1 && $urandom_range(99, 0) < 30)
-    random_holdback($urandom_range(1, 0), $urandom_range(2000, 50));
+  if (PARTNER == 1 && bkd_range(random_holdback_stream, 99, 0) < 30)
+    random_holdback(bkd_range(random_holdback_stream, 1, 0), bkd_range(
+                    random_holdback_stream, 2000, 50));
   wait_link_up(40000, "bring-up");
   session_watch = 1'b1;
 
   // Draws
-  flits         = $urandom_range(4000, 800);
-  valid_percent = $urandom_range(100, 30);
-  ready_percent = $urandom_range(100, 50);
-  random_trdy   = ($urandom_range(99, 0) < 50) ? $urandom_range(100, 60) : 100;
-  error_every   = ($urandom_range(99, 0) < 60) ? $urandom_range(400, 20) : 0;
-  latency       = $urandom_range(200, 4);
-  random_parity = ($urandom_range(99, 0) < 30) ? (1 << $urandom_range($clog2(MODULES), 0)) : 0;
-  random_events = $urandom_range(4, 0);
+  flits = bkd_range(random_settings_stream, 4000, 800);
+  valid_percent = bkd_range(random_settings_stream, 100, 30);
+  ready_percent = bkd_range(random_settings_stream, 100, 50);
+  random_trdy = (bkd_range(random_settings_stream, 99, 0) < 50) ?
+      bkd_range(random_settings_stream, 100, 60) : 100;
+  error_every = (bkd_range(random_settings_stream, 99, 0) < 60) ?
+      bkd_range(random_settings_stream, 400, 20) : 0;
+  latency = bkd_range(random_settings_stream, 200, 4);
+  random_parity = (bkd_range(random_settings_stream, 99, 0) < 30) ?
+      (1 << bkd_range(random_settings_stream, $clog2(MODULES), 0)) : 0;
+  random_events = bkd_range(random_events_stream, 4, 0);
   for (int i = 0; i < random_events; i++) begin
     do
-    kind = random_event_e'($urandom_range(EV_STALL, EV_PHY_RETRAIN));
+    kind = random_event_e'(bkd_range(random_events_stream, EV_STALL, EV_PHY_RETRAIN));
     while ((kind == EV_LINKRESET && STACKS == 1) || (kind == EV_L1 && random_parity > 0));
     kinds.push_back(kind);
   end
-  if (PARTNER == 1 && random_parity == 0 && $urandom_range(99, 0) < 40)
-    kinds.push_back(random_event_e'($urandom_range(EV_DISABLED, EV_L2)));
+  if (PARTNER == 1 && random_parity == 0 && bkd_range(random_events_stream, 99, 0) < 40)
+    kinds.push_back(random_event_e'(bkd_range(random_events_stream, EV_DISABLED, EV_L2)));
   $display(
       "  random: format %0d half %0d %0d flits %0d valid %0d%% ready %0d%% trdy %0d%% error 1 in %0d latency %0d parity %0d events %p",
       expect_format, half_mask[0], half_mask[1], flits, valid_percent, ready_percent, random_trdy,
@@ -178,7 +193,8 @@ task automatic test_random();
   set_sinks(ready_percent);
   for (int x = 0; x < 2; x++) begin
     for (int s = 0; s < STACKS; s++) begin
-      source[x][s].gap_cycles = ($urandom_range(99, 0) < 20) ? $urandom_range(20, 1) : 0;
+      source[x][s].gap_cycles = (bkd_range(random_gap_stream, 99, 0) < 20) ?
+          bkd_range(random_gap_stream, 20, 1) : 0;
     end
   end
   random_trdy_on();

@@ -11,8 +11,14 @@
 // ============================================================================
 // Draws
 // ============================================================================
-int stress_format;
-int stress_lane_mix;
+int          stress_format;
+int          stress_lane_mix;
+
+// Random streams
+int unsigned stress_configure_stream = bkd_seed("stress_configure");
+int unsigned stress_settings_stream = bkd_seed("test_stress.settings");
+int unsigned stress_events_stream = bkd_seed("test_stress.events");
+int unsigned stress_gap_stream = bkd_seed("test_stress.gap");
 
 // Drawn value, or the plusarg's value when it is given
 function automatic int pin_or_draw(string name, int drawn);
@@ -40,12 +46,29 @@ endfunction
 task automatic stress_configure();
   logic [5:0] formats;
   stress_format = pin_or_draw(
-      "FORMAT", ($urandom_range(99, 0) < 35) ? FMT_68B : $urandom_range(FMT_LAT_FULL, FMT_STD_END));
+      "FORMAT",
+      (bkd_range(
+          stress_configure_stream, 99, 0
+      ) < 35) ? FMT_68B : bkd_range(
+          stress_configure_stream, FMT_LAT_FULL, FMT_STD_END)
+  );
   if (STACKS == 2) begin
-    half_mask[0] = pin_or_draw("HALF_A", ($urandom_range(99, 0) < 25) ? $urandom_range(3, 1) : 0);
-    half_mask[1] = pin_or_draw("HALF_B", ($urandom_range(99, 0) < 25) ? $urandom_range(3, 1) : 0);
+    half_mask[0] = pin_or_draw(
+        "HALF_A",
+        (bkd_range(
+            stress_configure_stream, 99, 0
+        ) < 25) ? bkd_range(
+            stress_configure_stream, 3, 1) : 0
+    );
+    half_mask[1] = pin_or_draw(
+        "HALF_B",
+        (bkd_range(
+            stress_configure_stream, 99, 0
+        ) < 25) ? bkd_range(
+            stress_configure_stream, 3, 1) : 0
+    );
   end
-  stress_lane_mix = pin_or_draw("LANES", $urandom_range(2, 0));
+  stress_lane_mix = pin_or_draw("LANES", bkd_range(stress_configure_stream, 2, 0));
 
   formats         = (stress_format == FMT_LAT_FULL) ? ALL_FORMATS : 6'(1 << (stress_format - 1));
   fork
@@ -92,19 +115,36 @@ task automatic test_stress();
   session_watch = 1'b1;
 
   // Draws
-  flits = pin_or_draw("FLITS", $urandom_range(4000, 800));
-  valid_percent = pin_or_draw("VALID", $urandom_range(100, 30));
-  ready_percent = pin_or_draw("READY", $urandom_range(100, 50));
-  random_trdy = pin_or_draw("TRDY", ($urandom_range(99, 0) < 50) ? $urandom_range(100, 60) : 100);
-  error_every = pin_or_draw("ERR", ($urandom_range(99, 0) < 60) ? $urandom_range(400, 20) : 0);
-  latency = pin_or_draw("LAT", $urandom_range(200, 4));
+  flits = pin_or_draw("FLITS", bkd_range(stress_settings_stream, 4000, 800));
+  valid_percent = pin_or_draw("VALID", bkd_range(stress_settings_stream, 100, 30));
+  ready_percent = pin_or_draw("READY", bkd_range(stress_settings_stream, 100, 50));
+  random_trdy = pin_or_draw(
+      "TRDY",
+      (bkd_range(
+          stress_settings_stream, 99, 0
+      ) < 50) ? bkd_range(
+          stress_settings_stream, 100, 60) : 100
+  );
+  error_every = pin_or_draw(
+      "ERR",
+      (bkd_range(
+          stress_settings_stream, 99, 0
+      ) < 60) ? bkd_range(
+          stress_settings_stream, 400, 20) : 0
+  );
+  latency = pin_or_draw("LAT", bkd_range(stress_settings_stream, 200, 4));
   random_parity = pin_or_draw(
-      "PARITY", ($urandom_range(99, 0) < 30) ? (1 << $urandom_range($clog2(MODULES), 0)) : 0);
+      "PARITY",
+      (bkd_range(
+          stress_settings_stream, 99, 0
+      ) < 30) ? (1 << bkd_range(
+          stress_settings_stream, $clog2(MODULES), 0)) : 0
+  );
   gap = pin_or_draw("GAP", -1);
-  events = $urandom_range(4, 0);
+  events = bkd_range(stress_events_stream, 4, 0);
   for (int i = 0; i < events; i++) begin
     do
-    kind = random_event_e'($urandom_range(EV_STALL, EV_PHY_RETRAIN));
+    kind = random_event_e'(bkd_range(stress_events_stream, EV_STALL, EV_PHY_RETRAIN));
     while ((kind == EV_LINKRESET && STACKS == 1) || (kind == EV_L1 && random_parity > 0));
     kinds.push_back(kind);
   end
@@ -125,7 +165,8 @@ task automatic test_stress();
   set_sinks(ready_percent);
   for (int x = 0; x < 2; x++) begin
     for (int s = 0; s < STACKS; s++) begin
-      source[x][s].gap_cycles = ($urandom_range(99, 0) < 20) ? $urandom_range(20, 1) : 0;
+      source[x][s].gap_cycles = (bkd_range(stress_gap_stream, 99, 0) < 20) ?
+          bkd_range(stress_gap_stream, 20, 1) : 0;
       if (gap >= 0) source[x][s].gap_cycles = gap;
     end
   end

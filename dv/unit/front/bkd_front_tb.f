@@ -1,4 +1,5 @@
 +incdir+rtl/include
+dv/model/bkd_rand_pkg.sv
 rtl/common/bkd_popcount.v
 rtl/common/bkd_crc16_blk.v
 rtl/fdi/bkd_fdi_txq.v
