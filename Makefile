@@ -49,9 +49,13 @@ TEST_LIMIT ?= 300
 T          ?=
 TAGS       ?=
 
-# Seed sweep of the Format 2 random task, outside CI
-N     ?= 100
-FIRST ?= 100000
+# Seed sweep of a random task, outside CI. GROUP is f2 (+TEST=random_f2) or
+# f36 (+TEST=random), and CYCLES and FLITS_MAX shorten the runs when given.
+N         ?= 100
+FIRST     ?= 100000
+GROUP     ?= f2
+CYCLES    ?=
+FLITS_MAX ?=
 
 # ----------------------------------------------------------------------------
 # Formal proofs
@@ -139,7 +143,8 @@ all: lint test elab
 help:
 	@echo "make lint                  Verilator, slang and Verible format check"
 	@echo "make test [T=a,b] [TAGS=x] run dv/tests.list in parallel"
-	@echo "make sweep [N=n] [FIRST=s] seeds of the Format 2 random task over drawn builds"
+	@echo "make sweep [GROUP=f2|f36] [N=n] [FIRST=s] [CYCLES=c] [FLITS_MAX=f]"
+	@echo "                           seeds of a random task over drawn builds"
 	@echo "make elab                  synthesis read of each shipped build"
 	@echo "make mutants               enabled units' mutants (MUTANT_UNITS)"
 	@echo "make mutants-draw          draw the mutant table once"
@@ -210,8 +215,9 @@ test:
 	    --name '$(T)' --tags '$(TAGS)'
 
 sweep:
-	@python3 scripts/sweep.py --n $(N) --first $(FIRST) --jobs $(JOBS) --sim $(SIM_RUN) \
-	    --out $(BUILD)/sweep --limit $(TEST_LIMIT)
+	@python3 scripts/sweep.py --group $(GROUP) --n $(N) --first $(FIRST) --jobs $(JOBS) \
+	    --sim $(SIM_RUN) --out $(BUILD)/sweep-$(GROUP) --limit $(TEST_LIMIT) \
+	    $(if $(CYCLES),--cycles $(CYCLES)) $(if $(FLITS_MAX),--flits-max $(FLITS_MAX))
 
 # ----------------------------------------------------------------------------
 # Elaboration by synthesis
