@@ -107,7 +107,8 @@ def draw_values(text):
     if error:
         values["error"] = int(error.group(1))
     events = re.search(r"events '\{(.*)\}", text)
-    values["events"] = [word.strip() for word in events.group(1).split(",")] if events else []
+    values["events"] = [word.strip() for word in events.group(1).split(",") if word.strip()] \
+        if events else []
     return values
 
 
