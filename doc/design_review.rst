@@ -13,8 +13,9 @@ listed in section 4, and all six are fixed. Section numbers in the "Fix" columns
 interface specification. The "Covered by" column names tests of ``dv/tests.list``, unit tests by
 their name pattern, and the Murphi models (the retry and sideband models, described in
 doc/models.rst). A test marked "planned" does not exist yet, and a known failure is listed in
-doc/known_issues.rst. Section 5 lists the faults found while the Format 2 datapath was built, and
-section 6 those found by the release verification of Format 2, the proofs and the seed sweep.
+doc/known_issues.rst. Section 5 lists the faults found while the Format 2 datapath was built,
+section 6 those found by the release verification of Format 2, the proofs and the seed sweep, and
+section 7 those found in the closure of the release.
 
 2. First review
 ===============
@@ -387,9 +388,9 @@ faults listed below. Each was shown by a failing case and fixed at its cause.
 =======================================
 
 The stress runs, the seed sweep of the Format 2 random task, the replay proof and the goodput
-measurement raised the cases listed below. Four are fixed at their cause. RV-3 has no fix in this
-release because the fix that was built broke another rule, and RV-6 is a property of the retry
-rules.
+measurement raised the cases listed below. Four were fixed at their cause. RV-3 was fixed in the
+closure of the release (section 7, RC-2 and RC-3), after a first fix broke another rule, and RV-6
+is a property of the retry rules.
 
 .. list-table::
    :header-rows: 1
@@ -432,11 +433,11 @@ rules.
        PDS in every idle credit cycle. The packer's credit counted residue entries but not the
        fill owed after each closing entry, and the first replayed block reached the RDI output
        register 17 lclk after the Ack/Nak register against the bound of 16 (replay proof).
-     - None in this release. A credit that also counted the owed fill while the residue held at
-       least 2S entries met the bound, but left the RDI idle inside a stream in a random run, and
-       was withdrawn. The 1-lclk miss is listed in doc/known_issues.rst, section 5.
-     - replay proof tasks f128 and tf128 (known failures), txpack_nak_sparse_w128 and
-       rs_f2_replay_bound_2_w128_m2_d111_s1 (known failures), rs_f2_gap_1_w128_m1_d192_s1
+     - A credit that counted the owed fill while the residue held at least 2S entries met the
+       bound, but left the RDI idle inside a stream in a random run, and was withdrawn. The fix
+       that stands is RC-2 with RC-3 of section 7.
+     - replay proof tasks f128 and tf128, txpack_nak_sparse_w128,
+       rs_f2_replay_bound_2_w128_m2_d111_s1, rs_f2_gap_1_w128_m1_d192_s1
    * - RV-4
      - serious
      - Stack LinkReset with retry off while flits of the stack are still on the main band and the
@@ -465,3 +466,80 @@ rules.
        is lost or delivered twice. The effect is listed in doc/known_issues.rst, section 4, and the
        goodput that go-back-N allows is calculated in the architecture, section 7.
      - f2_goodput_dual (known failure, goodput below 85%)
+
+7. Faults found in the release closure
+======================================
+
+The closure of release 1.0 fixed the open items of section 6 at their cause and raised the cases
+listed below. Each is fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - RC-1
+     - serious
+     - A Format 2 receiver that lost the first flit after a pause tests beats whose first data
+       lane lies inside a flit. A window there that meets the header rule and passes CRC, about
+       1.4 x 10^-6 per tested beat with retry on, was taken at once. Its Ack or Nak was applied,
+       and a false Ack in range purges flits that the partner never received (RV-2).
+     - A candidate is confirmed only by the flit position that follows it on its grid, and
+       neither flit's Ack or Nak is applied nor payload delivered before then. A candidate whose
+       follower fails is passed by (8.2). About 2.0 x 10^-12 per tested beat remains.
+     - txcrc_false_lock_dual, txcrc_false_lock_w128_dual, realign2_pair_dual,
+       realign2_pair_w128_dual, realign2_time_*, rxunpack_*_follow* unit tests,
+       the unpacker checker
+   * - RC-2
+     - minor
+     - RV-3: a Format 2 replay at 128 bytes after sparse traffic started 17 lclk after the Ack/Nak
+       register against the bound of 16, behind the fill of several PDS closing entries.
+     - The packer counts the fill owed by closed streams, less that of one closing entry, against
+       its credit. The arbiter closes a dry stream with a PDS that needs no credit and holds back
+       its idle PDS while a replay is pending, so the restart closes the stream (12.9).
+     - replay proof tasks f64, tf64, f128, tf128 and f256, txpack_nak_sparse_w128,
+       rs_f2_replay_bound_2_w128_m2_d111_s1, rs_f2_gap_1_w128_m1_d192_s1
+   * - RC-3
+     - minor
+     - The first form of the RC-2 fix cut the Format 2 credit below a beat while owed fill held it
+       back. Two streams closed back to back, the arbiter opened a new one with a short beat, and
+       the RDI idled one lclk inside the stream (rf2_020_w256_m1_d32_s2 on the named streams).
+     - While owed fill holds the credit back, the packer gives credit in whole beats, so a
+       stream is either fed whole beats or closed by the arbiter's dry close (architecture,
+       section 4.3).
+     - rf2_020_w256_m1_d32_s2, a_f2_no_idle_in_stream of the packer checker in every test
+   * - RC-4
+     - minor
+     - The exchange, LinkMgmt and ParityFeature timers expired after exactly 8*LCLK_KHZ lclk,
+       the -0% edge of the 8 ms (-0%/+50%) timeout, so a slightly fast clock or an early compare
+       expires under 8 ms.
+     - Each timer counts 10*LCLK_KHZ lclk, the middle of the window, with the stall messages still
+       every 4 ms (10.3, 10.4, 11.1).
+     - lk_pex_edge_*, lk_lsm_edge_* and lk_parity_timer_* at LCLK_KHZ 40, 50 and 64,
+       the exchange and LSM checkers
+   * - RC-5
+     - minor
+     - The end check of the Format 2 random task wanted a Nak for every flit that arrived with a
+       bad CRC. A Nak scheduled for a corrupted NOP is cleared by the next accepted payload flit
+       (12.2), so two sweep seeds failed on a correct design.
+     - Each Ack or Nak header that the RTL sends is checked against the reference receiver's Nak
+       state at that time, and a Nak that stays due is required.
+     - rs_f2_nak_check_1_w256_m4_d32_s1, rs_f2_nak_check_2_w128_m4_d192_s1, rf2_* lines
+   * - RC-6
+     - minor
+     - A seed line drew another run after any testbench change, because every source drew from
+       the simulator's shared random streams, so a recorded failing seed did not repeat.
+     - Every random source draws from its own stream, seeded from the line's seed and the
+       source's name (``dv/model/bkd_rand_pkg.sv``).
+     - every rnd_, rf2_ and rs_ line, and the repeat check of the test plan, section 3.10
+   * - RC-7
+     - minor
+     - With the realignment rule of RC-1, the L1 runs behind a Nak corrupted the flit that follows
+       the first flit after a PDS. That flit is now the follower, so both are passed by with no
+       Nak, and the runs no longer reached the case of RV-1.
+     - The runs corrupt the third flit position after the PDS.
+     - pg_l1_nak_f2_w64_s1, pg_l1_nak_f2_w128_s1, pg_l1_nak_f2_w128_dual, pg_l1_nak_f2_w256_s1
