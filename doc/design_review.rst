@@ -422,9 +422,10 @@ is a property of the retry rules.
        rs_f2_crc_w128_s2 the wire monitor took the flits framed after such a lock for transmit
        faults.
      - A realignment header must meet B0[4] = 0, B1[7:6] = 00b and a command other than 00b, and
-       with retry off command 01b and a zero sequence field apart from B1[0] (8.2). About
-       1.4 x 10^-6 per hunted beat remains with retry on (known issues, section 4). The wire
-       monitor checks the transmit CRC at the sender and the receive CRC on the sender's grid.
+       with retry off command 01b and a zero sequence field apart from B1[0] (8.2). The
+       1.4 x 10^-6 per hunted beat that this left with retry on is closed by RC-1 of section 7.
+       The wire monitor checks the transmit CRC at the sender and the receive CRC on the sender's
+       grid.
      - realign_refused_w128_dual, realign_refused_cmd_dual, txcrc_false_lock_dual,
        txcrc_false_lock_w128_dual, rxunpack_f2_*_hdr_*, rs_f2_crc_w128_s2
    * - RV-3
