@@ -897,7 +897,8 @@ also from the cycle in which the LSM sends LM Rsp Active on its way to Active. T
 enter Active up to one sideband latency before the local LSM and send flits at once, and those
 flits must not be dropped. In any other state its in-sequence flits are accepted, acknowledged and
 dropped. The FIFOs are flushed only on paths through Reset, LinkReset, Disabled or LinkError, and
-never while the FIFO keeps its flits.
+never while the FIFO keeps its flits. In L2 a FIFO stores no new flit, but the flits that it
+already holds were acknowledged and are still delivered until such a path flushes it.
 
 10.4 Parity handshake
 ---------------------

@@ -565,7 +565,7 @@ module bkd_tb_top #(
 
   function automatic bit fifo_kept(logic [3:0] state);
     return state == BKD_ST_ACTIVE || state == BKD_ST_PMNAK || state == BKD_ST_RETRAIN ||
-        state == BKD_ST_L1;
+        state == BKD_ST_L1 || state == BKD_ST_L2;
   endfunction
 
   always @(posedge clk) begin
