@@ -664,13 +664,43 @@ endtask
 // ============================================================================
 // Reference model check
 // ============================================================================
+// Retry-off receive of a whole stream
+function automatic void f2_model_noretry(input byte unsigned stream[$], output int fills,
+                                         output int realigns, output logic [15:0] header,
+                                         output longint position);
+  logic         [511:0] block;
+  f2_rx_stream          rx;
+  f2_rx_event_t         event_in;
+  rx       = new();
+  rx.retry = 1'b0;
+  fills    = 0;
+  realigns = 0;
+  header   = '0;
+  position = -1;
+  for (int b = 0; b < stream.size() / 64; b++) begin
+    for (int i = 0; i < 64; i++) block[i*8+:8] = stream[b*64+i];
+    rx.block(block, 1'b0);
+    if ((b + 1) % S == 0) rx.end_beat();
+    while (rx.next(
+        8'd0, event_in
+    )) begin
+      if (event_in.kind == RXE_FILL_ERROR) fills++;
+      if (event_in.kind == RXE_REALIGN_ERROR) begin
+        realigns++;
+        header   = event_in.hdr;
+        position = event_in.position;
+      end
+    end
+  end
+endfunction
+
 // The stream below lays out its fill byte by byte, apart from f2_fill_end
 task automatic test_f2_model();
-  byte unsigned         stream        [$];
+  byte unsigned         stream           [$];
   logic         [511:0] block;
   flit_t                view;
-  flit_t                flits_in      [$];
-  int                   pds_at        [$];
+  flit_t                flits_in         [$];
+  int                   pds_at           [$];
   int                   beat_bytes;
   f2_tx_stream          tx;
   f2_rx_stream          rx;
@@ -684,6 +714,10 @@ task automatic test_f2_model();
   int                   second_group;
   int                   found_fill;
   int                   found_realign;
+  int                   flit_at          [$];
+  logic         [ 15:0] first_header;
+  logic         [ 15:0] realign_header;
+  longint               realign_position;
 
   // CRC check values of the specification
   view       = '0;
@@ -749,6 +783,7 @@ task automatic test_f2_model();
       hdr                      = hdr_make(2'b01, 1'b0, CMD_EXPLICIT, 8'(flits_in.size() + 1));
       view                     = f2_seal(view, hdr);
       flits_in.push_back(view);
+      flit_at.push_back(stream.size());
       for (int i = 0; i < F2_BYTES; i++) stream.push_back(view[i*8+:8]);
     end
     if (group == 0) pds_at_first = stream.size();
@@ -807,31 +842,44 @@ task automatic test_f2_model();
   if (taken != flits_in.size() || found_pds != 3)
     report_error($sformatf("receive model: %0d flits and %0d PDS", taken, found_pds));
 
-  // Retry off: byte 10 after the first PDS made non-zero, then the first flit
-  // of the next group corrupted, each found once
-  stream[pds_at_first+10] ^= 8'h02;
-  stream[second_group+5] ^= 8'h01;
-  rx            = new();
-  rx.retry      = 1'b0;
-  found_fill    = 0;
-  found_realign = 0;
-  for (int b = 0; b < stream.size() / 64; b++) begin
-    for (int i = 0; i < 64; i++) block[i*8+:8] = stream[b*64+i];
-    rx.block(block, 1'b0);
-    if ((b + 1) % S == 0) rx.end_beat();
-    while (rx.next(
-        8'd0, event_in
-    )) begin
-      if (event_in.kind == RXE_FILL_ERROR) found_fill++;
-      if (event_in.kind == RXE_REALIGN_ERROR) found_realign++;
-    end
+  // Retry off: the same stream with zero sequence fields
+  foreach (flits_in[k]) begin
+    view = f2_seal(fdi_view(FMT_68B, flits_in[k]), hdr_make(2'b01, 1'b0, CMD_EXPLICIT, 8'h00));
+    for (int i = 0; i < F2_BYTES; i++) stream[flit_at[k]+i] = view[i*8+:8];
   end
-  if (found_fill != 1 || found_realign != 1)
-    report_error($sformatf(
-                 "receive model with retry off: %0d bad fills and %0d bad first flits found",
-                 found_fill,
-                 found_realign
-                 ));
+  first_header = {stream[second_group+1], stream[second_group]};
+
+  // A clean pass finds nothing. Then byte 10 after the first PDS is made
+  // non-zero and either the first flit of the next group or its follower is
+  // corrupted. Both faults are found once, and the realignment error logs the
+  // first flit's header.
+  for (int pass = 0; pass < 3; pass++) begin
+    byte unsigned corrupted[$];
+    string        label;
+    label     = (pass == 0) ? "nothing" : (pass == 1) ? "first flit" : "follower";
+    corrupted = stream;
+    if (pass > 0) begin
+      corrupted[pds_at_first+10] ^= 8'h02;
+      corrupted[second_group+(pass-1)*F2_BYTES+5] ^= 8'h01;
+    end
+    f2_model_noretry(corrupted, found_fill, found_realign, realign_header, realign_position);
+    if (found_fill != int'(pass > 0) || found_realign != int'(pass > 0))
+      report_error($sformatf(
+                   "receive model with retry off, %s corrupted: %0d bad fills and %0d realignment errors",
+                   label,
+                   found_fill,
+                   found_realign
+                   ));
+    else if (pass > 0 && (realign_header != first_header || realign_position != second_group))
+      report_error($sformatf(
+                   "receive model with retry off, %s corrupted: header %04h at byte %0d logged, expected %04h at byte %0d",
+                   label,
+                   realign_header,
+                   realign_position,
+                   first_header,
+                   second_group
+                   ));
+  end
   $display("  model: %0d bytes, %0d flits, %0d PDS checked at %0d bytes a beat", stream.size(),
            taken, found_pds, beat_bytes);
 endtask
