@@ -51,13 +51,15 @@ endtask
 // ============================================================================
 // After the traffic has drained, A sends a burst and B another, and one
 // flit each way can be corrupted once a number of flits has passed intact.
-// The loss from B must not fall on the first flit after a PDS, which Format 2
-// realignment drops without a Nak. Either way A's receiver is left with a
+// In Format 2 the loss from B must fall on the third flit position after a
+// PDS or later, because realignment passes the first two by without a Nak
+// when either is bad. Either way A's receiver is left with a
 // Nak after B's last flit, so A repeats it for as long as the link is Active
 // while its retry buffer is empty. Both sides are then asked for L1.
 //   +BURST     flits in A's burst
 //   +B_BURST   flits in B's burst
-//   +A_SKIP    flits from A that pass before the corrupted one, -1 for none
+//   +A_SKIP    flits from A that pass before the corrupted ones, -1 for none
+//   +A_FLITS   flits from A corrupted after those
 //   +B_SKIP    flits from B that pass before the corrupted one
 //   +TRDY      rdi_pl_trdy share while L1 is asked for
 task automatic test_l1_nak_only();
@@ -67,6 +69,7 @@ task automatic test_l1_nak_only();
   int burst_b;
   int skip_a;
   int skip_b;
+  int flits_a;
   int trdy;
 
   progress_start();
@@ -74,11 +77,13 @@ task automatic test_l1_nak_only();
   burst_b = 0;
   skip_a  = -1;
   skip_b  = 1;
+  flits_a = 1;
   trdy    = 100;
   void'($value$plusargs("BURST=%d", burst));
   void'($value$plusargs("B_BURST=%d", burst_b));
   void'($value$plusargs("A_SKIP=%d", skip_a));
   void'($value$plusargs("B_SKIP=%d", skip_b));
+  void'($value$plusargs("A_FLITS=%d", flits_a));
   void'($value$plusargs("TRDY=%d", trdy));
   start_sources(3, flits, 100);
   wait_drain(100000);
@@ -92,7 +97,7 @@ task automatic test_l1_nak_only();
   g_link[1].u_channel.force_at    = 8 * 20;
   g_link[0].u_channel.force_skip  = (skip_a >= 0) ? skip_a : 0;
   g_link[1].u_channel.force_skip  = skip_b;
-  g_link[0].u_channel.force_flits = (skip_a >= 0) ? 1 : 0;
+  g_link[0].u_channel.force_flits = (skip_a >= 0) ? flits_a : 0;
   g_link[1].u_channel.force_flits = 1;
   source[0][0].limit              = source[0][0].sent + burst;
   source[1][0].limit              = source[1][0].sent + burst_b;
@@ -100,13 +105,13 @@ task automatic test_l1_nak_only();
   wait_cycles(2000);
   g_link[0].u_channel.force_at = -1;
   g_link[1].u_channel.force_at = -1;
-  if (g_link[0].u_channel.flits_corrupted != corrupted_before[0] + ((skip_a >= 0) ? 1 : 0) ||
+  if (g_link[0].u_channel.flits_corrupted != corrupted_before[0] + ((skip_a >= 0) ? flits_a : 0) ||
       g_link[1].u_channel.flits_corrupted != corrupted_before[1] + 1)
     finish_test(1'b0, $sformatf(
                 "%0d and %0d flits corrupted from A and B, expected %0d and 1",
                 g_link[0].u_channel.flits_corrupted - corrupted_before[0],
                 g_link[1].u_channel.flits_corrupted - corrupted_before[1],
-                (skip_a >= 0) ? 1 : 0
+                (skip_a >= 0) ? flits_a : 0
                 ));
 
   // A must still be repeating its Nak, which is the state under test
