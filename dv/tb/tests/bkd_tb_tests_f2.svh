@@ -272,8 +272,11 @@ task automatic test_f2_crc_errors();
     if ((x == 0 ? g_link[0].u_channel.flits_corrupted : g_link[1].u_channel.flits_corrupted) == 0)
       finish_test(1'b0, $sformatf("channel %0d corrupted no flit", x));
     if (tx_check[x].replays == 0) finish_test(1'b0, $sformatf("side %0d never replayed", x));
+    // A replay after a pause may leave its fill out, so this only asks that
+    // the run reached a replay inside a running stream
     if (monitor[x].tx_implicit == 0)
-      finish_test(1'b0, $sformatf("side %0d replayed without an implicit PDS", x));
+      finish_test(1'b0, $sformatf(
+                  "side %0d sent no implicit PDS fill in %0d replays", x, tx_check[x].replays));
     expect_counter_range(x, BKD_REG_CNT_REPLAY, "replay", 1, 'hFFFF);
     expect_counter_range(x, BKD_REG_CNT_NAK_RX, "Nak received", 1, 'hFFFF);
     expect_counter_range(x, BKD_REG_CNT_CRC, "CRC error", 1, 'hFFFF);
