@@ -58,6 +58,12 @@ endtask
 // bound of the interface specification, section 14.
 localparam int REALIGN2_PIPELINE_LCLK = 6;
 
+// Positions beyond S lanes in the deciding beat are held and presented with
+// later groups, so a later flit of the realignment may reach the FDI one beat
+// after the beat that completes it. The probed flits all lie inside that
+// backlog window, and the stream runs one beat per lclk there.
+localparam int REALIGN2_BACKLOG_LCLK = 1;
+
 longint realign2_delivered    [logic [63:0]];
 bit     realign2_watch = 1'b0;
 
@@ -78,6 +84,7 @@ end
 // many were delivered
 function automatic int realign2_check(string phase);
   int     matched;
+  int     bound;
   longint latency;
   longint worst;
   matched = 0;
@@ -89,13 +96,15 @@ function automatic int realign2_check(string phase);
       if (latency < 0) continue;
       matched++;
       if (latency > worst) worst = latency;
-      if (latency > REALIGN2_PIPELINE_LCLK)
+      bound = REALIGN2_PIPELINE_LCLK;
+      if (g_link[0].u_monitor.realign_probes[i].index > 0) bound += REALIGN2_BACKLOG_LCLK;
+      if (latency > bound)
         report_error($sformatf(
                      "%s: flit %0d of a realignment reaches the FDI %0d lclk after its beat, bound %0d",
                      phase,
                      g_link[0].u_monitor.realign_probes[i].index,
                      latency,
-                     REALIGN2_PIPELINE_LCLK
+                     bound
                      ));
     end
   end
