@@ -1230,10 +1230,10 @@ function automatic string r2_unit_text(f2_unit_t unit);
 endfunction
 
 // The target is the first payload flit sent after mark. It must be explicit
-// and the first payload since a PDS, and a CRC-good flit must lie between the
-// two. Without that flit the receiver is still realigning, drops the target
-// with no CRC error (section 8.2), and never applies the sequence rules to
-// the implicit flit behind it.
+// and the first payload since a PDS, and two CRC-good flits must lie between
+// the two. With fewer the target is the realignment candidate or its
+// follower, so the receiver drops it with no CRC error and never applies the
+// sequence rules to the implicit flit behind it.
 function automatic string r2_stimulus_check(int mark);
   int   target;
   int   next;
@@ -1266,7 +1266,10 @@ function automatic string r2_stimulus_check(int mark);
     lead_nops++;
   end
   if (pds < 0) return "no PDS precedes the target flit";
-  if (lead_nops == 0) return "the target flit is the first flit after the PDS";
+  if (lead_nops < 2)
+    return $sformatf(
+        "the target flit is flit %0d after the PDS, not the third or later", lead_nops + 1
+    );
 
   next = -1;
   for (int i = target + 1; i < r2_units.size(); i++) begin
