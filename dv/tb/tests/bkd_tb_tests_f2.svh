@@ -272,8 +272,11 @@ task automatic test_f2_crc_errors();
     if ((x == 0 ? g_link[0].u_channel.flits_corrupted : g_link[1].u_channel.flits_corrupted) == 0)
       finish_test(1'b0, $sformatf("channel %0d corrupted no flit", x));
     if (tx_check[x].replays == 0) finish_test(1'b0, $sformatf("side %0d never replayed", x));
+    // A replay after a pause may leave its fill out, so this only asks that
+    // the run reached a replay inside a running stream
     if (monitor[x].tx_implicit == 0)
-      finish_test(1'b0, $sformatf("side %0d replayed without an implicit PDS", x));
+      finish_test(1'b0, $sformatf(
+                  "side %0d sent no implicit PDS fill in %0d replays", x, tx_check[x].replays));
     expect_counter_range(x, BKD_REG_CNT_REPLAY, "replay", 1, 'hFFFF);
     expect_counter_range(x, BKD_REG_CNT_NAK_RX, "Nak received", 1, 'hFFFF);
     expect_counter_range(x, BKD_REG_CNT_CRC, "CRC error", 1, 'hFFFF);
@@ -664,15 +667,45 @@ endtask
 // ============================================================================
 // Reference model check
 // ============================================================================
+// Retry-off receive of a whole stream
+function automatic void f2_model_noretry(input byte unsigned stream[$], output int fills,
+                                         output int realigns, output logic [15:0] header,
+                                         output longint position);
+  logic         [511:0] block;
+  f2_rx_stream          rx;
+  f2_rx_event_t         event_in;
+  rx       = new();
+  rx.retry = 1'b0;
+  fills    = 0;
+  realigns = 0;
+  header   = '0;
+  position = -1;
+  for (int b = 0; b < stream.size() / 64; b++) begin
+    for (int i = 0; i < 64; i++) block[i*8+:8] = stream[b*64+i];
+    rx.block(block, 1'b0);
+    if ((b + 1) % S == 0) rx.end_beat();
+    while (rx.next(
+        8'd0, event_in
+    )) begin
+      if (event_in.kind == RXE_FILL_ERROR) fills++;
+      if (event_in.kind == RXE_REALIGN_ERROR) begin
+        realigns++;
+        header   = event_in.hdr;
+        position = event_in.position;
+      end
+    end
+  end
+endfunction
+
 // The stream below lays out its fill byte by byte, apart from f2_fill_end
 int unsigned f2_model_stream = bkd_seed("test_f2_model");
 
 task automatic test_f2_model();
-  byte unsigned         stream        [$];
+  byte unsigned         stream           [$];
   logic         [511:0] block;
   flit_t                view;
-  flit_t                flits_in      [$];
-  int                   pds_at        [$];
+  flit_t                flits_in         [$];
+  int                   pds_at           [$];
   int                   beat_bytes;
   f2_tx_stream          tx;
   f2_rx_stream          rx;
@@ -686,6 +719,10 @@ task automatic test_f2_model();
   int                   second_group;
   int                   found_fill;
   int                   found_realign;
+  int                   flit_at          [$];
+  logic         [ 15:0] first_header;
+  logic         [ 15:0] realign_header;
+  longint               realign_position;
 
   // CRC check values of the specification
   view       = '0;
@@ -751,6 +788,7 @@ task automatic test_f2_model();
       hdr                      = hdr_make(2'b01, 1'b0, CMD_EXPLICIT, 8'(flits_in.size() + 1));
       view                     = f2_seal(view, hdr);
       flits_in.push_back(view);
+      flit_at.push_back(stream.size());
       for (int i = 0; i < F2_BYTES; i++) stream.push_back(view[i*8+:8]);
     end
     if (group == 0) pds_at_first = stream.size();
@@ -809,31 +847,44 @@ task automatic test_f2_model();
   if (taken != flits_in.size() || found_pds != 3)
     report_error($sformatf("receive model: %0d flits and %0d PDS", taken, found_pds));
 
-  // Retry off: byte 10 after the first PDS made non-zero, then the first flit
-  // of the next group corrupted, each found once
-  stream[pds_at_first+10] ^= 8'h02;
-  stream[second_group+5] ^= 8'h01;
-  rx            = new();
-  rx.retry      = 1'b0;
-  found_fill    = 0;
-  found_realign = 0;
-  for (int b = 0; b < stream.size() / 64; b++) begin
-    for (int i = 0; i < 64; i++) block[i*8+:8] = stream[b*64+i];
-    rx.block(block, 1'b0);
-    if ((b + 1) % S == 0) rx.end_beat();
-    while (rx.next(
-        8'd0, event_in
-    )) begin
-      if (event_in.kind == RXE_FILL_ERROR) found_fill++;
-      if (event_in.kind == RXE_REALIGN_ERROR) found_realign++;
-    end
+  // Retry off: the same stream with zero sequence fields
+  foreach (flits_in[k]) begin
+    view = f2_seal(fdi_view(FMT_68B, flits_in[k]), hdr_make(2'b01, 1'b0, CMD_EXPLICIT, 8'h00));
+    for (int i = 0; i < F2_BYTES; i++) stream[flit_at[k]+i] = view[i*8+:8];
   end
-  if (found_fill != 1 || found_realign != 1)
-    report_error($sformatf(
-                 "receive model with retry off: %0d bad fills and %0d bad first flits found",
-                 found_fill,
-                 found_realign
-                 ));
+  first_header = {stream[second_group+1], stream[second_group]};
+
+  // A clean pass finds nothing. Then byte 10 after the first PDS is made
+  // non-zero and either the first flit of the next group or its follower is
+  // corrupted. Both faults are found once, and the realignment error logs the
+  // first flit's header.
+  for (int pass = 0; pass < 3; pass++) begin
+    byte unsigned corrupted[$];
+    string        label;
+    label     = (pass == 0) ? "nothing" : (pass == 1) ? "first flit" : "follower";
+    corrupted = stream;
+    if (pass > 0) begin
+      corrupted[pds_at_first+10] ^= 8'h02;
+      corrupted[second_group+(pass-1)*F2_BYTES+5] ^= 8'h01;
+    end
+    f2_model_noretry(corrupted, found_fill, found_realign, realign_header, realign_position);
+    if (found_fill != int'(pass > 0) || found_realign != int'(pass > 0))
+      report_error($sformatf(
+                   "receive model with retry off, %s corrupted: %0d bad fills and %0d realignment errors",
+                   label,
+                   found_fill,
+                   found_realign
+                   ));
+    else if (pass > 0 && (realign_header != first_header || realign_position != second_group))
+      report_error($sformatf(
+                   "receive model with retry off, %s corrupted: header %04h at byte %0d logged, expected %04h at byte %0d",
+                   label,
+                   realign_header,
+                   realign_position,
+                   first_header,
+                   second_group
+                   ));
+  end
   $display("  model: %0d bytes, %0d flits, %0d PDS checked at %0d bytes a beat", stream.size(),
            taken, found_pds, beat_bytes);
 endtask
@@ -1181,10 +1232,10 @@ function automatic string r2_unit_text(f2_unit_t unit);
 endfunction
 
 // The target is the first payload flit sent after mark. It must be explicit
-// and the first payload since a PDS, and a CRC-good flit must lie between the
-// two. Without that flit the receiver is still realigning, drops the target
-// with no CRC error (section 8.2), and never applies the sequence rules to
-// the implicit flit behind it.
+// and the first payload since a PDS, and two CRC-good flits must lie between
+// the two. With fewer the target is the realignment candidate or its
+// follower, so the receiver drops it with no CRC error and never applies the
+// sequence rules to the implicit flit behind it.
 function automatic string r2_stimulus_check(int mark);
   int   target;
   int   next;
@@ -1217,7 +1268,10 @@ function automatic string r2_stimulus_check(int mark);
     lead_nops++;
   end
   if (pds < 0) return "no PDS precedes the target flit";
-  if (lead_nops == 0) return "the target flit is the first flit after the PDS";
+  if (lead_nops < 2)
+    return $sformatf(
+        "the target flit is flit %0d after the PDS, not the third or later", lead_nops + 1
+    );
 
   next = -1;
   for (int i = target + 1; i < r2_units.size(); i++) begin
