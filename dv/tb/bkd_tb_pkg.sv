@@ -205,9 +205,9 @@ package bkd_tb_pkg;
   } ack_header_t;
 
   class rx_seq_history extends rx_seq_model;
-    bit        record = 1'b0;
-    rx_epoch_t epochs[$];
-    longint    duplicate_cycles[bit [7:0]][$];
+    bit        record                              = 1'b0;
+    rx_epoch_t epochs              [$];
+    longint    duplicate_cycles[bit     [7:0]][$];
 
     function void start_record();
       record = 1'b1;
@@ -245,7 +245,7 @@ package bkd_tb_pkg;
   endclass
 
   class tx_seq_history extends tx_seq_checker;
-    bit          record = 1'b0;
+    bit          record      = 1'b0;
     ack_header_t headers[$];
 
     function new(string name, int retry_depth, int flit_time);

@@ -133,8 +133,8 @@ endtask
 localparam int F2NAK_BEATS = 24;
 
 longint f2nak_base;
-int     f2nak_moved[2] [$];
-longint f2nak_loss [2] [$];
+int     f2nak_moved[2][$];
+longint f2nak_loss [2][$];
 
 // The receiver can lose flits that the reference took in, on a FIFO
 // overflow and in the receive pipeline when the RDI leaves Active
@@ -173,8 +173,8 @@ endfunction
 function automatic bit f2nak_duplicate_in(int x, bit [7:0] good, longint first, longint last);
   if (!rx_model[x].duplicate_cycles.exists(good)) return 1'b0;
   foreach (rx_model[x].duplicate_cycles[good][i])
-    if (rx_model[x].duplicate_cycles[good][i] > first && rx_model[x].duplicate_cycles[good][i] <= last)
-      return 1'b1;
+  if (rx_model[x].duplicate_cycles[good][i] > first && rx_model[x].duplicate_cycles[good][i] <= last)
+    return 1'b1;
   return 1'b0;
 endfunction
 
@@ -189,7 +189,7 @@ endfunction
 // reference accepted after the loss and never received again as a duplicate,
 // which only a flit that both accepted together can give.
 function automatic void f2nak_check(int x);
-  rx_epoch_t   epochs  [$];
+  rx_epoch_t   epochs      [$];
   ack_header_t header;
   rx_epoch_t   epoch;
   longint      epoch_end;
@@ -205,8 +205,8 @@ function automatic void f2nak_check(int x);
   int          skipped;
   int          cleared;
   int          required;
-  bit          carried [int];
-  bit          acked   [int];
+  bit          carried     [int];
+  bit          acked       [int];
 
   epochs     = rx_model[x].epochs;
   index      = 0;
@@ -233,8 +233,9 @@ function automatic void f2nak_check(int x);
       end
     end
     if (found >= 0) epoch = epochs[found];
-    if (behind && found >= 0 && epoch.start > last_loss &&
-        !f2nak_duplicate_in(x, header.good, last_loss, header.cycle)) begin
+    if (behind && found >= 0 && epoch.start > last_loss && !f2nak_duplicate_in(
+            x, header.good, last_loss, header.cycle
+        )) begin
       behind = 1'b0;
       behind_spans.push_back(behind_from);
       behind_spans.push_back(header.cycle);
@@ -267,8 +268,11 @@ function automatic void f2nak_check(int x);
     end else if (carried.exists(found) && !acked.exists(found)) begin
       acked[found] = 1'b1;
       report_error($sformatf(
-                   "side %0d sends Ack of %0d at lclk %0d after a Nak of the same G", x, header.good,
-                   header.cycle));
+                   "side %0d sends Ack of %0d at lclk %0d after a Nak of the same G",
+                   x,
+                   header.good,
+                   header.cycle
+                   ));
     end
   end
   if (behind) begin
@@ -285,7 +289,7 @@ function automatic void f2nak_check(int x);
     epoch_end = (e + 1 < epochs.size()) ? epochs[e+1].start : cycle;
     judged    = 1'b1;
     for (int i = 0; i < behind_spans.size(); i += 2)
-      if (behind_spans[i] <= epoch_end && behind_spans[i+1] >= epochs[e].start) judged = 1'b0;
+    if (behind_spans[i] <= epoch_end && behind_spans[i+1] >= epochs[e].start) judged = 1'b0;
     if (!judged || carried.exists(e)) continue;
     if (f2nak_moved_in(x, epochs[e].nak, epoch_end) < F2NAK_BEATS) begin
       cleared++;

@@ -117,12 +117,14 @@ endfunction
 task automatic partner_flip(int x, int flip_byte);
   int          module_index;
   int          waited;
-  logic [31:0] start_count [4];
+  logic [31:0] start_count  [4];
   logic [31:0] value;
   for (int m = 0; m < 4; m++) apb_read(1 - x, BKD_REG_CNT_MOD_BASE + 12'(4 * m), start_count[m]);
   partner_flip_arm(x, flip_byte);
   waited = 0;
-  while (partner_flip_lane(x) < 0 && waited < 200000) begin
+  while (partner_flip_lane(
+      x
+  ) < 0 && waited < 200000) begin
     @(posedge clk);
     waited++;
   end
@@ -202,7 +204,8 @@ task automatic test_partner_parity();
     else expect_counter_range(x, BKD_REG_CNT_PARITY, "parity", 1, 'hFFFF);
     expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
   end
-  if (error_every == 0) expect_register(0, BKD_REG_CE_STATUS, 32'd1 << BKD_CE_PARITY, 0, "CE_STATUS");
+  if (error_every == 0)
+    expect_register(0, BKD_REG_CE_STATUS, 32'd1 << BKD_CE_PARITY, 0, "CE_STATUS");
 endtask
 
 // ============================================================================
@@ -224,7 +227,8 @@ task automatic partner_l2_refused(int x);
   end
   if (waited >= 5000)
     finish_test(1'b0, $sformatf(
-                "side %0d stack 0 in state %h, Active.PMNAK expected", x, fdi_pl_state_sts[x][3:0]));
+                "side %0d stack 0 in state %h, Active.PMNAK expected", x, fdi_pl_state_sts[x][3:0]
+                ));
   wait_cycles(20);
   @(negedge clk);
   state_request[x][0] = BKD_REQ_ACTIVE;
@@ -240,7 +244,7 @@ endtask
 task automatic test_partner_l2();
   int first;
   int entries_before;
-  int sent_in_l2[2][2];
+  int sent_in_l2     [2][2];
   first = 0;
   void'($value$plusargs("WAKE=%d", first));
   wait_link_up(20000, "bring-up");
@@ -416,15 +420,15 @@ task automatic test_partner_holdback();
     link_errors_allowed = 0;
     wait_cycles(hold_ms * LCLK_KHZ);
     for (int i = 1; i < stall_arrivals[other].size(); i++)
-      if (stall_arrivals[other][i] - stall_arrivals[other][i-1] != period)
-        report_error($sformatf(
-                     "stalls %0d and %0d reached side %0d %0d lclk apart, 4 ms is %0d",
-                     i - 1,
-                     i,
-                     other,
-                     stall_arrivals[other][i] - stall_arrivals[other][i-1],
-                     period
-                     ));
+    if (stall_arrivals[other][i] - stall_arrivals[other][i-1] != period)
+      report_error($sformatf(
+                   "stalls %0d and %0d reached side %0d %0d lclk apart, 4 ms is %0d",
+                   i - 1,
+                   i,
+                   other,
+                   stall_arrivals[other][i] - stall_arrivals[other][i-1],
+                   period
+                   ));
     $display("  %0d stalls in %0d ms", stall_arrivals[other].size(), hold_ms);
     if (stall_arrivals[other].size() < hold_ms / 4)
       report_error($sformatf("only %0d stalls in %0d ms", stall_arrivals[other].size(), hold_ms));

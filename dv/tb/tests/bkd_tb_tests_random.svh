@@ -142,7 +142,7 @@ task automatic random_event(random_event_e kind);
       @(negedge clk);
       sink[1][stack].hold = 1'b0;
     end
-    default: ;
+    default:     ;
   endcase
   wait_cycles(100);
   random_trdy_on();
