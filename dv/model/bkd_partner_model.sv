@@ -77,122 +77,122 @@ module bkd_partner_model #(
   // ==========================================================================
   // State
   // ==========================================================================
-  logic         [ 3:0] rdi_sts;
-  logic         [31:0] ctrl;
-  logic         [31:0] count_replay;
-  logic         [31:0] count_nak_tx;
-  logic         [31:0] count_nak_rx;
-  logic         [31:0] count_crc;
-  logic         [31:0] count_parity;
-  logic         [31:0] count_module     [4];
-  logic         [ 7:0] ue_status;
+  logic         [  3:0] rdi_sts;
+  logic         [ 31:0] ctrl;
+  logic         [ 31:0] count_replay;
+  logic         [ 31:0] count_nak_tx;
+  logic         [ 31:0] count_nak_rx;
+  logic         [ 31:0] count_crc;
+  logic         [ 31:0] count_parity;
+  logic         [ 31:0] count_module     [4];
+  logic         [  7:0] ue_status;
 
   // Exchange
-  bit                  cap_sent;
-  bit                  cap_got;
-  logic         [15:0] partner_caps;
-  bit                  pex_done;
-  int                  fmt;
-  logic         [ 1:0] stack_en;
-  bit                  dp_run;
-  bit                  linkerror_hold;
-  logic         [31:0] sb_queue         [$];
-  bit                  retry_on;
-  bit                  throttle         [2];
-  int                  last_stack;
-  bit                  sw_retrain;
-  bit                  pm_held;
-  bit                  leaving_pm;
+  bit                   cap_sent;
+  bit                   cap_got;
+  logic         [ 15:0] partner_caps;
+  bit                   pex_done;
+  int                   fmt;
+  logic         [  1:0] stack_en;
+  bit                   dp_run;
+  bit                   linkerror_hold;
+  logic         [ 31:0] sb_queue         [$];
+  bit                   retry_on;
+  bit                   throttle         [2];
+  int                   last_stack;
+  bit                   sw_retrain;
+  bit                   pm_held;
+  bit                   leaving_pm;
 
   // Exchange timer and hold-back; nothing is advertised after an adapter
   // reset until the RDI has shown Reset
-  bit                  rdi_reset_seen;
-  longint              pex_timer;
-  bit                  pex_stopped;
-  bit                  stall_sent;
-  longint              stall_timer;
+  bit                   rdi_reset_seen;
+  longint               pex_timer;
+  bit                   pex_stopped;
+  bit                   stall_sent;
+  longint               stall_timer;
 
   // Transmit start: Active entries since RDI Reset, the last RxRun, and
   // evidence that the partner's receiver runs
-  logic         [ 7:0] active_count;
-  logic         [ 7:0] rxrun_count;
-  bit                  rxrun_valid;
-  bit                  tx_evidence;
-  bit                  tx_run;
+  logic         [  7:0] active_count;
+  logic         [  7:0] rxrun_count;
+  bit                   rxrun_valid;
+  bit                   tx_evidence;
+  bit                   tx_run;
 
   // Parity in effect for this Active period, the answers since the last
   // Active entry, and the local Req waiting for its answer
-  int                  par_tx_n;
-  int                  par_rx_n;
-  int                  par_tx_next;
-  int                  par_rx_next;
-  bit                  par_req_wait;
-  longint              tx_slot;
-  longint              rx_slot;
-  logic         [63:0] tx_par_acc       [4];
-  logic         [63:0] rx_par_acc       [4];
+  int                   par_tx_n;
+  int                   par_rx_n;
+  int                   par_tx_next;
+  int                   par_rx_next;
+  bit                   par_req_wait;
+  longint               tx_slot;
+  longint               rx_slot;
+  logic         [ 63:0] tx_par_acc       [4];
+  logic         [ 63:0] rx_par_acc       [4];
 
   // Link state per stack
-  logic         [ 3:0] lsm              [2];
-  bit                  req_sent         [2];
-  bit                  req_got          [2];
-  bit                  rsp_sent         [2];
-  bit                  rsp_got          [2];
-  bit                  pm_req_sent      [2];
-  logic         [ 3:0] pm_req_state     [2];
-  bit                  dis_req_sent     [2];
-  bit                  pm_rsp_sent      [2];
-  bit                  pm_rsp_got       [2];
-  bit                  lr_req_sent      [2];
-  bit                  lr_leaving       [2];
-  bit                  session          [2];
-  bit                  session_down     [2];
+  logic         [  3:0] lsm              [2];
+  bit                   req_sent         [2];
+  bit                   req_got          [2];
+  bit                   rsp_sent         [2];
+  bit                   rsp_got          [2];
+  bit                   pm_req_sent      [2];
+  logic         [  3:0] pm_req_state     [2];
+  bit                   dis_req_sent     [2];
+  bit                   pm_rsp_sent      [2];
+  bit                   pm_rsp_got       [2];
+  bit                   lr_req_sent      [2];
+  bit                   lr_leaving       [2];
+  bit                   session          [2];
+  bit                   session_down     [2];
 
   // FDI queues
-  flit_t               tx_queue         [2]         [$];
-  flit_t               tx_partial       [2];
-  int                  tx_parts         [2];
-  flit_t               rx_queue         [2]         [$];
-  int                  rx_parts         [2];
+  flit_t                tx_queue         [2]         [$];
+  flit_t                tx_partial       [2];
+  int                   tx_parts         [2];
+  flit_t                rx_queue         [2]         [$];
+  int                   rx_parts         [2];
 
   // Retry
-  flit_t               buffer_data      [bit [7:0]];
-  int                  buffer_stack     [bit [7:0]];
-  bit           [ 7:0] newest;
-  int                  unacked;
-  bit                  replaying;
-  bit           [ 7:0] replay_seq;
-  int                  replay_left;
-  bit                  replay_first;
-  bit           [ 7:0] stored_nak;
-  bit                  stored_nak_valid;
-  int                  replay_timer;
-  int                  flit_time_count;
-  bit                  handshake;
-  bit                  ack_seen;
-  longint              lclk_count;
-  longint              hs_taken;
-  longint              hs_position;
-  bit                  hs_in_output;
-  bit                  force_explicit;
-  bit                  have_prev;
-  bit                  prev_explicit;
-  bit                  nak_to_send;
-  rx_seq_model         receiver;
-  int                  next_stack;
+  flit_t                buffer_data      [bit [7:0]];
+  int                   buffer_stack     [bit [7:0]];
+  bit           [  7:0] newest;
+  int                   unacked;
+  bit                   replaying;
+  bit           [  7:0] replay_seq;
+  int                   replay_left;
+  bit                   replay_first;
+  bit           [  7:0] stored_nak;
+  bit                   stored_nak_valid;
+  int                   replay_timer;
+  int                   flit_time_count;
+  bit                   handshake;
+  bit                   ack_seen;
+  longint               lclk_count;
+  longint               hs_taken;
+  longint               hs_position;
+  bit                   hs_in_output;
+  bit                   force_explicit;
+  bit                   have_prev;
+  bit                   prev_explicit;
+  bit                   nak_to_send;
+  rx_seq_model          receiver;
+  int                   next_stack;
 
   // Transmit and receive framing
-  flit_t               current;
+  flit_t                current;
   logic         [511:0] tx_blocks        [$];
-  flit_t               rx_flit;
-  int                  rx_blocks;
+  flit_t                rx_flit;
+  int                   rx_blocks;
 
   // Format 2 byte stream: bytes queued for the RDI, data bytes since the
   // stream started, and whether a flit has been placed since the last fill
-  byte unsigned        tx_bytes         [$];
-  longint              tx_stream_bytes;
-  bit                  grid_open;
-  f2_rx_stream         rx_stream;
+  byte unsigned         tx_bytes         [$];
+  longint               tx_stream_bytes;
+  bit                   grid_open;
+  f2_rx_stream          rx_stream;
 
   initial begin
     receiver  = new();
@@ -238,7 +238,7 @@ module bkd_partner_model #(
       default: apb_prdata = '0;
     endcase
     for (int m = 0; m < BKD_CNT_MODULES; m++)
-      if (apb_paddr == BKD_REG_CNT_MOD_BASE + 12'(4 * m)) apb_prdata = count_module[m];
+    if (apb_paddr == BKD_REG_CNT_MOD_BASE + 12'(4 * m)) apb_prdata = count_module[m];
   end
 
   assign irq          = 1'b0;
@@ -305,7 +305,8 @@ module bkd_partner_model #(
   endfunction
 
   // Modules that carry a mismatching byte of a parity block in this lane
-  function automatic logic [3:0] parity_mismatch(int lane, logic [511:0] block, logic [63:0] expected);
+  function automatic logic [3:0] parity_mismatch(int lane, logic [511:0] block,
+                                                 logic [63:0] expected);
     logic [63:0] wrong;
     logic [ 3:0] modules;
     wrong   = parity_bits(block) ^ expected;
@@ -333,14 +334,14 @@ module bkd_partner_model #(
   endfunction
 
   function automatic void clear_handshakes(int s);
-    req_sent[s]    = 1'b0;
-    req_got[s]     = 1'b0;
-    rsp_sent[s]    = 1'b0;
-    rsp_got[s]     = 1'b0;
-    pm_req_sent[s] = 1'b0;
-    pm_rsp_sent[s] = 1'b0;
-    pm_rsp_got[s]  = 1'b0;
-    lr_req_sent[s] = 1'b0;
+    req_sent[s]     = 1'b0;
+    req_got[s]      = 1'b0;
+    rsp_sent[s]     = 1'b0;
+    rsp_got[s]      = 1'b0;
+    pm_req_sent[s]  = 1'b0;
+    pm_rsp_sent[s]  = 1'b0;
+    pm_rsp_got[s]   = 1'b0;
+    lr_req_sent[s]  = 1'b0;
     dis_req_sent[s] = 1'b0;
   endfunction
 
@@ -692,7 +693,7 @@ module bkd_partner_model #(
       bit         output_free;
       bit         valid_next;
       bit         stall_in;
-      stall_in = 1'b0;
+      stall_in   = 1'b0;
 
       // Registered RDI state
       sts_before = rdi_sts;
@@ -748,7 +749,7 @@ module bkd_partner_model #(
           default:            ;
         endcase
         for (int m = 0; m < BKD_CNT_MODULES; m++)
-          if (apb_paddr == BKD_REG_CNT_MOD_BASE + 12'(4 * m)) count_module[m] = 0;
+        if (apb_paddr == BKD_REG_CNT_MOD_BASE + 12'(4 * m)) count_module[m] = 0;
       end
 
       // Sideband receive
@@ -902,7 +903,9 @@ module bkd_partner_model #(
           clear_handshakes(s);
         end
         if (rdi_sts == BKD_ST_ACTIVE && request == BKD_REQ_LINKRESET && !lr_req_sent[s] &&
-            !held_state(lsm[s])) begin
+            !held_state(
+                lsm[s]
+            )) begin
           send_message(s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1, 8'(BKD_ST_LINKRESET), '0);
           lr_req_sent[s] = 1'b1;
         end
@@ -928,9 +931,10 @@ module bkd_partner_model #(
       for (int s = 0; s < STACKS; s++) begin
         if (lr_leaving[s] && !unacked_of_stack(s)) lr_leaving[s] = 1'b0;
         if (pex_done && stack_en[s] && rdi_sts == BKD_ST_ACTIVE && lsm[s] != BKD_ST_ACTIVE &&
-            lsm[s] != BKD_ST_PMNAK && !held_state(lsm[s]) &&
-            lsm[s] != BKD_ST_LINKERROR && !lr_leaving[s] &&
-            fdi_lp_state_req[s*4+:4] == BKD_REQ_ACTIVE) begin
+            lsm[s] != BKD_ST_PMNAK && !held_state(
+                lsm[s]
+            ) && lsm[s] != BKD_ST_LINKERROR && !lr_leaving[s] &&
+                fdi_lp_state_req[s*4+:4] == BKD_REQ_ACTIVE) begin
           if (!req_sent[s]) begin
             send_message(s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1, 8'(BKD_ST_ACTIVE), '0);
             req_sent[s] = 1'b1;
@@ -1030,16 +1034,16 @@ module bkd_partner_model #(
       if (!dp_run) begin
         tx_run = 1'b0;
         tx_blocks.delete();
-        rx_blocks     = 0;
-        last_stack    = -1;
+        rx_blocks  = 0;
+        last_stack = -1;
       end
 
       // Receive framing restarts at every gap
       if (!dp_run) rx_stream.restart();
       if (dp_run && rdi_pl_valid && fmt == FMT_68B) begin
-        f2_rx_event_t event_in;
-        logic [3:0]   mismatch;
-        int           p;
+        f2_rx_event_t       event_in;
+        logic         [3:0] mismatch;
+        int                 p;
         mismatch = '0;
         for (int lane = 0; lane < S; lane++) begin
           if (parity_slot(rx_slot, par_rx_n, p)) begin
