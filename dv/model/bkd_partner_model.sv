@@ -154,6 +154,7 @@ module bkd_partner_model #(
   int                   tx_parts         [2];
   flit_t                rx_queue         [2]         [$];
   int                   rx_parts         [2];
+  bit                   rx_flushed       [2];
 
   // Retry
   flit_t                buffer_data      [bit [7:0]];
@@ -351,15 +352,17 @@ module bkd_partner_model #(
     return session[s] ^ (session_down[s] && rsp_sent[s]);
   endfunction
 
-  // LinkReset or Disabled, entered with the stack's queues flushed
+  // LinkReset or Disabled, entered with the stack's queues flushed. The
+  // part flit of the FDI transmit side is kept until RDI Reset, because the
+  // protocol layer goes on with its next transfer.
   function automatic void enter_held(int s, logic [3:0] state);
     lsm[s]          = state;
     session_down[s] = 1'b1;
     clear_handshakes(s);
     tx_queue[s].delete();
     rx_queue[s].delete();
-    tx_parts[s] = 0;
-    rx_parts[s] = 0;
+    rx_parts[s]   = 0;
+    rx_flushed[s] = 1'b1;
   endfunction
 
   function automatic bit held_state(logic [3:0] state);
@@ -412,8 +415,9 @@ module bkd_partner_model #(
       session_down[s] = 1'b0;
       tx_queue[s].delete();
       rx_queue[s].delete();
-      tx_parts[s] = 0;
-      rx_parts[s] = 0;
+      tx_parts[s]   = 0;
+      rx_parts[s]   = 0;
+      rx_flushed[s] = 1'b1;
     end
   endfunction
 
@@ -711,8 +715,8 @@ module bkd_partner_model #(
           if (lsm[s] != BKD_ST_LINKERROR) begin
             tx_queue[s].delete();
             rx_queue[s].delete();
-            tx_parts[s] = 0;
-            rx_parts[s] = 0;
+            rx_parts[s]   = 0;
+            rx_flushed[s] = 1'b1;
           end
           lsm[s] = BKD_ST_LINKERROR;
         end
@@ -1038,7 +1042,7 @@ module bkd_partner_model #(
         last_stack = -1;
       end
 
-      // Receive framing restarts at every gap
+      // Receive framing restarts whenever the datapath stops
       if (!dp_run) rx_stream.restart();
       if (dp_run && rdi_pl_valid && fmt == FMT_68B) begin
         f2_rx_event_t       event_in;
@@ -1090,8 +1094,6 @@ module bkd_partner_model #(
           rx_slot++;
         end
         count_mismatch(mismatch);
-      end else begin
-        rx_blocks = 0;
       end
 
       // The transmit side, its handshake and its parity count start once
@@ -1211,13 +1213,17 @@ module bkd_partner_model #(
       rdi_lp_stallack <= rdi_pl_stallreq && !valid_next && tx_blocks.size() == 0 &&
           tx_bytes.size() == 0 && !grid_open;
 
-      // FDI transmit. A transfer taken in the cycle in which the stack's
-      // queue is flushed belongs to the closed session and is dropped with it.
+      // FDI transmit. A part flit stays across every LSM state and is
+      // dropped only at RDI Reset. A flit completed in the cycle in which the
+      // stack's queue is flushed belongs to the closed session and is dropped
+      // with it.
       for (int s = 0; s < STACKS; s++) begin
-        if (held_state(lsm[s]) || lsm[s] == BKD_ST_LINKERROR || lsm[s] == BKD_ST_RESET) begin
+        bit flushed;
+        flushed = held_state(lsm[s]) || lsm[s] == BKD_ST_LINKERROR || lsm[s] == BKD_ST_RESET;
+        if (!pex_done) begin
           tx_parts[s] = 0;
         end else if (fdi_lp_valid[s] && fdi_pl_ready[s] && fmt == FMT_68B) begin
-          for (int i = 0; i < S && fdi_lp_lanes[s*S+i]; i++) begin
+          for (int i = 0; i < S && fdi_lp_lanes[s*S+i] && !flushed; i++) begin
             flit_t view;
             view                     = '0;
             view[0+:F2_PAYLOAD_BITS] = fdi_lp_data[s*W+i*512+:512];
@@ -1228,19 +1234,22 @@ module bkd_partner_model #(
           tx_partial[s][tx_parts[s]*W+:W] = fdi_lp_data[s*W+:W];
           tx_parts[s]++;
           if (tx_parts[s] == TRANSFERS) begin
-            if (tx_partial[s][hdr_offset(fmt)*8+6+:2] != 2'b00)
+            if (!flushed && tx_partial[s][hdr_offset(fmt)*8+6+:2] != 2'b00)
               tx_queue[s].push_back(tx_partial[s]);
             tx_parts[s] = 0;
           end
         end
-        if (lsm[s] != BKD_ST_ACTIVE) tx_parts[s] = 0;
         fdi_pl_ready[s] <= lsm[s] == BKD_ST_ACTIVE && dp_run && tx_queue[s].size() < 2 * S;
       end
 
-      // FDI receive
+      // FDI receive. A transfer taken in the cycle in which the stack's FIFO
+      // is flushed was one of the flushed flits, so it moves nothing.
       for (int s = 0; s < STACKS; s++) begin
+        bit taken;
+        taken         = fdi_pl_valid[s] && fdi_lp_ready[s] && !rx_flushed[s];
+        rx_flushed[s] = 1'b0;
         if (fmt == FMT_68B) begin
-          if (fdi_pl_valid[s] && fdi_lp_ready[s]) begin
+          if (taken) begin
             for (int i = 0; i < S && fdi_pl_lanes[s*S+i]; i++) void'(rx_queue[s].pop_front());
           end
           fdi_pl_valid[s] <= rx_queue[s].size() > 0;
@@ -1254,7 +1263,7 @@ module bkd_partner_model #(
           continue;
         end
         fdi_pl_lanes[s*S+:S] <= '1;
-        if (fdi_pl_valid[s] && fdi_lp_ready[s]) begin
+        if (taken) begin
           rx_parts[s]++;
           if (rx_parts[s] == TRANSFERS) begin
             if (rx_queue[s].size() > 0) void'(rx_queue[s].pop_front());
