@@ -509,7 +509,8 @@ realign2_time_dual, _w128, _w64    2, 256, 128 or 64, 1, 128      realignments a
                                                                   a retrain and after a LinkReset of stack 1, each first flit
                                                                   that the reference accepts timed from the RDI receive edge of
                                                                   the beat that holds the follower's last byte to its FDI
-                                                                  transfer at B: at most 6 lclk
+                                                                  transfer at B: at most 6 lclk, and 7 lclk for a
+                                                                  later flit inside the backlog of section 8.2
 realign2_time_noretry_*            2, 256, 128 or 64, 1, 128      as realign2_time, retry off, without the replay step
 realign_refused_w128_dual, _cmd    2, 128 or 256, 1, 128          as txcrc_false_lock, but the forged window has B1[7:6] = 01b
                                                                   (_w128_dual) or command 00b (_cmd_dual), which the
@@ -776,11 +777,12 @@ fails is kept as a known failure (doc/known_issues.rst).
 The progress task (``bkd_tb_tests_progress.svh``, test l1_nak_only) builds on a drained link the
 state in which side A repeats a Nak after side B's last flit, and then asks both sides for L1.
 Corrupted flits are placed by count, and each forced flip lies in byte 20, away from the Format 2
-header. A corrupted NOP that is the first flit after a PDS is dropped by realignment without a
-Nak, so the loss from B is placed where a flit precedes it in the same run. Two orders are used.
-In the first, A sends one flit and the second Ack NOP from B is corrupted (+B_SKIP=1). In the
-second, B sends two flits, A's Ack NOP for them is corrupted, B's timer replays both, and the
-second copy is corrupted (+B_BURST=2, +A_SKIP=0, +B_SKIP=3). The test fails unless A still sends
+header. A loss on either of the first two flit positions after a PDS is passed by in
+realignment without a Nak (interface specification, section 8.2), so the loss from B is placed
+at the third position or later of its run. Two orders are used. In the first, B's third Ack NOP
+is corrupted (+B_SKIP=2). In the second, B sends three flits, A's Ack NOP for them is corrupted,
+B's timer replays them, and the third copy is corrupted (+B_BURST=3, +A_SKIP=0, +B_SKIP=6, and at
+64 bytes +A_FLITS=2 and +B_SKIP=5). The test fails unless A still sends
 Nak NOPs before the L1 request, and then requires L1 within 20,000 lclk, the exit and one more
 round of traffic. The pg_l1_nak lines are listed below. Each was also run on the RTL before the
 L1 request of the interface specification, section 10.2, took the Nak case.
