@@ -538,6 +538,10 @@ module bkd_txpack_f2 (
   // bound. One fill is left out, so a stream opened behind a single PDS gets
   // its credit as before, and a running stream that still runs short while
   // credit is withheld is closed by the arbiter.
+  //
+  // While that fill holds credit back, credit is S or 0. The residue can then
+  // be short, and a stream fed a part beat on a part credit would idle on the
+  // RDI before the arbiter's dry close arrives.
   localparam integer COMMIT_W = TXP_PTR_W + 2;
   localparam [COMMIT_W-1:0] DEPTH_WIDE = DEPTH[COMMIT_W-1:0];
   localparam [COMMIT_W-1:0] ONE_FILL = {{(COMMIT_W - 4) {1'b0}}, CLOSE_OWED};
@@ -559,9 +563,11 @@ module bkd_txpack_f2 (
   wire [COMMIT_W-1:0] f2_room = (f2_count_wide >= f2_left) ? {COMMIT_W{1'b0}} :
       f2_left - f2_count_wide;
 
+  wire f2_fill_held = f2_fill_extra != {COMMIT_W{1'b0}};
   wire f2_pause_next = f2_run && rdi_pl_stallreq;
   wire [2:0] f2_credit_next = (!f2_run || f2_pause_next) ? 3'd0 :
-      (f2_room >= {{(COMMIT_W - 3) {1'b0}}, S_SIZED}) ? S_SIZED : f2_room[2:0];
+      (f2_room >= {{(COMMIT_W - 3) {1'b0}}, S_SIZED}) ? S_SIZED :
+      f2_fill_held ? 3'd0 : f2_room[2:0];
 
   wire f2_valid_next = f2_load_now || (out_valid && !out_free);
   wire f2_empty_next = !f2_running_next && (f2_count_next == {TXP_PTR_W{1'b0}}) &&
