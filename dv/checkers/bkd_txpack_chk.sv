@@ -188,6 +188,12 @@ module bkd_txpack_chk #(
   a_f2_credit_range :
   assert property (@(posedge lclk) disable iff (!rst_n) txp_f2 |-> txp_credit <= S);
 
+  // Whole beats while owed fill holds credit back
+  a_f2_whole_credit_held :
+  assert property (@(posedge lclk) disable iff (!rst_n) txp_f2 && $past(
+      u_f2.f2_fill_held
+  ) |-> txp_credit == 0 || txp_credit == S);
+
   a_f2_lanes_contiguous :
   assert property (@(posedge lclk) disable iff (!rst_n)
       txp_f2_run && txf_valid_f1 |-> ((txf_lanes_f1 + 1'b1) & txf_lanes_f1) == 0);
@@ -282,6 +288,10 @@ module bkd_txpack_chk #(
 
   c_f2_partial_credit :
   cover property (@(posedge lclk) disable iff (!rst_n) txp_f2 && txp_credit != 0 && txp_credit < S);
+
+  c_f2_part_credit_held :
+  cover property (@(posedge lclk) disable iff (!rst_n)
+      txp_f2 && u_f2.f2_fill_held && u_f2.f2_room != 0 && u_f2.f2_room < S);
 
   c_f2_parity_lane :
   cover property (@(posedge lclk) disable iff (!rst_n) txp_f2 && txp_load && (par_tx_mask != 0));
