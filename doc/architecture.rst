@@ -214,6 +214,14 @@ beats follow back to back without waiting for credit, and the packer takes them 
 was reserved for the whole flit. Should a flit stop part way, the packer grants exactly the
 credit still owed to it, and during a stall it holds a partial flit back until it is complete.
 
+In Format 2 txp_credit counts flit lanes from 0 to S. A credit below S normally means that the
+residue buffer is nearly full, so the beats it holds keep the RDI busy while a short beat arrives.
+The fill still owed by closed streams beyond one closing entry also counts against the room
+(section 4.6), and it can cut the credit while the residue is short. While such fill is counted,
+the credit is therefore S or 0. A running stream is then either fed whole beats or closed by the
+arbiter's PDS without credit (section 4.9), because a beat of fewer than S flits behind a short
+residue leaves the RDI idle inside the stream.
+
 txp_need_fill is registered and tells the arbiter that the stream cannot pause now, so the
 arbiter sends a NOP flit when it has nothing else. It is 1 while the residue buffer holds a
 number of blocks that is not a multiple of S, because such a residue cannot leave without more
@@ -615,12 +623,14 @@ its lanes, so that the units can be built and tested apart.
   dp_start, a restart or a PDS. The arbiter sends a PDS when the stream runs and, in a cycle with
   credit, it has no lane to send, and also when txp_pause_req is 1. It also sends one with no
   credit when txp_level and the lanes on a1 and f1 add up to at most 3S, because the packer can
-  withhold credit for owed fill and the stream would otherwise run dry. While rtx_replay is 1 the
-  PDS of a credit cycle is held back, so the restart closes the stream, and a stream that is that
-  short is kept running with a fill NOP lane instead. While txp_pause_req is 1 it
-  sends no lane. A PDS beat holds no lane, and a PDS during a pause request needs no credit. Every
-  flit position counts for the throttle, so a flit of a throttled stack that would follow its own
-  stack's flit, in the same beat or across a beat, replay or pause, is preceded by a NOP lane.
+  withhold credit for owed fill and the stream would otherwise run dry. The packer then gives
+  credit in whole beats, so a beat with lanes in a short stream is filled to S lanes and the PDS
+  follows in time. While rtx_replay is 1 the PDS of a credit cycle is held back, so the restart
+  closes the stream, and a stream that is that short is kept running with a fill NOP lane
+  instead. While txp_pause_req is 1 it sends no lane. A PDS beat holds no lane, and a PDS during
+  a pause request needs no credit. Every flit position counts for the throttle, so a flit of a
+  throttled stack that would follow its own stack's flit, in the same beat or across a beat,
+  replay or pause, is preceded by a NOP lane.
   A replay beat is taken whole, and its flits that do not fit the credit or wait behind such a NOP
   are held in the arbiter and sent ahead of anything else. A handshake NOP and an Ack NOP each take
   one lane. rtx_room = 1 allows a beat of up to S NEW lanes, and a zero rtx_next_seq (retry off)
@@ -644,10 +654,11 @@ its lanes, so that the units can be built and tested apart.
   txp_hs_p1 is set in the RDI lane that holds the first word of a flit that came with txf_hs_f1.
   txp_credit counts flit lanes from 0 to S and is given only where the packer can take that many
   flits and the fill that may follow them, with the fill owed by closed streams beyond one closing
-  entry counted against it (section 4.3). txp_need_fill stays 0, and txp_level reports the
-  blocks held in the residue buffer (registered) for the arbiter's fill rule. On rdi_pl_stallreq the packer
-  raises txp_pause_req, waits for the PDS that closes the stream and for its output to drain, and
-  then raises rdi_lp_stallack. A beat that carries only a PDS or a restart has txf_valid_f1 set
+  entry counted against it. While that fill is counted the credit is S or 0 (section 4.3).
+  txp_need_fill stays 0, and txp_level reports the blocks held in the residue buffer
+  (registered) for the arbiter's fill rule. On rdi_pl_stallreq the packer raises txp_pause_req,
+  waits for the PDS that closes the stream and for its output to drain, and then raises
+  rdi_lp_stallack. A beat that carries only a PDS or a restart has txf_valid_f1 set
   and no lane. A PDS or restart that finds the stream already closed (no lane since the datapath
   started or since the last PDS or restart) is dropped with no header and no fill, so an arbiter
   that repeats its PDS while txp_pause_req is 1 does no harm. The packer cannot fill a partial
