@@ -815,9 +815,25 @@ every transfer and a sink stall lasts at most four flit times, because an overfl
 then takes the link to LinkError. Every flit pending when an RDI leaves Active may then be lost,
 since nothing recovers the beats still on the channel. The draws of the stress task can be pinned
 by the same +PIN_ plusargs, and +PIN_RETRY pins retry. The wire decoders of the Format 2 tests
-check the 50% throttle of both sides. A run ends with both streams checked, UE_STATUS clear, a Nak
-for every flit that reached the reference receiver with a bad CRC, and without errors both parity
-counters at 0. With PARTNER = 1 side B is the partner model.
+check the 50% throttle of both sides. Each Ack or Nak header that an RTL side sends is checked
+against the Nak state of its reference receiver at that time: a Nak must name a number for which
+a Nak is due, no Ack may follow a Nak of the same number, and a Nak that stays due while the
+sender moves on by 24 beats must have been sent. A Nak that the next accepted payload flit clears
+(interface specification, section 12.2) is counted and not required. After a receive FIFO
+overflow or an exit from Active, headers are judged again only from the first number that both
+receivers accepted together. A run ends with both streams checked, UE_STATUS clear and, without
+errors, both parity counters at 0. With PARTNER = 1 side B is the partner model, whose headers are
+not judged.
+
+Every random source of the testbench draws from its own stream (``dv/model/bkd_rand_pkg.sv``),
+seeded from the line's seed, which the runners pass as +SEED, and from the source's name: the
+instance path and a role word for a module, the task name and a role word for a test task. A line
+therefore repeats its run after a change elsewhere in the testbench. This was checked with rnd_000
+and rf2_004, run before and after a scratch change that added a drawn stream and $urandom draws to
+the top: the whole logs matched apart from the added line, while the same change on the testbench
+before the named streams moved both runs. Every seed line drew a new run when the streams were
+introduced, and the failures that this exposed are listed in the design review record, section
+7, and in the lines that the table below names.
 
 The ``rf2_`` block of ``dv/tests.list`` runs one seed on each of 24 builds (64, 128 and 256 bytes, one
 and two stacks, one and four modules, depths 32 and 192), with the partner model as side B on six.
@@ -830,11 +846,14 @@ where their line carries them. The seven of them took about 220 s in all, from r
 averages between 50 and 90, most of it in the L1 runs, which wait 50,000 lclk. A quiet machine
 takes less for all of these.
 
-``make sweep N=... FIRST=...`` (scripts/sweep.py, not in CI) runs the seeds FIRST to FIRST+N-1 of
-random_f2, each on a build drawn from its seed: width, modules, depth of 32, 192 or one drawn from
-32 to 192, stacks, and PARTNER = 1 in a quarter of the runs. It runs at most 500 flits per stack
-and side with a 400,000-lclk watchdog, and writes build/sweep/summary.txt, which groups the
-failures by first message and gives each failing seed's line.
+``make sweep N=... FIRST=... GROUP=...`` (scripts/sweep.py, not in CI) runs the seeds FIRST to
+FIRST+N-1 of the Format 2 random task (GROUP=f2, the default) or of the Formats 3 to 6 random task
+(GROUP=f36), each on a build drawn from its seed: width, modules, depth of 32, 192 or one drawn
+from 32 to 192, stacks, and PARTNER = 1 in a quarter of the runs. It runs at most 500 flits per
+stack and side in Format 2 (FLITS_MAX changes it, and CYCLES the watchdog) with a 400,000-lclk
+watchdog, and writes build/sweep-GROUP/summary.txt, which groups the failures by first message,
+gives the mean wall time of a run and the widths, stacks, formats and events reached, and gives
+each failing seed's line with the draws pinned where the task prints them.
 
 The first sweep ran seeds 100000 to 101999 with four jobs, 2,000 seeds over 670 distinct builds,
 511 of the runs with the partner model, in 108 minutes while the machine's load average was 50 to
