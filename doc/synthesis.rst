@@ -31,59 +31,83 @@ Each build can also be run alone as ``make synth-NAME``. Reports and netlists ar
 2. Results
 ==========
 
-The table below gives the figures of each build at the slow corner, measured on the RTL as it
-stands, each by the make target in its row. Area is in square micrometres and includes the macros.
-The worst setup slack is taken from the timing report, on estimated wires and an ideal clock. The
-layout estimate adds a clock tree of about 260 ps of latency and buffers at the ports and on wide
-nets. The target of every column of slack is 0 ps or more.
+The figures of this section and of sections 3, 8.4, 9 and 10 were measured on commit 88f42d6,
+whose RTL differs from release 1.0 in bkd_rxunpack, bkd_arb, bkd_txpack, bkd_lsm, bkd_pex and
+``rtl/include/bkd_defs.vh``. Every step ran once, in one ``make signoff`` call (section 10).
+
+The table below gives the figures of each build at the slow corner, each measured by the make
+target in its row. ``make synth`` runs ``make synth-dual``, and ``make synth-corners`` runs the
+other three. Area is in square micrometres and includes the macros. The worst setup slack is
+taken from the timing report, on estimated wires and an ideal clock. The layout estimate adds a
+clock tree of about 270 ps of latency and buffers at the ports and on wide nets. The target of
+every column of slack is 0 ps or more.
 
 =======  ======================  =======  ======  ======  ======  ============  ============  ========
 Build    Target                  Cells    Flops   Macros  Area    Worst setup   Layout        TNS (ps)
                                                                   slack (ps)    estimate
                                                                                 slack (ps)
 =======  ======================  =======  ======  ======  ======  ============  ============  ========
-dual     ``make synth-dual``     501,270  83,897  8       95,793  50            3             0
-single   ``make synth-single``   409,323  63,166  8       81,858  98            20            0
-narrow   ``make synth-narrow``   228,845  63,401  6       54,937  228           98            0
-quad     ``make synth-quad``     503,723  84,399  8       96,987  178           21            0
+dual     ``make synth-dual``     517,697  84,419  8       97,154  95            7             0
+single   ``make synth-single``   422,847  63,688  8       83,812  41            15            0
+narrow   ``make synth-narrow``   242,728  63,926  6       56,173  186           42            0
+quad     ``make synth-quad``     507,189  84,921  8       97,962  83            18            0
 =======  ======================  =======  ======  ======  ======  ============  ============  ========
 
-All four builds meet 360 MHz at the slow corner, measured on the release RTL by ``make synth``
-and ``make synth-corners``. By the layout estimate the latest path of the dual build runs from
-the packer's Format 2 flag (txp_f2) into the parity window accumulator, with 3 ps to spare. Those
-of the single and quad builds end there as well, from the same flag and from the head of the
-packer's Format 2 residue (f2_head_q). The narrow build's runs from the receive Ack register
-(rxs_ack_valid_q) into the arbiter's data register. Runs of the RTL before the release fixes gave
-+29, +137, +162 and +38 ps at ideal clocks in the four builds, and section 3 gives the paths of a
-run before that.
+All four builds meet 360 MHz at the slow corner. The latest path of each build is listed below,
+once at ideal clocks and once by the layout estimate.
+
+=======  ==============  ==============================  ======================================  ==========
+Build    Timing          Start                           End                                     Slack (ps)
+=======  ==============  ==============================  ======================================  ==========
+dual     ideal clock     u_rxseq.u_ack.rxs_ack_valid_q   u_arb.arb_seq_q                         95
+dual     layout          u_txpack.txp_f2                 u_parity.u_tx_win.win_acc_q             7
+         estimate
+single   ideal clock     apb_paddr                       apb_prdata                              41
+single   layout          u_txpack.txp_f2                 u_parity.u_tx_win.win_acc_q             15
+         estimate
+narrow   ideal clock     u_rxseq.u_ack.rxs_ack_valid_q   u_arb.arb_data_q                        186
+narrow   layout          u_arb.arb_sof_q                 u_txfmt.txf_data_q                      42
+         estimate
+quad     ideal clock     u_rxseq.u_ack.rxs_ack_valid_q   u_arb.arb_protid_q                      83
+quad     layout          u_txpack.txp_f2                 u_parity.u_tx_win.win_acc_q             18
+         estimate
+=======  ==============  ==============================  ======================================  ==========
+
+By the layout estimate the dual, single and quad builds end on the same path, from the packer's
+Format 2 flag (txp_f2) into the parity window accumulator. At ideal clocks the worst path of the
+dual, narrow and quad builds starts at the receive Ack register (rxs_ack_valid_q) and ends in the
+arbiter's flit registers. In the single build it is the APB read from apb_paddr to apb_prdata.
+Such a path from an input to an output has 40% of the period inside the adapter, because the port
+budgets of section 4 take 30% outside it at each end. The release RTL gave 50, 98, 228 and 178 ps
+at ideal clocks and 3, 20, 98 and 21 ps by the layout estimate in the four builds.
 
 The Format 2 datapath (the packer's word rotator and six-way residue writes, the lane selection of
 the arbiter, one CRC per lane in the formatter and the unpacker's Format 2 grid and realignment)
-raised the dual build's area from about 70,000 to about 96,000 square micrometres. The split of the
+raised the dual build's area from about 70,000 to about 97,000 square micrometres. The split of the
 flops among the units was not measured again.
 
 Synthesis spends time that a path does not need on smaller cells, so the layout estimate of the
 worst path stays small by design and can move by a hundred picoseconds or more between runs of
 slightly different RTL. While the Format 2 datapath was closed, runs of nearly the same RTL gave
 -145 to +18 ps in the dual build, and each failing path was fixed in the RTL. Its estimate for a
-build aimed at speed leaves about 680 ps to spare, and that is the margin to compare against the
+build aimed at speed leaves about 686 ps to spare, and that is the margin to compare against the
 layout.
 
 3. Worst Paths
 ==============
 
-The worst path of each kind in the dual build is listed below, as measured by
-``make synth-dual`` in the run without the L1 request hold. Slacks are layout estimates.
+The worst path of each kind in the dual build is listed below, as measured by ``make synth-dual``
+on commit 88f42d6. Slacks are layout estimates.
 
 =================  =====================  ===========================  ========================================  ==========
 Kind               Start                  End                          Logic                                     Slack (ps)
 =================  =====================  ===========================  ========================================  ==========
-register-register  u_txpack.u_f2          u_parity.u_tx_win            Format 2 head of the packer into the      5
-                   .f2_head_q             .win_acc_q                   parity slot classes, window accumulate
-register-output    u_fdi.u_rxq read       fdi_pl_data                  receive FIFO read select                  213
+register-register  u_txpack.txp_f2        u_parity.u_tx_win            Format 2 flag of the packer into the      7
+                                          .win_acc_q                   parity slot classes, window accumulate
+register-output    u_fdi.u_rxq read       fdi_pl_data                  receive FIFO read select                  173
                    pointer
-input-output       apb_paddr              apb_prdata                   register address decode and read select   218
-input-register     fdi_lp_protid          u_fdi.u_txq entry            transmit queue lane check and write       568
+input-output       apb_paddr              apb_prdata                   register address decode and read select   185
+input-register     fdi_lp_protid          u_fdi.u_txq entry            transmit queue lane check and write       573
 =================  =====================  ===========================  ========================================  ==========
 
 The receive sequence check (u_rxseq) evaluates up to four Format 2 flits in one stage. It
@@ -91,12 +115,12 @@ compares every header and L with registered windows of the values that the expec
 take after the flits ahead, so that no subtract is on the path and only small selects ripple from
 lane to lane. The registered distance that E moved in the last group picks the windows of the
 current E before the compares, from registers alone, so a header or L meets one set of compares
-and no select after them. At ideal clocks the worst path of the unit is from a received header
-(rxu_out_hdr_u3) to the first-error log (rxs_err_hdr_q) at +145 ps in the dual build and from a
-header to L at +215 ps in the quad build. In the single and narrow builds no register of the unit
-is among the ten worst endpoints, so its paths leave more than 153 and 144 ps. The first-error
-log takes
-the header of the first failing lane through a one-hot select rather than a priority chain. In the
+and no select after them. At ideal clocks the worst path of the unit in the dual build runs from
+a received header (rxu_out_hdr_u3) to the last-number register (rxs_last_q) at +127 ps. In the
+single build it runs from the registered distance (rxs_delta_q) to the first-error log
+(rxs_err_hdr_q) at +115 ps. In the narrow and quad builds no register of the unit is among the ten
+worst endpoints, so its paths leave more than 208 and 109 ps. The first-error log takes the
+header of the first failing lane through a one-hot select rather than a priority chain. In the
 unpacker's Format 2 logic the beat strobe, which carries dp_run to several hundred loads, only
 enables the registers and gates the outputs, and the fill counts are kept apart from one another,
 so the fill count (fill_left_q) is off the worst paths. The retry buffer finds its last replay read
@@ -144,17 +168,17 @@ clear pin                                    over one net that stays unbuffered 
 ===========================================  =================================================
 
 Note that the synchronized reset also drives apb_pready, because the APB port accepts no transfer
-while the registers are in reset. Until the layout buffers it, this net is the largest of the
-nets over the library's slew and capacitance limits (155 nets in the dual build). The layout
-repairs these limits, and synthesis leaves them.
+while the registers are in reset. Until the layout buffers it, this net is the worst of the nets
+over the library's limits. In the dual build ``make synth`` finds 1,972 nets over the slew limit
+and 4 over the capacitance limit. The layout repairs these limits, and synthesis leaves them.
 
 6. Logic Arranged for Timing
 ============================
 
 Three places hold logic whose form follows from a late input, so that the arbiter, the packer
-and the registers do not wait for it (besides those of section 3). Each gives the same outputs in every cycle as the plain
-form. For bkd_retx_ctl this holds while fewer than 255 flits are unacknowledged, which the window
-limit of 254 ensures.
+and the registers do not wait for it (besides those of section 3). Each gives the same outputs in
+every cycle as the plain form. For bkd_retx_ctl this holds while fewer than 255 flits are
+unacknowledged, which the window limit of 254 ensures.
 
 * bkd_retx_ctl keeps the newest unacknowledged number (normalized, 0 to 254) in a register
   beside the last acknowledged one. An Ack or Nak is placed in the window by comparing it with
@@ -168,12 +192,14 @@ limit of 254 ensures.
 7. Not Run
 ==========
 
-The following steps were not run on these figures:
+The sign-off run of section 10 covers synthesis of the four builds, the layout of each unit with
+its corner timing and routed equivalence, the two netlist runs of the dual build and its
+equivalence proof. The following were not run on commit 88f42d6:
 
-* place and route (``make pnr``), with real wires, a real clock tree and a buffered reset net,
-* hold timing, which synthesis does not check, and any timing at the fast corner,
-* simulation of the netlist and its equivalence with the RTL, which were run on later netlists
-  (section 9 and doc/verification.rst, section 11),
+* layout of the adapter as one block, of the second bkd_fdi instance and of the three reduced
+  units at full size (sections 8.5 and 8.6),
+* hold timing and fast-corner timing of the adapter as a whole, which synthesis does not check
+  and the layout covers unit by unit only,
 * power.
 
 8. Layout
@@ -214,24 +240,29 @@ differs in that constant only.
 Unit          Parameters laid out                          Cells, dual   Cells, laid   Reduced
                                                            build         out size
 ============  ===========================================  ============  ============  ==========
-bkd_lsm       STACKS=2 LCLK_KHZ=360000                     1,114         1,114         no
-bkd_pex       STACKS=2 MODULES=1 LCLK_KHZ=360000           863           863           no
+bkd_lsm       STACKS=2 LCLK_KHZ=360000                     1,153         1,153         no
+bkd_pex       STACKS=2 MODULES=1 LCLK_KHZ=360000           868           868           no
 bkd_csr       RDI_BYTES=256 MODULES=1 RETRY_DEPTH=128      1,622         1,622         no
               STACKS=2
 bkd_parity    RDI_BYTES=256 MODULES=1                      4,799         4,799         no
-bkd_rxseq     STACKS=2                                     8,780         8,780         no
-bkd_arb       RDI_BYTES=256 STACKS=2                       26,119        26,119        no
-bkd_txfmt     RDI_BYTES=256                                21,741        21,741        no
+bkd_rxseq     STACKS=2                                     8,788         8,788         no
+bkd_arb       RDI_BYTES=256 STACKS=2                       26,248        26,248        no
+bkd_txfmt     RDI_BYTES=256                                21,818        21,818        no
 bkd_retx      RDI_BYTES=128 RETRY_DEPTH=128 STACKS=2       42,105        21,678        yes
-bkd_txpack    RDI_BYTES=64                                 153,384       30,198        yes
-bkd_rxunpack  RDI_BYTES=64                                 70,352        39,012        yes
+bkd_txpack    RDI_BYTES=64                                 153,384       30,150        yes
+bkd_rxunpack  RDI_BYTES=64                                 70,352        46,550        yes
 bkd_fdi       RDI_BYTES=256 STACK_ID=0                     93,542        93,542        no
 ============  ===========================================  ============  ============  ==========
 
-Cell counts are those of synthesis, and the dual-build counts of the reduced units are those of
-section 8.5. At 128 bytes bkd_retx keeps four of the eight RAM macros of
-the dual build. The reset synchronizer (bkd_rst_sync) and the parity error count (bkd_popcount)
-at the top level are a few cells each and are not laid out on their own.
+Cell counts are those of synthesis in ``make pnr`` on commit 88f42d6. The dual-build counts of
+the reduced units are those of section 8.5, which were measured before the release. At 128 bytes
+bkd_retx keeps four of the eight RAM macros of the dual build. The reset synchronizer
+(bkd_rst_sync) and the parity error count (bkd_popcount) at the top level are a few cells each
+and are not laid out on their own.
+
+Note that bkd_rxunpack now takes 46,550 cells at 64 bytes, above the 40,000 of the rule. It grew
+by about 7,500 cells since the release, with the RTL that holds a realignment candidate until
+its follower confirms it. No smaller RDI_BYTES exists, so the unit is still laid out at 64 bytes.
 
 8.2 Floorplan
 -------------
@@ -268,58 +299,58 @@ The unit constraints hold no timing exception.
 8.4 Results
 -----------
 
-The tables below give the figures of each unit on the release RTL, measured by ``make pnr-NAME``
-(the target that ``make pnr`` runs for each unit). bkd_lsm, bkd_rxseq, bkd_txfmt, bkd_txpack and
-bkd_rxunpack, whose RTL changed for the release, were laid out again one by one. The other six
-units come from one ``make pnr`` call over all 11 units on earlier RTL, in which their RTL was the
-same as now, and that call gave the same figures as the runs before it. Each run used 3 cores for the flow
-and 3 threads for synthesis and equivalence. Cells are the standard cells after layout, with
-buffers, tap and tie cells and without fill cells. Area is the area of the standard cells and macros in square
+The tables below give the figures of each unit on commit 88f42d6, measured by ``make pnr-NAME``.
+The 11 targets ran back to back in the order of PNR_UNITS, as the steps of ``make signoff``, which
+are the targets that ``make pnr`` runs. Each run used 3 cores for the flow and 3 threads for
+synthesis and equivalence. Cells are the standard cells after layout, with buffers, tap and tie
+cells and without fill cells. Area is the area of the standard cells and macros in square
 micrometres, and utilization is that area over the core area. Routed nets counts the nets with
 wires. The nets without wires have one pin only, such as an input bit that the unit does not
-read. Run time is that of the whole target, synthesis and equivalence included, on a shared
-machine whose load varied between runs.
+read. Run time is that of the whole target, synthesis and equivalence included, on a machine
+shared with other runs (section 10).
 
 ============  =======  ======  ======  ===========  ==================  ===  ===========  ============
 Unit          Cells    Macros  Area    Utilization  Routed nets         DRC  Equivalence  Run time (s)
 ============  =======  ======  ======  ===========  ==================  ===  ===========  ============
-bkd_lsm       1,449    0       169     50%          1,369 of 1,386      0    proved       376
-bkd_pex       1,229    0       154     52%          1,197 of 1,197      0    proved       90
-bkd_csr       2,056    0       256     51%          2,024 of 2,041      0    proved       90
-bkd_parity    6,187    0       554     22%          6,246 of 10,237     0    proved       101
-bkd_rxseq     14,073   0       1,673   58%          15,627 of 15,627    0    proved       381
-bkd_arb       37,784   0       4,416   56%          42,887 of 42,891    0    proved       318
-bkd_txfmt     29,180   0       3,782   52%          30,224 of 35,255    0    proved       465
-bkd_retx      30,090   4       14,535  47%          28,538 of 28,542    0    proved       181
-bkd_txpack    36,804   0       4,784   50%          36,630 of 36,633    0    proved       123
-bkd_rxunpack  49,281   0       6,612   51%          48,111 of 51,459    0    proved       447
-bkd_fdi       112,048  0       14,538  49%          113,026 of 113,030  0    proved       450
+bkd_lsm       1,446    0       170     50%          1,366 of 1,383      0    proved       94
+bkd_pex       1,227    0       154     52%          1,195 of 1,195      0    proved       72
+bkd_csr       2,056    0       256     51%          2,024 of 2,041      0    proved       77
+bkd_parity    6,187    0       554     22%          6,246 of 10,237     0    proved       148
+bkd_rxseq     14,073   0       1,673   58%          15,627 of 15,627    0    proved       159
+bkd_arb       37,802   0       4,396   56%          42,912 of 42,916    0    proved       383
+bkd_txfmt     29,180   0       3,782   52%          30,224 of 35,255    0    proved       316
+bkd_retx      30,090   4       14,535  47%          28,538 of 28,542    0    proved       218
+bkd_txpack    36,593   0       4,760   50%          36,428 of 36,432    0    proved       316
+bkd_rxunpack  57,588   0       7,637   50%          56,279 of 58,444    0    proved       473
+bkd_fdi       112,048  0       14,538  49%          113,026 of 113,030  0    proved       648
 ============  =======  ======  ======  ===========  ==================  ===  ===========  ============
 
-The timing of each unit after extraction is given below, in picoseconds. Each WNS column is the
-worst slack of one check at one corner, and the TNS column after it is the total negative slack
-of the same check. Every unit meets setup and hold at both corners.
+The 11 targets took 2,904 s in all. The timing of each unit after extraction is given below, in
+picoseconds. Each WNS column is the worst slack of one check at one corner, and the TNS column
+after it is the total negative slack of the same check. Every unit meets setup and hold at both
+corners.
 
 ============  ============  ===  ===========  ===  ============  ===  ===========  ===
 Unit          WC setup WNS  TNS  WC hold WNS  TNS  BC setup WNS  TNS  BC hold WNS  TNS
 ============  ============  ===  ===========  ===  ============  ===  ===========  ===
-bkd_lsm       738.4         0    33.8         0    904.4         0    19.5         0
-bkd_pex       631.1         0    22.2         0    853.0         0    20.3         0
+bkd_lsm       690.4         0    30.1         0    883.2         0    19.9         0
+bkd_pex       628.6         0    30.0         0    851.5         0    19.5         0
 bkd_csr       497.1         0    39.6         0    791.2         0    24.4         0
 bkd_parity    648.3         0    81.8         0    864.3         0    27.1         0
 bkd_rxseq     210.9         0    37.1         0    1081.3        0    11.5         0
-bkd_arb       127.1         0    46.6         0    614.7         0    13.3         0
+bkd_arb       121.8         0    33.2         0    605.0         0    14.4         0
 bkd_txfmt     687.0         0    27.5         0    1305.0        0    12.3         0
 bkd_retx      257.0         0    45.3         0    669.5         0    13.8         0
-bkd_txpack    263.0         0    22.4         0    656.3         0    15.6         0
-bkd_rxunpack  702.4         0    22.0         0    1305.9        0    10.1         0
+bkd_txpack    276.2         0    46.6         0    668.8         0    13.5         0
+bkd_rxunpack  523.6         0    16.5         0    1236.6        0    12.7         0
 bkd_fdi       756.4         0    31.6         0    952.8         0    14.5         0
 ============  ============  ===  ===========  ===  ============  ===  ===========  ===
 
-The smallest setup margin is that of bkd_arb, 127 ps at WC, on the path from txq_count to
+The smallest setup margin is that of bkd_arb, 122 ps at WC, on the path from txq_count to
 txq_pop, which gives the number of blocks taken from the FDI queue in the same cycle. Both ends
 are ports, so the path is the arbiter's share of a path that starts and ends in bkd_fdi (section
-8.3).
+8.3). bkd_csr, bkd_parity, bkd_rxseq, bkd_txfmt, bkd_retx and bkd_fdi gave the same layout and
+timing figures as on the release RTL.
 
 The equivalence check compares the routed netlist, without fill and tap cells, with the unit's
 RTL. The RAM macros are compared at their pins. Registers are matched freely, not one to one,
@@ -333,8 +364,9 @@ The three reduced units were also laid out at the dual build's parameters, outsi
 with the same target and a parameter override, such as ``make pnr-retx
 PNR_PARAMS_retx="RDI_BYTES=256 RETRY_DEPTH=128 STACKS=2"``. bkd_retx then holds the eight RAM
 macros of the dual build. The figures are given below, in the form of section 8.4. They were
-measured before the release, and the bkd_rxunpack row predates its realignment header rule. The
-full-size layouts were not run again on the release RTL.
+measured before the release, and the bkd_rxunpack row predates its realignment header rule and
+its held realignment candidates. The full-size layouts were not run again on the release RTL or
+on commit 88f42d6.
 
 ============  =======  ======  ======  ===========  ==================  ===  ===========  ============
 Unit          Cells    Macros  Area    Utilization  Routed nets         DRC  Equivalence  Run time (s)
@@ -403,8 +435,52 @@ Target                        Netlist  Control rule  Result                     
 the job of ``make eqcheck``,  1        off           proved                        882 s      6.2 GB
 run on the same inputs
 ``make eqcheck``              3        off           proved                        809 s      8.9 GB
-``make eqcheck``, release     release  off           proved                        1,402 s    9.0 GB
+``make eqcheck``, sign-off    88f42d6  off           proved                        1,391 s    9.0 GB
 ============================  =======  ============  ============================  =========  ===========
 
-The last row is the release RTL, checked in its own build folder while the machine was loaded by
-other runs.
+The last row is the netlist of ``make synth`` on commit 88f42d6 (517,697 cells), checked in the
+sign-off run of section 10 after the layouts, with the 8 RAM macros compared at their pins. The
+whole target took 1,592 s. The release RTL gave a proof in 1,402 s and 9.0 GB.
+
+10. Sign-off Run
+================
+
+The figures of sections 2, 3, 8.4 and 9 come from one ``make signoff`` call on commit 88f42d6,
+run with ``nice``. It runs each step below as its own make call, in the order given, and the
+layout steps are the targets that ``make pnr`` runs over all 11 units. The machine was shared
+with other runs throughout, with a load average between about 8 and 58 on its 8 cores, so the
+times are not those of an idle machine. The step times are the summary of ``make signoff``.
+
+==================  =======================================  ======  ===========
+Step                What it ran                              Result  Time (s)
+==================  =======================================  ======  ===========
+synth               ``make synth`` (dual build)              pass    316
+synth-single        single build                             pass    499
+synth-narrow        narrow build                             pass    101
+synth-quad          quad build                               pass    232
+pnr-NAME, 11 steps  ``make pnr-NAME`` for each unit of       pass    2,906
+                    section 8.4
+gl                  ``make gl``                              pass    39
+gl-reset            ``make gl-reset``                        pass    4
+eqcheck             ``make eqcheck``                         pass    1,592
+all                 18 steps                                 pass    5,689
+==================  =======================================  ======  ===========
+
+The two netlist runs used the netlist of ``make synth`` (517,697 cells), which was not
+synthesized again. Their figures are given below, in the form of doc/verification.rst,
+section 11.4.
+
+==================  ============================  ======  ======================================  =========
+Target              Run                           Result  Figures                                 Wall time
+==================  ============================  ======  ======================================  =========
+``make gl``         gl_crc_errors_dual, netlist   pass    400 flits per stack and side            33 s
+                                                          delivered, 50 and 52 replays, 159 and
+                                                          167 flits corrupted
+``make gl``         the same test on the RTL      pass    logs of the two runs equal on all 30    6 s
+                                                          lines
+``make gl-reset``   gl_reset_dual                 pass    29 of 62 control output bits X at       3 s
+                                                          power-up, the reset values of 15
+                                                          outputs held at 3 points, 62 bits
+                                                          known on 32 edges, data buses X only
+                                                          while their valid was 0
+==================  ============================  ======  ======================================  =========
