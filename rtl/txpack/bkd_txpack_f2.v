@@ -551,8 +551,8 @@ module bkd_txpack_f2 (
   // one subtract and the final select.
   wire [COMMIT_W-1:0] f2_fill_ahead = {1'b0, f2_owed_q} +
       {{(COMMIT_W - 4) {1'b0}}, f2_new_owed} + {{(COMMIT_W - 3) {1'b0}}, f2_fill_q};
-  wire [COMMIT_W-1:0] f2_fill_extra = (f2_fill_ahead > ONE_FILL) ? f2_fill_ahead - ONE_FILL :
-      {COMMIT_W{1'b0}};
+  wire f2_fill_held = f2_fill_ahead > ONE_FILL;
+  wire [COMMIT_W-1:0] f2_fill_extra = f2_fill_held ? f2_fill_ahead - ONE_FILL : {COMMIT_W{1'b0}};
   wire [COMMIT_W-1:0] f2_early = {{(COMMIT_W - 3) {1'b0}}, f2_credit_q} +
       {{(COMMIT_W - 3) {1'b0}}, f2_credit_d1_q} + {1'b0, RESERVE_SIZED};
   wire [COMMIT_W-1:0] f2_left_free = DEPTH_WIDE - f2_early;
@@ -563,11 +563,10 @@ module bkd_txpack_f2 (
   wire [COMMIT_W-1:0] f2_room = (f2_count_wide >= f2_left) ? {COMMIT_W{1'b0}} :
       f2_left - f2_count_wide;
 
-  wire f2_fill_held = f2_fill_extra != {COMMIT_W{1'b0}};
   wire f2_pause_next = f2_run && rdi_pl_stallreq;
   wire [2:0] f2_credit_next = (!f2_run || f2_pause_next) ? 3'd0 :
       (f2_room >= {{(COMMIT_W - 3) {1'b0}}, S_SIZED}) ? S_SIZED :
-      f2_fill_held ? 3'd0 : f2_room[2:0];
+      f2_room[2:0] & {3{!f2_fill_held}};
 
   wire f2_valid_next = f2_load_now || (out_valid && !out_free);
   wire f2_empty_next = !f2_running_next && (f2_count_next == {TXP_PTR_W{1'b0}}) &&
