@@ -133,7 +133,14 @@ Each line gives the effect and its cause.
   (architecture, section 7).
 * Format 2 credit under owed fill. While closed streams owe more than one fill, the packer gives
   its credit in whole beats only, so a source that could fill part of a beat waits for the fill to
-  leave. This costs RDI time only after two or more pauses in quick succession.
+  leave. This costs RDI time only after two or more pauses in quick succession. A part credit with
+  no such fill held is given only when the residue is nearly full, so the stream stays fed. That
+  was argued from the credit rule and not proved, and a_f2_no_idle_in_stream of the packer
+  checker checks it in every test.
+* Synthesis margin on the Ack path. The path from the sequence checker's Ack register
+  (rxs_ack_valid_q) into the arbiter's lane registers moved by up to 250 ps in synthesis between
+  forms of the packer credit that are the same logic, and one form failed 360 MHz by 151 ps. The
+  form in the release meets it (doc/synthesis.rst).
 
 5. Missed targets
 =================
