@@ -1633,9 +1633,14 @@ fill for 3 residue entries. The credit counted entries only, and the first repla
 loaded 17 lclk after the Ack/Nak register against the bound of 16. The packer now counts the fill
 owed by closed streams, less the fill of one closing entry, against its credit, and the arbiter
 closes a dry stream with a PDS that needs no credit and holds back its idle PDS while a replay is
-pending (architecture, section 4.3). txpack_nak_sparse_w128, which reproduces the event order of
-the trace in simulation, and rs_f2_gap_1_w128_m1_d192_s1 pass on this RTL, and the packer checker's
-a_f2_no_idle_in_stream finds no idle RDI beat inside a stream in the Format 2 top-level tests.
+pending (architecture, section 4.3). While that fill holds credit back, the credit is a whole
+beat or nothing, because a part beat on a part credit left the RDI idle one lclk inside a stream in
+rf2_020_w256_m1_d32_s2. txpack_nak_sparse_w128, which reproduces the event order of the trace in
+simulation, rf2_020_w256_m1_d32_s2 and rs_f2_gap_1_w128_m1_d192_s1 pass on this RTL, and the packer
+checker's a_f2_no_idle_in_stream finds no idle RDI beat inside a stream in the Format 2 top-level
+tests. f64, tf64, f128, tf128 and f256 pass on it. On a machine with a load average of 30 to 60,
+f128 took 1,321 s of wall time and 825 s of processor time, and tf128 1,705 s and 1,198 s, so the
+replay tasks have a limit of 2,400 s in ``formal/run.sh``.
 
 The proof leaves out parity, RDI back-pressure and stalls while a start is timed, throttled
 stacks at 256 bytes, and every start after step 12.
