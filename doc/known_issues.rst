@@ -74,8 +74,8 @@ The checks below are not complete, as the verification plan describes in its sec
 The tests below are in the suite, marked ``known:`` in ``dv/tests.list``, and fail as the design
 and the testbench stand. Each line gives the reason.
 
-* f2_goodput_dual: the Format 2 goodput ratio at a 100-lclk round trip is 79.90% (side 0) and
-  80.71% (side 1) against 85%, with 133 and 128 flits corrupted in the measurement. Go-back-N with
+* f2_goodput_dual: the Format 2 goodput ratio at a 100-lclk round trip is 79.79% (side 0) and
+  80.23% (side 1) against 85%, with 126 and 141 flits corrupted in the measurement. Go-back-N with
   the 254-number window allows 78.3% to 79.7% there by calculation (architecture, section 7, and
   design review DR-6). Without errors the window holds Format 2 to about 55% payload, and each
   corrupted flit costs a replay of the whole window.
@@ -129,7 +129,7 @@ Each line gives the effect and its cause.
   127 flits are accepted in one round trip, so a Nak that was not needed, such as one sent for a
   corrupted NOP before the next flit is accepted, can start a chain of replays of flits already
   delivered. A trace of f2_goodput_dual shows such chains, and the run counts 316 and 313 replays
-  for 133 and 128 corrupted flits. No flit is lost or delivered twice, but the chains take RDI time
+  for 133 and 128 corrupted flits in the run of the release before its closure. No flit is lost or delivered twice, but the chains take RDI time
   (architecture, section 7).
 * Format 2 credit under owed fill. While closed streams owe more than one fill, the packer gives
   its credit in whole beats only, so a source that could fill part of a beat waits for the fill to
@@ -147,7 +147,7 @@ Each line gives the effect and its cause.
 
 The targets below are measured and missed. Each names the make target that measured it.
 
-* Format 2 goodput with errors at a 100-lclk round trip: 79.90% and 80.71% of the error-free figure
-  against 85%, with 133 and 128 flits corrupted (``make test T=f2_goodput_dual``). Go-back-N with
+* Format 2 goodput with errors at a 100-lclk round trip: 79.79% and 80.23% of the error-free figure
+  against 85%, with 126 and 141 flits corrupted (``make test T=f2_goodput_dual``). Go-back-N with
   the 254-number window allows 78.3% to 79.7% at that round trip by calculation (architecture,
   section 7), so the target is out of reach of this retry scheme (DR-6).
