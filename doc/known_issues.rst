@@ -128,8 +128,8 @@ Each line gives the effect and its cause.
   its Nak carries a newer number, which starts a further replay. In Format 2 at 256 bytes more than
   127 flits are accepted in one round trip, so a Nak that was not needed, such as one sent for a
   corrupted NOP before the next flit is accepted, can start a chain of replays of flits already
-  delivered. A trace of f2_goodput_dual shows such chains, and the run counts 316 and 313 replays
-  for 133 and 128 corrupted flits in the run of the release before its closure. No flit is lost or delivered twice, but the chains take RDI time
+  delivered. A trace of f2_goodput_dual shows such chains, and the run counts 310 and 315 replays
+  for 126 and 141 corrupted flits. No flit is lost or delivered twice, but the chains take RDI time
   (architecture, section 7).
 * Format 2 credit under owed fill. While closed streams owe more than one fill, the packer gives
   its credit in whole beats only, so a source that could fill part of a beat waits for the fill to
