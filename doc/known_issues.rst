@@ -55,9 +55,24 @@ design.
 The checks below are not complete, as the verification plan describes in its section 8.
 
 * Place and route runs unit by unit (doc/synthesis.rst, section 8), bkd_retx, bkd_txpack and
-  bkd_rxunpack at reduced RDI_BYTES. The adapter is not laid out as one block, so a path through
-  two units is timed only in two parts against port budgets, and the second bkd_fdi instance, DRC
-  and LVS beyond the router's own check, and power were not run.
+  bkd_rxunpack at reduced RDI_BYTES. The 11 units were laid out one after another in one ``make
+  signoff`` run on the RTL before the last change to the Format 2 credit, and bkd_txpack, the one
+  unit that change touches, was laid out again on the release RTL (doc/synthesis.rst, sections 10
+  and 11). No single ``make pnr`` call was run on the release RTL. bkd_rxunpack synthesizes to
+  46,550 cells at 64 bytes, its smallest width, so it is laid out above the 40,000 cells at which
+  a unit is reduced. The full-size layouts of bkd_retx, bkd_txpack and bkd_rxunpack were not run
+  again. The adapter is not laid out as one block, so a path through two units is timed only in
+  two parts against port budgets, and the second bkd_fdi instance, DRC and LVS beyond the router's
+  own check, and power were not run.
+* Seed sweeps. The sweeps of 2,000 Format 2 seeds and 1,000 seeds of Formats 3 to 6 on the
+  release RTL were not run. A trial of 30 seeds of each group ran on the RTL and testbench before
+  the last fixes, and its failures are the pinned ``rs_f2_ahead_``, ``rs_f2_l1_hang_1`` and
+  ``rs_rnd_partner_`` lines, which pass on the release (doc/verification.rst, section 3.10).
+* Longest replay start. The cover search of ``formal/replay/bkd_replay_longest.sby`` ran on the
+  release RTL for 45 minutes a task and did not reach its full depth. Within the steps it searched
+  (0 to 14 at 64 bytes, 0 to 24 at 128 and 0 to 16 at 256, and 0 to 14, 0 to 24 and 0 to 14 with
+  a throttled stack) the longest Format 2 starts were 10, 13 and 8 lclk, and 10, 13 and 7 lclk
+  with a throttled stack, against bounds of 21, 16 and 14 (plus F with a throttled stack).
 * The equivalence proof of the synthesized dual netlist (``make eqcheck``) runs with the check
   for pulses on clocks and resets turned off, because with it on the checker gave no answer
   (doc/synthesis.rst, section 9).
@@ -146,6 +161,14 @@ Each line gives the effect and its cause.
 =================
 
 The targets below are measured and missed. Each names the make target that measured it.
+
+* Setup slack of the single build at 360 MHz: -16 ps at ideal clocks at the slow corner against 0
+  ps (``make synth-single``). The path runs from the unpacker's output header register through the
+  sequence check of the lanes to the error header log of bkd_rxseq_ack, and its start register
+  drives 32 loads through one inverter. The RTL of that path is the same as in the run that met
+  the clock with 41 ps, so the change came from synthesis. The build meets the clock by the layout
+  estimate with 18 ps (doc/synthesis.rst, section 11). The fix, a copy of the header register for
+  the error log or a registered log one lclk later, is not built.
 
 * Format 2 goodput with errors at a 100-lclk round trip: 79.79% and 80.23% of the error-free figure
   against 85%, with 126 and 141 flits corrupted (``make test T=f2_goodput_dual``). Go-back-N with

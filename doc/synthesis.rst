@@ -33,7 +33,10 @@ Each build can also be run alone as ``make synth-NAME``. Reports and netlists ar
 
 The figures of this section and of sections 3, 8.4, 9 and 10 were measured on commit 88f42d6,
 whose RTL differs from release 1.0 in bkd_rxunpack, bkd_arb, bkd_txpack, bkd_lsm, bkd_pex and
-``rtl/include/bkd_defs.vh``. Every step ran once, in one ``make signoff`` call (section 10).
+``rtl/include/bkd_defs.vh``. Every step ran once, in one ``make signoff`` call (section 10). The
+release RTL differs from that commit only in the Format 2 credit of bkd_txpack_f2, and the steps
+that it changes were run again on it (section 11). Section 11 gives the figures that stand for
+the release.
 
 The table below gives the figures of each build at the slow corner, each measured by the make
 target in its row. ``make synth`` runs ``make synth-dual``, and ``make synth-corners`` runs the
@@ -484,3 +487,54 @@ Target              Run                           Result  Figures               
                                                           known on 32 edges, data buses X only
                                                           while their valid was 0
 ==================  ============================  ======  ======================================  =========
+
+11. Runs on the Release RTL
+===========================
+
+The release RTL gives the packer a whole-beat Format 2 credit while owed fill holds the credit
+back (architecture, section 4.3). Only ``rtl/txpack/bkd_txpack_f2.v`` differs from commit 88f42d6,
+so the four syntheses, the layout of bkd_txpack, both netlist runs and the equivalence proof were
+run again on it, each as its own make call with ``nice``, on a machine shared with other runs at
+load averages of about 30 to 45. The other ten units keep the layout figures of section 8.4,
+because their RTL is that of commit 88f42d6.
+
+The synthesis figures are listed below, each against a target of 0 ps or more.
+
+=======  =======================  =======  ======  ============  ============  ======
+Build    Target                   Cells    Flops   Worst setup   Layout        Met
+                                                   slack (ps)    estimate
+                                                                 slack (ps)
+=======  =======================  =======  ======  ============  ============  ======
+dual     ``make synth``           518,111  84,419  100           18            yes
+single   ``make synth-single``    423,139  63,688  -16           18            no
+narrow   ``make synth-narrow``    242,728  63,926  186           42            yes
+quad     ``make synth-quad``      512,927  84,921  180           2             yes
+=======  =======================  =======  ======  ============  ============  ======
+
+The single build misses 360 MHz at ideal clocks by 16 ps. Its worst path runs from the header
+register of the unpacker's output (rxu_out_hdr_u3, bit 8) through the sequence check of the lanes
+to the error header log of bkd_rxseq_ack (rxs_err_hdr_q). The start register drives ten loads and
+an inverter with 22 more at a slew of 288 ps. That path and the RTL of both units are the same as
+in commit 88f42d6, where the single build met the clock with 41 ps on another path, so the change
+comes from the way synthesis placed the logic, not from the credit. The miss is listed in
+doc/known_issues.rst and is not fixed in this release. By the layout estimate the build meets the
+clock with 18 ps. The dual build's worst path at ideal clocks is now in the unpacker's residue
+(u_rxunpack.u_f2.residue_q), and by the layout estimate it runs from the parity receive window to
+the same residue.
+
+The runs of the other steps on the release RTL are listed below.
+
+====================  ================================  ======  =======================================
+Target                Run                               Result  Figures
+====================  ================================  ======  =======================================
+``make pnr-txpack``   bkd_txpack at RDI_BYTES=64        pass    36,563 cells, 36,401 nets routed and
+                                                                none unrouted, 0 DRC, WC setup
+                                                                258.7 ps, WC hold 49.1 ps, BC setup
+                                                                661.6 ps, BC hold 19.5 ps, routed
+                                                                netlist proved equal, 565 s
+``make gl``           gl_crc_errors_dual, netlist       pass    netlist and RTL logs equal on all 30
+                                                                lines
+``make gl-reset``     gl_reset_dual                     pass    29 control output bits X at power-up,
+                                                                all 62 known on the 32 edges after
+                                                                reset, data buses X only while their
+                                                                valid was 0
