@@ -536,7 +536,7 @@ listed below. Each is fixed.
        the simulator's shared random streams, so a recorded failing seed did not repeat.
      - Every random source draws from its own stream, seeded from the line's seed and the
        source's name (``dv/model/bkd_rand_pkg.sv``).
-     - every rnd_, rf2_ and rs_ line, and the repeat check of the test plan, section 3.10
+     - every ``rnd_``, ``rf2_`` and ``rs_`` line, and the repeat check of the test plan, section 3.10
    * - RC-7
      - minor
      - With the realignment rule of RC-1, the L1 runs behind a Nak corrupted the flit that follows

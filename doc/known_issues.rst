@@ -68,8 +68,9 @@ The checks below are not complete, as the verification plan describes in its sec
   release RTL were not run. A trial of 30 seeds of each group ran on the RTL and testbench before
   the last fixes, and its failures are the pinned ``rs_f2_ahead_``, ``rs_f2_l1_hang_1`` and
   ``rs_rnd_partner_`` lines, which pass on the release (doc/verification.rst, section 3.10).
-* Longest replay start. The cover search of ``formal/replay/bkd_replay_longest.sby`` ran on the
-  release RTL for 45 minutes a task and did not reach its full depth. Within the steps it searched
+* Longest replay start. The cover search of ``formal/replay/bkd_replay_longest.sby`` ran for 45
+  minutes a task on the first form of the whole-beat credit, which is the same logic as the
+  release form written another way, and did not reach its full depth. Within the steps it searched
   (0 to 14 at 64 bytes, 0 to 24 at 128 and 0 to 16 at 256, and 0 to 14, 0 to 24 and 0 to 14 with
   a throttled stack) the longest Format 2 starts were 10, 13 and 8 lclk, and 10, 13 and 7 lclk
   with a throttled stack, against bounds of 21, 16 and 14 (plus F with a throttled stack).

@@ -538,3 +538,4 @@ Target                Run                               Result  Figures
                                                                 all 62 known on the 32 edges after
                                                                 reset, data buses X only while their
                                                                 valid was 0
+====================  ================================  ======  =======================================
