@@ -1640,7 +1640,9 @@ simulation, rf2_020_w256_m1_d32_s2 and rs_f2_gap_1_w128_m1_d192_s1 pass on this 
 checker's a_f2_no_idle_in_stream finds no idle RDI beat inside a stream in the Format 2 top-level
 tests. f64, tf64, f128, tf128 and f256 pass on it. On the form before the whole-beat credit and a
 machine with a load average of 30 to 60, f128 took 1,321 s of wall time and 825 s of processor
-time, and tf128 1,705 s and 1,198 s, so the replay tasks have a limit of 2,400 s in
+time, and tf128 1,705 s and 1,198 s. On the release form tf128 took 3,552 s of wall time and
+1,388 s of processor time on a machine loaded by other runs, and in a ``.ci/run`` from a clean
+clone on the first form 1,597 s and 1,163 s, so the replay tasks have a limit of 3,600 s in
 ``formal/run.sh``.
 
 The proof leaves out parity, RDI back-pressure and stalls while a start is timed, throttled

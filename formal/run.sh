@@ -28,7 +28,7 @@ declare -A limit=(
   [crc]=900
   [lsm]=120
   [throttle]=300
-  [replay]=2400
+  [replay]=3600
   [stream]=1500
 )
 
