@@ -77,6 +77,15 @@ The checks below are not complete, as the verification plan describes in its sec
 * The equivalence proof of the synthesized dual netlist (``make eqcheck``) runs with the check
   for pulses on clocks and resets turned off, because with it on the checker gave no answer
   (doc/synthesis.rst, section 9).
+* CI time. ``.ci/run`` from a clean clone of the release RTL, run once while the sign-off
+  syntheses, layouts, equivalence proof and cover searches shared the machine, took 4,737 s: lint
+  34 s, test 1,734 s, elab 9 s, mutants 90 s, then coverage 2,869 s beside formal 2,542 s. The
+  coverage and formal figures of that run are the only measured ones, and no run on an idle
+  machine was made, so the 30-minute aim is not shown. The runners now start the longest jobs
+  first from ``dv/times.tsv``, which holds the processor times of that run, but the measured
+  choice of coverage tests was not made. That run also found the coverage faults that the release
+  fixes: a testbench line that one compiler could not build at 64 bytes, and a checker register
+  that the two simulators sampled differently.
 * Mutant 20 of ``dv/mutants/mutants.tsv`` is waived because its equivalence proof finished at 64
   bytes only, and at 128 and 256 bytes the induction stayed at step 2 after 40 minutes. Mutant 28
   is waived because its proof finished at 64 bytes only, on the unpacker before the second-flit

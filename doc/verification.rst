@@ -1380,7 +1380,10 @@ A check that cannot run fails.
 
 The aim is a ``.ci/run`` of at most 30 minutes on an idle 8-core machine. A run from a clean clone
 on such a machine took 2,757 s, of which 853 s were spent in ``make test`` and 1,810 s in ``make
-coverage``, with ``make formal`` (1,036 s) running beside coverage.
+coverage``, with ``make formal`` (1,036 s) running beside coverage, before the Format 2 replay
+tasks passed. A run from a clean clone of the release RTL, while sign-off runs shared the machine,
+took 4,737 s: ``make test`` 1,734 s, then ``make coverage`` 2,869 s beside ``make formal``
+2,542 s, whose longest task (tf128 of the replay proof) used 1,163 s of processor time.
 
 ``.ci/run`` runs ``make lint``, ``make test``, ``make elab`` and ``make mutants`` in turn with
 JOBS set to the number of cores, and then ``make coverage`` and ``make formal`` side by side.
