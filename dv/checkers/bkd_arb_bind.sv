@@ -22,6 +22,7 @@ bind bkd_arb bkd_arb_chk #(
     .rtx_rp_first      (rtx_rp_first),
     .arb_rp_take       (arb_rp_take),
     .txp_credit        (txp_credit),
+    .txp_level         (txp_level),
     .txp_need_fill     (txp_need_fill),
     .txp_pause_req     (txp_pause_req),
     .rtx_next_seq      (rtx_next_seq),

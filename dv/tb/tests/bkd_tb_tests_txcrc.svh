@@ -22,6 +22,7 @@ task automatic forge_follower(input logic [15:0] header);
   int            next;
   int            first_bits;
   int            waited;
+  int            lane;
 
   waited = 0;
   while (g_link[0].u_channel.false_locks == 0 && waited < 200000) begin
@@ -32,16 +33,20 @@ task automatic forge_follower(input logic [15:0] header);
   at                                                = g_link[0].u_channel.line.size() - 1;
   due                                               = g_link[0].u_channel.line[at].due;
   g_link[0].u_channel.line[at].data[F2_BYTES*8+:16] = header;
-  g_link[0].u_channel.line[at].bad[1]               = 1'b1;
+  // The lane is indexed by a variable, because a constant index past the
+  // beat of a narrow build does not compile in every simulator
+  lane                                              = 1;
+  if (lane < S) g_link[0].u_channel.line[at].bad[lane] = 1'b1;
 
   // Header and CRC in the same beat
-  window                                            = '0;
+  window = '0;
   if (RDI_BYTES >= 2 * F2_BYTES) begin
     window[0+:528] = g_link[0].u_channel.line[at].data[F2_BYTES*8+:528];
     crc = crc16(window, 0, 66);
     g_link[0].u_channel.line[at].data[F2_BYTES*8+528+:16] = crc;
     g_link[0].u_channel.line[at].data[2*F2_BYTES*8+:16] = header;
-    g_link[0].u_channel.line[at].bad[2] = 1'b1;
+    lane = 2;
+    if (lane < S) g_link[0].u_channel.line[at].bad[lane] = 1'b1;
     return;
   end
 
