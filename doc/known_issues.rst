@@ -83,9 +83,13 @@ The checks below are not complete, as the verification plan describes in its sec
   coverage and formal figures of that run are the only measured ones, and no run on an idle
   machine was made, so the 30-minute aim is not shown. The runners now start the longest jobs
   first from ``dv/times.tsv``, which holds the processor times of that run, but the measured
-  choice of coverage tests was not made. That run also found the coverage faults that the release
-  fixes: a testbench line that one compiler could not build at 64 bytes, and a checker register
-  that the two simulators sampled differently.
+  choice of coverage tests was not made. Its coverage target failed on two testbench faults that
+  the release fixes: a constant lane index past the beat of a 64-byte build, which Verilator could
+  not compile, and the packer level left unconnected at the arbiter checker's binding, which the
+  four-state simulator read as z, so that the checker's dry-stream term never held there, and
+  which Verilator read as 0. The coverage run on the fixed testbench was not repeated in full. The
+  lines that had failed pass in the simulator with the level connected, and Verilator's dual build
+  was checked as section 3 of the test plan records.
 * Mutant 20 of ``dv/mutants/mutants.tsv`` is waived because its equivalence proof finished at 64
   bytes only, and at 128 and 256 bytes the induction stayed at step 2 after 40 minutes. Mutant 28
   is waived because its proof finished at 64 bytes only, on the unpacker before the second-flit

@@ -538,4 +538,6 @@ Target                Run                               Result  Figures
                                                                 all 62 known on the 32 edges after
                                                                 reset, data buses X only while their
                                                                 valid was 0
+``make eqcheck``      dual netlist against the RTL      pass    equivalent, control rule off as in
+                                                                section 9, 1,840 s and 8.9 GB
 ====================  ================================  ======  =======================================
