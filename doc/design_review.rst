@@ -544,3 +544,18 @@ listed below. Each is fixed.
        Nak, and the runs no longer reached the case of RV-1.
      - The runs corrupt the third flit position after the PDS.
      - pg_l1_nak_f2_w64_s1, pg_l1_nak_f2_w128_s1, pg_l1_nak_f2_w128_dual, pg_l1_nak_f2_w256_s1
+   * - RC-8
+     - minor
+     - The arbiter checker's binding left the packer level (txp_level) unconnected. The
+       four-state simulator read it as z, so the dry-stream term of a_lane_pds_due and
+       a_lane_pds_held never held and the two assertions checked less than they state. Verilator,
+       which reads it as 0, failed 19 Format 2 lines of the coverage run on it.
+     - The binding connects txp_level. The Format 2 lines pass with the term in force.
+     - f2_crc_errors_dual, realign2_time_dual, rf2_020_w256_m1_d32_s2 and the other Format 2
+       lines, in the simulator and in make coverage
+   * - RC-9
+     - minor
+     - The forged-window task wrote a lane flag at a constant index past the beat of a 64-byte
+       build, which Verilator could not compile, so three coverage builds failed.
+     - The index is a variable and the write is made only inside the beat.
+     - make coverage, builds w64, w64_m2 and timers
