@@ -549,7 +549,7 @@ listed below. Each is fixed.
      - The arbiter checker's binding left the packer level (txp_level) unconnected. The
        four-state simulator read it as z, so the dry-stream term of a_lane_pds_due and
        a_lane_pds_held never held and the two assertions checked less than they state. Verilator,
-       which reads it as 0, failed 19 Format 2 lines of the coverage run on it.
+       which reads it as 0, failed 18 Format 2 lines of the coverage run on it.
      - The binding connects txp_level. The Format 2 lines pass with the term in force.
      - f2_crc_errors_dual, realign2_time_dual, rf2_020_w256_m1_d32_s2 and the other Format 2
        lines, in the simulator and in make coverage
