@@ -87,9 +87,10 @@ The checks below are not complete, as the verification plan describes in its sec
   the release fixes: a constant lane index past the beat of a 64-byte build, which Verilator could
   not compile, and the packer level left unconnected at the arbiter checker's binding, which the
   four-state simulator read as z, so that the checker's dry-stream term never held there, and
-  which Verilator read as 0. The coverage run on the fixed testbench was not repeated in full. The
-  lines that had failed pass in the simulator with the level connected, and Verilator's dual build
-  was checked as section 3 of the test plan records.
+  which Verilator read as 0. The coverage run on the fixed testbench was not repeated in full.
+  With the level connected, the 196 Format 2 and packer lines pass in the simulator, six of the
+  dual-build lines that had failed pass in a Verilator build of the dual testbench, and the
+  64-byte builds compile.
 * Mutant 20 of ``dv/mutants/mutants.tsv`` is waived because its equivalence proof finished at 64
   bytes only, and at 128 and 256 bytes the induction stayed at step 2 after 40 minutes. Mutant 28
   is waived because its proof finished at 64 bytes only, on the unpacker before the second-flit
