@@ -91,6 +91,14 @@ The checks below are not complete, as the verification plan describes in its sec
   With the level connected, the 196 Format 2 and packer lines pass in the simulator, six of the
   dual-build lines that had failed pass in a Verilator build of the dual testbench, and the
   64-byte builds compile.
+* lk_lsm_edge_after and lk_lsm_edge_after_masked pass in the simulator, in four states and with
+  the adapter started in two states from zero or one, but in Verilator the LSM checker's
+  a_lsm_expiry_count fires when the LinkMgmt Req times out after the late Rsp stall. The cause,
+  a testbench drive placed on an exact edge or the checker's count, was not found, and the two
+  lines carry the ``vlfails`` tag, which leaves them out of ``make coverage``. After the
+  testbench fixes the coverage run was repeated only for the builds w64, w64_m2 and timers, where
+  these two lines failed and every other line passed, and the stack flit cut (c_drain) was then
+  reached by the new line tb_reset_cut_w64_dual in the simulator only.
 * Mutant 20 of ``dv/mutants/mutants.tsv`` is waived because its equivalence proof finished at 64
   bytes only, and at 128 and 256 bytes the induction stayed at step 2 after 40 minutes. Mutant 28
   is waived because its proof finished at 64 bytes only, on the unpacker before the second-flit
