@@ -88,9 +88,9 @@ The checks below are not complete, as the verification plan describes in its sec
   not compile, and the packer level left unconnected at the arbiter checker's binding, which the
   four-state simulator read as z, so that the checker's dry-stream term never held there, and
   which Verilator read as 0. The coverage run on the fixed testbench was not repeated in full.
-  With the level connected, the 196 Format 2 and packer lines pass in the simulator, six of the
-  dual-build lines that had failed pass in a Verilator build of the dual testbench, and the
-  64-byte builds compile.
+  With the level connected, the 196 Format 2 and packer lines pass in the simulator, the 14 lines
+  of the builds w128, dual and d32 that had failed pass in a ``make coverage`` run of those
+  builds alone, and the 64-byte builds compile.
 * lk_lsm_edge_after and lk_lsm_edge_after_masked pass in the simulator, in four states and with
   the adapter started in two states from zero or one, but in Verilator the LSM checker's
   a_lsm_expiry_count fires when the LinkMgmt Req times out after the late Rsp stall. The cause,
