@@ -8,7 +8,8 @@ Bankstown-D2D Microarchitecture
 The adapter is one top module, ``bkd_adapter``, that holds eleven units and no logic of its own
 beyond the error collection. All units run on lclk and on the synchronized reset. The datapath
 moves 64-byte blocks, S = RDI_BYTES/64 of them per beat, and each unit works on S block lanes
-per clock. The units are listed below, with their stage counts at RDI_BYTES = 256.
+per clock. The units are listed below, with their stage counts at RDI_BYTES = 256. Section 4.10
+gives the stages and buses of the 512-byte build.
 
 ============  ================================================================  ==================
 Unit          Function                                                          Stages
@@ -708,6 +709,58 @@ its lanes, so that the units can be built and tested apart.
 The condition 4 test sits in bkd_rxseq because only there is E exact for a header that follows
 flits still in the receive pipeline. The unpacker cannot know E, so it realigns after every
 candidate, and a candidate that proves not to be a PDS costs a Nak and a replay.
+
+4.10 The 512-byte build
+-----------------------
+
+At RDI_BYTES = 512 (S = 8) the block lanes stay as they are, and a beat holds two 256-byte flit
+slots in the formats of 256 bytes: slot 0 in lanes 0 to 3 and slot 1 in lanes 4 to 7. Format 2
+keeps the rules of section 4.9 with S = 8. The build runs at 500 MHz, and the rules below fix
+how each unit fills and reads its buses at this width, so that the units can be built and tested
+apart.
+
+* Stage counts. bkd_txpack has a rotation stage p0 ahead of its RDI output register, and
+  bkd_rxunpack has stages u0 to u5, the two added stages lying in its byte shifter and CRC check.
+  Every other unit keeps its stages. FDI to RDI is 5 lclk and RDI to FDI 8 lclk in Format 6 with
+  the link empty (interface specification, section 14).
+* Carried state. The state that one beat hands to the next is updated in one cycle: the last
+  stack and throttle flag and the Ack-due flag in bkd_arb, E and KNOWN in bkd_rxseq, the replay
+  read pointer in bkd_retx, the head offset in bkd_txpack and the window count in bkd_parity. A
+  lane or slot decision is computed for every value of the small carried state and selected by
+  its registered value, and the expected number and read pointer move by prefix counts of the
+  lanes. Extra stages are placed only on feed-forward logic (data and head-select muxes, CRC trees
+  and the byte shifter).
+* Generated from S. Logic that exists only at S = 8 is generated from S inside the existing
+  modules, never in a second copy of a module.
+* Stack queues. The transmit queue holds 16 blocks at S = 8, so two flits a clock pass at full
+  rate. txq_count is 5 bits and txq_pop 4 bits at every width, and in the 256-byte formats they
+  count blocks of whole flits as before (0, 4 or 8 per pop at S = 8). Each slot of a transfer is
+  checked for header bits [7:6] alone. The receive FIFO holds 64 blocks in eight banks, and a
+  group on rxq_* holds up to eight blocks (two 256-byte flits or eight Format 2 flits).
+  rxq_room reports room for a group of eight blocks beside the write on rxq_wr.
+* bkd_arb. In the 256-byte formats an a1 beat holds one flit in slot 0 (arb_lanes_a1 = 0Fh) or
+  two (FFh), and arb_sof_a1 and arb_eof_a1 are 1 on every beat. Per-lane fields are equal in the
+  four lanes of a slot, and consumers read lanes 0 and 4. Each slot is NEW, REPLAY or NOP, a NEW
+  flit in slot 1 takes rtx_next_seq plus the NEW flits ahead of it, and a beat never holds both
+  NEW and REPLAY flits. Round robin, throttle and Ack/Nak placement run per slot in stream order
+  (interface specification, section 13.1). txp_credit is 0, 4 or 8 in these formats.
+* bkd_retx. The buffer has eight banks of ceil(RETRY_DEPTH/2) rows, block g of the stream in bank
+  g mod 8, so flit k of the 256-byte formats takes banks 0 to 3 when k is even and 4 to 7 when it
+  is odd, in row k/2 rounded down. The flit index wraps at 2*ceil(RETRY_DEPTH/2), so the two flits
+  of one write or read never need two rows of one bank, and occupancy is still capped at
+  RETRY_DEPTH. Two flits are written per clock, and a replay beat reads two flits, or one where
+  one is left, from any start flit, so the two flits of one read may lie in two rows. A replay beat
+  on rtx_rp_* has the a1 layout with lanes 0Fh or FFh, and arb_rp_take takes the whole beat. Where
+  the throttle splits a replayed pair, bkd_arb keeps the second flit and sends it in slot 0 of a
+  later beat, as it keeps Format 2 lanes that do not fit. rtx_room means room for four more
+  flits in these formats, and 2S = 16 more in Format 2. The replay timer adds one per 256-byte
+  slot of each beat, a flit or an idle flit time, with RETRY_CTRL.FLIT_TIME in half-lclk.
+* bkd_txfmt. Four 128-byte CRC engines run per beat, two per slot, and in Format 2 one lane
+  engine per lane. txf_nak_sent_cnt is 4 bits and counts the Nak headers of the beat.
+* bkd_rxunpack and bkd_rxseq. A u5 group holds up to two 256-byte flits, the header and CRC
+  result of each copied to its four lanes, or up to eight Format 2 lanes. bkd_rxseq checks both
+  flits, or all eight lanes, in one stage and in stream order, and rxs_nak_cnt is 4 bits.
+* Counters. BKD_CNT_INC_W is 4, so a counter can add up to eight events per clock.
 
 5. Storage
 ===========

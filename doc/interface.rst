@@ -18,7 +18,9 @@ supported, so the adapter implements a subset and claims no compliance.
 This document describes what is seen at the ports and registers of ``bkd_adapter``, fully enough
 to build a reference model and tests from it. The microarchitecture is in the architecture
 document. Throughout, a block is 64 bytes, S = RDI_BYTES/64 is the number of block lanes per beat,
-and a flit time is the number of lclk that one 256-byte flit takes on the RDI.
+and a flit time is the time that one 256-byte flit takes on the RDI, 256/RDI_BYTES lclk. At 512
+bytes a flit time is half an lclk, and a beat holds two 256-byte flit slots: slot 0 in block lanes
+0 to 3 and slot 1 in block lanes 4 to 7.
 
 2. Parameters and builds
 ========================
@@ -29,7 +31,8 @@ one top.
 ===========  ==============  =======  ==========================================================
 Parameter    Range           Default  Meaning
 ===========  ==============  =======  ==========================================================
-RDI_BYTES    64, 128, 256    256      RDI beat width in bytes, also the FDI width
+RDI_BYTES    64 to 512       256      RDI beat width in bytes (64, 128, 256 or 512), also the
+                                      FDI width
 MODULES      1, 2, 4         1        PHY modules behind the RDI, and the largest parity N
 RETRY_DEPTH  32 to 192       128      retry buffer capacity in 256-byte flits (4 for proofs)
 STACKS       1, 2            2        fabric stacks
@@ -41,19 +44,41 @@ MODULES = 3 is not supported, because the beat must divide evenly among the modu
 (sections 10.3, 10.4 and 11.1). The upper bound of LCLK_KHZ keeps 10*LCLK_KHZ within a 32-bit
 integer. Tests shorten the timers by building with a small LCLK_KHZ.
 
-Two builds ship. Both are listed below.
+Two builds ship, and two 512-byte builds follow them. All four are listed below. The 512-byte
+builds serve one 64-lane module at 32 GT/s and run lclk at 500 MHz (LCLK_KHZ = 500000), at which
+512 bytes per lclk equal the PHY's rate. The other builds run at 360 MHz.
 
-======  ======  =========  =======  ===========  ==================================================
-Build   STACKS  RDI_BYTES  MODULES  RETRY_DEPTH  Notes
-======  ======  =========  =======  ===========  ==================================================
-dual    2       256        1        128          enhanced multiplexing of the two stacks
-single  1       256        1        128          no stack arbitration logic
-======  ======  =========  =======  ===========  ==================================================
+===========  ======  =========  =======  ===========  ============================================
+Build        STACKS  RDI_BYTES  MODULES  RETRY_DEPTH  Notes
+===========  ======  =========  =======  ===========  ============================================
+dual         2       256        1        128          enhanced multiplexing of the two stacks
+single       1       256        1        128          no stack arbitration logic
+wide         2       512        1        192          dual at 512 bytes, 500 MHz
+wide_single  1       512        1        192          single at 512 bytes, 500 MHz
+===========  ======  =========  =======  ===========  ============================================
+
+At two flits per lclk a retry depth covers an Ack round trip of RETRY_DEPTH/2 lclk, so the
+512-byte builds take a depth of 192. The Ack round trip that a depth keeps at full rate, before
+the transmitter stops for a full buffer or the 254-number window, is listed below in lclk for the
+256-byte formats (RETRY_DEPTH or 254 flits, whichever is smaller, times the flit time) and for
+Format 2 (4*RETRY_DEPTH or 254 flits at RDI_BYTES/68 flits per lclk).
+
+===========  ==========  ==========  ==========  ==========  ==========  ==========
+RETRY_DEPTH  64 bytes    128 bytes   256 bytes   512 bytes   F2, 256 B   F2, 512 B
+===========  ==========  ==========  ==========  ==========  ==========  ==========
+32           128         64          32          16          34          17
+128          512         256         128         64          67          33
+192          768         384         192         96          67          33
+===========  ==========  ==========  ==========  ==========  ==========  ==========
+
+In Format 2 at 64 and 128 bytes the window of 254 flits covers 270 and 135 lclk, and a depth of
+32 covers 128 flits there.
 
 3. Clock and reset
 ==================
 
-The adapter has one clock, lclk, at 360 MHz, and all ports are synchronous to its rising edge.
+The adapter has one clock, lclk, at 360 MHz (500 MHz in the 512-byte builds), and all ports are
+synchronous to its rising edge.
 There is one reset input, lrst_n, active low. It is asserted asynchronously and released
 synchronously through a two-stage synchronizer, so the logic leaves reset on the second rising
 edge of lclk after lrst_n rises. lrst_n must be held at 0 for at least two rising edges of lclk.
@@ -136,6 +161,10 @@ transfers of each format are the following:
   hold its protocol identifier and must not be 00b. The adapter takes the protocol identifier from
   those two bits and overwrites the rest of the header, both CRCs and bytes 246 to 255 whatever the
   protocol layer sent there. fdi_lp_lanes and fdi_lp_protid are ignored.
+* Formats 3 to 6 at 512 bytes: a transfer holds one flit in slot 0 or two flits in slots 0 and 1,
+  slot 0 first in stream order. fdi_lp_lanes[4k] is the valid bit of slot k, so the protocol layer
+  drives 0Fh for one flit and FFh for two. The adapter reads bits 0 and 4 only, and a transfer
+  with bit 0 at 0 is not allowed.
 * Format 2: each valid lane holds the 64-byte payload of one 68-byte flit. fdi_lp_lanes marks the
   valid lanes, which are contiguous from lane 0 with lane 0 set, and fdi_lp_protid[2i+1:2i] gives
   the protocol identifier of lane i.
@@ -143,7 +172,9 @@ transfers of each format are the following:
 
 A flit whose header byte 0 bits [7:6] are 00b is dropped whole. The adapter then pulses
 fdi_pl_error for one cycle and logs UE TX_HDR with the dropped flit's header {B1, B0} as the
-protocol layer sent it (section 15). fdi_pl_error pulses for no other event. The dropped flit takes
+protocol layer sent it (section 15). At 512 bytes each slot is checked alone, and a good flit in
+the other slot of the same transfer is kept. Where both slots fail, one pulse is given and the
+header of slot 0 is logged. fdi_pl_error pulses for no other event. The dropped flit takes
 no number and causes no state change. A flit is offered to the link only when all of its transfers
 have been taken, so a source that pauses in mid-flit never splits a flit on the RDI.
 
@@ -174,10 +205,12 @@ transfer, and fdi_lp_ready may change in any cycle. A delivered 256-byte flit ha
 as on transmit. Its adapter bytes are 0 except header byte 0 bits [7:6], whatever was received in
 them, so it equals what the sending protocol layer gave when that layer drove them as 0. Bytes 246
 to 255 of Formats 3 and 4 lie outside both CRCs, and a bit error there is neither detected nor
-delivered. In the 256-byte formats fdi_pl_lanes is all ones and fdi_pl_protid is not defined. NOP
-flits and PDS are never delivered.
+delivered. In the 256-byte formats fdi_pl_lanes is all ones and fdi_pl_protid is not defined. At
+512 bytes fdi_pl_lanes is 0Fh for a transfer of one flit, which is always in slot 0, and FFh for
+two. NOP flits and PDS are never delivered.
 
-Each stack has a receive FIFO of 32 blocks (8 flits of 256 bytes). A flit that arrives while the
+Each stack has a receive FIFO of 32 blocks (8 flits of 256 bytes), or 64 blocks (16 flits) at
+512 bytes. A flit that arrives while the
 FIFO cannot take it is discarded and handled as an overflow (sections 12.3 and 13.2). While the
 FIFO is flushed (section 10.3) fdi_pl_valid is held at 0, and a flit of which only some transfers
 were delivered is abandoned, so the protocol layer never receives its remaining transfers.
@@ -309,7 +342,7 @@ The remaining ports are listed below.
 Port               Dir     Width      Description
 =================  ======  =========  ==============================================================
 irq                out     1          interrupt, a level (section 16.8)
-lclk               in      1          clock, 360 MHz
+lclk               in      1          clock, 360 MHz, or 500 MHz at 512 bytes
 lrst_n             in      1          reset, active low, asynchronous assertion
 =================  ======  =========  ==============================================================
 
@@ -353,7 +386,7 @@ its optional bytes, which the adapter carries like any payload byte. Format 1 ha
 retry, NOP or parity, and only stack 0 uses it. In Format 1 each received beat is delivered to stack
 0 as it is, and a beat that finds the FIFO full sets UE OVERFLOW. In Format 2 a flit is 68 bytes and
 the flits follow each other with no gap, so each flit starts 4 bytes later in its block than the one
-before. A 256-byte flit is 4 blocks and takes 4/S beats.
+before. A 256-byte flit is 4 blocks and takes 4/S beats, or half a beat at 512 bytes.
 
 5.2 NOP flits
 -------------
@@ -1117,7 +1150,8 @@ included, whose command is Ack or Nak passes its number to the local transmitter
 An accepted flit is stored in its stack's FIFO, or dropped when that stack's LSM does not keep its
 flits (section 10.3). A payload flit whose stack is not enabled is accepted and dropped.
 
-In Format 2 the receiver takes up to four flits per lclk and handles them in stream order, each
+In Format 2 the receiver takes up to S flits per lclk (eight at 512 bytes), and in the 256-byte
+formats at 512 bytes two flits per lclk. It handles them in stream order, each
 from the state that the flits ahead of it left. A header at a flit position that meets at least
 two of conditions 1 to 3 of section 6.2, or one of them with B1[5:4] = 00b, is a PDS candidate.
 With retry on, a candidate is a PDS when it meets two of the four conditions, with condition 4
@@ -1167,7 +1201,16 @@ empty, the RDI is Active and the sequence-number handshake is over, it increment
 sent (payload or NOP) and once per flit time in which nothing is sent. A replay of all
 unacknowledged flits starts when it is 375 or more. It is cleared when any replay starts, on a purge
 and on each Active entry. During the handshake it stays at 0, so a timeout replay cannot compete
-with handshake NOPs. A flit time is RETRY_CTRL.FLIT_TIME lclk.
+with handshake NOPs. A flit time is RETRY_CTRL.FLIT_TIME half-lclk.
+
+At 512 bytes with the reset FLIT_TIME an lclk holds two flit times. In the 256-byte formats each
+slot of a beat then counts once, as a flit sent or as a flit time with nothing sent, so the timer
+adds 2 per lclk whether the beat holds two flits, one or none. In Format 2 an lclk that sends
+flits adds their number, up to eight, and an lclk that sends none adds 2. A saturated Format 2
+transmitter sends its 254 flits in about 34 lclk and then adds 2 per lclk, so the count reaches 375
+about 94 lclk after the oldest unacknowledged flit was sent, before its Ack returns at a 100-lclk
+round trip. That early expiry follows from the rule of the reference and is reported with the
+window limit (section 2).
 
 12.6 Escalation
 ---------------
@@ -1201,7 +1244,8 @@ these conditions, the previous purge, and the moment its retry buffer stopped be
 
 B = 375 T + 2 S + 4 F + L_AB + L_BA
 
-T is the flit time in lclk (RETRY_CTRL.FLIT_TIME) and F = 256/RDI_BYTES. S is the replay-start
+T is the flit time in lclk (RETRY_CTRL.FLIT_TIME/2) and F = 256/RDI_BYTES, which are 1/2 at
+512 bytes, where B is rounded up. S is the replay-start
 bound of section 12.9 for the format in use, which is 2F + 7 lclk in Formats 3 to 6 and the Format 2
 bound in Format 2, with P and the throttle term where they apply. L_AB and L_BA are the channel
 latencies in lclk from the RDI transfer at one side to the receive port of the other. An lclk in
@@ -1215,6 +1259,7 @@ RDI bytes  T    Formats 3 to 6  Format 2
 64         4    1546            1566
 128        2    780             798
 256        1    397             415
+512        1/2  216             230
 =========  ===  ==============  ==============
 
 The bound is derived as follows. The replay timer counts at least once per flit time while the
@@ -1277,7 +1322,10 @@ The replay-start time is counted from the edge at which the RDI receive port tak
 the flit that carries the Nak, to the edge at which the first beat of the replayed flit is loaded
 into the RDI output register. The stages on this path are the receive stages u1 to u3 (3 lclk),
 the Ack/Nak register in the sequence checker (1), the replay decision and the retry buffer read
-(2), the arbiter (1), the formatter (1) and the packer (1), 9 lclk in all. A flit that the arbiter
+(2), the arbiter (1), the formatter (1) and the packer (1), 9 lclk in all. At 512 bytes the
+receive side has two more stages and the packer one more (section 14), 12 lclk in all, and no
+flit spans beats, so no flit in progress delays a replay. The bound at 512 bytes allows one
+further lclk, and a replayed flit that waits one flit position for the throttle adds 1 lclk. A flit that the arbiter
 has already started is finished first, and with F = 256/RDI_BYTES the first replayed beat then
 reaches the arbiter stage at most F+2 lclk after the Ack/Nak register, against 3 lclk with nothing
 in progress. The stated bound allows one further flit time, 2F+1 lclk to the arbiter stage. When
@@ -1298,6 +1346,7 @@ RDI bytes  F       Nothing in progress  A flit in progress    Bound
 64         4       9 + P                12 + P                15 + P
 128        2       9 + P                10 + P                11 + P
 256        1       9 + P                9 + P                 9 + P
+512        1/2     12 + P               12 + P                13 + P
 =========  ======  ===================  ====================  ===========================
 
 A timeout replay has its first beat in the arbiter stage 2 lclk after REPLAY_TIMEOUT_FLIT_COUNT
@@ -1319,7 +1368,11 @@ RDI bytes  Residue drain   Implicit PDS fill   Format 2 bound
 64         9 beats         6 beats             25 + P
 128        7 beats         3 beats             20 + P
 256        6 beats         2 beats             18 + P
+512        6 beats         1 beat              20 + P
 =========  ==============  ==================  ===========================
+
+At 512 bytes the base is the 12 lclk above, so the Format 2 bound is
+12 + ceil((5S+4)/S) + ceil(6/S) + 1 lclk.
 
 The first beat of the replayed flit is the beat that holds its header. A replayed flit that waits
 for the 50% throttle adds F lclk in Format 2 as well. The throttle NOP lane ahead of it can reopen
@@ -1356,6 +1409,13 @@ stack's flit or a NOP. The last stack sent is kept across pauses and forgotten w
 Active. A replay does not change its order to meet the rule: a replayed flit that would follow a
 flit of the same throttled stack waits one flit position, filled with a NOP.
 
+At 512 bytes in the 256-byte formats a beat holds two flit positions, slot 0 and then slot 1 in
+stream order, and the choice above is made per slot, as it is per lane in Format 2. A beat carries
+two flits, one flit in slot 0, or none. The round robin and the throttle run across the slots of a
+beat and across beats, so slot 1 of a beat and slot 0 of the next beat are consecutive positions.
+Two replayed flits of a throttled stack that follow each other are split by a NOP, and the next
+beat then continues the replay with the second of them.
+
 13.2 Receive
 ------------
 
@@ -1386,6 +1446,11 @@ Advertised rate     Stall bound       Checked by
 50%, Format 2       10 flit times     f2_mux_rx_backpressure_half,
                                       f2_mux_rx_backpressure_half_w64
 ==================  ================  ===========================================
+
+At 512 bytes the FIFO holds 64 blocks, 16 flits of 256 bytes or 64 Format 2 flits, and a group
+holds up to eight blocks: two 256-byte flits or eight Format 2 flits. The FIFO then reports room
+while eight more blocks fit beside the group on its way, and the bounds of the table hold at
+512 bytes as well.
 
 A longer stall discards flits as overflow, and the replay recovers them (correctable with retry
 on). Because both stacks share one sequence space, such a stall holds up the other stack as well,
@@ -1437,18 +1502,37 @@ stack does not keep its FIFO.
 ===========
 
 The latency bounds below hold with the link empty (no other flit, no pending Ack or Nak, no
-replay and the handshake over), in Format 6 at 256 bytes, with rdi_pl_trdy and fdi_lp_ready held
-at 1. They are counted from the handshake edge at one interface to the handshake edge at the
-other.
+replay and the handshake over), in Format 6, with rdi_pl_trdy and fdi_lp_ready held at 1. They
+are counted from the handshake edge at one interface to the handshake edge at the other. The
+bounds of 64 to 256 bytes are stated at 256 bytes and hold at every width up to 256 bytes, and
+the 512-byte build has bounds of its own, no longer in time at 500 MHz.
 
-==============  =========  ====================================================================
-Path            Bound      Counted
-==============  =========  ====================================================================
-FDI to RDI      4 lclk     from the FDI transfer of the flit to the RDI transfer of its first beat
-RDI to FDI      6 lclk     from the RDI receive edge of the flit's last beat to its FDI transfer
-==============  =========  ====================================================================
+==============  ===============  ===============  ==========================================================
+Path            64 to 256 bytes  512 bytes        Counted
+==============  ===============  ===============  ==========================================================
+FDI to RDI      4 lclk           5 lclk           from the FDI transfer of the flit to the RDI transfer of
+                                                  its first beat
+RDI to FDI      6 lclk           8 lclk           from the RDI receive edge of the flit's last beat to its
+                                                  FDI transfer
+==============  ===============  ===============  ==========================================================
 
-Both bounds are checked by tb_latency_f6, which measures 4 and 6 lclk.
+The stages of each unit at each width are listed below. The 512-byte build adds one stage to the
+packer's data rotation and two to the unpacker's byte shifter and CRC check. Every other unit keeps
+its stages, and state carried from one beat to the next is updated in one lclk at every width.
+
+============  ===============  =========================================
+Unit          64 to 256 bytes  512 bytes
+============  ===============  =========================================
+bkd_fdi       TX 1, RX 1       TX 1, RX 1
+bkd_arb       1                1
+bkd_txfmt     1                1
+bkd_txpack    1                2 (rotation p0, RDI output register)
+bkd_rxunpack  4 (u0 to u3)     6 (u0 to u5)
+bkd_rxseq     1                1
+============  ===============  =========================================
+
+The bounds are checked by tb_latency_f6, which measures 4 and 6 lclk at 256 bytes, and by
+tb_latency_f6_wide, which measures the 512-byte build.
 
 15. Errors
 ==========
@@ -1518,7 +1602,7 @@ Offset  Name            Access  Reset              Content
 000h    CAP0            RO      build              RDI_BYTES, MODULES, STACKS
 004h    CAP1            RO      build              RETRY_DEPTH, supported formats, multiplexing
 010h    CTRL            RW      0100_033Fh         link parameters for the next exchange
-014h    RETRY_CTRL      RW      000X_0204h         replay and retrain limits, flit time
+014h    RETRY_CTRL      RW      00XX_0204h         replay and retrain limits, flit time
 020h    STATUS          RO      live               link states and resolved configuration
 030h    UE_STATUS       W1C     0000_0000h         uncorrectable error status
 034h    UE_MASK         RW      0000_0000h         uncorrectable error interrupt mask
@@ -1539,7 +1623,7 @@ Offset  Name            Access  Reset              Content
 ======  ==============  ======  =================  ==============================================
 
 The RETRY_CTRL reset value depends on the build, because its flit time field resets to
-256/RDI_BYTES (X is 4, 2 or 1 at 64, 128 or 256 bytes). STATUS follows the link state and reads 0
+512/RDI_BYTES half-lclk (XX is 08h, 04h, 02h or 01h at 64, 128, 256 or 512 bytes). STATUS follows the link state and reads 0
 after reset only while the PHY reports Reset. CNT_PAR_MOD1 to CNT_PAR_MOD3 exist in all
 builds and read 0 for modules at or above MODULES.
 
@@ -1551,7 +1635,7 @@ The capability registers report the build parameters, as listed below.
 ========  =======  ============  =============================================================
 Register  Bits     Field         Value
 ========  =======  ============  =============================================================
-CAP0      [9:0]    RDI_BYTES     64, 128 or 256
+CAP0      [9:0]    RDI_BYTES     64, 128, 256 or 512
 CAP0      [18:16]  MODULES       1 to 4
 CAP0      [25:24]  STACKS        1 or 2
 CAP1      [7:0]    RETRY_DEPTH   retry buffer capacity in 256-byte flits
@@ -1602,12 +1686,14 @@ Bits     Field           Reset       Meaning
                                      (csr_replay_limit)
 [11:8]   RETRAIN_LIMIT   2           retrains without progress before LinkError is requested
                                      (csr_retrain_limit)
-[19:16]  FLIT_TIME       256/RB      lclk per flit time, RB = RDI_BYTES (csr_flit_time)
+[20:16]  FLIT_TIME       512/RB      half-lclk per flit time, RB = RDI_BYTES (csr_flit_time)
 =======  ==============  ==========  ==============================================================
 
 A limit is tested when the next escalation step would begin (section 12.6), so REPLAY_LIMIT = 4
 allows four counted replays and turns the fifth into a Retrain request. A limit of 0 escalates at
-the first step. A write of 0 to FLIT_TIME leaves the field unchanged.
+the first step. A write of 0 to FLIT_TIME leaves the field unchanged. FLIT_TIME counts half an lclk
+so that the flit time of the 512-byte build, half an lclk, can be written, and odd values at the
+other widths count a flit time that ends in mid-lclk as ended in that lclk.
 
 16.6 STATUS
 -----------
@@ -1699,7 +1785,7 @@ Bit    Field   Meaning
 -------------
 
 The counters are 32 bits wide and saturate at FFFF_FFFFh. Each adds the number of events in a cycle
-(0 to 4 for the counters fed by several flit lanes), and the registers are listed in section 16.2.
+(0 to S for the counters fed by several flit lanes, at most 8), and the registers are listed in section 16.2.
 Any write clears a counter, and section 17 gives the outcome of a read or a clear in the cycle of
 an increment. CNT_PARITY counts each mismatching module in a beat, so one beat with errors on two modules adds 2,
 and CNT_PAR_MODm adds 1 per beat with a mismatch on module m. Apart from a write, only an adapter
