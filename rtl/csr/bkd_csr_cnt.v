@@ -10,7 +10,7 @@ module bkd_csr_cnt (
     count
 );
 
-  parameter integer INC_W = 3;
+  parameter integer INC_W = 4;
   parameter integer CNT_W = 32;
 
   input wire lclk;

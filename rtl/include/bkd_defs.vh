@@ -166,9 +166,9 @@ localparam integer BKD_CE_PARITY       = 3;
 localparam integer BKD_CE_PARITY_NAK   = 4;
 localparam integer BKD_CE_SB_UNEXP     = 5;
 
-// Event counters, each with a 3-bit increment per clock
+// Event counters, each with a 4-bit increment per clock
 localparam integer BKD_CNT_NUM         = 5;
-localparam integer BKD_CNT_INC_W       = 3;
+localparam integer BKD_CNT_INC_W       = 4;
 localparam integer BKD_CNT_REPLAY      = 0;
 localparam integer BKD_CNT_NAK_TX      = 1;
 localparam integer BKD_CNT_NAK_RX      = 2;
