@@ -60,6 +60,7 @@ module bkd_adapter (
   localparam integer S = RDI_BYTES / 64;
   localparam integer W = RDI_BYTES * 8;
   localparam integer BEAT_BITS = S * BKD_BLOCK_BITS;
+  localparam integer RXQ_LANES = (S > BKD_GROUP_LANES) ? S : BKD_GROUP_LANES;
 
   // ==========================================================================
   // Ports
@@ -192,10 +193,10 @@ module bkd_adapter (
   wire                                 pex_ce_sb_unexp;
 
   // Transmit queues
-  wire [                 STACKS*4-1:0] txq_count;
+  wire [                 STACKS*5-1:0] txq_count;
   wire [         STACKS*BEAT_BITS-1:0] txq_data;
   wire [               STACKS*2*S-1:0] txq_protid;
-  wire [                 STACKS*3-1:0] txq_pop;
+  wire [                 STACKS*4-1:0] txq_pop;
   wire [                   STACKS-1:0] fdi_ue_tx_hdr;
   wire [                STACKS*16-1:0] fdi_ue_hdr;
 
@@ -283,9 +284,9 @@ module bkd_adapter (
 
   wire [                          7:0] rxs_expect_seq;
   wire [                   STACKS-1:0] rxq_wr;
-  wire [   STACKS*BKD_GROUP_LANES-1:0] rxq_lanes;
-  wire [           BKD_GROUP_BITS-1:0] rxq_data;
-  wire [        2*BKD_GROUP_LANES-1:0] rxq_protid;
+  wire [         STACKS*RXQ_LANES-1:0] rxq_lanes;
+  wire [ RXQ_LANES*BKD_BLOCK_BITS-1:0] rxq_data;
+  wire [              2*RXQ_LANES-1:0] rxq_protid;
   wire [                   STACKS-1:0] rxq_room;
   wire                                 rxs_ack_valid;
   wire                                 rxs_ack_nak;
@@ -353,12 +354,12 @@ module bkd_adapter (
           .lsm_clear         (lsm_clear),
           .fdi_state_req     (fdi_state_req[stack*4+:4]),
           .fdi_linkerror_req (fdi_linkerror_req[stack]),
-          .txq_count         (txq_count[stack*4+:4]),
+          .txq_count         (txq_count[stack*5+:5]),
           .txq_data          (txq_data[stack*BEAT_BITS+:BEAT_BITS]),
           .txq_protid        (txq_protid[stack*2*S+:2*S]),
-          .txq_pop           (txq_pop[stack*3+:3]),
+          .txq_pop           (txq_pop[stack*4+:4]),
           .rxq_wr            (rxq_wr[stack]),
-          .rxq_lanes         (rxq_lanes[stack*BKD_GROUP_LANES+:BKD_GROUP_LANES]),
+          .rxq_lanes         (rxq_lanes[stack*RXQ_LANES+:RXQ_LANES]),
           .rxq_data          (rxq_data),
           .rxq_protid        (rxq_protid),
           .rxq_room          (rxq_room[stack]),

@@ -3,7 +3,11 @@
 // ============================================================================
 
 module bkd_fdi_chk #(
-    parameter int RDI_BYTES = 256
+    parameter int RDI_BYTES = 256,
+    parameter int WIDE      = (RDI_BYTES > 256) ? 1 : 0,
+    parameter int GROUP     = (WIDE != 0) ? RDI_BYTES / 64 : 4,
+    parameter int TX_IDX_W  = (WIDE != 0) ? 4 : 3,
+    parameter int RX_CNT_W  = (WIDE != 0) ? 7 : 6
 ) (
     input logic                    lclk,
     input logic                    rst_n,
@@ -22,29 +26,32 @@ module bkd_fdi_chk #(
     input logic [RDI_BYTES/32-1:0] fdi_pl_protid,
     input logic                    fdi_lp_ready,
     input logic                    fdi_pl_error,
-    input logic [             3:0] txq_count,
+    input logic [             4:0] txq_count,
     input logic [ RDI_BYTES*8-1:0] txq_data,
     input logic [RDI_BYTES/32-1:0] txq_protid,
-    input logic [             2:0] txq_pop,
+    input logic [             3:0] txq_pop,
     input logic                    rxq_wr,
-    input logic [             3:0] rxq_lanes,
-    input logic [          2047:0] rxq_data,
-    input logic [             7:0] rxq_protid,
+    input logic [       GROUP-1:0] rxq_lanes,
+    input logic [   GROUP*512-1:0] rxq_data,
+    input logic [     2*GROUP-1:0] rxq_protid,
     input logic                    rxq_room,
     input logic                    fdi_ue_tx_hdr,
     input logic [            15:0] fdi_ue_hdr,
-    input logic [             3:0] tx_vis,
+    input logic [      TX_IDX_W:0] tx_vis,
     input logic [             1:0] tx_part,
-    input logic [             2:0] tx_rd_idx,
-    input logic [             2:0] tx_wr_idx,
-    input logic [             5:0] rx_count
+    input logic [    TX_IDX_W-1:0] tx_rd_idx,
+    input logic [    TX_IDX_W-1:0] tx_wr_idx,
+    input logic [    RX_CNT_W-1:0] rx_count
 );
 
+  // At 512 bytes a transfer holds one or two whole flits, one per slot
   localparam int S = RDI_BYTES / 64;
-  localparam int BEATS = 4 / S;
-  localparam int TXQ_BLOCKS = 8;
-  localparam int RXQ_BLOCKS = 32;
-  localparam int RXQ_GROUP = 4;
+  localparam int SLOTS = (WIDE != 0) ? 2 : 1;
+  localparam int SLOT_LANES = (WIDE != 0) ? 4 : S;
+  localparam int BEATS = (WIDE != 0) ? 1 : 4 / S;
+  localparam int TXQ_BLOCKS = (WIDE != 0) ? 16 : 8;
+  localparam int RXQ_BLOCKS = (WIDE != 0) ? 64 : 32;
+  localparam int RXQ_GROUP = GROUP;
 
   wire fmt_flit = cfg_fmt inside {3'd3, 3'd4, 3'd5, 3'd6};
   wire fmt_raw = (cfg_fmt == 3'd1);
@@ -65,10 +72,28 @@ module bkd_fdi_chk #(
   int tx_beat;
   logic [15:0] tx_hdr_first;
 
-  wire  [15:0] tx_hdr_now = (cfg_fmt == 3'd3) ? fdi_lp_data[(S-1)*512+44*8+:16] :
+  wire  [15:0] tx_hdr_now = (cfg_fmt == 3'd3) ? fdi_lp_data[(SLOT_LANES-1)*512+44*8+:16] :
       (tx_beat == 0) ? fdi_lp_data[15:0] : tx_hdr_first;
   wire tx_flit_end = tx_xfer && fmt_flit && (tx_beat == BEATS - 1);
-  wire tx_bad = (tx_hdr_now[7:6] == 2'b00);
+
+  // Header, validity and check of each slot
+  logic [15:0] tx_slot_hdr[SLOTS];
+  logic [SLOTS-1:0] tx_slot_valid;
+  logic [SLOTS-1:0] tx_slot_bad;
+  int tx_kept;
+  always_comb begin
+    tx_kept = 0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (slot == 0) tx_slot_hdr[slot] = tx_hdr_now;
+      else if (cfg_fmt == 3'd3) tx_slot_hdr[slot] = fdi_lp_data[(slot*4+3)*512+44*8+:16];
+      else tx_slot_hdr[slot] = fdi_lp_data[slot*4*512+:16];
+      tx_slot_valid[slot] = (slot == 0) || fdi_lp_lanes[slot*4];
+      tx_slot_bad[slot]   = (tx_slot_hdr[slot][7:6] == 2'b00);
+      if (tx_slot_valid[slot] && !tx_slot_bad[slot]) tx_kept++;
+    end
+  end
+  wire          tx_bad = (tx_slot_valid & tx_slot_bad) != '0;
+  wire  [ 15:0] tx_drop_hdr = tx_slot_bad[0] ? tx_slot_hdr[0] : tx_slot_hdr[SLOTS-1];
 
   logic [S-1:0] lane_bad;
   always_comb begin
@@ -131,6 +156,15 @@ module bkd_fdi_chk #(
           void'(tx_model.pop_back());
           void'(tx_model_pid.pop_back());
         end
+      end else if (tx_xfer && fmt_flit && WIDE != 0) begin
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (tx_slot_valid[slot] && !tx_slot_bad[slot]) begin
+            for (int block = 0; block < 4; block++) begin
+              tx_model.push_back(fdi_lp_data[(slot*4+block)*512+:512]);
+              tx_model_pid.push_back(tx_slot_hdr[slot][7:6]);
+            end
+          end
+        end
       end else if (tx_xfer && fmt_flit) begin
         for (int lane = 0; lane < S; lane++) tx_flit.push_back(fdi_lp_data[lane*512+:512]);
         if (tx_beat == BEATS - 1) begin
@@ -190,48 +224,67 @@ module bkd_fdi_chk #(
   a_tx_pop_visible :
   assert property (@(posedge lclk) disable iff (!rst_n) txq_pop <= txq_count);
 
+  // Whole slots at 512 bytes
   a_tx_pop_size :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      fmt_lane ? (int'(txq_pop) <= S) : (txq_pop == 3'd0 || txq_pop == 3'(S)));
+      fmt_lane ? (int'(txq_pop) <= S) :
+      (txq_pop == 4'd0 || txq_pop == 4'(S) || (fmt_flit && txq_pop == 4'(SLOT_LANES))));
+
+  a_tx_pop_narrow :
+  assert property (@(posedge lclk) disable iff (!rst_n) int'(txq_pop) <= S);
 
   a_tx_aligned :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      fmt_flit || fmt_raw |-> (int'(tx_rd_idx) % S == 0) && (int'(tx_wr_idx) % S == 0));
+      fmt_flit || fmt_raw |->
+      (int'(tx_rd_idx) % SLOT_LANES == 0) && (int'(tx_wr_idx) % SLOT_LANES == 0) &&
+      (fmt_flit || (int'(tx_rd_idx) % S == 0) && (int'(tx_wr_idx) % S == 0)));
+
+  // Slot 0 always holds a flit at 512 bytes
+  a_tx_slot0 :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      WIDE != 0 && tx_xfer && fmt_flit |-> fdi_lp_lanes[0]);
 
   // The queue head holds the oldest blocks in order, packed across dropped
   // lanes
   a_tx_head :
   assert property (@(posedge lclk) disable iff (!rst_n) tx_head_ok);
 
-  // A whole flit is visible in the cycle after its last transfer
+  // A whole flit is visible in the cycle after its last transfer, and at 512
+  // bytes each slot that passed its check
   a_tx_commit :
   assert property (@(posedge lclk) disable iff (!rst_n)
       tx_flit_end && !tx_bad && !lsm_flush |=>
       lsm_flush || (txq_count == $past(
       txq_count
-  ) - $past(
+  ) - 5'($past(
       txq_pop
-  ) + 4'd4));
+  )) + 5'(4 * $past(
+      tx_kept
+  ))));
 
+  // A bad slot is dropped alone, and both bad give one pulse with the header
+  // of slot 0
   a_tx_drop :
   assert property (@(posedge lclk) disable iff (!rst_n)
       tx_flit_end && tx_bad && !lsm_flush |=>
       fdi_ue_tx_hdr && fdi_pl_error && (fdi_ue_hdr == $past(
-      tx_hdr_now
+      tx_drop_hdr
   )) && (txq_count == $past(
       txq_count
-  ) - $past(
+  ) - 5'($past(
       txq_pop
-  )));
+  )) + 5'(4 * $past(
+      tx_kept
+  ))));
 
   a_tx_lane_commit :
   assert property (@(posedge lclk) disable iff (!rst_n)
       tx_xfer && fmt_lane && !lsm_flush |=>
       lsm_flush || (txq_count == $past(
       txq_count
-  ) - $past(
+  ) - 5'($past(
       txq_pop
-  ) + 4'($countones(
+  )) + 5'($countones(
       $past(lane_keep)
   ))));
 
@@ -244,9 +297,9 @@ module bkd_fdi_chk #(
       tx_xfer && fmt_raw && !lsm_flush |=>
       lsm_flush || (txq_count == $past(
       txq_count
-  ) - $past(
+  ) - 5'($past(
       txq_pop
-  ) + 4'(S)));
+  )) + 5'(S)));
 
   a_tx_ue_only_on_drop :
   assert property (@(posedge lclk) disable iff (!rst_n) fdi_ue_tx_hdr |-> $past(
@@ -281,13 +334,15 @@ module bkd_fdi_chk #(
 
   a_tx_clear :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      lsm_clear |=> tx_part == 2'd0 && txq_count == 4'd0);
+      lsm_clear |=> tx_part == 2'd0 && txq_count == 5'd0);
 
-  // S flits in every cycle while the arbiter keeps pace
+  // S flits in every cycle while the arbiter keeps pace, and two 256-byte
+  // flits at 512 bytes
   a_tx_full_rate :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      fdi_pl_ready && tx_xfer && !lsm_flush && lsm_tx_en && (txq_pop == 3'(S)) &&
-      (txq_count == 4'(S)) && (fmt_lane ? (fdi_lp_lanes == '1 && lane_bad == '0) : fmt_raw) |=>
+      fdi_pl_ready && tx_xfer && !lsm_flush && lsm_tx_en && (txq_pop == 4'(S)) &&
+      (txq_count == 5'(S)) && (fmt_lane ? (fdi_lp_lanes == '1 && lane_bad == '0) :
+      (fmt_raw || (WIDE != 0 && fmt_flit && tx_kept == SLOTS))) |=>
       lsm_flush || !lsm_tx_en || fdi_pl_ready);
 
   // ==========================================================================
@@ -316,7 +371,7 @@ module bkd_fdi_chk #(
         end
       end
       if (rx_push) begin
-        for (int lane = 0; lane < 4; lane++) begin
+        for (int lane = 0; lane < GROUP; lane++) begin
           if (rxq_lanes[lane]) begin
             rx_model.push_back(rxq_data[lane*512+:512]);
             rx_model_pid.push_back(rxq_protid[2*lane+:2]);
@@ -353,16 +408,16 @@ module bkd_fdi_chk #(
 
   // Room means one more group fits behind the write in flight, taken as a
   // whole group whatever its lanes
-  wire [6:0] rx_claimed = 7'(rx_count) + (rxq_wr ? 7'(RXQ_GROUP) : 7'd0);
+  wire [7:0] rx_claimed = 8'(rx_count) + (rxq_wr ? 8'(RXQ_GROUP) : 8'd0);
 
   a_rx_room_safe :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      rxq_room |-> rx_claimed <= 7'(RXQ_BLOCKS - RXQ_GROUP));
+      rxq_room |-> rx_claimed <= 8'(RXQ_BLOCKS - RXQ_GROUP));
 
   a_rx_room_given :
   assert property (@(posedge lclk) disable iff (!rst_n) $past(
       rst_n
-  ) && (rx_claimed <= 7'(RXQ_BLOCKS - RXQ_GROUP)) |-> rxq_room);
+  ) && (rx_claimed <= 8'(RXQ_BLOCKS - RXQ_GROUP)) |-> rxq_room);
 
   a_rx_write_with_room :
   assert property (@(posedge lclk) disable iff (!rst_n) rxq_wr |-> $past(rxq_room));
@@ -404,12 +459,13 @@ module bkd_fdi_chk #(
       (fdi_pl_data & rx_data_mask) === rx_held_data &&
       (fdi_pl_protid & rx_pid_mask) === rx_held_pid));
 
-  // Lanes are contiguous from lane 0, and all set outside Format 2
+  // Lanes are contiguous from lane 0, and all set outside Format 2, except
+  // one flit in slot 0 at 512 bytes
   a_rx_lanes :
   assert property (@(posedge lclk) disable iff (!rst_n)
       fdi_pl_valid |-> fdi_pl_lanes[0] && contiguous(
       fdi_pl_lanes
-  ) && (fmt_lane || fdi_pl_lanes == '1));
+  ) && (fmt_lane || fdi_pl_lanes == '1 || (WIDE != 0 && fmt_flit && fdi_pl_lanes == S'(8'h0F))));
 
   // S flits per transfer while the FIFO holds that many
   a_rx_full_lanes :
@@ -421,12 +477,15 @@ module bkd_fdi_chk #(
   a_rx_order :
   assert property (@(posedge lclk) disable iff (!rst_n) rx_head_ok);
 
+  // Whole flits, one in either slot or two at 512 bytes
   a_rx_write_lanes :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      rxq_wr && !fmt_lane |-> rxq_lanes inside {4'b0001, 4'b0011, 4'b1111});
+      rxq_wr && !fmt_lane |-> (WIDE != 0) ?
+      (rxq_lanes == GROUP'(8'hFF) || (fmt_flit && rxq_lanes inside {GROUP'(8'h0F), GROUP'(8'hF0)})) :
+      (rxq_lanes inside {GROUP'(4'b0001), GROUP'(4'b0011), GROUP'(4'b1111)}));
 
   a_rx_flush :
-  assert property (@(posedge lclk) disable iff (!rst_n) lsm_flush |=> rx_count == 6'd0);
+  assert property (@(posedge lclk) disable iff (!rst_n) lsm_flush |=> rx_count == '0);
 
   // ==========================================================================
   // Cover points
@@ -444,14 +503,15 @@ module bkd_fdi_chk #(
   cover property (@(posedge lclk) disable iff (!rst_n) lsm_flush && !lsm_clear && tx_part != 2'd0);
 
   c_tx_full :
-  cover property (@(posedge lclk) disable iff (!rst_n) tx_vis == 4'(TXQ_BLOCKS));
+  cover property (@(posedge lclk) disable iff (!rst_n) int'(tx_vis) == TXQ_BLOCKS);
 
   c_rx_full :
-  cover property (@(posedge lclk) disable iff (!rst_n) rx_count == 6'(RXQ_BLOCKS));
+  cover property (@(posedge lclk) disable iff (!rst_n) int'(rx_count) == RXQ_BLOCKS);
 
   c_rx_scattered :
-  cover property (@(posedge lclk) disable iff (!rst_n)
-      rxq_wr && fmt_lane && !(rxq_lanes inside {4'b0000, 4'b0001, 4'b0011, 4'b0111, 4'b1111}));
+  cover property (@(posedge lclk) disable iff (!rst_n) rxq_wr && fmt_lane && !contiguous(
+      rxq_lanes[S-1:0]
+  ));
 
   c_rx_stall :
   cover property (@(posedge lclk) disable iff (!rst_n) fdi_pl_valid && !fdi_lp_ready [* 4]);
@@ -461,6 +521,26 @@ module bkd_fdi_chk #(
 
   c_rx_room_behind_write :
   cover property (@(posedge lclk) disable iff (!rst_n)
-      rxq_room && rx_count > 6'(RXQ_BLOCKS - 2 * RXQ_GROUP));
+      rxq_room && int'(rx_count) > RXQ_BLOCKS - 2 * RXQ_GROUP);
+
+  // Slots at 512 bytes
+  c_tx_two_flits :
+  cover property (@(posedge lclk) disable iff (!rst_n) WIDE != 0 && tx_flit_end && tx_kept == 2);
+
+  c_tx_slot1_drop :
+  cover property (@(posedge lclk) disable iff (!rst_n)
+      WIDE != 0 && tx_flit_end && !tx_slot_bad[0] && tx_bad);
+
+  c_tx_both_drop :
+  cover property (@(posedge lclk) disable iff (!rst_n)
+      WIDE != 0 && tx_flit_end && tx_slot_valid == '1 && tx_slot_bad == '1);
+
+  c_rx_one_flit :
+  cover property (@(posedge lclk) disable iff (!rst_n)
+      WIDE != 0 && fmt_flit && fdi_pl_valid && fdi_lp_ready && fdi_pl_lanes != '1);
+
+  c_rx_slot1_write :
+  cover property (@(posedge lclk) disable iff (!rst_n)
+      WIDE != 0 && fmt_flit && rxq_wr && !rxq_lanes[0]);
 
 endmodule

@@ -48,6 +48,7 @@ module bkd_fdi (
 
   localparam integer S = RDI_BYTES / 64;
   localparam integer W = RDI_BYTES * 8;
+  localparam integer GROUP = (S > BKD_GROUP_LANES) ? S : BKD_GROUP_LANES;
 
   input wire lclk;
   input wire rst_n;
@@ -74,14 +75,14 @@ module bkd_fdi (
   input wire lsm_clear;
   output wire [3:0] fdi_state_req;
   output wire fdi_linkerror_req;
-  output wire [3:0] txq_count;
+  output wire [4:0] txq_count;
   output wire [S*BKD_BLOCK_BITS-1:0] txq_data;
   output wire [2*S-1:0] txq_protid;
-  input wire [2:0] txq_pop;
+  input wire [3:0] txq_pop;
   input wire rxq_wr;
-  input wire [BKD_GROUP_LANES-1:0] rxq_lanes;
-  input wire [BKD_GROUP_BITS-1:0] rxq_data;
-  input wire [2*BKD_GROUP_LANES-1:0] rxq_protid;
+  input wire [GROUP-1:0] rxq_lanes;
+  input wire [GROUP*BKD_BLOCK_BITS-1:0] rxq_data;
+  input wire [2*GROUP-1:0] rxq_protid;
   output wire rxq_room;
   output wire fdi_ue_tx_hdr;
   output wire [15:0] fdi_ue_hdr;

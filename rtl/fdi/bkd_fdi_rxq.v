@@ -24,26 +24,32 @@ module bkd_fdi_rxq (
 
   localparam integer S = RDI_BYTES / 64;
   localparam integer W = RDI_BYTES * 8;
-  localparam integer BANKS = BKD_GROUP_LANES;
-  localparam integer ROWS = BKD_RXQ_BLOCKS / BANKS;
-  localparam integer PTR_W = 5;
-  localparam integer BANK_W = 2;
+  localparam integer WIDE = (S > BKD_GROUP_LANES) ? 1 : 0;
+  localparam integer GROUP = (WIDE != 0) ? S : BKD_GROUP_LANES;
+  localparam integer GROUP_BITS = GROUP * BKD_BLOCK_BITS;
+  localparam integer QUEUE = (WIDE != 0) ? BKD_RXQ_BLOCKS_W512 : BKD_RXQ_BLOCKS;
+  localparam integer BANKS = GROUP;
+  localparam integer ROWS = QUEUE / BANKS;
+  localparam integer PTR_W = (WIDE != 0) ? 6 : 5;
+  localparam integer BANK_W = (WIDE != 0) ? 3 : 2;
   localparam integer ROW_W = PTR_W - BANK_W;
-  localparam integer CNT_W = 6;
-  localparam integer ONE_GROUP = BKD_GROUP_LANES;
-  localparam integer TWO_GROUPS = 2 * BKD_GROUP_LANES;
-  localparam [CNT_W-1:0] QUEUE_CNT = BKD_RXQ_BLOCKS[CNT_W-1:0];
+  localparam integer CNT_W = PTR_W + 1;
+  localparam integer OFFER_W = BANK_W + 1;
+  localparam integer ONE_GROUP = GROUP;
+  localparam integer TWO_GROUPS = 2 * GROUP;
+  localparam [CNT_W-1:0] QUEUE_CNT = QUEUE[CNT_W-1:0];
   localparam [CNT_W-1:0] ONE_GROUP_CNT = ONE_GROUP[CNT_W-1:0];
   localparam [CNT_W-1:0] TWO_GROUPS_CNT = TWO_GROUPS[CNT_W-1:0];
   localparam [CNT_W-1:0] BEAT_CNT = S[CNT_W-1:0];
+  localparam [OFFER_W-1:0] BEAT_OFFER = S[OFFER_W-1:0];
 
   input wire lclk;
   input wire rst_n;
   input wire lsm_flush;
   input wire rxq_wr;
-  input wire [BKD_GROUP_LANES-1:0] rxq_lanes;
-  input wire [BKD_GROUP_BITS-1:0] rxq_data;
-  input wire [2*BKD_GROUP_LANES-1:0] rxq_protid;
+  input wire [GROUP-1:0] rxq_lanes;
+  input wire [GROUP_BITS-1:0] rxq_data;
+  input wire [2*GROUP-1:0] rxq_protid;
   output wire rxq_room;
   output wire fdi_pl_valid;
   output wire [S-1:0] fdi_pl_lanes;
@@ -53,14 +59,14 @@ module bkd_fdi_rxq (
 
   // Lane of the n-th set bit of a group mask
   function [BANK_W-1:0] nth_lane;
-    input [BKD_GROUP_LANES-1:0] mask;
+    input [GROUP-1:0] mask;
     input [BANK_W-1:0] rank;
     integer            bit_index;
     reg     [BANK_W:0] seen;
     begin
       nth_lane = {BANK_W{1'b0}};
       seen     = {(BANK_W + 1) {1'b0}};
-      for (bit_index = 0; bit_index < BKD_GROUP_LANES; bit_index = bit_index + 1) begin
+      for (bit_index = 0; bit_index < GROUP; bit_index = bit_index + 1) begin
         if (mask[bit_index]) begin
           if (seen == {1'b0, rank}) begin
             nth_lane = bit_index[BANK_W-1:0];
@@ -74,51 +80,75 @@ module bkd_fdi_rxq (
   // --------------------------------------------------------------------------
   // Pointers and occupancy
   // --------------------------------------------------------------------------
-  reg  [PTR_W-1:0] fdi_rx_wr_ptr;
-  reg  [PTR_W-1:0] fdi_rx_rd_ptr;
-  reg  [CNT_W-1:0] fdi_rx_count;
-  reg  [      2:0] fdi_rx_offer;
-  reg              fdi_rx_valid;
-  reg              fdi_rx_room_one;
-  reg              fdi_rx_room_two;
+  reg  [  PTR_W-1:0] fdi_rx_wr_ptr;
+  reg  [  PTR_W-1:0] fdi_rx_rd_ptr;
+  reg  [  CNT_W-1:0] fdi_rx_count;
+  reg  [OFFER_W-1:0] fdi_rx_offer;
+  reg                fdi_rx_valid;
+  reg                fdi_rx_room_one;
+  reg                fdi_rx_room_two;
 
-  wire [      2:0] fdi_rx_wr_blocks;
+  wire [OFFER_W-1:0] fdi_rx_wr_blocks;
 
-  bkd_popcount #(
-      .WIDTH(BKD_GROUP_LANES)
-  ) u_wr_blocks (
-      .bits (rxq_lanes),
-      .count(fdi_rx_wr_blocks)
-  );
+  generate
+    if (WIDE != 0) begin : g_wr_wide
+      wire [2:0] fdi_rx_wr_low;
+      wire [2:0] fdi_rx_wr_high;
+
+      bkd_popcount #(
+          .WIDTH(GROUP / 2)
+      ) u_wr_low (
+          .bits (rxq_lanes[GROUP/2-1:0]),
+          .count(fdi_rx_wr_low)
+      );
+
+      bkd_popcount #(
+          .WIDTH(GROUP / 2)
+      ) u_wr_high (
+          .bits (rxq_lanes[GROUP-1:GROUP/2]),
+          .count(fdi_rx_wr_high)
+      );
+
+      assign fdi_rx_wr_blocks = {1'b0, fdi_rx_wr_low} + {1'b0, fdi_rx_wr_high};
+    end else begin : g_wr_narrow
+      bkd_popcount #(
+          .WIDTH(GROUP)
+      ) u_wr_blocks (
+          .bits (rxq_lanes),
+          .count(fdi_rx_wr_blocks)
+      );
+    end
+  endgenerate
 
   // A write is never refused here, because rxseq writes only while room is
   // reported. The guard keeps the pointers sane should that ever fail.
-  wire fdi_rx_fits = ({1'b0, fdi_rx_count} + {{(CNT_W - 2) {1'b0}}, fdi_rx_wr_blocks}) <=
+  wire fdi_rx_fits = ({1'b0, fdi_rx_count} + {{(CNT_W + 1 - OFFER_W) {1'b0}}, fdi_rx_wr_blocks}) <=
       {1'b0, QUEUE_CNT};
   wire fdi_rx_push = rxq_wr & fdi_rx_fits;
-  wire [CNT_W-1:0] fdi_rx_push_n = fdi_rx_push ? {{(CNT_W - 3) {1'b0}}, fdi_rx_wr_blocks} :
+  wire [CNT_W-1:0] fdi_rx_push_n = fdi_rx_push ? {{(CNT_W - OFFER_W) {1'b0}}, fdi_rx_wr_blocks} :
       {CNT_W{1'b0}};
 
   assign fdi_pl_valid = fdi_rx_valid & ~lsm_flush;
 
   wire fdi_rx_read = fdi_pl_valid & fdi_lp_ready;
-  wire [CNT_W-1:0] fdi_rx_pop_n = fdi_rx_read ? {{(CNT_W - 3) {1'b0}}, fdi_rx_offer} :
+  wire [CNT_W-1:0] fdi_rx_pop_n = fdi_rx_read ? {{(CNT_W - OFFER_W) {1'b0}}, fdi_rx_offer} :
       {CNT_W{1'b0}};
   wire [CNT_W-1:0] fdi_rx_count_next = fdi_rx_count + fdi_rx_push_n - fdi_rx_pop_n;
   wire [PTR_W-1:0] fdi_rx_rd_next = fdi_rx_rd_ptr + fdi_rx_pop_n[PTR_W-1:0];
 
   // The offer is held until it is taken. The 256-byte formats and Format 1
-  // write whole beats, so their offer is always S blocks.
+  // write whole beats, so their offer is always S blocks, or one flit in
+  // slot 0 at 512 bytes.
   wire fdi_rx_hold = fdi_rx_valid & ~fdi_rx_read;
-  wire [2:0] fdi_rx_offer_next = fdi_rx_hold ? fdi_rx_offer :
-      (fdi_rx_count_next >= BEAT_CNT) ? S[2:0] : fdi_rx_count_next[2:0];
+  wire [OFFER_W-1:0] fdi_rx_offer_next = fdi_rx_hold ? fdi_rx_offer :
+      (fdi_rx_count_next >= BEAT_CNT) ? BEAT_OFFER : fdi_rx_count_next[OFFER_W-1:0];
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       fdi_rx_wr_ptr   <= {PTR_W{1'b0}};
       fdi_rx_rd_ptr   <= {PTR_W{1'b0}};
       fdi_rx_count    <= {CNT_W{1'b0}};
-      fdi_rx_offer    <= 3'd0;
+      fdi_rx_offer    <= {OFFER_W{1'b0}};
       fdi_rx_valid    <= 1'b0;
       fdi_rx_room_one <= 1'b0;
       fdi_rx_room_two <= 1'b0;
@@ -126,7 +156,7 @@ module bkd_fdi_rxq (
       fdi_rx_wr_ptr   <= {PTR_W{1'b0}};
       fdi_rx_rd_ptr   <= {PTR_W{1'b0}};
       fdi_rx_count    <= {CNT_W{1'b0}};
-      fdi_rx_offer    <= 3'd0;
+      fdi_rx_offer    <= {OFFER_W{1'b0}};
       fdi_rx_valid    <= 1'b0;
       fdi_rx_room_one <= 1'b1;
       fdi_rx_room_two <= 1'b1;
@@ -135,7 +165,7 @@ module bkd_fdi_rxq (
       fdi_rx_rd_ptr   <= fdi_rx_rd_next;
       fdi_rx_count    <= fdi_rx_count_next;
       fdi_rx_offer    <= fdi_rx_offer_next;
-      fdi_rx_valid    <= (fdi_rx_offer_next != 3'd0);
+      fdi_rx_valid    <= (fdi_rx_offer_next != {OFFER_W{1'b0}});
       fdi_rx_room_one <= (QUEUE_CNT - fdi_rx_count_next) >= ONE_GROUP_CNT;
       fdi_rx_room_two <= (QUEUE_CNT - fdi_rx_count_next) >= TWO_GROUPS_CNT;
     end
@@ -150,9 +180,9 @@ module bkd_fdi_rxq (
   // --------------------------------------------------------------------------
   // Banks
   // --------------------------------------------------------------------------
-  // Block b of the FIFO sits in bank b mod 4. A group's marked lanes are
-  // packed in lane order and rotated to the write pointer, so bank k takes the
-  // marked lane of rank (k - pointer) mod 4.
+  // Block b of the FIFO sits in bank b mod BANKS (4, or 8 at 512 bytes). A
+  // group's marked lanes are packed in lane order and rotated to the write
+  // pointer, so bank k takes the marked lane of rank (k - pointer) mod BANKS.
   wire [BKD_BLOCK_BITS-1:0] fdi_rx_bank_data[0:BANKS-1];
   wire [               1:0] fdi_rx_bank_pid [0:BANKS-1];
 

@@ -28,16 +28,23 @@ module bkd_fdi_txq (
 
   localparam integer S = RDI_BYTES / 64;
   localparam integer W = RDI_BYTES * 8;
-  localparam integer IDX_W = 3;
-  localparam integer CNT_W = 4;
+  localparam integer WIDE = (S > BKD_FLIT_BLOCKS) ? 1 : 0;
+  localparam integer SLOTS = (WIDE != 0) ? (S / BKD_FLIT_BLOCKS) : 1;
+  localparam integer SLOT_LANES = (WIDE != 0) ? BKD_FLIT_BLOCKS : S;
+  localparam integer QUEUE = (WIDE != 0) ? BKD_TXQ_BLOCKS_W512 : BKD_TXQ_BLOCKS;
+  localparam integer IDX_W = (WIDE != 0) ? 4 : 3;
+  localparam integer CNT_W = IDX_W + 1;
+  localparam integer KEEP_W = IDX_W;
   localparam integer PART_W = 2;
+  localparam integer SLOT_SHIFT = 2;
   localparam integer HDR_BITS = 16;
   localparam integer HDR_F3_BLOCK_OFS = (BKD_HDR_OFS_F3 % BKD_BLOCK_BYTES) * 8;
-  localparam integer HDR_F3_LANE_OFS = (S - 1) * BKD_BLOCK_BITS + HDR_F3_BLOCK_OFS;
+  localparam integer HDR_F3_LANE_OFS = (SLOT_LANES - 1) * BKD_BLOCK_BITS + HDR_F3_BLOCK_OFS;
   localparam integer HDR_OTHER_OFS = BKD_HDR_OFS_OTHER * 8;
+  localparam integer SLOT_BITS = BKD_FLIT_BLOCKS * BKD_BLOCK_BITS;
   localparam [CNT_W-1:0] BEAT_BLOCKS = S[CNT_W-1:0];
   localparam [CNT_W-1:0] FLIT_BLOCKS = BKD_FLIT_BLOCKS[CNT_W-1:0];
-  localparam [CNT_W-1:0] QUEUE_BLOCKS = BKD_TXQ_BLOCKS[CNT_W-1:0];
+  localparam [CNT_W-1:0] QUEUE_BLOCKS = QUEUE[CNT_W-1:0];
   localparam [IDX_W-1:0] BEAT_STEP = S[IDX_W-1:0];
   localparam [HDR_BITS-1:0] LANE_DROP_HDR = {8'h00, BKD_PROTID_ADAPTER, 6'b000000};
 
@@ -52,10 +59,10 @@ module bkd_fdi_txq (
   input wire [W-1:0] fdi_lp_data;
   input wire [2*S-1:0] fdi_lp_protid;
   output wire fdi_pl_ready;
-  output wire [CNT_W-1:0] txq_count;
+  output wire [4:0] txq_count;
   output reg [S*BKD_BLOCK_BITS-1:0] txq_data;
   output reg [2*S-1:0] txq_protid;
-  input wire [2:0] txq_pop;
+  input wire [3:0] txq_pop;
   output wire fdi_ue_tx_hdr;
   output wire [HDR_BITS-1:0] fdi_ue_hdr;
 
@@ -108,11 +115,31 @@ module bkd_fdi_txq (
     end
   endfunction
 
+  // Slot of the n-th kept flit of a transfer
+  function [IDX_W-1:0] nth_slot;
+    input [SLOTS-1:0] mask;
+    input [IDX_W-1:0] rank;
+    integer             slot_index;
+    reg     [IDX_W-1:0] seen;
+    begin
+      nth_slot = {IDX_W{1'b0}};
+      seen     = {IDX_W{1'b0}};
+      for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
+        if (mask[slot_index]) begin
+          if (seen == rank) begin
+            nth_slot = slot_index[IDX_W-1:0];
+          end
+          seen = seen + 1'b1;
+        end
+      end
+    end
+  endfunction
+
   // --------------------------------------------------------------------------
   // Storage and pointers
   // --------------------------------------------------------------------------
-  wire [BKD_BLOCK_BITS-1:0] fdi_tx_mem       [0:BKD_TXQ_BLOCKS-1];
-  wire [               1:0] fdi_tx_pid       [0:BKD_TXQ_BLOCKS-1];
+  wire [BKD_BLOCK_BITS-1:0] fdi_tx_mem       [0:QUEUE-1];
+  wire [               1:0] fdi_tx_pid       [0:QUEUE-1];
 
   reg  [         IDX_W-1:0] fdi_tx_rd_idx;
   reg  [         IDX_W-1:0] fdi_tx_wr_idx;
@@ -147,6 +174,10 @@ module bkd_fdi_txq (
     end
   end
 
+  // Transfers written packed from the write index: Format 2 lanes, and the
+  // kept flit slots of the 512-byte build
+  wire fdi_tx_fmt_packed = fdi_tx_fmt_lane | ((WIDE != 0) & fdi_tx_fmt_flit);
+
   // --------------------------------------------------------------------------
   // Accept and header check
   // --------------------------------------------------------------------------
@@ -155,19 +186,63 @@ module bkd_fdi_txq (
 
   wire fdi_tx_xfer = fdi_lp_valid & fdi_pl_ready;
   wire [CNT_W-1:0] fdi_tx_part_ext = {{(CNT_W - PART_W) {1'b0}}, fdi_tx_part};
-  wire fdi_tx_last = (fdi_tx_part_ext + BEAT_BLOCKS) == FLIT_BLOCKS;
+  wire fdi_tx_last = (WIDE != 0) || ((fdi_tx_part_ext + BEAT_BLOCKS) == FLIT_BLOCKS);
 
   wire [HDR_BITS-1:0] fdi_tx_hdr_f3 = fdi_lp_data[HDR_F3_LANE_OFS+:HDR_BITS];
   wire [HDR_BITS-1:0] fdi_tx_hdr_start = fdi_lp_data[HDR_OTHER_OFS+:HDR_BITS];
   wire [HDR_BITS-1:0] fdi_tx_hdr_other = (fdi_tx_part == {PART_W{1'b0}}) ? fdi_tx_hdr_start :
       fdi_tx_hdr_first;
   wire [HDR_BITS-1:0] fdi_tx_hdr = fdi_tx_fmt_f3 ? fdi_tx_hdr_f3 : fdi_tx_hdr_other;
-  wire fdi_tx_hdr_bad = (fdi_tx_hdr[BKD_HB0_PROTID_HI:BKD_HB0_PROTID_LO] == BKD_PROTID_ADAPTER);
 
-  wire fdi_tx_flit_end = fdi_tx_xfer & fdi_tx_fmt_flit & fdi_tx_last;
-  wire fdi_tx_drop = fdi_tx_flit_end & fdi_tx_hdr_bad;
-  wire fdi_tx_commit_flit = fdi_tx_flit_end & ~fdi_tx_hdr_bad;
-  wire fdi_tx_commit_raw = fdi_tx_xfer & fdi_tx_fmt_raw;
+  // Header of each flit slot, checked alone. Slot 0 is the whole transfer
+  // below 512 bytes, and slot 1 is valid on fdi_lp_lanes[4].
+  wire [SLOTS*HDR_BITS-1:0] fdi_tx_slot_hdr;
+  wire [SLOTS-1:0] fdi_tx_slot_valid;
+  wire [SLOTS-1:0] fdi_tx_slot_bad;
+  wire [SLOTS-1:0] fdi_tx_slot_keep;
+  wire [2*S-1:0] fdi_tx_slot_pid;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+      localparam integer SLOT_OFS = slot * SLOT_BITS;
+      wire [HDR_BITS-1:0] fdi_tx_hdr_here;
+      if (slot == 0) begin : g_first
+        assign fdi_tx_hdr_here         = fdi_tx_hdr;
+        assign fdi_tx_slot_valid[slot] = 1'b1;
+      end else begin : g_later
+        assign fdi_tx_hdr_here = fdi_tx_fmt_f3 ?
+            fdi_lp_data[SLOT_OFS+HDR_F3_LANE_OFS+:HDR_BITS] :
+            fdi_lp_data[SLOT_OFS+HDR_OTHER_OFS+:HDR_BITS];
+        assign fdi_tx_slot_valid[slot] = fdi_lp_lanes[slot*BKD_FLIT_BLOCKS];
+      end
+      assign fdi_tx_slot_hdr[slot*HDR_BITS+:HDR_BITS] = fdi_tx_hdr_here;
+      assign fdi_tx_slot_bad[slot] =
+          (fdi_tx_hdr_here[BKD_HB0_PROTID_HI:BKD_HB0_PROTID_LO] == BKD_PROTID_ADAPTER);
+      assign fdi_tx_slot_keep[slot] = fdi_tx_slot_valid[slot] & ~fdi_tx_slot_bad[slot];
+      assign fdi_tx_slot_pid[2*slot*SLOT_LANES+:2*SLOT_LANES] =
+          {SLOT_LANES{fdi_tx_hdr_here[BKD_HB0_PROTID_HI:BKD_HB0_PROTID_LO]}};
+    end
+  endgenerate
+
+  wire                fdi_tx_hdr_bad = |(fdi_tx_slot_valid & fdi_tx_slot_bad);
+
+  wire                fdi_tx_flit_end = fdi_tx_xfer & fdi_tx_fmt_flit & fdi_tx_last;
+  wire                fdi_tx_drop = fdi_tx_flit_end & fdi_tx_hdr_bad;
+  wire                fdi_tx_commit_flit = fdi_tx_flit_end & (|fdi_tx_slot_keep);
+  wire                fdi_tx_commit_raw = fdi_tx_xfer & fdi_tx_fmt_raw;
+
+  // The first failing slot gives the logged header
+  wire [HDR_BITS-1:0] fdi_tx_drop_hdr;
+
+  generate
+    if (SLOTS > 1) begin : g_drop_hdr_slots
+      assign fdi_tx_drop_hdr = fdi_tx_slot_bad[0] ? fdi_tx_slot_hdr[0+:HDR_BITS] :
+          fdi_tx_slot_hdr[HDR_BITS+:HDR_BITS];
+    end else begin : g_drop_hdr_one
+      assign fdi_tx_drop_hdr = fdi_tx_slot_hdr;
+    end
+  endgenerate
 
   // Format 2 lanes, an adapter identifier drops its lane
   wire [S-1:0] fdi_tx_lane_bad;
@@ -178,27 +253,57 @@ module bkd_fdi_txq (
     end
   endgenerate
 
-  wire [S-1:0] fdi_tx_lane_keep = fdi_lp_lanes & ~fdi_tx_lane_bad;
-  wire [  2:0] fdi_tx_keep_count;
+  wire [     S-1:0] fdi_tx_lane_keep = fdi_lp_lanes & ~fdi_tx_lane_bad;
+  wire [KEEP_W-1:0] fdi_tx_keep_count;
+  wire [ IDX_W-1:0] fdi_tx_lane_step;
 
-  bkd_popcount #(
-      .WIDTH(S)
-  ) u_keep_count (
-      .bits (fdi_tx_lane_keep),
-      .count(fdi_tx_keep_count)
-  );
+  generate
+    if (WIDE != 0) begin : g_keep_wide
+      wire [       2:0] fdi_tx_keep_low;
+      wire [       2:0] fdi_tx_keep_high;
+      wire [KEEP_W-1:0] fdi_tx_slot_blocks;
+
+      bkd_popcount #(
+          .WIDTH(S / 2)
+      ) u_keep_low (
+          .bits (fdi_tx_lane_keep[S/2-1:0]),
+          .count(fdi_tx_keep_low)
+      );
+
+      bkd_popcount #(
+          .WIDTH(S / 2)
+      ) u_keep_high (
+          .bits (fdi_tx_lane_keep[S-1:S/2]),
+          .count(fdi_tx_keep_high)
+      );
+
+      assign fdi_tx_keep_count = {1'b0, fdi_tx_keep_low} + {1'b0, fdi_tx_keep_high};
+      assign fdi_tx_slot_blocks = (fdi_tx_slot_keep == 2'b11) ? BEAT_BLOCKS[KEEP_W-1:0] :
+          (fdi_tx_slot_keep != 2'b00) ? FLIT_BLOCKS[KEEP_W-1:0] : {KEEP_W{1'b0}};
+      assign fdi_tx_lane_step = fdi_tx_fmt_lane ? fdi_tx_keep_count : fdi_tx_slot_blocks;
+    end else begin : g_keep_narrow
+      bkd_popcount #(
+          .WIDTH(S)
+      ) u_keep_count (
+          .bits (fdi_tx_lane_keep),
+          .count(fdi_tx_keep_count)
+      );
+
+      assign fdi_tx_lane_step = fdi_tx_keep_count;
+    end
+  endgenerate
 
   wire fdi_tx_commit_lane = fdi_tx_xfer & fdi_tx_fmt_lane;
   wire fdi_tx_drop_lane = fdi_tx_commit_lane & (|(fdi_lp_lanes & fdi_tx_lane_bad));
-  wire [IDX_W-1:0] fdi_tx_lane_step = fdi_tx_keep_count[IDX_W-1:0];
+  wire fdi_tx_commit_packed = fdi_tx_xfer & fdi_tx_fmt_packed;
 
   // --------------------------------------------------------------------------
   // Occupancy
   // --------------------------------------------------------------------------
-  wire [CNT_W-1:0] fdi_tx_pop = {1'b0, txq_pop};
-  wire [CNT_W-1:0] fdi_tx_added = fdi_tx_commit_flit ? FLIT_BLOCKS :
-      fdi_tx_commit_raw ? BEAT_BLOCKS :
-      fdi_tx_commit_lane ? {1'b0, fdi_tx_keep_count} : {CNT_W{1'b0}};
+  wire [CNT_W-1:0] fdi_tx_pop = {1'b0, txq_pop[CNT_W-2:0]};
+  wire [CNT_W-1:0] fdi_tx_added = fdi_tx_commit_packed ? {1'b0, fdi_tx_lane_step} :
+      fdi_tx_commit_flit ? FLIT_BLOCKS :
+      fdi_tx_commit_raw ? BEAT_BLOCKS : {CNT_W{1'b0}};
   wire [CNT_W-1:0] fdi_tx_vis_next = fdi_tx_vis - fdi_tx_pop + fdi_tx_added;
   wire [PART_W-1:0] fdi_tx_part_next = (fdi_tx_xfer & fdi_tx_fmt_flit & ~fdi_tx_last) ?
       fdi_tx_part + BEAT_BLOCKS[PART_W-1:0] : (fdi_tx_xfer ? {PART_W{1'b0}} : fdi_tx_part);
@@ -206,16 +311,25 @@ module bkd_fdi_txq (
       {{(CNT_W - PART_W) {1'b0}}, fdi_tx_part_next};
   wire fdi_tx_room_next = (QUEUE_BLOCKS - fdi_tx_used_next) >= BEAT_BLOCKS;
 
+  generate
+    if (WIDE != 0) begin : g_port_wide
+      assign txq_count = fdi_tx_vis;
+    end else begin : g_port_narrow
+      wire fdi_tx_pop_unused = txq_pop[3];
+      assign txq_count = {1'b0, fdi_tx_vis};
+    end
+  endgenerate
+
   // Flush
   // Flits start on 4-block boundaries in the 256-byte formats. A read index
   // off a boundary means that the arbiter has sent the first beats of a flit
   // and will send the rest without asking again, so a flush keeps that rest
   // visible and drops the unstarted flits at the next boundary. A part flit
   // stays in place. Both remnants are below one flit, so room stays 1.
-  wire [IDX_W-1:0] fdi_tx_rd_next = fdi_tx_rd_idx + txq_pop[IDX_W-1:0];
+  wire [ IDX_W-1:0] fdi_tx_rd_next = fdi_tx_rd_idx + txq_pop[IDX_W-1:0];
   wire [PART_W-1:0] fdi_tx_rd_ofs = fdi_tx_rd_next[PART_W-1:0];
-  wire fdi_tx_started = fdi_tx_fmt_flit & (fdi_tx_rd_ofs != {PART_W{1'b0}});
-  wire [CNT_W-1:0] fdi_tx_rest = FLIT_BLOCKS - {{(CNT_W - PART_W) {1'b0}}, fdi_tx_rd_ofs};
+  wire              fdi_tx_started = fdi_tx_fmt_flit & (fdi_tx_rd_ofs != {PART_W{1'b0}});
+  wire [ CNT_W-1:0] fdi_tx_rest = FLIT_BLOCKS - {{(CNT_W - PART_W) {1'b0}}, fdi_tx_rd_ofs};
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -238,14 +352,14 @@ module bkd_fdi_txq (
       fdi_tx_room   <= 1'b1;
     end else begin
       fdi_tx_rd_idx <= fdi_tx_rd_next;
-      if (fdi_tx_drop) begin
-        fdi_tx_wr_idx <= fdi_tx_cm_idx;
-      end else if (fdi_tx_commit_lane) begin
+      if (fdi_tx_commit_packed) begin
         fdi_tx_wr_idx <= fdi_tx_wr_idx + fdi_tx_lane_step;
+      end else if (fdi_tx_drop) begin
+        fdi_tx_wr_idx <= fdi_tx_cm_idx;
       end else if (fdi_tx_xfer) begin
         fdi_tx_wr_idx <= fdi_tx_wr_idx + BEAT_STEP;
       end
-      if (fdi_tx_commit_lane) begin
+      if (fdi_tx_commit_packed) begin
         fdi_tx_cm_idx <= fdi_tx_wr_idx + fdi_tx_lane_step;
       end else if (fdi_tx_commit_flit | fdi_tx_commit_raw) begin
         fdi_tx_cm_idx <= fdi_tx_wr_idx + BEAT_STEP;
@@ -270,7 +384,7 @@ module bkd_fdi_txq (
       end
       fdi_tx_ue <= fdi_tx_drop | fdi_tx_drop_lane;
       if (fdi_tx_drop) begin
-        fdi_tx_ue_hdr <= fdi_tx_hdr;
+        fdi_tx_ue_hdr <= fdi_tx_drop_hdr;
       end else if (fdi_tx_drop_lane) begin
         fdi_tx_ue_hdr <= LANE_DROP_HDR;
       end
@@ -286,35 +400,51 @@ module bkd_fdi_txq (
   // Entry e is written from class e mod S. The 256-byte formats write aligned
   // beats, so class c takes lane c. Format 2 writes the kept lanes packed from
   // the write index, so class c takes the kept lane of rank (c - index) mod S.
+  // At 512 bytes the kept flit slots are packed the same way, four blocks each.
   wire [BKD_BLOCK_BITS-1:0] fdi_tx_class_data[0:S-1];
-  wire [               1:0] fdi_tx_class_pid [0:S-1];
+  wire [1:0] fdi_tx_class_pid[0:S-1];
+  wire [           2*S-1:0] fdi_tx_pid_source = ((WIDE != 0) && fdi_tx_fmt_flit) ?
+      fdi_tx_slot_pid : fdi_lp_protid;
 
   generate
     for (lane = 0; lane < S; lane = lane + 1) begin : g_class
       localparam [IDX_W-1:0] CLASS = lane;
       localparam [IDX_W-1:0] CLASS_MASK = BEAT_STEP - 1'b1;
       wire [IDX_W-1:0] fdi_tx_rank = (CLASS - fdi_tx_wr_idx) & CLASS_MASK;
-      wire [IDX_W-1:0] fdi_tx_src = fdi_tx_fmt_lane ? nth_lane(
-          fdi_tx_lane_keep, fdi_tx_rank
-      ) : CLASS;
+      wire [IDX_W-1:0] fdi_tx_src;
+      if (WIDE != 0) begin : g_src_wide
+        localparam [IDX_W-1:0] SLOT_MASK = FLIT_BLOCKS[IDX_W-1:0] - 1'b1;
+        wire [IDX_W-1:0] fdi_tx_slot_rank = fdi_tx_rank >> SLOT_SHIFT;
+        wire [IDX_W-1:0] fdi_tx_slot_src = nth_slot(fdi_tx_slot_keep, fdi_tx_slot_rank);
+        wire [IDX_W-1:0] fdi_tx_slot_lane = (fdi_tx_slot_src << SLOT_SHIFT) |
+            (fdi_tx_rank & SLOT_MASK);
+        assign fdi_tx_src = fdi_tx_fmt_lane ? nth_lane(
+            fdi_tx_lane_keep, fdi_tx_rank
+        ) : fdi_tx_fmt_flit ? fdi_tx_slot_lane : CLASS;
+      end else begin : g_src_narrow
+        assign fdi_tx_src = fdi_tx_fmt_lane ? nth_lane(fdi_tx_lane_keep, fdi_tx_rank) : CLASS;
+      end
       assign fdi_tx_class_data[lane] = block_at(fdi_lp_data, fdi_tx_src);
-      assign fdi_tx_class_pid[lane]  = pid_at(fdi_lp_protid, fdi_tx_src);
+      assign fdi_tx_class_pid[lane]  = pid_at(fdi_tx_pid_source, fdi_tx_src);
     end
   endgenerate
 
   // --------------------------------------------------------------------------
   // Block storage
   // --------------------------------------------------------------------------
+  // Below 512 bytes the identifier of a flit is known at its last transfer and
+  // is written into its four entries then
   genvar entry;
   generate
-    for (entry = 0; entry < BKD_TXQ_BLOCKS; entry = entry + 1) begin : g_entry
+    for (entry = 0; entry < QUEUE; entry = entry + 1) begin : g_entry
       localparam [IDX_W-1:0] ENTRY = entry;
       localparam integer LANE = entry % S;
       wire [IDX_W-1:0] fdi_tx_wr_ofs = ENTRY - fdi_tx_wr_idx;
       wire [IDX_W-1:0] fdi_tx_cm_ofs = ENTRY - fdi_tx_cm_idx;
-      wire [IDX_W-1:0] fdi_tx_wr_span = fdi_tx_fmt_lane ? fdi_tx_lane_step : BEAT_STEP;
+      wire [IDX_W-1:0] fdi_tx_wr_span = fdi_tx_fmt_packed ? fdi_tx_lane_step : BEAT_STEP;
       wire fdi_tx_wr_here = fdi_tx_xfer & ({1'b0, fdi_tx_wr_ofs} < {1'b0, fdi_tx_wr_span});
-      wire fdi_tx_cm_here = fdi_tx_commit_flit & (fdi_tx_cm_ofs < FLIT_BLOCKS[IDX_W-1:0]);
+      wire fdi_tx_cm_here = fdi_tx_commit_flit & (WIDE == 0) &
+          (fdi_tx_cm_ofs < FLIT_BLOCKS[IDX_W-1:0]);
       reg [BKD_BLOCK_BITS-1:0] fdi_tx_block;
       reg [1:0] fdi_tx_block_pid;
 
@@ -324,7 +454,7 @@ module bkd_fdi_txq (
         end
         if (fdi_tx_cm_here) begin
           fdi_tx_block_pid <= fdi_tx_hdr[BKD_HB0_PROTID_HI:BKD_HB0_PROTID_LO];
-        end else if (fdi_tx_wr_here && !fdi_tx_fmt_flit) begin
+        end else if (fdi_tx_wr_here && (fdi_tx_fmt_packed || !fdi_tx_fmt_flit)) begin
           fdi_tx_block_pid <= fdi_tx_class_pid[LANE];
         end
       end
@@ -337,8 +467,6 @@ module bkd_fdi_txq (
   // --------------------------------------------------------------------------
   // Head of the queue
   // --------------------------------------------------------------------------
-  assign txq_count = fdi_tx_vis;
-
   integer head_lane;
   always @(*) begin
     for (head_lane = 0; head_lane < S; head_lane = head_lane + 1) begin

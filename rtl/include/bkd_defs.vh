@@ -178,8 +178,11 @@ localparam integer BKD_CNT_PARITY      = 4;
 // ---------------------------------------------------------------------------
 // Buffers
 // ---------------------------------------------------------------------------
+// Queue sizes in blocks, twice as large at RDI_BYTES = 512
 localparam integer BKD_TXQ_BLOCKS      = 8;
 localparam integer BKD_RXQ_BLOCKS      = 32;
+localparam integer BKD_TXQ_BLOCKS_W512 = 16;
+localparam integer BKD_RXQ_BLOCKS_W512 = 64;
 
 // ---------------------------------------------------------------------------
 // Timers (counts of microseconds, turned into lclk from LCLK_KHZ)
