@@ -499,6 +499,11 @@ module bkd_fdi_chk #(
   c_tx_flush_started :
   cover property (@(posedge lclk) disable iff (!rst_n) lsm_flush && !lsm_clear && tx_keep != 0);
 
+  // Committed flits behind a started one, dropped at its end
+  c_tx_flush_behind_started :
+  cover property (@(posedge lclk) disable iff (!rst_n)
+      lsm_flush && !lsm_clear && tx_keep != 0 && int'(txq_count) - int'(txq_pop) > tx_keep);
+
   c_tx_part_flushed :
   cover property (@(posedge lclk) disable iff (!rst_n) lsm_flush && !lsm_clear && tx_part != 2'd0);
 

@@ -307,15 +307,12 @@ module bkd_fdi_txq (
   wire [CNT_W-1:0] fdi_tx_vis_next = fdi_tx_vis - fdi_tx_pop + fdi_tx_added;
   wire [PART_W-1:0] fdi_tx_part_next = (fdi_tx_xfer & fdi_tx_fmt_flit & ~fdi_tx_last) ?
       fdi_tx_part + BEAT_BLOCKS[PART_W-1:0] : (fdi_tx_xfer ? {PART_W{1'b0}} : fdi_tx_part);
-  wire [CNT_W-1:0] fdi_tx_used_next = fdi_tx_vis_next +
-      {{(CNT_W - PART_W) {1'b0}}, fdi_tx_part_next};
-  wire fdi_tx_room_next = (QUEUE_BLOCKS - fdi_tx_used_next) >= BEAT_BLOCKS;
 
   generate
     if (WIDE != 0) begin : g_port_wide
       assign txq_count = fdi_tx_vis;
     end else begin : g_port_narrow
-      wire fdi_tx_pop_unused = txq_pop[3];
+      (* unused *) wire fdi_tx_pop_unused = txq_pop[3];
       assign txq_count = {1'b0, fdi_tx_vis};
     end
   endgenerate
@@ -325,11 +322,49 @@ module bkd_fdi_txq (
   // off a boundary means that the arbiter has sent the first beats of a flit
   // and will send the rest without asking again, so a flush keeps that rest
   // visible and drops the unstarted flits at the next boundary. A part flit
-  // stays in place. Both remnants are below one flit, so room stays 1.
-  wire [ IDX_W-1:0] fdi_tx_rd_next = fdi_tx_rd_idx + txq_pop[IDX_W-1:0];
-  wire [PART_W-1:0] fdi_tx_rd_ofs = fdi_tx_rd_next[PART_W-1:0];
+  // stays in place. Room is set during the flush, while ready is 0, and is
+  // counted again from the cycle after it.
+  wire [ IDX_W-1:0] fdi_tx_rd_step = fdi_tx_rd_idx + txq_pop[IDX_W-1:0];
+  wire [PART_W-1:0] fdi_tx_rd_ofs = fdi_tx_rd_step[PART_W-1:0];
   wire              fdi_tx_started = fdi_tx_fmt_flit & (fdi_tx_rd_ofs != {PART_W{1'b0}});
   wire [ CNT_W-1:0] fdi_tx_rest = FLIT_BLOCKS - {{(CNT_W - PART_W) {1'b0}}, fdi_tx_rd_ofs};
+
+  // The dropped flits still lie between the started flit and the commit index,
+  // so the read index skips them once the started flit has gone and they count
+  // as used until then. Only 64 and 128 bytes take a flit over several beats.
+  wire [ IDX_W-1:0] fdi_tx_rd_next;
+  wire [ IDX_W-1:0] fdi_tx_gap_left;
+
+  generate
+    if (BKD_FLIT_BLOCKS > S) begin : g_gap
+      reg [IDX_W-1:0] fdi_tx_gap;
+      wire [IDX_W-1:0] fdi_tx_rest_idx = fdi_tx_rest[IDX_W-1:0];
+      wire fdi_tx_gap_take = (fdi_tx_gap != {IDX_W{1'b0}}) & (fdi_tx_rd_ofs == {PART_W{1'b0}});
+
+      assign fdi_tx_rd_next  = fdi_tx_gap_take ? (fdi_tx_rd_step + fdi_tx_gap) : fdi_tx_rd_step;
+      assign fdi_tx_gap_left = fdi_tx_gap_take ? {IDX_W{1'b0}} : fdi_tx_gap;
+
+      always @(posedge lclk or negedge rst_n) begin
+        if (!rst_n) begin
+          fdi_tx_gap <= {IDX_W{1'b0}};
+        end else if (lsm_clear) begin
+          fdi_tx_gap <= {IDX_W{1'b0}};
+        end else if (lsm_flush) begin
+          fdi_tx_gap <= fdi_tx_started ? (fdi_tx_cm_idx - fdi_tx_rd_step - fdi_tx_rest_idx) :
+              {IDX_W{1'b0}};
+        end else begin
+          fdi_tx_gap <= fdi_tx_gap_left;
+        end
+      end
+    end else begin : g_no_gap
+      assign fdi_tx_rd_next  = fdi_tx_rd_step;
+      assign fdi_tx_gap_left = {IDX_W{1'b0}};
+    end
+  endgenerate
+
+  wire [CNT_W-1:0] fdi_tx_used_next = fdi_tx_vis_next +
+      {{(CNT_W - PART_W) {1'b0}}, fdi_tx_part_next} + {1'b0, fdi_tx_gap_left};
+  wire fdi_tx_room_next = (QUEUE_BLOCKS - fdi_tx_used_next) >= BEAT_BLOCKS;
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
