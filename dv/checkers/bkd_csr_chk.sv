@@ -3,15 +3,18 @@
 // ============================================================================
 
 module bkd_csr_chk #(
-    parameter int MODULES = 1
+    parameter int RDI_BYTES = 256,
+    parameter int MODULES   = 1
 ) (
     input logic         lclk,
     input logic         rst_n,
     input logic         apb_psel,
     input logic         apb_penable,
     input logic         apb_pwrite,
+    input logic [ 11:0] apb_paddr,
     input logic [ 31:0] apb_pwdata,
     input logic [  3:0] apb_pstrb,
+    input logic [ 31:0] apb_prdata,
     input logic         apb_pready,
     input logic         apb_pslverr,
     input logic         irq,
@@ -31,6 +34,7 @@ module bkd_csr_chk #(
     input logic         wr,
     input logic         hit_ue_status,
     input logic         hit_ce_status,
+    input logic [ 19:0] cnt_inc,
     input logic [159:0] cnt_value
 );
 
@@ -55,6 +59,12 @@ module bkd_csr_chk #(
 
   a_retrain_pulse :
   assert property (@(posedge lclk) disable iff (!rst_n) csr_sw_retrain |=> !csr_sw_retrain);
+
+  // CAP0 reports the build's width, 512 included
+  a_cap0_width :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      apb_psel && apb_penable && apb_pready && !apb_pwrite && apb_paddr[11:2] == 10'h000 |->
+      apb_prdata[9:0] == 10'(RDI_BYTES));
 
   a_fields_legal :
   assert property (@(posedge lclk) disable iff (!rst_n)
@@ -116,16 +126,19 @@ module bkd_csr_chk #(
   logic         cnt_valid;
   logic         wr_d;
   logic [159:0] cnt_value_d;
+  logic [ 19:0] cnt_inc_d;
 
   always_ff @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_valid   <= 1'b0;
       wr_d        <= 1'b0;
       cnt_value_d <= '0;
+      cnt_inc_d   <= '0;
     end else begin
       cnt_valid   <= 1'b1;
       wr_d        <= wr;
       cnt_value_d <= cnt_value;
+      cnt_inc_d   <= cnt_inc;
     end
   end
 
@@ -136,6 +149,20 @@ module bkd_csr_chk #(
         cnt_valid && !wr_d |-> cnt_value[c*32+:32] >= cnt_value_d[c*32+:32]);
     c_saturate :
     cover property (@(posedge lclk) disable iff (!rst_n) cnt_value[c*32+:32] == 32'hFFFF_FFFF);
+
+    // Up to eight events a clock, each added whole. Tests force a counter
+    // near its limit to reach saturation, so the sum is checked in the lower
+    // half of the range, which no forced value enters.
+    a_inc_range :
+    assert property (@(posedge lclk) disable iff (!rst_n) cnt_inc[c*4+:4] <= 4'd8);
+
+    a_inc_added :
+    assert property (@(posedge lclk) disable iff (!rst_n)
+        cnt_valid && !wr_d && !cnt_value[c*32+31] |->
+        cnt_value[c*32+:32] == cnt_value_d[c*32+:32] + 32'(cnt_inc_d[c*4+:4]));
+
+    c_inc_wide :
+    cover property (@(posedge lclk) disable iff (!rst_n) cnt_inc[c*4+:4] > 4'd7);
   end
 
   c_irq :
