@@ -32,7 +32,7 @@
 #define BKD_REG_CNT_PAR_MOD(m)      (0x080u + 4u * (unsigned)(m))
 
 /* --------------------------------------------------------------------------
- * CAP0 (RO)
+ * CAP0 (RO), RDI_BYTES reads 64, 128, 256 or 512
  * -------------------------------------------------------------------------- */
 #define BKD_CAP0_RDI_BYTES_SHIFT    0u
 #define BKD_CAP0_RDI_BYTES_MASK     0x000003FFu
@@ -177,7 +177,7 @@
 #define BKD_IRQ_STATUS_CE_MASK      0x00000002u
 
 /* --------------------------------------------------------------------------
- * Counters (saturating, any write clears)
+ * Counters (saturating, any write clears, up to eight events a clock)
  * -------------------------------------------------------------------------- */
 #define BKD_CNT_RESET               0x00000000u
 #define BKD_CNT_MAX                 0xFFFFFFFFu
