@@ -29,6 +29,9 @@ module bkd_fdi_tb #(
   int    write_rate = 60;
   int    ready_rate = 70;
   int    flush_rate = 0;
+  int    stall_lclk = 0;
+  int    rate = 100;
+  int    expect_loss = 0;
 
   initial begin
     if (!$value$plusargs("NAME=%s", test_name)) test_name = "fdi";
@@ -41,6 +44,10 @@ module bkd_fdi_tb #(
     void'($value$plusargs("WRITE_RATE=%d", write_rate));
     void'($value$plusargs("READY_RATE=%d", ready_rate));
     void'($value$plusargs("FLUSH_RATE=%d", flush_rate));
+    void'($value$plusargs("STALL_LCLK=%d", stall_lclk));
+    void'($value$plusargs("RATE=%d", rate));
+    void'($value$plusargs("EXPECT_LOSS=%d", expect_loss));
+    if (rate != 100 && rate != 50) $fatal(1, "RATE=%0d is not 100 or 50", rate);
     if (format < 1 || format > 6) $fatal(1, "FORMAT=%0d is not a format", format);
   end
 
@@ -415,11 +422,52 @@ module bkd_fdi_tb #(
     return lanes;
   endfunction
 
+  // Stall bound runs. The flits that one lclk brings to this stack at the
+  // advertised rate form one group: one flit position per lclk below 512
+  // bytes, two at 512 bytes, and RDI_BYTES/68 Format 2 flits. At 50% the stack
+  // holds every other position.
+  function automatic logic [GROUP-1:0] rate_lanes(input int lclk_index);
+    int lanes_now;
+    int lanes_before;
+    if (fmt_lane) begin
+      lanes_now    = (lclk_index + 1) * S * 64 / 68;
+      lanes_before = lclk_index * S * 64 / 68;
+      if (rate == 50) begin
+        lanes_now    = (lanes_now + 1) / 2;
+        lanes_before = (lanes_before + 1) / 2;
+      end
+      return GROUP'((1 << (lanes_now - lanes_before)) - 1);
+    end
+    if (WIDE != 0) return (rate == 50) ? GROUP'(8'h0F) : GROUP'(8'hFF);
+    if (rate == 50 && lclk_index % 2 != 0) return '0;
+    return GROUP'(4'hF);
+  endfunction
+
+  int refused;
+  int stall_at;
+  int rate_lclk;
+
   // rxq_wr is a register, loaded from the room seen at the same edge
   always @(posedge lclk) begin
     if (!rst_n || !run) begin
       rxq_wr    <= 1'b0;
       rxq_lanes <= '0;
+      rate_lclk <= 0;
+    end else if (stall_lclk != 0) begin
+      automatic logic [GROUP-1:0] lanes = rate_lanes(rate_lclk);
+      rate_lclk <= rate_lclk + 1;
+      rxq_wr    <= 1'b0;
+      rxq_lanes <= '0;
+      if (lanes != '0 && !rxq_room) refused++;
+      if (lanes != '0 && rxq_room) begin
+        rx_tag++;
+        rxq_wr    <= 1'b1;
+        rxq_lanes <= lanes;
+        for (int lane = 0; lane < GROUP; lane++) begin
+          rxq_data[lane*512+:512] <= make_block(rx_tag, lane);
+          rxq_protid[2*lane+:2]   <= 2'($urandom_range(1, 3));
+        end
+      end
     end else begin
       rxq_wr    <= 1'b0;
       rxq_lanes <= '0;
@@ -438,7 +486,11 @@ module bkd_fdi_tb #(
 
   // Protocol layer sink
   always @(posedge lclk) begin
-    fdi_lp_ready <= ($urandom_range(99) < ready_rate);
+    if (stall_lclk != 0) begin
+      fdi_lp_ready <= !(rate_lclk >= stall_at && rate_lclk < stall_at + stall_lclk);
+    end else begin
+      fdi_lp_ready <= ($urandom_range(99) < ready_rate);
+    end
     if (!rst_n || lsm_flush) begin
       rx_expect.delete();
       rx_expect_pid.delete();
@@ -523,6 +575,7 @@ module bkd_fdi_tb #(
     src_on    = 1'b0;
     lsm_clear = 1'b0;
     cfg_fmt   = 3'(format);
+    stall_at  = 100 + $urandom_range(3);
     repeat (3) @(posedge lclk);
     rst_n <= 1'b1;
     @(posedge lclk);
@@ -535,6 +588,7 @@ module bkd_fdi_tb #(
 
     // Drain with the sink and the arbiter always ready
     src_on <= 1'b0;
+    stall_lclk = 0;
     flush_rate = 0;
     pop_rate   = 100;
     ready_rate = 100;
@@ -548,9 +602,15 @@ module bkd_fdi_tb #(
     expect_true(delivered > cycles / 4, $sformatf("only %0d blocks delivered", delivered));
     expect_true(bad_rate == 0 || fmt_raw || dropped > 0, "no flit was dropped");
     expect_true(flush_start == 0 || flushes > 0, "no flush was taken");
+    if (expect_loss != 0) begin
+      expect_true(refused > 0, "a stall past the bound lost no flit");
+    end else begin
+      expect_true(refused == 0, $sformatf("%0d groups refused for lack of room", refused));
+    end
     $display("  offered %0d transfers, %0d flits or lanes dropped, %0d blocks taken", offered,
              dropped, taken);
-    $display("  %0d blocks written, %0d delivered, %0d flushes", written, delivered, flushes);
+    $display("  %0d blocks written, %0d delivered, %0d flushes, %0d groups refused", written,
+             delivered, flushes, refused);
     if (errors == 0) begin
       $display("BKD_TEST PASS %s", test_name);
     end else begin
