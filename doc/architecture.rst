@@ -127,44 +127,62 @@ sequence state and the FIFOs are kept unless lsm_clear or lsm_flush says otherwi
 ----------------
 
 Each bkd_fdi instance offers its transmit queue to the arbiter and takes received groups from
-bkd_rxseq through the signals listed below.
+bkd_rxseq through the signals listed below. G is the group width in blocks, 4 up to 256 bytes and
+8 at 512 bytes.
 
-===========  ============  =========================================================================
-Signal       Direction     Meaning
-===========  ============  =========================================================================
-txq_count    fdi to arb    blocks the arbiter may take, 0 to 8. In the 256-byte formats only whole
-                           flits that passed the header check count. In Format 2 each lane counts 1
-txq_data     fdi to arb    the S oldest visible blocks, lane 0 oldest
-txq_protid   fdi to arb    their protocol identifiers
-txq_pop      arb to fdi    blocks taken in this cycle, 0 to S. The queue advances at the same edge
-rxq_wr       rxseq to fdi  write one group into this stack's FIFO (registered in bkd_rxseq)
-rxq_lanes    rxseq to fdi  valid lanes of the group. A 256-byte flit fills all four
-rxq_data     rxseq to fdi  group data, 4 blocks, shared by both stacks
-rxq_room     fdi to rxseq  room for a group of 4 blocks beside the write on rxq_wr, one gate after
-                           registers (room for two groups, or for one with rxq_wr low)
-===========  ============  =========================================================================
+===========  ======  ============  ==================================================================
+Signal       Bits    Direction     Meaning
+===========  ======  ============  ==================================================================
+txq_count    5       fdi to arb    blocks the arbiter may take, 0 to 16. In the 256-byte formats only
+                                   whole flits that passed the header check count. In Format 2 each
+                                   lane counts 1
+txq_data     S*512   fdi to arb    the S oldest visible blocks, lane 0 oldest
+txq_protid   2*S     fdi to arb    their protocol identifiers
+txq_pop      4       arb to fdi    blocks taken in this cycle, 0 to S. The queue advances at the same
+                                   edge
+rxq_wr       1       rxseq to fdi  write one group into this stack's FIFO (registered in bkd_rxseq)
+rxq_lanes    G       rxseq to fdi  valid lanes of the group, in any pattern. A 256-byte flit fills
+                                   lanes 0 to 3, or at 512 bytes lanes 0 to 3 or 4 to 7
+rxq_data     G*512   rxseq to fdi  group data, the block of lane i in block i, shared by both stacks
+rxq_protid   2*G     rxseq to fdi  Format 2 protocol identifier of each lane, shared by both stacks
+rxq_room     1       fdi to rxseq  room for a group of G blocks beside the write on rxq_wr, one gate
+                                   after registers (room for two groups, or for one with rxq_wr low)
+===========  ======  ============  ==================================================================
 
-The transmit queue holds 8 blocks and offers a 256-byte flit only when all four of its blocks are
-held, so the header check comes before selection and a source stall never splits a flit on the
-link. The queue head is the storage itself, which keeps FDI to RDI at 4 lclk. In Format 2 the
-kept lanes of a transfer are written packed from the write index, so a queue entry is always one
-flit. fdi_pl_ready asks for room for S blocks in every format, so S flits a clock pass at full rate.
+The transmit queue holds 8 blocks, or 16 at 512 bytes, and offers a 256-byte flit only when all
+four of its blocks are held, so the header check comes before selection and a source stall never
+splits a flit on the link. The queue head is the storage itself, which keeps the queue to one
+stage at every width. In Format 2 the kept lanes of a transfer are written packed from the write
+index, so a queue entry is always one flit. fdi_pl_ready asks for room for S blocks in every
+format, so S flits a clock pass at full rate, and two 256-byte flits at 512 bytes.
+
+At 512 bytes a transfer of the 256-byte formats holds whole flits, slot 0 in lanes 0 to 3 and
+slot 1 in lanes 4 to 7 when fdi_lp_lanes[4] is set. Each slot's header bits [7:6] are checked
+alone, and the kept slots are written packed from the write index in the same way as Format 2
+lanes, four blocks each, with the identifier of the slot's own header. A dropped slot is logged as
+in the interface specification, section 4.1, with the header of slot 0 when both fail. txq_pop is
+then 0, 4 or 8 and never splits a flit.
 
 A flush (lsm_flush) drops the whole flits that the arbiter has not started. At 64 and 128 bytes
 the arbiter takes a 256-byte flit over several cycles and does not ask the queue again after the
-first beat, so the rest of a started flit stays visible until the arbiter has taken it. The blocks
-of a part flit stay in place, together with its transfer count and the header of its first
-transfer, and the protocol layer finishes that flit once the stack is Active again. Only lsm_clear,
-that is an adapter reset or an RDI Reset, drops the part flit. Both remnants are smaller than one
-flit, so a flushed queue always has room for the next transfer.
+first beat, so the rest of a started flit stays visible until the arbiter has taken it. Committed
+flits behind it are dropped as well. They stay in the storage until the started flit has been
+taken, count as used until then, and the read index then skips them. The blocks of a part flit
+stay in place, together with its transfer count and the header of its first transfer, and the
+protocol layer finishes that flit once the stack is Active again. Only lsm_clear, that is an
+adapter reset or an RDI Reset, drops the part flit. The LSM is not Active in the cycle after a
+flush, and the queue has room for the next transfer again once the arbiter has finished the
+started flit.
 
-The receive FIFO holds 32 blocks in four banks, block b in bank b mod 4. Each group is written
-with its marked lanes packed in lane order, so a Format 2 group of any pattern takes one block per
-lane. The FIFO offers S blocks per FDI transfer, in Format 2 as many flits as it holds up to S, and
-keeps the offered lane count until the transfer so that a later write does not change the offer.
-A group let in by rxq_room lands two edges after the check, behind the write then on rxq_wr,
-which the count does not hold yet. rxq_room therefore takes rxq_wr into account, and it stays one
-gate after registers because rxq_wr is the bkd_rxseq register itself.
+The receive FIFO holds 32 blocks in four banks, block b in bank b mod 4, or 64 blocks in eight
+banks at 512 bytes. Each group is written with its marked lanes packed in lane order, so a group
+of any pattern takes one block per lane. The FIFO offers S blocks per FDI transfer, in Format 2 as
+many flits as it holds up to S, and at 512 bytes in the 256-byte formats one flit in slot 0
+(fdi_pl_lanes 0Fh) when it holds only one. It keeps the offered lane count until the transfer so
+that a later write does not change the offer. A group let in by rxq_room lands two edges after
+the check, behind the write then on rxq_wr, which the count does not hold yet. rxq_room
+therefore takes rxq_wr into account, counts that write as a whole group whatever its lanes, and
+stays one gate after registers because rxq_wr is the bkd_rxseq register itself.
 
 4.2 Arbiter stage a1
 --------------------
@@ -601,6 +619,21 @@ lsm_clear is also 1 in the first cycle after adapter reset, which is not a sampl
 bkd_pex therefore sends no AdvCap or AdvCap stall and holds the exchange timer until it has seen
 lsm_clear in a later cycle. After an adapter reset with the RDI out of Reset, the exchange then
 starts only once the link has passed through Reset (interface specification, section 11.1).
+
+The millisecond timers count lclk, and each counter is sized from its own count in LCLK_KHZ, so
+no width changes by hand between builds. The timers and their sizes at 500 MHz are listed below.
+
+=========================  ========  ===========  ================  ====
+Timer                      Unit      Count        Count at 500 MHz  Bits
+=========================  ========  ===========  ================  ====
+LinkMgmt Req timeout       bkd_lsm   10*LCLK_KHZ  5,000,000         23
+LinkMgmt Rsp stall period  bkd_lsm   4*LCLK_KHZ   2,000,000         21
+exchange timeout           bkd_pex   10*LCLK_KHZ  5,000,000         23
+AdvCap stall period        bkd_pex   4*LCLK_KHZ   2,000,000         23
+ParityFeature timeout      bkd_pex   10*LCLK_KHZ  5,000,000         23
+=========================  ========  ===========  ================  ====
+
+The AdvCap stall period runs on a counter of the exchange timer's width.
 
 4.9 Format 2 lanes
 ------------------

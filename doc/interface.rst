@@ -1447,10 +1447,7 @@ Advertised rate     Stall bound       Checked by
                                       f2_mux_rx_backpressure_half_w64
 ==================  ================  ===========================================
 
-At 512 bytes the FIFO holds 64 blocks, 16 flits of 256 bytes or 64 Format 2 flits, and a group
-holds up to eight blocks: two 256-byte flits or eight Format 2 flits. The FIFO then reports room
-while eight more blocks fit beside the group on its way, and the bounds of the table hold at
-512 bytes as well.
+The bounds of the table hold at 512 bytes with margin, as derived below.
 
 A longer stall discards flits as overflow, and the replay recovers them (correctable with retry
 on). Because both stacks share one sequence space, such a stall holds up the other stack as well,
@@ -1469,6 +1466,35 @@ In Format 2 a group is written in nearly every lclk, so the room check leaves 8 
 count, which is two groups of four lanes. From normal flow the FIFO holds at most one group, so at
 least 20 more flits are taken without loss. The RDI carries at most 256/68 such flits per flit
 time, which gives the Format 2 rows of the table.
+
+At 512 bytes the FIFO holds 64 blocks, 16 flits of 256 bytes or 64 Format 2 flits, and a group
+holds up to eight blocks: two 256-byte flits or eight Format 2 flits. The FIFO reports room while
+eight more blocks fit beside the group on its way, which is again counted as eight blocks. A flit
+time is half an lclk and the FDI delivers a whole group per transfer, so the derivation runs in
+lclk with g blocks arriving per lclk. With a write on its way in every lclk, a
+group is let in while the FIFO holds at most 64 - 16 = 48 blocks. From normal flow the FIFO holds
+one group when a stall of M lclk begins, and after the stall one transfer a lclk takes what one
+lclk brings, so the count stays at (M + 1)g. The stall is lossless while (M + 1)g is at most 48.
+The resulting bounds are listed below, in lclk and in flit times.
+
+==================  ===========  ===========  ===========  ================================
+Advertised rate     Blocks a     Bound, lclk  Bound, flit  Checked by
+                    lclk                      times
+==================  ===========  ===========  ===========  ================================
+100%                8            5            10           fdiq_rxstall_f6_w512,
+                                                           fdiq_rxstall_over_f6_w512
+50%                 4            11           22           fdiq_rxstall_half_f6_w512
+100%, Format 2      7 or 8       5            10           fdiq_rxstall_f2_w512
+50%, Format 2       3 or 4       11           22           fdiq_rxstall_half_f2_w512
+==================  ===========  ===========  ===========  ================================
+
+At 50% a stack holds at most one of the two slots of a beat, and the room check still counts the
+group on its way as eight blocks. Every bound is at least that of the table above, so the table
+holds at 512 bytes. A transfer of one flit (fdi_pl_lanes 0Fh) holds its offer until it is taken,
+which leaves the count after the stall unchanged, because the FIFO then held one flit less when
+the stall began. The checks run the receive FIFO alone against a writer that follows the rxq_room
+rule at the advertised rate, with one stall of the bound, and fdiq_rxstall_over_f6_w512 shows
+that one lclk more loses a group.
 
 13.3 Stack state and the retry buffer
 -------------------------------------
