@@ -57,17 +57,22 @@ module bkd_arb (
 
   localparam integer S = RDI_BYTES / 64;
   localparam integer BEAT_BITS = S * BKD_BLOCK_BITS;
-  localparam integer BEATS = BKD_FLIT_BLOCKS / S;
+  // At 512 bytes a 256-byte flit is one flit slot of a beat, chosen by the
+  // lane logic, and the multi-beat flit path is left out
+  localparam integer FLIT_PATH = (S <= BKD_FLIT_BLOCKS) ? 1 : 0;
+  localparam integer BEATS = (FLIT_PATH != 0) ? BKD_FLIT_BLOCKS / S : 1;
+  localparam integer CREDIT_W = (S == 8) ? 4 : 3;
+  localparam integer LEVEL_W = (S == 8) ? 6 : 5;
   localparam integer BEAT_W = 2;
   localparam integer HOLD_W = 3;
   localparam integer LAST_BEAT_NUM = BEATS - 1;
   localparam integer ACK_HOLD_NUM = BEATS + 1;
   localparam [BEAT_W-1:0] LAST_BEAT = LAST_BEAT_NUM[BEAT_W-1:0];
   localparam [HOLD_W-1:0] ACK_HOLD = ACK_HOLD_NUM[HOLD_W-1:0];
-  localparam [3:0] FLIT_COUNT = BKD_FLIT_BLOCKS[3:0];
-  localparam [3:0] BEAT_COUNT = S[3:0];
-  localparam [2:0] BEAT_POP = S[2:0];
-  localparam [2:0] BEAT_CREDIT = S[2:0];
+  localparam [4:0] FLIT_COUNT = BKD_FLIT_BLOCKS[4:0];
+  localparam [4:0] BEAT_COUNT = S[4:0];
+  localparam [3:0] BEAT_POP = S[3:0];
+  localparam [CREDIT_W-1:0] BEAT_CREDIT = S[CREDIT_W-1:0];
 
   // Flit sources
   localparam integer SRC_W = 2;
@@ -82,10 +87,10 @@ module bkd_arb (
   input wire [1:0] cfg_stack_en;
   input wire [1:0] cfg_throttle;
   input wire [STACKS-1:0] lsm_tx_en;
-  input wire [4*STACKS-1:0] txq_count;
+  input wire [5*STACKS-1:0] txq_count;
   input wire [STACKS*S*BKD_BLOCK_BITS-1:0] txq_data;
   input wire [STACKS*2*S-1:0] txq_protid;
-  output reg [3*STACKS-1:0] txq_pop;
+  output reg [4*STACKS-1:0] txq_pop;
   input wire [7:0] rtx_next_seq;
   input wire rtx_room;
   input wire rtx_replay;
@@ -102,10 +107,10 @@ module bkd_arb (
   input wire rtx_rp_first;
   output reg arb_rp_take;
   input wire rxs_ack_pend;
-  input wire [2:0] txp_credit;
+  input wire [CREDIT_W-1:0] txp_credit;
   input wire txp_need_fill;
   input wire txp_pause_req;
-  input wire [4:0] txp_level;
+  input wire [LEVEL_W-1:0] txp_level;
   output wire arb_valid_a1;
   output wire [S-1:0] arb_lanes_a1;
   output wire [S*BKD_BLOCK_BITS-1:0] arb_data_a1;
@@ -129,52 +134,59 @@ module bkd_arb (
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
-  reg                 arb_busy;
-  reg [   BEAT_W-1:0] arb_beat;
-  reg [    SRC_W-1:0] arb_src;
-  reg                 arb_src_stack;
-  reg                 arb_cut;
+  reg arb_busy;
+  reg [BEAT_W-1:0] arb_beat;
+  reg [SRC_W-1:0] arb_src;
+  reg arb_src_stack;
+  reg arb_cut;
 
-  reg                 arb_last_vld;
-  reg                 arb_last_stack;
-  reg                 arb_force_expl;
-  reg                 arb_hs_pend;
-  reg [   HOLD_W-1:0] arb_ack_hold;
+  reg arb_last_vld;
+  reg arb_last_stack;
+  reg arb_force_expl;
+  reg arb_hs_pend;
+  reg [HOLD_W-1:0] arb_ack_hold;
 
-  reg                 arb_valid_q;
-  reg [        S-1:0] arb_lanes_q;
-  reg                 arb_sof_q;
-  reg                 arb_eof_q;
-  reg [      2*S-1:0] arb_kind_q;
-  reg [        S-1:0] arb_stack_q;
-  reg [      2*S-1:0] arb_protid_q;
-  reg [      8*S-1:0] arb_seq_q;
-  reg [        S-1:0] arb_explicit_q;
-  reg [        S-1:0] arb_hs_q;
-  reg                 arb_pds_q;
-  reg [          7:0] arb_pds_seq_q;
-  reg                 arb_restart_q;
+  reg arb_valid_q;
+  reg [S-1:0] arb_lanes_q;
+  reg arb_sof_q;
+  reg arb_eof_q;
+  reg [2*S-1:0] arb_kind_q;
+  reg [S-1:0] arb_stack_q;
+  reg [2*S-1:0] arb_protid_q;
+  reg [8*S-1:0] arb_seq_q;
+  reg [S-1:0] arb_explicit_q;
+  reg [S-1:0] arb_hs_q;
+  reg arb_pds_q;
+  reg [7:0] arb_pds_seq_q;
+  reg arb_restart_q;
   reg [BEAT_BITS-1:0] arb_data_q;
 
   // --------------------------------------------------------------------------
   // Format and flow control
   // --------------------------------------------------------------------------
-  reg                 arb_fmt_flit;
-  reg                 arb_fmt_raw;
-  reg                 arb_fmt_lane;
+  reg arb_fmt_flit;
+  reg arb_fmt_raw;
+  reg arb_fmt_lane;
+  reg arb_fmt_slot;
+
+  wire arb_fmt_256 = (cfg_fmt == BKD_FMT_STD_END) || (cfg_fmt == BKD_FMT_STD_START) ||
+      (cfg_fmt == BKD_FMT_LAT_OPT) || (cfg_fmt == BKD_FMT_LAT_FULL);
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       arb_fmt_flit <= 1'b0;
       arb_fmt_raw  <= 1'b0;
       arb_fmt_lane <= 1'b0;
+      arb_fmt_slot <= 1'b0;
     end else begin
-      arb_fmt_flit <= (cfg_fmt == BKD_FMT_STD_END) || (cfg_fmt == BKD_FMT_STD_START) ||
-          (cfg_fmt == BKD_FMT_LAT_OPT) || (cfg_fmt == BKD_FMT_LAT_FULL);
-      arb_fmt_raw <= (cfg_fmt == BKD_FMT_RAW);
+      arb_fmt_flit <= (FLIT_PATH != 0) && arb_fmt_256;
+      arb_fmt_raw  <= (cfg_fmt == BKD_FMT_RAW);
       arb_fmt_lane <= (cfg_fmt == BKD_FMT_68B);
+      arb_fmt_slot <= (FLIT_PATH == 0) && arb_fmt_256;
     end
   end
+
+  wire                 arb_fmt_walk = arb_fmt_lane | arb_fmt_slot;
 
   wire                 arb_credit_ok = cfg_run & (txp_credit == BEAT_CREDIT);
 
@@ -190,7 +202,7 @@ module bkd_arb (
   genvar stack;
   generate
     for (stack = 0; stack < STACKS; stack = stack + 1) begin : g_head
-      wire [3:0] arb_count = txq_count[4*stack+:4];
+      wire [4:0] arb_count = txq_count[5*stack+:5];
       assign arb_has_flit[stack] = cfg_stack_en[stack] & lsm_tx_en[stack] &
           (arb_count >= FLIT_COUNT);
       assign arb_has_beat[stack] = (arb_count >= BEAT_COUNT);
@@ -263,12 +275,25 @@ module bkd_arb (
   wire                 arb_lane_pds;
   wire [          7:0] arb_lane_pds_seq;
   wire                 arb_lane_restart;
-  wire [ 3*STACKS-1:0] arb_lane_pop;
+  wire [ 4*STACKS-1:0] arb_lane_pop;
   wire                 arb_lane_rp_take;
 
+  wire                 f2_send;
+  wire [        S-1:0] f2_mask;
+  wire [BEAT_BITS-1:0] f2_data;
+  wire [      2*S-1:0] f2_kind;
+  wire [        S-1:0] f2_stack;
+  wire [      2*S-1:0] f2_protid;
+  wire [      8*S-1:0] f2_seq;
+  wire [        S-1:0] f2_explicit;
+  wire [        S-1:0] f2_hs;
+  wire [ 4*STACKS-1:0] f2_pop;
+  wire                 f2_rp_take;
+
   bkd_arb_lanes #(
-      .RDI_BYTES(RDI_BYTES),
-      .STACKS   (STACKS)
+      .RDI_BYTES  (RDI_BYTES),
+      .STACKS     (STACKS),
+      .LANE_BLOCKS(1)
   ) u_lanes (
       .lclk         (lclk),
       .rst_n        (rst_n),
@@ -294,23 +319,124 @@ module bkd_arb (
       .rtx_rp_first (rtx_rp_first),
       .rxs_ack_pend (rxs_ack_pend),
       .txp_credit   (txp_credit),
+      .txp_need_fill(txp_need_fill),
       .txp_pause_req(txp_pause_req),
       .txp_level    (txp_level),
-      .lane_send    (arb_lane_send),
-      .lane_mask    (arb_lane_mask),
-      .lane_data    (arb_lane_data),
-      .lane_kind    (arb_lane_kind),
-      .lane_stack   (arb_lane_stack),
-      .lane_protid  (arb_lane_protid),
-      .lane_seq     (arb_lane_seq),
-      .lane_explicit(arb_lane_explicit),
-      .lane_hs      (arb_lane_hs),
+      .lane_send    (f2_send),
+      .lane_mask    (f2_mask),
+      .lane_data    (f2_data),
+      .lane_kind    (f2_kind),
+      .lane_stack   (f2_stack),
+      .lane_protid  (f2_protid),
+      .lane_seq     (f2_seq),
+      .lane_explicit(f2_explicit),
+      .lane_hs      (f2_hs),
       .lane_pds     (arb_lane_pds),
       .lane_pds_seq (arb_lane_pds_seq),
       .lane_restart (arb_lane_restart),
-      .lane_pop     (arb_lane_pop),
-      .lane_rp_take (arb_lane_rp_take)
+      .lane_pop     (f2_pop),
+      .lane_rp_take (f2_rp_take)
   );
+
+
+  // --------------------------------------------------------------------------
+  // Flit slots at 512 bytes
+  // --------------------------------------------------------------------------
+  // The two 256-byte slots of a beat are two wide lanes of the same lane
+  // logic, so the round robin, the throttle and held replay flits follow the
+  // Format 2 rules per slot.
+  wire                 slot_send;
+  wire [        S-1:0] slot_mask;
+  wire [BEAT_BITS-1:0] slot_data;
+  wire [      2*S-1:0] slot_kind;
+  wire [        S-1:0] slot_stack;
+  wire [      2*S-1:0] slot_protid;
+  wire [      8*S-1:0] slot_seq;
+  wire [        S-1:0] slot_explicit;
+  wire [        S-1:0] slot_hs;
+  wire [ 4*STACKS-1:0] slot_pop;
+  wire                 slot_rp_take;
+
+  generate
+    if (FLIT_PATH == 0) begin : g_slots
+      // Flit slots send no PDS and no restart
+      wire       slot_unused_pds;
+      wire [7:0] slot_unused_pds_seq;
+      wire       slot_unused_restart;
+
+      bkd_arb_lanes #(
+          .RDI_BYTES  (RDI_BYTES),
+          .STACKS     (STACKS),
+          .LANE_BLOCKS(BKD_FLIT_BLOCKS)
+      ) u_slots (
+          .lclk         (lclk),
+          .rst_n        (rst_n),
+          .lane_mode    (arb_fmt_slot),
+          .cfg_run      (cfg_run),
+          .cfg_stack_en (cfg_stack_en),
+          .cfg_throttle (cfg_throttle),
+          .lsm_tx_en    (lsm_tx_en),
+          .txq_count    (txq_count),
+          .txq_data     (txq_data),
+          .txq_protid   (txq_protid),
+          .rtx_next_seq (rtx_next_seq),
+          .rtx_room     (rtx_room),
+          .rtx_replay   (rtx_replay),
+          .rtx_hs       (rtx_hs),
+          .rtx_hs_nop   (rtx_hs_nop),
+          .rtx_rp_valid (rtx_rp_valid),
+          .rtx_rp_lanes (rtx_rp_lanes),
+          .rtx_rp_data  (rtx_rp_data),
+          .rtx_rp_stack (rtx_rp_stack),
+          .rtx_rp_protid(rtx_rp_protid),
+          .rtx_rp_seq   (rtx_rp_seq),
+          .rtx_rp_first (rtx_rp_first),
+          .rxs_ack_pend (rxs_ack_pend),
+          .txp_credit   (txp_credit),
+          .txp_need_fill(txp_need_fill),
+          .txp_pause_req(txp_pause_req),
+          .txp_level    (txp_level),
+          .lane_send    (slot_send),
+          .lane_mask    (slot_mask),
+          .lane_data    (slot_data),
+          .lane_kind    (slot_kind),
+          .lane_stack   (slot_stack),
+          .lane_protid  (slot_protid),
+          .lane_seq     (slot_seq),
+          .lane_explicit(slot_explicit),
+          .lane_hs      (slot_hs),
+          .lane_pds     (slot_unused_pds),
+          .lane_pds_seq (slot_unused_pds_seq),
+          .lane_restart (slot_unused_restart),
+          .lane_pop     (slot_pop),
+          .lane_rp_take (slot_rp_take)
+      );
+    end else begin : g_no_slots
+      assign slot_send     = 1'b0;
+      assign slot_mask     = {S{1'b0}};
+      assign slot_data     = {BEAT_BITS{1'b0}};
+      assign slot_kind     = {2 * S{1'b0}};
+      assign slot_stack    = {S{1'b0}};
+      assign slot_protid   = {2 * S{1'b0}};
+      assign slot_seq      = {8 * S{1'b0}};
+      assign slot_explicit = {S{1'b0}};
+      assign slot_hs       = {S{1'b0}};
+      assign slot_pop      = {4 * STACKS{1'b0}};
+      assign slot_rp_take  = 1'b0;
+    end
+  endgenerate
+
+  assign arb_lane_send     = arb_fmt_slot ? slot_send : f2_send;
+  assign arb_lane_mask     = arb_fmt_slot ? slot_mask : f2_mask;
+  assign arb_lane_data     = arb_fmt_slot ? slot_data : f2_data;
+  assign arb_lane_kind     = arb_fmt_slot ? slot_kind : f2_kind;
+  assign arb_lane_stack    = arb_fmt_slot ? slot_stack : f2_stack;
+  assign arb_lane_protid   = arb_fmt_slot ? slot_protid : f2_protid;
+  assign arb_lane_seq      = arb_fmt_slot ? slot_seq : f2_seq;
+  assign arb_lane_explicit = arb_fmt_slot ? slot_explicit : f2_explicit;
+  assign arb_lane_hs       = arb_fmt_slot ? slot_hs : f2_hs;
+  assign arb_lane_pop      = arb_fmt_slot ? slot_pop : f2_pop;
+  assign arb_lane_rp_take  = arb_fmt_slot ? slot_rp_take : f2_rp_take;
 
   // --------------------------------------------------------------------------
   // Beat issue
@@ -340,7 +466,7 @@ module bkd_arb (
       wire arb_pop_stack = arb_stack_beat & (arb_beat_stack == STACK_BIT) & arb_has_beat[stack];
       wire arb_pop_raw = arb_raw_beat & (stack == 0);
       always @(*) begin
-        txq_pop[3*stack+:3] = (arb_pop_stack | arb_pop_raw) ? BEAT_POP : arb_lane_pop[3*stack+:3];
+        txq_pop[4*stack+:4] = (arb_pop_stack | arb_pop_raw) ? BEAT_POP : arb_lane_pop[4*stack+:4];
       end
     end
   endgenerate
@@ -487,11 +613,11 @@ module bkd_arb (
     end
   end
 
-  // Format 2 loads the data every cycle, so the late lane choice stays off the
-  // enable of the 2048 data flops
+  // Format 2 and the flit slots load the data every cycle, so the late lane
+  // choice stays off the enable of the data flops
   always @(posedge lclk) begin
-    if (arb_send || arb_fmt_lane) begin
-      arb_data_q <= arb_fmt_lane ? arb_lane_data : arb_beat_data;
+    if (arb_send || arb_fmt_walk) begin
+      arb_data_q <= arb_fmt_walk ? arb_lane_data : arb_beat_data;
     end
   end
 

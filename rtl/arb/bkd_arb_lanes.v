@@ -1,5 +1,5 @@
 // ============================================================================
-// bkd_arb_lanes.v : Format 2 lane selection of the arbiter
+// bkd_arb_lanes.v : Format 2 lane and flit slot selection of the arbiter
 // ============================================================================
 
 module bkd_arb_lanes (
@@ -27,6 +27,7 @@ module bkd_arb_lanes (
     rtx_rp_first,
     rxs_ack_pend,
     txp_credit,
+    txp_need_fill,
     txp_pause_req,
     txp_level,
     lane_send,
@@ -47,15 +48,27 @@ module bkd_arb_lanes (
 
   parameter integer RDI_BYTES = 256;
   parameter integer STACKS = 2;
+  // Blocks per lane: 1 for Format 2, 4 for the flit slots of the 512-byte
+  // build in the 256-byte formats
+  parameter integer LANE_BLOCKS = 1;
 
   `include "bkd_defs.vh"
 
   localparam integer S = RDI_BYTES / 64;
   localparam integer BEAT_BITS = S * BKD_BLOCK_BITS;
+  localparam integer N = S / LANE_BLOCKS;
+  localparam integer LANE_BITS = LANE_BLOCKS * BKD_BLOCK_BITS;
+  localparam integer SLOTS = (LANE_BLOCKS > 1) ? 1 : 0;
+  localparam integer LANE_SHIFT = (LANE_BLOCKS == 4) ? 2 : 0;
   localparam integer IDX_W = 3;
+  localparam integer CNT_W = (N >= 8) ? 4 : 3;
+  localparam integer CREDIT_W = (S == 8) ? 4 : 3;
+  localparam integer LEVEL_W = (S == 8) ? 6 : 5;
+  localparam integer AHEAD_W = LEVEL_W + 2;
   localparam integer HOLD_W = 2;
   localparam [HOLD_W-1:0] ACK_HOLD = 2'd2;
-  localparam [2:0] LANES = S[2:0];
+  localparam [CNT_W-1:0] LANES = N[CNT_W-1:0];
+  localparam [CNT_W-1:0] CNT_ZERO = {CNT_W{1'b0}};
 
   input wire lclk;
   input wire rst_n;
@@ -64,7 +77,7 @@ module bkd_arb_lanes (
   input wire [1:0] cfg_stack_en;
   input wire [1:0] cfg_throttle;
   input wire [STACKS-1:0] lsm_tx_en;
-  input wire [4*STACKS-1:0] txq_count;
+  input wire [5*STACKS-1:0] txq_count;
   input wire [STACKS*BEAT_BITS-1:0] txq_data;
   input wire [STACKS*2*S-1:0] txq_protid;
   input wire [7:0] rtx_next_seq;
@@ -80,31 +93,32 @@ module bkd_arb_lanes (
   input wire [8*S-1:0] rtx_rp_seq;
   input wire rtx_rp_first;
   input wire rxs_ack_pend;
-  input wire [2:0] txp_credit;
+  input wire [CREDIT_W-1:0] txp_credit;
+  input wire txp_need_fill;
   input wire txp_pause_req;
-  input wire [4:0] txp_level;
+  input wire [LEVEL_W-1:0] txp_level;
   output wire lane_send;
   output reg [S-1:0] lane_mask;
   output wire [BEAT_BITS-1:0] lane_data;
   output reg [2*S-1:0] lane_kind;
   output reg [S-1:0] lane_stack;
-  output wire [2*S-1:0] lane_protid;
-  output wire [8*S-1:0] lane_seq;
+  output reg [2*S-1:0] lane_protid;
+  output reg [8*S-1:0] lane_seq;
   output reg [S-1:0] lane_explicit;
   output reg [S-1:0] lane_hs;
   output wire lane_pds;
   output wire [7:0] lane_pds_seq;
   output wire lane_restart;
-  output wire [3*STACKS-1:0] lane_pop;
+  output wire [4*STACKS-1:0] lane_pop;
   output wire lane_rp_take;
 
   // Number after base in the 1 to 255 cycle, 0 staying 0 (retry off)
   function automatic [7:0] seq_add;
     input [7:0] base;
-    input [2:0] step;
+    input [CNT_W-1:0] step;
     reg [8:0] sum;
     begin
-      sum = {1'b0, base} + {6'd0, step};
+      sum = {1'b0, base} + {{(9 - CNT_W) {1'b0}}, step};
       if (base == 8'd0) begin
         seq_add = 8'd0;
       end else if (sum > {1'b0, BKD_SEQ_LAST}) begin
@@ -115,28 +129,28 @@ module bkd_arb_lanes (
     end
   endfunction
 
-  // Block, number and identifier of a lane picked by index
-  function automatic [BKD_BLOCK_BITS-1:0] block_at;
-    input [S*BKD_BLOCK_BITS-1:0] blocks;
+  // Data, number and identifier of a lane picked by index
+  function automatic [LANE_BITS-1:0] block_at;
+    input [N*LANE_BITS-1:0] blocks;
     input [IDX_W-1:0] index;
     integer position;
     begin
-      block_at = {BKD_BLOCK_BITS{1'b0}};
-      for (position = 0; position < S; position = position + 1) begin
+      block_at = {LANE_BITS{1'b0}};
+      for (position = 0; position < N; position = position + 1) begin
         if (index == position[IDX_W-1:0]) begin
-          block_at = blocks[position*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+          block_at = blocks[position*LANE_BITS+:LANE_BITS];
         end
       end
     end
   endfunction
 
   function automatic [7:0] seq_at;
-    input [8*S-1:0] seqs;
+    input [8*N-1:0] seqs;
     input [IDX_W-1:0] index;
     integer position;
     begin
       seq_at = 8'd0;
-      for (position = 0; position < S; position = position + 1) begin
+      for (position = 0; position < N; position = position + 1) begin
         if (index == position[IDX_W-1:0]) begin
           seq_at = seqs[8*position+:8];
         end
@@ -145,12 +159,12 @@ module bkd_arb_lanes (
   endfunction
 
   function automatic [1:0] pid_at;
-    input [2*S-1:0] pids;
+    input [2*N-1:0] pids;
     input [IDX_W-1:0] index;
     integer position;
     begin
       pid_at = 2'b00;
-      for (position = 0; position < S; position = position + 1) begin
+      for (position = 0; position < N; position = position + 1) begin
         if (index == position[IDX_W-1:0]) begin
           pid_at = pids[2*position+:2];
         end
@@ -158,20 +172,50 @@ module bkd_arb_lanes (
     end
   endfunction
 
-  // Bit of a lane vector at a lane index
   function automatic bit_at;
-    input [S-1:0] bits;
+    input [N-1:0] bits;
     input [IDX_W-1:0] index;
     integer position;
     begin
       bit_at = 1'b0;
-      for (position = 0; position < S; position = position + 1) begin
+      for (position = 0; position < N; position = position + 1) begin
         if (index == position[IDX_W-1:0]) begin
           bit_at = bits[position];
         end
       end
     end
   endfunction
+
+  function automatic [CNT_W-1:0] ones;
+    input [N-1:0] bits;
+    integer position;
+    begin
+      ones = CNT_ZERO;
+      for (position = 0; position < N; position = position + 1) begin
+        ones = ones + {{(CNT_W - 1) {1'b0}}, bits[position]};
+      end
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Lanes of the replay source
+  // --------------------------------------------------------------------------
+  // A flit slot takes the fields of its first block
+  wire [  N-1:0] rp_lanes;
+  wire [  N-1:0] rp_stack_in;
+  wire [2*N-1:0] rp_protid_in;
+  wire [8*N-1:0] rp_seq_in;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < N; lane = lane + 1) begin : g_source
+      localparam integer FIRST = lane * LANE_BLOCKS;
+      assign rp_lanes[lane]          = rtx_rp_lanes[FIRST];
+      assign rp_stack_in[lane]       = rtx_rp_stack[FIRST];
+      assign rp_protid_in[2*lane+:2] = rtx_rp_protid[2*FIRST+:2];
+      assign rp_seq_in[8*lane+:8]    = rtx_rp_seq[8*FIRST+:8];
+    end
+  endgenerate
 
   // --------------------------------------------------------------------------
   // State
@@ -189,75 +233,75 @@ module bkd_arb_lanes (
   reg  [    IDX_W-1:0] lane_left_n_q;
   reg  [    IDX_W-1:0] lane_left_base_q;
   reg  [BEAT_BITS-1:0] lane_left_data_q;
-  reg  [        S-1:0] lane_left_stack_q;
-  reg  [      2*S-1:0] lane_left_protid_q;
-  reg  [      8*S-1:0] lane_left_seq_q;
+  reg  [        N-1:0] lane_left_stack_q;
+  reg  [      2*N-1:0] lane_left_protid_q;
+  reg  [      8*N-1:0] lane_left_seq_q;
 
   // --------------------------------------------------------------------------
   // Sources
   // --------------------------------------------------------------------------
-  wire [          2:0] lane_credit = (txp_credit > LANES) ? LANES : txp_credit;
-  wire                 lane_open = lane_mode & cfg_run & ~txp_pause_req;
-  wire [          2:0] lane_room = lane_open ? lane_credit : 3'd0;
-
-  wire [          2:0] lane_rp_count;
-
-  bkd_popcount #(
-      .WIDTH(S)
-  ) u_rp_count (
-      .bits (rtx_rp_lanes),
-      .count(lane_rp_count)
-  );
+  localparam [4:0] LANES_WIDE = N[4:0];
+  wire [4:0] lane_credit_in = {{(5 - CREDIT_W) {1'b0}}, txp_credit} >> LANE_SHIFT;
+  wire [CNT_W-1:0] lane_credit = (lane_credit_in > LANES_WIDE) ? LANES : lane_credit_in[CNT_W-1:0];
+  // The packer asks for a pause in Format 2 only
+  wire lane_open = lane_mode & cfg_run & (SLOTS != 0 || ~txp_pause_req);
+  wire [CNT_W-1:0] lane_room = lane_open ? lane_credit : CNT_ZERO;
+  wire [CNT_W-1:0] lane_rp_count = ones(rp_lanes);
 
   // The replay walk assumes that a replay source is there, and the mode is
   // chosen late, because rtx_replay comes from the replay decision of this
   // cycle. Only the last selection waits for it.
-  wire                    lane_left_any = (lane_left_n_q != {IDX_W{1'b0}});
-  wire    [          2:0] lane_src_n = lane_left_any ? lane_left_n_q : lane_rp_count;
-  reg     [BEAT_BITS-1:0] lane_left_data_view;
-  reg     [        S-1:0] lane_left_stack_view;
-  reg     [      2*S-1:0] lane_left_protid_view;
-  reg     [      8*S-1:0] lane_left_seq_view;
+  wire lane_left_any = (lane_left_n_q != {IDX_W{1'b0}});
+  wire [CNT_W-1:0] lane_src_n = lane_left_any ? {{(CNT_W - IDX_W) {1'b0}}, lane_left_n_q} :
+      lane_rp_count;
+  reg [BEAT_BITS-1:0] lane_left_data_view;
+  reg [N-1:0] lane_left_stack_view;
+  reg [2*N-1:0] lane_left_protid_view;
+  reg [8*N-1:0] lane_left_seq_view;
 
-  integer                 view;
-  reg     [    IDX_W-1:0] view_from;
+  integer view;
+  reg [IDX_W-1:0] view_from;
 
   // The base is a register, so this shift is early
   always @(*) begin
     view_from             = {IDX_W{1'b0}};
     lane_left_data_view   = {BEAT_BITS{1'b0}};
-    lane_left_stack_view  = {S{1'b0}};
-    lane_left_protid_view = {2 * S{1'b0}};
-    lane_left_seq_view    = {8 * S{1'b0}};
-    for (view = 0; view < S; view = view + 1) begin
-      view_from = lane_left_base_q + view[IDX_W-1:0];
-      lane_left_data_view[view*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
-          block_at(lane_left_data_q, view_from);
-      lane_left_stack_view[view] = bit_at(lane_left_stack_q, view_from);
-      lane_left_protid_view[2*view+:2] = pid_at(lane_left_protid_q, view_from);
-      lane_left_seq_view[8*view+:8] = seq_at(lane_left_seq_q, view_from);
+    lane_left_stack_view  = {N{1'b0}};
+    lane_left_protid_view = {2 * N{1'b0}};
+    lane_left_seq_view    = {8 * N{1'b0}};
+    for (view = 0; view < N; view = view + 1) begin
+      view_from                                      = lane_left_base_q + view[IDX_W-1:0];
+      lane_left_data_view[view*LANE_BITS+:LANE_BITS] = block_at(lane_left_data_q, view_from);
+      lane_left_stack_view[view]                     = bit_at(lane_left_stack_q, view_from);
+      lane_left_protid_view[2*view+:2]               = pid_at(lane_left_protid_q, view_from);
+      lane_left_seq_view[8*view+:8]                  = seq_at(lane_left_seq_q, view_from);
     end
   end
 
   wire [BEAT_BITS-1:0] lane_src_data = lane_left_any ? lane_left_data_view : rtx_rp_data;
-  wire [S-1:0] lane_src_stack = lane_left_any ? lane_left_stack_view : rtx_rp_stack;
-  wire [2*S-1:0] lane_src_protid = lane_left_any ? lane_left_protid_view : rtx_rp_protid;
-  wire [8*S-1:0] lane_src_seq = lane_left_any ? lane_left_seq_view : rtx_rp_seq;
-  wire lane_src_first = ~lane_left_any & rtx_rp_first;
+  wire [        N-1:0] lane_src_stack = lane_left_any ? lane_left_stack_view : rp_stack_in;
+  wire [      2*N-1:0] lane_src_protid = lane_left_any ? lane_left_protid_view : rp_protid_in;
+  wire [      8*N-1:0] lane_src_seq = lane_left_any ? lane_left_seq_view : rp_seq_in;
+  wire                 lane_src_first = ~lane_left_any & rtx_rp_first;
 
-  wire [2:0] lane_queued[0:1];
-  wire [1:0] lane_stack_ok;
+  wire [    CNT_W-1:0] lane_queued                                                            [0:1];
+  wire [          1:0] lane_stack_ok;
+  wire [      4*N-1:0] lane_head_pid;
 
   genvar stack;
   generate
     for (stack = 0; stack < 2; stack = stack + 1) begin : g_queue
       if (stack < STACKS) begin : g_present
-        wire [3:0] lane_count = txq_count[4*stack+:4];
+        wire [4:0] lane_count = txq_count[5*stack+:5] >> LANE_SHIFT;
         assign lane_stack_ok[stack] = cfg_stack_en[stack] & lsm_tx_en[stack];
-        assign lane_queued[stack]   = (lane_count > {1'b0, LANES}) ? LANES : lane_count[2:0];
+        assign lane_queued[stack]   = (lane_count > LANES_WIDE) ? LANES : lane_count[CNT_W-1:0];
+        for (lane = 0; lane < N; lane = lane + 1) begin : g_pid
+          assign lane_head_pid[2*N*stack+2*lane+:2] = txq_protid[stack*2*S+2*lane*LANE_BLOCKS+:2];
+        end
       end else begin : g_absent
-        assign lane_stack_ok[stack] = 1'b0;
-        assign lane_queued[stack]   = 3'd0;
+        assign lane_stack_ok[stack]          = 1'b0;
+        assign lane_queued[stack]            = CNT_ZERO;
+        assign lane_head_pid[2*N*stack+:2*N] = {2 * N{1'b0}};
       end
     end
   endgenerate
@@ -273,15 +317,17 @@ module bkd_arb_lanes (
   // only behind a PDS. When the packer's residue, the lanes on a1 and f1 and
   // one lane of this beat could fall short of the three beats that leave
   // before this beat arrives, the beat is filled to its credit with NOPs.
-  // Counting a flit as one block keeps the estimate on the safe side.
+  // Counting a flit as one block keeps the estimate on the safe side. Flit
+  // slots follow txp_need_fill instead.
   localparam integer LOW_BLOCKS = 3 * S;
-  localparam [5:0] LOW_SIZED = LOW_BLOCKS[5:0];
+  localparam [AHEAD_W-1:0] LOW_SIZED = LOW_BLOCKS[AHEAD_W-1:0];
 
-  reg [2:0] lane_sent_a1_q;
-  reg [2:0] lane_sent_f1_q;
-  wire [5:0] lane_ahead = {1'b0, txp_level} + {3'b000, lane_sent_a1_q} +
-      {3'b000, lane_sent_f1_q} + 6'd1;
-  wire lane_short = lane_ahead < LOW_SIZED;
+  reg [CNT_W-1:0] lane_sent_a1_q;
+  reg [CNT_W-1:0] lane_sent_f1_q;
+  wire [AHEAD_W-1:0] lane_ahead = {2'b00, txp_level} +
+      {{(AHEAD_W - CNT_W) {1'b0}}, lane_sent_a1_q} + {{(AHEAD_W - CNT_W) {1'b0}}, lane_sent_f1_q} +
+      {{(AHEAD_W - 1) {1'b0}}, 1'b1};
+  wire lane_short = (SLOTS == 0) & (lane_ahead < LOW_SIZED);
 
   // Without a beat of its own the stream is dry, and it is kept running by a
   // fill NOP while a replay is read, or closed when there is no credit
@@ -291,195 +337,142 @@ module bkd_arb_lanes (
   // Mode of the beat
   // --------------------------------------------------------------------------
   wire lane_hs_want = rtx_hs & (lane_hs_pend_q | rtx_hs_nop);
-  wire lane_new_any = (lane_stack_ok[0] & (lane_queued[0] != 3'd0)) |
-      (lane_stack_ok[1] & (lane_queued[1] != 3'd0));
+  wire lane_new_any = (lane_stack_ok[0] & (lane_queued[0] != CNT_ZERO)) |
+      (lane_stack_ok[1] & (lane_queued[1] != CNT_ZERO));
   wire lane_ack_nop = ~rtx_hs & rxs_ack_pend & (lane_ack_hold_q == {HOLD_W{1'b0}});
+  wire lane_fill_want = (SLOTS != 0) ? txp_need_fill : rtx_replay & lane_stream_q & lane_dry;
 
-  wire lane_do_replay = lane_left_any | (rtx_replay & rtx_rp_valid & (lane_rp_count != 3'd0));
+  wire lane_do_replay = lane_left_any | (rtx_replay & rtx_rp_valid & (lane_rp_count != CNT_ZERO));
   wire lane_do_hs = ~lane_do_replay & lane_hs_want;
   wire lane_do_new = ~lane_do_replay & ~lane_do_hs & ~rtx_replay & ~rtx_hs & rtx_room &
       lane_new_any;
   wire lane_do_ack = ~lane_do_replay & ~lane_do_hs & ~lane_do_new & lane_ack_nop;
-  wire lane_do_fill = ~lane_do_replay & ~lane_do_hs & ~lane_do_new & ~lane_do_ack & rtx_replay &
-      lane_stream_q & lane_dry;
-  wire lane_nop_one = (lane_do_hs | lane_do_ack | lane_do_fill) & (lane_room != 3'd0);
+  wire lane_do_fill = ~lane_do_replay & ~lane_do_hs & ~lane_do_new & ~lane_do_ack & lane_fill_want;
+  wire lane_nop_one = (lane_do_hs | lane_do_ack | lane_do_fill) & (lane_room != CNT_ZERO);
 
   // --------------------------------------------------------------------------
-  // Replay walk
+  // Replay and stack walks
   // --------------------------------------------------------------------------
-  // Each lane takes the next flit of the source, or a NOP where the flit
-  // would follow its own throttled stack. The walk stops when the credit or
-  // the source runs out, so the lanes stay contiguous.
-  reg [S-1:0] rp_mask;
-  reg [2*S-1:0] rp_kind;
-  reg [S-1:0] rp_stack;
-  reg [S-1:0] rp_explicit;
-  reg [IDX_W*S-1:0] rp_index;
-  reg [2:0] rp_used;
-  reg rp_last_vld;
-  reg rp_last_stack;
+  wire [N-1:0] rp_mask;
+  wire [2*N-1:0] rp_kind;
+  wire [N-1:0] rp_stack;
+  wire [N-1:0] rp_explicit;
+  wire [IDX_W*N-1:0] rp_index;
+  wire [CNT_W-1:0] rp_used;
+  wire rp_last_vld;
+  wire rp_last_stack;
+  wire [N-1:0] new_mask;
+  wire [2*N-1:0] new_kind;
+  wire [N-1:0] new_stack;
+  wire [N-1:0] new_explicit;
+  wire [IDX_W*N-1:0] new_index;
+  wire [CNT_W*N-1:0] new_before;
+  wire [CNT_W-1:0] new_taken_0;
+  wire [CNT_W-1:0] new_taken_1;
+  wire [CNT_W-1:0] new_total;
+  wire new_last_vld;
+  wire new_last_stack;
+  wire new_rr_last;
 
-  integer rp_walk;
-  reg rp_src_stack;
-
-  always @(*) begin
-    rp_mask       = {S{1'b0}};
-    rp_kind       = {2 * S{1'b0}};
-    rp_stack      = {S{1'b0}};
-    rp_explicit   = {S{1'b0}};
-    rp_index      = {IDX_W * S{1'b0}};
-    rp_used       = 3'd0;
-    rp_last_vld   = lane_last_vld_q;
-    rp_last_stack = lane_last_stack_q;
-    rp_src_stack  = 1'b0;
-    for (rp_walk = 0; rp_walk < S; rp_walk = rp_walk + 1) begin
-      if ((rp_walk[2:0] < lane_room) && (rp_used < lane_src_n)) begin
-        rp_src_stack     = bit_at(lane_src_stack, rp_used);
-        rp_mask[rp_walk] = 1'b1;
-        if (cfg_throttle[rp_src_stack] && rp_last_vld && (rp_last_stack == rp_src_stack)) begin
-          rp_kind[2*rp_walk+:2] = BKD_KIND_NOP;
-          rp_last_vld           = 1'b0;
-        end else begin
-          rp_kind[2*rp_walk+:2]          = BKD_KIND_REPLAY;
-          rp_stack[rp_walk]              = rp_src_stack;
-          rp_explicit[rp_walk]           = lane_src_first & (rp_used == 3'd0);
-          rp_index[IDX_W*rp_walk+:IDX_W] = rp_used;
-          rp_used                        = rp_used + 3'd1;
-          rp_last_vld                    = 1'b1;
-          rp_last_stack                  = rp_src_stack;
-        end
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Stack walk
-  // --------------------------------------------------------------------------
-  // Stack flits by round robin per flit, with a NOP where the only stack with
-  // a flit waiting is throttled and was the last one sent.
-  reg     [      S-1:0] new_mask;
-  reg     [    2*S-1:0] new_kind;
-  reg     [      S-1:0] new_stack;
-  reg     [      S-1:0] new_explicit;
-  reg     [IDX_W*S-1:0] new_index;
-  reg     [        2:0] new_before     [0:S-1];
-  reg     [        2:0] new_taken      [  0:1];
-  reg     [        2:0] new_total;
-  reg                   new_last_vld;
-  reg                   new_last_stack;
-  reg                   new_rr_last;
-
-  integer               new_walk;
-  reg     [        1:0] new_have;
-  reg     [        1:0] new_block;
-  reg     [        1:0] new_elig;
-  reg                   new_pick;
-
-  always @(*) begin
-    new_mask       = {S{1'b0}};
-    new_kind       = {2 * S{1'b0}};
-    new_stack      = {S{1'b0}};
-    new_explicit   = {S{1'b0}};
-    new_index      = {IDX_W * S{1'b0}};
-    new_taken[0]   = 3'd0;
-    new_taken[1]   = 3'd0;
-    new_total      = 3'd0;
-    new_last_vld   = lane_last_vld_q;
-    new_last_stack = lane_last_stack_q;
-    new_rr_last    = lane_rr_state;
-    new_have       = 2'b00;
-    new_block      = 2'b00;
-    new_elig       = 2'b00;
-    new_pick       = 1'b0;
-    for (new_walk = 0; new_walk < S; new_walk = new_walk + 1) begin
-      new_before[new_walk] = new_total;
-      new_have[0]          = lane_stack_ok[0] & (new_taken[0] < lane_queued[0]);
-      new_have[1]          = lane_stack_ok[1] & (new_taken[1] < lane_queued[1]);
-      new_block[0]         = cfg_throttle[0] & new_last_vld & ~new_last_stack;
-      new_block[1]         = cfg_throttle[1] & new_last_vld & new_last_stack;
-      new_elig             = new_have & ~new_block;
-      new_pick             = (new_elig == 2'b11) ? ~new_rr_last : new_elig[1];
-      if ((new_walk[2:0] < lane_room) && (new_have != 2'b00)) begin
-        new_mask[new_walk] = 1'b1;
-        if (new_elig == 2'b00) begin
-          new_kind[2*new_walk+:2] = BKD_KIND_NOP;
-          new_last_vld            = 1'b0;
-        end else begin
-          new_kind[2*new_walk+:2]          = BKD_KIND_NEW;
-          new_stack[new_walk]              = new_pick;
-          new_explicit[new_walk]           = lane_force_expl_q & (new_total == 3'd0);
-          new_index[IDX_W*new_walk+:IDX_W] = new_taken[new_pick];
-          new_taken[new_pick]              = new_taken[new_pick] + 3'd1;
-          new_total                        = new_total + 3'd1;
-          new_last_vld                     = 1'b1;
-          new_last_stack                   = new_pick;
-          new_rr_last                      = new_pick;
-        end
-      end
-    end
-  end
+  bkd_arb_walk #(
+      .LANES(N),
+      .CNT_W(CNT_W),
+      .IDX_W(IDX_W)
+  ) u_walk (
+      .cfg_throttle   (cfg_throttle),
+      .walk_room      (lane_room),
+      .walk_last_vld  (lane_last_vld_q),
+      .walk_last_stack(lane_last_stack_q),
+      .walk_rr_last   (lane_rr_state),
+      .walk_force_expl(lane_force_expl_q),
+      .src_n          (lane_src_n),
+      .src_stack      (lane_src_stack),
+      .src_first      (lane_src_first),
+      .stack_ok       (lane_stack_ok),
+      .queued_0       (lane_queued[0]),
+      .queued_1       (lane_queued[1]),
+      .rp_mask        (rp_mask),
+      .rp_kind        (rp_kind),
+      .rp_stack       (rp_stack),
+      .rp_explicit    (rp_explicit),
+      .rp_index       (rp_index),
+      .rp_used        (rp_used),
+      .rp_last_vld    (rp_last_vld),
+      .rp_last_stack  (rp_last_stack),
+      .new_mask       (new_mask),
+      .new_kind       (new_kind),
+      .new_stack      (new_stack),
+      .new_explicit   (new_explicit),
+      .new_index      (new_index),
+      .new_before     (new_before),
+      .new_taken_0    (new_taken_0),
+      .new_taken_1    (new_taken_1),
+      .new_total      (new_total),
+      .new_last_vld   (new_last_vld),
+      .new_last_stack (new_last_stack),
+      .new_rr_last    (new_rr_last)
+  );
 
   // --------------------------------------------------------------------------
   // Lane fields
   // --------------------------------------------------------------------------
-  wire    [S-1:0] lane_nop_mask = {{(S - 1) {1'b0}}, lane_nop_one};
-  reg     [S-1:0] lane_core_mask;
-  reg     [S-1:0] lane_pad;
+  wire    [  N-1:0] lane_nop_mask = {{(N - 1) {1'b0}}, lane_nop_one};
+  reg     [  N-1:0] lane_core_mask;
+  reg     [  N-1:0] lane_pad;
+  reg     [  N-1:0] lane_mask_n;
+  reg     [2*N-1:0] lane_kind_n;
+  reg     [  N-1:0] lane_stack_n;
+  reg     [  N-1:0] lane_explicit_n;
+  reg     [  N-1:0] lane_hs_n;
+  wire    [2*N-1:0] lane_protid_n;
+  wire    [8*N-1:0] lane_seq_n;
 
-  wire    [  2:0] lane_sent_count;
-
-  integer         pad_lane;
+  integer           pad_lane;
 
   always @(*) begin
     lane_core_mask = lane_do_replay ? rp_mask : lane_do_new ? new_mask : lane_nop_mask;
-    for (pad_lane = 0; pad_lane < S; pad_lane = pad_lane + 1) begin
-      lane_pad[pad_lane] = lane_short && lane_core_mask[0] && (pad_lane[2:0] < lane_room) &&
-          !lane_core_mask[pad_lane];
+    for (pad_lane = 0; pad_lane < N; pad_lane = pad_lane + 1) begin
+      lane_pad[pad_lane] = lane_short && lane_core_mask[0] &&
+          (pad_lane[CNT_W-1:0] < lane_room) && !lane_core_mask[pad_lane];
     end
   end
 
   always @(*) begin
-    lane_mask = lane_core_mask | lane_pad;
-    lane_kind     = lane_do_replay ? rp_kind : lane_do_new ? new_kind :
-        {{(2 * S - 2) {1'b0}}, lane_nop_one ? BKD_KIND_NOP : BKD_KIND_NONE};
-    for (pad_lane = 0; pad_lane < S; pad_lane = pad_lane + 1) begin
+    lane_mask_n = lane_core_mask | lane_pad;
+    lane_kind_n = lane_do_replay ? rp_kind : lane_do_new ? new_kind :
+        {{(2 * N - 2) {1'b0}}, lane_nop_one ? BKD_KIND_NOP : BKD_KIND_NONE};
+    for (pad_lane = 0; pad_lane < N; pad_lane = pad_lane + 1) begin
       if (lane_pad[pad_lane]) begin
-        lane_kind[2*pad_lane+:2] = BKD_KIND_NOP;
+        lane_kind_n[2*pad_lane+:2] = BKD_KIND_NOP;
       end
     end
-    lane_stack    = lane_do_replay ? rp_stack : lane_do_new ? new_stack : {S{1'b0}};
-    lane_explicit = lane_do_replay ? rp_explicit : lane_do_new ? new_explicit : {S{1'b0}};
-    lane_hs       = lane_do_hs ? lane_nop_mask : {S{1'b0}};
+    lane_stack_n    = lane_do_replay ? rp_stack : lane_do_new ? new_stack : {N{1'b0}};
+    lane_explicit_n = lane_do_replay ? rp_explicit : lane_do_new ? new_explicit : {N{1'b0}};
+    lane_hs_n       = lane_do_hs ? lane_nop_mask : {N{1'b0}};
   end
 
-  bkd_popcount #(
-      .WIDTH(S)
-  ) u_sent_count (
-      .bits (lane_mask),
-      .count(lane_sent_count)
-  );
+  wire [CNT_W-1:0] lane_sent_count = ones(lane_mask_n);
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_sent_a1_q <= 3'd0;
-      lane_sent_f1_q <= 3'd0;
+      lane_sent_a1_q <= CNT_ZERO;
+      lane_sent_f1_q <= CNT_ZERO;
     end else begin
-      lane_sent_a1_q <= (lane_mode && cfg_run) ? lane_sent_count : 3'd0;
+      lane_sent_a1_q <= (lane_mode && cfg_run) ? lane_sent_count : CNT_ZERO;
       lane_sent_f1_q <= lane_sent_a1_q;
     end
   end
 
   wire lane_any = lane_core_mask[0];
-  wire lane_last_vld = (lane_pad != {S{1'b0}}) ? 1'b0 :
+  wire lane_last_vld = (lane_pad != {N{1'b0}}) ? 1'b0 :
       lane_do_replay ? rp_last_vld : lane_do_new ? new_last_vld : ~lane_nop_one & lane_last_vld_q;
   wire lane_last_stack = lane_do_replay ? rp_last_stack : lane_do_new ? new_last_stack :
       lane_last_stack_q;
-  wire lane_payload_seen = (lane_do_replay & (rp_used != 3'd0)) |
-      (lane_do_new & (new_total != 3'd0));
+  wire lane_payload_seen = (lane_do_replay & (rp_used != CNT_ZERO)) |
+      (lane_do_new & (new_total != CNT_ZERO));
 
-  genvar lane;
   generate
-    for (lane = 0; lane < S; lane = lane + 1) begin : g_field
+    for (lane = 0; lane < N; lane = lane + 1) begin : g_field
       wire [IDX_W-1:0] rp_at = rp_index[IDX_W*lane+:IDX_W];
       wire [IDX_W-1:0] new_at = new_index[IDX_W*lane+:IDX_W];
       wire rp_is_replay = lane_do_replay & (rp_kind[2*lane+:2] == BKD_KIND_REPLAY);
@@ -489,26 +482,40 @@ module bkd_arb_lanes (
       wire new_hi = (STACKS == 2) & new_stack[lane];
       wire [BEAT_BITS-1:0] new_beat = new_hi ? txq_data[(STACKS-1)*BEAT_BITS+:BEAT_BITS] :
           txq_data[0+:BEAT_BITS];
-      wire [2*S-1:0] new_pids = new_hi ? txq_protid[(STACKS-1)*2*S+:2*S] : txq_protid[0+:2*S];
+      wire [2*N-1:0] new_pids = new_hi ? lane_head_pid[2*N+:2*N] : lane_head_pid[0+:2*N];
 
-      assign lane_data[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
-          ({BKD_BLOCK_BITS{rp_is_replay}} & block_at(
+      assign lane_data[lane*LANE_BITS+:LANE_BITS] = ({LANE_BITS{rp_is_replay}} & block_at(
           lane_src_data, rp_at
-      )) | ({BKD_BLOCK_BITS{new_is_new}} & block_at(
+      )) | ({LANE_BITS{new_is_new}} & block_at(
           new_beat, new_at
       ));
-      assign lane_protid[2*lane+:2] = ({2{rp_is_replay}} & pid_at(
+      assign lane_protid_n[2*lane+:2] = ({2{rp_is_replay}} & pid_at(
           lane_src_protid, rp_at
       )) | ({2{new_is_new}} & pid_at(
           new_pids, new_at
       ));
-      assign lane_seq[8*lane+:8] = ({8{rp_is_replay}} & seq_at(
+      assign lane_seq_n[8*lane+:8] = ({8{rp_is_replay}} & seq_at(
           lane_src_seq, rp_at
       )) | ({8{new_is_new}} & seq_add(
-          rtx_next_seq, new_before[lane]
+          rtx_next_seq, new_before[CNT_W*lane+:CNT_W]
       ));
     end
   endgenerate
+
+  // Each block of a flit slot carries the fields of its slot
+  integer block;
+
+  always @(*) begin
+    for (block = 0; block < S; block = block + 1) begin
+      lane_mask[block]        = lane_mask_n[block/LANE_BLOCKS];
+      lane_kind[2*block+:2]   = lane_kind_n[2*(block/LANE_BLOCKS)+:2];
+      lane_stack[block]       = lane_stack_n[block/LANE_BLOCKS];
+      lane_protid[2*block+:2] = lane_protid_n[2*(block/LANE_BLOCKS)+:2];
+      lane_seq[8*block+:8]    = lane_seq_n[8*(block/LANE_BLOCKS)+:8];
+      lane_explicit[block]    = lane_explicit_n[block/LANE_BLOCKS];
+      lane_hs[block]          = lane_hs_n[block/LANE_BLOCKS];
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Stream control
@@ -518,24 +525,36 @@ module bkd_arb_lanes (
   // The packer withholds credit while closed streams owe more than one fill,
   // so a dry stream is closed without credit too, like on a pause request.
   // While a replay is pending or read, the restart closes the stream instead.
-  wire lane_credit_cycle = lane_mode & cfg_run & (txp_credit != 3'd0);
-  assign lane_pds = lane_mode & cfg_run & lane_stream_q & ~lane_any &
+  // Flit slots have no PDS and no restart.
+  wire lane_credit_cycle = lane_mode & cfg_run & (txp_credit != {CREDIT_W{1'b0}});
+  assign lane_pds = (SLOTS == 0) & lane_mode & cfg_run & lane_stream_q & ~lane_any &
       ((lane_credit_cycle & ~rtx_replay) | txp_pause_req | lane_dry);
   assign lane_pds_seq = rtx_next_seq;
   assign lane_send = lane_any | lane_pds;
 
-  assign lane_rp_take = lane_do_replay & ~lane_left_any & (rp_used != 3'd0);
-  assign lane_restart = lane_rp_take & lane_src_first;
+  assign lane_rp_take = lane_do_replay & ~lane_left_any & (rp_used != CNT_ZERO);
+  assign lane_restart = (SLOTS == 0) & lane_rp_take & lane_src_first;
+
+  wire [CNT_W-1:0] new_taken[0:1];
+  assign new_taken[0] = new_taken_0;
+  assign new_taken[1] = new_taken_1;
 
   generate
     for (stack = 0; stack < STACKS; stack = stack + 1) begin : g_pop
-      assign lane_pop[3*stack+:3] = lane_do_new ? new_taken[stack] : 3'd0;
+      wire [3:0] lane_taken = {{(4 - CNT_W) {1'b0}}, new_taken[stack]};
+      assign lane_pop[4*stack+:4] = lane_do_new ? (lane_taken << LANE_SHIFT) : 4'd0;
     end
   endgenerate
 
   // Held flits. A beat is copied in every cycle that holds none, so the copy
   // waits for nothing late, and only the count and base follow the walk.
-  wire lane_left_load = lane_do_replay & (rp_used != 3'd0);
+  wire             lane_left_load = lane_do_replay & (rp_used != CNT_ZERO);
+  wire [CNT_W-1:0] lane_left_next = lane_src_n - rp_used;
+
+  // Flit slots read the fields of the first block of each slot only, and a
+  // beat always leaves fewer flits than it held
+  wire             lane_unused_fields;
+  assign lane_unused_fields = ^{txq_protid, rtx_rp_protid, rtx_rp_seq, lane_left_next};
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -545,17 +564,17 @@ module bkd_arb_lanes (
       lane_left_n_q    <= {IDX_W{1'b0}};
       lane_left_base_q <= {IDX_W{1'b0}};
     end else if (lane_left_load) begin
-      lane_left_n_q    <= lane_src_n - rp_used;
-      lane_left_base_q <= (lane_left_any ? lane_left_base_q : {IDX_W{1'b0}}) + rp_used;
+      lane_left_n_q    <= lane_left_next[IDX_W-1:0];
+      lane_left_base_q <= (lane_left_any ? lane_left_base_q : {IDX_W{1'b0}}) + rp_used[IDX_W-1:0];
     end
   end
 
   always @(posedge lclk) begin
     if (!lane_left_any) begin
       lane_left_data_q   <= rtx_rp_data;
-      lane_left_stack_q  <= rtx_rp_stack;
-      lane_left_protid_q <= rtx_rp_protid;
-      lane_left_seq_q    <= rtx_rp_seq;
+      lane_left_stack_q  <= rp_stack_in;
+      lane_left_protid_q <= rp_protid_in;
+      lane_left_seq_q    <= rp_seq_in;
     end
   end
 
@@ -618,7 +637,9 @@ module bkd_arb_lanes (
 
       assign lane_rr_state = lane_rr_last_q;
     end else begin : g_single
-      assign lane_rr_state = 1'b0;
+      wire lane_unused_rr;
+      assign lane_unused_rr = new_rr_last;
+      assign lane_rr_state  = 1'b0;
     end
   endgenerate
 
