@@ -4,7 +4,9 @@
 
 module bkd_arb_chk #(
     parameter int RDI_BYTES = 256,
-    parameter int STACKS    = 2
+    parameter int STACKS    = 2,
+    parameter int CREDIT_W  = (RDI_BYTES == 512) ? 4 : 3,
+    parameter int LEVEL_W   = (RDI_BYTES == 512) ? 6 : 5
 ) (
     input logic                    lclk,
     input logic                    rst_n,
@@ -13,16 +15,16 @@ module bkd_arb_chk #(
     input logic [             1:0] cfg_stack_en,
     input logic [             1:0] cfg_throttle,
     input logic [      STACKS-1:0] lsm_tx_en,
-    input logic [    4*STACKS-1:0] txq_count,
-    input logic [    3*STACKS-1:0] txq_pop,
+    input logic [    5*STACKS-1:0] txq_count,
+    input logic [    4*STACKS-1:0] txq_pop,
     input logic                    rtx_room,
     input logic                    rtx_replay,
     input logic                    rtx_hs,
     input logic                    rtx_rp_valid,
     input logic                    rtx_rp_first,
     input logic                    arb_rp_take,
-    input logic [             2:0] txp_credit,
-    input logic [             4:0] txp_level,
+    input logic [    CREDIT_W-1:0] txp_credit,
+    input logic [     LEVEL_W-1:0] txp_level,
     input logic                    txp_need_fill,
     input logic                    txp_pause_req,
     input logic [             7:0] rtx_next_seq,
@@ -49,13 +51,21 @@ module bkd_arb_chk #(
 );
 
   localparam int S = RDI_BYTES / 64;
-  localparam int BEATS = 4 / S;
+  localparam int BEATS = (S >= 4) ? 1 : 4 / S;
+  // Credit for one 256-byte flit
+  localparam int FLIT_CREDIT = (S == 8) ? 4 : S;
+  localparam int SLOT1 = (S == 8) ? 4 : 0;
 
   wire               fmt_flit = cfg_fmt inside {3'd3, 3'd4, 3'd5, 3'd6};
   wire               fmt_lane = (cfg_fmt == 3'd2);
+  // At 512 bytes the 256-byte formats send one or two flit slots a beat, and
+  // the slot checks below replace the flit checks that read lane 0 only
+  wire               fmt_slot = fmt_flit && (S == 8);
+  wire               fmt_walk = fmt_lane || fmt_slot;
   wire               lane_beat = arb_valid_a1 && fmt_lane;
+  wire               walk_beat = arb_valid_a1 && fmt_walk;
   wire               payload = arb_kind_lane0 inside {2'b01, 2'b10};
-  wire               flit_sof = arb_valid_a1 && arb_sof_a1 && fmt_flit;
+  wire               flit_sof = arb_valid_a1 && arb_sof_a1 && fmt_flit && !fmt_slot;
 
   // ==========================================================================
   // Shadow of the flit stream on a1
@@ -74,7 +84,7 @@ module bkd_arb_chk #(
   always_ff @(posedge lclk) begin
     for (int stack = 0; stack < STACKS; stack++) begin
       new_ok[stack] <= !rtx_replay && !rtx_hs && rtx_room && lsm_tx_en[stack] &&
-          cfg_stack_en[stack] && (txq_count[4*stack+:4] >= 4'd4);
+          cfg_stack_en[stack] && (txq_count[5*stack+:5] >= 5'd4);
     end
   end
 
@@ -111,9 +121,9 @@ module bkd_arb_chk #(
   // ==========================================================================
   a_credit :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      arb_valid_a1 && arb_sof_a1 && !fmt_lane |-> $past(
+      arb_valid_a1 && arb_sof_a1 && !fmt_walk |-> $past(
       txp_credit
-  ) == 3'(S));
+  ) == CREDIT_W'(S));
 
   a_kind :
   assert property (@(posedge lclk) disable iff (!rst_n)
@@ -138,13 +148,19 @@ module bkd_arb_chk #(
 
   a_pop_visible :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      txq_pop[2:0] <= txq_count[3:0] && txq_pop[3*STACKS-1-:3] <= txq_count[4*STACKS-1-:4]);
+      5'(txq_pop[3:0]) <= txq_count[4:0] &&
+          5'(txq_pop[4*STACKS-1-:4]) <= txq_count[5*STACKS-1-:5]);
+
+  // Flit slots take whole flits
+  a_pop_slot :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      fmt_slot |-> txq_pop[1:0] == 2'b00 && txq_pop[4*STACKS-3-:2] == 2'b00);
 
   // A fill request with credit always gets a beat, so the packer never
   // runs dry inside a flit
   a_fill_served :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      cfg_run && fmt_flit && txp_need_fill && txp_credit == 3'(S) |=>
+      cfg_run && fmt_flit && txp_need_fill && txp_credit >= CREDIT_W'(FLIT_CREDIT) |=>
           !cfg_run || arb_valid_a1);
 
   a_take_valid :
@@ -176,7 +192,7 @@ module bkd_arb_chk #(
 
   a_nop_zero :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      arb_valid_a1 && !fmt_lane && arb_kind_lane0 == 2'b11 |->
+      arb_valid_a1 && !fmt_walk && arb_kind_lane0 == 2'b11 |->
       arb_data_a1 == '0 && arb_seq_lane0 == 8'd0);
 
   // A throttled stack never has two payload flits in a row, replays included
@@ -232,8 +248,11 @@ module bkd_arb_chk #(
   cover property (@(posedge lclk) disable iff (!rst_n) arb_cut);
 
   // ==========================================================================
-  // Format 2 lanes
+  // Format 2 lanes and flit slots
   // ==========================================================================
+  // Each Format 2 lane is a flit position, and so is each flit slot of a
+  // 512-byte beat in the 256-byte formats, read in lane 0 or 4. The position
+  // checks below run over both.
   function automatic logic [7:0] seq_next(logic [7:0] seq);
     return (seq == 8'd255) ? 8'd1 : seq + 8'd1;
   endfunction
@@ -262,9 +281,12 @@ module bkd_arb_chk #(
   logic       lane_throttle;
   logic       lane_nop_zero;
   logic       lane_new_expl;
+  logic       lane_hs_nop;
+  logic       lane_new_ok;
+  logic       slot_fields;
   logic       pos_payload;
   logic       pos_stack;
-  logic [2:0] lane_count;
+  logic [3:0] lane_count;
 
   always_comb begin
     logic       any_new;
@@ -285,16 +307,39 @@ module bkd_arb_chk #(
     have_replay     = 1'b0;
     last_new        = 8'd0;
     last_replay     = 8'd0;
-    lane_count      = 3'd0;
+    lane_count      = 4'd0;
+    lane_hs_nop     = 1'b1;
+    lane_new_ok     = 1'b1;
+    slot_fields     = 1'b1;
     pos_payload     = pos_payload_q;
     pos_stack       = pos_stack_q;
     for (int lane = 0; lane < S; lane++) begin
       logic [1:0] kind;
       logic [7:0] seq;
       logic       stack;
-      kind  = arb_kind_a1[2*lane+:2];
-      seq   = arb_seq_a1[8*lane+:8];
-      stack = arb_stack_a1[lane];
+      logic       data_zero;
+      kind      = arb_kind_a1[2*lane+:2];
+      seq       = arb_seq_a1[8*lane+:8];
+      stack     = arb_stack_a1[lane];
+      data_zero = (arb_data_a1[lane*512+:512] == '0);
+      if (fmt_slot) begin
+        // The four lanes of a slot carry the same fields
+        if (lane % 4 != 0) begin
+          if (arb_lanes_a1[lane] != arb_lanes_a1[lane-lane%4] ||
+              arb_kind_a1[2*lane+:2] != arb_kind_a1[2*(lane-lane%4)+:2] ||
+              arb_seq_a1[8*lane+:8] != arb_seq_a1[8*(lane-lane%4)+:8] ||
+              arb_stack_a1[lane] != arb_stack_a1[lane-lane%4] ||
+              arb_explicit_a1[lane] != arb_explicit_a1[lane-lane%4] ||
+              arb_hs_a1[lane] != arb_hs_a1[lane-lane%4])
+            slot_fields = 1'b0;
+          continue;
+        end
+        for (int block = 1; block < 4; block++) begin
+          if (arb_data_a1[(lane+block)*512+:512] != '0) data_zero = 1'b0;
+        end
+      end
+      if (arb_hs_a1[lane] && kind != 2'b11) lane_hs_nop = 1'b0;
+      if (fmt_slot && kind == 2'b01 && !(stack ? new_ok[STACKS-1] : new_ok[0])) lane_new_ok = 1'b0;
       if (arb_lanes_a1[lane]) begin
         lane_count++;
         if (kind == 2'b00) lane_ok_kinds = 1'b0;
@@ -320,7 +365,7 @@ module bkd_arb_chk #(
           pos_stack   = stack;
         end else begin
           pos_payload = 1'b0;
-          if (arb_data_a1[lane*512+:512] != '0 || seq != 8'd0) lane_nop_zero = 1'b0;
+          if (!data_zero || seq != 8'd0) lane_nop_zero = 1'b0;
         end
       end else if (kind != 2'b00) begin
         lane_ok_kinds = 1'b0;
@@ -330,6 +375,7 @@ module bkd_arb_chk #(
     lane_any_new = any_new;
     lane_any_payload = any_new || any_replay;
     stream_at = !lane_beat ? stream_q : (arb_lanes_a1 != '0) ? 1'b1 : arb_pds_a1 ? 1'b0 : stream_q;
+    if (!fmt_lane) stream_at = 1'b0;
   end
 
   always_ff @(posedge lclk) begin
@@ -342,13 +388,13 @@ module bkd_arb_chk #(
       pos_stack_q     <= 1'b0;
       stream_q        <= 1'b0;
       lane_expl_due_q <= 1'b1;
-    end else if (!cfg_run || !fmt_lane) begin
+    end else if (!cfg_run || !fmt_walk) begin
       pos_payload_q   <= 1'b0;
       stream_q        <= 1'b0;
       lane_expl_due_q <= 1'b1;
     end else begin
-      if (lane_beat && lane_any_payload) lane_expl_due_q <= 1'b0;
-      if (lane_beat) begin
+      if (walk_beat && lane_any_payload) lane_expl_due_q <= 1'b0;
+      if (walk_beat) begin
         pos_payload_q <= pos_payload;
         pos_stack_q   <= pos_stack;
       end
@@ -357,39 +403,51 @@ module bkd_arb_chk #(
   end
 
   a_lane_marks :
-  assert property (@(posedge lclk) disable iff (!rst_n) lane_beat |-> arb_sof_a1 && arb_eof_a1);
+  assert property (@(posedge lclk) disable iff (!rst_n) walk_beat |-> arb_sof_a1 && arb_eof_a1);
 
   a_lane_contiguous :
-  assert property (@(posedge lclk) disable iff (!rst_n) lane_beat |-> contiguous(
+  assert property (@(posedge lclk) disable iff (!rst_n) walk_beat |-> contiguous(
       arb_lanes_a1
   ) && lane_ok_kinds);
 
   // Never more lanes than the credit of the decision cycle
   a_lane_credit :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      lane_beat |-> int'(lane_count) <= int'($past(
+      walk_beat |-> int'(lane_count) * (fmt_slot ? 4 : 1) <= int'($past(
       txp_credit
   )) && int'(lane_count) <= S);
 
+  // A slot beat holds slot 0 alone or both slots, each slot one flit
+  a_slot_lanes :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      fmt_slot && arb_valid_a1 |-> arb_lanes_a1 inside {8'h0f, 8'hff} && slot_fields &&
+          !arb_pds_a1 && !arb_restart_a1);
+
+  a_slot_new_allowed :
+  assert property (@(posedge lclk) disable iff (!rst_n) fmt_slot && arb_valid_a1 |-> lane_new_ok);
+
+  a_lane_hs_nop :
+  assert property (@(posedge lclk) disable iff (!rst_n) walk_beat |-> lane_hs_nop);
+
   a_lane_no_mix :
-  assert property (@(posedge lclk) disable iff (!rst_n) lane_beat |-> lane_no_mix);
+  assert property (@(posedge lclk) disable iff (!rst_n) walk_beat |-> lane_no_mix);
 
   a_lane_new_seq :
-  assert property (@(posedge lclk) disable iff (!rst_n) lane_beat |-> lane_new_seq);
+  assert property (@(posedge lclk) disable iff (!rst_n) walk_beat |-> lane_new_seq);
 
   a_lane_replay_seq :
-  assert property (@(posedge lclk) disable iff (!rst_n) lane_beat |-> lane_replay_seq);
+  assert property (@(posedge lclk) disable iff (!rst_n) walk_beat |-> lane_replay_seq);
 
   // A throttled stack never holds two consecutive flit positions, across
   // beats, replays and pauses
   a_lane_throttle :
-  assert property (@(posedge lclk) disable iff (!rst_n) lane_beat |-> lane_throttle);
+  assert property (@(posedge lclk) disable iff (!rst_n) walk_beat |-> lane_throttle);
 
   a_lane_nop_zero :
-  assert property (@(posedge lclk) disable iff (!rst_n) lane_beat |-> lane_nop_zero);
+  assert property (@(posedge lclk) disable iff (!rst_n) walk_beat |-> lane_nop_zero);
 
   a_lane_new_explicit :
-  assert property (@(posedge lclk) disable iff (!rst_n) lane_beat |-> lane_new_expl);
+  assert property (@(posedge lclk) disable iff (!rst_n) walk_beat |-> lane_new_expl);
 
   a_lane_pause :
   assert property (@(posedge lclk) disable iff (!rst_n) lane_beat && $past(
@@ -408,13 +466,13 @@ module bkd_arb_chk #(
   ));
 
   // Blocks held ahead of the arbiter's next beat, flits counted as one block
-  logic [2:0] lanes_f1_q;
+  logic [3:0] lanes_f1_q;
   logic [6:0] held_now;
   logic       dry_now;
 
   always_ff @(posedge lclk or negedge rst_n) begin
     if (!rst_n) lanes_f1_q <= '0;
-    else lanes_f1_q <= 3'($countones(arb_lanes_a1));
+    else lanes_f1_q <= 4'($countones(arb_lanes_a1));
   end
 
   assign held_now = 7'(txp_level) + 7'($countones(arb_lanes_a1)) + 7'(lanes_f1_q);
@@ -425,7 +483,7 @@ module bkd_arb_chk #(
   a_lane_pds_due :
   assert property (@(posedge lclk) disable iff (!rst_n)
       cfg_run && fmt_lane && stream_at &&
-          (txp_pause_req || (txp_credit != 3'd0 && !rtx_replay) || dry_now) |=>
+          (txp_pause_req || (txp_credit != '0 && !rtx_replay) || dry_now) |=>
       !cfg_run || arb_pds_a1 || (arb_valid_a1 && arb_lanes_a1 != '0));
 
   // While a replay is pending or read, the restart closes a stream that is
@@ -449,16 +507,29 @@ module bkd_arb_chk #(
        (arb_kind_a1[1:0] == 2'b11 && arb_kind_a1[3:2] == 2'b10 && arb_explicit_a1[1])));
 
   a_lane_hs_only :
-  assert property (@(posedge lclk) disable iff (!rst_n) lane_beat && $past(
+  assert property (@(posedge lclk) disable iff (!rst_n) walk_beat && $past(
       rtx_hs && !rtx_replay
   ) |-> !lane_any_new);
 
   a_lane_hs_mark :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      lane_beat |-> (arb_hs_a1 & ~arb_lanes_a1) == '0);
+      walk_beat |-> (arb_hs_a1 & ~arb_lanes_a1) == '0);
 
   c_lane_full :
   cover property (@(posedge lclk) disable iff (!rst_n) lane_beat && arb_lanes_a1 == '1);
+
+  c_slot_pair :
+  cover property (@(posedge lclk) disable iff (!rst_n)
+      fmt_slot && arb_valid_a1 && arb_lanes_a1 == '1 && arb_kind_a1[1:0] == 2'b01 &&
+      arb_kind_a1[2*SLOT1+:2] == 2'b01);
+
+  // A replayed pair split by the throttle: a NOP in slot 1 behind a replayed
+  // flit, or a replayed flit in slot 1 behind a NOP
+  c_slot_split :
+  cover property (@(posedge lclk) disable iff (!rst_n)
+      fmt_slot && arb_valid_a1 && arb_lanes_a1 == '1 &&
+      ((arb_kind_a1[1:0] == 2'b10 && arb_kind_a1[2*SLOT1+:2] == 2'b11) ||
+       (arb_kind_a1[1:0] == 2'b11 && arb_kind_a1[2*SLOT1+:2] == 2'b10)));
 
   c_lane_pds :
   cover property (@(posedge lclk) disable iff (!rst_n) arb_pds_a1);

@@ -12,6 +12,8 @@ module bkd_front_tb #(
   localparam int S = RDI_BYTES / 64;
   localparam int W = RDI_BYTES * 8;
   localparam int BEAT_BITS = S * BKD_BLOCK_BITS;
+  localparam int CREDIT_W = (S == 8) ? 4 : 3;
+  localparam int LEVEL_W = (S == 8) ? 6 : 5;
 
   // ==========================================================================
   // Options
@@ -90,10 +92,10 @@ module bkd_front_tb #(
   logic [          STACKS-1:0] fdi_lp_ready;
   wire  [          STACKS-1:0] fdi_pl_error;
 
-  wire  [        STACKS*4-1:0] txq_count;
+  wire  [        STACKS*5-1:0] txq_count;
   wire  [STACKS*BEAT_BITS-1:0] txq_data;
   wire  [      STACKS*2*S-1:0] txq_protid;
-  wire  [        STACKS*3-1:0] txq_pop;
+  wire  [        STACKS*4-1:0] txq_pop;
   logic [          STACKS-1:0] rxq_wr;
   logic [        STACKS*4-1:0] rxq_lanes;
   logic [  BKD_GROUP_BITS-1:0] rxq_data;
@@ -118,11 +120,11 @@ module bkd_front_tb #(
   logic                        rxs_ack_pend;
   logic                        rxs_nak_sched;
   logic [                 7:0] rxs_good_seq;
-  logic [                 2:0] txp_credit;
+  logic [        CREDIT_W-1:0] txp_credit;
   logic                        txp_pause_req;
   // A full packer residue, so the arbiter never fills a beat with NOP lanes
   // here. The fill rule is checked at the top level by the wire monitor.
-  logic [                 4:0] txp_level = 5'd24;
+  logic [         LEVEL_W-1:0] txp_level = LEVEL_W'((S == 8) ? 40 : 24);
 
   wire                         arb_valid_a1;
   wire  [               S-1:0] arb_lanes_a1;
@@ -183,10 +185,10 @@ module bkd_front_tb #(
         .lsm_clear         (1'b0),
         .fdi_state_req     (),
         .fdi_linkerror_req (),
-        .txq_count         (txq_count[stack*4+:4]),
+        .txq_count         (txq_count[stack*5+:5]),
         .txq_data          (txq_data[stack*BEAT_BITS+:BEAT_BITS]),
         .txq_protid        (txq_protid[stack*2*S+:2*S]),
-        .txq_pop           (txq_pop[stack*3+:3]),
+        .txq_pop           (txq_pop[stack*4+:4]),
         .rxq_wr            (rxq_wr[stack]),
         .rxq_lanes         (rxq_lanes[stack*4+:4]),
         .rxq_data          (rxq_data),
@@ -535,9 +537,9 @@ module bkd_front_tb #(
       rxs_good_seq  <= 8'd0;
       rtx_room      <= 1'b0;
     end else begin
-      txp_credit <= credit_full ? 3'(S) : (format == 6) ? 3'(S * $urandom_range(
+      txp_credit <= credit_full ? CREDIT_W'(S) : (format == 6) ? CREDIT_W'(S * $urandom_range(
           0, 1
-      )) : 3'($urandom_range(
+      )) : CREDIT_W'($urandom_range(
           0, S
       ));
       if (pause_rate != 0 && format == 2 && $urandom_range(0, pause_rate) == 0)
