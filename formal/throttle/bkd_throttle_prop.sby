@@ -18,13 +18,17 @@
 # one call to the next.
 
 [tasks]
+w512_flit b512flit prove
 w256_flit b256flit prove
 w64_flit  b64flit  prove
+w512_f2   b512f2   prove
 w256_f2   b256f2   prove
 w128_f2   b128f2   prove
 w64_f2    b64f2    prove
+c512_flit b512flit cover
 c256_flit b256flit cover
 c64_flit  b64flit  cover
+c512_f2   b512f2   cover
 c256_f2   b256f2   cover
 c128_f2   b128f2   cover
 c64_f2    b64f2    cover
@@ -41,9 +45,11 @@ smtbmc bitwuzla
 [script]
 exec -- sed -i -E 's/^( *)function (automatic )?/\1function automatic /' rtl/*/*.v
 b64flit:  read_slang -G RDI_BYTES=64 -I rtl/include --top bkd_throttle_prop rtl/common/*.v rtl/arb/*.v formal/throttle/bkd_throttle_prop.sv
+b512flit: read_slang -G RDI_BYTES=512 -I rtl/include --top bkd_throttle_prop rtl/common/*.v rtl/arb/*.v formal/throttle/bkd_throttle_prop.sv
 b256flit: read_slang -G RDI_BYTES=256 -I rtl/include --top bkd_throttle_prop rtl/common/*.v rtl/arb/*.v formal/throttle/bkd_throttle_prop.sv
 b64f2:    read_slang -D BKD_FMT2 -G RDI_BYTES=64 -I rtl/include --top bkd_throttle_prop rtl/common/*.v rtl/arb/*.v formal/throttle/bkd_throttle_prop.sv
 b128f2:   read_slang -D BKD_FMT2 -G RDI_BYTES=128 -I rtl/include --top bkd_throttle_prop rtl/common/*.v rtl/arb/*.v formal/throttle/bkd_throttle_prop.sv
+b512f2:   read_slang -D BKD_FMT2 -G RDI_BYTES=512 -I rtl/include --top bkd_throttle_prop rtl/common/*.v rtl/arb/*.v formal/throttle/bkd_throttle_prop.sv
 b256f2:   read_slang -D BKD_FMT2 -G RDI_BYTES=256 -I rtl/include --top bkd_throttle_prop rtl/common/*.v rtl/arb/*.v formal/throttle/bkd_throttle_prop.sv
 prep -flatten -top bkd_throttle_prop
 setundef -undriven -anyseq

@@ -4,43 +4,45 @@
 
 module bkd_throttle_prop #(
     parameter int RDI_BYTES = 256,
-    parameter int S         = RDI_BYTES / 64
+    parameter int S         = RDI_BYTES / 64,
+    parameter int CREDIT_W  = (S == 8) ? 4 : 3,
+    parameter int LEVEL_W   = (S == 8) ? 6 : 5
 ) (
-    input logic               lclk,
-    input logic               rst_n,
-    input logic [        2:0] cfg_fmt,
-    input logic               cfg_run,
-    input logic [        1:0] cfg_stack_en,
-    input logic [        1:0] cfg_throttle,
-    input logic [        1:0] lsm_tx_en,
-    input logic [        7:0] txq_count,
-    input logic [2*S*512-1:0] txq_data,
-    input logic [    4*S-1:0] txq_protid,
-    input logic [        7:0] rtx_next_seq,
-    input logic               rtx_room,
-    input logic               rtx_replay,
-    input logic               rtx_hs,
-    input logic               rtx_hs_nop,
-    input logic               rtx_rp_valid,
-    input logic [      S-1:0] rtx_rp_lanes,
-    input logic [  S*512-1:0] rtx_rp_data,
-    input logic [      S-1:0] rtx_rp_stack,
-    input logic [    2*S-1:0] rtx_rp_protid,
-    input logic [    8*S-1:0] rtx_rp_seq,
-    input logic               rtx_rp_sof,
-    input logic               rtx_rp_eof,
-    input logic               rtx_rp_first,
-    input logic               rxs_ack_pend,
-    input logic [        2:0] txp_credit,
-    input logic               txp_need_fill,
-    input logic               txp_pause_req,
-    input logic [        4:0] txp_level
+    input logic                lclk,
+    input logic                rst_n,
+    input logic [         2:0] cfg_fmt,
+    input logic                cfg_run,
+    input logic [         1:0] cfg_stack_en,
+    input logic [         1:0] cfg_throttle,
+    input logic [         1:0] lsm_tx_en,
+    input logic [         9:0] txq_count,
+    input logic [ 2*S*512-1:0] txq_data,
+    input logic [     4*S-1:0] txq_protid,
+    input logic [         7:0] rtx_next_seq,
+    input logic                rtx_room,
+    input logic                rtx_replay,
+    input logic                rtx_hs,
+    input logic                rtx_hs_nop,
+    input logic                rtx_rp_valid,
+    input logic [       S-1:0] rtx_rp_lanes,
+    input logic [   S*512-1:0] rtx_rp_data,
+    input logic [       S-1:0] rtx_rp_stack,
+    input logic [     2*S-1:0] rtx_rp_protid,
+    input logic [     8*S-1:0] rtx_rp_seq,
+    input logic                rtx_rp_sof,
+    input logic                rtx_rp_eof,
+    input logic                rtx_rp_first,
+    input logic                rxs_ack_pend,
+    input logic [CREDIT_W-1:0] txp_credit,
+    input logic                txp_need_fill,
+    input logic                txp_pause_req,
+    input logic [ LEVEL_W-1:0] txp_level
 );
 
   localparam logic [1:0] KIND_NEW = 2'b01;
   localparam logic [1:0] KIND_REPLAY = 2'b10;
 
-  logic [      5:0] txq_pop;
+  logic [      7:0] txq_pop;
   logic             arb_rp_take;
   logic             arb_valid_a1;
   logic [    S-1:0] arb_lanes_a1;
@@ -138,16 +140,17 @@ module bkd_throttle_prop #(
 `else
     assume (cfg_fmt >= 3'd3 && cfg_fmt <= 3'd6);
 `endif
-    assume (txp_credit <= 3'(S));
-    assume (txq_count[3:0] <= 4'd8 && txq_count[7:4] <= 4'd8);
+    assume (txp_credit <= CREDIT_W'(S));
+    assume (txq_count[4:0] <= 5'(2 * S) && txq_count[9:5] <= 5'(2 * S));
   end
 
   // ==========================================================================
   // Flit positions on a1
   // ==========================================================================
   // Each lane of a Format 2 beat is one flit position, and a 256-byte flit
-  // takes its position at its first beat. The stack of the last position is
-  // kept across pauses and dropped when the datapath stops.
+  // takes its position at its first beat. At 512 bytes the two flit slots of
+  // a beat are positions, read in lanes 0 and 4. The stack of the last
+  // position is kept across pauses and dropped when the datapath stops.
   logic [S-1:0] position;
   logic [S-1:0] payload;
   logic         last_payload_q;
@@ -162,6 +165,7 @@ module bkd_throttle_prop #(
   always_comb begin
     for (int lane = 0; lane < S; lane++) begin
       position[lane] = arb_valid_a1 && (cfg_fmt == 3'd2 ? arb_lanes_a1[lane] :
+                                        (S == 8) ? (lane % 4 == 0) && arb_lanes_a1[lane] :
                                         (lane == 0) && arb_sof_a1);
       payload[lane] = arb_kind_a1[2*lane+:2] == KIND_NEW || arb_kind_a1[2*lane+:2] == KIND_REPLAY;
     end
@@ -221,21 +225,38 @@ module bkd_throttle_prop #(
     else settled_q <= 1'b1;
   end
 
+  logic flit_last_vld;
+  logic flit_last_stack;
+  logic fmt_slot;
+
+  // The flit slots of the 512-byte build are lanes of a second lane block
+  if (S == 8) begin : g_slot_state
+    assign flit_last_vld   = u_arb.g_slots.u_slots.lane_last_vld_q;
+    assign flit_last_stack = u_arb.g_slots.u_slots.lane_last_stack_q;
+    assign fmt_slot        = u_arb.arb_fmt_slot;
+  end else begin : g_flit_state
+    assign flit_last_vld   = u_arb.arb_last_vld;
+    assign flit_last_stack = u_arb.arb_last_stack;
+    assign fmt_slot        = 1'b0;
+  end
+
   assign flit_mode      = cfg_fmt != 3'd2;
-  assign arb_last_vld   = flit_mode ? u_arb.arb_last_vld : u_arb.u_lanes.lane_last_vld_q;
-  assign arb_last_stack = flit_mode ? u_arb.arb_last_stack : u_arb.u_lanes.lane_last_stack_q;
+  assign arb_last_vld   = flit_mode ? flit_last_vld : u_arb.u_lanes.lane_last_vld_q;
+  assign arb_last_stack = flit_mode ? flit_last_stack : u_arb.u_lanes.lane_last_stack_q;
 
   ai_format :
   assert property (@(posedge lclk) !rst_n || !settled_q || !cfg_run ||
-                   (u_arb.arb_fmt_flit == flit_mode && u_arb.arb_fmt_lane == !flit_mode &&
+                   (u_arb.arb_fmt_flit == (flit_mode && S <= 4) &&
+                    fmt_slot == (flit_mode && S == 8) && u_arb.arb_fmt_lane == !flit_mode &&
                     !u_arb.arb_fmt_raw));
 
-  // Format 2 beats never use the flit path, and their lanes run from lane 0
+  // Format 2 beats and flit slots never use the flit path, and their lanes
+  // run from lane 0
   ai_lane_path :
-  assert property (@(posedge lclk) !rst_n || flit_mode || !u_arb.arb_busy);
+  assert property (@(posedge lclk) !rst_n || (flit_mode && S <= 4) || !u_arb.arb_busy);
 
   ai_lane_order :
-  assert property (@(posedge lclk) !rst_n || flit_mode || !arb_valid_a1 ||
+  assert property (@(posedge lclk) !rst_n || (flit_mode && S <= 4) || !arb_valid_a1 ||
                    (arb_lanes_a1 & (arb_lanes_a1 + 1'b1)) == '0);
 
   ai_last :
@@ -251,5 +272,38 @@ module bkd_throttle_prop #(
 
   cp_gap :
   cover property (@(posedge lclk) rst_n && cfg_run && gap_sent);
+
+  // At 512 bytes: a throttled flit in slot 1 behind the other stack in slot
+  // 0, a replayed pair split by a NOP in slot 1, and a flit held from that
+  // pair sent in slot 0 of a later beat. In Format 2 a full beat of eight
+  // lanes with a throttled stack in it.
+  if (S == 8) begin : g_wide_cover
+    logic slot_pair;
+    logic slot_split;
+    logic held_sent;
+    logic full_throttled;
+
+    assign slot_pair = position[4] && payload[4] && cfg_throttle[arb_stack_a1[4]] &&
+        payload[0] && arb_stack_a1[0] != arb_stack_a1[4];
+    assign slot_split = position[4] && arb_kind_a1[1:0] == KIND_REPLAY &&
+        !payload[4] && cfg_throttle[arb_stack_a1[0]];
+    assign held_sent = flit_mode && u_arb.g_slots.u_slots.lane_left_any &&
+        u_arb.g_slots.u_slots.lane_any;
+    assign full_throttled = !flit_mode && arb_valid_a1 && arb_lanes_a1 == '1 && throttled_sent;
+
+`ifdef BKD_FMT2
+    cp_full_throttled :
+    cover property (@(posedge lclk) rst_n && cfg_run && full_throttled);
+`else
+    cp_slot_pair :
+    cover property (@(posedge lclk) rst_n && cfg_run && slot_pair);
+
+    cp_slot_split :
+    cover property (@(posedge lclk) rst_n && cfg_run && slot_split);
+
+    cp_held_sent :
+    cover property (@(posedge lclk) rst_n && cfg_run && held_sent);
+`endif
+  end
 
 endmodule
