@@ -571,6 +571,11 @@ module bkd_arb (
       arb_start_new ? rtx_next_seq : 8'd0;
   wire arb_flit_explicit = arb_start_replay ? rtx_rp_first : arb_start_new & arb_force_expl;
 
+  // At 500 MHz the lane fields load every cycle of Format 2 and of the flit
+  // slots, so the late send decision does not fan out to their enables. The
+  // fields of a beat with no lane are then zero.
+  wire arb_walk_load = (FLIT_PATH == 0) & arb_fmt_walk;
+
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       arb_valid_q    <= 1'b0;
@@ -595,7 +600,7 @@ module bkd_arb (
       arb_pds_q <= arb_lane_pds;
       arb_pds_seq_q <= arb_lane_pds ? arb_lane_pds_seq : 8'd0;
       arb_restart_q <= arb_lane_restart;
-      if (arb_lane_send) begin
+      if (arb_lane_send || arb_walk_load) begin
         arb_kind_q     <= arb_lane_kind;
         arb_stack_q    <= arb_lane_stack;
         arb_protid_q   <= arb_lane_protid;

@@ -186,13 +186,28 @@ module bkd_arb_lanes (
     end
   endfunction
 
+  // Eight lanes are summed as a tree
   function automatic [CNT_W-1:0] ones;
     input [N-1:0] bits;
-    integer position;
+    reg     [CNT_W-1:0] sums     [0:N-1];
+    integer             position;
+    integer             span;
     begin
-      ones = CNT_ZERO;
-      for (position = 0; position < N; position = position + 1) begin
-        ones = ones + {{(CNT_W - 1) {1'b0}}, bits[position]};
+      if (N == 8) begin
+        for (position = 0; position < N; position = position + 1) begin
+          sums[position] = {{(CNT_W - 1) {1'b0}}, bits[position]};
+        end
+        for (span = 1; span < N; span = span * 2) begin
+          for (position = 0; position + span < N; position = position + 2 * span) begin
+            sums[position] = sums[position] + sums[position+span];
+          end
+        end
+        ones = sums[0];
+      end else begin
+        ones = CNT_ZERO;
+        for (position = 0; position < N; position = position + 1) begin
+          ones = ones + {{(CNT_W - 1) {1'b0}}, bits[position]};
+        end
       end
     end
   endfunction
@@ -322,16 +337,31 @@ module bkd_arb_lanes (
   localparam integer LOW_BLOCKS = 3 * S;
   localparam [AHEAD_W-1:0] LOW_SIZED = LOW_BLOCKS[AHEAD_W-1:0];
 
-  reg [CNT_W-1:0] lane_sent_a1_q;
+  wire [CNT_W-1:0] lane_sent_a1;
   reg [CNT_W-1:0] lane_sent_f1_q;
-  wire [AHEAD_W-1:0] lane_ahead = {2'b00, txp_level} +
-      {{(AHEAD_W - CNT_W) {1'b0}}, lane_sent_a1_q} + {{(AHEAD_W - CNT_W) {1'b0}}, lane_sent_f1_q} +
-      {{(AHEAD_W - 1) {1'b0}}, 1'b1};
-  wire lane_short = (SLOTS == 0) & (lane_ahead < LOW_SIZED);
+  wire [AHEAD_W-1:0] lane_level = {2'b00, txp_level};
+  wire [AHEAD_W-1:0] lane_behind = {{(AHEAD_W - CNT_W) {1'b0}}, lane_sent_a1} +
+      {{(AHEAD_W - CNT_W) {1'b0}}, lane_sent_f1_q} + {{(AHEAD_W - 1) {1'b0}}, 1'b1};
+  wire lane_low;
+  wire lane_dry;
 
   // Without a beat of its own the stream is dry, and it is kept running by a
   // fill NOP while a replay is read, or closed when there is no credit
-  wire lane_dry = lane_ahead <= LOW_SIZED;
+  generate
+    if (N == 8) begin : g_level_bound
+      // At 500 MHz the level, which arrives late, meets a bound made from
+      // registers alone
+      wire [AHEAD_W-1:0] lane_bound = LOW_SIZED - lane_behind;
+      assign lane_low = (lane_behind < LOW_SIZED) & (lane_level < lane_bound);
+      assign lane_dry = (lane_behind <= LOW_SIZED) & (lane_level <= lane_bound);
+    end else begin : g_level_sum
+      wire [AHEAD_W-1:0] lane_ahead = lane_level + lane_behind;
+      assign lane_low = lane_ahead < LOW_SIZED;
+      assign lane_dry = lane_ahead <= LOW_SIZED;
+    end
+  endgenerate
+
+  wire lane_short = (SLOTS == 0) & lane_low;
 
   // --------------------------------------------------------------------------
   // Mode of the beat
@@ -361,6 +391,8 @@ module bkd_arb_lanes (
   wire [CNT_W-1:0] rp_used;
   wire rp_last_vld;
   wire rp_last_stack;
+  wire [N*N-1:0] rp_sel;
+  wire [2*N*N-1:0] new_sel;
   wire [N-1:0] new_mask;
   wire [2*N-1:0] new_kind;
   wire [N-1:0] new_stack;
@@ -399,6 +431,7 @@ module bkd_arb_lanes (
       .rp_used        (rp_used),
       .rp_last_vld    (rp_last_vld),
       .rp_last_stack  (rp_last_stack),
+      .rp_sel         (rp_sel),
       .new_mask       (new_mask),
       .new_kind       (new_kind),
       .new_stack      (new_stack),
@@ -410,7 +443,8 @@ module bkd_arb_lanes (
       .new_total      (new_total),
       .new_last_vld   (new_last_vld),
       .new_last_stack (new_last_stack),
-      .new_rr_last    (new_rr_last)
+      .new_rr_last    (new_rr_last),
+      .new_sel        (new_sel)
   );
 
   // --------------------------------------------------------------------------
@@ -451,15 +485,42 @@ module bkd_arb_lanes (
     lane_hs_n       = lane_do_hs ? lane_nop_mask : {N{1'b0}};
   end
 
-  wire [CNT_W-1:0] lane_sent_count = ones(lane_mask_n);
+  wire lane_counted = lane_mode & cfg_run;
+
+  // Eight lanes are counted after the register that holds them
+  generate
+    if (N == 8) begin : g_sent_mask
+      reg [N-1:0] lane_mask_a1_q;
+
+      always @(posedge lclk or negedge rst_n) begin
+        if (!rst_n) begin
+          lane_mask_a1_q <= {N{1'b0}};
+        end else begin
+          lane_mask_a1_q <= lane_counted ? lane_mask_n : {N{1'b0}};
+        end
+      end
+
+      assign lane_sent_a1 = ones(lane_mask_a1_q);
+    end else begin : g_sent_count
+      reg [CNT_W-1:0] lane_sent_a1_q;
+
+      always @(posedge lclk or negedge rst_n) begin
+        if (!rst_n) begin
+          lane_sent_a1_q <= CNT_ZERO;
+        end else begin
+          lane_sent_a1_q <= lane_counted ? ones(lane_mask_n) : CNT_ZERO;
+        end
+      end
+
+      assign lane_sent_a1 = lane_sent_a1_q;
+    end
+  endgenerate
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
-      lane_sent_a1_q <= CNT_ZERO;
       lane_sent_f1_q <= CNT_ZERO;
     end else begin
-      lane_sent_a1_q <= (lane_mode && cfg_run) ? lane_sent_count : CNT_ZERO;
-      lane_sent_f1_q <= lane_sent_a1_q;
+      lane_sent_f1_q <= lane_sent_a1;
     end
   end
 
@@ -475,32 +536,95 @@ module bkd_arb_lanes (
     for (lane = 0; lane < N; lane = lane + 1) begin : g_field
       wire [IDX_W-1:0] rp_at = rp_index[IDX_W*lane+:IDX_W];
       wire [IDX_W-1:0] new_at = new_index[IDX_W*lane+:IDX_W];
-      wire rp_is_replay = lane_do_replay & (rp_kind[2*lane+:2] == BKD_KIND_REPLAY);
-      wire new_is_new = lane_do_new & (new_kind[2*lane+:2] == BKD_KIND_NEW);
+      wire             rp_is_replay = lane_do_replay & (rp_kind[2*lane+:2] == BKD_KIND_REPLAY);
+      wire             new_is_new = lane_do_new & (new_kind[2*lane+:2] == BKD_KIND_NEW);
       // Stack 1 is read through a constant index, so the single-stack build
       // never indexes past its one queue
-      wire new_hi = (STACKS == 2) & new_stack[lane];
-      wire [BEAT_BITS-1:0] new_beat = new_hi ? txq_data[(STACKS-1)*BEAT_BITS+:BEAT_BITS] :
-          txq_data[0+:BEAT_BITS];
-      wire [2*N-1:0] new_pids = new_hi ? lane_head_pid[2*N+:2*N] : lane_head_pid[0+:2*N];
+      wire             new_hi = (STACKS == 2) & new_stack[lane];
+      wire [  2*N-1:0] new_pids = new_hi ? lane_head_pid[2*N+:2*N] : lane_head_pid[0+:2*N];
 
-      assign lane_data[lane*LANE_BITS+:LANE_BITS] = ({LANE_BITS{rp_is_replay}} & block_at(
-          lane_src_data, rp_at
-      )) | ({LANE_BITS{new_is_new}} & block_at(
-          new_beat, new_at
-      ));
-      assign lane_protid_n[2*lane+:2] = ({2{rp_is_replay}} & pid_at(
-          lane_src_protid, rp_at
-      )) | ({2{new_is_new}} & pid_at(
-          new_pids, new_at
-      ));
-      assign lane_seq_n[8*lane+:8] = ({8{rp_is_replay}} & seq_at(
-          lane_src_seq, rp_at
-      )) | ({8{new_is_new}} & seq_add(
-          rtx_next_seq, new_before[CNT_W*lane+:CNT_W]
-      ));
+      // Eight lanes take their data through one-hot selects from the walk,
+      // so that no index is encoded and decoded on the way to the data flops
+      if (N == 8) begin : g_onehot
+        // The lane indices serve fewer lanes only
+        wire lane_unused_index;
+        assign lane_unused_index = ^{rp_at, new_at, rp_is_replay, new_pids};
+
+        wire    [BEAT_BITS-1:0] new_beat_0 = txq_data[0+:BEAT_BITS];
+        wire    [BEAT_BITS-1:0] new_beat_1 = txq_data[(STACKS-1)*BEAT_BITS+:BEAT_BITS];
+        reg     [LANE_BITS-1:0] lane_rp_data;
+        reg     [LANE_BITS-1:0] lane_new_data;
+        integer                 from;
+
+        always @(*) begin
+          lane_rp_data  = {LANE_BITS{1'b0}};
+          lane_new_data = {LANE_BITS{1'b0}};
+          for (from = 0; from < N; from = from + 1) begin
+            lane_rp_data = lane_rp_data |
+                ({LANE_BITS{rp_sel[N*lane+from]}} & lane_src_data[from*LANE_BITS+:LANE_BITS]);
+            lane_new_data = lane_new_data |
+                ({LANE_BITS{new_sel[2*N*lane+from]}} & new_beat_0[from*LANE_BITS+:LANE_BITS]) |
+                ({LANE_BITS{new_sel[2*N*lane+N+from] & (STACKS == 2)}} &
+                 new_beat_1[from*LANE_BITS+:LANE_BITS]);
+          end
+        end
+
+        assign lane_data[lane*LANE_BITS+:LANE_BITS] =
+            ({LANE_BITS{lane_do_replay}} & lane_rp_data) |
+            ({LANE_BITS{lane_do_new}} & lane_new_data);
+      end else begin : g_index
+        wire [BEAT_BITS-1:0] new_beat = new_hi ? txq_data[(STACKS-1)*BEAT_BITS+:BEAT_BITS] :
+            txq_data[0+:BEAT_BITS];
+
+        assign lane_data[lane*LANE_BITS+:LANE_BITS] = ({LANE_BITS{rp_is_replay}} & block_at(
+            lane_src_data, rp_at
+        )) | ({LANE_BITS{new_is_new}} & block_at(
+            new_beat, new_at
+        ));
+      end
+      if (N == 8) begin : g_onehot_fields
+        reg     [1:0] lane_rp_pid;
+        reg     [1:0] lane_new_pid;
+        reg     [7:0] lane_rp_seq;
+        integer       from;
+
+        always @(*) begin
+          lane_rp_pid  = 2'b00;
+          lane_new_pid = 2'b00;
+          lane_rp_seq  = 8'd0;
+          for (from = 0; from < N; from = from + 1) begin
+            lane_rp_pid = lane_rp_pid | ({2{rp_sel[N*lane+from]}} & lane_src_protid[2*from+:2]);
+            lane_rp_seq = lane_rp_seq | ({8{rp_sel[N*lane+from]}} & lane_src_seq[8*from+:8]);
+            lane_new_pid = lane_new_pid |
+                ({2{new_sel[2*N*lane+from]}} & lane_head_pid[2*from+:2]) |
+                ({2{new_sel[2*N*lane+N+from]}} & lane_head_pid[2*N+2*from+:2]);
+          end
+        end
+
+        assign lane_protid_n[2*lane+:2] = ({2{lane_do_replay}} & lane_rp_pid) |
+            ({2{lane_do_new}} & lane_new_pid);
+        assign lane_seq_n[8*lane+:8] = ({8{lane_do_replay}} & lane_rp_seq) |
+            ({8{new_is_new}} & seq_add(
+            rtx_next_seq, new_before[CNT_W*lane+:CNT_W]
+        ));
+      end else begin : g_index_fields
+        assign lane_protid_n[2*lane+:2] = ({2{rp_is_replay}} & pid_at(
+            lane_src_protid, rp_at
+        )) | ({2{new_is_new}} & pid_at(
+            new_pids, new_at
+        ));
+        assign lane_seq_n[8*lane+:8] = ({8{rp_is_replay}} & seq_at(
+            lane_src_seq, rp_at
+        )) | ({8{new_is_new}} & seq_add(
+            rtx_next_seq, new_before[CNT_W*lane+:CNT_W]
+        ));
+      end
     end
   endgenerate
+
+  // The one-hot selects serve eight lanes only
+  wire lane_unused_sel;
+  assign lane_unused_sel = ^{rp_sel, new_sel};
 
   // Each block of a flit slot carries the fields of its slot
   integer block;

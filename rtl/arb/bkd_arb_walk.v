@@ -23,6 +23,7 @@ module bkd_arb_walk (
     rp_used,
     rp_last_vld,
     rp_last_stack,
+    rp_sel,
     new_mask,
     new_kind,
     new_stack,
@@ -34,12 +35,15 @@ module bkd_arb_walk (
     new_total,
     new_last_vld,
     new_last_stack,
-    new_rr_last
+    new_rr_last,
+    new_sel
 );
 
   parameter integer LANES = 4;
   parameter integer CNT_W = 3;
   parameter integer IDX_W = 3;
+
+  localparam [CNT_W-1:0] LANES_SIZED = LANES[CNT_W-1:0];
 
   `include "bkd_defs.vh"
 
@@ -63,6 +67,8 @@ module bkd_arb_walk (
   output reg [CNT_W-1:0] rp_used;
   output reg rp_last_vld;
   output reg rp_last_stack;
+  // Lane l takes source flit j where bit LANES*l+j is set
+  output reg [LANES*LANES-1:0] rp_sel;
   output reg [LANES-1:0] new_mask;
   output reg [2*LANES-1:0] new_kind;
   output reg [LANES-1:0] new_stack;
@@ -75,6 +81,8 @@ module bkd_arb_walk (
   output reg new_last_vld;
   output reg new_last_stack;
   output reg new_rr_last;
+  // Lane l takes block i of stack k where bit 2*LANES*l+LANES*k+i is set
+  output reg [2*LANES*LANES-1:0] new_sel;
 
   // Bit of a lane vector at a lane index
   function automatic bit_at;
@@ -91,104 +99,372 @@ module bkd_arb_walk (
     end
   endfunction
 
-  // --------------------------------------------------------------------------
-  // Replay walk
-  // --------------------------------------------------------------------------
-  // Each lane takes the next flit of the source, or a NOP where the flit
-  // would follow its own throttled stack. The walk stops when the credit or
-  // the source runs out, so the lanes stay contiguous.
-  integer rp_walk;
-  reg     rp_src_stack;
-
-  always @(*) begin
-    rp_mask       = {LANES{1'b0}};
-    rp_kind       = {2 * LANES{1'b0}};
-    rp_stack      = {LANES{1'b0}};
-    rp_explicit   = {LANES{1'b0}};
-    rp_index      = {IDX_W * LANES{1'b0}};
-    rp_used       = {CNT_W{1'b0}};
-    rp_last_vld   = walk_last_vld;
-    rp_last_stack = walk_last_stack;
-    rp_src_stack  = 1'b0;
-    for (rp_walk = 0; rp_walk < LANES; rp_walk = rp_walk + 1) begin
-      if ((rp_walk[CNT_W-1:0] < walk_room) && (rp_used < src_n)) begin
-        rp_src_stack     = bit_at(src_stack, rp_used);
-        rp_mask[rp_walk] = 1'b1;
-        if (cfg_throttle[rp_src_stack] && rp_last_vld && (rp_last_stack == rp_src_stack)) begin
-          rp_kind[2*rp_walk+:2] = BKD_KIND_NOP;
-          rp_last_vld           = 1'b0;
-        end else begin
-          rp_kind[2*rp_walk+:2]          = BKD_KIND_REPLAY;
-          rp_stack[rp_walk]              = rp_src_stack;
-          rp_explicit[rp_walk]           = src_first & (rp_used == {CNT_W{1'b0}});
-          rp_index[IDX_W*rp_walk+:IDX_W] = rp_used[IDX_W-1:0];
-          rp_used                        = rp_used + 1'b1;
-          rp_last_vld                    = 1'b1;
-          rp_last_stack                  = rp_src_stack;
+  // Set bits of a lane vector, summed as a tree
+  function automatic [CNT_W-1:0] count_of;
+    input [LANES-1:0] bits;
+    reg     [CNT_W-1:0] sums     [0:LANES-1];
+    integer             position;
+    integer             span;
+    begin
+      for (position = 0; position < LANES; position = position + 1) begin
+        sums[position] = {{(CNT_W - 1) {1'b0}}, bits[position]};
+      end
+      for (span = 1; span < LANES; span = span * 2) begin
+        for (position = 0; position + span < LANES; position = position + 2 * span) begin
+          sums[position] = sums[position] + sums[position+span];
         end
       end
+      count_of = sums[0];
     end
-  end
+  endfunction
 
-  // --------------------------------------------------------------------------
-  // Stack walk
-  // --------------------------------------------------------------------------
-  // Stack flits by round robin per flit, with a NOP where the only stack with
-  // a flit waiting is throttled and was the last one sent.
-  integer       new_walk;
-  reg     [1:0] new_have;
-  reg     [1:0] new_block;
-  reg     [1:0] new_elig;
-  reg           new_pick;
+  generate
+    if (LANES != 8) begin : g_serial
+      // --------------------------------------------------------------------------
+      // Replay walk
+      // --------------------------------------------------------------------------
+      // Each lane takes the next flit of the source, or a NOP where the flit
+      // would follow its own throttled stack. The walk stops when the credit or
+      // the source runs out, so the lanes stay contiguous.
+      integer rp_walk;
+      reg     rp_src_stack;
 
-  always @(*) begin
-    new_mask       = {LANES{1'b0}};
-    new_kind       = {2 * LANES{1'b0}};
-    new_stack      = {LANES{1'b0}};
-    new_explicit   = {LANES{1'b0}};
-    new_index      = {IDX_W * LANES{1'b0}};
-    new_before     = {CNT_W * LANES{1'b0}};
-    new_taken_0    = {CNT_W{1'b0}};
-    new_taken_1    = {CNT_W{1'b0}};
-    new_total      = {CNT_W{1'b0}};
-    new_last_vld   = walk_last_vld;
-    new_last_stack = walk_last_stack;
-    new_rr_last    = walk_rr_last;
-    new_have       = 2'b00;
-    new_block      = 2'b00;
-    new_elig       = 2'b00;
-    new_pick       = 1'b0;
-    for (new_walk = 0; new_walk < LANES; new_walk = new_walk + 1) begin
-      new_before[CNT_W*new_walk+:CNT_W] = new_total;
-      new_have[0]                       = stack_ok[0] & (new_taken_0 < queued_0);
-      new_have[1]                       = stack_ok[1] & (new_taken_1 < queued_1);
-      new_block[0]                      = cfg_throttle[0] & new_last_vld & ~new_last_stack;
-      new_block[1]                      = cfg_throttle[1] & new_last_vld & new_last_stack;
-      new_elig                          = new_have & ~new_block;
-      new_pick                          = (new_elig == 2'b11) ? ~new_rr_last : new_elig[1];
-      if ((new_walk[CNT_W-1:0] < walk_room) && (new_have != 2'b00)) begin
-        new_mask[new_walk] = 1'b1;
-        if (new_elig == 2'b00) begin
-          new_kind[2*new_walk+:2] = BKD_KIND_NOP;
-          new_last_vld            = 1'b0;
-        end else begin
-          new_kind[2*new_walk+:2] = BKD_KIND_NEW;
-          new_stack[new_walk]     = new_pick;
-          new_explicit[new_walk]  = walk_force_expl & (new_total == {CNT_W{1'b0}});
-          if (new_pick) begin
-            new_index[IDX_W*new_walk+:IDX_W] = new_taken_1[IDX_W-1:0];
-            new_taken_1                      = new_taken_1 + 1'b1;
-          end else begin
-            new_index[IDX_W*new_walk+:IDX_W] = new_taken_0[IDX_W-1:0];
-            new_taken_0                      = new_taken_0 + 1'b1;
+      always @(*) begin
+        rp_mask       = {LANES{1'b0}};
+        rp_kind       = {2 * LANES{1'b0}};
+        rp_stack      = {LANES{1'b0}};
+        rp_explicit   = {LANES{1'b0}};
+        rp_index      = {IDX_W * LANES{1'b0}};
+        rp_used       = {CNT_W{1'b0}};
+        rp_last_vld   = walk_last_vld;
+        rp_last_stack = walk_last_stack;
+        rp_src_stack  = 1'b0;
+        for (rp_walk = 0; rp_walk < LANES; rp_walk = rp_walk + 1) begin
+          if ((rp_walk[CNT_W-1:0] < walk_room) && (rp_used < src_n)) begin
+            rp_src_stack     = bit_at(src_stack, rp_used);
+            rp_mask[rp_walk] = 1'b1;
+            if (cfg_throttle[rp_src_stack] && rp_last_vld && (rp_last_stack == rp_src_stack)) begin
+              rp_kind[2*rp_walk+:2] = BKD_KIND_NOP;
+              rp_last_vld           = 1'b0;
+            end else begin
+              rp_kind[2*rp_walk+:2]          = BKD_KIND_REPLAY;
+              rp_stack[rp_walk]              = rp_src_stack;
+              rp_explicit[rp_walk]           = src_first & (rp_used == {CNT_W{1'b0}});
+              rp_index[IDX_W*rp_walk+:IDX_W] = rp_used[IDX_W-1:0];
+              rp_used                        = rp_used + 1'b1;
+              rp_last_vld                    = 1'b1;
+              rp_last_stack                  = rp_src_stack;
+            end
           end
-          new_total      = new_total + 1'b1;
-          new_last_vld   = 1'b1;
-          new_last_stack = new_pick;
-          new_rr_last    = new_pick;
         end
       end
+
+      // --------------------------------------------------------------------------
+      // Stack walk
+      // --------------------------------------------------------------------------
+      // Stack flits by round robin per flit, with a NOP where the only stack with
+      // a flit waiting is throttled and was the last one sent.
+      integer       new_walk;
+      reg     [1:0] new_have;
+      reg     [1:0] new_block;
+      reg     [1:0] new_elig;
+      reg           new_pick;
+
+      always @(*) begin
+        new_mask       = {LANES{1'b0}};
+        new_kind       = {2 * LANES{1'b0}};
+        new_stack      = {LANES{1'b0}};
+        new_explicit   = {LANES{1'b0}};
+        new_index      = {IDX_W * LANES{1'b0}};
+        new_before     = {CNT_W * LANES{1'b0}};
+        new_taken_0    = {CNT_W{1'b0}};
+        new_taken_1    = {CNT_W{1'b0}};
+        new_total      = {CNT_W{1'b0}};
+        new_last_vld   = walk_last_vld;
+        new_last_stack = walk_last_stack;
+        new_rr_last    = walk_rr_last;
+        new_have       = 2'b00;
+        new_block      = 2'b00;
+        new_elig       = 2'b00;
+        new_pick       = 1'b0;
+        for (new_walk = 0; new_walk < LANES; new_walk = new_walk + 1) begin
+          new_before[CNT_W*new_walk+:CNT_W] = new_total;
+          new_have[0]                       = stack_ok[0] & (new_taken_0 < queued_0);
+          new_have[1]                       = stack_ok[1] & (new_taken_1 < queued_1);
+          new_block[0]                      = cfg_throttle[0] & new_last_vld & ~new_last_stack;
+          new_block[1]                      = cfg_throttle[1] & new_last_vld & new_last_stack;
+          new_elig                          = new_have & ~new_block;
+          new_pick                          = (new_elig == 2'b11) ? ~new_rr_last : new_elig[1];
+          if ((new_walk[CNT_W-1:0] < walk_room) && (new_have != 2'b00)) begin
+            new_mask[new_walk] = 1'b1;
+            if (new_elig == 2'b00) begin
+              new_kind[2*new_walk+:2] = BKD_KIND_NOP;
+              new_last_vld            = 1'b0;
+            end else begin
+              new_kind[2*new_walk+:2] = BKD_KIND_NEW;
+              new_stack[new_walk]     = new_pick;
+              new_explicit[new_walk]  = walk_force_expl & (new_total == {CNT_W{1'b0}});
+              if (new_pick) begin
+                new_index[IDX_W*new_walk+:IDX_W] = new_taken_1[IDX_W-1:0];
+                new_taken_1                      = new_taken_1 + 1'b1;
+              end else begin
+                new_index[IDX_W*new_walk+:IDX_W] = new_taken_0[IDX_W-1:0];
+                new_taken_0                      = new_taken_0 + 1'b1;
+              end
+              new_total      = new_total + 1'b1;
+              new_last_vld   = 1'b1;
+              new_last_stack = new_pick;
+              new_rr_last    = new_pick;
+            end
+          end
+        end
+      end
+
+
+      // One-hot source of each lane
+      integer sel_lane;
+      integer sel_from;
+
+      always @(*) begin
+        rp_sel  = {LANES * LANES{1'b0}};
+        new_sel = {2 * LANES * LANES{1'b0}};
+        for (sel_lane = 0; sel_lane < LANES; sel_lane = sel_lane + 1) begin
+          for (sel_from = 0; sel_from < LANES; sel_from = sel_from + 1) begin
+            rp_sel[LANES*sel_lane+sel_from] = (rp_kind[2*sel_lane+:2] == BKD_KIND_REPLAY) &&
+                (rp_index[IDX_W*sel_lane+:IDX_W] == sel_from[IDX_W-1:0]);
+            new_sel[2*LANES*sel_lane+sel_from] = (new_kind[2*sel_lane+:2] == BKD_KIND_NEW) &&
+                !new_stack[sel_lane] && (new_index[IDX_W*sel_lane+:IDX_W] == sel_from[IDX_W-1:0]);
+            new_sel[2*LANES*sel_lane+LANES+sel_from] =
+                (new_kind[2*sel_lane+:2] == BKD_KIND_NEW) && new_stack[sel_lane] &&
+                (new_index[IDX_W*sel_lane+:IDX_W] == sel_from[IDX_W-1:0]);
+          end
+        end
+      end
+    end else begin : g_prefix
+      // --------------------------------------------------------------------------
+      // Replay walk by prefix counts
+      // --------------------------------------------------------------------------
+      // Eight lanes are too many for a walk in one cycle at 500 MHz. A replayed
+      // flit is preceded by a NOP exactly when it follows its own throttled
+      // stack, which the source order alone decides, so the lane of each flit
+      // is its index plus the NOPs up to it. The carried stack enters through
+      // the first flit only. Counts are summed as trees.
+      integer             flit;
+      integer             lane_at;
+      integer             level;
+      integer             block_at_lane;
+      reg     [LANES-1:0] rp_valid;
+      reg     [LANES-1:0] rp_gap;
+      reg     [LANES-1:0] rp_sent;
+      reg     [LANES-1:0] rp_nop;
+      reg     [  CNT_W:0] rp_gaps       [0:LANES-1];
+      reg     [  CNT_W:0] rp_pos        [0:LANES-1];
+      reg     [  CNT_W:0] rp_room_wide;
+      reg     [LANES-1:0] rp_last_sent;
+
+      always @(*) begin
+        // The lanes bound the walk as the credit does
+        rp_room_wide = (walk_room > LANES_SIZED) ? {1'b0, LANES_SIZED} : {1'b0, walk_room};
+        for (flit = 0; flit < LANES; flit = flit + 1) begin
+          rp_valid[flit] = (flit[CNT_W-1:0] < src_n);
+          if (flit == 0) begin
+            rp_gap[flit] = cfg_throttle[src_stack[0]] & walk_last_vld &
+                (walk_last_stack == src_stack[0]);
+          end else begin
+            rp_gap[flit] = cfg_throttle[src_stack[flit]] & (src_stack[flit-1] == src_stack[flit]);
+          end
+          rp_gaps[flit] = {{CNT_W{1'b0}}, rp_gap[flit]};
+        end
+
+        // Prefix sums of the NOPs, doubling the span at each level
+        for (level = 1; level < LANES; level = level * 2) begin
+          for (flit = LANES - 1; flit >= level; flit = flit - 1) begin
+            rp_gaps[flit] = rp_gaps[flit] + rp_gaps[flit-level];
+          end
+        end
+
+        for (flit = 0; flit < LANES; flit = flit + 1) begin
+          rp_pos[flit]  = flit[CNT_W:0] + rp_gaps[flit];
+          rp_sent[flit] = rp_valid[flit] & (rp_pos[flit] < rp_room_wide);
+          rp_nop[flit]  = rp_valid[flit] & rp_gap[flit] & (rp_pos[flit] <= rp_room_wide);
+        end
+
+        rp_mask     = {LANES{1'b0}};
+        rp_kind     = {2 * LANES{1'b0}};
+        rp_stack    = {LANES{1'b0}};
+        rp_explicit = {LANES{1'b0}};
+        rp_index    = {IDX_W * LANES{1'b0}};
+        rp_sel      = {LANES * LANES{1'b0}};
+        for (flit = 0; flit < LANES; flit = flit + 1) begin
+          for (lane_at = 0; lane_at < LANES; lane_at = lane_at + 1) begin
+            // The data select compares the NOPs ahead with a constant, and the
+            // room check is its last gate
+            rp_sel[LANES*lane_at+flit] = (lane_at >= flit) && rp_valid[flit] &&
+                (rp_gaps[flit] == lane_at[CNT_W:0] - flit[CNT_W:0]) &&
+                (lane_at[CNT_W:0] < rp_room_wide);
+            if (rp_sent[flit] && (rp_pos[flit] == lane_at[CNT_W:0])) begin
+              rp_mask[lane_at]               = 1'b1;
+              rp_kind[2*lane_at+:2]          = BKD_KIND_REPLAY;
+              rp_stack[lane_at]              = src_stack[flit];
+              rp_explicit[lane_at]           = src_first & (flit == 0);
+              rp_index[IDX_W*lane_at+:IDX_W] = flit[IDX_W-1:0];
+            end
+            if (rp_nop[flit] && (rp_pos[flit] == lane_at[CNT_W:0] + 1'b1)) begin
+              rp_mask[lane_at]      = 1'b1;
+              rp_kind[2*lane_at+:2] = BKD_KIND_NOP;
+            end
+          end
+          rp_last_sent[flit] = rp_sent[flit] & ((flit == LANES - 1) || !rp_sent[(flit+1)%LANES]);
+        end
+
+        // A NOP ends the walk when the flit behind it finds no lane
+        rp_used = count_of(rp_sent);
+        rp_last_vld = ((rp_nop & ~rp_sent) != {LANES{1'b0}}) ? 1'b0 : (rp_sent[0] | walk_last_vld);
+        rp_last_stack = rp_sent[0] ? ((rp_last_sent & src_stack) != {LANES{1'b0}}) : walk_last_stack;
+      end
+
+      // --------------------------------------------------------------------------
+      // Stack walk by prefix counts
+      // --------------------------------------------------------------------------
+      // While both stacks hold flits they alternate from the first pick, so the
+      // stream is a run of alternating flits followed by the flits of the stack
+      // with more, each of those behind a NOP when that stack is throttled. The
+      // first pick and the NOP ahead of a lone stack's first flit are the only
+      // decisions that read the carried state.
+      localparam integer TOTAL_W = CNT_W + 1;
+
+      reg  [TOTAL_W-1:0] new_count_0;
+      reg  [TOTAL_W-1:0] new_count_1;
+      reg  [TOTAL_W-1:0] new_count_first;
+      reg  [TOTAL_W-1:0] new_count_other;
+      reg  [TOTAL_W-1:0] new_pairs;
+      reg  [TOTAL_W-1:0] new_run;
+      reg  [TOTAL_W-1:0] new_run_rest;
+      reg  [TOTAL_W-1:0] new_all;
+      reg  [TOTAL_W-1:0] new_gap_from;
+      reg  [TOTAL_W-1:0] new_rest_base;
+      reg  [TOTAL_W-1:0] new_flit_pos     [0:LANES-1];
+      reg  [TOTAL_W-1:0] new_flit_index   [0:LANES-1];
+      reg  [  LANES-1:0] new_flit_stack;
+      reg  [  LANES-1:0] new_flit_sent;
+      reg  [  LANES-1:0] new_flit_nop;
+      reg  [  LANES-1:0] new_flit_gap;
+      reg  [  LANES-1:0] new_flit_last;
+      reg  [TOTAL_W-1:0] new_room_wide;
+      reg                new_both;
+      reg                new_first;
+      reg                new_rest_stack;
+      reg                new_rest_gap;
+      reg                new_lone_gap;
+      reg  [        1:0] new_has;
+
+      // Each count is at most LANES, so the smaller one needs one bit less
+      wire               new_unused_pairs;
+      assign new_unused_pairs = new_pairs[TOTAL_W-1];
+
+      always @(*) begin
+        new_room_wide = rp_room_wide;
+        new_count_0   = stack_ok[0] ? {1'b0, queued_0} : {TOTAL_W{1'b0}};
+        new_count_1   = stack_ok[1] ? {1'b0, queued_1} : {TOTAL_W{1'b0}};
+        new_has       = {new_count_1 != {TOTAL_W{1'b0}}, new_count_0 != {TOTAL_W{1'b0}}};
+        new_both      = (new_has == 2'b11);
+
+        // First pick with both stacks holding flits
+        if (cfg_throttle[0] && walk_last_vld && !walk_last_stack) begin
+          new_first = 1'b1;
+        end else if (cfg_throttle[1] && walk_last_vld && walk_last_stack) begin
+          new_first = 1'b0;
+        end else begin
+          new_first = ~walk_rr_last;
+        end
+
+        new_count_first = new_first ? new_count_1 : new_count_0;
+        new_count_other = new_first ? new_count_0 : new_count_1;
+        new_pairs = (new_count_first < new_count_other) ? new_count_first : new_count_other;
+        new_run = new_both ? {new_pairs[TOTAL_W-2:0], 1'b0} +
+            {{(TOTAL_W - 1) {1'b0}}, new_count_first > new_count_other} : {TOTAL_W{1'b0}};
+        new_rest_stack = new_both ?
+            ((new_count_first > new_count_other) ? new_first : ~new_first) : new_has[1];
+        new_rest_gap = cfg_throttle[new_rest_stack];
+        new_lone_gap = ~new_both & new_rest_gap & walk_last_vld &
+            (walk_last_stack == new_rest_stack);
+        new_all = new_count_0 + new_count_1;
+
+        // Flits of the rest stack carry a NOP from this flit on, and its flits
+        // already sent in the run come ahead of them
+        new_gap_from = (new_run == {TOTAL_W{1'b0}}) ? {{(TOTAL_W - 1) {1'b0}}, 1'b1} : new_run;
+        new_run_rest = (new_rest_stack == new_first) ? (new_run + 1'b1) >> 1 : new_run >> 1;
+        new_rest_base = new_run_rest - new_run;
+
+        for (flit = 0; flit < LANES; flit = flit + 1) begin
+          if (flit[TOTAL_W-1:0] < new_run) begin
+            new_flit_stack[flit] = flit[0] ? ~new_first : new_first;
+            new_flit_index[flit] = flit[TOTAL_W-1:0] >> 1;
+          end else begin
+            new_flit_stack[flit] = new_rest_stack;
+            new_flit_index[flit] = new_rest_base + flit[TOTAL_W-1:0];
+          end
+          new_flit_gap[flit] = (flit[TOTAL_W-1:0] >= new_gap_from) ? new_rest_gap :
+              (flit == 0) & new_lone_gap;
+          new_flit_pos[flit] = flit[TOTAL_W-1:0] + {{CNT_W{1'b0}}, new_lone_gap} +
+              ((new_rest_gap && (flit[TOTAL_W-1:0] >= new_gap_from)) ?
+              flit[TOTAL_W-1:0] + 1'b1 - new_gap_from : {TOTAL_W{1'b0}});
+          new_flit_sent[flit] = (flit[TOTAL_W-1:0] < new_all) &
+              (new_flit_pos[flit] < new_room_wide);
+          new_flit_nop[flit] = (flit[TOTAL_W-1:0] < new_all) & new_flit_gap[flit] &
+              (new_flit_pos[flit] <= new_room_wide);
+        end
+
+        new_mask     = {LANES{1'b0}};
+        new_kind     = {2 * LANES{1'b0}};
+        new_stack    = {LANES{1'b0}};
+        new_explicit = {LANES{1'b0}};
+        new_index    = {IDX_W * LANES{1'b0}};
+        new_sel      = {2 * LANES * LANES{1'b0}};
+        new_total    = count_of(new_flit_sent);
+        new_taken_0  = count_of(new_flit_sent & ~new_flit_stack);
+        new_taken_1  = count_of(new_flit_sent & new_flit_stack);
+
+        // Lanes past the last flit count every flit sent as ahead of them
+        new_before   = {LANES{new_total}};
+        for (flit = 0; flit < LANES; flit = flit + 1) begin
+          for (lane_at = 0; lane_at < LANES; lane_at = lane_at + 1) begin
+            for (block_at_lane = 0; block_at_lane < LANES; block_at_lane = block_at_lane + 1) begin
+              if ((flit[TOTAL_W-1:0] < new_all) &&
+                  (new_flit_pos[flit] == lane_at[TOTAL_W-1:0]) &&
+                  (lane_at[TOTAL_W-1:0] < new_room_wide) &&
+                  (new_flit_index[flit][IDX_W-1:0] == block_at_lane[IDX_W-1:0])) begin
+                new_sel[2*LANES*lane_at+block_at_lane] = new_sel[2*LANES*lane_at+block_at_lane] |
+                    ~new_flit_stack[flit];
+                new_sel[2*LANES*lane_at+LANES+block_at_lane] =
+                    new_sel[2*LANES*lane_at+LANES+block_at_lane] | new_flit_stack[flit];
+              end
+            end
+            if (new_flit_sent[flit] && (new_flit_pos[flit] == lane_at[TOTAL_W-1:0])) begin
+              new_mask[lane_at]                = 1'b1;
+              new_kind[2*lane_at+:2]           = BKD_KIND_NEW;
+              new_stack[lane_at]               = new_flit_stack[flit];
+              new_explicit[lane_at]            = walk_force_expl & (flit == 0);
+              new_index[IDX_W*lane_at+:IDX_W]  = new_flit_index[flit][IDX_W-1:0];
+              new_before[CNT_W*lane_at+:CNT_W] = flit[CNT_W-1:0];
+            end
+            if (new_flit_nop[flit] && (new_flit_pos[flit] == lane_at[TOTAL_W-1:0] + 1'b1)) begin
+              new_mask[lane_at]                = 1'b1;
+              new_kind[2*lane_at+:2]           = BKD_KIND_NOP;
+              new_before[CNT_W*lane_at+:CNT_W] = flit[CNT_W-1:0];
+            end
+          end
+          new_flit_last[flit] = new_flit_sent[flit] &
+              ((flit == LANES - 1) || !new_flit_sent[(flit+1)%LANES]);
+        end
+
+        new_last_vld = ((new_flit_nop & ~new_flit_sent) != {LANES{1'b0}}) ? 1'b0 :
+            (new_flit_sent[0] | walk_last_vld);
+        new_last_stack = new_flit_sent[0] ?
+            ((new_flit_last & new_flit_stack) != {LANES{1'b0}}) : walk_last_stack;
+        new_rr_last = new_flit_sent[0] ? new_last_stack : walk_rr_last;
+      end
     end
-  end
+  endgenerate
 
 endmodule
