@@ -14,6 +14,9 @@ module bkd_front_tb #(
   localparam int BEAT_BITS = S * BKD_BLOCK_BITS;
   localparam int CREDIT_W = (S == 8) ? 4 : 3;
   localparam int LEVEL_W = (S == 8) ? 6 : 5;
+  // 256-byte flit slots of a beat in Format 6
+  localparam int SLOTS = (S == 8) ? 2 : 1;
+  localparam int FLIT_BITS = 4 * BKD_BLOCK_BITS;
 
   // ==========================================================================
   // Options
@@ -29,6 +32,8 @@ module bkd_front_tb #(
   int    drop_rate = 16;
   int    run_drop = 0;
   int    format = 2;
+  int    sparse = 0;
+  int    want_split = 0;
 
   initial begin
     if (!$value$plusargs("NAME=%s", test_name)) test_name = "front";
@@ -42,7 +47,10 @@ module bkd_front_tb #(
     void'($value$plusargs("DROP_RATE=%d", drop_rate));
     void'($value$plusargs("RUN_DROP=%d", run_drop));
     void'($value$plusargs("FORMAT=%d", format));
-    if (format != 2 && (format != 6 || S != 4)) $fatal(1, "FORMAT=6 runs at RDI_BYTES=256 only");
+    void'($value$plusargs("SPARSE=%d", sparse));
+    void'($value$plusargs("WANT_SPLIT=%d", want_split));
+    if (format != 2 && (format != 6 || S < 4))
+      $fatal(1, "FORMAT=6 runs at RDI_BYTES=256 and 512 only");
   end
 
   // ==========================================================================
@@ -310,14 +318,19 @@ module bkd_front_tb #(
         fdi_lp_valid[stack] <= 1'b0;
       end else if (!fdi_lp_valid[stack] || fdi_pl_ready[stack]) begin
         if (fdi_lp_valid[stack] && format == 6) begin
-          // One transfer is one 256-byte flit, its identifier in header bits 7:6
-          if (fdi_lp_data[stack*W+6+:2] == 2'b00) begin
-            dropped[stack]++;
-          end else begin
-            for (int lane = 0; lane < S; lane++) begin
-              expected[stack].push_back('{fdi_lp_data[stack*W+lane*512+:512],
-                                        fdi_lp_data[stack*W+6+:2], stack[0]});
-              offered[stack]++;
+          // A transfer holds one 256-byte flit per valid slot, its identifier
+          // in header bits 7:6
+          for (int slot = 0; slot < SLOTS; slot++) begin
+            if (!fdi_lp_lanes[stack*S+4*slot]) begin
+              // slot not sent
+            end else if (fdi_lp_data[stack*W+slot*FLIT_BITS+6+:2] == 2'b00) begin
+              dropped[stack]++;
+            end else begin
+              for (int block = 0; block < 4; block++) begin
+                expected[stack].push_back('{fdi_lp_data[stack*W+slot*FLIT_BITS+block*512+:512],
+                                          fdi_lp_data[stack*W+slot*FLIT_BITS+6+:2], stack[0]});
+                offered[stack]++;
+              end
             end
           end
         end else if (fdi_lp_valid[stack]) begin
@@ -333,12 +346,18 @@ module bkd_front_tb #(
             end
           end
         end
-        fdi_lp_valid[stack] <= source_on[stack] && ($urandom_range(0, 3) != 0);
+        fdi_lp_valid[stack] <= source_on[stack] && ($urandom_range(
+            0, 3
+        ) != 0) && (sparse == 0 || stack == 0 || $urandom_range(
+            0, sparse
+        ) == 0);
         begin
           int count;
           count = $urandom_range(1, S);
+          // Format 6 at 512 bytes sends slot 0 alone or both slots
+          if (format == 6 && S == 8) count = (count > 4) ? 8 : 4;
           for (int lane = 0; lane < S; lane++) begin
-            fdi_lp_lanes[stack*S+lane] <= (lane < count);
+            fdi_lp_lanes[stack*S+lane] <= (format == 6 && S == 4) || (lane < count);
             fdi_lp_data[stack*W+lane*512+:512] <= {16{$urandom()}};
             fdi_lp_protid[stack*2*S+2*lane+:2] <= ($urandom_range(
                 0, drop_rate
@@ -347,8 +366,10 @@ module bkd_front_tb #(
             ));
           end
           if (format == 6) begin
-            fdi_lp_data[stack*W+6+:2] <= ($urandom_range(0, drop_rate) == 0) ? 2'b00 :
-                2'($urandom_range(1, 3));
+            for (int slot = 0; slot < SLOTS; slot++) begin
+              fdi_lp_data[stack*W+slot*FLIT_BITS+6+:2] <= ($urandom_range(0, drop_rate) == 0) ?
+                  2'b00 : 2'($urandom_range(1, 3));
+            end
           end
         end
       end
@@ -359,7 +380,7 @@ module bkd_front_tb #(
   // Retry buffer model
   // ==========================================================================
   flit_t                 sent_by_seq    [256];
-  logic  [BEAT_BITS-1:0] beat_by_seq    [256];
+  logic  [FLIT_BITS-1:0] flit_by_seq    [256];
   logic                  seq_stored     [256];
   logic  [          7:0] next_q;
   logic  [          7:0] oldest;
@@ -378,7 +399,11 @@ module bkd_front_tb #(
     logic [7:0] seq;
     seq = next_q;
     if (arb_valid_a1 && format == 6) begin
-      if (arb_sof_a1 && arb_kind_a1[1:0] == BKD_KIND_NEW && seq != 8'd0) seq = seq_next(seq);
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (arb_sof_a1 && arb_lanes_a1[4*slot] && arb_kind_a1[8*slot+:2] == BKD_KIND_NEW &&
+            seq != 8'd0)
+          seq = seq_next(seq);
+      end
     end else if (arb_valid_a1) begin
       for (int lane = 0; lane < S; lane++) begin
         if (arb_lanes_a1[lane] && arb_kind_a1[2*lane+:2] == BKD_KIND_NEW && seq != 8'd0)
@@ -388,7 +413,8 @@ module bkd_front_tb #(
     rtx_next_seq = seq;
   end
 
-  // Replay beats of up to S consecutive flits
+  // Replay beats of up to S consecutive flits, or in Format 6 of up to SLOTS
+  // flits in the a1 layout
   always_comb begin
     logic [7:0] seq;
     int         count;
@@ -402,12 +428,19 @@ module bkd_front_tb #(
     count         = (format == 6) ? 1 : (replay_left < S) ? replay_left : S;
     seq           = replay_seq;
     if (format == 6) begin
-      rtx_rp_lanes  = '1;
-      rtx_rp_data   = beat_by_seq[seq];
-      rtx_rp_stack  = {S{sent_by_seq[seq].stack}};
-      rtx_rp_protid = {S{sent_by_seq[seq].protid}};
-      rtx_rp_seq    = {S{seq}};
-      count         = 0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (slot < replay_left || slot == 0) begin
+          rtx_rp_data[slot*FLIT_BITS+:FLIT_BITS] = flit_by_seq[seq];
+          for (int block = 4 * slot; block < 4 * slot + 4; block++) begin
+            rtx_rp_lanes[block]       = 1'b1;
+            rtx_rp_stack[block]       = sent_by_seq[seq].stack;
+            rtx_rp_protid[2*block+:2] = sent_by_seq[seq].protid;
+            rtx_rp_seq[8*block+:8]    = seq;
+          end
+          seq = seq_next(seq);
+        end
+      end
+      count = 0;
     end
     for (int lane = 0; lane < S; lane++) begin
       if (lane < count) begin
@@ -450,10 +483,15 @@ module bkd_front_tb #(
     end else begin
       next_q <= rtx_next_seq;
       if (arb_valid_a1 && format == 6) begin
-        if (arb_sof_a1 && arb_kind_a1[1:0] == BKD_KIND_NEW && arb_seq_a1[7:0] != 8'd0) begin
-          beat_by_seq[arb_seq_a1[7:0]] <= arb_data_a1;
-          sent_by_seq[arb_seq_a1[7:0]] <= '{'0, arb_protid_a1[1:0], arb_stack_a1[0]};
-          seq_stored[arb_seq_a1[7:0]]  <= 1'b1;
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          logic [7:0] seq;
+          seq = arb_seq_a1[32*slot+:8];
+          if (arb_sof_a1 && arb_lanes_a1[4*slot] && arb_kind_a1[8*slot+:2] == BKD_KIND_NEW &&
+              seq != 8'd0) begin
+            flit_by_seq[seq] <= arb_data_a1[slot*FLIT_BITS+:FLIT_BITS];
+            sent_by_seq[seq] <= '{'0, arb_protid_a1[8*slot+:2], arb_stack_a1[4*slot]};
+            seq_stored[seq]  <= 1'b1;
+          end
         end
       end else if (arb_valid_a1) begin
         for (int lane = 0; lane < S; lane++) begin
@@ -475,8 +513,9 @@ module bkd_front_tb #(
       if (arb_rp_take) begin
         int         count;
         logic [7:0] seq;
-        count = (format == 6) ? 1 : (replay_left < S) ? replay_left : S;
-        seq   = replay_seq;
+        count = (format == 6) ? ((replay_left < SLOTS) ? replay_left : SLOTS) :
+            (replay_left < S) ? replay_left : S;
+        seq = replay_seq;
         for (int lane = 0; lane < count; lane++) begin
           replay_expect.push_back(seq);
           seq = seq_next(seq);
@@ -537,7 +576,10 @@ module bkd_front_tb #(
       rxs_good_seq  <= 8'd0;
       rtx_room      <= 1'b0;
     end else begin
-      txp_credit <= credit_full ? CREDIT_W'(S) : (format == 6) ? CREDIT_W'(S * $urandom_range(
+      txp_credit <= credit_full ? CREDIT_W'(S) :
+          (format == 6 && S == 8) ? CREDIT_W'(4 * $urandom_range(
+          0, 2
+      )) : (format == 6) ? CREDIT_W'(S * $urandom_range(
           0, 1
       )) : CREDIT_W'($urandom_range(
           0, S
@@ -634,16 +676,16 @@ module bkd_front_tb #(
             end
             sent_new[stack]++;
           end else if (kind == BKD_KIND_REPLAY && format == 6) begin
-            // One 256-byte flit in the beat
+            // One 256-byte flit in each slot of the beat
             logic [7:0] seq;
-            seq = arb_seq_a1[7:0];
-            if (lane == 0) begin
+            seq = arb_seq_a1[8*lane+:8];
+            if (lane % 4 == 0) begin
               expect_true(replay_expect.size() != 0 && replay_expect[0] == seq, $sformatf(
                           "replay flit %0d out of order", seq));
               if (replay_expect.size() != 0) void'(replay_expect.pop_front());
             end
             expect_true(
-                arb_data_a1[lane*512+:512] == beat_by_seq[seq][lane*512+:512] &&
+                arb_data_a1[lane*512+:512] == flit_by_seq[seq][(lane%4)*512+:512] &&
                         arb_stack_a1[lane] == sent_by_seq[seq].stack,
                 $sformatf("replay flit %0d payload", seq));
           end else if (kind == BKD_KIND_REPLAY) begin
@@ -669,6 +711,61 @@ module bkd_front_tb #(
           implicit_count++;
       end
     end
+  end
+
+  // Throttle over flit positions: each Format 2 lane, or each 256-byte flit
+  // slot. The last stack is kept across beats and pauses and dropped when
+  // dp_run falls.
+  logic last_payload_q;
+  logic last_stack_q;
+  int   throttle_gaps;
+  int   throttled_sent;
+  int   slot_pairs;
+  int   slot_splits;
+
+  // Beats with two flit slots, and replayed pairs split by a NOP
+  always @(posedge lclk) begin
+    if (rst_n && dp_run && arb_valid_a1 && format == 6 && SLOTS == 2 && arb_lanes_a1[4]) begin
+      logic [1:0] first;
+      logic [1:0] second;
+      first  = arb_kind_a1[1:0];
+      second = arb_kind_a1[2*(S/2)+:2];
+      if (first != BKD_KIND_NOP && second != BKD_KIND_NOP) slot_pairs++;
+      if ((first == BKD_KIND_REPLAY && second == BKD_KIND_NOP) ||
+          (first == BKD_KIND_NOP && second == BKD_KIND_REPLAY))
+        slot_splits++;
+    end
+  end
+
+  always @(posedge lclk) begin
+    logic last_payload;
+    logic last_stack;
+    last_payload = last_payload_q;
+    last_stack   = last_stack_q;
+    if (!rst_n || !dp_run) begin
+      last_payload = 1'b0;
+    end else if (arb_valid_a1) begin
+      for (int lane = 0; lane < S; lane++) begin
+        logic [1:0] kind;
+        kind = arb_kind_a1[2*lane+:2];
+        if (arb_lanes_a1[lane] && (format == 2 || (lane % 4 == 0 && arb_sof_a1))) begin
+          if (kind == BKD_KIND_NEW || kind == BKD_KIND_REPLAY) begin
+            if (cfg_throttle[arb_stack_a1[lane]]) begin
+              throttled_sent++;
+              expect_true(!(last_payload && last_stack == arb_stack_a1[lane]), $sformatf(
+                          "throttled stack %0d in two consecutive positions", arb_stack_a1[lane]));
+            end
+            last_payload = 1'b1;
+            last_stack   = arb_stack_a1[lane];
+          end else begin
+            if (last_payload && cfg_throttle[last_stack]) throttle_gaps++;
+            last_payload = 1'b0;
+          end
+        end
+      end
+    end
+    last_payload_q <= last_payload;
+    last_stack_q   <= last_stack;
   end
 
   // ==========================================================================
@@ -719,6 +816,15 @@ module bkd_front_tb #(
     expect_true(replay_expect.size() == 0, "replay flits taken but never sent");
     $display("  replays %0d restarts %0d handshakes %0d PDS %0d implicit %0d", replays, restarts,
              hs_count, pds_count, implicit_count);
+    $display("  throttled flits %0d, NOPs behind a throttled stack %0d", throttled_sent,
+             throttle_gaps);
+    if (throttle != 0) expect_true(throttled_sent > 0, "no flit of a throttled stack sent");
+    if (format == 6 && SLOTS == 2) begin
+      $display("  beats with two flits %0d, replayed pairs split by a NOP %0d", slot_pairs,
+               slot_splits);
+      expect_true(slot_pairs > 0, "no beat with two flits");
+    end
+    if (want_split != 0) expect_true(slot_splits > 0, "no replayed pair split by a NOP");
     if (errors == 0) begin
       $display("BKD_TEST PASS %s", test_name);
     end else begin
