@@ -267,7 +267,11 @@ module bkd_arb_lanes (
   // chosen late, because rtx_replay comes from the replay decision of this
   // cycle. Only the last selection waits for it.
   wire lane_left_any = (lane_left_n_q != {IDX_W{1'b0}});
-  wire [CNT_W-1:0] lane_src_n = lane_left_any ? {{(CNT_W - IDX_W) {1'b0}}, lane_left_n_q} :
+  // The choice of the walk's source reads its own copy of lane_left_any at
+  // eight lanes, because the copy that selects the held data drives over
+  // four thousand muxes
+  wire lane_left_ctl;
+  wire [CNT_W-1:0] lane_src_n = lane_left_ctl ? {{(CNT_W - IDX_W) {1'b0}}, lane_left_n_q} :
       lane_rp_count;
   reg [BEAT_BITS-1:0] lane_left_data_view;
   reg [N-1:0] lane_left_stack_view;
@@ -294,10 +298,10 @@ module bkd_arb_lanes (
   end
 
   wire [BEAT_BITS-1:0] lane_src_data = lane_left_any ? lane_left_data_view : rtx_rp_data;
-  wire [        N-1:0] lane_src_stack = lane_left_any ? lane_left_stack_view : rp_stack_in;
+  wire [        N-1:0] lane_src_stack = lane_left_ctl ? lane_left_stack_view : rp_stack_in;
   wire [      2*N-1:0] lane_src_protid = lane_left_any ? lane_left_protid_view : rp_protid_in;
   wire [      8*N-1:0] lane_src_seq = lane_left_any ? lane_left_seq_view : rp_seq_in;
-  wire                 lane_src_first = ~lane_left_any & rtx_rp_first;
+  wire                 lane_src_first = ~lane_left_ctl & rtx_rp_first;
 
   wire [    CNT_W-1:0] lane_queued                                                            [0:1];
   wire [          1:0] lane_stack_ok;
@@ -372,7 +376,7 @@ module bkd_arb_lanes (
   wire lane_ack_nop = ~rtx_hs & rxs_ack_pend & (lane_ack_hold_q == {HOLD_W{1'b0}});
   wire lane_fill_want = (SLOTS != 0) ? txp_need_fill : rtx_replay & lane_stream_q & lane_dry;
 
-  wire lane_do_replay = lane_left_any | (rtx_replay & rtx_rp_valid & (lane_rp_count != CNT_ZERO));
+  wire lane_do_replay = lane_left_ctl | (rtx_replay & rtx_rp_valid & (lane_rp_count != CNT_ZERO));
   wire lane_do_hs = ~lane_do_replay & lane_hs_want;
   wire lane_do_new = ~lane_do_replay & ~lane_do_hs & ~rtx_replay & ~rtx_hs & rtx_room &
       lane_new_any;
@@ -603,10 +607,22 @@ module bkd_arb_lanes (
 
         assign lane_protid_n[2*lane+:2] = ({2{lane_do_replay}} & lane_rp_pid) |
             ({2{lane_do_new}} & lane_new_pid);
+        // The numbers of the eight NEW positions come from rtx_next_seq
+        // alone, and the lane picks one by the count ahead of it
+        reg     [7:0] lane_new_seq;
+        integer       ahead;
+
+        always @(*) begin
+          lane_new_seq = 8'd0;
+          for (ahead = 0; ahead < N; ahead = ahead + 1) begin
+            lane_new_seq = lane_new_seq |
+                ({8{new_before[CNT_W*lane+:CNT_W] == ahead[CNT_W-1:0]}} &
+                 seq_add(rtx_next_seq, ahead[CNT_W-1:0]));
+          end
+        end
+
         assign lane_seq_n[8*lane+:8] = ({8{lane_do_replay}} & lane_rp_seq) |
-            ({8{new_is_new}} & seq_add(
-            rtx_next_seq, new_before[CNT_W*lane+:CNT_W]
-        ));
+            ({8{new_is_new}} & lane_new_seq);
       end else begin : g_index_fields
         assign lane_protid_n[2*lane+:2] = ({2{rp_is_replay}} & pid_at(
             lane_src_protid, rp_at
@@ -656,7 +672,7 @@ module bkd_arb_lanes (
   assign lane_pds_seq = rtx_next_seq;
   assign lane_send = lane_any | lane_pds;
 
-  assign lane_rp_take = lane_do_replay & ~lane_left_any & (rp_used != CNT_ZERO);
+  assign lane_rp_take = lane_do_replay & ~lane_left_ctl & (rp_used != CNT_ZERO);
   assign lane_restart = (SLOTS == 0) & lane_rp_take & lane_src_first;
 
   wire [CNT_W-1:0] new_taken[0:1];
@@ -689,9 +705,29 @@ module bkd_arb_lanes (
       lane_left_base_q <= {IDX_W{1'b0}};
     end else if (lane_left_load) begin
       lane_left_n_q    <= lane_left_next[IDX_W-1:0];
-      lane_left_base_q <= (lane_left_any ? lane_left_base_q : {IDX_W{1'b0}}) + rp_used[IDX_W-1:0];
+      lane_left_base_q <= (lane_left_ctl ? lane_left_base_q : {IDX_W{1'b0}}) + rp_used[IDX_W-1:0];
     end
   end
+
+  generate
+    if (N == 8) begin : g_left_copy
+      reg lane_left_ctl_q;
+
+      always @(posedge lclk or negedge rst_n) begin
+        if (!rst_n) begin
+          lane_left_ctl_q <= 1'b0;
+        end else if (!cfg_run || !lane_mode) begin
+          lane_left_ctl_q <= 1'b0;
+        end else if (lane_left_load) begin
+          lane_left_ctl_q <= (lane_left_next[IDX_W-1:0] != {IDX_W{1'b0}});
+        end
+      end
+
+      assign lane_left_ctl = lane_left_ctl_q;
+    end else begin : g_left_one
+      assign lane_left_ctl = lane_left_any;
+    end
+  endgenerate
 
   always @(posedge lclk) begin
     if (!lane_left_any) begin

@@ -118,6 +118,20 @@ module bkd_arb_walk (
     end
   endfunction
 
+  // Set bits of a vector that is set from bit 0 up, found from its last one
+  function automatic [CNT_W-1:0] count_prefix;
+    input [LANES-1:0] bits;
+    integer position;
+    begin
+      count_prefix = {CNT_W{1'b0}};
+      for (position = 0; position < LANES; position = position + 1) begin
+        if (bits[position] && (position == LANES - 1 || !bits[(position+1)%LANES])) begin
+          count_prefix = count_prefix | (position[CNT_W-1:0] + 1'b1);
+        end
+      end
+    end
+  endfunction
+
   generate
     if (LANES != 8) begin : g_serial
       // --------------------------------------------------------------------------
@@ -302,14 +316,16 @@ module bkd_arb_walk (
             rp_sel[LANES*lane_at+flit] = (lane_at >= flit) && rp_valid[flit] &&
                 (rp_gaps[flit] == lane_at[CNT_W:0] - flit[CNT_W:0]) &&
                 (lane_at[CNT_W:0] < rp_room_wide);
-            if (rp_sent[flit] && (rp_pos[flit] == lane_at[CNT_W:0])) begin
+            if (rp_sel[LANES*lane_at+flit]) begin
               rp_mask[lane_at]               = 1'b1;
               rp_kind[2*lane_at+:2]          = BKD_KIND_REPLAY;
               rp_stack[lane_at]              = src_stack[flit];
               rp_explicit[lane_at]           = src_first & (flit == 0);
               rp_index[IDX_W*lane_at+:IDX_W] = flit[IDX_W-1:0];
             end
-            if (rp_nop[flit] && (rp_pos[flit] == lane_at[CNT_W:0] + 1'b1)) begin
+            if ((lane_at + 1 >= flit) && rp_valid[flit] && rp_gap[flit] &&
+                (rp_gaps[flit] == lane_at[CNT_W:0] + 1'b1 - flit[CNT_W:0]) &&
+                (lane_at[CNT_W:0] < rp_room_wide)) begin
               rp_mask[lane_at]      = 1'b1;
               rp_kind[2*lane_at+:2] = BKD_KIND_NOP;
             end
@@ -318,7 +334,7 @@ module bkd_arb_walk (
         end
 
         // A NOP ends the walk when the flit behind it finds no lane
-        rp_used = count_of(rp_sent);
+        rp_used = count_prefix(rp_sent);
         rp_last_vld = ((rp_nop & ~rp_sent) != {LANES{1'b0}}) ? 1'b0 : (rp_sent[0] | walk_last_vld);
         rp_last_stack = rp_sent[0] ? ((rp_last_sent & src_stack) != {LANES{1'b0}}) : walk_last_stack;
       end
@@ -421,7 +437,7 @@ module bkd_arb_walk (
         new_explicit = {LANES{1'b0}};
         new_index    = {IDX_W * LANES{1'b0}};
         new_sel      = {2 * LANES * LANES{1'b0}};
-        new_total    = count_of(new_flit_sent);
+        new_total    = count_prefix(new_flit_sent);
         new_taken_0  = count_of(new_flit_sent & ~new_flit_stack);
         new_taken_1  = count_of(new_flit_sent & new_flit_stack);
 
