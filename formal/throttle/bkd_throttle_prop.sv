@@ -39,6 +39,8 @@ module bkd_throttle_prop #(
     input logic [ LEVEL_W-1:0] txp_level
 );
 
+  // Blocks a transmit queue can offer: 8, or 16 at 512 bytes
+  localparam logic [4:0] QUEUE_MAX = (S == 8) ? 5'd16 : 5'd8;
   localparam logic [1:0] KIND_NEW = 2'b01;
   localparam logic [1:0] KIND_REPLAY = 2'b10;
 
@@ -141,7 +143,7 @@ module bkd_throttle_prop #(
     assume (cfg_fmt >= 3'd3 && cfg_fmt <= 3'd6);
 `endif
     assume (txp_credit <= CREDIT_W'(S));
-    assume (txq_count[4:0] <= 5'(2 * S) && txq_count[9:5] <= 5'(2 * S));
+    assume (txq_count[4:0] <= QUEUE_MAX && txq_count[9:5] <= QUEUE_MAX);
   end
 
   // ==========================================================================
