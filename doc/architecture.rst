@@ -171,7 +171,7 @@ gate after registers because rxq_wr is the bkd_rxseq register itself.
 
 bkd_arb registers one beat per cycle onto the a1 bus, which feeds bkd_txfmt and the retry buffer
 write. Its fields are listed below. Per-lane fields are equal in every lane and beat of a 256-byte
-flit, and consumers read lane 0.
+flit, and consumers read lane 0 (lanes 0 and 4 at S = 8).
 
 =================  ===========================================================================
 Signal             Meaning
@@ -179,7 +179,7 @@ Signal             Meaning
 arb_valid_a1       a beat is present
 arb_lanes_a1       valid lanes. All ones in the 256-byte formats, one flit per lane in Format 2
 arb_data_a1        beat data
-arb_sof_a1/eof_a1  first and last beat of a flit (both set in Format 2 and at S = 4)
+arb_sof_a1/eof_a1  first and last beat of a flit (both set in Format 2 and at S = 4 and 8)
 arb_kind_a1        per lane: NEW payload (takes a number), REPLAY, or NOP
 arb_seq_a1         per lane: the number (NEW from rtx_next_seq plus the NEW lanes ahead of it,
                    REPLAY from the buffer, 0 for a NOP)
@@ -189,10 +189,13 @@ arb_stack_a1       per lane: stack of a payload flit
 arb_protid_a1      per lane: protocol identifier (Format 2), header B0[7:6] otherwise
 =================  ===========================================================================
 
-A 256-byte flit occupies 4/S consecutive beats with no gap. The selection priority per flit is
-replay beats, then a handshake NOP, then stack flits by round robin with the throttle, then a NOP
-carrying a pending Ack or Nak, then a fill NOP. arb_rp_take pulses when the arbiter consumes the
-current replay beat. The Format 2 lane selection is in ``bkd_arb_lanes``. A fill NOP is sent during
+A 256-byte flit occupies 4/S consecutive beats with no gap up to S = 4, and at S = 8 a beat holds
+one or two flits (section 4.10). The selection priority per flit is replay beats, then a handshake
+NOP, then stack flits by round robin with the throttle, then a NOP carrying a pending Ack or Nak,
+then a fill NOP. arb_rp_take pulses when the arbiter consumes the current replay beat. The Format
+2 lane selection is in ``bkd_arb_lanes``, and its per-lane replay and stack walks are in
+``bkd_arb_walk``. At S = 8 a second instance of ``bkd_arb_lanes`` selects the two flit slots of the
+256-byte formats. A fill NOP is sent during
 the sequence-number handshake too. A handshake that runs past its timeout while a Retrain waits
 can meet a parity group, and a handshake NOP would otherwise stay in the packer residue until the
 next one pushed it out.
@@ -743,7 +746,15 @@ apart.
   four lanes of a slot, and consumers read lanes 0 and 4. Each slot is NEW, REPLAY or NOP, a NEW
   flit in slot 1 takes rtx_next_seq plus the NEW flits ahead of it, and a beat never holds both
   NEW and REPLAY flits. Round robin, throttle and Ack/Nak placement run per slot in stream order
-  (interface specification, section 13.1). txp_credit is 0, 4 or 8 in these formats.
+  (interface specification, section 13.1). txp_credit is 0, 4 or 8 in these formats. The slots
+  are two lanes of four blocks each in a second instance of ``bkd_arb_lanes``, so they follow the
+  Format 2 lane rules: a replay beat is taken whole, its second flit is held in the arbiter where
+  the throttle or the credit leaves no slot for it and is sent in slot 0 of a later beat, and a
+  handshake NOP, an Ack NOP and a fill NOP (on txp_need_fill) each take slot 0 alone. The slots
+  send no PDS and no restart, and txq_pop is 0, 4 or 8. In Format 2 the eight-lane walks place
+  each flit at its index plus the NOPs ahead of it, counted by prefix sums, and drive the data
+  muxes by one-hot selects. The packer level meets a bound made from registers, and the lane
+  fields load in every cycle of these modes, so a1 fields are zero in a beat with no lane.
 * bkd_retx. The buffer has eight banks of ceil(RETRY_DEPTH/2) rows, block g of the stream in bank
   g mod 8, so flit k of the 256-byte formats takes banks 0 to 3 when k is even and 4 to 7 when it
   is odd, in row k/2 rounded down. The flit index wraps at 2*ceil(RETRY_DEPTH/2), so the two flits
