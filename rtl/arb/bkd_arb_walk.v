@@ -340,14 +340,17 @@ module bkd_arb_walk (
       end
 
       // --------------------------------------------------------------------------
-      // Stack walk by prefix counts
+      // Stack walk by lane
       // --------------------------------------------------------------------------
       // While both stacks hold flits they alternate from the first pick, so the
-      // stream is a run of alternating flits followed by the flits of the stack
-      // with more, each of those behind a NOP when that stack is throttled. The
-      // first pick and the NOP ahead of a lone stack's first flit are the only
-      // decisions that read the carried state.
+      // lanes hold a run of alternating flits followed by the flits of the
+      // stack with more, which alternate with NOPs when that stack is
+      // throttled. Each lane is decided by comparing its own number with a few
+      // sums of the two queue counts. The first pick and the NOP ahead of a
+      // lone stack's first flit are the only decisions that read the carried
+      // state.
       localparam integer TOTAL_W = CNT_W + 1;
+      localparam integer TWICE_W = TOTAL_W + 1;
 
       reg  [TOTAL_W-1:0] new_count_0;
       reg  [TOTAL_W-1:0] new_count_1;
@@ -355,35 +358,40 @@ module bkd_arb_walk (
       reg  [TOTAL_W-1:0] new_count_other;
       reg  [TOTAL_W-1:0] new_pairs;
       reg  [TOTAL_W-1:0] new_run;
-      reg  [TOTAL_W-1:0] new_run_rest;
       reg  [TOTAL_W-1:0] new_all;
-      reg  [TOTAL_W-1:0] new_gap_from;
-      reg  [TOTAL_W-1:0] new_rest_base;
-      reg  [TOTAL_W-1:0] new_flit_pos     [0:LANES-1];
-      reg  [TOTAL_W-1:0] new_flit_index   [0:LANES-1];
-      reg  [  LANES-1:0] new_flit_stack;
-      reg  [  LANES-1:0] new_flit_sent;
-      reg  [  LANES-1:0] new_flit_nop;
-      reg  [  LANES-1:0] new_flit_gap;
-      reg  [  LANES-1:0] new_flit_last;
-      reg  [TOTAL_W-1:0] new_room_wide;
+      reg  [TOTAL_W-1:0] new_run_other;
+      reg  [TWICE_W-1:0] new_rest_end;
+      reg  [TOTAL_W-1:0] new_lane_num;
+      reg  [TOTAL_W-1:0] new_order;
+      reg  [TOTAL_W-1:0] new_index_at;
+      reg  [  LANES-1:0] new_lane_new;
+      reg  [  LANES-1:0] new_lane_nop;
+      reg  [  LANES-1:0] new_lane_stack;
+      reg  [  LANES-1:0] new_later_new;
+      reg  [  LANES-1:0] new_last_new;
+      reg  [  LANES-1:0] new_last_lane;
       reg                new_both;
       reg                new_first;
       reg                new_rest_stack;
       reg                new_rest_gap;
+      reg                new_nop_first;
       reg                new_lone_gap;
+      reg                new_flit_late;
+      reg                new_in_run;
+      reg                new_rest_flit;
+      reg                new_taken;
       reg  [        1:0] new_has;
 
-      // Each count is at most LANES, so the smaller one needs one bit less
+      // Each count is at most LANES, so the smaller one needs one bit less,
+      // and a stack offers at most LANES blocks
       wire               new_unused_pairs;
-      assign new_unused_pairs = new_pairs[TOTAL_W-1];
+      assign new_unused_pairs = ^{new_pairs[TOTAL_W-1], new_index_at[TOTAL_W-1:IDX_W]};
 
       always @(*) begin
-        new_room_wide = rp_room_wide;
-        new_count_0   = stack_ok[0] ? {1'b0, queued_0} : {TOTAL_W{1'b0}};
-        new_count_1   = stack_ok[1] ? {1'b0, queued_1} : {TOTAL_W{1'b0}};
-        new_has       = {new_count_1 != {TOTAL_W{1'b0}}, new_count_0 != {TOTAL_W{1'b0}}};
-        new_both      = (new_has == 2'b11);
+        new_count_0 = stack_ok[0] ? {1'b0, queued_0} : {TOTAL_W{1'b0}};
+        new_count_1 = stack_ok[1] ? {1'b0, queued_1} : {TOTAL_W{1'b0}};
+        new_has     = {new_count_1 != {TOTAL_W{1'b0}}, new_count_0 != {TOTAL_W{1'b0}}};
+        new_both    = (new_has == 2'b11);
 
         // First pick with both stacks holding flits
         if (cfg_throttle[0] && walk_last_vld && !walk_last_stack) begin
@@ -404,81 +412,83 @@ module bkd_arb_walk (
         new_rest_gap = cfg_throttle[new_rest_stack];
         new_lone_gap = ~new_both & new_rest_gap & walk_last_vld &
             (walk_last_stack == new_rest_stack);
+        // Behind the run the rest follows its own stack, so a throttled rest
+        // starts with a NOP, and so does a lone stack that was sent last. With
+        // the rest throttled, a rest flit is late by one lane unless it leads.
+        new_nop_first = new_both ? new_rest_gap : new_lone_gap;
+        new_flit_late = ~new_nop_first;
         new_all = new_count_0 + new_count_1;
+        new_run_other = (new_rest_stack == new_first) ? new_run >> 1 : (new_run + 1'b1) >> 1;
+        new_rest_end = {new_all, 1'b0} - {1'b0, new_run};
 
-        // Flits of the rest stack carry a NOP from this flit on, and its flits
-        // already sent in the run come ahead of them
-        new_gap_from = (new_run == {TOTAL_W{1'b0}}) ? {{(TOTAL_W - 1) {1'b0}}, 1'b1} : new_run;
-        new_run_rest = (new_rest_stack == new_first) ? (new_run + 1'b1) >> 1 : new_run >> 1;
-        new_rest_base = new_run_rest - new_run;
-
-        for (flit = 0; flit < LANES; flit = flit + 1) begin
-          if (flit[TOTAL_W-1:0] < new_run) begin
-            new_flit_stack[flit] = flit[0] ? ~new_first : new_first;
-            new_flit_index[flit] = flit[TOTAL_W-1:0] >> 1;
-          end else begin
-            new_flit_stack[flit] = new_rest_stack;
-            new_flit_index[flit] = new_rest_base + flit[TOTAL_W-1:0];
-          end
-          new_flit_gap[flit] = (flit[TOTAL_W-1:0] >= new_gap_from) ? new_rest_gap :
-              (flit == 0) & new_lone_gap;
-          new_flit_pos[flit] = flit[TOTAL_W-1:0] + {{CNT_W{1'b0}}, new_lone_gap} +
-              ((new_rest_gap && (flit[TOTAL_W-1:0] >= new_gap_from)) ?
-              flit[TOTAL_W-1:0] + 1'b1 - new_gap_from : {TOTAL_W{1'b0}});
-          new_flit_sent[flit] = (flit[TOTAL_W-1:0] < new_all) &
-              (new_flit_pos[flit] < new_room_wide);
-          new_flit_nop[flit] = (flit[TOTAL_W-1:0] < new_all) & new_flit_gap[flit] &
-              (new_flit_pos[flit] <= new_room_wide);
-        end
-
-        new_mask     = {LANES{1'b0}};
-        new_kind     = {2 * LANES{1'b0}};
-        new_stack    = {LANES{1'b0}};
+        new_mask = {LANES{1'b0}};
+        new_kind = {2 * LANES{1'b0}};
+        new_stack = {LANES{1'b0}};
         new_explicit = {LANES{1'b0}};
-        new_index    = {IDX_W * LANES{1'b0}};
-        new_sel      = {2 * LANES * LANES{1'b0}};
-        new_total    = count_prefix(new_flit_sent);
-        new_taken_0  = count_of(new_flit_sent & ~new_flit_stack);
-        new_taken_1  = count_of(new_flit_sent & new_flit_stack);
-
-        // Lanes past the last flit count every flit sent as ahead of them
-        new_before   = {LANES{new_total}};
-        for (flit = 0; flit < LANES; flit = flit + 1) begin
-          for (lane_at = 0; lane_at < LANES; lane_at = lane_at + 1) begin
+        new_index = {IDX_W * LANES{1'b0}};
+        new_sel = {2 * LANES * LANES{1'b0}};
+        new_before = {CNT_W * LANES{1'b0}};
+        for (lane_at = 0; lane_at < LANES; lane_at = lane_at + 1) begin
+          new_lane_num = lane_at[TOTAL_W-1:0];
+          new_in_run = (new_lane_num < new_run);
+          new_rest_flit = ~new_rest_gap | ((new_lane_num[0] ^ new_run[0]) == new_nop_first);
+          new_order     = (new_in_run || !new_rest_gap) ? new_lane_num :
+              (new_lane_num + new_run + {{(TOTAL_W - 1) {1'b0}}, new_flit_late}) >> 1;
+          new_taken     = (new_lane_num < rp_room_wide) & (new_in_run | (new_rest_gap ?
+              ({1'b0, new_lane_num} + {{(TWICE_W - 1) {1'b0}}, new_flit_late} < new_rest_end) :
+              (new_lane_num < new_all)));
+          new_lane_new[lane_at] = new_taken & (new_in_run | new_rest_flit);
+          new_lane_nop[lane_at] = new_taken & ~new_in_run & ~new_rest_flit;
+          new_lane_stack[lane_at] = new_in_run ? (new_lane_num[0] ^ new_first) : new_rest_stack;
+          if (new_in_run) begin
+            new_index_at = new_lane_num >> 1;
+          end else if (new_rest_gap) begin
+            new_index_at = (new_lane_num + {{(TOTAL_W - 1) {1'b0}}, new_run[0]} +
+                {{(TOTAL_W - 1) {1'b0}}, new_flit_late}) >> 1;
+          end else begin
+            new_index_at = new_lane_num - new_run_other;
+          end
+          if (new_taken) begin
+            new_mask[lane_at]                = 1'b1;
+            new_kind[2*lane_at+:2]           = new_lane_new[lane_at] ? BKD_KIND_NEW : BKD_KIND_NOP;
+            new_before[CNT_W*lane_at+:CNT_W] = new_order[CNT_W-1:0];
+          end
+          if (new_lane_new[lane_at]) begin
+            new_stack[lane_at]              = new_lane_stack[lane_at];
+            new_explicit[lane_at]           = walk_force_expl & (new_order == {TOTAL_W{1'b0}});
+            new_index[IDX_W*lane_at+:IDX_W] = new_index_at[IDX_W-1:0];
             for (block_at_lane = 0; block_at_lane < LANES; block_at_lane = block_at_lane + 1) begin
-              if ((flit[TOTAL_W-1:0] < new_all) &&
-                  (new_flit_pos[flit] == lane_at[TOTAL_W-1:0]) &&
-                  (lane_at[TOTAL_W-1:0] < new_room_wide) &&
-                  (new_flit_index[flit][IDX_W-1:0] == block_at_lane[IDX_W-1:0])) begin
-                new_sel[2*LANES*lane_at+block_at_lane] = new_sel[2*LANES*lane_at+block_at_lane] |
-                    ~new_flit_stack[flit];
-                new_sel[2*LANES*lane_at+LANES+block_at_lane] =
-                    new_sel[2*LANES*lane_at+LANES+block_at_lane] | new_flit_stack[flit];
+              if (new_index_at[IDX_W-1:0] == block_at_lane[IDX_W-1:0]) begin
+                new_sel[2*LANES*lane_at+block_at_lane]       = ~new_lane_stack[lane_at];
+                new_sel[2*LANES*lane_at+LANES+block_at_lane] = new_lane_stack[lane_at];
               end
             end
-            if (new_flit_sent[flit] && (new_flit_pos[flit] == lane_at[TOTAL_W-1:0])) begin
-              new_mask[lane_at]                = 1'b1;
-              new_kind[2*lane_at+:2]           = BKD_KIND_NEW;
-              new_stack[lane_at]               = new_flit_stack[flit];
-              new_explicit[lane_at]            = walk_force_expl & (flit == 0);
-              new_index[IDX_W*lane_at+:IDX_W]  = new_flit_index[flit][IDX_W-1:0];
-              new_before[CNT_W*lane_at+:CNT_W] = flit[CNT_W-1:0];
-            end
-            if (new_flit_nop[flit] && (new_flit_pos[flit] == lane_at[TOTAL_W-1:0] + 1'b1)) begin
-              new_mask[lane_at]                = 1'b1;
-              new_kind[2*lane_at+:2]           = BKD_KIND_NOP;
-              new_before[CNT_W*lane_at+:CNT_W] = flit[CNT_W-1:0];
-            end
           end
-          new_flit_last[flit] = new_flit_sent[flit] &
-              ((flit == LANES - 1) || !new_flit_sent[(flit+1)%LANES]);
         end
 
-        new_last_vld = ((new_flit_nop & ~new_flit_sent) != {LANES{1'b0}}) ? 1'b0 :
-            (new_flit_sent[0] | walk_last_vld);
-        new_last_stack = new_flit_sent[0] ?
-            ((new_flit_last & new_flit_stack) != {LANES{1'b0}}) : walk_last_stack;
-        new_rr_last = new_flit_sent[0] ? new_last_stack : walk_rr_last;
+        new_total   = count_of(new_lane_new);
+        new_taken_0 = count_of(new_lane_new & ~new_lane_stack);
+        new_taken_1 = count_of(new_lane_new & new_lane_stack);
+
+        // Lanes past the last one taken count every flit sent as ahead of them
+        for (lane_at = 0; lane_at < LANES; lane_at = lane_at + 1) begin
+          if (!new_mask[lane_at]) begin
+            new_before[CNT_W*lane_at+:CNT_W] = new_total;
+          end
+        end
+
+        // The last lane taken decides the state handed to the next beat
+        new_later_new = {LANES{1'b0}};
+        for (lane_at = LANES - 2; lane_at >= 0; lane_at = lane_at - 1) begin
+          new_later_new[lane_at] = new_later_new[lane_at+1] | new_lane_new[lane_at+1];
+        end
+        new_last_new = new_lane_new & ~new_later_new;
+        new_last_lane = new_mask & ~(new_mask >> 1);
+        new_last_vld  = (new_mask == {LANES{1'b0}}) ? walk_last_vld :
+            ((new_last_lane & new_lane_nop) == {LANES{1'b0}});
+        new_last_stack = (new_lane_new == {LANES{1'b0}}) ? walk_last_stack :
+            ((new_last_new & new_lane_stack) != {LANES{1'b0}});
+        new_rr_last = (new_lane_new == {LANES{1'b0}}) ? walk_rr_last : new_last_stack;
       end
     end
   endgenerate
