@@ -25,6 +25,7 @@ w512_f2   b512f2   prove
 w256_f2   b256f2   prove
 w128_f2   b128f2   prove
 w64_f2    b64f2    prove
+e8_walk   walk     prove
 c512_flit b512flit cover
 c256_flit b256flit cover
 c64_flit  b64flit  cover
@@ -51,9 +52,13 @@ b64f2:    read_slang -D BKD_FMT2 -G RDI_BYTES=64 -I rtl/include --top bkd_thrott
 b128f2:   read_slang -D BKD_FMT2 -G RDI_BYTES=128 -I rtl/include --top bkd_throttle_prop rtl/common/*.v rtl/arb/*.v formal/throttle/bkd_throttle_prop.sv
 b512f2:   read_slang -D BKD_FMT2 -G RDI_BYTES=512 -I rtl/include --top bkd_throttle_prop rtl/common/*.v rtl/arb/*.v formal/throttle/bkd_throttle_prop.sv
 b256f2:   read_slang -D BKD_FMT2 -G RDI_BYTES=256 -I rtl/include --top bkd_throttle_prop rtl/common/*.v rtl/arb/*.v formal/throttle/bkd_throttle_prop.sv
-prep -flatten -top bkd_throttle_prop
+walk:     exec -- sh -c "sed -e 's/^module bkd_arb_walk /module bkd_arb_walk_serial /' -e 's/if (LANES != 8) begin : g_serial/if (1) begin : g_serial/' rtl/arb/bkd_arb_walk.v > walk_serial.v && grep -q 'if (1) begin : g_serial' walk_serial.v"
+walk:     read_slang -I rtl/include --top bkd_walk_equiv rtl/arb/bkd_arb_walk.v walk_serial.v formal/throttle/bkd_walk_equiv.sv
+~walk:    prep -flatten -top bkd_throttle_prop
+walk:     prep -flatten -top bkd_walk_equiv
 setundef -undriven -anyseq
 
 [files]
 rtl                                  rtl
 formal/throttle/bkd_throttle_prop.sv formal/throttle/bkd_throttle_prop.sv
+formal/throttle/bkd_walk_equiv.sv    formal/throttle/bkd_walk_equiv.sv
