@@ -129,6 +129,25 @@ module bkd_arb_lanes (
     end
   endfunction
 
+  // As seq_add, with both sums formed at once so the wrap only selects one
+  function automatic [7:0] seq_after;
+    input [7:0] base;
+    input [CNT_W-1:0] step;
+    reg [8:0] sum;
+    reg [7:0] sum_next;
+    begin
+      sum      = {1'b0, base} + {{(9 - CNT_W) {1'b0}}, step};
+      sum_next = base + {{(8 - CNT_W) {1'b0}}, step} + 8'd1;
+      if (base == 8'd0) begin
+        seq_after = 8'd0;
+      end else if (sum[8]) begin
+        seq_after = sum_next;
+      end else begin
+        seq_after = sum[7:0];
+      end
+    end
+  endfunction
+
   // Data, number and identifier of a lane picked by index
   function automatic [LANE_BITS-1:0] block_at;
     input [N*LANE_BITS-1:0] blocks;
@@ -617,7 +636,7 @@ module bkd_arb_lanes (
           for (ahead = 0; ahead < N; ahead = ahead + 1) begin
             lane_new_seq = lane_new_seq |
                 ({8{new_before[CNT_W*lane+:CNT_W] == ahead[CNT_W-1:0]}} &
-                 seq_add(rtx_next_seq, ahead[CNT_W-1:0]));
+                 seq_after(rtx_next_seq, ahead[CNT_W-1:0]));
           end
         end
 

@@ -350,17 +350,17 @@ module bkd_arb_walk (
       // lone stack's first flit are the only decisions that read the carried
       // state.
       localparam integer TOTAL_W = CNT_W + 1;
-      localparam integer TWICE_W = TOTAL_W + 1;
 
       reg  [TOTAL_W-1:0] new_count_0;
       reg  [TOTAL_W-1:0] new_count_1;
-      reg  [TOTAL_W-1:0] new_count_first;
-      reg  [TOTAL_W-1:0] new_count_other;
-      reg  [TOTAL_W-1:0] new_pairs;
-      reg  [TOTAL_W-1:0] new_run;
+      reg  [TOTAL_W-1:0] new_least;
+      reg  [TOTAL_W-1:0] new_most;
+      reg  [TOTAL_W-1:0] new_run_least;
       reg  [TOTAL_W-1:0] new_all;
-      reg  [TOTAL_W-1:0] new_run_other;
-      reg  [TWICE_W-1:0] new_rest_end;
+      reg  [TOTAL_W-1:0] new_half;
+      reg                new_more_0;
+      reg                new_more_1;
+      reg                new_extra;
       reg  [TOTAL_W-1:0] new_lane_num;
       reg  [TOTAL_W-1:0] new_order;
       reg  [TOTAL_W-1:0] new_index_at;
@@ -382,10 +382,9 @@ module bkd_arb_walk (
       reg                new_taken;
       reg  [        1:0] new_has;
 
-      // Each count is at most LANES, so the smaller one needs one bit less,
-      // and a stack offers at most LANES blocks
-      wire               new_unused_pairs;
-      assign new_unused_pairs = ^{new_pairs[TOTAL_W-1], new_index_at[TOTAL_W-1:IDX_W]};
+      // A stack offers at most LANES blocks
+      wire               new_unused_index;
+      assign new_unused_index = ^new_index_at[TOTAL_W-1:IDX_W];
 
       always @(*) begin
         new_count_0 = stack_ok[0] ? {1'b0, queued_0} : {TOTAL_W{1'b0}};
@@ -402,13 +401,15 @@ module bkd_arb_walk (
           new_first = ~walk_rr_last;
         end
 
-        new_count_first = new_first ? new_count_1 : new_count_0;
-        new_count_other = new_first ? new_count_0 : new_count_1;
-        new_pairs = (new_count_first < new_count_other) ? new_count_first : new_count_other;
-        new_run = new_both ? {new_pairs[TOTAL_W-2:0], 1'b0} +
-            {{(TOTAL_W - 1) {1'b0}}, new_count_first > new_count_other} : {TOTAL_W{1'b0}};
-        new_rest_stack = new_both ?
-            ((new_count_first > new_count_other) ? new_first : ~new_first) : new_has[1];
+        // The run holds the smaller count from each stack, and one more of the
+        // first pick when it has more. Its length is 2*least+extra.
+        new_more_0 = (new_count_0 > new_count_1);
+        new_more_1 = (new_count_1 > new_count_0);
+        new_least = new_more_0 ? new_count_1 : new_count_0;
+        new_most = new_more_0 ? new_count_0 : new_count_1;
+        new_extra = new_both & (new_first ? new_more_1 : new_more_0);
+        new_run_least = new_both ? new_least : {TOTAL_W{1'b0}};
+        new_rest_stack = new_both ? (new_extra ? new_first : ~new_first) : new_has[1];
         new_rest_gap = cfg_throttle[new_rest_stack];
         new_lone_gap = ~new_both & new_rest_gap & walk_last_vld &
             (walk_last_stack == new_rest_stack);
@@ -418,8 +419,6 @@ module bkd_arb_walk (
         new_nop_first = new_both ? new_rest_gap : new_lone_gap;
         new_flit_late = ~new_nop_first;
         new_all = new_count_0 + new_count_1;
-        new_run_other = (new_rest_stack == new_first) ? new_run >> 1 : (new_run + 1'b1) >> 1;
-        new_rest_end = {new_all, 1'b0} - {1'b0, new_run};
 
         new_mask = {LANES{1'b0}};
         new_kind = {2 * LANES{1'b0}};
@@ -429,24 +428,26 @@ module bkd_arb_walk (
         new_sel = {2 * LANES * LANES{1'b0}};
         new_before = {CNT_W * LANES{1'b0}};
         for (lane_at = 0; lane_at < LANES; lane_at = lane_at + 1) begin
+          // Each comparison below sets a count against a number fixed by the
+          // lane and two bits
           new_lane_num = lane_at[TOTAL_W-1:0];
-          new_in_run = (new_lane_num < new_run);
-          new_rest_flit = ~new_rest_gap | ((new_lane_num[0] ^ new_run[0]) == new_nop_first);
-          new_order     = (new_in_run || !new_rest_gap) ? new_lane_num :
-              (new_lane_num + new_run + {{(TOTAL_W - 1) {1'b0}}, new_flit_late}) >> 1;
-          new_taken     = (new_lane_num < rp_room_wide) & (new_in_run | (new_rest_gap ?
-              ({1'b0, new_lane_num} + {{(TWICE_W - 1) {1'b0}}, new_flit_late} < new_rest_end) :
-              (new_lane_num < new_all)));
+          new_in_run = new_both & (new_extra ? (((new_lane_num + 1'b1) >> 1) <= new_least) :
+              ((new_lane_num >> 1) < new_least));
+          new_rest_flit = ~new_rest_gap | ((new_lane_num[0] ^ new_extra) == new_nop_first);
+          new_half = (new_lane_num + {{(TOTAL_W - 1) {1'b0}}, new_extra} +
+              {{(TOTAL_W - 1) {1'b0}}, new_flit_late}) >> 1;
+          new_order = (new_in_run || !new_rest_gap) ? new_lane_num : new_run_least + new_half;
+          new_taken = (new_lane_num < rp_room_wide) &
+              (new_in_run | (new_rest_gap ? (new_half < new_most) : (new_lane_num < new_all)));
           new_lane_new[lane_at] = new_taken & (new_in_run | new_rest_flit);
           new_lane_nop[lane_at] = new_taken & ~new_in_run & ~new_rest_flit;
           new_lane_stack[lane_at] = new_in_run ? (new_lane_num[0] ^ new_first) : new_rest_stack;
           if (new_in_run) begin
             new_index_at = new_lane_num >> 1;
           end else if (new_rest_gap) begin
-            new_index_at = (new_lane_num + {{(TOTAL_W - 1) {1'b0}}, new_run[0]} +
-                {{(TOTAL_W - 1) {1'b0}}, new_flit_late}) >> 1;
+            new_index_at = new_half;
           end else begin
-            new_index_at = new_lane_num - new_run_other;
+            new_index_at = new_lane_num - new_run_least;
           end
           if (new_taken) begin
             new_mask[lane_at]                = 1'b1;
