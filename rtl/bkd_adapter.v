@@ -150,7 +150,7 @@ module bkd_adapter (
   wire                                 csr_sw_retrain;
   wire [                          3:0] csr_replay_limit;
   wire [                          3:0] csr_retrain_limit;
-  wire [                          3:0] csr_flit_time;
+  wire [                          4:0] csr_flit_time;
 
   // Link state
   wire [                          3:0] lsm_rdi_sts;
@@ -236,7 +236,7 @@ module bkd_adapter (
   wire [                   STACKS-1:0] rtx_stack_pend;
   wire                                 rtx_ce_replay;
   wire                                 rtx_ue_retrain_limit;
-  wire [                          2:0] rtx_nak_rx_cnt;
+  wire [                          3:0] rtx_nak_rx_cnt;
 
   // Formatter stage
   wire                                 txf_valid_f1;

@@ -17,7 +17,7 @@ module bkd_csr_chk #(
     input logic         irq,
     input logic [  2:0] csr_par_n,
     input logic         csr_sw_retrain,
-    input logic [  3:0] csr_flit_time,
+    input logic [  4:0] csr_flit_time,
     input logic [  7:0] ue_event,
     input logic [  5:0] ce_event,
     input logic [  7:0] ue_status_q,
@@ -58,7 +58,7 @@ module bkd_csr_chk #(
 
   a_fields_legal :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      csr_par_n inside {3'd1, 3'd2, 3'd4} && csr_par_n <= MODULES && csr_flit_time != 4'd0);
+      csr_par_n inside {3'd1, 3'd2, 3'd4} && csr_par_n <= MODULES && csr_flit_time != 5'd0);
 
   // ==========================================================================
   // Status, logs and interrupt

@@ -17,7 +17,7 @@ module bkd_retx_chk #(
     input logic                           cfg_par_tx,
     input logic [                    2:0] cfg_par_n,
     input logic [                    1:0] cfg_throttle,
-    input logic [                    3:0] csr_flit_time,
+    input logic [                    4:0] csr_flit_time,
     input logic [                    2:0] txp_credit,
     input logic                           rdi_lp_valid,
     input logic                           rdi_pl_trdy,
@@ -90,12 +90,18 @@ module bkd_retx_chk #(
   endfunction
 
   localparam int S = RDI_BYTES / 64;
-  localparam int F = 256 / RDI_BYTES;
+
+  // Beats per 256-byte flit, in half beats so that the half of 512 bytes
+  // stays whole
+  localparam int F_HALF = 512 / RDI_BYTES;
 
   // Replay start at the arbiter stage, counted from the Ack/Nak port or the
   // timer, in lclk in which the packer grants credit. A parity group in the
-  // way adds ceil(N/S), and a flit position left to the 50% throttle adds F.
-  localparam int REPLAY_BOUND = 2 * F + 1;
+  // way adds ceil(N/S), and a flit position left to the 50% throttle adds F,
+  // rounded up. At 512 bytes no flit spans beats and the bound allows one
+  // lclk more than the 3 lclk of the path.
+  localparam int REPLAY_BOUND = (S == 8) ? 4 : F_HALF + 1;
+  localparam int THROTTLE_WAIT = (F_HALF + 1) / 2;
 
   wire f2 = (cfg_fmt == 3'd2);
   wire on = cfg_retry && (cfg_fmt inside {3'd2, 3'd3, 3'd4, 3'd5, 3'd6});
@@ -189,7 +195,7 @@ module bkd_retx_chk #(
   wire rdi_xfer = rdi_lp_valid && rdi_pl_trdy;
   wire f3 = (cfg_fmt == 3'd3);
   wire framed = cfg_fmt inside {3'd3, 3'd4, 3'd5, 3'd6};
-  wire [5:0] hs_period = 6'((csr_flit_time == 4'd0) ? 4 : 4 * csr_flit_time);
+  wire [5:0] hs_period = 6'((csr_flit_time == 5'd0) ? 2 : 2 * csr_flit_time);
   wire [2:0] par_n_eff = ((cfg_par_n == 3'd4) && (GROUPS >= 4)) ? 3'd4 :
       ((cfg_par_n >= 3'd2) && (GROUPS >= 2)) ? 3'd2 : 3'd1;
 
@@ -367,7 +373,7 @@ module bkd_retx_chk #(
   end
 
   wire [7:0] rp_parity = par_tx_q ? 8'((int'(cfg_par_n) + S - 1) / S) : 8'd0;
-  wire [7:0] rp_throttle = (|cfg_throttle) ? 8'(F) : 8'd0;
+  wire [7:0] rp_throttle = (|cfg_throttle) ? 8'(THROTTLE_WAIT) : 8'd0;
 
   a_replay_start_bound :
   assert property (@(posedge lclk) disable iff (!rst_n)
@@ -382,15 +388,16 @@ module bkd_retx_chk #(
   // specification, section 12.6.1. The count starts again at every purge,
   // while the buffer is empty and in every lclk in which the bound is not
   // armed, and leaves out the lclk in which either rdi_pl_trdy is low.
-  localparam int START_256 = 2 * F + 7;
-  localparam int START_F2 = 9 + (5 * S + 4 + S - 1) / S + (6 + S - 1) / S + 1;
+  localparam int START_256 = (S == 8) ? 13 : F_HALF + 7;
+  localparam int START_BASE = (S == 8) ? 12 : 9;
+  localparam int START_F2 = START_BASE + (5 * S + 4 + S - 1) / S + (6 + S - 1) / S + 1;
 
   logic pg_escalated_q;
   logic [31:0] pg_lclk_q;
   logic [31:0] pg_max_q;
   int pg_max_bound_q;
 
-  wire [3:0] pg_flit_time = (csr_flit_time == 4'd0) ? 4'd1 : csr_flit_time;
+  wire [4:0] pg_flit_time = (csr_flit_time == 5'd0) ? 5'd1 : csr_flit_time;
   wire pg_armed = on && cfg_run && !lsm_clear && !rtx_hs && !pg_escalated_q && tb_link_clean;
   wire pg_waiting = pg_armed && rtx_unacked_q != 9'd0;
   int pg_start;
@@ -398,7 +405,7 @@ module bkd_retx_chk #(
 
   always_comb begin
     pg_start = (f2 ? START_F2 : START_256) + int'(rp_parity) + int'(rp_throttle);
-    pg_bound = 375 * int'(pg_flit_time) + 2 * pg_start + 4 * F + tb_link_latency;
+    pg_bound = (375 * int'(pg_flit_time) + 1) / 2 + 2 * pg_start + 2 * F_HALF + tb_link_latency;
   end
 
   always_ff @(posedge lclk or negedge rst_n) begin

@@ -58,7 +58,7 @@ module bkd_csr (
   localparam [31:0] STACKS_WORD = STACKS;
   localparam [31:0] RETRY_DEPTH_WORD = RETRY_DEPTH;
   localparam [31:0] FLIT_TIME_WORD = BKD_RETRY_CTRL_FLIT_TIME_BYTES / RDI_BYTES;
-  localparam [3:0] FLIT_TIME_RESET = FLIT_TIME_WORD[3:0];
+  localparam [4:0] FLIT_TIME_RESET = FLIT_TIME_WORD[4:0];
   localparam [0:0] MUX_BUILD = (STACKS == 2);
 
   // Ends of the counter blocks
@@ -94,7 +94,7 @@ module bkd_csr (
   output wire csr_sw_retrain;
   output wire [3:0] csr_replay_limit;
   output wire [3:0] csr_retrain_limit;
-  output wire [3:0] csr_flit_time;
+  output wire [4:0] csr_flit_time;
   input wire [3:0] lsm_rdi_sts;
   input wire [4*STACKS-1:0] lsm_state;
   input wire pex_done;
@@ -174,10 +174,10 @@ module bkd_csr (
   reg         ctrl_sw_retrain_q;
   reg  [ 3:0] retry_replay_limit_q;
   reg  [ 3:0] retry_retrain_limit_q;
-  reg  [ 3:0] retry_flit_time_q;
+  reg  [ 4:0] retry_flit_time_q;
   wire [ 2:0] par_n_write;
   wire        par_n_legal;
-  wire [ 3:0] flit_time_write;
+  wire [ 4:0] flit_time_write;
 
   reg  [31:0] ctrl_word;
   reg  [31:0] retry_word;
@@ -253,7 +253,7 @@ module bkd_csr (
         retry_retrain_limit_q <=
             apb_pwdata[BKD_RETRY_CTRL_RETRAIN_LIMIT_LSB+:BKD_RETRY_CTRL_RETRAIN_LIMIT_W];
       end
-      if (apb_pstrb[BKD_RETRY_CTRL_FLIT_TIME_LSB/8] && (flit_time_write != 4'd0)) begin
+      if (apb_pstrb[BKD_RETRY_CTRL_FLIT_TIME_LSB/8] && (flit_time_write != 5'd0)) begin
         retry_flit_time_q <= flit_time_write;
       end
     end

@@ -100,13 +100,14 @@ localparam integer BKD_RETRY_CTRL_REPLAY_LIMIT_W    = 4;
 localparam integer BKD_RETRY_CTRL_RETRAIN_LIMIT_LSB = 8;
 localparam integer BKD_RETRY_CTRL_RETRAIN_LIMIT_W   = 4;
 localparam integer BKD_RETRY_CTRL_FLIT_TIME_LSB     = 16;
-localparam integer BKD_RETRY_CTRL_FLIT_TIME_W       = 4;
-localparam [31:0]  BKD_RETRY_CTRL_RW_MASK           = 32'h000F_0F0F;
+localparam integer BKD_RETRY_CTRL_FLIT_TIME_W       = 5;
+localparam [31:0]  BKD_RETRY_CTRL_RW_MASK           = 32'h001F_0F0F;
 
-// The flit time field resets to 256 / RDI_BYTES, which the includer adds
+// The flit time field counts half-lclk and resets to 512 / RDI_BYTES, which
+// the includer adds
 localparam [3:0]   BKD_RETRY_CTRL_REPLAY_LIMIT_RESET  = 4'd4;
 localparam [3:0]   BKD_RETRY_CTRL_RETRAIN_LIMIT_RESET = 4'd2;
-localparam integer BKD_RETRY_CTRL_FLIT_TIME_BYTES     = 256;
+localparam integer BKD_RETRY_CTRL_FLIT_TIME_BYTES     = 512;
 localparam [31:0]  BKD_RETRY_CTRL_RESET_BASE          = 32'h0000_0204;
 
 // ---------------------------------------------------------------------------

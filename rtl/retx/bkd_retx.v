@@ -59,9 +59,9 @@ module bkd_retx (
   parameter integer STACKS = 2;
 
   `include "bkd_defs.vh"
+  `include "bkd_retx.vh"
 
   localparam integer S = RDI_BYTES / 64;
-  localparam integer RTX_POS_W = $clog2(4 * RETRY_DEPTH);
 
   input wire lclk;
   input wire rst_n;
@@ -73,7 +73,7 @@ module bkd_retx (
   input wire lsm_clear;
   input wire [3:0] csr_replay_limit;
   input wire [3:0] csr_retrain_limit;
-  input wire [3:0] csr_flit_time;
+  input wire [4:0] csr_flit_time;
   input wire arb_valid_a1;
   input wire [S-1:0] arb_lanes_a1;
   input wire [S*BKD_BLOCK_BITS-1:0] arb_data_a1;
@@ -90,7 +90,7 @@ module bkd_retx (
   input wire rxs_ack_valid;
   input wire rxs_ack_nak;
   input wire [7:0] rxs_ack_seq;
-  input wire [2:0] rxs_nak_cnt;
+  input wire [3:0] rxs_nak_cnt;
   output wire [7:0] rtx_next_seq;
   output wire rtx_room;
   output wire rtx_replay;
@@ -111,7 +111,7 @@ module bkd_retx (
   output wire [STACKS-1:0] rtx_stack_pend;
   output wire rtx_ce_replay;
   output wire rtx_ue_retrain_limit;
-  output wire [2:0] rtx_nak_rx_cnt;
+  output wire [3:0] rtx_nak_rx_cnt;
 
   // ==========================================================================
   // Window, decisions and handshake

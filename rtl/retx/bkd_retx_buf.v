@@ -45,7 +45,8 @@ module bkd_retx_buf (
 
   localparam integer S = RDI_BYTES / 64;
   localparam integer BEAT_BITS = S * BKD_BLOCK_BITS;
-  localparam integer BEATS = BKD_FLIT_BLOCKS / S;
+  localparam integer BEATS = (S > BKD_FLIT_BLOCKS) ? 1 : BKD_FLIT_BLOCKS / S;
+  localparam integer PAIR = (S == 8) ? 1 : 0;
   localparam integer BEAT_W = (BEATS > 1) ? $clog2(BEATS) : 1;
   localparam integer ROWS = RTX_BLOCKS / S;
   localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
@@ -67,7 +68,8 @@ module bkd_retx_buf (
   localparam [RTX_POS_W:0] RTX_BLOCKS_EXT = RTX_BLOCKS[RTX_POS_W:0];
   localparam [RTX_POS_W-1:0] RTX_FLIT_STEP = 4;
   localparam integer S_INT = S;
-  localparam [2:0] S_CNT = S_INT[2:0];
+  localparam [3:0] S_CNT = S_INT[3:0];
+  localparam [3:0] PAIR_CNT = 4'd2;
   localparam [2:0] RTX_PREFETCH = 3'd3;
   localparam [1:0] RTX_PREFETCH_LAST = 2'd2;
 
@@ -117,12 +119,17 @@ module bkd_retx_buf (
   reg     [   BEAT_W-1:0] rtx_wr_beat_q;
 
   wire                    rtx_wr_beat_on;
+  wire                    rtx_ranked;
   wire    [        S-1:0] rtx_new_lanes;
-  wire    [          2:0] rtx_new_cnt;
+  wire    [          3:0] rtx_new_cnt;
   wire                    rtx_wr_now;
   wire    [   BEAT_W-1:0] rtx_wr_beat;
 
   assign rtx_wr_beat_on = arb_valid_a1 && rtx_buf_en && cfg_run;
+
+  // At 512 bytes the four lanes of a 256-byte flit are ranked like Format 2
+  // lanes, so two flits go to two halves of the banks, block by block.
+  assign rtx_ranked     = rtx_f2 || (PAIR == 1);
 
   // NEW lanes of the a1 beat, before the run and buffer qualification
   wire [S-1:0] rtx_a1_new_lanes;
@@ -135,14 +142,8 @@ module bkd_retx_buf (
     end
   endgenerate
 
-  bkd_popcount #(
-      .WIDTH(S)
-  ) u_new_cnt (
-      .bits (rtx_new_lanes),
-      .count(rtx_new_cnt)
-  );
-
-  assign rtx_wr_now  = rtx_f2 ? (rtx_new_cnt != 3'd0) : rtx_new_lanes[0];
+  assign rtx_new_cnt = lane_count({{(8 - S) {1'b0}}, rtx_new_lanes});
+  assign rtx_wr_now  = rtx_ranked ? (rtx_new_cnt != 4'd0) : rtx_new_lanes[0];
   assign rtx_wr_beat = arb_sof_a1 ? {BEAT_W{1'b0}} : rtx_wr_beat_q;
 
   always @(posedge lclk or negedge rst_n) begin
@@ -154,8 +155,8 @@ module bkd_retx_buf (
       rtx_wr_beat_q <= {BEAT_W{1'b0}};
     end else if (!cfg_run) begin
       rtx_wr_beat_q <= {BEAT_W{1'b0}};
-    end else if (rtx_wr_now && rtx_f2) begin
-      rtx_wr_pos_q <= pos_add(rtx_wr_pos_q, {{(RTX_POS_W - 3) {1'b0}}, rtx_new_cnt});
+    end else if (rtx_wr_now && rtx_ranked) begin
+      rtx_wr_pos_q <= pos_add(rtx_wr_pos_q, {{(RTX_POS_W - 4) {1'b0}}, rtx_new_cnt});
     end else if (rtx_wr_now) begin
       rtx_wr_beat_q <= rtx_wr_beat + 1'b1;
       if (arb_eof_a1) begin
@@ -182,7 +183,8 @@ module bkd_retx_buf (
 
   always @(posedge lclk) begin
     for (pick = 0; pick < S; pick = pick + 1) begin
-      if (rtx_f2 ? rtx_new_lanes[pick] : ((pick == 0) && rtx_new_lanes[0] && arb_sof_a1)) begin
+      if (rtx_f2 ? rtx_new_lanes[pick] :
+          ((pick % BKD_FLIT_BLOCKS == 0) && rtx_new_lanes[pick] && arb_sof_a1)) begin
         rtx_side[arb_seq_a1[8*pick+:8]] <= {arb_protid_a1[2*pick+:2], arb_stack_a1[pick]};
       end
     end
@@ -215,7 +217,8 @@ module bkd_retx_buf (
   wire                 rtx_is_first;
   wire                 rtx_is_last;
   wire [          7:0] rtx_is_left;
-  wire [          2:0] rtx_is_cnt;
+  wire [          3:0] rtx_is_cnt;
+  wire [          3:0] rtx_is_blocks;
   wire [          7:0] rtx_is_next_seq;
   wire                 rtx_is_final;
   wire [      S*3-1:0] rtx_is_side;
@@ -238,7 +241,7 @@ module bkd_retx_buf (
   // through rtx_abort anyway, so that the run flag's wide fan-out stays off
   // the replay decision.
   wire rtx_wr_busy = arb_valid_a1 && rtx_buf_en &&
-      (rtx_f2 ? (rtx_a1_new_lanes != {S{1'b0}}) : rtx_a1_new_lanes[0]);
+      (rtx_ranked ? (rtx_a1_new_lanes != {S{1'b0}}) : rtx_a1_new_lanes[0]);
 
   assign rtx_port_busy = rtx_wr_busy || rtx_wr_open;
 
@@ -260,7 +263,8 @@ module bkd_retx_buf (
   assign rtx_is_beat = rtx_load ? {BEAT_W{1'b0}} : rtx_rd_beat_q;
   assign rtx_is_first = rtx_load ? 1'b1 : rtx_rd_first_q;
 
-  // A Format 2 beat takes up to S flits, as many as are left to send
+  // A Format 2 beat takes up to S flits, as many as are left to send, and a
+  // 512-byte beat of the 256-byte formats up to two.
   // Both distances are formed ahead of the late load select, and the last
   // read is found from the distance alone: the read after this one would
   // reach rtx_new_seq exactly when at most rtx_is_cnt numbers are left.
@@ -268,21 +272,29 @@ module bkd_retx_buf (
   wire [7:0] rtx_left_rd = seq_dist(rtx_new_seq, rtx_rd_seq_q);
 
   assign rtx_is_left = rtx_load ? rtx_left_old : rtx_left_rd;
-  assign rtx_is_cnt = !rtx_f2 ? 3'd1 : (rtx_is_left >= {5'd0, S_CNT}) ? S_CNT : rtx_is_left[2:0];
-  assign rtx_is_last = rtx_f2 || (rtx_is_beat == LAST_BEAT);
+  wire [3:0] rtx_is_max = rtx_f2 ? S_CNT : (PAIR == 1) ? PAIR_CNT : 4'd1;
+
+  assign rtx_is_cnt      = (rtx_is_left >= {4'd0, rtx_is_max}) ? rtx_is_max : rtx_is_left[3:0];
+  assign rtx_is_blocks   = rtx_f2 ? rtx_is_cnt : {rtx_is_cnt[1:0], 2'b00};
+  assign rtx_is_last     = rtx_ranked || (rtx_is_beat == LAST_BEAT);
   assign rtx_is_next_seq = seq_add(rtx_is_seq, rtx_is_cnt);
-  assign rtx_is_final = rtx_is_last &&
-      (rtx_f2 ? (rtx_is_left <= {5'd0, S_CNT}) : (rtx_is_left == 8'd1));
-  assign rtx_is_rot = rtx_f2 ? rtx_is_pos[LANE_W-1:0] : {LANE_W{1'b0}};
+  assign rtx_is_final    = rtx_is_last && (rtx_is_left <= {4'd0, rtx_is_max});
+  assign rtx_is_rot      = rtx_ranked ? rtx_is_pos[LANE_W-1:0] : {LANE_W{1'b0}};
 
   generate
     for (lane = 0; lane < S; lane = lane + 1) begin : g_is_lane
-      localparam [2:0] LANE_NUM = lane;
+      localparam [3:0] LANE_NUM = lane;
+      localparam integer SLOT_INT = lane / BKD_FLIT_BLOCKS;
+      localparam [3:0] SLOT_NUM = SLOT_INT[3:0];
       wire [7:0] rtx_lane_seq;
-      assign rtx_lane_seq           = rtx_f2 ? seq_add(rtx_is_seq, LANE_NUM) : rtx_is_seq;
+      assign rtx_lane_seq = rtx_f2 ? seq_add(
+          rtx_is_seq, LANE_NUM
+      ) : (SLOT_NUM != 4'd0) ? seq_add(
+          rtx_is_seq, SLOT_NUM
+      ) : rtx_is_seq;
       assign rtx_is_seqs[8*lane+:8] = rtx_lane_seq;
       assign rtx_is_side[3*lane+:3] = rtx_side[rtx_lane_seq];
-      assign rtx_is_lanes[lane]     = !rtx_f2 || (LANE_NUM < rtx_is_cnt);
+      assign rtx_is_lanes[lane] = rtx_f2 ? (LANE_NUM < rtx_is_cnt) : (SLOT_NUM < rtx_is_cnt);
     end
   endgenerate
 
@@ -341,7 +353,7 @@ module bkd_retx_buf (
       end else if (rtx_issue && rtx_is_last) begin
         rtx_rd_seq_q <= rtx_is_next_seq;
         rtx_rd_pos_q <= pos_add(
-            rtx_is_pos, rtx_f2 ? {{(RTX_POS_W - 3) {1'b0}}, rtx_is_cnt} : RTX_FLIT_STEP
+            rtx_is_pos, rtx_ranked ? {{(RTX_POS_W - 4) {1'b0}}, rtx_is_blocks} : RTX_FLIT_STEP
         );
         rtx_rd_beat_q <= {BEAT_W{1'b0}};
         rtx_rd_first_q <= 1'b0;
@@ -402,21 +414,21 @@ module bkd_retx_buf (
       wire [RTX_POS_W-1:0] rtx_rd_at;
       wire                 rtx_unused_at;
 
-      assign rtx_wr_at  = pos_add(rtx_wr_pos_q, rtx_f2 ? offset_ext(rtx_wr_rank) : 0);
-      assign rtx_rd_at  = pos_add(rtx_is_pos, rtx_f2 ? offset_ext(rtx_rd_off) : 0);
-      assign rtx_wr_row = row_add(rtx_wr_at[RTX_POS_W-1:LANE_SHIFT], rtx_f2 ? 0 : rtx_wr_beat);
-      assign rtx_rd_row = row_add(rtx_rd_at[RTX_POS_W-1:LANE_SHIFT], rtx_f2 ? 0 : rtx_is_beat);
+      assign rtx_wr_at  = pos_add(rtx_wr_pos_q, rtx_ranked ? offset_ext(rtx_wr_rank) : 0);
+      assign rtx_rd_at  = pos_add(rtx_is_pos, rtx_ranked ? offset_ext(rtx_rd_off) : 0);
+      assign rtx_wr_row = row_add(rtx_wr_at[RTX_POS_W-1:LANE_SHIFT], rtx_ranked ? 0 : rtx_wr_beat);
+      assign rtx_rd_row = row_add(rtx_rd_at[RTX_POS_W-1:LANE_SHIFT], rtx_ranked ? 0 : rtx_is_beat);
       if (S > 1) begin : g_low
         assign rtx_unused_at = ^{rtx_wr_at[LANE_SHIFT-1:0], rtx_rd_at[LANE_SHIFT-1:0]};
       end else begin : g_no_low
         assign rtx_unused_at = 1'b0;
       end
-      assign rtx_bank_we = rtx_f2 ? (rtx_wr_now && ({{(3 - LANE_W) {1'b0}}, rtx_wr_rank} < rtx_new_cnt)) :
-                           rtx_wr_now;
+      assign rtx_bank_we = rtx_ranked ?
+          (rtx_wr_now && ({{(4 - LANE_W) {1'b0}}, rtx_wr_rank} < rtx_new_cnt)) : rtx_wr_now;
 
       always @(*) begin
         rtx_bank_wdata = arb_data_a1[bank*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
-        if (rtx_f2) begin
+        if (rtx_ranked) begin
           for (pick = 0; pick < S; pick = pick + 1) begin
             if (rtx_new_lanes[pick] && (rtx_rank[pick] == rtx_wr_rank)) begin
               rtx_bank_wdata = arb_data_a1[pick*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];

@@ -59,20 +59,29 @@ module bkd_retx_ctl (
   localparam integer RTX_COUNT_W = 9;
   localparam integer RTX_WINDOW = (RETRY_DEPTH < BKD_MAX_UNACKED) ? RETRY_DEPTH : BKD_MAX_UNACKED;
   localparam [11:0] RTX_BLOCKS_12 = RTX_BLOCKS[11:0];
-  localparam integer RTX_WINDOW_F2 = (RTX_BLOCKS < BKD_MAX_UNACKED) ? RTX_BLOCKS : BKD_MAX_UNACKED;
+  localparam integer RTX_F2_FLITS = 4 * RETRY_DEPTH;
+  localparam integer RTX_WINDOW_F2 = (RTX_F2_FLITS < BKD_MAX_UNACKED) ? RTX_F2_FLITS :
+                                     BKD_MAX_UNACKED;
   localparam [8:0] RTX_TIMER_MAX = 9'h1FF;
 
   // Room is given while two more flits fit when a flit is one beat, because
   // one flit may then already be on its way from the arbiter when the
   // registered room reaches it. Longer flits leave the arbiter time to see it.
+  // A 512-byte beat holds two flits, so it needs room for four.
   localparam integer RTX_BEATS = BKD_FLIT_BLOCKS * 64 / RDI_BYTES;
-  localparam integer RTX_ROOM_INT = RTX_WINDOW - ((RTX_BEATS == 1) ? 2 : 1);
+  localparam integer RTX_ROOM_GAP = (S == 8) ? 4 : (RTX_BEATS == 1) ? 2 : 1;
+  localparam integer RTX_ROOM_INT = RTX_WINDOW - RTX_ROOM_GAP;
   localparam [RTX_COUNT_W-1:0] RTX_ROOM_MAX = RTX_ROOM_INT[RTX_COUNT_W-1:0];
 
   // In Format 2 a beat of S flits may be on a1 while the arbiter decides the
   // next one, so room is given while 2S more flits fit.
   localparam integer RTX_ROOM_F2_INT = RTX_WINDOW_F2 - 2 * S;
   localparam [RTX_COUNT_W-1:0] RTX_ROOM_MAX_F2 = RTX_ROOM_F2_INT[RTX_COUNT_W-1:0];
+
+  // At 512 bytes a beat of the 256-byte formats holds a flit in lanes 0 to 3
+  // and another in lanes 4 to 7
+  localparam integer PAIR = (S == 8) ? 1 : 0;
+  localparam integer SLOT1 = (S == 8) ? 4 : 0;
 
   input wire lclk;
   input wire rst_n;
@@ -84,7 +93,7 @@ module bkd_retx_ctl (
   input wire lsm_clear;
   input wire [3:0] csr_replay_limit;
   input wire [3:0] csr_retrain_limit;
-  input wire [3:0] csr_flit_time;
+  input wire [4:0] csr_flit_time;
   input wire arb_valid_a1;
   input wire [S-1:0] arb_lanes_a1;
   input wire [2*S-1:0] arb_kind_a1;
@@ -98,7 +107,7 @@ module bkd_retx_ctl (
   input wire rxs_ack_valid;
   input wire rxs_ack_nak;
   input wire [7:0] rxs_ack_seq;
-  input wire [2:0] rxs_nak_cnt;
+  input wire [3:0] rxs_nak_cnt;
   output wire [7:0] rtx_next_seq;
   output wire rtx_room;
   output wire rtx_hs;
@@ -108,7 +117,7 @@ module bkd_retx_ctl (
   output wire [STACKS-1:0] rtx_stack_pend;
   output wire rtx_ce_replay;
   output wire rtx_ue_retrain_limit;
-  output wire [2:0] rtx_nak_rx_cnt;
+  output wire [3:0] rtx_nak_rx_cnt;
   output wire rtx_buf_en;
   output wire rtx_decide;
   output wire rtx_decide_now;
@@ -168,7 +177,7 @@ module bkd_retx_ctl (
   reg  [            3:0] rtx_replay_cnt_q;
   reg  [            3:0] rtx_retrain_cnt_q;
   reg  [            8:0] rtx_timer_q;
-  reg  [            3:0] rtx_tick_cnt_q;
+  reg  [            4:0] rtx_tick_cnt_q;
   reg                    rtx_sent_q;
   reg                    rtx_retrain_req_q;
   reg                    rtx_ue_q;
@@ -179,46 +188,59 @@ module bkd_retx_ctl (
   // ==========================================================================
   wire [          S-1:0] rtx_new_lanes;
   wire [          S-1:0] rtx_new_marks;
-  wire [            2:0] rtx_new_f2;
-  wire [            2:0] rtx_lanes_f2;
-  wire [            2:0] rtx_new_cnt;
-  wire [            2:0] rtx_flit_cnt;
+  wire [            3:0] rtx_new_f2;
+  wire [            3:0] rtx_lanes_f2;
+  wire [            3:0] rtx_new_cnt;
+  wire [            3:0] rtx_flit_cnt;
   wire                   rtx_new_sof;
   wire                   rtx_new_eof;
   wire                   rtx_flit_end;
   wire                   rtx_rollback;
 
-  // A 256-byte flit counts once, at its first beat in lane 0. A Format 2
-  // beat counts every lane.
+  // A 256-byte flit counts once, at its first beat in the first lane of its
+  // slot. A Format 2 beat counts every lane.
+  wire [          S-1:0] rtx_valid_lanes;
+  wire [          S-1:0] rtx_slot_lanes;
+
   genvar lane;
   generate
     for (lane = 0; lane < S; lane = lane + 1) begin : g_lane
-      assign rtx_new_lanes[lane] = arb_valid_a1 && arb_lanes_a1[lane] && rtx_on && cfg_run &&
+      localparam integer SLOT_HEAD = ((lane == 0) || (lane == SLOT1)) ? 1 : 0;
+      assign rtx_valid_lanes[lane] = arb_valid_a1 && arb_lanes_a1[lane];
+      assign rtx_slot_lanes[lane] = (SLOT_HEAD == 1) && rtx_valid_lanes[lane];
+      assign rtx_new_lanes[lane] = rtx_valid_lanes[lane] && rtx_on && cfg_run &&
                                    (arb_kind_a1[2*lane+:2] == BKD_KIND_NEW);
       assign rtx_new_marks[lane] = rtx_f2_q ? rtx_new_lanes[lane] :
-                                   ((lane == 0) && rtx_new_lanes[0] && arb_sof_a1);
+                                   ((SLOT_HEAD == 1) && rtx_new_lanes[lane] && arb_sof_a1);
     end
   endgenerate
 
-  bkd_popcount #(
-      .WIDTH(S)
-  ) u_new_f2 (
-      .bits (rtx_new_lanes),
-      .count(rtx_new_f2)
-  );
+  assign rtx_new_f2   = lane_count({{(8 - S) {1'b0}}, rtx_new_lanes});
+  assign rtx_lanes_f2 = lane_count({{(8 - S) {1'b0}}, rtx_valid_lanes});
 
-  bkd_popcount #(
-      .WIDTH(S)
-  ) u_lanes_f2 (
-      .bits (arb_lanes_a1 & {S{arb_valid_a1}}),
-      .count(rtx_lanes_f2)
-  );
+  generate
+    if (PAIR == 1) begin : g_pair_cnt
+      assign rtx_new_cnt  = rtx_f2_q ? rtx_new_f2 :
+                            {2'b00, rtx_new_marks[0] && rtx_new_marks[SLOT1],
+                             rtx_new_marks[0] != rtx_new_marks[SLOT1]};
+      assign rtx_flit_cnt = rtx_f2_q ? rtx_lanes_f2 :
+                            {2'b00, rtx_slot_lanes[0] && rtx_slot_lanes[SLOT1],
+                             rtx_slot_lanes[0] != rtx_slot_lanes[SLOT1]};
+      assign rtx_new_eof = rtx_new_sof;
 
-  assign rtx_new_cnt  = rtx_f2_q ? rtx_new_f2 : {2'b00, rtx_new_marks[0]};
-  assign rtx_flit_cnt = rtx_f2_q ? rtx_lanes_f2 : {2'b00, arb_valid_a1 && arb_eof_a1};
-  assign rtx_new_sof  = (rtx_new_cnt != 3'd0);
-  assign rtx_new_eof  = rtx_f2_q ? rtx_new_sof : (rtx_new_lanes[0] && arb_eof_a1);
-  assign rtx_flit_end = (rtx_flit_cnt != 3'd0);
+      wire rtx_unused_eof;
+      assign rtx_unused_eof = arb_eof_a1;
+    end else begin : g_single_cnt
+      wire rtx_unused_slot;
+      assign rtx_unused_slot = ^rtx_slot_lanes;
+      assign rtx_new_cnt     = rtx_f2_q ? rtx_new_f2 : {3'b000, rtx_new_marks[0]};
+      assign rtx_flit_cnt    = rtx_f2_q ? rtx_lanes_f2 : {3'b000, arb_valid_a1 && arb_eof_a1};
+      assign rtx_new_eof     = rtx_f2_q ? rtx_new_sof : (rtx_new_lanes[0] && arb_eof_a1);
+    end
+  endgenerate
+
+  assign rtx_new_sof  = (rtx_new_cnt != 4'd0);
+  assign rtx_flit_end = (rtx_flit_cnt != 4'd0);
 
   // A flit cut off by the end of the datapath run gives its number back, so
   // the buffer never replays a half-written flit.
@@ -349,7 +371,7 @@ module bkd_retx_ctl (
 
   // Both outcomes of a purge are formed ahead of the window compare, which
   // only selects between them.
-  assign rtx_unacked_keep = rtx_unacked_q + {{(RTX_COUNT_W - 3) {1'b0}}, rtx_new_cnt} -
+  assign rtx_unacked_keep = rtx_unacked_q + {{(RTX_COUNT_W - 4) {1'b0}}, rtx_new_cnt} -
                             {{(RTX_COUNT_W - 1) {1'b0}}, rtx_rollback};
   assign rtx_unacked_cut = rtx_unacked_keep - {1'b0, rtx_ack_dist};
   assign rtx_unacked_next = rtx_purge ? rtx_unacked_cut : rtx_unacked_keep;
@@ -477,37 +499,69 @@ module bkd_retx_ctl (
   // ==========================================================================
   // Flit time and replay timer
   // ==========================================================================
-  wire [3:0] rtx_flit_time;
+  wire [4:0] rtx_flit_time;
+  wire [5:0] rtx_half_sum;
+  wire [5:0] rtx_flit_one;
+  wire [5:0] rtx_flit_two;
+  wire       rtx_tick_stale;
   wire       rtx_tick;
+  wire       rtx_tick_two;
+  wire [5:0] rtx_half_left;
+  wire [1:0] rtx_ticks;
+  wire [3:0] rtx_slot_inc;
+  wire [3:0] rtx_inc;
   wire       rtx_timer_inc;
   wire [9:0] rtx_timer_sum;
   wire       rtx_timer_run;
   wire       rtx_timer_clear;
 
-  assign rtx_flit_time = (csr_flit_time == 4'd0) ? 4'd1 : csr_flit_time;
-  assign rtx_tick = (rtx_tick_cnt_q >= rtx_flit_time - 4'd1);
-  assign rtx_timer_inc = rtx_flit_end || (rtx_tick && !rtx_sent_q);
+  // The flit time is counted in half-lclk, two per lclk. At most two flit
+  // times end in one lclk, and one that ends in mid-lclk counts in that lclk.
+  // A count left above a flit time shortened by a register write ends one
+  // flit time at once.
+  assign rtx_flit_time = (csr_flit_time == 5'd0) ? 5'd1 : csr_flit_time;
+  assign rtx_half_sum = {1'b0, rtx_tick_cnt_q} + 6'd2;
+  assign rtx_flit_one = {1'b0, rtx_flit_time};
+  assign rtx_flit_two = {rtx_flit_time, 1'b0};
+  assign rtx_tick_stale = (rtx_tick_cnt_q >= rtx_flit_time);
+  assign rtx_tick = (rtx_half_sum >= rtx_flit_one);
+  assign rtx_tick_two = !rtx_tick_stale && (rtx_half_sum >= rtx_flit_two);
+  assign rtx_ticks = rtx_tick_two ? 2'd2 : {1'b0, rtx_tick};
+  assign rtx_half_left = rtx_tick_stale ? 6'd0 :
+                         rtx_tick_two ? rtx_half_sum - rtx_flit_two :
+                         rtx_tick ? rtx_half_sum - rtx_flit_one : rtx_half_sum;
 
-  // A Format 2 beat can send up to S flits, each of which counts
-  assign rtx_timer_sum = {1'b0, rtx_timer_q} + (rtx_flit_end ? {7'd0, rtx_flit_cnt} : 10'd1);
+  // What is left of a flit time is below the flit time itself
+  wire rtx_unused_half;
+  assign rtx_unused_half = rtx_half_left[5];
+
+  // Every flit sent counts. In the 256-byte formats a flit time of the beat
+  // that holds no flit counts as well, so two slots of a 512-byte beat add 2
+  // whether they hold two flits, one or none. A flit time without any flit
+  // counts in every format.
+  assign rtx_slot_inc = (!rtx_f2_q && ({2'b00, rtx_ticks} > rtx_flit_cnt)) ? {2'b00, rtx_ticks} :
+                        rtx_flit_cnt;
+  assign rtx_inc = rtx_flit_end ? rtx_slot_inc : rtx_sent_q ? 4'd0 : {2'b00, rtx_ticks};
+  assign rtx_timer_inc = (rtx_inc != 4'd0);
+  assign rtx_timer_sum = {1'b0, rtx_timer_q} + {6'd0, rtx_inc};
   assign rtx_timer_run = rtx_on && cfg_run && !rtx_hs &&
                          ((rtx_unacked_q != {RTX_COUNT_W{1'b0}}) || rtx_new_sof);
   assign rtx_timer_clear = dp_start || rtx_purge || rtx_decide || rtx_retrain_need;
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
-      rtx_tick_cnt_q <= 4'd0;
+      rtx_tick_cnt_q <= 5'd0;
       rtx_sent_q     <= 1'b0;
       rtx_timer_q    <= 9'd0;
     end else if (lsm_clear) begin
-      rtx_tick_cnt_q <= 4'd0;
+      rtx_tick_cnt_q <= 5'd0;
       rtx_sent_q     <= 1'b0;
       rtx_timer_q    <= 9'd0;
     end else begin
-      if (dp_start || !cfg_run || rtx_tick) begin
-        rtx_tick_cnt_q <= 4'd0;
+      if (dp_start || !cfg_run) begin
+        rtx_tick_cnt_q <= 5'd0;
       end else begin
-        rtx_tick_cnt_q <= rtx_tick_cnt_q + 4'd1;
+        rtx_tick_cnt_q <= rtx_half_left[4:0];
       end
 
       if (dp_start || !cfg_run || rtx_tick) begin
@@ -613,10 +667,10 @@ module bkd_retx_ctl (
   assign rtx_ce_replay        = rtx_ce_replay_q;
   assign rtx_empty            = rtx_bypass || (rtx_unacked_q == {RTX_COUNT_W{1'b0}});
   assign rtx_stack_pend       = rtx_bypass ? {STACKS{1'b0}} : rtx_pend_q;
-  assign rtx_nak_rx_cnt       = (rtx_on && dp_run) ? rxs_nak_cnt : 3'd0;
+  assign rtx_nak_rx_cnt       = (rtx_on && dp_run) ? rxs_nak_cnt : 4'd0;
 
   assign rtx_buf_en           = rtx_on;
-  assign rtx_old_seq          = seq_add(rtx_base_q, 3'd1);
+  assign rtx_old_seq          = seq_add(rtx_base_q, 4'd1);
   assign rtx_old_pos          = rtx_old_pos_q;
   assign rtx_f2               = rtx_f2_q;
   assign rtx_new_seq          = rtx_next_q;
@@ -628,10 +682,10 @@ module bkd_retx_ctl (
   // Normalized numbers run 0..254, with 255 held as 0
   function automatic [7:0] seq_add_norm;
     input [7:0] value;
-    input [2:0] count;
+    input [3:0] count;
     reg [8:0] sum;
     begin
-      sum          = {1'b0, value} + {6'd0, count};
+      sum          = {1'b0, value} + {5'd0, count};
       seq_add_norm = (sum >= 9'd255) ? sum[7:0] + 8'd1 : sum[7:0];
     end
   endfunction

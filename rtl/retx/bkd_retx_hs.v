@@ -32,7 +32,8 @@ module bkd_retx_hs (
   `include "bkd_defs.vh"
 
   localparam integer S = RDI_BYTES / 64;
-  localparam integer RTX_BEATS = BKD_FLIT_BLOCKS * 64 / RDI_BYTES;
+  localparam integer RTX_BEATS = (S > BKD_FLIT_BLOCKS) ? 1 : BKD_FLIT_BLOCKS / S;
+  localparam integer SLOT1 = (S == 8) ? 4 : 0;
   localparam [7:0] RTX_HS_FLITS = BKD_HS_TIMEOUT[7:0];
   localparam [5:0] RTX_HDR_BEATS = RTX_BEATS[5:0] - 6'd1;
 
@@ -44,8 +45,8 @@ module bkd_retx_hs (
   input wire rtx_on;
   input wire rtx_f2;
   input wire rtx_f3;
-  input wire [3:0] rtx_flit_time;
-  input wire [2:0] rtx_flit_cnt;
+  input wire [4:0] rtx_flit_time;
+  input wire [3:0] rtx_flit_cnt;
   input wire rtx_ack;
   input wire rtx_escalated;
   input wire arb_valid_a1;
@@ -67,10 +68,12 @@ module bkd_retx_hs (
   // Handshake NOPs on the arbiter output
   // ==========================================================================
   // Format 2 counts only the marked NOPs of the handshake, because every
-  // handshake beat is filled to its credit with unmarked NOPs
+  // handshake beat is filled to its credit with unmarked NOPs. A 512-byte
+  // beat of the 256-byte formats counts its marked slots.
   wire [S-1:0] rtx_hs_lanes;
-  wire [  2:0] rtx_hs_f2;
-  wire [  2:0] rtx_hs_cnt;
+  wire [  3:0] rtx_hs_f2;
+  wire [  3:0] rtx_hs_pair;
+  wire [  3:0] rtx_hs_cnt;
 
   genvar lane;
   generate
@@ -80,14 +83,13 @@ module bkd_retx_hs (
     end
   endgenerate
 
-  bkd_popcount #(
-      .WIDTH(S)
-  ) u_hs_f2 (
-      .bits (rtx_hs_lanes & {S{arb_valid_a1}}),
-      .count(rtx_hs_f2)
-  );
-
-  assign rtx_hs_cnt = rtx_f2 ? rtx_hs_f2 : rtx_flit_cnt;
+  assign rtx_hs_f2 = hs_count(rtx_hs_lanes & {S{arb_valid_a1}});
+  assign rtx_hs_pair = {
+    2'b00,
+    rtx_hs_lanes[0] && rtx_hs_lanes[SLOT1] && arb_valid_a1,
+    (rtx_hs_lanes[0] != rtx_hs_lanes[SLOT1]) && arb_valid_a1
+  };
+  assign rtx_hs_cnt = rtx_f2 ? rtx_hs_f2 : (S == 8) ? rtx_hs_pair : rtx_flit_cnt;
 
   // ==========================================================================
   // Handshake NOP headers on the RDI
@@ -100,9 +102,9 @@ module bkd_retx_hs (
   // Exit and timeout
   // ==========================================================================
   assign rtx_hs_exit = rtx_hs_q && rtx_ack;
-  assign rtx_hs_timeout = rtx_hs_q && !rtx_ack && (rtx_hs_cnt != 3'd0) && !rtx_escalated &&
+  assign rtx_hs_timeout = rtx_hs_q && !rtx_ack && (rtx_hs_cnt != 4'd0) && !rtx_escalated &&
                           (rtx_hs_flits_q < RTX_HS_FLITS) &&
-                          ({1'b0, rtx_hs_flits_q} + {6'd0, rtx_hs_cnt} >= {1'b0, RTX_HS_FLITS});
+                          ({1'b0, rtx_hs_flits_q} + {5'd0, rtx_hs_cnt} >= {1'b0, RTX_HS_FLITS});
 
   // ==========================================================================
   // NOP requests
@@ -122,7 +124,7 @@ module bkd_retx_hs (
   wire       rtx_hs_left;
   wire       rtx_hs_req;
 
-  assign rtx_hs_period = {rtx_flit_time, 2'b00};
+  assign rtx_hs_period = {rtx_flit_time, 1'b0};
   assign rtx_hs_lead = rtx_f3 ? 6'd4 + RTX_HDR_BEATS : 6'd4;
   assign rtx_hs_fast = (rtx_hs_period <= rtx_hs_lead);
   assign rtx_hs_gap = rtx_hs_fast ? 6'd0 : rtx_hs_period - rtx_hs_lead - 6'd1;
@@ -178,13 +180,24 @@ module bkd_retx_hs (
         rtx_hs_gap_q <= rtx_hs_gap_q - 6'd1;
       end
 
-      if (rtx_hs_q && (rtx_hs_cnt != 3'd0) && (rtx_hs_flits_q < RTX_HS_FLITS)) begin
-        rtx_hs_flits_q <= rtx_hs_flits_q + {5'd0, rtx_hs_cnt};
+      if (rtx_hs_q && (rtx_hs_cnt != 4'd0) && (rtx_hs_flits_q < RTX_HS_FLITS)) begin
+        rtx_hs_flits_q <= rtx_hs_flits_q + {4'd0, rtx_hs_cnt};
       end
     end
   end
 
   assign rtx_hs     = rtx_hs_q;
   assign rtx_hs_nop = rtx_hs_nop_q;
+
+  function automatic [3:0] hs_count;
+    input [S-1:0] bits;
+    integer index;
+    begin
+      hs_count = 4'd0;
+      for (index = 0; index < S; index = index + 1) begin
+        hs_count = hs_count + {3'd0, bits[index]};
+      end
+    end
+  endfunction
 
 endmodule

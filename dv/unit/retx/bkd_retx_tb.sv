@@ -11,8 +11,10 @@ module bkd_retx_tb #(
   `include "bkd_defs.vh"
 
   localparam int S = RDI_BYTES / 64;
-  localparam int BEATS = 4 / S;
-  localparam int FLIT_TIME = 256 / RDI_BYTES;
+  localparam int BEATS = (S > 4) ? 1 : 4 / S;
+  localparam int FLIT_TIME = 512 / RDI_BYTES;
+  // At 512 bytes a beat of the 256-byte formats holds two flit slots
+  localparam bit PAIR = (S == 8);
   localparam int BEAT_BITS = S * BKD_BLOCK_BITS;
   localparam int FLIT_BITS = 4 * BKD_BLOCK_BITS;
   localparam int CAPACITY = (RETRY_DEPTH < BKD_MAX_UNACKED) ? RETRY_DEPTH : BKD_MAX_UNACKED;
@@ -29,17 +31,39 @@ module bkd_retx_tb #(
   // zero that no later NOP of the same handshake reaches the limit again
   localparam int HS_ANSWERED = -100000;
 
-  // Flit time in lclk, RETRY_CTRL.FLIT_TIME
+  // Flit time in half-lclk, RETRY_CTRL.FLIT_TIME
   int flit_time = FLIT_TIME;
 
+  // Flit time in lclk, rounded up
+  function automatic int flit_lclk();
+    return (flit_time + 1) / 2;
+  endfunction
+
+  // Handshake NOP spacing in lclk. A request takes 4 lclk to reach the RDI,
+  // so shorter flit times still see NOPs 4 lclk apart.
+  function automatic int hs_spacing();
+    return (2 * flit_time > 4) ? 2 * flit_time : 4;
+  endfunction
+
   // The model counts idle flit times on its own grid, which restarts after
-  // every beat sent, so the design may count up to two more or fewer.
-  localparam int TIMEOUT_EARLY = TIMEOUT - 2;
-  localparam int TIMEOUT_LATE = TIMEOUT + 2;
+  // every beat sent, so the design may count up to two more or fewer. At the
+  // 512-byte reset flit time two flit times end in each lclk, and the slack
+  // covers the lclk by which a retrain request follows its decision.
+  function automatic int timeout_slack();
+    return (flit_time == 1) ? 6 : 2;
+  endfunction
+
+  function automatic int timeout_early();
+    return TIMEOUT - timeout_slack();
+  endfunction
+
+  function automatic int timeout_late();
+    return TIMEOUT + timeout_slack();
+  endfunction
 
   // Longest wait for a timeout from the timer's clear, in lclk
   function automatic int timeout_cycles();
-    return (TIMEOUT_LATE + 1) * ((flit_time > fbeats) ? flit_time : fbeats) + 4;
+    return (timeout_late() + 1) * ((flit_lclk() > fbeats) ? flit_lclk() : fbeats) + 4;
   endfunction
 
   // Replay start bound from the Ack/Nak port to the arbiter taking the first
@@ -59,7 +83,7 @@ module bkd_retx_tb #(
   logic       lsm_clear;
   logic [3:0] csr_replay_limit;
   logic [3:0] csr_retrain_limit;
-  logic [3:0] csr_flit_time;
+  logic [4:0] csr_flit_time;
 
   initial lclk = 1'b0;
   always #1 lclk = ~lclk;
@@ -108,7 +132,7 @@ module bkd_retx_tb #(
   logic [     STACKS-1:0] rtx_stack_pend;
   logic                   rtx_ce_replay;
   logic                   rtx_ue_retrain_limit;
-  logic [            2:0] rtx_nak_rx_cnt;
+  logic [            3:0] rtx_nak_rx_cnt;
 
   bkd_retx #(
       .RDI_BYTES  (RDI_BYTES),
@@ -142,7 +166,7 @@ module bkd_retx_tb #(
       .rxs_ack_valid       (rxs_ack_valid),
       .rxs_ack_nak         (rxs_ack_nak),
       .rxs_ack_seq         (rxs_ack_seq),
-      .rxs_nak_cnt         ({2'b00, rxs_ack_valid && rxs_ack_nak}),
+      .rxs_nak_cnt         ({3'b000, rxs_ack_valid && rxs_ack_nak}),
       .rtx_next_seq        (rtx_next_seq),
       .rtx_room            (rtx_room),
       .rtx_replay          (rtx_replay),
@@ -446,6 +470,83 @@ module bkd_retx_tb #(
     end
   endtask
 
+  // A 512-byte beat of the 256-byte formats holds a flit in slot 0 (lanes 0Fh)
+  // or two (FFh). Either slot of a pair may be a NOP, and the NEW slots take
+  // consecutive numbers in slot order.
+  task automatic pair_slot(input int slot, input logic [1:0] kind, input logic [7:0] seq);
+    logic       stack;
+    logic [1:0] protid;
+    stack  = (kind == BKD_KIND_NEW && STACKS > 1) ? 1'($urandom) : 1'b0;
+    protid = (kind == BKD_KIND_NEW) ? 2'($urandom_range(3, 1)) : 2'b00;
+    for (int lane = 4 * slot; lane < 4 * slot + 4; lane++) begin
+      f2_lanes[lane]       = 1'b1;
+      f2_kind[2*lane+:2]   = kind;
+      f2_seq[8*lane+:8]    = seq;
+      f2_stack[lane]       = stack;
+      f2_protid[2*lane+:2] = protid;
+    end
+    next_data[slot*FLIT_BITS+:FLIT_BITS] = (kind == BKD_KIND_NEW) ? random_flit() : '0;
+  endtask
+
+  task automatic pair_arbiter(input bit offer);
+    int count;
+    int rank;
+    int nop_slot;
+    f2_lanes  = '0;
+    f2_kind   = '0;
+    f2_stack  = '0;
+    f2_protid = '0;
+    f2_seq    = '0;
+    f2_hs     = '0;
+    if (!rst_n || !cfg_run) return;
+    next_sof = 1'b1;
+    next_eof = 1'b1;
+    if (!stop_req && !rdi_full() && rtx_replay && rtx_rp_valid) begin
+      arb_rp_take = 1'b1;
+      next_valid  = 1'b1;
+      next_data   = rtx_rp_data;
+      f2_lanes    = rtx_rp_lanes;
+      f2_stack    = rtx_rp_stack;
+      f2_protid   = rtx_rp_protid;
+      f2_seq      = rtx_rp_seq;
+      for (int lane = 0; lane < S; lane++)
+      f2_kind[2*lane+:2] = rtx_rp_lanes[lane] ? BKD_KIND_REPLAY : BKD_KIND_NONE;
+    end else if (!stop_req && !rdi_full() && hs_nop_pending) begin
+      hs_nop_pending = 1'b0;
+      next_valid     = 1'b1;
+      pair_slot(0, BKD_KIND_NOP, 8'd0);
+      f2_hs[3:0] = 4'hF;
+      next_hs    = 1'b1;
+    end else if (offer && cfg_retry && !rtx_replay && !rtx_hs && rtx_room) begin
+      check(rtx_next_seq == arb_next_seq, $sformatf(
+            "rtx_next_seq %0d, the next number is %0d", rtx_next_seq, arb_next_seq));
+      next_valid = 1'b1;
+      count      = f2_full ? 2 : $urandom_range(2, 1);
+      nop_slot   = (count == 2 && !f2_full && $urandom_range(3) == 0) ? $urandom_range(1) : -1;
+      rank       = 0;
+      for (int slot = 0; slot < count; slot++) begin
+        if (slot == nop_slot) begin
+          pair_slot(slot, BKD_KIND_NOP, 8'd0);
+        end else begin
+          pair_slot(slot, BKD_KIND_NEW, 8'(seq_add(arb_next_seq, rank)));
+          rank++;
+        end
+      end
+      arb_next_seq = 8'(seq_add(arb_next_seq, rank));
+    end else if (offer && !cfg_retry) begin
+      next_valid = 1'b1;
+      pair_slot(0, BKD_KIND_NEW, 8'd0);
+      pair_slot(1, BKD_KIND_NEW, 8'd0);
+    end else if (!stop_req && !rdi_full() && nop_fill && !rtx_hs) begin
+      next_valid = 1'b1;
+      pair_slot(0, BKD_KIND_NOP, 8'd0);
+    end
+    if (!next_valid) begin
+      next_sof = 1'b0;
+      next_eof = 1'b0;
+    end
+  endtask
+
   always @(negedge lclk) begin
     bit offer;
     arb_rp_take = 1'b0;
@@ -466,6 +567,9 @@ module bkd_retx_tb #(
     if (f2) begin
       beats_left = 0;
       f2_arbiter(offer);
+    end else if (PAIR) begin
+      beats_left = 0;
+      pair_arbiter(offer);
     end else if (!rst_n || !cfg_run) begin
       beats_left = 0;
     end else if (beats_left > 0) begin
@@ -511,7 +615,7 @@ module bkd_retx_tb #(
     end else begin
       arb_valid_a1 <= next_valid;
       arb_data_a1  <= next_data;
-      if (f2) begin
+      if (f2 || PAIR) begin
         arb_lanes_a1  <= f2_lanes;
         arb_kind_a1   <= f2_kind;
         arb_stack_a1  <= f2_stack;
@@ -606,10 +710,10 @@ module bkd_retx_tb #(
     end
     if (rdi_lp_valid && rdi_pl_trdy && rdi_reg_beat.first) begin
       hs_rdi_nops++;
-      check(cycle - hs_rdi_last >= 4 * flit_time, $sformatf(
+      check(cycle - hs_rdi_last >= 2 * flit_time, $sformatf(
             "handshake NOPs transferred %0d lclk apart on the RDI, at least %0d needed",
             cycle - hs_rdi_last,
-            4 * flit_time
+            2 * flit_time
             ));
       hs_rdi_last = cycle;
     end
@@ -828,7 +932,29 @@ module bkd_retx_tb #(
       for (int lane = 0; lane < S; lane++) if (arb_lanes_a1[lane]) hs_sent++;
       if (hs_sent >= 128 && hs_sent_full_cycle < 0) hs_sent_full_cycle = cycle;
     end
-    if (!f2 && arb_valid_a1 && arb_kind_a1[1:0] == BKD_KIND_NEW && cfg_retry) begin
+    if (!f2 && PAIR && arb_valid_a1 && cfg_retry) begin
+      for (int slot = 0; slot < 2; slot++) begin
+        if (arb_lanes_a1[4*slot] && arb_kind_a1[8*slot+:2] == BKD_KIND_NEW) begin
+          check(arb_seq_a1[32*slot+:8] == seq_next(model_sent), "NEW flit out of order on a1");
+          model_sent = arb_seq_a1[32*slot+:8];
+          new_flits++;
+          flit_stack[model_sent]  = arb_stack_a1[4*slot];
+          flit_protid[model_sent] = arb_protid_a1[8*slot+:2];
+          flit_data[model_sent]   = arb_data_a1[slot*FLIT_BITS+:FLIT_BITS];
+          last_complete           = model_sent;
+          check(unacked() <= capacity, $sformatf(
+                "%0d flits unacknowledged, capacity %0d", unacked(), capacity));
+          if (unacked() > max_unacked) max_unacked = unacked();
+        end
+      end
+    end
+    if (!f2 && PAIR && arb_valid_a1 && model_hs) begin
+      for (int slot = 0; slot < 2; slot++)
+      if (arb_lanes_a1[4*slot] && arb_kind_a1[8*slot+:2] == BKD_KIND_NOP && arb_hs_a1[4*slot])
+        hs_sent++;
+      if (hs_sent >= 128 && hs_sent_full_cycle < 0) hs_sent_full_cycle = cycle;
+    end
+    if (!f2 && !PAIR && arb_valid_a1 && arb_kind_a1[1:0] == BKD_KIND_NEW && cfg_retry) begin
       if (arb_sof_a1) begin
         check(arb_seq_a1[7:0] == seq_next(model_sent), "NEW flit out of order on a1");
         model_sent = arb_seq_a1[7:0];
@@ -842,13 +968,14 @@ module bkd_retx_tb #(
       flit_data[model_sent][a1_beat*BEAT_BITS+:BEAT_BITS] = arb_data_a1;
       if (arb_eof_a1) last_complete = model_sent;
     end
-    if (!f2 && arb_valid_a1 && arb_kind_a1[1:0] == BKD_KIND_NOP && arb_eof_a1 && model_hs) begin
+    if (!f2 && !PAIR && arb_valid_a1 && arb_kind_a1[1:0] == BKD_KIND_NOP && arb_eof_a1 && model_hs) begin
       hs_sent++;
       if (hs_sent == 128) hs_sent_full_cycle = cycle;
     end
 
     // Replay beats taken
     if (arb_rp_take && f2) check_replay_beat_f2();
+    else if (arb_rp_take && PAIR) check_replay_beat_pair();
     else if (arb_rp_take) check_replay_beat();
 
     // Ack and Nak, one held from before the handshake first
@@ -868,22 +995,33 @@ module bkd_retx_tb #(
     end
     if (cfg_retry) naks_counted += rtx_nak_rx_cnt;
 
-    // Replay timer
+    // Replay timer, idle flit times counted in half-lclk. A 512-byte beat of
+    // the 256-byte formats counts each flit time it spans, two at the reset
+    // flit time, or its flits where they are more.
     if (cfg_run && cfg_retry && !model_hs && unacked() > 0) begin
       if (arb_valid_a1) begin
         idle_run = 0;
         if (f2) begin
           for (int lane = 0; lane < S; lane++) if (arb_lanes_a1[lane]) timer_count++;
+        end else if (PAIR) begin
+          int slots;
+          int ticks;
+          slots = arb_lanes_a1[S-1] ? 2 : 1;
+          ticks = 2 / flit_time;
+          timer_count += (ticks > slots) ? ticks : slots;
         end else if (arb_eof_a1) begin
           timer_count++;
         end
-      end else if (++idle_run >= flit_time) begin
-        idle_run = 0;
-        timer_count++;
+      end else begin
+        idle_run += 2;
+        while (idle_run >= flit_time) begin
+          idle_run -= flit_time;
+          timer_count++;
+        end
       end
     end
     if (timer_exact && cfg_run && !model_hs && !rp_active && !expect_replay && !expect_escalate &&
-        unacked() > 0 && timer_count > TIMEOUT_LATE) begin
+        unacked() > 0 && timer_count > timeout_late()) begin
       error($sformatf("no replay or escalation with the timer at %0d", timer_count));
       timer_count = 0;
     end
@@ -908,7 +1046,7 @@ module bkd_retx_tb #(
         if (expect_counted) replay_count++;
         else replays_hs++;
         expect_replay = 1'b0;
-      end else if (!model_hs && unacked() > 0 && timer_count >= TIMEOUT_EARLY) begin
+      end else if (!model_hs && unacked() > 0 && timer_count >= timeout_early()) begin
         // Timeout replay of every unacknowledged flit
         if (replay_count >= csr_replay_limit && !escalated)
           error($sformatf("timeout replay with the replay count at the limit %0d", csr_replay_limit
@@ -1058,12 +1196,68 @@ module bkd_retx_tb #(
     rp_next      = seq_add(seq, count);
   endtask
 
+  // A 512-byte replay beat holds two flits, or one where one is left
+  task automatic check_replay_beat_pair();
+    int seq;
+    int count;
+    int left;
+    seq = rtx_rp_seq[7:0];
+    if (!rp_active) begin
+      error("replay beat taken outside a replay");
+      return;
+    end
+    check(rtx_rp_sof && rtx_rp_eof, "512-byte replay beat without sof and eof");
+    check(rtx_rp_lanes == S'(8'h0F) || rtx_rp_lanes == S'(8'hFF), $sformatf(
+          "replay lanes %b are not one or two slots", rtx_rp_lanes));
+    count = rtx_rp_lanes[S-1] ? 2 : 1;
+    left  = seq_dist(model_sent, seq) + 1;
+    check(count == ((left < 2) ? left : 2), $sformatf(
+          "replay beat from %0d holds %0d flits, %0d are left", seq, count, left));
+    if (rp_restart && rtx_rp_first) begin
+      check(seq == rp_restart_from, $sformatf(
+            "restarted replay starts at %0d, expected %0d", seq, rp_restart_from));
+      rp_restart   = 1'b0;
+      rp_first_due = 1'b0;
+    end else if (rp_first_due) begin
+      check(rtx_rp_first, "first replayed beat without rtx_rp_first");
+      check(cycle - replay_origin <= REPLAY_BOUND + replay_wait, $sformatf(
+            "first replayed beat taken %0d lclk after the decision input, bound %0d",
+            cycle - replay_origin,
+            REPLAY_BOUND + replay_wait
+            ));
+      check(seq == rp_next, $sformatf("replay starts at %0d, expected %0d", seq, rp_next));
+      rp_first_due = 1'b0;
+    end else begin
+      check(!rtx_rp_first, $sformatf("rtx_rp_first on flit %0d in mid-replay", seq));
+      if (seq != rp_next) begin
+        check(purged(rp_next) && seq_dist(seq, rp_next) <= seq_dist(seq_next(model_acked), rp_next),
+              $sformatf("replay sent %0d, expected %0d", seq, rp_next));
+      end
+    end
+    for (int slot = 0; slot < count; slot++) begin
+      int number;
+      number = seq_add(seq, slot);
+      for (int lane = 4 * slot; lane < 4 * slot + 4; lane++) begin
+        check(rtx_rp_seq[8*lane+:8] == number, $sformatf(
+              "replay lane %0d carries %0d, expected %0d", lane, rtx_rp_seq[8*lane+:8], number));
+        check(rtx_rp_stack[lane] == flit_stack[number], $sformatf(
+              "replayed flit %0d stack differs", number));
+        check(rtx_rp_protid[2*lane+:2] == flit_protid[number], $sformatf(
+              "replayed flit %0d protocol identifier differs", number));
+      end
+      check(rtx_rp_data[slot*FLIT_BITS+:FLIT_BITS] == flit_data[number], $sformatf(
+            "replayed flit %0d data differs", number));
+    end
+    rp_flit_open = 1'b0;
+    rp_next      = seq_add(seq, count);
+  endtask
+
   // ==========================================================================
   // Escalation checks
   // ==========================================================================
   task automatic check_escalation();
     bit timeout_due;
-    timeout_due = !model_hs && cfg_run && unacked() > 0 && timer_count >= TIMEOUT_EARLY &&
+    timeout_due = !model_hs && cfg_run && unacked() > 0 && timer_count >= timeout_early() &&
         replay_count >= csr_replay_limit && !escalated;
 
     if (rtx_ce_replay) ce_pulses++;
@@ -1115,7 +1309,7 @@ module bkd_retx_tb #(
       expect_escalate = 1'b0;
     end
     if (hs_sent_full_cycle > 0 && model_hs && hs_sent >= 128 &&
-        cycle > hs_sent_full_cycle + 4 * flit_time + 8) begin
+        cycle > hs_sent_full_cycle + 2 * flit_time + 8) begin
       error("no retrain request after 128 handshake flits");
       hs_sent = HS_ANSWERED;
     end
@@ -1134,14 +1328,14 @@ module bkd_retx_tb #(
     if (hs_mismatch == 4) error($sformatf("rtx_hs is %0d, expected %0d", rtx_hs, model_hs));
     if (rtx_hs_nop) begin
       check(rtx_hs, "handshake NOP requested outside the handshake");
-      check(cycle - hs_nop_last >= 4 * flit_time, $sformatf(
-            "handshake NOPs %0d lclk apart, at least %0d needed", cycle - hs_nop_last, 4 * flit_time
+      check(cycle - hs_nop_last >= 2 * flit_time, $sformatf(
+            "handshake NOPs %0d lclk apart, at least %0d needed", cycle - hs_nop_last, 2 * flit_time
             ));
       hs_nop_last = cycle;
     end
     // Backpressure on the RDI holds requests back, which the RDI model checks
     if (trdy_percent == 100 && model_hs && rtx_hs && hs_sent >= 0 && hs_sent < 128 &&
-        cycle - hs_nop_last > 4 * flit_time + flit_time + 4 && hs_nop_last > 0)
+        cycle - hs_nop_last > 2 * flit_time + flit_lclk() + 4 && hs_nop_last > 0)
       error("handshake NOPs stopped");
   endtask
 
@@ -1254,7 +1448,7 @@ module bkd_retx_tb #(
     lsm_clear         = 1'b1;
     csr_replay_limit  = 4'd4;
     csr_retrain_limit = 4'd2;
-    csr_flit_time     = 4'(flit_time);
+    csr_flit_time     = 5'(flit_time);
     rxs_ack_valid     = 1'b0;
     rxs_ack_nak       = 1'b0;
     rxs_ack_seq       = 8'd0;
@@ -1366,9 +1560,13 @@ module bkd_retx_tb #(
         if (rtx_room) low_room = 0;
         else low_room++;
       end
-      // In Format 2 room holds while 2S more flits fit
+      // In Format 2 room holds while 2S more flits fit, and at 512 bytes
+      // while four more fit
       if (f2)
         check(unacked() <= capacity && unacked() > capacity - 2 * S, $sformatf(
+              "buffer stopped at %0d flits, capacity %0d", unacked(), capacity));
+      else if (PAIR)
+        check(unacked() <= capacity && unacked() > capacity - 4, $sformatf(
               "buffer stopped at %0d flits, capacity %0d", unacked(), capacity));
       else
         check(unacked() == capacity, $sformatf(
@@ -1377,8 +1575,8 @@ module bkd_retx_tb #(
     end
     gen_new = 1'b0;
     drain();
-    check(max_unacked <= capacity && max_unacked > capacity - (f2 ? 2 * S : 1), $sformatf(
-          "at most %0d flits held", max_unacked));
+    check(max_unacked <= capacity && max_unacked > capacity - (f2 ? 2 * S : PAIR ? 4 : 1),
+          $sformatf("at most %0d flits held", max_unacked));
   endtask
 
   // Go-back-N on Naks, with NEW flits racing the decision
@@ -1444,9 +1642,11 @@ module bkd_retx_tb #(
     wait_replay_done(20 * RETRY_DEPTH * fbeats);
     check(replays_seen == replays_before + 1, "stored Nak kept across an Active entry");
 
-    // A purge clears it: one lap later the same number is Naked again
-    send_flits(200, 5, 3);
-    send_flits(seq_dist(n, model_sent) + 2, 5, 3);
+    // A purge clears it: one lap later the same number is Naked again. The
+    // Acks lag by more than a 512-byte Format 2 beat, which can overshoot the
+    // lap by seven flits.
+    send_flits(200, (S > 4) ? 16 : 5, 3);
+    send_flits(seq_dist(n, model_sent) + 2, (S > 4) ? 16 : 5, 3);
     clocks(fbeats + 2);
     send_ack(1'b0, n);
     replays_before = replays_seen;
@@ -1586,12 +1786,12 @@ module bkd_retx_tb #(
     clocks(fbeats + 2);
     send_ack(1'b0, seq_add(model_acked, 3));
     retrain();
-    clocks(40 * flit_time);
+    clocks(40 * flit_lclk());
     handshake_exit(model_acked);
 
     // Exit by a Nak that purges
     retrain();
-    clocks(10 * flit_time);
+    clocks(10 * flit_lclk());
     send_ack(1'b1, seq_add(model_acked, 2));
     wait_replay_done(20 * RETRY_DEPTH * fbeats);
     send_ack(1'b0, model_sent);
@@ -1609,7 +1809,7 @@ module bkd_retx_tb #(
         link_down(20);
         link_up();
       end
-      for (int waited = 0; waited < 140 * 4 * flit_time; waited++) begin
+      for (int waited = 0; waited < 140 * hs_spacing(); waited++) begin
         @(negedge lclk);
         if (retrain_pulses != retrains || ue_pulses != ues) break;
       end
@@ -1640,7 +1840,7 @@ module bkd_retx_tb #(
       ues              = ue_pulses;
       hs_at_escalation = -1;
       retrain();
-      for (int waited = 0; waited < 140 * 4 * flit_time; waited++) begin
+      for (int waited = 0; waited < 140 * hs_spacing(); waited++) begin
         @(negedge lclk);
         if (retrain_pulses != retrains || ue_pulses != ues) break;
       end
@@ -1671,7 +1871,7 @@ module bkd_retx_tb #(
     send_flits(12, -1, 0);
     clocks(fbeats + 2);
     retrain();
-    clocks(10 * flit_time);
+    clocks(10 * flit_lclk());
     replays_before = replays_seen;
     a_before       = model_acked;
     send_ack(1'b1, a_before);
@@ -1788,7 +1988,7 @@ module bkd_retx_tb #(
     send_ack(1'b0, 0);
     clocks(7);
     link_up();
-    clocks(4 * flit_time + 4);
+    clocks(2 * flit_time + 4);
     check(!rtx_hs, "handshake kept after an Ack received before the start");
 
     // A Nak that purges, received before the restart, starts the exit replay
@@ -1830,7 +2030,7 @@ module bkd_retx_tb #(
     dp_run = 1'b0;
     clocks(3);
     link_up();
-    clocks(12 * flit_time + 8);
+    clocks(12 * flit_lclk() + 8);
     check(rtx_hs, "handshake ended by an Ack from before the receive side stopped");
     handshake_exit(model_sent);
     send_flits(10, 1, 2);
@@ -1847,7 +2047,7 @@ module bkd_retx_tb #(
       int nops_before;
       nops_before = hs_rdi_nops;
       retrain();
-      clocks(60 * 4 * flit_time);
+      clocks(60 * hs_spacing());
       check(hs_rdi_nops - nops_before >= 10, $sformatf(
             "%0d handshake NOPs on the RDI in 60 handshake periods", hs_rdi_nops - nops_before));
       handshake_exit(model_acked);
