@@ -124,6 +124,7 @@ module bkd_retx (
   wire                 rtx_f2;
   wire [          7:0] rtx_new_seq;
   wire                 rtx_wr_open;
+  wire [          7:0] rtx_old_left;
 
   bkd_retx_ctl #(
       .RDI_BYTES  (RDI_BYTES),
@@ -172,7 +173,8 @@ module bkd_retx (
       .rtx_old_pos         (rtx_old_pos),
       .rtx_f2              (rtx_f2),
       .rtx_new_seq         (rtx_new_seq),
-      .rtx_wr_open         (rtx_wr_open)
+      .rtx_wr_open         (rtx_wr_open),
+      .rtx_old_left        (rtx_old_left)
   );
 
   // ==========================================================================
@@ -203,6 +205,7 @@ module bkd_retx (
       .rtx_old_pos   (rtx_old_pos),
       .rtx_new_seq   (rtx_new_seq),
       .rtx_wr_open   (rtx_wr_open),
+      .rtx_old_left  (rtx_old_left),
       .rtx_replay    (rtx_replay),
       .rtx_rp_valid  (rtx_rp_valid),
       .rtx_rp_lanes  (rtx_rp_lanes),

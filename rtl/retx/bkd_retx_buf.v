@@ -24,6 +24,7 @@ module bkd_retx_buf (
     rtx_old_pos,
     rtx_new_seq,
     rtx_wr_open,
+    rtx_old_left,
     rtx_replay,
     rtx_rp_valid,
     rtx_rp_lanes,
@@ -94,6 +95,7 @@ module bkd_retx_buf (
   input wire [RTX_POS_W-1:0] rtx_old_pos;
   input wire [7:0] rtx_new_seq;
   input wire rtx_wr_open;
+  input wire [7:0] rtx_old_left;
   output wire rtx_replay;
   output wire rtx_rp_valid;
   output wire [S-1:0] rtx_rp_lanes;
@@ -166,6 +168,17 @@ module bkd_retx_buf (
     end
   end
 
+  // Ranks that the NEW lanes fill, as a thermometer of their count, so that
+  // each bank picks its bit by its registered rank
+  wire [S-1:0] rtx_new_more;
+
+  generate
+    for (lane = 0; lane < S; lane = lane + 1) begin : g_more
+      localparam [3:0] RANK = lane;
+      assign rtx_new_more[lane] = (rtx_new_cnt > RANK);
+    end
+  endgenerate
+
   // Rank of each lane among the NEW lanes ahead of it
   reg [LANE_W-1:0] rtx_rank[0:S-1];
 
@@ -193,45 +206,43 @@ module bkd_retx_buf (
   // ==========================================================================
   // Replay control
   // ==========================================================================
-  reg                  rtx_active_q;
-  reg                  rtx_pend_q;
-  reg                  rtx_mid_q;
-  reg  [          7:0] rtx_rd_seq_q;
-  reg  [RTX_POS_W-1:0] rtx_rd_pos_q;
-  reg  [   BEAT_W-1:0] rtx_rd_beat_q;
-  reg                  rtx_rd_first_q;
-  reg                  rtx_rd_valid_r1;
-  reg  [   META_W-1:0] rtx_rd_meta_r1;
-  reg  [          1:0] rtx_fifo_count_q;
+  reg                      rtx_active_q;
+  reg                      rtx_pend_q;
+  reg                      rtx_mid_q;
+  reg  [              7:0] rtx_rd_seq_q;
+  reg  [    RTX_POS_W-1:0] rtx_rd_pos_q;
+  reg  [       BEAT_W-1:0] rtx_rd_beat_q;
+  reg                      rtx_rd_first_q;
+  reg                      rtx_rd_valid_r1;
+  reg  [META_W-1:META_SEQ] rtx_rd_meta_r1;
+  reg  [              1:0] rtx_fifo_count_q;
 
-  wire                 rtx_abort;
-  wire                 rtx_port_busy;
-  wire                 rtx_load;
-  wire                 rtx_load_read;
-  wire                 rtx_rd_done;
-  wire                 rtx_fifo_room;
-  wire                 rtx_issue;
-  wire [          7:0] rtx_is_seq;
-  wire [RTX_POS_W-1:0] rtx_is_pos;
-  wire [   BEAT_W-1:0] rtx_is_beat;
-  wire                 rtx_is_first;
-  wire                 rtx_is_last;
-  wire [          7:0] rtx_is_left;
-  wire [          3:0] rtx_is_cnt;
-  wire [          3:0] rtx_is_blocks;
-  wire [          7:0] rtx_is_next_seq;
-  wire                 rtx_is_final;
-  wire [      S*3-1:0] rtx_is_side;
-  wire [      S*8-1:0] rtx_is_seqs;
-  wire [        S-1:0] rtx_is_lanes;
-  wire [   LANE_W-1:0] rtx_is_rot;
-  wire                 rtx_fifo_empty;
-  wire                 rtx_push;
-  wire                 rtx_pop;
-  wire                 rtx_fifo_pop;
-  wire [          1:0] rtx_fifo_count_next;
-  wire                 rtx_rd_valid_next;
-  wire                 rtx_rd_done_next;
+  wire                     rtx_abort;
+  wire                     rtx_port_busy;
+  wire                     rtx_load;
+  wire                     rtx_load_read;
+  wire                     rtx_rd_done;
+  wire                     rtx_fifo_room;
+  wire                     rtx_issue;
+  wire [              7:0] rtx_is_seq;
+  wire [    RTX_POS_W-1:0] rtx_is_pos;
+  wire [       BEAT_W-1:0] rtx_is_beat;
+  wire                     rtx_is_first;
+  wire                     rtx_is_last;
+  wire [              7:0] rtx_is_next_seq;
+  wire [    RTX_POS_W-1:0] rtx_is_next_pos;
+  wire                     rtx_is_final;
+  wire [          S*8-1:0] rtx_is_seqs;
+  wire [            S-1:0] rtx_is_lanes;
+  wire [       LANE_W-1:0] rtx_is_rot;
+  wire [      S*ROW_W-1:0] rtx_is_rows;
+  wire                     rtx_fifo_empty;
+  wire                     rtx_push;
+  wire                     rtx_pop;
+  wire                     rtx_fifo_pop;
+  wire [              1:0] rtx_fifo_count_next;
+  wire                     rtx_rd_valid_next;
+  wire                     rtx_rd_done_next;
 
   assign rtx_abort = lsm_clear || !cfg_run || !rtx_buf_en;
 
@@ -258,45 +269,107 @@ module bkd_retx_buf (
                      (rtx_active_q && !(rtx_pend_q && !rtx_mid_q) && !rtx_rd_done &&
                       rtx_fifo_room && !rtx_port_busy);
 
-  assign rtx_is_seq = rtx_load ? rtx_old_seq : rtx_rd_seq_q;
-  assign rtx_is_pos = rtx_load ? rtx_old_pos : rtx_rd_pos_q;
-  assign rtx_is_beat = rtx_load ? {BEAT_W{1'b0}} : rtx_rd_beat_q;
-  assign rtx_is_first = rtx_load ? 1'b1 : rtx_rd_first_q;
-
-  // A Format 2 beat takes up to S flits, as many as are left to send, and a
-  // 512-byte beat of the 256-byte formats up to two.
-  // Both distances are formed ahead of the late load select, and the last
+  // Both read candidates are formed from registers, the oldest flit for a
+  // load and the read pointer otherwise, so that the late load select only
+  // picks one. A Format 2 beat takes up to S flits, as many as are left to
+  // send, and a 512-byte beat of the 256-byte formats up to two. The last
   // read is found from the distance alone: the read after this one would
-  // reach rtx_new_seq exactly when at most rtx_is_cnt numbers are left.
-  wire [7:0] rtx_left_old = seq_dist(rtx_new_seq, rtx_old_seq);
-  wire [7:0] rtx_left_rd = seq_dist(rtx_new_seq, rtx_rd_seq_q);
-
-  assign rtx_is_left = rtx_load ? rtx_left_old : rtx_left_rd;
+  // reach rtx_new_seq exactly when at most the count read are left.
   wire [3:0] rtx_is_max = rtx_f2 ? S_CNT : (PAIR == 1) ? PAIR_CNT : 4'd1;
 
-  assign rtx_is_cnt      = (rtx_is_left >= {4'd0, rtx_is_max}) ? rtx_is_max : rtx_is_left[3:0];
-  assign rtx_is_blocks   = rtx_f2 ? rtx_is_cnt : {rtx_is_cnt[1:0], 2'b00};
-  assign rtx_is_last     = rtx_ranked || (rtx_is_beat == LAST_BEAT);
-  assign rtx_is_next_seq = seq_add(rtx_is_seq, rtx_is_cnt);
-  assign rtx_is_final    = rtx_is_last && (rtx_is_left <= {4'd0, rtx_is_max});
-  assign rtx_is_rot      = rtx_ranked ? rtx_is_pos[LANE_W-1:0] : {LANE_W{1'b0}};
-
+  genvar cand;
   generate
-    for (lane = 0; lane < S; lane = lane + 1) begin : g_is_lane
-      localparam [3:0] LANE_NUM = lane;
-      localparam integer SLOT_INT = lane / BKD_FLIT_BLOCKS;
-      localparam [3:0] SLOT_NUM = SLOT_INT[3:0];
-      wire [7:0] rtx_lane_seq;
-      assign rtx_lane_seq = rtx_f2 ? seq_add(
-          rtx_is_seq, LANE_NUM
-      ) : (SLOT_NUM != 4'd0) ? seq_add(
-          rtx_is_seq, SLOT_NUM
-      ) : rtx_is_seq;
-      assign rtx_is_seqs[8*lane+:8] = rtx_lane_seq;
-      assign rtx_is_side[3*lane+:3] = rtx_side[rtx_lane_seq];
-      assign rtx_is_lanes[lane] = rtx_f2 ? (LANE_NUM < rtx_is_cnt) : (SLOT_NUM < rtx_is_cnt);
+    for (cand = 0; cand < 2; cand = cand + 1) begin : g_cand
+      wire [          7:0] rtx_cand_seq;
+      wire [RTX_POS_W-1:0] rtx_cand_pos;
+      wire [   BEAT_W-1:0] rtx_cand_beat;
+      wire                 rtx_cand_first;
+      wire [          7:0] rtx_cand_left;
+      wire [          3:0] rtx_cand_cnt;
+      wire [          3:0] rtx_cand_blocks;
+      wire                 rtx_cand_last;
+      wire [          7:0] rtx_cand_next_seq;
+      wire [RTX_POS_W-1:0] rtx_cand_next_pos;
+      wire                 rtx_cand_final;
+      wire [   LANE_W-1:0] rtx_cand_rot;
+      wire [      S*8-1:0] rtx_cand_seqs;
+      wire [        S-1:0] rtx_cand_lanes;
+      wire [  S*ROW_W-1:0] rtx_cand_rows;
+
+      // Flits left from the oldest one are those unacknowledged
+      if (cand == 1) begin : g_load
+        assign rtx_cand_left  = rtx_old_left;
+        assign rtx_cand_seq   = rtx_old_seq;
+        assign rtx_cand_pos   = rtx_old_pos;
+        assign rtx_cand_beat  = {BEAT_W{1'b0}};
+        assign rtx_cand_first = 1'b1;
+      end else begin : g_next
+        assign rtx_cand_left  = seq_dist(rtx_new_seq, rtx_rd_seq_q);
+        assign rtx_cand_seq   = rtx_rd_seq_q;
+        assign rtx_cand_pos   = rtx_rd_pos_q;
+        assign rtx_cand_beat  = rtx_rd_beat_q;
+        assign rtx_cand_first = rtx_rd_first_q;
+      end
+
+      assign rtx_cand_cnt = (rtx_cand_left >= {4'd0, rtx_is_max}) ? rtx_is_max : rtx_cand_left[3:0];
+      assign rtx_cand_blocks = rtx_f2 ? rtx_cand_cnt : {rtx_cand_cnt[1:0], 2'b00};
+      assign rtx_cand_last = rtx_ranked || (rtx_cand_beat == LAST_BEAT);
+      assign rtx_cand_next_seq = seq_add(rtx_cand_seq, rtx_cand_cnt);
+      assign rtx_cand_next_pos = pos_add(
+          rtx_cand_pos, rtx_ranked ? {{(RTX_POS_W - 4) {1'b0}}, rtx_cand_blocks} : RTX_FLIT_STEP
+      );
+      assign rtx_cand_final = rtx_cand_last && (rtx_cand_left <= {4'd0, rtx_is_max});
+      assign rtx_cand_rot = rtx_ranked ? rtx_cand_pos[LANE_W-1:0] : {LANE_W{1'b0}};
+
+      for (lane = 0; lane < S; lane = lane + 1) begin : g_lane
+        localparam [3:0] LANE_NUM = lane;
+        localparam integer SLOT_INT = lane / BKD_FLIT_BLOCKS;
+        localparam [3:0] SLOT_NUM = SLOT_INT[3:0];
+        assign rtx_cand_seqs[8*lane+:8] = rtx_f2 ? seq_add(
+            rtx_cand_seq, LANE_NUM
+        ) : (SLOT_NUM != 4'd0) ? seq_add(
+            rtx_cand_seq, SLOT_NUM
+        ) : rtx_cand_seq;
+        assign rtx_cand_lanes[lane] = rtx_f2 ? (LANE_NUM < rtx_cand_cnt) : (SLOT_NUM < rtx_cand_cnt);
+      end
+
+      // Row of each bank. The position of a bank's flit is below
+      // 4*RETRY_DEPTH + S, so one subtract wraps it, and a 256-byte flit
+      // never wraps inside itself.
+      for (bank = 0; bank < S; bank = bank + 1) begin : g_row
+        localparam [LANE_W-1:0] BANK_ID = bank;
+        wire [   LANE_W-1:0] rtx_cand_off;
+        wire [RTX_POS_W-1:0] rtx_cand_at;
+
+        if (S > 1) begin : g_multi
+          assign rtx_cand_off = BANK_ID - rtx_cand_rot;
+        end else begin : g_single
+          assign rtx_cand_off = {LANE_W{1'b0}};
+        end
+        assign rtx_cand_at = pos_add(rtx_cand_pos, rtx_ranked ? offset_ext(rtx_cand_off) : 0);
+        assign rtx_cand_rows[bank*ROW_W+:ROW_W] = row_add(
+            rtx_cand_at[RTX_POS_W-1:LANE_SHIFT], rtx_ranked ? 0 : rtx_cand_beat
+        );
+        if (S > 1) begin : g_low
+          wire rtx_unused_at;
+          assign rtx_unused_at = ^rtx_cand_at[LANE_SHIFT-1:0];
+        end
+      end
     end
   endgenerate
+
+  assign rtx_is_seq = rtx_load ? g_cand[1].rtx_cand_seq : g_cand[0].rtx_cand_seq;
+  assign rtx_is_pos = rtx_load ? g_cand[1].rtx_cand_pos : g_cand[0].rtx_cand_pos;
+  assign rtx_is_beat = rtx_load ? g_cand[1].rtx_cand_beat : g_cand[0].rtx_cand_beat;
+  assign rtx_is_first = rtx_load ? g_cand[1].rtx_cand_first : g_cand[0].rtx_cand_first;
+  assign rtx_is_last = rtx_load ? g_cand[1].rtx_cand_last : g_cand[0].rtx_cand_last;
+  assign rtx_is_next_seq = rtx_load ? g_cand[1].rtx_cand_next_seq : g_cand[0].rtx_cand_next_seq;
+  assign rtx_is_next_pos = rtx_load ? g_cand[1].rtx_cand_next_pos : g_cand[0].rtx_cand_next_pos;
+  assign rtx_is_final = rtx_load ? g_cand[1].rtx_cand_final : g_cand[0].rtx_cand_final;
+  assign rtx_is_rot = rtx_load ? g_cand[1].rtx_cand_rot : g_cand[0].rtx_cand_rot;
+  assign rtx_is_seqs = rtx_load ? g_cand[1].rtx_cand_seqs : g_cand[0].rtx_cand_seqs;
+  assign rtx_is_lanes = rtx_load ? g_cand[1].rtx_cand_lanes : g_cand[0].rtx_cand_lanes;
+  assign rtx_is_rows = rtx_load ? g_cand[1].rtx_cand_rows : g_cand[0].rtx_cand_rows;
 
   // A beat read into an empty queue is offered straight from the bank, and
   // stored only when it is not taken at once.
@@ -320,7 +393,7 @@ module bkd_retx_buf (
       rtx_rd_beat_q   <= {BEAT_W{1'b0}};
       rtx_rd_first_q  <= 1'b0;
       rtx_rd_valid_r1 <= 1'b0;
-      rtx_rd_meta_r1  <= {META_W{1'b0}};
+      rtx_rd_meta_r1  <= {(META_W - META_SEQ) {1'b0}};
     end else if (rtx_abort) begin
       rtx_active_q    <= 1'b0;
       rtx_pend_q      <= 1'b0;
@@ -351,11 +424,9 @@ module bkd_retx_buf (
         rtx_rd_beat_q  <= {BEAT_W{1'b0}};
         rtx_rd_first_q <= 1'b0;
       end else if (rtx_issue && rtx_is_last) begin
-        rtx_rd_seq_q <= rtx_is_next_seq;
-        rtx_rd_pos_q <= pos_add(
-            rtx_is_pos, rtx_ranked ? {{(RTX_POS_W - 4) {1'b0}}, rtx_is_blocks} : RTX_FLIT_STEP
-        );
-        rtx_rd_beat_q <= {BEAT_W{1'b0}};
+        rtx_rd_seq_q   <= rtx_is_next_seq;
+        rtx_rd_pos_q   <= rtx_is_next_pos;
+        rtx_rd_beat_q  <= {BEAT_W{1'b0}};
         rtx_rd_first_q <= 1'b0;
       end else if (rtx_issue) begin
         rtx_rd_seq_q   <= rtx_is_seq;
@@ -372,8 +443,7 @@ module bkd_retx_buf (
           rtx_is_last,
           rtx_is_lanes,
           rtx_is_rot,
-          rtx_is_seqs,
-          rtx_is_side
+          rtx_is_seqs
         };
       end
     end
@@ -391,7 +461,6 @@ module bkd_retx_buf (
       localparam [LANE_W-1:0] BANK_ID = bank;
       wire [        LANE_W-1:0] rtx_bank_id;
       wire [        LANE_W-1:0] rtx_wr_rank;
-      wire [        LANE_W-1:0] rtx_rd_off;
       wire [         ROW_W-1:0] rtx_wr_row;
       wire [         ROW_W-1:0] rtx_rd_row;
       wire                      rtx_bank_we;
@@ -400,31 +469,26 @@ module bkd_retx_buf (
       assign rtx_bank_id = BANK_ID;
       if (S > 1) begin : g_multi
         assign rtx_wr_rank = rtx_bank_id - rtx_wr_pos_q[LANE_W-1:0];
-        assign rtx_rd_off  = rtx_bank_id - rtx_is_rot;
       end else begin : g_single
         wire rtx_unused_bank;
         assign rtx_unused_bank = ^rtx_bank_id;
         assign rtx_wr_rank     = {LANE_W{1'b0}};
-        assign rtx_rd_off      = {LANE_W{1'b0}};
       end
 
       // The position of this bank's flit is below 4*RETRY_DEPTH + S, so one
       // subtract wraps it. A 256-byte flit never wraps inside itself.
       wire [RTX_POS_W-1:0] rtx_wr_at;
-      wire [RTX_POS_W-1:0] rtx_rd_at;
       wire                 rtx_unused_at;
 
       assign rtx_wr_at  = pos_add(rtx_wr_pos_q, rtx_ranked ? offset_ext(rtx_wr_rank) : 0);
-      assign rtx_rd_at  = pos_add(rtx_is_pos, rtx_ranked ? offset_ext(rtx_rd_off) : 0);
       assign rtx_wr_row = row_add(rtx_wr_at[RTX_POS_W-1:LANE_SHIFT], rtx_ranked ? 0 : rtx_wr_beat);
-      assign rtx_rd_row = row_add(rtx_rd_at[RTX_POS_W-1:LANE_SHIFT], rtx_ranked ? 0 : rtx_is_beat);
+      assign rtx_rd_row = rtx_is_rows[bank*ROW_W+:ROW_W];
       if (S > 1) begin : g_low
-        assign rtx_unused_at = ^{rtx_wr_at[LANE_SHIFT-1:0], rtx_rd_at[LANE_SHIFT-1:0]};
+        assign rtx_unused_at = ^rtx_wr_at[LANE_SHIFT-1:0];
       end else begin : g_no_low
         assign rtx_unused_at = 1'b0;
       end
-      assign rtx_bank_we = rtx_ranked ?
-          (rtx_wr_now && ({{(4 - LANE_W) {1'b0}}, rtx_wr_rank} < rtx_new_cnt)) : rtx_wr_now;
+      assign rtx_bank_we = rtx_ranked ? (rtx_wr_now && rtx_new_more[rtx_wr_rank]) : rtx_wr_now;
 
       always @(*) begin
         rtx_bank_wdata = arb_data_a1[bank*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
@@ -437,6 +501,8 @@ module bkd_retx_buf (
         end
       end
 
+      // A read is issued only while no NEW flit is on a1, so the address is
+      // selected by the a1 beat alone and not by the later write enable
       bkd_ram_sp #(
           .WIDTH(BKD_BLOCK_BITS),
           .DEPTH(ROWS)
@@ -444,18 +510,32 @@ module bkd_retx_buf (
           .clk  (lclk),
           .ce   (rtx_bank_we || rtx_issue),
           .we   (rtx_bank_we),
-          .addr (rtx_bank_we ? rtx_wr_row : rtx_rd_row),
+          .addr (rtx_wr_busy ? rtx_wr_row : rtx_rd_row),
           .wdata(rtx_bank_wdata),
           .rdata(rtx_ram_rdata[bank*BKD_BLOCK_BITS+:BKD_BLOCK_BITS])
       );
     end
   endgenerate
 
+  // Stack and protocol identifier of each lane, looked up from the numbers
+  // read in the previous cycle. The lookup stays off the replay decision and
+  // the bank address, and no NEW flit is written while a replay reads.
+  wire [   S*3-1:0] rtx_r1_side;
+  wire [META_W-1:0] rtx_r1_meta;
+
+  generate
+    for (lane = 0; lane < S; lane = lane + 1) begin : g_r1_side
+      assign rtx_r1_side[3*lane+:3] = rtx_side[rtx_rd_meta_r1[META_SEQ+8*lane+:8]];
+    end
+  endgenerate
+
+  assign rtx_r1_meta = {rtx_rd_meta_r1, rtx_r1_side};
+
   // Lane i of a Format 2 beat comes from bank (position + i) mod S
   wire [BEAT_BITS-1:0] rtx_ram_lanes;
   wire [   LANE_W-1:0] rtx_r1_rot;
 
-  assign rtx_r1_rot = rtx_rd_meta_r1[META_ROT+:LANE_W];
+  assign rtx_r1_rot = rtx_r1_meta[META_ROT+:LANE_W];
 
   generate
     for (lane = 0; lane < S; lane = lane + 1) begin : g_rotate
@@ -518,15 +598,15 @@ module bkd_retx_buf (
   always @(posedge lclk) begin
     if (rtx_push && (rtx_fifo_wr_q == 2'd0)) begin
       rtx_fifo_data_0 <= rtx_ram_lanes;
-      rtx_fifo_meta_0 <= rtx_rd_meta_r1;
+      rtx_fifo_meta_0 <= rtx_r1_meta;
     end
     if (rtx_push && (rtx_fifo_wr_q == 2'd1)) begin
       rtx_fifo_data_1 <= rtx_ram_lanes;
-      rtx_fifo_meta_1 <= rtx_rd_meta_r1;
+      rtx_fifo_meta_1 <= rtx_r1_meta;
     end
     if (rtx_push && (rtx_fifo_wr_q == 2'd2)) begin
       rtx_fifo_data_2 <= rtx_ram_lanes;
-      rtx_fifo_meta_2 <= rtx_rd_meta_r1;
+      rtx_fifo_meta_2 <= rtx_r1_meta;
     end
   end
 
@@ -549,7 +629,7 @@ module bkd_retx_buf (
       end
       default: begin
         rtx_head_data = rtx_ram_lanes;
-        rtx_head_meta = rtx_rd_meta_r1;
+        rtx_head_meta = rtx_r1_meta;
       end
     endcase
   end

@@ -45,7 +45,8 @@ module bkd_retx_ctl (
     rtx_old_pos,
     rtx_f2,
     rtx_new_seq,
-    rtx_wr_open
+    rtx_wr_open,
+    rtx_old_left
 );
 
   parameter integer RDI_BYTES = 256;
@@ -126,6 +127,7 @@ module bkd_retx_ctl (
   output wire rtx_f2;
   output wire [7:0] rtx_new_seq;
   output wire rtx_wr_open;
+  output wire [7:0] rtx_old_left;
 
   // ==========================================================================
   // Mode
@@ -166,6 +168,7 @@ module bkd_retx_ctl (
   // ==========================================================================
   reg  [            7:0] rtx_next_q;
   reg  [            7:0] rtx_base_q;
+  reg  [            7:0] rtx_old_q;
   reg  [            7:0] rtx_top_q;
   reg  [  RTX_POS_W-1:0] rtx_old_pos_q;
   reg  [RTX_COUNT_W-1:0] rtx_unacked_q;
@@ -287,11 +290,20 @@ module bkd_retx_ctl (
   end
 
   assign rtx_early_use = rtx_early_q && rtx_hs && !rxs_ack_valid;
-  assign rtx_ack_nak = rxs_ack_valid ? rxs_ack_nak : rtx_early_nak_q;
-  assign rtx_ack_seq = rxs_ack_valid ? rxs_ack_seq : rtx_early_seq_q;
-  assign rtx_ack = ((rxs_ack_valid && !dp_start) || rtx_early_use) && rtx_on && cfg_run;
-  assign rtx_ack_norm = seq_norm(rtx_ack_seq);
-  assign rtx_ack_dist = seq_dist(rtx_ack_seq, rtx_base_q);
+  assign rtx_ack_nak   = rxs_ack_valid ? rxs_ack_nak : rtx_early_nak_q;
+  assign rtx_ack_seq   = rxs_ack_valid ? rxs_ack_seq : rtx_early_seq_q;
+  assign rtx_ack       = ((rxs_ack_valid && !dp_start) || rtx_early_use) && rtx_on && cfg_run;
+  assign rtx_ack_norm  = seq_norm(rtx_ack_seq);
+
+  // The distance from A is formed both ways round the number cycle from the
+  // normalized number, and the compare with A picks one, so the late number
+  // passes one subtract
+  wire       rtx_ack_behind = (rtx_ack_norm < rtx_base_q);
+  wire [7:0] rtx_base_wrap = 8'd255 - rtx_base_q;
+  wire [7:0] rtx_ack_ahead = rtx_ack_norm - rtx_base_q;
+  wire [7:0] rtx_ack_round = rtx_ack_norm + rtx_base_wrap;
+
+  assign rtx_ack_dist = rtx_ack_behind ? rtx_ack_round : rtx_ack_ahead;
 
   // The window runs from the last acknowledged number to the newest one sent,
   // both held normalized. Comparing against its two ends keeps the distance
@@ -365,8 +377,10 @@ module bkd_retx_ctl (
   wire [RTX_COUNT_W-1:0] rtx_unacked_next;
   wire                   rtx_room_next;
   wire [RTX_COUNT_W-1:0] rtx_room_max;
-  wire [           11:0] rtx_dist_blocks;
-  wire [           11:0] rtx_pos_sum;
+  wire [           11:0] rtx_ack_blocks;
+  wire [           11:0] rtx_pos_base;
+  wire [           11:0] rtx_pos_round;
+  wire [           11:0] rtx_pos_sum      [0:3];
   wire [  RTX_POS_W-1:0] rtx_old_pos_next;
 
   // Both outcomes of a purge are formed ahead of the window compare, which
@@ -379,19 +393,29 @@ module bkd_retx_ctl (
   assign rtx_room_next = rtx_purge ? (rtx_unacked_cut <= rtx_room_max) :
                                      (rtx_unacked_keep <= rtx_room_max);
 
-  // The sum is used only for a purge, whose blocks never exceed those held,
-  // so one subtract brings it back inside the buffer. It starts from the raw
-  // distance to keep the window compare off this path.
-  assign rtx_dist_blocks = rtx_f2_q ? {4'd0, rtx_ack_dist} : {2'd0, rtx_ack_dist, 2'b00};
-  assign rtx_pos_sum = {{(12 - RTX_POS_W) {1'b0}}, rtx_old_pos_q} + rtx_dist_blocks;
-  assign rtx_old_pos_next = (rtx_pos_sum >= RTX_BLOCKS_12) ?
-                            rtx_pos_sum[RTX_POS_W-1:0] - RTX_BLOCKS_POS :
-                            rtx_pos_sum[RTX_POS_W-1:0];
+  // The new oldest position is the old one plus the purged blocks. It is
+  // used only for a purge, whose blocks never exceed those held, so one
+  // subtract brings it back inside the buffer. The sums are formed from the
+  // number itself, against the position less A's blocks, once for each way
+  // round the number cycle and each wrap, and the signs pick one, so the
+  // late number passes a single add.
+  assign rtx_ack_blocks = rtx_f2_q ? {4'd0, rtx_ack_norm} : {2'd0, rtx_ack_norm, 2'b00};
+  assign rtx_pos_base = {{(12 - RTX_POS_W) {1'b0}}, rtx_old_pos_q} -
+                        (rtx_f2_q ? {4'd0, rtx_base_q} : {2'd0, rtx_base_q, 2'b00});
+  assign rtx_pos_round = rtx_pos_base + (rtx_f2_q ? 12'd255 : 12'd1020);
+  assign rtx_pos_sum[0] = rtx_pos_base + rtx_ack_blocks;
+  assign rtx_pos_sum[1] = rtx_pos_base - RTX_BLOCKS_12 + rtx_ack_blocks;
+  assign rtx_pos_sum[2] = rtx_pos_round + rtx_ack_blocks;
+  assign rtx_pos_sum[3] = rtx_pos_round - RTX_BLOCKS_12 + rtx_ack_blocks;
+  assign rtx_old_pos_next = rtx_ack_behind ?
+      (rtx_pos_sum[3][11] ? rtx_pos_sum[2][RTX_POS_W-1:0] : rtx_pos_sum[3][RTX_POS_W-1:0]) :
+      (rtx_pos_sum[1][11] ? rtx_pos_sum[0][RTX_POS_W-1:0] : rtx_pos_sum[1][RTX_POS_W-1:0]);
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       rtx_next_q     <= BKD_SEQ_FIRST;
       rtx_base_q     <= 8'd0;
+      rtx_old_q      <= BKD_SEQ_FIRST;
       rtx_top_q      <= 8'd0;
       rtx_old_pos_q  <= {RTX_POS_W{1'b0}};
       rtx_unacked_q  <= {RTX_COUNT_W{1'b0}};
@@ -401,6 +425,7 @@ module bkd_retx_ctl (
     end else if (lsm_clear) begin
       rtx_next_q     <= BKD_SEQ_FIRST;
       rtx_base_q     <= 8'd0;
+      rtx_old_q      <= BKD_SEQ_FIRST;
       rtx_top_q      <= 8'd0;
       rtx_old_pos_q  <= {RTX_POS_W{1'b0}};
       rtx_unacked_q  <= {RTX_COUNT_W{1'b0}};
@@ -418,6 +443,7 @@ module bkd_retx_ctl (
 
       if (rtx_purge) begin
         rtx_base_q    <= rtx_ack_norm;
+        rtx_old_q     <= rtx_ack_norm + 8'd1;
         rtx_old_pos_q <= rtx_old_pos_next;
       end
 
@@ -543,7 +569,22 @@ module bkd_retx_ctl (
                         rtx_flit_cnt;
   assign rtx_inc = rtx_flit_end ? rtx_slot_inc : rtx_sent_q ? 4'd0 : {2'b00, rtx_ticks};
   assign rtx_timer_inc = (rtx_inc != 4'd0);
-  assign rtx_timer_sum = {1'b0, rtx_timer_q} + {6'd0, rtx_inc};
+
+  // Each possible increment is added ahead of the late count, which selects
+  // one sum
+  reg     [9:0] rtx_timer_sum_sel;
+  integer       step;
+
+  always @(*) begin
+    rtx_timer_sum_sel = {1'b0, rtx_timer_q};
+    for (step = 1; step <= 8; step = step + 1) begin
+      if (rtx_inc == step[3:0]) begin
+        rtx_timer_sum_sel = {1'b0, rtx_timer_q} + step[9:0];
+      end
+    end
+  end
+
+  assign rtx_timer_sum = rtx_timer_sum_sel;
   assign rtx_timer_run = rtx_on && cfg_run && !rtx_hs &&
                          ((rtx_unacked_q != {RTX_COUNT_W{1'b0}}) || rtx_new_sof);
   assign rtx_timer_clear = dp_start || rtx_purge || rtx_decide || rtx_retrain_need;
@@ -670,7 +711,8 @@ module bkd_retx_ctl (
   assign rtx_nak_rx_cnt       = (rtx_on && dp_run) ? rxs_nak_cnt : 4'd0;
 
   assign rtx_buf_en           = rtx_on;
-  assign rtx_old_seq          = seq_add(rtx_base_q, 4'd1);
+  assign rtx_old_seq          = rtx_old_q;
+  assign rtx_old_left         = rtx_unacked_q[7:0];
   assign rtx_old_pos          = rtx_old_pos_q;
   assign rtx_f2               = rtx_f2_q;
   assign rtx_new_seq          = rtx_next_q;
