@@ -244,8 +244,9 @@ Signal                Direction                Meaning
 ====================  =======================  ======================================================
 rtx_next_seq          retx to arb              number for the next NEW flit (lane 0). It already
                                                counts the NEW flits on a1 in the same cycle
-rtx_room              retx to arb              registered: two more flits fit at 256 bytes, one more
-                                               at 64 and 128 bytes, counting blocks, the 254-flit
+rtx_room              retx to arb              registered: four more flits fit at 512 bytes, two
+                                               more at 256 bytes, one more at 64 and 128 bytes,
+                                               counting blocks, the 254-flit
                                                window and a new flit starting on a1 this cycle. In
                                                Format 2: 2S more flits fit in 4*RETRY_DEPTH and the
                                                254-flit window, counting the flits on a1 in the cycle
@@ -261,7 +262,7 @@ rtx_hs, rtx_hs_nop    retx to arb              handshake in progress, and a one-
                                                handshake NOP (one per 4 flit times)
 rxs_ack_*             rxseq to retx            one Ack or Nak number per cycle, registered, the
                                                last of its group in stream order
-rxs_nak_cnt           rxseq to retx            Naks in the group, 0 to 4, for CNT_NAK_RX
+rxs_nak_cnt           rxseq to retx            Naks in the group, 0 to 8, for CNT_NAK_RX
 arb_hs_a1             arb to retx              per lane: handshake NOP on a1
 rdi_lp_valid,         pins to retx             RDI transfers, to space handshake NOPs where they
 rdi_pl_trdy                                    leave
@@ -277,7 +278,10 @@ rtx_stack_pend        retx to lsm              per stack: an unacknowledged flit
 ====================  =======================  ======================================================
 
 The buffer holds 4*RETRY_DEPTH blocks in S single-port banks, and block g of the stream is placed
-in bank g mod S. A 256-byte flit takes four blocks and a 68-byte flit one. It is written only
+in bank g mod S. A 256-byte flit takes four blocks and a 68-byte flit one. At 512 bytes the eight
+banks hold ceil(RETRY_DEPTH/2) rows, so the stream wraps after 8*ceil(RETRY_DEPTH/2) blocks, an
+even number of 256-byte flits, while the occupancy stays capped at RETRY_DEPTH flits. Flit k then
+takes banks 0 to 3 when k is even and 4 to 7 when it is odd, in row k/2 rounded down. It is written only
 outside a replay and read only during one, because the arbiter sends no NEW flit while rtx_replay
 is 1, so one port per bank is enough. The replay address of number q is computed from the oldest
 flit's position and the distance (q - oldest) mod 255, with no search. The stack and protocol
@@ -287,7 +291,16 @@ In Format 2 the NEW lanes of an a1 beat are ranked in lane order, NOP lanes betw
 and the flit of rank j is written at position p+j, so each bank has its own row in that cycle. A
 replay beat reads the next min(S, flits left) positions, one per bank, and turns them back into
 lane order. Its lanes are contiguous from lane 0, with rtx_rp_sof and rtx_rp_eof set on every
-beat and rtx_rp_first on the first.
+beat and rtx_rp_first on the first. At 512 bytes the 256-byte formats use the same ranking with
+the four lanes of each NEW slot, so the two flits of a beat go to the two halves of the banks,
+and a replay beat reads min(2, flits left) flits from any start flit. The second flit of a read
+from an odd flit lies in the next row. The beat has lanes 0Fh or FFh and is taken whole.
+
+The replay read forms its next number, position and bank rows both for the oldest flit and for
+the read pointer, from registers, and the load decision only selects one. The flits left from the
+oldest flit are the unacknowledged count. The stack and protocol identifier of the lanes are
+looked up in the cycle after the bank read, from the numbers read, because no NEW flit is written
+while a replay reads.
 
 bkd_retx is built from the submodules listed below.
 
@@ -304,7 +317,8 @@ times less 4 lclk more have passed, because a request takes at least 4 lclk to r
 keeps the spacing at the RDI under rdi_pl_trdy backpressure, behind the packer residue and across
 parity slots. In Format 3 the header leaves with the last beat of its flit, so the wait is
 shortened by the 4/S - 1 beats ahead of it. Where 4 flit times are no longer than those 4 lclk
-(RETRY_CTRL.FLIT_TIME = 1), the request is made in the cycle of the transfer itself.
+(RETRY_CTRL.FLIT_TIME of 2 or less, in half-lclk), the request is made in the cycle of the
+transfer itself, so the NOPs leave 4 lclk apart at 512 bytes.
 
 The transfer is found from a tag that travels with the NOP, not from the bytes on the RDI. As the
 design stands, no other word that can reach the RDI during the handshake matches a marked NOP
@@ -766,7 +780,8 @@ apart.
 ===========
 
 The retry buffer is the only RAM. Each bank is one block (512 bits) wide and 4*RETRY_DEPTH/S rows
-deep, behind the single-port wrapper ``rtl/common/bkd_ram_sp.v``. The wrapper keeps arrays of up to
+deep, or ceil(RETRY_DEPTH/2) rows at 512 bytes, behind the single-port wrapper
+``rtl/common/bkd_ram_sp.v``. The wrapper keeps arrays of up to
 4,096 bits in flops and builds larger ones from ASAP7 fakeram tiles, each 256 bits wide and 256 or
 64 rows deep, two tiles side by side per 512-bit row. A remainder of more than 64 rows takes a
 256-row tile. The banks, their rows and the resulting macro counts are listed below.
@@ -774,6 +789,10 @@ deep, behind the single-port wrapper ``rtl/common/bkd_ram_sp.v``. The wrapper ke
 =========  ===========  =====  ============  ==========================  =================
 RDI bytes  RETRY_DEPTH  Banks  Rows          Tiles per bank              Macros in total
 =========  ===========  =====  ============  ==========================  =================
+512        128          8      64            2 x fakeram7_64x256         16
+512        192          8      96            2 x fakeram7_256x256        16
+512        32           8      16            2 x fakeram7_64x256         16
+512        33           8      17            2 x fakeram7_64x256         16
 256        128          4      128           2 x fakeram7_256x256        8
 256        192          4      192           2 x fakeram7_256x256        8
 256        32           4      32            2 x fakeram7_64x256         8
@@ -782,6 +801,7 @@ RDI bytes  RETRY_DEPTH  Banks  Rows          Tiles per bank              Macros 
 64         192          1      768           6 x fakeram7_256x256        6
 64         32           1      128           2 x fakeram7_256x256        2
 256        4            4      4             flops                       0
+512        4            8      2             flops                       0
 =========  ===========  =====  ============  ==========================  =================
 
 The macros are single-port with no write mask, which suits the buffer because it writes whole

@@ -1171,7 +1171,8 @@ Each payload flit is written to the retry buffer as it is first sent. The buffer
 RETRY_DEPTH flits of 256 bytes, or 4*RETRY_DEPTH Format 2 flits, and never more than 254
 unacknowledged flits. New payload stops while the buffer is full or a replay is pending. In
 Format 2 it also stops while fewer than 2S more flits fit, so the buffer can stop up to 2S-1 flits
-below its capacity.
+below its capacity. At 512 bytes the 256-byte formats stop while fewer than four more flits fit,
+up to three flits below the capacity.
 
 Let A be the newest acknowledged number (the last number purged) and T the newest number sent.
 After the RDI leaves Reset both are 0, which counts as the number before 1. An Ack or Nak of n is
@@ -1245,9 +1246,9 @@ these conditions, the previous purge, and the moment its retry buffer stopped be
 B = 375 T + 2 S + 4 F + L_AB + L_BA
 
 T is the flit time in lclk (RETRY_CTRL.FLIT_TIME/2) and F = 256/RDI_BYTES, which are 1/2 at
-512 bytes, where B is rounded up. S is the replay-start
-bound of section 12.9 for the format in use, which is 2F + 7 lclk in Formats 3 to 6 and the Format 2
-bound in Format 2, with P and the throttle term where they apply. L_AB and L_BA are the channel
+512 bytes, where B is rounded up. S is the replay-start bound of section 12.9 for the format in
+use, which in Formats 3 to 6 is 2F + 7 lclk at 64 to 256 bytes and 13 lclk at 512 bytes, and the
+Format 2 bound in Format 2, with P and the throttle term where they apply. L_AB and L_BA are the channel
 latencies in lclk from the RDI transfer at one side to the receive port of the other. An lclk in
 which rdi_pl_trdy is low at either side is not counted. Because every unacknowledged flit becomes
 the oldest in turn, each is acknowledged within B times one more than the number of flits ahead of
@@ -1269,13 +1270,14 @@ stored is ignored and any other Nak in range starts a replay at once. The limits
 decision is, not when it falls. With the replay count at REPLAY_LIMIT it is a Retrain request, and
 with the retrain count at RETRAIN_LIMIT a LinkError request. A replay decided on a clean channel
 sends the oldest unacknowledged flit first and explicit, and loads its first beat into the RDI
-output register within S - 4 lclk (section 12.9 less the receive stages). Its last beat follows
-F - 1 lclk later and reaches the partner after L_AB. The partner accepts the flit or takes it as a
+output register within S - R lclk, where R is the 4 lclk of the receive stages and the Ack/Nak
+register (6 at 512 bytes). Its last beat follows F - 1 lclk later (in the same beat at 512 bytes)
+and reaches the partner after L_AB. The partner accepts the flit or takes it as a
 duplicate, and either way its next header carries the Ack. That header is a NOP within
 F + 1 lclk or one of the partner's next two payload flits, one flit position more with a
 throttled stack, so it is at most 3F lclk later than a replayed flit would be, and it takes the
 replay-start path of section 12.9 from the partner's receive port to its RDI output register
-within S + 3F lclk. It arrives after L_BA and purges the flit at the Ack/Nak register 4 lclk
+within S + 3F lclk. It arrives after L_BA and purges the flit at the Ack/Nak register R lclk
 later. The sum is 375 T + 2S + 4F + L_AB + L_BA - 1 lclk. On a channel that keeps corrupting, the
 same timer argument still gives a purge or an escalation request within (REPLAY_LIMIT + 1)
 timer periods, because each counted replay without a purge raises the replay count.
@@ -1334,9 +1336,11 @@ waits one flit position for the 50% throttle (section 13.1) adds F lclk. Cycles 
 low and a stall are not counted.
 
 The figures are listed below in lclk. The retx unit testbench checks the F+2 figure at the
-Ack/Nak port for every replay it starts, in all of its tests at 64, 128 and 256 bytes. The retry
-checker asserts the 2F+1 figure with P and the throttle term at the Ack/Nak port for every replay
-decided in a cycle with an Ack or Nak on that port, in every top-level test of Formats 3 to 6. It
+Ack/Nak port for every replay it starts, in all of its tests at 64, 128 and 256 bytes, and the
+3 lclk of a replay with nothing in progress in its tests at 512 bytes. The retry checker asserts
+the 2F+1 figure, or 4 lclk at 512 bytes, with P and the throttle term at the Ack/Nak port for
+every replay decided in a cycle with an Ack or Nak on that port, in every top-level test of
+Formats 3 to 6. It
 does not count an lclk that follows a held RDI beat or a stall request by up to three lclk,
 because the packer's credit passes these on to the arbiter that late.
 

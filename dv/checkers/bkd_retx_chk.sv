@@ -6,75 +6,77 @@ module bkd_retx_chk #(
     parameter int RDI_BYTES   = 256,
     parameter int RETRY_DEPTH = 128,
     parameter int STACKS      = 2,
-    parameter int MODULES     = 1
+    parameter int MODULES     = 1,
+    // Buffer positions, which wrap at an even flit count at 512 bytes
+    parameter int BLOCKS_PORT = (RDI_BYTES >= 512) ? 8 * ((RETRY_DEPTH + 1) / 2) : 4 * RETRY_DEPTH
 ) (
-    input logic                           lclk,
-    input logic                           rst_n,
-    input logic                           cfg_retry,
-    input logic [                    2:0] cfg_fmt,
-    input logic                           cfg_run,
-    input logic                           dp_start,
-    input logic                           cfg_par_tx,
-    input logic [                    2:0] cfg_par_n,
-    input logic [                    1:0] cfg_throttle,
-    input logic [                    4:0] csr_flit_time,
-    input logic [                    2:0] txp_credit,
-    input logic                           rdi_lp_valid,
-    input logic                           rdi_pl_trdy,
-    input logic [        RDI_BYTES*8-1:0] rdi_lp_data,
-    input logic [       RDI_BYTES/64-1:0] txp_hs_p1,
-    input logic                           lsm_clear,
-    input logic [                    3:0] csr_replay_limit,
-    input logic                           arb_valid_a1,
-    input logic [       RDI_BYTES/64-1:0] arb_lanes_a1,
-    input logic [     2*RDI_BYTES/64-1:0] arb_kind_a1,
-    input logic [       RDI_BYTES/64-1:0] arb_hs_a1,
-    input logic [                    1:0] arb_kind_lane0,
-    input logic [                    7:0] arb_seq_lane0,
-    input logic                           arb_sof_a1,
-    input logic                           arb_eof_a1,
-    input logic                           rxs_ack_valid,
-    input logic [                    7:0] rtx_next_seq,
-    input logic                           rtx_room,
-    input logic                           rtx_replay,
-    input logic                           rtx_hs,
-    input logic                           rtx_hs_nop,
-    input logic                           rtx_rp_valid,
-    input logic [                    7:0] rtx_rp_seq_lane0,
-    input logic                           rtx_rp_sof,
-    input logic                           rtx_rp_eof,
-    input logic                           rtx_rp_first,
-    input logic                           arb_rp_take,
-    input logic                           rtx_retrain_req,
-    input logic                           rtx_empty,
-    input logic [             STACKS-1:0] rtx_stack_pend,
-    input logic                           rtx_ce_replay,
-    input logic                           rtx_ue_retrain_limit,
-    input logic                           rtx_buf_en,
-    input logic                           rtx_decide,
-    input logic [                    7:0] rtx_old_seq,
-    input logic [                    7:0] rtx_new_seq,
-    input logic                           rtx_wr_open,
-    input logic [                    8:0] rtx_unacked_q,
-    input logic [                    3:0] rtx_replay_cnt_q,
-    input logic                           rtx_hs_exit,
-    input logic                           rtx_nak_trig,
-    input logic                           rtx_timer_trig,
-    input logic                           rtx_purge,
-    input logic [$clog2(4*RETRY_DEPTH):0] rtx_old_pos_ext,
-    input logic [$clog2(4*RETRY_DEPTH):0] rtx_wr_pos_ext,
-    input logic [                    1:0] rtx_fifo_count_q,
-    input logic                           rtx_push,
-    input logic                           rtx_pop,
-    input logic                           rtx_fifo_pop,
-    input logic                           rtx_issue,
-    input logic                           rtx_wr_now,
-    input logic                           rtx_load,
-    input logic                           rtx_mid_q,
-    input logic                           rtx_pend_q,
-    input logic                           tb_link_clean,
-    input logic                           tb_link_trdy,
-    input int                             tb_link_latency
+    input logic                         lclk,
+    input logic                         rst_n,
+    input logic                         cfg_retry,
+    input logic [                  2:0] cfg_fmt,
+    input logic                         cfg_run,
+    input logic                         dp_start,
+    input logic                         cfg_par_tx,
+    input logic [                  2:0] cfg_par_n,
+    input logic [                  1:0] cfg_throttle,
+    input logic [                  4:0] csr_flit_time,
+    input logic [                  3:0] txp_credit,
+    input logic                         rdi_lp_valid,
+    input logic                         rdi_pl_trdy,
+    input logic [      RDI_BYTES*8-1:0] rdi_lp_data,
+    input logic [     RDI_BYTES/64-1:0] txp_hs_p1,
+    input logic                         lsm_clear,
+    input logic [                  3:0] csr_replay_limit,
+    input logic                         arb_valid_a1,
+    input logic [     RDI_BYTES/64-1:0] arb_lanes_a1,
+    input logic [   2*RDI_BYTES/64-1:0] arb_kind_a1,
+    input logic [     RDI_BYTES/64-1:0] arb_hs_a1,
+    input logic [                  1:0] arb_kind_lane0,
+    input logic [                  7:0] arb_seq_lane0,
+    input logic                         arb_sof_a1,
+    input logic                         arb_eof_a1,
+    input logic                         rxs_ack_valid,
+    input logic [                  7:0] rtx_next_seq,
+    input logic                         rtx_room,
+    input logic                         rtx_replay,
+    input logic                         rtx_hs,
+    input logic                         rtx_hs_nop,
+    input logic                         rtx_rp_valid,
+    input logic [                  7:0] rtx_rp_seq_lane0,
+    input logic                         rtx_rp_sof,
+    input logic                         rtx_rp_eof,
+    input logic                         rtx_rp_first,
+    input logic                         arb_rp_take,
+    input logic                         rtx_retrain_req,
+    input logic                         rtx_empty,
+    input logic [           STACKS-1:0] rtx_stack_pend,
+    input logic                         rtx_ce_replay,
+    input logic                         rtx_ue_retrain_limit,
+    input logic                         rtx_buf_en,
+    input logic                         rtx_decide,
+    input logic [                  7:0] rtx_old_seq,
+    input logic [                  7:0] rtx_new_seq,
+    input logic                         rtx_wr_open,
+    input logic [                  8:0] rtx_unacked_q,
+    input logic [                  3:0] rtx_replay_cnt_q,
+    input logic                         rtx_hs_exit,
+    input logic                         rtx_nak_trig,
+    input logic                         rtx_timer_trig,
+    input logic                         rtx_purge,
+    input logic [$clog2(BLOCKS_PORT):0] rtx_old_pos_ext,
+    input logic [$clog2(BLOCKS_PORT):0] rtx_wr_pos_ext,
+    input logic [                  1:0] rtx_fifo_count_q,
+    input logic                         rtx_push,
+    input logic                         rtx_pop,
+    input logic                         rtx_fifo_pop,
+    input logic                         rtx_issue,
+    input logic                         rtx_wr_now,
+    input logic                         rtx_load,
+    input logic                         rtx_mid_q,
+    input logic                         rtx_pend_q,
+    input logic                         tb_link_clean,
+    input logic                         tb_link_trdy,
+    input int                           tb_link_latency
 );
 
   localparam int WINDOW = (RETRY_DEPTH < 254) ? RETRY_DEPTH : 254;
@@ -103,9 +105,18 @@ module bkd_retx_chk #(
   localparam int REPLAY_BOUND = (S == 8) ? 4 : F_HALF + 1;
   localparam int THROTTLE_WAIT = (F_HALF + 1) / 2;
 
-  wire f2 = (cfg_fmt == 3'd2);
-  wire on = cfg_retry && (cfg_fmt inside {3'd2, 3'd3, 3'd4, 3'd5, 3'd6});
-  wire new_sof = arb_valid_a1 && (arb_kind_lane0 == 2'b01) && arb_sof_a1 && cfg_run;
+  wire  f2 = (cfg_fmt == 3'd2);
+  wire  on = cfg_retry && (cfg_fmt inside {3'd2, 3'd3, 3'd4, 3'd5, 3'd6});
+  wire  new_sof = arb_valid_a1 && (arb_kind_lane0 == 2'b01) && arb_sof_a1 && cfg_run;
+
+  // Any NEW flit on a1, which at 512 bytes may lie in slot 1 alone
+  logic new_any;
+  always_comb begin
+    new_any = 1'b0;
+    for (int lane = 0; lane < S; lane++)
+    if (arb_lanes_a1[lane] && arb_kind_a1[2*lane+:2] == 2'b01) new_any = 1'b1;
+    new_any = new_any && arb_valid_a1 && arb_sof_a1 && cfg_run;
+  end
 
   // ==========================================================================
   // Arbiter handshake
@@ -135,10 +146,10 @@ module bkd_retx_chk #(
   )));
 
   a_no_new_in_replay :
-  assert property (@(posedge lclk) disable iff (!rst_n) on && new_sof |-> !$past(rtx_replay));
+  assert property (@(posedge lclk) disable iff (!rst_n) on && new_any |-> !$past(rtx_replay));
 
   a_new_with_room :
-  assert property (@(posedge lclk) disable iff (!rst_n) on && new_sof |-> $past(rtx_room));
+  assert property (@(posedge lclk) disable iff (!rst_n) on && new_any |-> $past(rtx_room));
 
   a_new_number :
   assert property (@(posedge lclk) disable iff (!rst_n) on && new_sof |-> arb_seq_lane0 == $past(
@@ -367,7 +378,7 @@ module bkd_retx_chk #(
       rp_lclk_q <= 8'd1;
     end else if (rp_wait_q && (rp_first_taken || !rtx_replay)) begin
       rp_wait_q <= 1'b0;
-    end else if (rp_wait_q && txp_credit != 3'd0 && rp_lclk_q != 8'hFF) begin
+    end else if (rp_wait_q && txp_credit != 4'd0 && rp_lclk_q != 8'hFF) begin
       rp_lclk_q <= rp_lclk_q + 8'd1;
     end
   end
@@ -476,7 +487,7 @@ module bkd_retx_chk #(
   a_positions_match_count :
   assert property (@(posedge lclk) disable iff (!rst_n)
       (int'(rtx_old_pos_ext) + (f2 ? 1 : 4) * (int'(rtx_unacked_q) - int'(rtx_wr_open))) %
-      (4 * RETRY_DEPTH) == int'(rtx_wr_pos_ext));
+      BLOCKS_PORT == int'(rtx_wr_pos_ext));
 
   a_empty :
   assert property (@(posedge lclk) disable iff (!rst_n)

@@ -179,7 +179,9 @@ module bkd_retx_buf (
     end
   endgenerate
 
-  // Rank of each lane among the NEW lanes ahead of it
+  // Rank of each lane among the NEW lanes ahead of it. The data select takes
+  // the lanes of a1 as they are, because the write enable alone carries the
+  // run and valid qualification.
   reg [LANE_W-1:0] rtx_rank[0:S-1];
 
   always @(*) begin
@@ -187,7 +189,7 @@ module bkd_retx_buf (
       rtx_rank[pick] = {LANE_W{1'b0}};
     end
     for (pick = 1; pick < S; pick = pick + 1) begin
-      rtx_rank[pick] = rtx_rank[pick-1] + {{(LANE_W - 1) {1'b0}}, rtx_new_lanes[pick-1]};
+      rtx_rank[pick] = rtx_rank[pick-1] + {{(LANE_W - 1) {1'b0}}, rtx_a1_new_lanes[pick-1]};
     end
   end
 
@@ -215,6 +217,8 @@ module bkd_retx_buf (
   reg                      rtx_rd_first_q;
   reg                      rtx_rd_valid_r1;
   reg  [META_W-1:META_SEQ] rtx_rd_meta_r1;
+  reg  [META_W-1:META_SEQ] rtx_rd_load_meta_r1;
+  reg                      rtx_rd_load_r1;
   reg  [              1:0] rtx_fifo_count_q;
 
   wire                     rtx_abort;
@@ -232,9 +236,6 @@ module bkd_retx_buf (
   wire [              7:0] rtx_is_next_seq;
   wire [    RTX_POS_W-1:0] rtx_is_next_pos;
   wire                     rtx_is_final;
-  wire [          S*8-1:0] rtx_is_seqs;
-  wire [            S-1:0] rtx_is_lanes;
-  wire [       LANE_W-1:0] rtx_is_rot;
   wire [      S*ROW_W-1:0] rtx_is_rows;
   wire                     rtx_fifo_empty;
   wire                     rtx_push;
@@ -366,9 +367,6 @@ module bkd_retx_buf (
   assign rtx_is_next_seq = rtx_load ? g_cand[1].rtx_cand_next_seq : g_cand[0].rtx_cand_next_seq;
   assign rtx_is_next_pos = rtx_load ? g_cand[1].rtx_cand_next_pos : g_cand[0].rtx_cand_next_pos;
   assign rtx_is_final = rtx_load ? g_cand[1].rtx_cand_final : g_cand[0].rtx_cand_final;
-  assign rtx_is_rot = rtx_load ? g_cand[1].rtx_cand_rot : g_cand[0].rtx_cand_rot;
-  assign rtx_is_seqs = rtx_load ? g_cand[1].rtx_cand_seqs : g_cand[0].rtx_cand_seqs;
-  assign rtx_is_lanes = rtx_load ? g_cand[1].rtx_cand_lanes : g_cand[0].rtx_cand_lanes;
   assign rtx_is_rows = rtx_load ? g_cand[1].rtx_cand_rows : g_cand[0].rtx_cand_rows;
 
   // A beat read into an empty queue is offered straight from the bank, and
@@ -393,7 +391,6 @@ module bkd_retx_buf (
       rtx_rd_beat_q   <= {BEAT_W{1'b0}};
       rtx_rd_first_q  <= 1'b0;
       rtx_rd_valid_r1 <= 1'b0;
-      rtx_rd_meta_r1  <= {(META_W - META_SEQ) {1'b0}};
     end else if (rtx_abort) begin
       rtx_active_q    <= 1'b0;
       rtx_pend_q      <= 1'b0;
@@ -436,25 +433,46 @@ module bkd_retx_buf (
       end
 
       rtx_rd_valid_r1 <= rtx_issue;
-      if (rtx_issue) begin
-        rtx_rd_meta_r1 <= {
-          rtx_is_first,
-          (rtx_is_beat == {BEAT_W{1'b0}}),
-          rtx_is_last,
-          rtx_is_lanes,
-          rtx_is_rot,
-          rtx_is_seqs
-        };
-      end
     end
   end
+
+  // The fields of both read candidates are registered in every cycle, and
+  // the registered load flag picks one, so the late load select and the
+  // issue stay off these registers. They are read only with rtx_rd_valid_r1.
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_rd_meta_r1      <= {(META_W - META_SEQ) {1'b0}};
+      rtx_rd_load_meta_r1 <= {(META_W - META_SEQ) {1'b0}};
+      rtx_rd_load_r1      <= 1'b0;
+    end else begin
+      rtx_rd_meta_r1 <= {
+        g_cand[0].rtx_cand_first,
+        (g_cand[0].rtx_cand_beat == {BEAT_W{1'b0}}),
+        g_cand[0].rtx_cand_last,
+        g_cand[0].rtx_cand_lanes,
+        g_cand[0].rtx_cand_rot,
+        g_cand[0].rtx_cand_seqs
+      };
+      rtx_rd_load_meta_r1 <= {
+        g_cand[1].rtx_cand_first,
+        (g_cand[1].rtx_cand_beat == {BEAT_W{1'b0}}),
+        g_cand[1].rtx_cand_last,
+        g_cand[1].rtx_cand_lanes,
+        g_cand[1].rtx_cand_rot,
+        g_cand[1].rtx_cand_seqs
+      };
+      rtx_rd_load_r1 <= rtx_load;
+    end
+  end
+
+  wire [META_W-1:META_SEQ] rtx_r1_fields = rtx_rd_load_r1 ? rtx_rd_load_meta_r1 : rtx_rd_meta_r1;
 
   // ==========================================================================
   // Banks
   // ==========================================================================
   // A 256-byte flit takes BEATS rows of every bank. A 68-byte flit takes one
   // row of one bank, so each bank has its own row in Format 2.
-  wire [BEAT_BITS-1:0] rtx_ram_rdata;
+  wire [    BEAT_BITS-1:0] rtx_ram_rdata;
 
   generate
     for (bank = 0; bank < S; bank = bank + 1) begin : g_bank
@@ -494,7 +512,7 @@ module bkd_retx_buf (
         rtx_bank_wdata = arb_data_a1[bank*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
         if (rtx_ranked) begin
           for (pick = 0; pick < S; pick = pick + 1) begin
-            if (rtx_new_lanes[pick] && (rtx_rank[pick] == rtx_wr_rank)) begin
+            if (rtx_a1_new_lanes[pick] && (rtx_rank[pick] == rtx_wr_rank)) begin
               rtx_bank_wdata = arb_data_a1[pick*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
             end
           end
@@ -525,11 +543,11 @@ module bkd_retx_buf (
 
   generate
     for (lane = 0; lane < S; lane = lane + 1) begin : g_r1_side
-      assign rtx_r1_side[3*lane+:3] = rtx_side[rtx_rd_meta_r1[META_SEQ+8*lane+:8]];
+      assign rtx_r1_side[3*lane+:3] = rtx_side[rtx_r1_fields[META_SEQ+8*lane+:8]];
     end
   endgenerate
 
-  assign rtx_r1_meta = {rtx_rd_meta_r1, rtx_r1_side};
+  assign rtx_r1_meta = {rtx_r1_fields, rtx_r1_side};
 
   // Lane i of a Format 2 beat comes from bank (position + i) mod S
   wire [BEAT_BITS-1:0] rtx_ram_lanes;
