@@ -89,9 +89,9 @@
 #define BKD_RETRY_CTRL_RETRAIN_LIMIT_RESET  2u
 #define BKD_RETRY_CTRL_RESET_BASE           0x00000204u
 
-/* Reset value for a build of rdi_bytes (64, 128 or 256) */
+/* Reset value for a build of rdi_bytes (64, 128, 256 or 512) */
 #define BKD_RETRY_CTRL_RESET(rdi_bytes) \
-  (BKD_RETRY_CTRL_RESET_BASE | ((256u / (unsigned)(rdi_bytes)) << 16))
+  (BKD_RETRY_CTRL_RESET_BASE | ((512u / (unsigned)(rdi_bytes)) << 16))
 
 /* --------------------------------------------------------------------------
  * STATUS (RO)

@@ -69,24 +69,29 @@ module equiv_retx_ctl #(
   // ==========================================================================
   // Outputs of each copy
   // ==========================================================================
-  logic [       7:0] next_seq   [2];
-  logic              room       [2];
-  logic              hs         [2];
-  logic              hs_nop     [2];
-  logic              retrain_req[2];
-  logic              empty      [2];
-  logic [STACKS-1:0] stack_pend [2];
-  logic              ce_replay  [2];
-  logic              ue_limit   [2];
-  logic [       2:0] nak_rx_cnt [2];
-  logic              buf_en     [2];
-  logic              decide     [2];
-  logic              decide_now [2];
-  logic [       7:0] old_seq    [2];
-  logic [ POS_W-1:0] old_pos    [2];
-  logic              f2         [2];
-  logic [       7:0] new_seq    [2];
-  logic              wr_open    [2];
+  logic [       7:0] next_seq        [2];
+  logic              room            [2];
+  logic              hs              [2];
+  logic              hs_nop          [2];
+  logic              retrain_req     [2];
+  logic              empty           [2];
+  logic [STACKS-1:0] stack_pend      [2];
+  logic              ce_replay       [2];
+  logic              ue_limit        [2];
+  logic [       2:0] nak_rx_ref;
+  logic [       3:0] nak_rx_cur;
+  logic [       7:0] old_left;
+  logic              unused_old_left;
+
+  assign unused_old_left = ^old_left;
+  logic             buf_en    [2];
+  logic             decide    [2];
+  logic             decide_now[2];
+  logic [      7:0] old_seq   [2];
+  logic [POS_W-1:0] old_pos   [2];
+  logic             f2        [2];
+  logic [      7:0] new_seq   [2];
+  logic             wr_open   [2];
 
   `define EQUIV_RETX_PORTS(copy) \
       .lclk                (lclk), \
@@ -99,7 +104,6 @@ module equiv_retx_ctl #(
       .lsm_clear           (lsm_clear), \
       .csr_replay_limit    (csr_replay_limit), \
       .csr_retrain_limit   (csr_retrain_limit), \
-      .csr_flit_time       (csr_flit_time), \
       .arb_valid_a1        (arb_valid_a1), \
       .arb_lanes_a1        (arb_lanes_a1), \
       .arb_kind_a1         (arb_kind_a1), \
@@ -112,7 +116,6 @@ module equiv_retx_ctl #(
       .rxs_ack_valid       (rxs_ack_valid), \
       .rxs_ack_nak         (rxs_ack_nak), \
       .rxs_ack_seq         (rxs_ack_seq), \
-      .rxs_nak_cnt         (rxs_nak_cnt), \
       .rtx_next_seq        (next_seq[copy]), \
       .rtx_room            (room[copy]), \
       .rtx_hs              (hs[copy]), \
@@ -122,7 +125,6 @@ module equiv_retx_ctl #(
       .rtx_stack_pend      (stack_pend[copy]), \
       .rtx_ce_replay       (ce_replay[copy]), \
       .rtx_ue_retrain_limit(ue_limit[copy]), \
-      .rtx_nak_rx_cnt      (nak_rx_cnt[copy]), \
       .rtx_buf_en          (buf_en[copy]), \
       .rtx_decide          (decide[copy]), \
       .rtx_decide_now      (decide_now[copy]), \
@@ -137,7 +139,10 @@ module equiv_retx_ctl #(
       .RETRY_DEPTH(RETRY_DEPTH),
       .STACKS     (STACKS)
   ) u_reference (
-      .rdi_data(rdi_data),
+      .rdi_data      (rdi_data),
+      .csr_flit_time (csr_flit_time),
+      .rxs_nak_cnt   (rxs_nak_cnt),
+      .rtx_nak_rx_cnt(nak_rx_ref),
       `EQUIV_RETX_PORTS(0)
   );
 
@@ -146,7 +151,11 @@ module equiv_retx_ctl #(
       .RETRY_DEPTH(RETRY_DEPTH),
       .STACKS     (STACKS)
   ) u_current (
-      .txp_hs_p1(hs_tag),
+      .txp_hs_p1     (hs_tag),
+      .csr_flit_time ({csr_flit_time, 1'b0}),
+      .rxs_nak_cnt   ({1'b0, rxs_nak_cnt}),
+      .rtx_nak_rx_cnt(nak_rx_cur),
+      .rtx_old_left  (old_left),
       `EQUIV_RETX_PORTS(1)
   );
 
@@ -161,8 +170,11 @@ module equiv_retx_ctl #(
     started <= 1'b1;
   end
 
+  // The current copy counts the flit time in half-lclk, so it takes twice
+  // the reference's value, which the register never leaves at 0
   always_comb begin
     if (!started) assume (!rst_n);
+    assume (csr_flit_time != 4'd0);
   end
 
   // ==========================================================================
@@ -179,7 +191,7 @@ module equiv_retx_ctl #(
     assert (stack_pend[0] == stack_pend[1]);
     assert (ce_replay[0] == ce_replay[1]);
     assert (ue_limit[0] == ue_limit[1]);
-    assert (nak_rx_cnt[0] == nak_rx_cnt[1]);
+    assert ({1'b0, nak_rx_ref} == nak_rx_cur);
     assert (buf_en[0] == buf_en[1]);
     assert (decide[0] == decide[1]);
     assert (decide_now[0] == decide_now[1]);
@@ -206,7 +218,7 @@ module equiv_retx_ctl #(
     assert (u_reference.rtx_replay_cnt_q == u_current.rtx_replay_cnt_q);
     assert (u_reference.rtx_retrain_cnt_q == u_current.rtx_retrain_cnt_q);
     assert (u_reference.rtx_timer_q == u_current.rtx_timer_q);
-    assert (u_reference.rtx_tick_cnt_q == u_current.rtx_tick_cnt_q);
+    assert ({u_reference.rtx_tick_cnt_q, 1'b0} == u_current.rtx_tick_cnt_q);
     assert (u_reference.rtx_sent_q == u_current.rtx_sent_q);
     assert (u_reference.rtx_retrain_req_q == u_current.rtx_retrain_req_q);
     assert (u_reference.rtx_ue_q == u_current.rtx_ue_q);
