@@ -5,47 +5,49 @@
 module bkd_txpack_chk #(
     parameter int RDI_BYTES = 256
 ) (
-    input logic                    lclk,
-    input logic                    rst_n,
-    input logic [             2:0] cfg_fmt,
-    input logic                    cfg_run,
-    input logic                    txf_valid_f1,
-    input logic [RDI_BYTES/64-1:0] txf_lanes_f1,
-    input logic                    txf_sof_f1,
-    input logic                    txf_restart_f1,
-    input logic                    txf_pds_f1,
-    input logic [RDI_BYTES/64-1:0] txf_hs_f1,
-    input logic [             2:0] txp_credit,
-    input logic                    txp_need_fill,
-    input logic                    txp_paused,
-    input logic                    txp_pause_req,
-    input logic [RDI_BYTES/64-1:0] par_tx_mask,
-    input logic                    par_tx_shift,
-    input logic                    txp_load,
-    input logic [ RDI_BYTES*8-1:0] txp_next_data,
-    input logic                    rdi_lp_valid,
-    input logic [ RDI_BYTES*8-1:0] rdi_lp_data,
-    input logic [RDI_BYTES/64-1:0] txp_hs_p1,
-    input logic                    rdi_pl_trdy,
-    input logic                    rdi_pl_stallreq,
-    input logic                    rdi_lp_stallack,
-    input logic                    txp_run,
-    input logic                    txp_framed,
-    input logic                    txp_f2,
-    input logic                    txp_f2_run,
-    input logic                    txp_in,
-    input logic                    txp_out_free,
-    input logic                    txp_load_now,
-    input logic [             2:0] txp_need,
-    input logic [             4:0] txp_head_q,
-    input logic [             4:0] txp_tail_q,
-    input logic [             4:0] txp_count_q,
-    input logic [             1:0] txp_got_q,
-    input logic                    txp_mid_next,
-    input logic [             5:0] txp_avail,
-    input logic [             5:0] txp_held,
-    input logic                    txp_rescue_grant,
-    input logic                    txp_stall_hold_q
+    input logic                                 lclk,
+    input logic                                 rst_n,
+    input logic [                          2:0] cfg_fmt,
+    input logic                                 cfg_run,
+    input logic                                 txf_valid_f1,
+    input logic [             RDI_BYTES/64-1:0] txf_lanes_f1,
+    input logic                                 txf_sof_f1,
+    input logic                                 txf_restart_f1,
+    input logic                                 txf_pds_f1,
+    input logic [             RDI_BYTES/64-1:0] txf_hs_f1,
+    input logic [(RDI_BYTES > 256 ? 4 : 3)-1:0] txp_credit,
+    input logic                                 txp_need_fill,
+    input logic                                 txp_paused,
+    input logic                                 txp_pause_req,
+    input logic [             RDI_BYTES/64-1:0] par_tx_mask,
+    input logic                                 par_tx_shift,
+    input logic                                 txp_load,
+    input logic [              RDI_BYTES*8-1:0] txp_next_data,
+    input logic                                 rdi_lp_valid,
+    input logic [              RDI_BYTES*8-1:0] rdi_lp_data,
+    input logic [             RDI_BYTES/64-1:0] txp_hs_p1,
+    input logic                                 rdi_pl_trdy,
+    input logic                                 rdi_pl_stallreq,
+    input logic                                 rdi_lp_stallack,
+    input logic                                 txp_run,
+    input logic                                 txp_framed,
+    input logic                                 txp_f2,
+    input logic                                 txp_f2_run,
+    input logic                                 txp_in,
+    input logic                                 txp_out_free,
+    input logic                                 txp_load_now,
+    input logic [(RDI_BYTES > 256 ? 4 : 3)-1:0] txp_need,
+    input logic [(RDI_BYTES > 256 ? 6 : 5)-1:0] txp_head_q,
+    input logic [(RDI_BYTES > 256 ? 6 : 5)-1:0] txp_tail_q,
+    input logic [(RDI_BYTES > 256 ? 6 : 5)-1:0] txp_count_q,
+    input logic [(RDI_BYTES > 256 ? 6 : 5)-1:0] txp_in_count,
+    input logic [                          1:0] txp_got_q,
+    input logic                                 txp_mid_next,
+    input logic [  (RDI_BYTES > 256 ? 6 : 5):0] txp_avail,
+    input logic [  (RDI_BYTES > 256 ? 6 : 5):0] txp_held,
+    input logic                                 txp_rescue_grant,
+    input logic                                 txp_half_grant,
+    input logic                                 txp_stall_hold_q
 );
 
   `include "bkd_defs.vh"
@@ -54,10 +56,15 @@ module bkd_txpack_chk #(
   localparam int S = RDI_BYTES / 64;
   localparam int DEPTH = TXP_DEPTH_BEATS * S + BKD_FLIT_BLOCKS;
 
+  // At 512 bytes a beat holds one flit or two, and a beat reaches the output
+  // register only from the residue
+  localparam bit WIDE = S > BKD_FLIT_BLOCKS;
+  localparam int LANE_W = WIDE ? 4 : 3;
+
   // Credit as the arbiter saw it when it chose the beat now at the packer
-  logic [2:0] credit_d1;
-  logic [2:0] credit_d2;
-  logic       rescue_d1;
+  logic [LANE_W-1:0] credit_d1;
+  logic [LANE_W-1:0] credit_d2;
+  logic              rescue_d1;
 
   always_ff @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -67,7 +74,7 @@ module bkd_txpack_chk #(
     end else begin
       credit_d1 <= txp_credit;
       credit_d2 <= credit_d1;
-      rescue_d1 <= txp_rescue_grant;
+      rescue_d1 <= txp_rescue_grant || txp_half_grant;
     end
   end
 
@@ -76,7 +83,7 @@ module bkd_txpack_chk #(
   // ==========================================================================
   a_credit_value :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      !txp_f2 |-> txp_credit == 0 || txp_credit == S);
+      !txp_f2 |-> txp_credit == 0 || txp_credit == S || (WIDE && txp_credit == BKD_FLIT_BLOCKS));
 
   a_credit_needs_run :
   assert property (@(posedge lclk) disable iff (!rst_n) txp_credit != 0 |-> $past(
@@ -86,7 +93,8 @@ module bkd_txpack_chk #(
   // A flit starts only on credit given two cycles earlier
   a_start_on_credit :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      txp_run && txf_valid_f1 && (txf_sof_f1 || !txp_framed) |-> credit_d2 == S);
+      txp_run && txf_valid_f1 && (txf_sof_f1 || !txp_framed) |->
+          (WIDE && txp_framed) ? credit_d2 >= txp_in_count && txp_in_count != 0 : credit_d2 == S);
 
   // A flit stops between its beats only where credit was withheld
   a_gap_on_withheld :
@@ -111,7 +119,7 @@ module bkd_txpack_chk #(
       ((txp_tail_q + DEPTH - txp_head_q) % DEPTH) == (txp_count_q % DEPTH));
 
   a_no_overflow :
-  assert property (@(posedge lclk) disable iff (!rst_n) txp_in |-> txp_count_q + S <= DEPTH);
+  assert property (@(posedge lclk) disable iff (!rst_n) txp_in |-> txp_count_q + txp_in_count <= DEPTH);
 
   a_no_underflow :
   assert property (@(posedge lclk) disable iff (!rst_n)
@@ -121,18 +129,26 @@ module bkd_txpack_chk #(
   // never idles with the flit grid off the beat grid
   a_no_bubble :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      txp_run && txp_out_free && (txp_avail > txp_held) |-> txp_load_now);
+      !WIDE && txp_run && txp_out_free && (txp_avail > txp_held) |-> txp_load_now);
 
   // The stream stops only between flits, or ahead of a flit held for a stall
   a_pause_on_boundary :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      txp_run && txp_framed && txp_out_free && !txp_load_now |->
+      !WIDE && txp_run && txp_framed && txp_out_free && !txp_load_now |->
           txp_avail == txp_held && (!txp_mid_next || txp_stall_hold_q));
 
+  // At 512 bytes a residue of whole beats leaves at the next free beat, and
+  // only a part beat (one flit, or blocks moved by a parity slot) waits
+  a_wide_no_bubble :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      WIDE && txp_run && txp_out_free && !txp_load_now |-> txp_avail % S != 0 || txp_avail == 0);
+
   // Without parity that moves the grid the residue is always whole beats, so
-  // an idle link never asks for fill
+  // an idle link never asks for fill. At 512 bytes a lone flit asks as well.
   a_fill_needs_shift :
-  assert property (@(posedge lclk) disable iff (!rst_n) txp_need_fill |-> $past(par_tx_shift));
+  assert property (@(posedge lclk) disable iff (!rst_n) txp_need_fill |-> $past(
+      par_tx_shift
+  ) || (WIDE && txp_count_q % S == BKD_FLIT_BLOCKS));
 
   a_fill_off_grid :
   assert property (@(posedge lclk) disable iff (!rst_n)
@@ -181,7 +197,7 @@ module bkd_txpack_chk #(
   always_comb begin
     for (int l = 0; l < S; l++) begin
       f2_fill_lanes[l] = !par_tx_mask[l] &&
-          (u_f2.f2_fill_beat || !u_f2.f2_take[u_f2.f2_rank[l*3+:3]]);
+          (u_f2.f2_fill_beat || !u_f2.f2_take[u_f2.f2_rank[l*LANE_W+:LANE_W]]);
     end
   end
 
@@ -262,9 +278,25 @@ module bkd_txpack_chk #(
   // Once a running stream has data or fill in the packer, the RDI register
   // takes a beat whenever it is free, up to the end of the closing fill. The
   // arbiter's fill NOPs and its PDS without credit are what keep this true.
+  //
+  // At 512 bytes no f1 beat passes the residue, so the first beat of a
+  // stream that starts on a part credit waits for the next f1 beat. That wait
+  // lies ahead of the stream's first beat on the RDI and is allowed.
+  logic f2_sent_q;
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      f2_sent_q <= 1'b0;
+    end else if (!txp_f2_run) begin
+      f2_sent_q <= 1'b0;
+    end else if (txp_load && !u_f2.f2_fill_beat && u_f2.f2_taken != 0) begin
+      f2_sent_q <= !u_f2.f2_has_close;
+    end
+  end
+
   a_f2_no_idle_in_stream :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      txp_f2_run && txp_out_free &&
+      txp_f2_run && txp_out_free && (!WIDE || f2_sent_q || u_f2.f2_fill_q != 0) &&
           (u_f2.f2_running_q || u_f2.f2_count_q != 0 || u_f2.f2_fill_q != 0) |-> txp_load);
 
   a_f2_no_fill_request :

@@ -17,11 +17,18 @@ localparam integer TXP_DEPTH_BEATS = 5;
 localparam integer TXP_CREDIT_LAG = 2;
 localparam integer TXP_PTR_W = 5;
 
+// At 512 bytes a beat holds two flits, the residue needs a sixth pointer bit,
+// and a beat reaches the output one stage after it is written into the
+// residue, so no f1 lane goes straight to the output register
+localparam integer TXP_PTR_W_WIDE = 6;
+localparam integer TXP_LANE_W_WIDE = 4;
+
 // Data block count modulo the parity window quantum, and how many blocks
 // before a possible window end the stream must not pause
 localparam integer TXP_DCOUNT_W = 10;
 localparam integer TXP_WINDOW_QUANTUM = 1024;
 localparam integer TXP_FILL_AHEAD = 16;
+localparam integer TXP_FILL_AHEAD_BEATS = 4;
 
 // Format 2 word grid
 // Flits, PDS headers and fill all start on 4-byte boundaries, so the

@@ -42,15 +42,20 @@ module bkd_txpack (
 
   localparam integer S = RDI_BYTES / 64;
   localparam integer W = RDI_BYTES * 8;
-  localparam integer FLIT_BEATS = BKD_FLIT_BLOCKS / S;
+  localparam integer WIDE = (S > BKD_FLIT_BLOCKS) ? 1 : 0;
+  localparam integer FLIT_BEATS = (WIDE != 0) ? 1 : BKD_FLIT_BLOCKS / S;
+  localparam integer PTR_W = (WIDE != 0) ? TXP_PTR_W_WIDE : TXP_PTR_W;
+  localparam integer LANE_W = (WIDE != 0) ? TXP_LANE_W_WIDE : 3;
   localparam integer DEPTH = TXP_DEPTH_BEATS * S + BKD_FLIT_BLOCKS;
   localparam integer GRANT_MAX = DEPTH - S * (FLIT_BEATS + TXP_CREDIT_LAG);
-  localparam integer FILL_FROM = TXP_WINDOW_QUANTUM - TXP_FILL_AHEAD;
+  localparam integer FILL_AHEAD = (WIDE != 0) ? TXP_FILL_AHEAD_BEATS * S : TXP_FILL_AHEAD;
+  localparam integer FILL_FROM = TXP_WINDOW_QUANTUM - FILL_AHEAD;
 
-  localparam [TXP_PTR_W:0] DEPTH_SIZED = DEPTH[TXP_PTR_W:0];
-  localparam [TXP_PTR_W-1:0] S_SIZED = S[TXP_PTR_W-1:0];
-  localparam [TXP_PTR_W-1:0] LANE_MASK = S_SIZED - 1'b1;
-  localparam [TXP_PTR_W-1:0] GRANT_SIZED = GRANT_MAX[TXP_PTR_W-1:0];
+  localparam [PTR_W:0] DEPTH_SIZED = DEPTH[PTR_W:0];
+  localparam [PTR_W-1:0] S_SIZED = S[PTR_W-1:0];
+  localparam [PTR_W-1:0] LANE_MASK = S_SIZED - 1'b1;
+  localparam [PTR_W-1:0] GRANT_SIZED = GRANT_MAX[PTR_W-1:0];
+  localparam [PTR_W-1:0] FLIT_SIZED = BKD_FLIT_BLOCKS[PTR_W-1:0];
   localparam [TXP_DCOUNT_W-1:0] FILL_SIZED = FILL_FROM[TXP_DCOUNT_W-1:0];
 
   input wire lclk;
@@ -67,11 +72,11 @@ module bkd_txpack (
   input wire txf_pds_f1;
   input wire [15:0] txf_pds_hdr_f1;
   input wire [S-1:0] txf_hs_f1;
-  output wire [2:0] txp_credit;
+  output wire [LANE_W-1:0] txp_credit;
   output wire txp_need_fill;
   output wire txp_paused;
   output wire txp_pause_req;
-  output wire [TXP_PTR_W-1:0] txp_level;
+  output wire [PTR_W-1:0] txp_level;
   input wire [S-1:0] par_tx_mask;
   input wire par_tx_shift;
   output wire txp_load;
@@ -87,9 +92,9 @@ module bkd_txpack (
   // ==========================================================================
   // State
   // ==========================================================================
-  reg  [           TXP_PTR_W-1:0] txp_head_q;
-  reg  [           TXP_PTR_W-1:0] txp_tail_q;
-  reg  [           TXP_PTR_W-1:0] txp_count_q;
+  reg  [               PTR_W-1:0] txp_head_q;
+  reg  [               PTR_W-1:0] txp_tail_q;
+  reg  [               PTR_W-1:0] txp_count_q;
   reg  [                     1:0] txp_got_q;
   reg                             txp_rescue_q;
   reg                             txp_resid_d1_q;
@@ -129,33 +134,47 @@ module bkd_txpack (
   end
 
   // Format 2 runs in bkd_txpack_f2 and shares the residue storage
-  wire                    txp_run = cfg_run && (txp_framed || txp_raw);
-  wire                    txp_f2_run = cfg_run && txp_f2;
+  wire             txp_run = cfg_run && (txp_framed || txp_raw);
+  wire             txp_f2_run = cfg_run && txp_f2;
 
   // ==========================================================================
   // Beat plan
   // ==========================================================================
-  wire                    txp_in = txp_run && txf_valid_f1;
-  wire    [TXP_PTR_W-1:0] txp_in_count = txp_in ? S_SIZED : {TXP_PTR_W{1'b0}};
-  wire    [        S-1:0] txp_par_lanes = txp_framed ? par_tx_mask : {S{1'b0}};
+  wire             txp_in = txp_run && txf_valid_f1;
+  wire [    S-1:0] txp_par_lanes = txp_framed ? par_tx_mask : {S{1'b0}};
+  wire [PTR_W-1:0] txp_in_count;
+
+  // A 512-byte beat holds one flit in slot 0 or two
+  generate
+    if (WIDE != 0) begin : g_in_slots
+      wire both = txf_lanes_f1[S-1] || !txp_framed;
+      assign txp_in_count = !txp_in ? {PTR_W{1'b0}} : both ? S_SIZED :
+          txf_lanes_f1[0] ? FLIT_SIZED : {PTR_W{1'b0}};
+    end else begin : g_in_whole
+      assign txp_in_count = txp_in ? S_SIZED : {PTR_W{1'b0}};
+    end
+  endgenerate
 
   // Rank of each lane among the data lanes of the beat
-  reg     [      3*S-1:0] txp_rank;
-  reg     [          2:0] txp_need;
-  integer                 rank_lane;
+  reg     [LANE_W*S-1:0] txp_rank;
+  reg     [  LANE_W-1:0] txp_need;
+  integer                rank_lane;
 
   always @(*) begin
-    txp_need = 3'd0;
+    txp_need = {LANE_W{1'b0}};
     for (rank_lane = 0; rank_lane < S; rank_lane = rank_lane + 1) begin
-      txp_rank[rank_lane*3+:3] = txp_need;
-      txp_need                 = txp_need + {2'b00, ~txp_par_lanes[rank_lane]};
+      txp_rank[rank_lane*LANE_W+:LANE_W] = txp_need;
+      txp_need = txp_need + {{(LANE_W - 1) {1'b0}}, ~txp_par_lanes[rank_lane]};
     end
   end
 
   // ==========================================================================
   // Load decision
   // ==========================================================================
-  wire [TXP_PTR_W:0] txp_avail = {1'b0, txp_count_q} + {1'b0, txp_in_count};
+  // At 512 bytes every beat passes through the residue, which is the rotation
+  // stage p0, so the output register takes only blocks written before
+  wire [PTR_W:0] txp_avail = {1'b0, txp_count_q} +
+      ((WIDE != 0) ? {(PTR_W + 1) {1'b0}} : {1'b0, txp_in_count});
   wire txp_out_free = !txp_valid_p1 || rdi_pl_trdy;
 
   // Beats of the flit in progress are counted so that its blocks can be held
@@ -164,15 +183,14 @@ module bkd_txpack (
   wire [1:0] txp_got_next = !txp_in ? txp_got_q :
       (txp_framed && !txf_eof_f1) ? txp_got_q + 2'd1 : 2'd0;
   wire txp_mid_next = txp_got_next != 2'd0;
-  wire [TXP_PTR_W:0] txp_held = txp_stall_hold_q ?
-      {{(TXP_PTR_W - 1) {1'b0}}, txp_got_next} * {1'b0, S_SIZED} : {(TXP_PTR_W + 1) {1'b0}};
-  wire [TXP_PTR_W:0] txp_free_blocks = txp_avail - txp_held;
+  wire [PTR_W:0] txp_held = txp_stall_hold_q ?
+      {{(PTR_W - 1) {1'b0}}, txp_got_next} * {1'b0, S_SIZED} : {(PTR_W + 1) {1'b0}};
+  wire [PTR_W:0] txp_free_blocks = txp_avail - txp_held;
 
   // A beat of parity alone waits for data, so a paused stream stays empty
   wire txp_load_now = txp_run && txp_out_free && (txp_free_blocks != 0) &&
-      (txp_free_blocks >= {{(TXP_PTR_W - 2) {1'b0}}, txp_need});
-  wire [TXP_PTR_W-1:0] txp_taken = txp_load_now ?
-      {{(TXP_PTR_W - 3) {1'b0}}, txp_need} : {TXP_PTR_W{1'b0}};
+      (txp_free_blocks >= {{(PTR_W + 1 - LANE_W) {1'b0}}, txp_need});
+  wire [PTR_W-1:0] txp_taken = txp_load_now ? {{(PTR_W - LANE_W) {1'b0}}, txp_need} : {PTR_W{1'b0}};
 
   // ==========================================================================
   // Lane selection
@@ -194,12 +212,12 @@ module bkd_txpack (
   genvar lane;
   generate
     for (lane = 0; lane < S; lane = lane + 1) begin : g_lane
-      localparam [TXP_PTR_W:0] LANE_SIZED = lane;
-      wire [TXP_PTR_W:0] read_sum = {1'b0, txp_head_q} + LANE_SIZED;
-      wire [TXP_PTR_W:0] read_index = (read_sum >= DEPTH_SIZED) ? read_sum - DEPTH_SIZED : read_sum;
-      wire [2:0] rank = txp_rank[lane*3+:3];
-      wire from_residue = {{(TXP_PTR_W - 3) {1'b0}}, rank} < txp_count_q;
-      wire [2:0] in_lane = rank - txp_count_q[2:0];
+      localparam [PTR_W:0] LANE_SIZED = lane;
+      wire [PTR_W:0] read_sum = {1'b0, txp_head_q} + LANE_SIZED;
+      wire [PTR_W:0] read_index = (read_sum >= DEPTH_SIZED) ? read_sum - DEPTH_SIZED : read_sum;
+      wire [LANE_W-1:0] rank = txp_rank[lane*LANE_W+:LANE_W];
+      wire from_residue = (WIDE != 0) || ({{(PTR_W - LANE_W) {1'b0}}, rank} < txp_count_q);
+      wire [LANE_W-1:0] in_lane = rank - txp_count_q[LANE_W-1:0];
       reg [BKD_BLOCK_BITS-1:0] head_block;
       reg head_hs;
       reg [BKD_BLOCK_BITS-1:0] in_block;
@@ -211,7 +229,7 @@ module bkd_txpack (
         head_block = {BKD_BLOCK_BITS{1'b0}};
         head_hs    = 1'b0;
         for (position = 0; position < DEPTH; position = position + 1) begin
-          if (read_index == position[TXP_PTR_W:0]) begin
+          if (read_index == position[PTR_W:0]) begin
             head_block = txp_fifo[position*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
             head_hs    = txp_fifo_hs[position];
           end
@@ -222,7 +240,7 @@ module bkd_txpack (
         in_block = {BKD_BLOCK_BITS{1'b0}};
         in_hs    = 1'b0;
         for (source = 0; source < S; source = source + 1) begin
-          if (in_lane == source[2:0]) begin
+          if (in_lane == source[LANE_W-1:0]) begin
             in_block = txf_data_f1[source*BKD_LANE_BITS+:BKD_BLOCK_BITS];
             in_hs    = txf_hs_f1[source];
           end
@@ -243,7 +261,7 @@ module bkd_txpack (
         residue_block = {BKD_BLOCK_BITS{1'b0}};
         residue_hs    = 1'b0;
         for (source = 0; source < S; source = source + 1) begin
-          if (g_lane[lane].rank == source[2:0]) begin
+          if (g_lane[lane].rank == source[LANE_W-1:0]) begin
             residue_block = txp_head_blocks[source*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
             residue_hs    = txp_head_hs[source];
           end
@@ -277,24 +295,24 @@ module bkd_txpack (
   // Every incoming lane is written at tail + j. Lanes that go straight to the
   // output register are written too and skipped by the head pointer, which
   // is safe because the credit keeps that room free.
-  wire [TXP_PTR_W-1:0] txp_count_next = txp_count_q + txp_in_count - txp_taken;
-  wire [TXP_PTR_W:0] txp_head_sum = {1'b0, txp_head_q} + {1'b0, txp_taken};
-  wire [TXP_PTR_W:0] txp_tail_sum = {1'b0, txp_tail_q} + {1'b0, txp_in_count};
-  wire [TXP_PTR_W-1:0] txp_head_less = txp_head_sum[TXP_PTR_W-1:0] - DEPTH_SIZED[TXP_PTR_W-1:0];
-  wire [TXP_PTR_W-1:0] txp_tail_less = txp_tail_sum[TXP_PTR_W-1:0] - DEPTH_SIZED[TXP_PTR_W-1:0];
-  wire [TXP_PTR_W-1:0] txp_head_next = (txp_head_sum >= DEPTH_SIZED) ?
-      txp_head_less : txp_head_sum[TXP_PTR_W-1:0];
-  wire [TXP_PTR_W-1:0] txp_tail_next = (txp_tail_sum >= DEPTH_SIZED) ?
-      txp_tail_less : txp_tail_sum[TXP_PTR_W-1:0];
+  wire [PTR_W-1:0] txp_count_next = txp_count_q + txp_in_count - txp_taken;
+  wire [PTR_W:0] txp_head_sum = {1'b0, txp_head_q} + {1'b0, txp_taken};
+  wire [PTR_W:0] txp_tail_sum = {1'b0, txp_tail_q} + {1'b0, txp_in_count};
+  wire [PTR_W-1:0] txp_head_less = txp_head_sum[PTR_W-1:0] - DEPTH_SIZED[PTR_W-1:0];
+  wire [PTR_W-1:0] txp_tail_less = txp_tail_sum[PTR_W-1:0] - DEPTH_SIZED[PTR_W-1:0];
+  wire [PTR_W-1:0] txp_head_next = (txp_head_sum >= DEPTH_SIZED) ?
+      txp_head_less : txp_head_sum[PTR_W-1:0];
+  wire [PTR_W-1:0] txp_tail_next = (txp_tail_sum >= DEPTH_SIZED) ?
+      txp_tail_less : txp_tail_sum[PTR_W-1:0];
 
   genvar entry;
   generate
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
-      localparam [TXP_PTR_W:0] ENTRY_SIZED = entry;
-      wire [TXP_PTR_W:0] tail = {1'b0, txp_tail_q};
-      wire [TXP_PTR_W:0] offset = (ENTRY_SIZED >= tail) ? ENTRY_SIZED - tail :
+      localparam [PTR_W:0] ENTRY_SIZED = entry;
+      wire [PTR_W:0] tail = {1'b0, txp_tail_q};
+      wire [PTR_W:0] offset = (ENTRY_SIZED >= tail) ? ENTRY_SIZED - tail :
           ENTRY_SIZED + DEPTH_SIZED - tail;
-      wire write = txp_f2 ? txp_f2_write[entry] : txp_in && (offset < {1'b0, S_SIZED});
+      wire write = txp_f2 ? txp_f2_write[entry] : (offset < {1'b0, txp_in_count});
       reg [BKD_BLOCK_BITS-1:0] block_q;
       reg [BKD_BLOCK_BITS-1:0] block_in;
       reg hs_q;
@@ -305,7 +323,7 @@ module bkd_txpack (
         block_in = {BKD_BLOCK_BITS{1'b0}};
         hs_in    = 1'b0;
         for (source = 0; source < S; source = source + 1) begin
-          if (offset == source[TXP_PTR_W:0]) begin
+          if (offset == source[PTR_W:0]) begin
             block_in = txf_data_f1[source*BKD_LANE_BITS+:BKD_BLOCK_BITS];
             hs_in    = txf_hs_f1[source];
           end
@@ -334,13 +352,13 @@ module bkd_txpack (
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
-      txp_head_q  <= {TXP_PTR_W{1'b0}};
-      txp_tail_q  <= {TXP_PTR_W{1'b0}};
-      txp_count_q <= {TXP_PTR_W{1'b0}};
+      txp_head_q  <= {PTR_W{1'b0}};
+      txp_tail_q  <= {PTR_W{1'b0}};
+      txp_count_q <= {PTR_W{1'b0}};
     end else if (!txp_run) begin
-      txp_head_q  <= {TXP_PTR_W{1'b0}};
-      txp_tail_q  <= {TXP_PTR_W{1'b0}};
-      txp_count_q <= {TXP_PTR_W{1'b0}};
+      txp_head_q  <= {PTR_W{1'b0}};
+      txp_tail_q  <= {PTR_W{1'b0}};
+      txp_count_q <= {PTR_W{1'b0}};
     end else begin
       txp_head_q  <= txp_head_next;
       txp_tail_q  <= txp_tail_next;
@@ -354,7 +372,7 @@ module bkd_txpack (
   // Parity windows of every N end on a multiple of 1024 data blocks, so the
   // count modulo 1024 tells when a parity slot may be near without knowing N.
   wire [TXP_DCOUNT_W:0] txp_dcount_sum = {1'b0, txp_dcount_q} +
-      {{(TXP_DCOUNT_W - TXP_PTR_W + 1) {1'b0}}, txp_taken};
+      {{(TXP_DCOUNT_W - PTR_W + 1) {1'b0}}, txp_taken};
   wire [TXP_DCOUNT_W-1:0] txp_dcount_next = txp_dcount_sum[TXP_DCOUNT_W-1:0];
   wire txp_wrapped_next = txp_wrapped_q || txp_dcount_sum[TXP_DCOUNT_W];
   wire txp_near_parity = (txp_dcount_next >= FILL_SIZED) ||
@@ -381,14 +399,22 @@ module bkd_txpack (
   // ==========================================================================
   wire txp_valid_next = txp_load_now || (txp_valid_p1 && !txp_out_free);
   wire txp_parity_ahead = txp_framed && par_tx_shift && txp_near_parity;
-  wire txp_safe_next = (txp_count_next == {TXP_PTR_W{1'b0}}) && !txp_mid_next && !txp_parity_ahead;
+
+  // At 512 bytes the residue holds the beat written in this cycle as well,
+  // so the stream may pause behind any whole number of beats in it, and the
+  // drain counts only the blocks left behind the beat being loaded
+  wire txp_on_grid_next = (txp_count_next & LANE_MASK) == {PTR_W{1'b0}};
+  wire txp_empty_next = txp_count_next == {PTR_W{1'b0}};
+  wire txp_safe_next = ((WIDE != 0) ? txp_on_grid_next : txp_empty_next) && !txp_mid_next &&
+      !txp_parity_ahead;
+  wire [PTR_W-1:0] txp_behind_next = (WIDE != 0) ? txp_count_q - txp_taken : txp_count_next;
+  reg [PTR_W-1:0] txp_behind_q;
 
   // A residue that is not a whole number of beats cannot leave on its own.
   // Only a parity slot changes the residue modulo S, so the fill request is
   // raised ahead of a slot that moves the grid, to cover the two beats that
   // are already on their way when the arbiter sees the request.
-  wire txp_off_grid_next = (txp_count_next & LANE_MASK) != {TXP_PTR_W{1'b0}};
-  wire txp_fill_next = txp_run && txp_framed && (txp_off_grid_next || txp_parity_ahead);
+  wire txp_fill_next = txp_run && txp_framed && (!txp_on_grid_next || txp_parity_ahead);
 
   // Withheld credits still on their way each take up to one beat out of the
   // residue, so a drain is asked for only while a whole beat remains after
@@ -396,7 +422,7 @@ module bkd_txpack (
   // that the arbiter has seen it and leaves no gap of its own among the beats
   // already on their way.
   wire [1:0] txp_gaps_ahead = {1'b0, !txp_credit_q} + {1'b0, !txp_credit_d1_q};
-  reg [TXP_PTR_W-1:0] txp_drain_level;
+  reg [PTR_W-1:0] txp_drain_level;
 
   always @(*) begin
     case (txp_gaps_ahead)
@@ -406,9 +432,26 @@ module bkd_txpack (
     endcase
   end
 
-  wire txp_drain = (txp_count_next >= txp_drain_level) && (txp_count_q != {TXP_PTR_W{1'b0}}) &&
-      txp_resid_d1_q;
-  wire txp_room = txp_count_next <= GRANT_SIZED;
+  wire txp_resid_now = (WIDE != 0) ? (txp_behind_q != {PTR_W{1'b0}}) :
+      (txp_count_q != {PTR_W{1'b0}});
+  wire txp_drain = (txp_behind_next >= txp_drain_level) && txp_resid_now && txp_resid_d1_q;
+
+  // Credit at 512 bytes is two flits or one, against the free entries less
+  // the blocks of the credit still on its way
+  localparam integer ROOM_W = PTR_W + 2;
+  localparam [ROOM_W-1:0] DEPTH_ROOM = DEPTH[ROOM_W-1:0];
+  localparam [ROOM_W-1:0] S_ROOM = S[ROOM_W-1:0];
+  localparam [ROOM_W-1:0] FLIT_ROOM = BKD_FLIT_BLOCKS[ROOM_W-1:0];
+
+  reg txp_half_q;
+  reg txp_half_d1_q;
+  wire [ROOM_W-1:0] txp_way_blocks = (txp_credit_q ? (txp_half_q ? FLIT_ROOM : S_ROOM) :
+      {ROOM_W{1'b0}}) + (txp_credit_d1_q ? (txp_half_d1_q ? FLIT_ROOM : S_ROOM) :
+      {ROOM_W{1'b0}});
+  wire [ROOM_W-1:0] txp_commit = {2'b00, txp_count_next} + txp_way_blocks;
+  wire txp_room_full = txp_commit + S_ROOM <= DEPTH_ROOM;
+  wire txp_room_half = txp_commit + FLIT_ROOM <= DEPTH_ROOM;
+  wire txp_room = (WIDE != 0) ? txp_room_half : txp_count_next <= GRANT_SIZED;
 
   // A flit that stops for lack of credit gets exactly the credit it still
   // needs, counting credit already on its way. An arbiter that continues a
@@ -421,7 +464,13 @@ module bkd_txpack (
   wire txp_rescue_grant = txp_rescue_next && (txp_owed > txp_on_way);
 
   wire txp_stall_hold_next = rdi_pl_stallreq && (txp_stall_hold_q || !txp_run || txp_safe_next);
-  wire txp_drained_next = !txp_run || ((txp_count_next == {TXP_PTR_W{1'b0}}) && !txp_mid_next &&
+
+  // A held stream at 512 bytes that is left with one flit in its last beat,
+  // once the credit on its way has arrived, gets credit for the flit that
+  // completes the beat, because a part beat never leaves
+  wire txp_half_grant = (WIDE != 0) && txp_run && txp_framed && txp_stall_hold_next &&
+      !txp_on_grid_next && !txp_credit_q && !txp_credit_d1_q;
+  wire txp_drained_next = !txp_run || ((txp_count_next == {PTR_W{1'b0}}) && !txp_mid_next &&
       !txp_valid_next && !txp_credit_q && !txp_credit_d1_q);
 
   always @(posedge lclk or negedge rst_n) begin
@@ -434,14 +483,20 @@ module bkd_txpack (
       txp_stallack_q   <= 1'b0;
       txp_rescue_q     <= 1'b0;
       txp_resid_d1_q   <= 1'b0;
+      txp_behind_q     <= {PTR_W{1'b0}};
+      txp_half_q       <= 1'b0;
+      txp_half_d1_q    <= 1'b0;
     end else begin
       txp_rescue_q <= txp_rescue_next;
-      txp_resid_d1_q <= txp_run && (txp_count_q != {TXP_PTR_W{1'b0}});
+      txp_resid_d1_q <= txp_run && txp_resid_now;
+      txp_behind_q <= txp_run ? txp_behind_next : {PTR_W{1'b0}};
       txp_credit_q <= txp_run && ((txp_room && !txp_drain && !txp_stall_hold_next) ||
-          txp_rescue_grant);
+          txp_rescue_grant || txp_half_grant);
+      txp_half_q <= (WIDE != 0) && (txp_half_grant || !txp_room_full);
       txp_credit_d1_q <= txp_credit_q;
+      txp_half_d1_q <= txp_half_q;
       txp_need_fill_q <= txp_fill_next;
-      txp_paused_q     <= !txp_run || ((txp_count_next == {TXP_PTR_W{1'b0}}) && !txp_mid_next &&
+      txp_paused_q     <= !txp_run || ((txp_count_next == {PTR_W{1'b0}}) && !txp_mid_next &&
           !txp_valid_next);
       txp_stall_hold_q <= txp_stall_hold_next;
       txp_stallack_q <= txp_stall_hold_next && txp_drained_next;
@@ -451,11 +506,11 @@ module bkd_txpack (
   // ==========================================================================
   // Format 2
   // ==========================================================================
-  wire [          2:0] txp_f2_credit;
-  wire                 txp_f2_pause_req;
-  wire                 txp_f2_paused;
-  wire                 txp_f2_stallack;
-  wire [TXP_PTR_W-1:0] txp_f2_level;
+  wire [LANE_W-1:0] txp_f2_credit;
+  wire              txp_f2_pause_req;
+  wire              txp_f2_paused;
+  wire              txp_f2_stallack;
+  wire [ PTR_W-1:0] txp_f2_level;
 
   bkd_txpack_f2 #(
       .RDI_BYTES(RDI_BYTES),
@@ -490,11 +545,12 @@ module bkd_txpack (
       .f2_stallack    (txp_f2_stallack)
   );
 
-  assign txp_credit      = txp_f2 ? txp_f2_credit : txp_credit_q ? S_SIZED[2:0] : 3'd0;
-  assign txp_need_fill   = txp_need_fill_q;
-  assign txp_paused      = txp_f2 ? txp_f2_paused : txp_paused_q;
-  assign txp_pause_req   = txp_f2_pause_req;
-  assign txp_level       = txp_f2 ? txp_f2_level : {TXP_PTR_W{1'b0}};
+  assign txp_credit = txp_f2 ? txp_f2_credit : !txp_credit_q ? {LANE_W{1'b0}} :
+      txp_half_q ? FLIT_SIZED[LANE_W-1:0] : S_SIZED[LANE_W-1:0];
+  assign txp_need_fill = txp_need_fill_q;
+  assign txp_paused = txp_f2 ? txp_f2_paused : txp_paused_q;
+  assign txp_pause_req = txp_f2_pause_req;
+  assign txp_level = txp_f2 ? txp_f2_level : {PTR_W{1'b0}};
   assign rdi_lp_stallack = txp_f2 ? txp_f2_stallack : txp_stallack_q;
 
   // ==========================================================================

@@ -39,14 +39,16 @@ module bkd_txpack_f2 (
   `include "bkd_txpack.vh"
 
   localparam integer S = RDI_BYTES / 64;
+  localparam integer WIDE = (S > BKD_FLIT_BLOCKS) ? 1 : 0;
+  localparam integer PTR_W = (WIDE != 0) ? TXP_PTR_W_WIDE : TXP_PTR_W;
+  localparam integer LANE_W = (WIDE != 0) ? TXP_LANE_W_WIDE : 3;
   localparam integer IN_WORDS = TXP_FLIT_WORDS * S;
   localparam integer NEW_BLOCKS = S + 2;
   localparam integer WIN_WORDS = TXP_BLOCK_WORDS * NEW_BLOCKS;
   localparam integer WB = TXP_WORD_BITS;
 
-  localparam [TXP_PTR_W:0] DEPTH_SIZED = DEPTH[TXP_PTR_W:0];
-  localparam [TXP_PTR_W:0] RESERVE_SIZED = TXP_F2_RESERVE[TXP_PTR_W:0];
-  localparam [2:0] S_SIZED = S[2:0];
+  localparam [PTR_W:0] DEPTH_SIZED = DEPTH[PTR_W:0];
+  localparam [PTR_W:0] RESERVE_SIZED = TXP_F2_RESERVE[PTR_W:0];
 
   input wire lclk;
   input wire rst_n;
@@ -70,27 +72,27 @@ module bkd_txpack_f2 (
   output wire f2_load;
   output wire [S*BKD_BLOCK_BITS-1:0] f2_beat;
   output wire [S-1:0] f2_beat_hs;
-  output wire [2:0] f2_credit;
+  output wire [LANE_W-1:0] f2_credit;
   output wire f2_pause_req;
-  output wire [TXP_PTR_W-1:0] f2_level;
+  output wire [PTR_W-1:0] f2_level;
   output wire f2_paused;
   output wire f2_stallack;
 
   // ==========================================================================
   // State
   // ==========================================================================
-  reg     [         TXP_PTR_W-1:0] f2_head_q;
-  reg     [         TXP_PTR_W-1:0] f2_tail_q;
-  reg     [         TXP_PTR_W-1:0] f2_count_q;
+  reg     [             PTR_W-1:0] f2_head_q;
+  reg     [             PTR_W-1:0] f2_tail_q;
+  reg     [             PTR_W-1:0] f2_count_q;
   reg     [           2*DEPTH-1:0] f2_tag_q;
   reg                              f2_running_q;
   reg     [                   3:0] f2_carry_count_q;
   reg     [TXP_CARRY_WORDS*WB-1:0] f2_carry_q;
-  reg     [                   2:0] f2_fill_q;
-  reg     [           TXP_PTR_W:0] f2_owed_q;
+  reg     [            LANE_W-1:0] f2_fill_q;
+  reg     [               PTR_W:0] f2_owed_q;
   reg     [                   1:0] f2_dmod_q;
-  reg     [                   2:0] f2_credit_q;
-  reg     [                   2:0] f2_credit_d1_q;
+  reg     [            LANE_W-1:0] f2_credit_q;
+  reg     [            LANE_W-1:0] f2_credit_d1_q;
   reg                              f2_pause_q;
   reg                              f2_paused_q;
   reg                              f2_stallack_q;
@@ -100,24 +102,24 @@ module bkd_txpack_f2 (
   // ==========================================================================
   wire                             f2_beat_in = f2_run && txf_valid_f1;
 
-  reg     [                   2:0] f2_lane_count;
+  reg     [            LANE_W-1:0] f2_lane_count;
   integer                          count_lane;
 
   always @(*) begin
-    f2_lane_count = 3'd0;
+    f2_lane_count = {LANE_W{1'b0}};
     for (count_lane = 0; count_lane < S; count_lane = count_lane + 1) begin
-      f2_lane_count = f2_lane_count + {2'b00, txf_lanes_f1[count_lane]};
+      f2_lane_count = f2_lane_count + {{(LANE_W - 1) {1'b0}}, txf_lanes_f1[count_lane]};
     end
   end
 
-  wire [2:0] f2_in_lanes = f2_beat_in ? f2_lane_count : 3'd0;
+  wire [LANE_W-1:0] f2_in_lanes = f2_beat_in ? f2_lane_count : {LANE_W{1'b0}};
   wire f2_restart_in = f2_beat_in && txf_restart_f1;
 
   // A restart or PDS closes only a running stream. One that finds the stream
   // closed has nothing to fill and is dropped.
   wire f2_restart_close = f2_restart_in && f2_running_q;
   wire f2_pds_close = f2_beat_in && txf_pds_f1 &&
-      ((f2_in_lanes != 3'd0) || (f2_running_q && !f2_restart_in));
+      ((f2_in_lanes != {LANE_W{1'b0}}) || (f2_running_q && !f2_restart_in));
 
   wire [3:0] f2_shift = f2_restart_in ? 4'd0 : f2_carry_count_q;
   wire [WB-1:0] f2_hdr_word = {16'h0000, txf_pds_hdr_f1};
@@ -198,12 +200,14 @@ module bkd_txpack_f2 (
   // ==========================================================================
   // New residue entries
   // ==========================================================================
-  wire [               6:0] f2_in_words = {f2_in_lanes, 4'b0000} + {4'b0000, f2_in_lanes};
-  wire [               6:0] f2_total = {3'b000, f2_shift} + f2_in_words;
-  wire [               2:0] f2_full_blocks = f2_total[6:4];
+  localparam integer WORDS_W = LANE_W + 4;
+
+  wire [       WORDS_W-1:0] f2_in_words = {f2_in_lanes, 4'b0000} + {4'b0000, f2_in_lanes};
+  wire [       WORDS_W-1:0] f2_total = {{(WORDS_W - 4) {1'b0}}, f2_shift} + f2_in_words;
+  wire [        LANE_W-1:0] f2_full_blocks = f2_total[WORDS_W-1:4];
   wire [               3:0] f2_carry_count_next = f2_pds_close ? 4'd0 : f2_total[3:0];
-  wire [               2:0] f2_win_count = f2_full_blocks + {2'b00, f2_pds_close};
-  wire [               2:0] f2_new_count = f2_win_count + {2'b00, f2_restart_close};
+  wire [        LANE_W-1:0] f2_win_count = f2_full_blocks + {{(LANE_W - 1) {1'b0}}, f2_pds_close};
+  wire [        LANE_W-1:0] f2_new_count = f2_win_count + {{(LANE_W - 1) {1'b0}}, f2_restart_close};
 
   // Restart block: the carry padded with zeros, or a zero block
   wire [BKD_BLOCK_BITS-1:0] f2_restart_block;
@@ -230,7 +234,7 @@ module bkd_txpack_f2 (
   genvar block;
   generate
     for (block = 0; block < NEW_BLOCKS; block = block + 1) begin : g_new
-      localparam [2:0] BLOCK_SIZED = block;
+      localparam [LANE_W-1:0] BLOCK_SIZED = block;
       wire [1:0] win_tag = (f2_pds_close && (f2_full_blocks == BLOCK_SIZED)) ? TXP_TAG_CLOSE :
           TXP_TAG_DATA;
       wire [BKD_BLOCK_BITS-1:0] win_block = f2_window[block*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
@@ -240,7 +244,7 @@ module bkd_txpack_f2 (
         assign f2_new_tag[1:0]           = f2_restart_close ? f2_restart_tag : win_tag;
         assign f2_new_hs[0]              = !f2_restart_close && win_hs;
       end else begin : g_rest
-        localparam [2:0] PREV_SIZED = block - 1;
+        localparam [LANE_W-1:0] PREV_SIZED = block - 1;
         wire [1:0] prev_tag = (f2_pds_close && (f2_full_blocks == PREV_SIZED)) ? TXP_TAG_CLOSE :
             TXP_TAG_DATA;
         assign f2_new[block*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = f2_restart_close ?
@@ -259,7 +263,7 @@ module bkd_txpack_f2 (
   always @(*) begin
     f2_carry_next = {TXP_CARRY_WORDS * WB{1'b0}};
     for (carry_block = 0; carry_block < NEW_BLOCKS; carry_block = carry_block + 1) begin
-      if (f2_full_blocks == carry_block[2:0]) begin
+      if (f2_full_blocks == carry_block[LANE_W-1:0]) begin
         f2_carry_next = f2_window[carry_block*BKD_BLOCK_BITS+:TXP_CARRY_WORDS*WB];
       end
     end
@@ -269,19 +273,23 @@ module bkd_txpack_f2 (
   // Beat plan
   // ==========================================================================
   // Rank of each lane among the data lanes of the beat
-  reg     [3*S-1:0] f2_rank;
-  reg     [    2:0] f2_data_lanes;
-  integer           rank_lane;
+  reg     [LANE_W*S-1:0] f2_rank;
+  reg     [  LANE_W-1:0] f2_data_lanes;
+  integer                rank_lane;
 
   always @(*) begin
-    f2_data_lanes = 3'd0;
+    f2_data_lanes = {LANE_W{1'b0}};
     for (rank_lane = 0; rank_lane < S; rank_lane = rank_lane + 1) begin
-      f2_rank[rank_lane*3+:3] = f2_data_lanes;
-      f2_data_lanes           = f2_data_lanes + {2'b00, ~par_tx_mask[rank_lane]};
+      f2_rank[rank_lane*LANE_W+:LANE_W] = f2_data_lanes;
+      f2_data_lanes = f2_data_lanes + {{(LANE_W - 1) {1'b0}}, ~par_tx_mask[rank_lane]};
     end
   end
 
-  wire [TXP_PTR_W:0] f2_avail = {1'b0, f2_count_q} + {{(TXP_PTR_W - 2) {1'b0}}, f2_new_count};
+  // At 512 bytes the new entries reach the output only from the residue, one
+  // stage after they are written, so the word rotator and the head select
+  // lie in separate stages
+  wire [PTR_W:0] f2_avail = {1'b0, f2_count_q} +
+      ((WIDE != 0) ? {(PTR_W + 1) {1'b0}} : {{(PTR_W + 1 - LANE_W) {1'b0}}, f2_new_count});
 
   // Source of each rank: residue head, else the new entries
   wire [S*BKD_BLOCK_BITS-1:0] f2_src;
@@ -292,11 +300,11 @@ module bkd_txpack_f2 (
   genvar rank;
   generate
     for (rank = 0; rank < S; rank = rank + 1) begin : g_src
-      localparam [TXP_PTR_W:0] RANK_SIZED = rank;
-      wire [TXP_PTR_W:0] read_sum = {1'b0, f2_head_q} + RANK_SIZED;
-      wire [TXP_PTR_W:0] read_index = (read_sum >= DEPTH_SIZED) ? read_sum - DEPTH_SIZED : read_sum;
-      wire from_residue = RANK_SIZED < {1'b0, f2_count_q};
-      wire [2:0] new_index = RANK_SIZED[2:0] - f2_count_q[2:0];
+      localparam [PTR_W:0] RANK_SIZED = rank;
+      wire [PTR_W:0] read_sum = {1'b0, f2_head_q} + RANK_SIZED;
+      wire [PTR_W:0] read_index = (read_sum >= DEPTH_SIZED) ? read_sum - DEPTH_SIZED : read_sum;
+      wire from_residue = (WIDE != 0) || (RANK_SIZED < {1'b0, f2_count_q});
+      wire [LANE_W-1:0] new_index = RANK_SIZED[LANE_W-1:0] - f2_count_q[LANE_W-1:0];
       reg [BKD_BLOCK_BITS-1:0] head_block;
       reg [1:0] head_tag;
       reg head_hs;
@@ -311,7 +319,7 @@ module bkd_txpack_f2 (
         head_tag   = TXP_TAG_DATA;
         head_hs    = 1'b0;
         for (position = 0; position < DEPTH; position = position + 1) begin
-          if (read_index == position[TXP_PTR_W:0]) begin
+          if (read_index == position[PTR_W:0]) begin
             head_block = f2_fifo[position*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
             head_tag   = f2_tag_q[position*2+:2];
             head_hs    = f2_fifo_hs[position];
@@ -324,7 +332,7 @@ module bkd_txpack_f2 (
         new_tag   = TXP_TAG_DATA;
         new_hs    = 1'b0;
         for (source = 0; source <= rank; source = source + 1) begin
-          if (new_index == source[2:0]) begin
+          if (new_index == source[LANE_W-1:0]) begin
             new_block = f2_new[source*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
             new_tag   = f2_new_tag[source*2+:2];
             new_hs    = f2_new_hs[source];
@@ -340,27 +348,27 @@ module bkd_txpack_f2 (
   endgenerate
 
   // Ranks up to the first close take entries, later ranks are fill
-  reg     [S-1:0] f2_take;
-  reg     [  2:0] f2_consume;
-  reg             f2_has_close;
-  reg     [  1:0] f2_close_tag;
-  reg     [  2:0] f2_close_rank;
-  integer         take_rank;
+  reg     [     S-1:0] f2_take;
+  reg     [LANE_W-1:0] f2_consume;
+  reg                  f2_has_close;
+  reg     [       1:0] f2_close_tag;
+  reg     [LANE_W-1:0] f2_close_rank;
+  integer              take_rank;
 
   always @(*) begin
     f2_take       = {S{1'b0}};
-    f2_consume    = 3'd0;
+    f2_consume    = {LANE_W{1'b0}};
     f2_has_close  = 1'b0;
     f2_close_tag  = TXP_TAG_DATA;
-    f2_close_rank = 3'd0;
+    f2_close_rank = {LANE_W{1'b0}};
     for (take_rank = 0; take_rank < S; take_rank = take_rank + 1) begin
-      if ((take_rank[2:0] < f2_data_lanes) && !f2_has_close) begin
+      if ((take_rank[LANE_W-1:0] < f2_data_lanes) && !f2_has_close) begin
         f2_take[take_rank] = 1'b1;
-        f2_consume         = f2_consume + 3'd1;
+        f2_consume         = f2_consume + 1'b1;
         if (f2_close[take_rank]) begin
           f2_has_close  = 1'b1;
           f2_close_tag  = f2_src_tag[take_rank*2+:2];
-          f2_close_rank = take_rank[2:0];
+          f2_close_rank = take_rank[LANE_W-1:0];
         end
       end
     end
@@ -372,32 +380,36 @@ module bkd_txpack_f2 (
   // After a close block come its owed zero blocks, zeros up to a multiple of
   // four data blocks since cfg_run rose, and zeros to the end of the beat.
   // f2_fill_q holds the first two parts still owed after the beat loaded.
-  wire f2_fill_beat = f2_fill_q != 3'd0;
+  wire f2_fill_beat = f2_fill_q != {LANE_W{1'b0}};
   wire [1:0] f2_close_mod = f2_dmod_q + f2_close_rank[1:0] + 2'd1 + f2_close_tag;
-  wire [2:0] f2_fill_owed = {1'b0, f2_close_tag} + {1'b0, 2'd0 - f2_close_mod};
-  wire [2:0] f2_fill_room = f2_data_lanes - f2_close_rank - 3'd1;
-  wire [2:0] f2_fill_after = (f2_fill_owed > f2_fill_room) ? f2_fill_owed - f2_fill_room : 3'd0;
-  wire [2:0] f2_fill_left = (f2_fill_q > f2_data_lanes) ? f2_fill_q - f2_data_lanes : 3'd0;
+  wire [LANE_W-1:0] f2_fill_owed = {{(LANE_W - 2) {1'b0}}, f2_close_tag} +
+      {{(LANE_W - 2) {1'b0}}, 2'd0 - f2_close_mod};
+  wire [LANE_W-1:0] f2_fill_room = f2_data_lanes - f2_close_rank - 1'b1;
+  wire [LANE_W-1:0] f2_fill_after = (f2_fill_owed > f2_fill_room) ?
+      f2_fill_owed - f2_fill_room : {LANE_W{1'b0}};
+  wire [LANE_W-1:0] f2_fill_left = (f2_fill_q > f2_data_lanes) ? f2_fill_q - f2_data_lanes :
+      {LANE_W{1'b0}};
 
   // ==========================================================================
   // Load decision
   // ==========================================================================
   // A beat of parity alone loads only while the stream has something to send
-  wire f2_enough = (f2_data_lanes == 3'd0) ?
-      ((f2_avail != {(TXP_PTR_W + 1) {1'b0}}) || (f2_carry_count_q != 4'd0)) :
-      ((f2_avail >= {{(TXP_PTR_W - 2) {1'b0}}, f2_data_lanes}) || f2_has_close);
+  wire f2_enough = (f2_data_lanes == {LANE_W{1'b0}}) ?
+      ((f2_avail != {(PTR_W + 1) {1'b0}}) || (f2_carry_count_q != 4'd0)) :
+      ((f2_avail >= {{(PTR_W + 1 - LANE_W) {1'b0}}, f2_data_lanes}) || f2_has_close);
   wire f2_load_now = f2_run && out_free && (f2_fill_beat || f2_enough);
-  wire [2:0] f2_taken = (f2_load_now && !f2_fill_beat) ? f2_consume : 3'd0;
+  wire [LANE_W-1:0] f2_taken = (f2_load_now && !f2_fill_beat) ? f2_consume : {LANE_W{1'b0}};
 
-  wire [2:0] f2_fill_next = !f2_load_now ? f2_fill_q : f2_fill_beat ? f2_fill_left :
-      f2_has_close ? f2_fill_after : 3'd0;
+  wire [LANE_W-1:0] f2_fill_sel = f2_fill_beat ? f2_fill_left :
+      f2_has_close ? f2_fill_after : {LANE_W{1'b0}};
+  wire [LANE_W-1:0] f2_fill_next = f2_load_now ? f2_fill_sel : f2_fill_q;
   wire [1:0] f2_dmod_next = f2_load_now ? f2_dmod_q + f2_data_lanes[1:0] : f2_dmod_q;
 
   // Output lanes, parity lanes left at zero
   genvar lane;
   generate
     for (lane = 0; lane < S; lane = lane + 1) begin : g_out
-      wire    [               2:0] rank_of = f2_rank[lane*3+:3];
+      wire    [        LANE_W-1:0] rank_of = f2_rank[lane*LANE_W+:LANE_W];
       reg     [BKD_BLOCK_BITS-1:0] block_out;
       reg                          block_out_hs;
       integer                      source;
@@ -406,7 +418,7 @@ module bkd_txpack_f2 (
         block_out    = {BKD_BLOCK_BITS{1'b0}};
         block_out_hs = 1'b0;
         for (source = 0; source < S; source = source + 1) begin
-          if ((rank_of == source[2:0]) && f2_take[source]) begin
+          if ((rank_of == source[LANE_W-1:0]) && f2_take[source]) begin
             block_out    = f2_src[source*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
             block_out_hs = f2_src_hs[source];
           end
@@ -426,24 +438,24 @@ module bkd_txpack_f2 (
   // ==========================================================================
   // Every new entry is written at tail + i, and entries that go straight to
   // the output register are skipped by the head pointer.
-  wire [TXP_PTR_W-1:0] f2_count_next = f2_count_q + {{(TXP_PTR_W - 3) {1'b0}}, f2_new_count} -
-      {{(TXP_PTR_W - 3) {1'b0}}, f2_taken};
-  wire [TXP_PTR_W:0] f2_head_sum = {1'b0, f2_head_q} + {{(TXP_PTR_W - 2) {1'b0}}, f2_taken};
-  wire [TXP_PTR_W:0] f2_tail_sum = {1'b0, f2_tail_q} + {{(TXP_PTR_W - 2) {1'b0}}, f2_new_count};
-  wire [TXP_PTR_W-1:0] f2_head_less = f2_head_sum[TXP_PTR_W-1:0] - DEPTH_SIZED[TXP_PTR_W-1:0];
-  wire [TXP_PTR_W-1:0] f2_tail_less = f2_tail_sum[TXP_PTR_W-1:0] - DEPTH_SIZED[TXP_PTR_W-1:0];
-  wire [TXP_PTR_W-1:0] f2_head_next = (f2_head_sum >= DEPTH_SIZED) ? f2_head_less :
-      f2_head_sum[TXP_PTR_W-1:0];
-  wire [TXP_PTR_W-1:0] f2_tail_next = (f2_tail_sum >= DEPTH_SIZED) ? f2_tail_less :
-      f2_tail_sum[TXP_PTR_W-1:0];
+  wire [PTR_W-1:0] f2_count_next = f2_count_q + {{(PTR_W - LANE_W) {1'b0}}, f2_new_count} -
+      {{(PTR_W - LANE_W) {1'b0}}, f2_taken};
+  wire [PTR_W:0] f2_head_sum = {1'b0, f2_head_q} + {{(PTR_W + 1 - LANE_W) {1'b0}}, f2_taken};
+  wire [PTR_W:0] f2_tail_sum = {1'b0, f2_tail_q} + {{(PTR_W + 1 - LANE_W) {1'b0}}, f2_new_count};
+  wire [PTR_W-1:0] f2_head_less = f2_head_sum[PTR_W-1:0] - DEPTH_SIZED[PTR_W-1:0];
+  wire [PTR_W-1:0] f2_tail_less = f2_tail_sum[PTR_W-1:0] - DEPTH_SIZED[PTR_W-1:0];
+  wire [PTR_W-1:0] f2_head_next = (f2_head_sum >= DEPTH_SIZED) ? f2_head_less :
+      f2_head_sum[PTR_W-1:0];
+  wire [PTR_W-1:0] f2_tail_next = (f2_tail_sum >= DEPTH_SIZED) ? f2_tail_less :
+      f2_tail_sum[PTR_W-1:0];
   wire [2*DEPTH-1:0] f2_tag_in;
 
   genvar entry;
   generate
     for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
-      localparam [TXP_PTR_W:0] ENTRY_SIZED = entry;
-      wire [TXP_PTR_W:0] tail = {1'b0, f2_tail_q};
-      wire [TXP_PTR_W:0] offset = (ENTRY_SIZED >= tail) ? ENTRY_SIZED - tail :
+      localparam [PTR_W:0] ENTRY_SIZED = entry;
+      wire [PTR_W:0] tail = {1'b0, f2_tail_q};
+      wire [PTR_W:0] offset = (ENTRY_SIZED >= tail) ? ENTRY_SIZED - tail :
           ENTRY_SIZED + DEPTH_SIZED - tail;
       reg [BKD_BLOCK_BITS-1:0] block_in;
       reg [1:0] tag_in;
@@ -455,7 +467,7 @@ module bkd_txpack_f2 (
         tag_in   = TXP_TAG_DATA;
         hs_in    = 1'b0;
         for (source = 0; source < NEW_BLOCKS; source = source + 1) begin
-          if (offset == source[TXP_PTR_W:0]) begin
+          if (offset == source[PTR_W:0]) begin
             block_in = f2_new[source*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
             tag_in   = f2_new_tag[source*2+:2];
             hs_in    = f2_new_hs[source];
@@ -463,7 +475,7 @@ module bkd_txpack_f2 (
         end
       end
 
-      assign f2_write[entry] = offset < {{(TXP_PTR_W - 2) {1'b0}}, f2_new_count};
+      assign f2_write[entry] = offset < {{(PTR_W + 1 - LANE_W) {1'b0}}, f2_new_count};
       assign f2_block[entry*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = block_in;
       assign f2_block_hs[entry] = hs_in;
       assign f2_tag_in[entry*2+:2] = f2_write[entry] ? tag_in : f2_tag_q[entry*2+:2];
@@ -480,33 +492,33 @@ module bkd_txpack_f2 (
   wire [3:0] f2_new_owed = f2_restart_owed + (f2_pds_close ? CLOSE_OWED : 4'd0);
   wire [3:0] f2_taken_owed = (f2_load_now && !f2_fill_beat && f2_has_close) ?
       {2'b00, f2_close_tag} + PAD_MAX : 4'd0;
-  wire [TXP_PTR_W:0] f2_owed_next = f2_owed_q + {{(TXP_PTR_W - 3) {1'b0}}, f2_new_owed} -
-      {{(TXP_PTR_W - 3) {1'b0}}, f2_taken_owed};
+  wire [PTR_W:0] f2_owed_next = f2_owed_q + {{(PTR_W - 3) {1'b0}}, f2_new_owed} -
+      {{(PTR_W - 3) {1'b0}}, f2_taken_owed};
 
-  wire f2_running_next = (f2_in_lanes != 3'd0) ? !f2_pds_close :
+  wire f2_running_next = (f2_in_lanes != {LANE_W{1'b0}}) ? !f2_pds_close :
       (f2_running_q && !f2_restart_in && !f2_pds_close);
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
-      f2_head_q        <= {TXP_PTR_W{1'b0}};
-      f2_tail_q        <= {TXP_PTR_W{1'b0}};
-      f2_count_q       <= {TXP_PTR_W{1'b0}};
+      f2_head_q        <= {PTR_W{1'b0}};
+      f2_tail_q        <= {PTR_W{1'b0}};
+      f2_count_q       <= {PTR_W{1'b0}};
       f2_tag_q         <= {2 * DEPTH{1'b0}};
       f2_running_q     <= 1'b0;
       f2_carry_count_q <= 4'd0;
-      f2_fill_q        <= 3'd0;
+      f2_fill_q        <= {LANE_W{1'b0}};
       f2_dmod_q        <= 2'd0;
-      f2_owed_q        <= {(TXP_PTR_W + 1) {1'b0}};
+      f2_owed_q        <= {(PTR_W + 1) {1'b0}};
     end else if (!f2_run) begin
-      f2_head_q        <= {TXP_PTR_W{1'b0}};
-      f2_tail_q        <= {TXP_PTR_W{1'b0}};
-      f2_count_q       <= {TXP_PTR_W{1'b0}};
+      f2_head_q        <= {PTR_W{1'b0}};
+      f2_tail_q        <= {PTR_W{1'b0}};
+      f2_count_q       <= {PTR_W{1'b0}};
       f2_tag_q         <= {2 * DEPTH{1'b0}};
       f2_running_q     <= 1'b0;
       f2_carry_count_q <= 4'd0;
-      f2_fill_q        <= 3'd0;
+      f2_fill_q        <= {LANE_W{1'b0}};
       f2_dmod_q        <= 2'd0;
-      f2_owed_q        <= {(TXP_PTR_W + 1) {1'b0}};
+      f2_owed_q        <= {(PTR_W + 1) {1'b0}};
     end else begin
       f2_head_q        <= f2_head_next;
       f2_tail_q        <= f2_tail_next;
@@ -542,7 +554,7 @@ module bkd_txpack_f2 (
   // While that fill holds credit back, credit is S or 0. The residue can then
   // be short, and a stream fed a part beat on a part credit would idle on the
   // RDI before the arbiter's dry close arrives.
-  localparam integer COMMIT_W = TXP_PTR_W + 2;
+  localparam integer COMMIT_W = PTR_W + 2;
   localparam [COMMIT_W-1:0] DEPTH_WIDE = DEPTH[COMMIT_W-1:0];
   localparam [COMMIT_W-1:0] ONE_FILL = {{(COMMIT_W - 4) {1'b0}}, CLOSE_OWED};
 
@@ -550,11 +562,11 @@ module bkd_txpack_f2 (
   // It comes from registers and f1 alone, so the late entry count only meets
   // one subtract and the final select.
   wire [COMMIT_W-1:0] f2_fill_ahead = {1'b0, f2_owed_q} +
-      {{(COMMIT_W - 4) {1'b0}}, f2_new_owed} + {{(COMMIT_W - 3) {1'b0}}, f2_fill_q};
+      {{(COMMIT_W - 4) {1'b0}}, f2_new_owed} + {{(COMMIT_W - LANE_W) {1'b0}}, f2_fill_q};
   wire f2_fill_held = f2_fill_ahead > ONE_FILL;
   wire [COMMIT_W-1:0] f2_fill_extra = f2_fill_held ? f2_fill_ahead - ONE_FILL : {COMMIT_W{1'b0}};
-  wire [COMMIT_W-1:0] f2_early = {{(COMMIT_W - 3) {1'b0}}, f2_credit_q} +
-      {{(COMMIT_W - 3) {1'b0}}, f2_credit_d1_q} + {1'b0, RESERVE_SIZED};
+  wire [COMMIT_W-1:0] f2_early = {{(COMMIT_W - LANE_W) {1'b0}}, f2_credit_q} +
+      {{(COMMIT_W - LANE_W) {1'b0}}, f2_credit_d1_q} + {1'b0, RESERVE_SIZED};
   wire [COMMIT_W-1:0] f2_left_free = DEPTH_WIDE - f2_early;
   wire [COMMIT_W-1:0] f2_left = (f2_fill_extra >= f2_left_free) ? {COMMIT_W{1'b0}} :
       f2_left_free - f2_fill_extra;
@@ -564,20 +576,21 @@ module bkd_txpack_f2 (
       f2_left - f2_count_wide;
 
   wire f2_pause_next = f2_run && rdi_pl_stallreq;
-  wire [2:0] f2_credit_next = (!f2_run || f2_pause_next) ? 3'd0 :
-      (f2_room >= {{(COMMIT_W - 3) {1'b0}}, S_SIZED}) ? S_SIZED :
-      f2_room[2:0] & {3{!f2_fill_held}};
+  localparam [LANE_W-1:0] S_CREDIT = S[LANE_W-1:0];
+  wire [LANE_W-1:0] f2_credit_next = (!f2_run || f2_pause_next) ? {LANE_W{1'b0}} :
+      (f2_room >= {{(COMMIT_W - LANE_W) {1'b0}}, S_CREDIT}) ? S_CREDIT :
+      f2_room[LANE_W-1:0] & {LANE_W{!f2_fill_held}};
 
   wire f2_valid_next = f2_load_now || (out_valid && !out_free);
-  wire f2_empty_next = !f2_running_next && (f2_count_next == {TXP_PTR_W{1'b0}}) &&
-      (f2_fill_next == 3'd0) && !f2_valid_next;
-  wire f2_drained = f2_pause_q && f2_empty_next && (f2_credit_q == 3'd0) &&
-      (f2_credit_d1_q == 3'd0);
+  wire f2_empty_next = !f2_running_next && (f2_count_next == {PTR_W{1'b0}}) &&
+      (f2_fill_next == {LANE_W{1'b0}}) && !f2_valid_next;
+  wire f2_drained = f2_pause_q && f2_empty_next && (f2_credit_q == {LANE_W{1'b0}}) &&
+      (f2_credit_d1_q == {LANE_W{1'b0}});
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
-      f2_credit_q    <= 3'd0;
-      f2_credit_d1_q <= 3'd0;
+      f2_credit_q    <= {LANE_W{1'b0}};
+      f2_credit_d1_q <= {LANE_W{1'b0}};
       f2_pause_q     <= 1'b0;
       f2_paused_q    <= 1'b1;
       f2_stallack_q  <= 1'b0;
@@ -590,9 +603,14 @@ module bkd_txpack_f2 (
     end
   end
 
+  // At 512 bytes the residue also holds the beat that leaves next, which the
+  // arbiter's fill rule counts on f1, so the level leaves one beat out
+  localparam integer LEVEL_LAG_BLOCKS = (WIDE != 0) ? S : 0;
+  localparam [PTR_W-1:0] LEVEL_LAG = LEVEL_LAG_BLOCKS[PTR_W-1:0];
+
   assign f2_credit    = f2_credit_q;
   assign f2_pause_req = f2_pause_q;
-  assign f2_level     = f2_count_q;
+  assign f2_level     = (f2_count_q > LEVEL_LAG) ? f2_count_q - LEVEL_LAG : {PTR_W{1'b0}};
   assign f2_paused    = f2_paused_q;
   assign f2_stallack  = f2_stallack_q;
 

@@ -9,9 +9,15 @@ module bkd_txpack_tb #(
   `include "bkd_defs.vh"
 
   localparam int S = RDI_BYTES / 64;
+  localparam int CREDIT_W = (S > 4) ? 4 : 3;
+  localparam int LEVEL_W = (S > 4) ? 6 : 5;
   localparam int W = RDI_BYTES * 8;
   localparam int FLIT_BYTES = 68;
   localparam int CLOSE = -1;
+
+  // At 512 bytes an f1 beat reaches the output register one lclk later,
+  // through the packer's rotation stage p0
+  localparam bit P0 = S > 4;
 
   // Stall acknowledge bound with rdi_pl_trdy high, in lclk
   localparam int STALL_BOUND = 24;
@@ -33,11 +39,11 @@ module bkd_txpack_tb #(
   logic                        txf_pds_f1;
   logic [                15:0] txf_pds_hdr_f1;
   logic [               S-1:0] txf_hs_f1;
-  logic [                 2:0] txp_credit;
+  logic [        CREDIT_W-1:0] txp_credit;
   logic                        txp_need_fill;
   logic                        txp_paused;
   logic                        txp_pause_req;
-  logic [                 4:0] txp_level;
+  logic [         LEVEL_W-1:0] txp_level;
   logic [               S-1:0] par_tx_mask;
   logic                        par_tx_shift;
   logic                        txp_load;
@@ -310,6 +316,7 @@ module bkd_txpack_tb #(
   beat_t  choice_beat;
   beat_t  a1_beat;
   beat_t  f1_beat;
+  beat_t  p0_beat;
   bit     arb_running = 1'b0;
   int     flits_sent = 0;
   int     flits_left = 0;
@@ -456,14 +463,14 @@ module bkd_txpack_tb #(
   int     parity_slots = 0;
   longint beats_total = 0;
 
-  function automatic void model_append(beat_t value);
+  function automatic void model_append(beat_t value, longint on_f1);
     if (value.restart && model_running) begin
       stream.push_back(CLOSE);
       model_running = 1'b0;
       restart_closes++;
       if (value.lanes != 0) begin
         restart_byte.push_back(bytes_pushed);
-        restart_cycle.push_back(cycle);
+        restart_cycle.push_back(on_f1);
       end
     end
     if (value.timed) begin
@@ -529,27 +536,6 @@ module bkd_txpack_tb #(
         trdy_arm         = 1'b1;
       end
       choice_beat = arbiter_choice(credit_seen, txp_pause_req);
-      if (cycle > 142 && cycle < 170)
-        $display(
-            "DBG %0d cr=%0d lvl=%0d a1=%0d f1=%0d ch=%0d/%0d/%0d run=%0d fill=%0d owed=%0d cnt=%0d load=%0d trdy=%0d pr=%0d stream=%0d par=%b",
-            cycle,
-            credit_seen,
-            txp_level,
-            a1_beat.lanes,
-            f1_beat.lanes,
-            choice_beat.lanes,
-            choice_beat.pds,
-            choice_beat.restart,
-            arb_running,
-            u_dut.u_f2.f2_fill_q,
-            u_dut.u_f2.f2_owed_q,
-            u_dut.u_f2.f2_carry_count_q,
-            txp_load,
-            rdi_pl_trdy,
-            txp_pause_req,
-            stream.size(),
-            par_tx_mask
-        );
       if (!cfg_run) begin
         choice_beat = idle_beat();
         a1_beat     = idle_beat();
@@ -581,15 +567,15 @@ module bkd_txpack_tb #(
   // ==========================================================================
   // Check, at the rising edge
   // ==========================================================================
-  logic [S-1:0] load_mask;
-  bit           load_ready;
-  logic [W-1:0] want;
-  logic [S-1:0] want_hs;
-  logic [S-1:0] load_hs;
-  logic [  2:0] txp_credit_d1;
-  logic [  2:0] txp_credit_d2;
-  logic         stallreq_d1;
-  logic         pause_d1;
+  logic [       S-1:0] load_mask;
+  bit                  load_ready;
+  logic [       W-1:0] want;
+  logic [       S-1:0] want_hs;
+  logic [       S-1:0] load_hs;
+  logic [CREDIT_W-1:0] txp_credit_d1;
+  logic [CREDIT_W-1:0] txp_credit_d2;
+  logic                stallreq_d1;
+  logic                pause_d1;
 
   always @(posedge lclk) begin
     txp_credit_d1 <= txp_credit;
@@ -601,7 +587,12 @@ module bkd_txpack_tb #(
   always @(posedge lclk) begin
     if (rst_n) begin
       cycle++;
-      if (cfg_run && txf_valid_f1) model_append(f1_beat);
+      if (P0) begin
+        if (cfg_run && p0_beat.valid) model_append(p0_beat, cycle - 1);
+        p0_beat = (cfg_run && txf_valid_f1) ? f1_beat : idle_beat();
+      end else if (cfg_run && txf_valid_f1) begin
+        model_append(f1_beat, cycle);
+      end
 
       // Credit limit, one grant to one beat
       if (cfg_run && txf_valid_f1 && (f1_beat.lanes > 0)) begin
@@ -662,8 +653,10 @@ module bkd_txpack_tb #(
       if (rdi_lp_stallack) begin
         check(!rdi_lp_valid, "rdi_lp_valid with rdi_lp_stallack");
         check(stallreq_d1, "stallack without a request in the cycle before");
-        check(stream.size() == 0 && fill_phase == 0 && expected.size() == 0,
-              "stallack with stream bytes pending");
+        check(
+            stream.size() == 0 && fill_phase == 0 && expected.size() == 0 &&
+                  !(p0_beat.valid && (p0_beat.lanes != 0 || p0_beat.restart)),
+            "stallack with stream bytes pending");
       end
       if (cfg_run) begin
         check(txp_pause_req == pause_d1, "txp_pause_req timing");
@@ -673,6 +666,7 @@ module bkd_txpack_tb #(
       // Run drop clears every stream state
       if (!cfg_run) begin
         model_clear();
+        p0_beat     = idle_beat();
         arb_running = 1'b0;
       end
 
@@ -709,7 +703,7 @@ module bkd_txpack_tb #(
     source_on = 1'b0;
     while (waited < limit && !(txp_paused && expected.size() == 0 && stream.size() == 0 &&
                                fill_phase == 0 && !arb_running && !choice_beat.valid &&
-                               !a1_beat.valid && !f1_beat.valid)) begin
+                               !a1_beat.valid && !f1_beat.valid && !p0_beat.valid)) begin
       clocks(1);
       waited++;
     end
@@ -887,6 +881,7 @@ module bkd_txpack_tb #(
     choice_beat     = idle_beat();
     a1_beat         = idle_beat();
     f1_beat         = idle_beat();
+    p0_beat         = idle_beat();
     drive_f1(f1_beat);
     rst_n = 1'b1;
     #0 rst_n = 1'b0;
