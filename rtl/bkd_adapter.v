@@ -249,14 +249,14 @@ module bkd_adapter (
   wire [                         15:0] txf_pds_hdr_f1;
   wire [                        S-1:0] txf_hs_f1;
   wire                                 txf_ack_sent;
-  wire [                          2:0] txf_nak_sent_cnt;
+  wire [                          3:0] txf_nak_sent_cnt;
 
   // Packer
-  wire [                          2:0] txp_credit;
+  wire [          (S > 4 ? 4 : 3)-1:0] txp_credit;
   wire                                 txp_need_fill;
   wire                                 txp_paused;
   wire                                 txp_pause_req;
-  wire [                          4:0] txp_level;
+  wire [          (S > 4 ? 6 : 5)-1:0] txp_level;
   wire                                 txp_load;
   wire [                BEAT_BITS-1:0] txp_next_data;
   wire [                        S-1:0] txp_hs_p1;
@@ -790,9 +790,9 @@ module bkd_adapter (
   );
 
   assign cnt_inc[BKD_CNT_REPLAY*BKD_CNT_INC_W+:BKD_CNT_INC_W] = {2'b00, rtx_ce_replay};
-  assign cnt_inc[BKD_CNT_NAK_TX*BKD_CNT_INC_W+:BKD_CNT_INC_W] = txf_nak_sent_cnt;
+  assign cnt_inc[BKD_CNT_NAK_TX*BKD_CNT_INC_W+:BKD_CNT_INC_W] = txf_nak_sent_cnt[BKD_CNT_INC_W-1:0];
   assign cnt_inc[BKD_CNT_NAK_RX*BKD_CNT_INC_W+:BKD_CNT_INC_W] = rtx_nak_rx_cnt;
-  assign cnt_inc[BKD_CNT_CRC*BKD_CNT_INC_W+:BKD_CNT_INC_W]    = rxs_crc_cnt;
+  assign cnt_inc[BKD_CNT_CRC*BKD_CNT_INC_W+:BKD_CNT_INC_W] = rxs_crc_cnt;
   assign cnt_inc[BKD_CNT_PARITY*BKD_CNT_INC_W+:BKD_CNT_INC_W] = par_err_count;
 
   // ==========================================================================

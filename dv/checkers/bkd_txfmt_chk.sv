@@ -13,10 +13,6 @@ module bkd_txfmt_chk #(
     input logic                        cfg_run,
     input logic                        dp_start,
     input logic                        arb_valid_a1,
-    input logic [                 1:0] arb_kind_lane0,
-    input logic [                 7:0] arb_seq_lane0,
-    input logic                        arb_stack_lane0,
-    input logic                        arb_explicit_lane0,
     input logic [    RDI_BYTES/64-1:0] arb_lanes_a1,
     input logic [     RDI_BYTES*8-1:0] arb_data_a1,
     input logic [    RDI_BYTES/32-1:0] arb_kind_a1,
@@ -33,7 +29,7 @@ module bkd_txfmt_chk #(
     input logic                        arb_eof_a1,
     input logic                        rxs_nak_sched,
     input logic                        txf_ack_sent,
-    input logic [                 2:0] txf_nak_sent_cnt,
+    input logic [                 3:0] txf_nak_sent_cnt,
     input logic                        txf_valid_f1,
     input logic [RDI_BYTES/64*544-1:0] txf_data_f1,
     input logic                        txf_sof_f1,
@@ -47,22 +43,18 @@ module bkd_txfmt_chk #(
 );
 
   localparam int S = RDI_BYTES / 64;
-  localparam int BEATS = 4 / S;
 
-  wire           fmt_flit = cfg_fmt inside {3'd3, 3'd4, 3'd5, 3'd6};
-  wire           fmt_pass = fmt_flit || (cfg_fmt == 3'd1) || (cfg_fmt == 3'd2);
+  // At 512 bytes each beat carries a whole flit in each of two slots
+  localparam int SLOTS = (S > 4) ? 2 : 1;
+  localparam int SL = S / SLOTS;
+  localparam int BEATS = (S > 4) ? 1 : 4 / S;
 
-  // ==========================================================================
-  // Flit assembled from f1
-  // ==========================================================================
-  // f1 is a1 delayed by exactly one cycle, so the a1 fields of a header beat
-  // are registered once and read at the f1 header beat.
-  logic [2047:0] flit;
-  int            beat;
-  logic          done;
-  logic [   2:0] done_fmt;
-  logic          prev_expl;
-  logic [   7:0] prev_seq;
+  wire fmt_flit = cfg_fmt inside {3'd3, 3'd4, 3'd5, 3'd6};
+  wire fmt_pass = fmt_flit || (cfg_fmt == 3'd1) || (cfg_fmt == 3'd2);
+
+  function automatic logic [7:0] seq_next(logic [7:0] seq);
+    return (seq == 8'd255) ? 8'd1 : seq + 8'd1;
+  endfunction
 
   function automatic logic [15:0] crc_of(logic [2047:0] data, int first, int count);
     logic [15:0] crc;
@@ -77,64 +69,157 @@ module bkd_txfmt_chk #(
     return crc;
   endfunction
 
-  wire         hdr_is_f3 = (cfg_fmt == 3'd3);
-  wire         f1_flit = txf_valid_f1 && fmt_flit;
-  wire  [ 1:0] f1_beat = txf_sof_f1 ? 2'd0 : 2'(beat);
-  wire         f1_hdr_beat = f1_flit && (f1_beat == (hdr_is_f3 ? 2'(BEATS - 1) : 2'd0));
-  wire  [15:0] f1_hdr = hdr_is_f3 ? txf_data_f1[(S-1)*544+44*8+:16] : txf_data_f1[15:0];
-  wire  [ 1:0] f1_cmd = f1_hdr[13:12];
-  wire  [ 7:0] f1_seq = {f1_hdr[3:0], f1_hdr[11:8]};
-  logic [ 1:0] f1_kind;
-  logic [ 7:0] f1_a1_seq;
-  logic        f1_a1_forced;
-  logic        f1_a1_nak;
-  logic        f1_a1_stack;
-  logic [ 1:0] f1_a1_session;
-  wire         f1_payload = f1_kind inside {2'b01, 2'b10};
+  function automatic logic hs_marked(logic [15:0] hdr);
+    return hdr[7:6] == 2'b00 && hdr[5] && !hdr[4] && hdr[15:14] == 2'b00;
+  endfunction
+
+  // ==========================================================================
+  // Flits assembled from f1
+  // ==========================================================================
+  // f1 is a1 delayed by exactly one cycle, so the a1 fields of a header beat
+  // are registered once and read at the f1 header beat.
+  logic [2047:0] flit[SLOTS];
+  int beat;
+  logic [SLOTS-1:0] done;
+  logic [2:0] done_fmt;
+  logic prev_expl;
+  logic [7:0] prev_seq;
+
+  wire hdr_is_f3 = (cfg_fmt == 3'd3);
+  wire f1_flit = txf_valid_f1 && fmt_flit;
+  wire [1:0] f1_beat = txf_sof_f1 ? 2'd0 : 2'(beat);
+  wire f1_hdr_beat = f1_flit && (f1_beat == (hdr_is_f3 ? 2'(BEATS - 1) : 2'd0));
+
+  logic [SLOTS-1:0] f1_slot_used;
+  logic [SLOTS-1:0] f1_slot_on;
+  logic [15:0] f1_hdr[SLOTS];
+  logic [1:0] f1_kind[SLOTS];
+  logic [7:0] f1_a1_seq[SLOTS];
+  logic f1_a1_forced[SLOTS];
+  logic f1_a1_stack[SLOTS];
+  logic f1_a1_nak;
+  logic [1:0] f1_a1_session;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      f1_slot_used[slot] = (slot == 0) || txf_lanes_f1[slot*SL];
+      f1_slot_on[slot] = f1_hdr_beat && f1_slot_used[slot];
+      f1_hdr[slot]       = hdr_is_f3 ? txf_data_f1[(slot*SL+SL-1)*544+44*8+:16] :
+          txf_data_f1[slot*SL*544+:16];
+    end
+  end
 
   always_ff @(posedge lclk) begin
-    f1_kind       <= arb_kind_lane0;
-    f1_a1_seq     <= arb_seq_lane0;
-    f1_a1_forced  <= arb_explicit_lane0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      f1_kind[slot]      <= arb_kind_a1[2*slot*SL+:2];
+      f1_a1_seq[slot]    <= arb_seq_a1[8*slot*SL+:8];
+      f1_a1_forced[slot] <= arb_explicit_a1[slot*SL];
+      f1_a1_stack[slot]  <= arb_stack_a1[slot*SL];
+    end
     f1_a1_nak     <= rxs_nak_sched;
-    f1_a1_stack   <= arb_stack_lane0;
     f1_a1_session <= lsm_session;
   end
 
   always_ff @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
-      beat      <= 0;
-      done      <= 1'b0;
-      prev_expl <= 1'b0;
-      flit      <= '0;
-      done_fmt  <= 3'd0;
+      beat     <= 0;
+      done     <= '0;
+      done_fmt <= 3'd0;
+      for (int slot = 0; slot < SLOTS; slot++) flit[slot] <= '0;
     end else begin
-      done <= 1'b0;
+      done <= '0;
       if (f1_flit) begin
         done_fmt <= cfg_fmt;
-        for (int lane = 0; lane < S; lane++) begin
-          flit[(int'(f1_beat)*S+lane)*512+:512] <= txf_data_f1[lane*544+:512];
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          for (int lane = 0; lane < SL; lane++) begin
+            flit[slot][(int'(f1_beat)*SL+lane)*512+:512] <= txf_data_f1[(slot*SL+lane)*544+:512];
+          end
+          done[slot] <= txf_eof_f1 && f1_slot_used[slot];
         end
         beat <= txf_eof_f1 ? 0 : int'(f1_beat) + 1;
-        done <= txf_eof_f1;
       end
-      if (f1_hdr_beat && cfg_retry && f1_payload) begin
-        prev_expl <= (f1_cmd == 2'b01);
-        prev_seq  <= f1_a1_seq;
+    end
+  end
+
+  // ==========================================================================
+  // Header rules over the slots of a beat
+  // ==========================================================================
+  // Each rule gives one bit per slot. A later slot sees the explicit state
+  // and number that the slots ahead of it left, and once a slot has carried
+  // the Ack/Nak command a later payload slot carries its number.
+  logic [SLOTS-1:0] bad_no_retry;
+  logic [SLOTS-1:0] bad_nop;
+  logic [SLOTS-1:0] bad_protid;
+  logic [SLOTS-1:0] bad_explicit;
+  logic [SLOTS-1:0] bad_forced;
+  logic [SLOTS-1:0] bad_alternation;
+  logic [SLOTS-1:0] bad_follows;
+  logic [SLOTS-1:0] slot_implicit;
+  logic             slot_expl;
+  logic [      7:0] slot_prev;
+  logic             slot_carried;
+  logic [      3:0] slot_naks;
+
+  always_comb begin
+    slot_expl       = prev_expl;
+    slot_prev       = prev_seq;
+    slot_carried    = 1'b0;
+    slot_naks       = 4'd0;
+    bad_no_retry    = '0;
+    bad_nop         = '0;
+    bad_protid      = '0;
+    bad_explicit    = '0;
+    bad_forced      = '0;
+    bad_alternation = '0;
+    bad_follows     = '0;
+    slot_implicit   = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      logic [1:0] cmd;
+      logic [7:0] field;
+      logic       payload;
+      cmd     = f1_hdr[slot][13:12];
+      field   = {f1_hdr[slot][3:0], f1_hdr[slot][11:8]};
+      payload = f1_kind[slot] inside {2'b01, 2'b10};
+      if (f1_slot_on[slot]) begin
+        if (!cfg_retry && (cmd != 2'b01 ||
+                           field != {7'd0, payload && f1_a1_session[f1_a1_stack[slot]]}))
+          bad_no_retry[slot] = 1'b1;
+        if (cfg_retry && !payload &&
+            (f1_hdr[slot][7:6] != 2'b00 || cmd != (f1_a1_nak ? 2'b11 : 2'b10) || !txf_ack_sent))
+          bad_nop[slot] = 1'b1;
+        if (payload && f1_hdr[slot][7:6] == 2'b00) bad_protid[slot] = 1'b1;
+        if (cfg_retry && payload && cmd == 2'b01 && field != f1_a1_seq[slot])
+          bad_explicit[slot] = 1'b1;
+        if (cfg_retry && payload && f1_a1_forced[slot] && cmd != 2'b01) bad_forced[slot] = 1'b1;
+        if (cfg_retry && payload && cmd != 2'b01) begin
+          slot_implicit[slot] = 1'b1;
+          if (!slot_expl || slot_carried || !txf_ack_sent) bad_alternation[slot] = 1'b1;
+          if (f1_a1_seq[slot] != seq_next(slot_prev)) bad_follows[slot] = 1'b1;
+        end
+        if (cfg_retry && cmd != 2'b01) begin
+          slot_carried = 1'b1;
+          if (cmd == 2'b11) slot_naks++;
+        end
+        if (cfg_retry && payload) begin
+          slot_expl = (cmd == 2'b01);
+          slot_prev = f1_a1_seq[slot];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_expl <= 1'b0;
+      prev_seq  <= 8'd0;
+    end else begin
+      if (f1_hdr_beat) begin
+        prev_expl <= slot_expl;
+        prev_seq  <= slot_prev;
       end
       if (!cfg_run) prev_expl <= 1'b0;
     end
   end
-
-  // The whole flit is checked a cycle after its last beat, in the format it
-  // was built in, because a PHY reset can clear cfg_fmt in that cycle
-  wire        done_f3 = (done_fmt == 3'd3);
-  wire        done_f34 = done_fmt inside {3'd3, 3'd4};
-  wire [15:0] hdr = done_f3 ? flit[236*8+:16] : flit[15:0];
-  wire [15:0] crc0 = done_f34 ? flit[242*8+:16] : flit[126*8+:16];
-  wire [15:0] crc1 = done_f34 ? flit[244*8+:16] : flit[254*8+:16];
-  wire [15:0] crc0_ref = crc_of(flit, 0, done_f34 ? 128 : 126);
-  wire [15:0] crc1_ref = crc_of(flit, 128, done_f34 ? 114 : 126);
 
   // ==========================================================================
   // Handshake NOP tag
@@ -143,10 +228,6 @@ module bkd_txfmt_chk #(
   // Format 2 lane at its bytes 0 and 1, the header block of a 256-byte flit.
   // A payload header never has protocol identifier 00b, so the pattern is
   // exact at f1.
-  function automatic logic hs_marked(logic [15:0] hdr);
-    return hdr[7:6] == 2'b00 && hdr[5] && !hdr[4] && hdr[15:14] == 2'b00;
-  endfunction
-
   logic [S-1:0] hs_want;
 
   always_comb begin
@@ -155,8 +236,11 @@ module bkd_txfmt_chk #(
       for (int lane = 0; lane < S; lane++) begin
         hs_want[lane] = txf_lanes_f1[lane] && hs_marked(txf_data_f1[lane*544+:16]);
       end
-    end else if (f1_hdr_beat && hs_marked(f1_hdr)) begin
-      hs_want[hdr_is_f3?S-1 : 0] = 1'b1;
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (f1_slot_on[slot] && hs_marked(f1_hdr[slot]))
+          hs_want[slot*SL+(hdr_is_f3?SL-1 : 0)] = 1'b1;
+      end
     end
   end
 
@@ -201,71 +285,77 @@ module bkd_txfmt_chk #(
   // ==========================================================================
   // Header and CRC of every flit
   // ==========================================================================
-  a_crc0 :
-  assert property (@(posedge lclk) disable iff (!rst_n) done |-> crc0 == crc0_ref);
+  // The whole flit is checked a cycle after its last beat, in the format it
+  // was built in, because a PHY reset can clear cfg_fmt in that cycle
+  wire done_f3 = (done_fmt == 3'd3);
+  wire done_f34 = done_fmt inside {3'd3, 3'd4};
 
-  a_crc1 :
-  assert property (@(posedge lclk) disable iff (!rst_n) done |-> crc1 == crc1_ref);
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    wire [15:0] hdr = done_f3 ? flit[slot][236*8+:16] : flit[slot][15:0];
+    wire [15:0] crc0 = done_f34 ? flit[slot][242*8+:16] : flit[slot][126*8+:16];
+    wire [15:0] crc1 = done_f34 ? flit[slot][244*8+:16] : flit[slot][254*8+:16];
+    wire [15:0] crc0_ref = crc_of(flit[slot], 0, done_f34 ? 128 : 126);
+    wire [15:0] crc1_ref = crc_of(flit[slot], 128, done_f34 ? 114 : 126);
 
-  a_tail_zero :
-  assert property (@(posedge lclk) disable iff (!rst_n) done && done_f34 |-> flit[2047-:80] == '0);
+    a_crc0 :
+    assert property (@(posedge lclk) disable iff (!rst_n) done[slot] |-> crc0 == crc0_ref);
 
-  a_hdr_not_pds :
-  assert property (@(posedge lclk) disable iff (!rst_n)
-      done |-> hdr != 16'h0000 && !hdr[4] && hdr[15:14] == 2'b00);
+    a_crc1 :
+    assert property (@(posedge lclk) disable iff (!rst_n) done[slot] |-> crc1 == crc1_ref);
+
+    a_tail_zero :
+    assert property (@(posedge lclk) disable iff (!rst_n)
+        done[slot] && done_f34 |-> flit[slot][2047-:80] == '0);
+
+    a_hdr_not_pds :
+    assert property (@(posedge lclk) disable iff (!rst_n)
+        done[slot] |-> hdr != 16'h0000 && !hdr[4] && hdr[15:14] == 2'b00);
+  end
 
   a_hdr_no_retry :
-  assert property (@(posedge lclk) disable iff (!rst_n)
-      f1_hdr_beat && !cfg_retry |->
-      f1_cmd == 2'b01 && f1_seq == {7'd0, f1_payload && f1_a1_session[f1_a1_stack]});
+  assert property (@(posedge lclk) disable iff (!rst_n) bad_no_retry == '0);
 
   a_hdr_nop :
-  assert property (@(posedge lclk) disable iff (!rst_n)
-      f1_hdr_beat && cfg_retry && !f1_payload |->
-      f1_hdr[7:6] == 2'b00 && f1_cmd == (f1_a1_nak ? 2'b11 : 2'b10) && txf_ack_sent);
+  assert property (@(posedge lclk) disable iff (!rst_n) bad_nop == '0);
 
   a_hdr_payload_protid :
-  assert property (@(posedge lclk) disable iff (!rst_n)
-      f1_hdr_beat && f1_payload |-> f1_hdr[7:6] != 2'b00);
+  assert property (@(posedge lclk) disable iff (!rst_n) bad_protid == '0);
 
   a_hdr_explicit :
-  assert property (@(posedge lclk) disable iff (!rst_n)
-      f1_hdr_beat && cfg_retry && f1_payload && f1_cmd == 2'b01 |-> f1_seq == f1_a1_seq);
+  assert property (@(posedge lclk) disable iff (!rst_n) bad_explicit == '0);
 
   a_hdr_forced :
-  assert property (@(posedge lclk) disable iff (!rst_n)
-      f1_hdr_beat && cfg_retry && f1_payload && f1_a1_forced |-> f1_cmd == 2'b01);
+  assert property (@(posedge lclk) disable iff (!rst_n) bad_forced == '0);
 
   a_hdr_alternation :
-  assert property (@(posedge lclk) disable iff (!rst_n)
-      f1_hdr_beat && cfg_retry && f1_payload && f1_cmd != 2'b01 |-> prev_expl && txf_ack_sent);
+  assert property (@(posedge lclk) disable iff (!rst_n) bad_alternation == '0);
 
   // An implicit number is the previous payload flit's number plus one
   a_hdr_follows :
-  assert property (@(posedge lclk) disable iff (!rst_n)
-      f1_hdr_beat && cfg_retry && f1_payload && f1_cmd != 2'b01 |->
-      f1_a1_seq == ((prev_seq == 8'd255) ? 8'd1 : prev_seq + 8'd1));
+  assert property (@(posedge lclk) disable iff (!rst_n) bad_follows == '0);
 
   a_ack_pulse :
   assert property (@(posedge lclk) disable iff (!rst_n) txf_ack_sent && $past(
       cfg_fmt != 3'd2
-  ) |-> f1_hdr_beat && cfg_retry && f1_cmd != 2'b01);
+  ) |-> slot_carried);
 
   a_nak_count :
   assert property (@(posedge lclk) disable iff (!rst_n) $past(
       cfg_fmt != 3'd2
-  ) |-> txf_nak_sent_cnt == {2'b00, txf_ack_sent && (f1_cmd == 2'b11)});
+  ) |-> txf_nak_sent_cnt == (txf_ack_sent ? slot_naks : 4'd0));
 
   // ==========================================================================
   // Cover points
   // ==========================================================================
   c_implicit :
-  cover property (@(posedge lclk) disable iff (!rst_n)
-      f1_hdr_beat && cfg_retry && f1_payload && f1_cmd != 2'b01);
+  cover property (@(posedge lclk) disable iff (!rst_n) slot_implicit != '0);
+
+  c_implicit_slot1 :
+  cover property (@(posedge lclk) disable iff (!rst_n) slot_implicit[SLOTS-1] && SLOTS > 1);
 
   c_nak_nop :
   cover property (@(posedge lclk) disable iff (!rst_n)
-      f1_hdr_beat && !f1_payload && f1_cmd == 2'b11);
+      f1_slot_on[0] && !(f1_kind[0] inside {2'b01, 2'b10}) && f1_hdr[0][13:12] == 2'b11);
 
   c_multi_beat :
   cover property (@(posedge lclk) disable iff (!rst_n) txf_valid_f1 && !txf_sof_f1);
@@ -274,10 +364,6 @@ module bkd_txfmt_chk #(
   // Format 2 lanes
   // ==========================================================================
   wire fmt_lane = (cfg_fmt == 3'd2);
-
-  function automatic logic [7:0] seq_next(logic [7:0] seq);
-    return (seq == 8'd255) ? 8'd1 : seq + 8'd1;
-  endfunction
 
   function automatic logic [15:0] lane_crc(logic [543:0] flit);
     logic [2047:0] message;
@@ -334,7 +420,7 @@ module bkd_txfmt_chk #(
   logic       lane_crc_ok;
   logic       lane_body_ok;
   logic       lane_carry_any;
-  logic [2:0] lane_nak_count;
+  logic [3:0] lane_nak_count;
 
   always_comb begin
     logic carried;
@@ -344,7 +430,7 @@ module bkd_txfmt_chk #(
     lane_crc_ok    = 1'b1;
     lane_body_ok   = 1'b1;
     lane_carry_any = 1'b0;
-    lane_nak_count = 3'd0;
+    lane_nak_count = 4'd0;
     carried        = 1'b0;
     for (int lane = 0; lane < S; lane++) begin
       logic [543:0] flit;
