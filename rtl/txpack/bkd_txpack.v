@@ -402,12 +402,13 @@ module bkd_txpack (
 
   // At 512 bytes the residue holds the beat written in this cycle as well,
   // so the stream may pause behind any whole number of beats in it, and the
-  // drain counts only the blocks left behind the beat being loaded
+  // drain counts only the blocks left after the next beat loads
   wire txp_on_grid_next = (txp_count_next & LANE_MASK) == {PTR_W{1'b0}};
   wire txp_empty_next = txp_count_next == {PTR_W{1'b0}};
   wire txp_safe_next = ((WIDE != 0) ? txp_on_grid_next : txp_empty_next) && !txp_mid_next &&
       !txp_parity_ahead;
-  wire [PTR_W-1:0] txp_behind_next = (WIDE != 0) ? txp_count_q - txp_taken : txp_count_next;
+  wire [PTR_W-1:0] txp_behind_next = (WIDE == 0) ? txp_count_next :
+      (txp_count_next > S_SIZED) ? txp_count_next - S_SIZED : {PTR_W{1'b0}};
   reg [PTR_W-1:0] txp_behind_q;
 
   // A residue that is not a whole number of beats cannot leave on its own.
@@ -415,6 +416,27 @@ module bkd_txpack (
   // raised ahead of a slot that moves the grid, to cover the two beats that
   // are already on their way when the arbiter sees the request.
   wire txp_fill_next = txp_run && txp_framed && (!txp_on_grid_next || txp_parity_ahead);
+
+  // Credit at 512 bytes is two flits or one, against the free entries less
+  // the blocks of the credit still on its way
+  localparam integer ROOM_W = PTR_W + 2;
+  localparam [ROOM_W-1:0] DEPTH_ROOM = DEPTH[ROOM_W-1:0];
+  localparam [ROOM_W-1:0] S_ROOM = S[ROOM_W-1:0];
+  localparam [ROOM_W-1:0] FLIT_ROOM = BKD_FLIT_BLOCKS[ROOM_W-1:0];
+
+  reg txp_half_q;
+  reg txp_half_d1_q;
+  wire [ROOM_W-1:0] txp_way_blocks = (txp_credit_q ? (txp_half_q ? FLIT_ROOM : S_ROOM) :
+      {ROOM_W{1'b0}}) + (txp_credit_d1_q ? (txp_half_d1_q ? FLIT_ROOM : S_ROOM) :
+      {ROOM_W{1'b0}});
+  wire [ROOM_W-1:0] txp_commit = {2'b00, txp_count_next} + txp_way_blocks;
+  wire txp_room_full = txp_commit + S_ROOM <= DEPTH_ROOM;
+  wire txp_room_half = txp_commit + FLIT_ROOM <= DEPTH_ROOM;
+
+  // A residue one flit off the beat grid, once the credit on its way has
+  // arrived, gets credit for one flit, so that an arbiter filling its beats
+  // to the credit brings the stream back to the grid
+  wire txp_one_off = (txp_commit[2:0] & LANE_MASK[2:0]) == FLIT_ROOM[2:0];
 
   // Withheld credits still on their way each take up to one beat out of the
   // residue, so a drain is asked for only while a whole beat remains after
@@ -434,23 +456,19 @@ module bkd_txpack (
 
   wire txp_resid_now = (WIDE != 0) ? (txp_behind_q != {PTR_W{1'b0}}) :
       (txp_count_q != {PTR_W{1'b0}});
-  wire txp_drain = (txp_behind_next >= txp_drain_level) && txp_resid_now && txp_resid_d1_q;
 
-  // Credit at 512 bytes is two flits or one, against the free entries less
-  // the blocks of the credit still on its way
-  localparam integer ROOM_W = PTR_W + 2;
-  localparam [ROOM_W-1:0] DEPTH_ROOM = DEPTH[ROOM_W-1:0];
-  localparam [ROOM_W-1:0] S_ROOM = S[ROOM_W-1:0];
-  localparam [ROOM_W-1:0] FLIT_ROOM = BKD_FLIT_BLOCKS[ROOM_W-1:0];
+  // At 512 bytes a half credit on its way takes half a beat out of the
+  // residue, so the drain compares blocks rather than withheld credits. No
+  // f1 beat passes the residue, and a beat that a half credit or a parity
+  // slot shortens would leave the output short, so a drain keeps one beat
+  // more behind the next load.
+  localparam integer DRAIN_BLOCKS = 4 * S;
+  localparam [ROOM_W-1:0] DRAIN_ROOM = DRAIN_BLOCKS[ROOM_W-1:0];
+  wire txp_drain_wide = {2'b00, txp_behind_next} + txp_way_blocks >= DRAIN_ROOM;
+  wire txp_drain_narrow = txp_behind_next >= txp_drain_level;
+  wire txp_drain = ((WIDE != 0) ? txp_drain_wide : txp_drain_narrow) && txp_resid_now &&
+      txp_resid_d1_q;
 
-  reg txp_half_q;
-  reg txp_half_d1_q;
-  wire [ROOM_W-1:0] txp_way_blocks = (txp_credit_q ? (txp_half_q ? FLIT_ROOM : S_ROOM) :
-      {ROOM_W{1'b0}}) + (txp_credit_d1_q ? (txp_half_d1_q ? FLIT_ROOM : S_ROOM) :
-      {ROOM_W{1'b0}});
-  wire [ROOM_W-1:0] txp_commit = {2'b00, txp_count_next} + txp_way_blocks;
-  wire txp_room_full = txp_commit + S_ROOM <= DEPTH_ROOM;
-  wire txp_room_half = txp_commit + FLIT_ROOM <= DEPTH_ROOM;
   wire txp_room = (WIDE != 0) ? txp_room_half : txp_count_next <= GRANT_SIZED;
 
   // A flit that stops for lack of credit gets exactly the credit it still
@@ -492,7 +510,7 @@ module bkd_txpack (
       txp_behind_q <= txp_run ? txp_behind_next : {PTR_W{1'b0}};
       txp_credit_q <= txp_run && ((txp_room && !txp_drain && !txp_stall_hold_next) ||
           txp_rescue_grant || txp_half_grant);
-      txp_half_q <= (WIDE != 0) && (txp_half_grant || !txp_room_full);
+      txp_half_q <= (WIDE != 0) && (txp_half_grant || !txp_room_full || txp_one_off);
       txp_credit_d1_q <= txp_credit_q;
       txp_half_d1_q <= txp_half_q;
       txp_need_fill_q <= txp_fill_next;

@@ -1,5 +1,5 @@
 // ============================================================================
-// bkd_txpack_tb.sv : packer unit testbench for Format 2
+// bkd_txpack_tb.sv : packer unit testbench, Format 2 and 256-byte formats
 // ============================================================================
 
 module bkd_txpack_tb #(
@@ -114,6 +114,9 @@ module bkd_txpack_tb #(
   int     episodes = 0;
   bit     gap_check = 1'b0;
   bit     raw_lanes = 1'b0;
+  int     format = 2;
+  bit     framed = 1'b0;
+  int     pair_percent = 50;
   int     gaps = 0;
 
   int     errors = 0;
@@ -359,10 +362,64 @@ module bkd_txpack_tb #(
     return value;
   endfunction
 
+  // Formats 4 to 6 at 256 and 512 bytes: whole 256-byte flits, one or two a
+  // beat at 512 bytes. A beat's lanes count blocks. While the packer asks for
+  // fill, NOP flits fill each beat to its credit, as the arbiter does. A lone
+  // flit at 512 bytes is paired with a NOP flit in the same beat for
+  // pair_percent of the beats.
+  longint framed_sent = 0;
+  int     nop_flits = 0;
+  int     lone_flits = 0;
+
+  function automatic beat_t framed_choice(int credit);
+    beat_t value = idle_beat();
+    int    slots = credit / BKD_FLIT_BLOCKS;
+    int    want = 0;
+    int    nops = 0;
+    if (!cfg_run || slots == 0) return value;
+    if (source_on && flits_left > 0 && ($urandom_range(99) < lane_percent)) begin
+      want = (lane_percent == 100) ? slots : $urandom_range(slots, 1);
+      if (want > flits_left) want = flits_left;
+    end
+    if (txp_need_fill) begin
+      nops = slots - want;
+    end else if (want == 1 && slots == 2) begin
+      if ($urandom_range(99) < pair_percent) nops = 1;
+      else lone_flits++;
+    end
+    value.lanes = (want + nops) * BKD_FLIT_BLOCKS;
+    value.valid = value.lanes != 0;
+    for (int f = 0; f < want + nops; f++) begin
+      for (int l = f * BKD_FLIT_BLOCKS; l < (f + 1) * BKD_FLIT_BLOCKS; l++) begin
+        for (int w = 0; w < 16; w++) value.data[l*BKD_LANE_BITS+w*32+:32] = $urandom;
+      end
+
+      // Header in byte 0 of the first block: a payload header has a protocol
+      // identifier, and a handshake NOP a marked header with the tag
+      value.data[f*BKD_FLIT_BLOCKS*BKD_LANE_BITS+:16] = {
+        4'h0, 4'(flit_serial), 4'h6, 4'(flit_serial >> 4)
+      };
+      if ((flit_serial % 23 == 7) || (f >= want && flit_serial % 5 == 2)) begin
+        value.hs[f*BKD_FLIT_BLOCKS] = 1'b1;
+        value.data[f*BKD_FLIT_BLOCKS*BKD_LANE_BITS+:16] = {
+          4'h0, 4'(flit_serial), 4'h2, 4'(flit_serial >> 4)
+        };
+        hs_flits++;
+      end
+      flit_serial++;
+    end
+    nop_flits += nops;
+    framed_sent += value.lanes;
+    flits_left -= want;
+    flits_sent += want;
+    return value;
+  endfunction
+
   function automatic beat_t arbiter_choice(int credit, bit pause);
     beat_t value = idle_beat();
-    bit    sparse_skip;
-    int    source_lanes = 0;
+    if (framed) return framed_choice(credit);
+    bit sparse_skip;
+    int source_lanes = 0;
     if (!cfg_run) return value;
     if (pause) begin
       if (arb_running || ($urandom_range(99) < stray_percent)) begin
@@ -481,7 +538,7 @@ module bkd_txpack_tb #(
       replay_nak.push_back(value.nak);
     end
     for (int l = 0; l < value.lanes; l++) begin
-      for (int b = 0; b < FLIT_BYTES; b++) begin
+      for (int b = 0; b < (framed ? BKD_BLOCK_BYTES : FLIT_BYTES); b++) begin
         stream.push_back(
             int'(value.data[l*BKD_LANE_BITS+b*8+:8]) + ((b == 0 && value.hs[l]) ? HS_TAG : 0));
         bytes_pushed++;
@@ -521,6 +578,10 @@ module bkd_txpack_tb #(
     txf_hs_f1      = cfg_run ? value.hs : '0;
     txf_sof_f1     = 1'b1;
     txf_eof_f1     = 1'b1;
+    if (framed) begin
+      txf_restart_f1 = 1'b0;
+      txf_pds_f1     = 1'b0;
+    end
   endtask
 
   always @(negedge lclk) begin
@@ -567,15 +628,16 @@ module bkd_txpack_tb #(
   // ==========================================================================
   // Check, at the rising edge
   // ==========================================================================
-  logic [       S-1:0] load_mask;
-  bit                  load_ready;
-  logic [       W-1:0] want;
-  logic [       S-1:0] want_hs;
-  logic [       S-1:0] load_hs;
-  logic [CREDIT_W-1:0] txp_credit_d1;
-  logic [CREDIT_W-1:0] txp_credit_d2;
-  logic                stallreq_d1;
-  logic                pause_d1;
+  logic   [       S-1:0] load_mask;
+  longint                data_blocks_loaded = 0;
+  bit                    load_ready;
+  logic   [       W-1:0] want;
+  logic   [       S-1:0] want_hs;
+  logic   [       S-1:0] load_hs;
+  logic   [CREDIT_W-1:0] txp_credit_d1;
+  logic   [CREDIT_W-1:0] txp_credit_d2;
+  logic                  stallreq_d1;
+  logic                  pause_d1;
 
   always @(posedge lclk) begin
     txp_credit_d1 <= txp_credit;
@@ -635,8 +697,14 @@ module bkd_txpack_tb #(
               fill_phase
               ));
 
-        // A running stream with no beat to send pauses without a PDS
-        if (!txp_load && (model_running || stream.size() != 0 || fill_phase != 0)) begin
+        // A running stream with no beat to send pauses without a PDS, and
+        // a 256-byte-format stream pauses only at a flit boundary
+        if (framed) begin
+          if (!txp_load) begin
+            check(data_blocks_loaded % BKD_FLIT_BLOCKS == 0, $sformatf(
+                  "pause after %0d data blocks, inside a flit", data_blocks_loaded));
+          end
+        end else if (!txp_load && (model_running || stream.size() != 0 || fill_phase != 0)) begin
           gaps++;
           if (gap_check) error("rdi_lp_valid falls inside a running stream");
         end
@@ -646,11 +714,13 @@ module bkd_txpack_tb #(
         expected_hs.push_back(load_hs);
         beats_loaded++;
         beats_total++;
+        data_blocks_loaded += mask_data_lanes(load_mask);
         parity_slots += S - mask_data_lanes(load_mask);
       end
 
       // Stall handshake
       if (rdi_lp_stallack) begin
+        check(!framed || data_blocks_loaded % BKD_FLIT_BLOCKS == 0, "stallack inside a flit");
         check(!rdi_lp_valid, "rdi_lp_valid with rdi_lp_stallack");
         check(stallreq_d1, "stallack without a request in the cycle before");
         check(
@@ -658,16 +728,25 @@ module bkd_txpack_tb #(
                   !(p0_beat.valid && (p0_beat.lanes != 0 || p0_beat.restart)),
             "stallack with stream bytes pending");
       end
-      if (cfg_run) begin
+      if (cfg_run && !framed) begin
         check(txp_pause_req == pause_d1, "txp_pause_req timing");
         check(txp_need_fill == 1'b0, "txp_need_fill in Format 2");
+      end
+      if (cfg_run && framed) begin
+        check(txp_pause_req == 1'b0, "txp_pause_req outside Format 2");
+        check(
+            txp_credit == 0 || txp_credit == S ||
+                  (S > BKD_FLIT_BLOCKS && txp_credit == BKD_FLIT_BLOCKS),
+            $sformatf("credit %0d", txp_credit));
       end
 
       // Run drop clears every stream state
       if (!cfg_run) begin
         model_clear();
-        p0_beat     = idle_beat();
-        arb_running = 1'b0;
+        data_blocks_loaded = 0;
+        framed_sent        = 0;
+        p0_beat            = idle_beat();
+        arb_running        = 1'b0;
       end
 
       // Throughput window
@@ -829,6 +908,10 @@ module bkd_txpack_tb #(
     void'($value$plusargs("REPLAY_MAX=%d", replay_max));
     void'($value$plusargs("EPISODES=%d", episodes));
     gap_check = $test$plusargs("GAP_CHECK");
+    void'($value$plusargs("FORMAT=%d", format));
+    void'($value$plusargs("PAIR_PCT=%d", pair_percent));
+    framed = format != 2;
+    if (framed && S < BKD_FLIT_BLOCKS) error("the 256-byte formats run at 256 and 512 bytes only");
     raw_lanes = $test$plusargs("RAW_LANES");
 
     case (test)
@@ -870,12 +953,12 @@ module bkd_txpack_tb #(
       default: error($sformatf("unknown test %s", test));
     endcase
 
-    cfg_fmt         = BKD_FMT_68B;
+    cfg_fmt         = framed ? 3'(format) : BKD_FMT_68B;
     cfg_run         = 1'b0;
     dp_start        = 1'b0;
     rdi_pl_trdy     = 1'b1;
     rdi_pl_stallreq = 1'b0;
-    par_tx_shift    = 1'b0;
+    par_tx_shift    = framed && parity_n != 0 && parity_n < S;
     par_tx_mask     = '0;
     par_tx_data     = '0;
     choice_beat     = idle_beat();
@@ -927,10 +1010,13 @@ module bkd_txpack_tb #(
     end
 
     // Each test must have reached what it is about
-    check(pds_closes > 0, "no PDS closed a stream");
+    check(framed || pds_closes > 0, "no PDS closed a stream");
+    if (framed) begin
+      $display("%0d NOP flits, %0d lone flits at 512 bytes", nop_flits, lone_flits);
+    end
     check(hs_tags_seen > 0, "no handshake NOP tag reached the RDI");
     if (parity_n != 0) check(parity_slots > 0, "no parity slot in the run");
-    if (restart_percent != 0) check(restart_closes > 0, "no restart closed a stream");
+    if (restart_percent != 0 && !framed) check(restart_closes > 0, "no restart closed a stream");
     if (stall_percent != 0) check(stall_episodes > 0, "no stall request");
     if (test == "nak_sparse") begin
       check(replays_timed == episodes && episodes > 0, $sformatf(
