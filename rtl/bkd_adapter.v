@@ -790,9 +790,9 @@ module bkd_adapter (
   );
 
   assign cnt_inc[BKD_CNT_REPLAY*BKD_CNT_INC_W+:BKD_CNT_INC_W] = {2'b00, rtx_ce_replay};
-  assign cnt_inc[BKD_CNT_NAK_TX*BKD_CNT_INC_W+:BKD_CNT_INC_W] = txf_nak_sent_cnt[BKD_CNT_INC_W-1:0];
+  assign cnt_inc[BKD_CNT_NAK_TX*BKD_CNT_INC_W+:BKD_CNT_INC_W] = txf_nak_sent_cnt;
   assign cnt_inc[BKD_CNT_NAK_RX*BKD_CNT_INC_W+:BKD_CNT_INC_W] = rtx_nak_rx_cnt;
-  assign cnt_inc[BKD_CNT_CRC*BKD_CNT_INC_W+:BKD_CNT_INC_W] = rxs_crc_cnt;
+  assign cnt_inc[BKD_CNT_CRC*BKD_CNT_INC_W+:BKD_CNT_INC_W]    = rxs_crc_cnt;
   assign cnt_inc[BKD_CNT_PARITY*BKD_CNT_INC_W+:BKD_CNT_INC_W] = par_err_count;
 
   // ==========================================================================

@@ -468,6 +468,7 @@ module bkd_txfmt (
   integer                  ahead_lane;
   reg                      lane_behind;
   reg                      lane_follows;
+  reg                      lane_between;
   reg                      lane_offered;
   reg     [           7:0] lane_seq;
   reg     [           7:0] lane_expl_seq;
@@ -485,17 +486,22 @@ module bkd_txfmt (
       txf_lane_payload[hdr_lane] = arb_lanes_a1[hdr_lane] & txf_kind_payload[hdr_lane];
     end
 
-    // Offer of each lane, as if no lane ahead had carried the command
+    // Offer of each lane, as if no lane ahead had carried the command. The
+    // nearest payload lane ahead is found as a sum of products, one term per
+    // lane ahead with no payload lane between, to keep the compare results
+    // off a priority chain.
     for (hdr_lane = 0; hdr_lane < S; hdr_lane = hdr_lane + 1) begin
       lane_seq     = arb_seq_a1[8*hdr_lane+:8];
       lane_behind  = 1'b0;
-      lane_follows = (lane_seq == seq_inc(txf_prev_seq));
+      lane_follows = 1'b0;
+      lane_between = 1'b1;
       for (ahead_lane = hdr_lane - 1; ahead_lane >= 0; ahead_lane = ahead_lane - 1) begin
-        if (txf_lane_payload[ahead_lane] && !lane_behind) begin
-          lane_behind  = 1'b1;
-          lane_follows = (lane_seq == seq_inc(arb_seq_a1[8*ahead_lane+:8]));
-        end
+        lane_behind = lane_behind | txf_lane_payload[ahead_lane];
+        lane_follows = lane_follows | (lane_between & txf_lane_payload[ahead_lane] &
+            (lane_seq == seq_inc(arb_seq_a1[8*ahead_lane+:8])));
+        lane_between = lane_between & ~txf_lane_payload[ahead_lane];
       end
+      lane_follows = lane_follows | (~lane_behind & (lane_seq == seq_inc(txf_prev_seq)));
       txf_lane_offer[hdr_lane] = cfg_retry & (txf_lane_nop[hdr_lane] | (txf_lane_payload[hdr_lane] &
           txf_pend & (lane_behind | txf_lane_expl_in) & lane_follows &
           ~arb_explicit_a1[hdr_lane]));
