@@ -223,15 +223,25 @@ the credit is therefore S or 0. A running stream is then either fed whole beats 
 arbiter's PDS without credit (section 4.9), because a beat of fewer than S flits behind a short
 residue leaves the RDI idle inside the stream.
 
+At 512 bytes a beat holds one or two 256-byte flits, and txp_credit is 0, 4 or 8 in these formats.
+Every f1 beat passes through the residue (section 4.6), so the credit is counted against the free
+entries less the blocks of the credit given in the two previous cycles, a credit of 4 counting 4
+blocks. The credit is 4 where only one more flit fits, and also where the residue and the credit
+on its way end one flit off the beat grid, so that a beat filled to that credit completes the last
+beat. A stall hold that is left with one flit in its last beat once the credit on its way has
+arrived gets a credit of 4 for the flit that completes the beat.
+
 txp_need_fill is registered and tells the arbiter that the stream cannot pause now, so the
-arbiter sends a NOP flit when it has nothing else. It is 1 while the residue buffer holds a
+arbiter sends a NOP flit when it has nothing else. At 512 bytes the arbiter then fills each beat
+to its credit with NOP flits, because a beat of one flit behind a short residue leaves the RDI idle
+inside a flit. It is 1 while the residue buffer holds a
 number of blocks that is not a multiple of S, because such a residue cannot leave without more
-data. Only a parity slot changes the residue modulo S, and it does so only while par_tx_shift is 1. That
+data. At 512 bytes this includes a lone flit of four blocks. Only a parity slot changes the residue modulo S, and it does so only while par_tx_shift is 1. That
 signal comes from bkd_parity and is 1 while parity insertion runs with N below S. While it is 1,
-txp_need_fill is also raised in the last 16 data blocks before every multiple of 1024 data blocks
-and stays raised until data continues after it, which covers the two beats on their way (a1 and
-f1) when the arbiter sees the signal. Without parity, and whenever N is at least S, txp_need_fill
-stays 0, so an idle link pauses. The arbiter acts on it in every cycle, including cycles in which
+txp_need_fill is also raised in the last 16 data blocks (32 at 512 bytes) before every multiple of
+1024 data blocks and stays raised until data continues after it, which covers the beats on their
+way (a1, f1 and, at 512 bytes, the beat in the residue) when the arbiter sees the signal. Without parity, and whenever N is at least S, txp_need_fill
+stays 0 at 64 to 256 bytes, so an idle link pauses. The arbiter acts on it in every cycle, including cycles in which
 its own beats are still on their way.
 
 4.4 Retry buffer
@@ -363,11 +373,18 @@ the beat that carry a Nak. txf_restart_f1 marks a Format 2 implicit PDS before t
 txf_hs_f1 marks the lane that holds the header of a handshake NOP (section 4.4). Each CRC
 is the XOR of two 64-byte block contributions (``rtl/common/bkd_crc16_blk.v``, one instance per
 128-byte half), because a CRC that starts from 0000h is linear. At S = 1 and 2 the contributions
-are accumulated across the beats of a flit.
+are accumulated across the beats of a flit. At 512 bytes each slot has its own header, its two
+CRC engines and its handshake tag (lane 4 for slot 1, or lane 7 in Format 3), and
+txf_nak_sent_cnt counts up to two Nak headers in these formats and up to eight in Format 2.
 
 The formatter keeps the explicit state and the number of the last payload flit sent, so a flit
 carries the Ack/Nak command only when its number is that number plus one (interface
-specification, section 12.1). In every format the header enters the CRC through its own 16-bit
+specification, section 12.1). The rules run over the slots of a 512-byte beat in order, and once
+slot 0 has carried the command a payload flit in slot 1 carries its number. In Format 2 only the
+first lane of a beat that carries the command can be implicit, because the command clears the
+pending Ack for the lanes after it. Each lane therefore decides from the registered state and its
+nearest payload lane ahead, a prefix OR finds the first carrier, and each lane computes the CRC
+term of both headers it can take, so that only a final select waits for the choice. In every format the header enters the CRC through its own 16-bit
 term, so the Ack decision stays off the XOR trees of the data. A Format 2 lane
 (``bkd_txfmt_lane``) takes three terms: payload bytes 0 to 61 in the first message half, payload
 bytes 62 and 63 in the second, and the header.
@@ -389,7 +406,17 @@ RDI bytes  Blocks        Flops
 64         9             4,608
 128        14            7,168
 256        24            12,288
+512        44            22,528
 =========  ============  ===========
+
+At 512 bytes the residue is the rotation stage p0. Every f1 beat is written into it in the cycle it
+arrives, and the output register takes only entries written in earlier cycles, so the rotation
+of the incoming lanes into residue order and the head select lie in separate stages and a flit
+leaves the packer 2 lclk after f1. The head offset, the count and the tail are updated in one cycle
+from the registered state, as at the other widths. A part beat (a lone flit, or blocks moved by a
+parity slot) waits in the residue, the stream may pause behind any whole number of beats there,
+and a drain of the residue withholds credit only while a whole beat more than the beat in flight
+remains after the next load, counting a credit of 4 on its way as half a beat.
 
 With parity at S = 4 every flit leaves residue once the grid has moved, and the residue does not
 shrink while whole flits flow. The packer runs the stall handshake. On rdi_pl_stallreq it stops
@@ -408,7 +435,9 @@ specification, section 12.9, counts it. A PDS or restart closes the stream by wr
 carry (padded with zeros) or a zero block as one entry tagged with the number of zero blocks
 owed after it. The fill up to the next multiple of 256 data bytes and to the end of the beat is
 produced on the output side, from the data slot count modulo 4 and the lanes left in the beat,
-so it takes no residue space. The Format 2 additions are listed below.
+so it takes no residue space. At 512 bytes the new entries reach the output register from the
+residue only, and txp_level leaves out the beat that loads next, which the arbiter's fill rule
+counts on f1 (section 4.9). The Format 2 additions are listed below.
 
 ==================  =========  ====================================================================
 Item                Bits       Use
@@ -440,7 +469,8 @@ cycles, capped at S. The free entries are counted after the current cycle with n
 leave, so a PHY that holds rdi_pl_trdy low cannot overrun the buffer. The credit is 0 while
 txp_pause_req is 1. Under saturation at S = 4 the unit testbench measured 3.766 flits per lclk
 (94.15% payload) without parity and 3.761 (94.03%) with N = 1, which is the rate of the RDI
-itself. txp_paused is 1 in Format 2 when the stream is closed, the residue is empty, no fill is
+itself. At S = 8 it measured 7.529 flits per lclk (94.11%) without parity and 7.522 (94.03%) with
+N = 1 (``make test T=txpack_sat_w512,txpack_sat_par_w512_n1``). txp_paused is 1 in Format 2 when the stream is closed, the residue is empty, no fill is
 owed and the output register is empty.
 
 A restart waits behind the flits already held and behind the fill of every closing entry among

@@ -287,13 +287,21 @@ the PHY must allow for the bounds listed below. Cycles with rdi_pl_trdy low add 
 Condition                   Stall acknowledged within
 ==========================  =====================================================================
 no parity, or N at least S  one flit time plus the two beats already in flight
+no parity, 512 bytes        9 lclk
 parity with N below S       the next return of the flit grid to the beat grid, up to about three
                             parity windows at S = 4 and N = 1 (896 lclk is the longest seen)
 ==========================  =====================================================================
 
 With N below S, every parity window moves the flit grid by N blocks against the beat grid, and the
 stream may pause only once a flit boundary falls on a beat boundary again (section 8.1). Until
-then the adapter sends NOP flits and acknowledges nothing.
+then the adapter sends NOP flits and acknowledges nothing. At 512 bytes N is always below S, and
+the grid returns after up to eight windows at N = 1.
+
+The 9 lclk at 512 bytes in the 256-byte formats are the request register (1), the two beats
+already granted (2), one flit that completes the last beat where those beats leave it one flit
+short (3, from the credit to the residue), the rotation stage and the output register (2) and the
+acknowledge register (1). The packer unit testbench measures at most 9 lclk without parity with
+rdi_pl_trdy held at 1 (``make test T=txpack_f6_stall_w512``).
 
 4.6 RDI sideband
 ----------------
@@ -1372,15 +1380,20 @@ RDI bytes  Residue drain   Implicit PDS fill   Format 2 bound
 =========  ==============  ==================  ===========================
 
 At 512 bytes the base is the 12 lclk above, so the Format 2 bound is
-12 + ceil((5S+4)/S) + ceil(6/S) + 1 lclk.
+12 + ceil((5S+4)/S) + ceil(6/S) + 1 lclk. The residue of the 512-byte packer is the 5S+4 = 44 blocks
+of the credit, and the rotation stage p0 is part of the packer's 2 lclk in the base, so the figure
+holds as written.
 
 The first beat of the replayed flit is the beat that holds its header. A replayed flit that waits
 for the 50% throttle adds F lclk in Format 2 as well. The throttle NOP lane ahead of it can reopen
 a stream that a PDS closed while the replay was read from the retry buffer, and the restart then
 closes the stream again with a second fill.
 
-The packer unit testbench checks the residue and fill part for every restart it sends. The retry
-checker asserts the Format 2 figure less the 4 lclk up to the Ack/Nak register, from the Ack/Nak
+The packer unit testbench checks the residue and fill part for every restart it sends, from the
+Ack/Nak register on, against 14 lclk at 256 and at 512 bytes (the bound less the 4 lclk, or 6 at
+512 bytes, up to and including that register), and measures at most 10 lclk at both widths
+(``make test T=txpack_nak_sparse_w256,txpack_nak_sparse_w512``). The retry checker asserts the
+Format 2 figure less the 4 lclk up to the Ack/Nak register (6 at 512 bytes), from the Ack/Nak
 port to the load of the RDI output register, for every replay decided there in every top-level
 Format 2 test. It adds P and leaves out the same cycles as above. The replay proof checks the
 same figure without parity at 64, 128 and 256 bytes, bounded in depth (verification plan, section
