@@ -213,7 +213,8 @@ module bkd_txpack (
   generate
     for (lane = 0; lane < S; lane = lane + 1) begin : g_lane
       localparam [PTR_W:0] LANE_SIZED = lane;
-      wire [DEPTH-1:0] read_hot;
+      wire [PTR_W:0] read_sum = {1'b0, txp_head_q} + LANE_SIZED;
+      wire [PTR_W:0] read_index = (read_sum >= DEPTH_SIZED) ? read_sum - DEPTH_SIZED : read_sum;
       wire [LANE_W-1:0] rank = txp_rank[lane*LANE_W+:LANE_W];
       wire from_residue = (WIDE != 0) || ({{(PTR_W - LANE_W) {1'b0}}, rank} < txp_count_q);
       wire [LANE_W-1:0] in_lane = rank - txp_count_q[LANE_W-1:0];
@@ -228,44 +229,10 @@ module bkd_txpack (
         head_block = {BKD_BLOCK_BITS{1'b0}};
         head_hs    = 1'b0;
         for (position = 0; position < DEPTH; position = position + 1) begin
-          if (read_hot[position]) begin
+          if (read_index == position[PTR_W:0]) begin
             head_block = txp_fifo[position*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
             head_hs    = txp_fifo_hs[position];
           end
-        end
-      end
-
-      // At 512 bytes the entry select is registered from the next head
-      // offset, so the head select starts at a register
-      if (WIDE != 0) begin : g_hot
-        wire [PTR_W:0] next_sum = {1'b0, txp_head_load} + LANE_SIZED;
-        wire [PTR_W:0] next_index = (next_sum >= DEPTH_SIZED) ? next_sum - DEPTH_SIZED : next_sum;
-        reg [DEPTH-1:0] hot_q;
-        reg [DEPTH-1:0] hot_next;
-        integer entry_index;
-
-        always @(*) begin
-          for (entry_index = 0; entry_index < DEPTH; entry_index = entry_index + 1) begin
-            hot_next[entry_index] = (next_index == entry_index[PTR_W:0]);
-          end
-        end
-
-        always @(posedge lclk or negedge rst_n) begin
-          if (!rst_n) begin
-            hot_q <= {{(DEPTH - 1) {1'b0}}, 1'b1} << lane;
-          end else begin
-            hot_q <= hot_next;
-          end
-        end
-
-        assign read_hot = hot_q;
-      end else begin : g_index
-        wire [PTR_W:0] read_sum = {1'b0, txp_head_q} + LANE_SIZED;
-        wire [PTR_W:0] read_index = (read_sum >= DEPTH_SIZED) ? read_sum - DEPTH_SIZED : read_sum;
-        genvar entry_index;
-        for (entry_index = 0; entry_index < DEPTH; entry_index = entry_index + 1) begin : g_bit
-          localparam [PTR_W:0] ENTRY_SIZED = entry_index;
-          assign read_hot[entry_index] = (read_index == ENTRY_SIZED);
         end
       end
 
@@ -337,7 +304,6 @@ module bkd_txpack (
       txp_head_less : txp_head_sum[PTR_W-1:0];
   wire [PTR_W-1:0] txp_tail_next = (txp_tail_sum >= DEPTH_SIZED) ?
       txp_tail_less : txp_tail_sum[PTR_W-1:0];
-  wire [PTR_W-1:0] txp_head_load = txp_run ? txp_head_next : {PTR_W{1'b0}};
 
   genvar entry;
   generate
@@ -394,7 +360,7 @@ module bkd_txpack (
       txp_tail_q  <= {PTR_W{1'b0}};
       txp_count_q <= {PTR_W{1'b0}};
     end else begin
-      txp_head_q  <= txp_head_load;
+      txp_head_q  <= txp_head_next;
       txp_tail_q  <= txp_tail_next;
       txp_count_q <= txp_count_next;
     end

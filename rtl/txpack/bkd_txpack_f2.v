@@ -301,62 +301,29 @@ module bkd_txpack_f2 (
   generate
     for (rank = 0; rank < S; rank = rank + 1) begin : g_src
       localparam [PTR_W:0] RANK_SIZED = rank;
-      wire    [         DEPTH-1:0] read_hot;
-      wire                         from_residue = (WIDE != 0) || (RANK_SIZED < {1'b0, f2_count_q});
-      wire    [        LANE_W-1:0] new_index = RANK_SIZED[LANE_W-1:0] - f2_count_q[LANE_W-1:0];
-      reg     [BKD_BLOCK_BITS-1:0] head_block;
-      reg     [               1:0] head_tag;
-      reg                          head_hs;
-      reg     [BKD_BLOCK_BITS-1:0] new_block;
-      reg     [               1:0] new_tag;
-      reg                          new_hs;
-      integer                      position;
-      integer                      source;
+      wire [PTR_W:0] read_sum = {1'b0, f2_head_q} + RANK_SIZED;
+      wire [PTR_W:0] read_index = (read_sum >= DEPTH_SIZED) ? read_sum - DEPTH_SIZED : read_sum;
+      wire from_residue = (WIDE != 0) || (RANK_SIZED < {1'b0, f2_count_q});
+      wire [LANE_W-1:0] new_index = RANK_SIZED[LANE_W-1:0] - f2_count_q[LANE_W-1:0];
+      reg [BKD_BLOCK_BITS-1:0] head_block;
+      reg [1:0] head_tag;
+      reg head_hs;
+      reg [BKD_BLOCK_BITS-1:0] new_block;
+      reg [1:0] new_tag;
+      reg new_hs;
+      integer position;
+      integer source;
 
       always @(*) begin
         head_block = {BKD_BLOCK_BITS{1'b0}};
         head_tag   = TXP_TAG_DATA;
         head_hs    = 1'b0;
         for (position = 0; position < DEPTH; position = position + 1) begin
-          if (read_hot[position]) begin
+          if (read_index == position[PTR_W:0]) begin
             head_block = f2_fifo[position*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
             head_tag   = f2_tag_q[position*2+:2];
             head_hs    = f2_fifo_hs[position];
           end
-        end
-      end
-
-      // At 512 bytes the entry select is registered from the next head
-      // offset, so the head select starts at a register
-      if (WIDE != 0) begin : g_hot
-        wire [PTR_W:0] next_sum = {1'b0, f2_head_load} + RANK_SIZED;
-        wire [PTR_W:0] next_index = (next_sum >= DEPTH_SIZED) ? next_sum - DEPTH_SIZED : next_sum;
-        reg [DEPTH-1:0] hot_q;
-        reg [DEPTH-1:0] hot_next;
-        integer entry_index;
-
-        always @(*) begin
-          for (entry_index = 0; entry_index < DEPTH; entry_index = entry_index + 1) begin
-            hot_next[entry_index] = (next_index == entry_index[PTR_W:0]);
-          end
-        end
-
-        always @(posedge lclk or negedge rst_n) begin
-          if (!rst_n) begin
-            hot_q <= {{(DEPTH - 1) {1'b0}}, 1'b1} << rank;
-          end else begin
-            hot_q <= hot_next;
-          end
-        end
-
-        assign read_hot = hot_q;
-      end else begin : g_index
-        wire [PTR_W:0] read_sum = {1'b0, f2_head_q} + RANK_SIZED;
-        wire [PTR_W:0] read_index = (read_sum >= DEPTH_SIZED) ? read_sum - DEPTH_SIZED : read_sum;
-        genvar entry_index;
-        for (entry_index = 0; entry_index < DEPTH; entry_index = entry_index + 1) begin : g_bit
-          localparam [PTR_W:0] ENTRY_SIZED = entry_index;
-          assign read_hot[entry_index] = (read_index == ENTRY_SIZED);
         end
       end
 
@@ -481,7 +448,6 @@ module bkd_txpack_f2 (
       f2_head_sum[PTR_W-1:0];
   wire [PTR_W-1:0] f2_tail_next = (f2_tail_sum >= DEPTH_SIZED) ? f2_tail_less :
       f2_tail_sum[PTR_W-1:0];
-  wire [PTR_W-1:0] f2_head_load = f2_run ? f2_head_next : {PTR_W{1'b0}};
   wire [2*DEPTH-1:0] f2_tag_in;
 
   genvar entry;
@@ -554,7 +520,7 @@ module bkd_txpack_f2 (
       f2_dmod_q        <= 2'd0;
       f2_owed_q        <= {(PTR_W + 1) {1'b0}};
     end else begin
-      f2_head_q        <= f2_head_load;
+      f2_head_q        <= f2_head_next;
       f2_tail_q        <= f2_tail_next;
       f2_count_q       <= f2_count_next;
       f2_tag_q         <= f2_tag_in;
