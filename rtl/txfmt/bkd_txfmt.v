@@ -198,6 +198,8 @@ module bkd_txfmt (
   wire txf_hdr_beat = txf_beat_valid & (txf_hdr_at == txf_beat);
 
   reg [SLOTS*HDR_BITS-1:0] txf_slot_hdr;
+  reg [SLOTS*HDR_BITS-1:0] txf_slot_hdr_expl;
+  reg [SLOTS*HDR_BITS-1:0] txf_slot_hdr_ack;
   reg [SLOTS-1:0] txf_slot_used;
   reg [SLOTS-1:0] txf_slot_on;
   reg [SLOTS-1:0] txf_slot_carry;
@@ -215,6 +217,8 @@ module bkd_txfmt (
   reg slot_implicit;
   reg [7:0] slot_seq;
   reg [7:0] slot_hdr_seq;
+  reg [7:0] slot_expl_seq;
+  reg [7:0] slot_ack_seq;
   reg [1:0] slot_cmd;
   reg [1:0] slot_protid;
   reg slot_stack_bit;
@@ -246,6 +250,20 @@ module bkd_txfmt (
       txf_slot_hdr[hdr_slot*HDR_BITS+:HDR_BITS] = {
         2'b00, slot_cmd, slot_hdr_seq[3:0], slot_protid, slot_stack_bit, 1'b0, slot_hdr_seq[7:4]
       };
+      slot_expl_seq = ~cfg_retry ? {7'd0, slot_session} : slot_seq;
+      slot_ack_seq = ~cfg_retry ? {7'd0, slot_session} : rxs_good_seq;
+      txf_slot_hdr_expl[hdr_slot*HDR_BITS+:HDR_BITS] = {
+        2'b00,
+        BKD_CMD_EXPLICIT,
+        slot_expl_seq[3:0],
+        slot_protid,
+        slot_stack_bit,
+        1'b0,
+        slot_expl_seq[7:4]
+      };
+      txf_slot_hdr_ack[hdr_slot*HDR_BITS+:HDR_BITS] = {
+        2'b00, txf_ack_cmd, slot_ack_seq[3:0], slot_protid, slot_stack_bit, 1'b0, slot_ack_seq[7:4]
+      };
 
       // One header with the command clears the pending Ack for later slots
       if (txf_slot_on[hdr_slot] && txf_slot_carry[hdr_slot]) begin
@@ -264,34 +282,48 @@ module bkd_txfmt (
   // Header contribution to the CRC
   // --------------------------------------------------------------------------
   // The header enters the CRC through a separate 16-bit term, so the Ack and
-  // sequence decision stays off the XOR trees of the data blocks.
+  // sequence decision stays off the XOR trees of the data blocks. The term is
+  // formed for both headers a slot can take and then selected.
   wire [SLOTS*CRC_BITS-1:0] txf_slot_hdr_crc;
   wire                      txf_hdr_msg = txf_hdr_blk[1];
 
   genvar slot;
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_hdr_crc
-      wire [HDR_BITS-1:0] hdr = txf_slot_hdr[slot*HDR_BITS+:HDR_BITS];
-      wire [CRC_BITS-1:0] crc_f3;
-      wire [CRC_BITS-1:0] crc_lead;
+      wire [2*HDR_BITS-1:0] hdr_pair = {
+        txf_slot_hdr_ack[slot*HDR_BITS+:HDR_BITS], txf_slot_hdr_expl[slot*HDR_BITS+:HDR_BITS]
+      };
+      wire [2*CRC_BITS-1:0] crc_pair;
+      genvar choice;
 
-      bkd_crc16_blk #(
-          .HALF(BLK_HDR_F3_NUM % 2)
-      ) u_hdr_crc_f3 (
-          .block({
-            {(BKD_BLOCK_BITS - HDR_F3_BYTE * 8 - HDR_BITS) {1'b0}}, hdr, {(HDR_F3_BYTE * 8) {1'b0}}
-          }),
-          .crc(crc_f3)
-      );
+      for (choice = 0; choice < 2; choice = choice + 1) begin : g_choice
+        wire [HDR_BITS-1:0] hdr = hdr_pair[choice*HDR_BITS+:HDR_BITS];
+        wire [CRC_BITS-1:0] crc_f3;
+        wire [CRC_BITS-1:0] crc_lead;
 
-      bkd_crc16_blk #(
-          .HALF(BLK_HDR_LEAD_NUM % 2)
-      ) u_hdr_crc_lead (
-          .block({{(BKD_BLOCK_BITS - HDR_BITS) {1'b0}}, hdr}),
-          .crc  (crc_lead)
-      );
+        bkd_crc16_blk #(
+            .HALF(BLK_HDR_F3_NUM % 2)
+        ) u_hdr_crc_f3 (
+            .block({
+              {(BKD_BLOCK_BITS - HDR_F3_BYTE * 8 - HDR_BITS) {1'b0}},
+              hdr,
+              {(HDR_F3_BYTE * 8) {1'b0}}
+            }),
+            .crc(crc_f3)
+        );
 
-      assign txf_slot_hdr_crc[slot*CRC_BITS+:CRC_BITS] = txf_fmt_f3 ? crc_f3 : crc_lead;
+        bkd_crc16_blk #(
+            .HALF(BLK_HDR_LEAD_NUM % 2)
+        ) u_hdr_crc_lead (
+            .block({{(BKD_BLOCK_BITS - HDR_BITS) {1'b0}}, hdr}),
+            .crc  (crc_lead)
+        );
+
+        assign crc_pair[choice*CRC_BITS+:CRC_BITS] = txf_fmt_f3 ? crc_f3 : crc_lead;
+      end
+
+      assign txf_slot_hdr_crc[slot*CRC_BITS+:CRC_BITS] = txf_slot_carry[slot] ?
+          crc_pair[CRC_BITS+:CRC_BITS] : crc_pair[0+:CRC_BITS];
     end
   endgenerate
 
