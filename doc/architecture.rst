@@ -231,18 +231,19 @@ on its way end one flit off the beat grid, so that a beat filled to that credit 
 beat. A stall hold that is left with one flit in its last beat once the credit on its way has
 arrived gets a credit of 4 for the flit that completes the beat.
 
-txp_need_fill is registered and tells the arbiter that the stream cannot pause now, so the
-arbiter sends a NOP flit when it has nothing else. At 512 bytes the arbiter then fills each beat
-to its credit with NOP flits, because a beat of one flit behind a short residue leaves the RDI idle
-inside a flit. It is 1 while the residue buffer holds a
-number of blocks that is not a multiple of S, because such a residue cannot leave without more
-data. At 512 bytes this includes a lone flit of four blocks. Only a parity slot changes the residue modulo S, and it does so only while par_tx_shift is 1. That
-signal comes from bkd_parity and is 1 while parity insertion runs with N below S. While it is 1,
-txp_need_fill is also raised in the last 16 data blocks (32 at 512 bytes) before every multiple of
-1024 data blocks and stays raised until data continues after it, which covers the beats on their
-way (a1, f1 and, at 512 bytes, the beat in the residue) when the arbiter sees the signal. Without parity, and whenever N is at least S, txp_need_fill
-stays 0 at 64 to 256 bytes, so an idle link pauses. The arbiter acts on it in every cycle, including cycles in which
-its own beats are still on their way.
+txp_need_fill is registered and tells the arbiter that the stream cannot pause now, so the arbiter
+sends a NOP flit when it has nothing else. At 512 bytes the arbiter then fills each beat to its
+credit with NOP flits, because a beat of one flit behind a short residue leaves the RDI idle inside
+a flit. It is 1 while the residue buffer holds a number of blocks that is not a multiple of S,
+because such a residue cannot leave without more data. At 512 bytes this includes a lone flit of
+four blocks. Only a parity slot changes the residue modulo S, and it does so only while par_tx_shift
+is 1. That signal comes from bkd_parity and is 1 while parity insertion runs with N below S. While
+it is 1, txp_need_fill is also raised in the last 16 data blocks (32 at 512 bytes) before every
+multiple of 1024 data blocks and stays raised until data continues after it, which covers the beats
+on their way (a1, f1 and, at 512 bytes, the beat in the residue) when the arbiter sees the signal.
+Without parity, and whenever N is at least S, txp_need_fill stays 0 at 64 to 256 bytes, so an idle
+link pauses. The arbiter acts on it in every cycle, including cycles in which its own beats are
+still on their way.
 
 4.4 Retry buffer
 ----------------
@@ -370,24 +371,25 @@ bus. Each f1 lane is 544 bits. In the 256-byte formats the low 512 bits are the 
 header and CRC bytes filled in. In Format 2 a lane is one whole 68-byte flit. txf_ack_sent pulses
 when a header that carries the Ack/Nak command leaves, and txf_nak_sent_cnt counts the headers of
 the beat that carry a Nak. txf_restart_f1 marks a Format 2 implicit PDS before the beat, and
-txf_hs_f1 marks the lane that holds the header of a handshake NOP (section 4.4). Each CRC
-is the XOR of two 64-byte block contributions (``rtl/common/bkd_crc16_blk.v``, one instance per
-128-byte half), because a CRC that starts from 0000h is linear. At S = 1 and 2 the contributions
-are accumulated across the beats of a flit. At 512 bytes each slot has its own header, its two
-CRC engines and its handshake tag (lane 4 for slot 1, or lane 7 in Format 3), and
-txf_nak_sent_cnt counts up to two Nak headers in these formats and up to eight in Format 2.
+txf_hs_f1 marks the lane that holds the header of a handshake NOP (section 4.4). Each CRC is the XOR
+of two 64-byte block contributions (``rtl/common/bkd_crc16_blk.v``, one instance per 128-byte half),
+because a CRC that starts from 0000h is linear. At S = 1 and 2 the contributions are accumulated
+across the beats of a flit. At 512 bytes each slot has its own header, its two CRC engines and its
+handshake tag (lane 4 for slot 1, or lane 7 in Format 3), and txf_nak_sent_cnt counts up to two Nak
+headers in these formats and up to eight in Format 2.
 
 The formatter keeps the explicit state and the number of the last payload flit sent, so a flit
-carries the Ack/Nak command only when its number is that number plus one (interface
-specification, section 12.1). The rules run over the slots of a 512-byte beat in order, and once
-slot 0 has carried the command a payload flit in slot 1 carries its number. In Format 2 only the
-first lane of a beat that carries the command can be implicit, because the command clears the
-pending Ack for the lanes after it. Each lane therefore decides from the registered state and its
-nearest payload lane ahead, a prefix OR finds the first carrier, and each lane computes the CRC
-term of both headers it can take, so that only a final select waits for the choice. In every format the header enters the CRC through its own 16-bit
-term, so the Ack decision stays off the XOR trees of the data. A Format 2 lane
-(``bkd_txfmt_lane``) takes three terms: payload bytes 0 to 61 in the first message half, payload
-bytes 62 and 63 in the second, and the header.
+carries the Ack/Nak command only when its number is that number plus one (interface specification,
+section 12.1). The rules run over the slots of a 512-byte beat in order, and once slot 0 has carried
+the command a payload flit in slot 1 carries its number. In Format 2 only the first lane of a beat
+that carries the command can be implicit, because the command clears the pending Ack for the lanes
+after it. Each lane therefore decides from the registered state and its nearest payload lane ahead,
+a prefix OR finds the first carrier, and each lane computes the CRC term of both headers it can
+take, so that only a final select waits for the choice. In every format the header enters the CRC
+through its own 16-bit term, so the Ack decision stays off the XOR trees of the data. A Format 2
+lane (``bkd_txfmt_lane``) takes three terms: payload bytes 0 to 61 in the first message half,
+payload bytes 62 and 63 in the second, and the header, whose term is formed for the explicit and
+the Ack/Nak header and selected by the lane's decision.
 
 4.6 Packer and parity
 ---------------------
@@ -468,10 +470,10 @@ therefore the number of free entries of the 5S+4, less 6 and less the credit of 
 cycles, capped at S. The free entries are counted after the current cycle with no beat assumed to
 leave, so a PHY that holds rdi_pl_trdy low cannot overrun the buffer. The credit is 0 while
 txp_pause_req is 1. Under saturation at S = 4 the unit testbench measured 3.766 flits per lclk
-(94.15% payload) without parity and 3.761 (94.03%) with N = 1, which is the rate of the RDI
-itself. At S = 8 it measured 7.529 flits per lclk (94.11%) without parity and 7.522 (94.03%) with
-N = 1 (``make test T=txpack_sat_w512,txpack_sat_par_w512_n1``). txp_paused is 1 in Format 2 when the stream is closed, the residue is empty, no fill is
-owed and the output register is empty.
+(94.15% payload) without parity and 3.761 (94.03%) with N = 1, which is the rate of the RDI itself.
+At S = 8 it measured 7.529 flits per lclk (94.11%) without parity and 7.522 (94.03%) with N = 1
+(``make test T=txpack_sat_w512,txpack_sat_par_w512_n1``). txp_paused is 1 in Format 2 when the
+stream is closed, the residue is empty, no fill is owed and the output register is empty.
 
 A restart waits behind the flits already held and behind the fill of every closing entry among
 them. The fill still owed by closed streams therefore also counts against the credit, each closing

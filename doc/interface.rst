@@ -294,8 +294,8 @@ parity with N below S       the next return of the flit grid to the beat grid, u
 
 With N below S, every parity window moves the flit grid by N blocks against the beat grid, and the
 stream may pause only once a flit boundary falls on a beat boundary again (section 8.1). Until
-then the adapter sends NOP flits and acknowledges nothing. At 512 bytes N is always below S, and
-the grid returns after up to eight windows at N = 1.
+then the adapter sends NOP flits and acknowledges nothing. At 512 bytes N is always below S, and a
+flit boundary falls on a beat boundary again after up to four windows at N = 1.
 
 The 9 lclk at 512 bytes in the 256-byte formats are the request register (1), the two beats
 already granted (2), one flit that completes the last beat where those beats leave it one flit
@@ -1380,9 +1380,9 @@ RDI bytes  Residue drain   Implicit PDS fill   Format 2 bound
 =========  ==============  ==================  ===========================
 
 At 512 bytes the base is the 12 lclk above, so the Format 2 bound is
-12 + ceil((5S+4)/S) + ceil(6/S) + 1 lclk. The residue of the 512-byte packer is the 5S+4 = 44 blocks
-of the credit, and the rotation stage p0 is part of the packer's 2 lclk in the base, so the figure
-holds as written.
+12 + ceil((5S+4)/S) + ceil(6/S) + 1 lclk. The residue of the 512-byte packer is the 5S+4 = 44
+blocks of the credit, and the rotation stage p0 is part of the packer's 2 lclk in the base, so the
+figure holds as written.
 
 The first beat of the replayed flit is the beat that holds its header. A replayed flit that waits
 for the 50% throttle adds F lclk in Format 2 as well. The throttle NOP lane ahead of it can reopen
