@@ -250,14 +250,14 @@ module bkd_adapter (
   wire [                         15:0] txf_pds_hdr_f1;
   wire [                        S-1:0] txf_hs_f1;
   wire                                 txf_ack_sent;
-  wire [                          2:0] txf_nak_sent_cnt;
+  wire [                          3:0] txf_nak_sent_cnt;
 
   // Packer
-  wire [                          2:0] txp_credit;
+  wire [          (S > 4 ? 4 : 3)-1:0] txp_credit;
   wire                                 txp_need_fill;
   wire                                 txp_paused;
   wire                                 txp_pause_req;
-  wire [                          4:0] txp_level;
+  wire [          (S > 4 ? 6 : 5)-1:0] txp_level;
   wire                                 txp_load;
   wire [                BEAT_BITS-1:0] txp_next_data;
   wire [                        S-1:0] txp_hs_p1;
