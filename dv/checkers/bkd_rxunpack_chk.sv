@@ -3,48 +3,76 @@
 // ============================================================================
 
 module bkd_rxunpack_chk #(
-    parameter int RDI_BYTES = 256
+    parameter int RDI_BYTES = 256,
+    parameter int S         = RDI_BYTES / 64,
+    parameter int LANES     = (S > 4) ? S : 4,
+    parameter int COUNT_W   = (S > 4) ? 4 : 3
 ) (
-    input logic                    lclk,
-    input logic                    rst_n,
-    input logic [             2:0] cfg_fmt,
-    input logic                    cfg_retry,
-    input logic                    cfg_run,
-    input logic                    dp_start,
-    input logic                    rdi_pl_valid,
-    input logic                    rxu_beat_valid_u0,
-    input logic [RDI_BYTES/64-1:0] par_rx_mask,
-    input logic                    rxu_valid_u3,
-    input logic [             3:0] rxu_lanes_u3,
-    input logic [            63:0] rxu_hdr_u3,
-    input logic [             3:0] rxu_crc_ok_u3,
-    input logic                    rxu_resync_u3,
-    input logic [             3:0] rxu_pds_u3,
-    input logic                    rxu_ue_realign,
-    input logic [            15:0] rxu_ue_hdr_u3,
-    input logic                    rxu_run,
-    input logic                    rxu_framed_q,
-    input logic                    rxu_f2_q,
-    input logic                    rxu_take,
-    input logic [             2:0] rxu_data_count,
-    input logic [             1:0] rxu_held_count_q,
-    input logic                    rxu_flit_done,
-    input logic                    rxu_valid_u2,
-    input logic                    rxu_f2_u2,
-    input logic [             3:0] rxu_pds_u2
+    input logic                lclk,
+    input logic                rst_n,
+    input logic [         2:0] cfg_fmt,
+    input logic                cfg_retry,
+    input logic                cfg_run,
+    input logic                dp_start,
+    input logic                rdi_pl_valid,
+    input logic                rxu_beat_valid_u0,
+    input logic [       S-1:0] par_rx_mask,
+    input logic                rxu_valid_u3,
+    input logic [   LANES-1:0] rxu_lanes_u3,
+    input logic [16*LANES-1:0] rxu_hdr_u3,
+    input logic [   LANES-1:0] rxu_crc_ok_u3,
+    input logic                rxu_resync_u3,
+    input logic [   LANES-1:0] rxu_pds_u3,
+    input logic                rxu_ue_realign,
+    input logic [        15:0] rxu_ue_hdr_u3,
+    input logic                rxu_run,
+    input logic                rxu_framed_q,
+    input logic                rxu_f2_q,
+    input logic                rxu_take,
+    input logic [ COUNT_W-1:0] rxu_data_count,
+    input logic                rxu_asm_take,
+    input logic [ COUNT_W-1:0] rxu_asm_count,
+    input logic [         1:0] rxu_held_count_q,
+    input logic                rxu_flit_done,
+    input logic                rxu_flit_pair,
+    input logic                rxu_valid_u2,
+    input logic                rxu_f2_u2,
+    input logic [   LANES-1:0] rxu_pds_u2
 );
 
   `include "bkd_defs.vh"
 
-  localparam int S = RDI_BYTES / 64;
+  // Cycles from dp_start to the output register: u0 to u3, u0 to u5 at S = 8
+  localparam int DEPTH = (S > 4) ? 5 : 3;
+  localparam logic [LANES-1:0] SLOT0 = LANES'(4'b1111);
+  localparam logic [LANES-1:0] ALL = '1;
 
   // Lane masks with every lane from 0 up to a limit
-  function automatic bit contiguous(input logic [3:0] lanes);
-    return lanes inside {4'b0001, 4'b0011, 4'b0111, 4'b1111};
+  function automatic bit contiguous(input logic [LANES-1:0] lanes);
+    return (lanes != '0) && ((lanes & (lanes + 1'b1)) == '0);
   endfunction
 
-  function automatic logic [3:0] top_lane(input logic [3:0] lanes);
+  function automatic logic [LANES-1:0] top_lane(input logic [LANES-1:0] lanes);
     return lanes & ~(lanes >> 1);
+  endfunction
+
+  // Every lane of a 256-byte slot carries the same value
+  function automatic bit slot_copies(input logic [LANES-1:0] bits);
+    for (int slot = 0; slot < LANES / 4; slot++) begin
+      if (!(bits[slot*4+:4] inside {4'b0000, 4'b1111})) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit slot_headers(input logic [16*LANES-1:0] headers,
+                                      input logic [LANES-1:0] lanes);
+    for (int slot = 0; slot < LANES / 4; slot++) begin
+      if (lanes[slot*4] && headers[slot*64+:16] == 16'd0) return 1'b0;
+      for (int lane = 1; lane < 4; lane++) begin
+        if (headers[(slot*4+lane)*16+:16] != headers[slot*64+:16]) return 1'b0;
+      end
+    end
+    return 1'b1;
   endfunction
 
   // Realignment header rule of section 8.2 of the interface specification
@@ -58,13 +86,12 @@ module bkd_rxunpack_chk #(
   endfunction
 
   // Previous cycle, sampled once for the properties below
-  logic       run_d1;
-  logic       rdi_in_d1;
-  logic       take_d1;
-  logic [2:0] balance_d1;
-  logic       start_d1;
-  logic       start_d2;
-  logic       start_d3;
+  logic               run_d1;
+  logic               rdi_in_d1;
+  logic               take_d1;
+  logic [COUNT_W-1:0] balance_d1;
+  logic [  DEPTH-1:0] start_d;
+  logic               start_out;
 
   always_ff @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -72,19 +99,18 @@ module bkd_rxunpack_chk #(
       rdi_in_d1  <= 1'b0;
       take_d1    <= 1'b0;
       balance_d1 <= '0;
-      start_d1   <= 1'b0;
-      start_d2   <= 1'b0;
-      start_d3   <= 1'b0;
+      start_d    <= '0;
     end else begin
-      run_d1     <= rxu_run;
-      rdi_in_d1  <= cfg_run && rdi_pl_valid;
-      take_d1    <= rxu_take && rxu_framed_q && rxu_run;
-      balance_d1 <= rxu_held_count_q + rxu_data_count - (rxu_flit_done ? 3'd4 : 3'd0);
-      start_d1   <= dp_start;
-      start_d2   <= start_d1;
-      start_d3   <= start_d2;
+      run_d1 <= rxu_run;
+      rdi_in_d1 <= cfg_run && rdi_pl_valid;
+      take_d1 <= rxu_asm_take && rxu_framed_q && rxu_run;
+      balance_d1 <= COUNT_W'(rxu_held_count_q) + rxu_asm_count -
+          (rxu_flit_pair ? COUNT_W'(8) : rxu_flit_done ? COUNT_W'(4) : COUNT_W'(0));
+      start_d <= {start_d[DEPTH-2:0], dp_start};
     end
   end
+
+  assign start_out = start_d[DEPTH-1];
 
   // ==========================================================================
   // Input register
@@ -110,25 +136,34 @@ module bkd_rxunpack_chk #(
   // ==========================================================================
   // Output group
   // ==========================================================================
+  // One 256-byte flit in slot 0, or two at S = 8, each header non-zero and
+  // copied to the four lanes of its slot
   a_group_framed :
   assert property (@(posedge lclk) disable iff (!rst_n)
       rxu_valid_u3 && cfg_fmt != BKD_FMT_RAW && cfg_fmt != BKD_FMT_68B |->
-          rxu_lanes_u3 == 4'b1111 && rxu_hdr_u3[15:0] != 16'd0);
+          (rxu_lanes_u3 == SLOT0 || (S > 4 && rxu_lanes_u3 == ALL)) &&
+          slot_headers(
+      rxu_hdr_u3, rxu_lanes_u3
+  ));
 
   a_group_raw :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      rxu_valid_u3 && cfg_fmt == BKD_FMT_RAW |-> rxu_lanes_u3 == 4'((1 << S) - 1));
+      rxu_valid_u3 && cfg_fmt == BKD_FMT_RAW |-> rxu_lanes_u3 == LANES'((1 << S) - 1));
 
   a_crc_copies :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      rxu_valid_u3 && cfg_fmt != BKD_FMT_68B |->
-          rxu_crc_ok_u3 == 4'b0000 || rxu_crc_ok_u3 == 4'b1111);
+      rxu_valid_u3 && cfg_fmt != BKD_FMT_68B |-> slot_copies(
+      rxu_crc_ok_u3
+  ));
+
+  a_pair_blocks :
+  assert property (@(posedge lclk) disable iff (!rst_n) rxu_flit_pair |-> rxu_flit_done);
 
   a_group_needs_run :
   assert property (@(posedge lclk) disable iff (!rst_n) rxu_valid_u3 |-> run_d1);
 
   a_resync_on_start :
-  assert property (@(posedge lclk) disable iff (!rst_n) start_d3 |-> rxu_resync_u3);
+  assert property (@(posedge lclk) disable iff (!rst_n) start_out |-> rxu_resync_u3);
 
   a_realign_error_f2 :
   assert property (@(posedge lclk) disable iff (!rst_n)
@@ -144,7 +179,7 @@ module bkd_rxunpack_chk #(
 
   a_pds_only_f2 :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      cfg_fmt != BKD_FMT_68B |-> rxu_pds_u3 == 4'b0000);
+      cfg_fmt != BKD_FMT_68B |-> rxu_pds_u3 == '0);
 
   // ==========================================================================
   // Format 2 lanes
@@ -196,7 +231,7 @@ module bkd_rxunpack_chk #(
 
   a_f2_lanes_per_beat :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      rxu_valid_u3 && cfg_fmt == BKD_FMT_68B |-> (rxu_lanes_u3 >> S) == 4'b0000);
+      rxu_valid_u3 && cfg_fmt == BKD_FMT_68B |-> (rxu_lanes_u3 >> S) == '0);
 
   a_f2_no_lane_realigning :
   assert property (@(posedge lclk) disable iff (!rst_n)
@@ -219,18 +254,21 @@ module bkd_rxunpack_chk #(
 
   a_f2_pds_closes_group :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      rxu_valid_u3 && rxu_pds_u3 != 4'b0000 |->
+      rxu_valid_u3 && rxu_pds_u3 != '0 |->
           rxu_pds_u3 == top_lane(
       rxu_lanes_u3
   ) && rxu_resync_u3);
 
   a_f2_pds_in_lanes :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      (rxu_pds_u3 & ~(rxu_lanes_u3 & {4{rxu_valid_u3}})) == 4'b0000);
+      (rxu_pds_u3 & ~(rxu_lanes_u3 & {LANES{rxu_valid_u3}})) == '0);
 
   // ==========================================================================
   // Cover points
   // ==========================================================================
+  c_pair :
+  cover property (@(posedge lclk) disable iff (!rst_n) rxu_flit_pair);
+
   c_straddle :
   cover property (@(posedge lclk) disable iff (!rst_n) rxu_flit_done && rxu_held_count_q != 0);
 
@@ -241,19 +279,19 @@ module bkd_rxunpack_chk #(
   cover property (@(posedge lclk) disable iff (!rst_n) rxu_valid_u3 && !rxu_crc_ok_u3[0]);
 
   c_zero_header :
-  cover property (@(posedge lclk) disable iff (!rst_n) rxu_resync_u3 && !start_d3);
+  cover property (@(posedge lclk) disable iff (!rst_n) rxu_resync_u3 && !start_out);
 
   c_f2_full_group :
   cover property (@(posedge lclk) disable iff (!rst_n)
       rxu_valid_u3 && cfg_fmt == BKD_FMT_68B && rxu_lanes_u3[S-1]);
 
   c_f2_pds :
-  cover property (@(posedge lclk) disable iff (!rst_n) rxu_valid_u3 && rxu_pds_u3 != 4'b0000);
+  cover property (@(posedge lclk) disable iff (!rst_n) rxu_valid_u3 && rxu_pds_u3 != '0);
 
   // PDS flags dropped with a group at a stop
   c_f2_pds_cut_by_stop :
   cover property (@(posedge lclk) disable iff (!rst_n)
-      rxu_f2_u2 && rxu_pds_u2 != 4'b0000 && !(rxu_run && rxu_valid_u2));
+      rxu_f2_u2 && rxu_pds_u2 != '0 && !(rxu_run && rxu_valid_u2));
 
   c_f2_follower_pds :
   cover property (@(posedge lclk) disable iff (!rst_n) rxu_valid_u3 && realigning && rxu_pds_u3[1]);

@@ -35,6 +35,16 @@ module bkd_rxunpack (
   localparam integer HELD = BKD_FLIT_BLOCKS - 1;
   localparam integer SPAN = HELD + S;
 
+  // Group of four lanes, or of eight with two 256-byte flit slots at S = 8
+  localparam integer LANES = (S > BKD_GROUP_LANES) ? S : BKD_GROUP_LANES;
+  localparam integer GROUP_BITS = LANES * BKD_BLOCK_BITS;
+  localparam integer SLOTS = LANES / BKD_FLIT_BLOCKS;
+  localparam integer SLOT_BITS = BKD_FLIT_BLOCKS * BKD_BLOCK_BITS;
+  localparam integer COUNT_W = (S > 4) ? 4 : 3;
+
+  // At S = 8 the lane packing and the CRC compare each get a stage of their own
+  localparam integer DEEP = (S > 4) ? 1 : 0;
+
   input wire lclk;
   input wire rst_n;
   input wire [2:0] cfg_fmt;
@@ -48,12 +58,12 @@ module bkd_rxunpack (
   output wire [W-1:0] rxu_beat_data_u0;
   input wire [S-1:0] par_rx_mask;
   output wire rxu_valid_u3;
-  output wire [BKD_GROUP_LANES-1:0] rxu_lanes_u3;
-  output wire [BKD_GROUP_BITS-1:0] rxu_data_u3;
-  output wire [16*BKD_GROUP_LANES-1:0] rxu_hdr_u3;
-  output wire [BKD_GROUP_LANES-1:0] rxu_crc_ok_u3;
+  output wire [LANES-1:0] rxu_lanes_u3;
+  output wire [GROUP_BITS-1:0] rxu_data_u3;
+  output wire [16*LANES-1:0] rxu_hdr_u3;
+  output wire [LANES-1:0] rxu_crc_ok_u3;
   output wire rxu_resync_u3;
-  output wire [BKD_GROUP_LANES-1:0] rxu_pds_u3;
+  output wire [LANES-1:0] rxu_pds_u3;
   output wire rxu_ue_realign;
   output wire [15:0] rxu_ue_hdr_u3;
 
@@ -120,19 +130,19 @@ module bkd_rxunpack (
   // u1: parity lane removal and flit assembly
   // ==========================================================================
   // At most three blocks of a flit are held between beats, so one beat can
-  // complete at most one flit at every width.
-  wire              rxu_take = rxu_run && rxu_in_valid_u0;
-  wire    [  S-1:0] rxu_par_lanes = (rxu_framed_q || rxu_f2_q) ? par_rx_mask : {S{1'b0}};
+  // complete at most one flit up to 256 bytes and two at 512 bytes.
+  wire                    rxu_take = rxu_run && rxu_in_valid_u0;
+  wire    [        S-1:0] rxu_par_lanes = (rxu_framed_q || rxu_f2_q) ? par_rx_mask : {S{1'b0}};
 
-  reg     [3*S-1:0] rxu_rank;
-  reg     [    2:0] rxu_data_count;
-  integer           rank_lane;
+  reg     [COUNT_W*S-1:0] rxu_rank;
+  reg     [  COUNT_W-1:0] rxu_data_count;
+  integer                 rank_lane;
 
   always @(*) begin
-    rxu_data_count = 3'd0;
+    rxu_data_count = {COUNT_W{1'b0}};
     for (rank_lane = 0; rank_lane < S; rank_lane = rank_lane + 1) begin
-      rxu_rank[rank_lane*3+:3] = rxu_data_count;
-      rxu_data_count           = rxu_data_count + {2'b00, ~rxu_par_lanes[rank_lane]};
+      rxu_rank[rank_lane*COUNT_W+:COUNT_W] = rxu_data_count;
+      rxu_data_count = rxu_data_count + {{COUNT_W - 1{1'b0}}, ~rxu_par_lanes[rank_lane]};
     end
   end
 
@@ -145,13 +155,61 @@ module bkd_rxunpack (
     rxu_packed = {S * BKD_BLOCK_BITS{1'b0}};
     for (pack_slot = 0; pack_slot < S; pack_slot = pack_slot + 1) begin
       for (pack_lane = 0; pack_lane < S; pack_lane = pack_lane + 1) begin
-        if (!rxu_par_lanes[pack_lane] && (rxu_rank[pack_lane*3+:3] == pack_slot[2:0])) begin
+        if (!rxu_par_lanes[pack_lane] &&
+            (rxu_rank[pack_lane*COUNT_W+:COUNT_W] == pack_slot[COUNT_W-1:0])) begin
           rxu_packed[pack_slot*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
               rxu_in_data_u0[pack_lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
         end
       end
     end
   end
+
+  // Packed lanes as the assembly takes them
+  wire                        rxu_asm_take;
+  wire [S*BKD_BLOCK_BITS-1:0] rxu_asm_blocks;
+  wire [         COUNT_W-1:0] rxu_asm_count;
+  wire                        rxu_asm_start;
+  wire [               W-1:0] rxu_asm_raw;
+
+  generate
+    if (DEEP != 0) begin : g_pack_stage
+      reg                        rxu_pack_valid_q;
+      reg [         COUNT_W-1:0] rxu_pack_count_q;
+      reg                        rxu_pack_start_q;
+      reg [S*BKD_BLOCK_BITS-1:0] rxu_pack_blocks_q;
+
+      always @(posedge lclk or negedge rst_n) begin
+        if (!rst_n) begin
+          rxu_pack_valid_q <= 1'b0;
+          rxu_pack_count_q <= {COUNT_W{1'b0}};
+          rxu_pack_start_q <= 1'b0;
+        end else begin
+          rxu_pack_valid_q <= rxu_take;
+          rxu_pack_count_q <= rxu_data_count;
+          rxu_pack_start_q <= dp_start;
+        end
+      end
+
+      always @(posedge lclk) begin
+        if (rxu_take) begin
+          rxu_pack_blocks_q <= rxu_packed;
+        end
+      end
+
+      // A raw beat has no parity lanes, so its packed lanes are the beat
+      assign rxu_asm_take   = rxu_run && rxu_pack_valid_q;
+      assign rxu_asm_blocks = rxu_pack_blocks_q;
+      assign rxu_asm_count  = rxu_pack_count_q;
+      assign rxu_asm_start  = rxu_pack_start_q;
+      assign rxu_asm_raw    = rxu_pack_blocks_q;
+    end else begin : g_pack_direct
+      assign rxu_asm_take   = rxu_take;
+      assign rxu_asm_blocks = rxu_packed;
+      assign rxu_asm_count  = rxu_data_count;
+      assign rxu_asm_start  = dp_start;
+      assign rxu_asm_raw    = rxu_in_data_u0;
+    end
+  endgenerate
 
   reg     [                    1:0] rxu_held_count_q;
   reg     [HELD*BKD_BLOCK_BITS-1:0] rxu_held_q;
@@ -164,36 +222,56 @@ module bkd_rxunpack (
   always @(*) begin
     rxu_span = {SPAN * BKD_BLOCK_BITS{1'b0}};
     for (span_slot = 0; span_slot < SPAN; span_slot = span_slot + 1) begin
-      if (span_slot[2:0] < {1'b0, rxu_held_count_q}) begin
+      if (span_slot[COUNT_W-1:0] < {{COUNT_W - 2{1'b0}}, rxu_held_count_q}) begin
         rxu_span[span_slot*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
             rxu_held_q[span_slot*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
       end else begin
         for (span_lane = 0; span_lane < S; span_lane = span_lane + 1) begin
-          if (span_slot[2:0] == span_lane[2:0] + {1'b0, rxu_held_count_q}) begin
+          if (span_slot[COUNT_W-1:0] ==
+              span_lane[COUNT_W-1:0] + {{COUNT_W - 2{1'b0}}, rxu_held_count_q}) begin
             rxu_span[span_slot*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
-                rxu_packed[span_lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+                rxu_asm_blocks[span_lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
           end
         end
       end
     end
   end
 
-  wire [2:0] rxu_total = {1'b0, rxu_held_count_q} + (rxu_take ? rxu_data_count : 3'd0);
-  wire rxu_flit_done = rxu_take && rxu_framed_q && (rxu_total >= BKD_FLIT_BLOCKS[2:0]);
+  localparam [COUNT_W-1:0] ONE_FLIT = BKD_FLIT_BLOCKS[COUNT_W-1:0];
 
-  // Blocks left over after a completed flit move down by four
-  reg [HELD*BKD_BLOCK_BITS-1:0] rxu_held_next;
-  integer held_slot;
+  wire [COUNT_W-1:0] rxu_total = {{COUNT_W - 2{1'b0}}, rxu_held_count_q} +
+      (rxu_asm_take ? rxu_asm_count : {COUNT_W{1'b0}});
+  wire rxu_flit_done = rxu_asm_take && rxu_framed_q && (rxu_total >= ONE_FLIT);
+  wire rxu_flit_pair;
+
+  generate
+    if (SLOTS > 1) begin : g_pair
+      localparam integer TWO_FLIT_BLOCKS = 2 * BKD_FLIT_BLOCKS;
+      localparam [COUNT_W-1:0] TWO_FLITS = TWO_FLIT_BLOCKS[COUNT_W-1:0];
+      assign rxu_flit_pair = rxu_asm_take && rxu_framed_q && (rxu_total >= TWO_FLITS);
+    end else begin : g_single
+      assign rxu_flit_pair = 1'b0;
+    end
+  endgenerate
+
+  // Blocks left over after the completed flits move down by four per flit
+  reg     [HELD*BKD_BLOCK_BITS-1:0] rxu_held_next;
+  integer                           held_slot;
 
   always @(*) begin
     rxu_held_next = rxu_held_q;
     for (held_slot = 0; held_slot < HELD; held_slot = held_slot + 1) begin
-      if (rxu_flit_done) begin
+      if (rxu_flit_pair) begin
+        if (held_slot + 2 * BKD_FLIT_BLOCKS < SPAN) begin
+          rxu_held_next[held_slot*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
+              rxu_span[(held_slot+2*BKD_FLIT_BLOCKS)*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+        end
+      end else if (rxu_flit_done) begin
         if (held_slot + BKD_FLIT_BLOCKS < SPAN) begin
           rxu_held_next[held_slot*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
               rxu_span[(held_slot+BKD_FLIT_BLOCKS)*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
         end
-      end else if (rxu_take && rxu_framed_q) begin
+      end else if (rxu_asm_take && rxu_framed_q) begin
         rxu_held_next[held_slot*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
             rxu_span[held_slot*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
       end
@@ -205,7 +283,7 @@ module bkd_rxunpack (
       rxu_held_count_q <= 2'd0;
     end else if (!rxu_run) begin
       rxu_held_count_q <= 2'd0;
-    end else if (rxu_take && rxu_framed_q) begin
+    end else if (rxu_asm_take && rxu_framed_q) begin
       rxu_held_count_q <= rxu_total[1:0];
     end
   end
@@ -233,9 +311,9 @@ module bkd_rxunpack (
       .rst_n      (rst_n),
       .run        (rxu_run && rxu_f2_q),
       .retry      (cfg_retry),
-      .take       (rxu_take && rxu_f2_q),
-      .blocks     (rxu_packed),
-      .data_count (rxu_data_count),
+      .take       (rxu_asm_take && rxu_f2_q),
+      .blocks     (rxu_asm_blocks),
+      .data_count (rxu_asm_count),
       .f2_valid   (rxu_f2_valid),
       .f2_flits   (rxu_f2_flits),
       .f2_lanes   (rxu_f2_lanes),
@@ -249,17 +327,17 @@ module bkd_rxunpack (
   );
 
   // Flit bytes 0 to 63 of each lane go to the group, bytes 64 to 67 beside it
-  reg     [    BKD_GROUP_BITS-1:0] rxu_f2_group;
-  reg     [BKD_GROUP_LANES*32-1:0] rxu_f2_tails;
-  reg     [   BKD_GROUP_LANES-1:0] rxu_f2_lane_mask;
-  reg     [   BKD_GROUP_LANES-1:0] rxu_f2_pds_mask;
-  integer                          f2_lane;
+  reg     [GROUP_BITS-1:0] rxu_f2_group;
+  reg     [  LANES*32-1:0] rxu_f2_tails;
+  reg     [     LANES-1:0] rxu_f2_lane_mask;
+  reg     [     LANES-1:0] rxu_f2_pds_mask;
+  integer                  f2_lane;
 
   always @(*) begin
-    rxu_f2_group     = {BKD_GROUP_BITS{1'b0}};
-    rxu_f2_tails     = {BKD_GROUP_LANES * 32{1'b0}};
-    rxu_f2_lane_mask = {BKD_GROUP_LANES{1'b0}};
-    rxu_f2_pds_mask  = {BKD_GROUP_LANES{1'b0}};
+    rxu_f2_group     = {GROUP_BITS{1'b0}};
+    rxu_f2_tails     = {LANES * 32{1'b0}};
+    rxu_f2_lane_mask = {LANES{1'b0}};
+    rxu_f2_pds_mask  = {LANES{1'b0}};
     for (f2_lane = 0; f2_lane < S; f2_lane = f2_lane + 1) begin
       rxu_f2_group[f2_lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
           rxu_f2_flits[f2_lane*BKD_LANE_BITS+:BKD_BLOCK_BITS];
@@ -270,54 +348,57 @@ module bkd_rxunpack (
   end
 
   // Raw beats go through as groups of S lanes
-  reg                          rxu_valid_u1;
-  reg                          rxu_raw_u1;
-  reg                          rxu_start_u1;
-  reg [    BKD_GROUP_BITS-1:0] rxu_data_u1;
-  reg                          rxu_f2_u1;
-  reg [   BKD_GROUP_LANES-1:0] rxu_lanes_u1;
-  reg [   BKD_GROUP_LANES-1:0] rxu_pds_u1;
-  reg                          rxu_resync_u1;
-  reg                          rxu_ue_u1;
-  reg                          rxu_ue_fill_u1;
-  reg                          rxu_ue_held_u1;
-  reg                          rxu_ue_fresh_u1;
-  reg [                  15:0] rxu_held_hdr_u1;
-  reg [BKD_GROUP_LANES*32-1:0] rxu_tails_u1;
+  reg                  rxu_valid_u1;
+  reg                  rxu_raw_u1;
+  reg                  rxu_start_u1;
+  reg                  rxu_pair_u1;
+  reg [GROUP_BITS-1:0] rxu_data_u1;
+  reg                  rxu_f2_u1;
+  reg [     LANES-1:0] rxu_lanes_u1;
+  reg [     LANES-1:0] rxu_pds_u1;
+  reg                  rxu_resync_u1;
+  reg                  rxu_ue_u1;
+  reg                  rxu_ue_fill_u1;
+  reg                  rxu_ue_held_u1;
+  reg                  rxu_ue_fresh_u1;
+  reg [          15:0] rxu_held_hdr_u1;
+  reg [  LANES*32-1:0] rxu_tails_u1;
 
-  reg [    BKD_GROUP_BITS-1:0] rxu_raw_group;
+  reg [GROUP_BITS-1:0] rxu_raw_group;
 
   always @(*) begin
-    rxu_raw_group        = {BKD_GROUP_BITS{1'b0}};
-    rxu_raw_group[W-1:0] = rxu_in_data_u0;
+    rxu_raw_group        = {GROUP_BITS{1'b0}};
+    rxu_raw_group[W-1:0] = rxu_asm_raw;
   end
 
-  wire rxu_f2_take = rxu_take && rxu_f2_q;
+  wire rxu_f2_take = rxu_asm_take && rxu_f2_q;
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       rxu_valid_u1    <= 1'b0;
       rxu_raw_u1      <= 1'b0;
       rxu_start_u1    <= 1'b0;
+      rxu_pair_u1     <= 1'b0;
       rxu_f2_u1       <= 1'b0;
-      rxu_lanes_u1    <= {BKD_GROUP_LANES{1'b0}};
-      rxu_pds_u1      <= {BKD_GROUP_LANES{1'b0}};
+      rxu_lanes_u1    <= {LANES{1'b0}};
+      rxu_pds_u1      <= {LANES{1'b0}};
       rxu_resync_u1   <= 1'b0;
       rxu_ue_u1       <= 1'b0;
       rxu_ue_fill_u1  <= 1'b0;
       rxu_ue_held_u1  <= 1'b0;
       rxu_ue_fresh_u1 <= 1'b0;
     end else begin
-      rxu_valid_u1    <= rxu_flit_done || (rxu_take && rxu_raw_q) || (rxu_f2_take && rxu_f2_valid);
-      rxu_raw_u1      <= rxu_raw_q;
-      rxu_start_u1    <= dp_start;
-      rxu_f2_u1       <= rxu_f2_q;
-      rxu_lanes_u1    <= rxu_f2_take ? rxu_f2_lane_mask : {BKD_GROUP_LANES{1'b0}};
-      rxu_pds_u1      <= rxu_f2_take ? rxu_f2_pds_mask : {BKD_GROUP_LANES{1'b0}};
-      rxu_resync_u1   <= rxu_f2_take && rxu_f2_resync;
-      rxu_ue_u1       <= rxu_f2_take && rxu_f2_ue;
-      rxu_ue_fill_u1  <= rxu_f2_take && rxu_f2_ue_fill;
-      rxu_ue_held_u1  <= rxu_f2_take && rxu_f2_ue_held;
+      rxu_valid_u1 <= rxu_flit_done || (rxu_asm_take && rxu_raw_q) || (rxu_f2_take && rxu_f2_valid);
+      rxu_raw_u1 <= rxu_raw_q;
+      rxu_start_u1 <= rxu_asm_start;
+      rxu_pair_u1 <= rxu_flit_pair;
+      rxu_f2_u1 <= rxu_f2_q;
+      rxu_lanes_u1 <= rxu_f2_take ? rxu_f2_lane_mask : {LANES{1'b0}};
+      rxu_pds_u1 <= rxu_f2_take ? rxu_f2_pds_mask : {LANES{1'b0}};
+      rxu_resync_u1 <= rxu_f2_take && rxu_f2_resync;
+      rxu_ue_u1 <= rxu_f2_take && rxu_f2_ue;
+      rxu_ue_fill_u1 <= rxu_f2_take && rxu_f2_ue_fill;
+      rxu_ue_held_u1 <= rxu_f2_take && rxu_f2_ue_held;
       rxu_ue_fresh_u1 <= rxu_f2_take && rxu_f2_ue_fresh;
     end
   end
@@ -326,8 +407,8 @@ module bkd_rxunpack (
   // realignment decision off the load enable
   always @(posedge lclk) begin
     if (rxu_flit_done) begin
-      rxu_data_u1 <= rxu_span[BKD_GROUP_BITS-1:0];
-    end else if (rxu_take && rxu_raw_q) begin
+      rxu_data_u1 <= rxu_span[GROUP_BITS-1:0];
+    end else if (rxu_asm_take && rxu_raw_q) begin
       rxu_data_u1 <= rxu_raw_group;
     end else if (rxu_f2_take) begin
       rxu_data_u1     <= rxu_f2_group;
@@ -357,7 +438,7 @@ module bkd_rxunpack (
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       rxu_pds_hdr_q <= 16'd0;
-    end else if (rxu_pds_u1 != {BKD_GROUP_LANES{1'b0}}) begin
+    end else if (rxu_pds_u1 != {LANES{1'b0}}) begin
       rxu_pds_hdr_q <= rxu_pds_hdr;
     end
   end
@@ -374,74 +455,81 @@ module bkd_rxunpack (
   localparam integer F34_TAIL_BITS = (BKD_FLIT_BLOCKS * BKD_BLOCK_BYTES - BKD_F34_CRC0_OFS) * 8;
   localparam integer F56_TAIL_BITS = 2 * 8;
 
-  wire [BKD_BLOCK_BITS-1:0] rxu_blk0 = rxu_data_u1[0*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
-  wire [BKD_BLOCK_BITS-1:0] rxu_blk1 = rxu_data_u1[1*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
-  wire [BKD_BLOCK_BITS-1:0] rxu_blk2 = rxu_data_u1[2*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+  // Per 256-byte slot: computed and received CRCs {CRC1, CRC0}, and header
+  wire [SLOTS*32-1:0] rxu_crc_calc;
+  wire [SLOTS*32-1:0] rxu_crc_sent;
+  wire [SLOTS*16-1:0] rxu_hdr;
 
-  wire [BKD_BLOCK_BITS-1:0] rxu_msg1 = rxu_crc_mid_q ?
-      {{F56_TAIL_BITS{1'b0}}, rxu_blk1[BKD_BLOCK_BITS-F56_TAIL_BITS-1:0]} : rxu_blk1;
-  wire [BKD_BLOCK_BITS-1:0] rxu_msg3 = rxu_crc_mid_q ?
-      {{F56_TAIL_BITS{1'b0}}, rxu_data_u1[3*BKD_BLOCK_BITS+:BKD_BLOCK_BITS-F56_TAIL_BITS]} :
-      {{F34_TAIL_BITS{1'b0}}, rxu_data_u1[3*BKD_BLOCK_BITS+:BKD_BLOCK_BITS-F34_TAIL_BITS]};
+  // Format 2 lanes: lanes 0 and 2 of each slot reuse the low-half engines of
+  // the slot, lanes 1 and 3 need their own, and bytes 64 and 65 add a small
+  // high-half term
+  wire [LANES*16-1:0] rxu_f2_head_crc;
+  wire [LANES*16-1:0] rxu_f2_tail_crc;
 
-  wire [15:0] rxu_part0;
-  wire [15:0] rxu_part1;
-  wire [15:0] rxu_part2;
-  wire [15:0] rxu_part3;
+  genvar slot;
+  generate
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+      wire [SLOT_BITS-1:0] flit = rxu_data_u1[slot*SLOT_BITS+:SLOT_BITS];
+      wire [BKD_BLOCK_BITS-1:0] blk0 = flit[0*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+      wire [BKD_BLOCK_BITS-1:0] blk1 = flit[1*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+      wire [BKD_BLOCK_BITS-1:0] blk2 = flit[2*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
 
-  bkd_crc16_blk #(
-      .HALF(0)
-  ) u_crc_blk0 (
-      .block(rxu_blk0),
-      .crc  (rxu_part0)
-  );
+      wire [BKD_BLOCK_BITS-1:0] msg1 = rxu_crc_mid_q ?
+          {{F56_TAIL_BITS{1'b0}}, blk1[BKD_BLOCK_BITS-F56_TAIL_BITS-1:0]} : blk1;
+      wire [BKD_BLOCK_BITS-1:0] msg3 = rxu_crc_mid_q ?
+          {{F56_TAIL_BITS{1'b0}}, flit[3*BKD_BLOCK_BITS+:BKD_BLOCK_BITS-F56_TAIL_BITS]} :
+          {{F34_TAIL_BITS{1'b0}}, flit[3*BKD_BLOCK_BITS+:BKD_BLOCK_BITS-F34_TAIL_BITS]};
 
-  bkd_crc16_blk #(
-      .HALF(1)
-  ) u_crc_blk1 (
-      .block(rxu_msg1),
-      .crc  (rxu_part1)
-  );
+      wire [15:0] part0;
+      wire [15:0] part1;
+      wire [15:0] part2;
+      wire [15:0] part3;
 
-  bkd_crc16_blk #(
-      .HALF(0)
-  ) u_crc_blk2 (
-      .block(rxu_blk2),
-      .crc  (rxu_part2)
-  );
+      bkd_crc16_blk #(
+          .HALF(0)
+      ) u_crc_blk0 (
+          .block(blk0),
+          .crc  (part0)
+      );
 
-  bkd_crc16_blk #(
-      .HALF(1)
-  ) u_crc_blk3 (
-      .block(rxu_msg3),
-      .crc  (rxu_part3)
-  );
+      bkd_crc16_blk #(
+          .HALF(1)
+      ) u_crc_blk1 (
+          .block(msg1),
+          .crc  (part1)
+      );
 
-  wire [15:0] rxu_sent0 = rxu_crc_mid_q ? rxu_data_u1[BKD_F56_CRC0_OFS*8+:16] :
-      rxu_data_u1[BKD_F34_CRC0_OFS*8+:16];
-  wire [15:0] rxu_sent1 = rxu_crc_mid_q ? rxu_data_u1[BKD_F56_CRC1_OFS*8+:16] :
-      rxu_data_u1[BKD_F34_CRC1_OFS*8+:16];
-  wire rxu_crc_good = rxu_raw_u1 ||
-      (((rxu_part0 ^ rxu_part1) == rxu_sent0) && ((rxu_part2 ^ rxu_part3) == rxu_sent1));
+      bkd_crc16_blk #(
+          .HALF(0)
+      ) u_crc_blk2 (
+          .block(blk2),
+          .crc  (part2)
+      );
 
-  // Header {B1, B0}
-  wire [15:0] rxu_hdr = rxu_raw_u1 ? 16'd0 : rxu_hdr_end_q ?
-      rxu_data_u1[BKD_HDR_OFS_F3*8+:16] : rxu_data_u1[BKD_HDR_OFS_OTHER*8+:16];
+      bkd_crc16_blk #(
+          .HALF(1)
+      ) u_crc_blk3 (
+          .block(msg3),
+          .crc  (part3)
+      );
 
-  // Format 2 lanes: lanes 0 and 2 reuse the low-half engines above, lanes 1
-  // and 3 need their own, and bytes 64 and 65 add a small high-half term
-  wire [BKD_GROUP_LANES*16-1:0] rxu_f2_head_crc;
-  wire [BKD_GROUP_LANES*16-1:0] rxu_f2_tail_crc;
-  reg [BKD_GROUP_LANES-1:0] rxu_f2_crc_good;
-  reg [BKD_GROUP_LANES*16-1:0] rxu_f2_hdr;
-  reg [BKD_GROUP_BITS-1:0] rxu_f2_payload;
+      assign rxu_crc_calc[slot*32+:32] = {part2 ^ part3, part0 ^ part1};
+      assign rxu_crc_sent[slot*32+:32] = rxu_crc_mid_q ?
+          {flit[BKD_F56_CRC1_OFS*8+:16], flit[BKD_F56_CRC0_OFS*8+:16]} :
+          {flit[BKD_F34_CRC1_OFS*8+:16], flit[BKD_F34_CRC0_OFS*8+:16]};
 
-  assign rxu_f2_head_crc[0*16+:16] = rxu_part0;
-  assign rxu_f2_head_crc[2*16+:16] = rxu_part2;
+      // Header {B1, B0}
+      assign rxu_hdr[slot*16+:16] = rxu_raw_u1 ? 16'd0 : rxu_hdr_end_q ?
+          flit[BKD_HDR_OFS_F3*8+:16] : flit[BKD_HDR_OFS_OTHER*8+:16];
+
+      assign rxu_f2_head_crc[(slot*BKD_FLIT_BLOCKS)*16+:16] = part0;
+      assign rxu_f2_head_crc[(slot*BKD_FLIT_BLOCKS+2)*16+:16] = part2;
+    end
+  endgenerate
 
   genvar crc_lane;
   generate
-    for (crc_lane = 0; crc_lane < BKD_GROUP_LANES; crc_lane = crc_lane + 1) begin : g_f2_crc
+    for (crc_lane = 0; crc_lane < LANES; crc_lane = crc_lane + 1) begin : g_f2_crc
       if (crc_lane % 2 == 1) begin : g_head
         if (crc_lane < S) begin : g_used
           bkd_crc16_blk #(
@@ -464,13 +552,17 @@ module bkd_rxunpack (
     end
   endgenerate
 
-  integer check_lane;
+  reg     [  LANES*16-1:0] rxu_f2_calc;
+  reg     [  LANES*16-1:0] rxu_f2_sent;
+  reg     [  LANES*16-1:0] rxu_f2_hdr;
+  reg     [GROUP_BITS-1:0] rxu_f2_payload;
+  integer                  check_lane;
 
   always @(*) begin
-    for (check_lane = 0; check_lane < BKD_GROUP_LANES; check_lane = check_lane + 1) begin
-      rxu_f2_crc_good[check_lane] = rxu_lanes_u1[check_lane] && !rxu_pds_u1[check_lane] &&
-          ((rxu_f2_head_crc[check_lane*16+:16] ^ rxu_f2_tail_crc[check_lane*16+:16]) ==
-           rxu_tails_u1[check_lane*32+16+:16]);
+    for (check_lane = 0; check_lane < LANES; check_lane = check_lane + 1) begin
+      rxu_f2_calc[check_lane*16+:16] =
+          rxu_f2_head_crc[check_lane*16+:16] ^ rxu_f2_tail_crc[check_lane*16+:16];
+      rxu_f2_sent[check_lane*16+:16] = rxu_tails_u1[check_lane*32+16+:16];
       rxu_f2_hdr[check_lane*16+:16] = rxu_lanes_u1[check_lane] ?
           rxu_data_u1[check_lane*BKD_BLOCK_BITS+:16] : 16'd0;
       rxu_f2_payload[check_lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = {
@@ -480,98 +572,293 @@ module bkd_rxunpack (
     end
   end
 
-  reg                      rxu_valid_u2;
-  reg                      rxu_raw_u2;
-  reg                      rxu_start_u2;
-  reg                      rxu_crc_ok_u2;
-  reg [              15:0] rxu_hdr_u2;
-  reg [BKD_GROUP_BITS-1:0] rxu_data_u2;
+  // --------------------------------------------------------------------------
+  // CRC compare, one stage after the engines at S = 8
+  // --------------------------------------------------------------------------
+  wire                  rxu_valid_c;
+  wire                  rxu_raw_c;
+  wire                  rxu_start_c;
+  wire                  rxu_pair_c;
+  wire                  rxu_f2_c;
+  wire [     LANES-1:0] rxu_lanes_c;
+  wire [     LANES-1:0] rxu_pds_c;
+  wire                  rxu_resync_c;
+  wire                  rxu_ue_c;
+  wire [          15:0] rxu_ue_hdr_c;
+  wire [  SLOTS*32-1:0] rxu_crc_calc_c;
+  wire [  SLOTS*32-1:0] rxu_crc_sent_c;
+  wire [  SLOTS*16-1:0] rxu_hdr_c;
+  wire [  LANES*16-1:0] rxu_f2_calc_c;
+  wire [  LANES*16-1:0] rxu_f2_sent_c;
+  wire [  LANES*16-1:0] rxu_f2_hdr_c;
+  wire [GROUP_BITS-1:0] rxu_data_c;
+
+  generate
+    if (DEEP != 0) begin : g_check_stage
+      reg                  rxu_ck_valid_q;
+      reg                  rxu_ck_raw_q;
+      reg                  rxu_ck_start_q;
+      reg                  rxu_ck_pair_q;
+      reg                  rxu_ck_f2_q;
+      reg [     LANES-1:0] rxu_ck_lanes_q;
+      reg [     LANES-1:0] rxu_ck_pds_q;
+      reg                  rxu_ck_resync_q;
+      reg                  rxu_ck_ue_q;
+      reg [          15:0] rxu_ck_ue_hdr_q;
+      reg [  SLOTS*32-1:0] rxu_ck_crc_calc_q;
+      reg [  SLOTS*32-1:0] rxu_ck_crc_sent_q;
+      reg [  SLOTS*16-1:0] rxu_ck_hdr_q;
+      reg [  LANES*16-1:0] rxu_ck_f2_calc_q;
+      reg [  LANES*16-1:0] rxu_ck_f2_sent_q;
+      reg [  LANES*16-1:0] rxu_ck_f2_hdr_q;
+      reg [GROUP_BITS-1:0] rxu_ck_data_q;
+
+      always @(posedge lclk or negedge rst_n) begin
+        if (!rst_n) begin
+          rxu_ck_valid_q  <= 1'b0;
+          rxu_ck_raw_q    <= 1'b0;
+          rxu_ck_start_q  <= 1'b0;
+          rxu_ck_pair_q   <= 1'b0;
+          rxu_ck_f2_q     <= 1'b0;
+          rxu_ck_lanes_q  <= {LANES{1'b0}};
+          rxu_ck_pds_q    <= {LANES{1'b0}};
+          rxu_ck_resync_q <= 1'b0;
+          rxu_ck_ue_q     <= 1'b0;
+          rxu_ck_ue_hdr_q <= 16'd0;
+        end else begin
+          rxu_ck_valid_q  <= rxu_run && rxu_valid_u1;
+          rxu_ck_raw_q    <= rxu_raw_u1;
+          rxu_ck_start_q  <= rxu_start_u1;
+          rxu_ck_pair_q   <= rxu_valid_u1 && rxu_pair_u1;
+          rxu_ck_f2_q     <= rxu_f2_u1;
+          rxu_ck_lanes_q  <= rxu_valid_u1 ? rxu_lanes_u1 : {LANES{1'b0}};
+          rxu_ck_pds_q    <= rxu_valid_u1 ? rxu_pds_u1 : {LANES{1'b0}};
+          rxu_ck_resync_q <= rxu_resync_u1;
+          rxu_ck_ue_q     <= rxu_ue_u1;
+          rxu_ck_ue_hdr_q <= rxu_ue_u1 ? rxu_ue_hdr : 16'd0;
+        end
+      end
+
+      always @(posedge lclk) begin
+        if (rxu_valid_u1) begin
+          rxu_ck_crc_calc_q <= rxu_crc_calc;
+          rxu_ck_crc_sent_q <= rxu_crc_sent;
+          rxu_ck_hdr_q      <= rxu_hdr;
+          rxu_ck_f2_calc_q  <= rxu_f2_calc;
+          rxu_ck_f2_sent_q  <= rxu_f2_sent;
+          rxu_ck_f2_hdr_q   <= rxu_f2_hdr;
+          rxu_ck_data_q     <= rxu_f2_u1 ? rxu_f2_payload : rxu_data_u1;
+        end
+      end
+
+      assign rxu_valid_c    = rxu_ck_valid_q;
+      assign rxu_raw_c      = rxu_ck_raw_q;
+      assign rxu_start_c    = rxu_ck_start_q;
+      assign rxu_pair_c     = rxu_ck_pair_q;
+      assign rxu_f2_c       = rxu_ck_f2_q;
+      assign rxu_lanes_c    = rxu_ck_lanes_q;
+      assign rxu_pds_c      = rxu_ck_pds_q;
+      assign rxu_resync_c   = rxu_ck_resync_q;
+      assign rxu_ue_c       = rxu_ck_ue_q;
+      assign rxu_ue_hdr_c   = rxu_ck_ue_hdr_q;
+      assign rxu_crc_calc_c = rxu_ck_crc_calc_q;
+      assign rxu_crc_sent_c = rxu_ck_crc_sent_q;
+      assign rxu_hdr_c      = rxu_ck_hdr_q;
+      assign rxu_f2_calc_c  = rxu_ck_f2_calc_q;
+      assign rxu_f2_sent_c  = rxu_ck_f2_sent_q;
+      assign rxu_f2_hdr_c   = rxu_ck_f2_hdr_q;
+      assign rxu_data_c     = rxu_ck_data_q;
+    end else begin : g_check_direct
+      assign rxu_valid_c    = rxu_valid_u1;
+      assign rxu_raw_c      = rxu_raw_u1;
+      assign rxu_start_c    = rxu_start_u1;
+      assign rxu_pair_c     = rxu_pair_u1;
+      assign rxu_f2_c       = rxu_f2_u1;
+      assign rxu_lanes_c    = rxu_lanes_u1;
+      assign rxu_pds_c      = rxu_pds_u1;
+      assign rxu_resync_c   = rxu_resync_u1;
+      assign rxu_ue_c       = rxu_ue_u1;
+      assign rxu_ue_hdr_c   = rxu_ue_hdr;
+      assign rxu_crc_calc_c = rxu_crc_calc;
+      assign rxu_crc_sent_c = rxu_crc_sent;
+      assign rxu_hdr_c      = rxu_hdr;
+      assign rxu_f2_calc_c  = rxu_f2_calc;
+      assign rxu_f2_sent_c  = rxu_f2_sent;
+      assign rxu_f2_hdr_c   = rxu_f2_hdr;
+      assign rxu_data_c     = rxu_f2_u1 ? rxu_f2_payload : rxu_data_u1;
+    end
+  endgenerate
+
+  reg     [SLOTS-1:0] rxu_crc_good;
+  reg     [LANES-1:0] rxu_f2_crc_good;
+  integer             good_slot;
+  integer             good_lane;
+
+  always @(*) begin
+    for (good_slot = 0; good_slot < SLOTS; good_slot = good_slot + 1) begin
+      rxu_crc_good[good_slot] = rxu_raw_c ||
+          (rxu_crc_calc_c[good_slot*32+:32] == rxu_crc_sent_c[good_slot*32+:32]);
+    end
+    for (good_lane = 0; good_lane < LANES; good_lane = good_lane + 1) begin
+      rxu_f2_crc_good[good_lane] = rxu_lanes_c[good_lane] && !rxu_pds_c[good_lane] &&
+          (rxu_f2_calc_c[good_lane*16+:16] == rxu_f2_sent_c[good_lane*16+:16]);
+    end
+  end
+
+  reg                  rxu_valid_u2;
+  reg                  rxu_raw_u2;
+  reg                  rxu_start_u2;
+  reg                  rxu_pair_u2;
+  reg [     SLOTS-1:0] rxu_crc_ok_u2;
+  reg [  SLOTS*16-1:0] rxu_hdr_u2;
+  reg [GROUP_BITS-1:0] rxu_data_u2;
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       rxu_valid_u2  <= 1'b0;
       rxu_raw_u2    <= 1'b0;
       rxu_start_u2  <= 1'b0;
-      rxu_crc_ok_u2 <= 1'b0;
-      rxu_hdr_u2    <= 16'd0;
+      rxu_pair_u2   <= 1'b0;
+      rxu_crc_ok_u2 <= {SLOTS{1'b0}};
+      rxu_hdr_u2    <= {SLOTS * 16{1'b0}};
     end else begin
-      rxu_valid_u2  <= rxu_run && rxu_valid_u1;
-      rxu_raw_u2    <= rxu_raw_u1;
-      rxu_start_u2  <= rxu_start_u1;
-      rxu_crc_ok_u2 <= rxu_valid_u1 && rxu_crc_good;
-      rxu_hdr_u2    <= rxu_valid_u1 ? rxu_hdr : 16'd0;
+      rxu_valid_u2  <= rxu_run && rxu_valid_c;
+      rxu_raw_u2    <= rxu_raw_c;
+      rxu_start_u2  <= rxu_start_c;
+      rxu_pair_u2   <= rxu_valid_c && rxu_pair_c;
+      rxu_crc_ok_u2 <= {SLOTS{rxu_valid_c}} & rxu_crc_good;
+      rxu_hdr_u2    <= rxu_valid_c ? rxu_hdr_c : {SLOTS * 16{1'b0}};
     end
   end
 
   // Format 2 lanes
-  reg                          rxu_f2_u2;
-  reg [   BKD_GROUP_LANES-1:0] rxu_lanes_u2;
-  reg [   BKD_GROUP_LANES-1:0] rxu_pds_u2;
-  reg [   BKD_GROUP_LANES-1:0] rxu_lane_crc_u2;
-  reg [BKD_GROUP_LANES*16-1:0] rxu_lane_hdr_u2;
-  reg                          rxu_resync_u2;
-  reg                          rxu_ue_u2;
-  reg [                  15:0] rxu_ue_hdr_u2;
+  reg                rxu_f2_u2;
+  reg [   LANES-1:0] rxu_lanes_u2;
+  reg [   LANES-1:0] rxu_pds_u2;
+  reg [   LANES-1:0] rxu_lane_crc_u2;
+  reg [LANES*16-1:0] rxu_lane_hdr_u2;
+  reg                rxu_resync_u2;
+  reg                rxu_ue_u2;
+  reg [        15:0] rxu_ue_hdr_u2;
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       rxu_f2_u2       <= 1'b0;
-      rxu_lanes_u2    <= {BKD_GROUP_LANES{1'b0}};
-      rxu_pds_u2      <= {BKD_GROUP_LANES{1'b0}};
-      rxu_lane_crc_u2 <= {BKD_GROUP_LANES{1'b0}};
-      rxu_lane_hdr_u2 <= {BKD_GROUP_LANES * 16{1'b0}};
+      rxu_lanes_u2    <= {LANES{1'b0}};
+      rxu_pds_u2      <= {LANES{1'b0}};
+      rxu_lane_crc_u2 <= {LANES{1'b0}};
+      rxu_lane_hdr_u2 <= {LANES * 16{1'b0}};
       rxu_resync_u2   <= 1'b0;
       rxu_ue_u2       <= 1'b0;
       rxu_ue_hdr_u2   <= 16'd0;
     end else begin
-      rxu_f2_u2       <= rxu_f2_u1;
-      rxu_lanes_u2    <= rxu_valid_u1 ? rxu_lanes_u1 : {BKD_GROUP_LANES{1'b0}};
-      rxu_pds_u2      <= rxu_valid_u1 ? rxu_pds_u1 : {BKD_GROUP_LANES{1'b0}};
-      rxu_lane_crc_u2 <= rxu_valid_u1 ? rxu_f2_crc_good : {BKD_GROUP_LANES{1'b0}};
-      rxu_lane_hdr_u2 <= rxu_valid_u1 ? rxu_f2_hdr : {BKD_GROUP_LANES * 16{1'b0}};
-      rxu_resync_u2   <= rxu_resync_u1;
-      rxu_ue_u2       <= rxu_ue_u1;
-      rxu_ue_hdr_u2   <= rxu_ue_u1 ? rxu_ue_hdr : 16'd0;
+      rxu_f2_u2       <= rxu_f2_c;
+      rxu_lanes_u2    <= rxu_valid_c ? rxu_lanes_c : {LANES{1'b0}};
+      rxu_pds_u2      <= rxu_valid_c ? rxu_pds_c : {LANES{1'b0}};
+      rxu_lane_crc_u2 <= rxu_valid_c ? rxu_f2_crc_good : {LANES{1'b0}};
+      rxu_lane_hdr_u2 <= rxu_valid_c ? rxu_f2_hdr_c : {LANES * 16{1'b0}};
+      rxu_resync_u2   <= rxu_resync_c;
+      rxu_ue_u2       <= rxu_ue_c;
+      rxu_ue_hdr_u2   <= rxu_ue_c ? rxu_ue_hdr_c : 16'd0;
     end
   end
 
   always @(posedge lclk) begin
-    if (rxu_valid_u1) begin
-      rxu_data_u2 <= rxu_f2_u1 ? rxu_f2_payload : rxu_data_u1;
+    if (rxu_valid_c) begin
+      rxu_data_u2 <= rxu_data_c;
     end
   end
 
   // ==========================================================================
   // u3: drop of all-zero headers and output group
   // ==========================================================================
-  localparam [BKD_GROUP_LANES:0] RAW_ONES = ({(BKD_GROUP_LANES + 1) {1'b1}} << S);
-  localparam [BKD_GROUP_LANES-1:0] RAW_LANES = ~RAW_ONES[BKD_GROUP_LANES-1:0];
+  localparam [LANES:0] RAW_ONES = ({(LANES + 1) {1'b1}} << S);
+  localparam [LANES-1:0] RAW_LANES = ~RAW_ONES[LANES-1:0];
 
-  // Format 2 drops its all-zero headers in u1, before they reach a lane
-  wire rxu_zero_hdr = rxu_valid_u2 && !rxu_raw_u2 && !rxu_f2_u2 && (rxu_hdr_u2 == 16'd0);
+  // Group of the framed formats and of raw beats. Format 2 drops its all-zero
+  // headers in u1, before they reach a lane.
+  wire                  rxu_fr_valid;
+  wire                  rxu_fr_resync;
+  wire [     LANES-1:0] rxu_fr_lanes;
+  wire [     LANES-1:0] rxu_fr_crc_ok;
+  wire [  LANES*16-1:0] rxu_fr_hdr;
+  wire [GROUP_BITS-1:0] rxu_fr_data;
+
+  generate
+    if (SLOTS > 1) begin : g_out_pair
+      // A flit in slot 1 moves to slot 0 when slot 0 is dropped. A dropped
+      // slot 1 behind a kept slot 0 gives its resync with the next cycle,
+      // because a resync is taken ahead of the lanes of its group.
+      localparam [LANES-1:0] SLOT0_LANES = {
+        {LANES - BKD_FLIT_BLOCKS{1'b0}}, {BKD_FLIT_BLOCKS{1'b1}}
+      };
+
+      wire [15:0] hdr0 = rxu_hdr_u2[15:0];
+      wire [15:0] hdr1 = rxu_hdr_u2[31:16];
+      wire        framed = rxu_valid_u2 && !rxu_raw_u2 && !rxu_f2_u2;
+      wire        zero0 = framed && (hdr0 == 16'd0);
+      wire        zero1 = framed && rxu_pair_u2 && (hdr1 == 16'd0);
+      wire        keep1 = rxu_pair_u2 && (hdr1 != 16'd0);
+      wire        both = !zero0 && keep1;
+      reg         resync_due_q;
+
+      always @(posedge lclk or negedge rst_n) begin
+        if (!rst_n) begin
+          resync_due_q <= 1'b0;
+        end else begin
+          resync_due_q <= rxu_run && !zero0 && zero1;
+        end
+      end
+
+      assign rxu_fr_valid = rxu_run && rxu_valid_u2 && (!zero0 || keep1);
+      assign rxu_fr_resync = rxu_start_u2 || (rxu_run && (zero0 || resync_due_q));
+      assign rxu_fr_lanes = rxu_raw_u2 ? RAW_LANES : both ? {LANES{1'b1}} : SLOT0_LANES;
+      assign rxu_fr_crc_ok = {
+        {BKD_FLIT_BLOCKS{rxu_raw_u2 || (both && rxu_crc_ok_u2[1])}},
+        {BKD_FLIT_BLOCKS{zero0 ? rxu_crc_ok_u2[1] : rxu_crc_ok_u2[0]}}
+      };
+      assign rxu_fr_hdr = {
+        {BKD_FLIT_BLOCKS{both ? hdr1 : 16'd0}}, {BKD_FLIT_BLOCKS{zero0 ? hdr1 : hdr0}}
+      };
+      assign rxu_fr_data = {
+        rxu_data_u2[SLOT_BITS+:SLOT_BITS],
+        zero0 ? rxu_data_u2[SLOT_BITS+:SLOT_BITS] : rxu_data_u2[0+:SLOT_BITS]
+      };
+    end else begin : g_out_single
+      wire zero = rxu_valid_u2 && !rxu_raw_u2 && !rxu_f2_u2 && (rxu_hdr_u2 == 16'd0);
+
+      assign rxu_fr_valid  = rxu_run && rxu_valid_u2 && !zero;
+      assign rxu_fr_resync = rxu_start_u2 || (rxu_run && zero);
+      assign rxu_fr_lanes  = rxu_raw_u2 ? RAW_LANES : {LANES{1'b1}};
+      assign rxu_fr_crc_ok = {LANES{rxu_valid_u2 && rxu_crc_ok_u2[0]}};
+      assign rxu_fr_hdr    = {LANES{rxu_hdr_u2}};
+      assign rxu_fr_data   = rxu_data_u2;
+      (* unused *) wire pair_unused = rxu_pair_u2;
+    end
+  endgenerate
 
   // The PDS flags are cleared with a group that dp_run drops in u2, because
   // a flag may only mark a lane that is presented
-  wire rxu_group_u2 = rxu_run && rxu_valid_u2;
+  wire                  rxu_group_u2 = rxu_run && rxu_valid_u2;
 
-  reg rxu_out_valid_u3;
-  reg rxu_out_resync_u3;
-  reg [BKD_GROUP_LANES-1:0] rxu_out_lanes_u3;
-  reg [BKD_GROUP_LANES-1:0] rxu_out_crc_ok_u3;
-  reg [BKD_GROUP_LANES*16-1:0] rxu_out_hdr_u3;
-  reg [BKD_GROUP_LANES-1:0] rxu_out_pds_u3;
-  reg rxu_out_ue_u3;
-  reg [15:0] rxu_out_ue_hdr_u3;
-  reg [BKD_GROUP_BITS-1:0] rxu_out_data_u3;
+  reg                   rxu_out_valid_u3;
+  reg                   rxu_out_resync_u3;
+  reg  [     LANES-1:0] rxu_out_lanes_u3;
+  reg  [     LANES-1:0] rxu_out_crc_ok_u3;
+  reg  [  LANES*16-1:0] rxu_out_hdr_u3;
+  reg  [     LANES-1:0] rxu_out_pds_u3;
+  reg                   rxu_out_ue_u3;
+  reg  [          15:0] rxu_out_ue_hdr_u3;
+  reg  [GROUP_BITS-1:0] rxu_out_data_u3;
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       rxu_out_valid_u3  <= 1'b0;
       rxu_out_resync_u3 <= 1'b0;
-      rxu_out_lanes_u3  <= {BKD_GROUP_LANES{1'b0}};
-      rxu_out_crc_ok_u3 <= {BKD_GROUP_LANES{1'b0}};
-      rxu_out_hdr_u3    <= {BKD_GROUP_LANES * 16{1'b0}};
-      rxu_out_pds_u3    <= {BKD_GROUP_LANES{1'b0}};
+      rxu_out_lanes_u3  <= {LANES{1'b0}};
+      rxu_out_crc_ok_u3 <= {LANES{1'b0}};
+      rxu_out_hdr_u3    <= {LANES * 16{1'b0}};
+      rxu_out_pds_u3    <= {LANES{1'b0}};
       rxu_out_ue_u3     <= 1'b0;
       rxu_out_ue_hdr_u3 <= 16'd0;
     end else if (rxu_f2_u2) begin
@@ -580,16 +867,16 @@ module bkd_rxunpack (
       rxu_out_lanes_u3  <= rxu_lanes_u2;
       rxu_out_crc_ok_u3 <= rxu_lane_crc_u2;
       rxu_out_hdr_u3    <= rxu_lane_hdr_u2;
-      rxu_out_pds_u3    <= rxu_group_u2 ? rxu_pds_u2 : {BKD_GROUP_LANES{1'b0}};
+      rxu_out_pds_u3    <= rxu_group_u2 ? rxu_pds_u2 : {LANES{1'b0}};
       rxu_out_ue_u3     <= rxu_run && rxu_ue_u2;
       rxu_out_ue_hdr_u3 <= (rxu_run && rxu_ue_u2) ? rxu_ue_hdr_u2 : 16'd0;
     end else begin
-      rxu_out_valid_u3  <= rxu_run && rxu_valid_u2 && !rxu_zero_hdr;
-      rxu_out_resync_u3 <= rxu_start_u2 || (rxu_run && rxu_zero_hdr);
-      rxu_out_lanes_u3  <= rxu_raw_u2 ? RAW_LANES : {BKD_GROUP_LANES{1'b1}};
-      rxu_out_crc_ok_u3 <= {BKD_GROUP_LANES{rxu_valid_u2 && rxu_crc_ok_u2}};
-      rxu_out_hdr_u3    <= {BKD_GROUP_LANES{rxu_hdr_u2}};
-      rxu_out_pds_u3    <= {BKD_GROUP_LANES{1'b0}};
+      rxu_out_valid_u3  <= rxu_fr_valid;
+      rxu_out_resync_u3 <= rxu_fr_resync;
+      rxu_out_lanes_u3  <= rxu_fr_lanes;
+      rxu_out_crc_ok_u3 <= rxu_fr_crc_ok;
+      rxu_out_hdr_u3    <= rxu_fr_hdr;
+      rxu_out_pds_u3    <= {LANES{1'b0}};
       rxu_out_ue_u3     <= 1'b0;
       rxu_out_ue_hdr_u3 <= 16'd0;
     end
@@ -597,7 +884,7 @@ module bkd_rxunpack (
 
   always @(posedge lclk) begin
     if (rxu_valid_u2) begin
-      rxu_out_data_u3 <= rxu_data_u2;
+      rxu_out_data_u3 <= rxu_f2_u2 ? rxu_data_u2 : rxu_fr_data;
     end
   end
 

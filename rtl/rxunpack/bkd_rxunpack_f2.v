@@ -28,6 +28,7 @@ module bkd_rxunpack_f2 (
 
   localparam integer S = RDI_BYTES / 64;
   localparam integer HDR_B1 = 8;
+  localparam integer COUNT_W = (S > 4) ? 4 : 3;
 
   input wire lclk;
   input wire rst_n;
@@ -35,7 +36,7 @@ module bkd_rxunpack_f2 (
   input wire retry;
   input wire take;
   input wire [S*BKD_BLOCK_BITS-1:0] blocks;
-  input wire [2:0] data_count;
+  input wire [COUNT_W-1:0] data_count;
   output wire f2_valid;
   output wire [S*BKD_LANE_BITS-1:0] f2_flits;
   output wire [S-1:0] f2_lanes;
@@ -287,10 +288,14 @@ module bkd_rxunpack_f2 (
   // The choice is made from the beat's data alone. beat, which carries run
   // and reaches several hundred loads, gates only the outputs and the
   // register enables, so it stays off the grid and fill arithmetic.
-  wire beat = take && (data_count != 3'd0);
-  wire one_lane = (data_count == 3'd1);
-  wire two_lanes = (data_count == 3'd2);
-  wire many_lanes = (data_count >= 3'd2);
+  localparam [COUNT_W-1:0] ONE = 1;
+  localparam [COUNT_W-1:0] TWO = 2;
+  localparam [COUNT_W-1:0] THREE = 3;
+
+  wire beat = take && (data_count != {COUNT_W{1'b0}});
+  wire one_lane = (data_count == ONE);
+  wire two_lanes = (data_count == TWO);
+  wire many_lanes = (data_count >= TWO);
 
   // The held first block of the last beat, as the pending candidate or as
   // the second candidate behind it
@@ -312,7 +317,7 @@ module bkd_rxunpack_f2 (
 
   // Candidate at the first data lane, tested once nothing older is left
   wire fresh_open = !aligned_q && (!pending_q || (pending_failed && !second_pass));
-  wire fresh_confirm = fresh_open && fresh_pass && (data_count >= 3'd3) && follow_ok[2];
+  wire fresh_confirm = fresh_open && fresh_pass && (data_count >= THREE) && follow_ok[2];
   wire fresh_wait_full = fresh_open && fresh_pass && two_lanes;
   wire fresh_wait = fresh_open && one_lane && first_header_set;
   wire fresh_checked = fresh_open && many_lanes && first_header_set;
@@ -355,15 +360,27 @@ module bkd_rxunpack_f2 (
   // Kept apart from the grid's fill counts, which synthesis would otherwise
   // merge with this subtract behind the late choice of grid
   (* keep *)
-  wire [2:0] fill_left_down = (fill_left_q > data_count) ? fill_left_q - data_count : 3'd0;
-  reg aligned_next;
-  reg pending_next;
-  reg follow_held_next;
-  reg second_next;
+  wire [2:0] fill_left_down;
+
+  generate
+    if (COUNT_W > 3) begin : g_count_wide
+      wire [COUNT_W-1:0] fill_left_wide = {1'b0, fill_left_q};
+      wire [COUNT_W-1:0] fill_left_less = fill_left_wide - data_count;
+      assign fill_left_down = (fill_left_wide > data_count) ? fill_left_less[2:0] : 3'd0;
+      (* unused *) wire fill_left_unused = fill_left_less[COUNT_W-1];
+    end else begin : g_count_narrow
+      assign fill_left_down = (fill_left_q > data_count) ? fill_left_q - data_count : 3'd0;
+    end
+  endgenerate
+
+  reg                    aligned_next;
+  reg                    pending_next;
+  reg                    follow_held_next;
+  reg                    second_next;
   reg [RESIDUE_BITS-1:0] residue_next;
-  reg [5:0] residue_len_next;
-  reg [2:0] fill_left_next;
-  reg armed_next;
+  reg [             5:0] residue_len_next;
+  reg [             2:0] fill_left_next;
+  reg                    armed_next;
 
   always @(*) begin
     aligned_next     = 1'b0;

@@ -33,9 +33,14 @@ module bkd_rxunpack_grid (
   localparam integer RESIDUE_BITS = RESIDUE_DW * DW;
   localparam integer SPAN_DW = BLOCK_DW * (S + 2);
   localparam integer SPAN_BITS = SPAN_DW * DW;
+  localparam integer COUNT_W = (S > 4) ? 4 : 3;
+  localparam integer LEN_W = (S > 4) ? 8 : 7;
 
-  // Dwords taken by 0 to 4 whole flits
-  localparam [34:0] USED_DW = {7'd68, 7'd51, 7'd34, 7'd17, 7'd0};
+  // Fill blocks after a PDS header, by the data block phase of the header
+  localparam [COUNT_W-1:0] FILL_PHASE0 = 3;
+  localparam [COUNT_W-1:0] FILL_PHASE1 = 2;
+  localparam [COUNT_W-1:0] FILL_PHASE2 = 5;
+  localparam [COUNT_W-1:0] FILL_PHASE3 = 4;
 
   input wire retry;
   input wire [1:0] phase;
@@ -43,7 +48,7 @@ module bkd_rxunpack_grid (
   input wire [5:0] residue_len;
   input wire [5:0] residue_words;
   input wire [S*BKD_BLOCK_BITS-1:0] blocks;
-  input wire [2:0] data_count;
+  input wire [COUNT_W-1:0] data_count;
   output reg [S*BKD_LANE_BITS-1:0] flits;
   output reg [S-1:0] lanes;
   output reg [S-1:0] pds;
@@ -71,7 +76,7 @@ module bkd_rxunpack_grid (
   wire [SPAN_BITS-1:0] span_data = {{RESIDUE_BITS{1'b0}}, blocks};
   wire [SPAN_BITS-1:0] span = (span_data << shift_bits) |
       {{S * BKD_BLOCK_BITS{1'b0}}, residue_kept};
-  wire [6:0] span_len = {1'b0, residue_words} + {data_count, 4'b0000};
+  wire [LEN_W-1:0] span_len = {{LEN_W - 6{1'b0}}, residue_words} + {data_count, 4'b0000};
 
   // Dwords holding any set bit, for the fill check
   reg [SPAN_DW-1:0] dword_set;
@@ -99,11 +104,11 @@ module bkd_rxunpack_grid (
   generate
     for (flit = 0; flit < S; flit = flit + 1) begin : g_flit
       localparam integer FLIT_START_DW = FLIT_DW * flit;
-      localparam [6:0] FLIT_START = FLIT_START_DW[6:0];
+      localparam [LEN_W-1:0] FLIT_START = FLIT_START_DW[LEN_W-1:0];
       localparam integer FLIT_END_DW = FLIT_DW * (flit + 1);
-      localparam [6:0] FLIT_END = FLIT_END_DW[6:0];
+      localparam [LEN_W-1:0] FLIT_END = FLIT_END_DW[LEN_W-1:0];
       localparam integer FLIT_BACK_DW = FLIT_START_DW + BLOCK_DW;
-      localparam [6:0] FLIT_BACK = FLIT_BACK_DW[6:0];
+      localparam [LEN_W-1:0] FLIT_BACK = FLIT_BACK_DW[LEN_W-1:0];
       localparam [SPAN_DW-1:0] AFTER_HEADER = {SPAN_DW{1'b1}} << (FLIT_DW * flit + 1);
 
       wire [15:0] header = span[flit*BKD_LANE_BITS+:16];
@@ -128,31 +133,37 @@ module bkd_rxunpack_grid (
 
       // Blocks of fill still to come after this beat. A header held from
       // two blocks back is only met while realigned flits are backlogged.
-      wire in_residue = (FLIT_START < {1'b0, residue_words});
-      wire two_back = (FLIT_BACK < {1'b0, residue_words});
-      wire [6:0] offset = FLIT_START - {1'b0, residue_words};
-      wire [2:0] header_block = offset[6:4];
+      wire in_residue = (FLIT_START < {{LEN_W - 6{1'b0}}, residue_words});
+      wire two_back = (FLIT_BACK < {{LEN_W - 6{1'b0}}, residue_words});
+      wire [LEN_W-1:0] offset = FLIT_START - {{LEN_W - 6{1'b0}}, residue_words};
+      wire [COUNT_W-1:0] header_block = offset[COUNT_W+3:4];
       wire [1:0] header_phase = two_back ? phase - 2'd2 : in_residue ? phase - 2'd1 :
           phase + header_block[1:0];
-      wire [2:0] blocks_after = two_back ? data_count + 3'd1 : in_residue ? data_count :
-          data_count - 3'd1 - header_block;
-      reg [2:0] fill_blocks;
+      wire [COUNT_W-1:0] blocks_after = two_back ? data_count + 1'b1 : in_residue ? data_count :
+          data_count - 1'b1 - header_block;
+      reg [COUNT_W-1:0] fill_blocks;
 
       always @(*) begin
         case (header_phase)
-          2'd0:    fill_blocks = 3'd3;
-          2'd1:    fill_blocks = 3'd2;
-          2'd2:    fill_blocks = 3'd5;
-          default: fill_blocks = 3'd4;
+          2'd0:    fill_blocks = FILL_PHASE0;
+          2'd1:    fill_blocks = FILL_PHASE1;
+          2'd2:    fill_blocks = FILL_PHASE2;
+          default: fill_blocks = FILL_PHASE3;
         endcase
       end
 
       // Kept as a net of its own so that synthesis cannot share one subtract
       // among the flits behind the late PDS select
       (* keep *)
-      wire [2:0] fill_count = (fill_blocks > blocks_after) ? fill_blocks - blocks_after : 3'd0;
+      wire [COUNT_W-1:0] fill_count = (fill_blocks > blocks_after) ? fill_blocks - blocks_after :
+          {COUNT_W{1'b0}};
 
-      assign fill_here[flit*3+:3] = fill_count;
+      assign fill_here[flit*3+:3] = fill_count[2:0];
+
+      // A fill count never exceeds five blocks
+      if (COUNT_W > 3) begin : g_fill_top
+        (* unused *) wire fill_top_unused = fill_count[COUNT_W-1];
+      end
       (* unused *) wire flit_unused = ^offset[3:0];
     end
   endgenerate
@@ -205,16 +216,16 @@ module bkd_rxunpack_grid (
   endgenerate
 
   reg     [RESIDUE_BITS-1:0] residue_pick;
-  reg     [             6:0] residue_len_pick;
+  reg     [       LEN_W-1:0] residue_len_pick;
   integer                    done;
 
   always @(*) begin
     residue_pick     = {RESIDUE_BITS{1'b0}};
-    residue_len_pick = 7'd0;
+    residue_len_pick = {LEN_W{1'b0}};
     for (done = 0; done <= S; done = done + 1) begin
       if (residue_at[done]) begin
         residue_pick     = residue_pick | span_padded[done*BKD_LANE_BITS+:RESIDUE_BITS];
-        residue_len_pick = residue_len_pick | (span_len - USED_DW[done*7+:7]);
+        residue_len_pick = residue_len_pick | (span_len - done[LEN_W-1:0] * FLIT_DW[LEN_W-1:0]);
       end
     end
   end
@@ -224,6 +235,6 @@ module bkd_rxunpack_grid (
     residue_len_next = stop_before[S] ? 6'd0 : residue_len_pick[5:0];
   end
 
-  (* unused *) wire residue_len_unused = residue_len_pick[6];
+  (* unused *) wire residue_len_unused = ^residue_len_pick[LEN_W-1:6];
 
 endmodule

@@ -1,5 +1,5 @@
 // ============================================================================
-// bkd_rxunpack_tb.sv : Format 2 unpacker unit testbench
+// bkd_rxunpack_tb.sv : unpacker unit testbench
 // ============================================================================
 
 module bkd_rxunpack_tb #(
@@ -11,58 +11,65 @@ module bkd_rxunpack_tb #(
   localparam int S = RDI_BYTES / 64;
   localparam int W = RDI_BYTES * 8;
   localparam int FLIT_BYTES = 68;
+  localparam int LANES = (S > BKD_GROUP_LANES) ? S : BKD_GROUP_LANES;
+  localparam int SLOTS = LANES / 4;
+
+  // Cycles from the u0 register to the output register
+  localparam int DEPTH = (S > 4) ? 5 : 3;
 
   typedef byte unsigned bytes_t[$];
 
   // ==========================================================================
   // Knobs
   // ==========================================================================
-  string                          name;
-  int                             retry;
-  int                             parity_n;
-  int                             slot_start;
-  int                             window;
-  int                             beats_min;
-  int                             sessions;
-  int                             gap_pct;
-  int                             pds_flip2_pct;
-  int                             pds_flip3_pct;
-  int                             false_pds_pct;
-  int                             crc_err_pct;
-  int                             first_err_pct;
-  int                             first_hdr_pct;
-  int                             fill_err_pct;
-  int                             fill_flit_pct;
-  int                             fill_flits;
-  int                             rule_errors;
-  int                             follow_err_pct;
-  int                             follow_hdr_pct;
-  int                             lone_pct;
-  int                             decoy_pct;
+  string                 name;
+  int                    format;
+  int                    zero_pct;
+  int                    retry;
+  int                    parity_n;
+  int                    slot_start;
+  int                    window;
+  int                    beats_min;
+  int                    sessions;
+  int                    gap_pct;
+  int                    pds_flip2_pct;
+  int                    pds_flip3_pct;
+  int                    false_pds_pct;
+  int                    crc_err_pct;
+  int                    first_err_pct;
+  int                    first_hdr_pct;
+  int                    fill_err_pct;
+  int                    fill_flit_pct;
+  int                    fill_flits;
+  int                    rule_errors;
+  int                    follow_err_pct;
+  int                    follow_hdr_pct;
+  int                    lone_pct;
+  int                    decoy_pct;
 
   // ==========================================================================
   // Design under test
   // ==========================================================================
-  logic                           lclk;
-  logic                           rst_n;
-  logic  [                   2:0] cfg_fmt;
-  logic                           cfg_retry;
-  logic                           cfg_run;
-  logic                           dp_start;
-  logic                           rdi_pl_valid;
-  logic  [                 W-1:0] rdi_pl_data;
-  logic                           rxu_beat_valid_u0;
-  logic  [                 W-1:0] rxu_beat_data_u0;
-  logic  [                 S-1:0] par_rx_mask;
-  logic                           rxu_valid_u3;
-  logic  [   BKD_GROUP_LANES-1:0] rxu_lanes_u3;
-  logic  [    BKD_GROUP_BITS-1:0] rxu_data_u3;
-  logic  [16*BKD_GROUP_LANES-1:0] rxu_hdr_u3;
-  logic  [   BKD_GROUP_LANES-1:0] rxu_crc_ok_u3;
-  logic                           rxu_resync_u3;
-  logic  [   BKD_GROUP_LANES-1:0] rxu_pds_u3;
-  logic                           rxu_ue_realign;
-  logic  [                  15:0] rxu_ue_hdr_u3;
+  logic                  lclk;
+  logic                  rst_n;
+  logic  [          2:0] cfg_fmt;
+  logic                  cfg_retry;
+  logic                  cfg_run;
+  logic                  dp_start;
+  logic                  rdi_pl_valid;
+  logic  [        W-1:0] rdi_pl_data;
+  logic                  rxu_beat_valid_u0;
+  logic  [        W-1:0] rxu_beat_data_u0;
+  logic  [        S-1:0] par_rx_mask;
+  logic                  rxu_valid_u3;
+  logic  [    LANES-1:0] rxu_lanes_u3;
+  logic  [LANES*512-1:0] rxu_data_u3;
+  logic  [ 16*LANES-1:0] rxu_hdr_u3;
+  logic  [    LANES-1:0] rxu_crc_ok_u3;
+  logic                  rxu_resync_u3;
+  logic  [    LANES-1:0] rxu_pds_u3;
+  logic                  rxu_ue_realign;
+  logic  [         15:0] rxu_ue_hdr_u3;
 
   bkd_rxunpack #(
       .RDI_BYTES(RDI_BYTES)
@@ -511,6 +518,95 @@ module bkd_rxunpack_tb #(
     this_session++;
   endfunction
 
+
+  // ==========================================================================
+  // 256-byte formats
+  // ==========================================================================
+  function automatic int header_offset();
+    return (format == 3) ? BKD_HDR_OFS_F3 : BKD_HDR_OFS_OTHER;
+  endfunction
+
+  // CRC0 and CRC1 as the format places them
+  function automatic void framed_crcs(input bytes_t flit, output logic [15:0] crc0,
+                                      output logic [15:0] crc1, output int crc0_at,
+                                      output int crc1_at);
+    if (format == 3 || format == 4) begin
+      crc0    = crc_of(flit[0:127]);
+      crc1    = crc_of(flit[128:241]);
+      crc0_at = BKD_F34_CRC0_OFS;
+      crc1_at = BKD_F34_CRC1_OFS;
+    end else begin
+      crc0    = crc_of(flit[0:125]);
+      crc1    = crc_of(flit[128:253]);
+      crc0_at = BKD_F56_CRC0_OFS;
+      crc1_at = BKD_F56_CRC1_OFS;
+    end
+  endfunction
+
+  function automatic bytes_t make_framed_flit(input bit zero_header, input bit corrupt_crc);
+    bytes_t        flit;
+    logic   [15:0] crc0;
+    logic   [15:0] crc1;
+    int            crc0_at;
+    int            crc1_at;
+    int            header_at;
+    int            bit_index;
+    flit = {};
+    repeat (256) flit.push_back(($urandom_range(9) == 0) ? 8'h00 : 8'($urandom));
+    header_at = header_offset();
+    if (zero_header) begin
+      flit[header_at]   = 8'h00;
+      flit[header_at+1] = 8'h00;
+    end else if (flit[header_at] == 8'h00 && flit[header_at+1] == 8'h00) begin
+      flit[header_at] = 8'h01;
+    end
+    framed_crcs(flit, crc0, crc1, crc0_at, crc1_at);
+    flit[crc0_at]   = crc0[7:0];
+    flit[crc0_at+1] = crc0[15:8];
+    flit[crc1_at]   = crc1[7:0];
+    flit[crc1_at+1] = crc1[15:8];
+    // Bytes 2 to 125 lie in the first message of every format
+    if (corrupt_crc) begin
+      bit_index                      = $urandom_range(2 * 8, 126 * 8 - 1);
+      flit[bit_index/8][bit_index%8] = ~flit[bit_index/8][bit_index%8];
+    end
+    return flit;
+  endfunction
+
+  function automatic bit framed_good(input bytes_t flit);
+    logic [15:0] crc0;
+    logic [15:0] crc1;
+    int          crc0_at;
+    int          crc1_at;
+    framed_crcs(flit, crc0, crc1, crc0_at, crc1_at);
+    return (crc0 == {flit[crc0_at+1], flit[crc0_at]}) && (crc1 == {flit[crc1_at+1], flit[crc1_at]});
+  endfunction
+
+  // One session of back-to-back flits, ended by noise blocks up to the end
+  // of the last beat, which the reference cuts into flits like any others
+  function automatic void build_framed_session();
+    bytes_t flit;
+    bytes_t noise;
+    build_beat  = '0;
+    build_slot  = 0;
+    build_index = 0;
+    data_pos    = 0;
+    pending     = {};
+    session_first.push_back(beat_data.size());
+    while (build_index < beats_min) begin
+      flit = make_framed_flit($urandom_range(99) < zero_pct, $urandom_range(99) < crc_err_pct);
+      foreach (flit[byte_index]) pending.push_back(flit[byte_index]);
+      drain();
+    end
+    while (build_slot != 0) begin
+      noise = {};
+      repeat (64) noise.push_back(8'($urandom));
+      if (parity_slot(build_index, build_slot)) skip_parity();
+      else place_block(noise);
+    end
+    this_session++;
+  endfunction
+
   // ==========================================================================
   // Reference receiver
   // ==========================================================================
@@ -734,27 +830,27 @@ module bkd_rxunpack_tb #(
     end
   endfunction
 
+
   // ==========================================================================
   // Drive and compare
   // ==========================================================================
-  int     drive_index;
-  int     index_u0 = -1;
-  int     index_u1 = -1;
-  int     index_u2 = -1;
-  int     index_u3 = -1;
-  logic   start_u1;
-  logic   start_u2;
-  logic   start_u3;
-  longint mask_beat;
-  int     errors;
-  int     lanes_seen;
-  int     pds_seen;
-  int     resync_seen;
-  int     ue_seen;
-  int     ue_rank_seen    [3];
-  int     ue_several_seen;
-  int     crc_bad_seen;
-  int     realign_seen;
+  int                 drive_index;
+  int                 index_u0 = -1;
+  int                 index_pipe        [DEPTH] = '{default: -1};
+  int                 index_out;
+  logic   [DEPTH-1:0] start_pipe = '0;
+  logic               start_out;
+  bit                 resync_due = 1'b0;
+  longint             mask_beat;
+  int                 errors;
+  int                 lanes_seen;
+  int                 pds_seen;
+  int                 resync_seen;
+  int                 ue_seen;
+  int                 ue_rank_seen      [    3];
+  int                 ue_several_seen;
+  int                 crc_bad_seen;
+  int                 realign_seen;
 
   always_comb begin
     par_rx_mask = '0;
@@ -762,13 +858,10 @@ module bkd_rxunpack_tb #(
   end
 
   always_ff @(posedge lclk) begin
-    index_u0 <= (cfg_run && rdi_pl_valid) ? drive_index : -1;
-    index_u1 <= index_u0;
-    index_u2 <= index_u1;
-    index_u3 <= index_u2;
-    start_u1 <= dp_start;
-    start_u2 <= start_u1;
-    start_u3 <= start_u2;
+    index_u0      <= (cfg_run && rdi_pl_valid) ? drive_index : -1;
+    index_pipe[0] <= index_u0;
+    for (int stage = 1; stage < DEPTH; stage++) index_pipe[stage] <= index_pipe[stage-1];
+    start_pipe <= {start_pipe[DEPTH-2:0], dp_start};
     if (!cfg_run) mask_beat <= 0;
     else if (rxu_beat_valid_u0) mask_beat <= mask_beat + 1;
   end
@@ -778,36 +871,40 @@ module bkd_rxunpack_tb #(
     if (errors <= 20) $display("ERROR %0t: %s", $time, text);
   endtask
 
+  assign index_out = index_pipe[DEPTH-1];
+  assign start_out = start_pipe[DEPTH-1];
+
   always @(posedge lclk) begin
-    if (rst_n) check_outputs();
+    if (rst_n && format == 2) check_outputs();
+    if (rst_n && format != 2) check_framed();
   end
 
   task automatic check_outputs();
     int    count;
     bit    last_realign;
     lane_t lane;
-    if (index_u3 < 0) begin
+    if (index_out < 0) begin
       if (rxu_valid_u3) fail("group without a beat");
       if (rxu_ue_realign) fail("realignment error without a beat");
       if (rxu_ue_hdr_u3 != 16'd0) fail($sformatf("error header %h without a beat", rxu_ue_hdr_u3));
-      if (rxu_resync_u3 != start_u3)
-        fail($sformatf("resync %0b, start %0b", rxu_resync_u3, start_u3));
+      if (rxu_resync_u3 != start_out)
+        fail($sformatf("resync %0b, start %0b", rxu_resync_u3, start_out));
       return;
     end
-    count = expect_lanes[index_u3].size();
+    count = expect_lanes[index_out].size();
     if (rxu_valid_u3 != (count != 0)) begin
-      fail($sformatf("beat %0d: valid %0b, expected %0d lanes", index_u3, rxu_valid_u3, count));
+      fail($sformatf("beat %0d: valid %0b, expected %0d lanes", index_out, rxu_valid_u3, count));
     end
-    if (rxu_valid_u3 && rxu_lanes_u3 != BKD_GROUP_LANES'((1 << count) - 1)) begin
-      fail($sformatf("beat %0d: lanes %b, expected %0d", index_u3, rxu_lanes_u3, count));
+    if (rxu_valid_u3 && rxu_lanes_u3 != LANES'((1 << count) - 1)) begin
+      fail($sformatf("beat %0d: lanes %b, expected %0d", index_out, rxu_lanes_u3, count));
     end
     if (rxu_valid_u3) begin
-      for (int index = 0; index < count && index < BKD_GROUP_LANES; index++) begin
-        lane = expect_lanes[index_u3][index];
+      for (int index = 0; index < count && index < LANES; index++) begin
+        lane = expect_lanes[index_out][index];
         if (rxu_hdr_u3[index*16+:16] != lane.header) begin
           fail($sformatf(
                "beat %0d lane %0d: header %h, expected %h",
-               index_u3,
+               index_out,
                index,
                rxu_hdr_u3[index*16+:16],
                lane.header
@@ -816,7 +913,7 @@ module bkd_rxunpack_tb #(
         if (rxu_pds_u3[index] != lane.pds) begin
           fail($sformatf(
                "beat %0d lane %0d: pds %0b, expected %0b",
-               index_u3,
+               index_out,
                index,
                rxu_pds_u3[index],
                lane.pds
@@ -825,14 +922,14 @@ module bkd_rxunpack_tb #(
         if (!lane.pds && rxu_crc_ok_u3[index] != lane.crc_ok) begin
           fail($sformatf(
                "beat %0d lane %0d: crc_ok %0b, expected %0b",
-               index_u3,
+               index_out,
                index,
                rxu_crc_ok_u3[index],
                lane.crc_ok
                ));
         end
         if (!lane.pds && rxu_data_u3[index*512+:512] != lane.payload) begin
-          fail($sformatf("beat %0d lane %0d: payload differs", index_u3, index));
+          fail($sformatf("beat %0d lane %0d: payload differs", index_out, index));
         end
         lanes_seen++;
         if (lane.pds) pds_seen++;
@@ -840,35 +937,181 @@ module bkd_rxunpack_tb #(
       end
       if (rxu_pds_u3 & ~rxu_lanes_u3) fail("pds flag outside the lanes");
     end
-    if (rxu_resync_u3 != (expect_resync[index_u3] || start_u3)) begin
+    if (rxu_resync_u3 != (expect_resync[index_out] || start_out)) begin
       fail($sformatf(
-           "beat %0d: resync %0b, expected %0b", index_u3, rxu_resync_u3, expect_resync[index_u3]));
-    end
-    if (rxu_ue_realign != expect_ue[index_u3]) begin
-      fail($sformatf(
-           "beat %0d: realignment error %0b, expected %0b",
-           index_u3,
-           rxu_ue_realign,
-           expect_ue[index_u3]
+           "beat %0d: resync %0b, expected %0b", index_out, rxu_resync_u3, expect_resync[index_out]
            ));
     end
-    if (rxu_ue_realign && expect_ue[index_u3]) begin
-      if (rxu_ue_hdr_u3 != expect_ue_hdr[index_u3]) begin
+    if (rxu_ue_realign != expect_ue[index_out]) begin
+      fail($sformatf(
+           "beat %0d: realignment error %0b, expected %0b",
+           index_out,
+           rxu_ue_realign,
+           expect_ue[index_out]
+           ));
+    end
+    if (rxu_ue_realign && expect_ue[index_out]) begin
+      if (rxu_ue_hdr_u3 != expect_ue_hdr[index_out]) begin
         fail($sformatf(
              "beat %0d: error header %h, expected %h (rank %0d)",
-             index_u3,
+             index_out,
              rxu_ue_hdr_u3,
-             expect_ue_hdr[index_u3],
-             expect_ue_rank[index_u3]
+             expect_ue_hdr[index_out],
+             expect_ue_rank[index_out]
              ));
       end
-      ue_rank_seen[expect_ue_rank[index_u3]]++;
-      if ($countones(expect_ue_causes[index_u3]) > 1) ue_several_seen++;
+      ue_rank_seen[expect_ue_rank[index_out]]++;
+      if ($countones(expect_ue_causes[index_out]) > 1) ue_several_seen++;
     end else if (rxu_ue_hdr_u3 != 16'd0) begin
-      fail($sformatf("beat %0d: error header %h without an error", index_u3, rxu_ue_hdr_u3));
+      fail($sformatf("beat %0d: error header %h without an error", index_out, rxu_ue_hdr_u3));
     end
     if (rxu_resync_u3) resync_seen++;
     if (rxu_ue_realign) ue_seen++;
+  endtask
+
+  // ==========================================================================
+  // Reference receiver, 256-byte formats
+  // ==========================================================================
+  // Flits are cut from the data slots of each session every 256 bytes and
+  // come with the beat that completes them. A flit with an all-zero header is
+  // dropped with a resync. At S = 8 a dropped second flit behind a kept first
+  // one gives its resync with the next cycle, and a kept second flit behind a
+  // dropped first one moves to slot 0.
+  typedef struct {
+    bit [15:0]   header;
+    bit          crc_ok;
+    bit [2047:0] data;
+  } flit_t;
+
+  flit_t expect_flits [int] [$];
+  bit    expect_late  [int];
+  int    framed_moved;
+  int    framed_late;
+
+  function automatic void reference_framed();
+    bytes_t        held;
+    bytes_t        data;
+    bytes_t        flit;
+    flit_t         entry;
+    int            done;
+    bit            first_zero;
+    logic   [15:0] header;
+    int            header_at;
+
+    header_at = header_offset();
+    for (int beat = 0; beat < beat_data.size(); beat++) begin
+      expect_flits[beat]  = {};
+      expect_resync[beat] = 1'b0;
+      expect_late[beat]   = 1'b0;
+    end
+    for (int beat = 0; beat < beat_data.size(); beat++) begin
+      if (session_first.size() != 0 && beat == session_first[0]) begin
+        void'(session_first.pop_front());
+        held = {};
+      end
+      data       = beat_bytes(beat);
+      held       = {held, data};
+      done       = 0;
+      first_zero = 1'b0;
+      while (held.size() >= 256) begin
+        flit = held[0:255];
+        repeat (256) void'(held.pop_front());
+        header = {flit[header_at+1], flit[header_at]};
+        if (header == 16'd0) begin
+          if (done == 0 || first_zero) begin
+            expect_resync[beat] = 1'b1;
+          end else begin
+            expect_late[beat] = 1'b1;
+            framed_late++;
+          end
+          if (done == 0) first_zero = 1'b1;
+        end else begin
+          entry.header = header;
+          entry.crc_ok = framed_good(flit);
+          for (int index = 0; index < 256; index++) entry.data[index*8+:8] = flit[index];
+          if (first_zero) framed_moved++;
+          expect_flits[beat].push_back(entry);
+        end
+        done++;
+      end
+      if (done > SLOTS) begin
+        $display("ERROR: beat %0d completes %0d flits", beat, done);
+        rule_errors++;
+      end
+    end
+  endfunction
+
+  int framed_flits_seen;
+  int framed_pairs_seen;
+
+  task automatic check_framed();
+    int                count;
+    bit                resync_expected;
+    logic  [LANES-1:0] lanes_expected;
+    flit_t             entry;
+    int                lane;
+    resync_expected = start_out || resync_due;
+    resync_due      = 1'b0;
+    if (index_out >= 0) begin
+      resync_expected = resync_expected || expect_resync[index_out];
+      resync_due      = expect_late[index_out];
+    end
+    if (rxu_resync_u3 != resync_expected) begin
+      fail($sformatf("beat %0d: resync %0b, expected %0b", index_out, rxu_resync_u3, resync_expected
+           ));
+    end
+    if (rxu_resync_u3) resync_seen++;
+    if (rxu_ue_realign || rxu_ue_hdr_u3 != 16'd0 || rxu_pds_u3 != '0) begin
+      fail("realignment output outside Format 2");
+    end
+    if (index_out < 0) begin
+      if (rxu_valid_u3) fail("group without a beat");
+      return;
+    end
+    count = expect_flits[index_out].size();
+    if (rxu_valid_u3 != (count != 0)) begin
+      fail($sformatf("beat %0d: valid %0b, expected %0d flits", index_out, rxu_valid_u3, count));
+    end
+    if (!rxu_valid_u3) return;
+    lanes_expected = (count == 2) ? '1 : LANES'(4'b1111);
+    if (rxu_lanes_u3 != lanes_expected) begin
+      fail($sformatf("beat %0d: lanes %b, expected %b", index_out, rxu_lanes_u3, lanes_expected));
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int block = 0; block < 4; block++) begin
+        lane = slot * 4 + block;
+        if (slot < count) begin
+          entry = expect_flits[index_out][slot];
+          if (rxu_hdr_u3[lane*16+:16] != entry.header) begin
+            fail($sformatf(
+                 "beat %0d lane %0d: header %h, expected %h",
+                 index_out,
+                 lane,
+                 rxu_hdr_u3[lane*16+:16],
+                 entry.header
+                 ));
+          end
+          if (rxu_crc_ok_u3[lane] != entry.crc_ok) begin
+            fail($sformatf(
+                 "beat %0d lane %0d: crc_ok %0b, expected %0b",
+                 index_out,
+                 lane,
+                 rxu_crc_ok_u3[lane],
+                 entry.crc_ok
+                 ));
+          end
+          if (rxu_data_u3[lane*512+:512] != entry.data[block*512+:512]) begin
+            fail($sformatf("beat %0d lane %0d: data differs", index_out, lane));
+          end
+        end else if (rxu_hdr_u3[lane*16+:16] != 16'd0 || rxu_crc_ok_u3[lane]) begin
+          fail($sformatf(
+               "beat %0d lane %0d: header or CRC result outside the flits", index_out, lane));
+        end
+      end
+      if (slot < count && !expect_flits[index_out][slot].crc_ok) crc_bad_seen++;
+    end
+    framed_flits_seen += count;
+    if (count == 2) framed_pairs_seen++;
   endtask
 
   // ==========================================================================
@@ -881,6 +1124,8 @@ module bkd_rxunpack_tb #(
     int decoy_taken;
 
     if (!$value$plusargs("NAME=%s", name)) name = "rxunpack";
+    if (!$value$plusargs("FORMAT=%d", format)) format = 2;
+    if (!$value$plusargs("ZERO_PCT=%d", zero_pct)) zero_pct = 8;
     if (!$value$plusargs("RETRY=%d", retry)) retry = 1;
     if (!$value$plusargs("PARITY_N=%d", parity_n)) parity_n = 0;
     if (!$value$plusargs("SLOT_START=%d", slot_start)) slot_start = 0;
@@ -904,68 +1149,74 @@ module bkd_rxunpack_tb #(
     this_session = 0;
     rule_errors  = 0;
     fill_flits   = 0;
-    repeat (sessions) build_session();
-    reference();
-    errors        = rule_errors;
+    if (format != 2) begin
+      repeat (sessions) build_framed_session();
+      reference_framed();
+      errors = rule_errors;
+    end else begin
+      repeat (sessions) build_session();
+      reference();
+      errors        = rule_errors;
 
-    // Every run that starts with a good flit after a PDS or implicit PDS
-    // that the receiver sees is a realignment point
-    intent_missed = 0;
-    parity_beats  = 0;
-    foreach (run_start_good[index]) begin
-      if (!(run_start_good[index] inside {realign_beats})) intent_missed++;
-    end
-    if (intent_missed != 0) begin
-      fail($sformatf("%0d good run starts not taken for realignment", intent_missed));
-    end
+      // Every run that starts with a good flit after a PDS or implicit PDS
+      // that the receiver sees is a realignment point
+      intent_missed = 0;
+      parity_beats  = 0;
+      foreach (run_start_good[index]) begin
+        if (!(run_start_good[index] inside {realign_beats})) intent_missed++;
+      end
+      if (intent_missed != 0) begin
+        fail($sformatf("%0d good run starts not taken for realignment", intent_missed));
+      end
 
-    // A first flit with a good CRC and a refused header is never one
-    if (first_hdr_pct != 0 && run_start_refused.size() == 0) begin
-      fail("no run start with a refused header was built");
-    end
-    foreach (run_start_refused[index]) begin
-      if (run_start_refused[index] inside {realign_beats}) begin
-        fail($sformatf(
-             "run start at beat %0d with a refused header taken for realignment",
-             run_start_refused[index]
-             ));
+      // A first flit with a good CRC and a refused header is never one
+      if (first_hdr_pct != 0 && run_start_refused.size() == 0) begin
+        fail("no run start with a refused header was built");
       end
-    end
-    $display("  %0d run starts with a good CRC and a refused header", run_start_refused.size());
+      foreach (run_start_refused[index]) begin
+        if (run_start_refused[index] inside {realign_beats}) begin
+          fail($sformatf(
+               "run start at beat %0d with a refused header taken for realignment",
+               run_start_refused[index]
+               ));
+        end
+      end
+      $display("  %0d run starts with a good CRC and a refused header", run_start_refused.size());
 
-    // A good first flit whose follower fails is passed by
-    foreach (run_start_passed[index]) begin
-      if (run_start_passed[index] inside {realign_beats}) begin
-        fail($sformatf(
-             "run start at beat %0d with a failed follower taken for realignment",
-             run_start_passed[index]
-             ));
+      // A good first flit whose follower fails is passed by
+      foreach (run_start_passed[index]) begin
+        if (run_start_passed[index] inside {realign_beats}) begin
+          fail($sformatf(
+               "run start at beat %0d with a failed follower taken for realignment",
+               run_start_passed[index]
+               ));
+        end
       end
-    end
-    if (follow_err_pct + follow_hdr_pct != 0 && run_start_passed.size() == 0) begin
-      fail("no run start with a failed follower was built");
-    end
+      if (follow_err_pct + follow_hdr_pct != 0 && run_start_passed.size() == 0) begin
+        fail("no run start with a failed follower was built");
+      end
 
-    // After a decoy the search goes on with the next beat
-    decoy_taken = 0;
-    foreach (decoy_beats[index]) begin
-      if (decoy_beats[index] inside {realign_beats}) begin
-        fail($sformatf("decoy at beat %0d taken for realignment", decoy_beats[index]));
+      // After a decoy the search goes on with the next beat
+      decoy_taken = 0;
+      foreach (decoy_beats[index]) begin
+        if (decoy_beats[index] inside {realign_beats}) begin
+          fail($sformatf("decoy at beat %0d taken for realignment", decoy_beats[index]));
+        end
+        if (!(decoy_beats[index] inside {passed_beats})) begin
+          fail($sformatf("decoy at beat %0d not passed by its follower", decoy_beats[index]));
+        end
+        if (index < decoy_next.size() && decoy_next[index] == decoy_beats[index] + 1 &&
+            (decoy_next[index] inside {realign_beats})) begin
+          decoy_taken++;
+        end
       end
-      if (!(decoy_beats[index] inside {passed_beats})) begin
-        fail($sformatf("decoy at beat %0d not passed by its follower", decoy_beats[index]));
-      end
-      if (index < decoy_next.size() && decoy_next[index] == decoy_beats[index] + 1 &&
-          (decoy_next[index] inside {realign_beats})) begin
-        decoy_taken++;
-      end
+      if (decoy_pct != 0 && decoy_taken == 0) fail("no run start after a decoy was taken");
+      $display("  %0d run starts with a failed follower, %0d decoys, %0d taken in the next beat",
+               run_start_passed.size(), decoy_beats.size(), decoy_taken);
     end
-    if (decoy_pct != 0 && decoy_taken == 0) fail("no run start after a decoy was taken");
-    $display("  %0d run starts with a failed follower, %0d decoys, %0d taken in the next beat",
-             run_start_passed.size(), decoy_beats.size(), decoy_taken);
 
     // Reset and run each session
-    cfg_fmt      = BKD_FMT_68B;
+    cfg_fmt      = 3'(format);
     cfg_retry    = retry[0];
     cfg_run      = 1'b0;
     dp_start     = 1'b0;
@@ -1004,22 +1255,38 @@ module bkd_rxunpack_tb #(
     repeat (6) @(negedge lclk);
 
     foreach (beat_parity[index]) if (beat_parity[index] != 0) parity_beats++;
-    $display(
-        "%s: %0d beats (%0d with parity), %0d lanes, %0d PDS lanes, %0d CRC-bad lanes, %0d resyncs, %0d realignments, %0d realignment errors",
-        name, beat_data.size(), parity_beats, lanes_seen, pds_seen, crc_bad_seen, resync_seen,
-        realign_beats.size(), ue_seen);
-    $display(
-        "%s: realignment error headers from an earlier fill %0d, a first flit %0d, a PDS fill %0d",
-        name, ue_rank_seen[0], ue_rank_seen[1], ue_rank_seen[2]);
-    $display("%s: %0d beats with several realignment errors, %0d PDS flits placed in a fill", name,
-             ue_several_seen, fill_flits);
-    if (lanes_seen == 0 || realign_beats.size() == 0) fail("nothing was presented");
-    if (pds_seen == 0) fail("no PDS lane was presented");
-    if (!retry && ue_seen == 0) fail("no realignment error was reported");
-    if (!retry && (follow_err_pct + follow_hdr_pct + decoy_pct) != 0 && follow_ue == 0) begin
-      fail("no realignment error for a failed follower was expected");
+    if (format != 2) begin
+      $display(
+          "%s: %0d beats (%0d with parity), %0d flits, %0d groups of two, %0d CRC-bad flits, %0d resyncs",
+          name, beat_data.size(), parity_beats, framed_flits_seen, framed_pairs_seen, crc_bad_seen,
+          resync_seen);
+      $display("%s: %0d second flits moved to slot 0, %0d resyncs given with the next cycle", name,
+               framed_moved, framed_late);
+      if (framed_flits_seen == 0) fail("no flit was presented");
+      if (crc_err_pct != 0 && crc_bad_seen == 0) fail("no CRC-bad flit was presented");
+      if (zero_pct != 0 && resync_seen <= sessions) fail("no all-zero header was dropped");
+      if (SLOTS > 1 && framed_pairs_seen == 0) fail("no group of two flits was presented");
+      if (SLOTS > 1 && zero_pct != 0 && (framed_moved == 0 || framed_late == 0)) begin
+        fail("an all-zero header was not met in each slot of a pair");
+      end
+    end else begin
+      $display(
+          "%s: %0d beats (%0d with parity), %0d lanes, %0d PDS lanes, %0d CRC-bad lanes, %0d resyncs, %0d realignments, %0d realignment errors",
+          name, beat_data.size(), parity_beats, lanes_seen, pds_seen, crc_bad_seen, resync_seen,
+          realign_beats.size(), ue_seen);
+      $display(
+          "%s: realignment error headers from an earlier fill %0d, a first flit %0d, a PDS fill %0d",
+          name, ue_rank_seen[0], ue_rank_seen[1], ue_rank_seen[2]);
+      $display("%s: %0d beats with several realignment errors, %0d PDS flits placed in a fill",
+               name, ue_several_seen, fill_flits);
+      if (lanes_seen == 0 || realign_beats.size() == 0) fail("nothing was presented");
+      if (pds_seen == 0) fail("no PDS lane was presented");
+      if (!retry && ue_seen == 0) fail("no realignment error was reported");
+      if (!retry && (follow_err_pct + follow_hdr_pct + decoy_pct) != 0 && follow_ue == 0) begin
+        fail("no realignment error for a failed follower was expected");
+      end
+      $display("%s: %0d realignment errors for a failed follower expected", name, follow_ue);
     end
-    $display("%s: %0d realignment errors for a failed follower expected", name, follow_ue);
     if (parity_n != 0 && parity_beats == 0) fail("no parity slot was placed");
     if (errors == 0) $display("BKD_TEST PASS %s", name);
     else $display("BKD_TEST FAIL %s: %0d errors", name, errors);
