@@ -61,6 +61,9 @@ module bkd_adapter (
   localparam integer W = RDI_BYTES * 8;
   localparam integer BEAT_BITS = S * BKD_BLOCK_BITS;
 
+  // Unpacker group: four lanes, or eight at S = 8
+  localparam integer RXU_LANES = (S > BKD_GROUP_LANES) ? S : BKD_GROUP_LANES;
+
   // ==========================================================================
   // Ports
   // ==========================================================================
@@ -272,12 +275,12 @@ module bkd_adapter (
   wire                                 rxu_beat_valid_u0;
   wire [                        W-1:0] rxu_beat_data_u0;
   wire                                 rxu_valid_u3;
-  wire [          BKD_GROUP_LANES-1:0] rxu_lanes_u3;
-  wire [           BKD_GROUP_BITS-1:0] rxu_data_u3;
-  wire [       16*BKD_GROUP_LANES-1:0] rxu_hdr_u3;
-  wire [          BKD_GROUP_LANES-1:0] rxu_crc_ok_u3;
+  wire [                RXU_LANES-1:0] rxu_lanes_u3;
+  wire [ RXU_LANES*BKD_BLOCK_BITS-1:0] rxu_data_u3;
+  wire [             16*RXU_LANES-1:0] rxu_hdr_u3;
+  wire [                RXU_LANES-1:0] rxu_crc_ok_u3;
   wire                                 rxu_resync_u3;
-  wire [          BKD_GROUP_LANES-1:0] rxu_pds_u3;
+  wire [                RXU_LANES-1:0] rxu_pds_u3;
   wire                                 rxu_ue_realign;
   wire [                         15:0] rxu_ue_hdr_u3;
 
@@ -307,7 +310,7 @@ module bkd_adapter (
   wire [                         15:0] ue_hdr;
   wire [                 BKD_CE_W-1:0] ce_event;
   wire [BKD_CNT_NUM*BKD_CNT_INC_W-1:0] cnt_inc;
-  wire [                          2:0] par_err_count;
+  wire [                          3:0] par_err_count;
 
   // ==========================================================================
   // Reset
@@ -782,18 +785,24 @@ module bkd_adapter (
   assign ce_event[BKD_CE_PARITY_NAK] = pex_ce_parity_nak;
   assign ce_event[BKD_CE_SB_UNEXP] = pex_ce_sb_unexp || lsm_ce_sb_unexp;
 
+  // Up to four modules, so the count takes three bits of the four
   bkd_popcount #(
       .WIDTH(MODULES)
   ) u_par_err_count (
       .bits (par_err_module),
-      .count(par_err_count)
+      .count(par_err_count[2:0])
   );
+
+  assign par_err_count[3] = 1'b0;
+
+  // The increment width of the counters reads the count to bit 2 or bit 3
+  (* unused *) wire par_err_count_unused = par_err_count[3];
 
   assign cnt_inc[BKD_CNT_REPLAY*BKD_CNT_INC_W+:BKD_CNT_INC_W] = {2'b00, rtx_ce_replay};
   assign cnt_inc[BKD_CNT_NAK_TX*BKD_CNT_INC_W+:BKD_CNT_INC_W] = txf_nak_sent_cnt;
   assign cnt_inc[BKD_CNT_NAK_RX*BKD_CNT_INC_W+:BKD_CNT_INC_W] = rtx_nak_rx_cnt;
   assign cnt_inc[BKD_CNT_CRC*BKD_CNT_INC_W+:BKD_CNT_INC_W]    = rxs_crc_cnt;
-  assign cnt_inc[BKD_CNT_PARITY*BKD_CNT_INC_W+:BKD_CNT_INC_W] = par_err_count;
+  assign cnt_inc[BKD_CNT_PARITY*BKD_CNT_INC_W+:BKD_CNT_INC_W] = par_err_count[BKD_CNT_INC_W-1:0];
 
   // ==========================================================================
   // Registers

@@ -14,6 +14,7 @@ module bkd_parity_chk #(
     input logic                    cfg_par_rx,
     input logic [             2:0] cfg_par_n,
     input logic [RDI_BYTES/64-1:0] par_tx_mask,
+    input logic                    par_tx_shift,
     input logic                    txp_load,
     input logic [ RDI_BYTES*8-1:0] par_tx_data,
     input logic                    rxu_beat_valid_u0,
@@ -71,6 +72,11 @@ module bkd_parity_chk #(
   a_rx_reset :
   assert property (@(posedge lclk) disable iff (!rst_n)
       !rx_on_d1 |-> rx_pos == 0 && par_rx_mask == 0);
+
+  // Fewer parity slots than lanes move the flit grid, up to S = 8
+  a_tx_shift :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      par_tx_shift == (cfg_tx_run && cfg_par_tx && (int'(par_groups) < S)));
 
   a_tx_hold :
   assert property (@(posedge lclk) disable iff (!rst_n) tx_on_d1 && cfg_tx_run && cfg_par_tx && !$past(
@@ -134,6 +140,20 @@ module bkd_parity_chk #(
 
   c_rx_error :
   cover property (@(posedge lclk) disable iff (!rst_n) par_err_module != 0);
+
+  // A window that ends inside a 256-byte flit slot
+  function automatic bit mid_flit(logic [S-1:0] mask);
+    for (int lane = 1; lane < S; lane++) begin
+      if (mask[lane] && !mask[lane-1] && (lane % 4) != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  c_rx_parity_mid_flit :
+  cover property (@(posedge lclk) disable iff (!rst_n) rxu_beat_valid_u0 && mid_flit(par_rx_mask));
+
+  c_tx_parity_mid_flit :
+  cover property (@(posedge lclk) disable iff (!rst_n) txp_load && mid_flit(par_tx_mask));
 
   c_group_spans_beats :
   cover property (@(posedge lclk) disable iff (!rst_n)

@@ -61,8 +61,8 @@ module bkd_parity (
   // The transmit window counts from the transmit start, which can follow the
   // receive start by a sideband latency. With fewer parity blocks than lanes,
   // every window moves the flit grid against the beat grid.
-  localparam [2:0] S_SIZED = S[2:0];
-  assign par_tx_shift = cfg_tx_run && cfg_par_tx && (par_groups < S_SIZED);
+  localparam [3:0] S_SIZED = S[3:0];
+  assign par_tx_shift = cfg_tx_run && cfg_par_tx && ({1'b0, par_groups} < S_SIZED);
 
   wire [S*BKD_BLOCK_BYTES-1:0] par_tx_bits;
 
