@@ -36,29 +36,63 @@ module bkd_parity_win (
   // A period is 1024*N data slots followed by N parity slots. Slot q of the
   // period belongs to group q mod N, for data and parity alike, because both
   // 1024*N and 1025*N are multiples of N.
-  reg [PAR_POS_W-1:0] win_data_end;
-  reg [PAR_POS_W-1:0] win_period;
-  reg [          1:0] win_group_mask;
+  reg [PAR_POS_W-1:0] win_data_end_cfg;
+  reg [PAR_POS_W-1:0] win_period_cfg;
+  reg [          1:0] win_group_mask_cfg;
 
   always @(*) begin
     case (win_groups)
       3'd4: begin
-        win_data_end   = PAR_DATA_END_N4;
-        win_period     = PAR_PERIOD_N4;
-        win_group_mask = 2'd3;
+        win_data_end_cfg   = PAR_DATA_END_N4;
+        win_period_cfg     = PAR_PERIOD_N4;
+        win_group_mask_cfg = 2'd3;
       end
       3'd2: begin
-        win_data_end   = PAR_DATA_END_N2;
-        win_period     = PAR_PERIOD_N2;
-        win_group_mask = 2'd1;
+        win_data_end_cfg   = PAR_DATA_END_N2;
+        win_period_cfg     = PAR_PERIOD_N2;
+        win_group_mask_cfg = 2'd1;
       end
       default: begin
-        win_data_end   = PAR_DATA_END_N1;
-        win_period     = PAR_PERIOD_N1;
-        win_group_mask = 2'd0;
+        win_data_end_cfg   = PAR_DATA_END_N1;
+        win_period_cfg     = PAR_PERIOD_N1;
+        win_group_mask_cfg = 2'd0;
       end
     endcase
   end
+
+  wire [PAR_POS_W-1:0] win_data_end;
+  wire [PAR_POS_W-1:0] win_period;
+  wire [          1:0] win_group_mask;
+
+  // At S = 8 the geometry is registered, which takes the decode and its
+  // fanout off the slot compares. N is settled before parity takes effect.
+  generate
+    if (S > 4) begin : g_geometry_reg
+      reg [PAR_POS_W-1:0] win_data_end_q;
+      reg [PAR_POS_W-1:0] win_period_q;
+      reg [          1:0] win_group_mask_q;
+
+      always @(posedge lclk or negedge rst_n) begin
+        if (!rst_n) begin
+          win_data_end_q   <= PAR_DATA_END_N1;
+          win_period_q     <= PAR_PERIOD_N1;
+          win_group_mask_q <= 2'd0;
+        end else begin
+          win_data_end_q   <= win_data_end_cfg;
+          win_period_q     <= win_period_cfg;
+          win_group_mask_q <= win_group_mask_cfg;
+        end
+      end
+
+      assign win_data_end   = win_data_end_q;
+      assign win_period     = win_period_q;
+      assign win_group_mask = win_group_mask_q;
+    end else begin : g_geometry_direct
+      assign win_data_end   = win_data_end_cfg;
+      assign win_period     = win_period_cfg;
+      assign win_group_mask = win_group_mask_cfg;
+    end
+  endgenerate
 
   reg [             PAR_POS_W-1:0] win_pos_q;
   reg [GROUPS*BKD_BLOCK_BYTES-1:0] win_acc_q;
@@ -101,16 +135,47 @@ module bkd_parity_win (
   generate
     for (lane = 0; lane < S; lane = lane + 1) begin : g_class
       localparam [PAR_POS_W-1:0] LANE_SIZED = lane;
-      wire [PAR_POS_W-1:0] slot_hold = win_pos_hold + LANE_SIZED;
-      wire [PAR_POS_W-1:0] slot_step = win_pos_move + LANE_SIZED;
-      assign win_old_hold[lane]        = slot_hold < win_data_end;
-      assign win_new_hold[lane]        = slot_hold >= win_period;
-      assign win_last_hold[lane]       = slot_hold == (win_period - 1'b1);
-      assign win_group_hold[lane*2+:2] = slot_hold[1:0] & win_group_mask;
-      assign win_old_step[lane]        = slot_step < win_data_end;
-      assign win_new_step[lane]        = slot_step >= win_period;
-      assign win_last_step[lane]       = slot_step == (win_period - 1'b1);
-      assign win_group_step[lane*2+:2] = slot_step[1:0] & win_group_mask;
+      if (S > 4) begin : g_bound
+        // The bounds of each lane are moved down by the lane number and
+        // registered, so no add lies between the position and its compares
+        reg [PAR_POS_W-1:0] old_below_q;
+        reg [PAR_POS_W-1:0] new_from_q;
+        reg [PAR_POS_W-1:0] last_at_q;
+
+        always @(posedge lclk or negedge rst_n) begin
+          if (!rst_n) begin
+            old_below_q <= PAR_DATA_END_N1 - LANE_SIZED;
+            new_from_q  <= PAR_PERIOD_N1 - LANE_SIZED;
+            last_at_q   <= PAR_PERIOD_N1 - 1'b1 - LANE_SIZED;
+          end else begin
+            old_below_q <= win_data_end_cfg - LANE_SIZED;
+            new_from_q  <= win_period_cfg - LANE_SIZED;
+            last_at_q   <= win_period_cfg - 1'b1 - LANE_SIZED;
+          end
+        end
+
+        wire [1:0] group_hold = win_pos_hold[1:0] + LANE_SIZED[1:0];
+        wire [1:0] group_step = win_pos_move[1:0] + LANE_SIZED[1:0];
+        assign win_old_hold[lane]        = win_pos_hold < old_below_q;
+        assign win_new_hold[lane]        = win_pos_hold >= new_from_q;
+        assign win_last_hold[lane]       = win_pos_hold == last_at_q;
+        assign win_group_hold[lane*2+:2] = group_hold & win_group_mask;
+        assign win_old_step[lane]        = win_pos_move < old_below_q;
+        assign win_new_step[lane]        = win_pos_move >= new_from_q;
+        assign win_last_step[lane]       = win_pos_move == last_at_q;
+        assign win_group_step[lane*2+:2] = group_step & win_group_mask;
+      end else begin : g_sum
+        wire [PAR_POS_W-1:0] slot_hold = win_pos_hold + LANE_SIZED;
+        wire [PAR_POS_W-1:0] slot_step = win_pos_move + LANE_SIZED;
+        assign win_old_hold[lane]        = slot_hold < win_data_end;
+        assign win_new_hold[lane]        = slot_hold >= win_period;
+        assign win_last_hold[lane]       = slot_hold == (win_period - 1'b1);
+        assign win_group_hold[lane*2+:2] = slot_hold[1:0] & win_group_mask;
+        assign win_old_step[lane]        = slot_step < win_data_end;
+        assign win_new_step[lane]        = slot_step >= win_period;
+        assign win_last_step[lane]       = slot_step == (win_period - 1'b1);
+        assign win_group_step[lane*2+:2] = slot_step[1:0] & win_group_mask;
+      end
     end
   endgenerate
 
