@@ -68,25 +68,25 @@ module bkd_parity_win (
   // fanout off the slot compares. N is settled before parity takes effect.
   generate
     if (S > 4) begin : g_geometry_reg
-      reg [PAR_POS_W-1:0] win_data_end_q;
       reg [PAR_POS_W-1:0] win_period_q;
       reg [          1:0] win_group_mask_q;
 
       always @(posedge lclk or negedge rst_n) begin
         if (!rst_n) begin
-          win_data_end_q   <= PAR_DATA_END_N1;
           win_period_q     <= PAR_PERIOD_N1;
           win_group_mask_q <= 2'd0;
         end else begin
-          win_data_end_q   <= win_data_end_cfg;
           win_period_q     <= win_period_cfg;
           win_group_mask_q <= win_group_mask_cfg;
         end
       end
 
-      assign win_data_end   = win_data_end_q;
       assign win_period     = win_period_q;
       assign win_group_mask = win_group_mask_q;
+
+      // The lanes take their own data bounds
+      assign win_data_end   = win_data_end_cfg;
+      (* unused *) wire data_end_unused = ^win_data_end;
     end else begin : g_geometry_direct
       assign win_data_end   = win_data_end_cfg;
       assign win_period     = win_period_cfg;
