@@ -457,10 +457,10 @@ cleared while dp_run is 0 or parity is off for that direction.
 4.7 Receive path
 ----------------
 
-bkd_rxunpack has four stages. u0 registers the RDI beat while dp_run is 1. u1 removes the parity
-lanes. In the 256-byte formats it assembles flits from the remaining blocks, holding at most three
-blocks of a flit that continues in the next beat, and a beat that holds only parity produces
-nothing. In Format 2 (``bkd_rxunpack_f2``) it cuts 68-byte flits from a span of up to 32 held
+bkd_rxunpack has four stages up to 256 bytes and six at 512 bytes. u0 registers the RDI beat
+while dp_run is 1. u1 removes the parity lanes. In the 256-byte formats it assembles flits from
+the remaining blocks, holding at most three blocks of a flit that continues in the next beat, and
+a beat that holds only parity produces nothing. In Format 2 (``bkd_rxunpack_f2``) it cuts 68-byte flits from a span of up to 32 held
 words followed by the data blocks of the beat, judges each header and runs the realignment of
 section 4.9. u2 runs the CRC engines, four on a 256-byte flit, and in Format 2 one low-half engine
 per lane with a small term for flit bytes 64 and 65. u3 drops 256-byte flits with an all-zero
@@ -468,6 +468,31 @@ header and presents one group per cycle on the bus listed below. rxu_resync_u3 a
 cycles after dp_start. The header and the CRC result are copied to every lane of a 256-byte flit,
 and a Format 1 beat is one group. The format class is decoded from cfg_fmt into registered flags,
 which are settled before dp_run rises.
+
+At 512 bytes a stage after u0 packs the data lanes toward lane 0, so the flit assembly and the
+Format 2 grid take registered lanes, and a register splits the CRC engines from their compares.
+Only the state carried from beat to beat (the held blocks, the grid and the realignment state)
+stays in one stage. The stages at each width are listed below. The output ports keep their u3
+names at every width.
+
+==========================================================  ===============  ===============
+Function                                                    64 to 256 bytes  512 bytes
+==========================================================  ===============  ===============
+RDI input register                                          u0               u0
+parity lane removal and packing                             u1               u1
+flit assembly, Format 2 grid and realignment                u1               u2
+CRC engines                                                 u2               u3
+CRC compare                                                 u2               u4
+all-zero header drop and output group                       u3               u5
+==========================================================  ===============  ===============
+
+The group has eight lanes at 512 bytes. In the 256-byte formats a beat then completes up to two
+flits, which take slots 0 and 1 of the group in stream order. A flit with an all-zero header is
+dropped. When the flit of slot 0 is dropped, the flit behind it moves to slot 0 and the resync
+comes with the group, which bkd_rxseq takes ahead of the group's lanes. When only the flit of
+slot 1 is dropped, its resync comes in the next cycle, after the flit ahead of it. In Format 2 a
+beat at 512 bytes holds at least four data lanes, so a candidate is always decided in its own
+beat, no candidate is held and no beat completes more than eight positions.
 
 The Format 2 grid is cut in 4-byte words, because every flit, PDS header and fill starts on a
 4-byte boundary. A realignment candidate is tested before the beat's group is registered, so u1

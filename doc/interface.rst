@@ -566,13 +566,15 @@ Width        Data lanes in candidate's beat  Decided in        Extra beats
 128 bytes    1                               next beat         0
 256 bytes    3 or 4                          same beat         0
 256 bytes    2                               next beat         1
+512 bytes    4 to 8                          same beat         0
 ===========  ==============================  ================  ============
 
 The candidate and the follower are presented with the group of the deciding beat, which holds at
 most S lanes. Positions that complete in that beat beyond S lanes are held and presented with
 later groups. Until that backlog is cleared, a flit can be presented one beat after the beat that
 completes it, for up to 15 beats after the realignment at 64 bytes, 7 at 128 bytes and 3 at 256
-bytes.
+bytes. At 512 bytes a candidate is always decided in its own beat and no beat completes more than
+eight positions, so no backlog arises.
 
 A candidate whose follower fails is passed by, with no CRC error and no Nak, and the search goes
 on with the beat after the candidate's beat. A candidate in a beat that arrived while an earlier
@@ -628,6 +630,12 @@ flit continues after the parity slots. Two examples:
 * S = 4, N = 1: slot 1024 (beat 256, lane 0) is parity, then slot 2049 (beat 512, lane 1), then
   slot 3074 (beat 768, lane 2).
 * S = 1, N = 4: slots 4096 to 4099 (beats 4096 to 4099) are parity, then slots 8196 to 8199.
+* S = 8, N = 4: slots 4096 to 4099 (beat 512, lanes 0 to 3) are parity, then slots 8196 to 8199
+  (beat 1024, lanes 4 to 7).
+
+At 512 bytes the parity slots of one window lie in one beat or in two, and a window can end in
+either flit slot of a beat. With N = 1 the parity slot of the second window is lane 1, inside the
+flit of slot 0.
 
 The data blocks of a window are numbered 0 to 1024*N-1 in stream order. Byte b of parity block p
 has bit 0 equal to the XOR of bit 0 of byte b of every data block i of the window with
@@ -646,15 +654,18 @@ Byte b of a beat (b = 0 to RDI_BYTES-1) is carried by module b div (RDI_BYTES/MO
 mismatch in byte c of lane l of a received beat is logged against the module that carries beat
 byte 64*l + c. The error is registered, and CE PARITY and the counters of section 16.9 are
 updated from a pulse two cycles after the beat was on rdi_pl_valid. The map is listed below for
-the shipped width.
+256 and 512 bytes.
 
-=======  ===================  ===================  ===================  ===================
-MODULES  Module 0             Module 1             Module 2             Module 3
-=======  ===================  ===================  ===================  ===================
-1        bytes 0 to 255       none                 none                 none
-2        bytes 0 to 127       bytes 128 to 255     none                 none
-4        bytes 0 to 63        bytes 64 to 127      bytes 128 to 191     bytes 192 to 255
-=======  ===================  ===================  ===================  ===================
+=====  =======  ===================  ===================  ===================  ===================
+Width  MODULES  Module 0             Module 1             Module 2             Module 3
+=====  =======  ===================  ===================  ===================  ===================
+256    1        bytes 0 to 255       none                 none                 none
+256    2        bytes 0 to 127       bytes 128 to 255     none                 none
+256    4        bytes 0 to 63        bytes 64 to 127      bytes 128 to 191     bytes 192 to 255
+512    1        bytes 0 to 511       none                 none                 none
+512    2        bytes 0 to 255       bytes 256 to 511     none                 none
+512    4        bytes 0 to 127       bytes 128 to 255     bytes 256 to 383     bytes 384 to 511
+=====  =======  ===================  ===================  ===================  ===================
 
 One beat with mismatches on several modules counts once per module (section 16.9).
 
