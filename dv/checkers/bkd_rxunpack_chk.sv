@@ -121,6 +121,20 @@ module bkd_rxunpack_chk #(
   // ==========================================================================
   // Assembly
   // ==========================================================================
+  // At S = 8 the lanes are packed by the length of one run of parity lanes,
+  // which a window of 1024*N data slots guarantees
+  function automatic bit one_run(input logic [S-1:0] mask);
+    logic [S:0] edges;
+    edges = {1'b0, mask} ^ {mask, 1'b0};
+    return ($countones(edges) <= 2) && ($countones(mask) <= 4);
+  endfunction
+
+  a_parity_one_run :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      rxu_take && (rxu_framed_q || rxu_f2_q) && S > 4 |-> one_run(
+      par_rx_mask
+  ));
+
   a_parity_only_framed :
   assert property (@(posedge lclk) disable iff (!rst_n)
       rxu_take && !rxu_framed_q && !rxu_f2_q |-> rxu_data_count == S);

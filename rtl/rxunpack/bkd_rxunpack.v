@@ -147,22 +147,69 @@ module bkd_rxunpack (
   end
 
   // Data lanes packed toward lane 0
-  reg     [S*BKD_BLOCK_BITS-1:0] rxu_packed;
-  integer                        pack_slot;
-  integer                        pack_lane;
+  wire [S*BKD_BLOCK_BITS-1:0] rxu_packed;
 
-  always @(*) begin
-    rxu_packed = {S * BKD_BLOCK_BITS{1'b0}};
-    for (pack_slot = 0; pack_slot < S; pack_slot = pack_slot + 1) begin
-      for (pack_lane = 0; pack_lane < S; pack_lane = pack_lane + 1) begin
-        if (!rxu_par_lanes[pack_lane] &&
-            (rxu_rank[pack_lane*COUNT_W+:COUNT_W] == pack_slot[COUNT_W-1:0])) begin
-          rxu_packed[pack_slot*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
-              rxu_in_data_u0[pack_lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+  generate
+    if (DEEP != 0) begin : g_pack_run
+      // The parity lanes of a beat are one run of at most four, so each slot
+      // takes its own lane below the run and the lane one run length above
+      // it from there on. A one-hot select of five lanes replaces the rank
+      // compare, which the mask would otherwise reach through every slot.
+      localparam integer RUN_MAX = 4;
+      localparam [COUNT_W-1:0] S_COUNT = S[COUNT_W-1:0];
+
+      wire    [         COUNT_W-1:0] run_len = S_COUNT - rxu_data_count;
+      reg     [               S-1:0] run_below;
+      reg     [S*BKD_BLOCK_BITS-1:0] packed_run;
+      integer                        below_lane;
+      integer                        run_slot;
+      integer                        run_shift;
+
+      always @(*) begin
+        run_below[0] = rxu_par_lanes[0];
+        for (below_lane = 1; below_lane < S; below_lane = below_lane + 1) begin
+          run_below[below_lane] = run_below[below_lane-1] || rxu_par_lanes[below_lane];
         end
       end
+
+      always @(*) begin
+        packed_run = {S * BKD_BLOCK_BITS{1'b0}};
+        for (run_slot = 0; run_slot < S; run_slot = run_slot + 1) begin
+          for (run_shift = 0; run_shift <= RUN_MAX; run_shift = run_shift + 1) begin
+            if ((run_slot + run_shift < S) &&
+                ((run_shift == 0) ? !run_below[run_slot] :
+                 (run_below[run_slot] && (run_len == run_shift[COUNT_W-1:0])))) begin
+              packed_run[run_slot*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
+                  packed_run[run_slot*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] |
+                  rxu_in_data_u0[(run_slot+run_shift)*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+            end
+          end
+        end
+      end
+
+      assign rxu_packed = packed_run;
+      (* unused *) wire rank_unused = ^rxu_rank;
+    end else begin : g_pack_rank
+      reg     [S*BKD_BLOCK_BITS-1:0] packed_rank;
+      integer                        pack_slot;
+      integer                        pack_lane;
+
+      always @(*) begin
+        packed_rank = {S * BKD_BLOCK_BITS{1'b0}};
+        for (pack_slot = 0; pack_slot < S; pack_slot = pack_slot + 1) begin
+          for (pack_lane = 0; pack_lane < S; pack_lane = pack_lane + 1) begin
+            if (!rxu_par_lanes[pack_lane] &&
+                (rxu_rank[pack_lane*COUNT_W+:COUNT_W] == pack_slot[COUNT_W-1:0])) begin
+              packed_rank[pack_slot*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
+                  rxu_in_data_u0[pack_lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+            end
+          end
+        end
+      end
+
+      assign rxu_packed = packed_rank;
     end
-  end
+  endgenerate
 
   // Packed lanes as the assembly takes them
   wire                        rxu_asm_take;
