@@ -3,7 +3,8 @@
 // ============================================================================
 
 module bkd_rxunpack_tb #(
-    parameter int RDI_BYTES = 256
+    parameter int RDI_BYTES = 256,
+    parameter int MODULES   = 1
 );
 
   `include "bkd_defs.vh"
@@ -46,6 +47,8 @@ module bkd_rxunpack_tb #(
   int                    follow_hdr_pct;
   int                    lone_pct;
   int                    decoy_pct;
+  int                    parity_check;
+  int                    par_flip_pct;
 
   // ==========================================================================
   // Design under test
@@ -96,6 +99,40 @@ module bkd_rxunpack_tb #(
       .rxu_ue_realign   (rxu_ue_realign),
       .rxu_ue_hdr_u3    (rxu_ue_hdr_u3)
   );
+
+  // Parity windows of the specification, transmit and receive side by side
+  logic               par_on;
+  logic               txp_load;
+  logic [      S-1:0] par_tx_mask;
+  logic               par_tx_shift;
+  logic [      W-1:0] par_tx_data;
+  logic [      S-1:0] par_rx_mask_dut;
+  logic [MODULES-1:0] par_err_module;
+
+  bkd_parity #(
+      .RDI_BYTES(RDI_BYTES),
+      .MODULES  (MODULES)
+  ) u_parity (
+      .lclk             (lclk),
+      .rst_n            (rst_n),
+      .cfg_run          (cfg_run),
+      .cfg_tx_run       (cfg_run),
+      .cfg_par_tx       (par_on),
+      .cfg_par_rx       (par_on),
+      .cfg_par_n        (3'(parity_n)),
+      .par_tx_mask      (par_tx_mask),
+      .par_tx_shift     (par_tx_shift),
+      .txp_load         (txp_load),
+      .txp_next_data    (rdi_pl_data),
+      .par_tx_data      (par_tx_data),
+      .rxu_beat_valid_u0(rxu_beat_valid_u0),
+      .rxu_beat_data_u0 (rxu_beat_data_u0),
+      .par_rx_mask      (par_rx_mask_dut),
+      .par_err_module   (par_err_module)
+  );
+
+  assign par_on   = (parity_check != 0);
+  assign txp_load = par_on && cfg_run && rdi_pl_valid;
 
   initial lclk = 1'b0;
   always #5 lclk = ~lclk;
@@ -155,24 +192,34 @@ module bkd_rxunpack_tb #(
   // ==========================================================================
   // Each session starts at dp_start. Beats are numbered within the session
   // for the slot count and across the test for the expectations.
-  logic   [W-1:0] beat_data        [$];
-  bit     [S-1:0] beat_parity      [$];
-  int             beat_session     [$];
-  int             beat_gap         [$];
-  int             session_first    [$];
-  int             run_start_good   [$];
-  int             run_start_refused[$];
-  int             run_start_passed [$];
-  int             decoy_beats      [$];
-  int             decoy_next       [$];
+  logic   [      W-1:0] beat_data        [$];
+  bit     [      S-1:0] beat_parity      [$];
+  int                   beat_session     [$];
+  int                   beat_gap         [$];
+  int                   session_first    [$];
+  int                   run_start_good   [$];
+  int                   run_start_refused[$];
+  int                   run_start_passed [$];
+  int                   decoy_beats      [$];
+  int                   decoy_next       [$];
 
-  logic   [W-1:0] build_beat;
-  int             build_slot;
-  longint         build_index;
-  longint         data_pos;
-  bytes_t         pending;
-  bytes_t         decoy_overlap;
-  int             this_session;
+  logic   [      W-1:0] build_beat;
+  int                   build_slot;
+
+  // Parity blocks as the specification computes them, with the bits that a
+  // receiver must catch or pass by recorded per beat
+  logic   [      W-1:0] beat_flip        [$];
+  logic   [MODULES-1:0] beat_par_err     [$];
+  logic   [      W-1:0] build_flip;
+  logic   [MODULES-1:0] build_par_err;
+  logic   [       63:0] par_acc          [4];
+  int                   par_flips;
+  int                   par_mid_flit;
+  longint               build_index;
+  longint               data_pos;
+  bytes_t               pending;
+  bytes_t               decoy_overlap;
+  int                   this_session;
 
   function automatic void close_beat_if_full();
     if (build_slot == S) begin
@@ -183,18 +230,63 @@ module bkd_rxunpack_tb #(
       end
       beat_session.push_back(this_session);
       beat_gap.push_back(($urandom_range(99) < gap_pct) ? $urandom_range(1, 3) : 0);
-      build_beat  = '0;
-      build_slot  = 0;
-      build_index = build_index + 1;
+      beat_flip.push_back(build_flip);
+      beat_par_err.push_back(build_par_err);
+      build_flip    = '0;
+      build_par_err = '0;
+      build_beat    = '0;
+      build_slot    = 0;
+      build_index   = build_index + 1;
     end
+  endfunction
+
+  // Position of the slot being built within its parity period
+  function automatic longint period_pos();
+    longint period;
+    period = longint'(window + 1) * longint'(parity_n);
+    return (longint'(slot_start) + longint'(S) * build_index + longint'(build_slot)) % period;
+  endfunction
+
+  function automatic void clear_parity();
+    foreach (par_acc[group]) par_acc[group] = '0;
+    build_flip    = '0;
+    build_par_err = '0;
+  endfunction
+
+  // A parity slot carries the parity of its group in bit 0 of each byte.
+  // Bits 7:1 are noise, and a flipped bit 0 is an error of the module that
+  // carries the byte.
+  function automatic void parity_block();
+    int group;
+    int flip_byte;
+    int beat_byte;
+    group     = int'(period_pos() - longint'(window) * longint'(parity_n));
+    flip_byte = ($urandom_range(99) < par_flip_pct) ? $urandom_range(63) : -1;
+    for (int byte_index = 0; byte_index < 64; byte_index++) begin
+      beat_byte                    = build_slot * 64 + byte_index;
+      build_beat[beat_byte*8+:8]   = {7'd0, par_acc[group][byte_index]};
+      build_flip[beat_byte*8+1+:7] = 7'($urandom);
+      if (byte_index == flip_byte) begin
+        build_flip[beat_byte*8]                      = 1'b1;
+        build_par_err[beat_byte/(RDI_BYTES/MODULES)] = 1'b1;
+        par_flips++;
+      end
+      build_beat[beat_byte*8+:8] ^= build_flip[beat_byte*8+:8];
+    end
+    par_acc[group] = '0;
+    if (build_slot % 4 != 0 && !parity_slot(build_index, build_slot - 1)) par_mid_flit++;
   endfunction
 
   function automatic void skip_parity();
     while (parity_slot(
         build_index, build_slot
     )) begin
-      for (int byte_index = 0; byte_index < 64; byte_index++) begin
-        build_beat[(build_slot*64+byte_index)*8+:8] = 8'($urandom);
+      if (parity_check != 0) begin
+        parity_block();
+      end else begin
+        for (int byte_index = 0; byte_index < 64; byte_index++) begin
+          build_beat[(build_slot*64+byte_index)*8+:8] = 8'($urandom);
+        end
       end
       build_slot++;
       close_beat_if_full();
@@ -202,7 +294,14 @@ module bkd_rxunpack_tb #(
   endfunction
 
   function automatic void place_block(input bytes_t block);
+    int group;
     skip_parity();
+    if (parity_n != 0) begin
+      group = int'(period_pos() % longint'(parity_n));
+      for (int byte_index = 0; byte_index < 64; byte_index++) begin
+        par_acc[group][byte_index] ^= block[byte_index][0];
+      end
+    end
     for (int byte_index = 0; byte_index < 64; byte_index++) begin
       build_beat[(build_slot*64+byte_index)*8+:8] = block[byte_index];
     end
@@ -397,6 +496,7 @@ module bkd_rxunpack_tb #(
     build_index = 0;
     data_pos    = 0;
     pending     = {};
+    clear_parity();
     session_first.push_back(beat_data.size());
     // The fill of the implicit PDS at Active entry may be left out
     if ($urandom_range(1)) push_fill(0);
@@ -592,6 +692,7 @@ module bkd_rxunpack_tb #(
     build_index = 0;
     data_pos    = 0;
     pending     = {};
+    clear_parity();
     session_first.push_back(beat_data.size());
     while (build_index < beats_min) begin
       flit = make_framed_flit($urandom_range(99) < zero_pct, $urandom_range(99) < crc_err_pct);
@@ -865,6 +966,46 @@ module bkd_rxunpack_tb #(
     if (!cfg_run) mask_beat <= 0;
     else if (rxu_beat_valid_u0) mask_beat <= mask_beat + 1;
   end
+
+  // The transmit window marks the beat being loaded and returns its parity
+  // blocks, the receive window marks the beat in u0 and reports each module
+  // with a flipped parity bit one cycle later
+  int par_tx_beats;
+  int par_err_seen;
+
+  always @(posedge lclk) begin
+    if (rst_n && par_on) check_parity();
+  end
+
+  task automatic check_parity();
+    logic [      W-1:0] clean;
+    logic [      S-1:0] model;
+    logic [MODULES-1:0] expect_err;
+    if (txp_load && drive_index >= 0) begin
+      clean = beat_data[drive_index] ^ beat_flip[drive_index];
+      model = beat_parity[drive_index];
+      if (par_tx_mask != model) begin
+        fail($sformatf(
+             "beat %0d: transmit parity lanes %b, expected %b", drive_index, par_tx_mask, model));
+      end
+      for (int lane = 0; lane < S; lane++) begin
+        if (model[lane] && par_tx_data[lane*512+:512] != clean[lane*512+:512]) begin
+          fail($sformatf("beat %0d lane %0d: transmit parity block differs", drive_index, lane));
+        end
+      end
+      if (par_tx_shift != (parity_n < S)) fail("transmit grid shift");
+      par_tx_beats++;
+    end
+    if (rxu_beat_valid_u0 && par_rx_mask_dut != par_rx_mask) begin
+      fail($sformatf("receive parity lanes %b, expected %b", par_rx_mask_dut, par_rx_mask));
+    end
+    expect_err = (index_pipe[0] >= 0) ? beat_par_err[index_pipe[0]] : '0;
+    if (par_err_module != expect_err) begin
+      fail($sformatf(
+           "beat %0d: parity errors %b, expected %b", index_pipe[0], par_err_module, expect_err));
+    end
+    par_err_seen += $countones(par_err_module);
+  endtask
 
   task automatic fail(input string text);
     errors++;
@@ -1145,6 +1286,17 @@ module bkd_rxunpack_tb #(
     if (!$value$plusargs("FOLLOW_HDR_PCT=%d", follow_hdr_pct)) follow_hdr_pct = 0;
     if (!$value$plusargs("LONE_PCT=%d", lone_pct)) lone_pct = 0;
     if (!$value$plusargs("DECOY_PCT=%d", decoy_pct)) decoy_pct = 0;
+    if (!$value$plusargs("PARITY_CHECK=%d", parity_check)) parity_check = 0;
+    if (!$value$plusargs("PAR_FLIP_PCT=%d", par_flip_pct)) par_flip_pct = 0;
+    par_flips    = 0;
+    par_mid_flit = 0;
+    par_tx_beats = 0;
+    par_err_seen = 0;
+    if (parity_check != 0 && (slot_start != 0 || window != 1024 || parity_n == 0 ||
+                              parity_n > MODULES)) begin
+      $display("ERROR: the parity check needs windows of 1024*N slots from slot 0, N <= MODULES");
+      rule_errors++;
+    end
 
     this_session = 0;
     rule_errors  = 0;
@@ -1288,6 +1440,13 @@ module bkd_rxunpack_tb #(
       $display("%s: %0d realignment errors for a failed follower expected", name, follow_ue);
     end
     if (parity_n != 0 && parity_beats == 0) fail("no parity slot was placed");
+    if (parity_check != 0) begin
+      $display(
+          "%s: parity on %0d transmit beats, %0d flipped bits, %0d module errors, %0d windows ending inside a flit",
+          name, par_tx_beats, par_flips, par_err_seen, par_mid_flit);
+      if (par_tx_beats == 0) fail("no beat was loaded on the transmit side");
+      if (par_flip_pct != 0 && par_err_seen == 0) fail("no parity error was reported");
+    end
     if (errors == 0) $display("BKD_TEST PASS %s", name);
     else $display("BKD_TEST FAIL %s: %0d errors", name, errors);
     $finish;
