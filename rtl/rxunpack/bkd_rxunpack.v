@@ -156,16 +156,30 @@ module bkd_rxunpack (
       // it from there on. A one-hot select of five lanes replaces the rank
       // compare, which the mask would otherwise reach through every slot.
       localparam integer RUN_MAX = 4;
-      localparam [COUNT_W-1:0] S_COUNT = S[COUNT_W-1:0];
 
-      wire    [         COUNT_W-1:0] run_len = S_COUNT - rxu_data_count;
+      // The run has d lanes when d shifted copies of the mask still meet and
+      // d + 1 do not, which needs no count of the mask
+      reg     [               S-1:0] run_and;
+      reg     [         RUN_MAX+1:1] run_least;
+      reg     [           RUN_MAX:0] run_is;
       reg     [               S-1:0] run_below;
-      reg     [S*BKD_BLOCK_BITS-1:0] packed_run;
+      integer                        run_length;
       integer                        below_lane;
       integer                        run_slot;
       integer                        run_shift;
+      reg     [S*BKD_BLOCK_BITS-1:0] packed_run;
 
       always @(*) begin
+        run_and      = rxu_par_lanes;
+        run_least[1] = |run_and;
+        for (run_length = 2; run_length <= RUN_MAX + 1; run_length = run_length + 1) begin
+          run_and               = run_and & (rxu_par_lanes >> (run_length - 1));
+          run_least[run_length] = |run_and;
+        end
+        run_is[0] = !run_least[1];
+        for (run_length = 1; run_length <= RUN_MAX; run_length = run_length + 1) begin
+          run_is[run_length] = run_least[run_length] && !run_least[run_length+1];
+        end
         run_below[0] = rxu_par_lanes[0];
         for (below_lane = 1; below_lane < S; below_lane = below_lane + 1) begin
           run_below[below_lane] = run_below[below_lane-1] || rxu_par_lanes[below_lane];
@@ -176,9 +190,8 @@ module bkd_rxunpack (
         packed_run = {S * BKD_BLOCK_BITS{1'b0}};
         for (run_slot = 0; run_slot < S; run_slot = run_slot + 1) begin
           for (run_shift = 0; run_shift <= RUN_MAX; run_shift = run_shift + 1) begin
-            if ((run_slot + run_shift < S) &&
-                ((run_shift == 0) ? !run_below[run_slot] :
-                 (run_below[run_slot] && (run_len == run_shift[COUNT_W-1:0])))) begin
+            if ((run_slot + run_shift < S) && ((run_shift == 0) ? !run_below[run_slot] :
+                run_below[run_slot] && run_is[run_shift])) begin
               packed_run[run_slot*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
                   packed_run[run_slot*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] |
                   rxu_in_data_u0[(run_slot+run_shift)*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
