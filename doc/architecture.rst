@@ -471,6 +471,10 @@ which are settled before dp_run rises.
 
 At 512 bytes a stage after u0 packs the data lanes toward lane 0, so the flit assembly and the
 Format 2 grid take registered lanes, and a register splits the CRC engines from their compares.
+The parity lanes of a beat form one run of at most four lanes there (interface specification,
+section 8.3), so the packing stage gives each slot its own lane below the run and the lane one
+run length above it from the run on. The run length is decoded from shifted copies of
+par_rx_mask, and the checker asserts the single run.
 Only the state carried from beat to beat (the held blocks, the grid and the realignment state)
 stays in one stage. The stages at each width are listed below. The output ports keep their u3
 names at every width.
