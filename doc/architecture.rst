@@ -460,13 +460,13 @@ cleared while dp_run is 0 or parity is off for that direction.
 bkd_rxunpack has four stages up to 256 bytes and six at 512 bytes. u0 registers the RDI beat
 while dp_run is 1. u1 removes the parity lanes. In the 256-byte formats it assembles flits from
 the remaining blocks, holding at most three blocks of a flit that continues in the next beat, and
-a beat that holds only parity produces nothing. In Format 2 (``bkd_rxunpack_f2``) it cuts 68-byte flits from a span of up to 32 held
-words followed by the data blocks of the beat, judges each header and runs the realignment of
-section 4.9. u2 runs the CRC engines, four on a 256-byte flit, and in Format 2 one low-half engine
-per lane with a small term for flit bytes 64 and 65. u3 drops 256-byte flits with an all-zero
-header and presents one group per cycle on the bus listed below. rxu_resync_u3 also pulses three
-cycles after dp_start. The header and the CRC result are copied to every lane of a 256-byte flit,
-and a Format 1 beat is one group. The format class is decoded from cfg_fmt into registered flags,
+a beat that holds only parity produces nothing. In Format 2 (``bkd_rxunpack_f2``) it cuts 68-byte
+flits from a span of up to 32 held words followed by the data blocks of the beat, judges each
+header and runs the realignment of section 4.9. u2 runs the CRC engines, four on a 256-byte flit,
+and in Format 2 one low-half engine per lane with a small term for flit bytes 64 and 65. u3 drops
+256-byte flits with an all-zero header and presents one group per cycle on the bus listed below.
+rxu_resync_u3 also pulses three cycles after dp_start, five at 512 bytes. The header and the CRC
+result are copied to every lane of a 256-byte flit, and a Format 1 beat is one group. The format class is decoded from cfg_fmt into registered flags,
 which are settled before dp_run rises.
 
 At 512 bytes a stage after u0 packs the data lanes toward lane 0, so the flit assembly and the
