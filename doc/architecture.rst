@@ -491,12 +491,12 @@ all-zero header drop and output group                       u3               u5
 ==========================================================  ===============  ===============
 
 The group has eight lanes at 512 bytes. In the 256-byte formats a beat then completes up to two
-flits, which take slots 0 and 1 of the group in stream order. A flit with an all-zero header is
-dropped. When the flit of slot 0 is dropped, the flit behind it moves to slot 0 and the resync
-comes with the group, which bkd_rxseq takes ahead of the group's lanes. When only the flit of
-slot 1 is dropped, its resync comes in the next cycle, after the flit ahead of it. In Format 2 a
-beat at 512 bytes holds at least four data lanes, so a candidate is always decided in its own
-beat, no candidate is held and no beat completes more than eight positions.
+flits, which take slots 0 and 1 of the group in stream order, so rxu_lanes_u3 is 0Fh, F0h or FFh.
+A flit with an all-zero header is dropped from its slot, the other flit keeps its slot, and the
+resync comes with the group. bkd_rxseq takes it between the two slots, which is where the dropped
+flit lay in the stream whichever slot it held. In Format 2 a beat at 512 bytes holds at least
+four data lanes, so a candidate is always decided in its own beat, no candidate is held and no
+beat completes more than eight positions.
 
 The Format 2 grid is cut in 4-byte words, because every flit, PDS header and fill starts on a
 4-byte boundary. A realignment candidate is tested before the beat's group is registered, so u1

@@ -150,15 +150,20 @@ module bkd_rxunpack_chk #(
   // ==========================================================================
   // Output group
   // ==========================================================================
-  // One 256-byte flit in slot 0, or two at S = 8, each header non-zero and
-  // copied to the four lanes of its slot
+  // One 256-byte flit, or at S = 8 one in either slot or two, each header
+  // non-zero and copied to the four lanes of its slot
   a_group_framed :
   assert property (@(posedge lclk) disable iff (!rst_n)
       rxu_valid_u3 && cfg_fmt != BKD_FMT_RAW && cfg_fmt != BKD_FMT_68B |->
-          (rxu_lanes_u3 == SLOT0 || (S > 4 && rxu_lanes_u3 == ALL)) &&
+          (S > 4 ? (rxu_lanes_u3 inside {SLOT0, ~SLOT0, ALL}) : (rxu_lanes_u3 == ALL)) &&
           slot_headers(
       rxu_hdr_u3, rxu_lanes_u3
   ));
+
+  c_slot1_alone :
+  cover property (@(posedge lclk) disable iff (!rst_n)
+      rxu_valid_u3 && cfg_fmt != BKD_FMT_RAW && cfg_fmt != BKD_FMT_68B && S > 4 &&
+          rxu_lanes_u3 == ~SLOT0);
 
   a_group_raw :
   assert property (@(posedge lclk) disable iff (!rst_n)

@@ -846,44 +846,28 @@ module bkd_rxunpack (
 
   generate
     if (SLOTS > 1) begin : g_out_pair
-      // A flit in slot 1 moves to slot 0 when slot 0 is dropped. A dropped
-      // slot 1 behind a kept slot 0 gives its resync with the next cycle,
-      // because a resync is taken ahead of the lanes of its group.
-      localparam [LANES-1:0] SLOT0_LANES = {
-        {LANES - BKD_FLIT_BLOCKS{1'b0}}, {BKD_FLIT_BLOCKS{1'b1}}
-      };
-
+      // Each flit keeps its slot, and a dropped flit in either slot gives a
+      // resync that bkd_rxseq takes between the two slots, where the dropped
+      // flit lay in the stream
       wire [15:0] hdr0 = rxu_hdr_u2[15:0];
       wire [15:0] hdr1 = rxu_hdr_u2[31:16];
       wire        framed = rxu_valid_u2 && !rxu_raw_u2 && !rxu_f2_u2;
       wire        zero0 = framed && (hdr0 == 16'd0);
       wire        zero1 = framed && rxu_pair_u2 && (hdr1 == 16'd0);
-      wire        keep1 = rxu_pair_u2 && (hdr1 != 16'd0);
-      wire        both = !zero0 && keep1;
-      reg         resync_due_q;
+      wire        keep0 = rxu_raw_u2 || (hdr0 != 16'd0);
+      wire        keep1 = rxu_raw_u2 || (rxu_pair_u2 && (hdr1 != 16'd0));
 
-      always @(posedge lclk or negedge rst_n) begin
-        if (!rst_n) begin
-          resync_due_q <= 1'b0;
-        end else begin
-          resync_due_q <= rxu_run && !zero0 && zero1;
-        end
-      end
-
-      assign rxu_fr_valid = rxu_run && rxu_valid_u2 && (!zero0 || keep1);
-      assign rxu_fr_resync = rxu_start_u2 || (rxu_run && (zero0 || resync_due_q));
-      assign rxu_fr_lanes = rxu_raw_u2 ? RAW_LANES : both ? {LANES{1'b1}} : SLOT0_LANES;
+      assign rxu_fr_valid = rxu_run && rxu_valid_u2 && (keep0 || keep1);
+      assign rxu_fr_resync = rxu_start_u2 || (rxu_run && (zero0 || zero1));
+      assign rxu_fr_lanes = rxu_raw_u2 ? RAW_LANES :
+          {{BKD_FLIT_BLOCKS{keep1}}, {BKD_FLIT_BLOCKS{keep0}}};
       assign rxu_fr_crc_ok = {
-        {BKD_FLIT_BLOCKS{rxu_raw_u2 || (both && rxu_crc_ok_u2[1])}},
-        {BKD_FLIT_BLOCKS{zero0 ? rxu_crc_ok_u2[1] : rxu_crc_ok_u2[0]}}
+        {BKD_FLIT_BLOCKS{keep1 && rxu_crc_ok_u2[1]}}, {BKD_FLIT_BLOCKS{keep0 && rxu_crc_ok_u2[0]}}
       };
       assign rxu_fr_hdr = {
-        {BKD_FLIT_BLOCKS{both ? hdr1 : 16'd0}}, {BKD_FLIT_BLOCKS{zero0 ? hdr1 : hdr0}}
+        {BKD_FLIT_BLOCKS{keep1 ? hdr1 : 16'd0}}, {BKD_FLIT_BLOCKS{keep0 ? hdr0 : 16'd0}}
       };
-      assign rxu_fr_data = {
-        rxu_data_u2[SLOT_BITS+:SLOT_BITS],
-        zero0 ? rxu_data_u2[SLOT_BITS+:SLOT_BITS] : rxu_data_u2[0+:SLOT_BITS]
-      };
+      assign rxu_fr_data = rxu_data_u2;
     end else begin : g_out_single
       wire zero = rxu_valid_u2 && !rxu_raw_u2 && !rxu_f2_u2 && (rxu_hdr_u2 == 16'd0);
 

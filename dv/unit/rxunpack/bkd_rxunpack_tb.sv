@@ -937,18 +937,17 @@ module bkd_rxunpack_tb #(
   // ==========================================================================
   int                 drive_index;
   int                 index_u0 = -1;
-  int                 index_pipe        [DEPTH] = '{default: -1};
+  int                 index_pipe      [DEPTH] = '{default: -1};
   int                 index_out;
   logic   [DEPTH-1:0] start_pipe = '0;
   logic               start_out;
-  bit                 resync_due = 1'b0;
   longint             mask_beat;
   int                 errors;
   int                 lanes_seen;
   int                 pds_seen;
   int                 resync_seen;
   int                 ue_seen;
-  int                 ue_rank_seen      [    3];
+  int                 ue_rank_seen    [    3];
   int                 ue_several_seen;
   int                 crc_bad_seen;
   int                 realign_seen;
@@ -1114,28 +1113,25 @@ module bkd_rxunpack_tb #(
   // Reference receiver, 256-byte formats
   // ==========================================================================
   // Flits are cut from the data slots of each session every 256 bytes and
-  // come with the beat that completes them. A flit with an all-zero header is
-  // dropped with a resync. At S = 8 a dropped second flit behind a kept first
-  // one gives its resync with the next cycle, and a kept second flit behind a
-  // dropped first one moves to slot 0.
+  // come with the beat that completes them, in slots 0 and 1 at S = 8. A flit
+  // with an all-zero header is dropped from its slot with a resync, and the
+  // other flit keeps its slot.
   typedef struct {
+    bit          kept;
     bit [15:0]   header;
     bit          crc_ok;
     bit [2047:0] data;
   } flit_t;
 
-  flit_t expect_flits [int] [$];
-  bit    expect_late  [int];
-  int    framed_moved;
-  int    framed_late;
+  flit_t expect_flits        [int][$];
+  int    framed_second_alone;
+  int    framed_first_alone;
 
   function automatic void reference_framed();
     bytes_t        held;
     bytes_t        data;
     bytes_t        flit;
     flit_t         entry;
-    int            done;
-    bit            first_zero;
     logic   [15:0] header;
     int            header_at;
 
@@ -1143,41 +1139,32 @@ module bkd_rxunpack_tb #(
     for (int beat = 0; beat < beat_data.size(); beat++) begin
       expect_flits[beat]  = {};
       expect_resync[beat] = 1'b0;
-      expect_late[beat]   = 1'b0;
     end
     for (int beat = 0; beat < beat_data.size(); beat++) begin
       if (session_first.size() != 0 && beat == session_first[0]) begin
         void'(session_first.pop_front());
         held = {};
       end
-      data       = beat_bytes(beat);
-      held       = {held, data};
-      done       = 0;
-      first_zero = 1'b0;
+      data = beat_bytes(beat);
+      held = {held, data};
       while (held.size() >= 256) begin
         flit = held[0:255];
         repeat (256) void'(held.pop_front());
-        header = {flit[header_at+1], flit[header_at]};
-        if (header == 16'd0) begin
-          if (done == 0 || first_zero) begin
-            expect_resync[beat] = 1'b1;
-          end else begin
-            expect_late[beat] = 1'b1;
-            framed_late++;
-          end
-          if (done == 0) first_zero = 1'b1;
-        end else begin
-          entry.header = header;
-          entry.crc_ok = framed_good(flit);
-          for (int index = 0; index < 256; index++) entry.data[index*8+:8] = flit[index];
-          if (first_zero) framed_moved++;
-          expect_flits[beat].push_back(entry);
-        end
-        done++;
+        header       = {flit[header_at+1], flit[header_at]};
+        entry.kept   = (header != 16'd0);
+        entry.header = header;
+        entry.crc_ok = framed_good(flit);
+        for (int index = 0; index < 256; index++) entry.data[index*8+:8] = flit[index];
+        if (!entry.kept) expect_resync[beat] = 1'b1;
+        expect_flits[beat].push_back(entry);
       end
-      if (done > SLOTS) begin
-        $display("ERROR: beat %0d completes %0d flits", beat, done);
+      if (expect_flits[beat].size() > SLOTS) begin
+        $display("ERROR: beat %0d completes %0d flits", beat, expect_flits[beat].size());
         rule_errors++;
+      end
+      if (expect_flits[beat].size() == 2) begin
+        if (!expect_flits[beat][0].kept && expect_flits[beat][1].kept) framed_second_alone++;
+        if (expect_flits[beat][0].kept && !expect_flits[beat][1].kept) framed_first_alone++;
       end
     end
   endfunction
@@ -1186,17 +1173,12 @@ module bkd_rxunpack_tb #(
   int framed_pairs_seen;
 
   task automatic check_framed();
-    int                count;
+    int                kept;
     bit                resync_expected;
     logic  [LANES-1:0] lanes_expected;
     flit_t             entry;
     int                lane;
-    resync_expected = start_out || resync_due;
-    resync_due      = 1'b0;
-    if (index_out >= 0) begin
-      resync_expected = resync_expected || expect_resync[index_out];
-      resync_due      = expect_late[index_out];
-    end
+    resync_expected = start_out || (index_out >= 0 && expect_resync[index_out]);
     if (rxu_resync_u3 != resync_expected) begin
       fail($sformatf("beat %0d: resync %0b, expected %0b", index_out, rxu_resync_u3, resync_expected
            ));
@@ -1209,20 +1191,28 @@ module bkd_rxunpack_tb #(
       if (rxu_valid_u3) fail("group without a beat");
       return;
     end
-    count = expect_flits[index_out].size();
-    if (rxu_valid_u3 != (count != 0)) begin
-      fail($sformatf("beat %0d: valid %0b, expected %0d flits", index_out, rxu_valid_u3, count));
+    kept           = 0;
+    lanes_expected = '0;
+    foreach (expect_flits[index_out][slot]) begin
+      if (expect_flits[index_out][slot].kept) begin
+        kept++;
+        lanes_expected[slot*4+:4] = 4'b1111;
+      end
+    end
+    if (SLOTS == 1 && kept != 0) lanes_expected = '1;
+    if (rxu_valid_u3 != (kept != 0)) begin
+      fail($sformatf("beat %0d: valid %0b, expected %0d flits", index_out, rxu_valid_u3, kept));
     end
     if (!rxu_valid_u3) return;
-    lanes_expected = (count == 2) ? '1 : LANES'(4'b1111);
     if (rxu_lanes_u3 != lanes_expected) begin
       fail($sformatf("beat %0d: lanes %b, expected %b", index_out, rxu_lanes_u3, lanes_expected));
     end
     for (int slot = 0; slot < SLOTS; slot++) begin
+      entry.kept = 1'b0;
+      if (slot < expect_flits[index_out].size()) entry = expect_flits[index_out][slot];
       for (int block = 0; block < 4; block++) begin
         lane = slot * 4 + block;
-        if (slot < count) begin
-          entry = expect_flits[index_out][slot];
+        if (entry.kept) begin
           if (rxu_hdr_u3[lane*16+:16] != entry.header) begin
             fail($sformatf(
                  "beat %0d lane %0d: header %h, expected %h",
@@ -1249,10 +1239,10 @@ module bkd_rxunpack_tb #(
                "beat %0d lane %0d: header or CRC result outside the flits", index_out, lane));
         end
       end
-      if (slot < count && !expect_flits[index_out][slot].crc_ok) crc_bad_seen++;
+      if (entry.kept && !entry.crc_ok) crc_bad_seen++;
     end
-    framed_flits_seen += count;
-    if (count == 2) framed_pairs_seen++;
+    framed_flits_seen += kept;
+    if (kept == 2) framed_pairs_seen++;
   endtask
 
   // ==========================================================================
@@ -1412,13 +1402,13 @@ module bkd_rxunpack_tb #(
           "%s: %0d beats (%0d with parity), %0d flits, %0d groups of two, %0d CRC-bad flits, %0d resyncs",
           name, beat_data.size(), parity_beats, framed_flits_seen, framed_pairs_seen, crc_bad_seen,
           resync_seen);
-      $display("%s: %0d second flits moved to slot 0, %0d resyncs given with the next cycle", name,
-               framed_moved, framed_late);
+      $display("%s: %0d flits alone in slot 1, %0d alone in slot 0 with a dropped flit behind",
+               name, framed_second_alone, framed_first_alone);
       if (framed_flits_seen == 0) fail("no flit was presented");
       if (crc_err_pct != 0 && crc_bad_seen == 0) fail("no CRC-bad flit was presented");
       if (zero_pct != 0 && resync_seen <= sessions) fail("no all-zero header was dropped");
       if (SLOTS > 1 && framed_pairs_seen == 0) fail("no group of two flits was presented");
-      if (SLOTS > 1 && zero_pct != 0 && (framed_moved == 0 || framed_late == 0)) begin
+      if (SLOTS > 1 && zero_pct != 0 && (framed_second_alone == 0 || framed_first_alone == 0)) begin
         fail("an all-zero header was not met in each slot of a pair");
       end
     end else begin
