@@ -18,6 +18,7 @@ rtl/parity/bkd_parity_win.v
 rtl/parity/bkd_parity.v
 rtl/rxunpack/bkd_rxunpack_grid.v
 rtl/rxunpack/bkd_rxunpack_f2.v
+rtl/rxunpack/bkd_rxunpack_crc.v
 rtl/rxunpack/bkd_rxunpack.v
 rtl/rxseq/bkd_rxseq_lane.v
 rtl/rxseq/bkd_rxseq_decide.v

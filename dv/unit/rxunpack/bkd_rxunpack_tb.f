@@ -2,6 +2,7 @@
 rtl/common/bkd_crc16_blk.v
 rtl/rxunpack/bkd_rxunpack_grid.v
 rtl/rxunpack/bkd_rxunpack_f2.v
+rtl/rxunpack/bkd_rxunpack_crc.v
 rtl/rxunpack/bkd_rxunpack.v
 rtl/parity/bkd_parity_win.v
 rtl/parity/bkd_parity.v
