@@ -100,13 +100,35 @@ module bkd_rxunpack (
     end
   end
 
-  wire         rxu_run = cfg_run && (rxu_framed_q || rxu_raw_q || rxu_f2_q);
+  wire rxu_run = cfg_run && (rxu_framed_q || rxu_raw_q || rxu_f2_q);
+
+  // Retry is settled before dp_run rises as well. At S = 8 it is registered,
+  // which keeps the port off the Format 2 grid and its fill count.
+  wire rxu_retry;
+
+  generate
+    if (DEEP != 0) begin : g_retry_reg
+      reg rxu_retry_q;
+
+      always @(posedge lclk or negedge rst_n) begin
+        if (!rst_n) begin
+          rxu_retry_q <= 1'b0;
+        end else begin
+          rxu_retry_q <= cfg_retry;
+        end
+      end
+
+      assign rxu_retry = rxu_retry_q;
+    end else begin : g_retry_direct
+      assign rxu_retry = cfg_retry;
+    end
+  endgenerate
 
   // ==========================================================================
   // u0: RDI input register
   // ==========================================================================
-  reg          rxu_in_valid_u0;
-  reg  [W-1:0] rxu_in_data_u0;
+  reg         rxu_in_valid_u0;
+  reg [W-1:0] rxu_in_data_u0;
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -368,7 +390,7 @@ module bkd_rxunpack (
       .lclk       (lclk),
       .rst_n      (rst_n),
       .run        (rxu_run && rxu_f2_q),
-      .retry      (cfg_retry),
+      .retry      (rxu_retry),
       .take       (rxu_asm_take && rxu_f2_q),
       .blocks     (rxu_asm_blocks),
       .data_count (rxu_asm_count),
