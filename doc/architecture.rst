@@ -476,7 +476,7 @@ section 8.3), so the packing stage gives each slot its own lane below the run an
 run length above it from the run on. The run length is decoded from shifted copies of
 par_rx_mask, and the checker asserts the single run.
 Only the state carried from beat to beat (the held blocks, the grid and the realignment state)
-stays in one stage. The stages at each width are listed below. The output ports keep their u3
+stays in one stage. cfg_retry is registered there as well, like the format flags. The stages at each width are listed below. The output ports keep their u3
 names at every width.
 
 ==========================================================  ===============  ===============
