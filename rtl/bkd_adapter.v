@@ -60,6 +60,7 @@ module bkd_adapter (
   localparam integer S = RDI_BYTES / 64;
   localparam integer W = RDI_BYTES * 8;
   localparam integer BEAT_BITS = S * BKD_BLOCK_BITS;
+  localparam integer RXS_LANES = (S > BKD_GROUP_LANES) ? S : BKD_GROUP_LANES;
 
   // ==========================================================================
   // Ports
@@ -283,14 +284,14 @@ module bkd_adapter (
 
   wire [                          7:0] rxs_expect_seq;
   wire [                   STACKS-1:0] rxq_wr;
-  wire [   STACKS*BKD_GROUP_LANES-1:0] rxq_lanes;
-  wire [           BKD_GROUP_BITS-1:0] rxq_data;
-  wire [        2*BKD_GROUP_LANES-1:0] rxq_protid;
+  wire [         STACKS*RXS_LANES-1:0] rxq_lanes;
+  wire [ RXS_LANES*BKD_BLOCK_BITS-1:0] rxq_data;
+  wire [              2*RXS_LANES-1:0] rxq_protid;
   wire [                   STACKS-1:0] rxq_room;
   wire                                 rxs_ack_valid;
   wire                                 rxs_ack_nak;
   wire [                          7:0] rxs_ack_seq;
-  wire [                          2:0] rxs_nak_cnt;
+  wire [                          3:0] rxs_nak_cnt;
   wire                                 rxs_ack_pend;
   wire                                 rxs_nak_sched;
   wire                                 rxs_nak_only;
@@ -300,7 +301,7 @@ module bkd_adapter (
   wire                                 rxs_ce_overflow;
   wire                                 rxs_ue_overflow;
   wire [                         15:0] rxs_err_hdr;
-  wire [                          2:0] rxs_crc_cnt;
+  wire [                          3:0] rxs_crc_cnt;
 
   // Error collection
   wire [                 BKD_UE_W-1:0] ue_event;
@@ -610,7 +611,8 @@ module bkd_adapter (
   );
 
   bkd_rxseq #(
-      .STACKS(STACKS)
+      .STACKS   (STACKS),
+      .RDI_BYTES(RDI_BYTES)
   ) u_rxseq (
       .lclk           (lclk),
       .rst_n          (rst_n),

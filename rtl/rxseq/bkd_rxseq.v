@@ -43,10 +43,14 @@ module bkd_rxseq (
 );
 
   parameter integer STACKS = 2;
+  parameter integer RDI_BYTES = 256;
 
   `include "bkd_defs.vh"
 
-  localparam integer LANES = BKD_GROUP_LANES;
+  // A group is one 256-byte flit below 512 bytes and two at 512 bytes
+  localparam integer S = RDI_BYTES / BKD_BLOCK_BYTES;
+  localparam integer LANES = (S > BKD_GROUP_LANES) ? S : BKD_GROUP_LANES;
+  localparam integer GROUP_BITS = LANES * BKD_BLOCK_BITS;
 
   input wire lclk;
   input wire rst_n;
@@ -59,7 +63,7 @@ module bkd_rxseq (
   input wire [STACKS-1:0] lsm_rx_session;
   input wire rxu_valid_u3;
   input wire [LANES-1:0] rxu_lanes_u3;
-  input wire [BKD_GROUP_BITS-1:0] rxu_data_u3;
+  input wire [GROUP_BITS-1:0] rxu_data_u3;
   input wire [16*LANES-1:0] rxu_hdr_u3;
   input wire [LANES-1:0] rxu_crc_ok_u3;
   input wire rxu_resync_u3;
@@ -67,13 +71,13 @@ module bkd_rxseq (
   output wire [7:0] rxs_expect_seq;
   output wire [STACKS-1:0] rxq_wr;
   output wire [STACKS*LANES-1:0] rxq_lanes;
-  output wire [BKD_GROUP_BITS-1:0] rxq_data;
+  output wire [GROUP_BITS-1:0] rxq_data;
   output wire [2*LANES-1:0] rxq_protid;
   input wire [STACKS-1:0] rxq_room;
   output wire rxs_ack_valid;
   output wire rxs_ack_nak;
   output wire [7:0] rxs_ack_seq;
-  output wire [2:0] rxs_nak_cnt;
+  output wire [3:0] rxs_nak_cnt;
   output wire rxs_ack_pend;
   output wire rxs_nak_sched;
   output wire rxs_nak_only;
@@ -84,7 +88,7 @@ module bkd_rxseq (
   output wire rxs_ce_overflow;
   output wire rxs_ue_overflow;
   output wire [15:0] rxs_err_hdr;
-  output wire [2:0] rxs_crc_cnt;
+  output wire [3:0] rxs_crc_cnt;
 
   // ==========================================================================
   // Mode
@@ -148,7 +152,8 @@ module bkd_rxseq (
   wire               rxs_ack_pend_q;
 
   bkd_rxseq_decide #(
-      .STACKS(STACKS)
+      .STACKS   (STACKS),
+      .RDI_BYTES(RDI_BYTES)
   ) u_decide (
       .lclk           (lclk),
       .rst_n          (rst_n),
@@ -214,15 +219,17 @@ module bkd_rxseq (
   wire        rxs_ack_valid_q;
   wire        rxs_ack_nak_q;
   wire [ 7:0] rxs_ack_seq_q;
-  wire [ 2:0] rxs_nak_cnt_q;
+  wire [ 3:0] rxs_nak_cnt_q;
   wire        rxs_ce_crc_q;
   wire        rxs_ue_crc_q;
   wire        rxs_ce_overflow_q;
   wire        rxs_ue_overflow_q;
   wire [15:0] rxs_err_hdr_q;
-  wire [ 2:0] rxs_crc_cnt_q;
+  wire [ 3:0] rxs_crc_cnt_q;
 
-  bkd_rxseq_ack u_ack (
+  bkd_rxseq_ack #(
+      .RDI_BYTES(RDI_BYTES)
+  ) u_ack (
       .lclk             (lclk),
       .rst_n            (rst_n),
       .lsm_clear        (lsm_clear),
@@ -246,15 +253,16 @@ module bkd_rxseq (
   // ==========================================================================
   // Delivery
   // ==========================================================================
-  wire [        STACKS-1:0] rxq_wr_q;
-  wire [  STACKS*LANES-1:0] rxq_lanes_q;
-  wire [BKD_GROUP_BITS-1:0] rxq_data_q;
-  wire [       2*LANES-1:0] rxq_protid_q;
-  wire                      rxs_raw_overflow_q;
+  wire [      STACKS-1:0] rxq_wr_q;
+  wire [STACKS*LANES-1:0] rxq_lanes_q;
+  wire [  GROUP_BITS-1:0] rxq_data_q;
+  wire [     2*LANES-1:0] rxq_protid_q;
+  wire                    rxs_raw_overflow_q;
 
   // Format 1 is written to stack 0 only, so only its keep and room bits go in
   bkd_rxseq_demux #(
-      .STACKS(STACKS)
+      .STACKS   (STACKS),
+      .RDI_BYTES(RDI_BYTES)
   ) u_demux (
       .lclk              (lclk),
       .rst_n             (rst_n),

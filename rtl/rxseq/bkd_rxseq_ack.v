@@ -23,9 +23,12 @@ module bkd_rxseq_ack (
     rxs_crc_cnt_q
 );
 
+  parameter integer RDI_BYTES = 256;
+
   `include "bkd_defs.vh"
 
-  localparam integer LANES = BKD_GROUP_LANES;
+  localparam integer S = RDI_BYTES / BKD_BLOCK_BYTES;
+  localparam integer LANES = (S > BKD_GROUP_LANES) ? S : BKD_GROUP_LANES;
 
   input wire lclk;
   input wire rst_n;
@@ -38,13 +41,13 @@ module bkd_rxseq_ack (
   output reg rxs_ack_valid_q;
   output reg rxs_ack_nak_q;
   output reg [7:0] rxs_ack_seq_q;
-  output reg [2:0] rxs_nak_cnt_q;
+  output reg [3:0] rxs_nak_cnt_q;
   output reg rxs_ce_crc_q;
   output reg rxs_ue_crc_q;
   output reg rxs_ce_overflow_q;
   output reg rxs_ue_overflow_q;
   output reg [15:0] rxs_err_hdr_q;
-  output reg [2:0] rxs_crc_cnt_q;
+  output reg [3:0] rxs_crc_cnt_q;
 
   // ==========================================================================
   // Ack and Nak to the retry buffer, error events
@@ -55,19 +58,19 @@ module bkd_rxseq_ack (
   reg           rxs_ack_hit;
   reg           rxs_ack_is_nak;
   reg     [7:0] rxs_ack_field;
-  reg     [2:0] rxs_crc_lanes;
-  reg     [2:0] rxs_nak_lanes;
+  reg     [3:0] rxs_crc_lanes;
+  reg     [3:0] rxs_nak_lanes;
   integer       pick;
 
   always @(*) begin
     rxs_ack_hit    = 1'b0;
     rxs_ack_is_nak = 1'b0;
     rxs_ack_field  = 8'd0;
-    rxs_crc_lanes  = 3'd0;
-    rxs_nak_lanes  = 3'd0;
+    rxs_crc_lanes  = 4'd0;
+    rxs_nak_lanes  = 4'd0;
     for (pick = 0; pick < LANES; pick = pick + 1) begin
       rxs_nak_lanes = rxs_nak_lanes +
-                      {2'b00, rxs_acks_of[pick] && rxu_hdr_u3[16*pick+8+BKD_HB1_CMD_LO]};
+                      {3'b000, rxs_acks_of[pick] && rxu_hdr_u3[16*pick+8+BKD_HB1_CMD_LO]};
       if (rxs_acks_of[pick]) begin
         rxs_ack_hit = 1'b1;
         rxs_ack_is_nak = rxu_hdr_u3[16*pick+8+BKD_HB1_CMD_LO];
@@ -75,7 +78,7 @@ module bkd_rxseq_ack (
           rxu_hdr_u3[16*pick+BKD_HB0_SEQHI_LO+:4], rxu_hdr_u3[16*pick+8+BKD_HB1_SEQLO_LO+:4]
         };
       end
-      rxs_crc_lanes = rxs_crc_lanes + {2'b00, rxs_crc_bad_of[pick]};
+      rxs_crc_lanes = rxs_crc_lanes + {3'b000, rxs_crc_bad_of[pick]};
     end
   end
 
@@ -116,8 +119,8 @@ module bkd_rxseq_ack (
       rxs_ce_overflow_q <= 1'b0;
       rxs_ue_overflow_q <= 1'b0;
       rxs_err_hdr_q     <= 16'd0;
-      rxs_crc_cnt_q     <= 3'd0;
-      rxs_nak_cnt_q     <= 3'd0;
+      rxs_crc_cnt_q     <= 4'd0;
+      rxs_nak_cnt_q     <= 4'd0;
     end else begin
       rxs_ack_valid_q   <= rxs_ack_hit && !lsm_clear;
       rxs_ack_nak_q     <= rxs_ack_is_nak;
@@ -127,7 +130,7 @@ module bkd_rxseq_ack (
       rxs_ce_overflow_q <= (|rxs_overflow_of) && rxs_retry;
       rxs_ue_overflow_q <= (|rxs_overflow_of) && !rxs_retry;
       rxs_crc_cnt_q     <= rxs_crc_lanes;
-      rxs_nak_cnt_q     <= lsm_clear ? 3'd0 : rxs_nak_lanes;
+      rxs_nak_cnt_q     <= lsm_clear ? 4'd0 : rxs_nak_lanes;
       if (rxs_err_hit) begin
         rxs_err_hdr_q <= rxs_err_first;
       end

@@ -43,10 +43,13 @@ module bkd_rxseq_decide (
 );
 
   parameter integer STACKS = 2;
+  parameter integer RDI_BYTES = 256;
 
   `include "bkd_defs.vh"
 
-  localparam integer LANES = BKD_GROUP_LANES;
+  localparam integer S = RDI_BYTES / BKD_BLOCK_BYTES;
+  localparam integer LANES = (S > BKD_GROUP_LANES) ? S : BKD_GROUP_LANES;
+  localparam integer SLOTS = LANES / BKD_FLIT_BLOCKS;
   localparam integer STEPS = LANES + 1;
   localparam integer ANCHORS = LANES + 1;
   localparam integer POINTS = ANCHORS * STEPS;
@@ -116,10 +119,13 @@ module bkd_rxseq_decide (
   // ==========================================================================
   // Lanes in stream order
   // ==========================================================================
-  // A 256-byte flit is handled in lane 0, and a resync is taken ahead of it.
-  // In Format 2 each lane is a flit, each lane starts from the state the
-  // lanes ahead of it left, and a resync takes effect after the last lane.
+  // A 256-byte flit is handled in the first lane of its slot. With one slot
+  // a resync is taken ahead of the flit, and with two it is taken between
+  // them, where the flit it stands for lay. In Format 2 each lane is a flit,
+  // each lane starts from the state the lanes ahead of it left, and a resync
+  // takes effect after the last lane.
   wire    [  LANES:0] rxs_known_chain;
+  wire    [LANES-1:0] rxs_known_into;
   wire    [  LANES:0] rxs_nak_chain;
   wire    [LANES-1:0] rxs_step_of;
   wire    [LANES-1:0] rxs_take_of;
@@ -129,13 +135,14 @@ module bkd_rxseq_decide (
   wire    [      1:0] rxs_room_pair;
   wire                rxs_group;
 
-  assign rxs_group          = rxu_valid_u3 && cfg_run && rxs_fmt_flit;
-  assign rxs_keep_pair      = {lsm_rx_keep[STACKS-1], lsm_rx_keep[0]};
-  assign rxs_session_pair   = {lsm_rx_session[STACKS-1], lsm_rx_session[0]};
-  assign rxs_room_pair      = {rxq_room[STACKS-1], rxq_room[0]};
+  assign rxs_group = rxu_valid_u3 && cfg_run && rxs_fmt_flit;
+  assign rxs_keep_pair = {lsm_rx_keep[STACKS-1], lsm_rx_keep[0]};
+  assign rxs_session_pair = {lsm_rx_session[STACKS-1], lsm_rx_session[0]};
+  assign rxs_room_pair = {rxq_room[STACKS-1], rxq_room[0]};
 
-  assign rxs_known_chain[0] = rxs_known_q && !dp_start && (rxs_fmt_f2_q || !rxu_resync_u3);
-  assign rxs_nak_chain[0]   = rxs_nak_sched_q;
+  assign rxs_known_chain[0] = rxs_known_q && !dp_start &&
+                              (rxs_fmt_f2_q || (SLOTS > 1) || !rxu_resync_u3);
+  assign rxs_nak_chain[0] = rxs_nak_sched_q;
 
   // --------------------------------------------------------------------------
   // Numbers a lane can be compared against
@@ -294,7 +301,13 @@ module bkd_rxseq_decide (
       end
 
       assign rxs_lane_valid[lane] = rxs_group && rxu_lanes_u3[lane] &&
-                                    (rxs_fmt_f2_q || (lane == 0));
+                                    (rxs_fmt_f2_q || (lane % BKD_FLIT_BLOCKS == 0));
+
+      if ((SLOTS > 1) && (lane == BKD_FLIT_BLOCKS)) begin : g_slot_resync
+        assign rxs_known_into[lane] = rxs_known_chain[lane] && (rxs_fmt_f2_q || !rxu_resync_u3);
+      end else begin : g_slot_chain
+        assign rxs_known_into[lane] = rxs_known_chain[lane];
+      end
 
       bkd_rxseq_lane #(
           .STACKS (STACKS),
@@ -319,7 +332,7 @@ module bkd_rxseq_decide (
           .rxs_count_in    (rxs_count_chain[STEPS*lane+:STEPS]),
           .rxs_point_in    (rxs_point_chain[POINTS*lane+:POINTS]),
           .rxs_gap_in      (rxs_gap_chain[GAPS*lane+:GAPS]),
-          .rxs_known_in    (rxs_known_chain[lane]),
+          .rxs_known_in    (rxs_known_into[lane]),
           .rxs_nak_in      (rxs_nak_chain[lane]),
           .rxs_count_out   (rxs_count_chain[STEPS*(lane+1)+:STEPS]),
           .rxs_point_out   (rxs_point_chain[POINTS*(lane+1)+:POINTS]),

@@ -28,10 +28,14 @@ module bkd_rxseq_demux (
 );
 
   parameter integer STACKS = 2;
+  parameter integer RDI_BYTES = 256;
 
   `include "bkd_defs.vh"
 
-  localparam integer LANES = BKD_GROUP_LANES;
+  localparam integer S = RDI_BYTES / BKD_BLOCK_BYTES;
+  localparam integer LANES = (S > BKD_GROUP_LANES) ? S : BKD_GROUP_LANES;
+  localparam integer GROUP_BITS = LANES * BKD_BLOCK_BITS;
+  localparam integer FLIT_BYTES = BKD_FLIT_BLOCKS * BKD_BLOCK_BYTES;
 
   input wire lclk;
   input wire rst_n;
@@ -46,13 +50,13 @@ module bkd_rxseq_demux (
   input wire rxs_fmt_raw;
   input wire rxu_valid_u3;
   input wire [LANES-1:0] rxu_lanes_u3;
-  input wire [BKD_GROUP_BITS-1:0] rxu_data_u3;
+  input wire [GROUP_BITS-1:0] rxu_data_u3;
   input wire [LANES-1:0] rxs_stack_of;
   input wire [2*LANES-1:0] rxs_protid_of;
   input wire [LANES-1:0] rxs_deliver_of;
   output reg [STACKS-1:0] rxq_wr_q;
   output reg [STACKS*LANES-1:0] rxq_lanes_q;
-  output reg [BKD_GROUP_BITS-1:0] rxq_data_q;
+  output reg [GROUP_BITS-1:0] rxq_data_q;
   output reg [2*LANES-1:0] rxq_protid_q;
   output reg rxs_raw_overflow_q;
 
@@ -64,40 +68,38 @@ module bkd_rxseq_demux (
   // Adapter bytes are cleared for the protocol layer: header, CRC and the
   // reserved tail of Formats 3 and 4. Header byte 0 keeps its protocol
   // identifier bits. Format 2 lanes hold the payload only.
-  wire [BKD_GROUP_BITS-1:0] rxs_mask_std_end;
-  wire [BKD_GROUP_BITS-1:0] rxs_mask_std_start;
-  wire [BKD_GROUP_BITS-1:0] rxs_mask_lat;
-  wire [BKD_GROUP_BITS-1:0] rxs_byte_mask;
+  wire [GROUP_BITS-1:0] rxs_mask_std_end;
+  wire [GROUP_BITS-1:0] rxs_mask_std_start;
+  wire [GROUP_BITS-1:0] rxs_mask_lat;
+  wire [GROUP_BITS-1:0] rxs_byte_mask;
 
   genvar byte_index;
   generate
-    for (
-        byte_index = 0; byte_index < BKD_GROUP_BITS / 8; byte_index = byte_index + 1
-    ) begin : g_mask
-      assign rxs_mask_std_end[byte_index*8+:8]   = mask_std_end(byte_index);
-      assign rxs_mask_std_start[byte_index*8+:8] = mask_std_start(byte_index);
-      assign rxs_mask_lat[byte_index*8+:8]       = mask_lat(byte_index);
+    for (byte_index = 0; byte_index < GROUP_BITS / 8; byte_index = byte_index + 1) begin : g_mask
+      assign rxs_mask_std_end[byte_index*8+:8]   = mask_std_end(byte_index % FLIT_BYTES);
+      assign rxs_mask_std_start[byte_index*8+:8] = mask_std_start(byte_index % FLIT_BYTES);
+      assign rxs_mask_lat[byte_index*8+:8]       = mask_lat(byte_index % FLIT_BYTES);
     end
   endgenerate
 
   assign rxs_byte_mask = rxs_fmt_f3_q ? rxs_mask_std_end :
                          rxs_fmt_f4_q ? rxs_mask_std_start :
-                         rxs_fmt_f56_q ? rxs_mask_lat : {BKD_GROUP_BITS{1'b1}};
+                         rxs_fmt_f56_q ? rxs_mask_lat : {GROUP_BITS{1'b1}};
 
-  wire                      rxs_raw;
-  wire                      rxs_raw_overflow;
-  wire                      rxs_raw_write;
-  wire [BKD_GROUP_BITS-1:0] rxs_data_out;
-  reg  [  STACKS*LANES-1:0] rxs_lanes_out;
-  reg  [       2*LANES-1:0] rxs_protid_out;
+  wire                    rxs_raw;
+  wire                    rxs_raw_overflow;
+  wire                    rxs_raw_write;
+  wire [  GROUP_BITS-1:0] rxs_data_out;
+  reg  [STACKS*LANES-1:0] rxs_lanes_out;
+  reg  [     2*LANES-1:0] rxs_protid_out;
 
   assign rxs_raw          = rxu_valid_u3 && cfg_run && rxs_fmt_raw && rxs_raw_keep;
   assign rxs_raw_overflow = rxs_raw && !rxs_raw_room;
   assign rxs_raw_write    = rxs_raw && rxs_raw_room && !lsm_clear;
   assign rxs_data_out     = rxu_data_u3 & rxs_byte_mask;
 
-  // One lane mask per stack. A 256-byte flit fills all four lanes, and a
-  // Format 2 lane goes to the stack its header names.
+  // One lane mask per stack. A 256-byte flit fills the four lanes of its
+  // slot, and a Format 2 lane goes to the stack its header names.
   wire [STACKS*LANES-1:0] rxs_lanes_f2;
   wire [STACKS*LANES-1:0] rxs_lanes_flit;
   wire [STACKS*LANES-1:0] rxs_lanes_raw;
@@ -107,19 +109,29 @@ module bkd_rxseq_demux (
     for (stack = 0; stack < STACKS; stack = stack + 1) begin : g_stack
       localparam STACK_ID = stack;
       for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane_of
+        localparam integer HEAD = lane - lane % BKD_FLIT_BLOCKS;
         assign rxs_lanes_f2[LANES*stack+lane] = rxs_deliver_of[lane] &&
             ((STACKS == 1) || (rxs_stack_of[lane] == STACK_ID[0]));
-        assign rxs_lanes_flit[LANES*stack+lane] = rxs_deliver_of[0] &&
-            ((STACKS == 1) || (rxs_stack_of[0] == STACK_ID[0]));
+        assign rxs_lanes_flit[LANES*stack+lane] = rxs_deliver_of[HEAD] &&
+            ((STACKS == 1) || (rxs_stack_of[HEAD] == STACK_ID[0]));
         assign rxs_lanes_raw[LANES*stack+lane] = (stack == 0) && rxs_raw_write &&
             rxu_lanes_u3[lane];
       end
     end
   endgenerate
 
+  wire [2*LANES-1:0] rxs_protid_flit;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_protid
+      localparam integer HEAD = lane - lane % BKD_FLIT_BLOCKS;
+      assign rxs_protid_flit[2*lane+:2] = rxs_protid_of[2*HEAD+:2];
+    end
+  endgenerate
+
   always @(*) begin
     rxs_lanes_out  = rxs_lanes_raw;
-    rxs_protid_out = {LANES{rxs_protid_of[1:0]}};
+    rxs_protid_out = rxs_protid_flit;
     if (!lsm_clear && rxs_fmt_f2_q) begin
       rxs_lanes_out  = rxs_lanes_f2;
       rxs_protid_out = rxs_protid_of;
@@ -158,7 +170,7 @@ module bkd_rxseq_demux (
   end
 
   // The data register loads with every group, to keep the sequence decision
-  // off its 2048 enables. It is read only with rxq_wr.
+  // off its enables. It is read only with rxq_wr.
   always @(posedge lclk) begin
     if (rxu_valid_u3) begin
       rxq_data_q <= rxs_data_out;
