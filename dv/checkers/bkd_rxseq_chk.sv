@@ -3,41 +3,54 @@
 // ============================================================================
 
 module bkd_rxseq_chk #(
-    parameter int STACKS = 2
+    parameter int STACKS    = 2,
+    parameter int RDI_BYTES = 256,
+    parameter int LANES     = (RDI_BYTES > 256) ? RDI_BYTES / 64 : 4
 ) (
-    input logic              lclk,
-    input logic              rst_n,
-    input logic [       2:0] cfg_fmt,
-    input logic              cfg_retry,
-    input logic              lsm_clear,
-    input logic              rxu_resync_u3,
-    input logic [       7:0] rxs_expect_seq,
-    input logic [       7:0] rxs_good_seq,
-    input logic [STACKS-1:0] rxq_wr,
-    input logic [    2047:0] rxq_data,
-    input logic [STACKS-1:0] rxq_room,
-    input logic              rxs_ack_valid,
-    input logic              rxs_ack_pend,
-    input logic              rxs_nak_sched,
-    input logic              txf_ack_sent,
-    input logic              rxs_ce_crc,
-    input logic              rxs_ue_crc,
-    input logic              rxs_ce_overflow,
-    input logic              rxs_ue_overflow,
-    input logic              rxs_accept,
-    input logic              rxs_dup,
-    input logic              rxs_stray,
-    input logic              rxs_explicit,
-    input logic              rxs_crc_good,
-    input logic              rxs_crc_bad,
-    input logic              rxs_marked_nop,
-    input logic              rxs_known_q,
-    input logic              rxs_overflow,
-    input logic [       3:0] rxu_pds_u3,
-    input logic [       3:0] rxs_pds_of,
-    input logic [       3:0] rxs_acks_of,
-    input logic [       3:0] rxs_lane_valid
+    input logic                 lclk,
+    input logic                 rst_n,
+    input logic [          2:0] cfg_fmt,
+    input logic                 cfg_retry,
+    input logic                 lsm_clear,
+    input logic                 rxu_resync_u3,
+    input logic [          7:0] rxs_expect_seq,
+    input logic [          7:0] rxs_good_seq,
+    input logic [   STACKS-1:0] rxq_wr,
+    input logic [LANES*512-1:0] rxq_data,
+    input logic [   STACKS-1:0] rxq_room,
+    input logic                 rxs_ack_valid,
+    input logic                 rxs_ack_pend,
+    input logic                 rxs_nak_sched,
+    input logic                 txf_ack_sent,
+    input logic                 rxs_ce_crc,
+    input logic                 rxs_ue_crc,
+    input logic                 rxs_ce_overflow,
+    input logic                 rxs_ue_overflow,
+    input logic                 rxs_accept,
+    input logic                 rxs_dup,
+    input logic                 rxs_stray,
+    input logic                 rxs_explicit,
+    input logic                 rxs_crc_good,
+    input logic                 rxs_crc_bad,
+    input logic                 rxs_marked_nop,
+    input logic                 rxs_known_q,
+    input logic                 rxs_overflow,
+    input logic [    LANES-1:0] rxu_pds_u3,
+    input logic [    LANES-1:0] rxu_lanes_u3,
+    input logic [    LANES-1:0] rxs_pds_of,
+    input logic [    LANES-1:0] rxs_acks_of,
+    input logic [    LANES-1:0] rxs_lane_valid
 );
+
+  localparam int SLOTS = LANES / 4;
+
+  // First lane of each 256-byte flit slot
+  function automatic logic [LANES-1:0] slot_heads();
+    logic [LANES-1:0] heads;
+    heads = '0;
+    for (int slot = 0; slot < SLOTS; slot++) heads[4*slot] = 1'b1;
+    return heads;
+  endfunction
 
   function automatic logic [7:0] next_number(logic [7:0] value);
     return (value == 8'd255) ? 8'd1 : value + 8'd1;
@@ -45,10 +58,11 @@ module bkd_rxseq_chk #(
 
   wire retry = cfg_retry && (cfg_fmt inside {3'd2, 3'd3, 3'd4, 3'd5, 3'd6});
 
-  // Lane 0 carries the whole 256-byte flit, so the lane 0 rules below hold
-  // outside Format 2 only
+  // Lane 0 carries the first 256-byte flit, so the lane 0 rules below hold
+  // outside Format 2 only, and at 512 bytes only while slot 1 holds no flit
   wire flit256 = (cfg_fmt inside {3'd3, 3'd4, 3'd5, 3'd6});
   wire f2 = (cfg_fmt == 3'd2);
+  wire alone = flit256 && ((SLOTS == 1) || !rxs_lane_valid[LANES-4]);
 
   function automatic int dist255(logic [7:0] later, logic [7:0] earlier);
     int d;
@@ -72,57 +86,61 @@ module bkd_rxseq_chk #(
   a_expect_steps :
   assert property (@(posedge lclk) disable iff (!rst_n) $changed(
       rxs_expect_seq
-  ) && !f2 |-> $past(
+  ) && !f2 && (SLOTS == 1) |-> $past(
       lsm_clear
   ) || rxs_expect_seq == next_number(
       $past(rxs_expect_seq)
   ));
 
-  // In Format 2 a group of four flits moves E by at most four
-  a_expect_steps_f2 :
+  // A group moves E by at most one per flit
+  a_expect_steps_group :
   assert property (@(posedge lclk) disable iff (!rst_n) $changed(
       rxs_expect_seq
-  ) && f2 && !$past(
+  ) && !$past(
       lsm_clear
   ) |-> dist255(
       rxs_expect_seq, $past(rxs_expect_seq)
-  ) <= 4);
+  ) <= (f2 ? LANES : SLOTS));
 
   a_accept_clears_nak :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      flit256 &&
+      alone &&
       retry && rxs_accept && !lsm_clear |=> !rxs_nak_sched);
 
   a_loss_schedules_nak :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      flit256 &&
+      alone &&
       retry && (rxs_crc_bad || rxs_stray || rxs_overflow) && !lsm_clear |=> rxs_nak_sched);
 
   a_dup_acks :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      flit256 &&
-      retry && rxs_dup && !rxs_overflow && !lsm_clear |=> rxs_ack_pend && rxs_known_q);
+      alone &&
+      retry && rxs_dup && !rxs_overflow && !lsm_clear |=>
+      rxs_ack_pend && (rxs_known_q || ((SLOTS > 1) && $past(
+      rxu_resync_u3
+  ))));
 
+  // With two slots a resync lies between them, after lane 0
   a_resync_unknown :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      flit256 &&
-      rxu_resync_u3 && !rxs_accept && !(rxs_dup && !rxs_overflow) |=> !rxs_known_q);
+      alone && rxu_resync_u3 && ((SLOTS > 1) || (!rxs_accept && !(rxs_dup && !rxs_overflow)))
+      |=> !rxs_known_q);
 
   a_implicit_needs_known :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      flit256 &&
-      rxs_accept && !rxs_explicit |-> rxs_known_q && !rxu_resync_u3);
+      alone &&
+      rxs_accept && !rxs_explicit |-> rxs_known_q && ((SLOTS > 1) || !rxu_resync_u3));
 
   a_marked_nop_acks :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      flit256 &&
+      alone &&
       retry && rxs_crc_good && rxs_marked_nop && !lsm_clear |=> rxs_ack_pend);
 
   // ==========================================================================
   // Delivery and events
   // ==========================================================================
   a_write_onehot :
-  assert property (@(posedge lclk) disable iff (!rst_n) !f2 |-> $onehot0(rxq_wr));
+  assert property (@(posedge lclk) disable iff (!rst_n) !f2 && (SLOTS == 1) |-> $onehot0(rxq_wr));
 
   // ==========================================================================
   // Ack pending
@@ -148,10 +166,14 @@ module bkd_rxseq_chk #(
   // A lane is handled only in Format 2 or as lane 0, a PDS is dropped and
   // clears KNOWN, and only a candidate can be a PDS
   a_lanes_f2 :
-  assert property (@(posedge lclk) disable iff (!rst_n) !f2 |-> rxs_lane_valid[3:1] == 3'd0);
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      !f2 |-> (rxs_lane_valid & ~slot_heads()) == '0);
+
+  a_lanes_presented :
+  assert property (@(posedge lclk) disable iff (!rst_n) (rxs_lane_valid & ~rxu_lanes_u3) == '0);
 
   a_pds_only_candidate :
-  assert property (@(posedge lclk) disable iff (!rst_n) (rxs_pds_of & ~rxu_pds_u3) == 4'd0);
+  assert property (@(posedge lclk) disable iff (!rst_n) (rxs_pds_of & ~rxu_pds_u3) == '0);
 
   a_pds_clears_known :
   assert property (@(posedge lclk) disable iff (!rst_n)
@@ -167,16 +189,21 @@ module bkd_rxseq_chk #(
     assert property (@(posedge lclk) disable iff (!rst_n) rxq_wr[s] |-> $past(rxq_room[s]));
   end
 
-  a_adapter_bytes_std_end :
-  assert property (@(posedge lclk) disable iff (!rst_n)
-      (|rxq_wr) && cfg_fmt == 3'd3 |->
-      rxq_data[236*8+:6] == 6'd0 && rxq_data[237*8+:8] == 8'd0 && rxq_data[2047:242*8] == '0);
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+    localparam int BASE = 2048 * slot;
 
-  a_adapter_bytes_lat :
-  assert property (@(posedge lclk) disable iff (!rst_n)
-      (|rxq_wr) && cfg_fmt inside {3'd5, 3'd6} |->
-      rxq_data[5:0] == 6'd0 && rxq_data[15:8] == 8'd0 && rxq_data[126*8+:16] == 16'd0 &&
-      rxq_data[254*8+:16] == 16'd0);
+    a_adapter_bytes_std_end :
+    assert property (@(posedge lclk) disable iff (!rst_n)
+        (|rxq_wr) && cfg_fmt == 3'd3 |->
+        rxq_data[BASE+236*8+:6] == 6'd0 && rxq_data[BASE+237*8+:8] == 8'd0 &&
+        rxq_data[BASE+242*8+:14*8] == '0);
+
+    a_adapter_bytes_lat :
+    assert property (@(posedge lclk) disable iff (!rst_n)
+        (|rxq_wr) && cfg_fmt inside {3'd5, 3'd6} |->
+        rxq_data[BASE+:6] == 6'd0 && rxq_data[BASE+8+:8] == 8'd0 &&
+        rxq_data[BASE+126*8+:16] == 16'd0 && rxq_data[BASE+254*8+:16] == 16'd0);
+  end
 
   a_ack_only_retry :
   assert property (@(posedge lclk) disable iff (!rst_n) rxs_ack_valid |-> $past(retry));
@@ -215,5 +242,9 @@ module bkd_rxseq_chk #(
   cover property (@(posedge lclk) disable iff (!rst_n) f2 && (|(rxu_pds_u3 & ~rxs_pds_of)));
   c_two_acks_f2 :
   cover property (@(posedge lclk) disable iff (!rst_n) f2 && !$onehot0(rxs_acks_of));
+  c_two_flits :
+  cover property (@(posedge lclk) disable iff (!rst_n) flit256 && (SLOTS > 1) && $countones(
+      rxs_lane_valid
+  ) == 2);
 
 endmodule
