@@ -3,12 +3,15 @@
 // ============================================================================
 
 module bkd_rxseq_tb #(
-    parameter int STACKS = 2
+    parameter int STACKS    = 2,
+    parameter int RDI_BYTES = 256
 );
 
   `include "bkd_defs.vh"
 
-  localparam int LANES = 4;
+  localparam int S = RDI_BYTES / 64;
+  localparam int LANES = (S > 4) ? S : 4;
+  localparam int SLOTS = LANES / 4;
   localparam int BLOCK = 512;
 
   // ==========================================================================
@@ -39,7 +42,7 @@ module bkd_rxseq_tb #(
   logic                    rxs_ack_valid;
   logic                    rxs_ack_nak;
   logic [             7:0] rxs_ack_seq;
-  logic [             2:0] rxs_nak_cnt;
+  logic [             3:0] rxs_nak_cnt;
   logic                    rxs_ack_pend;
   logic                    rxs_nak_sched;
   logic [             7:0] rxs_good_seq;
@@ -49,13 +52,14 @@ module bkd_rxseq_tb #(
   logic                    rxs_ce_overflow;
   logic                    rxs_ue_overflow;
   logic [            15:0] rxs_err_hdr;
-  logic [             2:0] rxs_crc_cnt;
+  logic [             3:0] rxs_crc_cnt;
 
   initial lclk = 1'b0;
   always #1 lclk = ~lclk;
 
   bkd_rxseq #(
-      .STACKS(STACKS)
+      .STACKS   (STACKS),
+      .RDI_BYTES(RDI_BYTES)
   ) u_rxseq (
       .lclk           (lclk),
       .rst_n          (rst_n),
@@ -167,6 +171,11 @@ module bkd_rxseq_tb #(
     return hits;
   endfunction
 
+  // A Format 2 flit takes its lane, a 256-byte flit the four of its slot
+  function automatic void mark(inout group_t grp, input bit stack, input int lane);
+    for (int k = 0; k < (f2 ? 1 : 4); k++) grp.lanes[LANES*stack+lane+k] = 1'b1;
+  endfunction
+
   // Section 12.3 of the interface specification, one flit
   function automatic void step(inout rx_state_t st, input lane_t ln, input int lane,
                                input int stack_keep, input int stack_room, input int stack_session,
@@ -235,7 +244,7 @@ module bkd_rxseq_tb #(
         return;
       end
       if (!retry_on) begin
-        if (keep) grp.lanes[LANES*stack+lane] = 1'b1;
+        if (keep) mark(grp, stack, lane);
         return;
       end
       numbered = (cmd == 2'b01) || st.known;
@@ -247,7 +256,7 @@ module bkd_rxseq_tb #(
         st.known     = 1'b1;
         st.nak       = 1'b0;
         grp.pend_set = 1'b1;
-        if (keep) grp.lanes[LANES*stack+lane] = 1'b1;
+        if (keep) mark(grp, stack, lane);
       end else if (numbered && seq_dist(
               st.expect_n, number
           ) >= 1 && seq_dist(
@@ -347,19 +356,36 @@ module bkd_rxseq_tb #(
     return ln;
   endfunction
 
+  // A 256-byte flit takes the first lane of its slot, and with two slots a
+  // resync lies between them
+  function automatic bit resync_here(input int lane);
+    return !f2 && (lane == ((SLOTS > 1) ? 4 : 0));
+  endfunction
+
   task automatic drive_group();
     rx_state_t probe;
     group_t    scratch;
-    next_count  = f2 ? $urandom_range(LANES, 1) : 1;
+    bit        used    [LANES];
+    int        heads;
     next_resync = ($urandom_range(99) < 3);
     probe       = model;
-    if (!f2 && next_resync) probe.known = 1'b0;
-    for (int lane = 0; lane < next_count; lane++) begin
+    used        = '{default: 0};
+    if (f2) begin
+      next_count = $urandom_range(LANES, 1);
+      for (int lane = 0; lane < next_count; lane++) used[lane] = 1'b1;
+    end else begin
+      // One flit, in either slot, or two
+      heads = (SLOTS > 1) ? $urandom_range(3, 1) : 1;
+      for (int slot = 0; slot < SLOTS; slot++) used[4*slot] = heads[slot];
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (next_resync && resync_here(lane)) probe.known = 1'b0;
+      if (!used[lane]) continue;
       next_lanes[lane] = random_lane(probe);
       scratch          = '{default: 0};
       step(probe, next_lanes[lane], lane, '1, '1, lsm_rx_session, scratch);
       if (next_lanes[lane].cand) begin
-        next_count  = lane + 1;
+        for (int later = lane + 1; later < LANES; later++) used[later] = 1'b0;
         next_resync = 1'b1;
       end
     end
@@ -369,17 +395,14 @@ module bkd_rxseq_tb #(
     rxu_crc_ok_u3 = '0;
     rxu_pds_u3    = '0;
     for (int w = 0; w < LANES * BLOCK / 32; w++) rxu_data_u3[w*32+:32] = $urandom;
-    if (f2) begin
-      for (int lane = 0; lane < next_count; lane++) begin
-        rxu_lanes_u3[lane]      = 1'b1;
-        rxu_hdr_u3[16*lane+:16] = next_lanes[lane].hdr;
-        rxu_crc_ok_u3[lane]     = next_lanes[lane].crc_ok;
-        rxu_pds_u3[lane]        = next_lanes[lane].cand;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!used[lane]) continue;
+      for (int k = 0; k < (f2 ? 1 : 4); k++) begin
+        rxu_lanes_u3[lane+k]        = 1'b1;
+        rxu_hdr_u3[16*(lane+k)+:16] = next_lanes[lane].hdr;
+        rxu_crc_ok_u3[lane+k]       = next_lanes[lane].crc_ok;
       end
-    end else begin
-      rxu_lanes_u3  = '1;
-      rxu_hdr_u3    = {LANES{next_lanes[0].hdr}};
-      rxu_crc_ok_u3 = {LANES{next_lanes[0].crc_ok}};
+      if (f2) rxu_pds_u3[lane] = next_lanes[lane].cand;
     end
     rxu_resync_u3 = next_resync;
   endtask
@@ -415,6 +438,19 @@ module bkd_rxseq_tb #(
     past_hdr  <= rxu_hdr_u3;
   end
 
+  // Bits of a 256-byte flit byte that reach the protocol layer
+  int flit_format;
+
+  function automatic logic [7:0] kept_bits(input int offset);
+    int header;
+    header = (flit_format == 3) ? 236 : 0;
+    if (offset == header) return 8'hC0;
+    if (offset == header + 1) return 8'h00;
+    if (flit_format <= 4) return (offset >= 242) ? 8'h00 : 8'hFF;
+    if (offset == 126 || offset == 127 || offset >= 254) return 8'h00;
+    return 8'hFF;
+  endfunction
+
   // ==========================================================================
   // Reference run and compare
   // ==========================================================================
@@ -428,6 +464,7 @@ module bkd_rxseq_tb #(
   int     pds_seen;
   int     lost_ack_saves;
   int     multi_ack;
+  int     two_flits;
 
   always @(posedge lclk) begin
     cycle++;
@@ -437,8 +474,10 @@ module bkd_rxseq_tb #(
   task automatic reference();
     group_t grp;
     int     acks;
+    int     flits;
     grp                = '{default: 0};
     acks               = 0;
+    flits              = 0;
     stack_keep_bits    = lsm_rx_keep;
     stack_room_bits    = rxq_room;
     stack_session_bits = lsm_rx_session;
@@ -448,14 +487,15 @@ module bkd_rxseq_tb #(
       expect_group = grp;
       return;
     end
-    // A resync clears KNOWN ahead of a 256-byte flit and after the lanes of
-    // a Format 2 group, with or without a group
+    // A resync clears KNOWN ahead of a 256-byte flit, or between two of
+    // them, and after the lanes of a Format 2 group, with or without a group
     if (dp_start) model.known = 1'b0;
-    if (!f2 && rxu_resync_u3) model.known = 1'b0;
-    if (rxu_valid_u3 && cfg_run) begin
-      for (int lane = 0; lane < (f2 ? LANES : 1); lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (rxu_resync_u3 && resync_here(lane)) model.known = 1'b0;
+      if (rxu_valid_u3 && cfg_run && (f2 || lane % 4 == 0)) begin
         lane_t ln;
         if (!rxu_lanes_u3[lane]) continue;
+        flits++;
         ln.hdr    = rxu_hdr_u3[16*lane+:16];
         ln.crc_ok = rxu_crc_ok_u3[lane];
         ln.cand   = rxu_pds_u3[lane];
@@ -493,6 +533,7 @@ module bkd_rxseq_tb #(
     end
     if (f2 && rxu_resync_u3) model.known = 1'b0;
     if (acks > 1) multi_ack++;
+    if (!f2 && flits > 1) two_flits++;
 
     // ACK_PENDING: a set wins, and a sent Ack clears it only when it named
     // the newest good number
@@ -518,25 +559,20 @@ module bkd_rxseq_tb #(
     check(rxq_wr == wr, $sformatf("rxq_wr %b, expected %b", rxq_wr, wr));
     for (int s = 0; s < STACKS; s++) begin
       if (!wr[s]) continue;
-      if (f2) begin
-        check(rxq_lanes[LANES*s+:LANES] == expect_group.lanes[LANES*s+:LANES], $sformatf(
-              "stack %0d lanes %b, expected %b",
-              s,
-              rxq_lanes[LANES*s+:LANES],
-              expect_group.lanes[LANES*s+:LANES]
-              ));
-      end else begin
-        check(rxq_lanes[LANES*s+:LANES] == '1, $sformatf(
-              "stack %0d lanes %b for a 256-byte flit", s, rxq_lanes[LANES*s+:LANES]));
-      end
+      check(rxq_lanes[LANES*s+:LANES] == expect_group.lanes[LANES*s+:LANES], $sformatf(
+            "stack %0d lanes %b, expected %b",
+            s,
+            rxq_lanes[LANES*s+:LANES],
+            expect_group.lanes[LANES*s+:LANES]
+            ));
     end
-    if (f2) begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        bit used;
-        used = 1'b0;
-        for (int s = 0; s < STACKS; s++) used |= expect_group.lanes[LANES*s+lane];
-        if (!used) continue;
-        delivered++;
+    for (int lane = 0; lane < LANES; lane++) begin
+      bit used;
+      used = 1'b0;
+      for (int s = 0; s < STACKS; s++) used |= expect_group.lanes[LANES*s+lane];
+      if (!used) continue;
+      if (f2 || lane % 4 == 0) delivered++;
+      if (f2) begin
         check(rxq_data[lane*BLOCK+:BLOCK] == past_data[lane*BLOCK+:BLOCK], $sformatf(
               "lane %0d payload differs", lane));
         check(rxq_protid[2*lane+:2] == past_hdr[16*lane+6+:2], $sformatf(
@@ -545,9 +581,15 @@ module bkd_rxseq_tb #(
               rxq_protid[2*lane+:2],
               past_hdr[16*lane+6+:2]
               ));
+      end else begin
+        for (int b = 0; b < 64; b++) begin
+          logic [7:0] want;
+          want = past_data[lane*BLOCK+8*b+:8] & kept_bits(64 * (lane % 4) + b);
+          check(rxq_data[lane*BLOCK+8*b+:8] == want, $sformatf(
+                "lane %0d byte %0d is %h, expected %h", lane, b, rxq_data[lane*BLOCK+8*b+:8], want
+                ));
+        end
       end
-    end else begin
-      for (int s = 0; s < STACKS; s++) if (wr[s]) delivered++;
     end
 
     check(rxs_ack_valid == expect_group.ack_seen, $sformatf(
@@ -596,6 +638,7 @@ module bkd_rxseq_tb #(
     pds_seen       = 0;
     lost_ack_saves = 0;
     multi_ack      = 0;
+    two_flits      = 0;
     formed_good    = 0;
     pulse_good     = 0;
     expect_valid   = 1'b0;
@@ -607,12 +650,13 @@ module bkd_rxseq_tb #(
     if (!$value$plusargs("BAD_PERCENT=%d", bad_percent)) bad_percent = 4;
     if (!$value$plusargs("PDS_PERCENT=%d", pds_percent)) pds_percent = 5;
     if (!$value$plusargs("ACK_PERCENT=%d", ack_percent)) ack_percent = 50;
-    f2             = $test$plusargs("F2");
-    debug          = $test$plusargs("DEBUG");
-    retry_on       = !$test$plusargs("RETRY_OFF");
+    f2       = $test$plusargs("F2");
+    debug    = $test$plusargs("DEBUG");
+    retry_on = !$test$plusargs("RETRY_OFF");
 
-    rst_n          = 1'b0;
-    cfg_fmt        = f2 ? BKD_FMT_68B : BKD_FMT_LAT_FULL;
+    rst_n    = 1'b0;
+    if (!$value$plusargs("FORMAT=%d", flit_format)) flit_format = 6;
+    cfg_fmt        = f2 ? BKD_FMT_68B : 3'(flit_format);
     cfg_retry      = retry_on;
     cfg_run        = 1'b0;
     dp_start       = 1'b0;
@@ -663,6 +707,11 @@ module bkd_rxseq_tb #(
     check(delivered > groups / 20, "too few flits delivered to judge the run");
     if (retry_on) check(lost_ack_saves > 0, "no Ack was sent with an older G");
     if (f2 && retry_on) check(pds_seen > 0 && multi_ack > 0, "no PDS or no group with two Acks");
+    if (!f2 && SLOTS > 1) begin
+      $display("%0d groups with two flits", two_flits);
+      check(two_flits > groups / 10, "too few groups with two flits");
+      if (retry_on) check(multi_ack > 0, "no group with two Acks");
+    end
     if (errors == 0 && checks > 0) begin
       $display("BKD_TEST PASS %s", test_name);
     end else begin
