@@ -126,6 +126,10 @@ module bkd_rxseq_decide (
   // takes effect after the last lane.
   wire    [  LANES:0] rxs_known_chain;
   wire    [LANES-1:0] rxs_known_into;
+  wire    [  LANES:0] rxs_ihit_chain;
+  wire    [  LANES:0] rxs_inear_chain;
+  wire    [LANES-1:0] rxs_ihit_into;
+  wire    [LANES-1:0] rxs_inear_into;
   wire    [  LANES:0] rxs_nak_chain;
   wire    [LANES-1:0] rxs_step_of;
   wire    [LANES-1:0] rxs_take_of;
@@ -273,6 +277,10 @@ module bkd_rxseq_decide (
   assign rxs_gap_hits[GAPS-1:LEADS]  = {{(SMALLS - 1) {1'b0}}, 1'b1};
   assign rxs_gap_nears[GAPS-1:LEADS] = {{(SMALLS - 1) {1'b1}}, 1'b0};
 
+  // An implicit flit in lane 0 follows the registered L
+  assign rxs_ihit_chain[0]           = rxs_known_chain[0] && rxs_gap_hits[0];
+  assign rxs_inear_chain[0]          = rxs_known_chain[0] && rxs_gap_nears[0];
+
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
       wire [       STEPS-1:0] rxs_seq_hits;
@@ -305,8 +313,12 @@ module bkd_rxseq_decide (
 
       if ((SLOTS > 1) && (lane == BKD_FLIT_BLOCKS)) begin : g_slot_resync
         assign rxs_known_into[lane] = rxs_known_chain[lane] && (rxs_fmt_f2_q || !rxu_resync_u3);
+        assign rxs_ihit_into[lane]  = rxs_ihit_chain[lane] && (rxs_fmt_f2_q || !rxu_resync_u3);
+        assign rxs_inear_into[lane] = rxs_inear_chain[lane] && (rxs_fmt_f2_q || !rxu_resync_u3);
       end else begin : g_slot_chain
         assign rxs_known_into[lane] = rxs_known_chain[lane];
+        assign rxs_ihit_into[lane]  = rxs_ihit_chain[lane];
+        assign rxs_inear_into[lane] = rxs_inear_chain[lane];
       end
 
       bkd_rxseq_lane #(
@@ -333,11 +345,15 @@ module bkd_rxseq_decide (
           .rxs_point_in    (rxs_point_chain[POINTS*lane+:POINTS]),
           .rxs_gap_in      (rxs_gap_chain[GAPS*lane+:GAPS]),
           .rxs_known_in    (rxs_known_into[lane]),
+          .rxs_ihit_in     (rxs_ihit_into[lane]),
+          .rxs_inear_in    (rxs_inear_into[lane]),
           .rxs_nak_in      (rxs_nak_chain[lane]),
           .rxs_count_out   (rxs_count_chain[STEPS*(lane+1)+:STEPS]),
           .rxs_point_out   (rxs_point_chain[POINTS*(lane+1)+:POINTS]),
           .rxs_gap_out     (rxs_gap_chain[GAPS*(lane+1)+:GAPS]),
           .rxs_known_out   (rxs_known_chain[lane+1]),
+          .rxs_ihit_out    (rxs_ihit_chain[lane+1]),
+          .rxs_inear_out   (rxs_inear_chain[lane+1]),
           .rxs_nak_out     (rxs_nak_chain[lane+1]),
           .rxs_step        (rxs_step_of[lane]),
           .rxs_take        (rxs_take_of[lane]),
@@ -501,7 +517,9 @@ module bkd_rxseq_decide (
   wire rxs_unused_state;
   assign rxs_unused_state = ^{rxs_count_chain[STEPS*LANES+:STEPS],
                               rxs_point_chain[POINTS*LANES+:POINTS],
-                              rxs_gap_chain[GAPS*LANES+:GAPS]};
+                              rxs_gap_chain[GAPS*LANES+:GAPS],
+                              rxs_ihit_chain[LANES],
+                              rxs_inear_chain[LANES]};
 
   // ==========================================================================
   // Sequence steps

@@ -20,11 +20,15 @@ module bkd_rxseq_lane (
     rxs_point_in,
     rxs_gap_in,
     rxs_known_in,
+    rxs_ihit_in,
+    rxs_inear_in,
     rxs_nak_in,
     rxs_count_out,
     rxs_point_out,
     rxs_gap_out,
     rxs_known_out,
+    rxs_ihit_out,
+    rxs_inear_out,
     rxs_nak_out,
     rxs_step,
     rxs_take,
@@ -75,11 +79,15 @@ module bkd_rxseq_lane (
   input wire [POINTS-1:0] rxs_point_in;
   input wire [GAPS-1:0] rxs_gap_in;
   input wire rxs_known_in;
+  input wire rxs_ihit_in;
+  input wire rxs_inear_in;
   input wire rxs_nak_in;
   output wire [STEPS-1:0] rxs_count_out;
   output wire [POINTS-1:0] rxs_point_out;
   output wire [GAPS-1:0] rxs_gap_out;
   output wire rxs_known_out;
+  output wire rxs_ihit_out;
+  output wire rxs_inear_out;
   output wire rxs_nak_out;
   output wire rxs_step;
   output wire rxs_take;
@@ -122,16 +130,15 @@ module bkd_rxseq_lane (
   // repeats an explicit number, the first LEADS bits count the implicit
   // repeats ahead, and D is the registered distance less that count. After
   // that D is below the duplicate span, and the other bits give it as 0 to
-  // LEADS-1 or as LEADS and more.
+  // LEADS-1 or as LEADS and more. The lane ahead also hands on whether an
+  // implicit flit here would be accepted (rxs_ihit_in) or repeated
+  // (rxs_inear_in), both 0 while KNOWN is 0, so that D is decoded off the
+  // chain.
   wire rxs_seq_hit;
   wire rxs_seq_near;
-  wire rxs_next_hit;
-  wire rxs_next_near;
 
-  assign rxs_seq_hit   = |(rxs_count_in & rxs_seq_hits);
-  assign rxs_seq_near  = |(rxs_count_in & rxs_seq_nears);
-  assign rxs_next_hit  = |(rxs_gap_in & rxs_next_hits);
-  assign rxs_next_near = |(rxs_gap_in & rxs_next_nears);
+  assign rxs_seq_hit  = |(rxs_count_in & rxs_seq_hits);
+  assign rxs_seq_near = |(rxs_count_in & rxs_seq_nears);
 
   // ==========================================================================
   // PDS candidate
@@ -144,10 +151,12 @@ module bkd_rxseq_lane (
   wire       rxs_pds;
   wire       rxs_cand_bad;
 
+  // Condition 4 comes last from the lane chain, so it only completes a pair
   assign rxs_pds_seq = (rxs_cmd == BKD_CMD_PDS) && rxs_seq_hit;
-  assign rxs_pds_hits = {2'b00, rxs_b0[BKD_HB0_PDS]} + {2'b00, rxs_b1[BKD_HB1_PDSMK_HI]} +
-                        {2'b00, rxs_b1[BKD_HB1_PDSMK_LO]} + {2'b00, rxs_pds_seq};
-  assign rxs_pds = rxs_valid && rxs_cand && (!rxs_retry || (rxs_pds_hits >= 3'd2));
+  assign rxs_pds_hits = {rxs_b0[BKD_HB0_PDS], rxs_b1[BKD_HB1_PDSMK_HI], rxs_b1[BKD_HB1_PDSMK_LO]};
+  assign rxs_pds = rxs_valid && rxs_cand &&
+                   (!rxs_retry || (rxs_pds_hits[0] && rxs_pds_hits[1]) ||
+                    (rxs_pds_hits[2] && (|rxs_pds_hits[1:0])) || (rxs_pds_seq && (|rxs_pds_hits)));
   assign rxs_cand_bad = rxs_valid && rxs_cand && !rxs_pds;
   assign rxs_pds_drop = rxs_pds;
 
@@ -172,10 +181,8 @@ module bkd_rxseq_lane (
   // An explicit flit is judged by its own number, an implicit one by L+1
   assign rxs_explicit = (rxs_cmd == BKD_CMD_EXPLICIT);
 
-  assign rxs_in_seq = rxs_payload && (rxs_explicit ? rxs_seq_hit :
-                                      (rxs_carries_ack && rxs_known_in && rxs_next_hit));
-  assign rxs_dup = rxs_payload && (rxs_explicit ? rxs_seq_near :
-                                   (rxs_carries_ack && rxs_known_in && rxs_next_near));
+  assign rxs_in_seq = rxs_payload && (rxs_explicit ? rxs_seq_hit : (rxs_carries_ack && rxs_ihit_in));
+  assign rxs_dup = rxs_payload && (rxs_explicit ? rxs_seq_near : (rxs_carries_ack && rxs_inear_in));
   assign rxs_stray = rxs_payload && !rxs_in_seq && !rxs_dup;
 
   // Flits of a stack that is not kept, or not built, are acknowledged and
@@ -203,48 +210,80 @@ module bkd_rxseq_lane (
   wire                 rxs_gate_implicit;
   wire    [ STEPS-1:0] rxs_count_step;
   wire    [ STEPS-1:0] rxs_count_repeat;
-  wire    [  GAPS-1:0] rxs_gap_step;
-  wire    [  GAPS-1:0] rxs_gap_repeat;
   wire                 rxs_take_explicit;
   wire                 rxs_take_implicit;
-  reg     [  GAPS-1:0] rxs_gap_here;
-  reg     [  GAPS-1:0] rxs_gap_down;
   wire    [POINTS-1:0] rxs_point_up;
   integer              count;
   integer              gap;
 
-  assign rxs_gate = rxs_retry && rxs_payload && !rxs_overflow;
+  assign rxs_gate          = rxs_retry && rxs_payload && !rxs_overflow;
   assign rxs_gate_explicit = rxs_gate && rxs_explicit;
   assign rxs_gate_implicit = rxs_gate && !rxs_explicit && rxs_carries_ack;
 
-  assign rxs_count_step = {STEPS{rxs_gate_explicit}} & rxs_count_in & rxs_seq_hits;
-  assign rxs_count_repeat = {STEPS{rxs_gate_explicit}} & rxs_count_in & rxs_seq_nears;
-  assign rxs_gap_step = {GAPS{rxs_gate_implicit && rxs_known_in}} & rxs_gap_in & rxs_next_hits;
-  assign rxs_gap_repeat = {GAPS{rxs_gate_implicit && rxs_known_in}} & rxs_gap_in & rxs_next_nears;
-
+  assign rxs_count_step    = {STEPS{rxs_gate_explicit}} & rxs_count_in & rxs_seq_hits;
+  assign rxs_count_repeat  = {STEPS{rxs_gate_explicit}} & rxs_count_in & rxs_seq_nears;
   assign rxs_take_explicit = |(rxs_count_step | rxs_count_repeat);
-  assign rxs_take_implicit = |(rxs_gap_step | rxs_gap_repeat);
-  assign rxs_step = |rxs_count_step || |rxs_gap_step;
-  assign rxs_take = rxs_take_explicit || rxs_take_implicit;
+  assign rxs_take_implicit = rxs_gate_implicit && (rxs_ihit_in || rxs_inear_in);
+  assign rxs_step          = |rxs_count_step || rxs_implicit_step;
+  assign rxs_take          = rxs_take_explicit || rxs_take_implicit;
 
   // An accept leaves D at 0. A repeated explicit flit sets D to its
   // distance behind E less one, and a repeated implicit one lowers D by one.
   // D never falls from LEADS or more to 0 within a group.
+  //
+  // The words below are one-hot, so each output bit is an AND-OR of the
+  // input bits with terms known from the header alone, and the lane class
+  // only selects among them. A lane that takes nothing leaves KNOWN at 0, so
+  // its D is never read and is not kept.
+  reg  [ GAPS-1:0] rxs_gap_explicit;
+  reg  [ GAPS-1:0] rxs_gap_implicit;
+  reg  [STEPS-1:0] rxs_hit_after;
+  reg  [STEPS-1:0] rxs_near_after;
+  reg  [ GAPS-1:0] rxs_hit_down;
+  reg  [ GAPS-1:0] rxs_near_down;
+  wire [STEPS-1:0] rxs_advance;
+  wire             rxs_implicit_step;
+  wire             rxs_clear;
+
   always @(*) begin
-    rxs_gap_here = {GAPS{1'b0}};
+    rxs_gap_explicit = {GAPS{1'b0}};
+    rxs_hit_after    = {STEPS{1'b0}};
+    rxs_near_after   = {STEPS{1'b0}};
     for (count = 0; count < STEPS; count = count + 1) begin
-      rxs_gap_here[GAPS-1:LEADS] = rxs_gap_here[GAPS-1:LEADS] |
-          ({SMALLS{rxs_count_repeat[count]}} & rxs_seq_gaps[SMALLS*count+:SMALLS]);
+      if (rxs_seq_hits[count]) begin
+        rxs_gap_explicit      = rxs_gap_explicit | ({GAPS{rxs_count_in[count]}} & GAP_ZERO);
+        rxs_hit_after[count]  = rxs_next_hits[LEADS];
+        rxs_near_after[count] = rxs_next_nears[LEADS];
+      end else if (rxs_seq_nears[count]) begin
+        rxs_gap_explicit[GAPS-1:LEADS] = rxs_gap_explicit[GAPS-1:LEADS] |
+            ({SMALLS{rxs_count_in[count]}} & rxs_seq_gaps[SMALLS*count+:SMALLS]);
+        rxs_hit_after[count] = |(rxs_seq_gaps[SMALLS*count+:SMALLS] & rxs_next_hits[GAPS-1:LEADS]);
+        rxs_near_after[count] =
+            |(rxs_seq_gaps[SMALLS*count+:SMALLS] & rxs_next_nears[GAPS-1:LEADS]);
+      end
     end
 
-    rxs_gap_down = {GAPS{1'b0}};
-    for (gap = 0; gap < LEADS - 1; gap = gap + 1) begin
-      rxs_gap_down[gap+1] = rxs_gap_in[gap];
+    // D after an implicit repeat, and the compares that hold there
+    rxs_gap_implicit = {GAPS{1'b0}};
+    rxs_hit_down     = {GAPS{1'b0}};
+    rxs_near_down    = {GAPS{1'b0}};
+    for (gap = 0; gap < GAPS; gap = gap + 1) begin
+      if (rxs_next_hits[gap]) begin
+        rxs_gap_implicit = rxs_gap_implicit | ({GAPS{rxs_gap_in[gap]}} & GAP_ZERO);
+      end else if (gap < LEADS - 1) begin
+        rxs_gap_implicit[gap+1] = rxs_gap_implicit[gap+1] | rxs_gap_in[gap];
+        rxs_hit_down[gap]       = rxs_next_hits[gap+1];
+        rxs_near_down[gap]      = rxs_next_nears[gap+1];
+      end else if ((gap > LEADS) && (gap < GAPS - 1)) begin
+        rxs_gap_implicit[gap-1] = rxs_gap_implicit[gap-1] | rxs_gap_in[gap];
+        rxs_hit_down[gap]       = rxs_next_hits[gap-1];
+        rxs_near_down[gap]      = rxs_next_nears[gap-1];
+      end else if (gap == GAPS - 1) begin
+        rxs_gap_implicit[gap] = rxs_gap_implicit[gap] | rxs_gap_in[gap];
+        rxs_hit_down[gap]     = rxs_next_hits[gap];
+        rxs_near_down[gap]    = rxs_next_nears[gap];
+      end
     end
-    for (gap = LEADS + 1; gap < GAPS - 1; gap = gap + 1) begin
-      rxs_gap_down[gap-1] = rxs_gap_in[gap];
-    end
-    rxs_gap_down[GAPS-1] = rxs_gap_in[GAPS-1];
   end
 
   genvar anchor;
@@ -254,12 +293,32 @@ module bkd_rxseq_lane (
     end
   endgenerate
 
-  assign rxs_count_out = rxs_step ? {rxs_count_in[STEPS-2:0], 1'b0} : rxs_count_in;
-  assign rxs_point_out = !rxs_take ? rxs_point_in : rxs_explicit ? POINT_HERE : rxs_point_up;
-  assign rxs_gap_out = rxs_step ? GAP_ZERO : rxs_take_explicit ? rxs_gap_here :
-                       rxs_take_implicit ? rxs_gap_down : rxs_gap_in;
+  assign rxs_implicit_step = rxs_gate_implicit && rxs_ihit_in;
+  assign rxs_advance = ({STEPS{rxs_gate_explicit}} & rxs_seq_hits) | {STEPS{rxs_implicit_step}};
+  assign rxs_count_out = (rxs_count_in & ~rxs_advance) |
+                         {rxs_count_in[STEPS-2:0] & rxs_advance[STEPS-2:0], 1'b0};
+  assign rxs_point_out = rxs_take_explicit ? POINT_HERE :
+                         rxs_take_implicit ? rxs_point_up : rxs_point_in;
+  assign rxs_gap_out = rxs_gate_explicit ? rxs_gap_explicit :
+                       rxs_gate_implicit ? rxs_gap_implicit : rxs_gap_in;
 
-  assign rxs_known_out = rxs_take ? 1'b1 : (rxs_lose || rxs_pds) ? 1'b0 : rxs_known_in;
+  // KNOWN falls at a candidate and, with retry on, at any flit that is lost
+  // whatever its number
+  assign rxs_clear = (rxs_valid && rxs_cand) ||
+                     (rxs_retry && ((rxs_valid && !rxs_crc_ok) || rxs_overflow ||
+                                    (rxs_payload && !rxs_explicit && !rxs_carries_ack)));
+  assign rxs_known_out = rxs_gate_explicit ? rxs_take_explicit :
+                         rxs_gate_implicit ? rxs_take_implicit : (rxs_known_in && !rxs_clear);
+
+  // Whether an implicit flit in the next lane would be accepted or repeated
+  assign rxs_ihit_out = rxs_gate_explicit ? |(rxs_count_in & rxs_hit_after) :
+                        !rxs_gate_implicit ? (rxs_ihit_in && !rxs_clear) :
+                        rxs_ihit_in ? rxs_next_hits[LEADS] :
+                        (rxs_inear_in && |(rxs_gap_in & rxs_hit_down));
+  assign rxs_inear_out = rxs_gate_explicit ? |(rxs_count_in & rxs_near_after) :
+                         !rxs_gate_implicit ? (rxs_inear_in && !rxs_clear) :
+                         rxs_ihit_in ? rxs_next_nears[LEADS] :
+                         (rxs_inear_in && |(rxs_gap_in & rxs_near_down));
   assign rxs_nak_out = rxs_step ? 1'b0 : rxs_lose ? 1'b1 : rxs_nak_in;
   assign rxs_ack_set = rxs_retry && (rxs_accept || rxs_repeat || (rxs_crc_good && rxs_marked_nop));
 
