@@ -142,7 +142,6 @@ module bkd_rxseq (
   wire [  LANES-1:0] rxs_dup_of;
   wire [  LANES-1:0] rxs_stray_of;
   wire [  LANES-1:0] rxs_overflow_of;
-  wire [  LANES-1:0] rxs_deliver_of;
   wire [  LANES-1:0] rxs_pds_of;
   wire [  LANES-1:0] rxs_acks_of;
   wire [        7:0] rxs_expect_q;
@@ -150,6 +149,16 @@ module bkd_rxseq (
   wire               rxs_known_q;
   wire               rxs_nak_sched_q;
   wire               rxs_ack_pend_q;
+  wire               rxs_group;
+  wire [  LANES-1:0] rxs_crc_good_live;
+  wire [  LANES-1:0] rxs_crc_bad_live;
+  wire [  LANES-1:0] rxs_accept_live;
+  wire [  LANES-1:0] rxs_dup_live;
+  wire [  LANES-1:0] rxs_stray_live;
+  wire [  LANES-1:0] rxs_overflow_live;
+  wire [  LANES-1:0] rxs_deliver_live;
+  wire [  LANES-1:0] rxs_pds_live;
+  wire [  LANES-1:0] rxs_acks_live;
 
   bkd_rxseq_decide #(
       .STACKS   (STACKS),
@@ -173,26 +182,37 @@ module bkd_rxseq (
       .rxu_crc_ok_u3  (rxu_crc_ok_u3),
       .rxu_resync_u3  (rxu_resync_u3),
       .rxu_pds_u3     (rxu_pds_u3),
+      .rxs_group      (rxs_group),
       .rxs_lane_valid (rxs_lane_valid),
       .rxs_stack_of   (rxs_stack_of),
       .rxs_protid_of  (rxs_protid_of),
-      .rxs_crc_good_of(rxs_crc_good_of),
-      .rxs_crc_bad_of (rxs_crc_bad_of),
+      .rxs_crc_good_of(rxs_crc_good_live),
+      .rxs_crc_bad_of (rxs_crc_bad_live),
       .rxs_marked_of  (rxs_marked_of),
       .rxs_explicit_of(rxs_explicit_of),
-      .rxs_accept_of  (rxs_accept_of),
-      .rxs_dup_of     (rxs_dup_of),
-      .rxs_stray_of   (rxs_stray_of),
-      .rxs_overflow_of(rxs_overflow_of),
-      .rxs_deliver_of (rxs_deliver_of),
-      .rxs_pds_of     (rxs_pds_of),
-      .rxs_acks_of    (rxs_acks_of),
+      .rxs_accept_of  (rxs_accept_live),
+      .rxs_dup_of     (rxs_dup_live),
+      .rxs_stray_of   (rxs_stray_live),
+      .rxs_overflow_of(rxs_overflow_live),
+      .rxs_deliver_of (rxs_deliver_live),
+      .rxs_pds_of     (rxs_pds_live),
+      .rxs_acks_of    (rxs_acks_live),
       .rxs_expect_q   (rxs_expect_q),
       .rxs_good_q     (rxs_good_q),
       .rxs_known_q    (rxs_known_q),
       .rxs_nak_sched_q(rxs_nak_sched_q),
       .rxs_ack_pend_q (rxs_ack_pend_q)
   );
+
+  // The lane results of a group, as the checker reads them
+  assign rxs_crc_good_of = rxs_crc_good_live & {LANES{rxs_group}};
+  assign rxs_crc_bad_of  = rxs_crc_bad_live & {LANES{rxs_group}};
+  assign rxs_accept_of   = rxs_accept_live & {LANES{rxs_group}};
+  assign rxs_dup_of      = rxs_dup_live & {LANES{rxs_group}};
+  assign rxs_stray_of    = rxs_stray_live & {LANES{rxs_group}};
+  assign rxs_overflow_of = rxs_overflow_live & {LANES{rxs_group}};
+  assign rxs_pds_of      = rxs_pds_live & {LANES{rxs_group}};
+  assign rxs_acks_of     = rxs_acks_live & {LANES{rxs_group}};
 
   // Lane 0 under the names the checker reads
   wire rxs_crc_good;
@@ -234,10 +254,11 @@ module bkd_rxseq (
       .rst_n            (rst_n),
       .lsm_clear        (lsm_clear),
       .rxs_retry        (rxs_retry),
+      .rxs_group        (rxs_group),
       .rxu_hdr_u3       (rxu_hdr_u3),
-      .rxs_acks_of      (rxs_acks_of),
-      .rxs_crc_bad_of   (rxs_crc_bad_of),
-      .rxs_overflow_of  (rxs_overflow_of),
+      .rxs_acks_of      (rxs_acks_live),
+      .rxs_crc_bad_of   (rxs_crc_bad_live),
+      .rxs_overflow_of  (rxs_overflow_live),
       .rxs_ack_valid_q  (rxs_ack_valid_q),
       .rxs_ack_nak_q    (rxs_ack_nak_q),
       .rxs_ack_seq_q    (rxs_ack_seq_q),
@@ -276,11 +297,12 @@ module bkd_rxseq (
       .rxs_fmt_f56_q     (rxs_fmt_f56_q),
       .rxs_fmt_raw       (rxs_fmt_raw),
       .rxu_valid_u3      (rxu_valid_u3),
+      .rxs_group         (rxs_group),
       .rxu_lanes_u3      (rxu_lanes_u3),
       .rxu_data_u3       (rxu_data_u3),
       .rxs_stack_of      (rxs_stack_of),
       .rxs_protid_of     (rxs_protid_of),
-      .rxs_deliver_of    (rxs_deliver_of),
+      .rxs_deliver_of    (rxs_deliver_live),
       .rxq_wr_q          (rxq_wr_q),
       .rxq_lanes_q       (rxq_lanes_q),
       .rxq_data_q        (rxq_data_q),
@@ -314,7 +336,7 @@ module bkd_rxseq (
   // The lane classes, the valid lanes and KNOWN are read by the checker only
   wire rxs_unused_lanes;
   assign rxs_unused_lanes = ^{rxs_explicit_of, rxs_marked_of, rxs_dup_of, rxs_accept_of,
-                              rxs_stray_of, rxs_crc_good_of, rxs_pds_of, rxs_crc_good,
+                              rxs_stray_of, rxs_crc_good_of, rxs_crc_bad_of, rxs_overflow_of, rxs_pds_of, rxs_acks_of, rxs_crc_good,
                               rxs_crc_bad, rxs_marked_nop, rxs_explicit, rxs_accept, rxs_dup,
                               rxs_stray, rxs_overflow, rxs_lane_valid, rxs_known_q};
 

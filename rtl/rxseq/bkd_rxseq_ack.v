@@ -7,6 +7,7 @@ module bkd_rxseq_ack (
     rst_n,
     lsm_clear,
     rxs_retry,
+    rxs_group,
     rxu_hdr_u3,
     rxs_acks_of,
     rxs_crc_bad_of,
@@ -34,6 +35,7 @@ module bkd_rxseq_ack (
   input wire rst_n;
   input wire lsm_clear;
   input wire rxs_retry;
+  input wire rxs_group;
   input wire [16*LANES-1:0] rxu_hdr_u3;
   input wire [LANES-1:0] rxs_acks_of;
   input wire [LANES-1:0] rxs_crc_bad_of;
@@ -55,6 +57,8 @@ module bkd_rxseq_ack (
   // Only the last Ack or Nak of a group is passed. A receiver sends Nak until
   // it accepts a flit, so an Ack that follows a Nak names a newer number and
   // shows the loss recovered, and a Nak is never hidden by an older Ack.
+  // The lane vectors come as if a group ran, and rxs_group gates the
+  // registers.
   reg           rxs_ack_hit;
   reg           rxs_ack_is_nak;
   reg     [7:0] rxs_ack_field;
@@ -122,16 +126,16 @@ module bkd_rxseq_ack (
       rxs_crc_cnt_q     <= 4'd0;
       rxs_nak_cnt_q     <= 4'd0;
     end else begin
-      rxs_ack_valid_q   <= rxs_ack_hit && !lsm_clear;
-      rxs_ack_nak_q     <= rxs_ack_is_nak;
-      rxs_ack_seq_q     <= rxs_ack_field;
-      rxs_ce_crc_q      <= (|rxs_crc_bad_of) && rxs_retry;
-      rxs_ue_crc_q      <= (|rxs_crc_bad_of) && !rxs_retry;
-      rxs_ce_overflow_q <= (|rxs_overflow_of) && rxs_retry;
-      rxs_ue_overflow_q <= (|rxs_overflow_of) && !rxs_retry;
-      rxs_crc_cnt_q     <= rxs_crc_lanes;
-      rxs_nak_cnt_q     <= lsm_clear ? 4'd0 : rxs_nak_lanes;
-      if (rxs_err_hit) begin
+      rxs_ack_valid_q   <= rxs_group && rxs_ack_hit && !lsm_clear;
+      rxs_ack_nak_q     <= rxs_group && rxs_ack_is_nak;
+      rxs_ack_seq_q     <= rxs_group ? rxs_ack_field : 8'd0;
+      rxs_ce_crc_q      <= rxs_group && (|rxs_crc_bad_of) && rxs_retry;
+      rxs_ue_crc_q      <= rxs_group && (|rxs_crc_bad_of) && !rxs_retry;
+      rxs_ce_overflow_q <= rxs_group && (|rxs_overflow_of) && rxs_retry;
+      rxs_ue_overflow_q <= rxs_group && (|rxs_overflow_of) && !rxs_retry;
+      rxs_crc_cnt_q     <= rxs_group ? rxs_crc_lanes : 4'd0;
+      rxs_nak_cnt_q     <= (lsm_clear || !rxs_group) ? 4'd0 : rxs_nak_lanes;
+      if (rxs_group && rxs_err_hit) begin
         rxs_err_hdr_q <= rxs_err_first;
       end
     end

@@ -21,6 +21,7 @@ module bkd_rxseq_decide (
     rxu_crc_ok_u3,
     rxu_resync_u3,
     rxu_pds_u3,
+    rxs_group,
     rxs_lane_valid,
     rxs_stack_of,
     rxs_protid_of,
@@ -81,6 +82,7 @@ module bkd_rxseq_decide (
   input wire [LANES-1:0] rxu_crc_ok_u3;
   input wire rxu_resync_u3;
   input wire [LANES-1:0] rxu_pds_u3;
+  output wire rxs_group;
   output wire [LANES-1:0] rxs_lane_valid;
   output wire [LANES-1:0] rxs_stack_of;
   output wire [2*LANES-1:0] rxs_protid_of;
@@ -112,8 +114,7 @@ module bkd_rxseq_decide (
   // ==========================================================================
   // Sequence state
   // ==========================================================================
-  reg     [      7:0] rxs_last_q;
-  reg     [      7:0] rxs_last_flip_q;
+  wire    [      7:0] rxs_last_q;
   reg     [      7:0] rxs_good_sent_q;
 
   // ==========================================================================
@@ -132,13 +133,16 @@ module bkd_rxseq_decide (
   wire    [LANES-1:0] rxs_inear_into;
   wire    [  LANES:0] rxs_nak_chain;
   wire    [LANES-1:0] rxs_step_of;
-  wire    [LANES-1:0] rxs_take_of;
   wire    [LANES-1:0] rxs_ack_set;
   wire    [      1:0] rxs_keep_pair;
   wire    [      1:0] rxs_session_pair;
   wire    [      1:0] rxs_room_pair;
-  wire                rxs_group;
+  wire    [LANES-1:0] rxs_lane_live;
+  wire                rxs_known_idle;
 
+  // The lanes run as if a group came, and the group valid and cfg_run only
+  // select the results at the registers, which keeps both inputs off the
+  // lane chain. The lane outputs are read with rxs_group.
   assign rxs_group = rxu_valid_u3 && cfg_run && rxs_fmt_flit;
   assign rxs_keep_pair = {lsm_rx_keep[STACKS-1], lsm_rx_keep[0]};
   assign rxs_session_pair = {lsm_rx_session[STACKS-1], lsm_rx_session[0]};
@@ -147,6 +151,7 @@ module bkd_rxseq_decide (
   assign rxs_known_chain[0] = rxs_known_q && !dp_start &&
                               (rxs_fmt_f2_q || (SLOTS > 1) || !rxu_resync_u3);
   assign rxs_nak_chain[0] = rxs_nak_sched_q;
+  assign rxs_known_idle = rxs_known_chain[0] && (rxs_fmt_f2_q || (SLOTS == 1) || !rxu_resync_u3);
 
   // --------------------------------------------------------------------------
   // Numbers a lane can be compared against
@@ -171,6 +176,9 @@ module bkd_rxseq_decide (
   wire [ANCHORS*SHIFTS-1:0] rxs_base_hit;
   wire [ANCHORS*SHIFTS-1:0] rxs_base_near;
   wire [      8*POINTS-1:0] rxs_last_step;
+  reg  [        POINTS-1:0] rxs_point_q;
+  reg  [     8*ANCHORS-1:0] rxs_anchor_q;
+  reg  [               7:0] rxs_last_now;
   reg  [ 8*(WINDOWS+1)-1:0] rxs_mark_q;
   reg  [     8*WINDOWS-1:0] rxs_low_q;
   reg  [       WINDOWS-1:0] rxs_wrap_q;
@@ -207,9 +215,7 @@ module bkd_rxseq_decide (
     end
 
     for (anchor = 0; anchor < ANCHORS; anchor = anchor + 1) begin : g_anchor
-      // 255 stands for 0. L is also held inverted, so that synthesis keeps
-      // both registers, and each serves half of the shifts, which splits
-      // the fan-out of L.
+      // 255 stands for 0
       for (shift = 0; shift < SHIFTS; shift = shift + 1) begin : g_shift
         wire [7:0] rxs_probe;
         wire       rxs_ones;
@@ -219,13 +225,8 @@ module bkd_rxseq_decide (
         wire       rxs_above_low;
         wire       rxs_below_high;
 
-        if ((anchor == 0) && (shift >= LEADS / 2)) begin : g_flip
-          assign rxs_probe = ~rxs_last_flip_q;
-          assign rxs_ones  = ~|rxs_last_flip_q;
-        end else begin : g_plain
-          assign rxs_probe = rxs_anchor[8*anchor+:8];
-          assign rxs_ones  = &rxs_anchor[8*anchor+:8];
-        end
+        assign rxs_probe = rxs_anchor[8*anchor+:8];
+        assign rxs_ones = &rxs_anchor[8*anchor+:8];
 
         assign rxs_mark = rxs_mark_now[8*shift+8+:8];
         assign rxs_low = rxs_low_now[8*shift+:8];
@@ -242,7 +243,7 @@ module bkd_rxseq_decide (
       end
 
       for (step = 0; step < STEPS; step = step + 1) begin : g_last
-        assign rxs_last_step[8*(STEPS*anchor+step)+:8] = seq_step(rxs_anchor[8*anchor+:8], step);
+        assign rxs_last_step[8*(STEPS*anchor+step)+:8] = seq_step(rxs_anchor_q[8*anchor+:8], step);
       end
     end
   endgenerate
@@ -308,8 +309,9 @@ module bkd_rxseq_decide (
         end
       end
 
-      assign rxs_lane_valid[lane] = rxs_group && rxu_lanes_u3[lane] &&
-                                    (rxs_fmt_f2_q || (lane % BKD_FLIT_BLOCKS == 0));
+      assign rxs_lane_live[lane] = rxs_fmt_flit && rxu_lanes_u3[lane] &&
+                                   (rxs_fmt_f2_q || (lane % BKD_FLIT_BLOCKS == 0));
+      assign rxs_lane_valid[lane] = rxs_group && rxs_lane_live[lane];
 
       if ((SLOTS > 1) && (lane == BKD_FLIT_BLOCKS)) begin : g_slot_resync
         assign rxs_known_into[lane] = rxs_known_chain[lane] && (rxs_fmt_f2_q || !rxu_resync_u3);
@@ -328,7 +330,7 @@ module bkd_rxseq_decide (
           .LEADS  (LEADS),
           .ANCHORS(ANCHORS)
       ) u_lane (
-          .rxs_valid       (rxs_lane_valid[lane]),
+          .rxs_valid       (rxs_lane_live[lane]),
           .rxs_retry       (rxs_retry),
           .rxs_hdr         (rxu_hdr_u3[16*lane+:16]),
           .rxs_crc_ok      (rxu_crc_ok_u3[lane]),
@@ -356,7 +358,6 @@ module bkd_rxseq_decide (
           .rxs_inear_out   (rxs_inear_chain[lane+1]),
           .rxs_nak_out     (rxs_nak_chain[lane+1]),
           .rxs_step        (rxs_step_of[lane]),
-          .rxs_take        (rxs_take_of[lane]),
           .rxs_ack_set     (rxs_ack_set[lane]),
           .rxs_stack       (rxs_stack_of[lane]),
           .rxs_protid      (rxs_protid_of[2*lane+:2]),
@@ -378,38 +379,27 @@ module bkd_rxseq_decide (
   // ==========================================================================
   // State update
   // ==========================================================================
-  // E, G and L are selected from the state ahead of the last lane, and that
+  // E and G are selected from the state ahead of the last lane, and that
   // lane only picks between the results, which keeps its decision off the
   // wide selects.
-  wire [ STEPS-1:0] rxs_count_last;
-  wire [POINTS-1:0] rxs_point_last;
-  wire              rxs_step_last;
-  wire              rxs_take_last;
-  wire              rxs_explicit_last;
-  reg  [       7:0] rxs_expect_hold;
-  reg  [       7:0] rxs_expect_up;
-  reg  [       7:0] rxs_good_hold;
-  reg  [       7:0] rxs_last_hold;
-  reg  [       7:0] rxs_last_up;
-  wire [       7:0] rxs_expect_next;
-  wire [       7:0] rxs_good_next;
-  wire [       7:0] rxs_last_next;
-  wire              rxs_ack_any;
-  wire              rxs_ack_done;
+  wire [STEPS-1:0] rxs_count_last;
+  wire             rxs_step_last;
+  reg  [      7:0] rxs_expect_hold;
+  reg  [      7:0] rxs_expect_up;
+  reg  [      7:0] rxs_good_hold;
+  wire [      7:0] rxs_expect_next;
+  wire [      7:0] rxs_good_next;
+  wire             rxs_ack_any;
+  wire             rxs_ack_done;
 
-  assign rxs_count_last    = rxs_count_chain[STEPS*(LANES-1)+:STEPS];
-  assign rxs_point_last    = rxs_point_chain[POINTS*(LANES-1)+:POINTS];
-  assign rxs_step_last     = rxs_step_of[LANES-1];
-  assign rxs_take_last     = rxs_take_of[LANES-1];
-  assign rxs_explicit_last = rxs_explicit_of[LANES-1];
+  assign rxs_count_last = rxs_count_chain[STEPS*(LANES-1)+:STEPS];
+  assign rxs_step_last  = rxs_step_of[LANES-1];
 
   // G is the E that the last accepted flit matched
   always @(*) begin
     rxs_expect_hold = 8'd0;
     rxs_expect_up   = 8'd0;
     rxs_good_hold   = {8{rxs_count_last[0]}} & rxs_good_q;
-    rxs_last_hold   = 8'd0;
-    rxs_last_up     = 8'd0;
     for (pick = 0; pick < STEPS - 1; pick = pick + 1) begin
       rxs_expect_hold = rxs_expect_hold | ({8{rxs_count_last[pick]}} & rxs_expect_step[8*pick+:8]);
       rxs_expect_up   = rxs_expect_up | ({8{rxs_count_last[pick]}} & rxs_expect_step[8*pick+8+:8]);
@@ -417,20 +407,25 @@ module bkd_rxseq_decide (
         rxs_good_hold = rxs_good_hold | ({8{rxs_count_last[pick]}} & rxs_expect_step[8*pick-8+:8]);
       end
     end
+  end
+
+  // L is kept as the anchor and count that make it up, and is formed from
+  // those registers in the next cycle, which keeps the wide select of L off
+  // the end of the lane chain. It then feeds only the compares of anchor 0.
+  always @(*) begin
+    rxs_last_now = 8'd0;
     for (pick = 0; pick < POINTS; pick = pick + 1) begin
-      rxs_last_hold = rxs_last_hold | ({8{rxs_point_last[pick]}} & rxs_last_step[8*pick+:8]);
-      if (pick % STEPS < STEPS - 1) begin
-        rxs_last_up = rxs_last_up | ({8{rxs_point_last[pick]}} & rxs_last_step[8*pick+8+:8]);
-      end
+      rxs_last_now = rxs_last_now | ({8{rxs_point_q[pick]}} & rxs_last_step[8*pick+:8]);
     end
   end
 
-  assign rxs_expect_next = rxs_step_last ? rxs_expect_up : rxs_expect_hold;
-  assign rxs_good_next = rxs_step_last ? rxs_expect_hold : rxs_good_hold;
-  assign rxs_last_next   = !rxs_take_last ? rxs_last_hold :
-                           rxs_explicit_last ? rxs_seq_of[8*(LANES-1)+:8] : rxs_last_up;
+  assign rxs_last_q = rxs_last_now;
 
-  assign rxs_ack_any = |rxs_ack_set;
+  assign rxs_expect_next = !rxs_group ? rxs_expect_q :
+                           rxs_step_last ? rxs_expect_up : rxs_expect_hold;
+  assign rxs_good_next = !rxs_group ? rxs_good_q : rxs_step_last ? rxs_expect_hold : rxs_good_hold;
+
+  assign rxs_ack_any = rxs_group && (|rxs_ack_set);
 
   // The formatter takes G one cycle before txf_ack_sent. An Ack sent with an
   // older G leaves ACK_PENDING set, so a flit accepted in between is still
@@ -473,7 +468,8 @@ module bkd_rxseq_decide (
     end else if (lsm_clear) begin
       rxs_delta_q <= STEP_ONE;
     end else begin
-      rxs_delta_q <= rxs_step_last ? {rxs_count_last[STEPS-2:0], 1'b0} : rxs_count_last;
+      rxs_delta_q <= !rxs_group ? STEP_ONE :
+                     rxs_step_last ? {rxs_count_last[STEPS-2:0], 1'b0} : rxs_count_last;
     end
   end
 
@@ -481,8 +477,8 @@ module bkd_rxseq_decide (
     if (!rst_n) begin
       rxs_expect_q    <= BKD_SEQ_FIRST;
       rxs_good_q      <= 8'd0;
-      rxs_last_q      <= 8'd0;
-      rxs_last_flip_q <= 8'hff;
+      rxs_point_q     <= POINT_ONE;
+      rxs_anchor_q    <= {8 * ANCHORS{1'b0}};
       rxs_known_q     <= 1'b0;
       rxs_nak_sched_q <= 1'b0;
       rxs_ack_pend_q  <= 1'b0;
@@ -490,20 +486,21 @@ module bkd_rxseq_decide (
     end else if (lsm_clear) begin
       rxs_expect_q    <= BKD_SEQ_FIRST;
       rxs_good_q      <= 8'd0;
-      rxs_last_q      <= 8'd0;
-      rxs_last_flip_q <= 8'hff;
+      rxs_point_q     <= POINT_ONE;
+      rxs_anchor_q    <= {8 * ANCHORS{1'b0}};
       rxs_known_q     <= 1'b0;
       rxs_nak_sched_q <= 1'b0;
       rxs_ack_pend_q  <= 1'b0;
       rxs_good_sent_q <= 8'd0;
     end else begin
       rxs_good_sent_q <= rxs_good_q;
-      rxs_expect_q    <= rxs_expect_next;
-      rxs_good_q      <= rxs_good_next;
-      rxs_last_q      <= rxs_last_next;
-      rxs_last_flip_q <= ~rxs_last_next;
-      rxs_known_q     <= rxs_known_chain[LANES] && !(rxs_fmt_f2_q && rxu_resync_u3);
-      rxs_nak_sched_q <= rxs_nak_chain[LANES];
+      rxs_expect_q <= rxs_expect_next;
+      rxs_good_q <= rxs_good_next;
+      rxs_point_q <= rxs_group ? rxs_point_chain[POINTS*LANES+:POINTS] : POINT_ONE;
+      rxs_anchor_q <= rxs_anchor;
+      rxs_known_q     <= (rxs_group ? rxs_known_chain[LANES] : rxs_known_idle) &&
+                         !(rxs_fmt_f2_q && rxu_resync_u3);
+      rxs_nak_sched_q <= rxs_group ? rxs_nak_chain[LANES] : rxs_nak_sched_q;
 
       if (rxs_ack_any) begin
         rxs_ack_pend_q <= 1'b1;
@@ -516,7 +513,6 @@ module bkd_rxseq_decide (
   // The state words after the last lane have no reader
   wire rxs_unused_state;
   assign rxs_unused_state = ^{rxs_count_chain[STEPS*LANES+:STEPS],
-                              rxs_point_chain[POINTS*LANES+:POINTS],
                               rxs_gap_chain[GAPS*LANES+:GAPS],
                               rxs_ihit_chain[LANES],
                               rxs_inear_chain[LANES]};

@@ -15,6 +15,7 @@ module bkd_rxseq_demux (
     rxs_fmt_f56_q,
     rxs_fmt_raw,
     rxu_valid_u3,
+    rxs_group,
     rxu_lanes_u3,
     rxu_data_u3,
     rxs_stack_of,
@@ -49,6 +50,7 @@ module bkd_rxseq_demux (
   input wire rxs_fmt_f56_q;
   input wire rxs_fmt_raw;
   input wire rxu_valid_u3;
+  input wire rxs_group;
   input wire [LANES-1:0] rxu_lanes_u3;
   input wire [GROUP_BITS-1:0] rxu_data_u3;
   input wire [LANES-1:0] rxs_stack_of;
@@ -133,10 +135,10 @@ module bkd_rxseq_demux (
     rxs_lanes_out  = rxs_lanes_raw;
     rxs_protid_out = rxs_protid_flit;
     if (!lsm_clear && rxs_fmt_f2_q) begin
-      rxs_lanes_out  = rxs_lanes_f2;
+      rxs_lanes_out  = rxs_lanes_f2 & {STACKS * LANES{rxs_group}};
       rxs_protid_out = rxs_protid_of;
     end else if (!lsm_clear && !rxs_fmt_raw) begin
-      rxs_lanes_out = rxs_lanes_flit;
+      rxs_lanes_out = rxs_lanes_flit & {STACKS * LANES{rxs_group}};
     end
   end
 
@@ -157,7 +159,10 @@ module bkd_rxseq_demux (
     end else begin
       rxq_wr_q           <= rxs_write_stack;
       rxs_raw_overflow_q <= rxs_raw_overflow;
-      if (|rxs_write_stack) begin
+      // At 512 bytes the masks load every cycle, because the OR of sixteen
+      // lane bits as an enable does not fit behind the eight-lane chain. They
+      // are read only with rxq_wr.
+      if ((LANES > BKD_GROUP_LANES) || (|rxs_write_stack)) begin
         rxq_lanes_q <= rxs_lanes_out;
       end
 

@@ -31,7 +31,6 @@ module bkd_rxseq_lane (
     rxs_inear_out,
     rxs_nak_out,
     rxs_step,
-    rxs_take,
     rxs_ack_set,
     rxs_stack,
     rxs_protid,
@@ -90,7 +89,6 @@ module bkd_rxseq_lane (
   output wire rxs_inear_out;
   output wire rxs_nak_out;
   output wire rxs_step;
-  output wire rxs_take;
   output wire rxs_ack_set;
   output wire rxs_stack;
   output wire [1:0] rxs_protid;
@@ -212,6 +210,7 @@ module bkd_rxseq_lane (
   wire    [ STEPS-1:0] rxs_count_repeat;
   wire                 rxs_take_explicit;
   wire                 rxs_take_implicit;
+  wire                 rxs_implicit_step;
   wire    [POINTS-1:0] rxs_point_up;
   integer              count;
   integer              gap;
@@ -225,7 +224,6 @@ module bkd_rxseq_lane (
   assign rxs_take_explicit = |(rxs_count_step | rxs_count_repeat);
   assign rxs_take_implicit = rxs_gate_implicit && (rxs_ihit_in || rxs_inear_in);
   assign rxs_step          = |rxs_count_step || rxs_implicit_step;
-  assign rxs_take          = rxs_take_explicit || rxs_take_implicit;
 
   // An accept leaves D at 0. A repeated explicit flit sets D to its
   // distance behind E less one, and a repeated implicit one lowers D by one.
@@ -242,7 +240,6 @@ module bkd_rxseq_lane (
   reg  [ GAPS-1:0] rxs_hit_down;
   reg  [ GAPS-1:0] rxs_near_down;
   wire [STEPS-1:0] rxs_advance;
-  wire             rxs_implicit_step;
   wire             rxs_clear;
 
   always @(*) begin
