@@ -7,39 +7,46 @@ module bkd_rxseq_chk #(
     parameter int RDI_BYTES = 256,
     parameter int LANES     = (RDI_BYTES > 256) ? RDI_BYTES / 64 : 4
 ) (
-    input logic                 lclk,
-    input logic                 rst_n,
-    input logic [          2:0] cfg_fmt,
-    input logic                 cfg_retry,
-    input logic                 lsm_clear,
-    input logic                 rxu_resync_u3,
-    input logic [          7:0] rxs_expect_seq,
-    input logic [          7:0] rxs_good_seq,
-    input logic [   STACKS-1:0] rxq_wr,
-    input logic [LANES*512-1:0] rxq_data,
-    input logic [   STACKS-1:0] rxq_room,
-    input logic                 rxs_ack_valid,
-    input logic                 rxs_ack_pend,
-    input logic                 rxs_nak_sched,
-    input logic                 txf_ack_sent,
-    input logic                 rxs_ce_crc,
-    input logic                 rxs_ue_crc,
-    input logic                 rxs_ce_overflow,
-    input logic                 rxs_ue_overflow,
-    input logic                 rxs_accept,
-    input logic                 rxs_dup,
-    input logic                 rxs_stray,
-    input logic                 rxs_explicit,
-    input logic                 rxs_crc_good,
-    input logic                 rxs_crc_bad,
-    input logic                 rxs_marked_nop,
-    input logic                 rxs_known_q,
-    input logic                 rxs_overflow,
-    input logic [    LANES-1:0] rxu_pds_u3,
-    input logic [    LANES-1:0] rxu_lanes_u3,
-    input logic [    LANES-1:0] rxs_pds_of,
-    input logic [    LANES-1:0] rxs_acks_of,
-    input logic [    LANES-1:0] rxs_lane_valid
+    input logic                    lclk,
+    input logic                    rst_n,
+    input logic [             2:0] cfg_fmt,
+    input logic                    cfg_retry,
+    input logic                    lsm_clear,
+    input logic                    rxu_resync_u3,
+    input logic [             7:0] rxs_expect_seq,
+    input logic [             7:0] rxs_good_seq,
+    input logic [      STACKS-1:0] rxq_wr,
+    input logic [   LANES*512-1:0] rxq_data,
+    input logic [      STACKS-1:0] rxq_room,
+    input logic                    rxs_ack_valid,
+    input logic                    rxs_ack_pend,
+    input logic                    rxs_nak_sched,
+    input logic                    txf_ack_sent,
+    input logic                    rxs_ce_crc,
+    input logic                    rxs_ue_crc,
+    input logic                    rxs_ce_overflow,
+    input logic                    rxs_ue_overflow,
+    input logic                    rxs_accept,
+    input logic                    rxs_dup,
+    input logic                    rxs_stray,
+    input logic                    rxs_explicit,
+    input logic                    rxs_crc_good,
+    input logic                    rxs_crc_bad,
+    input logic                    rxs_marked_nop,
+    input logic                    rxs_known_q,
+    input logic                    rxs_overflow,
+    input logic [       LANES-1:0] rxu_pds_u3,
+    input logic [       LANES-1:0] rxu_lanes_u3,
+    input logic [       LANES-1:0] rxs_pds_of,
+    input logic [       LANES-1:0] rxs_acks_of,
+    input logic [       LANES-1:0] rxs_lane_valid,
+    input logic [       LANES-1:0] rxs_crc_bad_of,
+    input logic [    16*LANES-1:0] rxu_hdr_u3,
+    input logic [STACKS*LANES-1:0] rxq_lanes,
+    input logic                    rxs_ack_nak,
+    input logic [             7:0] rxs_ack_seq,
+    input logic [             3:0] rxs_nak_cnt,
+    input logic [             3:0] rxs_crc_cnt
 );
 
   localparam int SLOTS = LANES / 4;
@@ -179,10 +186,49 @@ module bkd_rxseq_chk #(
   assert property (@(posedge lclk) disable iff (!rst_n)
       f2 && (|rxs_pds_of) && !lsm_clear |=> !rxs_known_q);
 
-  // The Ack or Nak passed is that of the last lane that carries one
+  // The Ack or Nak passed is that of the last lane that carries one, and the
+  // counts take every lane of the group
+  function automatic logic [8:0] last_ack(logic [LANES-1:0] acks, logic [16*LANES-1:0] hdr);
+    logic [8:0] found;
+    found = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (acks[lane]) found = {hdr[16*lane+12], hdr[16*lane+:4], hdr[16*lane+8+:4]};
+    end
+    return found;
+  endfunction
+
+  function automatic logic [3:0] naks(logic [LANES-1:0] acks, logic [16*LANES-1:0] hdr);
+    logic [3:0] count;
+    count = '0;
+    for (int lane = 0; lane < LANES; lane++) count += 4'(acks[lane] && hdr[16*lane+12]);
+    return count;
+  endfunction
+
   a_ack_last_lane :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      (|rxs_acks_of) && !lsm_clear |=> rxs_ack_valid);
+      (|rxs_acks_of) && !lsm_clear |=>
+      rxs_ack_valid && {rxs_ack_nak, rxs_ack_seq} == $past(
+      last_ack(rxs_acks_of, rxu_hdr_u3)
+  ));
+
+  a_nak_count :
+  assert property (@(posedge lclk) disable iff (!rst_n) !lsm_clear |=> rxs_nak_cnt == $past(
+      naks(rxs_acks_of, rxu_hdr_u3)
+  ));
+
+  a_crc_count :
+  assert property (@(posedge lclk) disable iff (!rst_n) 1'b1 |=> rxs_crc_cnt == $past(
+      4'($countones(rxs_crc_bad_of))
+  ));
+
+  // At 512 bytes a 256-byte flit is written as the four lanes of its slot
+  for (genvar s = 0; s < STACKS; s++) begin : g_slot_lanes
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+      a_slot_whole :
+      assert property (@(posedge lclk) disable iff (!rst_n)
+          flit256 && rxq_wr[s] |-> rxq_lanes[LANES*s+4*slot+:4] inside {4'h0, 4'hF});
+    end
+  end
 
   for (genvar s = 0; s < STACKS; s++) begin : g_stack
     a_write_with_room :
