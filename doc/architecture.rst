@@ -551,11 +551,20 @@ registers, from E, every number E + k (modulo 255) in use and the first number o
 span behind it, and it registers one-hot how far E moves in the group (rxs_delta_q). The
 registered distance selects from these registers the windows that stand for the current E, and
 each header and L are compared with every selected window in parallel by equality and magnitude
-compares, so no select follows a compare. L is also held inverted in a second register, and each
-copy serves half of the compares. The proof in
-``formal/rxseq_split`` (run by hand with its ``run.sh``) shows the five modules equal at the
-bkd_rxseq ports, cycle for cycle, to those of commit b1ab546, which took one subtract per anchor, by
-k-induction for both stack counts. It also shows that E is never 0 after reset. bkd_rxseq_ack
+compares, so no select follows a compare. L is held as its anchor (rxs_source_q) and the implicit
+flits taken since (rxs_since_q), both one-hot, beside the anchors of the last group
+(rxs_anchor_q), and it is formed from them early in the next cycle, which keeps the wide select
+of L off the end of the lane chain. The group valid and cfg_run select the results of the lanes
+only at the registers.
+
+Each bkd_rxseq_lane moves the one-hot accept count bit by bit, selects its other outputs by a lane
+class taken from the header alone, and hands on to the next lane whether an implicit flit there
+would be accepted or repeated, so the distance from L+1 to E is decoded once per lane and off the
+chain. The proof in ``formal/rxseq_split`` (run by hand with its ``run.sh``) shows the five
+modules equal at the bkd_rxseq ports, cycle for cycle, to those of commit b1ab546, which took one
+subtract per anchor, by k-induction for both stack counts. It covers the four-lane group of the
+64- to 256-byte builds only, because the reference has no eight-lane group. It also shows that E
+is never 0 after reset. bkd_rxseq_ack
 takes the header of the first failing lane for the error log through a one-hot select, so the late
 lanes of the chain only gate an AND-OR of the headers.
 
@@ -760,7 +769,38 @@ apart.
 * bkd_rxunpack and bkd_rxseq. A u5 group holds up to two 256-byte flits, the header and CRC
   result of each copied to its four lanes, or up to eight Format 2 lanes. bkd_rxseq checks both
   flits, or all eight lanes, in one stage and in stream order, and rxs_nak_cnt is 4 bits.
+* bkd_rxseq. The group bus is eight lanes wide (rxu_lanes_u3, rxu_pds_u3 and rxu_crc_ok_u3 8
+  bits, rxu_hdr_u3 128 bits, rxu_data_u3 4,096 bits), and bkd_rxseq takes RDI_BYTES to size it.
+  In the 256-byte formats each flit keeps its slot, so rxu_lanes_u3 is 0Fh, F0h or FFh, and the
+  flit is judged in the first lane of its slot (lane 0 or 4). rxu_resync_u3 then takes effect
+  after slot 0 and ahead of slot 1, where the dropped all-zero flit lay. A flit that follows a
+  dropped flit in the same beat is therefore presented in slot 1, and the resync of dp_start never
+  comes with a flit. dp_start clears KNOWN ahead of both slots. Format 2 keeps the rules of
+  section 4.9 with eight lanes. The lane chain of bkd_rxseq_decide is the same at eight lanes,
+  with nine anchors and sixteen window shifts.
+* Receive queue writes. rxq_wr, rxq_lanes, rxq_data and rxq_protid are bkd_rxseq registers that
+  load at s1, and their widths are listed below. A stack's FIFO stores the marked lanes of its
+  mask packed in lane order, in every format, so a flit of slot 1 alone is written as that
+  stack's next flit. Each slot of the 256-byte formats goes to the stack named in its own header,
+  so one group may write both stacks. rxq_room is sampled once per group for each stack, and it
+  must mean room for eight blocks beside the write on rxq_wr. A flit refused for lack of room is
+  handled as a CRC-bad flit, and both flits of a group for the same stack are refused together.
 * Counters. BKD_CNT_INC_W is 4, so a counter can add up to eight events per clock.
+
+The receive queue signals of the 512-byte build are listed below.
+
+===========  =====================  ========================================================
+Signal       Bits                   Content
+===========  =====================  ========================================================
+rxq_wr       STACKS                 write the group into this stack's FIFO
+rxq_lanes    8 per stack            lane mask. 0Fh, F0h or FFh in the 256-byte formats, any
+                                    pattern in Format 2
+rxq_data     4,096, shared          lane i in block i. In the 256-byte formats slot 0 is
+                                    blocks 0 to 3, with the adapter bytes cleared per slot
+rxq_protid   2 per lane, shared     Format 2: identifier of lane i. In the 256-byte formats
+                                    the identifier of the slot's flit in each of its lanes
+rxq_room     STACKS, to bkd_rxseq   room for eight blocks beside the write on rxq_wr
+===========  =====================  ========================================================
 
 5. Storage
 ===========

@@ -57,7 +57,7 @@ module bkd_rxseq_decide (
   localparam integer SHIFTS = 2 * LANES;
   localparam integer SHIFT_ZERO = LANES;
   localparam [STEPS-1:0] STEP_ONE = 1;
-  localparam [POINTS-1:0] POINT_ONE = 1;
+  localparam [ANCHORS-1:0] ANCHOR_ONE = 1;
   localparam integer LEADS = LANES;
   localparam integer SMALLS = LANES + 1;
   localparam integer GAPS = LEADS + SMALLS;
@@ -176,7 +176,8 @@ module bkd_rxseq_decide (
   wire [ANCHORS*SHIFTS-1:0] rxs_base_hit;
   wire [ANCHORS*SHIFTS-1:0] rxs_base_near;
   wire [      8*POINTS-1:0] rxs_last_step;
-  reg  [        POINTS-1:0] rxs_point_q;
+  reg  [       ANCHORS-1:0] rxs_source_q;
+  reg  [         STEPS-1:0] rxs_since_q;
   reg  [     8*ANCHORS-1:0] rxs_anchor_q;
   reg  [               7:0] rxs_last_now;
   reg  [ 8*(WINDOWS+1)-1:0] rxs_mark_q;
@@ -251,19 +252,21 @@ module bkd_rxseq_decide (
   // --------------------------------------------------------------------------
   // Select chain
   // --------------------------------------------------------------------------
-  // Three one-hot words ripple from lane to lane: the accepts ahead
-  // (rxs_count_chain), the anchor and count that make up L
-  // (rxs_point_chain), and the distance from L+1 back to E (rxs_gap_chain,
-  // coded as bkd_rxseq_lane describes).
-  wire [ STEPS*(LANES+1)-1:0] rxs_count_chain;
-  wire [POINTS*(LANES+1)-1:0] rxs_point_chain;
-  wire [  GAPS*(LANES+1)-1:0] rxs_gap_chain;
-  wire [            GAPS-1:0] rxs_gap_hits;
-  wire [            GAPS-1:0] rxs_gap_nears;
+  // Four one-hot words ripple from lane to lane: the accepts ahead
+  // (rxs_count_chain), the anchor of L (rxs_source_chain) and the implicit
+  // flits taken since (rxs_since_chain), and the distance from L+1 back to E
+  // (rxs_gap_chain, coded as bkd_rxseq_lane describes).
+  wire [  STEPS*(LANES+1)-1:0] rxs_count_chain;
+  wire [ANCHORS*(LANES+1)-1:0] rxs_source_chain;
+  wire [  STEPS*(LANES+1)-1:0] rxs_since_chain;
+  wire [   GAPS*(LANES+1)-1:0] rxs_gap_chain;
+  wire [             GAPS-1:0] rxs_gap_hits;
+  wire [             GAPS-1:0] rxs_gap_nears;
 
-  assign rxs_count_chain[STEPS-1:0]  = STEP_ONE;
-  assign rxs_point_chain[POINTS-1:0] = POINT_ONE;
-  assign rxs_gap_chain[GAPS-1:0]     = GAP_ONE;
+  assign rxs_count_chain[STEPS-1:0]    = STEP_ONE;
+  assign rxs_source_chain[ANCHORS-1:0] = ANCHOR_ONE;
+  assign rxs_since_chain[STEPS-1:0]    = STEP_ONE;
+  assign rxs_gap_chain[GAPS-1:0]       = GAP_ONE;
 
   // L+1 against E for every gap. The register distance less each count of
   // repeats comes from the table, and a distance known to be below the
@@ -344,14 +347,16 @@ module bkd_rxseq_decide (
           .rxs_next_hits   (rxs_gap_hits),
           .rxs_next_nears  (rxs_gap_nears),
           .rxs_count_in    (rxs_count_chain[STEPS*lane+:STEPS]),
-          .rxs_point_in    (rxs_point_chain[POINTS*lane+:POINTS]),
+          .rxs_source_in   (rxs_source_chain[ANCHORS*lane+:ANCHORS]),
+          .rxs_since_in    (rxs_since_chain[STEPS*lane+:STEPS]),
           .rxs_gap_in      (rxs_gap_chain[GAPS*lane+:GAPS]),
           .rxs_known_in    (rxs_known_into[lane]),
           .rxs_ihit_in     (rxs_ihit_into[lane]),
           .rxs_inear_in    (rxs_inear_into[lane]),
           .rxs_nak_in      (rxs_nak_chain[lane]),
           .rxs_count_out   (rxs_count_chain[STEPS*(lane+1)+:STEPS]),
-          .rxs_point_out   (rxs_point_chain[POINTS*(lane+1)+:POINTS]),
+          .rxs_source_out  (rxs_source_chain[ANCHORS*(lane+1)+:ANCHORS]),
+          .rxs_since_out   (rxs_since_chain[STEPS*(lane+1)+:STEPS]),
           .rxs_gap_out     (rxs_gap_chain[GAPS*(lane+1)+:GAPS]),
           .rxs_known_out   (rxs_known_chain[lane+1]),
           .rxs_ihit_out    (rxs_ihit_chain[lane+1]),
@@ -415,7 +420,8 @@ module bkd_rxseq_decide (
   always @(*) begin
     rxs_last_now = 8'd0;
     for (pick = 0; pick < POINTS; pick = pick + 1) begin
-      rxs_last_now = rxs_last_now | ({8{rxs_point_q[pick]}} & rxs_last_step[8*pick+:8]);
+      rxs_last_now = rxs_last_now |
+          ({8{rxs_source_q[pick/STEPS] && rxs_since_q[pick%STEPS]}} & rxs_last_step[8*pick+:8]);
     end
   end
 
@@ -477,7 +483,8 @@ module bkd_rxseq_decide (
     if (!rst_n) begin
       rxs_expect_q    <= BKD_SEQ_FIRST;
       rxs_good_q      <= 8'd0;
-      rxs_point_q     <= POINT_ONE;
+      rxs_source_q    <= ANCHOR_ONE;
+      rxs_since_q     <= STEP_ONE;
       rxs_anchor_q    <= {8 * ANCHORS{1'b0}};
       rxs_known_q     <= 1'b0;
       rxs_nak_sched_q <= 1'b0;
@@ -486,7 +493,8 @@ module bkd_rxseq_decide (
     end else if (lsm_clear) begin
       rxs_expect_q    <= BKD_SEQ_FIRST;
       rxs_good_q      <= 8'd0;
-      rxs_point_q     <= POINT_ONE;
+      rxs_source_q    <= ANCHOR_ONE;
+      rxs_since_q     <= STEP_ONE;
       rxs_anchor_q    <= {8 * ANCHORS{1'b0}};
       rxs_known_q     <= 1'b0;
       rxs_nak_sched_q <= 1'b0;
@@ -496,7 +504,8 @@ module bkd_rxseq_decide (
       rxs_good_sent_q <= rxs_good_q;
       rxs_expect_q <= rxs_expect_next;
       rxs_good_q <= rxs_good_next;
-      rxs_point_q <= rxs_group ? rxs_point_chain[POINTS*LANES+:POINTS] : POINT_ONE;
+      rxs_source_q <= rxs_group ? rxs_source_chain[ANCHORS*LANES+:ANCHORS] : ANCHOR_ONE;
+      rxs_since_q <= rxs_group ? rxs_since_chain[STEPS*LANES+:STEPS] : STEP_ONE;
       rxs_anchor_q <= rxs_anchor;
       rxs_known_q     <= (rxs_group ? rxs_known_chain[LANES] : rxs_known_idle) &&
                          !(rxs_fmt_f2_q && rxu_resync_u3);

@@ -17,14 +17,16 @@ module bkd_rxseq_lane (
     rxs_next_hits,
     rxs_next_nears,
     rxs_count_in,
-    rxs_point_in,
+    rxs_source_in,
+    rxs_since_in,
     rxs_gap_in,
     rxs_known_in,
     rxs_ihit_in,
     rxs_inear_in,
     rxs_nak_in,
     rxs_count_out,
-    rxs_point_out,
+    rxs_source_out,
+    rxs_since_out,
     rxs_gap_out,
     rxs_known_out,
     rxs_ihit_out,
@@ -55,10 +57,10 @@ module bkd_rxseq_lane (
 
   `include "bkd_defs.vh"
 
-  localparam integer POINTS = ANCHORS * STEPS;
   localparam integer SMALLS = LEADS + 1;
   localparam integer GAPS = LEADS + SMALLS;
-  localparam [POINTS-1:0] POINT_HERE = {{(POINTS - 1) {1'b0}}, 1'b1} << (STEPS * (LANE + 1));
+  localparam [ANCHORS-1:0] SOURCE_HERE = {{(ANCHORS - 1) {1'b0}}, 1'b1} << (LANE + 1);
+  localparam [STEPS-1:0] SINCE_ZERO = 1;
   localparam [GAPS-1:0] GAP_ZERO = {{(GAPS - 1) {1'b0}}, 1'b1} << LEADS;
 
   input wire rxs_valid;
@@ -75,14 +77,16 @@ module bkd_rxseq_lane (
   input wire [GAPS-1:0] rxs_next_hits;
   input wire [GAPS-1:0] rxs_next_nears;
   input wire [STEPS-1:0] rxs_count_in;
-  input wire [POINTS-1:0] rxs_point_in;
+  input wire [ANCHORS-1:0] rxs_source_in;
+  input wire [STEPS-1:0] rxs_since_in;
   input wire [GAPS-1:0] rxs_gap_in;
   input wire rxs_known_in;
   input wire rxs_ihit_in;
   input wire rxs_inear_in;
   input wire rxs_nak_in;
   output wire [STEPS-1:0] rxs_count_out;
-  output wire [POINTS-1:0] rxs_point_out;
+  output wire [ANCHORS-1:0] rxs_source_out;
+  output wire [STEPS-1:0] rxs_since_out;
   output wire [GAPS-1:0] rxs_gap_out;
   output wire rxs_known_out;
   output wire rxs_ihit_out;
@@ -203,17 +207,16 @@ module bkd_rxseq_lane (
   // ==========================================================================
   // The outcome is worked out for every state ahead from the header alone,
   // and the state only selects it, to keep the path from lane to lane short.
-  wire                 rxs_gate;
-  wire                 rxs_gate_explicit;
-  wire                 rxs_gate_implicit;
-  wire    [ STEPS-1:0] rxs_count_step;
-  wire    [ STEPS-1:0] rxs_count_repeat;
-  wire                 rxs_take_explicit;
-  wire                 rxs_take_implicit;
-  wire                 rxs_implicit_step;
-  wire    [POINTS-1:0] rxs_point_up;
-  integer              count;
-  integer              gap;
+  wire                rxs_gate;
+  wire                rxs_gate_explicit;
+  wire                rxs_gate_implicit;
+  wire    [STEPS-1:0] rxs_count_step;
+  wire    [STEPS-1:0] rxs_count_repeat;
+  wire                rxs_take_explicit;
+  wire                rxs_take_implicit;
+  wire                rxs_implicit_step;
+  integer             count;
+  integer             gap;
 
   assign rxs_gate          = rxs_retry && rxs_payload && !rxs_overflow;
   assign rxs_gate_explicit = rxs_gate && rxs_explicit;
@@ -283,19 +286,13 @@ module bkd_rxseq_lane (
     end
   end
 
-  genvar anchor;
-  generate
-    for (anchor = 0; anchor < ANCHORS; anchor = anchor + 1) begin : g_anchor
-      assign rxs_point_up[STEPS*anchor+:STEPS] = {rxs_point_in[STEPS*anchor+:STEPS-1], 1'b0};
-    end
-  endgenerate
-
   assign rxs_implicit_step = rxs_gate_implicit && rxs_ihit_in;
   assign rxs_advance = ({STEPS{rxs_gate_explicit}} & rxs_seq_hits) | {STEPS{rxs_implicit_step}};
   assign rxs_count_out = (rxs_count_in & ~rxs_advance) |
                          {rxs_count_in[STEPS-2:0] & rxs_advance[STEPS-2:0], 1'b0};
-  assign rxs_point_out = rxs_take_explicit ? POINT_HERE :
-                         rxs_take_implicit ? rxs_point_up : rxs_point_in;
+  assign rxs_source_out = rxs_take_explicit ? SOURCE_HERE : rxs_source_in;
+  assign rxs_since_out = rxs_take_explicit ? SINCE_ZERO :
+                         rxs_take_implicit ? {rxs_since_in[STEPS-2:0], 1'b0} : rxs_since_in;
   assign rxs_gap_out = rxs_gate_explicit ? rxs_gap_explicit :
                        rxs_gate_implicit ? rxs_gap_implicit : rxs_gap_in;
 
