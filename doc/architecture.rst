@@ -785,6 +785,8 @@ apart.
   so one group may write both stacks. rxq_room is sampled once per group for each stack, and it
   must mean room for eight blocks beside the write on rxq_wr. A flit refused for lack of room is
   handled as a CRC-bad flit, and both flits of a group for the same stack are refused together.
+  rxq_lanes is read only with rxq_wr. It loads in every cycle at 512 bytes and holds its last
+  write below.
 * Counters. BKD_CNT_INC_W is 4, so a counter can add up to eight events per clock.
 
 The receive queue signals of the 512-byte build are listed below.
