@@ -60,10 +60,9 @@ module bkd_adapter (
   localparam integer S = RDI_BYTES / 64;
   localparam integer W = RDI_BYTES * 8;
   localparam integer BEAT_BITS = S * BKD_BLOCK_BITS;
-  localparam integer RXQ_LANES = (S > BKD_GROUP_LANES) ? S : BKD_GROUP_LANES;
 
-  // Unpacker group: four lanes, or eight at S = 8
-  localparam integer RXU_LANES = (S > BKD_GROUP_LANES) ? S : BKD_GROUP_LANES;
+  // Receive group: four lanes, or eight at S = 8
+  localparam integer GROUP_LANES = (S > BKD_GROUP_LANES) ? S : BKD_GROUP_LANES;
 
   // ==========================================================================
   // Ports
@@ -276,25 +275,25 @@ module bkd_adapter (
   wire                                 rxu_beat_valid_u0;
   wire [                        W-1:0] rxu_beat_data_u0;
   wire                                 rxu_valid_u3;
-  wire [                RXU_LANES-1:0] rxu_lanes_u3;
-  wire [ RXU_LANES*BKD_BLOCK_BITS-1:0] rxu_data_u3;
-  wire [             16*RXU_LANES-1:0] rxu_hdr_u3;
-  wire [                RXU_LANES-1:0] rxu_crc_ok_u3;
+  wire [                GROUP_LANES-1:0] rxu_lanes_u3;
+  wire [ GROUP_LANES*BKD_BLOCK_BITS-1:0] rxu_data_u3;
+  wire [             16*GROUP_LANES-1:0] rxu_hdr_u3;
+  wire [                GROUP_LANES-1:0] rxu_crc_ok_u3;
   wire                                 rxu_resync_u3;
-  wire [                RXU_LANES-1:0] rxu_pds_u3;
+  wire [                GROUP_LANES-1:0] rxu_pds_u3;
   wire                                 rxu_ue_realign;
   wire [                         15:0] rxu_ue_hdr_u3;
 
   wire [                          7:0] rxs_expect_seq;
   wire [                   STACKS-1:0] rxq_wr;
-  wire [         STACKS*RXQ_LANES-1:0] rxq_lanes;
-  wire [ RXQ_LANES*BKD_BLOCK_BITS-1:0] rxq_data;
-  wire [              2*RXQ_LANES-1:0] rxq_protid;
+  wire [         STACKS*GROUP_LANES-1:0] rxq_lanes;
+  wire [ GROUP_LANES*BKD_BLOCK_BITS-1:0] rxq_data;
+  wire [              2*GROUP_LANES-1:0] rxq_protid;
   wire [                   STACKS-1:0] rxq_room;
   wire                                 rxs_ack_valid;
   wire                                 rxs_ack_nak;
   wire [                          7:0] rxs_ack_seq;
-  wire [                          2:0] rxs_nak_cnt;
+  wire [                          3:0] rxs_nak_cnt;
   wire                                 rxs_ack_pend;
   wire                                 rxs_nak_sched;
   wire                                 rxs_nak_only;
@@ -304,7 +303,7 @@ module bkd_adapter (
   wire                                 rxs_ce_overflow;
   wire                                 rxs_ue_overflow;
   wire [                         15:0] rxs_err_hdr;
-  wire [                          2:0] rxs_crc_cnt;
+  wire [                          3:0] rxs_crc_cnt;
 
   // Error collection
   wire [                 BKD_UE_W-1:0] ue_event;
@@ -362,7 +361,7 @@ module bkd_adapter (
           .txq_protid        (txq_protid[stack*2*S+:2*S]),
           .txq_pop           (txq_pop[stack*4+:4]),
           .rxq_wr            (rxq_wr[stack]),
-          .rxq_lanes         (rxq_lanes[stack*RXQ_LANES+:RXQ_LANES]),
+          .rxq_lanes         (rxq_lanes[stack*GROUP_LANES+:GROUP_LANES]),
           .rxq_data          (rxq_data),
           .rxq_protid        (rxq_protid),
           .rxq_room          (rxq_room[stack]),
@@ -614,7 +613,8 @@ module bkd_adapter (
   );
 
   bkd_rxseq #(
-      .STACKS(STACKS)
+      .STACKS   (STACKS),
+      .RDI_BYTES(RDI_BYTES)
   ) u_rxseq (
       .lclk           (lclk),
       .rst_n          (rst_n),
