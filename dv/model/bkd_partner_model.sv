@@ -67,8 +67,11 @@ module bkd_partner_model #(
 
   localparam integer S = RDI_BYTES / 64;
   localparam integer W = RDI_BYTES * 8;
-  localparam integer TRANSFERS = 4 / S;
-  localparam integer FLIT_TIME = 256 / RDI_BYTES;
+  // At S = 8 a transfer holds one or two flits, in slots 0 and 1, and a
+  // flit time is half an lclk (FLIT_HALF counts half-lclk)
+  localparam integer TRANSFERS = (S >= 4) ? 1 : 4 / S;
+  localparam integer SLOTS = (S == 8) ? 2 : 1;
+  localparam integer FLIT_HALF = 512 / RDI_BYTES;
   localparam integer WINDOW = (RETRY_DEPTH < MAX_UNACKED) ? RETRY_DEPTH : MAX_UNACKED;
   localparam integer WINDOW_F2 = (4 * RETRY_DEPTH < MAX_UNACKED) ? 4 * RETRY_DEPTH : MAX_UNACKED;
   localparam longint PEX_EXPIRY = 10 * longint'(LCLK_KHZ);
@@ -574,7 +577,8 @@ module bkd_partner_model #(
     // Handshake NOPs are spaced from the lclk in which the RDI took the last
     // one, because a Format 2 NOP can wait in the byte queue and behind trdy
     if (handshake) begin
-      if (hs_position >= 0 || hs_in_output || lclk_count - hs_taken <= 4 * FLIT_TIME) return 1'b0;
+      if (hs_position >= 0 || hs_in_output || 2 * (lclk_count - hs_taken) <= 4 * FLIT_HALF)
+        return 1'b0;
       hs_position  = (fmt == FMT_68B) ? tx_stream_bytes : -1;
       hs_in_output = (fmt != FMT_68B);
       last_stack   = -1;
@@ -1103,7 +1107,7 @@ module bkd_partner_model #(
       if (dp_run && !tx_run && tx_evidence) begin
         tx_run           = 1'b1;
         handshake        = retry_on;
-        hs_taken         = lclk_count - 4 * FLIT_TIME - 1;
+        hs_taken         = lclk_count - 2 * FLIT_HALF - 1;
         hs_position      = -1;
         hs_in_output     = 1'b0;
         force_explicit   = 1'b1;
@@ -1122,9 +1126,9 @@ module bkd_partner_model #(
 
       // Replay timer in flit times
       if (tx_run && unacked > 0 && !handshake) begin
-        flit_time_count++;
-        if (flit_time_count >= FLIT_TIME) begin
-          flit_time_count = 0;
+        flit_time_count += 2;
+        while (flit_time_count >= FLIT_HALF) begin
+          flit_time_count -= FLIT_HALF;
           if (replay_timer < 511) replay_timer++;
           if (replay_timer >= 375 && !replaying) start_replay(1'b1);
         end
@@ -1230,6 +1234,18 @@ module bkd_partner_model #(
             view[F2_PAYLOAD_BITS+:2] = fdi_lp_protid[s*2*S+2*i+:2];
             if (view[F2_PAYLOAD_BITS+:2] != 2'b00) tx_queue[s].push_back(view);
           end
+        end else if (fdi_lp_valid[s] && fdi_pl_ready[s] && SLOTS == 2) begin
+          logic [2*FLIT_BITS-1:0] wide;
+          wide          = '0;
+          wide[0+:W]    = fdi_lp_data[s*W+:W];
+          tx_partial[s] = wide[FLIT_BITS+:FLIT_BITS];
+          for (int slot = 0; slot < SLOTS; slot++) begin
+            if (slot == 0 || fdi_lp_lanes[s*S+4]) begin
+              tx_partial[s] = wide[slot*FLIT_BITS+:FLIT_BITS];
+              if (!flushed && tx_partial[s][hdr_offset(fmt)*8+6+:2] != 2'b00)
+                tx_queue[s].push_back(tx_partial[s]);
+            end
+          end
         end else if (fdi_lp_valid[s] && fdi_pl_ready[s]) begin
           tx_partial[s][tx_parts[s]*W+:W] = fdi_lp_data[s*W+:W];
           tx_parts[s]++;
@@ -1260,6 +1276,20 @@ module bkd_partner_model #(
               fdi_pl_protid[s*2*S+2*i+:2] <= rx_queue[s][i][F2_PAYLOAD_BITS+:2];
             end
           end
+          continue;
+        end
+        if (SLOTS == 2) begin
+          logic [2*FLIT_BITS-1:0] wide;
+          if (taken) begin
+            if (rx_queue[s].size() > 0) void'(rx_queue[s].pop_front());
+            if (fdi_pl_lanes[s*S+4] && rx_queue[s].size() > 0) void'(rx_queue[s].pop_front());
+          end
+          wide = '0;
+          if (rx_queue[s].size() > 0) wide[0+:FLIT_BITS] = rx_queue[s][0];
+          if (rx_queue[s].size() > 1) wide[FLIT_BITS+:FLIT_BITS] = rx_queue[s][1];
+          for (int i = 0; i < S; i++) fdi_pl_lanes[s*S+i] <= (i < 4) || rx_queue[s].size() > 1;
+          fdi_pl_valid[s]     <= rx_queue[s].size() > 0;
+          fdi_pl_data[s*W+:W] <= wide[0+:W];
           continue;
         end
         fdi_pl_lanes[s*S+:S] <= '1;

@@ -375,7 +375,7 @@ package bkd_ref_pkg;
   class tx_seq_checker;
     string        name;
     int           retry_depth;
-    int           flit_time;
+    int           flit_half;
     bit           retry                          = 1'b1;
 
     bit     [7:0] newest_seq;
@@ -409,10 +409,11 @@ package bkd_ref_pkg;
     int           wrap_unacked_max;
     int           full_across_wrap;
 
-    function new(string name, int retry_depth, int flit_time);
+    // A flit time is flit_half half-lclk, 512/RDI_BYTES
+    function new(string name, int retry_depth, int flit_half);
       this.name        = name;
       this.retry_depth = retry_depth;
-      this.flit_time   = flit_time;
+      this.flit_half   = flit_half;
       clear();
     endfunction
 
@@ -517,7 +518,7 @@ package bkd_ref_pkg;
         if (h.stack_id) begin
           hs_nops++;
           if (payload_since_active) return "handshake NOP after payload in the same Active period";
-          if (cycle - last_hs_nop < 4 * flit_time)
+          if (2 * (cycle - last_hs_nop) < 4 * flit_half)
             return $sformatf(
                 "handshake NOPs %0d lclk apart, below 4 flit times", cycle - last_hs_nop
             );

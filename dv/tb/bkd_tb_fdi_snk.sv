@@ -21,7 +21,8 @@ module bkd_tb_fdi_snk #(
   import bkd_ref_pkg::*;
   import bkd_tb_pkg::*;
 
-  localparam int TRANSFERS = 4 / S;
+  localparam int TRANSFERS = (S >= 4) ? 1 : 4 / S;
+  localparam int SLOTS = (S == 8) ? 2 : 1;
   localparam int SENDER = 1 - SIDE;
   localparam logic [3:0] ST_RESET = 4'b0000;
   localparam logic [3:0] ST_LINKRESET = 4'b1001;
@@ -92,6 +93,26 @@ module bkd_tb_fdi_snk #(
     end
   endfunction
 
+  // 256-byte formats at S = 8: 0Fh for one flit in slot 0, FFh for two
+  function automatic void take_slots();
+    logic [2*FLIT_BITS-1:0] wide;
+    wide            = '0;
+    wide[S*512-1:0] = data;
+    if ($isunknown(lanes) || (lanes != 8'h0F && lanes != 8'hFF)) begin
+      report_error($sformatf("side %0d stack %0d: transfer with fdi_pl_lanes %b", SIDE, STACK, lanes
+                   ));
+      return;
+    end
+    for (int slot = 0; slot < 2; slot++) begin
+      if (lanes[4*slot]) begin
+        flit = wide[slot*FLIT_BITS+:FLIT_BITS];
+        dut_board[SENDER][STACK].take(flit);
+        probe(flit, cycle);
+        sink[SIDE][STACK].received++;
+      end
+    end
+  endfunction
+
   // ==========================================================================
   // Transfers
   // ==========================================================================
@@ -103,10 +124,14 @@ module bkd_tb_fdi_snk #(
       if (valid && ready && monitor[SIDE].format == FMT_68B) begin
         take_lanes();
       end else if (valid && ready && monitor[SIDE].format == FMT_RAW) begin
-        flit           = '0;
-        flit[0+:S*512] = data;
-        dut_board[SENDER][STACK].take(flit);
+        for (int half = 0; half < SLOTS; half++) begin
+          flit                 = '0;
+          flit[0+:S*512/SLOTS] = data[half*S*512/SLOTS+:S*512/SLOTS];
+          dut_board[SENDER][STACK].take(flit);
+        end
         sink[SIDE][STACK].received++;
+      end else if (valid && ready && SLOTS == 2) begin
+        take_slots();
       end else if (valid && ready) begin
         if (transfer == 0) first_cycle = cycle;
         flit[transfer*S*512+:S*512] = data;

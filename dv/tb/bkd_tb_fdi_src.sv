@@ -22,13 +22,18 @@ module bkd_tb_fdi_src #(
   import bkd_ref_pkg::*;
   import bkd_tb_pkg::*;
 
-  localparam int TRANSFERS = 4 / S;
+  // At S = 8 a transfer holds one flit in slot 0 or two flits in slots 0
+  // and 1, and a Format 1 beat is two 256-byte halves on the boards
+  localparam int TRANSFERS = (S >= 4) ? 1 : 4 / S;
+  localparam int SLOTS = (S == 8) ? 2 : 1;
   localparam logic [3:0] ST_ACTIVE = 4'b0001;
 
   // ==========================================================================
   // State
   // ==========================================================================
   flit_t       flit;
+  flit_t       flit_pair;
+  bit          paired = 1'b0;
   flit_t       lane_view                                      [S];
   int          lane_count;
   int          transfer;
@@ -43,6 +48,7 @@ module bkd_tb_fdi_src #(
   int unsigned flit_stream = bkd_seed($sformatf("%m.flit"));
   int unsigned lanes_stream = bkd_seed($sformatf("%m.lanes"));
   int unsigned valid_stream = bkd_seed($sformatf("%m.valid"));
+  int unsigned pair_stream = bkd_seed($sformatf("%m.pair"));
 
   function automatic flit_t make_flit(int fmt);
     flit_t result;
@@ -84,6 +90,38 @@ module bkd_tb_fdi_src #(
     return format >= FMT_RAW && format <= FMT_LAT_FULL;
   endfunction
 
+  // Slot 1 of a transfer with one flit carries the inverse of slot 0, which
+  // the adapter must ignore because fdi_lp_lanes[4] is 0
+  function automatic logic [S*512-1:0] transfer_bits(int index);
+    logic [2*FLIT_BITS-1:0] both;
+    both = {(paired || SLOTS == 1) ? flit_pair : ~flit, flit};
+    return both[index*S*512+:S*512];
+  endfunction
+
+  function automatic logic [S-1:0] slot_lanes();
+    logic [S-1:0] result;
+    for (int i = 0; i < S; i++) result[i] = (i < 4) || paired;
+    return result;
+  endfunction
+
+  // First flit of a transfer, and at S = 8 in the 256-byte formats the
+  // second one while the limit allows it, by the source's pair share
+  function automatic void make_transfer(int fmt);
+    flit   = make_flit(fmt);
+    paired = 1'b0;
+    if (SLOTS == 2 && fmt == FMT_RAW) begin
+      flit_pair = make_flit(fmt);
+      paired    = 1'b1;
+    end else if (SLOTS == 2 && fmt >= FMT_STD_END &&
+                 source[SIDE][STACK].sent + 1 < source[SIDE][STACK].limit &&
+                 bkd_range(
+            pair_stream, 99, 0
+        ) < source[SIDE][STACK].pair_percent) begin
+      flit_pair = make_flit(fmt);
+      paired    = 1'b1;
+    end
+  endfunction
+
   function automatic void record(flit_t view);
     dut_board[SIDE][STACK].push(view, cycle);
     model_board[SIDE][STACK].push(view, cycle);
@@ -104,11 +142,13 @@ module bkd_tb_fdi_src #(
       if (source[SIDE][STACK] != null && source[SIDE][STACK].offer) begin
         if (!offered || offered_format == FMT_68B) begin
           flit           = make_flit(FMT_STD_END);
+          paired         = 1'b0;
           offered_format = FMT_STD_END;
         end
         offered = 1'b1;
         valid <= 1'b1;
-        data  <= flit[0+:S*512];
+        data  <= transfer_bits(0);
+        lanes <= slot_lanes();
       end else begin
         valid <= 1'b0;
         data  <= '0;
@@ -125,6 +165,7 @@ module bkd_tb_fdi_src #(
           // A raw beat is checked on the wire here, and at the sink against
           // the beat the partner received
           model_board[SIDE][STACK].push(flit, cycle);
+          if (SLOTS == 2) model_board[SIDE][STACK].push(flit_pair, cycle);
           source[SIDE][STACK].sent++;
           offered = 1'b0;
           idle    = source[SIDE][STACK].gap_cycles;
@@ -133,6 +174,10 @@ module bkd_tb_fdi_src #(
           if (transfer == TRANSFERS) begin
             record(flit);
             source[SIDE][STACK].sent++;
+            if (paired) begin
+              record(flit_pair);
+              source[SIDE][STACK].sent++;
+            end
             transfer = 0;
             offered  = 1'b0;
             idle     = source[SIDE][STACK].gap_cycles;
@@ -165,10 +210,11 @@ module bkd_tb_fdi_src #(
         end else begin
           if (transfer == 0 && (!offered || offered_format == FMT_68B)) begin
             flit           = make_flit(FMT_STD_END);
+            paired         = 1'b0;
             offered_format = FMT_STD_END;
           end
-          data   <= flit[transfer*S*512+:S*512];
-          lanes  <= '1;
+          data   <= transfer_bits(transfer);
+          lanes  <= slot_lanes();
           protid <= {S{2'b01}};
         end
         offered = 1'b1;
@@ -194,13 +240,14 @@ module bkd_tb_fdi_src #(
           end
         end else begin
           if (transfer == 0 && !offered) begin
-            flit           = make_flit(int'(format));
+            if (SLOTS == 2) make_transfer(int'(format));
+            else flit = make_flit(int'(format));
             offered_format = int'(format);
           end
           if (format == FMT_RAW) offered = 1'b1;
           valid  <= 1'b1;
-          data   <= flit[transfer*S*512+:S*512];
-          lanes  <= '1;
+          data   <= transfer_bits(transfer);
+          lanes  <= (format == FMT_RAW) ? '1 : slot_lanes();
           protid <= {S{2'b01}};
         end
       end else begin

@@ -141,6 +141,8 @@ package bkd_tb_pkg;
     bit enable        = 1'b0;
     int limit         = 0;
     int valid_percent = 100;
+    // At S = 8, the share of 256-byte-format transfers that hold two flits
+    int pair_percent  = 100;
     int gap_cycles    = 0;
     int sent          = 0;
     bit offer         = 1'b0;
@@ -248,8 +250,8 @@ package bkd_tb_pkg;
     bit          record      = 1'b0;
     ack_header_t headers[$];
 
-    function new(string name, int retry_depth, int flit_time);
-      super.new(name, retry_depth, flit_time);
+    function new(string name, int retry_depth, int flit_half);
+      super.new(name, retry_depth, flit_half);
     endfunction
 
     function string take(int fmt, flit_t flit, longint cycle);
@@ -287,7 +289,7 @@ package bkd_tb_pkg;
   longint rdi_to_fdi_max = 0;
   int latency_samples = 0;
 
-  function automatic void setup(int retry_depth, int flit_time);
+  function automatic void setup(int retry_depth, int flit_half);
     string side_name[2];
     side_name = '{"A", "B"};
     for (int x = 0; x < 2; x++) begin
@@ -297,7 +299,7 @@ package bkd_tb_pkg;
         source[x][s]      = new();
         sink[x][s]        = new();
       end
-      tx_check[x] = new(side_name[x], retry_depth, flit_time);
+      tx_check[x] = new(side_name[x], retry_depth, flit_half);
       rx_model[x] = new();
       monitor[x]  = new();
     end

@@ -806,11 +806,13 @@ module bkd_tb_top #(
       if (side_mask[0]) begin
         source[0][s].limit         = count;
         source[0][s].valid_percent = valid_percent;
+        source[0][s].pair_percent  = valid_percent;
         source[0][s].enable        = 1'b1;
       end
       if (side_mask[1]) begin
         source[1][s].limit         = count;
         source[1][s].valid_percent = valid_percent;
+        source[1][s].pair_percent  = valid_percent;
         source[1][s].enable        = 1'b1;
       end
     end
@@ -913,8 +915,14 @@ module bkd_tb_top #(
   // ==========================================================================
   // Helpers of the review and corner tests
   // ==========================================================================
-  function automatic int flit_lclk();
-    return 256 / RDI_BYTES;
+  // A flit time is 512/RDI_BYTES half-lclk, half an lclk at 512 bytes.
+  // flit_cycles gives n flit times in lclk, rounded up.
+  function automatic int flit_half();
+    return 512 / RDI_BYTES;
+  endfunction
+
+  function automatic int flit_cycles(int n);
+    return (n * flit_half() + 1) / 2;
   endfunction
 
   function automatic int window_full();
@@ -1082,7 +1090,7 @@ module bkd_tb_top #(
     void'($value$plusargs("HALF_B=%d", half_mask[1]));
     if (expect_format < FMT_STD_END || expect_format > FMT_LAT_FULL)
       finish_test(1'b0, $sformatf("+FORMAT=%0d: only 3 to 6 are set up", expect_format));
-    setup(RETRY_DEPTH, 256 / RDI_BYTES);
+    setup(RETRY_DEPTH, 512 / RDI_BYTES);
     if ($value$plusargs("LAT=%d", latency)) begin
       g_link[0].u_channel.latency = latency;
       g_link[1].u_channel.latency = latency;

@@ -31,6 +31,10 @@ module bkd_tb_wire_mon #(
   import bkd_tb_pkg::*;
 
   localparam int RX = 1 - TX;
+
+  // A Format 1 beat of 512 bytes goes to the boards as two 256-byte halves
+  localparam int HALVES = (S == 8) ? 2 : 1;
+  localparam int HALF_BITS = S * 512 / HALVES;
   localparam logic [3:0] ST_RESET = 4'b0000;
   localparam logic [3:0] ST_ACTIVE = 4'b0001;
 
@@ -224,11 +228,13 @@ module bkd_tb_wire_mon #(
   // Format 1: every beat is the next beat of stack 0, unchanged
   function automatic void tx_raw_beat();
     flit_t beat;
-    beat           = '0;
-    beat[0+:S*512] = tx_data;
     tx_flits++;
     if (monitor[TX].measure) monitor[TX].payload_blocks += S;
-    model_board[TX][0].take(beat);
+    for (int half = 0; half < HALVES; half++) begin
+      beat               = '0;
+      beat[0+:HALF_BITS] = tx_data[half*HALF_BITS+:HALF_BITS];
+      model_board[TX][0].take(beat);
+    end
   endfunction
 
   // Format 2: flits, PDS and implicit PDS found in the beat just taken
@@ -505,11 +511,13 @@ module bkd_tb_wire_mon #(
   // Format 1: each beat is delivered to stack 0 as it arrived
   function automatic void rx_raw_beat();
     flit_t beat;
-    beat           = '0;
-    beat[0+:S*512] = rx_data;
     rx_flits++;
     if (rx_bad != '0) monitor[TX].rx_raw_corrupted++;
-    dut_board[TX][0].push(beat, cycle);
+    for (int half = 0; half < HALVES; half++) begin
+      beat               = '0;
+      beat[0+:HALF_BITS] = rx_data[half*HALF_BITS+:HALF_BITS];
+      dut_board[TX][0].push(beat, cycle);
+    end
   endfunction
 
   always @(posedge clk) begin
