@@ -167,7 +167,12 @@ task automatic test_reset_mid();
   if (u_phy.link_errors == 0) finish_test(1'b0, "reset of side A did not restart the link");
 endtask
 
+// The 512-byte build has bounds of its own, 5 and 8 lclk
 task automatic test_latency();
+  int limit_tx;
+  int limit_rx;
+  limit_tx = (RDI_BYTES == 512) ? 5 : 4;
+  limit_rx = (RDI_BYTES == 512) ? 8 : 6;
   wait_link_up(20000, "bring-up");
   if (fdi_pl_format[0] != FMT_LAT_FULL[2:0] || fdi_pl_format[1] != FMT_LAT_FULL[2:0])
     finish_test(1'b0, $sformatf(
@@ -184,10 +189,10 @@ task automatic test_latency();
            rdi_to_fdi_max, latency_samples);
   if (latency_samples < 20)
     finish_test(1'b0, $sformatf("only %0d latency samples", latency_samples));
-  if (fdi_to_rdi_max > 4)
-    finish_test(1'b0, $sformatf("FDI to RDI %0d lclk, limit 4", fdi_to_rdi_max));
-  if (rdi_to_fdi_max > 6)
-    finish_test(1'b0, $sformatf("RDI to FDI %0d lclk, limit 6", rdi_to_fdi_max));
+  if (fdi_to_rdi_max > limit_tx)
+    finish_test(1'b0, $sformatf("FDI to RDI %0d lclk, limit %0d", fdi_to_rdi_max, limit_tx));
+  if (rdi_to_fdi_max > limit_rx)
+    finish_test(1'b0, $sformatf("RDI to FDI %0d lclk, limit %0d", rdi_to_fdi_max, limit_rx));
 endtask
 
 task automatic test_idle_reverse();
@@ -221,7 +226,7 @@ task automatic test_rx_backpressure();
   int          bound;
   logic [31:0] value;
   wait_link_up(20000, "bring-up");
-  bound = 5 * flit_lclk();
+  bound = flit_cycles(5);
   void'($value$plusargs("STALL_LCLK=%d", bound));
   expect_register(0, BKD_REG_STATUS, BKD_STATUS_THROTTLE_W'('1) << BKD_STATUS_THROTTLE_LSB,
                   32'(throttle_expect[0]) << BKD_STATUS_THROTTLE_LSB, "STATUS");

@@ -1161,7 +1161,7 @@ task automatic test_f2_mux_pause();
   f2_mux_start(1);
   if (!throttle_expect[0][0])
     finish_test(1'b0, "f2_mux_pause needs stack 0 throttled from A (+HALF_B=1)");
-  source[0][0].gap_cycles = 40 + 12 * flit_lclk();
+  source[0][0].gap_cycles = 40 + flit_cycles(12);
   source[0][0].limit      = flits;
   source[0][0].enable     = 1'b1;
   wait_drain(400000);

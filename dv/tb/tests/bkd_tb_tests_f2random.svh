@@ -112,7 +112,7 @@ task automatic f2random_event(random_event_e kind);
     return;
   end
   stack = bkd_range(f2random_event_stream, STACKS - 1, 0);
-  lclk  = bkd_range(f2random_event_stream, 4, 1) * flit_lclk();
+  lclk  = flit_cycles(bkd_range(f2random_event_stream, 4, 1));
   $display("[%0d] event %s, %0d lclk", cycle, kind.name(), lclk);
   @(negedge clk);
   sink[1][stack].hold = 1'b1;

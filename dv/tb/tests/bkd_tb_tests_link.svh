@@ -909,7 +909,7 @@ task automatic test_lk_escalation();
   if (retrain_limit == 0) begin
     link_errors_allowed = 1;
     link_arm_mask(0, 1'b1, BKD_UE_RETRAIN_LIM);
-    value = BKD_RETRY_CTRL_RESET_BASE | (32'(flit_lclk()) << BKD_RETRY_CTRL_FLIT_TIME_LSB);
+    value = BKD_RETRY_CTRL_RESET_BASE | (32'(flit_half()) << BKD_RETRY_CTRL_FLIT_TIME_LSB);
     value[BKD_RETRY_CTRL_REPLAY_LIMIT_LSB+:BKD_RETRY_CTRL_REPLAY_LIMIT_W] = 4'd0;
     value[BKD_RETRY_CTRL_RETRAIN_LIMIT_LSB+:BKD_RETRY_CTRL_RETRAIN_LIMIT_W] = 4'd0;
     apb_write(0, BKD_REG_RETRY_CTRL, value);
@@ -931,7 +931,7 @@ task automatic test_lk_escalation();
     wait_link_up(40000, "restart after LinkError");
     wait_drain(200000);
   end else begin
-    value = BKD_RETRY_CTRL_RESET_BASE | (32'(flit_lclk()) << BKD_RETRY_CTRL_FLIT_TIME_LSB);
+    value = BKD_RETRY_CTRL_RESET_BASE | (32'(flit_half()) << BKD_RETRY_CTRL_FLIT_TIME_LSB);
     value[BKD_RETRY_CTRL_REPLAY_LIMIT_LSB+:BKD_RETRY_CTRL_REPLAY_LIMIT_W] = 4'd1;
     for (int x = 0; x < 2; x++) apb_write(x, BKD_REG_RETRY_CTRL, value);
     apb_write(0, BKD_REG_CNT_REPLAY, 32'd0);
@@ -1349,8 +1349,8 @@ function automatic void link_reg_map(output link_reg_t map[$]);
   map.push_back('{12'h000, "CAP0", BKD_ACC_RO, cap0, 32'h0});
   map.push_back('{12'h004, "CAP1", BKD_ACC_RO, cap1, 32'h0});
   map.push_back('{12'h010, "CTRL", BKD_ACC_RW, 32'h0100_033F, 32'h0711_333F});
-  map.push_back('{12'h014, "RETRY_CTRL", BKD_ACC_RW, 32'h0000_0204 | (32'(256 / RDI_BYTES) << 16),
-                32'h000F_0F0F});
+  map.push_back('{12'h014, "RETRY_CTRL", BKD_ACC_RW, 32'h0000_0204 | (32'(512 / RDI_BYTES) << 16),
+                32'h001F_0F0F});
   map.push_back('{12'h020, "STATUS", BKD_ACC_RO, 32'h0, 32'h0});
   map.push_back('{12'h030, "UE_STATUS", BKD_ACC_W1C, 32'h0, 32'h0000_00FF});
   map.push_back('{12'h034, "UE_MASK", BKD_ACC_RW, 32'h0, 32'h0000_00FF});
@@ -1614,11 +1614,11 @@ task automatic test_lk_reg_access();
   // FLIT_TIME keeps its value on a write of 0
   written = 32'h0000_0103;
   link_expect_access(0, 1'b1, BKD_REG_RETRY_CTRL, written, 4'hF, 1'b0, 0, "RETRY_CTRL write");
-  expect_register(0, BKD_REG_RETRY_CTRL, '1, 32'h0000_0103 | (retry_ctrl & 32'h000F_0000),
+  expect_register(0, BKD_REG_RETRY_CTRL, '1, 32'h0000_0103 | (retry_ctrl & 32'h001F_0000),
                   "RETRY_CTRL after FLIT_TIME 0");
   link_expect_access(0, 1'b1, BKD_REG_RETRY_CTRL, 32'hFFFF_FFFF, 4'h2, 1'b0, 0,
                      "RETRY_CTRL write of byte 1");
-  expect_register(0, BKD_REG_RETRY_CTRL, '1, 32'h0000_0F03 | (retry_ctrl & 32'h000F_0000),
+  expect_register(0, BKD_REG_RETRY_CTRL, '1, 32'h0000_0F03 | (retry_ctrl & 32'h001F_0000),
                   "RETRY_CTRL after PSTRB 2");
   apb_write(0, BKD_REG_RETRY_CTRL, retry_ctrl);
   apb_write(0, BKD_REG_CTRL, ctrl);
@@ -2537,7 +2537,7 @@ task automatic test_lk_sw_retrain_race();
   int            rises_before;
   int            waited;
   wait_link_up(20000, "bring-up");
-  value = BKD_RETRY_CTRL_RESET_BASE | (32'(flit_lclk()) << BKD_RETRY_CTRL_FLIT_TIME_LSB);
+  value = BKD_RETRY_CTRL_RESET_BASE | (32'(flit_half()) << BKD_RETRY_CTRL_FLIT_TIME_LSB);
   value[BKD_RETRY_CTRL_REPLAY_LIMIT_LSB+:BKD_RETRY_CTRL_REPLAY_LIMIT_W] = 4'd0;
   value[BKD_RETRY_CTRL_RETRAIN_LIMIT_LSB+:BKD_RETRY_CTRL_RETRAIN_LIMIT_W] = 4'd2;
   apb_write(0, BKD_REG_RETRY_CTRL, value);
@@ -2847,20 +2847,20 @@ task automatic test_lk_race_fifo();
   ready_low_max[1][0] = 0;
   @(negedge clk);
   sink[1][0].hold = 1'b1;
-  wait_cycles(5 * flit_lclk());
+  wait_cycles(flit_cycles(5));
   @(negedge clk);
   sink[1][0].hold = 1'b0;
   wait_cycles(4);
-  window          = 40 * flit_lclk();
+  window          = flit_cycles(40);
   link_fifo_watch = 1'b1;
   wait_cycles(window);
   link_fifo_watch = 1'b0;
   $display("  over %0d lclk after the stall: %0d FDI reads and %0d RDI beats at B", window,
            link_fifo_reads, link_fifo_beats);
-  if (link_fifo_beats < window - 2 || link_fifo_reads * flit_lclk() < window - 2)
+  if (link_fifo_beats < window - 2 || link_fifo_reads * flit_cycles(1) < window - 2)
     finish_test(1'b0, "window missed: the FIFO was not written and read on the same edges");
   wait_drain(100000);
-  if (ready_low_max[1][0] != 5 * flit_lclk())
+  if (ready_low_max[1][0] != flit_cycles(5))
     finish_test(1'b0, $sformatf("sink stalled %0d lclk", ready_low_max[1][0]));
   expect_register(1, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
   expect_register(1, BKD_REG_CE_STATUS, '1, 0, "CE_STATUS");

@@ -229,7 +229,7 @@ task automatic test_mux_pause();
     finish_test(1'b0, "mux_pause needs stack 0 throttled from A (+HALF_B=1)");
   expect_register(0, BKD_REG_STATUS, BKD_STATUS_THROTTLE_W'('1) << BKD_STATUS_THROTTLE_LSB,
                   32'(throttle_expect[0]) << BKD_STATUS_THROTTLE_LSB, "STATUS");
-  source[0][0].gap_cycles = 12 * flit_lclk();
+  source[0][0].gap_cycles = flit_cycles(12);
   source[0][0].limit      = flits;
   source[0][0].enable     = 1'b1;
   wait_drain(200000);
@@ -284,7 +284,7 @@ task automatic mux_rx_stall(bit format2);
   end
   stall_flits = mux_stall_bound(format2);
   void'($value$plusargs("STALL_FLITS=%d", stall_flits));
-  bound = stall_flits * flit_lclk();
+  bound = flit_cycles(stall_flits);
   $display("  stall of %0d flit times (%0d lclk), bound %0d flit times", stall_flits, bound,
            mux_stall_bound(format2));
 
@@ -302,7 +302,7 @@ task automatic mux_rx_stall(bit format2);
     end else begin
       first = bound / 2;
       mux_sink_stall(first);
-      wait_cycles(8 * flit_lclk());
+      wait_cycles(flit_cycles(8));
       mux_sink_stall(bound - first);
     end
     source[0][0].enable = 1'b0;

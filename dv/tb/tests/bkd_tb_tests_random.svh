@@ -135,7 +135,7 @@ task automatic random_event(random_event_e kind);
     EV_DISABLED: random_exit_through_reset(BKD_REQ_DISABLED, BKD_ST_DISABLED);
     EV_STALL: begin
       stack = bkd_range(random_event_stream, STACKS - 1, 0);
-      lclk  = bkd_range(random_event_stream, 60, 1) * flit_lclk();
+      lclk  = flit_cycles(bkd_range(random_event_stream, 60, 1));
       @(negedge clk);
       sink[1][stack].hold = 1'b1;
       wait_cycles(lclk);

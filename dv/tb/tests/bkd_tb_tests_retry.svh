@@ -566,27 +566,29 @@ task automatic ack_replay_round(bit shorten);
   int          left;
   int          replayed;
   wait_unacked_zero(0, 20000, "before the round");
-  wait_cycles(20 * flit_lclk());
+  wait_cycles(flit_cycles(20));
   read_replay_counter(0, count_before);
 
   // Burst of 80 flits, one per 4 flit times, done well ahead of the timeout
   base_latency = g_link[0].u_channel.latency;
-  if (shorten) g_link[0].u_channel.latency = 100 * flit_lclk();
+  if (shorten) g_link[0].u_channel.latency = flit_cycles(100);
   burst                           = 80;
   replays_before                  = monitor[0].replay_tx_cycles.size();
   g_link[1].u_channel.error_every = 1;
   wait_cycles(2);
-  source[0][0].gap_cycles    = 3 * flit_lclk();
+  source[0][0].gap_cycles    = flit_cycles(3);
   source[0][0].valid_percent = 100;
   source[0][0].limit         = source[0][0].sent + burst;
   source[0][0].enable        = 1'b1;
 
   waited                     = 0;
-  while (monitor[0].replay_tx_cycles.size() == replays_before && waited < 3000 * flit_lclk()) begin
+  while (monitor[0].replay_tx_cycles.size() == replays_before && waited < flit_cycles(
+      3000
+  )) begin
     @(posedge clk);
     waited++;
   end
-  if (waited >= 3000 * flit_lclk()) finish_test(1'b0, "no timeout replay of the burst");
+  if (waited >= flit_cycles(3000)) finish_test(1'b0, "no timeout replay of the burst");
   g_link[1].u_channel.error_every = 0;
   unacked_at_start                = tx_check[0].unacked;
   replayed_before                 = tx_check[0].replayed_flits - 1;
@@ -597,7 +599,9 @@ task automatic ack_replay_round(bit shorten);
 
   // First purge after the replay started
   waited                          = 0;
-  while (tx_check[0].unacked == unacked_at_start && waited < 1000 * flit_lclk()) begin
+  while (tx_check[0].unacked == unacked_at_start && waited < flit_cycles(
+      1000
+  )) begin
     @(posedge clk);
     waited++;
   end
@@ -617,8 +621,8 @@ task automatic ack_replay_round(bit shorten);
                 replayed
                 ));
 
-  wait_until_sent(0, 0, source[0][0].limit, 20000 * flit_lclk(), "after the replay");
-  wait_unacked_zero(0, 20000 * flit_lclk(), "after the round");
+  wait_until_sent(0, 0, source[0][0].limit, flit_cycles(20000), "after the replay");
+  wait_unacked_zero(0, flit_cycles(20000), "after the round");
   g_link[0].u_channel.latency = base_latency;
   read_replay_counter(0, count_after);
   if (count_after - count_before != 1)
@@ -827,12 +831,14 @@ task automatic test_handshake_spacing();
     if (hs_gap_min[x] < 0)
       finish_test(1'b0, $sformatf("window missed: side %0d sent no two handshake NOPs in a row", x
                   ));
-    if (hs_gap_min[x] < 4 * flit_lclk())
+    if (hs_gap_min[x] < flit_cycles(4))
       report_error($sformatf(
                    "side %0d: handshake NOPs %0d lclk apart at the RDI, below 4 flit times (%0d)",
                    x,
                    hs_gap_min[x],
-                   4 * flit_lclk()
+                   flit_cycles(
+                       4
+                   )
                    ));
   end
 endtask

@@ -66,7 +66,7 @@ task automatic test_stack_linkreset();
   // for it repeats the stored number, so the window allows two timer
   // replays of a full retry buffer before stack 0 must move.
   sent_before    = source[0][0].sent;
-  progress_limit = 2 * (BKD_REPLAY_TIMEOUT + window_full()) * flit_lclk() + 200;
+  progress_limit = flit_cycles(2 * (BKD_REPLAY_TIMEOUT + window_full())) + 200;
   waited         = 0;
   while (source[0][0].sent < sent_before + 16 && waited < progress_limit) begin
     @(posedge clk);
@@ -215,7 +215,7 @@ task automatic test_handshake_skew();
   end
 
   // 128 handshake flits at one per four flit times is 512 flit times
-  hold_quiet(800 * flit_lclk(), "after bring-up");
+  hold_quiet(flit_cycles(800), "after bring-up");
   mask = BKD_STATUS_RDI_STS_W'('1) << BKD_STATUS_RDI_STS_LSB |
       BKD_STATUS_LSM_W'('1) << BKD_STATUS_LSM0_LSB;
   status = BKD_ST_ACTIVE << BKD_STATUS_RDI_STS_LSB | BKD_ST_ACTIVE << BKD_STATUS_LSM0_LSB;
