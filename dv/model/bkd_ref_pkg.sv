@@ -409,6 +409,17 @@ package bkd_ref_pkg;
     int           wrap_unacked_max;
     int           full_across_wrap;
 
+    // Replays that start at an odd flit of the write order since the last
+    // clear, and replayed flits sent one flit position after the previous
+    // replayed flit, with a NOP between them
+    int           new_since_clear;
+    int           ordinal[bit            [7:0]];
+    int           replay_odd_starts;
+    bit     [7:0] replay_start_seq;
+    int           replay_splits;
+    bit           last_replayed;
+    bit           nop_after_replayed;
+
     // A flit time is flit_half half-lclk, 512/RDI_BYTES
     function new(string name, int retry_depth, int flit_half);
       this.name        = name;
@@ -423,12 +434,16 @@ package bkd_ref_pkg;
       unacked        = 0;
       have_prev      = 1'b0;
       sent.delete();
+      ordinal.delete();
+      new_since_clear = 0;
       active_entry();
     endfunction
 
     function void active_entry();
       payload_since_active  = 1'b0;
       ack_seen_since_active = 1'b0;
+      last_replayed         = 1'b0;
+      nop_after_replayed    = 1'b0;
       forced_explicit       = 1'b1;
       realigned             = 1'b1;
       implicit_open         = 1'b0;
@@ -513,6 +528,8 @@ package bkd_ref_pkg;
       if (h.protid == 2'b00) begin
         realigned = after_fill;
         nop_flits++;
+        nop_after_replayed = last_replayed && !nop_after_replayed;
+        last_replayed      = 1'b0;
         if (h.cmd == CMD_EXPLICIT) return {"NOP without Ack or Nak, ", hdr_text(raw)};
         if (fdi_view(fmt, flit) != '0) return "NOP carries data";
         if (h.stack_id) begin
@@ -577,7 +594,11 @@ package bkd_ref_pkg;
           return $sformatf("%0d flits unacknowledged, buffer holds %0d", unacked, capacity(fmt));
         sent[number]       = payload;
         sent_cycle[number] = cycle;
+        ordinal[number]    = new_since_clear;
+        new_since_clear++;
         new_flits++;
+        last_replayed      = 1'b0;
+        nop_after_replayed = 1'b0;
       end else begin
         if (seq_behind(number, newest_seq) >= MAX_UNACKED)
           return $sformatf(
@@ -589,11 +610,17 @@ package bkd_ref_pkg;
           if (fmt == FMT_68B && !after_fill)
             return $sformatf("replay of %0d starts without an implicit PDS", number);
           replays++;
+          replay_start_seq = number;
+          if (ordinal.exists(number) && ordinal[number] % 2 == 1) replay_odd_starts++;
+        end else if (nop_after_replayed) begin
+          replay_splits++;
         end
         if (!sent.exists(number)) return $sformatf("replayed number %0d was never sent", number);
         if (sent[number] != payload)
           return $sformatf("replay of %0d differs from the original", number);
         replayed_flits++;
+        last_replayed      = 1'b1;
+        nop_after_replayed = 1'b0;
       end
       have_prev            = 1'b1;
       prev_seq             = number;

@@ -925,6 +925,11 @@ module bkd_tb_top #(
     return (n * flit_half() + 1) / 2;
   endfunction
 
+  // The longest whole number of lclk within n flit times, for stalls
+  function automatic int flit_cycles_within(int n);
+    return (n * flit_half()) / 2;
+  endfunction
+
   function automatic int window_full();
     return (RETRY_DEPTH < MAX_UNACKED) ? RETRY_DEPTH : MAX_UNACKED;
   endfunction
@@ -1072,6 +1077,7 @@ module bkd_tb_top #(
   `include "bkd_tb_tests_f2random.svh"
   `include "bkd_tb_tests_session.svh"
   `include "bkd_tb_tests_partner.svh"
+  `include "bkd_tb_tests_wide.svh"
 
   // ==========================================================================
   // Sequence
@@ -1183,6 +1189,7 @@ module bkd_tb_top #(
         if (!found_test) run_tests_f2random(test_name, found_test);
         if (!found_test) run_tests_session(test_name, found_test);
         if (!found_test) run_tests_partner(test_name, found_test);
+        if (!found_test) run_tests_wide(test_name, found_test);
         if (!found_test) finish_test(1'b0, {"unknown test ", test_name});
       end
     endcase

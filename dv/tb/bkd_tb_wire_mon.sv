@@ -56,6 +56,7 @@ module bkd_tb_wire_mon #(
   flit_t             tx_flit;
   int                tx_blocks;
   longint            tx_first_cycle;
+  int                tx_start_lane;
   longint            tx_position;
   longint            tx_data_bytes;
   logic        [3:0] tx_sts_last;
@@ -165,11 +166,12 @@ module bkd_tb_wire_mon #(
       last_ack_valid = 1'b1;
     end
 
-    // Without parity the stream can pause at every flit boundary, so an
-    // unmarked NOP with an Ack needs a receive event since the previous
-    // Ack/Nak header (the slack covers the receive pipeline). A Nak stays
-    // scheduled, so Nak NOPs may repeat.
-    if (raw != 0 && h.protid == 2'b00 && !h.stack_id && h.cmd == CMD_ACK &&
+    // Without parity the stream can pause at every flit boundary that is a
+    // beat boundary, so an unmarked NOP with an Ack there needs a receive
+    // event since the previous Ack/Nak header (the slack covers the receive
+    // pipeline). A NOP in slot 1 of a 512-byte beat fills the beat. A Nak
+    // stays scheduled, so Nak NOPs may repeat.
+    if (raw != 0 && h.protid == 2'b00 && !h.stack_id && h.cmd == CMD_ACK && tx_start_lane == 0 &&
         monitor[TX].parity_n == 0 && rx_event_cycle[TX] + 32 < last_ackhdr_cycle) begin
       idle_nops++;
       if (nop_check)
@@ -249,6 +251,7 @@ module bkd_tb_wire_mon #(
         F2_FLIT: begin
           tx_flit        = unit.flit;
           tx_first_cycle = unit.cycle;
+          tx_start_lane  = 0;
           tx_position    = unit.position;
           tx_complete(FMT_68B);
         end
@@ -332,6 +335,7 @@ module bkd_tb_wire_mon #(
             if (!tx_slots.next_slot()) begin
               if (tx_blocks == 0) begin
                 tx_first_cycle = cycle;
+                tx_start_lane  = lane;
                 tx_position    = tx_data_bytes;
               end
               tx_flit[tx_blocks*512+:512] = tx_data[lane*512+:512];

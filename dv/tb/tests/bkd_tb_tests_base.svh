@@ -226,7 +226,7 @@ task automatic test_rx_backpressure();
   int          bound;
   logic [31:0] value;
   wait_link_up(20000, "bring-up");
-  bound = flit_cycles(5);
+  bound = flit_cycles_within(5);
   void'($value$plusargs("STALL_LCLK=%d", bound));
   expect_register(0, BKD_REG_STATUS, BKD_STATUS_THROTTLE_W'('1) << BKD_STATUS_THROTTLE_LSB,
                   32'(throttle_expect[0]) << BKD_STATUS_THROTTLE_LSB, "STATUS");
@@ -297,20 +297,39 @@ task automatic measure_share(int from, int to, output real share[2]);
 endtask
 
 task automatic test_goodput();
-  real share_free  [2];
-  real share_errors[2];
-  real ratio       [2];
+  real share_free     [2];
+  real share_errors   [2];
+  real ratio          [2];
   real goodput_min;
+  real gbn_goodput;
+  int  gbn_round_trip;
+  int  gbn_flight;
   int  free_flits;
   int  corrupt_min;
-  int  corrupted   [2];
-  free_flits  = 4000;
-  goodput_min = 85.0;
-  corrupt_min = 30;
+  int  corrupted      [2];
+  free_flits     = 4000;
+  goodput_min    = 85.0;
+  corrupt_min    = 30;
+  gbn_round_trip = 0;
   void'($value$plusargs("FREE_FLITS=%d", free_flits));
-  void'($value$plusargs("GOODPUT_MIN=%f", goodput_min));
   void'($value$plusargs("MIN_CORRUPT=%d", corrupt_min));
   if (error_every == 0) error_every = 1000;
+
+  // With +GBN_RTT the go-back-N calculation takes the smallest of twice the
+  // round trip in lclk, RETRY_DEPTH and 254 as the flits in flight, each of
+  // which a corrupted flit sends again, and the floor is 95% of its goodput
+  // unless +GOODPUT_MIN is given
+  if ($value$plusargs("GBN_RTT=%d", gbn_round_trip)) begin
+    gbn_flight = 2 * gbn_round_trip;
+    if (RETRY_DEPTH < gbn_flight) gbn_flight = RETRY_DEPTH;
+    if (MAX_UNACKED < gbn_flight) gbn_flight = MAX_UNACKED;
+    gbn_goodput = 100.0 / (1.0 + real'(gbn_flight) / error_every);
+    goodput_min = 0.95 * gbn_goodput;
+    $display(
+        "  go-back-N: %0d flits in flight at a %0d-lclk round trip, one flit in %0d lost, goodput %0.2f%%",
+        gbn_flight, gbn_round_trip, error_every, gbn_goodput);
+  end
+  void'($value$plusargs("GOODPUT_MIN=%f", goodput_min));
   wait_link_up(20000, "bring-up");
   start_sources(3, free_flits + flits, 100);
 
@@ -332,8 +351,9 @@ task automatic test_goodput();
   for (int x = 0; x < 2; x++) begin
     ratio[x] = 100.0 * share_errors[x] / (share_free[x] > 0.0 ? share_free[x] : 1.0);
     $display(
-        "  side %0d: share %0.2f%% error-free, %0.2f%% with errors, goodput %0.2f%%, %0d flits corrupted",
-        x, share_free[x], share_errors[x], ratio[x], corrupted[x]);
+        "  side %0d: share %0.2f%% error-free, %0.2f%% with errors, goodput %0.2f%%, %0d flits corrupted, Ack round trip mean %0d lclk",
+        x, share_free[x], share_errors[x], ratio[x], corrupted[x],
+        tx_check[x].round_trips > 0 ? tx_check[x].round_trip_sum / tx_check[x].round_trips : 0);
   end
   wait_drain(200000);
   for (int x = 0; x < 2; x++) begin

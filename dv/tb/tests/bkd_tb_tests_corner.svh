@@ -52,7 +52,7 @@ always @(negedge clk) begin
     end
     if (tx_check[0].replays != corner_last_replays && corner_last_left > 0) begin
       corner_restarts++;
-      corner_restart_seq.push_back(tx_check[0].prev_seq);
+      corner_restart_seq.push_back(tx_check[0].replay_start_seq);
       corner_restart_left.push_back(corner_last_left);
       corner_restart_nak.push_back(corner_nak_number);
       corner_restart_cycle.push_back(cycle);

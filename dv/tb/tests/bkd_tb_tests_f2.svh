@@ -197,9 +197,15 @@ task automatic test_f2_bringup();
     finish_test(1'b0, "a receiver never realigned");
 endtask
 
+// +RETRY_OFF runs with retry off. +WINDOW_REPORT prints, beside each
+// side's share, the share that the 254-number window allows at the mean
+// Ack round trip measured (interface specification, section 2), and the
+// share must reach 90% of it, or of 93% where the window allows more.
 task automatic test_f2_saturated();
-  real share[2];
-  f2_start(1'b1, 2);
+  real share        [2];
+  real window_share;
+  real round_trip;
+  f2_start(!$test$plusargs("RETRY_OFF"), 2);
   if (parity_n > 0) enable_parity(parity_n);
   g_link[0].u_channel.error_every = error_every;
   g_link[1].u_channel.error_every = error_every;
@@ -209,6 +215,22 @@ task automatic test_f2_saturated();
     share[x] = side_payload_share(x);
     $display("  side %0d Format 2 payload share of RDI bytes %0.2f%% over %0d lclk, %0d PDS", x,
              share[x], monitor[x].measure_cycles, monitor[x].tx_pds);
+    if ($test$plusargs("WINDOW_REPORT")) begin
+      round_trip = (tx_check[x].round_trips > 0) ?
+          real'(tx_check[x].round_trip_sum) / tx_check[x].round_trips : 1.0;
+      window_share = 100.0 * tx_check[x].capacity(FMT_68B) * 64.0 / (round_trip * RDI_BYTES);
+      $display(
+          "  side %0d window of %0d flits over a mean Ack round trip of %0.1f lclk allows %0.2f%%",
+          x, tx_check[x].capacity(FMT_68B), round_trip, window_share);
+      if (window_share > 93.0) window_share = 93.0;
+      if (share[x] < 0.9 * window_share)
+        report_error($sformatf(
+                     "side %0d Format 2 share %0.2f%% below 90%% of the window share %0.2f%%",
+                     x,
+                     share[x],
+                     window_share
+                     ));
+    end
   end
   wait_drain(100000);
   for (int x = 0; x < 2; x++) begin

@@ -2847,7 +2847,7 @@ task automatic test_lk_race_fifo();
   ready_low_max[1][0] = 0;
   @(negedge clk);
   sink[1][0].hold = 1'b1;
-  wait_cycles(flit_cycles(5));
+  wait_cycles(flit_cycles_within(5));
   @(negedge clk);
   sink[1][0].hold = 1'b0;
   wait_cycles(4);
@@ -2860,7 +2860,7 @@ task automatic test_lk_race_fifo();
   if (link_fifo_beats < window - 2 || link_fifo_reads * flit_cycles(1) < window - 2)
     finish_test(1'b0, "window missed: the FIFO was not written and read on the same edges");
   wait_drain(100000);
-  if (ready_low_max[1][0] != flit_cycles(5))
+  if (ready_low_max[1][0] != flit_cycles_within(5))
     finish_test(1'b0, $sformatf("sink stalled %0d lclk", ready_low_max[1][0]));
   expect_register(1, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
   expect_register(1, BKD_REG_CE_STATUS, '1, 0, "CE_STATUS");

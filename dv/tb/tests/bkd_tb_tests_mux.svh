@@ -134,17 +134,27 @@ endtask
 // with the throttle set by +HALF_A and +HALF_B. The tap checks the
 // throttle on every flit. The payload share and the split between stacks
 // are measured over the middle three quarters of the traffic.
+// +SPARSE_STACK sends that stack's flits in +SPARSE_PCT percent of lclk
+// only, so a lone flit of it lands between flits of the other stack, and
+// the share and split checks are left out. +REPLAY_SPLIT asks for at least
+// one replayed pair split by a NOP and one replay from an odd flit.
 task automatic mux_share();
-  real    share         [2];
-  real    stack_share   [2] [2];
-  real    expected      [2];
+  real    share          [2];
+  real    stack_share    [2] [2];
+  real    expected       [2];
   int     idle_stack;
   int     busy_stack;
   int     active_stacks;
+  int     sparse_stack;
+  int     sparse_percent;
   longint total;
   wait_link_up(20000, "bring-up");
-  idle_stack = -1;
+  idle_stack     = -1;
+  sparse_stack   = -1;
+  sparse_percent = 5;
   void'($value$plusargs("IDLE_STACK=%d", idle_stack));
+  void'($value$plusargs("SPARSE_STACK=%d", sparse_stack));
+  void'($value$plusargs("SPARSE_PCT=%d", sparse_percent));
   busy_stack    = (idle_stack == 0) ? 1 : 0;
   active_stacks = (idle_stack >= 0) ? 1 : STACKS;
   for (int x = 0; x < 2; x++)
@@ -156,8 +166,9 @@ task automatic mux_share();
   for (int x = 0; x < 2; x++) begin
     for (int s = 0; s < STACKS; s++) begin
       if (s == idle_stack) continue;
-      source[x][s].limit         = flits;
-      source[x][s].valid_percent = 100;
+      source[x][s].limit         = (s == sparse_stack) ? flits / 8 : flits;
+      source[x][s].valid_percent = (s == sparse_stack) ? sparse_percent : 100;
+      source[x][s].pair_percent  = (s == sparse_stack) ? 0 : 100;
       source[x][s].enable        = 1'b1;
     end
   end
@@ -187,6 +198,11 @@ task automatic mux_share();
     if (share[x] > expected[x] + 0.5)
       report_error($sformatf(
                    "side %0d payload share %0.2f%% above %0.0f%%", x, share[x], expected[x]));
+    if (sparse_stack >= 0) begin
+      if (tap_stack_flits[x][sparse_stack] == 0)
+        report_error($sformatf("side %0d: no flit of sparse stack %0d measured", x, sparse_stack));
+      continue;
+    end
     if (error_every == 0 && share[x] < expected[x] * efficiency_min / 100.0)
       report_error($sformatf(
                    "side %0d payload share %0.2f%% below %0.1f%% of %0.0f%%",
@@ -206,8 +222,25 @@ task automatic mux_share();
       report_error($sformatf("side %0d sent flits of idle stack %0d", x, idle_stack));
   end
   mux_wire_report();
+  for (int x = 0; x < 2; x++)
+    $display(
+        "  side %0d: replays %0d, from an odd flit %0d, replayed flits split by a NOP %0d",
+        x,
+        tx_check[x].replays,
+        tx_check[x].replay_odd_starts,
+        tx_check[x].replay_splits
+    );
   if (error_every > 0 && tx_check[0].replays + tx_check[1].replays == 0)
     finish_test(1'b0, "no replay with corrupted flits");
+  if ($test$plusargs("REPLAY_SPLIT")) begin
+    for (int x = 0; x < 2; x++) begin
+      if (throttle_expect[x] == 0) continue;
+      if (tx_check[x].replay_splits == 0)
+        report_error($sformatf("side %0d: no replayed pair split by a NOP", x));
+      if (tx_check[x].replay_odd_starts == 0)
+        report_error($sformatf("side %0d: no replay started at an odd flit", x));
+    end
+  end
 
   // A throttled replay run must reach a replayed flit behind its own stack
   for (int x = 0; x < 2; x++) begin
@@ -284,7 +317,7 @@ task automatic mux_rx_stall(bit format2);
   end
   stall_flits = mux_stall_bound(format2);
   void'($value$plusargs("STALL_FLITS=%d", stall_flits));
-  bound = flit_cycles(stall_flits);
+  bound = flit_cycles_within(stall_flits);
   $display("  stall of %0d flit times (%0d lclk), bound %0d flit times", stall_flits, bound,
            mux_stall_bound(format2));
 
