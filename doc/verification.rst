@@ -42,7 +42,9 @@ reference model     dv/model/bkd_ref_pkg.sv           CRC by a bitwise LFSR, hea
                                                       receiver with its realignment and fill check, the
                                                       receiver's sequence rules and the transmitter's alternation
                                                       rule as checkers, with retry on and off, parity slot
-                                                      placement
+                                                      placement. Flit times are counted in half-lclk
+                                                      (512/RDI_BYTES), so that the half-lclk flit time of the
+                                                      512-byte build is exact
 PHY model           dv/model/bkd_phy_model.sv         RDI state machine for both sides (Reset, Active, Retrain,
                                                       L1, L2, LinkReset, LinkError, Disabled), stall handshake
                                                       before it leaves Active, training delay, skew between the
@@ -64,7 +66,10 @@ partner model       dv/model/bkd_partner_model.sv     behavioral adapter with th
                                                       from the reference model's rules (Formats 2 to 6 with
                                                       retry, both stacks, the 50% throttle, software retrain,
                                                       L1 and stack LinkReset, and in Format 2 also retry off
-                                                      and parity with N = 1, 2 or 4)
+                                                      and parity with N = 1, 2 or 4). At 512 bytes it takes
+                                                      and delivers one or two flits per FDI transfer and
+                                                      sends two flit slots per beat, a NOP filling slot 1
+                                                      where only one flit is ready
 FDI source, sink    dv/tb/bkd_tb_fdi_src.sv, _snk.sv  per stack, random and directed backpressure, source gaps in
                                                       mid-flit, sink stalls of a set length. In Format 2 a
                                                       transfer holds one to S flits with random protocol
@@ -74,7 +79,13 @@ FDI source, sink    dv/tb/bkd_tb_fdi_src.sv, _snk.sv  per stack, random and dire
                                                       offered transfer until it is taken and keeps a part flit
                                                       across state changes. It starts again with the first
                                                       transfer of a flit only after an adapter reset or when
-                                                      the format returns to 0 (RDI Reset)
+                                                      the format returns to 0 (RDI Reset). At 512 bytes a
+                                                      transfer of a 256-byte format holds one flit in slot 0
+                                                      (fdi_lp_lanes 0Fh) or two (FFh), two by the source's
+                                                      pair share, which is 100% when the source is saturated
+                                                      and its valid share otherwise. Slot 1 of a one-flit
+                                                      transfer carries the inverse of slot 0, which the
+                                                      adapter must ignore. The sink accepts 0Fh and FFh only
 APB master          dv/tb/bkd_tb_apb.sv               register access with offsets from bkd_regs.vh
 wire monitor        dv/tb/bkd_tb_wire_mon.sv          decodes every RDI beat with the reference model: flit
                                                       boundaries, pauses, CRC of every flit at the sender's
@@ -85,10 +96,14 @@ wire monitor        dv/tb/bkd_tb_wire_mon.sv          decodes every RDI beat wit
                                                       receiver's realignment points and the PDS test. In Format 1
                                                       every beat against the FDI stream
 scoreboards         dv/tb/bkd_tb_pkg.sv               per-stack stream boards of 256-byte flits, Format 2 flits
-                                                      (payload and protocol identifier) or Format 1 beats, and
-                                                      the controls of the sources, sinks and monitors
+                                                      (payload and protocol identifier) or Format 1 beats (two
+                                                      256-byte halves each at 512 bytes), and the controls of
+                                                      the sources, sinks and monitors
 top                 dv/tb/bkd_tb_top.sv               test selection (+TEST=name), watchdog, latency and
-                                                      efficiency measurement, register checks
+                                                      efficiency measurement, register checks. Waits of n flit
+                                                      times are n*512/RDI_BYTES half-lclk rounded up, and
+                                                      receive stalls within a bound of n flit times are
+                                                      rounded down
 bound checkers      dv/checkers/bkd_<unit>_chk.sv     one per unit, bound by bkd_<unit>_bind.sv, with the
                                                       assertions and cover properties of the unit
 ==================  ================================  ===========================================================
@@ -142,7 +157,7 @@ of bkd_retx_ctl, the assertion fired in tb_lost_ack_dual.
 The base tests are listed below. They run in Format 3 with retry, forced by CTRL.FMT_EN, unless
 the intent names another format, and the build column gives STACKS, RDI_BYTES, MODULES and RETRY_DEPTH. Together they cover the corners of
 the parameter range: 64, 128 and 256 bytes, one and four modules, depths of 32 and 192, and both
-stack counts.
+stack counts. The 512-byte corners are listed in section 3.13.
 
 ==========================  =============================  =============================================================================================
 Test                        Stacks, bytes, modules, depth  Intent
@@ -1143,6 +1158,105 @@ and all pass. The corner block takes about 210 CPU seconds. A PHY reset first fa
 corner_reset_phy_m4_d192_dual in the formatter's checker, which took the layout of a finished flit
 from cfg_fmt a cycle after its last beat, when the reset had already cleared it. The checker now
 keeps the format of each flit with its data.
+
+3.13 The 512-byte build
+-----------------------
+
+The lines of the 512-byte build carry the tag w512 (``make test TAGS=w512``). Their names end in
+_wide for the wide build (STACKS 2, MODULES 1, RETRY_DEPTH 192) and in _w512 with the usual m, d
+and stack suffixes otherwise. Every 512-byte line runs with LCLK_KHZ = 500000, except the timeout
+edge lines, which take LCLK_KHZ = 50 as at the other widths. The base and format tests below run
+the tasks of sections 3.1, 3.2 and 3.8 unchanged, at the corners of the build: one and four
+modules, depths 32 and 192, and both stack counts.
+
+=================  ===========================================  ================================================
+Task               Tests                                        Checks
+=================  ===========================================  ================================================
+bringup            tb_bringup_wide, tb_bringup_w512_single      as tb_bringup_dual
+saturated          tb_saturated_wide                            payload share at least 99% both ways
+random_bp          tb_random_bp_w512_m4_d32_dual                as tb_random_bp_dual
+crc_errors         tb_crc_errors_wide, _w512_m4_d32_single,     one flit in 20 corrupted, Naks and replays,
+                   _f4_w512_m4_d192_single,                     streams exact, in Formats 3 to 6
+                   _f5_w512_d32_dual, _f6_w512_m4_d32_single
+seq_wrap           tb_seq_wrap_w512_d32_single,                 over 255 flits with slow Acks, full buffer and
+                   _w512_m4_d192_dual                           number wrap
+reset_mid          tb_reset_mid_w512_m4_d192_dual,              adapter A reset in traffic, FDI and APB access
+                   _w512_d32_single                             right after release, restart
+retrain, lost_ack  tb_retrain_wide, tb_lost_ack_wide            as tb_retrain_dual and tb_lost_ack_dual
+partner model      tb_partner_crc_errors_wide,                  side B is the partner model (PARTNER = 1), or
+                   tb_partner_seq_wrap_w512_single,             both sides are (PARTNER = 2), which checks the
+                   tb_self_crc_errors_wide,                     testbench at 512 bytes
+                   tb_self_f2_crc_errors_w512_m4_d32_single
+parity             c_parity_w512_m4_n1, _n4                     a flipped parity bit with N = 1 and 4, module
+                                                                counters exact
+Format 2           f2_bringup_w512_m4_d32_single,               the Format 2 tasks of section 3.8. The saturated
+                   f2_saturated_noretry_w512_m4_d192_single,    line runs with retry off and needs 93% or more
+                   f2_bursty_w512_m4_single,
+                   f2_random_bp_wide,
+                   f2_crc_errors_w512_d32_dual,
+                   _w512_m4_d192_single, _par_w512_m4_dual,
+                   f2_false_pds_wide, f2_lost_ack_w512_single,
+                   f2_noretry_crc_w512_single,
+                   f2_noretry_realign_wide
+format errors      fmt4_errors_w512_m4_d32_single,              the format error tasks of section 3.2
+                   fmt5_errors_wide, fmt6_errors_w512_d32_dual
+Format 1           f1_raw_w512_single, _w512_m4_d32_single,     raw beats, each checked as two 256-byte halves,
+                   f1_two_stacks_wide                           and Format 1 refused with two stacks
+registers          lk_reg_reset_wide,                           reset values over APB, CAP0 RDI_BYTES = 512 and
+                   lk_reg_reset_w512_m4_d32_single              RETRY_CTRL.FLIT_TIME = 1
+=================  ===========================================  ================================================
+
+The tests written for the findings of the design review of the 512-byte build are listed below.
+
+===================================  ==========  ==========================================================================
+Tests                                Finding     Stimulus and checks
+===================================  ==========  ==========================================================================
+mux_half_sparse_f3_wide,             DR-16       stack 0 throttled on both sides and saturated, stack 1 sparse (5% and 10%
+mux_half_sparse_f6_w512_m4_d32_dual              of lclk, one flit per transfer), so that a lone stack 1 flit falls between
+                                                 stack 0 flits in either slot. The tap fails on two stack 0 flits in a
+                                                 row on the wire, within a beat or across two
+mux_half_replay_split_f3_wide,       DR-16,      a throttled stack alone with one flit in 20 corrupted. Each run must show
+_f6_w512_d32_dual,                   DR-19       a replayed flit sent after a NOP that follows the replayed flit before it
+mux_half_replay_sparse_f3_wide                   (a split pair) and a replay that starts at an odd flit of the write order,
+                                                 and every replayed flit must equal the flit first sent with its number
+tb_timer_none_wide,                  DR-17       the B to A latency keeps every Ack away past the timeout. A sends one flit
+tb_timer_one_wide                                and then nothing (beats with no flit) or 170 flits one per lclk (beats
+                                                 with one flit). The timeout replay must leave A 188 to 200 lclk after the
+                                                 first flit, against 375 lclk for a timer that counts a beat with one flit
+                                                 once. CNT_REPLAY rises by exactly 1
+corner_seq_wrap_w512_d33_single,     DR-20       RETRY_DEPTH = 33: the buffer full at 33 flits with the window across the
+corner_seq_wrap_nak_w512_d33_dual                wrap, and in the second line a replay across the wrap
+tb_goodput_f3_wide, _f6_wide,        DR-18       payload and goodput on the wide build, section 7
+c_parity_eff_f3_wide to _f6_wide,
+f2_efficiency_noretry_wide,
+f2_efficiency_window_wide
+tb_latency_f6_wide                   section 14  Format 6, link empty, FDI to RDI at most 5 lclk and RDI to FDI at most 8
+===================================  ==========  ==========================================================================
+
+The corner cases of the requirements run at 512 bytes on the tasks of section 3.12, as listed below.
+
+==========================  ======  =============================================================================
+Corner case                 Format  Tests
+==========================  ======  =============================================================================
+PDS with two bits flipped   2       corner_pds_2bit_w512_single, _w512_m4_d32_dual
+PDS with three bits         2       corner_pds_3bit_wide, _w512_m4_d32_single
+Nak in a replay, retrain    2       corner_nak_replay_retrain_f2_wide, _f2_w512_m4_d32_single
+Nak in a replay, retrain    3       corner_nak_replay_retrain_wide, _w512_m4_d32_single
+sequence wrap, full buffer  2       corner_seq_wrap_f2_wide, _f2_w512_m4_d32_single
+sequence wrap, full buffer  3       corner_seq_wrap_w512_m4_d192_dual, _nak_w512_m4_d32_single, _w512_d33_single,
+                                    _nak_w512_d33_dual
+parity window cut           2       corner_parity_cut_f2_wide (N = 1), _f2_w512_m4_d32_single (N = 4)
+parity window cut           3       corner_parity_cut_w512_m4_d192_dual, _w512_m4_d32_single (N = 1, group 1)
+stall at the timeout edge   3       corner_pex_edge_at and _after_w512_m4_d32_single,
+                                    corner_pex_edge_at_wide_khz50, corner_lsm_edge_at_w512_m4_d32_dual
+reset of A                  3       corner_reset_a_w512_m4_d32_single
+reset of the PHY            2       corner_reset_phy_f2_wide
+==========================  ======  =============================================================================
+
+The random lines rnd_019 to rnd_021 (Formats 3 to 6) and rf2_024 to rf2_027 (Format 2) run the
+random tasks of section 3.10 at 512 bytes with fixed seeds. Their builds and seeds were drawn once
+with Python's random module, as their comment in ``dv/tests.list`` states. ``make sweep`` draws its
+width from 64, 128 and 256 bytes only (scripts/sweep.py).
 
 4. Unit tests
 =============
