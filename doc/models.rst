@@ -149,7 +149,10 @@ The model had to decide the points listed below.
 
 The model leaves out Format 2 lanes (one flit per flit time, so no Ack and Nak in one cycle),
 stacks and their FIFOs, the 50% throttle, parity slots, the stall handshake of the RDI, and
-receive overflow. Flit contents other than the header fields and the index are not modelled.
+receive overflow. It also leaves out the two flit slots of a 512-byte beat. The model steps one
+flit time at a time, so its rules hold for a flit time of half an lclk as they do for one lclk, but
+two flits decided in the same lclk, a replayed pair split by the throttle and a replay read that
+starts at an odd flit are checked only by the top-level tests (verification plan, section 3.13). Flit contents other than the header fields and the index are not modelled.
 Progress is a bounded check, not a liveness proof. Rumur's liveness check was tried and stopped,
 because its proof phase handled a few hundred states a second at these sizes.
 
