@@ -2249,7 +2249,8 @@ The register checks are mapped to their tests in the table below.
 Check                                              Tests
 =================================================  ===================================================
 reset value of every register over APB, and        lk_reg_reset_dual, lk_reg_reset_w64_m4_d32_single,
-bkd_regs.vh against the map                        lk_reg_reset_w128_m2_d192_dual
+bkd_regs.vh against the map, RETRY_CTRL.FLIT_TIME  lk_reg_reset_w128_m2_d192_dual, lk_reg_reset_wide,
+at 512/RDI_BYTES half-lclk (8, 4, 2 and 1)         lk_reg_reset_w512_m4_d32_single
 sw/bkd_regs.h and bkd_regs.vh against the          bkd_regs_header
 offsets, reset values, fields and codes
 every register at its reset value from the first   lk_reg_reset_mid_dual
@@ -2263,7 +2264,7 @@ PSTRB on RW, W1C, WC and W1S, reserved bits        lk_reg_access_dual, lk_reg_ac
 W1C clears the bit and releases the log            lk_reg_races_dual, lk_err_crc_dual,
                                                    lk_parity_modules_m1
 PAR_N and FLIT_TIME keep their values on illegal   lk_reg_access_dual, lk_reg_access_m4_single
-writes
+writes, FLIT_TIME five bits wide
 PREADY 0 in reset, access completed in the first   bkd_tb_top (a_apb_ready_in_reset),
 cycle out of reset, no wait state                  lk_reset_first_dual, every test of the group
 CNT_REPLAY, CNT_NAK_TX, CNT_NAK_RX and CNT_CRC     lk_counters_dual, lk_counters_w64_single

@@ -181,9 +181,10 @@ task automatic test_latency();
   fdi_to_rdi_max          = 0;
   rdi_to_fdi_max          = 0;
   latency_samples         = 0;
-  source[0][0].gap_cycles = 80;
-  source[0][0].limit      = 20;
-  source[0][0].enable     = 1'b1;
+  source[0][0].gap_cycles   = 80;
+  source[0][0].limit        = 20;
+  source[0][0].pair_percent = 50;
+  source[0][0].enable       = 1'b1;
   wait_drain(20000);
   $display("  FDI to RDI %0d lclk, RDI to FDI %0d lclk, %0d samples", fdi_to_rdi_max,
            rdi_to_fdi_max, latency_samples);
