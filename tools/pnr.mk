@@ -8,7 +8,7 @@ PNR_THREADS ?= 3
 PNR_EXE     ?= $(shell command -v $(PNR))
 
 # Arguments of the commands below: $(1) unit, $(2) its parameters, $(3) its
-# folder under $(BUILD)/pnr
+# folder under $(BUILD), $(4) the lclk period in ps that the unit SDC reads
 pnr_results = $(abspath $(3))/flow/results/asap7/$(1)/base
 
 # ----------------------------------------------------------------------------
@@ -21,6 +21,7 @@ pnr_synth = rm -rf $(3)/synth/stages && \
             SYN_SDC=$(PNR_SDC) SYN_LIBS='$(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)' \
             SYN_DONT_USE='$(DONT_USE_CELLS)' SYN_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) \
             SYN_RESETS=rst_n SYN_THREADS=$(PNR_THREADS) SYN_OUT=$(3)/synth \
+            LCLK_PERIOD_PS=$(4) \
             SYN_STAGES=$(3)/synth/stages SYN_SLACK_GATE=0 \
             $(SYN) --run-record $(3)/synth/run.json tools/eq_synth.tcl
 
@@ -38,16 +39,16 @@ pnr_ref = mkdir -p $(3)/ref && \
 # flow no longer sees a new netlist or SDC, and it never sees a change of the
 # layout settings or of the scripts it is given, so a layout is kept only if
 # the sum of all of them matches the one stamped after it finished, and is
-# removed otherwise. The hook after the final report times each corner on its
-# own.
+# removed otherwise. The clock period counts as an input too. The hook after
+# the final report times each corner on its own.
 pnr_stamp  = $(abspath $(3))/flow/inputs.sha256
 pnr_inputs = $(3)/synth/$(1).v $(PNR_SDC) $(PNR_CONFIG) tools/pnr_die.py tools/pnr_corners.tcl
-pnr_flow = { inputs=$$(cat $(pnr_inputs) | sha256sum) && \
+pnr_flow = { inputs=$$({ cat $(pnr_inputs); echo "LCLK_PERIOD_PS=$(4)"; } | sha256sum) && \
            { [ "$$(cat $(pnr_stamp) 2> /dev/null)" = "$$inputs" ] || rm -rf $(abspath $(3))/flow; } && \
            mkdir -p $(call pnr_results,$(1),$(2),$(3)) && \
            cp -p $(3)/synth/$(1).v $(call pnr_results,$(1),$(2),$(3))/1_2_yosys.v && \
            cp -p $(PNR_SDC) $(call pnr_results,$(1),$(2),$(3))/1_2_yosys.sdc && \
-           env -u MAKEFLAGS -u MFLAGS -u MAKEOVERRIDES -u MAKELEVEL \
+           env -u MAKEFLAGS -u MFLAGS -u MAKEOVERRIDES -u MAKELEVEL LCLK_PERIOD_PS=$(4) \
            make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
              FLOW_HOME=$(FLOW_HOME) WORK_HOME=$(abspath $(3))/flow \
              PNR_UNIT=$(1) PNR_NETLIST=$(abspath $(3))/synth/$(1).v \
