@@ -12,14 +12,25 @@ JOBS  ?= $(shell nproc)
 include tools/tools.mk
 
 # ----------------------------------------------------------------------------
-# Design and shipped builds
+# Design and builds
 # ----------------------------------------------------------------------------
 TOP    := bkd_adapter
 RTL_F  := rtl/bkd_adapter.f
-BUILDS := dual single
+BUILDS := dual single wide wide_single
 
-PARAMS_dual   := STACKS=2 RDI_BYTES=256 MODULES=1 RETRY_DEPTH=128
-PARAMS_single := STACKS=1 RDI_BYTES=256 MODULES=1 RETRY_DEPTH=128
+PARAMS_dual        := STACKS=2 RDI_BYTES=256 MODULES=1 RETRY_DEPTH=128
+PARAMS_single      := STACKS=1 RDI_BYTES=256 MODULES=1 RETRY_DEPTH=128
+PARAMS_wide        := STACKS=2 RDI_BYTES=512 MODULES=1 RETRY_DEPTH=192 LCLK_KHZ=500000
+PARAMS_wide_single := STACKS=1 RDI_BYTES=512 MODULES=1 RETRY_DEPTH=192 LCLK_KHZ=500000
+
+# lclk period in ps at the slow corner. The 512-byte builds run at 500 MHz
+# and the others at 360 MHz. The constraints of syn/ read the period from
+# LCLK_PERIOD_PS.
+LCLK_PS             := 2778
+LCLK_PS_wide        := 2000
+LCLK_PS_wide_single := 2000
+
+lclk_ps = $(or $(LCLK_PS_$(1)),$(LCLK_PS))
 
 gparams = $(addprefix -G,$(PARAMS_$(1)))
 
@@ -94,6 +105,14 @@ MUTANT_UNITS ?= csr pex retx rxseq arb rxunpack ram_sp txfmt txpack fdi parity l
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_LIMIT ?= 300
 
+# MUTANT_IDS runs only these rows. A draw with SINCE=REF takes only lines
+# that the tree adds to REF, is checked on MUTANT_CHECK_BUILD and gives each
+# row the first test of its unit whose name matches MUTANT_NAMES.
+MUTANT_IDS         ?=
+MUTANT_CHECK_BUILD ?= dual
+MUTANT_NAMES       ?=
+SINCE              ?=
+
 # ----------------------------------------------------------------------------
 # Synthesis on ASAP7, slow corner
 # ----------------------------------------------------------------------------
@@ -142,6 +161,22 @@ PNR_PARAMS_lsm      := STACKS=2 LCLK_KHZ=360000
 PNR_PARAMS_pex      := STACKS=2 MODULES=1 LCLK_KHZ=360000
 PNR_PARAMS_csr      := RDI_BYTES=256 MODULES=1 RETRY_DEPTH=128 STACKS=2
 
+# Units of the wide build at 500 MHz, under the same rule and from the same
+# configuration and constraints, with the wide build's period
+PNR_WIDE_UNITS ?= lsm pex csr parity rxseq arb txfmt retx txpack rxunpack fdi
+
+PNR_WIDE_PARAMS_fdi      := RDI_BYTES=512 STACK_ID=0
+PNR_WIDE_PARAMS_arb      := RDI_BYTES=256 STACKS=2
+PNR_WIDE_PARAMS_retx     := RDI_BYTES=128 RETRY_DEPTH=192 STACKS=2
+PNR_WIDE_PARAMS_txfmt    := RDI_BYTES=256
+PNR_WIDE_PARAMS_txpack   := RDI_BYTES=64
+PNR_WIDE_PARAMS_parity   := RDI_BYTES=512 MODULES=1
+PNR_WIDE_PARAMS_rxunpack := RDI_BYTES=64
+PNR_WIDE_PARAMS_rxseq    := STACKS=2
+PNR_WIDE_PARAMS_lsm      := STACKS=2 LCLK_KHZ=500000
+PNR_WIDE_PARAMS_pex      := STACKS=2 MODULES=1 LCLK_KHZ=500000
+PNR_WIDE_PARAMS_csr      := RDI_BYTES=512 MODULES=1 RETRY_DEPTH=192 STACKS=2
+
 include tools/pnr.mk
 
 # ============================================================================
@@ -158,9 +193,11 @@ help:
 	@echo "make test [T=a,b] [TAGS=x] run dv/tests.list in parallel"
 	@echo "make sweep [GROUP=f2|f36] [N=n] [FIRST=s] [CYCLES=c] [FLITS_MAX=f]"
 	@echo "                           seeds of a random task over drawn builds"
-	@echo "make elab                  synthesis read of each shipped build"
-	@echo "make mutants               enabled units' mutants (MUTANT_UNITS)"
-	@echo "make mutants-draw          draw the mutant table once"
+	@echo "make elab                  synthesis read of each build"
+	@echo "make mutants [MUTANT_IDS=n m]"
+	@echo "                           enabled units' mutants (MUTANT_UNITS)"
+	@echo "make mutants-draw [ADD=n] [SINCE=ref]"
+	@echo "                           draw the mutant table, or add rows to it"
 	@echo "make model                 Murphi models"
 	@echo "make formal                SymbiYosys proofs of the CRC, stream, throttle, LSM and replay rules"
 	@echo "make coverage              line, branch and cover point coverage of the RTL"
@@ -168,7 +205,10 @@ help:
 	@echo "make coverage-select       choose the coverage tests from make coverage-all"
 	@echo "make synth                 synthesis of the dual build"
 	@echo "make synth-corners         synthesis of the single and corner builds"
+	@echo "make synth-wide            synthesis of the wide build at 500 MHz"
 	@echo "make pnr [PNR_UNITS=a b]   layout, checks and equivalence of each unit"
+	@echo "make pnr-wide [PNR_WIDE_UNITS=a b]"
+	@echo "                           the same for the units of the wide build at 500 MHz"
 	@echo "make gl                    one top-level test on the synthesized dual netlist"
 	@echo "make gl-reset              netlist reset from X, control outputs known"
 	@echo "make eqcheck               equivalence of the dual netlist with the RTL"
@@ -262,12 +302,14 @@ endif
 # ----------------------------------------------------------------------------
 mutants: check-rtl
 	dv/mutants/run.sh --table $(MUTANT_TABLE) --units '$(MUTANT_UNITS)' \
-	    --out $(BUILD)/mutants --jobs $(JOBS) --limit $(MUTANT_LIMIT)
+	    --out $(BUILD)/mutants --jobs $(JOBS) --limit $(MUTANT_LIMIT) \
+	    $(if $(MUTANT_IDS),--ids '$(MUTANT_IDS)')
 
 mutants-draw: check-rtl
 	dv/mutants/draw.sh --table $(MUTANT_TABLE) --list $(TEST_LIST) \
-	    --check '$(VERILATOR_LINT) -Wno-fatal -Wno-lint -Wno-style --top-module $(TOP) $(call gparams,dual) -f $(RTL_F)' \
-	    $(if $(ADD),--add $(ADD)) $(if $(SEED),--seed $(SEED))
+	    --check '$(VERILATOR_LINT) -Wno-fatal -Wno-lint -Wno-style --top-module $(TOP) $(call gparams,$(MUTANT_CHECK_BUILD)) -f $(RTL_F)' \
+	    $(if $(ADD),--add $(ADD)) $(if $(SEED),--seed $(SEED)) \
+	    $(if $(SINCE),--since $(SINCE)) $(if $(MUTANT_NAMES),--names '$(MUTANT_NAMES)')
 
 # ----------------------------------------------------------------------------
 # Synthesis
@@ -285,7 +327,7 @@ synth-%: $(BUILD)/synth/rtl.f
 	SYN_TOP=$(TOP) SYN_FLIST=$(BUILD)/synth/rtl.f SYN_PARAMS='$(PARAMS_$*)' \
 	SYN_SDC=$(SYN_SDC) SYN_LIBS='$(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)' \
 	SYN_DONT_USE='$(DONT_USE_CELLS)' SYN_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS) \
-	SYN_RESETS='$(SYN_RESETS)' \
+	SYN_RESETS='$(SYN_RESETS)' LCLK_PERIOD_PS=$(call lclk_ps,$*) \
 	SYN_OUT=$(BUILD)/synth/$* \
 	    $(call syn_script,$(BUILD)/synth/$*.run.json) \
 	    2>&1 | tee $(BUILD)/synth/$*.log
@@ -293,24 +335,35 @@ synth-%: $(BUILD)/synth/rtl.f
 # ----------------------------------------------------------------------------
 # Place and route
 # ----------------------------------------------------------------------------
-.PHONY: pnr
+.PHONY: pnr pnr-wide
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 
-pnr-%: $(BUILD)/synth/rtl.f
-	@test -n "$(PNR_PARAMS_$*)" || { echo "no unit named $*"; exit 1; }
+pnr-wide: $(addprefix pnr-wide-,$(PNR_WIDE_UNITS))
+
+# One unit: $(1) unit, $(2) its parameters, $(3) its folder, $(4) the clock
+# period in ps
+define pnr_unit
+	@test -n "$(2)" || { echo "no unit named $(1)"; exit 1; }
 	@test -f $(PNR_CONFIG) -a -f $(PNR_SDC) || { echo "$(PNR_CONFIG) or $(PNR_SDC) not found"; exit 1; }
 	@test -x "$(PNR_EXE)" || { echo "$(PNR) not found"; exit 1; }
-	@mkdir -p $(BUILD)/pnr/$*/synth
-	@date +%s > $(BUILD)/pnr/$*/time.start
-	$(call pnr_synth,bkd_$*,$(PNR_PARAMS_$*),$(BUILD)/pnr/$*) 2>&1 | tee $(BUILD)/pnr/$*/synth.log
-	$(call pnr_ref,bkd_$*,$(PNR_PARAMS_$*),$(BUILD)/pnr/$*) 2>&1 | tee $(BUILD)/pnr/$*/ref.log
-	$(call pnr_flow,bkd_$*,$(PNR_PARAMS_$*),$(BUILD)/pnr/$*) 2>&1 | tee $(BUILD)/pnr/$*/flow.log
-	python3 tools/pnr_check.py --flow $(BUILD)/pnr/$*/flow --design bkd_$* \
-	    --synth-log $(BUILD)/pnr/$*/synth.log --out $(BUILD)/pnr/$*/check.json
-	$(call pnr_eq,bkd_$*,$(PNR_PARAMS_$*),$(BUILD)/pnr/$*) 2>&1 | tee $(BUILD)/pnr/$*/eq.log
-	@date +%s > $(BUILD)/pnr/$*/time.end
-	@echo "pnr-$*: routed, checked and equivalent in $$(( $$(cat $(BUILD)/pnr/$*/time.end) - $$(cat $(BUILD)/pnr/$*/time.start) )) s"
+	@mkdir -p $(3)/synth
+	@date +%s > $(3)/time.start
+	$(call pnr_synth,bkd_$(1),$(2),$(3),$(4)) 2>&1 | tee $(3)/synth.log
+	$(call pnr_ref,bkd_$(1),$(2),$(3)) 2>&1 | tee $(3)/ref.log
+	$(call pnr_flow,bkd_$(1),$(2),$(3),$(4)) 2>&1 | tee $(3)/flow.log
+	python3 tools/pnr_check.py --flow $(3)/flow --design bkd_$(1) \
+	    --synth-log $(3)/synth.log --out $(3)/check.json
+	$(call pnr_eq,bkd_$(1),$(2),$(3)) 2>&1 | tee $(3)/eq.log
+	@date +%s > $(3)/time.end
+	@echo "$@: routed, checked and equivalent in $$(( $$(cat $(3)/time.end) - $$(cat $(3)/time.start) )) s"
+endef
+
+pnr-%: $(BUILD)/synth/rtl.f
+	$(call pnr_unit,$*,$(PNR_PARAMS_$*),$(BUILD)/pnr/$*,$(LCLK_PS))
+
+pnr-wide-%: $(BUILD)/synth/rtl.f
+	$(call pnr_unit,$*,$(PNR_WIDE_PARAMS_$*),$(BUILD)/pnr-wide/$*,$(call lclk_ps,wide))
 
 # ----------------------------------------------------------------------------
 # Gate level: the dual netlist in simulation and equivalence
@@ -322,7 +375,8 @@ include tools/gl.mk
 # ----------------------------------------------------------------------------
 # Every step runs, in this order, even after one fails. Corner builds and
 # units are steps of their own, so that one failure leaves the rest to run.
-SIGNOFF_STEPS := synth $(addprefix synth-,$(SYN_CORNER_BUILDS)) $(addprefix pnr-,$(PNR_UNITS)) \
+SIGNOFF_STEPS := synth $(addprefix synth-,$(SYN_CORNER_BUILDS)) synth-wide \
+                 $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-wide-,$(PNR_WIDE_UNITS)) \
                  gl gl-reset eqcheck
 
 .PHONY: signoff

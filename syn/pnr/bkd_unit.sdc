@@ -1,11 +1,16 @@
 # ============================================================================
-# bkd_unit.sdc : lclk at 360 MHz and port delays for one unit
+# bkd_unit.sdc : lclk and port delays for one unit
 # ============================================================================
 
 # ----------------------------------------------------------------------------
 # Clock
 # ----------------------------------------------------------------------------
+# The 512-byte builds run lclk at 500 MHz, and make passes their period in
+# LCLK_PERIOD_PS. The other builds run at 360 MHz.
 set clock_period 2778
+if {[info exists ::env(LCLK_PERIOD_PS)] && $::env(LCLK_PERIOD_PS) ne ""} {
+  set clock_period $::env(LCLK_PERIOD_PS)
+}
 set clock_port   lclk
 
 create_clock -name lclk -period $clock_period [get_ports $clock_port]
