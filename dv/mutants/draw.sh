@@ -4,7 +4,7 @@
 # ============================================================================
 #
 # Usage: draw.sh --table TSV --list TESTS [--flist F] [--check CMD]
-#                [--add N] [--seed S]
+#                [--add N] [--seed S] [--since REF] [--names REGEX]
 
 set -euo pipefail
 
@@ -17,6 +17,8 @@ flist=rtl/bkd_adapter.f
 check=""
 add=""
 seed=""
+since=""
+names=""
 total=30
 
 while [[ $# -gt 0 ]]; do
@@ -27,6 +29,8 @@ while [[ $# -gt 0 ]]; do
     --check) check=$2; shift 2 ;;
     --add) add=$2; shift 2 ;;
     --seed) seed=$2; shift 2 ;;
+    --since) since=$2; shift 2 ;;
+    --names) names=$2; shift 2 ;;
     *) echo "draw.sh: unknown option $1" >&2; exit 2 ;;
   esac
 done
@@ -64,6 +68,23 @@ random_source() {
 # ----------------------------------------------------------------------------
 $mutate candidates --flist "$flist" > "$work/candidates"
 
+# With --since, only lines that the tree adds to REF are drawn
+if [[ -n $since ]]; then
+  git rev-parse --verify -q "$since^{commit}" > /dev/null \
+    || { echo "draw.sh: $since is not a commit" >&2; exit 2; }
+  git diff -U0 --no-color "$since" -- rtl | awk '
+    /^\+\+\+ / {file = substr($2, 3); next}
+    /^@@ / {
+      split(substr($3, 2), span, ",")
+      count = (span[2] == "") ? 1 : span[2]
+      for (i = 0; i < count; i++) print file "\t" span[1] + i
+    }' | sort -u > "$work/added"
+  awk -F'\t' 'NR == FNR {added[$1 "\t" $2] = 1; next} (($3 "\t" $4) in added)' \
+    "$work/added" "$work/candidates" > "$work/new"
+  mv "$work/new" "$work/candidates"
+  echo "$(wc -l < "$work/candidates") candidate lines added since $since" >&2
+fi
+
 next_id=1
 if [[ -e $table ]]; then
   # Lines already drawn stay out of a later draw.
@@ -77,10 +98,12 @@ if [[ -e $table ]]; then
 fi
 
 # Default test of a unit: the first test of the list that carries the unit's
-# name as a tag and is not a known failure.
+# name as a tag and is not a known failure, and with --names the first such
+# test whose name matches REGEX.
 test_for_unit() {
-  awk -v unit="$1" '
+  awk -v unit="$1" -v names="$names" '
     /^[[:space:]]*#/ || NF < 7 || /known:/ {next}
+    names != "" && $1 !~ names {next}
     {n = split($4, tags, ","); for (i = 1; i <= n; i++) if (tags[i] == unit) {print $1; exit}}
   ' "$list"
 }
@@ -149,7 +172,7 @@ if [[ ! -e $table ]]; then
     printf 'id\tunit\tclass\tfile\tline\toperator\told\tnew\ttest\twaiver\n'
   } > "$table"
 else
-  echo "# Rows added by dv/mutants/draw.sh --add $total (seed $seed)" >> "$table"
+  echo "# Rows added by dv/mutants/draw.sh --add $total (seed $seed${since:+, lines added since $since})" >> "$table"
 fi
 cat "$rows" >> "$table"
 $mutate check --table "$table"
