@@ -112,6 +112,10 @@ report_memories
 report_wns
 report_tns
 
+# Every endpoint that misses the clock, with its start point
+puts "synth.tcl: failing endpoints"
+report_checks -slack_max 0 -path_count 5000 -format end
+
 write_netlist $out/$top.v
 
 set wns [worst_slack -max]
