@@ -6,7 +6,8 @@ Bankstown-D2D Synthesis and Timing
 ========================
 
 The adapter is synthesized as one flat block on the ASAP7 PDK at the slow corner, with the RVT
-standard cells and their SS NLDM Liberty files, against lclk at 360 MHz (2778 ps). The retry
+standard cells and their SS NLDM Liberty files, against lclk at 360 MHz (2778 ps), or at 500 MHz
+(2000 ps) in the 512-byte builds. The retry
 buffer banks are the fakeram7_256x256 and fakeram7_64x256 macros, taken from their own Liberty
 files. Their simulation models in ``rtl/common`` are left out of the synthesis file list, so the
 netlist instantiates the macros as cells. Registers keep their polarity so that the netlist can be
@@ -14,16 +15,19 @@ checked for equivalence. The platform's don't-use cells (``*x1p*``, ``*xp*``, ``
 ``ICG*``) are not used, and arrays are built from flops only up to 4,096 bits.
 
 The builds below are synthesized. The dual build is the full-size design on which the targets are
-measured. The other three are the single-stack variant and two corners of the parameter range.
+measured. The single, narrow and quad builds are the single-stack variant and two corners of the
+parameter range. The wide build is the dual build at 512 bytes, which runs lclk at 500 MHz
+(2000 ps), and its figures are given in section 12.
 
-=======  ======  =========  =======  ===========  ==========================
-Build    STACKS  RDI_BYTES  MODULES  RETRY_DEPTH  Target
-=======  ======  =========  =======  ===========  ==========================
-dual     2       256        1        128          ``make synth``
-single   1       256        1        128          ``make synth-corners``
-narrow   2       64         1        192          ``make synth-corners``
-quad     2       256        4        128          ``make synth-corners``
-=======  ======  =========  =======  ===========  ==========================
+=======  ======  =========  =======  ===========  =======  ==========================
+Build    STACKS  RDI_BYTES  MODULES  RETRY_DEPTH  Period   Target
+=======  ======  =========  =======  ===========  =======  ==========================
+dual     2       256        1        128          2778 ps  ``make synth``
+single   1       256        1        128          2778 ps  ``make synth-corners``
+narrow   2       64         1        192          2778 ps  ``make synth-corners``
+quad     2       256        4        128          2778 ps  ``make synth-corners``
+wide     2       512        1        192          2000 ps  ``make synth-wide``
+=======  ======  =========  =======  ===========  =======  ==========================
 
 Each build can also be run alone as ``make synth-NAME``. Reports and netlists are written under
 ``build/synth``. A run fails when its worst setup slack is negative or when no path is timed.
@@ -136,21 +140,23 @@ register of its own (bkd_lsm_stack), because it gates the arbiter and the FDI qu
 The constraints are in ``syn/bkd_adapter.sdc`` and use OpenROAD's SDC commands, so the layout can
 read them unchanged. Every FDI, RDI, sideband and APB port is taken to meet a register of the
 neighbouring block in the same clock, which uses 30% of the period outside the adapter. The
-values are listed below.
+period is 2778 ps unless the environment variable LCLK_PERIOD_PS gives another, which make sets
+to 2000 ps for the 512-byte builds, so one file serves both clocks and the maximum port delays
+follow the period. The values are listed below.
 
-======================  =========  ==============================================
-Constraint              Value      Applies to
-======================  =========  ==============================================
-Clock period            2778 ps    lclk
-Setup uncertainty       50 ps      lclk
-Hold uncertainty        20 ps      lclk
-Input delay, maximum    833.4 ps   every input but lclk and lrst_n
-Input delay, minimum    50 ps      every input but lclk and lrst_n
-Output delay, maximum   833.4 ps   every output
-Output delay, minimum   -20 ps     every output
-Driving cell            BUFx2      every input but lclk and lrst_n
-Load                    2 fF       every output
-======================  =========  ==============================================
+======================  =========  ============  ==============================================
+Constraint              360 MHz    500 MHz       Applies to
+======================  =========  ============  ==============================================
+Clock period            2778 ps    2000 ps       lclk
+Setup uncertainty       50 ps      50 ps         lclk
+Hold uncertainty        20 ps      20 ps         lclk
+Input delay, maximum    833.4 ps   600 ps        every input but lclk and lrst_n
+Input delay, minimum    50 ps      50 ps         every input but lclk and lrst_n
+Output delay, maximum   833.4 ps   600 ps        every output
+Output delay, minimum   -20 ps     -20 ps        every output
+Driving cell            BUFx2      BUFx2         every input but lclk and lrst_n
+Load                    2 fF       2 fF          every output
+======================  =========  ============  ==============================================
 
 5. Timing Exceptions
 ====================
@@ -541,3 +547,50 @@ Target                Run                               Result  Figures
 ``make eqcheck``      dual netlist against the RTL      pass    equivalent, control rule off as in
                                                                 section 9, 1,840 s and 8.9 GB
 ====================  ================================  ======  =======================================
+
+12. The Wide Build
+==================
+
+The wide build (STACKS = 2, RDI_BYTES = 512, MODULES = 1, RETRY_DEPTH = 192) runs lclk at 500 MHz.
+``make synth-wide`` synthesizes it with the libraries and rules of section 1 and the constraints
+of section 4 at 2000 ps, and ``make pnr-wide`` lays out its units by the method of section 8, from
+the same configuration and unit constraints at 2000 ps. The layouts are written under
+``build/pnr-wide/NAME`` and pass on the conditions of section 8.
+
+12.1 Units at 64 to 256 Bytes at 500 MHz
+----------------------------------------
+
+Before the 512-byte RTL was built, the units that section 8.1 lays out at a reduced width and
+bkd_lsm were laid out at 2000 ps on the RTL of commit 1e9faf9 (release 1.0 with the 512-byte
+specification), each by ``make pnr-wide-NAME`` with the parameters below, one after another with
+``nice`` on a shared machine. Every one passed. These layouts show that the logic of 64 to 256
+bytes, which the wide layouts of the reduced units contain, meets 500 MHz by itself. They do not
+time any logic that exists only at S = 8.
+
+============  ===========================================  =======  ======  ======  ============  ============
+Unit          Parameters                                   Cells    Macros  DRC     Unrouted      Run time (s)
+                                                                                    nets
+============  ===========================================  =======  ======  ======  ============  ============
+bkd_lsm       STACKS=2 LCLK_KHZ=500000                     1,176    0       0       0             73
+bkd_arb       RDI_BYTES=256 STACKS=2                       27,202   0       0       0             429
+bkd_txfmt     RDI_BYTES=256                                22,126   0       0       0             412
+bkd_retx      RDI_BYTES=128 RETRY_DEPTH=192 STACKS=2       22,461   8       0       0             312
+bkd_txpack    RDI_BYTES=64                                 30,676   0       0       0             631
+bkd_rxunpack  RDI_BYTES=64                                 47,215   0       0       0             715
+============  ===========================================  =======  ======  ======  ============  ============
+
+Cells are those of the unit's synthesis at 2000 ps. Each routed netlist was proved equal to its
+RTL. The slacks after extraction, in ps, are listed below.
+
+============  ============  ===========  ============  ===========
+Unit          WC setup WNS  WC hold WNS  BC setup WNS  BC hold WNS
+============  ============  ===========  ============  ===========
+bkd_lsm       194.3         30.0         581.4         19.4
+bkd_arb       193.4         27.3         482.4         12.8
+bkd_txfmt     271.2         29.9         829.5         13.1
+bkd_retx      39.3          45.1         397.7         13.9
+bkd_txpack    78.1          48.1         409.8         15.4
+bkd_rxunpack  92.7          23.2         742.1         10.6
+============  ============  ===========  ============  ===========
+
+The total negative slack was 0 ps at both corners in every unit.
