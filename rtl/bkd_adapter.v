@@ -130,187 +130,187 @@ module bkd_adapter (
   // ==========================================================================
   // Internal nets
   // ==========================================================================
-  wire                                 rst_n;
+  wire                                  rst_n;
 
   // Resolved configuration
-  wire                                 pex_done;
-  wire [                          2:0] cfg_fmt;
-  wire                                 cfg_retry;
-  wire [                          1:0] cfg_stack_en;
-  wire [                          1:0] cfg_throttle;
-  wire                                 cfg_par_tx;
-  wire                                 cfg_par_rx;
-  wire [                          2:0] cfg_par_n;
+  wire                                  pex_done;
+  wire [                           2:0] cfg_fmt;
+  wire                                  cfg_retry;
+  wire [                           1:0] cfg_stack_en;
+  wire [                           1:0] cfg_throttle;
+  wire                                  cfg_par_tx;
+  wire                                  cfg_par_rx;
+  wire [                           2:0] cfg_par_n;
 
   // Control registers
-  wire [                          5:0] csr_fmt_en;
-  wire                                 csr_retry_en;
-  wire                                 csr_mux_en;
-  wire [                          1:0] csr_stack_half;
-  wire                                 csr_holdback;
-  wire                                 csr_par_en;
-  wire [                          2:0] csr_par_n;
-  wire                                 csr_sw_retrain;
-  wire [                          3:0] csr_replay_limit;
-  wire [                          3:0] csr_retrain_limit;
-  wire [                          4:0] csr_flit_time;
+  wire [                           5:0] csr_fmt_en;
+  wire                                  csr_retry_en;
+  wire                                  csr_mux_en;
+  wire [                           1:0] csr_stack_half;
+  wire                                  csr_holdback;
+  wire                                  csr_par_en;
+  wire [                           2:0] csr_par_n;
+  wire                                  csr_sw_retrain;
+  wire [                           3:0] csr_replay_limit;
+  wire [                           3:0] csr_retrain_limit;
+  wire [                           4:0] csr_flit_time;
 
   // Link state
-  wire [                          3:0] lsm_rdi_sts;
-  wire                                 lsm_rdi_active;
-  wire                                 lsm_retrain;
-  wire                                 dp_run;
-  wire                                 dp_start;
-  wire                                 dp_tx_run;
-  wire                                 dp_tx_start;
-  wire                                 lsm_pm_exit;
-  wire                                 lsm_ce_sb_unexp;
-  wire                                 lsm_clear;
-  wire [                 STACKS*4-1:0] lsm_state;
-  wire [                   STACKS-1:0] lsm_inband_pres;
-  wire [                   STACKS-1:0] lsm_tx_en;
-  wire [                   STACKS-1:0] lsm_rx_keep;
-  wire [                   STACKS-1:0] lsm_session;
-  wire [                   STACKS-1:0] lsm_rx_session;
-  wire [                          1:0] txf_session;
-  wire [                   STACKS-1:0] lsm_flush;
-  wire                                 lsm_ue_timeout;
-  wire [                 STACKS*4-1:0] fdi_state_req;
-  wire [                   STACKS-1:0] fdi_linkerror_req;
+  wire [                           3:0] lsm_rdi_sts;
+  wire                                  lsm_rdi_active;
+  wire                                  lsm_retrain;
+  wire                                  dp_run;
+  wire                                  dp_start;
+  wire                                  dp_tx_run;
+  wire                                  dp_tx_start;
+  wire                                  lsm_pm_exit;
+  wire                                  lsm_ce_sb_unexp;
+  wire                                  lsm_clear;
+  wire [                  STACKS*4-1:0] lsm_state;
+  wire [                    STACKS-1:0] lsm_inband_pres;
+  wire [                    STACKS-1:0] lsm_tx_en;
+  wire [                    STACKS-1:0] lsm_rx_keep;
+  wire [                    STACKS-1:0] lsm_session;
+  wire [                    STACKS-1:0] lsm_rx_session;
+  wire [                           1:0] txf_session;
+  wire [                    STACKS-1:0] lsm_flush;
+  wire                                  lsm_ue_timeout;
+  wire [                  STACKS*4-1:0] fdi_state_req;
+  wire [                    STACKS-1:0] fdi_linkerror_req;
 
   // Sideband between the LSMs and the exchange
-  wire                                 lsm_sb_valid;
-  wire [              BKD_SB_BITS-1:0] lsm_sb_msg;
-  wire                                 pex_sb_taken;
-  wire                                 pex_sb_sent;
-  wire                                 pex_lm_valid;
-  wire [              BKD_SB_BITS-1:0] pex_lm_msg;
-  wire                                 pex_par_done;
-  wire                                 pex_par_first;
-  wire                                 pex_rx_run;
-  wire                                 pex_ue_timeout;
-  wire                                 pex_ue_par_timeout;
-  wire                                 pex_ue_no_format;
-  wire                                 pex_ce_parity_nak;
-  wire                                 pex_ce_sb_unexp;
+  wire                                  lsm_sb_valid;
+  wire [               BKD_SB_BITS-1:0] lsm_sb_msg;
+  wire                                  pex_sb_taken;
+  wire                                  pex_sb_sent;
+  wire                                  pex_lm_valid;
+  wire [               BKD_SB_BITS-1:0] pex_lm_msg;
+  wire                                  pex_par_done;
+  wire                                  pex_par_first;
+  wire                                  pex_rx_run;
+  wire                                  pex_ue_timeout;
+  wire                                  pex_ue_par_timeout;
+  wire                                  pex_ue_no_format;
+  wire                                  pex_ce_parity_nak;
+  wire                                  pex_ce_sb_unexp;
 
   // Transmit queues
-  wire [                 STACKS*5-1:0] txq_count;
-  wire [         STACKS*BEAT_BITS-1:0] txq_data;
-  wire [               STACKS*2*S-1:0] txq_protid;
-  wire [                 STACKS*4-1:0] txq_pop;
-  wire [                   STACKS-1:0] fdi_ue_tx_hdr;
-  wire [                STACKS*16-1:0] fdi_ue_hdr;
+  wire [                  STACKS*5-1:0] txq_count;
+  wire [          STACKS*BEAT_BITS-1:0] txq_data;
+  wire [                STACKS*2*S-1:0] txq_protid;
+  wire [                  STACKS*4-1:0] txq_pop;
+  wire [                    STACKS-1:0] fdi_ue_tx_hdr;
+  wire [                 STACKS*16-1:0] fdi_ue_hdr;
 
   // Arbiter stage
-  wire                                 arb_valid_a1;
-  wire [                        S-1:0] arb_lanes_a1;
-  wire [                BEAT_BITS-1:0] arb_data_a1;
-  wire [                      2*S-1:0] arb_kind_a1;
-  wire [                        S-1:0] arb_stack_a1;
-  wire [                      2*S-1:0] arb_protid_a1;
-  wire [                      8*S-1:0] arb_seq_a1;
-  wire                                 arb_sof_a1;
-  wire                                 arb_eof_a1;
-  wire [                        S-1:0] arb_explicit_a1;
-  wire [                        S-1:0] arb_hs_a1;
-  wire                                 arb_rp_take;
-  wire                                 arb_pds_a1;
-  wire [                          7:0] arb_pds_seq_a1;
-  wire                                 arb_restart_a1;
+  wire                                  arb_valid_a1;
+  wire [                         S-1:0] arb_lanes_a1;
+  wire [                 BEAT_BITS-1:0] arb_data_a1;
+  wire [                       2*S-1:0] arb_kind_a1;
+  wire [                         S-1:0] arb_stack_a1;
+  wire [                       2*S-1:0] arb_protid_a1;
+  wire [                       8*S-1:0] arb_seq_a1;
+  wire                                  arb_sof_a1;
+  wire                                  arb_eof_a1;
+  wire [                         S-1:0] arb_explicit_a1;
+  wire [                         S-1:0] arb_hs_a1;
+  wire                                  arb_rp_take;
+  wire                                  arb_pds_a1;
+  wire [                           7:0] arb_pds_seq_a1;
+  wire                                  arb_restart_a1;
 
   // Retry buffer
-  wire [                          7:0] rtx_next_seq;
-  wire                                 rtx_room;
-  wire                                 rtx_replay;
-  wire                                 rtx_hs;
-  wire                                 rtx_hs_nop;
-  wire                                 rtx_rp_valid;
-  wire [                        S-1:0] rtx_rp_lanes;
-  wire [                BEAT_BITS-1:0] rtx_rp_data;
-  wire [                        S-1:0] rtx_rp_stack;
-  wire [                      2*S-1:0] rtx_rp_protid;
-  wire [                      8*S-1:0] rtx_rp_seq;
-  wire                                 rtx_rp_sof;
-  wire                                 rtx_rp_eof;
-  wire                                 rtx_rp_first;
-  wire                                 rtx_retrain_req;
-  wire                                 rtx_empty;
-  wire [                   STACKS-1:0] rtx_stack_pend;
-  wire                                 rtx_ce_replay;
-  wire                                 rtx_ue_retrain_limit;
-  wire [                          3:0] rtx_nak_rx_cnt;
+  wire [                           7:0] rtx_next_seq;
+  wire                                  rtx_room;
+  wire                                  rtx_replay;
+  wire                                  rtx_hs;
+  wire                                  rtx_hs_nop;
+  wire                                  rtx_rp_valid;
+  wire [                         S-1:0] rtx_rp_lanes;
+  wire [                 BEAT_BITS-1:0] rtx_rp_data;
+  wire [                         S-1:0] rtx_rp_stack;
+  wire [                       2*S-1:0] rtx_rp_protid;
+  wire [                       8*S-1:0] rtx_rp_seq;
+  wire                                  rtx_rp_sof;
+  wire                                  rtx_rp_eof;
+  wire                                  rtx_rp_first;
+  wire                                  rtx_retrain_req;
+  wire                                  rtx_empty;
+  wire [                    STACKS-1:0] rtx_stack_pend;
+  wire                                  rtx_ce_replay;
+  wire                                  rtx_ue_retrain_limit;
+  wire [                           3:0] rtx_nak_rx_cnt;
 
   // Formatter stage
-  wire                                 txf_valid_f1;
-  wire [                        S-1:0] txf_lanes_f1;
-  wire [          S*BKD_LANE_BITS-1:0] txf_data_f1;
-  wire                                 txf_sof_f1;
-  wire                                 txf_eof_f1;
-  wire                                 txf_restart_f1;
-  wire                                 txf_pds_f1;
-  wire [                         15:0] txf_pds_hdr_f1;
-  wire [                        S-1:0] txf_hs_f1;
-  wire                                 txf_ack_sent;
-  wire [                          3:0] txf_nak_sent_cnt;
+  wire                                  txf_valid_f1;
+  wire [                         S-1:0] txf_lanes_f1;
+  wire [           S*BKD_LANE_BITS-1:0] txf_data_f1;
+  wire                                  txf_sof_f1;
+  wire                                  txf_eof_f1;
+  wire                                  txf_restart_f1;
+  wire                                  txf_pds_f1;
+  wire [                          15:0] txf_pds_hdr_f1;
+  wire [                         S-1:0] txf_hs_f1;
+  wire                                  txf_ack_sent;
+  wire [                           3:0] txf_nak_sent_cnt;
 
   // Packer
-  wire [          (S > 4 ? 4 : 3)-1:0] txp_credit;
-  wire                                 txp_need_fill;
-  wire                                 txp_paused;
-  wire                                 txp_pause_req;
-  wire [          (S > 4 ? 6 : 5)-1:0] txp_level;
-  wire                                 txp_load;
-  wire [                BEAT_BITS-1:0] txp_next_data;
-  wire [                        S-1:0] txp_hs_p1;
+  wire [           (S > 4 ? 4 : 3)-1:0] txp_credit;
+  wire                                  txp_need_fill;
+  wire                                  txp_paused;
+  wire                                  txp_pause_req;
+  wire [           (S > 4 ? 6 : 5)-1:0] txp_level;
+  wire                                  txp_load;
+  wire [                 BEAT_BITS-1:0] txp_next_data;
+  wire [                         S-1:0] txp_hs_p1;
 
   // Parity
-  wire [                        S-1:0] par_tx_mask;
-  wire                                 par_tx_shift;
-  wire [                BEAT_BITS-1:0] par_tx_data;
-  wire [                        S-1:0] par_rx_mask;
-  wire [                  MODULES-1:0] par_err_module;
+  wire [                         S-1:0] par_tx_mask;
+  wire                                  par_tx_shift;
+  wire [                 BEAT_BITS-1:0] par_tx_data;
+  wire [                         S-1:0] par_rx_mask;
+  wire [                   MODULES-1:0] par_err_module;
 
   // Receive path
-  wire                                 rxu_beat_valid_u0;
-  wire [                        W-1:0] rxu_beat_data_u0;
-  wire                                 rxu_valid_u3;
-  wire [                GROUP_LANES-1:0] rxu_lanes_u3;
-  wire [ GROUP_LANES*BKD_BLOCK_BITS-1:0] rxu_data_u3;
-  wire [             16*GROUP_LANES-1:0] rxu_hdr_u3;
-  wire [                GROUP_LANES-1:0] rxu_crc_ok_u3;
-  wire                                 rxu_resync_u3;
-  wire [                GROUP_LANES-1:0] rxu_pds_u3;
-  wire                                 rxu_ue_realign;
-  wire [                         15:0] rxu_ue_hdr_u3;
+  wire                                  rxu_beat_valid_u0;
+  wire [                         W-1:0] rxu_beat_data_u0;
+  wire                                  rxu_valid_u3;
+  wire [               GROUP_LANES-1:0] rxu_lanes_u3;
+  wire [GROUP_LANES*BKD_BLOCK_BITS-1:0] rxu_data_u3;
+  wire [            16*GROUP_LANES-1:0] rxu_hdr_u3;
+  wire [               GROUP_LANES-1:0] rxu_crc_ok_u3;
+  wire                                  rxu_resync_u3;
+  wire [               GROUP_LANES-1:0] rxu_pds_u3;
+  wire                                  rxu_ue_realign;
+  wire [                          15:0] rxu_ue_hdr_u3;
 
-  wire [                          7:0] rxs_expect_seq;
-  wire [                   STACKS-1:0] rxq_wr;
-  wire [         STACKS*GROUP_LANES-1:0] rxq_lanes;
-  wire [ GROUP_LANES*BKD_BLOCK_BITS-1:0] rxq_data;
-  wire [              2*GROUP_LANES-1:0] rxq_protid;
-  wire [                   STACKS-1:0] rxq_room;
-  wire                                 rxs_ack_valid;
-  wire                                 rxs_ack_nak;
-  wire [                          7:0] rxs_ack_seq;
-  wire [                          3:0] rxs_nak_cnt;
-  wire                                 rxs_ack_pend;
-  wire                                 rxs_nak_sched;
-  wire                                 rxs_nak_only;
-  wire [                          7:0] rxs_good_seq;
-  wire                                 rxs_ce_crc;
-  wire                                 rxs_ue_crc;
-  wire                                 rxs_ce_overflow;
-  wire                                 rxs_ue_overflow;
-  wire [                         15:0] rxs_err_hdr;
-  wire [                          3:0] rxs_crc_cnt;
+  wire [                           7:0] rxs_expect_seq;
+  wire [                    STACKS-1:0] rxq_wr;
+  wire [        STACKS*GROUP_LANES-1:0] rxq_lanes;
+  wire [GROUP_LANES*BKD_BLOCK_BITS-1:0] rxq_data;
+  wire [             2*GROUP_LANES-1:0] rxq_protid;
+  wire [                    STACKS-1:0] rxq_room;
+  wire                                  rxs_ack_valid;
+  wire                                  rxs_ack_nak;
+  wire [                           7:0] rxs_ack_seq;
+  wire [                           3:0] rxs_nak_cnt;
+  wire                                  rxs_ack_pend;
+  wire                                  rxs_nak_sched;
+  wire                                  rxs_nak_only;
+  wire [                           7:0] rxs_good_seq;
+  wire                                  rxs_ce_crc;
+  wire                                  rxs_ue_crc;
+  wire                                  rxs_ce_overflow;
+  wire                                  rxs_ue_overflow;
+  wire [                          15:0] rxs_err_hdr;
+  wire [                           3:0] rxs_crc_cnt;
 
   // Error collection
-  wire [                 BKD_UE_W-1:0] ue_event;
-  wire [                         15:0] ue_hdr;
-  wire [                 BKD_CE_W-1:0] ce_event;
-  wire [BKD_CNT_NUM*BKD_CNT_INC_W-1:0] cnt_inc;
-  wire [                          3:0] par_err_count;
+  wire [                  BKD_UE_W-1:0] ue_event;
+  wire [                          15:0] ue_hdr;
+  wire [                  BKD_CE_W-1:0] ce_event;
+  wire [ BKD_CNT_NUM*BKD_CNT_INC_W-1:0] cnt_inc;
+  wire [                           3:0] par_err_count;
 
   // ==========================================================================
   // Reset
@@ -794,16 +794,13 @@ module bkd_adapter (
       .count(par_err_count[2:0])
   );
 
-  assign par_err_count[3] = 1'b0;
-
-  // The increment width of the counters reads the count to bit 2 or bit 3
-  (* unused *) wire par_err_count_unused = par_err_count[3];
+  assign par_err_count[3]                                     = 1'b0;
 
   assign cnt_inc[BKD_CNT_REPLAY*BKD_CNT_INC_W+:BKD_CNT_INC_W] = {3'b000, rtx_ce_replay};
   assign cnt_inc[BKD_CNT_NAK_TX*BKD_CNT_INC_W+:BKD_CNT_INC_W] = txf_nak_sent_cnt;
   assign cnt_inc[BKD_CNT_NAK_RX*BKD_CNT_INC_W+:BKD_CNT_INC_W] = rtx_nak_rx_cnt;
   assign cnt_inc[BKD_CNT_CRC*BKD_CNT_INC_W+:BKD_CNT_INC_W]    = rxs_crc_cnt;
-  assign cnt_inc[BKD_CNT_PARITY*BKD_CNT_INC_W+:BKD_CNT_INC_W] = par_err_count[BKD_CNT_INC_W-1:0];
+  assign cnt_inc[BKD_CNT_PARITY*BKD_CNT_INC_W+:BKD_CNT_INC_W] = par_err_count;
 
   // ==========================================================================
   // Registers
