@@ -29,6 +29,7 @@ declare -A limit=(
   [lsm]=120
   [throttle]=300
   [replay]=3600
+  [retx]=3600
   [stream]=1500
 )
 
@@ -36,6 +37,7 @@ declare -A limit=(
 declare -A note=(
   [crc]="depth 2 complete without state, flits to the first"
   [stream]="19 for the rule, 13 for the window invariants"
+  [retx]="9 with the side table"
 )
 
 # Tasks known to fail, each listed in doc/known_issues.rst. Such a task runs

@@ -17,7 +17,7 @@ module bkd_replay_prop #(
     input logic [        1:0] lsm_tx_en,
     input logic [        3:0] csr_replay_limit,
     input logic [        3:0] csr_retrain_limit,
-    input logic [        3:0] csr_flit_time,
+    input logic [        4:0] csr_flit_time,
     input logic [        7:0] txq_count,
     input logic [2*S*512-1:0] txq_data,
     input logic [    4*S-1:0] txq_protid,
@@ -83,7 +83,7 @@ module bkd_replay_prop #(
   logic [      1:0] rtx_stack_pend;
   logic             rtx_ce_replay;
   logic             rtx_ue_retrain_limit;
-  logic [      2:0] rtx_nak_rx_cnt;
+  logic [      3:0] rtx_nak_rx_cnt;
   logic             dp_start;
   logic             run_q;
   logic [      1:0] rdi_valid_q;
@@ -296,7 +296,7 @@ module bkd_replay_prop #(
   logic [2:0] fmt_q;
   logic [1:0] stack_en_q;
   logic [1:0] throttle_q;
-  logic [3:0] flit_time_q;
+  logic [4:0] flit_time_q;
   logic       replay_q;
   logic       pending_q;
   logic [4:0] wait_q;

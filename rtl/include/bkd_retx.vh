@@ -7,12 +7,10 @@
 // ---------------------------------------------------------------------------
 // The buffer stream is counted in 64-byte blocks. A 256-byte flit takes
 // four positions and a 68-byte flit one. At 512 bytes a row of the eight
-// banks holds two 256-byte flits, so the stream wraps at an even flit count
-// and an odd depth leaves one flit of the last row unused.
-localparam integer RTX_BLOCKS = (RDI_BYTES >= 512) ? 8 * ((RETRY_DEPTH + 1) / 2) :
-                                                     4 * RETRY_DEPTH;
+// banks holds two 256-byte flits, so the stream wraps at an even flit count,
+// one flit above an odd depth.
+localparam integer RTX_BLOCKS = (RDI_BYTES >= 512) ? 8 * ((RETRY_DEPTH + 1) / 2) : 4 * RETRY_DEPTH;
 localparam integer RTX_POS_W = $clog2(RTX_BLOCKS);
-localparam [RTX_POS_W-1:0] RTX_BLOCKS_POS = RTX_BLOCKS[RTX_POS_W-1:0];
 
 // ---------------------------------------------------------------------------
 // Sequence arithmetic

@@ -59,9 +59,12 @@ module bkd_retx (
   parameter integer STACKS = 2;
 
   `include "bkd_defs.vh"
-  `include "bkd_retx.vh"
 
+  // Buffer positions, as bkd_retx.vh counts them
   localparam integer S = RDI_BYTES / 64;
+  localparam integer RTX_BLOCKS = (RDI_BYTES >= 512) ? 8 * ((RETRY_DEPTH + 1) / 2) :
+                                                       4 * RETRY_DEPTH;
+  localparam integer RTX_POS_W = $clog2(RTX_BLOCKS);
 
   input wire lclk;
   input wire rst_n;
