@@ -11,6 +11,7 @@
 // one flit above an odd depth.
 localparam integer RTX_BLOCKS = (RDI_BYTES >= 512) ? 8 * ((RETRY_DEPTH + 1) / 2) : 4 * RETRY_DEPTH;
 localparam integer RTX_POS_W = $clog2(RTX_BLOCKS);
+localparam [RTX_POS_W-1:0] RTX_BLOCKS_POS = RTX_BLOCKS[RTX_POS_W-1:0];
 
 // ---------------------------------------------------------------------------
 // Sequence arithmetic

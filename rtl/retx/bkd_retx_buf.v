@@ -67,7 +67,6 @@ module bkd_retx_buf (
   localparam integer META_W = META_FIRST + 1;
 
   localparam [RTX_POS_W:0] RTX_BLOCKS_EXT = RTX_BLOCKS[RTX_POS_W:0];
-  localparam [RTX_POS_W-1:0] RTX_BLOCKS_POS = RTX_BLOCKS[RTX_POS_W-1:0];
   localparam [RTX_POS_W-1:0] RTX_FLIT_STEP = 4;
   localparam integer S_INT = S;
   localparam [3:0] S_CNT = S_INT[3:0];

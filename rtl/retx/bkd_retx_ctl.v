@@ -245,6 +245,20 @@ module bkd_retx_ctl (
   assign rtx_new_sof  = (rtx_new_cnt != 4'd0);
   assign rtx_flit_end = (rtx_flit_cnt != 4'd0);
 
+  // The next number after each count of NEW flits is formed from the
+  // register, and the late count on a1 selects one
+  reg     [7:0] rtx_next_sum;
+  integer       rank;
+
+  always @(*) begin
+    rtx_next_sum = rtx_next_q;
+    for (rank = 1; rank <= S; rank = rank + 1) begin
+      if (rtx_new_cnt == rank[3:0]) begin
+        rtx_next_sum = seq_add(rtx_next_q, rank[3:0]);
+      end
+    end
+  end
+
   // A flit cut off by the end of the datapath run gives its number back, so
   // the buffer never replays a half-written flit.
   assign rtx_rollback = rtx_open_q && !cfg_run;
@@ -380,7 +394,14 @@ module bkd_retx_ctl (
   wire [           11:0] rtx_ack_blocks;
   wire [           11:0] rtx_pos_base;
   wire [           11:0] rtx_pos_round;
-  wire [           11:0] rtx_pos_sum      [0:3];
+  wire [           11:0] rtx_pos_limit;
+  wire [           11:0] rtx_round_limit;
+  wire                   rtx_pos_wrap;
+  wire                   rtx_round_wrap;
+  wire [  RTX_POS_W-1:0] rtx_pos_low;
+  wire [  RTX_POS_W-1:0] rtx_round_low;
+  wire [  RTX_POS_W-1:0] rtx_ack_low;
+  wire [  RTX_POS_W-1:0] rtx_pos_sum      [0:3];
   wire [  RTX_POS_W-1:0] rtx_old_pos_next;
 
   // Both outcomes of a purge are formed ahead of the window compare, which
@@ -397,19 +418,28 @@ module bkd_retx_ctl (
   // used only for a purge, whose blocks never exceed those held, so one
   // subtract brings it back inside the buffer. The sums are formed from the
   // number itself, against the position less A's blocks, once for each way
-  // round the number cycle and each wrap, and the signs pick one, so the
-  // late number passes a single add.
+  // round the number cycle and each wrap, and compares of the number with
+  // the room left before the wrap pick one, so the late number passes a
+  // single add. The sums are taken modulo 2^RTX_POS_W, which holds every
+  // position.
   assign rtx_ack_blocks = rtx_f2_q ? {4'd0, rtx_ack_norm} : {2'd0, rtx_ack_norm, 2'b00};
   assign rtx_pos_base = {{(12 - RTX_POS_W) {1'b0}}, rtx_old_pos_q} -
                         (rtx_f2_q ? {4'd0, rtx_base_q} : {2'd0, rtx_base_q, 2'b00});
   assign rtx_pos_round = rtx_pos_base + (rtx_f2_q ? 12'd255 : 12'd1020);
-  assign rtx_pos_sum[0] = rtx_pos_base + rtx_ack_blocks;
-  assign rtx_pos_sum[1] = rtx_pos_base - RTX_BLOCKS_12 + rtx_ack_blocks;
-  assign rtx_pos_sum[2] = rtx_pos_round + rtx_ack_blocks;
-  assign rtx_pos_sum[3] = rtx_pos_round - RTX_BLOCKS_12 + rtx_ack_blocks;
+  assign rtx_pos_limit = RTX_BLOCKS_12 - rtx_pos_base;
+  assign rtx_round_limit = RTX_BLOCKS_12 - rtx_pos_round;
+  assign rtx_pos_wrap = (rtx_ack_blocks >= rtx_pos_limit);
+  assign rtx_round_wrap = rtx_round_limit[11] || (rtx_ack_blocks >= rtx_round_limit);
+  assign rtx_pos_low = rtx_pos_base[RTX_POS_W-1:0];
+  assign rtx_round_low = rtx_pos_round[RTX_POS_W-1:0];
+  assign rtx_ack_low = rtx_ack_blocks[RTX_POS_W-1:0];
+  assign rtx_pos_sum[0] = rtx_pos_low + rtx_ack_low;
+  assign rtx_pos_sum[1] = rtx_pos_low - RTX_BLOCKS_POS + rtx_ack_low;
+  assign rtx_pos_sum[2] = rtx_round_low + rtx_ack_low;
+  assign rtx_pos_sum[3] = rtx_round_low - RTX_BLOCKS_POS + rtx_ack_low;
   assign rtx_old_pos_next = rtx_ack_behind ?
-      (rtx_pos_sum[3][11] ? rtx_pos_sum[2][RTX_POS_W-1:0] : rtx_pos_sum[3][RTX_POS_W-1:0]) :
-      (rtx_pos_sum[1][11] ? rtx_pos_sum[0][RTX_POS_W-1:0] : rtx_pos_sum[1][RTX_POS_W-1:0]);
+      (rtx_round_wrap ? rtx_pos_sum[3] : rtx_pos_sum[2]) :
+      (rtx_pos_wrap ? rtx_pos_sum[1] : rtx_pos_sum[0]);
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -437,7 +467,7 @@ module bkd_retx_ctl (
         rtx_next_q <= rtx_open_seq_q;
         rtx_top_q  <= seq_dec_norm(rtx_top_q);
       end else if (rtx_new_sof) begin
-        rtx_next_q <= seq_add(rtx_next_q, rtx_new_cnt);
+        rtx_next_q <= rtx_next_sum;
         rtx_top_q  <= seq_add_norm(rtx_top_q, rtx_new_cnt);
       end
 
@@ -701,7 +731,7 @@ module bkd_retx_ctl (
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign rtx_next_seq         = !rtx_on ? 8'd0 : seq_add(rtx_next_q, rtx_new_cnt);
+  assign rtx_next_seq         = !rtx_on ? 8'd0 : rtx_next_sum;
   assign rtx_room             = rtx_bypass || (rtx_on && rtx_room_q);
   assign rtx_retrain_req      = rtx_retrain_req_q;
   assign rtx_ue_retrain_limit = rtx_ue_q;
