@@ -127,51 +127,69 @@ sequence state and the FIFOs are kept unless lsm_clear or lsm_flush says otherwi
 ----------------
 
 Each bkd_fdi instance offers its transmit queue to the arbiter and takes received groups from
-bkd_rxseq through the signals listed below.
+bkd_rxseq through the signals listed below. G is the group width in blocks, 4 up to 256 bytes and
+8 at 512 bytes.
 
-===========  ============  =========================================================================
-Signal       Direction     Meaning
-===========  ============  =========================================================================
-txq_count    fdi to arb    blocks the arbiter may take, 0 to 8. In the 256-byte formats only whole
-                           flits that passed the header check count. In Format 2 each lane counts 1
-txq_data     fdi to arb    the S oldest visible blocks, lane 0 oldest
-txq_protid   fdi to arb    their protocol identifiers
-txq_pop      arb to fdi    blocks taken in this cycle, 0 to S. The queue advances at the same edge
-rxq_wr       rxseq to fdi  write one group into this stack's FIFO (registered in bkd_rxseq)
-rxq_lanes    rxseq to fdi  valid lanes of the group. A 256-byte flit fills all four
-rxq_data     rxseq to fdi  group data, 4 blocks, shared by both stacks
-rxq_room     fdi to rxseq  room for a group of 4 blocks beside the write on rxq_wr, one gate after
-                           registers (room for two groups, or for one with rxq_wr low)
-===========  ============  =========================================================================
+===========  ======  ============  ==================================================================
+Signal       Bits    Direction     Meaning
+===========  ======  ============  ==================================================================
+txq_count    5       fdi to arb    blocks the arbiter may take, 0 to 16. In the 256-byte formats only
+                                   whole flits that passed the header check count. In Format 2 each
+                                   lane counts 1
+txq_data     S*512   fdi to arb    the S oldest visible blocks, lane 0 oldest
+txq_protid   2*S     fdi to arb    their protocol identifiers
+txq_pop      4       arb to fdi    blocks taken in this cycle, 0 to S. The queue advances at the same
+                                   edge
+rxq_wr       1       rxseq to fdi  write one group into this stack's FIFO (registered in bkd_rxseq)
+rxq_lanes    G       rxseq to fdi  valid lanes of the group, in any pattern. A 256-byte flit fills
+                                   lanes 0 to 3, or at 512 bytes lanes 0 to 3 or 4 to 7
+rxq_data     G*512   rxseq to fdi  group data, the block of lane i in block i, shared by both stacks
+rxq_protid   2*G     rxseq to fdi  Format 2 protocol identifier of each lane, shared by both stacks
+rxq_room     1       fdi to rxseq  room for a group of G blocks beside the write on rxq_wr, one gate
+                                   after registers (room for two groups, or for one with rxq_wr low)
+===========  ======  ============  ==================================================================
 
-The transmit queue holds 8 blocks and offers a 256-byte flit only when all four of its blocks are
-held, so the header check comes before selection and a source stall never splits a flit on the
-link. The queue head is the storage itself, which keeps FDI to RDI at 4 lclk. In Format 2 the
-kept lanes of a transfer are written packed from the write index, so a queue entry is always one
-flit. fdi_pl_ready asks for room for S blocks in every format, so S flits a clock pass at full rate.
+The transmit queue holds 8 blocks, or 16 at 512 bytes, and offers a 256-byte flit only when all
+four of its blocks are held, so the header check comes before selection and a source stall never
+splits a flit on the link. The queue head is the storage itself, which keeps the queue to one
+stage at every width. In Format 2 the kept lanes of a transfer are written packed from the write
+index, so a queue entry is always one flit. fdi_pl_ready asks for room for S blocks in every
+format, so S flits a clock pass at full rate, and two 256-byte flits at 512 bytes.
+
+At 512 bytes a transfer of the 256-byte formats holds whole flits, slot 0 in lanes 0 to 3 and
+slot 1 in lanes 4 to 7 when fdi_lp_lanes[4] is set. Each slot's header bits [7:6] are checked
+alone, and the kept slots are written packed from the write index in the same way as Format 2
+lanes, four blocks each, with the identifier of the slot's own header. A dropped slot is logged as
+in the interface specification, section 4.1, with the header of slot 0 when both fail. txq_pop is
+then 0, 4 or 8 and never splits a flit.
 
 A flush (lsm_flush) drops the whole flits that the arbiter has not started. At 64 and 128 bytes
 the arbiter takes a 256-byte flit over several cycles and does not ask the queue again after the
-first beat, so the rest of a started flit stays visible until the arbiter has taken it. The blocks
-of a part flit stay in place, together with its transfer count and the header of its first
-transfer, and the protocol layer finishes that flit once the stack is Active again. Only lsm_clear,
-that is an adapter reset or an RDI Reset, drops the part flit. Both remnants are smaller than one
-flit, so a flushed queue always has room for the next transfer.
+first beat, so the rest of a started flit stays visible until the arbiter has taken it. Committed
+flits behind it are dropped as well. They stay in the storage until the started flit has been
+taken, count as used until then, and the read index then skips them. The blocks of a part flit
+stay in place, together with its transfer count and the header of its first transfer, and the
+protocol layer finishes that flit once the stack is Active again. Only lsm_clear, that is an
+adapter reset or an RDI Reset, drops the part flit. The LSM is not Active in the cycle after a
+flush, and the queue has room for the next transfer again once the arbiter has finished the
+started flit.
 
-The receive FIFO holds 32 blocks in four banks, block b in bank b mod 4. Each group is written
-with its marked lanes packed in lane order, so a Format 2 group of any pattern takes one block per
-lane. The FIFO offers S blocks per FDI transfer, in Format 2 as many flits as it holds up to S, and
-keeps the offered lane count until the transfer so that a later write does not change the offer.
-A group let in by rxq_room lands two edges after the check, behind the write then on rxq_wr,
-which the count does not hold yet. rxq_room therefore takes rxq_wr into account, and it stays one
-gate after registers because rxq_wr is the bkd_rxseq register itself.
+The receive FIFO holds 32 blocks in four banks, block b in bank b mod 4, or 64 blocks in eight
+banks at 512 bytes. Each group is written with its marked lanes packed in lane order, so a group
+of any pattern takes one block per lane. The FIFO offers S blocks per FDI transfer, in Format 2 as
+many flits as it holds up to S, and at 512 bytes in the 256-byte formats one flit in slot 0
+(fdi_pl_lanes 0Fh) when it holds only one. It keeps the offered lane count until the transfer so
+that a later write does not change the offer. A group let in by rxq_room lands two edges after
+the check, behind the write then on rxq_wr, which the count does not hold yet. rxq_room
+therefore takes rxq_wr into account, counts that write as a whole group whatever its lanes, and
+stays one gate after registers because rxq_wr is the bkd_rxseq register itself.
 
 4.2 Arbiter stage a1
 --------------------
 
 bkd_arb registers one beat per cycle onto the a1 bus, which feeds bkd_txfmt and the retry buffer
 write. Its fields are listed below. Per-lane fields are equal in every lane and beat of a 256-byte
-flit, and consumers read lane 0.
+flit, and consumers read lane 0 (lanes 0 and 4 at S = 8).
 
 =================  ===========================================================================
 Signal             Meaning
@@ -179,7 +197,7 @@ Signal             Meaning
 arb_valid_a1       a beat is present
 arb_lanes_a1       valid lanes. All ones in the 256-byte formats, one flit per lane in Format 2
 arb_data_a1        beat data
-arb_sof_a1/eof_a1  first and last beat of a flit (both set in Format 2 and at S = 4)
+arb_sof_a1/eof_a1  first and last beat of a flit (both set in Format 2 and at S = 4 and 8)
 arb_kind_a1        per lane: NEW payload (takes a number), REPLAY, or NOP
 arb_seq_a1         per lane: the number (NEW from rtx_next_seq plus the NEW lanes ahead of it,
                    REPLAY from the buffer, 0 for a NOP)
@@ -189,10 +207,13 @@ arb_stack_a1       per lane: stack of a payload flit
 arb_protid_a1      per lane: protocol identifier (Format 2), header B0[7:6] otherwise
 =================  ===========================================================================
 
-A 256-byte flit occupies 4/S consecutive beats with no gap. The selection priority per flit is
-replay beats, then a handshake NOP, then stack flits by round robin with the throttle, then a NOP
-carrying a pending Ack or Nak, then a fill NOP. arb_rp_take pulses when the arbiter consumes the
-current replay beat. The Format 2 lane selection is in ``bkd_arb_lanes``. A fill NOP is sent during
+A 256-byte flit occupies 4/S consecutive beats with no gap up to S = 4, and at S = 8 a beat holds
+one or two flits (section 4.10). The selection priority per flit is replay beats, then a handshake
+NOP, then stack flits by round robin with the throttle, then a NOP carrying a pending Ack or Nak,
+then a fill NOP. arb_rp_take pulses when the arbiter consumes the current replay beat. The Format
+2 lane selection is in ``bkd_arb_lanes``, and its per-lane replay and stack walks are in
+``bkd_arb_walk``. At S = 8 a second instance of ``bkd_arb_lanes`` selects the two flit slots of the
+256-byte formats. A fill NOP is sent during
 the sequence-number handshake too. A handshake that runs past its timeout while a Retrain waits
 can meet a parity group, and a handshake NOP would otherwise stay in the packer residue until the
 next one pushed it out.
@@ -223,16 +244,27 @@ the credit is therefore S or 0. A running stream is then either fed whole beats 
 arbiter's PDS without credit (section 4.9), because a beat of fewer than S flits behind a short
 residue leaves the RDI idle inside the stream.
 
-txp_need_fill is registered and tells the arbiter that the stream cannot pause now, so the
-arbiter sends a NOP flit when it has nothing else. It is 1 while the residue buffer holds a
-number of blocks that is not a multiple of S, because such a residue cannot leave without more
-data. Only a parity slot changes the residue modulo S, and it does so only while par_tx_shift is 1. That
-signal comes from bkd_parity and is 1 while parity insertion runs with N below S. While it is 1,
-txp_need_fill is also raised in the last 16 data blocks before every multiple of 1024 data blocks
-and stays raised until data continues after it, which covers the two beats on their way (a1 and
-f1) when the arbiter sees the signal. Without parity, and whenever N is at least S, txp_need_fill
-stays 0, so an idle link pauses. The arbiter acts on it in every cycle, including cycles in which
-its own beats are still on their way.
+At 512 bytes a beat holds one or two 256-byte flits, and txp_credit is 0, 4 or 8 in these formats.
+Every f1 beat passes through the residue (section 4.6), so the credit is counted against the free
+entries less the blocks of the credit given in the two previous cycles, a credit of 4 counting 4
+blocks. The credit is 4 where only one more flit fits, and also where the residue and the credit
+on its way end one flit off the beat grid, so that a beat filled to that credit completes the last
+beat. A stall hold that is left with one flit in its last beat once the credit on its way has
+arrived gets a credit of 4 for the flit that completes the beat.
+
+txp_need_fill is registered and tells the arbiter that the stream cannot pause now, so the arbiter
+sends a NOP flit when it has nothing else. At 512 bytes the arbiter then fills each beat to its
+credit with NOP flits, because a beat of one flit behind a short residue leaves the RDI idle inside
+a flit. It is 1 while the residue buffer holds a number of blocks that is not a multiple of S,
+because such a residue cannot leave without more data. At 512 bytes this includes a lone flit of
+four blocks. Only a parity slot changes the residue modulo S, and it does so only while par_tx_shift
+is 1. That signal comes from bkd_parity and is 1 while parity insertion runs with N below S. While
+it is 1, txp_need_fill is also raised in the last 16 data blocks (32 at 512 bytes) before every
+multiple of 1024 data blocks and stays raised until data continues after it, which covers the beats
+on their way (a1, f1 and, at 512 bytes, the beat in the residue) when the arbiter sees the signal.
+Without parity, and whenever N is at least S, txp_need_fill stays 0 at 64 to 256 bytes, so an idle
+link pauses. The arbiter acts on it in every cycle, including cycles in which its own beats are
+still on their way.
 
 4.4 Retry buffer
 ----------------
@@ -374,17 +406,25 @@ bus. Each f1 lane is 544 bits. In the 256-byte formats the low 512 bits are the 
 header and CRC bytes filled in. In Format 2 a lane is one whole 68-byte flit. txf_ack_sent pulses
 when a header that carries the Ack/Nak command leaves, and txf_nak_sent_cnt counts the headers of
 the beat that carry a Nak. txf_restart_f1 marks a Format 2 implicit PDS before the beat, and
-txf_hs_f1 marks the lane that holds the header of a handshake NOP (section 4.4). Each CRC
-is the XOR of two 64-byte block contributions (``rtl/common/bkd_crc16_blk.v``, one instance per
-128-byte half), because a CRC that starts from 0000h is linear. At S = 1 and 2 the contributions
-are accumulated across the beats of a flit.
+txf_hs_f1 marks the lane that holds the header of a handshake NOP (section 4.4). Each CRC is the XOR
+of two 64-byte block contributions (``rtl/common/bkd_crc16_blk.v``, one instance per 128-byte half),
+because a CRC that starts from 0000h is linear. At S = 1 and 2 the contributions are accumulated
+across the beats of a flit. At 512 bytes each slot has its own header, its two CRC engines and its
+handshake tag (lane 4 for slot 1, or lane 7 in Format 3), and txf_nak_sent_cnt counts up to two Nak
+headers in these formats and up to eight in Format 2.
 
 The formatter keeps the explicit state and the number of the last payload flit sent, so a flit
-carries the Ack/Nak command only when its number is that number plus one (interface
-specification, section 12.1). In every format the header enters the CRC through its own 16-bit
-term, so the Ack decision stays off the XOR trees of the data. A Format 2 lane
-(``bkd_txfmt_lane``) takes three terms: payload bytes 0 to 61 in the first message half, payload
-bytes 62 and 63 in the second, and the header.
+carries the Ack/Nak command only when its number is that number plus one (interface specification,
+section 12.1). The rules run over the slots of a 512-byte beat in order, and once slot 0 has carried
+the command a payload flit in slot 1 carries its number. In Format 2 only the first lane of a beat
+that carries the command can be implicit, because the command clears the pending Ack for the lanes
+after it. Each lane therefore decides from the registered state and its nearest payload lane ahead,
+a prefix OR finds the first carrier, and each lane computes the CRC term of both headers it can
+take, so that only a final select waits for the choice. In every format the header enters the CRC
+through its own 16-bit term, so the Ack decision stays off the XOR trees of the data. A Format 2
+lane (``bkd_txfmt_lane``) takes three terms: payload bytes 0 to 61 in the first message half,
+payload bytes 62 and 63 in the second, and the header, whose term is formed for the explicit and
+the Ack/Nak header and selected by the lane's decision.
 
 4.6 Packer and parity
 ---------------------
@@ -403,7 +443,17 @@ RDI bytes  Blocks        Flops
 64         9             4,608
 128        14            7,168
 256        24            12,288
+512        44            22,528
 =========  ============  ===========
+
+At 512 bytes the residue is the rotation stage p0. Every f1 beat is written into it in the cycle it
+arrives, and the output register takes only entries written in earlier cycles, so the rotation
+of the incoming lanes into residue order and the head select lie in separate stages and a flit
+leaves the packer 2 lclk after f1. The head offset, the count and the tail are updated in one cycle
+from the registered state, as at the other widths. A part beat (a lone flit, or blocks moved by a
+parity slot) waits in the residue, the stream may pause behind any whole number of beats there,
+and a drain of the residue withholds credit only while a whole beat more than the beat in flight
+remains after the next load, counting a credit of 4 on its way as half a beat.
 
 With parity at S = 4 every flit leaves residue once the grid has moved, and the residue does not
 shrink while whole flits flow. The packer runs the stall handshake. On rdi_pl_stallreq it stops
@@ -422,7 +472,9 @@ specification, section 12.9, counts it. A PDS or restart closes the stream by wr
 carry (padded with zeros) or a zero block as one entry tagged with the number of zero blocks
 owed after it. The fill up to the next multiple of 256 data bytes and to the end of the beat is
 produced on the output side, from the data slot count modulo 4 and the lanes left in the beat,
-so it takes no residue space. The Format 2 additions are listed below.
+so it takes no residue space. At 512 bytes the new entries reach the output register from the
+residue only, and txp_level leaves out the beat that loads next, which the arbiter's fill rule
+counts on f1 (section 4.9). The Format 2 additions are listed below.
 
 ==================  =========  ====================================================================
 Item                Bits       Use
@@ -453,9 +505,10 @@ therefore the number of free entries of the 5S+4, less 6 and less the credit of 
 cycles, capped at S. The free entries are counted after the current cycle with no beat assumed to
 leave, so a PHY that holds rdi_pl_trdy low cannot overrun the buffer. The credit is 0 while
 txp_pause_req is 1. Under saturation at S = 4 the unit testbench measured 3.766 flits per lclk
-(94.15% payload) without parity and 3.761 (94.03%) with N = 1, which is the rate of the RDI
-itself. txp_paused is 1 in Format 2 when the stream is closed, the residue is empty, no fill is
-owed and the output register is empty.
+(94.15% payload) without parity and 3.761 (94.03%) with N = 1, which is the rate of the RDI itself.
+At S = 8 it measured 7.529 flits per lclk (94.11%) without parity and 7.522 (94.03%) with N = 1
+(``make test T=txpack_sat_w512,txpack_sat_par_w512_n1``). txp_paused is 1 in Format 2 when the
+stream is closed, the residue is empty, no fill is owed and the output register is empty.
 
 A restart waits behind the flits already held and behind the fill of every closing entry among
 them. The fill still owed by closed streams therefore also counts against the credit, each closing
@@ -471,17 +524,46 @@ cleared while dp_run is 0 or parity is off for that direction.
 4.7 Receive path
 ----------------
 
-bkd_rxunpack has four stages. u0 registers the RDI beat while dp_run is 1. u1 removes the parity
-lanes. In the 256-byte formats it assembles flits from the remaining blocks, holding at most three
-blocks of a flit that continues in the next beat, and a beat that holds only parity produces
-nothing. In Format 2 (``bkd_rxunpack_f2``) it cuts 68-byte flits from a span of up to 32 held
-words followed by the data blocks of the beat, judges each header and runs the realignment of
-section 4.9. u2 runs the CRC engines, four on a 256-byte flit, and in Format 2 one low-half engine
-per lane with a small term for flit bytes 64 and 65. u3 drops 256-byte flits with an all-zero
-header and presents one group per cycle on the bus listed below. rxu_resync_u3 also pulses three
-cycles after dp_start. The header and the CRC result are copied to every lane of a 256-byte flit,
-and a Format 1 beat is one group. The format class is decoded from cfg_fmt into registered flags,
+bkd_rxunpack has four stages up to 256 bytes and six at 512 bytes. u0 registers the RDI beat
+while dp_run is 1. u1 removes the parity lanes. In the 256-byte formats it assembles flits from
+the remaining blocks, holding at most three blocks of a flit that continues in the next beat, and
+a beat that holds only parity produces nothing. In Format 2 (``bkd_rxunpack_f2``) it cuts 68-byte
+flits from a span of up to 32 held words followed by the data blocks of the beat, judges each
+header and runs the realignment of section 4.9. u2 runs the CRC engines, four on a 256-byte flit,
+and in Format 2 one low-half engine per lane with a small term for flit bytes 64 and 65. u3 drops
+256-byte flits with an all-zero header and presents one group per cycle on the bus listed below.
+rxu_resync_u3 also pulses three cycles after dp_start, five at 512 bytes. The header and the CRC
+result are copied to every lane of a 256-byte flit, and a Format 1 beat is one group. The format class is decoded from cfg_fmt into registered flags,
 which are settled before dp_run rises.
+
+At 512 bytes a stage after u0 packs the data lanes toward lane 0, so the flit assembly and the
+Format 2 grid take registered lanes, and a register splits the CRC engines from their compares.
+The parity lanes of a beat form one run of at most four lanes there (interface specification,
+section 8.3), so the packing stage gives each slot its own lane below the run and the lane one
+run length above it from the run on. The run length is decoded from shifted copies of
+par_rx_mask, and the checker asserts the single run.
+Only the state carried from beat to beat (the held blocks, the grid and the realignment state)
+stays in one stage. cfg_retry is registered there as well, like the format flags. The stages at each width are listed below. The output ports keep their u3
+names at every width.
+
+==========================================================  ===============  ===============
+Function                                                    64 to 256 bytes  512 bytes
+==========================================================  ===============  ===============
+RDI input register                                          u0               u0
+parity lane removal and packing                             u1               u1
+flit assembly, Format 2 grid and realignment                u1               u2
+CRC engines                                                 u2               u3
+CRC compare                                                 u2               u4
+all-zero header drop and output group                       u3               u5
+==========================================================  ===============  ===============
+
+The group has eight lanes at 512 bytes. In the 256-byte formats a beat then completes up to two
+flits, which take slots 0 and 1 of the group in stream order, so rxu_lanes_u3 is 0Fh, F0h or FFh.
+A flit with an all-zero header is dropped from its slot, the other flit keeps its slot, and the
+resync comes with the group. bkd_rxseq takes it between the two slots, which is where the dropped
+flit lay in the stream whichever slot it held. In Format 2 a beat at 512 bytes holds at least
+four data lanes, so a candidate is always decided in its own beat, no candidate is held and no
+beat completes more than eight positions.
 
 The Format 2 grid is cut in 4-byte words, because every flit, PDS header and fill starts on a
 4-byte boundary. A realignment candidate is tested before the beat's group is registered, so u1
@@ -565,11 +647,20 @@ registers, from E, every number E + k (modulo 255) in use and the first number o
 span behind it, and it registers one-hot how far E moves in the group (rxs_delta_q). The
 registered distance selects from these registers the windows that stand for the current E, and
 each header and L are compared with every selected window in parallel by equality and magnitude
-compares, so no select follows a compare. L is also held inverted in a second register, and each
-copy serves half of the compares. The proof in
-``formal/rxseq_split`` (run by hand with its ``run.sh``) shows the five modules equal at the
-bkd_rxseq ports, cycle for cycle, to those of commit b1ab546, which took one subtract per anchor, by
-k-induction for both stack counts. It also shows that E is never 0 after reset. bkd_rxseq_ack
+compares, so no select follows a compare. L is held as its anchor (rxs_source_q) and the implicit
+flits taken since (rxs_since_q), both one-hot, beside the anchors of the last group
+(rxs_anchor_q), and it is formed from them early in the next cycle, which keeps the wide select
+of L off the end of the lane chain. The group valid and cfg_run select the results of the lanes
+only at the registers.
+
+Each bkd_rxseq_lane moves the one-hot accept count bit by bit, selects its other outputs by a lane
+class taken from the header alone, and hands on to the next lane whether an implicit flit there
+would be accepted or repeated, so the distance from L+1 to E is decoded once per lane and off the
+chain. The proof in ``formal/rxseq_split`` (run by hand with its ``run.sh``) shows the five
+modules equal at the bkd_rxseq ports, cycle for cycle, to those of commit b1ab546, which took one
+subtract per anchor, by k-induction for both stack counts. It covers the four-lane group of the
+64- to 256-byte builds only, because the reference has no eight-lane group. It also shows that E
+is never 0 after reset. bkd_rxseq_ack
 takes the header of the first failing lane for the error log through a one-hot select, so the late
 lanes of the chain only gate an AND-OR of the headers.
 
@@ -615,6 +706,21 @@ lsm_clear is also 1 in the first cycle after adapter reset, which is not a sampl
 bkd_pex therefore sends no AdvCap or AdvCap stall and holds the exchange timer until it has seen
 lsm_clear in a later cycle. After an adapter reset with the RDI out of Reset, the exchange then
 starts only once the link has passed through Reset (interface specification, section 11.1).
+
+The millisecond timers count lclk, and each counter is sized from its own count in LCLK_KHZ, so
+no width changes by hand between builds. The timers and their sizes at 500 MHz are listed below.
+
+=========================  ========  ===========  ================  ====
+Timer                      Unit      Count        Count at 500 MHz  Bits
+=========================  ========  ===========  ================  ====
+LinkMgmt Req timeout       bkd_lsm   10*LCLK_KHZ  5,000,000         23
+LinkMgmt Rsp stall period  bkd_lsm   4*LCLK_KHZ   2,000,000         21
+exchange timeout           bkd_pex   10*LCLK_KHZ  5,000,000         23
+AdvCap stall period        bkd_pex   4*LCLK_KHZ   2,000,000         23
+ParityFeature timeout      bkd_pex   10*LCLK_KHZ  5,000,000         23
+=========================  ========  ===========  ================  ====
+
+The AdvCap stall period runs on a counter of the exchange timer's width.
 
 4.9 Format 2 lanes
 ------------------
@@ -757,7 +863,15 @@ apart.
   four lanes of a slot, and consumers read lanes 0 and 4. Each slot is NEW, REPLAY or NOP, a NEW
   flit in slot 1 takes rtx_next_seq plus the NEW flits ahead of it, and a beat never holds both
   NEW and REPLAY flits. Round robin, throttle and Ack/Nak placement run per slot in stream order
-  (interface specification, section 13.1). txp_credit is 0, 4 or 8 in these formats.
+  (interface specification, section 13.1). txp_credit is 0, 4 or 8 in these formats. The slots
+  are two lanes of four blocks each in a second instance of ``bkd_arb_lanes``, so they follow the
+  Format 2 lane rules: a replay beat is taken whole, its second flit is held in the arbiter where
+  the throttle or the credit leaves no slot for it and is sent in slot 0 of a later beat, and a
+  handshake NOP, an Ack NOP and a fill NOP (on txp_need_fill) each take slot 0 alone. The slots
+  send no PDS and no restart, and txq_pop is 0, 4 or 8. In Format 2 the eight-lane walks place
+  each flit at its index plus the NOPs ahead of it, counted by prefix sums, and drive the data
+  muxes by one-hot selects. The packer level meets a bound made from registers, and the lane
+  fields load in every cycle of these modes, so a1 fields are zero in a beat with no lane.
 * bkd_retx. The buffer has eight banks of ceil(RETRY_DEPTH/2) rows, block g of the stream in bank
   g mod 8, so flit k of the 256-byte formats takes banks 0 to 3 when k is even and 4 to 7 when it
   is odd, in row k/2 rounded down. The flit index wraps at 2*ceil(RETRY_DEPTH/2), so the two flits
@@ -774,7 +888,40 @@ apart.
 * bkd_rxunpack and bkd_rxseq. A u5 group holds up to two 256-byte flits, the header and CRC
   result of each copied to its four lanes, or up to eight Format 2 lanes. bkd_rxseq checks both
   flits, or all eight lanes, in one stage and in stream order, and rxs_nak_cnt is 4 bits.
+* bkd_rxseq. The group bus is eight lanes wide (rxu_lanes_u3, rxu_pds_u3 and rxu_crc_ok_u3 8
+  bits, rxu_hdr_u3 128 bits, rxu_data_u3 4,096 bits), and bkd_rxseq takes RDI_BYTES to size it.
+  In the 256-byte formats each flit keeps its slot, so rxu_lanes_u3 is 0Fh, F0h or FFh, and the
+  flit is judged in the first lane of its slot (lane 0 or 4). rxu_resync_u3 then takes effect
+  after slot 0 and ahead of slot 1, where the dropped all-zero flit lay. A flit that follows a
+  dropped flit in the same beat is therefore presented in slot 1, and the resync of dp_start never
+  comes with a flit. dp_start clears KNOWN ahead of both slots. Format 2 keeps the rules of
+  section 4.9 with eight lanes. The lane chain of bkd_rxseq_decide is the same at eight lanes,
+  with nine anchors and sixteen window shifts.
+* Receive queue writes. rxq_wr, rxq_lanes, rxq_data and rxq_protid are bkd_rxseq registers that
+  load at s1, and their widths are listed below. A stack's FIFO stores the marked lanes of its
+  mask packed in lane order, in every format, so a flit of slot 1 alone is written as that
+  stack's next flit. Each slot of the 256-byte formats goes to the stack named in its own header,
+  so one group may write both stacks. rxq_room is sampled once per group for each stack, and it
+  must mean room for eight blocks beside the write on rxq_wr. A flit refused for lack of room is
+  handled as a CRC-bad flit, and both flits of a group for the same stack are refused together.
+  rxq_lanes is read only with rxq_wr. It loads in every cycle at 512 bytes and holds its last
+  write below.
 * Counters. BKD_CNT_INC_W is 4, so a counter can add up to eight events per clock.
+
+The receive queue signals of the 512-byte build are listed below.
+
+===========  =====================  ========================================================
+Signal       Bits                   Content
+===========  =====================  ========================================================
+rxq_wr       STACKS                 write the group into this stack's FIFO
+rxq_lanes    8 per stack            lane mask. 0Fh, F0h or FFh in the 256-byte formats, any
+                                    pattern in Format 2
+rxq_data     4,096, shared          lane i in block i. In the 256-byte formats slot 0 is
+                                    blocks 0 to 3, with the adapter bytes cleared per slot
+rxq_protid   2 per lane, shared     Format 2: identifier of lane i. In the 256-byte formats
+                                    the identifier of the slot's flit in each of its lanes
+rxq_room     STACKS, to bkd_rxseq   room for eight blocks beside the write on rxq_wr
+===========  =====================  ========================================================
 
 5. Storage
 ===========

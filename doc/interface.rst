@@ -287,13 +287,21 @@ the PHY must allow for the bounds listed below. Cycles with rdi_pl_trdy low add 
 Condition                   Stall acknowledged within
 ==========================  =====================================================================
 no parity, or N at least S  one flit time plus the two beats already in flight
+no parity, 512 bytes        9 lclk
 parity with N below S       the next return of the flit grid to the beat grid, up to about three
                             parity windows at S = 4 and N = 1 (896 lclk is the longest seen)
 ==========================  =====================================================================
 
 With N below S, every parity window moves the flit grid by N blocks against the beat grid, and the
 stream may pause only once a flit boundary falls on a beat boundary again (section 8.1). Until
-then the adapter sends NOP flits and acknowledges nothing.
+then the adapter sends NOP flits and acknowledges nothing. At 512 bytes N is always below S, and a
+flit boundary falls on a beat boundary again after up to four windows at N = 1.
+
+The 9 lclk at 512 bytes in the 256-byte formats are the request register (1), the two beats
+already granted (2), one flit that completes the last beat where those beats leave it one flit
+short (3, from the credit to the residue), the rotation stage and the output register (2) and the
+acknowledge register (1). The packer unit testbench measures at most 9 lclk without parity with
+rdi_pl_trdy held at 1 (``make test T=txpack_f6_stall_w512``).
 
 4.6 RDI sideband
 ----------------
@@ -566,13 +574,15 @@ Width        Data lanes in candidate's beat  Decided in        Extra beats
 128 bytes    1                               next beat         0
 256 bytes    3 or 4                          same beat         0
 256 bytes    2                               next beat         1
+512 bytes    4 to 8                          same beat         0
 ===========  ==============================  ================  ============
 
 The candidate and the follower are presented with the group of the deciding beat, which holds at
 most S lanes. Positions that complete in that beat beyond S lanes are held and presented with
 later groups. Until that backlog is cleared, a flit can be presented one beat after the beat that
 completes it, for up to 15 beats after the realignment at 64 bytes, 7 at 128 bytes and 3 at 256
-bytes.
+bytes. At 512 bytes a candidate is always decided in its own beat and no beat completes more than
+eight positions, so no backlog arises.
 
 A candidate whose follower fails is passed by, with no CRC error and no Nak, and the search goes
 on with the beat after the candidate's beat. A candidate in a beat that arrived while an earlier
@@ -628,6 +638,12 @@ flit continues after the parity slots. Two examples:
 * S = 4, N = 1: slot 1024 (beat 256, lane 0) is parity, then slot 2049 (beat 512, lane 1), then
   slot 3074 (beat 768, lane 2).
 * S = 1, N = 4: slots 4096 to 4099 (beats 4096 to 4099) are parity, then slots 8196 to 8199.
+* S = 8, N = 4: slots 4096 to 4099 (beat 512, lanes 0 to 3) are parity, then slots 8196 to 8199
+  (beat 1024, lanes 4 to 7).
+
+At 512 bytes the parity slots of one window lie in one beat or in two, and a window can end in
+either flit slot of a beat. With N = 1 the parity slot of the second window is lane 1, inside the
+flit of slot 0.
 
 The data blocks of a window are numbered 0 to 1024*N-1 in stream order. Byte b of parity block p
 has bit 0 equal to the XOR of bit 0 of byte b of every data block i of the window with
@@ -646,15 +662,18 @@ Byte b of a beat (b = 0 to RDI_BYTES-1) is carried by module b div (RDI_BYTES/MO
 mismatch in byte c of lane l of a received beat is logged against the module that carries beat
 byte 64*l + c. The error is registered, and CE PARITY and the counters of section 16.9 are
 updated from a pulse two cycles after the beat was on rdi_pl_valid. The map is listed below for
-the shipped width.
+256 and 512 bytes.
 
-=======  ===================  ===================  ===================  ===================
-MODULES  Module 0             Module 1             Module 2             Module 3
-=======  ===================  ===================  ===================  ===================
-1        bytes 0 to 255       none                 none                 none
-2        bytes 0 to 127       bytes 128 to 255     none                 none
-4        bytes 0 to 63        bytes 64 to 127      bytes 128 to 191     bytes 192 to 255
-=======  ===================  ===================  ===================  ===================
+=====  =======  ===================  ===================  ===================  ===================
+Width  MODULES  Module 0             Module 1             Module 2             Module 3
+=====  =======  ===================  ===================  ===================  ===================
+256    1        bytes 0 to 255       none                 none                 none
+256    2        bytes 0 to 127       bytes 128 to 255     none                 none
+256    4        bytes 0 to 63        bytes 64 to 127      bytes 128 to 191     bytes 192 to 255
+512    1        bytes 0 to 511       none                 none                 none
+512    2        bytes 0 to 255       bytes 256 to 511     none                 none
+512    4        bytes 0 to 127       bytes 128 to 255     bytes 256 to 383     bytes 384 to 511
+=====  =======  ===================  ===================  ===================  ===================
 
 One beat with mismatches on several modules counts once per module (section 16.9).
 
@@ -1376,15 +1395,20 @@ RDI bytes  Residue drain   Implicit PDS fill   Format 2 bound
 =========  ==============  ==================  ===========================
 
 At 512 bytes the base is the 12 lclk above, so the Format 2 bound is
-12 + ceil((5S+4)/S) + ceil(6/S) + 1 lclk.
+12 + ceil((5S+4)/S) + ceil(6/S) + 1 lclk. The residue of the 512-byte packer is the 5S+4 = 44
+blocks of the credit, and the rotation stage p0 is part of the packer's 2 lclk in the base, so the
+figure holds as written.
 
 The first beat of the replayed flit is the beat that holds its header. A replayed flit that waits
 for the 50% throttle adds F lclk in Format 2 as well. The throttle NOP lane ahead of it can reopen
 a stream that a PDS closed while the replay was read from the retry buffer, and the restart then
 closes the stream again with a second fill.
 
-The packer unit testbench checks the residue and fill part for every restart it sends. The retry
-checker asserts the Format 2 figure less the 4 lclk up to the Ack/Nak register, from the Ack/Nak
+The packer unit testbench checks the residue and fill part for every restart it sends, from the
+Ack/Nak register on, against 14 lclk at 256 and at 512 bytes (the bound less the 4 lclk, or 6 at
+512 bytes, up to and including that register), and measures at most 10 lclk at both widths
+(``make test T=txpack_nak_sparse_w256,txpack_nak_sparse_w512``). The retry checker asserts the
+Format 2 figure less the 4 lclk up to the Ack/Nak register (6 at 512 bytes), from the Ack/Nak
 port to the load of the RDI output register, for every replay decided there in every top-level
 Format 2 test. It adds P and leaves out the same cycles as above. The replay proof checks the
 same figure without parity at 64, 128 and 256 bytes, bounded in depth (verification plan, section
@@ -1451,10 +1475,7 @@ Advertised rate     Stall bound       Checked by
                                       f2_mux_rx_backpressure_half_w64
 ==================  ================  ===========================================
 
-At 512 bytes the FIFO holds 64 blocks, 16 flits of 256 bytes or 64 Format 2 flits, and a group
-holds up to eight blocks: two 256-byte flits or eight Format 2 flits. The FIFO then reports room
-while eight more blocks fit beside the group on its way, and the bounds of the table hold at
-512 bytes as well.
+The bounds of the table hold at 512 bytes with margin, as derived below.
 
 A longer stall discards flits as overflow, and the replay recovers them (correctable with retry
 on). Because both stacks share one sequence space, such a stall holds up the other stack as well,
@@ -1473,6 +1494,35 @@ In Format 2 a group is written in nearly every lclk, so the room check leaves 8 
 count, which is two groups of four lanes. From normal flow the FIFO holds at most one group, so at
 least 20 more flits are taken without loss. The RDI carries at most 256/68 such flits per flit
 time, which gives the Format 2 rows of the table.
+
+At 512 bytes the FIFO holds 64 blocks, 16 flits of 256 bytes or 64 Format 2 flits, and a group
+holds up to eight blocks: two 256-byte flits or eight Format 2 flits. The FIFO reports room while
+eight more blocks fit beside the group on its way, which is again counted as eight blocks. A flit
+time is half an lclk and the FDI delivers a whole group per transfer, so the derivation runs in
+lclk with g blocks arriving per lclk. With a write on its way in every lclk, a
+group is let in while the FIFO holds at most 64 - 16 = 48 blocks. From normal flow the FIFO holds
+one group when a stall of M lclk begins, and after the stall one transfer a lclk takes what one
+lclk brings, so the count stays at (M + 1)g. The stall is lossless while (M + 1)g is at most 48.
+The resulting bounds are listed below, in lclk and in flit times.
+
+==================  ===========  ===========  ===========  ================================
+Advertised rate     Blocks a     Bound, lclk  Bound, flit  Checked by
+                    lclk                      times
+==================  ===========  ===========  ===========  ================================
+100%                8            5            10           fdiq_rxstall_f6_w512,
+                                                           fdiq_rxstall_over_f6_w512
+50%                 4            11           22           fdiq_rxstall_half_f6_w512
+100%, Format 2      7 or 8       5            10           fdiq_rxstall_f2_w512
+50%, Format 2       3 or 4       11           22           fdiq_rxstall_half_f2_w512
+==================  ===========  ===========  ===========  ================================
+
+At 50% a stack holds at most one of the two slots of a beat, and the room check still counts the
+group on its way as eight blocks. Every bound is at least that of the table above, so the table
+holds at 512 bytes. A transfer of one flit (fdi_pl_lanes 0Fh) holds its offer until it is taken,
+which leaves the count after the stall unchanged, because the FIFO then held one flit less when
+the stall began. The checks run the receive FIFO alone against a writer that follows the rxq_room
+rule at the advertised rate, with one stall of the bound, and fdiq_rxstall_over_f6_w512 shows
+that one lclk more loses a group.
 
 13.3 Stack state and the retry buffer
 -------------------------------------
