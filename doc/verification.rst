@@ -1474,11 +1474,11 @@ Proof      Property                                        Units, build         
 =========  ==============================================  ===================  ====================  ======  ========
 lsm        no LSM is Active unless lsm_rdi_sts is Active,  bkd_lsm, STACKS 2,   k-induction,          pass    3 s
            and lsm_tx_en is 0 unless lsm_rdi_active is 1   LCLK_KHZ 1           depth 8 (complete)
-throttle   no two consecutive flit positions on a1 carry   bkd_arb, STACKS 2,   k-induction,          pass    34 s
+throttle   no two consecutive flit positions on a1 carry   bkd_arb, STACKS 2,   k-induction,          pass    140 s
            the same throttled stack, within a beat and     Formats 3 to 6 at    depth 4
-           across beats, pauses and replays                RDI_BYTES 64, 256,
-                                                           Format 2 at 64,
-                                                           128, 256
+           across beats, pauses and replays, and the       RDI_BYTES 64, 256,
+           eight-lane walk of bkd_arb_walk gives every     512, Format 2 at
+           output of the serial walk (e8_walk)             64, 128, 256, 512
 replay     the first replayed beat is on a1 within 2F+1    bkd_retx and         bounded, depth 32     pass    1674 s
            lclk of the Ack or Nak on rxs_ack_* that        bkd_arb,             (64), 28 (128) and
            starts the replay, 3F+1 with a throttled        RETRY_DEPTH 4.       24 (256). Format 2:
@@ -1521,8 +1521,8 @@ lsm        reset in the first cycle. The RDI status, the sideband, the protocol 
            every other input are free
 throttle   reset in the first cycle, Format 2 in the f2 tasks and Formats 3 to 6 in the others,
            cfg_fmt, cfg_stack_en and cfg_throttle held while cfg_run is 1, txp_credit at most S,
-           txq_count at most 8 per stack. The replay stream, the handshake requests, txp_level and
-           the credit are free
+           txq_count at most 8 per stack (16 at RDI_BYTES 512). The replay stream, the handshake
+           requests, txp_level and the credit are free. Every input of the e8_walk task is free
 replay     reset in the first cycle, Formats 3 to 6 with retry, full credit and no parity (P = 0),
            every a1 beat taken on the RDI two lclk later, no further Ack or Nak and no stop of the
            datapath while a start is timed, and no stop inside a new flit (the PHY leaves Active

@@ -6,10 +6,20 @@
 # while the datapath runs and the ranges of the credit and queue counts. An
 # input that the harness leaves open is made free as well. The f2 tasks run
 # Format 2, where every lane of a beat is a flit position, and the others
-# Formats 3 to 6. The prove tasks close by k-induction at depth 4, with the
-# invariants of the harness that tie the arbiter's last-position registers
-# and its format flops to the positions seen on a1, so the rule holds at every
-# depth.
+# Formats 3 to 6. At RDI_BYTES = 512 the two flit slots of a beat are two
+# positions, read in lanes 0 and 4. The prove tasks close by k-induction at
+# depth 4, with the invariants of the harness that tie the arbiter's
+# last-position registers and its format flops to the positions seen on a1, so
+# the rule holds at every depth.
+#
+# The e8_walk task compares the eight-lane walks of bkd_arb_walk, which place
+# flits by prefix counts, with the serial walks of the narrower builds, built
+# at eight lanes from the same file, for every input. It is combinational, so
+# its induction holds at every depth.
+#
+# In one run of make formal PROOFS=throttle JOBS=2 the tasks at RDI_BYTES 512
+# took 12 s (w512_flit), 14 s (w512_f2), 27 s (c512_flit) and 28 s (c512_f2)
+# of processor time, e8_walk 17 s, and all 15 tasks 140 s.
 #
 # read_slang keeps the variables of a static function as module storage,
 # which gives latches and multiple drivers where a function is called in a
