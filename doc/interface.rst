@@ -287,13 +287,21 @@ the PHY must allow for the bounds listed below. Cycles with rdi_pl_trdy low add 
 Condition                   Stall acknowledged within
 ==========================  =====================================================================
 no parity, or N at least S  one flit time plus the two beats already in flight
+no parity, 512 bytes        9 lclk
 parity with N below S       the next return of the flit grid to the beat grid, up to about three
                             parity windows at S = 4 and N = 1 (896 lclk is the longest seen)
 ==========================  =====================================================================
 
 With N below S, every parity window moves the flit grid by N blocks against the beat grid, and the
 stream may pause only once a flit boundary falls on a beat boundary again (section 8.1). Until
-then the adapter sends NOP flits and acknowledges nothing.
+then the adapter sends NOP flits and acknowledges nothing. At 512 bytes N is always below S, and a
+flit boundary falls on a beat boundary again after up to four windows at N = 1.
+
+The 9 lclk at 512 bytes in the 256-byte formats are the request register (1), the two beats
+already granted (2), one flit that completes the last beat where those beats leave it one flit
+short (3, from the credit to the residue), the rotation stage and the output register (2) and the
+acknowledge register (1). The packer unit testbench measures at most 9 lclk without parity with
+rdi_pl_trdy held at 1 (``make test T=txpack_f6_stall_w512``).
 
 4.6 RDI sideband
 ----------------
@@ -566,13 +574,15 @@ Width        Data lanes in candidate's beat  Decided in        Extra beats
 128 bytes    1                               next beat         0
 256 bytes    3 or 4                          same beat         0
 256 bytes    2                               next beat         1
+512 bytes    4 to 8                          same beat         0
 ===========  ==============================  ================  ============
 
 The candidate and the follower are presented with the group of the deciding beat, which holds at
 most S lanes. Positions that complete in that beat beyond S lanes are held and presented with
 later groups. Until that backlog is cleared, a flit can be presented one beat after the beat that
 completes it, for up to 15 beats after the realignment at 64 bytes, 7 at 128 bytes and 3 at 256
-bytes.
+bytes. At 512 bytes a candidate is always decided in its own beat and no beat completes more than
+eight positions, so no backlog arises.
 
 A candidate whose follower fails is passed by, with no CRC error and no Nak, and the search goes
 on with the beat after the candidate's beat. A candidate in a beat that arrived while an earlier
@@ -628,6 +638,12 @@ flit continues after the parity slots. Two examples:
 * S = 4, N = 1: slot 1024 (beat 256, lane 0) is parity, then slot 2049 (beat 512, lane 1), then
   slot 3074 (beat 768, lane 2).
 * S = 1, N = 4: slots 4096 to 4099 (beats 4096 to 4099) are parity, then slots 8196 to 8199.
+* S = 8, N = 4: slots 4096 to 4099 (beat 512, lanes 0 to 3) are parity, then slots 8196 to 8199
+  (beat 1024, lanes 4 to 7).
+
+At 512 bytes the parity slots of one window lie in one beat or in two, and a window can end in
+either flit slot of a beat. With N = 1 the parity slot of the second window is lane 1, inside the
+flit of slot 0.
 
 The data blocks of a window are numbered 0 to 1024*N-1 in stream order. Byte b of parity block p
 has bit 0 equal to the XOR of bit 0 of byte b of every data block i of the window with
@@ -646,15 +662,18 @@ Byte b of a beat (b = 0 to RDI_BYTES-1) is carried by module b div (RDI_BYTES/MO
 mismatch in byte c of lane l of a received beat is logged against the module that carries beat
 byte 64*l + c. The error is registered, and CE PARITY and the counters of section 16.9 are
 updated from a pulse two cycles after the beat was on rdi_pl_valid. The map is listed below for
-the shipped width.
+256 and 512 bytes.
 
-=======  ===================  ===================  ===================  ===================
-MODULES  Module 0             Module 1             Module 2             Module 3
-=======  ===================  ===================  ===================  ===================
-1        bytes 0 to 255       none                 none                 none
-2        bytes 0 to 127       bytes 128 to 255     none                 none
-4        bytes 0 to 63        bytes 64 to 127      bytes 128 to 191     bytes 192 to 255
-=======  ===================  ===================  ===================  ===================
+=====  =======  ===================  ===================  ===================  ===================
+Width  MODULES  Module 0             Module 1             Module 2             Module 3
+=====  =======  ===================  ===================  ===================  ===================
+256    1        bytes 0 to 255       none                 none                 none
+256    2        bytes 0 to 127       bytes 128 to 255     none                 none
+256    4        bytes 0 to 63        bytes 64 to 127      bytes 128 to 191     bytes 192 to 255
+512    1        bytes 0 to 511       none                 none                 none
+512    2        bytes 0 to 255       bytes 256 to 511     none                 none
+512    4        bytes 0 to 127       bytes 128 to 255     bytes 256 to 383     bytes 384 to 511
+=====  =======  ===================  ===================  ===================  ===================
 
 One beat with mismatches on several modules counts once per module (section 16.9).
 
@@ -1171,7 +1190,8 @@ Each payload flit is written to the retry buffer as it is first sent. The buffer
 RETRY_DEPTH flits of 256 bytes, or 4*RETRY_DEPTH Format 2 flits, and never more than 254
 unacknowledged flits. New payload stops while the buffer is full or a replay is pending. In
 Format 2 it also stops while fewer than 2S more flits fit, so the buffer can stop up to 2S-1 flits
-below its capacity.
+below its capacity. At 512 bytes the 256-byte formats stop while fewer than four more flits fit,
+up to three flits below the capacity.
 
 Let A be the newest acknowledged number (the last number purged) and T the newest number sent.
 After the RDI leaves Reset both are 0, which counts as the number before 1. An Ack or Nak of n is
@@ -1245,9 +1265,9 @@ these conditions, the previous purge, and the moment its retry buffer stopped be
 B = 375 T + 2 S + 4 F + L_AB + L_BA
 
 T is the flit time in lclk (RETRY_CTRL.FLIT_TIME/2) and F = 256/RDI_BYTES, which are 1/2 at
-512 bytes, where B is rounded up. S is the replay-start
-bound of section 12.9 for the format in use, which is 2F + 7 lclk in Formats 3 to 6 and the Format 2
-bound in Format 2, with P and the throttle term where they apply. L_AB and L_BA are the channel
+512 bytes, where B is rounded up. S is the replay-start bound of section 12.9 for the format in
+use, which in Formats 3 to 6 is 2F + 7 lclk at 64 to 256 bytes and 13 lclk at 512 bytes, and the
+Format 2 bound in Format 2, with P and the throttle term where they apply. L_AB and L_BA are the channel
 latencies in lclk from the RDI transfer at one side to the receive port of the other. An lclk in
 which rdi_pl_trdy is low at either side is not counted. Because every unacknowledged flit becomes
 the oldest in turn, each is acknowledged within B times one more than the number of flits ahead of
@@ -1269,13 +1289,14 @@ stored is ignored and any other Nak in range starts a replay at once. The limits
 decision is, not when it falls. With the replay count at REPLAY_LIMIT it is a Retrain request, and
 with the retrain count at RETRAIN_LIMIT a LinkError request. A replay decided on a clean channel
 sends the oldest unacknowledged flit first and explicit, and loads its first beat into the RDI
-output register within S - 4 lclk (section 12.9 less the receive stages). Its last beat follows
-F - 1 lclk later and reaches the partner after L_AB. The partner accepts the flit or takes it as a
+output register within S - R lclk, where R is the 4 lclk of the receive stages and the Ack/Nak
+register (6 at 512 bytes). Its last beat follows F - 1 lclk later (in the same beat at 512 bytes)
+and reaches the partner after L_AB. The partner accepts the flit or takes it as a
 duplicate, and either way its next header carries the Ack. That header is a NOP within
 F + 1 lclk or one of the partner's next two payload flits, one flit position more with a
 throttled stack, so it is at most 3F lclk later than a replayed flit would be, and it takes the
 replay-start path of section 12.9 from the partner's receive port to its RDI output register
-within S + 3F lclk. It arrives after L_BA and purges the flit at the Ack/Nak register 4 lclk
+within S + 3F lclk. It arrives after L_BA and purges the flit at the Ack/Nak register R lclk
 later. The sum is 375 T + 2S + 4F + L_AB + L_BA - 1 lclk. On a channel that keeps corrupting, the
 same timer argument still gives a purge or an escalation request within (REPLAY_LIMIT + 1)
 timer periods, because each counted replay without a purge raises the replay count.
@@ -1334,9 +1355,11 @@ waits one flit position for the 50% throttle (section 13.1) adds F lclk. Cycles 
 low and a stall are not counted.
 
 The figures are listed below in lclk. The retx unit testbench checks the F+2 figure at the
-Ack/Nak port for every replay it starts, in all of its tests at 64, 128 and 256 bytes. The retry
-checker asserts the 2F+1 figure with P and the throttle term at the Ack/Nak port for every replay
-decided in a cycle with an Ack or Nak on that port, in every top-level test of Formats 3 to 6. It
+Ack/Nak port for every replay it starts, in all of its tests at 64, 128 and 256 bytes, and the
+3 lclk of a replay with nothing in progress in its tests at 512 bytes. The retry checker asserts
+the 2F+1 figure, or 4 lclk at 512 bytes, with P and the throttle term at the Ack/Nak port for
+every replay decided in a cycle with an Ack or Nak on that port, in every top-level test of
+Formats 3 to 6. It
 does not count an lclk that follows a held RDI beat or a stall request by up to three lclk,
 because the packer's credit passes these on to the arbiter that late.
 
@@ -1372,15 +1395,20 @@ RDI bytes  Residue drain   Implicit PDS fill   Format 2 bound
 =========  ==============  ==================  ===========================
 
 At 512 bytes the base is the 12 lclk above, so the Format 2 bound is
-12 + ceil((5S+4)/S) + ceil(6/S) + 1 lclk.
+12 + ceil((5S+4)/S) + ceil(6/S) + 1 lclk. The residue of the 512-byte packer is the 5S+4 = 44
+blocks of the credit, and the rotation stage p0 is part of the packer's 2 lclk in the base, so the
+figure holds as written.
 
 The first beat of the replayed flit is the beat that holds its header. A replayed flit that waits
 for the 50% throttle adds F lclk in Format 2 as well. The throttle NOP lane ahead of it can reopen
 a stream that a PDS closed while the replay was read from the retry buffer, and the restart then
 closes the stream again with a second fill.
 
-The packer unit testbench checks the residue and fill part for every restart it sends. The retry
-checker asserts the Format 2 figure less the 4 lclk up to the Ack/Nak register, from the Ack/Nak
+The packer unit testbench checks the residue and fill part for every restart it sends, from the
+Ack/Nak register on, against 14 lclk at 256 and at 512 bytes (the bound less the 4 lclk, or 6 at
+512 bytes, up to and including that register), and measures at most 10 lclk at both widths
+(``make test T=txpack_nak_sparse_w256,txpack_nak_sparse_w512``). The retry checker asserts the
+Format 2 figure less the 4 lclk up to the Ack/Nak register (6 at 512 bytes), from the Ack/Nak
 port to the load of the RDI output register, for every replay decided there in every top-level
 Format 2 test. It adds P and leaves out the same cycles as above. The replay proof checks the
 same figure without parity at 64, 128 and 256 bytes, bounded in depth (verification plan, section
@@ -1447,10 +1475,7 @@ Advertised rate     Stall bound       Checked by
                                       f2_mux_rx_backpressure_half_w64
 ==================  ================  ===========================================
 
-At 512 bytes the FIFO holds 64 blocks, 16 flits of 256 bytes or 64 Format 2 flits, and a group
-holds up to eight blocks: two 256-byte flits or eight Format 2 flits. The FIFO then reports room
-while eight more blocks fit beside the group on its way, and the bounds of the table hold at
-512 bytes as well.
+The bounds of the table hold at 512 bytes with margin, as derived below.
 
 A longer stall discards flits as overflow, and the replay recovers them (correctable with retry
 on). Because both stacks share one sequence space, such a stall holds up the other stack as well,
@@ -1469,6 +1494,35 @@ In Format 2 a group is written in nearly every lclk, so the room check leaves 8 
 count, which is two groups of four lanes. From normal flow the FIFO holds at most one group, so at
 least 20 more flits are taken without loss. The RDI carries at most 256/68 such flits per flit
 time, which gives the Format 2 rows of the table.
+
+At 512 bytes the FIFO holds 64 blocks, 16 flits of 256 bytes or 64 Format 2 flits, and a group
+holds up to eight blocks: two 256-byte flits or eight Format 2 flits. The FIFO reports room while
+eight more blocks fit beside the group on its way, which is again counted as eight blocks. A flit
+time is half an lclk and the FDI delivers a whole group per transfer, so the derivation runs in
+lclk with g blocks arriving per lclk. With a write on its way in every lclk, a
+group is let in while the FIFO holds at most 64 - 16 = 48 blocks. From normal flow the FIFO holds
+one group when a stall of M lclk begins, and after the stall one transfer a lclk takes what one
+lclk brings, so the count stays at (M + 1)g. The stall is lossless while (M + 1)g is at most 48.
+The resulting bounds are listed below, in lclk and in flit times.
+
+==================  ===========  ===========  ===========  ================================
+Advertised rate     Blocks a     Bound, lclk  Bound, flit  Checked by
+                    lclk                      times
+==================  ===========  ===========  ===========  ================================
+100%                8            5            10           fdiq_rxstall_f6_w512,
+                                                           fdiq_rxstall_over_f6_w512
+50%                 4            11           22           fdiq_rxstall_half_f6_w512
+100%, Format 2      7 or 8       5            10           fdiq_rxstall_f2_w512
+50%, Format 2       3 or 4       11           22           fdiq_rxstall_half_f2_w512
+==================  ===========  ===========  ===========  ================================
+
+At 50% a stack holds at most one of the two slots of a beat, and the room check still counts the
+group on its way as eight blocks. Every bound is at least that of the table above, so the table
+holds at 512 bytes. A transfer of one flit (fdi_pl_lanes 0Fh) holds its offer until it is taken,
+which leaves the count after the stall unchanged, because the FIFO then held one flit less when
+the stall began. The checks run the receive FIFO alone against a writer that follows the rxq_room
+rule at the advertised rate, with one stall of the bound, and fdiq_rxstall_over_f6_w512 shows
+that one lclk more loses a group.
 
 13.3 Stack state and the retry buffer
 -------------------------------------

@@ -32,7 +32,7 @@
 #define BKD_REG_CNT_PAR_MOD(m)      (0x080u + 4u * (unsigned)(m))
 
 /* --------------------------------------------------------------------------
- * CAP0 (RO)
+ * CAP0 (RO), RDI_BYTES reads 64, 128, 256 or 512
  * -------------------------------------------------------------------------- */
 #define BKD_CAP0_RDI_BYTES_SHIFT    0u
 #define BKD_CAP0_RDI_BYTES_MASK     0x000003FFu
@@ -83,15 +83,15 @@
 #define BKD_RETRY_CTRL_RETRAIN_LIMIT_SHIFT  8u
 #define BKD_RETRY_CTRL_RETRAIN_LIMIT_MASK   0x00000F00u
 #define BKD_RETRY_CTRL_FLIT_TIME_SHIFT      16u
-#define BKD_RETRY_CTRL_FLIT_TIME_MASK       0x000F0000u
-#define BKD_RETRY_CTRL_RW_MASK              0x000F0F0Fu
+#define BKD_RETRY_CTRL_FLIT_TIME_MASK       0x001F0000u
+#define BKD_RETRY_CTRL_RW_MASK              0x001F0F0Fu
 #define BKD_RETRY_CTRL_REPLAY_LIMIT_RESET   4u
 #define BKD_RETRY_CTRL_RETRAIN_LIMIT_RESET  2u
 #define BKD_RETRY_CTRL_RESET_BASE           0x00000204u
 
-/* Reset value for a build of rdi_bytes (64, 128 or 256) */
+/* Reset value for a build of rdi_bytes (64, 128, 256 or 512) */
 #define BKD_RETRY_CTRL_RESET(rdi_bytes) \
-  (BKD_RETRY_CTRL_RESET_BASE | ((256u / (unsigned)(rdi_bytes)) << 16))
+  (BKD_RETRY_CTRL_RESET_BASE | ((512u / (unsigned)(rdi_bytes)) << 16))
 
 /* --------------------------------------------------------------------------
  * STATUS (RO)
@@ -177,7 +177,7 @@
 #define BKD_IRQ_STATUS_CE_MASK      0x00000002u
 
 /* --------------------------------------------------------------------------
- * Counters (saturating, any write clears)
+ * Counters (saturating, any write clears, up to eight events a clock)
  * -------------------------------------------------------------------------- */
 #define BKD_CNT_RESET               0x00000000u
 #define BKD_CNT_MAX                 0xFFFFFFFFu

@@ -31,6 +31,10 @@ module bkd_tb_wire_mon #(
   import bkd_tb_pkg::*;
 
   localparam int RX = 1 - TX;
+
+  // A Format 1 beat of 512 bytes goes to the boards as two 256-byte halves
+  localparam int HALVES = (S == 8) ? 2 : 1;
+  localparam int HALF_BITS = S * 512 / HALVES;
   localparam logic [3:0] ST_RESET = 4'b0000;
   localparam logic [3:0] ST_ACTIVE = 4'b0001;
 
@@ -52,6 +56,7 @@ module bkd_tb_wire_mon #(
   flit_t             tx_flit;
   int                tx_blocks;
   longint            tx_first_cycle;
+  int                tx_start_lane;
   longint            tx_position;
   longint            tx_data_bytes;
   logic        [3:0] tx_sts_last;
@@ -161,11 +166,12 @@ module bkd_tb_wire_mon #(
       last_ack_valid = 1'b1;
     end
 
-    // Without parity the stream can pause at every flit boundary, so an
-    // unmarked NOP with an Ack needs a receive event since the previous
-    // Ack/Nak header (the slack covers the receive pipeline). A Nak stays
-    // scheduled, so Nak NOPs may repeat.
-    if (raw != 0 && h.protid == 2'b00 && !h.stack_id && h.cmd == CMD_ACK &&
+    // Without parity the stream can pause at every flit boundary that is a
+    // beat boundary, so an unmarked NOP with an Ack there needs a receive
+    // event since the previous Ack/Nak header (the slack covers the receive
+    // pipeline). A NOP in slot 1 of a 512-byte beat fills the beat. A Nak
+    // stays scheduled, so Nak NOPs may repeat.
+    if (raw != 0 && h.protid == 2'b00 && !h.stack_id && h.cmd == CMD_ACK && tx_start_lane == 0 &&
         monitor[TX].parity_n == 0 && rx_event_cycle[TX] + 32 < last_ackhdr_cycle) begin
       idle_nops++;
       if (nop_check)
@@ -224,11 +230,13 @@ module bkd_tb_wire_mon #(
   // Format 1: every beat is the next beat of stack 0, unchanged
   function automatic void tx_raw_beat();
     flit_t beat;
-    beat           = '0;
-    beat[0+:S*512] = tx_data;
     tx_flits++;
     if (monitor[TX].measure) monitor[TX].payload_blocks += S;
-    model_board[TX][0].take(beat);
+    for (int half = 0; half < HALVES; half++) begin
+      beat               = '0;
+      beat[0+:HALF_BITS] = tx_data[half*HALF_BITS+:HALF_BITS];
+      model_board[TX][0].take(beat);
+    end
   endfunction
 
   // Format 2: flits, PDS and implicit PDS found in the beat just taken
@@ -243,6 +251,7 @@ module bkd_tb_wire_mon #(
         F2_FLIT: begin
           tx_flit        = unit.flit;
           tx_first_cycle = unit.cycle;
+          tx_start_lane  = 0;
           tx_position    = unit.position;
           tx_complete(FMT_68B);
         end
@@ -326,6 +335,7 @@ module bkd_tb_wire_mon #(
             if (!tx_slots.next_slot()) begin
               if (tx_blocks == 0) begin
                 tx_first_cycle = cycle;
+                tx_start_lane  = lane;
                 tx_position    = tx_data_bytes;
               end
               tx_flit[tx_blocks*512+:512] = tx_data[lane*512+:512];
@@ -505,11 +515,13 @@ module bkd_tb_wire_mon #(
   // Format 1: each beat is delivered to stack 0 as it arrived
   function automatic void rx_raw_beat();
     flit_t beat;
-    beat           = '0;
-    beat[0+:S*512] = rx_data;
     rx_flits++;
     if (rx_bad != '0) monitor[TX].rx_raw_corrupted++;
-    dut_board[TX][0].push(beat, cycle);
+    for (int half = 0; half < HALVES; half++) begin
+      beat               = '0;
+      beat[0+:HALF_BITS] = rx_data[half*HALF_BITS+:HALF_BITS];
+      dut_board[TX][0].push(beat, cycle);
+    end
   endfunction
 
   always @(posedge clk) begin

@@ -43,10 +43,14 @@ module bkd_rxseq (
 );
 
   parameter integer STACKS = 2;
+  parameter integer RDI_BYTES = 256;
 
   `include "bkd_defs.vh"
 
-  localparam integer LANES = BKD_GROUP_LANES;
+  // A group is one 256-byte flit below 512 bytes and two at 512 bytes
+  localparam integer S = RDI_BYTES / BKD_BLOCK_BYTES;
+  localparam integer LANES = (S > BKD_GROUP_LANES) ? S : BKD_GROUP_LANES;
+  localparam integer GROUP_BITS = LANES * BKD_BLOCK_BITS;
 
   input wire lclk;
   input wire rst_n;
@@ -59,7 +63,7 @@ module bkd_rxseq (
   input wire [STACKS-1:0] lsm_rx_session;
   input wire rxu_valid_u3;
   input wire [LANES-1:0] rxu_lanes_u3;
-  input wire [BKD_GROUP_BITS-1:0] rxu_data_u3;
+  input wire [GROUP_BITS-1:0] rxu_data_u3;
   input wire [16*LANES-1:0] rxu_hdr_u3;
   input wire [LANES-1:0] rxu_crc_ok_u3;
   input wire rxu_resync_u3;
@@ -67,13 +71,13 @@ module bkd_rxseq (
   output wire [7:0] rxs_expect_seq;
   output wire [STACKS-1:0] rxq_wr;
   output wire [STACKS*LANES-1:0] rxq_lanes;
-  output wire [BKD_GROUP_BITS-1:0] rxq_data;
+  output wire [GROUP_BITS-1:0] rxq_data;
   output wire [2*LANES-1:0] rxq_protid;
   input wire [STACKS-1:0] rxq_room;
   output wire rxs_ack_valid;
   output wire rxs_ack_nak;
   output wire [7:0] rxs_ack_seq;
-  output wire [2:0] rxs_nak_cnt;
+  output wire [3:0] rxs_nak_cnt;
   output wire rxs_ack_pend;
   output wire rxs_nak_sched;
   output wire rxs_nak_only;
@@ -84,7 +88,7 @@ module bkd_rxseq (
   output wire rxs_ce_overflow;
   output wire rxs_ue_overflow;
   output wire [15:0] rxs_err_hdr;
-  output wire [2:0] rxs_crc_cnt;
+  output wire [3:0] rxs_crc_cnt;
 
   // ==========================================================================
   // Mode
@@ -138,7 +142,6 @@ module bkd_rxseq (
   wire [  LANES-1:0] rxs_dup_of;
   wire [  LANES-1:0] rxs_stray_of;
   wire [  LANES-1:0] rxs_overflow_of;
-  wire [  LANES-1:0] rxs_deliver_of;
   wire [  LANES-1:0] rxs_pds_of;
   wire [  LANES-1:0] rxs_acks_of;
   wire [        7:0] rxs_expect_q;
@@ -146,9 +149,20 @@ module bkd_rxseq (
   wire               rxs_known_q;
   wire               rxs_nak_sched_q;
   wire               rxs_ack_pend_q;
+  wire               rxs_group;
+  wire [  LANES-1:0] rxs_crc_good_live;
+  wire [  LANES-1:0] rxs_crc_bad_live;
+  wire [  LANES-1:0] rxs_accept_live;
+  wire [  LANES-1:0] rxs_dup_live;
+  wire [  LANES-1:0] rxs_stray_live;
+  wire [  LANES-1:0] rxs_overflow_live;
+  wire [  LANES-1:0] rxs_deliver_live;
+  wire [  LANES-1:0] rxs_pds_live;
+  wire [  LANES-1:0] rxs_acks_live;
 
   bkd_rxseq_decide #(
-      .STACKS(STACKS)
+      .STACKS   (STACKS),
+      .RDI_BYTES(RDI_BYTES)
   ) u_decide (
       .lclk           (lclk),
       .rst_n          (rst_n),
@@ -168,26 +182,37 @@ module bkd_rxseq (
       .rxu_crc_ok_u3  (rxu_crc_ok_u3),
       .rxu_resync_u3  (rxu_resync_u3),
       .rxu_pds_u3     (rxu_pds_u3),
+      .rxs_group      (rxs_group),
       .rxs_lane_valid (rxs_lane_valid),
       .rxs_stack_of   (rxs_stack_of),
       .rxs_protid_of  (rxs_protid_of),
-      .rxs_crc_good_of(rxs_crc_good_of),
-      .rxs_crc_bad_of (rxs_crc_bad_of),
+      .rxs_crc_good_of(rxs_crc_good_live),
+      .rxs_crc_bad_of (rxs_crc_bad_live),
       .rxs_marked_of  (rxs_marked_of),
       .rxs_explicit_of(rxs_explicit_of),
-      .rxs_accept_of  (rxs_accept_of),
-      .rxs_dup_of     (rxs_dup_of),
-      .rxs_stray_of   (rxs_stray_of),
-      .rxs_overflow_of(rxs_overflow_of),
-      .rxs_deliver_of (rxs_deliver_of),
-      .rxs_pds_of     (rxs_pds_of),
-      .rxs_acks_of    (rxs_acks_of),
+      .rxs_accept_of  (rxs_accept_live),
+      .rxs_dup_of     (rxs_dup_live),
+      .rxs_stray_of   (rxs_stray_live),
+      .rxs_overflow_of(rxs_overflow_live),
+      .rxs_deliver_of (rxs_deliver_live),
+      .rxs_pds_of     (rxs_pds_live),
+      .rxs_acks_of    (rxs_acks_live),
       .rxs_expect_q   (rxs_expect_q),
       .rxs_good_q     (rxs_good_q),
       .rxs_known_q    (rxs_known_q),
       .rxs_nak_sched_q(rxs_nak_sched_q),
       .rxs_ack_pend_q (rxs_ack_pend_q)
   );
+
+  // The lane results of a group, as the checker reads them
+  assign rxs_crc_good_of = rxs_crc_good_live & {LANES{rxs_group}};
+  assign rxs_crc_bad_of  = rxs_crc_bad_live & {LANES{rxs_group}};
+  assign rxs_accept_of   = rxs_accept_live & {LANES{rxs_group}};
+  assign rxs_dup_of      = rxs_dup_live & {LANES{rxs_group}};
+  assign rxs_stray_of    = rxs_stray_live & {LANES{rxs_group}};
+  assign rxs_overflow_of = rxs_overflow_live & {LANES{rxs_group}};
+  assign rxs_pds_of      = rxs_pds_live & {LANES{rxs_group}};
+  assign rxs_acks_of     = rxs_acks_live & {LANES{rxs_group}};
 
   // Lane 0 under the names the checker reads
   wire rxs_crc_good;
@@ -214,23 +239,26 @@ module bkd_rxseq (
   wire        rxs_ack_valid_q;
   wire        rxs_ack_nak_q;
   wire [ 7:0] rxs_ack_seq_q;
-  wire [ 2:0] rxs_nak_cnt_q;
+  wire [ 3:0] rxs_nak_cnt_q;
   wire        rxs_ce_crc_q;
   wire        rxs_ue_crc_q;
   wire        rxs_ce_overflow_q;
   wire        rxs_ue_overflow_q;
   wire [15:0] rxs_err_hdr_q;
-  wire [ 2:0] rxs_crc_cnt_q;
+  wire [ 3:0] rxs_crc_cnt_q;
 
-  bkd_rxseq_ack u_ack (
+  bkd_rxseq_ack #(
+      .RDI_BYTES(RDI_BYTES)
+  ) u_ack (
       .lclk             (lclk),
       .rst_n            (rst_n),
       .lsm_clear        (lsm_clear),
       .rxs_retry        (rxs_retry),
+      .rxs_group        (rxs_group),
       .rxu_hdr_u3       (rxu_hdr_u3),
-      .rxs_acks_of      (rxs_acks_of),
-      .rxs_crc_bad_of   (rxs_crc_bad_of),
-      .rxs_overflow_of  (rxs_overflow_of),
+      .rxs_acks_of      (rxs_acks_live),
+      .rxs_crc_bad_of   (rxs_crc_bad_live),
+      .rxs_overflow_of  (rxs_overflow_live),
       .rxs_ack_valid_q  (rxs_ack_valid_q),
       .rxs_ack_nak_q    (rxs_ack_nak_q),
       .rxs_ack_seq_q    (rxs_ack_seq_q),
@@ -246,15 +274,16 @@ module bkd_rxseq (
   // ==========================================================================
   // Delivery
   // ==========================================================================
-  wire [        STACKS-1:0] rxq_wr_q;
-  wire [  STACKS*LANES-1:0] rxq_lanes_q;
-  wire [BKD_GROUP_BITS-1:0] rxq_data_q;
-  wire [       2*LANES-1:0] rxq_protid_q;
-  wire                      rxs_raw_overflow_q;
+  wire [      STACKS-1:0] rxq_wr_q;
+  wire [STACKS*LANES-1:0] rxq_lanes_q;
+  wire [  GROUP_BITS-1:0] rxq_data_q;
+  wire [     2*LANES-1:0] rxq_protid_q;
+  wire                    rxs_raw_overflow_q;
 
   // Format 1 is written to stack 0 only, so only its keep and room bits go in
   bkd_rxseq_demux #(
-      .STACKS(STACKS)
+      .STACKS   (STACKS),
+      .RDI_BYTES(RDI_BYTES)
   ) u_demux (
       .lclk              (lclk),
       .rst_n             (rst_n),
@@ -268,11 +297,12 @@ module bkd_rxseq (
       .rxs_fmt_f56_q     (rxs_fmt_f56_q),
       .rxs_fmt_raw       (rxs_fmt_raw),
       .rxu_valid_u3      (rxu_valid_u3),
+      .rxs_group         (rxs_group),
       .rxu_lanes_u3      (rxu_lanes_u3),
       .rxu_data_u3       (rxu_data_u3),
       .rxs_stack_of      (rxs_stack_of),
       .rxs_protid_of     (rxs_protid_of),
-      .rxs_deliver_of    (rxs_deliver_of),
+      .rxs_deliver_of    (rxs_deliver_live),
       .rxq_wr_q          (rxq_wr_q),
       .rxq_lanes_q       (rxq_lanes_q),
       .rxq_data_q        (rxq_data_q),
@@ -306,7 +336,7 @@ module bkd_rxseq (
   // The lane classes, the valid lanes and KNOWN are read by the checker only
   wire rxs_unused_lanes;
   assign rxs_unused_lanes = ^{rxs_explicit_of, rxs_marked_of, rxs_dup_of, rxs_accept_of,
-                              rxs_stray_of, rxs_crc_good_of, rxs_pds_of, rxs_crc_good,
+                              rxs_stray_of, rxs_crc_good_of, rxs_crc_bad_of, rxs_overflow_of, rxs_pds_of, rxs_acks_of, rxs_crc_good,
                               rxs_crc_bad, rxs_marked_nop, rxs_explicit, rxs_accept, rxs_dup,
                               rxs_stray, rxs_overflow, rxs_lane_valid, rxs_known_q};
 
