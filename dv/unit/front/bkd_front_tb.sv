@@ -17,6 +17,8 @@ module bkd_front_tb #(
   // 256-byte flit slots of a beat in Format 6
   localparam int SLOTS = (S == 8) ? 2 : 1;
   localparam int FLIT_BITS = 4 * BKD_BLOCK_BITS;
+  // Lanes of a receive group: four, or eight at 512 bytes
+  localparam int GROUP = (S > 4) ? S : 4;
 
   // ==========================================================================
   // Options
@@ -105,9 +107,9 @@ module bkd_front_tb #(
   wire  [      STACKS*2*S-1:0] txq_protid;
   wire  [        STACKS*4-1:0] txq_pop;
   logic [          STACKS-1:0] rxq_wr;
-  logic [        STACKS*4-1:0] rxq_lanes;
-  logic [  BKD_GROUP_BITS-1:0] rxq_data;
-  logic [                 7:0] rxq_protid;
+  logic [    STACKS*GROUP-1:0] rxq_lanes;
+  logic [       GROUP*512-1:0] rxq_data;
+  logic [         2*GROUP-1:0] rxq_protid;
   wire  [          STACKS-1:0] rxq_room;
   wire  [          STACKS-1:0] fdi_ue_tx_hdr;
   wire  [       STACKS*16-1:0] fdi_ue_hdr;
@@ -150,7 +152,7 @@ module bkd_front_tb #(
   wire                         arb_restart_a1;
 
   wire                         txf_ack_sent;
-  wire  [                 2:0] txf_nak_sent_cnt;
+  wire  [                 3:0] txf_nak_sent_cnt;
   wire                         txf_valid_f1;
   wire  [               S-1:0] txf_lanes_f1;
   wire  [ S*BKD_LANE_BITS-1:0] txf_data_f1;
@@ -198,7 +200,7 @@ module bkd_front_tb #(
         .txq_protid        (txq_protid[stack*2*S+:2*S]),
         .txq_pop           (txq_pop[stack*4+:4]),
         .rxq_wr            (rxq_wr[stack]),
-        .rxq_lanes         (rxq_lanes[stack*4+:4]),
+        .rxq_lanes         (rxq_lanes[stack*GROUP+:GROUP]),
         .rxq_data          (rxq_data),
         .rxq_protid        (rxq_protid),
         .rxq_room          (rxq_room[stack]),
@@ -604,18 +606,29 @@ module bkd_front_tb #(
       rxq_lanes    <= '0;
       fdi_lp_ready <= '0;
     end else begin
-      logic [3:0] free;
-      free = 4'hf;
+      logic [GROUP-1:0] free;
+      free = '1;
       for (int stack = 0; stack < STACKS; stack++) begin
-        logic [3:0] mask;
-        mask = (format == 6) ? (($urandom_range(0, STACKS) == stack) ? 4'hf : 4'h0) :
-            4'($urandom_range(0, 15)) & free;
+        logic [GROUP-1:0] mask;
+        if (GROUP == 4) begin
+          mask = (format == 6) ? (($urandom_range(0, STACKS) == stack) ? 4'hf : 4'h0) :
+              4'($urandom_range(0, 15)) & free;
+        end else if (format == 6) begin
+          // Each 256-byte slot of the group goes to one stack or to none
+          mask = '0;
+          for (int slot = 0; slot < GROUP / 4; slot++) begin
+            if ($urandom_range(0, STACKS) == stack) mask[4*slot+:4] = 4'hf;
+          end
+          mask = mask & free;
+        end else begin
+          mask = GROUP'($urandom_range(0, 255)) & free;
+        end
         free = free & ~mask;
-        rxq_wr[stack]         <= rxq_room[stack] && (mask != 4'd0);
-        rxq_lanes[stack*4+:4] <= mask;
-        fdi_lp_ready[stack]   <= ($urandom_range(0, 2) != 0);
+        rxq_wr[stack]                 <= rxq_room[stack] && (mask != '0);
+        rxq_lanes[stack*GROUP+:GROUP] <= mask;
+        fdi_lp_ready[stack]           <= ($urandom_range(0, 2) != 0);
       end
-      for (int lane = 0; lane < 4; lane++) begin
+      for (int lane = 0; lane < GROUP; lane++) begin
         rxq_data[lane*512+:512] <= {16{$urandom()}};
         rxq_protid[2*lane+:2]   <= 2'($urandom_range(1, 3));
       end
@@ -639,8 +652,8 @@ module bkd_front_tb #(
           end
         end
         if (rxq_wr[stack]) begin
-          for (int lane = 0; lane < 4; lane++) begin
-            if (rxq_lanes[stack*4+lane]) begin
+          for (int lane = 0; lane < GROUP; lane++) begin
+            if (rxq_lanes[stack*GROUP+lane]) begin
               rx_expected[stack].push_back('{rxq_data[lane*512+:512], rxq_protid[2*lane+:2],
                                            stack[0]});
               rx_written[stack]++;
