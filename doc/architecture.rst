@@ -184,6 +184,11 @@ the check, behind the write then on rxq_wr, which the count does not hold yet. r
 therefore takes rxq_wr into account, counts that write as a whole group whatever its lanes, and
 stays one gate after registers because rxq_wr is the bkd_rxseq register itself.
 
+At 512 bytes two paths are shortened for 500 MHz. The FIFO computes its next offer and room for
+every block count that a group can add and picks them by the count of rxq_lanes, so no adder
+follows that count. The transmit queue picks the source lane of each write one-hot, each lane
+comparing the kept lanes or slots below it with the entry's rank.
+
 4.2 Arbiter stage a1
 --------------------
 

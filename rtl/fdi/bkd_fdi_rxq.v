@@ -77,6 +77,21 @@ module bkd_fdi_rxq (
     end
   endfunction
 
+  // Number of set bits of a group mask below a lane
+  function [BANK_W-1:0] lanes_below;
+    input [GROUP-1:0] mask;
+    input integer position;
+    integer bit_index;
+    begin
+      lanes_below = {BANK_W{1'b0}};
+      for (bit_index = 0; bit_index < GROUP; bit_index = bit_index + 1) begin
+        if (bit_index < position) begin
+          lanes_below = lanes_below + {{(BANK_W - 1) {1'b0}}, mask[bit_index]};
+        end
+      end
+    end
+  endfunction
+
   // --------------------------------------------------------------------------
   // Pointers and occupancy
   // --------------------------------------------------------------------------
@@ -120,28 +135,95 @@ module bkd_fdi_rxq (
     end
   endgenerate
 
-  // A write is never refused here, because rxseq writes only while room is
-  // reported. The guard keeps the pointers sane should that ever fail.
-  wire fdi_rx_fits = ({1'b0, fdi_rx_count} + {{(CNT_W + 1 - OFFER_W) {1'b0}}, fdi_rx_wr_blocks}) <=
-      {1'b0, QUEUE_CNT};
-  wire fdi_rx_push = rxq_wr & fdi_rx_fits;
-  wire [CNT_W-1:0] fdi_rx_push_n = fdi_rx_push ? {{(CNT_W - OFFER_W) {1'b0}}, fdi_rx_wr_blocks} :
-      {CNT_W{1'b0}};
-
   assign fdi_pl_valid = fdi_rx_valid & ~lsm_flush;
 
   wire fdi_rx_read = fdi_pl_valid & fdi_lp_ready;
   wire [CNT_W-1:0] fdi_rx_pop_n = fdi_rx_read ? {{(CNT_W - OFFER_W) {1'b0}}, fdi_rx_offer} :
       {CNT_W{1'b0}};
-  wire [CNT_W-1:0] fdi_rx_count_next = fdi_rx_count + fdi_rx_push_n - fdi_rx_pop_n;
   wire [PTR_W-1:0] fdi_rx_rd_next = fdi_rx_rd_ptr + fdi_rx_pop_n[PTR_W-1:0];
 
   // The offer is held until it is taken. The 256-byte formats and Format 1
   // write whole beats, so their offer is always S blocks, or one flit in
   // slot 0 at 512 bytes.
   wire fdi_rx_hold = fdi_rx_valid & ~fdi_rx_read;
-  wire [OFFER_W-1:0] fdi_rx_offer_next = fdi_rx_hold ? fdi_rx_offer :
-      (fdi_rx_count_next >= BEAT_CNT) ? BEAT_OFFER : fdi_rx_count_next[OFFER_W-1:0];
+
+  // A write is never refused here, because rxseq writes only while room is
+  // reported. The guard keeps the pointers sane should that ever fail.
+  wire fdi_rx_push;
+  wire [CNT_W-1:0] fdi_rx_push_n;
+  wire [CNT_W-1:0] fdi_rx_count_next;
+  wire [OFFER_W-1:0] fdi_rx_offer_free;
+  wire fdi_rx_room_one_next;
+  wire fdi_rx_room_two_next;
+
+  genvar blocks;
+  generate
+    if (WIDE != 0) begin : g_count_wide
+      // The next offer and room are computed for every block count that a
+      // group can add, with and without a transfer, and picked by the
+      // group's count and the transfer last, which keeps the adders off the
+      // paths from rxq_lanes and fdi_lp_ready. Room reported for a group
+      // means that a whole group fits by the write, so the guard compares
+      // the count alone.
+      localparam [31:0] FIT_WORD = QUEUE - GROUP;
+      localparam [31:0] ONE_WORD = QUEUE - ONE_GROUP;
+      localparam [31:0] TWO_WORD = QUEUE - TWO_GROUPS;
+      localparam [CNT_W-1:0] FIT_LIMIT = FIT_WORD[CNT_W-1:0];
+      localparam [CNT_W-1:0] ONE_LIMIT = ONE_WORD[CNT_W-1:0];
+      localparam [CNT_W-1:0] TWO_LIMIT = TWO_WORD[CNT_W-1:0];
+
+      wire [CNT_W-1:0] fdi_rx_after_read = fdi_rx_count -
+          {{(CNT_W - OFFER_W) {1'b0}}, fdi_rx_offer};
+      wire [GROUP:0] fdi_rx_one_stay;
+      wire [GROUP:0] fdi_rx_one_read;
+      wire [GROUP:0] fdi_rx_two_stay;
+      wire [GROUP:0] fdi_rx_two_read;
+      wire [OFFER_W-1:0] fdi_rx_offer_stay[0:GROUP];
+      wire [OFFER_W-1:0] fdi_rx_offer_read[0:GROUP];
+
+      for (blocks = 0; blocks <= GROUP; blocks = blocks + 1) begin : g_by_blocks
+        localparam [CNT_W-1:0] BLOCKS = blocks;
+        wire [CNT_W-1:0] fdi_rx_sum_stay = fdi_rx_count + BLOCKS;
+        wire [CNT_W-1:0] fdi_rx_sum_read = fdi_rx_after_read + BLOCKS;
+        assign fdi_rx_one_stay[blocks] = (fdi_rx_sum_stay <= ONE_LIMIT);
+        assign fdi_rx_one_read[blocks] = (fdi_rx_sum_read <= ONE_LIMIT);
+        assign fdi_rx_two_stay[blocks] = (fdi_rx_sum_stay <= TWO_LIMIT);
+        assign fdi_rx_two_read[blocks] = (fdi_rx_sum_read <= TWO_LIMIT);
+        assign fdi_rx_offer_stay[blocks] = (fdi_rx_sum_stay >= BEAT_CNT) ? BEAT_OFFER :
+            fdi_rx_sum_stay[OFFER_W-1:0];
+        assign fdi_rx_offer_read[blocks] = (fdi_rx_sum_read >= BEAT_CNT) ? BEAT_OFFER :
+            fdi_rx_sum_read[OFFER_W-1:0];
+      end
+
+      (* unused *)wire fdi_rx_pop_unused = fdi_rx_pop_n[CNT_W-1];
+      wire fdi_rx_fits = (fdi_rx_count <= FIT_LIMIT);
+      assign fdi_rx_push = rxq_wr & fdi_rx_fits;
+      assign fdi_rx_push_n = fdi_rx_push ? {{(CNT_W - OFFER_W) {1'b0}}, fdi_rx_wr_blocks} :
+          {CNT_W{1'b0}};
+
+      wire [OFFER_W-1:0] fdi_rx_added = fdi_rx_push ? fdi_rx_wr_blocks : {OFFER_W{1'b0}};
+      assign fdi_rx_count_next = (fdi_rx_read ? fdi_rx_after_read : fdi_rx_count) + fdi_rx_push_n;
+      assign fdi_rx_offer_free = fdi_rx_read ? fdi_rx_offer_read[fdi_rx_added] :
+          fdi_rx_offer_stay[fdi_rx_added];
+      assign fdi_rx_room_one_next = fdi_rx_read ? fdi_rx_one_read[fdi_rx_added] :
+          fdi_rx_one_stay[fdi_rx_added];
+      assign fdi_rx_room_two_next = fdi_rx_read ? fdi_rx_two_read[fdi_rx_added] :
+          fdi_rx_two_stay[fdi_rx_added];
+    end else begin : g_count_narrow
+      wire fdi_rx_fits = ({1'b0, fdi_rx_count} + {{(CNT_W + 1 - OFFER_W) {1'b0}}, fdi_rx_wr_blocks})
+          <= {1'b0, QUEUE_CNT};
+      assign fdi_rx_push = rxq_wr & fdi_rx_fits;
+      assign fdi_rx_push_n = fdi_rx_push ? {{(CNT_W - OFFER_W) {1'b0}}, fdi_rx_wr_blocks} :
+          {CNT_W{1'b0}};
+      assign fdi_rx_count_next = fdi_rx_count + fdi_rx_push_n - fdi_rx_pop_n;
+      assign fdi_rx_offer_free = (fdi_rx_count_next >= BEAT_CNT) ? BEAT_OFFER :
+          fdi_rx_count_next[OFFER_W-1:0];
+      assign fdi_rx_room_one_next = (QUEUE_CNT - fdi_rx_count_next) >= ONE_GROUP_CNT;
+      assign fdi_rx_room_two_next = (QUEUE_CNT - fdi_rx_count_next) >= TWO_GROUPS_CNT;
+    end
+  endgenerate
+
+  wire [OFFER_W-1:0] fdi_rx_offer_next = fdi_rx_hold ? fdi_rx_offer : fdi_rx_offer_free;
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -166,8 +248,8 @@ module bkd_fdi_rxq (
       fdi_rx_count    <= fdi_rx_count_next;
       fdi_rx_offer    <= fdi_rx_offer_next;
       fdi_rx_valid    <= (fdi_rx_offer_next != {OFFER_W{1'b0}});
-      fdi_rx_room_one <= (QUEUE_CNT - fdi_rx_count_next) >= ONE_GROUP_CNT;
-      fdi_rx_room_two <= (QUEUE_CNT - fdi_rx_count_next) >= TWO_GROUPS_CNT;
+      fdi_rx_room_one <= fdi_rx_room_one_next;
+      fdi_rx_room_two <= fdi_rx_room_two_next;
     end
   end
 
@@ -190,9 +272,48 @@ module bkd_fdi_rxq (
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       localparam [BANK_W-1:0] BANK = bank;
-      wire [BANK_W-1:0] fdi_rx_rank = BANK - fdi_rx_wr_ptr[BANK_W-1:0];
-      wire [BANK_W-1:0] fdi_rx_src = nth_lane(rxq_lanes, fdi_rx_rank);
-      wire              fdi_rx_wr_here = fdi_rx_push & ({1'b0, fdi_rx_rank} < fdi_rx_wr_blocks);
+      wire [        BANK_W-1:0] fdi_rx_rank = BANK - fdi_rx_wr_ptr[BANK_W-1:0];
+      wire [BKD_BLOCK_BITS-1:0] fdi_rx_wr_data;
+      wire [               1:0] fdi_rx_wr_pid;
+      wire                      fdi_rx_wr_here;
+
+      if (WIDE != 0) begin : g_pick_wide
+        // The source lane is picked one-hot, each lane comparing the marked
+        // lanes below it with the bank's rank, and the bank is written when
+        // one lane matches
+        wire [GROUP-1:0] fdi_rx_hit;
+        genvar source;
+
+        for (source = 0; source < GROUP; source = source + 1) begin : g_source
+          assign fdi_rx_hit[source] = rxq_lanes[source] & (lanes_below(
+              rxq_lanes, source
+          ) == fdi_rx_rank);
+        end
+
+        reg     [BKD_BLOCK_BITS-1:0] fdi_rx_pick;
+        reg     [               1:0] fdi_rx_pick_pid;
+        integer                      pick_lane;
+
+        always @(*) begin
+          fdi_rx_pick     = {BKD_BLOCK_BITS{1'b0}};
+          fdi_rx_pick_pid = 2'b00;
+          for (pick_lane = 0; pick_lane < GROUP; pick_lane = pick_lane + 1) begin
+            fdi_rx_pick = fdi_rx_pick | ({BKD_BLOCK_BITS{fdi_rx_hit[pick_lane]}} &
+                rxq_data[pick_lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS]);
+            fdi_rx_pick_pid = fdi_rx_pick_pid |
+                ({2{fdi_rx_hit[pick_lane]}} & rxq_protid[2*pick_lane+:2]);
+          end
+        end
+
+        assign fdi_rx_wr_here = fdi_rx_push & (|fdi_rx_hit);
+        assign fdi_rx_wr_data = fdi_rx_pick;
+        assign fdi_rx_wr_pid  = fdi_rx_pick_pid;
+      end else begin : g_pick_narrow
+        wire [BANK_W-1:0] fdi_rx_src = nth_lane(rxq_lanes, fdi_rx_rank);
+        assign fdi_rx_wr_here = fdi_rx_push & ({1'b0, fdi_rx_rank} < fdi_rx_wr_blocks);
+        assign fdi_rx_wr_data = rxq_data[{fdi_rx_src, 9'd0}+:BKD_BLOCK_BITS];
+        assign fdi_rx_wr_pid  = rxq_protid[{fdi_rx_src, 1'b0}+:2];
+      end
       wire [BANK_W-1:0] fdi_rx_rd_rank = BANK - fdi_rx_rd_next[BANK_W-1:0];
       wire [ ROW_W-1:0] fdi_rx_wr_row;
       wire [ ROW_W-1:0] fdi_rx_rd_row_next;
@@ -221,8 +342,8 @@ module bkd_fdi_rxq (
 
       always @(posedge lclk) begin
         if (fdi_rx_wr_here) begin
-          fdi_rx_store[fdi_rx_wr_row]     <= rxq_data[{fdi_rx_src, 9'd0}+:BKD_BLOCK_BITS];
-          fdi_rx_store_pid[fdi_rx_wr_row] <= rxq_protid[{fdi_rx_src, 1'b0}+:2];
+          fdi_rx_store[fdi_rx_wr_row]     <= fdi_rx_wr_data;
+          fdi_rx_store_pid[fdi_rx_wr_row] <= fdi_rx_wr_pid;
         end
       end
 

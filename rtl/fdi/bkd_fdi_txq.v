@@ -115,21 +115,16 @@ module bkd_fdi_txq (
     end
   endfunction
 
-  // Slot of the n-th kept flit of a transfer
-  function [IDX_W-1:0] nth_slot;
-    input [SLOTS-1:0] mask;
-    input [IDX_W-1:0] rank;
-    integer             slot_index;
-    reg     [IDX_W-1:0] seen;
+  // Number of set bits of a mask below a position
+  function [IDX_W-1:0] kept_below;
+    input [S-1:0] mask;
+    input integer position;
+    integer bit_index;
     begin
-      nth_slot = {IDX_W{1'b0}};
-      seen     = {IDX_W{1'b0}};
-      for (slot_index = 0; slot_index < SLOTS; slot_index = slot_index + 1) begin
-        if (mask[slot_index]) begin
-          if (seen == rank) begin
-            nth_slot = slot_index[IDX_W-1:0];
-          end
-          seen = seen + 1'b1;
+      kept_below = {IDX_W{1'b0}};
+      for (bit_index = 0; bit_index < S; bit_index = bit_index + 1) begin
+        if (bit_index < position) begin
+          kept_below = kept_below + {{(IDX_W - 1) {1'b0}}, mask[bit_index]};
         end
       end
     end
@@ -446,21 +441,55 @@ module bkd_fdi_txq (
       localparam [IDX_W-1:0] CLASS = lane;
       localparam [IDX_W-1:0] CLASS_MASK = BEAT_STEP - 1'b1;
       wire [IDX_W-1:0] fdi_tx_rank = (CLASS - fdi_tx_wr_idx) & CLASS_MASK;
-      wire [IDX_W-1:0] fdi_tx_src;
       if (WIDE != 0) begin : g_src_wide
+        // The source lane is picked one-hot, each lane comparing the kept
+        // lanes or slots below it with the rank, so no lane index is encoded
+        // and decoded again on the way from the identifiers to the data.
         localparam [IDX_W-1:0] SLOT_MASK = FLIT_BLOCKS[IDX_W-1:0] - 1'b1;
         wire [IDX_W-1:0] fdi_tx_slot_rank = fdi_tx_rank >> SLOT_SHIFT;
-        wire [IDX_W-1:0] fdi_tx_slot_src = nth_slot(fdi_tx_slot_keep, fdi_tx_slot_rank);
-        wire [IDX_W-1:0] fdi_tx_slot_lane = (fdi_tx_slot_src << SLOT_SHIFT) |
-            (fdi_tx_rank & SLOT_MASK);
-        assign fdi_tx_src = fdi_tx_fmt_lane ? nth_lane(
-            fdi_tx_lane_keep, fdi_tx_rank
-        ) : fdi_tx_fmt_flit ? fdi_tx_slot_lane : CLASS;
+        wire [IDX_W-1:0] fdi_tx_block_rank = fdi_tx_rank & SLOT_MASK;
+        wire [    S-1:0] fdi_tx_slot_wide = {{(S - SLOTS) {1'b0}}, fdi_tx_slot_keep};
+        wire [    S-1:0] fdi_tx_hit;
+        genvar source;
+
+        for (source = 0; source < S; source = source + 1) begin : g_source
+          localparam integer SOURCE_SLOT = source / BKD_FLIT_BLOCKS;
+          localparam [31:0] SOURCE_WORD = source % BKD_FLIT_BLOCKS;
+          localparam [IDX_W-1:0] SOURCE_BLOCK = SOURCE_WORD[IDX_W-1:0];
+          wire fdi_tx_lane_hit = fdi_tx_lane_keep[source] & (kept_below(
+              fdi_tx_lane_keep, source
+          ) == fdi_tx_rank);
+          wire fdi_tx_slot_hit = fdi_tx_slot_keep[SOURCE_SLOT] & (kept_below(
+              fdi_tx_slot_wide, SOURCE_SLOT
+          ) == fdi_tx_slot_rank) & (SOURCE_BLOCK == fdi_tx_block_rank);
+          assign fdi_tx_hit[source] = fdi_tx_fmt_lane ? fdi_tx_lane_hit :
+              fdi_tx_fmt_flit ? fdi_tx_slot_hit : (source == lane);
+        end
+
+        reg     [BKD_BLOCK_BITS-1:0] fdi_tx_pick;
+        reg     [               1:0] fdi_tx_pick_pid;
+        integer                      pick_lane;
+
+        always @(*) begin
+          fdi_tx_pick     = {BKD_BLOCK_BITS{1'b0}};
+          fdi_tx_pick_pid = 2'b00;
+          for (pick_lane = 0; pick_lane < S; pick_lane = pick_lane + 1) begin
+            fdi_tx_pick = fdi_tx_pick | ({BKD_BLOCK_BITS{fdi_tx_hit[pick_lane]}} &
+                fdi_lp_data[pick_lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS]);
+            fdi_tx_pick_pid = fdi_tx_pick_pid |
+                ({2{fdi_tx_hit[pick_lane]}} & fdi_tx_pid_source[2*pick_lane+:2]);
+          end
+        end
+
+        assign fdi_tx_class_data[lane] = fdi_tx_pick;
+        assign fdi_tx_class_pid[lane]  = fdi_tx_pick_pid;
       end else begin : g_src_narrow
-        assign fdi_tx_src = fdi_tx_fmt_lane ? nth_lane(fdi_tx_lane_keep, fdi_tx_rank) : CLASS;
+        wire [IDX_W-1:0] fdi_tx_src = fdi_tx_fmt_lane ? nth_lane(
+            fdi_tx_lane_keep, fdi_tx_rank
+        ) : CLASS;
+        assign fdi_tx_class_data[lane] = block_at(fdi_lp_data, fdi_tx_src);
+        assign fdi_tx_class_pid[lane]  = pid_at(fdi_tx_pid_source, fdi_tx_src);
       end
-      assign fdi_tx_class_data[lane] = block_at(fdi_lp_data, fdi_tx_src);
-      assign fdi_tx_class_pid[lane]  = pid_at(fdi_tx_pid_source, fdi_tx_src);
     end
   endgenerate
 
