@@ -8,6 +8,7 @@ rtl/common/fakeram7_64x256.v
 rtl/fdi/bkd_fdi_txq.v
 rtl/fdi/bkd_fdi_rxq.v
 rtl/fdi/bkd_fdi.v
+rtl/arb/bkd_arb_walk.v
 rtl/arb/bkd_arb_lanes.v
 rtl/arb/bkd_arb.v
 rtl/txfmt/bkd_txfmt_lane.v
@@ -18,6 +19,7 @@ rtl/parity/bkd_parity_win.v
 rtl/parity/bkd_parity.v
 rtl/rxunpack/bkd_rxunpack_grid.v
 rtl/rxunpack/bkd_rxunpack_f2.v
+rtl/rxunpack/bkd_rxunpack_crc.v
 rtl/rxunpack/bkd_rxunpack.v
 rtl/rxseq/bkd_rxseq_lane.v
 rtl/rxseq/bkd_rxseq_decide.v

@@ -60,7 +60,9 @@ module bkd_adapter (
   localparam integer S = RDI_BYTES / 64;
   localparam integer W = RDI_BYTES * 8;
   localparam integer BEAT_BITS = S * BKD_BLOCK_BITS;
-  localparam integer RXQ_LANES = (S > BKD_GROUP_LANES) ? S : BKD_GROUP_LANES;
+
+  // Receive group: four lanes, or eight at S = 8
+  localparam integer GROUP_LANES = (S > BKD_GROUP_LANES) ? S : BKD_GROUP_LANES;
 
   // ==========================================================================
   // Ports
@@ -151,7 +153,7 @@ module bkd_adapter (
   wire                                 csr_sw_retrain;
   wire [                          3:0] csr_replay_limit;
   wire [                          3:0] csr_retrain_limit;
-  wire [                          3:0] csr_flit_time;
+  wire [                          4:0] csr_flit_time;
 
   // Link state
   wire [                          3:0] lsm_rdi_sts;
@@ -237,7 +239,7 @@ module bkd_adapter (
   wire [                   STACKS-1:0] rtx_stack_pend;
   wire                                 rtx_ce_replay;
   wire                                 rtx_ue_retrain_limit;
-  wire [                          2:0] rtx_nak_rx_cnt;
+  wire [                          3:0] rtx_nak_rx_cnt;
 
   // Formatter stage
   wire                                 txf_valid_f1;
@@ -250,14 +252,14 @@ module bkd_adapter (
   wire [                         15:0] txf_pds_hdr_f1;
   wire [                        S-1:0] txf_hs_f1;
   wire                                 txf_ack_sent;
-  wire [                          2:0] txf_nak_sent_cnt;
+  wire [                          3:0] txf_nak_sent_cnt;
 
   // Packer
-  wire [                          2:0] txp_credit;
+  wire [          (S > 4 ? 4 : 3)-1:0] txp_credit;
   wire                                 txp_need_fill;
   wire                                 txp_paused;
   wire                                 txp_pause_req;
-  wire [                          4:0] txp_level;
+  wire [          (S > 4 ? 6 : 5)-1:0] txp_level;
   wire                                 txp_load;
   wire [                BEAT_BITS-1:0] txp_next_data;
   wire [                        S-1:0] txp_hs_p1;
@@ -273,25 +275,25 @@ module bkd_adapter (
   wire                                 rxu_beat_valid_u0;
   wire [                        W-1:0] rxu_beat_data_u0;
   wire                                 rxu_valid_u3;
-  wire [          BKD_GROUP_LANES-1:0] rxu_lanes_u3;
-  wire [           BKD_GROUP_BITS-1:0] rxu_data_u3;
-  wire [       16*BKD_GROUP_LANES-1:0] rxu_hdr_u3;
-  wire [          BKD_GROUP_LANES-1:0] rxu_crc_ok_u3;
+  wire [                GROUP_LANES-1:0] rxu_lanes_u3;
+  wire [ GROUP_LANES*BKD_BLOCK_BITS-1:0] rxu_data_u3;
+  wire [             16*GROUP_LANES-1:0] rxu_hdr_u3;
+  wire [                GROUP_LANES-1:0] rxu_crc_ok_u3;
   wire                                 rxu_resync_u3;
-  wire [          BKD_GROUP_LANES-1:0] rxu_pds_u3;
+  wire [                GROUP_LANES-1:0] rxu_pds_u3;
   wire                                 rxu_ue_realign;
   wire [                         15:0] rxu_ue_hdr_u3;
 
   wire [                          7:0] rxs_expect_seq;
   wire [                   STACKS-1:0] rxq_wr;
-  wire [         STACKS*RXQ_LANES-1:0] rxq_lanes;
-  wire [ RXQ_LANES*BKD_BLOCK_BITS-1:0] rxq_data;
-  wire [              2*RXQ_LANES-1:0] rxq_protid;
+  wire [         STACKS*GROUP_LANES-1:0] rxq_lanes;
+  wire [ GROUP_LANES*BKD_BLOCK_BITS-1:0] rxq_data;
+  wire [              2*GROUP_LANES-1:0] rxq_protid;
   wire [                   STACKS-1:0] rxq_room;
   wire                                 rxs_ack_valid;
   wire                                 rxs_ack_nak;
   wire [                          7:0] rxs_ack_seq;
-  wire [                          2:0] rxs_nak_cnt;
+  wire [                          3:0] rxs_nak_cnt;
   wire                                 rxs_ack_pend;
   wire                                 rxs_nak_sched;
   wire                                 rxs_nak_only;
@@ -301,14 +303,14 @@ module bkd_adapter (
   wire                                 rxs_ce_overflow;
   wire                                 rxs_ue_overflow;
   wire [                         15:0] rxs_err_hdr;
-  wire [                          2:0] rxs_crc_cnt;
+  wire [                          3:0] rxs_crc_cnt;
 
   // Error collection
   wire [                 BKD_UE_W-1:0] ue_event;
   wire [                         15:0] ue_hdr;
   wire [                 BKD_CE_W-1:0] ce_event;
   wire [BKD_CNT_NUM*BKD_CNT_INC_W-1:0] cnt_inc;
-  wire [                          2:0] par_err_count;
+  wire [                          3:0] par_err_count;
 
   // ==========================================================================
   // Reset
@@ -359,7 +361,7 @@ module bkd_adapter (
           .txq_protid        (txq_protid[stack*2*S+:2*S]),
           .txq_pop           (txq_pop[stack*4+:4]),
           .rxq_wr            (rxq_wr[stack]),
-          .rxq_lanes         (rxq_lanes[stack*RXQ_LANES+:RXQ_LANES]),
+          .rxq_lanes         (rxq_lanes[stack*GROUP_LANES+:GROUP_LANES]),
           .rxq_data          (rxq_data),
           .rxq_protid        (rxq_protid),
           .rxq_room          (rxq_room[stack]),
@@ -611,7 +613,8 @@ module bkd_adapter (
   );
 
   bkd_rxseq #(
-      .STACKS(STACKS)
+      .STACKS   (STACKS),
+      .RDI_BYTES(RDI_BYTES)
   ) u_rxseq (
       .lclk           (lclk),
       .rst_n          (rst_n),
@@ -783,18 +786,24 @@ module bkd_adapter (
   assign ce_event[BKD_CE_PARITY_NAK] = pex_ce_parity_nak;
   assign ce_event[BKD_CE_SB_UNEXP] = pex_ce_sb_unexp || lsm_ce_sb_unexp;
 
+  // Up to four modules, so the count takes three bits of the four
   bkd_popcount #(
       .WIDTH(MODULES)
   ) u_par_err_count (
       .bits (par_err_module),
-      .count(par_err_count)
+      .count(par_err_count[2:0])
   );
 
+  assign par_err_count[3] = 1'b0;
+
+  // The increment width of the counters reads the count to bit 2 or bit 3
+  (* unused *) wire par_err_count_unused = par_err_count[3];
+
   assign cnt_inc[BKD_CNT_REPLAY*BKD_CNT_INC_W+:BKD_CNT_INC_W] = {3'b000, rtx_ce_replay};
-  assign cnt_inc[BKD_CNT_NAK_TX*BKD_CNT_INC_W+:BKD_CNT_INC_W] = {1'b0, txf_nak_sent_cnt};
-  assign cnt_inc[BKD_CNT_NAK_RX*BKD_CNT_INC_W+:BKD_CNT_INC_W] = {1'b0, rtx_nak_rx_cnt};
-  assign cnt_inc[BKD_CNT_CRC*BKD_CNT_INC_W+:BKD_CNT_INC_W]    = {1'b0, rxs_crc_cnt};
-  assign cnt_inc[BKD_CNT_PARITY*BKD_CNT_INC_W+:BKD_CNT_INC_W] = {1'b0, par_err_count};
+  assign cnt_inc[BKD_CNT_NAK_TX*BKD_CNT_INC_W+:BKD_CNT_INC_W] = txf_nak_sent_cnt;
+  assign cnt_inc[BKD_CNT_NAK_RX*BKD_CNT_INC_W+:BKD_CNT_INC_W] = rtx_nak_rx_cnt;
+  assign cnt_inc[BKD_CNT_CRC*BKD_CNT_INC_W+:BKD_CNT_INC_W]    = rxs_crc_cnt;
+  assign cnt_inc[BKD_CNT_PARITY*BKD_CNT_INC_W+:BKD_CNT_INC_W] = par_err_count[BKD_CNT_INC_W-1:0];
 
   // ==========================================================================
   // Registers

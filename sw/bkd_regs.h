@@ -83,15 +83,15 @@
 #define BKD_RETRY_CTRL_RETRAIN_LIMIT_SHIFT  8u
 #define BKD_RETRY_CTRL_RETRAIN_LIMIT_MASK   0x00000F00u
 #define BKD_RETRY_CTRL_FLIT_TIME_SHIFT      16u
-#define BKD_RETRY_CTRL_FLIT_TIME_MASK       0x000F0000u
-#define BKD_RETRY_CTRL_RW_MASK              0x000F0F0Fu
+#define BKD_RETRY_CTRL_FLIT_TIME_MASK       0x001F0000u
+#define BKD_RETRY_CTRL_RW_MASK              0x001F0F0Fu
 #define BKD_RETRY_CTRL_REPLAY_LIMIT_RESET   4u
 #define BKD_RETRY_CTRL_RETRAIN_LIMIT_RESET  2u
 #define BKD_RETRY_CTRL_RESET_BASE           0x00000204u
 
-/* Reset value for a build of rdi_bytes (64, 128 or 256) */
+/* Reset value for a build of rdi_bytes (64, 128, 256 or 512) */
 #define BKD_RETRY_CTRL_RESET(rdi_bytes) \
-  (BKD_RETRY_CTRL_RESET_BASE | ((256u / (unsigned)(rdi_bytes)) << 16))
+  (BKD_RETRY_CTRL_RESET_BASE | ((512u / (unsigned)(rdi_bytes)) << 16))
 
 /* --------------------------------------------------------------------------
  * STATUS (RO)

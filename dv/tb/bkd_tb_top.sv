@@ -806,11 +806,13 @@ module bkd_tb_top #(
       if (side_mask[0]) begin
         source[0][s].limit         = count;
         source[0][s].valid_percent = valid_percent;
+        source[0][s].pair_percent  = valid_percent;
         source[0][s].enable        = 1'b1;
       end
       if (side_mask[1]) begin
         source[1][s].limit         = count;
         source[1][s].valid_percent = valid_percent;
+        source[1][s].pair_percent  = valid_percent;
         source[1][s].enable        = 1'b1;
       end
     end
@@ -913,8 +915,19 @@ module bkd_tb_top #(
   // ==========================================================================
   // Helpers of the review and corner tests
   // ==========================================================================
-  function automatic int flit_lclk();
-    return 256 / RDI_BYTES;
+  // A flit time is 512/RDI_BYTES half-lclk, half an lclk at 512 bytes.
+  // flit_cycles gives n flit times in lclk, rounded up.
+  function automatic int flit_half();
+    return 512 / RDI_BYTES;
+  endfunction
+
+  function automatic int flit_cycles(int n);
+    return (n * flit_half() + 1) / 2;
+  endfunction
+
+  // The longest whole number of lclk within n flit times, for stalls
+  function automatic int flit_cycles_within(int n);
+    return (n * flit_half()) / 2;
   endfunction
 
   function automatic int window_full();
@@ -1064,6 +1077,7 @@ module bkd_tb_top #(
   `include "bkd_tb_tests_f2random.svh"
   `include "bkd_tb_tests_session.svh"
   `include "bkd_tb_tests_partner.svh"
+  `include "bkd_tb_tests_wide.svh"
 
   // ==========================================================================
   // Sequence
@@ -1082,7 +1096,7 @@ module bkd_tb_top #(
     void'($value$plusargs("HALF_B=%d", half_mask[1]));
     if (expect_format < FMT_STD_END || expect_format > FMT_LAT_FULL)
       finish_test(1'b0, $sformatf("+FORMAT=%0d: only 3 to 6 are set up", expect_format));
-    setup(RETRY_DEPTH, 256 / RDI_BYTES);
+    setup(RETRY_DEPTH, 512 / RDI_BYTES);
     if ($value$plusargs("LAT=%d", latency)) begin
       g_link[0].u_channel.latency = latency;
       g_link[1].u_channel.latency = latency;
@@ -1175,6 +1189,7 @@ module bkd_tb_top #(
         if (!found_test) run_tests_f2random(test_name, found_test);
         if (!found_test) run_tests_session(test_name, found_test);
         if (!found_test) run_tests_partner(test_name, found_test);
+        if (!found_test) run_tests_wide(test_name, found_test);
         if (!found_test) finish_test(1'b0, {"unknown test ", test_name});
       end
     endcase
