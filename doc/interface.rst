@@ -1499,10 +1499,10 @@ At 512 bytes the FIFO holds 64 blocks, 16 flits of 256 bytes or 64 Format 2 flit
 holds up to eight blocks: two 256-byte flits or eight Format 2 flits. The FIFO reports room while
 eight more blocks fit beside the group on its way, which is again counted as eight blocks. A flit
 time is half an lclk and the FDI delivers a whole group per transfer, so the derivation runs in
-lclk with g blocks arriving per lclk. With a write on its way in every lclk, a
-group is let in while the FIFO holds at most 64 - 16 = 48 blocks. From normal flow the FIFO holds
-one group when a stall of M lclk begins, and after the stall one transfer a lclk takes what one
-lclk brings, so the count stays at (M + 1)g. The stall is lossless while (M + 1)g is at most 48.
+lclk with g blocks arriving per lclk. With a write on its way in every lclk, a group is let in
+while the FIFO holds at most 64 - 16 = 48 blocks. From normal flow the FIFO holds one group when a
+stall of M lclk begins, and after the stall one transfer a lclk takes what one lclk brings, so the
+count stays at (M + 1)g. The stall is lossless while (M + 1)g is at most 48.
 The resulting bounds are listed below, in lclk and in flit times.
 
 ==================  ===========  ===========  ===========  ================================
