@@ -384,7 +384,9 @@ module bkd_arb_lanes (
     end
   endgenerate
 
-  wire lane_short = (SLOTS == 0) & lane_low;
+  // A 512-byte slot beat always fills its credit with NOP slots, because the
+  // packer keeps 256-byte flits on the beat grid only with whole beats
+  wire lane_short = (SLOTS == 0) ? lane_low : 1'b1;
 
   // --------------------------------------------------------------------------
   // Mode of the beat
