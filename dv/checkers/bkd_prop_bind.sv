@@ -70,7 +70,7 @@ bind bkd_adapter bkd_prop_replay #(
     .txf_valid_f1     (txf_valid_f1),
     .txf_restart_f1   (txf_restart_f1),
     .txf_data_f1      (txf_data_f1),
-    .txp_level        (txp_level),
+    .txp_count        (u_txpack.u_f2.f2_count_q),
     .txp_restart_close(u_txpack.u_f2.f2_restart_close),
     .txp_taken        (u_txpack.u_f2.f2_taken),
     .txp_load         (txp_load),

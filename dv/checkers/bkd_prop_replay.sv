@@ -4,7 +4,9 @@
 
 module bkd_prop_replay #(
     parameter int RDI_BYTES = 256,
-    parameter int S         = RDI_BYTES / 64
+    parameter int S         = RDI_BYTES / 64,
+    parameter int COUNT_W   = (S > 4) ? 6 : 5,
+    parameter int TAKEN_W   = (S > 4) ? 4 : 3
 ) (
     input logic             lclk,
     input logic             rst_n,
@@ -32,20 +34,28 @@ module bkd_prop_replay #(
     input logic             txf_valid_f1,
     input logic             txf_restart_f1,
     input logic [S*544-1:0] txf_data_f1,
-    input logic [      4:0] txp_level,
+    input logic [COUNT_W-1:0] txp_count,
     input logic             txp_restart_close,
-    input logic [      2:0] txp_taken,
+    input logic [TAKEN_W-1:0] txp_taken,
     input logic             txp_load,
     input logic [S*512-1:0] txp_next_data
 );
 
-  localparam int F = 4 / S;
+  localparam int F = (S > 4) ? 1 : 4 / S;
+
+  // Bound to the a1 register in the 256-byte formats, counted from the
+  // Ack/Nak register. At 512 bytes no flit spans beats, and the bound allows
+  // one lclk beyond the 3 lclk of the path, with 1 lclk for a throttle wait.
+  localparam int A1_BOUND = (S > 4) ? 4 : 2 * F + 1;
 
   // Format 2 bound to the RDI output register, counted from the Ack/Nak
-  // register: 5 lclk of pipeline, the residue drain, the PDS fill and one beat
+  // register: the pipeline (one more packer stage at 512 bytes), the residue
+  // drain, the PDS fill and one beat
+  localparam int F2_PIPE = (S > 4) ? 6 : 5;
   localparam int F2_DRAIN = (5 * S + 4 + S - 1) / S;
   localparam int F2_FILL = (6 + S - 1) / S;
-  localparam int F2_BOUND = 5 + F2_DRAIN + F2_FILL + 1;
+  localparam int F2_BOUND = F2_PIPE + F2_DRAIN + F2_FILL + 1;
+
 
   localparam logic [1:0] KIND_REPLAY = 2'b10;
 
@@ -107,7 +117,7 @@ module bkd_prop_replay #(
   end
 
   assign track_now    = marked_q || track_q;
-  assign ahead_now    = marked_q ? 6'(txp_level) + 6'(txp_restart_close) + 6'(lane_q) : ahead_q;
+  assign ahead_now    = marked_q ? 6'(txp_count) + 6'(txp_restart_close) + 6'(lane_q) : ahead_q;
   assign loaded       = track_now && (6'(txp_taken) > ahead_now);
   assign expect_block = marked_q ? txf_data_f1[512*lane_q+:512] : block_q;
 
@@ -154,7 +164,7 @@ module bkd_prop_replay #(
 
   assign parity_wait   = cfg_par_tx ? (int'(cfg_par_n) + S - 1) / S : 0;
   assign throttle_wait = (cfg_throttle != 2'b00) ? F : 0;
-  assign bound         = 2 * F + 1 + parity_wait + throttle_wait;
+  assign bound         = A1_BOUND + parity_wait + throttle_wait;
 
   always_ff @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
