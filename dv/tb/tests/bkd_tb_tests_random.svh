@@ -154,6 +154,7 @@ task automatic test_random();
   int            valid_percent;
   int            ready_percent;
   int            latency;
+  int            flits_max;
   if (PARTNER == 1 && bkd_range(random_holdback_stream, 99, 0) < 30)
     random_holdback(bkd_range(random_holdback_stream, 1, 0), bkd_range(
                     random_holdback_stream, 2000, 50));
@@ -162,6 +163,7 @@ task automatic test_random();
 
   // Draws
   flits = bkd_range(random_settings_stream, 4000, 800);
+  if ($value$plusargs("FLITS_MAX=%d", flits_max) && flits > flits_max) flits = flits_max;
   valid_percent = bkd_range(random_settings_stream, 100, 30);
   ready_percent = bkd_range(random_settings_stream, 100, 50);
   random_trdy = (bkd_range(random_settings_stream, 99, 0) < 50) ?
