@@ -1258,6 +1258,20 @@ random tasks of section 3.10 at 512 bytes with fixed seeds. Their builds and see
 with Python's random module, as their comment in ``dv/tests.list`` states. ``make sweep`` draws its
 width from 64, 128 and 256 bytes only (scripts/sweep.py).
 
+Every 512-byte line was first run with both sides as partner models (PARTNER = 2), which checks the
+testbench at 512 bytes. All pass there except those that need what the partner model leaves out
+(parity errors and their counters, UE logs, Format 1, the register map, receive overflow), and the
+same tests fail in the same way at 256 bytes with PARTNER = 2. Against the RTL of the integration
+merge, 81 of the 91 lines ran in one ``make test TAGS=w512 JOBS=2`` in a scratch copy with a widened
+replay-start checker (section 7), and the ten rf2 and corner_parity_cut_f2, pex, lsm and reset lines
+at its end did not run before the run was stopped for time. The lines that fail are marked known in
+``dv/tests.list`` with their cause. They fall into five cases: the replay-start checker's bounds at
+S = 8, unmarked Ack NOPs sent on an idle link, a pause inside a flit after a parity group with N
+below S, the Format 2 share with retry, and the full-buffer check at depth 33 and with the partner
+model, the last undecided or the testbench's own. The 512-byte lines took about 3,500 CPU seconds in
+that run, well above the minute that was aimed at, and were shortened afterwards without a rerun.
+
+
 4. Unit tests
 =============
 
@@ -1467,6 +1481,41 @@ goodput with errors         85% or more   47 lclk channel latency each way (a 10
 Format 2 at a 100-lclk round trip is limited by the 254-number window to about 2.5 flits per lclk,
 so its goodput is near 79% by calculation. f2_goodput_dual measures and reports it under the same
 conditions, and its miss is a known issue with that reason.
+
+The 512-byte build is measured on the wide build (STACKS 2, 512 bytes, MODULES 1, RETRY_DEPTH 192,
+LCLK_KHZ 500000) under the same methods, and the mission's targets remain those of the 256-byte dual
+build. The go-back-N calculation of the goodput rows takes the smallest of twice the round trip in
+lclk, RETRY_DEPTH and 254 as the flits in flight W, each of which a corrupted flit sends again, so
+the goodput is 1/(1 + W/1000), 83.9% at W = 192. The tests pass at 95% of that figure, which is the
+testbench's own margin. The Format 2 window row takes the share that 254 flits allow over the mean
+Ack round trip measured, at most 93%, and passes at 90% of it. The figures below come from one run
+of ``make test TAGS=w512 JOBS=2`` on the tree of the integration merge (commit 081af3a) in a scratch
+copy whose replay-start checker (bkd_prop_replay.sv) had its bounds widened for S = 8, because that
+checker still takes the bounds of 64 to 256 bytes (section 3.13). The goodput lines ran there with
+32,000 flits a stack and now run with 24,000.
+
+==========================  ===============================================  ==========================
+Test                        Measured                                         Outcome
+==========================  ===============================================  ==========================
+tb_saturated_wide           100.00% payload share both ways, no parity       pass (99%)
+c_parity_eff_f3_wide,       99.90% both ways with parity N = 1               share met, but the stream
+c_parity_eff_f6_wide                                                         paused inside a flit
+                                                                             (known)
+f2_efficiency_noretry_wide  94.02% both ways, Format 2, retry off            pass (93%)
+f2_efficiency_window_wide   75.55% both ways, Format 2 with retry, 139 PDS,  known miss: the window
+                            mean Ack round trip 26.5 lclk, window 254 flits  allows the full rate
+tb_goodput_f3_wide          error-free 84.75%, goodput 85.17% and 84.11%,    pass, calculation 83.9%
+                            67 and 69 flits corrupted, round trip 114 lclk
+tb_goodput_f6_wide          error-free 84.75%, goodput 82.63% and 83.95%,    pass, calculation 83.9%
+                            71 and 69 flits corrupted, round trip 115 lclk
+tb_latency_f6_wide          FDI to RDI 8 lclk, RDI to FDI 8 lclk             known miss of 5 lclk FDI
+                                                                             to RDI (idle Ack NOPs)
+tb_timer_none_wide,         timeout replay 191 and 190 lclk after the first  pass (188 to 200)
+tb_timer_one_wide           flit
+==========================  ===============================================  ==========================
+
+The error-free share of the goodput runs is the buffer's limit at that round trip: 192 flits in
+flight over 114 lclk at two flits per lclk allow 84%.
 
 8. Regression and plan
 ======================
