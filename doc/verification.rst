@@ -1262,13 +1262,13 @@ Every 512-byte line was first run with both sides as partner models (PARTNER = 2
 testbench at 512 bytes. All pass there except those that need what the partner model leaves out
 (parity errors and their counters, UE logs, Format 1, the register map, receive overflow), and the
 same tests fail in the same way at 256 bytes with PARTNER = 2. Against the RTL of the integration
-merge, 81 of the 91 lines ran in one ``make test TAGS=w512 JOBS=2`` in a scratch copy with a widened
-replay-start checker (section 7), and the ten rf2 and corner_parity_cut_f2, pex, lsm and reset lines
-at its end did not run before the run was stopped for time. The lines that fail are marked known in
+merge, all 91 lines ran in one ``make test TAGS=w512 JOBS=2`` in a scratch copy with a widened
+replay-start checker (section 7): 57 passed and 34 failed. On the committed tree the checker also
+fails the lines with a Nak replay that passed there. The lines that fail are marked known in
 ``dv/tests.list`` with their cause. They fall into five cases: the replay-start checker's bounds at
 S = 8, unmarked Ack NOPs sent on an idle link, a pause inside a flit after a parity group with N
 below S, the Format 2 share with retry, and the full-buffer check at depth 33 and with the partner
-model, the last undecided or the testbench's own. The 512-byte lines took about 3,500 CPU seconds in
+model, the last undecided or the testbench's own. The 512-byte lines took about 3,860 CPU seconds in
 that run, well above the minute that was aimed at, and were shortened afterwards without a rerun.
 
 
