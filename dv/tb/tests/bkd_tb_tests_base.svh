@@ -178,9 +178,9 @@ task automatic test_latency();
     finish_test(1'b0, $sformatf(
                 "format %0d resolved, latency is specified in Format 6", fdi_pl_format[0]));
   wait_cycles(200);
-  fdi_to_rdi_max          = 0;
-  rdi_to_fdi_max          = 0;
-  latency_samples         = 0;
+  fdi_to_rdi_max            = 0;
+  rdi_to_fdi_max            = 0;
+  latency_samples           = 0;
   source[0][0].gap_cycles   = 80;
   source[0][0].limit        = 20;
   source[0][0].pair_percent = 50;

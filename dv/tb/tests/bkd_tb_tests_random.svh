@@ -162,7 +162,7 @@ task automatic test_random();
   session_watch = 1'b1;
 
   // Draws
-  flits = bkd_range(random_settings_stream, 4000, 800);
+  flits         = bkd_range(random_settings_stream, 4000, 800);
   if ($value$plusargs("FLITS_MAX=%d", flits_max) && flits > flits_max) flits = flits_max;
   valid_percent = bkd_range(random_settings_stream, 100, 30);
   ready_percent = bkd_range(random_settings_stream, 100, 50);
