@@ -57,7 +57,6 @@ module bkd_arb_lanes (
   localparam integer S = RDI_BYTES / 64;
   localparam integer BEAT_BITS = S * BKD_BLOCK_BITS;
   localparam integer N = S / LANE_BLOCKS;
-  localparam integer LANE_BITS = LANE_BLOCKS * BKD_BLOCK_BITS;
   localparam integer SLOTS = (LANE_BLOCKS > 1) ? 1 : 0;
   localparam integer LANE_SHIFT = (LANE_BLOCKS == 4) ? 2 : 0;
   localparam integer IDX_W = 3;
@@ -111,63 +110,6 @@ module bkd_arb_lanes (
   output wire lane_restart;
   output wire [4*STACKS-1:0] lane_pop;
   output wire lane_rp_take;
-
-  // Data, number and identifier of a lane picked by index
-  function automatic [LANE_BITS-1:0] block_at;
-    input [N*LANE_BITS-1:0] blocks;
-    input [IDX_W-1:0] index;
-    integer position;
-    begin
-      block_at = {LANE_BITS{1'b0}};
-      for (position = 0; position < N; position = position + 1) begin
-        if (index == position[IDX_W-1:0]) begin
-          block_at = blocks[position*LANE_BITS+:LANE_BITS];
-        end
-      end
-    end
-  endfunction
-
-  function automatic [7:0] seq_at;
-    input [8*N-1:0] seqs;
-    input [IDX_W-1:0] index;
-    integer position;
-    begin
-      seq_at = 8'd0;
-      for (position = 0; position < N; position = position + 1) begin
-        if (index == position[IDX_W-1:0]) begin
-          seq_at = seqs[8*position+:8];
-        end
-      end
-    end
-  endfunction
-
-  function automatic [1:0] pid_at;
-    input [2*N-1:0] pids;
-    input [IDX_W-1:0] index;
-    integer position;
-    begin
-      pid_at = 2'b00;
-      for (position = 0; position < N; position = position + 1) begin
-        if (index == position[IDX_W-1:0]) begin
-          pid_at = pids[2*position+:2];
-        end
-      end
-    end
-  endfunction
-
-  function automatic bit_at;
-    input [N-1:0] bits;
-    input [IDX_W-1:0] index;
-    integer position;
-    begin
-      bit_at = 1'b0;
-      for (position = 0; position < N; position = position + 1) begin
-        if (index == position[IDX_W-1:0]) begin
-          bit_at = bits[position];
-        end
-      end
-    end
-  endfunction
 
   // Eight lanes are summed as a tree
   function automatic [CNT_W-1:0] ones;
@@ -226,14 +168,14 @@ module bkd_arb_lanes (
   reg                  lane_force_expl_q;
   reg  [   HOLD_W-1:0] lane_ack_hold_q;
 
-  // Replay flits taken from bkd_retx but not yet sent. They keep their lanes
-  // in the taken beat, and the base is the lane of the oldest.
-  reg  [    IDX_W-1:0] lane_left_n_q;
-  reg  [    IDX_W-1:0] lane_left_base_q;
-  reg  [BEAT_BITS-1:0] lane_left_data_q;
-  reg  [        N-1:0] lane_left_stack_q;
-  reg  [      2*N-1:0] lane_left_protid_q;
-  reg  [      8*N-1:0] lane_left_seq_q;
+  // Replay flits taken from bkd_retx but not yet sent
+  wire [    IDX_W-1:0] lane_left_n_q;
+  wire                 lane_left_any;
+  wire                 lane_left_ctl;
+  wire [BEAT_BITS-1:0] lane_left_data_view;
+  wire [        N-1:0] lane_left_stack_view;
+  wire [      2*N-1:0] lane_left_protid_view;
+  wire [      8*N-1:0] lane_left_seq_view;
 
   // --------------------------------------------------------------------------
   // Sources
@@ -249,46 +191,17 @@ module bkd_arb_lanes (
   // The replay walk assumes that a replay source is there, and the mode is
   // chosen late, because rtx_replay comes from the replay decision of this
   // cycle. Only the last selection waits for it.
-  wire lane_left_any = (lane_left_n_q != {IDX_W{1'b0}});
-  // The choice of the walk's source reads its own copy of lane_left_any at
-  // eight lanes, because the copy that selects the held data drives over
-  // four thousand muxes
-  wire lane_left_ctl;
   wire [CNT_W-1:0] lane_src_n = lane_left_ctl ? {{(CNT_W - IDX_W) {1'b0}}, lane_left_n_q} :
       lane_rp_count;
-  reg [BEAT_BITS-1:0] lane_left_data_view;
-  reg [N-1:0] lane_left_stack_view;
-  reg [2*N-1:0] lane_left_protid_view;
-  reg [8*N-1:0] lane_left_seq_view;
-
-  integer view;
-  reg [IDX_W-1:0] view_from;
-
-  // The base is a register, so this shift is early
-  always @(*) begin
-    view_from             = {IDX_W{1'b0}};
-    lane_left_data_view   = {BEAT_BITS{1'b0}};
-    lane_left_stack_view  = {N{1'b0}};
-    lane_left_protid_view = {2 * N{1'b0}};
-    lane_left_seq_view    = {8 * N{1'b0}};
-    for (view = 0; view < N; view = view + 1) begin
-      view_from                                      = lane_left_base_q + view[IDX_W-1:0];
-      lane_left_data_view[view*LANE_BITS+:LANE_BITS] = block_at(lane_left_data_q, view_from);
-      lane_left_stack_view[view]                     = bit_at(lane_left_stack_q, view_from);
-      lane_left_protid_view[2*view+:2]               = pid_at(lane_left_protid_q, view_from);
-      lane_left_seq_view[8*view+:8]                  = seq_at(lane_left_seq_q, view_from);
-    end
-  end
-
   wire [BEAT_BITS-1:0] lane_src_data = lane_left_any ? lane_left_data_view : rtx_rp_data;
-  wire [        N-1:0] lane_src_stack = lane_left_ctl ? lane_left_stack_view : rp_stack_in;
-  wire [      2*N-1:0] lane_src_protid = lane_left_any ? lane_left_protid_view : rp_protid_in;
-  wire [      8*N-1:0] lane_src_seq = lane_left_any ? lane_left_seq_view : rp_seq_in;
-  wire                 lane_src_first = ~lane_left_ctl & rtx_rp_first;
+  wire [N-1:0] lane_src_stack = lane_left_ctl ? lane_left_stack_view : rp_stack_in;
+  wire [2*N-1:0] lane_src_protid = lane_left_any ? lane_left_protid_view : rp_protid_in;
+  wire [8*N-1:0] lane_src_seq = lane_left_any ? lane_left_seq_view : rp_seq_in;
+  wire lane_src_first = ~lane_left_ctl & rtx_rp_first;
 
-  wire [    CNT_W-1:0] lane_queued                                                            [0:1];
-  wire [          1:0] lane_stack_ok;
-  wire [      4*N-1:0] lane_head_pid;
+  wire [CNT_W-1:0] lane_queued[0:1];
+  wire [1:0] lane_stack_ok;
+  wire [4*N-1:0] lane_head_pid;
 
   genvar stack;
   generate
@@ -599,47 +512,29 @@ module bkd_arb_lanes (
   wire             lane_unused_fields;
   assign lane_unused_fields = ^{txq_protid, rtx_rp_protid, rtx_rp_seq, lane_left_next};
 
-  always @(posedge lclk or negedge rst_n) begin
-    if (!rst_n) begin
-      lane_left_n_q    <= {IDX_W{1'b0}};
-      lane_left_base_q <= {IDX_W{1'b0}};
-    end else if (!cfg_run || !lane_mode) begin
-      lane_left_n_q    <= {IDX_W{1'b0}};
-      lane_left_base_q <= {IDX_W{1'b0}};
-    end else if (lane_left_load) begin
-      lane_left_n_q    <= lane_left_next[IDX_W-1:0];
-      lane_left_base_q <= (lane_left_ctl ? lane_left_base_q : {IDX_W{1'b0}}) + rp_used[IDX_W-1:0];
-    end
-  end
+  bkd_arb_held #(
+      .RDI_BYTES  (RDI_BYTES),
+      .LANE_BLOCKS(LANE_BLOCKS)
+  ) u_held (
+      .lclk       (lclk),
+      .rst_n      (rst_n),
+      .held_clear (~cfg_run | ~lane_mode),
+      .held_load  (lane_left_load),
+      .held_next  (lane_left_next[IDX_W-1:0]),
+      .held_used  (rp_used[IDX_W-1:0]),
+      .beat_data  (rtx_rp_data),
+      .beat_stack (rp_stack_in),
+      .beat_protid(rp_protid_in),
+      .beat_seq   (rp_seq_in),
+      .held_n     (lane_left_n_q),
+      .held_any   (lane_left_any),
+      .held_ctl   (lane_left_ctl),
+      .view_data  (lane_left_data_view),
+      .view_stack (lane_left_stack_view),
+      .view_protid(lane_left_protid_view),
+      .view_seq   (lane_left_seq_view)
+  );
 
-  generate
-    if (N == 8) begin : g_left_copy
-      reg lane_left_ctl_q;
-
-      always @(posedge lclk or negedge rst_n) begin
-        if (!rst_n) begin
-          lane_left_ctl_q <= 1'b0;
-        end else if (!cfg_run || !lane_mode) begin
-          lane_left_ctl_q <= 1'b0;
-        end else if (lane_left_load) begin
-          lane_left_ctl_q <= (lane_left_next[IDX_W-1:0] != {IDX_W{1'b0}});
-        end
-      end
-
-      assign lane_left_ctl = lane_left_ctl_q;
-    end else begin : g_left_one
-      assign lane_left_ctl = lane_left_any;
-    end
-  endgenerate
-
-  always @(posedge lclk) begin
-    if (!lane_left_any) begin
-      lane_left_data_q   <= rtx_rp_data;
-      lane_left_stack_q  <= rp_stack_in;
-      lane_left_protid_q <= rp_protid_in;
-      lane_left_seq_q    <= rp_seq_in;
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Run state

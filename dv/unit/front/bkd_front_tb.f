@@ -7,6 +7,7 @@ rtl/fdi/bkd_fdi_rxq.v
 rtl/fdi/bkd_fdi.v
 rtl/arb/bkd_arb_walk.v
 rtl/arb/bkd_arb_fields.v
+rtl/arb/bkd_arb_held.v
 rtl/arb/bkd_arb_lanes.v
 rtl/arb/bkd_arb.v
 rtl/txfmt/bkd_txfmt_lane.v
