@@ -211,8 +211,9 @@ A 256-byte flit occupies 4/S consecutive beats with no gap up to S = 4, and at S
 one or two flits (section 4.10). The selection priority per flit is replay beats, then a handshake
 NOP, then stack flits by round robin with the throttle, then a NOP carrying a pending Ack or Nak,
 then a fill NOP. arb_rp_take pulses when the arbiter consumes the current replay beat. The Format
-2 lane selection is in ``bkd_arb_lanes``, and its per-lane replay and stack walks are in
-``bkd_arb_walk``. At S = 8 a second instance of ``bkd_arb_lanes`` selects the two flit slots of the
+2 lane selection is in ``bkd_arb_lanes``, its per-lane replay and stack walks are in
+``bkd_arb_walk``, its lane data muxes in ``bkd_arb_fields`` and the replay flits it holds in
+``bkd_arb_held``. At S = 8 a second instance of ``bkd_arb_lanes`` selects the two flit slots of the
 256-byte formats. A fill NOP is sent during
 the sequence-number handshake too. A handshake that runs past its timeout while a Retrain waits
 can meet a parity group, and a handshake NOP would otherwise stay in the packer residue until the
