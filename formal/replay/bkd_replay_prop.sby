@@ -28,14 +28,17 @@ f256  r256f  prove
 p64   r64    prove
 p128  r128   prove
 p256  r256   prove
+p512  r512   prove
 t64   r64t   prove
 t128  r128t  prove
 t256  r256t  prove
+t512  r512t  prove
 cf64  r64f   cover
 cf128 r128f  cover
 c64   r64    cover
 c128  r128   cover
 c256  r256   cover
+c512  r512   cover
 
 [options]
 prove:  mode bmc
@@ -46,6 +49,8 @@ r128:   depth 28
 r128t:  depth 28
 r256:   depth 24
 r256t:  depth 24
+r512:   depth 20
+r512t:  depth 20
 r64f:   depth 33
 r64ft:  depth 33
 r128f:  depth 28
@@ -61,6 +66,8 @@ r256:   smtbmc bitwuzla
 r64t:   smtbmc bitwuzla
 r128t:  smtbmc bitwuzla
 r256t:  smtbmc bitwuzla
+r512:   smtbmc bitwuzla
+r512t:  smtbmc bitwuzla
 r64f:   smtbmc bitwuzla
 r64ft:  smtbmc bitwuzla
 r128f:  smtbmc yices
@@ -75,6 +82,8 @@ r256:   read_slang -G RDI_BYTES=256 -I rtl/include --top bkd_replay_prop rtl/com
 r64t:   read_slang -D BKD_THROTTLE -G RDI_BYTES=64 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v formal/replay/bkd_replay_prop.sv
 r128t:  read_slang -D BKD_THROTTLE -G RDI_BYTES=128 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v formal/replay/bkd_replay_prop.sv
 r256t:  read_slang -D BKD_THROTTLE -G RDI_BYTES=256 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v formal/replay/bkd_replay_prop.sv
+r512:   read_slang -G RDI_BYTES=512 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v formal/replay/bkd_replay_prop.sv
+r512t:  read_slang -D BKD_THROTTLE -G RDI_BYTES=512 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v formal/replay/bkd_replay_prop.sv
 r64f:   read_slang -D BKD_F2 -G RDI_BYTES=64 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v rtl/txfmt/*.v rtl/txpack/*.v formal/replay/bkd_replay_prop.sv
 r128f:  read_slang -D BKD_F2 -G RDI_BYTES=128 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v rtl/txfmt/*.v rtl/txpack/*.v formal/replay/bkd_replay_prop.sv
 r256f:  read_slang -D BKD_F2 -G RDI_BYTES=256 -I rtl/include --top bkd_replay_prop rtl/common/*.v rtl/arb/*.v rtl/retx/*.v rtl/txfmt/*.v rtl/txpack/*.v formal/replay/bkd_replay_prop.sv

@@ -5,7 +5,8 @@
 module bkd_replay_prop #(
     parameter int RDI_BYTES   = 64,
     parameter int RETRY_DEPTH = 4,
-    parameter int S           = RDI_BYTES / 64
+    parameter int S           = RDI_BYTES / 64,
+    parameter int LEVEL_W     = (S == 8) ? 6 : 5
 ) (
     input logic               lclk,
     input logic               rst_n,
@@ -18,26 +19,30 @@ module bkd_replay_prop #(
     input logic [        3:0] csr_replay_limit,
     input logic [        3:0] csr_retrain_limit,
     input logic [        4:0] csr_flit_time,
-    input logic [        7:0] txq_count,
+    input logic [        9:0] txq_count,
     input logic [2*S*512-1:0] txq_data,
     input logic [    4*S-1:0] txq_protid,
     input logic               rxs_ack_valid,
     input logic               rxs_ack_nak,
     input logic [        7:0] rxs_ack_seq,
     input logic               rxs_ack_pend,
-    input logic [        4:0] txp_level_free,
+    input logic [LEVEL_W-1:0] txp_level_free,
     input logic               rdi_pl_trdy,
     input logic               rdi_pl_stallreq
 );
 
   // A replayed flit that follows a flit of its own throttled stack waits one
-  // more flit time
+  // more flit time. At 512 bytes no flit spans beats, the start takes 3 lclk
+  // and the bound allows one more, and the throttle wait rounds up to 1.
   localparam int F = 4 / S;
+  localparam int CREDIT_W = (S == 8) ? 4 : 3;
+  localparam int QUEUE_MAX = (S == 8) ? 16 : 8;
 `ifdef BKD_THROTTLE
-  localparam int BOUND = 3 * F + 1;
+  localparam int BOUND = (S == 8) ? 5 : 3 * F + 1;
 `else
-  localparam int BOUND = 2 * F + 1;
+  localparam int BOUND = (S == 8) ? 4 : 2 * F + 1;
 `endif
+  localparam int START_COVER = (S == 8) ? 2 : F + 1;
 
   // Format 2 bound to the RDI output register, counted from the Ack/Nak
   // register: 5 lclk of pipeline, the residue drain, the PDS fill and one beat
@@ -48,51 +53,51 @@ module bkd_replay_prop #(
   localparam logic [1:0] KIND_REPLAY = 2'b10;
 
   // Wires between the units
-  logic [      5:0] txq_pop;
-  logic [      7:0] rtx_next_seq;
-  logic             rtx_room;
-  logic             rtx_replay;
-  logic             rtx_hs;
-  logic             rtx_hs_nop;
-  logic             rtx_rp_valid;
-  logic [    S-1:0] rtx_rp_lanes;
-  logic [S*512-1:0] rtx_rp_data;
-  logic [    S-1:0] rtx_rp_stack;
-  logic [  2*S-1:0] rtx_rp_protid;
-  logic [  8*S-1:0] rtx_rp_seq;
-  logic             rtx_rp_sof;
-  logic             rtx_rp_eof;
-  logic             rtx_rp_first;
-  logic             arb_rp_take;
-  logic             arb_valid_a1;
-  logic [    S-1:0] arb_lanes_a1;
-  logic [S*512-1:0] arb_data_a1;
-  logic [  2*S-1:0] arb_kind_a1;
-  logic [    S-1:0] arb_stack_a1;
-  logic [  2*S-1:0] arb_protid_a1;
-  logic [  8*S-1:0] arb_seq_a1;
-  logic             arb_sof_a1;
-  logic             arb_eof_a1;
-  logic [    S-1:0] arb_explicit_a1;
-  logic [    S-1:0] arb_hs_a1;
-  logic             arb_pds_a1;
-  logic [      7:0] arb_pds_seq_a1;
-  logic             arb_restart_a1;
-  logic             rtx_retrain_req;
-  logic             rtx_empty;
-  logic [      1:0] rtx_stack_pend;
-  logic             rtx_ce_replay;
-  logic             rtx_ue_retrain_limit;
-  logic [      3:0] rtx_nak_rx_cnt;
-  logic             dp_start;
-  logic             run_q;
-  logic [      1:0] rdi_valid_q;
-  logic [      2:0] txp_credit;
-  logic             txp_need_fill;
-  logic             txp_pause_req;
-  logic [      4:0] txp_level;
-  logic             rdi_lp_valid;
-  logic             rdi_ready;
+  logic [         7:0] txq_pop;
+  logic [         7:0] rtx_next_seq;
+  logic                rtx_room;
+  logic                rtx_replay;
+  logic                rtx_hs;
+  logic                rtx_hs_nop;
+  logic                rtx_rp_valid;
+  logic [       S-1:0] rtx_rp_lanes;
+  logic [   S*512-1:0] rtx_rp_data;
+  logic [       S-1:0] rtx_rp_stack;
+  logic [     2*S-1:0] rtx_rp_protid;
+  logic [     8*S-1:0] rtx_rp_seq;
+  logic                rtx_rp_sof;
+  logic                rtx_rp_eof;
+  logic                rtx_rp_first;
+  logic                arb_rp_take;
+  logic                arb_valid_a1;
+  logic [       S-1:0] arb_lanes_a1;
+  logic [   S*512-1:0] arb_data_a1;
+  logic [     2*S-1:0] arb_kind_a1;
+  logic [       S-1:0] arb_stack_a1;
+  logic [     2*S-1:0] arb_protid_a1;
+  logic [     8*S-1:0] arb_seq_a1;
+  logic                arb_sof_a1;
+  logic                arb_eof_a1;
+  logic [       S-1:0] arb_explicit_a1;
+  logic [       S-1:0] arb_hs_a1;
+  logic                arb_pds_a1;
+  logic [         7:0] arb_pds_seq_a1;
+  logic                arb_restart_a1;
+  logic                rtx_retrain_req;
+  logic                rtx_empty;
+  logic [         1:0] rtx_stack_pend;
+  logic                rtx_ce_replay;
+  logic                rtx_ue_retrain_limit;
+  logic [         3:0] rtx_nak_rx_cnt;
+  logic                dp_start;
+  logic                run_q;
+  logic [         1:0] rdi_valid_q;
+  logic [CREDIT_W-1:0] txp_credit;
+  logic                txp_need_fill;
+  logic                txp_pause_req;
+  logic [ LEVEL_W-1:0] txp_level;
+  logic                rdi_lp_valid;
+  logic                rdi_ready;
 
   // Datapath start, as bkd_lsm forms it
   assign dp_start = cfg_run && !run_q;
@@ -281,7 +286,7 @@ module bkd_replay_prop #(
 
   assign rdi_ready = rdi_pl_trdy;
 `else
-  assign txp_credit    = 3'(S);
+  assign txp_credit    = CREDIT_W'(S);
   assign txp_need_fill = 1'b0;
   assign txp_pause_req = 1'b0;
   assign txp_level     = txp_level_free;
@@ -337,7 +342,7 @@ module bkd_replay_prop #(
 `else
     assume (cfg_fmt >= 3'd3 && cfg_fmt <= 3'd6);
 `endif
-    assume (txq_count[3:0] <= 4'd8 && txq_count[7:4] <= 4'd8);
+    assume (txq_count[4:0] <= QUEUE_MAX && txq_count[9:5] <= QUEUE_MAX);
     assume (!lsm_clear || !cfg_run);
 `ifndef BKD_THROTTLE
     assume (cfg_throttle == 2'b00);
@@ -470,7 +475,7 @@ module bkd_replay_prop #(
 
   // Reachability of a replay start behind a new flit
   cp_behind_flit :
-  cover property (@(posedge lclk) rst_n && pending_q && done && wait_q == F + 1);
+  cover property (@(posedge lclk) rst_n && pending_q && done && wait_q == START_COVER);
 `endif
 
 endmodule

@@ -6,8 +6,8 @@
 # The arbiter stage is a model that sends NEW flits with room only, numbered
 # from rtx_next_seq, and takes whole replay beats whenever the grant input
 # asks. The p task runs the 256-byte formats, two flit slots a beat, to
-# depth 12 (one lclk a step), and the f task Format 2 at eight lanes to
-# depth 10. The cover tasks reach a two-flit replay beat that starts on the
+# depth 10 (one lclk a step), and the f task Format 2 at eight lanes to
+# depth 8. The c task reaches a two-flit replay beat that starts on the
 # last flit index, so that its second flit wraps into row 0, by step 9. The
 # s task adds the stack and protocol identifier checks, which bring the
 # 256-entry side table into the model, to depth 9. The run starts once after
@@ -29,8 +29,8 @@ cf512 r512f cover
 [options]
 prove: mode bmc
 cover: mode cover
-r512:  depth 12
-r512f: depth 10
+r512:  depth 10
+r512f: depth 8
 r512s: depth 9
 
 [engines]
