@@ -161,18 +161,21 @@ PNR_PARAMS_lsm      := STACKS=2 LCLK_KHZ=360000
 PNR_PARAMS_pex      := STACKS=2 MODULES=1 LCLK_KHZ=360000
 PNR_PARAMS_csr      := RDI_BYTES=256 MODULES=1 RETRY_DEPTH=128 STACKS=2
 
-# Units of the wide build at 500 MHz, under the same rule and from the same
-# configuration and constraints, with the wide build's period
-PNR_WIDE_UNITS ?= lsm pex csr parity rxseq arb txfmt retx txpack rxunpack fdi
+# Units of the wide build at 500 MHz, from the same configuration and
+# constraints at the wide build's period. A unit whose netlist at 512 bytes
+# passes 40,000 cells is laid out at the largest RDI_BYTES that stays below
+# it, and at 64 bytes where none does. bkd_fdi is laid out whole, because
+# its queues grow at 512 bytes and no width brings it below 40,000 cells.
+PNR_WIDE_UNITS ?= lsm pex csr parity rxseq txfmt arb retx txpack rxunpack fdi
 
 PNR_WIDE_PARAMS_fdi      := RDI_BYTES=512 STACK_ID=0
 PNR_WIDE_PARAMS_arb      := RDI_BYTES=256 STACKS=2
 PNR_WIDE_PARAMS_retx     := RDI_BYTES=128 RETRY_DEPTH=192 STACKS=2
-PNR_WIDE_PARAMS_txfmt    := RDI_BYTES=256
+PNR_WIDE_PARAMS_txfmt    := RDI_BYTES=512
 PNR_WIDE_PARAMS_txpack   := RDI_BYTES=64
 PNR_WIDE_PARAMS_parity   := RDI_BYTES=512 MODULES=1
 PNR_WIDE_PARAMS_rxunpack := RDI_BYTES=64
-PNR_WIDE_PARAMS_rxseq    := STACKS=2
+PNR_WIDE_PARAMS_rxseq    := RDI_BYTES=512 STACKS=2
 PNR_WIDE_PARAMS_lsm      := STACKS=2 LCLK_KHZ=500000
 PNR_WIDE_PARAMS_pex      := STACKS=2 MODULES=1 LCLK_KHZ=500000
 PNR_WIDE_PARAMS_csr      := RDI_BYTES=512 MODULES=1 RETRY_DEPTH=192 STACKS=2
