@@ -59,10 +59,6 @@ if [[ -z ${units// /} ]]; then
 fi
 
 $mutate rows --table "$table" --units "$units" > "$out/selected"
-if [[ -n $ids ]]; then
-  awk -F'\t' -v ids=" $ids " 'index(ids, " " $1 " ")' "$out/selected" > "$out/selected.ids"
-  mv "$out/selected.ids" "$out/selected"
-fi
 # A name that is neither a unit of the table nor an RTL folder is a slip
 # that would otherwise pass with nothing run
 for unit in $units; do
@@ -74,6 +70,14 @@ for unit in $units; do
     echo "note: unit $unit has no rows in the table"
   fi
 done
+if [[ -n $ids ]]; then
+  awk -F'\t' -v ids=" $ids " 'index(ids, " " $1 " ")' "$out/selected" > "$out/selected.ids"
+  mv "$out/selected.ids" "$out/selected"
+  for id in $ids; do
+    cut -f1 "$out/selected" | grep -qx "$id" \
+      || { echo "run.sh: row $id is not in the table or not of an enabled unit" >&2; exit 1; }
+  done
+fi
 if [[ ! -s $out/selected ]]; then
   echo "run.sh: no row of $table is selected" >&2
   exit 1
