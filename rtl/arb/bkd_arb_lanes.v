@@ -57,7 +57,6 @@ module bkd_arb_lanes (
   localparam integer S = RDI_BYTES / 64;
   localparam integer BEAT_BITS = S * BKD_BLOCK_BITS;
   localparam integer N = S / LANE_BLOCKS;
-  localparam integer LANE_BITS = LANE_BLOCKS * BKD_BLOCK_BITS;
   localparam integer SLOTS = (LANE_BLOCKS > 1) ? 1 : 0;
   localparam integer LANE_SHIFT = (LANE_BLOCKS == 4) ? 2 : 0;
   localparam integer IDX_W = 3;
@@ -111,99 +110,6 @@ module bkd_arb_lanes (
   output wire lane_restart;
   output wire [4*STACKS-1:0] lane_pop;
   output wire lane_rp_take;
-
-  // Number after base in the 1 to 255 cycle, 0 staying 0 (retry off)
-  function automatic [7:0] seq_add;
-    input [7:0] base;
-    input [CNT_W-1:0] step;
-    reg [8:0] sum;
-    begin
-      sum = {1'b0, base} + {{(9 - CNT_W) {1'b0}}, step};
-      if (base == 8'd0) begin
-        seq_add = 8'd0;
-      end else if (sum > {1'b0, BKD_SEQ_LAST}) begin
-        seq_add = sum[7:0] + 8'd1;
-      end else begin
-        seq_add = sum[7:0];
-      end
-    end
-  endfunction
-
-  // As seq_add, with both sums formed at once so the wrap only selects one
-  function automatic [7:0] seq_after;
-    input [7:0] base;
-    input [CNT_W-1:0] step;
-    reg [8:0] sum;
-    reg [7:0] sum_next;
-    begin
-      sum      = {1'b0, base} + {{(9 - CNT_W) {1'b0}}, step};
-      sum_next = base + {{(8 - CNT_W) {1'b0}}, step} + 8'd1;
-      if (base == 8'd0) begin
-        seq_after = 8'd0;
-      end else if (sum[8]) begin
-        seq_after = sum_next;
-      end else begin
-        seq_after = sum[7:0];
-      end
-    end
-  endfunction
-
-  // Data, number and identifier of a lane picked by index
-  function automatic [LANE_BITS-1:0] block_at;
-    input [N*LANE_BITS-1:0] blocks;
-    input [IDX_W-1:0] index;
-    integer position;
-    begin
-      block_at = {LANE_BITS{1'b0}};
-      for (position = 0; position < N; position = position + 1) begin
-        if (index == position[IDX_W-1:0]) begin
-          block_at = blocks[position*LANE_BITS+:LANE_BITS];
-        end
-      end
-    end
-  endfunction
-
-  function automatic [7:0] seq_at;
-    input [8*N-1:0] seqs;
-    input [IDX_W-1:0] index;
-    integer position;
-    begin
-      seq_at = 8'd0;
-      for (position = 0; position < N; position = position + 1) begin
-        if (index == position[IDX_W-1:0]) begin
-          seq_at = seqs[8*position+:8];
-        end
-      end
-    end
-  endfunction
-
-  function automatic [1:0] pid_at;
-    input [2*N-1:0] pids;
-    input [IDX_W-1:0] index;
-    integer position;
-    begin
-      pid_at = 2'b00;
-      for (position = 0; position < N; position = position + 1) begin
-        if (index == position[IDX_W-1:0]) begin
-          pid_at = pids[2*position+:2];
-        end
-      end
-    end
-  endfunction
-
-  function automatic bit_at;
-    input [N-1:0] bits;
-    input [IDX_W-1:0] index;
-    integer position;
-    begin
-      bit_at = 1'b0;
-      for (position = 0; position < N; position = position + 1) begin
-        if (index == position[IDX_W-1:0]) begin
-          bit_at = bits[position];
-        end
-      end
-    end
-  endfunction
 
   // Eight lanes are summed as a tree
   function automatic [CNT_W-1:0] ones;
@@ -262,14 +168,14 @@ module bkd_arb_lanes (
   reg                  lane_force_expl_q;
   reg  [   HOLD_W-1:0] lane_ack_hold_q;
 
-  // Replay flits taken from bkd_retx but not yet sent. They keep their lanes
-  // in the taken beat, and the base is the lane of the oldest.
-  reg  [    IDX_W-1:0] lane_left_n_q;
-  reg  [    IDX_W-1:0] lane_left_base_q;
-  reg  [BEAT_BITS-1:0] lane_left_data_q;
-  reg  [        N-1:0] lane_left_stack_q;
-  reg  [      2*N-1:0] lane_left_protid_q;
-  reg  [      8*N-1:0] lane_left_seq_q;
+  // Replay flits taken from bkd_retx but not yet sent
+  wire [    IDX_W-1:0] lane_left_n_q;
+  wire                 lane_left_any;
+  wire                 lane_left_ctl;
+  wire [BEAT_BITS-1:0] lane_left_data_view;
+  wire [        N-1:0] lane_left_stack_view;
+  wire [      2*N-1:0] lane_left_protid_view;
+  wire [      8*N-1:0] lane_left_seq_view;
 
   // --------------------------------------------------------------------------
   // Sources
@@ -285,46 +191,17 @@ module bkd_arb_lanes (
   // The replay walk assumes that a replay source is there, and the mode is
   // chosen late, because rtx_replay comes from the replay decision of this
   // cycle. Only the last selection waits for it.
-  wire lane_left_any = (lane_left_n_q != {IDX_W{1'b0}});
-  // The choice of the walk's source reads its own copy of lane_left_any at
-  // eight lanes, because the copy that selects the held data drives over
-  // four thousand muxes
-  wire lane_left_ctl;
   wire [CNT_W-1:0] lane_src_n = lane_left_ctl ? {{(CNT_W - IDX_W) {1'b0}}, lane_left_n_q} :
       lane_rp_count;
-  reg [BEAT_BITS-1:0] lane_left_data_view;
-  reg [N-1:0] lane_left_stack_view;
-  reg [2*N-1:0] lane_left_protid_view;
-  reg [8*N-1:0] lane_left_seq_view;
-
-  integer view;
-  reg [IDX_W-1:0] view_from;
-
-  // The base is a register, so this shift is early
-  always @(*) begin
-    view_from             = {IDX_W{1'b0}};
-    lane_left_data_view   = {BEAT_BITS{1'b0}};
-    lane_left_stack_view  = {N{1'b0}};
-    lane_left_protid_view = {2 * N{1'b0}};
-    lane_left_seq_view    = {8 * N{1'b0}};
-    for (view = 0; view < N; view = view + 1) begin
-      view_from                                      = lane_left_base_q + view[IDX_W-1:0];
-      lane_left_data_view[view*LANE_BITS+:LANE_BITS] = block_at(lane_left_data_q, view_from);
-      lane_left_stack_view[view]                     = bit_at(lane_left_stack_q, view_from);
-      lane_left_protid_view[2*view+:2]               = pid_at(lane_left_protid_q, view_from);
-      lane_left_seq_view[8*view+:8]                  = seq_at(lane_left_seq_q, view_from);
-    end
-  end
-
   wire [BEAT_BITS-1:0] lane_src_data = lane_left_any ? lane_left_data_view : rtx_rp_data;
-  wire [        N-1:0] lane_src_stack = lane_left_ctl ? lane_left_stack_view : rp_stack_in;
-  wire [      2*N-1:0] lane_src_protid = lane_left_any ? lane_left_protid_view : rp_protid_in;
-  wire [      8*N-1:0] lane_src_seq = lane_left_any ? lane_left_seq_view : rp_seq_in;
-  wire                 lane_src_first = ~lane_left_ctl & rtx_rp_first;
+  wire [N-1:0] lane_src_stack = lane_left_ctl ? lane_left_stack_view : rp_stack_in;
+  wire [2*N-1:0] lane_src_protid = lane_left_any ? lane_left_protid_view : rp_protid_in;
+  wire [8*N-1:0] lane_src_seq = lane_left_any ? lane_left_seq_view : rp_seq_in;
+  wire lane_src_first = ~lane_left_ctl & rtx_rp_first;
 
-  wire [    CNT_W-1:0] lane_queued                                                            [0:1];
-  wire [          1:0] lane_stack_ok;
-  wire [      4*N-1:0] lane_head_pid;
+  wire [CNT_W-1:0] lane_queued[0:1];
+  wire [1:0] lane_stack_ok;
+  wire [4*N-1:0] lane_head_pid;
 
   genvar stack;
   generate
@@ -557,111 +434,31 @@ module bkd_arb_lanes (
   wire lane_payload_seen = (lane_do_replay & (rp_used != CNT_ZERO)) |
       (lane_do_new & (new_total != CNT_ZERO));
 
-  generate
-    for (lane = 0; lane < N; lane = lane + 1) begin : g_field
-      wire [IDX_W-1:0] rp_at = rp_index[IDX_W*lane+:IDX_W];
-      wire [IDX_W-1:0] new_at = new_index[IDX_W*lane+:IDX_W];
-      wire             rp_is_replay = lane_do_replay & (rp_kind[2*lane+:2] == BKD_KIND_REPLAY);
-      wire             new_is_new = lane_do_new & (new_kind[2*lane+:2] == BKD_KIND_NEW);
-      // Stack 1 is read through a constant index, so the single-stack build
-      // never indexes past its one queue
-      wire             new_hi = (STACKS == 2) & new_stack[lane];
-      wire [  2*N-1:0] new_pids = new_hi ? lane_head_pid[2*N+:2*N] : lane_head_pid[0+:2*N];
-
-      // Eight lanes take their data through one-hot selects from the walk,
-      // so that no index is encoded and decoded on the way to the data flops
-      if (N == 8) begin : g_onehot
-        // The lane indices serve fewer lanes only
-        wire lane_unused_index;
-        assign lane_unused_index = ^{rp_at, new_at, rp_is_replay, new_pids};
-
-        wire    [BEAT_BITS-1:0] new_beat_0 = txq_data[0+:BEAT_BITS];
-        wire    [BEAT_BITS-1:0] new_beat_1 = txq_data[(STACKS-1)*BEAT_BITS+:BEAT_BITS];
-        reg     [LANE_BITS-1:0] lane_rp_data;
-        reg     [LANE_BITS-1:0] lane_new_data;
-        integer                 from;
-
-        always @(*) begin
-          lane_rp_data  = {LANE_BITS{1'b0}};
-          lane_new_data = {LANE_BITS{1'b0}};
-          for (from = 0; from < N; from = from + 1) begin
-            lane_rp_data = lane_rp_data |
-                ({LANE_BITS{rp_sel[N*lane+from]}} & lane_src_data[from*LANE_BITS+:LANE_BITS]);
-            lane_new_data = lane_new_data |
-                ({LANE_BITS{new_sel[2*N*lane+from]}} & new_beat_0[from*LANE_BITS+:LANE_BITS]) |
-                ({LANE_BITS{new_sel[2*N*lane+N+from] & (STACKS == 2)}} &
-                 new_beat_1[from*LANE_BITS+:LANE_BITS]);
-          end
-        end
-
-        assign lane_data[lane*LANE_BITS+:LANE_BITS] =
-            ({LANE_BITS{lane_do_replay}} & lane_rp_data) |
-            ({LANE_BITS{lane_do_new}} & lane_new_data);
-      end else begin : g_index
-        wire [BEAT_BITS-1:0] new_beat = new_hi ? txq_data[(STACKS-1)*BEAT_BITS+:BEAT_BITS] :
-            txq_data[0+:BEAT_BITS];
-
-        assign lane_data[lane*LANE_BITS+:LANE_BITS] = ({LANE_BITS{rp_is_replay}} & block_at(
-            lane_src_data, rp_at
-        )) | ({LANE_BITS{new_is_new}} & block_at(
-            new_beat, new_at
-        ));
-      end
-      if (N == 8) begin : g_onehot_fields
-        reg     [1:0] lane_rp_pid;
-        reg     [1:0] lane_new_pid;
-        reg     [7:0] lane_rp_seq;
-        integer       from;
-
-        always @(*) begin
-          lane_rp_pid  = 2'b00;
-          lane_new_pid = 2'b00;
-          lane_rp_seq  = 8'd0;
-          for (from = 0; from < N; from = from + 1) begin
-            lane_rp_pid = lane_rp_pid | ({2{rp_sel[N*lane+from]}} & lane_src_protid[2*from+:2]);
-            lane_rp_seq = lane_rp_seq | ({8{rp_sel[N*lane+from]}} & lane_src_seq[8*from+:8]);
-            lane_new_pid = lane_new_pid |
-                ({2{new_sel[2*N*lane+from]}} & lane_head_pid[2*from+:2]) |
-                ({2{new_sel[2*N*lane+N+from]}} & lane_head_pid[2*N+2*from+:2]);
-          end
-        end
-
-        assign lane_protid_n[2*lane+:2] = ({2{lane_do_replay}} & lane_rp_pid) |
-            ({2{lane_do_new}} & lane_new_pid);
-        // The numbers of the eight NEW positions come from rtx_next_seq
-        // alone, and the lane picks one by the count ahead of it
-        reg     [7:0] lane_new_seq;
-        integer       ahead;
-
-        always @(*) begin
-          lane_new_seq = 8'd0;
-          for (ahead = 0; ahead < N; ahead = ahead + 1) begin
-            lane_new_seq = lane_new_seq |
-                ({8{new_before[CNT_W*lane+:CNT_W] == ahead[CNT_W-1:0]}} &
-                 seq_after(rtx_next_seq, ahead[CNT_W-1:0]));
-          end
-        end
-
-        assign lane_seq_n[8*lane+:8] = ({8{lane_do_replay}} & lane_rp_seq) |
-            ({8{new_is_new}} & lane_new_seq);
-      end else begin : g_index_fields
-        assign lane_protid_n[2*lane+:2] = ({2{rp_is_replay}} & pid_at(
-            lane_src_protid, rp_at
-        )) | ({2{new_is_new}} & pid_at(
-            new_pids, new_at
-        ));
-        assign lane_seq_n[8*lane+:8] = ({8{rp_is_replay}} & seq_at(
-            lane_src_seq, rp_at
-        )) | ({8{new_is_new}} & seq_add(
-            rtx_next_seq, new_before[CNT_W*lane+:CNT_W]
-        ));
-      end
-    end
-  endgenerate
-
-  // The one-hot selects serve eight lanes only
-  wire lane_unused_sel;
-  assign lane_unused_sel = ^{rp_sel, new_sel};
+  bkd_arb_fields #(
+      .RDI_BYTES  (RDI_BYTES),
+      .STACKS     (STACKS),
+      .LANE_BLOCKS(LANE_BLOCKS)
+  ) u_fields (
+      .do_replay   (lane_do_replay),
+      .do_new      (lane_do_new),
+      .rp_kind     (rp_kind),
+      .rp_index    (rp_index),
+      .rp_sel      (rp_sel),
+      .new_kind    (new_kind),
+      .new_stack   (new_stack),
+      .new_index   (new_index),
+      .new_before  (new_before),
+      .new_sel     (new_sel),
+      .src_data    (lane_src_data),
+      .src_protid  (lane_src_protid),
+      .src_seq     (lane_src_seq),
+      .txq_data    (txq_data),
+      .head_pid    (lane_head_pid),
+      .rtx_next_seq(rtx_next_seq),
+      .field_data  (lane_data),
+      .field_protid(lane_protid_n),
+      .field_seq   (lane_seq_n)
+  );
 
   // Each block of a flit slot carries the fields of its slot
   integer block;
@@ -717,47 +514,29 @@ module bkd_arb_lanes (
   wire             lane_unused_fields;
   assign lane_unused_fields = ^{txq_protid, rtx_rp_protid, rtx_rp_seq, lane_left_next};
 
-  always @(posedge lclk or negedge rst_n) begin
-    if (!rst_n) begin
-      lane_left_n_q    <= {IDX_W{1'b0}};
-      lane_left_base_q <= {IDX_W{1'b0}};
-    end else if (!cfg_run || !lane_mode) begin
-      lane_left_n_q    <= {IDX_W{1'b0}};
-      lane_left_base_q <= {IDX_W{1'b0}};
-    end else if (lane_left_load) begin
-      lane_left_n_q    <= lane_left_next[IDX_W-1:0];
-      lane_left_base_q <= (lane_left_ctl ? lane_left_base_q : {IDX_W{1'b0}}) + rp_used[IDX_W-1:0];
-    end
-  end
+  bkd_arb_held #(
+      .RDI_BYTES  (RDI_BYTES),
+      .LANE_BLOCKS(LANE_BLOCKS)
+  ) u_held (
+      .lclk       (lclk),
+      .rst_n      (rst_n),
+      .held_clear (~cfg_run | ~lane_mode),
+      .held_load  (lane_left_load),
+      .held_next  (lane_left_next[IDX_W-1:0]),
+      .held_used  (rp_used[IDX_W-1:0]),
+      .beat_data  (rtx_rp_data),
+      .beat_stack (rp_stack_in),
+      .beat_protid(rp_protid_in),
+      .beat_seq   (rp_seq_in),
+      .held_n     (lane_left_n_q),
+      .held_any   (lane_left_any),
+      .held_ctl   (lane_left_ctl),
+      .view_data  (lane_left_data_view),
+      .view_stack (lane_left_stack_view),
+      .view_protid(lane_left_protid_view),
+      .view_seq   (lane_left_seq_view)
+  );
 
-  generate
-    if (N == 8) begin : g_left_copy
-      reg lane_left_ctl_q;
-
-      always @(posedge lclk or negedge rst_n) begin
-        if (!rst_n) begin
-          lane_left_ctl_q <= 1'b0;
-        end else if (!cfg_run || !lane_mode) begin
-          lane_left_ctl_q <= 1'b0;
-        end else if (lane_left_load) begin
-          lane_left_ctl_q <= (lane_left_next[IDX_W-1:0] != {IDX_W{1'b0}});
-        end
-      end
-
-      assign lane_left_ctl = lane_left_ctl_q;
-    end else begin : g_left_one
-      assign lane_left_ctl = lane_left_any;
-    end
-  endgenerate
-
-  always @(posedge lclk) begin
-    if (!lane_left_any) begin
-      lane_left_data_q   <= rtx_rp_data;
-      lane_left_stack_q  <= rp_stack_in;
-      lane_left_protid_q <= rp_protid_in;
-      lane_left_seq_q    <= rp_seq_in;
-    end
-  end
 
   // --------------------------------------------------------------------------
   // Run state
