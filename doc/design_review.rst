@@ -14,8 +14,9 @@ interface specification. The "Covered by" column names tests of ``dv/tests.list`
 their name pattern, and the Murphi models (the retry and sideband models, described in
 doc/models.rst). A test marked "planned" does not exist yet, and a known failure is listed in
 doc/known_issues.rst. Section 5 lists the faults found while the Format 2 datapath was built,
-section 6 those found by the release verification of Format 2, the proofs and the seed sweep, and
-section 7 those found in the closure of the release.
+section 6 those found by the release verification of Format 2, the proofs and the seed sweep,
+section 7 those found in the closure of the release, and section 8 the review of the 512-byte
+build and the faults found while it was built.
 
 2. First review
 ===============
@@ -559,3 +560,117 @@ listed below. Each is fixed.
        build, which Verilator could not compile, so three coverage builds failed.
      - The index is a variable and the write is made only inside the beat.
      - make coverage, builds w64, w64_m2 and timers
+
+8. The 512-byte build
+=====================
+
+The plan for the 512-byte build (architecture specification, section 4.10) was reviewed by one
+reader who had no part in it, against the requirements and the whole plan. The findings are listed
+below with their fixes, which the interface specification and the architecture specification now
+state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-16
+     - serious
+     - The plan let the arbiter's lane walk, the sequence check, the replay read pointer, the
+       packer head select and the parity slot classes be split across a stage. With stack A
+       throttled and saturated and stack B sending one flit, a split arbiter puts A in slot 1 of
+       beat t from its second stage and A in slot 0 of beat t+1 from its first stage, which still
+       sees B as the last stack. The link carries A then A.
+     - State carried into the next beat is updated in one cycle. Lane and slot decisions are
+       computed for every value of the small carried state and selected by its registered value,
+       and the expected number and read pointer move by prefix counts. Extra stages go only on
+       feed-forward logic: the packer's data rotation (p0) and the unpacker's shifter and CRC
+       check (u4, u5) (14).
+     - throttle proof tasks w512_flit and w512_f2, mux_half_sparse_f3_wide,
+       mux_half_sparse_f6_w512_m4_d32_dual, tb_latency_f6_wide, ``make synth-wide``
+   * - DR-17
+     - moderate
+     - The replay timer at S = 8, where a flit time is half an lclk. A beat with one flit and an
+       empty slot would count once, which doubles the replay bound in lclk. In Format 2 with retry
+       the count reaches 375 at about 94 lclk of a 100-lclk round trip, before the first Ack.
+     - Each 256-byte slot of a beat counts once, as a flit sent or as an idle flit time, and
+       RETRY_CTRL.FLIT_TIME counts half-lclk, with its reset value 512/RDI_BYTES at every width.
+       The Format 2 early expiry follows from the rule of the reference and is reported with the
+       window limit (12.5, 16.5).
+     - replay proof tasks p512 and t512, tb_timer_one_wide, tb_timer_none_wide,
+       retx_timeout_w512_*, retx_timeout_ft2_w512_d128, retx_timeout_ft3_w512_d33,
+       lk_reg_reset_wide
+   * - DR-18
+     - moderate
+     - No depth covered the round trip at two flits per lclk. Depth 32 at 512 bytes allows about
+       53% of the link at a 30-lclk round trip, and the 99% figure named no depth.
+     - The 512-byte builds take depth 192, the round trip that each depth covers at each width is
+       stated (2), the 99% figure is measured at depth 192, and goodput is reported against the
+       smallest of twice the round trip, RETRY_DEPTH and 254.
+     - c_parity_eff_f3_wide to c_parity_eff_f6_wide, f2_efficiency_noretry_wide,
+       f2_efficiency_window_wide, tb_goodput_f3_wide, tb_goodput_f6_wide
+   * - DR-19
+     - moderate
+     - A replay at 512 bytes may start at an odd flit, whose two halves lie in different rows. A
+       one-line fault that reads the second flit from the wrong row returns an old flit under a new
+       number with a fresh CRC, which only an end-to-end data check sees, and the stream proof
+       does not run at this width.
+     - bkd_retx has its own proof at S = 8 and depth 4, with tag-sized blocks, that every
+       replayed flit equals the flit written with that number for any start and grant pattern.
+     - formal/retx, mux_half_replay_split_f3_wide, mux_half_replay_split_f6_w512_d32_dual,
+       retx_nak_w512_*, retx_random_w512_*
+   * - DR-20
+     - minor
+     - An odd RETRY_DEPTH such as 33 gives 16.5 rows per bank at S = 8, and a flit pair across the
+       wrap needs two rows of the same banks in one clock.
+     - Each bank has ceil(RETRY_DEPTH/2) rows, the flit index wraps at an even count, and
+       occupancy stays capped at RETRY_DEPTH (architecture, section 4.10).
+     - retx_*_w512_d33 unit tests, corner_seq_wrap_w512_d33_single,
+       corner_seq_wrap_nak_w512_d33_dual
+   * - DR-21
+     - minor
+     - The 8 ms timers counted exactly 8.000 ms, the -0% limit, so a fast clock or an off-by-one
+       compare brings them under 8 ms, at 360 MHz as well.
+     - The timers count 10 ms nominal from LCLK_KHZ, the middle of the 8 to 12 ms window (RC-4),
+       5,000,000 lclk at 500 MHz.
+     - lk_pex_edge_*, lk_lsm_edge_*, corner_pex_edge_at_w512_m4_d32_single,
+       corner_pex_edge_after_w512_m4_d32_single, corner_pex_edge_at_wide_khz50,
+       corner_lsm_edge_at_w512_m4_d32_dual
+
+The faults below were found while the 512-byte build was built and tested. The first lies in the
+release builds as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - WB-1
+     - serious
+     - At 64 and 128 bytes a flush of a stack's transmit queue behind a flit that the arbiter had
+       started did not skip the whole flits committed behind it, so stale blocks were sent after
+       the started flit and newer writes could overwrite its remaining blocks. The queue checker's
+       head assertion fired as well.
+     - The flush skips the committed flits behind a started flit and keeps the started flit whole.
+       The logic exists only below 256 bytes.
+     - fdiq_flush_f6_w64 and the other fdiq_* lines, the FDI checker
+   * - WB-2
+     - minor
+     - The transmit parity shift flag compared the lane count in three bits, so it was always 0 at
+       S = 8 and the packer did not hold the stream while parity moved the flit grid.
+     - The compare takes the width of S.
+     - rxunpack_par_* unit tests, c_parity_w512_m4_n1, c_parity_w512_m4_n4
+   * - WB-3
+     - minor
+     - At 512 bytes a slot beat with one flit left slot 1 empty, so the packer fell off the beat
+       grid and the stream paused inside a flit, and FDI to RDI took 8 lclk.
+     - The arbiter fills a slot beat to its credit with NOP slots.
+     - tb_latency_f6_wide, c_parity_eff_f3_wide, c_parity_eff_f6_wide
