@@ -86,8 +86,18 @@ module bkd_prop_replay #(
     else first_take_q <= arb_rp_take && rtx_rp_valid && rtx_rp_first && rtx_rp_sof && !rtx_decide;
   end
 
+  // At 512 bytes a throttle NOP in slot 0 can put the first replayed flit in
+  // slot 1
+  logic slot1_replay;
+
+  if (S > 4) begin : g_slot1
+    assign slot1_replay = arb_lanes_a1[4] && arb_kind_a1[9:8] == KIND_REPLAY;
+  end else begin : g_no_slot1
+    assign slot1_replay = 1'b0;
+  end
+
   assign first_beat   = !f2 && first_take_q && arb_valid_a1 && arb_sof_a1 &&
-                        arb_kind_a1[1:0] == KIND_REPLAY;
+                        (arb_kind_a1[1:0] == KIND_REPLAY || slot1_replay);
   assign restart_beat = f2 && first_take_q && arb_valid_a1 && arb_restart_a1;
   assign ended = !rtx_replay && rtx_empty;
 

@@ -86,7 +86,7 @@ module bkd_stream_prop #(
   // ==========================================================================
   // Each stack always holds two whole flits. Block 0 of every flit carries
   // the stack and the flit's count in byte 2, and every other bit is 0.
-  logic [        5:0] txq_pop;
+  logic [        7:0] txq_pop;
   logic [COUNT_W-1:0] sent_q     [2];
   logic [2*S*512-1:0] txq_data;
   logic [    4*S-1:0] txq_protid;
@@ -105,7 +105,7 @@ module bkd_stream_prop #(
       sent_q[1] <= '0;
     end else begin
       for (int stack = 0; stack < 2; stack++) begin
-        if (txq_pop[3*stack+:3] != 3'd0) sent_q[stack] <= sent_q[stack] + 1'b1;
+        if (txq_pop[4*stack+:4] != 4'd0) sent_q[stack] <= sent_q[stack] + 1'b1;
       end
     end
   end
@@ -147,12 +147,12 @@ module bkd_stream_prop #(
   logic [      1:0] rtx_stack_pend;
   logic             rtx_ce_replay;
   logic             rtx_ue_retrain_limit;
-  logic [      2:0] rtx_nak_rx_cnt;
+  logic [      3:0] rtx_nak_rx_cnt;
   logic             rxs_ack_valid;
   logic             rxs_ack_nak;
   logic [      7:0] rxs_ack_seq;
   logic             txf_ack_sent;
-  logic [      2:0] txf_nak_sent_cnt;
+  logic [      3:0] txf_nak_sent_cnt;
   logic             txf_valid_f1;
   logic [    S-1:0] txf_lanes_f1;
   logic [S*544-1:0] txf_data_f1;
@@ -187,7 +187,7 @@ module bkd_stream_prop #(
       .cfg_stack_en   (2'b11),
       .cfg_throttle   (cfg_throttle),
       .lsm_tx_en      (lsm_tx_en),
-      .txq_count      (8'h88),
+      .txq_count      (10'h108),
       .txq_data       (txq_data),
       .txq_protid     (txq_protid),
       .txq_pop        (txq_pop),
@@ -241,7 +241,7 @@ module bkd_stream_prop #(
       .lsm_clear           (clear_q),
       .csr_replay_limit    (csr_replay_limit),
       .csr_retrain_limit   (csr_retrain_limit),
-      .csr_flit_time       (4'd1),
+      .csr_flit_time       (5'd2),
       .arb_valid_a1        (arb_valid_a1),
       .arb_lanes_a1        (arb_lanes_a1),
       .arb_data_a1         (arb_data_kept),
@@ -377,7 +377,7 @@ module bkd_stream_prop #(
   logic          rxs_ce_overflow;
   logic          rxs_ue_overflow;
   logic [  15:0] rxs_err_hdr;
-  logic [   2:0] rxs_crc_cnt;
+  logic [   3:0] rxs_crc_cnt;
 
   bkd_rxseq #(
       .STACKS(2)
