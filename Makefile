@@ -62,11 +62,13 @@ TAGS       ?=
 
 # Seed sweep of a random task, outside CI. GROUP is f2 (+TEST=random_f2) or
 # f36 (+TEST=random), and CYCLES and FLITS_MAX shorten the runs when given.
+# WIDTH fixes RDI_BYTES, which is otherwise drawn from 64, 128 and 256.
 N         ?= 100
 FIRST     ?= 100000
 GROUP     ?= f2
 CYCLES    ?=
 FLITS_MAX ?=
+WIDTH     ?=
 
 # ----------------------------------------------------------------------------
 # Formal proofs
@@ -194,7 +196,7 @@ all: lint test elab
 help:
 	@echo "make lint                  Verilator, slang and Verible format check"
 	@echo "make test [T=a,b] [TAGS=x] run dv/tests.list in parallel"
-	@echo "make sweep [GROUP=f2|f36] [N=n] [FIRST=s] [CYCLES=c] [FLITS_MAX=f]"
+	@echo "make sweep [GROUP=f2|f36] [N=n] [FIRST=s] [CYCLES=c] [FLITS_MAX=f] [WIDTH=w]"
 	@echo "                           seeds of a random task over drawn builds"
 	@echo "make elab                  synthesis read of each build"
 	@echo "make mutants [MUTANT_IDS=n m]"
@@ -275,7 +277,8 @@ test:
 sweep:
 	@python3 scripts/sweep.py --group $(GROUP) --n $(N) --first $(FIRST) --jobs $(JOBS) \
 	    --sim $(SIM_RUN) --out $(BUILD)/sweep-$(GROUP) --limit $(TEST_LIMIT) \
-	    $(if $(CYCLES),--cycles $(CYCLES)) $(if $(FLITS_MAX),--flits-max $(FLITS_MAX))
+	    $(if $(CYCLES),--cycles $(CYCLES)) $(if $(FLITS_MAX),--flits-max $(FLITS_MAX)) \
+	    $(if $(WIDTH),--width $(WIDTH))
 
 # ----------------------------------------------------------------------------
 # Elaboration by synthesis

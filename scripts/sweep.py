@@ -12,6 +12,9 @@ import subprocess
 import sys
 
 WIDTHS = (64, 128, 256)
+
+# lclk of the 512-byte build in kHz
+WIDE_KHZ = 500000
 MODULES = (1, 2, 4)
 
 # ----------------------------------------------------------------------------
@@ -52,9 +55,9 @@ F2_PINS = (
 # ----------------------------------------------------------------------------
 # Lines
 # ----------------------------------------------------------------------------
-def build_of(seed, partner_percent):
+def build_of(seed, partner_percent, widths):
     draw = random.Random(seed)
-    width = draw.choice(WIDTHS)
+    width = draw.choice(widths)
     modules = draw.choice(MODULES)
     depth = draw.choice((32, 192, draw.randint(32, 192)))
     stacks = draw.choice((1, 2))
@@ -67,6 +70,8 @@ def line_fields(group, seed, build, cycles, flits_max):
     name = (f"{GROUPS[group]['prefix']}_{seed}_w{width}_m{modules}_d{depth}_s{stacks}" +
             ("_p" if partner else ""))
     params = f"STACKS={stacks},RDI_BYTES={width},MODULES={modules},RETRY_DEPTH={depth}"
+    if width == 512:
+        params += f",LCLK_KHZ={WIDE_KHZ}"
     if partner:
         params += ",PARTNER=1"
     plusargs = [f"+TEST={GROUPS[group]['test']}", f"+CYCLES={cycles}"]
@@ -149,6 +154,8 @@ def main():
     parser.add_argument("--flits-max", type=int, default=500,
                         help="flits per stack and side, at most (f2 only)")
     parser.add_argument("--partner", type=int, default=25, help="share of runs with PARTNER=1, percent")
+    parser.add_argument("--width", type=int, choices=(64, 128, 256, 512), default=None,
+                        help="RDI_BYTES of every run, drawn from 64, 128 and 256 when not given")
     parser.add_argument("--sim", required=True, help="simulator wrapper")
     parser.add_argument("--out", default="build/sweep")
     args = parser.parse_args()
@@ -159,8 +166,9 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     lines = {}
     seeds = {}
+    widths = (args.width,) if args.width else WIDTHS
     for seed in range(args.first, args.first + args.n):
-        name, params, plusargs = line_fields(args.group, seed, build_of(seed, args.partner),
+        name, params, plusargs = line_fields(args.group, seed, build_of(seed, args.partner, widths),
                                              args.cycles, args.flits_max)
         lines[name] = test_line(name, params, plusargs, seed)
         seeds[name] = (seed, params, plusargs)
