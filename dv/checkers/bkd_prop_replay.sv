@@ -41,11 +41,19 @@ module bkd_prop_replay #(
 
   localparam int F = 4 / S;
 
+  // Start to the a1 register, 2F+1 lclk. At 512 bytes no flit spans beats,
+  // the start takes 3 lclk and the bound allows one more, and a flit
+  // position left to the throttle rounds up to 1 lclk.
+  localparam int START_BOUND = (S == 8) ? 4 : 2 * F + 1;
+  localparam int THROTTLE_WAIT = (S == 8) ? 1 : F;
+
   // Format 2 bound to the RDI output register, counted from the Ack/Nak
-  // register: 5 lclk of pipeline, the residue drain, the PDS fill and one beat
+  // register: 5 lclk of pipeline (6 with the packer's rotation stage at 512
+  // bytes), the residue drain, the PDS fill and one beat
+  localparam int F2_PIPE = (S == 8) ? 6 : 5;
   localparam int F2_DRAIN = (5 * S + 4 + S - 1) / S;
   localparam int F2_FILL = (6 + S - 1) / S;
-  localparam int F2_BOUND = 5 + F2_DRAIN + F2_FILL + 1;
+  localparam int F2_BOUND = F2_PIPE + F2_DRAIN + F2_FILL + 1;
 
   localparam logic [1:0] KIND_REPLAY = 2'b10;
 
@@ -76,10 +84,18 @@ module bkd_prop_replay #(
     else first_take_q <= arb_rp_take && rtx_rp_valid && rtx_rp_first && rtx_rp_sof && !rtx_decide;
   end
 
-  assign first_beat   = !f2 && first_take_q && arb_valid_a1 && arb_sof_a1 &&
-                        arb_kind_a1[1:0] == KIND_REPLAY;
+  // At 512 bytes a throttled stack's first replayed flit can come in slot 1
+  logic replay_lane;
+
+  always_comb begin
+    replay_lane = 1'b0;
+    for (int lane = 0; lane < S; lane++)
+    if (arb_lanes_a1[lane] && arb_kind_a1[2*lane+:2] == KIND_REPLAY) replay_lane = 1'b1;
+  end
+
+  assign first_beat   = !f2 && first_take_q && arb_valid_a1 && arb_sof_a1 && replay_lane;
   assign restart_beat = f2 && first_take_q && arb_valid_a1 && arb_restart_a1;
-  assign ended = !rtx_replay && rtx_empty;
+  assign ended        = !rtx_replay && rtx_empty;
 
   // ==========================================================================
   // Format 2 first beat in the RDI output register
@@ -153,8 +169,8 @@ module bkd_prop_replay #(
   int         bound;
 
   assign parity_wait   = cfg_par_tx ? (int'(cfg_par_n) + S - 1) / S : 0;
-  assign throttle_wait = (cfg_throttle != 2'b00) ? F : 0;
-  assign bound         = 2 * F + 1 + parity_wait + throttle_wait;
+  assign throttle_wait = (cfg_throttle != 2'b00) ? THROTTLE_WAIT : 0;
+  assign bound         = START_BOUND + parity_wait + throttle_wait;
 
   always_ff @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin

@@ -375,8 +375,19 @@ module bkd_replay_prop #(
   logic ended;
   logic done;
 
-  assign start       = rst_n && cfg_run && rxs_ack_valid && rtx_replay && !replay_q;
-  assign replay_beat = arb_valid_a1 && arb_sof_a1 && arb_kind_a1[1:0] == KIND_REPLAY;
+  assign start = rst_n && cfg_run && rxs_ack_valid && rtx_replay && !replay_q;
+  // At 512 bytes a throttled stack's replayed flit can come in slot 1,
+  // behind a NOP in slot 0
+  logic replay_lane;
+
+  always_comb begin
+    replay_lane = 1'b0;
+    for (int lane = 0; lane < S; lane++) begin
+      if (arb_lanes_a1[lane] && arb_kind_a1[2*lane+:2] == KIND_REPLAY) replay_lane = 1'b1;
+    end
+  end
+
+  assign replay_beat = arb_valid_a1 && arb_sof_a1 && replay_lane;
   assign ended       = !rtx_replay && rtx_empty;
 
 `ifdef BKD_F2
