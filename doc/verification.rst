@@ -1601,6 +1601,17 @@ replay     the first replayed beat is on a1 within 2F+1    bkd_retx and         
            12.9 of the interface specification, less 4     bkd_txpack at
            lclk                                            RDI_BYTES 64, 128,
                                                            256
+replay     at 512 bytes the first replayed beat is on a1   bkd_retx and         bounded, depth 20     pass    239 s, run
+           within 4 lclk of the Ack or Nak, 5 with a       bkd_arb,                                           alone
+           throttled stack (p512, t512, c512)              RETRY_DEPTH 4,
+                                                           RDI_BYTES 512
+retx       every lane of a replay beat that the arbiter    bkd_retx,            bounded, depth 10     pass    329 s, run
+           takes carries the tag of the flit written with  RDI_BYTES 512,       (256-byte formats),           alone
+           its number, for any start and grant pattern,    RETRY_DEPTH 4,       8 (Format 2), 9 with
+           and its stack and protocol identifier           blocks cut to 10     the side table
+                                                           tag bits. 256-byte
+                                                           formats and
+                                                           Format 2
 stream     each stack's delivered stream equals its sent   bkd_arb, bkd_retx,   bounded, depth 19,    pass    914 s
            stream, nothing lost, duplicated or reordered   bkd_txfmt,           window invariants
                                                            bkd_rxseq,           to depth 13
