@@ -557,7 +557,100 @@ of section 4 at 2000 ps, and ``make pnr-wide`` lays out its units by the method 
 the same configuration and unit constraints at 2000 ps. The layouts are written under
 ``build/pnr-wide/NAME`` and pass on the conditions of section 8.
 
-12.1 Units at 64 to 256 Bytes at 500 MHz
+12.1 Synthesis
+--------------
+
+``make synth-wide`` was run once on the first merge of the 512-byte RTL (commit 081af3a), with
+``nice``, on a machine shared with other runs at a load average of about 75 to 88 on its 8 cores.
+The figures are listed below, against a target of 0 ps or more for each slack.
+
+=======  =====================  =========  =======  ======  =======  ============  ============  ======
+Build    Target                 Cells      Flops    Macros  Area     Worst setup   Layout        Met
+                                                                     slack (ps)    estimate
+                                                                                   slack (ps)
+=======  =====================  =========  =======  ======  =======  ============  ============  ======
+wide     ``make synth-wide``    1,348,303  174,505  16      234,577  -253.9        16            no
+=======  =====================  =========  =======  ======  =======  ============  ============  ======
+
+The build misses 500 MHz at ideal clocks by 253.9 ps, with a total negative slack of 768,641 ps,
+and the target fails. By the layout estimate, which buffers the wide nets, it meets the clock
+with 16 ps. The worst endpoints at ideal clocks are listed below. Most start at the head of the
+packer's Format 2 queue (u_txpack.u_f2.f2_head_q) and end in the parity window accumulator, the
+packer's handshake flags, its next RDI data and its Format 2 credit. The next group runs inside
+bkd_rxseq, from the registered lane anchor to the CRC error count.
+
+================================  ===================================  ==========
+Start                             End                                  Slack (ps)
+================================  ===================================  ==========
+u_txpack.u_f2.f2_head_q[0]        u_parity.u_tx_win.win_acc_q[15]      -253.9
+u_txpack.u_f2.f2_head_q[0]        u_parity.u_tx_win.win_acc_q[33]      -253.5
+u_rxseq.u_decide.rxs_anchor_q     u_rxseq.u_ack.rxs_crc_cnt_q[1]       -242.1
+u_txpack.u_f2.f2_head_q[0]        u_txpack.txp_hs_q[5]                 -234.0
+u_txpack.u_f2.f2_head_q[0]        u_txpack.txp_data_p1                 -230.9
+u_txpack.u_f2.f2_head_q[0]        u_txpack.u_f2.f2_credit_q            -230.5
+================================  ===================================  ==========
+
+By the layout estimate the latest paths run from the packer's head offset (u_txpack.txp_head_q)
+to its handshake flags (16 ps) and to the parity window accumulator (21 ps), and from the lane
+anchor of bkd_rxseq to its CRC error count (19 ps). The macro count of 16 is that of the
+architecture, section 5, for eight banks of 96 rows. The run took 1,729 s of processor time and
+6.2 GB.
+
+12.2 Units of the Wide Build
+----------------------------
+
+The units and the parameters at which ``make pnr-wide`` lays them out are listed below. A unit
+whose netlist at 512 bytes passes 40,000 cells is laid out at the largest RDI_BYTES that stays
+below that size, and at 64 bytes where no width does. bkd_fdi is laid out whole at 512 bytes.
+Its transmit queue of 16 blocks and its receive FIFO of 64 blocks exist only at that width, and
+no width brings it below 40,000 cells. The cell counts come from synthesis of each unit alone at
+2000 ps, with the libraries and rules of section 1, on the unit RTL of the 512-byte work just
+before it was merged. bkd_lsm and bkd_pex have no RDI_BYTES parameter.
+
+============  ===========================================  ============  ============  ==========
+Unit          Parameters laid out                          Cells at      Cells, laid   Reduced
+                                                           512 bytes     out size
+============  ===========================================  ============  ============  ==========
+bkd_lsm       STACKS=2 LCLK_KHZ=500000                     1,176         1,176         no
+bkd_pex       STACKS=2 MODULES=1 LCLK_KHZ=500000           879           879           no
+bkd_csr       RDI_BYTES=512 MODULES=1 RETRY_DEPTH=192      1,602         1,602         no
+              STACKS=2
+bkd_parity    RDI_BYTES=512 MODULES=1                      8,967         8,967         no
+bkd_rxseq     RDI_BYTES=512 STACKS=2                       21,378        21,378        no
+bkd_txfmt     RDI_BYTES=512                                39,508        39,508        no
+bkd_arb       RDI_BYTES=256 STACKS=2                       85,789        27,202        yes
+bkd_retx      RDI_BYTES=128 RETRY_DEPTH=192 STACKS=2       92,710        22,461        yes
+bkd_txpack    RDI_BYTES=64                                 not run       30,676        yes
+bkd_rxunpack  RDI_BYTES=64                                 177,950       47,215        yes
+bkd_fdi       RDI_BYTES=512 STACK_ID=0                     227,056       227,056       no
+============  ===========================================  ============  ============  ==========
+
+bkd_retx is 43,209 cells at 256 bytes and bkd_txpack 61,616 at 128, so both go one width lower.
+The counts of bkd_lsm, and those at the laid-out size of bkd_arb, bkd_retx, bkd_txpack and
+bkd_rxunpack, are those of section 12.2, on the RTL before the 512-byte work. bkd_txfmt stays below 40,000 cells by 492, so a
+small change of the formatter can move it to 256 bytes. Note that the four reduced units are laid
+out without the logic that exists only at S = 8, so that logic is timed at 500 MHz only by the
+synthesis of the wide build.
+
+12.3 Layouts of the Wide Build
+------------------------------
+
+``make pnr-wide-NAME`` was run on commit 081af3a for the units below, one after another with
+``nice``, while the machine was shared at a load average of about 75. Both passed, with no DRC
+violation, no unrouted net, a total negative slack of 0 ps at both corners and the routed netlist
+proved equal to its RTL.
+
+============  =======  ============  ===========  ============  ===========  ============
+Unit          Cells    WC setup WNS  WC hold WNS  BC setup WNS  BC hold WNS  Run time (s)
+============  =======  ============  ===========  ============  ===========  ============
+bkd_lsm       1,176    194.3         30.0         581.4         19.4         147
+bkd_pex       879      337.0         26.0         552.2         18.4         414
+============  =======  ============  ===========  ============  ===========  ============
+
+The other nine units were not laid out on the 512-byte RTL. Cells are those of the unit's
+synthesis, and slacks are in ps.
+
+12.4 Units at 64 to 256 Bytes at 500 MHz
 ----------------------------------------
 
 Before the 512-byte RTL was built, the units that section 8.1 lays out at a reduced width and
