@@ -64,6 +64,11 @@ The checks below are not complete, as the verification plan describes in its sec
   again. The adapter is not laid out as one block, so a path through two units is timed only in
   two parts against port budgets, and the second bkd_fdi instance, DRC and LVS beyond the router's
   own check, and power were not run.
+* Layout of the wide build. ``make pnr-wide`` lays out the units of the wide build at 2000 ps
+  (doc/synthesis.rst, section 12.2). On the first merge of the 512-byte RTL only bkd_lsm and
+  bkd_pex were laid out, and both pass. The other nine units were not laid out on that RTL.
+  bkd_arb, bkd_retx, bkd_txpack and bkd_rxunpack are laid out at 256, 128, 64 and 64 bytes, so
+  the logic that exists only at S = 8 in these units is timed at 500 MHz by synthesis alone.
 * Seed sweeps. The sweeps of 2,000 Format 2 seeds and 1,000 seeds of Formats 3 to 6 on the
   release RTL were not run. A trial of 30 seeds of each group ran on the RTL and testbench before
   the last fixes, and its failures are the pinned ``rs_f2_ahead_``, ``rs_f2_l1_hang_1`` and
@@ -192,6 +197,13 @@ The targets below are measured and missed. Each names the make target that measu
   the clock with 41 ps, so the change came from synthesis. The build meets the clock by the layout
   estimate with 18 ps (doc/synthesis.rst, section 11). The fix, a copy of the header register for
   the error log or a registered log one lclk later, is not built.
+
+* Setup slack of the wide build at 500 MHz: -253.9 ps at ideal clocks at the slow corner against 0
+  ps, with a total negative slack of 768,641 ps (``make synth-wide``, on the first merge of the
+  512-byte RTL). The worst paths start at the head of the packer's Format 2 queue and end in the
+  parity window accumulator and the packer's own flags, credit and data, and the next group runs
+  from the lane anchor of bkd_rxseq to its CRC error count (doc/synthesis.rst, section 12.1). The
+  build meets the clock by the layout estimate with 16 ps. No fix is built.
 
 * Format 2 goodput with errors at a 100-lclk round trip: 79.79% and 80.23% of the error-free figure
   against 85%, with 126 and 141 flits corrupted (``make test T=f2_goodput_dual``). Go-back-N with
