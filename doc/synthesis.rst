@@ -573,7 +573,8 @@ wide     ``make synth-wide``    1,348,303  174,505  16      234,577  -253.9     
 =======  =====================  =========  =======  ======  =======  ============  ============  ======
 
 The build misses 500 MHz at ideal clocks by 253.9 ps, with a total negative slack of 768,641 ps,
-and the target fails. By the layout estimate, which buffers the wide nets, it meets the clock
+and the target fails. The log lists the first 5,000 failing endpoints, which is the limit of the
+report, so more endpoints fail. By the layout estimate, which buffers the wide nets, it meets the clock
 with 16 ps. The worst endpoints at ideal clocks are listed below. Most start at the head of the
 packer's Format 2 queue (u_txpack.u_f2.f2_head_q) and end in the parity window accumulator, the
 packer's handshake flags, its next RDI data and its Format 2 credit. The next group runs inside
@@ -636,7 +637,7 @@ synthesis of the wide build.
 ------------------------------
 
 ``make pnr-wide-NAME`` was run on commit 081af3a for the units below, one after another with
-``nice``, while the machine was shared at a load average of about 75. Both passed, with no DRC
+``nice``, while the machine was shared at a load average of about 75. All three passed, with no DRC
 violation, no unrouted net, a total negative slack of 0 ps at both corners and the routed netlist
 proved equal to its RTL.
 
@@ -645,9 +646,10 @@ Unit          Cells    WC setup WNS  WC hold WNS  BC setup WNS  BC hold WNS  Run
 ============  =======  ============  ===========  ============  ===========  ============
 bkd_lsm       1,176    194.3         30.0         581.4         19.4         147
 bkd_pex       879      337.0         26.0         552.2         18.4         414
+bkd_csr       1,581    221.2         43.1         494.5         23.6         174
 ============  =======  ============  ===========  ============  ===========  ============
 
-The other nine units were not laid out on the 512-byte RTL. Cells are those of the unit's
+The other eight units were not laid out on the 512-byte RTL. Cells are those of the unit's
 synthesis, and slacks are in ps.
 
 12.4 Units at 64 to 256 Bytes at 500 MHz
