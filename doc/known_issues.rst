@@ -66,8 +66,8 @@ The checks below are not complete, as the verification plan describes in its sec
   own check, and power were not run.
 * Layout of the wide build. ``make pnr-wide`` lays out the units of the wide build at 2000 ps
   (doc/synthesis.rst, section 12.2). On the first merge of the 512-byte RTL only bkd_lsm,
-  bkd_pex, bkd_csr and bkd_parity were laid out, and all four pass. The other seven units were
-  not laid out on that RTL.
+  bkd_pex, bkd_csr, bkd_parity and bkd_rxseq were laid out, and all five pass. The other six
+  units were not laid out on that RTL.
   bkd_arb, bkd_retx, bkd_txpack and bkd_rxunpack are laid out at 256, 128, 64 and 64 bytes, so
   the logic that exists only at S = 8 in these units is timed at 500 MHz by synthesis alone.
 * Seed sweeps. The sweeps of 2,000 Format 2 seeds and 1,000 seeds of Formats 3 to 6 on the

@@ -637,7 +637,7 @@ synthesis of the wide build.
 ------------------------------
 
 ``make pnr-wide-NAME`` was run on commit 081af3a for the units below, one after another with
-``nice``, while the machine was shared at a load average of about 75. All four passed, with no
+``nice``, while the machine was shared at a load average of about 75. All five passed, with no
 DRC violation, no unrouted net, a total negative slack of 0 ps at both corners and the routed netlist
 proved equal to its RTL.
 
@@ -648,9 +648,10 @@ bkd_lsm       1,176    194.3         30.0         581.4         19.4         147
 bkd_pex       879      337.0         26.0         552.2         18.4         414
 bkd_csr       1,581    221.2         43.1         494.5         23.6         174
 bkd_parity    8,967    345.0         74.8         554.4         23.1         524
+bkd_rxseq     21,378   57.5          34.1         719.4         13.1         249
 ============  =======  ============  ===========  ============  ===========  ============
 
-The other seven units were not laid out on the 512-byte RTL. Cells are those of the unit's
+The other six units were not laid out on the 512-byte RTL. Cells are those of the unit's
 synthesis, and slacks are in ps.
 
 12.4 Units at 64 to 256 Bytes at 500 MHz
