@@ -266,6 +266,8 @@ module bkd_adapter (
 
   // Parity
   wire [                         S-1:0] par_tx_mask;
+  wire [                         S-1:0] par_tx_mask_step;
+  wire [                         S-1:0] par_tx_mask_hold;
   wire                                  par_tx_shift;
   wire [                 BEAT_BITS-1:0] par_tx_data;
   wire [                         S-1:0] par_rx_mask;
@@ -529,36 +531,38 @@ module bkd_adapter (
   bkd_txpack #(
       .RDI_BYTES(RDI_BYTES)
   ) u_txpack (
-      .lclk           (lclk),
-      .rst_n          (rst_n),
-      .cfg_fmt        (cfg_fmt),
-      .cfg_run        (dp_tx_run),
-      .dp_start       (dp_tx_start),
-      .txf_valid_f1   (txf_valid_f1),
-      .txf_lanes_f1   (txf_lanes_f1),
-      .txf_data_f1    (txf_data_f1),
-      .txf_sof_f1     (txf_sof_f1),
-      .txf_eof_f1     (txf_eof_f1),
-      .txf_restart_f1 (txf_restart_f1),
-      .txf_pds_f1     (txf_pds_f1),
-      .txf_pds_hdr_f1 (txf_pds_hdr_f1),
-      .txf_hs_f1      (txf_hs_f1),
-      .txp_credit     (txp_credit),
-      .txp_need_fill  (txp_need_fill),
-      .txp_paused     (txp_paused),
-      .txp_pause_req  (txp_pause_req),
-      .txp_level      (txp_level),
-      .par_tx_mask    (par_tx_mask),
-      .par_tx_shift   (par_tx_shift),
-      .txp_load       (txp_load),
-      .txp_next_data  (txp_next_data),
-      .par_tx_data    (par_tx_data),
-      .rdi_lp_valid   (rdi_lp_valid),
-      .rdi_lp_data    (rdi_lp_data),
-      .txp_hs_p1      (txp_hs_p1),
-      .rdi_pl_trdy    (rdi_pl_trdy),
-      .rdi_pl_stallreq(rdi_pl_stallreq),
-      .rdi_lp_stallack(rdi_lp_stallack)
+      .lclk            (lclk),
+      .rst_n           (rst_n),
+      .cfg_fmt         (cfg_fmt),
+      .cfg_run         (dp_tx_run),
+      .dp_start        (dp_tx_start),
+      .txf_valid_f1    (txf_valid_f1),
+      .txf_lanes_f1    (txf_lanes_f1),
+      .txf_data_f1     (txf_data_f1),
+      .txf_sof_f1      (txf_sof_f1),
+      .txf_eof_f1      (txf_eof_f1),
+      .txf_restart_f1  (txf_restart_f1),
+      .txf_pds_f1      (txf_pds_f1),
+      .txf_pds_hdr_f1  (txf_pds_hdr_f1),
+      .txf_hs_f1       (txf_hs_f1),
+      .txp_credit      (txp_credit),
+      .txp_need_fill   (txp_need_fill),
+      .txp_paused      (txp_paused),
+      .txp_pause_req   (txp_pause_req),
+      .txp_level       (txp_level),
+      .par_tx_mask     (par_tx_mask),
+      .par_tx_mask_step(par_tx_mask_step),
+      .par_tx_mask_hold(par_tx_mask_hold),
+      .par_tx_shift    (par_tx_shift),
+      .txp_load        (txp_load),
+      .txp_next_data   (txp_next_data),
+      .par_tx_data     (par_tx_data),
+      .rdi_lp_valid    (rdi_lp_valid),
+      .rdi_lp_data     (rdi_lp_data),
+      .txp_hs_p1       (txp_hs_p1),
+      .rdi_pl_trdy     (rdi_pl_trdy),
+      .rdi_pl_stallreq (rdi_pl_stallreq),
+      .rdi_lp_stallack (rdi_lp_stallack)
   );
 
   bkd_parity #(
@@ -573,6 +577,8 @@ module bkd_adapter (
       .cfg_par_rx       (cfg_par_rx),
       .cfg_par_n        (cfg_par_n),
       .par_tx_mask      (par_tx_mask),
+      .par_tx_mask_step (par_tx_mask_step),
+      .par_tx_mask_hold (par_tx_mask_hold),
       .par_tx_shift     (par_tx_shift),
       .txp_load         (txp_load),
       .txp_next_data    (txp_next_data),

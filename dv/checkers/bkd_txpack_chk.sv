@@ -20,6 +20,7 @@ module bkd_txpack_chk #(
     input logic                                 txp_paused,
     input logic                                 txp_pause_req,
     input logic [             RDI_BYTES/64-1:0] par_tx_mask,
+    input logic [             RDI_BYTES/64-1:0] txp_mask,
     input logic                                 par_tx_shift,
     input logic                                 txp_load,
     input logic [              RDI_BYTES*8-1:0] txp_next_data,
@@ -440,5 +441,15 @@ module bkd_txpack_chk #(
 
   c_rescue :
   cover property (@(posedge lclk) disable iff (!rst_n) txp_rescue_grant);
+
+  // Mask copy at 512 bytes
+  if (WIDE) begin : g_mask_copy
+    a_mask_copy :
+    assert property (@(posedge lclk) disable iff (!rst_n) txp_mask == par_tx_mask)
+    else $error("packer mask %b, parity window mask %b", txp_mask, par_tx_mask);
+
+    c_mask_copy :
+    cover property (@(posedge lclk) disable iff (!rst_n) txp_load && (txp_mask != 0));
+  end
 
 endmodule

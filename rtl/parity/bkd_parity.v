@@ -11,6 +11,8 @@ module bkd_parity (
     cfg_par_rx,
     cfg_par_n,
     par_tx_mask,
+    par_tx_mask_step,
+    par_tx_mask_hold,
     par_tx_shift,
     txp_load,
     txp_next_data,
@@ -38,6 +40,8 @@ module bkd_parity (
   input wire cfg_par_rx;
   input wire [2:0] cfg_par_n;
   output wire [S-1:0] par_tx_mask;
+  output wire [S-1:0] par_tx_mask_step;
+  output wire [S-1:0] par_tx_mask_hold;
   output wire par_tx_shift;
   input wire txp_load;
   input wire [S*BKD_BLOCK_BITS-1:0] txp_next_data;
@@ -70,14 +74,16 @@ module bkd_parity (
       .S     (S),
       .GROUPS(GROUPS)
   ) u_tx_win (
-      .lclk      (lclk),
-      .rst_n     (rst_n),
-      .win_run   (cfg_tx_run && cfg_par_tx),
-      .win_groups(par_groups),
-      .win_step  (txp_load),
-      .win_beat  (txp_next_data),
-      .win_mask  (par_tx_mask),
-      .win_bits  (par_tx_bits)
+      .lclk         (lclk),
+      .rst_n        (rst_n),
+      .win_run      (cfg_tx_run && cfg_par_tx),
+      .win_groups   (par_groups),
+      .win_step     (txp_load),
+      .win_beat     (txp_next_data),
+      .win_mask     (par_tx_mask),
+      .win_mask_step(par_tx_mask_step),
+      .win_mask_hold(par_tx_mask_hold),
+      .win_bits     (par_tx_bits)
   );
 
   // Only bit 0 of a parity byte carries parity
@@ -94,20 +100,26 @@ module bkd_parity (
   // Receive
   // ==========================================================================
   wire [S*BKD_BLOCK_BYTES-1:0] par_rx_bits;
+  wire [                S-1:0] par_rx_mask_step;
+  wire [                S-1:0] par_rx_mask_hold;
 
   bkd_parity_win #(
       .S     (S),
       .GROUPS(GROUPS)
   ) u_rx_win (
-      .lclk      (lclk),
-      .rst_n     (rst_n),
-      .win_run   (cfg_run && cfg_par_rx),
-      .win_groups(par_groups),
-      .win_step  (rxu_beat_valid_u0),
-      .win_beat  (rxu_beat_data_u0),
-      .win_mask  (par_rx_mask),
-      .win_bits  (par_rx_bits)
+      .lclk         (lclk),
+      .rst_n        (rst_n),
+      .win_run      (cfg_run && cfg_par_rx),
+      .win_groups   (par_groups),
+      .win_step     (rxu_beat_valid_u0),
+      .win_beat     (rxu_beat_data_u0),
+      .win_mask     (par_rx_mask),
+      .win_mask_step(par_rx_mask_step),
+      .win_mask_hold(par_rx_mask_hold),
+      .win_bits     (par_rx_bits)
   );
+
+  (* unused *)wire                         par_rx_next_unused = ^{par_rx_mask_step, par_rx_mask_hold};
 
   // Bits 7:1 of a received parity byte are not checked
   wire [S*BKD_BLOCK_BYTES-1:0] par_rx_wrong;

@@ -10,6 +10,8 @@ module bkd_parity_win (
     win_step,
     win_beat,
     win_mask,
+    win_mask_step,
+    win_mask_hold,
     win_bits
 );
 
@@ -28,6 +30,8 @@ module bkd_parity_win (
   input wire win_step;
   input wire [W-1:0] win_beat;
   output wire [S-1:0] win_mask;
+  output wire [S-1:0] win_mask_step;
+  output wire [S-1:0] win_mask_hold;
   output wire [S*BKD_BLOCK_BYTES-1:0] win_bits;
 
   // ==========================================================================
@@ -198,7 +202,11 @@ module bkd_parity_win (
     end
   end
 
-  assign win_mask = ~win_old & ~win_new;
+  assign win_mask      = ~win_old & ~win_new;
+
+  // Both candidates of the next mask, for a packer that keeps its own copy
+  assign win_mask_step = ~win_old_step & ~win_new_step;
+  assign win_mask_hold = ~win_old_hold & ~win_new_hold;
 
   // ==========================================================================
   // Bit 0 of every byte, folded per group

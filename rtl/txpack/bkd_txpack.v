@@ -23,6 +23,8 @@ module bkd_txpack (
     txp_pause_req,
     txp_level,
     par_tx_mask,
+    par_tx_mask_step,
+    par_tx_mask_hold,
     par_tx_shift,
     txp_load,
     txp_next_data,
@@ -78,6 +80,8 @@ module bkd_txpack (
   output wire txp_pause_req;
   output wire [PTR_W-1:0] txp_level;
   input wire [S-1:0] par_tx_mask;
+  input wire [S-1:0] par_tx_mask_step;
+  input wire [S-1:0] par_tx_mask_hold;
   input wire par_tx_shift;
   output wire txp_load;
   output wire [S*BKD_BLOCK_BITS-1:0] txp_next_data;
@@ -92,56 +96,87 @@ module bkd_txpack (
   // ==========================================================================
   // State
   // ==========================================================================
-  reg  [               PTR_W-1:0] txp_head_q;
-  reg  [               PTR_W-1:0] txp_tail_q;
-  reg  [               PTR_W-1:0] txp_count_q;
-  reg  [                     1:0] txp_got_q;
-  reg                             txp_rescue_q;
-  reg                             txp_resid_d1_q;
-  reg  [        TXP_DCOUNT_W-1:0] txp_dcount_q;
-  reg                             txp_wrapped_q;
-  reg                             txp_credit_q;
-  reg                             txp_credit_d1_q;
-  reg                             txp_need_fill_q;
-  reg                             txp_paused_q;
-  reg                             txp_stall_hold_q;
-  reg                             txp_stallack_q;
-  reg                             txp_valid_p1;
-  reg  [                   W-1:0] txp_data_p1;
-  reg                             txp_framed;
-  reg                             txp_raw;
-  reg                             txp_f2;
+  reg [PTR_W-1:0] txp_head_q;
+  reg [PTR_W-1:0] txp_tail_q;
+  reg [PTR_W-1:0] txp_count_q;
+  reg [1:0] txp_got_q;
+  reg txp_rescue_q;
+  reg txp_resid_d1_q;
+  reg [TXP_DCOUNT_W-1:0] txp_dcount_q;
+  reg txp_wrapped_q;
+  reg txp_credit_q;
+  reg txp_credit_d1_q;
+  reg txp_need_fill_q;
+  reg txp_paused_q;
+  reg txp_stall_hold_q;
+  reg txp_stallack_q;
+  reg txp_valid_p1;
+  reg [W-1:0] txp_data_p1;
+  reg txp_framed;
+  reg txp_raw;
+  reg txp_f2;
 
   wire [DEPTH*BKD_BLOCK_BITS-1:0] txp_fifo;
-  wire [               DEPTH-1:0] txp_fifo_hs;
+  wire [DEPTH-1:0] txp_fifo_hs;
 
   // ==========================================================================
   // Format
   // ==========================================================================
   // Class flags are registered to keep the decode off the load path. cfg_fmt
   // settles before dp_run rises, so the flags are ready in its first cycle.
+  wire txp_framed_next = (cfg_fmt == BKD_FMT_STD_END) || (cfg_fmt == BKD_FMT_STD_START) ||
+      (cfg_fmt == BKD_FMT_LAT_OPT) || (cfg_fmt == BKD_FMT_LAT_FULL);
+
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       txp_framed <= 1'b0;
       txp_raw    <= 1'b0;
       txp_f2     <= 1'b0;
     end else begin
-      txp_framed <= (cfg_fmt == BKD_FMT_STD_END) || (cfg_fmt == BKD_FMT_STD_START) ||
-          (cfg_fmt == BKD_FMT_LAT_OPT) || (cfg_fmt == BKD_FMT_LAT_FULL);
-      txp_raw <= cfg_fmt == BKD_FMT_RAW;
-      txp_f2 <= cfg_fmt == BKD_FMT_68B;
+      txp_framed <= txp_framed_next;
+      txp_raw    <= cfg_fmt == BKD_FMT_RAW;
+      txp_f2     <= cfg_fmt == BKD_FMT_68B;
     end
   end
 
   // Format 2 runs in bkd_txpack_f2 and shares the residue storage
-  wire             txp_run = cfg_run && (txp_framed || txp_raw);
-  wire             txp_f2_run = cfg_run && txp_f2;
+  wire         txp_run = cfg_run && (txp_framed || txp_raw);
+  wire         txp_f2_run = cfg_run && txp_f2;
+
+  // ==========================================================================
+  // Parity mask
+  // ==========================================================================
+  // At 512 bytes the mask is kept here as a copy of the parity window's own
+  // register, loaded from the two candidates that bkd_parity offers, so that
+  // the lane plan starts from a register of this unit.
+  wire [S-1:0] txp_mask;
+  wire [S-1:0] txp_mask_next = txp_load ? par_tx_mask_step : par_tx_mask_hold;
+
+  generate
+    if (WIDE != 0) begin : g_mask_copy
+      reg [S-1:0] mask_q;
+
+      always @(posedge lclk or negedge rst_n) begin
+        if (!rst_n) begin
+          mask_q <= {S{1'b0}};
+        end else begin
+          mask_q <= txp_mask_next;
+        end
+      end
+
+      assign txp_mask = mask_q;
+      (* unused *) wire mask_unused = ^par_tx_mask;
+    end else begin : g_mask_port
+      assign txp_mask = par_tx_mask;
+      (* unused *) wire mask_unused = ^txp_mask_next;
+    end
+  endgenerate
 
   // ==========================================================================
   // Beat plan
   // ==========================================================================
   wire             txp_in = txp_run && txf_valid_f1;
-  wire [    S-1:0] txp_par_lanes = txp_framed ? par_tx_mask : {S{1'b0}};
+  wire [    S-1:0] txp_par_lanes = txp_framed ? txp_mask : {S{1'b0}};
   wire [PTR_W-1:0] txp_in_count;
 
   // A 512-byte beat holds one flit in slot 0 or two
@@ -193,28 +228,89 @@ module bkd_txpack (
   wire [PTR_W-1:0] txp_taken = txp_load_now ? {{(PTR_W - LANE_W) {1'b0}}, txp_need} : {PTR_W{1'b0}};
 
   // ==========================================================================
+  // Read positions
+  // ==========================================================================
+  // At 512 bytes the residue entry of every lane, the head plus the lane's
+  // rank among the data lanes, is registered. Both outcomes of the load are
+  // formed from the head and the two mask candidates, and the late load
+  // decision only picks one of them.
+  generate
+    if (WIDE != 0) begin : g_read
+      wire    [       S-1:0] par_step = txp_framed_next ? par_tx_mask_step : {S{1'b0}};
+      wire    [       S-1:0] par_hold = txp_framed_next ? par_tx_mask_hold : {S{1'b0}};
+      reg     [LANE_W*S-1:0] rank_step;
+      reg     [LANE_W*S-1:0] rank_hold;
+      reg     [  LANE_W-1:0] count_step;
+      reg     [  LANE_W-1:0] count_hold;
+      integer                plan_lane;
+
+      always @(*) begin
+        count_step = {LANE_W{1'b0}};
+        count_hold = {LANE_W{1'b0}};
+        for (plan_lane = 0; plan_lane < S; plan_lane = plan_lane + 1) begin
+          rank_step[plan_lane*LANE_W+:LANE_W] = count_step;
+          rank_hold[plan_lane*LANE_W+:LANE_W] = count_hold;
+          count_step = count_step + {{(LANE_W - 1) {1'b0}}, ~par_step[plan_lane]};
+          count_hold = count_hold + {{(LANE_W - 1) {1'b0}}, ~par_hold[plan_lane]};
+        end
+      end
+
+      genvar read_lane;
+      for (read_lane = 0; read_lane < S; read_lane = read_lane + 1) begin : g_read_lane
+        localparam [PTR_W-1:0] LANE_SIZED = read_lane;
+        wire [PTR_W-1:0] step_rank = {
+          {(PTR_W - LANE_W) {1'b0}}, rank_step[read_lane*LANE_W+:LANE_W]
+        };
+        wire [PTR_W-1:0] hold_rank = {
+          {(PTR_W - LANE_W) {1'b0}}, rank_hold[read_lane*LANE_W+:LANE_W]
+        };
+        wire [PTR_W:0] load_sum = {1'b0, txp_head_q} +
+            {{(PTR_W + 1 - LANE_W) {1'b0}}, txp_need} + {1'b0, step_rank};
+        wire [PTR_W:0] hold_sum = {1'b0, txp_head_q} + {1'b0, hold_rank};
+        wire [PTR_W-1:0] load_less = load_sum[PTR_W-1:0] - DEPTH_SIZED[PTR_W-1:0];
+        wire [PTR_W-1:0] hold_less = hold_sum[PTR_W-1:0] - DEPTH_SIZED[PTR_W-1:0];
+        wire [PTR_W-1:0] load_index = (load_sum >= DEPTH_SIZED) ? load_less : load_sum[PTR_W-1:0];
+        wire [PTR_W-1:0] hold_index = (hold_sum >= DEPTH_SIZED) ? hold_less : hold_sum[PTR_W-1:0];
+        wire [PTR_W-1:0] stop_index = txp_load ? step_rank : hold_rank;
+        wire [PTR_W-1:0] index_next = !txp_run ? stop_index :
+            txp_load_now ? load_index : hold_index;
+        reg [PTR_W-1:0] index_q;
+
+        always @(posedge lclk or negedge rst_n) begin
+          if (!rst_n) begin
+            index_q <= LANE_SIZED;
+          end else begin
+            index_q <= index_next;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
   // Lane selection
   // ==========================================================================
   // The data lane of rank k takes residue entry head + k while k is below the
   // residue count, else incoming lane k - count.
-  wire [S*BKD_BLOCK_BITS-1:0] txp_head_blocks;
-  wire [S*BKD_BLOCK_BITS-1:0] txp_beat;
-  wire [W-1:0] txp_out_beat;
-  wire [DEPTH-1:0] txp_f2_write;
+  wire [    S*BKD_BLOCK_BITS-1:0] txp_head_blocks;
+  wire [    S*BKD_BLOCK_BITS-1:0] txp_beat;
+  wire [                   W-1:0] txp_out_beat;
+  wire [               DEPTH-1:0] txp_f2_write;
   wire [DEPTH*BKD_BLOCK_BITS-1:0] txp_f2_block;
-  wire txp_f2_load;
-  wire [S*BKD_BLOCK_BITS-1:0] txp_f2_beat;
-  wire [S-1:0] txp_head_hs;
-  wire [S-1:0] txp_out_hs;
-  wire [DEPTH-1:0] txp_f2_hs;
-  wire [S-1:0] txp_f2_beat_hs;
+  wire                            txp_f2_load;
+  wire [    S*BKD_BLOCK_BITS-1:0] txp_f2_beat;
+  wire [                   S-1:0] txp_head_hs;
+  wire [                   S-1:0] txp_out_hs;
+  wire [               DEPTH-1:0] txp_f2_hs;
+  wire [                   S-1:0] txp_f2_beat_hs;
 
   genvar lane;
   generate
     for (lane = 0; lane < S; lane = lane + 1) begin : g_lane
       localparam [PTR_W:0] LANE_SIZED = lane;
       wire [PTR_W:0] read_sum = {1'b0, txp_head_q} + LANE_SIZED;
-      wire [PTR_W:0] read_index = (read_sum >= DEPTH_SIZED) ? read_sum - DEPTH_SIZED : read_sum;
+      wire [PTR_W:0] read_wrapped = (read_sum >= DEPTH_SIZED) ? read_sum - DEPTH_SIZED : read_sum;
+      wire [PTR_W:0] read_index;
       wire [LANE_W-1:0] rank = txp_rank[lane*LANE_W+:LANE_W];
       wire from_residue = (WIDE != 0) || ({{(PTR_W - LANE_W) {1'b0}}, rank} < txp_count_q);
       wire [LANE_W-1:0] in_lane = rank - txp_count_q[LANE_W-1:0];
@@ -224,6 +320,14 @@ module bkd_txpack (
       reg in_hs;
       integer position;
       integer source;
+
+      // The registered position already holds the rank at 512 bytes
+      if (WIDE != 0) begin : g_at_rank
+        assign read_index = {1'b0, g_read.g_read_lane[lane].index_q};
+        (* unused *) wire wrapped_unused = ^read_wrapped;
+      end else begin : g_at_lane
+        assign read_index = read_wrapped;
+      end
 
       always @(*) begin
         head_block = {BKD_BLOCK_BITS{1'b0}};
@@ -252,6 +356,8 @@ module bkd_txpack (
     end
 
     for (lane = 0; lane < S; lane = lane + 1) begin : g_pick
+      localparam [LANE_W-1:0] LANE_AT = lane;
+      wire    [        LANE_W-1:0] pick = (WIDE != 0) ? LANE_AT : g_lane[lane].rank;
       reg     [BKD_BLOCK_BITS-1:0] residue_block;
       reg                          residue_hs;
       wire    [BKD_BLOCK_BITS-1:0] block;
@@ -261,7 +367,7 @@ module bkd_txpack (
         residue_block = {BKD_BLOCK_BITS{1'b0}};
         residue_hs    = 1'b0;
         for (source = 0; source < S; source = source + 1) begin
-          if (g_lane[lane].rank == source[LANE_W-1:0]) begin
+          if (pick == source[LANE_W-1:0]) begin
             residue_block = txp_head_blocks[source*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
             residue_hs    = txp_head_hs[source];
           end
@@ -274,7 +380,7 @@ module bkd_txpack (
 
       wire [BKD_BLOCK_BITS-1:0] out_block = txp_f2 ?
           txp_f2_beat[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] : block;
-      wire out_parity = txp_f2 ? par_tx_mask[lane] : txp_par_lanes[lane];
+      wire out_parity = txp_f2 ? txp_mask[lane] : txp_par_lanes[lane];
 
       // Parity blocks from bkd_parity go into the reserved lanes
       assign txp_out_beat[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = out_parity ?
@@ -544,7 +650,7 @@ module bkd_txpack (
       .txf_pds_f1     (txf_pds_f1),
       .txf_pds_hdr_f1 (txf_pds_hdr_f1),
       .txf_hs_f1      (txf_hs_f1),
-      .par_tx_mask    (par_tx_mask),
+      .par_tx_mask    (txp_mask),
       .out_valid      (txp_valid_p1),
       .out_free       (txp_out_free),
       .rdi_pl_stallreq(rdi_pl_stallreq),

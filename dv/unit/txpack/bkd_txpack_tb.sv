@@ -45,6 +45,8 @@ module bkd_txpack_tb #(
   logic                        txp_pause_req;
   logic [         LEVEL_W-1:0] txp_level;
   logic [               S-1:0] par_tx_mask;
+  logic [               S-1:0] par_tx_mask_step;
+  logic [               S-1:0] par_tx_mask_hold;
   logic                        par_tx_shift;
   logic                        txp_load;
   logic [S*BKD_BLOCK_BITS-1:0] txp_next_data;
@@ -62,36 +64,38 @@ module bkd_txpack_tb #(
   bkd_txpack #(
       .RDI_BYTES(RDI_BYTES)
   ) u_dut (
-      .lclk           (lclk),
-      .rst_n          (rst_n),
-      .cfg_fmt        (cfg_fmt),
-      .cfg_run        (cfg_run),
-      .dp_start       (dp_start),
-      .txf_valid_f1   (txf_valid_f1),
-      .txf_lanes_f1   (txf_lanes_f1),
-      .txf_data_f1    (txf_data_f1),
-      .txf_sof_f1     (txf_sof_f1),
-      .txf_eof_f1     (txf_eof_f1),
-      .txf_restart_f1 (txf_restart_f1),
-      .txf_pds_f1     (txf_pds_f1),
-      .txf_pds_hdr_f1 (txf_pds_hdr_f1),
-      .txf_hs_f1      (txf_hs_f1),
-      .txp_credit     (txp_credit),
-      .txp_need_fill  (txp_need_fill),
-      .txp_paused     (txp_paused),
-      .txp_pause_req  (txp_pause_req),
-      .txp_level      (txp_level),
-      .par_tx_mask    (par_tx_mask),
-      .par_tx_shift   (par_tx_shift),
-      .txp_load       (txp_load),
-      .txp_next_data  (txp_next_data),
-      .par_tx_data    (par_tx_data),
-      .rdi_lp_valid   (rdi_lp_valid),
-      .rdi_lp_data    (rdi_lp_data),
-      .txp_hs_p1      (txp_hs_p1),
-      .rdi_pl_trdy    (rdi_pl_trdy),
-      .rdi_pl_stallreq(rdi_pl_stallreq),
-      .rdi_lp_stallack(rdi_lp_stallack)
+      .lclk            (lclk),
+      .rst_n           (rst_n),
+      .cfg_fmt         (cfg_fmt),
+      .cfg_run         (cfg_run),
+      .dp_start        (dp_start),
+      .txf_valid_f1    (txf_valid_f1),
+      .txf_lanes_f1    (txf_lanes_f1),
+      .txf_data_f1     (txf_data_f1),
+      .txf_sof_f1      (txf_sof_f1),
+      .txf_eof_f1      (txf_eof_f1),
+      .txf_restart_f1  (txf_restart_f1),
+      .txf_pds_f1      (txf_pds_f1),
+      .txf_pds_hdr_f1  (txf_pds_hdr_f1),
+      .txf_hs_f1       (txf_hs_f1),
+      .txp_credit      (txp_credit),
+      .txp_need_fill   (txp_need_fill),
+      .txp_paused      (txp_paused),
+      .txp_pause_req   (txp_pause_req),
+      .txp_level       (txp_level),
+      .par_tx_mask     (par_tx_mask),
+      .par_tx_mask_step(par_tx_mask_step),
+      .par_tx_mask_hold(par_tx_mask_hold),
+      .par_tx_shift    (par_tx_shift),
+      .txp_load        (txp_load),
+      .txp_next_data   (txp_next_data),
+      .par_tx_data     (par_tx_data),
+      .rdi_lp_valid    (rdi_lp_valid),
+      .rdi_lp_data     (rdi_lp_data),
+      .txp_hs_p1       (txp_hs_p1),
+      .rdi_pl_trdy     (rdi_pl_trdy),
+      .rdi_pl_stallreq (rdi_pl_stallreq),
+      .rdi_lp_stallack (rdi_lp_stallack)
   );
 
   // ==========================================================================
@@ -603,7 +607,9 @@ module bkd_txpack_tb #(
         f1_beat     = idle_beat();
       end
       drive_f1(f1_beat);
-      par_tx_mask = parity_lanes(beats_loaded);
+      par_tx_mask      = parity_lanes(beats_loaded);
+      par_tx_mask_step = parity_lanes(beats_loaded + 1);
+      par_tx_mask_hold = parity_lanes(beats_loaded);
       for (int l = 0; l < S; l++) begin
         par_tx_data[l*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = parity_block(beats_loaded, l);
       end
@@ -953,18 +959,20 @@ module bkd_txpack_tb #(
       default: error($sformatf("unknown test %s", test));
     endcase
 
-    cfg_fmt         = framed ? 3'(format) : BKD_FMT_68B;
-    cfg_run         = 1'b0;
-    dp_start        = 1'b0;
-    rdi_pl_trdy     = 1'b1;
-    rdi_pl_stallreq = 1'b0;
-    par_tx_shift    = framed && parity_n != 0 && parity_n < S;
-    par_tx_mask     = '0;
-    par_tx_data     = '0;
-    choice_beat     = idle_beat();
-    a1_beat         = idle_beat();
-    f1_beat         = idle_beat();
-    p0_beat         = idle_beat();
+    cfg_fmt          = framed ? 3'(format) : BKD_FMT_68B;
+    cfg_run          = 1'b0;
+    dp_start         = 1'b0;
+    rdi_pl_trdy      = 1'b1;
+    rdi_pl_stallreq  = 1'b0;
+    par_tx_shift     = framed && parity_n != 0 && parity_n < S;
+    par_tx_mask      = '0;
+    par_tx_mask_step = '0;
+    par_tx_mask_hold = '0;
+    par_tx_data      = '0;
+    choice_beat      = idle_beat();
+    a1_beat          = idle_beat();
+    f1_beat          = idle_beat();
+    p0_beat          = idle_beat();
     drive_f1(f1_beat);
     rst_n = 1'b1;
     #0 rst_n = 1'b0;
