@@ -418,12 +418,24 @@ module bkd_txpack (
       wire [PTR_W:0] tail = {1'b0, txp_tail_q};
       wire [PTR_W:0] offset = (ENTRY_SIZED >= tail) ? ENTRY_SIZED - tail :
           ENTRY_SIZED + DEPTH_SIZED - tail;
-      wire write = txp_f2 ? txp_f2_write[entry] : (offset < {1'b0, txp_in_count});
-      reg [BKD_BLOCK_BITS-1:0] block_q;
-      reg [BKD_BLOCK_BITS-1:0] block_in;
-      reg hs_q;
-      reg hs_in;
-      integer source;
+      wire framed_write;
+      wire write = txp_f2 ? txp_f2_write[entry] : framed_write;
+
+      // At 512 bytes a beat writes one flit or two, so both bounds are
+      // compared against the tail and the late valid only picks one
+      if (WIDE != 0) begin : g_write_wide
+        wire within_beat = offset < {1'b0, S_SIZED};
+        wire within_flit = offset < {1'b0, FLIT_SIZED};
+        assign framed_write = txp_in && (g_in_slots.both ? within_beat :
+            txf_lanes_f1[0] && within_flit);
+      end else begin : g_write_whole
+        assign framed_write = offset < {1'b0, txp_in_count};
+      end
+      reg     [BKD_BLOCK_BITS-1:0] block_q;
+      reg     [BKD_BLOCK_BITS-1:0] block_in;
+      reg                          hs_q;
+      reg                          hs_in;
+      integer                      source;
 
       always @(*) begin
         block_in = {BKD_BLOCK_BITS{1'b0}};

@@ -292,6 +292,7 @@ module bkd_txpack_f2 (
       ((WIDE != 0) ? {(PTR_W + 1) {1'b0}} : {{(PTR_W + 1 - LANE_W) {1'b0}}, f2_new_count});
 
   // Source of each rank: residue head, else the new entries
+  wire [LANE_W-1:0] f2_taken;
   wire [S*BKD_BLOCK_BITS-1:0] f2_src;
   wire [2*S-1:0] f2_src_tag;
   wire [S-1:0] f2_src_hs;
@@ -301,18 +302,42 @@ module bkd_txpack_f2 (
   generate
     for (rank = 0; rank < S; rank = rank + 1) begin : g_src
       localparam [PTR_W:0] RANK_SIZED = rank;
-      wire [PTR_W:0] read_sum = {1'b0, f2_head_q} + RANK_SIZED;
-      wire [PTR_W:0] read_index = (read_sum >= DEPTH_SIZED) ? read_sum - DEPTH_SIZED : read_sum;
-      wire from_residue = (WIDE != 0) || (RANK_SIZED < {1'b0, f2_count_q});
-      wire [LANE_W-1:0] new_index = RANK_SIZED[LANE_W-1:0] - f2_count_q[LANE_W-1:0];
-      reg [BKD_BLOCK_BITS-1:0] head_block;
-      reg [1:0] head_tag;
-      reg head_hs;
-      reg [BKD_BLOCK_BITS-1:0] new_block;
-      reg [1:0] new_tag;
-      reg new_hs;
-      integer position;
-      integer source;
+      wire [PTR_W:0] read_index;
+
+      // At 512 bytes every rank keeps its own residue position, which moves
+      // with the head, so no add lies between the head and the entry select
+      if (WIDE != 0) begin : g_rank_at
+        localparam [PTR_W-1:0] RANK_AT = rank;
+        reg  [PTR_W-1:0] index_q;
+        wire [  PTR_W:0] at_sum = {1'b0, index_q} + {{(PTR_W + 1 - LANE_W) {1'b0}}, f2_taken};
+        wire [PTR_W-1:0] at_less = at_sum[PTR_W-1:0] - DEPTH_SIZED[PTR_W-1:0];
+        wire [PTR_W-1:0] at_next = (at_sum >= DEPTH_SIZED) ? at_less : at_sum[PTR_W-1:0];
+
+        always @(posedge lclk or negedge rst_n) begin
+          if (!rst_n) begin
+            index_q <= RANK_AT;
+          end else if (!f2_run) begin
+            index_q <= RANK_AT;
+          end else begin
+            index_q <= at_next;
+          end
+        end
+
+        assign read_index = {1'b0, index_q};
+      end else begin : g_head_sum
+        wire [PTR_W:0] read_sum = {1'b0, f2_head_q} + RANK_SIZED;
+        assign read_index = (read_sum >= DEPTH_SIZED) ? read_sum - DEPTH_SIZED : read_sum;
+      end
+      wire                         from_residue = (WIDE != 0) || (RANK_SIZED < {1'b0, f2_count_q});
+      wire    [        LANE_W-1:0] new_index = RANK_SIZED[LANE_W-1:0] - f2_count_q[LANE_W-1:0];
+      reg     [BKD_BLOCK_BITS-1:0] head_block;
+      reg     [               1:0] head_tag;
+      reg                          head_hs;
+      reg     [BKD_BLOCK_BITS-1:0] new_block;
+      reg     [               1:0] new_tag;
+      reg                          new_hs;
+      integer                      position;
+      integer                      source;
 
       always @(*) begin
         head_block = {BKD_BLOCK_BITS{1'b0}};
@@ -398,7 +423,7 @@ module bkd_txpack_f2 (
       ((f2_avail != {(PTR_W + 1) {1'b0}}) || (f2_carry_count_q != 4'd0)) :
       ((f2_avail >= {{(PTR_W + 1 - LANE_W) {1'b0}}, f2_data_lanes}) || f2_has_close);
   wire f2_load_now = f2_run && out_free && (f2_fill_beat || f2_enough);
-  wire [LANE_W-1:0] f2_taken = (f2_load_now && !f2_fill_beat) ? f2_consume : {LANE_W{1'b0}};
+  assign f2_taken = (f2_load_now && !f2_fill_beat) ? f2_consume : {LANE_W{1'b0}};
 
   wire [LANE_W-1:0] f2_fill_sel = f2_fill_beat ? f2_fill_left :
       f2_has_close ? f2_fill_after : {LANE_W{1'b0}};
