@@ -460,6 +460,24 @@ parity slot) waits in the residue, the stream may pause behind any whole number 
 and a drain of the residue withholds credit only while a whole beat more than the beat in flight
 remains after the next load, counting a credit of 4 on its way as half a beat.
 
+At 512 bytes the lane plan does not wait for par_tx_mask. bkd_parity also drives both candidates
+of the mask for the next cycle, and the packer loads its own copy of the mask from them with
+txp_load, so the copy equals par_tx_mask in every cycle and the ranks of the data lanes come from a
+register of the packer. The candidates are listed below. With the ranks known a cycle ahead, the
+residue entry of every output lane (the head plus the lane's rank) is formed for both outcomes of
+the load and registered, and the late load decision picks one of the two. In Format 2 every rank
+keeps its own residue position, which moves with the head. The write enables of the residue compare
+the tail against one flit and one beat, and the valid and slot flags of the incoming beat only pick
+between the two results. Below 512 bytes the packer uses par_tx_mask and leaves the candidates
+unread.
+
+==================  ====  ========================================================================
+Signal              Bits  Value
+==================  ====  ========================================================================
+par_tx_mask_step    S     par_tx_mask of the next cycle when txp_load is 1 in this cycle
+par_tx_mask_hold    S     par_tx_mask of the next cycle when txp_load is 0 in this cycle
+==================  ====  ========================================================================
+
 With parity at S = 4 every flit leaves residue once the grid has moved, and the residue does not
 shrink while whole flits flow. The packer runs the stall handshake. On rdi_pl_stallreq it stops
 granting credit at the next point where the stream may pause, raises rdi_lp_stallack once
