@@ -14,6 +14,8 @@ module bkd_parity_chk #(
     input logic                    cfg_par_rx,
     input logic [             2:0] cfg_par_n,
     input logic [RDI_BYTES/64-1:0] par_tx_mask,
+    input logic [RDI_BYTES/64-1:0] par_tx_mask_step,
+    input logic [RDI_BYTES/64-1:0] par_tx_mask_hold,
     input logic                    par_tx_shift,
     input logic                    txp_load,
     input logic [ RDI_BYTES*8-1:0] par_tx_data,
@@ -158,5 +160,12 @@ module bkd_parity_chk #(
   c_group_spans_beats :
   cover property (@(posedge lclk) disable iff (!rst_n)
       txp_load && par_tx_mask[S-1] ##1 par_tx_mask[0]);
+
+  // Mask candidates for the packer's copy
+  a_tx_mask_next :
+  assert property (@(posedge lclk) disable iff (!rst_n) par_tx_mask == $past(
+      txp_load ? par_tx_mask_step : par_tx_mask_hold
+  ))
+  else $error("par_tx_mask %b differs from the candidate offered in the cycle before", par_tx_mask);
 
 endmodule
