@@ -15,13 +15,13 @@ module equiv_fdi_txq #(
     input logic [RDI_BYTES/64-1:0] fdi_lp_lanes,
     input logic [ RDI_BYTES*8-1:0] fdi_lp_data,
     input logic [RDI_BYTES/32-1:0] fdi_lp_protid,
-    input logic [             2:0] txq_pop
+    input logic [             3:0] txq_pop
 );
 
   `include "bkd_defs.vh"
 
   localparam int S = RDI_BYTES / 64;
-  localparam int OUT_BITS = 1 + 4 + S * 512 + 2 * S + 1 + 16;
+  localparam int OUT_BITS = 1 + 5 + S * 512 + 2 * S + 1 + 16;
 
   logic [OUT_BITS-1:0] original_out;
   logic [OUT_BITS-1:0] mutant_out;
@@ -38,12 +38,12 @@ module equiv_fdi_txq #(
       .fdi_lp_data  (fdi_lp_data), \
       .fdi_lp_protid(fdi_lp_protid), \
       .fdi_pl_ready (out[0]), \
-      .txq_count    (out[4:1]), \
-      .txq_data     (out[5+:S*512]), \
-      .txq_protid   (out[5+S*512+:2*S]), \
+      .txq_count    (out[5:1]), \
+      .txq_data     (out[6+:S*512]), \
+      .txq_protid   (out[6+S*512+:2*S]), \
       .txq_pop      (txq_pop), \
-      .fdi_ue_tx_hdr(out[5+S*512+2*S]), \
-      .fdi_ue_hdr   (out[6+S*512+2*S+:16])
+      .fdi_ue_tx_hdr(out[6+S*512+2*S]), \
+      .fdi_ue_hdr   (out[7+S*512+2*S+:16])
 
   bkd_fdi_txq #(.RDI_BYTES(RDI_BYTES)) u_original (`EQUIV_FDI_TXQ_PORTS(original_out));
   bkd_fdi_txq_mutant #(.RDI_BYTES(RDI_BYTES)) u_mutant (`EQUIV_FDI_TXQ_PORTS(mutant_out));
@@ -93,6 +93,11 @@ module equiv_fdi_txq #(
     assert (u_original.fdi_tx_fmt_f3 == u_mutant.fdi_tx_fmt_f3);
     assert (u_original.fdi_tx_fmt_lane == u_mutant.fdi_tx_fmt_lane);
     assert (flush_q || (u_original.fdi_tx_room == u_mutant.fdi_tx_room));
+  end
+
+  // Below 256 bytes the skip count of a flushed started flit matches as well
+  if (S < 4) begin : g_gap_equal
+    always_comb assert (u_original.g_gap.fdi_tx_gap == u_mutant.g_gap.fdi_tx_gap);
   end
 
 endmodule

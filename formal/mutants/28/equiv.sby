@@ -20,8 +20,8 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-w64: read_slang -I rtl/include -G RDI_BYTES=64 --top equiv_rxunpack rtl/rxunpack/bkd_rxunpack_grid.v rtl/rxunpack/bkd_rxunpack_f2.v rtl/rxunpack/bkd_rxunpack.v rtl/common/bkd_crc16_blk.v mutant.v equiv_rxunpack.sv
-w256: read_slang -I rtl/include -G RDI_BYTES=256 --top equiv_rxunpack rtl/rxunpack/bkd_rxunpack_grid.v rtl/rxunpack/bkd_rxunpack_f2.v rtl/rxunpack/bkd_rxunpack.v rtl/common/bkd_crc16_blk.v mutant.v equiv_rxunpack.sv
+w64: read_slang -I rtl/include -G RDI_BYTES=64 --top equiv_rxunpack rtl/rxunpack/bkd_rxunpack_grid.v rtl/rxunpack/bkd_rxunpack_f2.v rtl/rxunpack/bkd_rxunpack.v rtl/rxunpack/bkd_rxunpack_crc.v rtl/common/bkd_crc16_blk.v mutant.v equiv_rxunpack.sv
+w256: read_slang -I rtl/include -G RDI_BYTES=256 --top equiv_rxunpack rtl/rxunpack/bkd_rxunpack_grid.v rtl/rxunpack/bkd_rxunpack_f2.v rtl/rxunpack/bkd_rxunpack.v rtl/rxunpack/bkd_rxunpack_crc.v rtl/common/bkd_crc16_blk.v mutant.v equiv_rxunpack.sv
 prep -top equiv_rxunpack
 
 [files]
