@@ -176,7 +176,9 @@ endtask
 // the buffer's limit with the window across the wrap from 255 to 1. In
 // Format 2 the transmitter may stop up to 2S-1 flits below the capacity
 // (interface specification, section 12.4), so a full buffer is counted from
-// there. At depths above 63 the 254-number window is the limit in Format 2.
+// there. At 512 bytes the 256-byte formats stop while fewer than four more
+// flits fit, up to three below the capacity, so an odd depth stops one flit
+// short. At depths above 63 the 254-number window is the limit in Format 2.
 int corner_full_wraps = 0;
 int corner_full_level = 0;
 bit corner_wrap_watch = 1'b0;
@@ -190,8 +192,10 @@ end
 task automatic test_corner_seq_wrap();
   int capacity;
   corner_start();
-  capacity          = tx_check[0].capacity(corner_f2 ? FMT_68B : FMT_STD_END);
-  corner_full_level = corner_f2 ? capacity - (2 * S - 1) : capacity;
+  capacity = tx_check[0].capacity(corner_f2 ? FMT_68B : FMT_STD_END);
+  if (corner_f2) corner_full_level = capacity - (2 * S - 1);
+  else if (S == 8) corner_full_level = capacity - 3;
+  else corner_full_level = capacity;
   if (slow_latency == 0) slow_latency = (capacity + 64) * (corner_f2 ? 1 : 4) / S;
   g_link[1].u_channel.latency = slow_latency;
   corner_wrap_watch           = 1'b1;
