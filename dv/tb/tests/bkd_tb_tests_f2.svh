@@ -198,13 +198,22 @@ task automatic test_f2_bringup();
 endtask
 
 // +RETRY_OFF runs with retry off. +WINDOW_REPORT prints, beside each
-// side's share, the share that the 254-number window allows at the mean
-// Ack round trip measured (interface specification, section 2), and the
-// share must reach 90% of it, or of 93% where the window allows more.
+// side's share, the share that the 254-number window allows over the
+// transmitter's loop (interface specification, section 2), and the share
+// must reach 90% of it, or of 93% where the window allows more.
+//
+// The loop is the Ack round trip measured on the wires plus the adapter's
+// own stages. These are a1 to the RDI output register (2, or 3 with p0 at
+// 512 bytes), the receive stages up to the Ack/Nak register (4, or 6 at 512
+// bytes) and the room register. New payload stops while fewer than 2S more
+// flits fit (section 12.4), so the window is taken as 2S-1 flits short.
 task automatic test_f2_saturated();
   real share        [2];
   real window_share;
   real round_trip;
+  int  loop_stages;
+  int  window_flits;
+  loop_stages = (S == 8) ? 3 + 6 + 1 : 2 + 4 + 1;
   f2_start(!$test$plusargs("RETRY_OFF"), 2);
   if (parity_n > 0) enable_parity(parity_n);
   g_link[0].u_channel.error_every = error_every;
@@ -218,10 +227,11 @@ task automatic test_f2_saturated();
     if ($test$plusargs("WINDOW_REPORT")) begin
       round_trip = (tx_check[x].round_trips > 0) ?
           real'(tx_check[x].round_trip_sum) / tx_check[x].round_trips : 1.0;
-      window_share = 100.0 * tx_check[x].capacity(FMT_68B) * 64.0 / (round_trip * RDI_BYTES);
+      window_flits = tx_check[x].capacity(FMT_68B) - (2 * S - 1);
+      window_share = 100.0 * window_flits * 64.0 / ((round_trip + loop_stages) * RDI_BYTES);
       $display(
-          "  side %0d window of %0d flits over a mean Ack round trip of %0.1f lclk allows %0.2f%%",
-          x, tx_check[x].capacity(FMT_68B), round_trip, window_share);
+          "  side %0d window of %0d flits over a %0.1f lclk Ack round trip and %0d stages allows %0.2f%%",
+          x, window_flits, round_trip, loop_stages, window_share);
       if (window_share > 93.0) window_share = 93.0;
       if (share[x] < 0.9 * window_share)
         report_error($sformatf(
