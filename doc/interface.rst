@@ -74,6 +74,13 @@ RETRY_DEPTH  64 bytes    128 bytes   256 bytes   512 bytes   F2, 256 B   F2, 512
 In Format 2 at 64 and 128 bytes the window of 254 flits covers 270 and 135 lclk, and a depth of
 32 covers 128 flits there.
 
+The round trip in this table is the transmitter's own loop, from the arbiter stage that sends a
+flit to the purge by its Ack. It is longer than the round trip on the RDI by the adapter stages
+on the path, which are 7 lclk at 64 to 256 bytes and 10 lclk at 512 bytes (a1 to the RDI output
+register, the receive stages up to the Ack/Nak register and the room register). Because new
+payload stops while fewer than 2S more flits fit (section 12.4), a saturated Format 2 transmitter
+at 512 bytes is held by the window once its loop exceeds about 32 lclk.
+
 3. Clock and reset
 ==================
 
