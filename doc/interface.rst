@@ -75,9 +75,10 @@ In Format 2 at 64 and 128 bytes the window of 254 flits covers 270 and 135 lclk,
 32 covers 128 flits there.
 
 The round trip in this table is the transmitter's own loop, from the arbiter stage that sends a
-flit to the purge by its Ack. It is longer than the round trip on the RDI by the adapter stages
-on the path, which are 7 lclk at 64 to 256 bytes and 10 lclk at 512 bytes (a1 to the RDI output
-register, the receive stages up to the Ack/Nak register and the room register). Because new
+flit to the purge by its Ack. It is longer than the round trip on the RDI by at least the adapter
+stages on the path, which are 7 lclk at 64 to 256 bytes and 10 lclk at 512 bytes (a1 to the RDI
+output register, the receive stages up to the Ack/Nak register and the room register). The flit
+that carries the Ack must also arrive whole and pass its CRC check before the purge. Because new
 payload stops while fewer than 2S more flits fit (section 12.4), a saturated Format 2 transmitter
 at 512 bytes is held by the window once its loop exceeds about 32 lclk.
 

@@ -202,10 +202,11 @@ endtask
 // transmitter's loop (interface specification, section 2), and the share
 // must reach 90% of it, or of 93% where the window allows more.
 //
-// The loop is the Ack round trip measured on the wires plus the adapter's
-// own stages. These are a1 to the RDI output register (2, or 3 with p0 at
-// 512 bytes), the receive stages up to the Ack/Nak register (4, or 6 at 512
-// bytes) and the room register. New payload stops while fewer than 2S more
+// The loop is the Ack round trip measured on the wires plus at least the
+// adapter's own stages. These are a1 to the RDI output register (2, or 3
+// with p0 at 512 bytes), the receive stages up to the Ack/Nak register (4,
+// or 6 at 512 bytes) and the room register. Leaving out the time for the
+// Ack flit to arrive whole keeps the allowed share on the high side. New payload stops while fewer than 2S more
 // flits fit (section 12.4), so the window is taken as 2S-1 flits short.
 task automatic test_f2_saturated();
   real share        [2];
