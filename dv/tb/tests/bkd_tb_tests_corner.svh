@@ -362,9 +362,10 @@ endtask
 // or A's beats must also arrive in that cycle when an adapter was reset.
 // CE_MASK was written away from its reset value before, so an adapter reset
 // must show the reset value and a PHY reset the written one (interface
-// specification, section 3). +PARTNER_RATE sets the offer rate of the other
-// side's stacks, default 100. At 512 bytes a partner offering every cycle
-// fills a 32-flit buffer and stops sending before the first cycle.
+// specification, section 3). +PARTNER_PAIR sets the share of the other
+// side's transfers that carry two flits, default 100. At 512 bytes a partner
+// sending two flits every cycle fills a 32-flit buffer within the Ack round
+// trip and stops sending before the first cycle.
 // Sampled at the falling edge, where the access phase that completes on the
 // next rising edge is stable. The count of that edge is the one cycle holds
 // until it rises. Sampling on the rising edge itself raced with the APB
@@ -395,11 +396,11 @@ task automatic test_corner_reset();
   bit            ready_in_first;
   int            sent_before;
   int            waited;
-  int            partner_rate;
+  int            partner_pair;
   target       = 0;
-  partner_rate = 100;
+  partner_pair = 100;
   void'($value$plusargs("RESET_SIDE=%d", target));
-  void'($value$plusargs("PARTNER_RATE=%d", partner_rate));
+  void'($value$plusargs("PARTNER_PAIR=%d", partner_pair));
   side = (target == 1) ? 1 : 0;
   corner_start();
   written = BKD_CE_MASK_RESET & ~32'h0000_0015;
@@ -407,8 +408,8 @@ task automatic test_corner_reset();
   expected            = (target == 2) ? written : BKD_CE_MASK_RESET;
   link_errors_allowed = (target == 2) ? 0 : 1;
   set_sinks(90);
-  start_sources(1 << side, flits, 100);
-  start_sources(1 << (1 - side), flits, partner_rate);
+  start_sources(3, flits, 100);
+  for (int s = 0; s < STACKS; s++) source[1 - side][s].pair_percent = partner_pair;
   wait_until_sent(side, 0, flits / 4, 80000, "traffic");
 
   // Reset in mid-traffic, with the side's stack 0 offering throughout.
