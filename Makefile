@@ -75,7 +75,7 @@ WIDTH     ?=
 # ----------------------------------------------------------------------------
 # Tasks start longest first by dv/times.tsv, and in this order where it has
 # no time
-PROOFS ?= stream crc replay throttle lsm
+PROOFS ?= stream crc replay throttle lsm retx
 
 formal:
 	JOBS=$(JOBS) formal/run.sh $(BUILD)/formal $(PROOFS)
@@ -204,7 +204,7 @@ help:
 	@echo "make mutants-draw [ADD=n] [SINCE=ref]"
 	@echo "                           draw the mutant table, or add rows to it"
 	@echo "make model                 Murphi models"
-	@echo "make formal                SymbiYosys proofs of the CRC, stream, throttle, LSM and replay rules"
+	@echo "make formal                SymbiYosys proofs of the CRC, stream, throttle, LSM, replay and retry buffer rules"
 	@echo "make coverage              line, branch and cover point coverage of the RTL"
 	@echo "make coverage-all          every coverage test, each with its own counts"
 	@echo "make coverage-select       choose the coverage tests from make coverage-all"

@@ -5,10 +5,12 @@ Bankstown-D2D Known Issues
 1. Features
 ===========
 
-Every feature of the interface specification is built: Formats 1 to 6 at 64, 128 and 256 bytes,
-retry, both stacks with the 50% throttle, parity, the Adapter LSMs, the parameter exchange and the
-registers. The items below are limits of the testbench and of the proofs rather than of the
-design.
+Every feature of the interface specification is built: Formats 1 to 6 at 64, 128, 256 and 512
+bytes, retry, both stacks with the 50% throttle, parity, the Adapter LSMs, the parameter exchange
+and the registers. The 512-byte build is the first item of the later work. It runs end to end and
+passes its tests, and its open items (timing at 500 MHz, layout, proof depths and the seed sweep)
+are listed in section 6. The items below are limits of the testbench and of the proofs rather than
+of the design.
 
 * The partner model carries Formats 2 to 6 with retry, both stacks, the 50% throttle, parity in
   every format, software retrain, L1, L2, Disabled, stack LinkReset and the advertisement
