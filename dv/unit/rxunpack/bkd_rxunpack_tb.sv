@@ -1237,6 +1237,10 @@ module bkd_rxunpack_tb #(
         end else if (rxu_hdr_u3[lane*16+:16] != 16'd0 || rxu_crc_ok_u3[lane]) begin
           fail($sformatf(
                "beat %0d lane %0d: header or CRC result outside the flits", index_out, lane));
+        end else if ($isunknown(rxu_data_u3[lane*512+:512])) begin
+          // The value outside the flits is free, but an unknown there shows a
+          // read past the beat
+          fail($sformatf("beat %0d lane %0d: unknown data outside the flits", index_out, lane));
         end
       end
       if (entry.kept && !entry.crc_ok) crc_bad_seen++;
