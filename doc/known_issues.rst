@@ -8,7 +8,7 @@ Bankstown-D2D Known Issues
 Every feature of the interface specification is built: Formats 1 to 6 at 64, 128, 256 and 512
 bytes, retry, both stacks with the 50% throttle, parity, the Adapter LSMs, the parameter exchange
 and the registers. The 512-byte build is the first item of the later work. It runs end to end and
-passes its tests, and its open items (timing at 500 MHz, layout, proof depths and the seed sweep)
+passes its tests but one, and its open items (timing at 500 MHz, layout, proof depths and the seed sweep)
 are listed in section 6. The items below are limits of the testbench and of the proofs rather than
 of the design.
 
@@ -131,7 +131,13 @@ and the testbench stand. Each line gives the reason.
   section 12.1). At 64 bytes every Ack or Nak NOP closes its stream, so the explicit flit is the
   first or second after a PDS, where a corrupted flit is passed by in realignment without a Nak
   (section 8.2). Two attempts at 64 bytes reached the stimulus in none of 64 rounds.
-* txpack_gap_partial_w128 and txpack_gap_partial_w256: the packer unit testbench drives beats with
+* corner_nak_replay_retrain_f2_w512_m4_d32_single: with rdi_pl_trdy of side A at 5% during the
+  replay, the window of the test is reached, but the A-to-B wire monitor counts no bad CRC for the
+  first forced flip (at lclk 283, replay from A at 393) and counts the second only, so the test sees
+  side B lose one flit of the two it planned. The wire monitor's realignment count rises every few
+  lclk after the first flip. The cause, in the monitor's Format 2 receive at 512 bytes or in the
+  design, was not found.
+* txpack_gap_partial_w128, txpack_gap_partial_w256 and txpack_gap_partial_w512: the packer unit testbench drives beats with
   fewer lanes than the credit and no fill NOPs, which the arbiter never sends (architecture,
   section 4.9). The packer then leaves the RDI idle inside the stream, and the packer checker's
   a_f2_no_idle_in_stream fires. The tests stay to show the packer's behaviour on such input.
@@ -212,3 +218,43 @@ The targets below are measured and missed. Each names the make target that measu
   against 85%, with 126 and 141 flits corrupted (``make test T=f2_goodput_dual``). Go-back-N with
   the 254-number window allows 78.3% to 79.7% at that round trip by calculation (architecture,
   section 7), so the target is out of reach of this retry scheme (DR-6).
+
+6. The 512-byte build
+=====================
+
+The 512-byte build (interface specification, section 2) runs end to end, and its 92 top-level
+lines and 124 unit lines at 512 bytes are in ``make test``. The items below are open.
+
+* Timing at 500 MHz. ``make synth-wide`` misses 2,000 ps at ideal clocks (section 5), and meets it
+  by the layout estimate. The unit syntheses made while the RTL was built, each with the unit
+  constraints at 2,000 ps, gave the figures below at ideal clocks and by the layout estimate:
+  bkd_txpack -556 ps and +2 ps (454,073 cells), bkd_retx -288 ps and +51 ps, bkd_rxseq -135 ps
+  and +37 ps, bkd_txfmt -131 ps and +12 ps, bkd_fdi -17 ps and +2 ps, bkd_arb -11 ps and +62 ps,
+  bkd_rxunpack +251 ps and +1 ps (177,950 cells), bkd_parity +207 ps and +66 ps. These were
+  scratch runs and are not repeated by a make target.
+* Size. The wide build synthesizes to about 1.35 million cells. bkd_txpack (454,073 cells),
+  bkd_fdi (about 227,000) and bkd_rxunpack (177,950) are far above the 40,000 cells at which a unit
+  is laid out at a reduced size. Most of the packer's area lies in the Format 2 residue write and
+  the two 44-to-1 head selects.
+* 64 to 256 bytes after the 512-byte changes. The units changed for S = 8 generate their new
+  logic from S, and every line of ``make test`` at 64 to 256 bytes passes on the merged RTL. No
+  equivalence check of the changed units against the release RTL at 64 to 256 bytes was run, and
+  the synthesis of bkd_txpack at 64 and 256 bytes gives cell counts within 0.3% of the release.
+* Proofs at S = 8. The retry buffer proof (formal/retx) is bounded at 10 steps in the 256-byte
+  formats, 8 in Format 2 and 9 with the side table, which reach a two-flit beat that wraps into
+  row 0. The replay-bound proof runs at 512 bytes in the 256-byte formats only (p512 and t512,
+  depth 20), not in Format 2. The stream proof stays at 256 bytes, and the equivalence proof of the
+  split sequence check (formal/rxseq_split) covers the four-lane group only, so the eight-lane
+  check of bkd_rxseq is checked by simulation and its checker alone.
+* Seed sweep. The sweep of 500 seeds at 512 bytes (``make sweep WIDTH=512``) was not run.
+* Coverage. ``make coverage`` takes the wide build among its builds. Its coverage at 512 bytes
+  was not measured outside CI.
+* Format 2 with retry at 512 bytes holds about 76% payload at the default channel latency
+  (f2_efficiency_window_wide, 75.74%), because the 254-number window is shorter than the
+  transmitter's loop of about 37 lclk from the arbiter to the purge (interface specification,
+  section 2). The window calculation gives 82.08%.
+* Test time. The 512-byte lines add about 1,600 processor seconds to ``make test``.
+* corner_nak_replay_retrain_f2_w512_m4_d32_single fails (section 3).
+* Mutant 42 (a read past the beat in the unpacker's lane packing) changes only the data of lanes
+  outside the flits, whose value the contract leaves free. It is killed by the unpacker unit
+  testbench's check that those lanes carry no unknown value, not by a check of delivered data.

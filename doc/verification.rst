@@ -24,8 +24,8 @@ but does not fail the target, and each such line is listed in doc/known_issues.r
 and the four other proofs run in ``make formal`` in CI (section 9.1), and line, branch and cover
 point coverage runs in ``make coverage`` in CI over the tests of eight builds (section 9.2). The
 Murphi models run in ``make model`` outside CI. They pass, and each run with a review fix taken
-out fails as expected (doc/models.rst). The 30 mutants run in ``make mutants`` and are all settled
-(section 8).
+out fails as expected (doc/models.rst). The 36 mutants of the table run in ``make mutants`` and
+are all settled (section 8).
 
 2. Testbench components
 =======================
@@ -1521,9 +1521,11 @@ flight over 114 lclk at two flits per lclk allow 84%.
 ======================
 
 CI runs ``make lint``, ``make test``, ``make elab``, ``make mutants``, ``make coverage`` and
-``make formal`` on every change. The mutants of ``dv/mutants/mutants.tsv`` are 30 one-line RTL
-faults drawn once across the units, half in control logic. The draw placed no row in bkd_rxseq or
-bkd_arb, and every other unit has rows. Each mutant
+``make formal`` on every change. The mutants of ``dv/mutants/mutants.tsv`` are one-line RTL
+faults. The first 30 were drawn once across the units, half in control logic, five more were added
+later, and ten (rows 36 to 45) were drawn on the lines that the 512-byte build added. Rows whose
+lines the RTL no longer holds have left the table, as its header states, so it holds 36 rows. The
+first draw placed no row in bkd_rxseq, and the later draws placed rows in bkd_arb. Each mutant
 is killed by the test named in the table (some of them added for it, section 3.5), or it is proved
 equivalent at the ports by a proof in ``formal/mutants/``. Two of them (20 and 28) are waived with
 a reason, because their proofs finished only at some widths or only the base case.
