@@ -413,7 +413,7 @@ task automatic test_corner_reset();
   link_errors_allowed = (target == 2) ? 0 : 1;
   set_sinks(90);
   start_sources(3, flits, 100);
-  for (int s = 0; s < STACKS; s++) source[1 - side][s].pair_percent = partner_pair;
+  for (int s = 0; s < STACKS; s++) source[1-side][s].pair_percent = partner_pair;
   wait_until_sent(side, 0, flits / 4, 80000, "traffic");
 
   // Reset in mid-traffic, with the side's stack 0 offering throughout.
