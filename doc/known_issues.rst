@@ -207,12 +207,14 @@ The targets below are measured and missed. Each names the make target that measu
   estimate with 18 ps (doc/synthesis.rst, section 11). The fix, a copy of the header register for
   the error log or a registered log one lclk later, is not built.
 
-* Setup slack of the wide build at 500 MHz: -253.9 ps at ideal clocks at the slow corner against 0
-  ps, with a total negative slack of 768,641 ps (``make synth-wide``, on the first merge of the
-  512-byte RTL). The worst paths start at the head of the packer's Format 2 queue and end in the
-  parity window accumulator and the packer's own flags, credit and data, and the next group runs
-  from the lane anchor of bkd_rxseq to its CRC error count (doc/synthesis.rst, section 12.1). The
-  build meets the clock by the layout estimate with 16 ps. No fix is built.
+* Setup slack of the wide build at 500 MHz: -237.2 ps at ideal clocks at the slow corner against 0
+  ps, with a total negative slack of 646,290 ps (``make synth-wide``, the better of two runs). The
+  first run gave -253.9 ps on paths from the packer's Format 2 head into the parity window
+  accumulator, which the second attempt shortened with a packer copy of the parity mask. The worst
+  paths now run in bkd_rxseq from the registered lane anchor to the CRC error count and the
+  anchor's own state, and next in bkd_txpack from the Format 2 flag to the residue entries
+  (-152.5 ps). The build meets the clock by the layout estimate with 13 ps (doc/synthesis.rst,
+  section 12.1). The fixes named there are not built.
 
 * Format 2 goodput with errors at a 100-lclk round trip: 79.79% and 80.23% of the error-free figure
   against 85%, with 126 and 141 flits corrupted (``make test T=f2_goodput_dual``). Go-back-N with

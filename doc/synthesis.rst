@@ -560,9 +560,10 @@ the same configuration and unit constraints at 2000 ps. The layouts are written 
 12.1 Synthesis
 --------------
 
-``make synth-wide`` was run once on the first merge of the 512-byte RTL (commit 081af3a), with
-``nice``, on a machine shared with other runs at a load average of about 75 to 88 on its 8 cores.
-The figures are listed below, against a target of 0 ps or more for each slack.
+``make synth-wide`` was run twice, with ``nice`` on a machine shared with other runs: first on the
+first merge of the 512-byte RTL (commit 081af3a), and again after the packer took its own copy of
+the parity mask and registered its read positions (commit d30ff29). The figures are listed below,
+against a target of 0 ps or more for each slack.
 
 =======  =====================  =========  =======  ======  =======  ============  ============  ======
 Build    Target                 Cells      Flops    Macros  Area     Worst setup   Layout        Met
@@ -570,9 +571,18 @@ Build    Target                 Cells      Flops    Macros  Area     Worst setup
                                                                                    slack (ps)
 =======  =====================  =========  =======  ======  =======  ============  ============  ======
 wide     ``make synth-wide``    1,348,303  174,505  16      234,577  -253.9        16            no
+wide     ``make synth-wide``    1,352,705  174,603  16      234,037  -237.2        13            no
 =======  =====================  =========  =======  ======  =======  ============  ============  ======
 
-The build misses 500 MHz at ideal clocks by 253.9 ps, with a total negative slack of 768,641 ps,
+The second run is the best figure. It misses 500 MHz at ideal clocks by 237.2 ps, with a total
+negative slack of 646,290 ps, and meets it by the layout estimate with 13 ps. Its worst paths now
+run inside bkd_rxseq, from the registered lane anchor (u_rxseq.u_decide.rxs_anchor_q) to the CRC
+error count, the count of flits since the anchor, the last good number and the error header log
+(-237.2 ps to -201.2 ps), and next in bkd_txpack from the Format 2 flag to the residue entries
+(-152.5 ps). The fixes left open are a register for each candidate anchor value in bkd_rxseq and
+one-hot residue positions in bkd_txpack. The paths of the first run are described below.
+
+The first run misses 500 MHz at ideal clocks by 253.9 ps, with a total negative slack of 768,641 ps,
 and the target fails. The log lists the first 5,000 failing endpoints, which is the limit of the
 report, so more endpoints fail. By the layout estimate, which buffers the wide nets, it meets the clock
 with 16 ps. The worst endpoints at ideal clocks are listed below. Most start at the head of the
