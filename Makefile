@@ -62,7 +62,7 @@ TAGS       ?=
 
 # Seed sweep of a random task, outside CI. GROUP is f2 (+TEST=random_f2) or
 # f36 (+TEST=random), and CYCLES and FLITS_MAX shorten the runs when given.
-# WIDTH fixes RDI_BYTES, which is otherwise drawn from 64, 128 and 256.
+# WIDTH fixes RDI_BYTES, which is otherwise drawn from 64, 128, 256 and 512.
 N         ?= 100
 FIRST     ?= 100000
 GROUP     ?= f2

@@ -11,7 +11,7 @@ import re
 import subprocess
 import sys
 
-WIDTHS = (64, 128, 256)
+WIDTHS = (64, 128, 256, 512)
 
 # lclk of the 512-byte build in kHz
 WIDE_KHZ = 500000
@@ -155,7 +155,7 @@ def main():
                         help="flits per stack and side, at most (f2 only)")
     parser.add_argument("--partner", type=int, default=25, help="share of runs with PARTNER=1, percent")
     parser.add_argument("--width", type=int, choices=(64, 128, 256, 512), default=None,
-                        help="RDI_BYTES of every run, drawn from 64, 128 and 256 when not given")
+                        help="RDI_BYTES of every run, drawn from 64, 128, 256 and 512 when not given")
     parser.add_argument("--sim", required=True, help="simulator wrapper")
     parser.add_argument("--out", default="build/sweep")
     args = parser.parse_args()
