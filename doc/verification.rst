@@ -863,8 +863,11 @@ takes less for all of these.
 
 ``make sweep N=... FIRST=... GROUP=...`` (scripts/sweep.py, not in CI) runs the seeds FIRST to
 FIRST+N-1 of the Format 2 random task (GROUP=f2, the default) or of the Formats 3 to 6 random task
-(GROUP=f36), each on a build drawn from its seed: width, modules, depth of 32, 192 or one drawn
-from 32 to 192, stacks, and PARTNER = 1 in a quarter of the runs. It runs at most 500 flits per
+(GROUP=f36), each on a build drawn from its seed: width (64, 128, 256 or 512 bytes, or the one
+WIDTH gives, with LCLK_KHZ = 500000 at 512), modules, depth of 32, 192 or one drawn from 32 to
+192, stacks, and PARTNER = 1 in a quarter of the runs. A width of 512 bytes is drawn since the
+512-byte build was added, so a seed draws another build than in the sweeps below, and the sweep of
+500 seeds at 512 bytes (``make sweep WIDTH=512 N=500``) was not run. It runs at most 500 flits per
 stack and side in Format 2 (FLITS_MAX changes it, and CYCLES the watchdog) with a 400,000-lclk
 watchdog, and writes build/sweep-GROUP/summary.txt, which groups the failures by first message,
 gives the mean wall time of a run and the widths, stacks, formats and events reached, and gives
