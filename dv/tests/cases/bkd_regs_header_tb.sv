@@ -65,9 +65,10 @@ module bkd_regs_header_tb;
 
     // Reset values
     add("CTRL reset", 32'h0100_033F, BKD_CTRL_RESET);
-    add("RETRY_CTRL reset at 64 bytes", 32'h0004_0204, retry_reset(64));
-    add("RETRY_CTRL reset at 128 bytes", 32'h0002_0204, retry_reset(128));
-    add("RETRY_CTRL reset at 256 bytes", 32'h0001_0204, retry_reset(256));
+    add("RETRY_CTRL reset at 64 bytes", 32'h0008_0204, retry_reset(64));
+    add("RETRY_CTRL reset at 128 bytes", 32'h0004_0204, retry_reset(128));
+    add("RETRY_CTRL reset at 256 bytes", 32'h0002_0204, retry_reset(256));
+    add("RETRY_CTRL reset at 512 bytes", 32'h0001_0204, retry_reset(512));
     add("UE_STATUS reset", 32'h0, BKD_UE_STATUS_RESET);
     add("UE_MASK reset", 32'h0, BKD_UE_MASK_RESET);
     add("UE_LOG reset", 32'h0, BKD_UE_LOG_RESET);
@@ -104,9 +105,9 @@ module bkd_regs_header_tb;
         BKD_RETRY_CTRL_REPLAY_LIMIT_LSB, BKD_RETRY_CTRL_REPLAY_LIMIT_W));
     add("RETRY_CTRL.RETRAIN_LIMIT", 32'h0000_0F00, field(
         BKD_RETRY_CTRL_RETRAIN_LIMIT_LSB, BKD_RETRY_CTRL_RETRAIN_LIMIT_W));
-    add("RETRY_CTRL.FLIT_TIME", 32'h000F_0000, field(
+    add("RETRY_CTRL.FLIT_TIME", 32'h001F_0000, field(
         BKD_RETRY_CTRL_FLIT_TIME_LSB, BKD_RETRY_CTRL_FLIT_TIME_W));
-    add("RETRY_CTRL writable bits", 32'h000F_0F0F, BKD_RETRY_CTRL_RW_MASK);
+    add("RETRY_CTRL writable bits", 32'h001F_0F0F, BKD_RETRY_CTRL_RW_MASK);
     add("RETRY_CTRL.REPLAY_LIMIT reset", 32'd4, 32'(BKD_RETRY_CTRL_REPLAY_LIMIT_RESET));
     add("RETRY_CTRL.RETRAIN_LIMIT reset", 32'd2, 32'(BKD_RETRY_CTRL_RETRAIN_LIMIT_RESET));
 
