@@ -249,8 +249,12 @@ lines and 124 unit lines at 512 bytes are in ``make test``. The items below are 
   split sequence check (formal/rxseq_split) covers the four-lane group only, so the eight-lane
   check of bkd_rxseq is checked by simulation and its checker alone.
 * Seed sweep. The sweep of 500 seeds at 512 bytes (``make sweep WIDTH=512``) was not run.
-* Coverage. ``make coverage`` takes the wide build among its builds. Its coverage at 512 bytes
-  was not measured outside CI.
+* Coverage. ``make coverage`` takes no build at 512 bytes, so the logic that exists only at S = 8
+  is not in the coverage figures. The Verilator model of the testbench at 512 bytes ran every test
+  of the wide build and then crashed (segmentation fault) in the destructor of a testbench queue of
+  Format 2 units (r2_units) as the run ended, so every such run returned an error. A crash at that
+  point suggests an out-of-range write of the testbench at 512 bytes somewhere earlier, which the
+  four-state simulator does not show. The cause was not found.
 * Format 2 with retry at 512 bytes holds about 76% payload at the default channel latency
   (f2_efficiency_window_wide, 75.74%), because the 254-number window is shorter than the
   transmitter's loop of about 37 lclk from the arbiter to the purge (interface specification,

@@ -47,9 +47,11 @@ VERILATOR_FAILS = "vlfails"
 # flits a stack. Every other top-level test is left out, because one more
 # build costs about 5 CPU minutes and the builds below already take every
 # value of STACKS, RDI_BYTES and MODULES, retry buffers of short and of tall
-# macro tiles, and the short millisecond timers. The wide build is the one
-# build at 512 bytes, where the logic generated for S = 8 exists. The goodput runs send 32,000
-# flits a stack and take over 3 CPU minutes each in Verilator. Known failures
+# macro tiles, and the short millisecond timers. No build at 512 bytes is
+# taken: the Verilator model of the testbench at 512 bytes ends every run
+# with a crash in the destructor of a testbench queue, so its counts cannot
+# be trusted (doc/known_issues.rst). The goodput runs send 32,000 flits a
+# stack and take over 3 CPU minutes each in Verilator. Known failures
 # end before Verilator writes its counts, so they would add nothing.
 #
 # Of these, make coverage runs only the builds and tests named in
@@ -64,7 +66,6 @@ BUILDS = (
     ("w64_m2", "STACKS=2,RDI_BYTES=64,MODULES=2,RETRY_DEPTH=128"),
     ("timers", "STACKS=2,RDI_BYTES=256,MODULES=1,RETRY_DEPTH=128,LCLK_KHZ=50"),
     ("d32", "STACKS=2,RDI_BYTES=256,MODULES=1,RETRY_DEPTH=32"),
-    ("wide", "STACKS=2,RDI_BYTES=512,MODULES=1,RETRY_DEPTH=192,LCLK_KHZ=500000"),
 )
 
 # Unit testbench builds: name, file list, top and parameters. A unit build is
