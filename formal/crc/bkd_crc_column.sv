@@ -63,6 +63,7 @@ module bkd_crc_column (
 `ifdef BKD_CRC_LANE
   logic [LANE_MESSAGE_BITS-1:0] lane_message;
   logic [                543:0] lane_flit;
+  logic [                543:0] lane_flit_ack;
 
   always_comb begin
     lane_message        = '0;
@@ -70,10 +71,22 @@ module bkd_crc_column (
     assume (int'(first) < LANE_MESSAGE_BITS);
   end
 
+  // The lane takes the explicit header, or with carry set the Ack/Nak header,
+  // and each copy puts the message header on the path it selects
   bkd_txfmt_lane u_lane (
-      .block(lane_message[527:16]),
-      .hdr  (lane_message[15:0]),
-      .flit (lane_flit)
+      .block   (lane_message[527:16]),
+      .hdr_expl(lane_message[15:0]),
+      .hdr_ack (16'h0000),
+      .carry   (1'b0),
+      .flit    (lane_flit)
+  );
+
+  bkd_txfmt_lane u_lane_ack (
+      .block   (lane_message[527:16]),
+      .hdr_expl(16'h0000),
+      .hdr_ack (lane_message[15:0]),
+      .carry   (1'b1),
+      .flit    (lane_flit_ack)
   );
 
   ap_lane_bytes :
@@ -81,6 +94,14 @@ module bkd_crc_column (
 
   ap_lane_crc :
   assert property (@(posedge clk) lane_flit[543:528] == crc_reference(
+      {{(MESSAGE_BITS - LANE_MESSAGE_BITS) {1'b0}}, lane_message}
+  ));
+
+  ap_lane_ack_bytes :
+  assert property (@(posedge clk) lane_flit_ack[527:0] == lane_message);
+
+  ap_lane_ack_crc :
+  assert property (@(posedge clk) lane_flit_ack[543:528] == crc_reference(
       {{(MESSAGE_BITS - LANE_MESSAGE_BITS) {1'b0}}, lane_message}
   ));
 `endif

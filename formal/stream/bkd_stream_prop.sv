@@ -765,7 +765,7 @@ module bkd_stream_prop #(
   assert property (@(posedge lclk) !rst_n || !u_retx.u_buf.rtx_active_q ||
                    u_retx.u_buf.rtx_pend_q || (fifo_order == 3'b111 &&
                    (!u_retx.u_buf.rtx_rd_valid_r1 ||
-                    seq_add(u_retx.u_buf.rtx_rd_meta_r1[META_SEQ+:8], 3'd1) == read_seq)));
+                    seq_add(u_retx.u_buf.rtx_r1_fields[META_SEQ+:8], 3'd1) == read_seq)));
 
   ai_fifo :
   assert property (@(posedge lclk) !rst_n || (u_retx.u_buf.rtx_fifo_rd_q != 2'd3 &&
@@ -775,7 +775,7 @@ module bkd_stream_prop #(
                                                   !u_retx.u_buf.rtx_pend_q &&
                                                   !u_retx.u_buf.rtx_rd_valid_r1)) &&
                    fifo_whole == 3'b111 && (!u_retx.u_buf.rtx_rd_valid_r1 ||
-                   (u_retx.u_buf.rtx_rd_meta_r1[META_SOF] && u_retx.u_buf.rtx_rd_meta_r1[META_EOF]))));
+                   (u_retx.u_buf.rtx_r1_fields[META_SOF] && u_retx.u_buf.rtx_r1_fields[META_EOF]))));
 
   // Numbers given out since the window was cleared, up to HELD_SPAN. The
   // side memory holds the protocol of each of them.
