@@ -85,20 +85,17 @@ The checks below are not complete, as the verification plan describes in its sec
 * The equivalence proof of the synthesized dual netlist (``make eqcheck``) runs with the check
   for pulses on clocks and resets turned off, because with it on the checker gave no answer
   (doc/synthesis.rst, section 9).
-* CI time. ``.ci/run`` from a clean clone of the release RTL, run once while the sign-off
-  syntheses, layouts, equivalence proof and cover searches shared the machine, took 4,737 s: lint
-  34 s, test 1,734 s, elab 9 s, mutants 90 s, then coverage 2,869 s beside formal 2,542 s. The
-  coverage and formal figures of that run are the only measured ones, and no run on an idle
-  machine was made, so the 30-minute aim is not shown. The runners now start the longest jobs
-  first from ``dv/times.tsv``, which holds the processor times of that run, but the measured
-  choice of coverage tests was not made. Its coverage target failed on two testbench faults that
-  the release fixes: a constant lane index past the beat of a 64-byte build, which Verilator could
-  not compile, and the packer level left unconnected at the arbiter checker's binding, which the
-  four-state simulator read as z, so that the checker's dry-stream term never held there, and
-  which Verilator read as 0. The coverage run on the fixed testbench was not repeated in full.
-  With the level connected, the 196 Format 2 and packer lines pass in the simulator, the 14 lines
-  of the builds w128, dual and d32 that had failed pass in a ``make coverage`` run of those
-  builds alone, and the 64-byte builds compile.
+* CI time. The last landing's ``.ci/run`` passed in 3,821 s. ``.ci/run`` from a clean clone of the
+  512-byte RTL, run once with an empty home folder while no other job ran, took 5,106 s: lint 62 s,
+  test 1,303 s, elab 27 s, mutants 95 s, then coverage 3,279 s beside formal 3,619 s, against the
+  30-minute aim. It failed on three faults of the checks, each fixed after it: the register
+  header test still expected the flit time field in whole lclk (fixed, and the test passes),
+  the CRC proof's Format 2 lane harness used the lane's old header port (fixed, and the task
+  passes in 58 s), and the stream proof's invariant read the replay read fields from the register
+  that the new retry buffer no longer selects (fixed, and the lemma task passes at its depth of
+  13). Its coverage target failed on the wide build (section 6), which coverage now leaves out.
+  The full ``.ci/run`` was not repeated after these fixes. The longest formal tasks were the
+  Format 2 replay tasks f128 (3,117 s) and tf128 (2,651 s), within their limit of 3,600 s.
 * lk_lsm_edge_after and lk_lsm_edge_after_masked pass in the simulator, in four states and with
   the adapter started in two states from zero or one, but in Verilator the LSM checker's
   a_lsm_expiry_count fires when the LinkMgmt Req times out after the late Rsp stall. The cause,
