@@ -86,7 +86,7 @@ The checks below are not complete, as the verification plan describes in its sec
   for pulses on clocks and resets turned off, because with it on the checker gave no answer
   (doc/synthesis.rst, section 9).
 * CI time. The last landing's ``.ci/run`` passed in 3,821 s. ``.ci/run`` from a clean clone of the
-  512-byte RTL, run once with an empty home folder while no other job ran, took 5,106 s: lint 62 s,
+  512-byte RTL, run once with an empty home folder and little else running, took 5,106 s: lint 62 s,
   test 1,303 s, elab 27 s, mutants 95 s, then coverage 3,279 s beside formal 3,619 s, against the
   30-minute aim. It failed on three faults of the checks, each fixed after it: the register
   header test still expected the flit time field in whole lclk (fixed, and the test passes),
