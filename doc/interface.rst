@@ -236,12 +236,13 @@ fdi_pl_state_sts     out     STACKS*4  state of the stack's Adapter LSM, BKD_ST_
 fdi_pl_inband_pres   out     STACKS    parameter exchange done and the stack brought up
 fdi_pl_error         out     STACKS    one-cycle pulse when a transmit flit was dropped (TX_HDR)
 fdi_lp_linkerror     in      STACKS    the protocol layer requests LinkError, level
-fdi_pl_format        out     3         resolved format, BKD_FMT_* code, 0 before resolution
+fdi_pl_format        out     3         resolved format number, 1 to 6, and 0 before resolution
 ===================  ======  ========  =============================================================
 
-fdi_pl_inband_pres[s] is 1 from the cycle the exchange resolves (pex_done) while stack s is
-enabled, and 0 again when the RDI enters Reset. The protocol layer requests Active only after it
-sees fdi_pl_inband_pres. While fdi_lp_linkerror[s] is 1 the adapter raises rdi_lp_linkerror.
+fdi_pl_inband_pres[s] is 1 from the cycle after the exchange resolves (pex_done) while stack s is
+enabled, and 0 again when the RDI enters Reset. It therefore rises one lclk after fdi_pl_format
+shows the format. The protocol layer requests Active only after it sees fdi_pl_inband_pres.
+While fdi_lp_linkerror[s] is 1 the adapter raises rdi_lp_linkerror.
 
 4.4 RDI main band
 -----------------
@@ -302,8 +303,9 @@ parity with N below S       the next return of the flit grid to the beat grid, u
 
 With N below S, every parity window moves the flit grid by N blocks against the beat grid, and the
 stream may pause only once a flit boundary falls on a beat boundary again (section 8.1). Until
-then the adapter sends NOP flits and acknowledges nothing. At 512 bytes N is always below S, and a
-flit boundary falls on a beat boundary again after up to four windows at N = 1.
+then the adapter goes on sending flits, and NOP flits where it has none, and acknowledges
+nothing. At 512 bytes N is always below S, and a flit boundary falls on a beat boundary again after
+up to four windows at N = 1.
 
 The 9 lclk at 512 bytes in the 256-byte formats are the request register (1), the two beats
 already granted (2), one flit that completes the last beat where those beats leave it one flit
@@ -548,7 +550,8 @@ counted over data slots. The follower confirms the candidate when either of thes
 
 1. The follower meets the header rule and passes CRC.
 2. The follower header is all zero or meets the PDS candidate rule (architecture specification,
-   section 4.9), and the other 66 bytes of the position are zero.
+   section 4.9), and the other 66 bytes of the position are zero. With retry off the follower
+   header must instead be all zero or a PDS by the test of section 6.2.
 
 The second case lets a lone flit that is followed by a PDS and its fill, or by the zeros of an
 implicit PDS of a replay, end a realignment. Until the candidate is confirmed, neither the Ack or
@@ -742,7 +745,7 @@ Bit   Name       Set when
 6     RETRY      CTRL.RETRY_EN
 7     ENH_MUX    STACKS = 2 and CTRL.MUX_EN
 8     S0_HALF    CTRL.STACK_HALF bit 0: our stack 0 receiver takes 50%
-9     S1_HALF    CTRL.STACK_HALF bit 1
+9     S1_HALF    STACKS = 2 and CTRL.STACK_HALF bit 1
 ====  =========  ==================================================================
 
 9.3 Expected and unexpected messages
@@ -872,6 +875,8 @@ The PHY and the adapter follow the rules below. The testbench PHY model implemen
 * The adapter requests LinkReset or Disabled only when all enabled LSMs are in one of them, and
   requests Disabled if any of them is in Disabled.
 * Before the PHY leaves Active it runs the stall handshake of section 4.5.
+* A sideband message sent before the RDI enters Reset reaches the other side before the RDI
+  leaves Reset.
 
 Each entry of the registered RDI status to Active (first bring-up, Retrain exit, L1 or L2 exit)
 with the format resolved starts the datapath. The receive side starts at once: the receiver
@@ -893,7 +898,8 @@ the partner's LSM of the same stack:
 3. The LSM answers the partner's LM Req Active with LM Rsp Active, under the conditions of steps 1
    and 2.
 4. The LSM enters Active in the cycle after it has both sent its Rsp and received the partner's
-   Rsp.
+   Rsp. Its own Rsp counts as sent once it is on rdi_lp_sb_valid, taken or not, and the LSM shows
+   Active 3 lclk after the partner's Rsp is on rdi_pl_sb_valid. The same holds for L1 and L2.
 
 A Req that gets no Rsp within the 8 ms timeout sets UE LSM_TIMEOUT. The timer starts in the cycle in
 which the Req is taken on the sideband pins (rdi_lp_sb_valid and rdi_pl_sb_ready both 1), runs only
@@ -999,9 +1005,9 @@ Bring-up follows "UCIe 2.0 Protocol (3): Die-to-Die Adapter", section 2 (Link In
 with the streaming protocol only. When the registered RDI status first becomes Active after Reset,
 the adapter sends AdvCap with its capability bits (section 9.2). While CTRL.HOLDBACK is 1 it sends
 AdvCap stall instead, the first at once and then every 4 ms, and holds the local exchange timer. The
-adapter resolves the configuration in the cycle after it has both sent its AdvCap and received
-the partner's. STATUS.PEX_DONE then stays 1 until the RDI enters Reset, and the configuration
-changes only while the datapath is stopped.
+adapter resolves the configuration in the cycle after it has both presented its AdvCap on
+rdi_lp_sb_valid, taken or not, and received the partner's. STATUS.PEX_DONE then stays 1 until
+the RDI enters Reset, and the configuration changes only while the datapath is stopped.
 
 "Reset" above is the RDI state. After an adapter reset with the RDI in any other state, the
 adapter sends neither AdvCap nor AdvCap stall until rdi_pl_state_sts has shown Reset, because
@@ -1013,11 +1019,13 @@ advertised (section 17).
 The exchange timer starts when the RDI enters Active and runs only while it is Active. Each AdvCap
 stall received restarts it. The 8 ms timeout of the reference has a tolerance of -0%/+50%
 (8*LCLK_KHZ to 12*LCLK_KHZ lclk). The adapter counts it as 10 ms nominal, the middle of that window,
-to avoid an early expiry on a fast clock. The timer expires after exactly 10*LCLK_KHZ lclk of RDI
-Active time without resolution and without the local hold-back. A stall received in the cycle of
-expiry wins and restarts the timer. On expiry the adapter sets UE PEX_TIMEOUT once, the exchange
-stops until the RDI enters Reset, and the link goes to LinkError. The stall period is 4*LCLK_KHZ
-lclk.
+to avoid an early expiry on a fast clock. The timer counts lclk of RDI Active time without
+resolution and without the local hold-back, from t0, the first lclk in which the registered RDI
+status is Active. It expires in lclk t0 + 10*LCLK_KHZ - 1, so a stall on rdi_pl_sb_valid in that
+lclk wins and restarts the timer, and one in lclk t0 + 10*LCLK_KHZ comes after the expiry. After a
+stall received in lclk ts, a stall in lclk ts + 10*LCLK_KHZ still wins. On expiry the adapter
+sets UE PEX_TIMEOUT once, the exchange stops until the RDI enters Reset, and the link goes to
+LinkError. The stall period is 4*LCLK_KHZ lclk.
 
 11.2 Decision table
 -------------------
@@ -1046,9 +1054,11 @@ Field               Value
 retry (RETRY)       1 when both sides advertise RETRY and the format is not 1
 multiplexing        M (both sides advertise ENH_MUX)
 stacks (STACK_EN)   11b when M = 1, else 01b
-throttle[s]         the partner's S<s>_HALF bit, for an enabled stack s, else 0
+throttle[s]         the partner's S<s>_HALF bit, for an enabled stack s in Formats 2 to 6, else 0
 parity              off (section 10.4)
 ==================  =========================================================================
+
+Under row 7 nothing is resolved, so STATUS.PEX_DONE, FMT, RETRY, STACK_EN and THROTTLE stay 0.
 
 The partner's S<s>_HALF bit says that its stack s receiver takes 50%, so the local transmitter then
 does not send two consecutive flits of stack s (section 13.1).
@@ -1182,14 +1192,16 @@ formats at 512 bytes two flits per lclk. It handles them in stream order, each
 from the state that the flits ahead of it left. A header at a flit position that meets at least
 two of conditions 1 to 3 of section 6.2, or one of them with B1[5:4] = 00b, is a PDS candidate.
 With retry on, a candidate is a PDS when it meets two of the four conditions, with condition 4
-taken against E as the flits ahead of it left it. With retry off every candidate is a PDS. A
-candidate that is not a PDS is handled as a CRC-bad flit. A PDS or an all-zero header takes effect
-after the flits ahead of it.
+taken against E as the flits ahead of it left it. With retry off it is a PDS when conditions 1
+and 2 both hold. A candidate that is not a PDS is handled as a CRC-bad flit. A PDS or an all-zero
+header takes effect after the flits ahead of it.
 
 When several flits taken in the same lclk carry the Ack/Nak command, only the last of them in
 stream order is passed to the transmitter. A receiver sends Nak until it accepts a flit, so an Ack
 that follows a Nak names a newer number and shows the loss recovered, and a Nak is never hidden by
-an older Ack. CNT_NAK_RX counts every Nak received.
+an older Ack. CNT_NAK_RX counts every Nak in a CRC-good header that the receiver handles, also
+one that a later header of the same lclk supersedes, and that of a Format 2 realignment candidate
+only once the candidate is confirmed.
 
 12.4 Transmitter
 ----------------
@@ -1230,6 +1242,11 @@ sent (payload or NOP) and once per flit time in which nothing is sent. A replay 
 unacknowledged flits starts when it is 375 or more. It is cleared when any replay starts, on a purge
 and on each Active entry. During the handshake it stays at 0, so a timeout replay cannot compete
 with handshake NOPs. A flit time is RETRY_CTRL.FLIT_TIME half-lclk.
+
+A payload flit counts as sent, for the retry buffer and for the timer, in the lclk in which the
+arbiter takes it. The timer goes on counting flit times while rdi_pl_trdy holds that flit back.
+A replay counts, in CNT_REPLAY and CE REPLAY, when it is decided, also when a stall then holds the
+stream and the RDI leaves Active before any of its flits is sent.
 
 At 512 bytes with the reset FLIT_TIME an lclk holds two flit times. In the 256-byte formats each
 slot of a beat then counts once, as a flit sent or as a flit time with nothing sent, so the timer
@@ -1313,8 +1330,8 @@ timer periods, because each counted replay without a purge raises the replay cou
 ------------------------------
 
 On each Active entry the transmitter runs the sequence-number handshake. It sends one NOP flit
-marked with B0[5] = 1 every 4 flit times, and no payload. The spacing holds at the RDI in every
-format, with and without parity: the first beats of two handshake NOPs transfer (rdi_lp_valid and
+marked with B0[5] = 1 every 4 flit times of RETRY_CTRL.FLIT_TIME, and no payload. The spacing
+holds at the RDI in every format, with and without parity: the first beats of two handshake NOPs transfer (rdi_lp_valid and
 rdi_pl_trdy both 1) at least 4 flit times apart, also under rdi_pl_trdy backpressure, because the
 next NOP is selected only after the previous one has transferred. In Format 2 the first beat is the
 one that holds the NOP's header, and a flit time is still that of a 256-byte flit. The transmitter
@@ -1615,7 +1632,7 @@ RETRAIN_LIM     UE     retrain limit reached                          LinkError
 TX_HDR          UE     transmit header bits [7:6] = 00b               flit dropped, fdi_pl_error
 REALIGN         UE     Format 2 realignment failed, retry off         LinkError
 CRC             CE     CRC error with retry on                        discard, Nak
-REPLAY          CE     replay started                                 counted in CNT_REPLAY
+REPLAY          CE     replay decided                                 counted in CNT_REPLAY
 OVERFLOW        CE     FIFO full with retry on                        discard, Nak
 PARITY          CE     parity mismatch                                counted per module
 PARITY_NAK      CE     the partner refused parity                     parity stays off
@@ -1673,7 +1690,7 @@ Offset  Name            Access  Reset              Content
 044h    CE_MASK         RW      0000_003Fh         correctable error interrupt mask
 048h    CE_LOG          RO      0000_0000h         first correctable error
 050h    IRQ_STATUS      RO      0000_0000h         interrupt sources
-060h    CNT_REPLAY      WC      0000_0000h         replays started
+060h    CNT_REPLAY      WC      0000_0000h         replays decided
 064h    CNT_NAK_TX      WC      0000_0000h         headers sent carrying Nak
 068h    CNT_NAK_RX      WC      0000_0000h         Naks received
 06Ch    CNT_CRC         WC      0000_0000h         received flits with a CRC error
@@ -1770,7 +1787,7 @@ Bits     Field       Meaning
 [7:4]    LSM0        Adapter LSM state of stack 0, BKD_ST_* code
 [11:8]   LSM1        Adapter LSM state of stack 1, 0 when STACKS = 1
 [12]     PEX_DONE    parameter exchange complete, format resolved (pex_done)
-[18:16]  FMT         resolved format, BKD_FMT_* code, 0 before resolution (cfg_fmt)
+[18:16]  FMT         resolved format number, 1 to 6, and 0 before resolution (cfg_fmt)
 [19]     RETRY       retry in effect (cfg_retry)
 [21:20]  STACK_EN    stacks brought up (cfg_stack_en)
 [23:22]  THROTTLE    bit s: transmit to stack s throttled to 50% (cfg_throttle)
@@ -1804,7 +1821,7 @@ The bits of CE_STATUS and CE_MASK are listed below.
 Bit  Event           Header   Cause
 ===  ==============  =======  ===================================================================
 0    CRC             yes      CRC error with retry on
-1    REPLAY          no       replay started (Nak, timeout or handshake exit)
+1    REPLAY          no       replay decided (Nak, timeout or handshake exit)
 2    OVERFLOW        yes      receive FIFO full with retry on
 3    PARITY          no       parity mismatch on any module
 4    PARITY_NAK      no       the partner answered ParityFeature.Req with Nak

@@ -117,6 +117,15 @@
 #define BKD_STATUS_PAR_RX_SHIFT     25u
 #define BKD_STATUS_PAR_RX_MASK      0x02000000u
 
+/* Format numbers in FMT, 0 before resolution */
+#define BKD_FMT_NONE                0x0u
+#define BKD_FMT_RAW                 0x1u
+#define BKD_FMT_68B                 0x2u
+#define BKD_FMT_STD_END             0x3u
+#define BKD_FMT_STD_START           0x4u
+#define BKD_FMT_LAT_OPT             0x5u
+#define BKD_FMT_LAT_FULL            0x6u
+
 /* Link state codes in RDI_STS, LSM0 and LSM1 */
 #define BKD_ST_RESET                0x0u
 #define BKD_ST_ACTIVE               0x1u

@@ -123,6 +123,15 @@ module bkd_regs_header_tb;
     add("STATUS.PAR_TX", 32'h0100_0000, flag(BKD_STATUS_PAR_TX_BIT));
     add("STATUS.PAR_RX", 32'h0200_0000, flag(BKD_STATUS_PAR_RX_BIT));
 
+    // Format numbers
+    add("no format", 32'h0, 32'(BKD_FMT_NONE));
+    add("Format 1", 32'h1, 32'(BKD_FMT_RAW));
+    add("Format 2", 32'h2, 32'(BKD_FMT_68B));
+    add("Format 3", 32'h3, 32'(BKD_FMT_STD_END));
+    add("Format 4", 32'h4, 32'(BKD_FMT_STD_START));
+    add("Format 5", 32'h5, 32'(BKD_FMT_LAT_OPT));
+    add("Format 6", 32'h6, 32'(BKD_FMT_LAT_FULL));
+
     // State codes
     add("Reset", 32'h0, 32'(BKD_ST_RESET));
     add("Active", 32'h1, 32'(BKD_ST_ACTIVE));
