@@ -22,6 +22,10 @@ module bkd_sb_channel #(
   int latency = 16;
   int ready_percent = 100;
 
+  // Above latency, each message draws its own latency up to this value and
+  // still arrives after the one ahead of it
+  int latency_max = 0;
+
   // Messages are kept in the line, in order, while hold is 1
   bit hold = 1'b0;
 
@@ -30,14 +34,17 @@ module bkd_sb_channel #(
     logic [BITS-1:0] data;
   } message_t;
 
-  message_t    line                                           [$];
+  message_t    line                                               [$];
   longint      cycle = 0;
+  longint      last_due = 0;
 
   int unsigned ready_stream = bkd_seed($sformatf("%m.ready"));
+  int unsigned latency_stream = bkd_seed($sformatf("%m.latency"));
 
   initial begin
     void'($value$plusargs("SB_LATENCY=%d", latency));
     void'($value$plusargs("SB_READY_PCT=%d", ready_percent));
+    void'($value$plusargs("SB_LATENCY_MAX=%d", latency_max));
   end
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -53,8 +60,13 @@ module bkd_sb_channel #(
     end else begin
       if (tx_valid && tx_ready) begin
         message_t message;
-        message.due  = cycle + latency - 1;
+        int       delay;
+        delay = latency;
+        if (latency_max > latency) delay = bkd_range(latency_stream, latency_max, latency);
+        message.due  = cycle + delay - 1;
         message.data = tx_data;
+        if (message.due < last_due) message.due = last_due;
+        last_due = message.due;
         line.push_back(message);
       end
       tx_ready <= (bkd_range(ready_stream, 99, 0) < ready_percent);
