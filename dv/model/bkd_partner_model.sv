@@ -139,6 +139,7 @@ module bkd_partner_model #(
   logic         [  3:0] lsm              [2];
   bit                   req_sent         [2];
   bit                   req_got          [2];
+  bit                   req_again        [2];
   bit                   rsp_sent         [2];
   bit                   rsp_got          [2];
   bit                   pm_req_sent      [2];
@@ -340,6 +341,7 @@ module bkd_partner_model #(
   function automatic void clear_handshakes(int s);
     req_sent[s]     = 1'b0;
     req_got[s]      = 1'b0;
+    req_again[s]    = 1'b0;
     rsp_sent[s]     = 1'b0;
     rsp_got[s]      = 1'b0;
     pm_req_sent[s]  = 1'b0;
@@ -366,6 +368,20 @@ module bkd_partner_model #(
     rx_queue[s].delete();
     rx_parts[s]   = 0;
     rx_flushed[s] = 1'b1;
+  endfunction
+
+  function automatic bit active_handshake(logic [31:0] word);
+    return word[31:24] inside {BKD_SB_LM_REQ_S0, BKD_SB_LM_REQ_S1, BKD_SB_LM_RSP_S0,
+                               BKD_SB_LM_RSP_S1} && word[23:16] == 8'(BKD_ST_ACTIVE);
+  endfunction
+
+  // Active Reqs and Rsps not yet on the pins are abandoned with the
+  // handshake when the RDI leaves Active
+  function automatic void drop_active_handshakes();
+    logic [31:0] kept[$];
+    foreach (sb_queue[i])
+    if ((i == 0 && rdi_lp_sb_valid) || !active_handshake(sb_queue[i])) kept.push_back(sb_queue[i]);
+    sb_queue = kept;
   endfunction
 
   function automatic bit held_state(logic [3:0] state);
@@ -734,6 +750,7 @@ module bkd_partner_model #(
           else if (lsm[s] == BKD_ST_ACTIVE || lsm[s] == BKD_ST_PMNAK) lsm[s] = BKD_ST_RETRAIN;
           clear_handshakes(s);
         end
+        drop_active_handshakes();
         sw_retrain = 1'b0;
         pm_held    = 1'b0;
         leaving_pm = 1'b0;
@@ -783,7 +800,8 @@ module bkd_partner_model #(
           BKD_SB_LM_REQ_S0, BKD_SB_LM_REQ_S1: begin
             if (rdi_sts != BKD_ST_RESET && lsm[stack] != BKD_ST_LINKERROR) begin
               if (sub == 8'(BKD_ST_ACTIVE)) begin
-                req_got[stack] = 1'b1;
+                if (lsm[stack] == BKD_ST_ACTIVE || rsp_sent[stack]) req_again[stack] = 1'b1;
+                else req_got[stack] = 1'b1;
                 if (rdi_sts == BKD_ST_ACTIVE) tx_evidence = 1'b1;
               end else if (sub == 8'(BKD_ST_L1) || sub == 8'(BKD_ST_L2)) begin
                 if ((lsm[stack] == BKD_ST_ACTIVE && fdi_lp_state_req[stack*4+:4] == sub[3:0]) ||
@@ -806,7 +824,9 @@ module bkd_partner_model #(
             end
           end
           BKD_SB_LM_RSP_S0, BKD_SB_LM_RSP_S1: begin
-            if (sub == 8'(BKD_ST_ACTIVE)) rsp_got[stack] = 1'b1;
+            // A Rsp Active that arrives out of Active answers an abandoned Req
+            if (sub == 8'(BKD_ST_ACTIVE) && rdi_sts == BKD_ST_ACTIVE && req_sent[stack])
+              rsp_got[stack] = 1'b1;
             if (sub == 8'(BKD_ST_ACTIVE) && rdi_sts == BKD_ST_ACTIVE) tx_evidence = 1'b1;
             if (pm_req_sent[stack] && sub == 8'(pm_req_state[stack])) pm_rsp_got[stack] = 1'b1;
             if (sub == 8'(BKD_ST_PMNAK) && pm_req_sent[stack] && lsm[stack] == BKD_ST_ACTIVE) begin
@@ -952,11 +972,21 @@ module bkd_partner_model #(
             rsp_sent[s] = 1'b1;
           end
           if (rsp_sent[s] && rsp_got[s]) begin
+            bit again;
+            again  = req_again[s];
             lsm[s] = BKD_ST_ACTIVE;
             if (session_down[s]) session[s] = !session[s];
             session_down[s] = 1'b0;
             clear_handshakes(s);
+            req_again[s] = again;
           end
+        end
+
+        // A Req Active that finds the LSM Active again is answered
+        if (pex_done && stack_en[s] && rdi_sts == BKD_ST_ACTIVE && lsm[s] == BKD_ST_ACTIVE &&
+            req_again[s] && fdi_lp_state_req[s*4+:4] == BKD_REQ_ACTIVE) begin
+          send_message(s == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, 8'(BKD_ST_ACTIVE), '0);
+          req_again[s] = 1'b0;
         end
       end
 
