@@ -29,6 +29,10 @@ module bkd_phy_model (
   int    stall_limit = 2000;
   int    dwell_cycles = 8;
 
+  // While set, an acknowledged stall does not complete, so that a test can
+  // choose the lclk of the state change (the stall limit still applies)
+  bit    change_hold = 1'b0;
+
   // Counts and the first fault, read by the testbench
   int    active_entries = 0;
   int    retrains = 0;
@@ -152,8 +156,8 @@ module bkd_phy_model (
         // A side whose adapter is in reset cannot answer and is not waited for
         P_STALL: begin
           count <= count + 1;
-          if ((lp_stallack_a || !adapter_rst_n[0]) && (lp_stallack_b || !adapter_rst_n[1]) ||
-              count > stall_limit) begin
+          if ((lp_stallack_a || !adapter_rst_n[0]) && (lp_stallack_b || !adapter_rst_n[1]) &&
+              !change_hold || count > stall_limit) begin
             if (count > stall_limit && fault == "")
               fault = $sformatf(
                   "stall not acknowledged within %0d lclk (ack a %0d b %0d)",
