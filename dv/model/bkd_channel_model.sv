@@ -51,6 +51,15 @@ module bkd_channel_model #(
   logic   [15:0] hdr_flips               [$];
   int            fill_flips = 0;
 
+  // Formats 3 to 6: the next flit whose header {B1, B0} equals the first
+  // entry of header_match has that header XORed with the first entry of
+  // header_xor. header_offset is the header's byte in the flit (236 in
+  // Format 3, else 0).
+  int            header_offset = 0;
+  logic   [15:0] header_match            [$];
+  logic   [15:0] header_xor              [$];
+  int            headers_matched = 0;
+
   // Directed flips: absolute transmitted beat number and bit of the beat
   longint        flip_beat               [$];
   int            flip_bit                [$];
@@ -312,6 +321,14 @@ module bkd_channel_model #(
             foreach (flips[i]) begin
               if (flips[i] / 512 == block_in_flit) beat.data[lane*512+flips[i]%512] ^= 1'b1;
             end
+          end
+          if (header_match.size() > 0 && block_in_flit == header_offset / 64 &&
+              beat.data[lane*512+(header_offset%64)*8+:16] == header_match[0]) begin
+            beat.data[lane*512+(header_offset%64)*8+:16] ^= header_xor[0];
+            beat.bad[lane] = 1'b1;
+            void'(header_match.pop_front());
+            void'(header_xor.pop_front());
+            headers_matched++;
           end
           block_in_flit = (block_in_flit + 1) % 4;
         end
