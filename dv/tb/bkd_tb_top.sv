@@ -1078,6 +1078,7 @@ module bkd_tb_top #(
   `include "bkd_tb_tests_session.svh"
   `include "bkd_tb_tests_partner.svh"
   `include "bkd_tb_tests_wide.svh"
+  `include "bkd_tb_tests_repair_data.svh"
 
   // ==========================================================================
   // Sequence
@@ -1190,6 +1191,7 @@ module bkd_tb_top #(
         if (!found_test) run_tests_session(test_name, found_test);
         if (!found_test) run_tests_partner(test_name, found_test);
         if (!found_test) run_tests_wide(test_name, found_test);
+        if (!found_test) run_tests_repair_data(test_name, found_test);
         if (!found_test) finish_test(1'b0, {"unknown test ", test_name});
       end
     endcase
