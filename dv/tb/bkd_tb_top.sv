@@ -1079,6 +1079,7 @@ module bkd_tb_top #(
   `include "bkd_tb_tests_partner.svh"
   `include "bkd_tb_tests_wide.svh"
   `include "bkd_tb_tests_repair_link.svh"
+  `include "bkd_tb_tests_repair_data.svh"
 
   // ==========================================================================
   // Sequence
@@ -1192,6 +1193,7 @@ module bkd_tb_top #(
         if (!found_test) run_tests_partner(test_name, found_test);
         if (!found_test) run_tests_wide(test_name, found_test);
         if (!found_test) run_tests_repair_link(test_name, found_test);
+        if (!found_test) run_tests_repair_data(test_name, found_test);
         if (!found_test) finish_test(1'b0, {"unknown test ", test_name});
       end
     endcase
