@@ -571,10 +571,10 @@ module bkd_arb (
       arb_start_new ? rtx_next_seq : 8'd0;
   wire arb_flit_explicit = arb_start_replay ? rtx_rp_first : arb_start_new & arb_force_expl;
 
-  // At 500 MHz the lane fields load every cycle of Format 2 and of the flit
-  // slots, so the late send decision does not fan out to their enables. The
-  // fields of a beat with no lane are then zero.
-  wire arb_walk_load = (FLIT_PATH == 0) & arb_fmt_walk;
+  // The fields load in every cycle outside a multi-beat flit, because the
+  // send and start decisions wait for the replay decision of the same cycle
+  // and must stay off the enables. A cycle without a beat leaves the fields
+  // of a NOP or of no lane, which arb_valid_a1 and arb_lanes_a1 mask.
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -600,14 +600,14 @@ module bkd_arb (
       arb_pds_q <= arb_lane_pds;
       arb_pds_seq_q <= arb_lane_pds ? arb_lane_pds_seq : 8'd0;
       arb_restart_q <= arb_lane_restart;
-      if (arb_lane_send || arb_walk_load) begin
+      if (arb_fmt_walk) begin
         arb_kind_q     <= arb_lane_kind;
         arb_stack_q    <= arb_lane_stack;
         arb_protid_q   <= arb_lane_protid;
         arb_seq_q      <= arb_lane_seq;
         arb_explicit_q <= arb_lane_explicit;
         arb_hs_q       <= arb_lane_hs;
-      end else if (arb_send && (arb_start || arb_raw_beat)) begin
+      end else if (!arb_busy) begin
         arb_kind_q     <= {S{arb_flit_kind}};
         arb_stack_q    <= {S{arb_flit_stack}};
         arb_protid_q   <= {S{arb_flit_protid}};
