@@ -161,7 +161,8 @@ Load                    2 fF       2 fF          every output
 5. Timing Exceptions
 ====================
 
-The design has the two exceptions below, both on the reset. No data path carries an exception.
+The constraints hold the two exceptions below, both on the reset. No data path carries an
+exception.
 
 ===========================================  =================================================
 Exception                                    Reason
@@ -169,17 +170,64 @@ Exception                                    Reason
 False path from lrst_n                       lrst_n asserts asynchronously and is released
                                              through the two-flop synchronizer bkd_rst_sync,
                                              so it has no timing relation to lclk at the pin.
-False path to every asynchronous set and     The synchronized reset reaches about 1,300 flops
-clear pin                                    over one net that stays unbuffered until
-                                             placement, so recovery and removal have no
-                                             meaningful delay before then. The layout must
-                                             time them once that net is buffered.
+False path to every asynchronous set and     Synthesis leaves the synchronized reset as one
+clear pin, before placement only             unbuffered net to 2,213 set and clear pins and
+                                             apb_pready, so recovery on it has no meaningful
+                                             delay. The exception is left out when the
+                                             environment variable RESET_NET_BUFFERED is 1.
 ===========================================  =================================================
 
 Note that the synchronized reset also drives apb_pready, because the APB port accepts no transfer
 while the registers are in reset. Until the layout buffers it, this net is the worst of the nets
 over the library's limits. In the dual build ``make synth`` finds 1,972 nets over the slew limit
 and 4 over the capacitance limit. The layout repairs these limits, and synthesis leaves them.
+
+5.1 Reset Release
+-----------------
+
+The release of the synchronized reset runs from the second synchronizer stage over one net to
+every set and clear pin of the adapter. Recovery and removal on that net are timed in the
+segments below.
+
+==============================  ====================  ===========================================
+Segment                         Run                   Timing
+==============================  ====================  ===========================================
+bkd_rst_sync to the clears of   ``make reset-tree``   Recovery and removal at WC, on a model of
+all units, as one net                                 the net after buffering (below)
+rst_n port of a unit to its     ``make pnr-NAME``     Recovery and removal at WC and BC after
+clears                                                routing, from the rst_n arrival of
+                                                      section 8.3
+bkd_rst_sync to each unit's     none                  Not timed on a placed adapter, because
+rst_n port                                            the adapter is not laid out as one block
+==============================  ====================  ===========================================
+
+``make reset-tree`` takes the set and clear pins that the net reaches in the netlist of ``make
+synth`` and places a flop for each, of the same cell and pin, on an even grid over a square die
+of the netlist's cell area at 45% utilization. The two synchronizer stages are placed at the
+middle of the die. The router's design repair then buffers the net, and recovery and removal are
+timed at WC with ideal clocks and wires estimated from the placement, under
+``syn/bkd_reset_tree.sdc``. The model keeps the number and kind of sinks and the size of the die,
+but not the places of the units' flops, the clock tree skew or the BC corner. The run fails on a
+negative recovery or removal slack.
+
+The table below gives the result of ``make reset-tree`` on the netlist of commit dd35422, whose
+reset net is that of the release netlist.
+
+==============================  ==========
+Figure                          Value
+==============================  ==========
+Set and clear pins              2,213
+Buffers added                   313
+Latest arrival at a clear       783 ps
+Recovery slack                  1,932 ps
+Earliest arrival at a clear     292 ps
+Removal slack                   235 ps
+Run time                        24 s
+==============================  ==========
+
+The latest arrival stays below the 833.4 ps that the unit layouts take for rst_n (section 8.3),
+so the two runs together cover the release from the synchronizer to every clear, within the
+limits of the model.
 
 6. Logic Arranged for Timing
 ============================
@@ -296,8 +344,10 @@ They differ from the adapter's constraints in three points.
   a hold buffer as long as the tree. In bkd_rxseq the hold repair then found 2,389 failing
   endpoints, reached its buffer limit and left -69 ps of hold slack at WC.
 * The unit's rst_n is timed like the other inputs, with no exception, because inside the adapter
-  it is driven by the register of bkd_rst_sync. Recovery and removal are timed on the buffered
-  reset net.
+  it is driven by the register of bkd_rst_sync. Recovery and removal are timed inside the unit,
+  on the unit's own buffered reset net, from an rst_n arrival of 833.4 ps at most and 50 ps at
+  least after the clock at a register of the unit. The net from bkd_rst_sync to that port is
+  covered by section 5.1 only.
 * Each unit port is budgeted with 30% of the period outside the unit, as an adapter port is. A
   path through logic in two units, such as the arbiter's select on the retry buffer's replay
   decision, is therefore checked in two parts against budgets that were not derived from that

@@ -44,11 +44,13 @@ set_output_delay -min $output_min -clock lclk $data_outputs
 # has no timing relation to lclk at the pin.
 set_false_path -from [get_ports $reset_port]
 
-# The synchronized reset reaches about 1,300 flops over one net, which is
-# left unbuffered until placement. Recovery and removal are not timed here
-# because that net has no real delay yet. The layout run must time them once
-# the reset net is buffered.
-set_false_path -to [all_registers -async_pins]
+# The synchronized reset reaches 2,213 set and clear pins and apb_pready
+# over one net, which synthesis leaves unbuffered, so the paths to them are
+# cut before placement only. A run on the buffered net sets
+# RESET_NET_BUFFERED to 1 and times recovery and removal.
+if {![info exists ::env(RESET_NET_BUFFERED)] || $::env(RESET_NET_BUFFERED) ne "1"} {
+  set_false_path -to [all_registers -async_pins]
+}
 
 # ----------------------------------------------------------------------------
 # Drive and load
