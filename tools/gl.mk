@@ -103,3 +103,28 @@ eqcheck: $(GL_NETLIST) $(EQ_DIR)/in/net/$(TOP).v $(EQ_DIR)/in/ref/$(TOP).v
 	    in/ref/$(TOP).v in/net/$(TOP).v in/stages $(EQ_LIBS)
 	cd "$$(realpath $(EQ_DIR))" && /usr/bin/time -f "eqcheck: %e s wall, %M KB peak" \
 	    $(EQ) --config job.yaml 2>&1 | tee eqcheck.log
+
+# ----------------------------------------------------------------------------
+# Reset release net
+# ----------------------------------------------------------------------------
+# The set and clear pins of the dual netlist's synchronized reset are placed
+# on an even grid over a die of the netlist's area at the units' utilization,
+# and laypnr buffers the net and times recovery and removal at the slow corner
+RST_DIR      = $(BUILD)/reset_tree
+RST_SDC     := syn/bkd_reset_tree.sdc
+RST_UTIL    := 45
+
+.PHONY: reset-tree
+
+reset-tree: $(GL_NETLIST)
+	@mkdir -p $(RST_DIR)
+	area=$$(awk '$$1 == "area" {print $$2; exit}' $(BUILD)/synth/$(GL_BUILD).log) && \
+	test -n "$$area" && \
+	python3 tools/reset_tree.py --netlist $(GL_NETLIST) --area $$area --utilization $(RST_UTIL) \
+	    --out $(RST_DIR)/bkd_reset_tree.v --places $(RST_DIR)/places.txt | tee $(RST_DIR)/model.txt
+	cd $(RST_DIR) && RESET_NET_BUFFERED=1 PLATFORM_DIR=$(PLATFORM_DIR) \
+	    RST_NETLIST=bkd_reset_tree.v RST_PLACES=places.txt RST_SDC=$(abspath $(RST_SDC)) \
+	    RST_DIE=$$(awk '$$1 == "die" {print $$2}' model.txt) RST_OUT=. \
+	    RST_LIBS='$(WC_NLDM_LIB_FILES)' \
+	    $(PNR_EXE) -exit $(abspath tools/reset_tree.tcl) 2>&1 | tee reset_tree.log; \
+	    exit $${PIPESTATUS[0]}
