@@ -210,19 +210,19 @@ timed at WC with ideal clocks and wires estimated from the placement, under
 but not the places of the units' flops, the clock tree skew or the BC corner. The run fails on a
 negative recovery or removal slack.
 
-The table below gives the result of ``make reset-tree`` on the netlist of commit dd35422, whose
-reset net is that of the release netlist.
+The table below gives the result of ``make reset-tree`` on the netlist of ``make synth`` at commit
+4d2f427.
 
 ==============================  ==========
 Figure                          Value
 ==============================  ==========
 Set and clear pins              2,213
-Buffers added                   313
-Latest arrival at a clear       783 ps
-Recovery slack                  1,932 ps
-Earliest arrival at a clear     292 ps
-Removal slack                   235 ps
-Run time                        24 s
+Buffers added                   295
+Latest arrival at a clear       751 ps
+Recovery slack                  2,001 ps
+Earliest arrival at a clear     227 ps
+Removal slack                   172 ps
+Run time                        4 s
 ==============================  ==========
 
 The latest arrival stays below the 833.4 ps that the unit layouts take for rst_n (section 8.3),
