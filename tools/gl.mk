@@ -119,7 +119,7 @@ RST_UTIL    := 45
 reset-tree: $(GL_NETLIST)
 	@mkdir -p $(RST_DIR)
 	area=$$(awk '$$1 == "area" {print $$2; exit}' $(BUILD)/synth/$(GL_BUILD).log) && \
-	test -n "$$area" && \
+	{ test -n "$$area" || { echo "no area in $(BUILD)/synth/$(GL_BUILD).log"; exit 1; }; } && \
 	python3 tools/reset_tree.py --netlist $(GL_NETLIST) --area $$area --utilization $(RST_UTIL) \
 	    --out $(RST_DIR)/bkd_reset_tree.v --places $(RST_DIR)/places.txt | tee $(RST_DIR)/model.txt
 	cd $(RST_DIR) && RESET_NET_BUFFERED=1 PLATFORM_DIR=$(PLATFORM_DIR) \
