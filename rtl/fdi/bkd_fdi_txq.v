@@ -32,7 +32,7 @@ module bkd_fdi_txq (
   localparam integer SLOTS = (WIDE != 0) ? (S / BKD_FLIT_BLOCKS) : 1;
   localparam integer SLOT_LANES = (WIDE != 0) ? BKD_FLIT_BLOCKS : S;
   localparam integer QUEUE = (WIDE != 0) ? BKD_TXQ_BLOCKS_W512 : BKD_TXQ_BLOCKS;
-  localparam integer IDX_W = (WIDE != 0) ? 4 : 3;
+  localparam integer IDX_W = (WIDE != 0) ? 5 : 3;
   localparam integer CNT_W = IDX_W + 1;
   localparam integer KEEP_W = IDX_W;
   localparam integer PART_W = 2;
@@ -46,6 +46,7 @@ module bkd_fdi_txq (
   localparam [CNT_W-1:0] FLIT_BLOCKS = BKD_FLIT_BLOCKS[CNT_W-1:0];
   localparam [CNT_W-1:0] QUEUE_BLOCKS = QUEUE[CNT_W-1:0];
   localparam [IDX_W-1:0] BEAT_STEP = S[IDX_W-1:0];
+  localparam [IDX_W:0] QUEUE_SIZED = QUEUE[IDX_W:0];
   localparam [HDR_BITS-1:0] LANE_DROP_HDR = {8'h00, BKD_PROTID_ADAPTER, 6'b000000};
 
   input wire lclk;
@@ -127,6 +128,14 @@ module bkd_fdi_txq (
           kept_below = kept_below + {{(IDX_W - 1) {1'b0}}, mask[bit_index]};
         end
       end
+    end
+  endfunction
+
+  // Index of a sum of an index and a step, the queue need not be a power of two
+  function [IDX_W-1:0] wrap;
+    input [IDX_W:0] sum;
+    begin
+      wrap = (sum >= QUEUE_SIZED) ? sum[IDX_W-1:0] - QUEUE_SIZED[IDX_W-1:0] : sum[IDX_W-1:0];
     end
   endfunction
 
@@ -295,7 +304,7 @@ module bkd_fdi_txq (
   // --------------------------------------------------------------------------
   // Occupancy
   // --------------------------------------------------------------------------
-  wire [CNT_W-1:0] fdi_tx_pop = {1'b0, txq_pop[CNT_W-2:0]};
+  wire [CNT_W-1:0] fdi_tx_pop;
   wire [CNT_W-1:0] fdi_tx_added = fdi_tx_commit_packed ? {1'b0, fdi_tx_lane_step} :
       fdi_tx_commit_flit ? FLIT_BLOCKS :
       fdi_tx_commit_raw ? BEAT_BLOCKS : {CNT_W{1'b0}};
@@ -305,10 +314,13 @@ module bkd_fdi_txq (
 
   generate
     if (WIDE != 0) begin : g_port_wide
-      assign txq_count = fdi_tx_vis;
+      (* unused *) wire fdi_tx_vis_unused = fdi_tx_vis[CNT_W-1];
+      assign fdi_tx_pop = {{(CNT_W - 4) {1'b0}}, txq_pop};
+      assign txq_count  = fdi_tx_vis[4:0];
     end else begin : g_port_narrow
       (* unused *) wire fdi_tx_pop_unused = txq_pop[3];
-      assign txq_count = {1'b0, fdi_tx_vis};
+      assign fdi_tx_pop = {1'b0, txq_pop[CNT_W-2:0]};
+      assign txq_count  = {1'b0, fdi_tx_vis};
     end
   endgenerate
 
@@ -319,7 +331,20 @@ module bkd_fdi_txq (
   // visible and drops the unstarted flits at the next boundary. A part flit
   // stays in place. Room is set during the flush, while ready is 0, and is
   // counted again from the cycle after it.
-  wire [ IDX_W-1:0] fdi_tx_rd_step = fdi_tx_rd_idx + txq_pop[IDX_W-1:0];
+  // The read index after every pop is formed from the register alone, and the
+  // late pop only selects one
+  reg     [IDX_W-1:0] fdi_tx_rd_step;
+  integer             step;
+
+  always @(*) begin
+    fdi_tx_rd_step = fdi_tx_rd_idx;
+    for (step = 1; step <= S; step = step + 1) begin
+      if (txq_pop == step[3:0]) begin
+        fdi_tx_rd_step = wrap({1'b0, fdi_tx_rd_idx} + step[IDX_W:0]);
+      end
+    end
+  end
+
   wire [PART_W-1:0] fdi_tx_rd_ofs = fdi_tx_rd_step[PART_W-1:0];
   wire              fdi_tx_started = fdi_tx_fmt_flit & (fdi_tx_rd_ofs != {PART_W{1'b0}});
   wire [ CNT_W-1:0] fdi_tx_rest = FLIT_BLOCKS - {{(CNT_W - PART_W) {1'b0}}, fdi_tx_rd_ofs};
@@ -359,7 +384,13 @@ module bkd_fdi_txq (
 
   wire [CNT_W-1:0] fdi_tx_used_next = fdi_tx_vis_next +
       {{(CNT_W - PART_W) {1'b0}}, fdi_tx_part_next} + {1'b0, fdi_tx_gap_left};
+  // Ready asks for a whole beat of room after the pop of this cycle. At 512
+  // bytes a Format 2 pop of seven lanes leaves nine, so the queue holds three
+  // beats there, or a saturated stack would miss a transfer and run down to
+  // one lane.
   wire fdi_tx_room_next = (QUEUE_BLOCKS - fdi_tx_used_next) >= BEAT_BLOCKS;
+  wire [IDX_W-1:0] fdi_tx_wr_packed = wrap({1'b0, fdi_tx_wr_idx} + {1'b0, fdi_tx_lane_step});
+  wire [IDX_W-1:0] fdi_tx_wr_beat = wrap({1'b0, fdi_tx_wr_idx} + {1'b0, BEAT_STEP});
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -383,16 +414,16 @@ module bkd_fdi_txq (
     end else begin
       fdi_tx_rd_idx <= fdi_tx_rd_next;
       if (fdi_tx_commit_packed) begin
-        fdi_tx_wr_idx <= fdi_tx_wr_idx + fdi_tx_lane_step;
+        fdi_tx_wr_idx <= fdi_tx_wr_packed;
       end else if (fdi_tx_drop) begin
         fdi_tx_wr_idx <= fdi_tx_cm_idx;
       end else if (fdi_tx_xfer) begin
-        fdi_tx_wr_idx <= fdi_tx_wr_idx + BEAT_STEP;
+        fdi_tx_wr_idx <= fdi_tx_wr_beat;
       end
       if (fdi_tx_commit_packed) begin
-        fdi_tx_cm_idx <= fdi_tx_wr_idx + fdi_tx_lane_step;
+        fdi_tx_cm_idx <= fdi_tx_wr_packed;
       end else if (fdi_tx_commit_flit | fdi_tx_commit_raw) begin
-        fdi_tx_cm_idx <= fdi_tx_wr_idx + BEAT_STEP;
+        fdi_tx_cm_idx <= fdi_tx_wr_beat;
       end
       fdi_tx_vis  <= fdi_tx_vis_next;
       fdi_tx_part <= fdi_tx_part_next;
@@ -503,7 +534,13 @@ module bkd_fdi_txq (
     for (entry = 0; entry < QUEUE; entry = entry + 1) begin : g_entry
       localparam [IDX_W-1:0] ENTRY = entry;
       localparam integer LANE = entry % S;
-      wire [IDX_W-1:0] fdi_tx_wr_ofs = ENTRY - fdi_tx_wr_idx;
+      wire [IDX_W-1:0] fdi_tx_wr_ofs;
+      if (QUEUE == (1 << IDX_W)) begin : g_ofs_pow2
+        assign fdi_tx_wr_ofs = ENTRY - fdi_tx_wr_idx;
+      end else begin : g_ofs_wrap
+        assign fdi_tx_wr_ofs = (ENTRY >= fdi_tx_wr_idx) ? ENTRY - fdi_tx_wr_idx :
+            ENTRY + QUEUE_SIZED[IDX_W-1:0] - fdi_tx_wr_idx;
+      end
       wire [IDX_W-1:0] fdi_tx_cm_ofs = ENTRY - fdi_tx_cm_idx;
       wire [IDX_W-1:0] fdi_tx_wr_span = fdi_tx_fmt_packed ? fdi_tx_lane_step : BEAT_STEP;
       wire fdi_tx_wr_here = fdi_tx_xfer & ({1'b0, fdi_tx_wr_ofs} < {1'b0, fdi_tx_wr_span});
@@ -535,8 +572,8 @@ module bkd_fdi_txq (
   always @(*) begin
     for (head_lane = 0; head_lane < S; head_lane = head_lane + 1) begin
       txq_data[head_lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
-          fdi_tx_mem[fdi_tx_rd_idx+head_lane[IDX_W-1:0]];
-      txq_protid[2*head_lane+:2] = fdi_tx_pid[fdi_tx_rd_idx+head_lane[IDX_W-1:0]];
+          fdi_tx_mem[wrap({1'b0, fdi_tx_rd_idx}+head_lane[IDX_W:0])];
+      txq_protid[2*head_lane+:2] = fdi_tx_pid[wrap({1'b0, fdi_tx_rd_idx}+head_lane[IDX_W:0])];
     end
   end
 
