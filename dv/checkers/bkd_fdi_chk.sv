@@ -49,7 +49,7 @@ module bkd_fdi_chk #(
   localparam int SLOTS = (WIDE != 0) ? 2 : 1;
   localparam int SLOT_LANES = (WIDE != 0) ? 4 : S;
   localparam int BEATS = (WIDE != 0) ? 1 : 4 / S;
-  localparam int TXQ_BLOCKS = (WIDE != 0) ? 16 : 8;
+  localparam int TXQ_BLOCKS = (WIDE != 0) ? 24 : 8;
   localparam int RXQ_BLOCKS = (WIDE != 0) ? 64 : 32;
   localparam int RXQ_GROUP = GROUP;
 

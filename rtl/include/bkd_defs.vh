@@ -178,10 +178,12 @@ localparam integer BKD_CNT_PARITY      = 4;
 // ---------------------------------------------------------------------------
 // Buffers
 // ---------------------------------------------------------------------------
-// Queue sizes in blocks, twice as large at RDI_BYTES = 512
+// Queue sizes in blocks. At RDI_BYTES = 512 the transmit queue holds three
+// beats, because fdi_pl_ready is registered and asks for a whole beat of room
+// after the pop, and pops of seven lanes follow each parity slot.
 localparam integer BKD_TXQ_BLOCKS      = 8;
 localparam integer BKD_RXQ_BLOCKS      = 32;
-localparam integer BKD_TXQ_BLOCKS_W512 = 16;
+localparam integer BKD_TXQ_BLOCKS_W512 = 24;
 localparam integer BKD_RXQ_BLOCKS_W512 = 64;
 
 // ---------------------------------------------------------------------------
