@@ -25,7 +25,7 @@ module bkd_rxunpack_chk #(
     input logic [   LANES-1:0] rxu_pds_u3,
     input logic                rxu_ue_realign,
     input logic [        15:0] rxu_ue_hdr_u3,
-    input logic                rxu_run,
+    input logic                rxu_asm_run,
     input logic                rxu_framed_q,
     input logic                rxu_f2_q,
     input logic                rxu_take,
@@ -34,15 +34,13 @@ module bkd_rxunpack_chk #(
     input logic [ COUNT_W-1:0] rxu_asm_count,
     input logic [         1:0] rxu_held_count_q,
     input logic                rxu_flit_done,
-    input logic                rxu_flit_pair,
-    input logic                rxu_valid_u2,
-    input logic                rxu_f2_u2,
-    input logic [   LANES-1:0] rxu_pds_u2
+    input logic                rxu_flit_pair
 );
 
   `include "bkd_defs.vh"
 
-  // Cycles from dp_start to the output register: u0 to u3, u0 to u5 at S = 8
+  // Cycles from dp_start, and from a beat in u0, to the output register: u0
+  // to u3, u0 to u5 at S = 8
   localparam int DEPTH = (S > 4) ? 5 : 3;
   localparam logic [LANES-1:0] SLOT0 = LANES'(4'b1111);
   localparam logic [LANES-1:0] ALL = '1;
@@ -92,6 +90,7 @@ module bkd_rxunpack_chk #(
   logic [COUNT_W-1:0] balance_d1;
   logic [  DEPTH-1:0] start_d;
   logic               start_out;
+  logic [  DEPTH-1:0] beat_d;
 
   always_ff @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,13 +99,15 @@ module bkd_rxunpack_chk #(
       take_d1    <= 1'b0;
       balance_d1 <= '0;
       start_d    <= '0;
+      beat_d     <= '0;
     end else begin
-      run_d1 <= rxu_run;
+      run_d1 <= rxu_asm_run;
       rdi_in_d1 <= cfg_run && rdi_pl_valid;
-      take_d1 <= rxu_asm_take && rxu_framed_q && rxu_run;
+      take_d1 <= rxu_asm_take && rxu_framed_q && rxu_asm_run;
       balance_d1 <= COUNT_W'(rxu_held_count_q) + rxu_asm_count -
           (rxu_flit_pair ? COUNT_W'(8) : rxu_flit_done ? COUNT_W'(4) : COUNT_W'(0));
       start_d <= {start_d[DEPTH-2:0], dp_start};
+      beat_d <= {beat_d[DEPTH-2:0], rxu_beat_valid_u0};
     end
   end
 
@@ -142,7 +143,7 @@ module bkd_rxunpack_chk #(
   // Blocks in and out balance: held + new = 4 per flit done + held next
   a_block_balance :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      take_d1 && rxu_run |-> rxu_held_count_q == balance_d1[1:0]);
+      take_d1 |-> rxu_held_count_q == balance_d1[1:0]);
 
   a_held_cleared :
   assert property (@(posedge lclk) disable iff (!rst_n) !run_d1 |-> rxu_held_count_q == 0);
@@ -178,8 +179,12 @@ module bkd_rxunpack_chk #(
   a_pair_blocks :
   assert property (@(posedge lclk) disable iff (!rst_n) rxu_flit_pair |-> rxu_flit_done);
 
-  a_group_needs_run :
-  assert property (@(posedge lclk) disable iff (!rst_n) rxu_valid_u3 |-> run_d1);
+  // Every group comes from a beat taken into u0, also after dp_run has fallen
+  a_group_needs_beat :
+  assert property (@(posedge lclk) disable iff (!rst_n) rxu_valid_u3 |-> beat_d[DEPTH-1]);
+
+  c_group_drained :
+  cover property (@(posedge lclk) disable iff (!rst_n) rxu_valid_u3 && !cfg_run);
 
   a_resync_on_start :
   assert property (@(posedge lclk) disable iff (!rst_n) start_out |-> rxu_resync_u3);
@@ -219,8 +224,6 @@ module bkd_rxunpack_chk #(
   always_ff @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       realigning <= 1'b1;
-    end else if (!cfg_run) begin
-      realigning <= 1'b1;
     end else if (rxu_resync_u3) begin
       realigning <= 1'b1;
     end else if (rxu_valid_u3) begin
@@ -233,7 +236,7 @@ module bkd_rxunpack_chk #(
   always_ff @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       follower_due <= 1'b0;
-    end else if (!cfg_run || cfg_fmt != BKD_FMT_68B) begin
+    end else if (cfg_fmt != BKD_FMT_68B) begin
       follower_due <= 1'b0;
     end else if (rxu_valid_u3 && realigning) begin
       follower_due <= !rxu_lanes_u3[1] && !rxu_resync_u3;
@@ -268,7 +271,7 @@ module bkd_rxunpack_chk #(
 
   a_f2_follower_next_group :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      follower_due && cfg_run && rxu_valid_u3 |->
+      follower_due && rxu_valid_u3 |->
           rxu_pds_u3[0] || (rxu_crc_ok_u3[0] && first_fit));
 
   a_f2_pds_closes_group :
@@ -306,11 +309,6 @@ module bkd_rxunpack_chk #(
 
   c_f2_pds :
   cover property (@(posedge lclk) disable iff (!rst_n) rxu_valid_u3 && rxu_pds_u3 != '0);
-
-  // PDS flags dropped with a group at a stop
-  c_f2_pds_cut_by_stop :
-  cover property (@(posedge lclk) disable iff (!rst_n)
-      rxu_f2_u2 && rxu_pds_u2 != '0 && !(rxu_run && rxu_valid_u2));
 
   c_f2_follower_pds :
   cover property (@(posedge lclk) disable iff (!rst_n) rxu_valid_u3 && realigning && rxu_pds_u3[1]);

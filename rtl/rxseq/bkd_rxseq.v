@@ -166,8 +166,6 @@ module bkd_rxseq (
   ) u_decide (
       .lclk           (lclk),
       .rst_n          (rst_n),
-      .cfg_run        (cfg_run),
-      .dp_start       (dp_start),
       .lsm_clear      (lsm_clear),
       .lsm_rx_keep    (lsm_rx_keep),
       .lsm_rx_session (lsm_rx_session),
@@ -287,7 +285,6 @@ module bkd_rxseq (
   ) u_demux (
       .lclk              (lclk),
       .rst_n             (rst_n),
-      .cfg_run           (cfg_run),
       .lsm_clear         (lsm_clear),
       .rxs_raw_keep      (lsm_rx_keep[0]),
       .rxs_raw_room      (rxq_room[0]),
@@ -332,6 +329,10 @@ module bkd_rxseq (
   assign rxs_ue_overflow = rxs_ue_overflow_q || rxs_raw_overflow_q;
   assign rxs_err_hdr     = rxs_err_hdr_q;
   assign rxs_crc_cnt     = rxs_crc_cnt_q;
+
+  // Groups drain after dp_run falls and the unpacker marks each Active entry
+  // with a resync, so neither cfg_run nor dp_start is used here
+  (* unused *)wire rxs_unused_run = cfg_run ^ dp_start;
 
   // The lane classes, the valid lanes and KNOWN are read by the checker only
   wire rxs_unused_lanes;

@@ -5,8 +5,6 @@
 module bkd_rxseq_decide (
     lclk,
     rst_n,
-    cfg_run,
-    dp_start,
     lsm_clear,
     lsm_rx_keep,
     lsm_rx_session,
@@ -66,8 +64,6 @@ module bkd_rxseq_decide (
 
   input wire lclk;
   input wire rst_n;
-  input wire cfg_run;
-  input wire dp_start;
   input wire lsm_clear;
   input wire [STACKS-1:0] lsm_rx_keep;
   input wire [STACKS-1:0] lsm_rx_session;
@@ -140,16 +136,20 @@ module bkd_rxseq_decide (
   wire    [LANES-1:0] rxs_lane_live;
   wire                rxs_known_idle;
 
-  // The lanes run as if a group came, and the group valid and cfg_run only
+  // The lanes run as if a group came, and the group valid and lsm_clear only
   // select the results at the registers, which keeps both inputs off the
   // lane chain. The lane outputs are read with rxs_group.
-  assign rxs_group = rxu_valid_u3 && cfg_run && rxs_fmt_flit;
+  //
+  // Groups of beats taken before dp_run fell are still handled, and a new
+  // Active entry clears KNOWN through the resync that the unpacker sends
+  // behind them. dp_start is not used here, because it comes while those
+  // groups are still on their way.
+  assign rxs_group = rxu_valid_u3 && !lsm_clear && rxs_fmt_flit;
   assign rxs_keep_pair = {lsm_rx_keep[STACKS-1], lsm_rx_keep[0]};
   assign rxs_session_pair = {lsm_rx_session[STACKS-1], lsm_rx_session[0]};
   assign rxs_room_pair = {rxq_room[STACKS-1], rxq_room[0]};
 
-  assign rxs_known_chain[0] = rxs_known_q && !dp_start &&
-                              (rxs_fmt_f2_q || (SLOTS > 1) || !rxu_resync_u3);
+  assign rxs_known_chain[0] = rxs_known_q && (rxs_fmt_f2_q || (SLOTS > 1) || !rxu_resync_u3);
   assign rxs_nak_chain[0] = rxs_nak_sched_q;
   assign rxs_known_idle = rxs_known_chain[0] && (rxs_fmt_f2_q || (SLOTS == 1) || !rxu_resync_u3);
 

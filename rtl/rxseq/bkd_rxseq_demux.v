@@ -5,7 +5,6 @@
 module bkd_rxseq_demux (
     lclk,
     rst_n,
-    cfg_run,
     lsm_clear,
     rxs_raw_keep,
     rxs_raw_room,
@@ -40,7 +39,6 @@ module bkd_rxseq_demux (
 
   input wire lclk;
   input wire rst_n;
-  input wire cfg_run;
   input wire lsm_clear;
   input wire rxs_raw_keep;
   input wire rxs_raw_room;
@@ -95,9 +93,9 @@ module bkd_rxseq_demux (
   reg  [STACKS*LANES-1:0] rxs_lanes_out;
   reg  [     2*LANES-1:0] rxs_protid_out;
 
-  assign rxs_raw          = rxu_valid_u3 && cfg_run && rxs_fmt_raw && rxs_raw_keep;
+  assign rxs_raw          = rxu_valid_u3 && !lsm_clear && rxs_fmt_raw && rxs_raw_keep;
   assign rxs_raw_overflow = rxs_raw && !rxs_raw_room;
-  assign rxs_raw_write    = rxs_raw && rxs_raw_room && !lsm_clear;
+  assign rxs_raw_write    = rxs_raw && rxs_raw_room;
   assign rxs_data_out     = rxu_data_u3 & rxs_byte_mask;
 
   // One lane mask per stack. A 256-byte flit fills the four lanes of its

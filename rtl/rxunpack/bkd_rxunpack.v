@@ -100,7 +100,7 @@ module bkd_rxunpack (
     end
   end
 
-  wire rxu_run = cfg_run && (rxu_framed_q || rxu_raw_q || rxu_f2_q);
+  wire rxu_format = rxu_framed_q || rxu_raw_q || rxu_f2_q;
 
   // Retry is settled before dp_run rises as well. At S = 8 it is registered,
   // which keeps the port off the Format 2 grid and its fill count.
@@ -127,14 +127,21 @@ module bkd_rxunpack (
   // ==========================================================================
   // u0: RDI input register
   // ==========================================================================
+  // A beat is taken while dp_run is high and then drains through every
+  // stage. The framing state follows a copy of dp_run that moves with the
+  // beats, so it is dropped after the last beat taken and before the first
+  // beat of the next Active entry.
   reg         rxu_in_valid_u0;
+  reg         rxu_run_u0;
   reg [W-1:0] rxu_in_data_u0;
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       rxu_in_valid_u0 <= 1'b0;
+      rxu_run_u0      <= 1'b0;
     end else begin
       rxu_in_valid_u0 <= cfg_run && rdi_pl_valid;
+      rxu_run_u0      <= cfg_run;
     end
   end
 
@@ -152,7 +159,7 @@ module bkd_rxunpack (
   // ==========================================================================
   // At most three blocks of a flit are held between beats, so one beat can
   // complete at most one flit up to 256 bytes and two at 512 bytes.
-  wire                    rxu_take = rxu_run && rxu_in_valid_u0;
+  wire                    rxu_take = rxu_format && rxu_in_valid_u0;
   wire    [        S-1:0] rxu_par_lanes = (rxu_framed_q || rxu_f2_q) ? par_rx_mask : {S{1'b0}};
 
   reg     [COUNT_W*S-1:0] rxu_rank;
@@ -246,6 +253,7 @@ module bkd_rxunpack (
   endgenerate
 
   // Packed lanes as the assembly takes them
+  wire                        rxu_asm_run;
   wire                        rxu_asm_take;
   wire [S*BKD_BLOCK_BITS-1:0] rxu_asm_blocks;
   wire [         COUNT_W-1:0] rxu_asm_count;
@@ -255,6 +263,7 @@ module bkd_rxunpack (
   generate
     if (DEEP != 0) begin : g_pack_stage
       reg                        rxu_pack_valid_q;
+      reg                        rxu_pack_run_q;
       reg [         COUNT_W-1:0] rxu_pack_count_q;
       reg                        rxu_pack_start_q;
       reg [S*BKD_BLOCK_BITS-1:0] rxu_pack_blocks_q;
@@ -262,10 +271,12 @@ module bkd_rxunpack (
       always @(posedge lclk or negedge rst_n) begin
         if (!rst_n) begin
           rxu_pack_valid_q <= 1'b0;
+          rxu_pack_run_q   <= 1'b0;
           rxu_pack_count_q <= {COUNT_W{1'b0}};
           rxu_pack_start_q <= 1'b0;
         end else begin
           rxu_pack_valid_q <= rxu_take;
+          rxu_pack_run_q   <= rxu_run_u0;
           rxu_pack_count_q <= rxu_data_count;
           rxu_pack_start_q <= dp_start;
         end
@@ -278,12 +289,14 @@ module bkd_rxunpack (
       end
 
       // A raw beat has no parity lanes, so its packed lanes are the beat
-      assign rxu_asm_take   = rxu_run && rxu_pack_valid_q;
+      assign rxu_asm_run    = rxu_pack_run_q;
+      assign rxu_asm_take   = rxu_pack_valid_q;
       assign rxu_asm_blocks = rxu_pack_blocks_q;
       assign rxu_asm_count  = rxu_pack_count_q;
       assign rxu_asm_start  = rxu_pack_start_q;
       assign rxu_asm_raw    = rxu_pack_blocks_q;
     end else begin : g_pack_direct
+      assign rxu_asm_run    = rxu_run_u0;
       assign rxu_asm_take   = rxu_take;
       assign rxu_asm_blocks = rxu_packed;
       assign rxu_asm_count  = rxu_data_count;
@@ -361,7 +374,7 @@ module bkd_rxunpack (
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       rxu_held_count_q <= 2'd0;
-    end else if (!rxu_run) begin
+    end else if (!rxu_asm_run) begin
       rxu_held_count_q <= 2'd0;
     end else if (rxu_asm_take && rxu_framed_q) begin
       rxu_held_count_q <= rxu_total[1:0];
@@ -389,7 +402,7 @@ module bkd_rxunpack (
   ) u_f2 (
       .lclk       (lclk),
       .rst_n      (rst_n),
-      .run        (rxu_run && rxu_f2_q),
+      .run        (rxu_asm_run && rxu_f2_q),
       .retry      (rxu_retry),
       .take       (rxu_asm_take && rxu_f2_q),
       .blocks     (rxu_asm_blocks),
@@ -551,7 +564,6 @@ module bkd_rxunpack (
   ) u_crc (
       .lclk           (lclk),
       .rst_n          (rst_n),
-      .rxu_run        (rxu_run),
       .rxu_crc_mid_q  (rxu_crc_mid_q),
       .rxu_hdr_end_q  (rxu_hdr_end_q),
       .rxu_valid_u1   (rxu_valid_u1),
@@ -600,7 +612,7 @@ module bkd_rxunpack (
       rxu_crc_ok_u2 <= {SLOTS{1'b0}};
       rxu_hdr_u2    <= {SLOTS * 16{1'b0}};
     end else begin
-      rxu_valid_u2  <= rxu_run && rxu_valid_c;
+      rxu_valid_u2  <= rxu_valid_c;
       rxu_raw_u2    <= rxu_raw_c;
       rxu_start_u2  <= rxu_start_c;
       rxu_pair_u2   <= rxu_valid_c && rxu_pair_c;
@@ -675,8 +687,8 @@ module bkd_rxunpack (
       wire        keep0 = rxu_raw_u2 || (hdr0 != 16'd0);
       wire        keep1 = rxu_raw_u2 || (rxu_pair_u2 && (hdr1 != 16'd0));
 
-      assign rxu_fr_valid = rxu_run && rxu_valid_u2 && (keep0 || keep1);
-      assign rxu_fr_resync = rxu_start_u2 || (rxu_run && (zero0 || zero1));
+      assign rxu_fr_valid = rxu_valid_u2 && (keep0 || keep1);
+      assign rxu_fr_resync = rxu_start_u2 || zero0 || zero1;
       assign rxu_fr_lanes = rxu_raw_u2 ? RAW_LANES :
           {{BKD_FLIT_BLOCKS{keep1}}, {BKD_FLIT_BLOCKS{keep0}}};
       assign rxu_fr_crc_ok = {
@@ -689,8 +701,8 @@ module bkd_rxunpack (
     end else begin : g_out_single
       wire zero = rxu_valid_u2 && !rxu_raw_u2 && !rxu_f2_u2 && (rxu_hdr_u2 == 16'd0);
 
-      assign rxu_fr_valid  = rxu_run && rxu_valid_u2 && !zero;
-      assign rxu_fr_resync = rxu_start_u2 || (rxu_run && zero);
+      assign rxu_fr_valid  = rxu_valid_u2 && !zero;
+      assign rxu_fr_resync = rxu_start_u2 || zero;
       assign rxu_fr_lanes  = rxu_raw_u2 ? RAW_LANES : {LANES{1'b1}};
       assign rxu_fr_crc_ok = {LANES{rxu_valid_u2 && rxu_crc_ok_u2[0]}};
       assign rxu_fr_hdr    = {LANES{rxu_hdr_u2}};
@@ -699,19 +711,15 @@ module bkd_rxunpack (
     end
   endgenerate
 
-  // The PDS flags are cleared with a group that dp_run drops in u2, because
-  // a flag may only mark a lane that is presented
-  wire                  rxu_group_u2 = rxu_run && rxu_valid_u2;
-
-  reg                   rxu_out_valid_u3;
-  reg                   rxu_out_resync_u3;
-  reg  [     LANES-1:0] rxu_out_lanes_u3;
-  reg  [     LANES-1:0] rxu_out_crc_ok_u3;
-  reg  [  LANES*16-1:0] rxu_out_hdr_u3;
-  reg  [     LANES-1:0] rxu_out_pds_u3;
-  reg                   rxu_out_ue_u3;
-  reg  [          15:0] rxu_out_ue_hdr_u3;
-  reg  [GROUP_BITS-1:0] rxu_out_data_u3;
+  reg                  rxu_out_valid_u3;
+  reg                  rxu_out_resync_u3;
+  reg [     LANES-1:0] rxu_out_lanes_u3;
+  reg [     LANES-1:0] rxu_out_crc_ok_u3;
+  reg [  LANES*16-1:0] rxu_out_hdr_u3;
+  reg [     LANES-1:0] rxu_out_pds_u3;
+  reg                  rxu_out_ue_u3;
+  reg [          15:0] rxu_out_ue_hdr_u3;
+  reg [GROUP_BITS-1:0] rxu_out_data_u3;
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -724,14 +732,14 @@ module bkd_rxunpack (
       rxu_out_ue_u3     <= 1'b0;
       rxu_out_ue_hdr_u3 <= 16'd0;
     end else if (rxu_f2_u2) begin
-      rxu_out_valid_u3  <= rxu_group_u2;
-      rxu_out_resync_u3 <= rxu_start_u2 || (rxu_run && rxu_resync_u2);
+      rxu_out_valid_u3  <= rxu_valid_u2;
+      rxu_out_resync_u3 <= rxu_start_u2 || rxu_resync_u2;
       rxu_out_lanes_u3  <= rxu_lanes_u2;
       rxu_out_crc_ok_u3 <= rxu_lane_crc_u2;
       rxu_out_hdr_u3    <= rxu_lane_hdr_u2;
-      rxu_out_pds_u3    <= rxu_group_u2 ? rxu_pds_u2 : {LANES{1'b0}};
-      rxu_out_ue_u3     <= rxu_run && rxu_ue_u2;
-      rxu_out_ue_hdr_u3 <= (rxu_run && rxu_ue_u2) ? rxu_ue_hdr_u2 : 16'd0;
+      rxu_out_pds_u3    <= rxu_pds_u2;
+      rxu_out_ue_u3     <= rxu_ue_u2;
+      rxu_out_ue_hdr_u3 <= rxu_ue_hdr_u2;
     end else begin
       rxu_out_valid_u3  <= rxu_fr_valid;
       rxu_out_resync_u3 <= rxu_fr_resync;

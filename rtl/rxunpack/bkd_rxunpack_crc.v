@@ -5,7 +5,6 @@
 module bkd_rxunpack_crc (
     lclk,
     rst_n,
-    rxu_run,
     rxu_crc_mid_q,
     rxu_hdr_end_q,
     rxu_valid_u1,
@@ -52,7 +51,6 @@ module bkd_rxunpack_crc (
 
   input wire lclk;
   input wire rst_n;
-  input wire rxu_run;
   input wire rxu_crc_mid_q;
   input wire rxu_hdr_end_q;
   input wire rxu_valid_u1;
@@ -249,7 +247,7 @@ module bkd_rxunpack_crc (
           rxu_ck_ue_q     <= 1'b0;
           rxu_ck_ue_hdr_q <= 16'd0;
         end else begin
-          rxu_ck_valid_q  <= rxu_run && rxu_valid_u1;
+          rxu_ck_valid_q  <= rxu_valid_u1;
           rxu_ck_raw_q    <= rxu_raw_u1;
           rxu_ck_start_q  <= rxu_start_u1;
           rxu_ck_pair_q   <= rxu_valid_u1 && rxu_pair_u1;
@@ -293,7 +291,7 @@ module bkd_rxunpack_crc (
       assign rxu_data_c     = rxu_ck_data_q;
     end else begin : g_check_direct
       // The compare follows the engines in the same stage
-      (* unused *) wire stage_unused = ^{lclk, rst_n, rxu_run};
+      (* unused *) wire stage_unused = ^{lclk, rst_n};
 
       assign rxu_valid_c    = rxu_valid_u1;
       assign rxu_raw_c      = rxu_raw_u1;

@@ -280,6 +280,8 @@ module bkd_rxseq_tb #(
   int    bad_percent;
   int    pds_percent;
   int    ack_percent;
+  int    run_drop;
+  int    run_low;
   int    groups;
   int    sender_next;  // the partner's next number, as it would send it
   bit    sender_explicit;
@@ -488,11 +490,12 @@ module bkd_rxseq_tb #(
       return;
     end
     // A resync clears KNOWN ahead of a 256-byte flit, or between two of
-    // them, and after the lanes of a Format 2 group, with or without a group
-    if (dp_start) model.known = 1'b0;
+    // them, and after the lanes of a Format 2 group, with or without a group.
+    // Groups are handled whatever cfg_run and dp_start show, because they
+    // come from beats taken before.
     for (int lane = 0; lane < LANES; lane++) begin
       if (rxu_resync_u3 && resync_here(lane)) model.known = 1'b0;
-      if (rxu_valid_u3 && cfg_run && (f2 || lane % 4 == 0)) begin
+      if (rxu_valid_u3 && (f2 || lane % 4 == 0)) begin
         lane_t ln;
         if (!rxu_lanes_u3[lane]) continue;
         flits++;
@@ -638,6 +641,7 @@ module bkd_rxseq_tb #(
     pds_seen       = 0;
     lost_ack_saves = 0;
     multi_ack      = 0;
+    run_low        = 0;
     two_flits      = 0;
     formed_good    = 0;
     pulse_good     = 0;
@@ -650,6 +654,7 @@ module bkd_rxseq_tb #(
     if (!$value$plusargs("BAD_PERCENT=%d", bad_percent)) bad_percent = 4;
     if (!$value$plusargs("PDS_PERCENT=%d", pds_percent)) pds_percent = 5;
     if (!$value$plusargs("ACK_PERCENT=%d", ack_percent)) ack_percent = 50;
+    if (!$value$plusargs("RUN_DROP=%d", run_drop)) run_drop = 0;
     f2       = $test$plusargs("F2");
     debug    = $test$plusargs("DEBUG");
     retry_on = !$test$plusargs("RETRY_OFF");
@@ -695,6 +700,9 @@ module bkd_rxseq_tb #(
         rxu_resync_u3 = ($urandom_range(99) < 2);
       end
       dp_start = ($urandom_range(999) < 2);
+      if (cfg_run && $urandom_range(999) < run_drop) cfg_run = 1'b0;
+      else if (!cfg_run && $urandom_range(3) == 0) cfg_run = 1'b1;
+      if (!cfg_run) run_low++;
       @(negedge lclk);
     end
     rxu_valid_u3 = 1'b0;
@@ -705,6 +713,10 @@ module bkd_rxseq_tb #(
     $display("%0d groups with two or more Acks, %0d Acks sent with an older G", multi_ack,
              lost_ack_saves);
     check(delivered > groups / 20, "too few flits delivered to judge the run");
+    if (run_drop != 0) begin
+      $display("%0d cycles with cfg_run low", run_low);
+      check(run_low > groups / 200, "cfg_run was too seldom low");
+    end
     if (retry_on) check(lost_ack_saves > 0, "no Ack was sent with an older G");
     if (f2 && retry_on) check(pds_seen > 0 && multi_ack > 0, "no PDS or no group with two Acks");
     if (!f2 && SLOTS > 1) begin

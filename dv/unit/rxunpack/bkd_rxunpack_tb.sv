@@ -49,6 +49,9 @@ module bkd_rxunpack_tb #(
   int                    decoy_pct;
   int                    parity_check;
   int                    par_flip_pct;
+  int                    run_tail;
+  int                    run_gap;
+  int                    zero_bad_pct;
 
   // ==========================================================================
   // Design under test
@@ -643,7 +646,10 @@ module bkd_rxunpack_tb #(
     end
   endfunction
 
-  function automatic bytes_t make_framed_flit(input bit zero_header, input bit corrupt_crc);
+  // A cleared header is set to zero after the CRCs are made, as bit errors
+  // on the channel would leave it
+  function automatic bytes_t make_framed_flit(input bit zero_header, input bit corrupt_crc,
+                                              input bit cleared_header);
     bytes_t        flit;
     logic   [15:0] crc0;
     logic   [15:0] crc1;
@@ -670,6 +676,10 @@ module bkd_rxunpack_tb #(
       bit_index                      = $urandom_range(2 * 8, 126 * 8 - 1);
       flit[bit_index/8][bit_index%8] = ~flit[bit_index/8][bit_index%8];
     end
+    if (cleared_header) begin
+      flit[header_at]   = 8'h00;
+      flit[header_at+1] = 8'h00;
+    end
     return flit;
   endfunction
 
@@ -695,7 +705,16 @@ module bkd_rxunpack_tb #(
     clear_parity();
     session_first.push_back(beat_data.size());
     while (build_index < beats_min) begin
-      flit = make_framed_flit($urandom_range(99) < zero_pct, $urandom_range(99) < crc_err_pct);
+      flit = make_framed_flit(
+          $urandom_range(
+              99
+          ) < zero_pct,
+          $urandom_range(
+              99
+          ) < crc_err_pct,
+          $urandom_range(
+              99) < zero_bad_pct
+      );
       foreach (flit[byte_index]) pending.push_back(flit[byte_index]);
       drain();
     end
@@ -1171,6 +1190,7 @@ module bkd_rxunpack_tb #(
 
   int framed_flits_seen;
   int framed_pairs_seen;
+  int zero_bad_seen;
 
   task automatic check_framed();
     int                kept;
@@ -1244,6 +1264,7 @@ module bkd_rxunpack_tb #(
         end
       end
       if (entry.kept && !entry.crc_ok) crc_bad_seen++;
+      if (entry.kept && entry.header == 16'd0) zero_bad_seen++;
     end
     framed_flits_seen += kept;
     if (kept == 2) framed_pairs_seen++;
@@ -1282,6 +1303,13 @@ module bkd_rxunpack_tb #(
     if (!$value$plusargs("DECOY_PCT=%d", decoy_pct)) decoy_pct = 0;
     if (!$value$plusargs("PARITY_CHECK=%d", parity_check)) parity_check = 0;
     if (!$value$plusargs("PAR_FLIP_PCT=%d", par_flip_pct)) par_flip_pct = 0;
+    if (!$value$plusargs("RUN_TAIL=%d", run_tail)) run_tail = 6;
+    if (!$value$plusargs("RUN_GAP=%d", run_gap)) run_gap = 4;
+    if (!$value$plusargs("ZERO_BAD_PCT=%d", zero_bad_pct)) zero_bad_pct = 0;
+    if (run_gap < 1) begin
+      $display("ERROR: cfg_run must be low for at least one cycle between sessions");
+      rule_errors++;
+    end
     par_flips    = 0;
     par_mid_flit = 0;
     par_tx_beats = 0;
@@ -1374,8 +1402,11 @@ module bkd_rxunpack_tb #(
     rst_n = 1'b1;
 
     beat  = 0;
+    // With RUN_TAIL at 0 cfg_run falls right after the last beat of a
+    // session, which must still drain, and RUN_GAP at 1 starts the next
+    // session while it does
     for (int session = 0; session < sessions; session++) begin
-      repeat (4) @(negedge lclk);
+      repeat (run_gap) @(negedge lclk);
       cfg_run  = 1'b1;
       dp_start = 1'b1;
       @(negedge lclk);
@@ -1395,10 +1426,10 @@ module bkd_rxunpack_tb #(
       end
       rdi_pl_valid = 1'b0;
       drive_index  = -1;
-      repeat (6) @(negedge lclk);
+      repeat (run_tail) @(negedge lclk);
       cfg_run = 1'b0;
     end
-    repeat (6) @(negedge lclk);
+    repeat (DEPTH + 3) @(negedge lclk);
 
     foreach (beat_parity[index]) if (beat_parity[index] != 0) parity_beats++;
     if (format != 2) begin
@@ -1412,6 +1443,8 @@ module bkd_rxunpack_tb #(
       if (crc_err_pct != 0 && crc_bad_seen == 0) fail("no CRC-bad flit was presented");
       if (zero_pct != 0 && resync_seen <= sessions) fail("no all-zero header was dropped");
       if (SLOTS > 1 && framed_pairs_seen == 0) fail("no group of two flits was presented");
+      $display("%s: %0d CRC-bad flits with a zero header", name, zero_bad_seen);
+      if (zero_bad_pct != 0 && zero_bad_seen == 0) fail("no CRC-bad flit with a zero header");
       if (SLOTS > 1 && zero_pct != 0 && (framed_second_alone == 0 || framed_first_alone == 0)) begin
         fail("an all-zero header was not met in each slot of a pair");
       end
