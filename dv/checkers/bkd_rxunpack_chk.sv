@@ -62,10 +62,12 @@ module bkd_rxunpack_chk #(
     return 1'b1;
   endfunction
 
+  // A zero header is presented only with a bad CRC
   function automatic bit slot_headers(input logic [16*LANES-1:0] headers,
-                                      input logic [LANES-1:0] lanes);
+                                      input logic [LANES-1:0] lanes,
+                                      input logic [LANES-1:0] crc_ok);
     for (int slot = 0; slot < LANES / 4; slot++) begin
-      if (lanes[slot*4] && headers[slot*64+:16] == 16'd0) return 1'b0;
+      if (lanes[slot*4] && crc_ok[slot*4] && headers[slot*64+:16] == 16'd0) return 1'b0;
       for (int lane = 1; lane < 4; lane++) begin
         if (headers[(slot*4+lane)*16+:16] != headers[slot*64+:16]) return 1'b0;
       end
@@ -152,13 +154,13 @@ module bkd_rxunpack_chk #(
   // Output group
   // ==========================================================================
   // One 256-byte flit, or at S = 8 one in either slot or two, each header
-  // non-zero and copied to the four lanes of its slot
+  // non-zero or its CRC bad, and copied to the four lanes of its slot
   a_group_framed :
   assert property (@(posedge lclk) disable iff (!rst_n)
       rxu_valid_u3 && cfg_fmt != BKD_FMT_RAW && cfg_fmt != BKD_FMT_68B |->
           (S > 4 ? (rxu_lanes_u3 inside {SLOT0, ~SLOT0, ALL}) : (rxu_lanes_u3 == ALL)) &&
           slot_headers(
-      rxu_hdr_u3, rxu_lanes_u3
+      rxu_hdr_u3, rxu_lanes_u3, rxu_crc_ok_u3
   ));
 
   c_slot1_alone :

@@ -666,7 +666,8 @@ module bkd_rxunpack (
   localparam [LANES-1:0] RAW_LANES = ~RAW_ONES[LANES-1:0];
 
   // Group of the framed formats and of raw beats. Format 2 drops its all-zero
-  // headers in u1, before they reach a lane.
+  // headers in u1, before they reach a lane. A zero header is an all-zero
+  // flit only with a good CRC, and a CRC-bad flit is presented with it.
   wire                  rxu_fr_valid;
   wire                  rxu_fr_resync;
   wire [     LANES-1:0] rxu_fr_lanes;
@@ -682,10 +683,12 @@ module bkd_rxunpack (
       wire [15:0] hdr0 = rxu_hdr_u2[15:0];
       wire [15:0] hdr1 = rxu_hdr_u2[31:16];
       wire        framed = rxu_valid_u2 && !rxu_raw_u2 && !rxu_f2_u2;
-      wire        zero0 = framed && (hdr0 == 16'd0);
-      wire        zero1 = framed && rxu_pair_u2 && (hdr1 == 16'd0);
-      wire        keep0 = rxu_raw_u2 || (hdr0 != 16'd0);
-      wire        keep1 = rxu_raw_u2 || (rxu_pair_u2 && (hdr1 != 16'd0));
+      wire        empty0 = (hdr0 == 16'd0) && rxu_crc_ok_u2[0];
+      wire        empty1 = (hdr1 == 16'd0) && rxu_crc_ok_u2[1];
+      wire        zero0 = framed && empty0;
+      wire        zero1 = framed && rxu_pair_u2 && empty1;
+      wire        keep0 = rxu_raw_u2 || (rxu_valid_u2 && !empty0);
+      wire        keep1 = rxu_raw_u2 || (rxu_pair_u2 && !empty1);
 
       assign rxu_fr_valid = rxu_valid_u2 && (keep0 || keep1);
       assign rxu_fr_resync = rxu_start_u2 || zero0 || zero1;
@@ -699,7 +702,8 @@ module bkd_rxunpack (
       };
       assign rxu_fr_data = rxu_data_u2;
     end else begin : g_out_single
-      wire zero = rxu_valid_u2 && !rxu_raw_u2 && !rxu_f2_u2 && (rxu_hdr_u2 == 16'd0);
+      wire zero = rxu_valid_u2 && !rxu_raw_u2 && !rxu_f2_u2 && (rxu_hdr_u2 == 16'd0) &&
+          rxu_crc_ok_u2[0];
 
       assign rxu_fr_valid  = rxu_valid_u2 && !zero;
       assign rxu_fr_resync = rxu_start_u2 || zero;

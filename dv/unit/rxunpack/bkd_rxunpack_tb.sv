@@ -1132,9 +1132,9 @@ module bkd_rxunpack_tb #(
   // Reference receiver, 256-byte formats
   // ==========================================================================
   // Flits are cut from the data slots of each session every 256 bytes and
-  // come with the beat that completes them, in slots 0 and 1 at S = 8. A flit
-  // with an all-zero header is dropped from its slot with a resync, and the
-  // other flit keeps its slot.
+  // come with the beat that completes them, in slots 0 and 1 at S = 8. A
+  // CRC-good flit with an all-zero header is dropped from its slot with a
+  // resync, and the other flit keeps its slot. A CRC-bad flit is kept.
   typedef struct {
     bit          kept;
     bit [15:0]   header;
@@ -1170,9 +1170,9 @@ module bkd_rxunpack_tb #(
         flit = held[0:255];
         repeat (256) void'(held.pop_front());
         header       = {flit[header_at+1], flit[header_at]};
-        entry.kept   = (header != 16'd0);
         entry.header = header;
         entry.crc_ok = framed_good(flit);
+        entry.kept   = (header != 16'd0) || !entry.crc_ok;
         for (int index = 0; index < 256; index++) entry.data[index*8+:8] = flit[index];
         if (!entry.kept) expect_resync[beat] = 1'b1;
         expect_flits[beat].push_back(entry);
