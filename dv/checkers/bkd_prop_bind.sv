@@ -91,5 +91,6 @@ bind bkd_tb_top bkd_prop_stream #(
     .fdi_pl_data     (fdi_pl_data),
     .fdi_lp_ready    (fdi_lp_ready),
     .fdi_pl_state_sts(fdi_pl_state_sts),
-    .fdi_pl_format   (fdi_pl_format)
+    .fdi_pl_format   (fdi_pl_format),
+    .rdi_lp_linkerror(rdi_lp_linkerror)
 );

@@ -17,7 +17,8 @@ module bkd_prop_stream #(
     input logic [STACKS*W-1:0] fdi_pl_data     [2],
     input logic [  STACKS-1:0] fdi_lp_ready    [2],
     input logic [STACKS*4-1:0] fdi_pl_state_sts[2],
-    input logic [         2:0] fdi_pl_format   [2]
+    input logic [         2:0] fdi_pl_format   [2],
+    input logic                rdi_lp_linkerror[2]
 );
 
   localparam int TRANSFERS = 4 / S;
@@ -82,9 +83,11 @@ module bkd_prop_stream #(
         rx_flush = flush_state(rx_state) && rx_state != rx_state_q[side][stack];
 
         // Losses are allowed from a reset of either end, a flush of the
-        // receiving stack, or the sender's entry to Reset (RDI Reset, which
-        // can reach the receiver first)
-        if (!rst_n[side] || !rst_n[PEER] || rx_flush ||
+        // receiving stack, the sender's entry to Reset (RDI Reset, which can
+        // reach the receiver first), or a LinkError request of the receiver,
+        // because with retry off a UE CRC or OVERFLOW loses its flit and the
+        // flits behind it may still be delivered before LinkError
+        if (!rst_n[side] || !rst_n[PEER] || rx_flush || rdi_lp_linkerror[PEER] ||
             (tx_state == 4'h0 && tx_state_q[side][stack] != 4'h0)) begin
           for (int i = 0; i < sent[side][stack].size(); i++) sent[side][stack][i].may_lose = 1'b1;
         end

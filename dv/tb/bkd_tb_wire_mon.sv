@@ -71,6 +71,7 @@ module bkd_tb_wire_mon #(
   int                rx_blocks;
   bit                rx_flit_bad;
   logic        [3:0] rx_sts_last;
+  logic        [3:0] rx_sts_held;
 
   bit                trace;
   bit                nop_check;
@@ -101,6 +102,7 @@ module bkd_tb_wire_mon #(
     rx_blocks         = 0;
     tx_sts_last       = ST_RESET;
     rx_sts_last       = ST_RESET;
+    rx_sts_held       = ST_RESET;
     tx_stallack_last  = 1'b0;
     last_ack_valid    = 1'b0;
     last_ackhdr_cycle = 0;
@@ -530,18 +532,20 @@ module bkd_tb_wire_mon #(
       rx_stream.restart();
     end
 
-    if (rx_sts == ST_RESET && rx_sts_last != ST_RESET) rx_model[RX].clear();
-    if (rx_sts == ST_ACTIVE && rx_sts_last != ST_ACTIVE) rx_model[RX].resync();
-    if (rx_sts != ST_ACTIVE || !format_known(rx_format)) begin
+    // The adapter takes a beat by its registered copy of the RDI status,
+    // which is the status of the cycle before
+    if (rx_sts_last == ST_RESET && rx_sts_held != ST_RESET) rx_model[RX].clear();
+    if (rx_sts_last == ST_ACTIVE && rx_sts_held != ST_ACTIVE) rx_model[RX].resync();
+    if (rx_sts_last != ST_ACTIVE || !format_known(rx_format)) begin
       rx_blocks = 0;
       rx_stream.restart();
     end
 
-    if (rx_valid && rx_rst_n && rx_sts == ST_ACTIVE && rx_format == FMT_RAW) begin
+    if (rx_valid && rx_rst_n && rx_sts_last == ST_ACTIVE && rx_format == FMT_RAW) begin
       rx_raw_beat();
-    end else if (rx_valid && rx_rst_n && rx_sts == ST_ACTIVE && rx_format == FMT_68B) begin
+    end else if (rx_valid && rx_rst_n && rx_sts_last == ST_ACTIVE && rx_format == FMT_68B) begin
       rx_f2_beat();
-    end else if (rx_valid && rx_rst_n && rx_sts == ST_ACTIVE && format_256(rx_format)) begin
+    end else if (rx_valid && rx_rst_n && rx_sts_last == ST_ACTIVE && format_256(rx_format)) begin
       for (int lane = 0; lane < S; lane++) begin
         if (!rx_parity[lane]) begin
           if (rx_sof[lane]) begin
@@ -561,6 +565,7 @@ module bkd_tb_wire_mon #(
       end
     end
 
+    rx_sts_held = rx_sts_last;
     rx_sts_last = rx_sts;
   end
 
