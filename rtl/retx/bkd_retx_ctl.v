@@ -355,7 +355,11 @@ module bkd_retx_ctl (
 
   assign rtx_nak_trig = rtx_ack && rtx_ack_nak && rtx_ack_inside && !rtx_nak_repeat &&
                         rtx_nonempty && !rtx_hs;
-  assign rtx_timer_trig = rtx_on && cfg_run && !rtx_hs && (rtx_timer_q >= BKD_REPLAY_TIMEOUT) &&
+
+  // rtx_hs is set only after the dp_start cycle, so the timer is masked in
+  // that cycle, as the Ack port is.
+  assign rtx_timer_trig = rtx_on && cfg_run && !dp_start && !rtx_hs &&
+                          (rtx_timer_q >= BKD_REPLAY_TIMEOUT) &&
                           (rtx_unacked_q != {RTX_COUNT_W{1'b0}});
   assign rtx_counted = rtx_nak_trig || rtx_timer_trig;
 
@@ -617,7 +621,10 @@ module bkd_retx_ctl (
   assign rtx_timer_sum = rtx_timer_sum_sel;
   assign rtx_timer_run = rtx_on && cfg_run && !rtx_hs &&
                          ((rtx_unacked_q != {RTX_COUNT_W{1'b0}}) || rtx_new_sof);
-  assign rtx_timer_clear = dp_start || rtx_purge || rtx_decide || rtx_retrain_need;
+  // The count is dropped while the transmit side is stopped, because a count
+  // that reached the timeout as the RDI left Active would otherwise replay at
+  // the next Active entry.
+  assign rtx_timer_clear = !cfg_run || dp_start || rtx_purge || rtx_decide || rtx_retrain_need;
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
