@@ -22,9 +22,12 @@ module bkd_retx_tb #(
       BKD_MAX_UNACKED;
 
   // Format 2 (+F2): every beat holds up to S whole 68-byte flits
-  bit f2;
-  int fbeats;
-  int capacity;
+  bit         f2;
+  // 256-byte format (+FORMAT=3..6), whose header is in the last beat of the
+  // flit in Format 3 and in the first beat otherwise
+  logic [2:0] fmt_std;
+  int         fbeats;
+  int         capacity;
   localparam int TIMEOUT = 375;
 
   // Handshake NOP count once its timeout has been answered, far enough below
@@ -689,9 +692,12 @@ module bkd_retx_tb #(
       word = $urandom_range(15);
       for (int other = 0; other < 16 * S; other++)
       if ($urandom_range(3) == 0) data[32*other+:16] = 16'h2001;
-    end else begin
+    end else if (fmt_std == BKD_FMT_STD_END) begin
       lane = beat.header ? S - 1 : $urandom_range(S - 1);
       word = (BKD_HDR_OFS_F3 % 64) / 4;
+    end else begin
+      lane = beat.header ? 0 : $urandom_range(S - 1);
+      word = BKD_HDR_OFS_OTHER / 4;
     end
     data[(64*lane+4*word)*8+:16] = {2'b00, 2'b10, 4'(hs_rdi_nops), 8'h20};
     if (beat.header) tag[lane] = 1'b1;
@@ -742,9 +748,10 @@ module bkd_retx_tb #(
     // The handshake mark of a 256-byte flit comes with its first beat
     f1_valid = arb_valid_a1;
     if (arb_valid_a1 && arb_sof_a1) f1_flit_hs = arb_kind_a1[1:0] == BKD_KIND_NOP && arb_hs_a1[0];
-    f1_beat.first  = arb_valid_a1 && arb_sof_a1 && f1_flit_hs;
-    f1_beat.header = arb_valid_a1 && f1_flit_hs && (f2 || arb_eof_a1);
-    f1_beat.mimic  = 1'b0;
+    f1_beat.first = arb_valid_a1 && arb_sof_a1 && f1_flit_hs;
+    f1_beat.header = arb_valid_a1 && f1_flit_hs &&
+        (f2 || ((fmt_std == BKD_FMT_STD_END) ? arb_eof_a1 : arb_sof_a1));
+    f1_beat.mimic = 1'b0;
   endtask
 
   // ==========================================================================
@@ -1440,7 +1447,7 @@ module bkd_retx_tb #(
 
   task automatic reset_dut();
     rst_n             = 1'b0;
-    cfg_fmt           = f2 ? BKD_FMT_68B : BKD_FMT_STD_END;
+    cfg_fmt           = f2 ? BKD_FMT_68B : fmt_std;
     cfg_retry         = 1'b1;
     cfg_run           = 1'b0;
     dp_run            = 1'b0;
@@ -1975,6 +1982,63 @@ module bkd_retx_tb #(
     drain();
   endtask
 
+  // A timer that reaches the timeout in the lclk in which the transmit side
+  // stops must not replay at the next Active entry. Every second round the
+  // partner's Ack arrives before the restart and ends the handshake at once.
+  task automatic hs_quiet(input int count);
+    repeat (count) begin
+      @(negedge lclk);
+      for (int lane = 0; lane < S; lane++) begin
+        if (arb_valid_a1 && arb_lanes_a1[lane] && arb_kind_a1[2*lane+:2] != BKD_KIND_NOP)
+          error($sformatf(
+                "flit of kind %0d in lane %0d during the handshake", arb_kind_a1[2*lane+:2], lane));
+      end
+      check(!rtx_replay, "replay during the handshake");
+    end
+  endtask
+
+  task automatic test_timer_stop();
+    int replays_before;
+    int timer_at_stop;
+    reset_dut();
+    bring_up();
+    for (int round = 0; round < 6; round++) begin
+      send_flits(capacity / 3 + 1, -1, 0);
+      stop_req = 1'b1;
+      do @(negedge lclk); while (u_retx.u_ctl.rtx_timer_q < TIMEOUT);
+      timer_at_stop = u_retx.u_ctl.rtx_timer_q;
+      check(!rp_active && !expect_replay, "replay before the timer reached the timeout");
+      cfg_run = 1'b0;
+      dp_run  = 1'b0;
+      clocks(4 + round);
+      replays_before = replays_seen;
+      if (round % 2 == 1) begin
+        dp_run = 1'b1;
+        clocks(3);
+        send_ack(1'b0, model_acked);
+        clocks(5);
+        link_up();
+        wait_replay_done(20 * RETRY_DEPTH * fbeats);
+      end else begin
+        link_up();
+        gen_new = 1'b1;
+        hs_quiet(12 * hs_spacing());
+        gen_new = 1'b0;
+        check(rtx_hs, "handshake ended without an Ack or Nak");
+        handshake_exit(model_acked);
+      end
+      check(replays_seen == replays_before + 1, $sformatf(
+            "%0d replays after an Active entry with the timer stopped at %0d",
+            replays_seen - replays_before,
+            timer_at_stop
+            ));
+      check(retrain_pulses == 0 && ue_pulses == 0, "escalation at an Active entry");
+      send_ack(1'b0, model_sent);
+      clocks(10);
+    end
+    drain();
+  endtask
+
   // An Ack or Nak that arrives while only the receive side runs ends the
   // handshake once the transmit side starts
   task automatic test_early_ack();
@@ -2140,6 +2204,7 @@ module bkd_retx_tb #(
     if (!$value$plusargs("MIMIC=%d", mimic_percent)) mimic_percent = 0;
     mimic_beats = 0;
     f2          = $test$plusargs("F2");
+    if (!$value$plusargs("FORMAT=%d", fmt_std) || f2) fmt_std = BKD_FMT_STD_END;
     f2_full     = $test$plusargs("F2_FULL");
     fbeats      = f2 ? 1 : BEATS;
     capacity    = f2 ? CAPACITY_F2 : CAPACITY;
@@ -2163,6 +2228,7 @@ module bkd_retx_tb #(
           "stored_own":        test_stored_own();
           "escalation":        test_escalation();
           "early_ack":         test_early_ack();
+          "timer_stop":        test_timer_stop();
           "clear":             test_clear();
           "retry_off":         test_retry_off();
           "random":            test_random();
