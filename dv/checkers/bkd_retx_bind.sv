@@ -60,6 +60,7 @@ bind bkd_adapter bkd_retx_chk #(
     .rtx_wr_open         (u_retx.rtx_wr_open),
     .rtx_unacked_q       (u_retx.u_ctl.rtx_unacked_q),
     .rtx_replay_cnt_q    (u_retx.u_ctl.rtx_replay_cnt_q),
+    .rtx_timer_q         (u_retx.u_ctl.rtx_timer_q),
     .rtx_hs_exit         (u_retx.u_ctl.rtx_hs_exit),
     .rtx_nak_trig        (u_retx.u_ctl.rtx_nak_trig),
     .rtx_timer_trig      (u_retx.u_ctl.rtx_timer_trig),

@@ -59,6 +59,7 @@ module bkd_retx_chk #(
     input logic                         rtx_wr_open,
     input logic [                  8:0] rtx_unacked_q,
     input logic [                  3:0] rtx_replay_cnt_q,
+    input logic [                  8:0] rtx_timer_q,
     input logic                         rtx_hs_exit,
     input logic                         rtx_nak_trig,
     input logic                         rtx_timer_trig,
@@ -496,16 +497,78 @@ module bkd_retx_chk #(
   a_pend_empty :
   assert property (@(posedge lclk) disable iff (!rst_n) on && rtx_empty |-> rtx_stack_pend == '0);
 
-  a_replay_count :
-  assert property (@(posedge lclk) disable iff (!rst_n)
-      rtx_replay_cnt_q <= csr_replay_limit || $past(
-      dp_start
-  ) || $changed(
-      csr_replay_limit
-  ));
-
   a_off_no_replay :
   assert property (@(posedge lclk) disable iff (!rst_n) !rtx_buf_en |-> !rtx_replay && !rtx_hs);
+
+  // ==========================================================================
+  // Replay count and limit
+  // ==========================================================================
+  // REPLAY_LIMIT can be written at any time, so a count above the limit is
+  // legal after a lower write. A counted step taken with the count at or
+  // above the limit in effect must then escalate instead of replaying. Once
+  // Retrain or LinkError is requested, replays are uncounted until the run
+  // ends.
+  logic cnt_escalated_q;
+  logic [3:0] cnt_prev_q;
+  logic [3:0] limit_prev_q;
+  logic run_prev_q;
+
+  wire cnt_free = cnt_escalated_q || rtx_retrain_req || rtx_ue_retrain_limit;
+  wire cnt_step = on && cfg_run && !lsm_clear && !cnt_free && (rtx_nak_trig || rtx_timer_trig);
+  wire [3:0] cnt_eff = rtx_purge ? 4'd0 : rtx_replay_cnt_q;
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_escalated_q <= 1'b0;
+      cnt_prev_q      <= '0;
+      limit_prev_q    <= '0;
+      run_prev_q      <= 1'b0;
+    end else begin
+      if (!cfg_run || lsm_clear) begin
+        cnt_escalated_q <= 1'b0;
+      end else if (rtx_retrain_req || rtx_ue_retrain_limit) begin
+        cnt_escalated_q <= 1'b1;
+      end
+      cnt_prev_q   <= rtx_replay_cnt_q;
+      limit_prev_q <= csr_replay_limit;
+      run_prev_q   <= cfg_run;
+    end
+  end
+
+  a_replay_count :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      cnt_step && rtx_decide |-> cnt_eff < csr_replay_limit);
+
+  a_replay_limit_escalates :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      cnt_step && cnt_eff >= csr_replay_limit |=> rtx_retrain_req || rtx_ue_retrain_limit);
+
+  // The count rises by one, and only to the limit in effect when it rises
+  a_replay_count_step :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      rtx_replay_cnt_q > cnt_prev_q |->
+      rtx_replay_cnt_q == cnt_prev_q + 4'd1 && rtx_replay_cnt_q <= limit_prev_q);
+
+  // ==========================================================================
+  // Active entry and replay timer
+  // ==========================================================================
+  // The timer counts only while the transmit side runs after the handshake,
+  // so nothing left from the last Active period can replay or escalate at
+  // the next Active entry.
+  a_timer_stopped :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      !run_prev_q || rtx_hs |-> rtx_timer_q == 9'd0);
+
+  a_start_no_replay :
+  assert property (@(posedge lclk) disable iff (!rst_n) on && dp_start |-> !rtx_decide);
+
+  a_start_no_escalation :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      on && dp_start && !lsm_clear |=> !rtx_retrain_req && !rtx_ue_retrain_limit);
+
+  c_replay_count_over_limit :
+  cover property (@(posedge lclk) disable iff (!rst_n)
+      on && cfg_run && rtx_replay_cnt_q > csr_replay_limit);
 
   // ==========================================================================
   // Prefetch queue and bank port
