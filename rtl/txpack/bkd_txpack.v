@@ -52,6 +52,7 @@ module bkd_txpack (
   localparam integer GRANT_MAX = DEPTH - S * (FLIT_BEATS + TXP_CREDIT_LAG);
   localparam integer FILL_AHEAD = (WIDE != 0) ? TXP_FILL_AHEAD_BEATS * S : TXP_FILL_AHEAD;
   localparam integer FILL_FROM = TXP_WINDOW_QUANTUM - FILL_AHEAD;
+  localparam integer HOLD_FROM = TXP_WINDOW_QUANTUM - DEPTH;
 
   localparam [PTR_W:0] DEPTH_SIZED = DEPTH[PTR_W:0];
   localparam [PTR_W-1:0] S_SIZED = S[PTR_W-1:0];
@@ -59,6 +60,7 @@ module bkd_txpack (
   localparam [PTR_W-1:0] GRANT_SIZED = GRANT_MAX[PTR_W-1:0];
   localparam [PTR_W-1:0] FLIT_SIZED = BKD_FLIT_BLOCKS[PTR_W-1:0];
   localparam [TXP_DCOUNT_W-1:0] FILL_SIZED = FILL_FROM[TXP_DCOUNT_W-1:0];
+  localparam [TXP_DCOUNT_W-1:0] HOLD_SIZED = HOLD_FROM[TXP_DCOUNT_W-1:0];
 
   input wire lclk;
   input wire rst_n;
@@ -493,8 +495,9 @@ module bkd_txpack (
       {{(TXP_DCOUNT_W - PTR_W + 1) {1'b0}}, txp_taken};
   wire [TXP_DCOUNT_W-1:0] txp_dcount_next = txp_dcount_sum[TXP_DCOUNT_W-1:0];
   wire txp_wrapped_next = txp_wrapped_q || txp_dcount_sum[TXP_DCOUNT_W];
-  wire txp_near_parity = (txp_dcount_next >= FILL_SIZED) ||
-      ((txp_dcount_next == {TXP_DCOUNT_W{1'b0}}) && txp_wrapped_next);
+  wire txp_window_end = (txp_dcount_next == {TXP_DCOUNT_W{1'b0}}) && txp_wrapped_next;
+  wire txp_near_parity = (txp_dcount_next >= FILL_SIZED) || txp_window_end;
+  wire txp_near_hold = (txp_dcount_next >= HOLD_SIZED) || txp_window_end;
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -518,13 +521,18 @@ module bkd_txpack (
   wire txp_valid_next = txp_load_now || (txp_valid_p1 && !txp_out_free);
   wire txp_parity_ahead = txp_framed && par_tx_shift && txp_near_parity;
 
-  // At 512 bytes the residue holds the beat written in this cycle as well,
-  // so the stream may pause behind any whole number of beats in it, and the
-  // drain counts only the blocks left after the next beat loads
+  // The stream may pause behind any whole number of beats in the residue.
+  // At 512 bytes the drain counts only the blocks left after the next beat
+  // loads.
   wire txp_on_grid_next = (txp_count_next & LANE_MASK) == {PTR_W{1'b0}};
-  wire txp_empty_next = txp_count_next == {PTR_W{1'b0}};
-  wire txp_safe_next = ((WIDE != 0) ? txp_on_grid_next : txp_empty_next) && !txp_mid_next &&
-      !txp_parity_ahead;
+
+  // Below 512 bytes a held stream still loads its residue and the credit on
+  // its way, up to DEPTH blocks. The hold is not taken within that many data
+  // blocks of a possible window end, because a parity slot in the drain would
+  // leave a part beat that cannot leave without more flits.
+  wire txp_parity_hold = (WIDE != 0) ? txp_parity_ahead :
+      txp_framed && par_tx_shift && txp_near_hold;
+  wire txp_safe_next = txp_on_grid_next && !txp_mid_next && !txp_parity_hold;
   wire [PTR_W-1:0] txp_behind_next = (WIDE == 0) ? txp_count_next :
       (txp_count_next > S_SIZED) ? txp_count_next - S_SIZED : {PTR_W{1'b0}};
   reg [PTR_W-1:0] txp_behind_q;
