@@ -22,6 +22,9 @@ module bkd_txpack_tb #(
   // Stall acknowledge bound with rdi_pl_trdy high, in lclk
   localparam int STALL_BOUND = 24;
 
+  // Beats of one 256-byte-format flit
+  localparam int FLIT_BEATS = (S < BKD_FLIT_BLOCKS) ? BKD_FLIT_BLOCKS / S : 1;
+
   // ==========================================================================
   // Design ports
   // ==========================================================================
@@ -318,6 +321,8 @@ module bkd_txpack_tb #(
     logic [S-1:0]               hs;
     bit                         timed;
     longint                     nak;
+    bit                         first;
+    bit                         last;
   } beat_t;
 
   beat_t  choice_beat;
@@ -355,6 +360,8 @@ module bkd_txpack_tb #(
     value.hs      = '0;
     value.timed   = 1'b0;
     value.nak     = 0;
+    value.first   = 1'b0;
+    value.last    = 1'b0;
     return value;
   endfunction
 
@@ -375,11 +382,57 @@ module bkd_txpack_tb #(
   int     nop_flits = 0;
   int     lone_flits = 0;
 
+  // Below 256 bytes a flit takes FLIT_BEATS beats. Its first beat needs
+  // credit and the others follow in the next cycles without it, as the
+  // arbiter reserves room for the whole flit with the first grant.
+  int     flit_beats_left = 0;
+
+  function automatic beat_t framed_beat(int credit);
+    beat_t value = idle_beat();
+    bit    want;
+    if (!cfg_run) begin
+      flit_beats_left = 0;
+      return value;
+    end
+    if (flit_beats_left == 0) begin
+      if (credit != S) return value;
+      want = source_on && flits_left > 0 && ($urandom_range(99) < lane_percent);
+      if (!want && !txp_need_fill) return value;
+      value.first      = 1'b1;
+      value.data[15:0] = {4'h0, 4'(flit_serial), 4'h6, 4'(flit_serial >> 4)};
+      if ((flit_serial % 23 == 7) || (!want && flit_serial % 5 == 2)) begin
+        value.hs[0]      = 1'b1;
+        value.data[15:0] = {4'h0, 4'(flit_serial), 4'h2, 4'(flit_serial >> 4)};
+        hs_flits++;
+      end
+      flit_serial++;
+      if (want) begin
+        flits_left--;
+        flits_sent++;
+      end else begin
+        nop_flits++;
+      end
+      flit_beats_left = FLIT_BEATS;
+    end
+    for (int l = 0; l < S; l++) begin
+      for (int w = (value.first && l == 0) ? 1 : 0; w < 16; w++) begin
+        value.data[l*BKD_LANE_BITS+w*32+:32] = $urandom;
+      end
+    end
+    flit_beats_left--;
+    value.last  = flit_beats_left == 0;
+    value.lanes = S;
+    value.valid = 1'b1;
+    framed_sent += S;
+    return value;
+  endfunction
+
   function automatic beat_t framed_choice(int credit);
     beat_t value = idle_beat();
     int    slots = credit / BKD_FLIT_BLOCKS;
     int    want = 0;
     int    nops = 0;
+    if (S < BKD_FLIT_BLOCKS) return framed_beat(credit);
     if (!cfg_run || slots == 0) return value;
     if (source_on && flits_left > 0 && ($urandom_range(99) < lane_percent)) begin
       want = (lane_percent == 100) ? slots : $urandom_range(slots, 1);
@@ -412,6 +465,8 @@ module bkd_txpack_tb #(
       end
       flit_serial++;
     end
+    value.first = 1'b1;
+    value.last  = 1'b1;
     nop_flits += nops;
     framed_sent += value.lanes;
     flits_left -= want;
@@ -569,6 +624,7 @@ module bkd_txpack_tb #(
   int stall_max = 0;
   int stall_episodes = 0;
   int stall_hold = 0;
+  int stall_limit = 2000;
   int run_gap = 0;
 
   task automatic drive_f1(beat_t value);
@@ -585,6 +641,8 @@ module bkd_txpack_tb #(
     if (framed) begin
       txf_restart_f1 = 1'b0;
       txf_pds_f1     = 1'b0;
+      txf_sof_f1     = value.first;
+      txf_eof_f1     = value.last;
     end
   endtask
 
@@ -645,6 +703,23 @@ module bkd_txpack_tb #(
   logic                  stallreq_d1;
   logic                  pause_d1;
 
+  // Stall bound in the 256-byte formats. A pause point is a flit boundary on
+  // f1 while the request is up. Where parity cannot move the grid, no credit
+  // may follow it. The RDI then sends at most the beats on their way at the
+  // request, the rest of the flit in progress and one flit started by the
+  // credit already given.
+  longint                f1_blocks = 0;
+  bit                    bound_watch = 1'b0;
+  bit                    bound_pause = 1'b0;
+  bit                    bound_aligned = 1'b0;
+  longint                bound_loaded = 0;
+  int                    bound_on_way = 0;
+  int                    bound_sent = 0;
+  int                    bound_checked = 0;
+  int                    bound_skipped = 0;
+  int                    bound_margin = 0;
+  int                    pause_points = 0;
+
   always @(posedge lclk) begin
     txp_credit_d1 <= txp_credit;
     txp_credit_d2 <= txp_credit_d1;
@@ -660,10 +735,11 @@ module bkd_txpack_tb #(
         p0_beat = (cfg_run && txf_valid_f1) ? f1_beat : idle_beat();
       end else if (cfg_run && txf_valid_f1) begin
         model_append(f1_beat, cycle);
+        if (framed) f1_blocks += f1_beat.lanes;
       end
 
-      // Credit limit, one grant to one beat
-      if (cfg_run && txf_valid_f1 && (f1_beat.lanes > 0)) begin
+      // Credit limit, one grant to one beat or to one flit below 256 bytes
+      if (cfg_run && txf_valid_f1 && (f1_beat.lanes > 0) && (!framed || f1_beat.first)) begin
         check(txp_credit_d2 >= f1_beat.lanes, $sformatf(
               "beat of %0d lanes on credit %0d", f1_beat.lanes, txp_credit_d2));
       end
@@ -695,6 +771,13 @@ module bkd_txpack_tb #(
       load_mask = parity_lanes(beats_loaded);
       if (cfg_run && (!rdi_lp_valid || rdi_pl_trdy)) begin
         load_ready = beat_ready(mask_data_lanes(load_mask));
+
+        // While a stall is pending, the blocks of a part flit on f1 may be
+        // held until the flit is complete
+        if (framed && stallreq_d1 && load_ready && !txp_load) begin
+          load_ready = stream.size() / 64 - f1_blocks % BKD_FLIT_BLOCKS >=
+              mask_data_lanes(load_mask);
+        end
         check(txp_load == load_ready, $sformatf(
               "txp_load %0d with the model %0s a beat (%0d bytes pending, fill phase %0d)",
               txp_load,
@@ -746,11 +829,14 @@ module bkd_txpack_tb #(
             $sformatf("credit %0d", txp_credit));
       end
 
+      if (framed && !P0) stall_bound_step();
+
       // Run drop clears every stream state
       if (!cfg_run) begin
         model_clear();
         data_blocks_loaded = 0;
         framed_sent        = 0;
+        f1_blocks          = 0;
         p0_beat            = idle_beat();
         arb_running        = 1'b0;
       end
@@ -759,6 +845,57 @@ module bkd_txpack_tb #(
       if (window_start >= 0 && window_end < 0 && txf_valid_f1) window_flits += f1_beat.lanes;
     end
   end
+
+  function automatic void stall_bound_step();
+    int bound;
+    bit clear;
+    if (!cfg_run || !rdi_pl_stallreq) begin
+      bound_watch = 1'b0;
+      bound_pause = 1'b0;
+      return;
+    end
+
+    // Credit seen now was given in the cycle after the pause point
+    if (bound_pause) begin
+      check(txp_credit == 0, $sformatf(
+            "credit %0d after a pause point under a stall request", txp_credit));
+    end
+
+    if (!stallreq_d1) begin
+      bound_watch = 1'b1;
+      bound_sent = 0;
+      bound_loaded = data_blocks_loaded;
+      bound_on_way  = expected.size() + (stream.size() / 64 + S - 1) / S + int'(a1_beat.valid) +
+          int'(choice_beat.valid);
+      bound_aligned = (data_blocks_loaded % S == 0) && ((stream.size() / 64) % S == 0);
+    end else if (bound_watch) begin
+      if (rdi_lp_valid && rdi_pl_trdy) bound_sent++;
+    end
+
+    if (!par_tx_shift && !bound_pause && f1_blocks % BKD_FLIT_BLOCKS == 0) begin
+      bound_pause = 1'b1;
+      pause_points++;
+    end
+
+    if (bound_watch && rdi_lp_stallack) begin
+      bound = bound_on_way + 2 * FLIT_BEATS;
+      // With parity moving the grid, the bound holds only where the stream
+      // stayed clear of every multiple of 1024 data blocks
+      clear = (bound_loaded % 1024 != 0) && (bound_loaded / 1024 == data_blocks_loaded / 1024);
+      if (!par_tx_shift || (bound_aligned && clear)) begin
+        check(bound_sent <= bound, $sformatf(
+              "%0d beats sent between the stall request and its acknowledge, bound %0d",
+              bound_sent,
+              bound
+              ));
+        if (bound - bound_sent > bound_margin) bound_margin = bound - bound_sent;
+        bound_checked++;
+      end else begin
+        bound_skipped++;
+      end
+      bound_watch = 1'b0;
+    end
+  endfunction
 
   // ==========================================================================
   // Sequences
@@ -801,6 +938,7 @@ module bkd_txpack_tb #(
     int waited = 0;
     int early = $urandom_range(99) < 20;
     @(negedge lclk);
+    if (test == "stall_bound") trdy_percent = $urandom_range(60, 30);
     rdi_pl_stallreq = 1'b1;
     stall_episodes++;
     if (early) begin
@@ -808,7 +946,7 @@ module bkd_txpack_tb #(
       rdi_pl_stallreq = 1'b0;
       return;
     end
-    while (!rdi_lp_stallack && waited < 2000) begin
+    while (!rdi_lp_stallack && waited < stall_limit) begin
       clocks(1);
       waited++;
     end
@@ -916,8 +1054,7 @@ module bkd_txpack_tb #(
     gap_check = $test$plusargs("GAP_CHECK");
     void'($value$plusargs("FORMAT=%d", format));
     void'($value$plusargs("PAIR_PCT=%d", pair_percent));
-    framed = format != 2;
-    if (framed && S < BKD_FLIT_BLOCKS) error("the 256-byte formats run at 256 and 512 bytes only");
+    framed    = format != 2;
     raw_lanes = $test$plusargs("RAW_LANES");
 
     case (test)
@@ -949,6 +1086,12 @@ module bkd_txpack_tb #(
       end
       "nak_sparse": begin
         lane_percent = 100;
+      end
+      "stall_bound": begin
+        lane_percent  = 100;
+        stall_percent = 10;
+        trdy_percent  = $urandom_range(60, 30);
+        stall_limit   = 40000;
       end
       "rundrop": begin
         lane_percent     = 80;
@@ -1026,6 +1169,12 @@ module bkd_txpack_tb #(
     if (parity_n != 0) check(parity_slots > 0, "no parity slot in the run");
     if (restart_percent != 0 && !framed) check(restart_closes > 0, "no restart closed a stream");
     if (stall_percent != 0) check(stall_episodes > 0, "no stall request");
+    if (test == "stall_bound") begin
+      $display("%0d stall bounds checked with %0d beats to spare at most, %0d skipped for parity",
+               bound_checked, bound_margin, bound_skipped);
+      check(framed && bound_checked > 0, "no stall bound checked");
+      check(par_tx_shift || pause_points > 0, "no pause point under a stall request");
+    end
     if (test == "nak_sparse") begin
       check(replays_timed == episodes && episodes > 0, $sformatf(
             "%0d of %0d replays timed", replays_timed, episodes));
