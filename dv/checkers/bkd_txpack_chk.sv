@@ -106,6 +106,13 @@ module bkd_txpack_chk #(
   assert property (@(posedge lclk) disable iff (!rst_n)
       txp_stall_hold_q |-> txp_credit == 0 || rescue_d1);
 
+  // Below 512 bytes, with no parity slot that moves the grid, every flit
+  // boundary on f1 is a pause point, and a stall request stops credit there
+  a_stall_stops_credit :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      !WIDE && txp_run && txp_framed && !par_tx_shift && rdi_pl_stallreq && !txp_mid_next |=>
+          txp_credit == 0 || rescue_d1);
+
   // ==========================================================================
   // Residue buffer
   // ==========================================================================
