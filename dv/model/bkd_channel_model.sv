@@ -60,6 +60,17 @@ module bkd_channel_model #(
   logic   [15:0] header_xor              [$];
   int            headers_matched = 0;
 
+  // Format 2: while zero_headers is above 0, the header of each payload flit
+  // after zero_skip more is cleared to 0000h. With zero_aligned set, only a
+  // flit whose next beat starts with a later flit is taken, so a receiver
+  // that reads the cleared header as an all-zero one can realign on that
+  // flit at once. Without parity only.
+  int            zero_headers = 0;
+  int            zero_skip = 0;
+  bit            zero_aligned = 1'b0;
+  int            headers_zeroed = 0;
+  longint        zeroed_cycle = -1;
+
   // Directed flips: absolute transmitted beat number and bit of the beat
   longint        flip_beat               [$];
   int            flip_bit                [$];
@@ -170,6 +181,7 @@ module bkd_channel_model #(
   function automatic bit corrupt_f2(ref logic [511:0] data);
     logic [511:0] original;
     logic [ 15:0] raw;
+    int           zero_gap;
     original = data;
     stream.block(data, cycle);
     for (int b = 0; b < 64; b++) begin
@@ -193,6 +205,19 @@ module bkd_channel_model #(
               header_mask = hdr_flips.pop_front();
               header_unit = stream.unit_of[b];
               if (header_mask != 0) headers_corrupted++;
+            end
+            zero_gap = S * 64 - int'((stream.data_bytes - 64 + b) % (S * 64));
+            if (raw[7:6] != 2'b00 && zero_headers > 0 && (!zero_aligned || zero_gap % F2_BYTES == 0))
+            begin
+              if (zero_skip > 0) begin
+                zero_skip--;
+              end else begin
+                zero_headers--;
+                header_mask = raw;
+                header_unit = stream.unit_of[b];
+                headers_zeroed++;
+                zeroed_cycle = cycle;
+              end
             end
           end
           if (bad_unit == stream.unit_of[b]) begin
