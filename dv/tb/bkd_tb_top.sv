@@ -1080,6 +1080,7 @@ module bkd_tb_top #(
   `include "bkd_tb_tests_wide.svh"
   `include "bkd_tb_tests_repair_link.svh"
   `include "bkd_tb_tests_repair_data.svh"
+  `include "bkd_tb_tests_repair_f2.svh"
 
   // ==========================================================================
   // Sequence
@@ -1194,6 +1195,7 @@ module bkd_tb_top #(
         if (!found_test) run_tests_wide(test_name, found_test);
         if (!found_test) run_tests_repair_link(test_name, found_test);
         if (!found_test) run_tests_repair_data(test_name, found_test);
+        if (!found_test) run_tests_repair_f2(test_name, found_test);
         if (!found_test) finish_test(1'b0, {"unknown test ", test_name});
       end
     endcase
