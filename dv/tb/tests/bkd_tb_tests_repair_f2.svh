@@ -1,5 +1,5 @@
 // ============================================================================
-// bkd_tb_tests_repair_f2.svh : Format 2 flits whose header reads zero
+// bkd_tb_tests_repair_f2.svh : Format 2 zero headers and stall timing
 // ============================================================================
 
 // Included inside bkd_tb_top. Sets found when the test name belongs here.
@@ -111,10 +111,141 @@ task automatic test_repair_f2_zero_header();
   if (retry) for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
 endtask
 
+// ============================================================================
+// Stall acknowledge time
+// ============================================================================
+// From the lclk in which rdi_pl_stallreq is 1 to the lclk in which
+// rdi_lp_stallack is 1, in all lclk and in lclk with rdi_pl_trdy high. One
+// phase holds rdi_pl_trdy at 1, the other draws its share from +TRDY_LOW to
+// +TRDY_HIGH percent per stall. No bound is checked, but a stall left
+// unacknowledged for +STALL_LIMIT lclk with rdi_pl_trdy high fails.
+int unsigned stall_stream = bkd_seed("repair_stall");
+
+task automatic stall_start(bit format2, bit retry);
+  if (format2) begin
+    f2_start(retry, 0);
+  end else begin
+    format_configure(6'(1 << (expect_format - 1)), retry, 1'b1);
+    for (int x = 0; x < 2; x++) monitor[x].retry = retry;
+    g_link[0].u_channel.header_offset = hdr_offset(expect_format);
+    g_link[1].u_channel.header_offset = hdr_offset(expect_format);
+    wait_format(expect_format, STACKS, 40000, "bring-up");
+    for (int x = 0; x < 2; x++) begin
+      expect_format_status(x, expect_format, retry, (STACKS == 2) ? 2'b11 : 2'b01);
+    end
+  end
+endtask
+
+int stall_open         [2] = '{0, 0};
+int stall_elapsed      [2] = '{0, 0};
+int stall_high         [2] = '{0, 0};
+int stall_worst_all    [2] = '{0, 0};
+int stall_worst_high   [2] = '{0, 0};
+int stall_measured     [2] = '{0, 0};
+int stall_limit = 1000;
+bit stall_watch = 1'b0;
+
+always @(posedge clk) begin
+  for (int x = 0; x < 2; x++) begin
+    if (!stall_watch || !adapter_rst_n[x]) begin
+      stall_open[x] = 0;
+    end else if (rdi_pl_stallreq[x] && !rdi_lp_stallack[x]) begin
+      if (!stall_open[x]) begin
+        stall_open[x]    = 1;
+        stall_elapsed[x] = 0;
+        stall_high[x]    = 0;
+      end
+      stall_elapsed[x]++;
+      if (rdi_pl_trdy[x]) stall_high[x]++;
+      if (stall_high[x] == stall_limit + 1)
+        report_error($sformatf(
+                     "side %0d: no stall acknowledge within %0d lclk with rdi_pl_trdy high, lclk %0d",
+                     x,
+                     stall_limit,
+                     cycle
+                     ));
+    end else if (stall_open[x]) begin
+      stall_open[x] = 0;
+      if (rdi_lp_stallack[x]) begin
+        stall_measured[x]++;
+        if (stall_elapsed[x] > stall_worst_all[x]) stall_worst_all[x] = stall_elapsed[x];
+        if (stall_high[x] > stall_worst_high[x]) stall_worst_high[x] = stall_high[x];
+      end
+    end
+  end
+end
+
+task automatic stall_phase(int stalls, int trdy_low, int trdy_high, string what);
+  int percent;
+  int retrains_before;
+  int worst_all;
+  int worst_high;
+  for (int x = 0; x < 2; x++) begin
+    stall_worst_all[x]  = 0;
+    stall_worst_high[x] = 0;
+    stall_measured[x]   = 0;
+  end
+  stall_watch = 1'b1;
+
+  for (int round = 0; round < stalls; round++) begin
+    percent                          = bkd_range(stall_stream, trdy_high, trdy_low);
+    g_link[0].u_channel.trdy_percent = percent;
+    g_link[1].u_channel.trdy_percent = percent;
+    wait_cycles(bkd_range(stall_stream, 160, 60));
+    retrains_before = u_phy.retrains;
+    u_phy.request_retrain();
+    wait_retrain(retrains_before, "stall");
+    if (error_count > 0) break;
+  end
+  stall_watch = 1'b0;
+
+  worst_all   = 0;
+  worst_high  = 0;
+  for (int x = 0; x < 2; x++) begin
+    $display("  side %0d, %s: %0d stalls, at most %0d lclk, %0d with rdi_pl_trdy high", x, what,
+             stall_measured[x], stall_worst_all[x], stall_worst_high[x]);
+    if (error_count == 0 && stall_measured[x] < stalls)
+      report_error($sformatf(
+                   "side %0d, %s: %0d of %0d stalls measured", x, what, stall_measured[x], stalls));
+    if (stall_worst_all[x] > worst_all) worst_all = stall_worst_all[x];
+    if (stall_worst_high[x] > worst_high) worst_high = stall_worst_high[x];
+  end
+  $display("BKD_STALL %0d bytes format %0d %s: worst %0d lclk, %0d with rdi_pl_trdy high",
+           RDI_BYTES, g_link[0].u_channel.format == FMT_68B ? 2 : expect_format, what, worst_all,
+           worst_high);
+endtask
+
+task automatic test_repair_stall_measure();
+  int stalls;
+  int trdy_low;
+  int trdy_high;
+  stalls    = 40;
+  trdy_low  = 30;
+  trdy_high = 60;
+  void'($value$plusargs("STALLS=%d", stalls));
+  void'($value$plusargs("TRDY_LOW=%d", trdy_low));
+  void'($value$plusargs("TRDY_HIGH=%d", trdy_high));
+  void'($value$plusargs("STALL_LIMIT=%d", stall_limit));
+  stall_start($test$plusargs("F2"), 1'b1);
+  start_sources(3, 1 << 20, 100);
+  wait_until_sent(0, 0, 40, 50000, "traffic");
+
+  stall_phase(stalls, 100, 100, "rdi_pl_trdy held at 1");
+  stall_phase(stalls, trdy_low, trdy_high, $sformatf("rdi_pl_trdy %0d to %0d%%", trdy_low, trdy_high
+              ));
+
+  g_link[0].u_channel.trdy_percent = 100;
+  g_link[1].u_channel.trdy_percent = 100;
+  repair_stop_sources();
+  wait_drain(200000);
+  for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+endtask
+
 task automatic run_tests_repair_f2(input string name, output bit found);
   found = 1'b1;
   case (name)
     "repair_f2_zero_header": test_repair_f2_zero_header();
+    "repair_stall_measure":  test_repair_stall_measure();
     default:                 found = 1'b0;
   endcase
 endtask
