@@ -52,6 +52,8 @@ module bkd_txpack (
   localparam integer GRANT_MAX = DEPTH - S * (FLIT_BEATS + TXP_CREDIT_LAG);
   localparam integer FILL_AHEAD = (WIDE != 0) ? TXP_FILL_AHEAD_BEATS * S : TXP_FILL_AHEAD;
   localparam integer FILL_FROM = TXP_WINDOW_QUANTUM - FILL_AHEAD;
+  localparam integer HOLD_AHEAD = (WIDE != 0) ? DEPTH + 3 * S : FILL_AHEAD;
+  localparam integer HOLD_FROM = TXP_WINDOW_QUANTUM - HOLD_AHEAD;
 
   localparam [PTR_W:0] DEPTH_SIZED = DEPTH[PTR_W:0];
   localparam [PTR_W-1:0] S_SIZED = S[PTR_W-1:0];
@@ -59,6 +61,7 @@ module bkd_txpack (
   localparam [PTR_W-1:0] GRANT_SIZED = GRANT_MAX[PTR_W-1:0];
   localparam [PTR_W-1:0] FLIT_SIZED = BKD_FLIT_BLOCKS[PTR_W-1:0];
   localparam [TXP_DCOUNT_W-1:0] FILL_SIZED = FILL_FROM[TXP_DCOUNT_W-1:0];
+  localparam [TXP_DCOUNT_W-1:0] HOLD_SIZED = HOLD_FROM[TXP_DCOUNT_W-1:0];
 
   input wire lclk;
   input wire rst_n;
@@ -493,8 +496,13 @@ module bkd_txpack (
       {{(TXP_DCOUNT_W - PTR_W + 1) {1'b0}}, txp_taken};
   wire [TXP_DCOUNT_W-1:0] txp_dcount_next = txp_dcount_sum[TXP_DCOUNT_W-1:0];
   wire txp_wrapped_next = txp_wrapped_q || txp_dcount_sum[TXP_DCOUNT_W];
-  wire txp_near_parity = (txp_dcount_next >= FILL_SIZED) ||
-      ((txp_dcount_next == {TXP_DCOUNT_W{1'b0}}) && txp_wrapped_next);
+  wire txp_window_end = (txp_dcount_next == {TXP_DCOUNT_W{1'b0}}) && txp_wrapped_next;
+  wire txp_near_parity = (txp_dcount_next >= FILL_SIZED) || txp_window_end;
+
+  // A stall hold still sends the residue and the credit on its way, which at
+  // 512 bytes can reach past a parity slot. The slot would move the grid
+  // under a held stream, so the hold is refused that far ahead of one.
+  wire txp_near_hold = (txp_dcount_next >= HOLD_SIZED) || txp_window_end;
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -517,6 +525,7 @@ module bkd_txpack (
   // ==========================================================================
   wire txp_valid_next = txp_load_now || (txp_valid_p1 && !txp_out_free);
   wire txp_parity_ahead = txp_framed && par_tx_shift && txp_near_parity;
+  wire txp_hold_ahead = txp_framed && par_tx_shift && txp_near_hold;
 
   // At 512 bytes the residue holds the beat written in this cycle as well,
   // so the stream may pause behind any whole number of beats in it, and the
@@ -524,7 +533,7 @@ module bkd_txpack (
   wire txp_on_grid_next = (txp_count_next & LANE_MASK) == {PTR_W{1'b0}};
   wire txp_empty_next = txp_count_next == {PTR_W{1'b0}};
   wire txp_safe_next = ((WIDE != 0) ? txp_on_grid_next : txp_empty_next) && !txp_mid_next &&
-      !txp_parity_ahead;
+      !txp_hold_ahead;
   wire [PTR_W-1:0] txp_behind_next = (WIDE == 0) ? txp_count_next :
       (txp_count_next > S_SIZED) ? txp_count_next - S_SIZED : {PTR_W{1'b0}};
   reg [PTR_W-1:0] txp_behind_q;
