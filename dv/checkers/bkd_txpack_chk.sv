@@ -146,6 +146,13 @@ module bkd_txpack_chk #(
 
   // Without parity that moves the grid the residue is always whole beats, so
   // an idle link never asks for fill. At 512 bytes a lone flit asks as well.
+  // At 512 bytes a parity slot can leave the residue off the flit grid, and
+  // the output must then keep sending until the grid is back
+  a_wide_no_idle_in_flit :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      WIDE && txp_run && txp_framed && txp_out_free && !txp_load_now |->
+          txp_avail % BKD_FLIT_BLOCKS == 0);
+
   a_fill_needs_shift :
   assert property (@(posedge lclk) disable iff (!rst_n) txp_need_fill |-> $past(
       par_tx_shift
