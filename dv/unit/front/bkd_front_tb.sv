@@ -36,6 +36,11 @@ module bkd_front_tb #(
   int    format = 2;
   int    sparse = 0;
   int    want_split = 0;
+  int    packer = 0;
+  int    parity_n = 0;
+  int    burst = 0;
+  int    trdy_percent = 100;
+  int    stall_rate = 0;
 
   initial begin
     if (!$value$plusargs("NAME=%s", test_name)) test_name = "front";
@@ -51,8 +56,14 @@ module bkd_front_tb #(
     void'($value$plusargs("FORMAT=%d", format));
     void'($value$plusargs("SPARSE=%d", sparse));
     void'($value$plusargs("WANT_SPLIT=%d", want_split));
+    void'($value$plusargs("PACKER=%d", packer));
+    void'($value$plusargs("PARITY_N=%d", parity_n));
+    void'($value$plusargs("BURST=%d", burst));
+    void'($value$plusargs("TRDY_PCT=%d", trdy_percent));
+    void'($value$plusargs("STALL_RATE=%d", stall_rate));
     if (format != 2 && (format != 6 || S < 4))
       $fatal(1, "FORMAT=6 runs at RDI_BYTES=256 and 512 only");
+    if (parity_n != 0 && packer == 0) $fatal(1, "PARITY_N needs PACKER=1");
   end
 
   // ==========================================================================
@@ -162,6 +173,29 @@ module bkd_front_tb #(
   wire                         txf_pds_f1;
   wire  [                15:0] txf_pds_hdr_f1;
 
+  // Packer and its parity windows, with +PACKER=1
+  wire  [        CREDIT_W-1:0] pack_credit;
+  wire                         pack_need_fill;
+  wire                         pack_paused;
+  wire                         pack_pause_req;
+  wire  [         LEVEL_W-1:0] pack_level;
+  wire                         pack_load;
+  wire  [       BEAT_BITS-1:0] pack_next_data;
+  wire                         rdi_lp_valid;
+  wire  [               W-1:0] rdi_lp_data;
+  wire  [               S-1:0] pack_hs;
+  wire                         rdi_lp_stallack;
+  logic [               S-1:0] par_mask;
+  logic [               S-1:0] par_step;
+  logic                        par_shift;
+  logic                        rdi_pl_trdy;
+  logic                        rdi_pl_stallreq;
+
+  wire  [        CREDIT_W-1:0] arb_credit = (packer != 0) ? pack_credit : txp_credit;
+  wire                         arb_need_fill = (packer != 0) && pack_need_fill;
+  wire                         arb_pause_req = (packer != 0) ? pack_pause_req : txp_pause_req;
+  wire  [         LEVEL_W-1:0] arb_level = (packer != 0) ? pack_level : txp_level;
+
   // ==========================================================================
   // Units under test
   // ==========================================================================
@@ -240,10 +274,10 @@ module bkd_front_tb #(
       .rtx_rp_first   (rtx_rp_first),
       .arb_rp_take    (arb_rp_take),
       .rxs_ack_pend   (rxs_ack_pend),
-      .txp_credit     (txp_credit),
-      .txp_need_fill  (1'b0),
-      .txp_pause_req  (txp_pause_req),
-      .txp_level      (txp_level),
+      .txp_credit     (arb_credit),
+      .txp_need_fill  (arb_need_fill),
+      .txp_pause_req  (arb_pause_req),
+      .txp_level      (arb_level),
       .arb_valid_a1   (arb_valid_a1),
       .arb_lanes_a1   (arb_lanes_a1),
       .arb_data_a1    (arb_data_a1),
@@ -299,6 +333,43 @@ module bkd_front_tb #(
       .txf_pds_hdr_f1  (txf_pds_hdr_f1)
   );
 
+  bkd_txpack #(
+      .RDI_BYTES(RDI_BYTES)
+  ) u_txpack (
+      .lclk            (lclk),
+      .rst_n           (rst_n),
+      .cfg_fmt         (cfg_fmt),
+      .cfg_run         (dp_run && packer != 0),
+      .dp_start        (dp_start),
+      .txf_valid_f1    (txf_valid_f1),
+      .txf_lanes_f1    (txf_lanes_f1),
+      .txf_data_f1     (txf_data_f1),
+      .txf_sof_f1      (txf_sof_f1),
+      .txf_eof_f1      (txf_eof_f1),
+      .txf_restart_f1  (txf_restart_f1),
+      .txf_pds_f1      (txf_pds_f1),
+      .txf_pds_hdr_f1  (txf_pds_hdr_f1),
+      .txf_hs_f1       ('0),
+      .txp_credit      (pack_credit),
+      .txp_need_fill   (pack_need_fill),
+      .txp_paused      (pack_paused),
+      .txp_pause_req   (pack_pause_req),
+      .txp_level       (pack_level),
+      .par_tx_mask     (par_mask),
+      .par_tx_mask_step(par_step),
+      .par_tx_mask_hold(par_mask),
+      .par_tx_shift    (par_shift),
+      .txp_load        (pack_load),
+      .txp_next_data   (pack_next_data),
+      .par_tx_data     ('0),
+      .rdi_lp_valid    (rdi_lp_valid),
+      .rdi_lp_data     (rdi_lp_data),
+      .txp_hs_p1       (pack_hs),
+      .rdi_pl_trdy     (rdi_pl_trdy),
+      .rdi_pl_stallreq (rdi_pl_stallreq),
+      .rdi_lp_stallack (rdi_lp_stallack)
+  );
+
   // ==========================================================================
   // FDI sources
   // ==========================================================================
@@ -348,14 +419,15 @@ module bkd_front_tb #(
             end
           end
         end
-        fdi_lp_valid[stack] <= source_on[stack] && ($urandom_range(
+        fdi_lp_valid[stack] <= source_on[stack] && (burst != 0 || $urandom_range(
             0, 3
         ) != 0) && (sparse == 0 || stack == 0 || $urandom_range(
             0, sparse
         ) == 0);
         begin
           int count;
-          count = $urandom_range(1, S);
+          // Bursts are saturated
+          count = (burst != 0) ? S : $urandom_range(1, S);
           // Format 6 at 512 bytes sends slot 0 alone or both slots
           if (format == 6 && S == 8) count = (count > 4) ? 8 : 4;
           for (int lane = 0; lane < S; lane++) begin
@@ -577,6 +649,7 @@ module bkd_front_tb #(
       rxs_nak_sched <= 1'b0;
       rxs_good_seq  <= 8'd0;
       rtx_room      <= 1'b0;
+      rdi_pl_trdy   <= 1'b1;
     end else begin
       txp_credit <= credit_full ? CREDIT_W'(S) :
           (format == 6 && S == 8) ? CREDIT_W'(4 * $urandom_range(
@@ -588,7 +661,8 @@ module bkd_front_tb #(
       ));
       if (pause_rate != 0 && format == 2 && $urandom_range(0, pause_rate) == 0)
         txp_pause_req <= ~txp_pause_req;
-      rtx_room <= ($urandom_range(0, 9) != 0);
+      rtx_room    <= ($urandom_range(0, 9) != 0);
+      rdi_pl_trdy <= credit_full || ($urandom_range(0, 99) < trdy_percent);
       if ($urandom_range(0, 3) == 0) rxs_ack_pend <= $urandom_range(0, 1);
       if ($urandom_range(0, 63) == 0) rxs_nak_sched <= ~rxs_nak_sched;
       if ($urandom_range(0, 7) == 0) rxs_good_seq <= 8'($urandom_range(1, 255));
@@ -782,6 +856,110 @@ module bkd_front_tb #(
   end
 
   // ==========================================================================
+  // Packer output
+  // ==========================================================================
+  // Slot j of the stream is parity when j mod 1025N is at least 1024N
+  longint beats_loaded;
+  longint blocks_loaded;
+  logic   pack_started;
+  int     pack_pauses;
+  int     parity_beats;
+
+  function automatic logic [S-1:0] parity_lanes(longint beat);
+    logic [S-1:0] mask = '0;
+    if (parity_n != 0) begin
+      for (int lane = 0; lane < S; lane++) begin
+        mask[lane] = ((beat * S + lane) % (1025 * parity_n)) >= (1024 * parity_n);
+      end
+    end
+    return mask;
+  endfunction
+
+  always_comb begin
+    par_mask  = parity_lanes(beats_loaded);
+    par_step  = parity_lanes(beats_loaded + 1);
+    par_shift = dp_run && parity_n != 0 && parity_n < S;
+  end
+
+  // Output idle in a running stream only where a flit boundary meets a beat
+  // boundary, which for whole 256-byte flits is a multiple of four data blocks
+  always @(posedge lclk) begin
+    if (!rst_n || !dp_run || packer == 0) begin
+      beats_loaded  <= 0;
+      blocks_loaded <= 0;
+      pack_started  <= 1'b0;
+    end else begin
+      if (format == 6 && pack_started && !rdi_lp_valid) begin
+        pack_pauses++;
+        expect_true(blocks_loaded % 4 == 0, $sformatf(
+                    "output idle after %0d data blocks, inside a flit", blocks_loaded));
+      end
+      if (pack_load) begin
+        beats_loaded  <= beats_loaded + 1;
+        blocks_loaded <= blocks_loaded + S - $countones(par_mask);
+        pack_started  <= 1'b1;
+        if (par_mask != '0) parity_beats++;
+      end
+    end
+  end
+
+  // Bursts: the sources stop for a while, so the arbiter has only Ack NOPs or
+  // nothing. With parity the stop point walks across the last beats of the
+  // window, so the queue runs dry with the parity slot at each lane.
+  int bursts;
+
+  initial begin
+    @(posedge source_on[0]);
+    while (burst != 0) begin
+      if (parity_n != 0) begin
+        longint window;
+        longint lead;
+        window = 1024 * parity_n;
+        lead   = 4 * (bursts % 24);
+        while (burst != 0 && ((blocks_loaded + lead) % window) >= 32) @(posedge lclk);
+        while (burst != 0 && ((blocks_loaded + lead) % window) < 32) @(posedge lclk);
+      end else begin
+        repeat ($urandom_range(burst / 2, burst)) @(posedge lclk);
+      end
+      if (burst == 0) break;
+      source_on <= '0;
+      repeat ($urandom_range(2, 48)) @(posedge lclk);
+      if (burst == 0) break;
+      source_on <= '1;
+      bursts++;
+    end
+  end
+
+  // Stall requests held to their acknowledge, or dropped after a few lclk
+  int stalls;
+  int stall_acks;
+
+  initial begin
+    rdi_pl_stallreq = 1'b0;
+    @(posedge source_on[0]);
+    while (stall_rate != 0) begin
+      int hold;
+      repeat ($urandom_range(stall_rate / 2, stall_rate)) @(posedge lclk);
+      if (stall_rate == 0) break;
+      hold = ($urandom_range(0, 3) == 0) ? $urandom_range(1, 12) : 200;
+      rdi_pl_stallreq <= 1'b1;
+      stalls++;
+      repeat (hold) begin
+        @(posedge lclk);
+        if (rdi_lp_stallack) break;
+      end
+      if (rdi_lp_stallack) begin
+        stall_acks++;
+        expect_true(blocks_loaded % 4 == 0, $sformatf(
+                    "stall acknowledged after %0d data blocks, inside a flit", blocks_loaded));
+        repeat ($urandom_range(1, 6)) @(posedge lclk);
+      end
+      rdi_pl_stallreq <= 1'b0;
+      @(posedge lclk);
+    end
+  end
+
+  // ==========================================================================
   // Sequence
   // ==========================================================================
   initial begin
@@ -811,6 +989,8 @@ module bkd_front_tb #(
 
     // Drain with full credit and no replay
     source_on <= '0;
+    burst       = 0;
+    stall_rate  = 0;
     credit_full = 1;
     replay_rate = 0;
     handshake   = 0;
@@ -835,9 +1015,16 @@ module bkd_front_tb #(
     if (format == 6 && SLOTS == 2) begin
       $display("  beats with two flits %0d, replayed pairs split by a NOP %0d", slot_pairs,
                slot_splits);
-      expect_true(slot_pairs > 0, "no beat with two flits");
+      // A lone throttled stack never fills both slots of a beat
+      if (STACKS == 2 || throttle == 0) expect_true(slot_pairs > 0, "no beat with two flits");
     end
     if (want_split != 0) expect_true(slot_splits > 0, "no replayed pair split by a NOP");
+    if (packer != 0) begin
+      $display("  packer beats %0d, data blocks %0d, parity beats %0d, idle lclk %0d, bursts %0d",
+               beats_loaded, blocks_loaded, parity_beats, pack_pauses, bursts);
+      $display("  stall requests %0d, acknowledged %0d", stalls, stall_acks);
+      expect_true(parity_n == 0 || parity_beats > 0, "no parity slot in the run");
+    end
     if (errors == 0) begin
       $display("BKD_TEST PASS %s", test_name);
     end else begin
