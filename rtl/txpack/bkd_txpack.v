@@ -52,7 +52,8 @@ module bkd_txpack (
   localparam integer GRANT_MAX = DEPTH - S * (FLIT_BEATS + TXP_CREDIT_LAG);
   localparam integer FILL_AHEAD = (WIDE != 0) ? TXP_FILL_AHEAD_BEATS * S : TXP_FILL_AHEAD;
   localparam integer FILL_FROM = TXP_WINDOW_QUANTUM - FILL_AHEAD;
-  localparam integer HOLD_FROM = TXP_WINDOW_QUANTUM - DEPTH;
+  localparam integer HOLD_AHEAD = (WIDE != 0) ? DEPTH + 3 * S : DEPTH;
+  localparam integer HOLD_FROM = TXP_WINDOW_QUANTUM - HOLD_AHEAD;
 
   localparam [PTR_W:0] DEPTH_SIZED = DEPTH[PTR_W:0];
   localparam [PTR_W-1:0] S_SIZED = S[PTR_W-1:0];
@@ -497,6 +498,11 @@ module bkd_txpack (
   wire txp_wrapped_next = txp_wrapped_q || txp_dcount_sum[TXP_DCOUNT_W];
   wire txp_window_end = (txp_dcount_next == {TXP_DCOUNT_W{1'b0}}) && txp_wrapped_next;
   wire txp_near_parity = (txp_dcount_next >= FILL_SIZED) || txp_window_end;
+
+  // A held stream still loads its residue and the credit on its way, up to
+  // DEPTH blocks and at 512 bytes three beats more. A parity slot in that
+  // drain would move the grid under the held stream and leave a part beat,
+  // so the hold is not taken that many data blocks ahead of a window end.
   wire txp_near_hold = (txp_dcount_next >= HOLD_SIZED) || txp_window_end;
 
   always @(posedge lclk or negedge rst_n) begin
@@ -520,19 +526,13 @@ module bkd_txpack (
   // ==========================================================================
   wire txp_valid_next = txp_load_now || (txp_valid_p1 && !txp_out_free);
   wire txp_parity_ahead = txp_framed && par_tx_shift && txp_near_parity;
+  wire txp_hold_ahead = txp_framed && par_tx_shift && txp_near_hold;
 
   // The stream may pause behind any whole number of beats in the residue.
   // At 512 bytes the drain counts only the blocks left after the next beat
   // loads.
   wire txp_on_grid_next = (txp_count_next & LANE_MASK) == {PTR_W{1'b0}};
-
-  // Below 512 bytes a held stream still loads its residue and the credit on
-  // its way, up to DEPTH blocks. The hold is not taken within that many data
-  // blocks of a possible window end, because a parity slot in the drain would
-  // leave a part beat that cannot leave without more flits.
-  wire txp_parity_hold = (WIDE != 0) ? txp_parity_ahead :
-      txp_framed && par_tx_shift && txp_near_hold;
-  wire txp_safe_next = txp_on_grid_next && !txp_mid_next && !txp_parity_hold;
+  wire txp_safe_next = txp_on_grid_next && !txp_mid_next && !txp_hold_ahead;
   wire [PTR_W-1:0] txp_behind_next = (WIDE == 0) ? txp_count_next :
       (txp_count_next > S_SIZED) ? txp_count_next - S_SIZED : {PTR_W{1'b0}};
   reg [PTR_W-1:0] txp_behind_q;
