@@ -425,6 +425,19 @@ module bkd_lsm (
   reg  [3:0] rdi_req_q;
   reg        linkerror_q;
   wire       ue_link;
+  reg        pl_retrain;
+
+  // A protocol layer's Retrain counts only while its LSM is Active, so a
+  // request still held after the Retrain does not start another one.
+  always @(*) begin
+    pl_retrain = 1'b0;
+    for (index = 0; index < STACKS; index = index + 1) begin
+      if (stack_en[index] && (fdi_state_req[index*4+:4] == BKD_REQ_RETRAIN) &&
+          ((lsm_state[index*4+:4] == BKD_ST_ACTIVE) || (lsm_state[index*4+:4] == BKD_ST_PMNAK))) begin
+        pl_retrain = 1'b1;
+      end
+    end
+  end
 
   // Retrain is asked for only from Active and forgotten once the RDI leaves it
   always @(posedge lclk or negedge rst_n) begin
@@ -432,7 +445,7 @@ module bkd_lsm (
       retrain_pend_q <= 1'b0;
     end else if (!lsm_rdi_active_q) begin
       retrain_pend_q <= 1'b0;
-    end else if (rtx_retrain_req || csr_sw_retrain || pex_par_first) begin
+    end else if (rtx_retrain_req || csr_sw_retrain || pex_par_first || pl_retrain) begin
       retrain_pend_q <= 1'b1;
     end
   end
