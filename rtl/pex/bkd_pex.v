@@ -338,11 +338,16 @@ module bkd_pex (
 
   assign resolve = cap_sent_q && cap_rx_valid_q && !pex_done_q && !pex_fail_q && !lsm_clear;
 
-  reg [2:0] cfg_fmt_q;
-  reg       cfg_retry_q;
-  reg [1:0] cfg_stack_en_q;
-  reg [1:0] cfg_throttle_q;
-  reg       ue_no_format_q;
+  reg  [2:0] cfg_fmt_q;
+  reg        cfg_retry_q;
+  reg  [1:0] cfg_stack_en_q;
+  reg  [1:0] cfg_throttle_q;
+  reg        ue_no_format_q;
+  wire [1:0] throttle_pick;
+
+  // Format 1 has neither flit slots nor NOPs, so it is never throttled
+  assign throttle_pick = {enh_common && cap_rx_q[BKD_CAP_S1_HALF], cap_rx_q[BKD_CAP_S0_HALF]} &
+                         {2{fmt_pick != BKD_FMT_RAW}};
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -368,7 +373,7 @@ module bkd_pex (
           cfg_fmt_q      <= fmt_pick;
           cfg_retry_q    <= cap_common[BKD_CAP_RETRY] && (fmt_pick != BKD_FMT_RAW);
           cfg_stack_en_q <= {enh_common, 1'b1};
-          cfg_throttle_q <= {enh_common && cap_rx_q[BKD_CAP_S1_HALF], cap_rx_q[BKD_CAP_S0_HALF]};
+          cfg_throttle_q <= throttle_pick;
         end
       end
     end
