@@ -192,9 +192,22 @@ module bkd_lsm_chk #(
     end
   end
 
+  // A message that is not a PMNAK is offered only while the registered RDI
+  // status is Active, and one still waiting when it leaves is withdrawn
+  logic sb_pmnak;
+  logic sb_pmnak_d;
+
+  assign sb_pmnak   = lsm_sb_msg[25] && lsm_sb_msg[23:16] == 8'(BKD_ST_PMNAK);
+  assign sb_pmnak_d = sb_msg_d[25] && sb_msg_d[23:16] == 8'(BKD_ST_PMNAK);
+
   a_sb_hold :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      sb_wait_d |-> lsm_sb_valid && lsm_sb_msg == sb_msg_d);
+      sb_wait_d |-> lsm_sb_valid && lsm_sb_msg == sb_msg_d ||
+                    !lsm_sb_valid && !lsm_rdi_active && !sb_pmnak_d);
+
+  a_sb_active :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      lsm_sb_valid && !sb_pmnak |-> lsm_rdi_active);
 
   a_sb_taken_valid :
   assert property (@(posedge lclk) disable iff (!rst_n) pex_sb_taken |-> lsm_sb_valid);
@@ -290,6 +303,7 @@ module bkd_lsm_chk #(
     logic [3:0] state;
     logic [3:0] state_d;
     logic       dropped;
+    logic       rdi_active_d;
     int         waited;
 
     assign req_code = s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1;
@@ -302,23 +316,26 @@ module bkd_lsm_chk #(
     assign load_stall = lsm_sb_valid && !sb_valid_d && lsm_sb_msg[31:24] == rsp_code &&
         lsm_sb_msg[23:16] == BKD_SB_SUB_LM_STALL;
 
-    // The request is dropped on RDI Reset, on a disabled stack, and on any
-    // state change but the restart from LinkReset or Disabled into Reset. A
-    // state change shows here a cycle late, and the LSM keeps a request that
-    // arrived in the cycle of the change.
+    // The request is dropped on RDI Reset, on a disabled stack, on any state
+    // change but the restart from LinkReset or Disabled into Reset, and when
+    // the RDI leaves Active. A state change or an exit shows here a cycle
+    // late, and the LSM keeps a request that arrived in that cycle.
     assign dropped = lsm_rdi_sts == BKD_ST_RESET || (pex_done && !cfg_stack_en[s]) ||
         state inside {BKD_ST_ACTIVE, BKD_ST_PMNAK, BKD_ST_LINKERROR} ||
-        (state != state_d && state != BKD_ST_RESET && !rx_req_active_d);
+        (state != state_d && state != BKD_ST_RESET && !rx_req_active_d) ||
+        (rdi_active_d && lsm_rdi_sts != BKD_ST_ACTIVE && !rx_req_active_d);
 
     always_ff @(posedge lclk or negedge rst_n) begin
       if (!rst_n) begin
         state_d         <= BKD_ST_RESET;
         rx_req_active_d <= 1'b0;
+        rdi_active_d    <= 1'b0;
         held            <= 1'b0;
         waited          <= 0;
       end else begin
         state_d         <= state;
         rx_req_active_d <= rx_req_active;
+        rdi_active_d    <= lsm_rdi_sts == BKD_ST_ACTIVE;
         if (rx_req_active && !held) begin
           held   <= 1'b1;
           waited <= 0;

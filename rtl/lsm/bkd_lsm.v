@@ -197,6 +197,8 @@ module bkd_lsm (
   wire [  STACKS-1:0] sb_load_rsp;
   wire [  STACKS-1:0] sb_take_req;
   wire [  STACKS-1:0] sb_take_rsp;
+  wire [  STACKS-1:0] sb_drop_req;
+  wire [  STACKS-1:0] sb_drop_rsp;
   wire [  STACKS-1:0] stack_en;
   wire [  STACKS-1:0] rx_open;
   wire [  STACKS-1:0] stack_unexp;
@@ -207,6 +209,7 @@ module bkd_lsm (
   reg                 sb_stack_q;
   reg                 sb_rsp_q;
   reg                 sb_stall_q;
+  wire                sb_drop;
 
   genvar stack;
   generate
@@ -219,6 +222,8 @@ module bkd_lsm (
                                   (sb_stack_q == STACK_BIT);
       assign sb_take_rsp[stack] = pex_sb_taken && sb_valid_q && sb_rsp_q && !sb_stall_q &&
                                   (sb_stack_q == STACK_BIT);
+      assign sb_drop_req[stack] = sb_drop && !sb_rsp_q && (sb_stack_q == STACK_BIT);
+      assign sb_drop_rsp[stack] = sb_drop && sb_rsp_q && !sb_stall_q && (sb_stack_q == STACK_BIT);
 
       bkd_lsm_stack #(
           .LCLK_KHZ(LCLK_KHZ)
@@ -238,6 +243,8 @@ module bkd_lsm (
           .sb_load_rsp  (sb_load_rsp[stack]),
           .sb_take_req  (sb_take_req[stack]),
           .sb_take_rsp  (sb_take_rsp[stack]),
+          .sb_drop_req  (sb_drop_req[stack]),
+          .sb_drop_rsp  (sb_drop_rsp[stack]),
           .sb_sent      (pex_sb_sent),
           .want_req     (want_req[stack]),
           .req_state    (req_state[stack*4+:4]),
@@ -262,6 +269,8 @@ module bkd_lsm (
   // Responses go ahead of stall responses and stall responses ahead of
   // requests, stack 0 ahead of stack 1 within each. The register is loaded
   // only when empty, so a message is never replaced before pex takes it.
+  // A message still here when the RDI leaves Active belongs to an abandoned
+  // handshake and is dropped, except a PMNAK, which goes out in any state.
   reg           sel_valid;
   reg           sel_stack;
   reg           sel_rsp;
@@ -305,8 +314,11 @@ module bkd_lsm (
   end
 
   wire sb_load;
+  wire sb_keep;
 
   assign sb_load = !sb_valid_q && sel_valid;
+  assign sb_keep = lsm_rdi_active_q || (sb_rsp_q && (sb_sub_q == {4'h0, BKD_ST_PMNAK}));
+  assign sb_drop = sb_valid_q && !sb_keep;
 
   generate
     for (stack = 0; stack < STACKS; stack = stack + 1) begin : g_load
@@ -338,13 +350,13 @@ module bkd_lsm (
         end else begin
           sb_code_q <= sel_stack ? BKD_SB_LM_REQ_S1 : BKD_SB_LM_REQ_S0;
         end
-      end else if (pex_sb_taken) begin
+      end else if (pex_sb_taken || sb_drop) begin
         sb_valid_q <= 1'b0;
       end
     end
   end
 
-  assign lsm_sb_valid = sb_valid_q;
+  assign lsm_sb_valid = sb_valid_q && sb_keep;
   assign lsm_sb_msg   = {sb_code_q, sb_sub_q, 16'h0000};
 
   // ==========================================================================

@@ -18,6 +18,8 @@ module bkd_lsm_stack (
     sb_load_rsp,
     sb_take_req,
     sb_take_rsp,
+    sb_drop_req,
+    sb_drop_rsp,
     sb_sent,
     want_req,
     req_state,
@@ -69,6 +71,8 @@ module bkd_lsm_stack (
   input wire sb_load_rsp;
   input wire sb_take_req;
   input wire sb_take_rsp;
+  input wire sb_drop_req;
+  input wire sb_drop_rsp;
   input wire sb_sent;
   output reg want_req;
   output reg [3:0] req_state;
@@ -144,10 +148,21 @@ module bkd_lsm_stack (
   wire               rx_sub_state;
   wire               en_ok;
   wire               rx_rsp_now;
+  wire               rdi_leave;
+  wire               req_on_pins;
+  wire               rx_rsp_use;
+  wire               rsp_reopen;
 
   assign rdi_now_active = (rdi_sample == BKD_ST_ACTIVE);
   assign rdi_was_active = (rdi_sts == BKD_ST_ACTIVE);
   assign rdi_moved = (rdi_sample != rdi_sts);
+
+  // The RDI leaving Active abandons the handshake on both sides. The sent
+  // flags and the partner's Rsp are cleared while the RDI is out of Active,
+  // and a partner Req held at the exit is dropped because the partner sends
+  // it again. A Req that arrives later is kept, since the partner's RDI can
+  // return to Active first.
+  assign rdi_leave = rdi_was_active && !rdi_now_active;
   assign hold_state = (lsm_state_q == BKD_ST_LINKRESET) || (lsm_state_q == BKD_ST_DISABLED);
 
   // A NOP request counts as Active where the LSM did not choose its state.
@@ -203,6 +218,14 @@ module bkd_lsm_stack (
   assign rx_rsp_now = rx_valid && rx_rsp && rx_rsp_match && (rx_sub != BKD_SB_SUB_LM_STALL);
   assign rx_expected = rx_rsp ? rx_rsp_exp : rx_req_exp;
   assign rx_take = rx_valid && rx_expected && (rdi_sts != BKD_ST_RESET);
+
+  // A Rsp counts only with the RDI Active and the own Req of this Active
+  // period out on the sideband pins. A Rsp that the partner sent before a
+  // Retrain can arrive after the RDI is back, and must not complete the new
+  // handshake.
+  assign req_on_pins = lsm_req_sent_q && !lsm_req_pex_q;
+  assign rx_rsp_use = rx_take && rx_rsp && (rx_sub != BKD_SB_SUB_LM_STALL) && rdi_was_active &&
+                      req_on_pins;
   assign unexp = rx_valid && !rx_expected && (rdi_sts != BKD_ST_RESET);
 
   // ==========================================================================
@@ -312,7 +335,8 @@ module bkd_lsm_stack (
       if (lsm_rx_req_st_q == BKD_ST_ACTIVE) begin
         want_rsp = rdi_was_active && trig_active &&
                    ((lsm_state_q == BKD_ST_RESET) || (lsm_state_q == BKD_ST_RETRAIN) ||
-                    (lsm_state_q == BKD_ST_L1) || (lsm_state_q == BKD_ST_L2));
+                    (lsm_state_q == BKD_ST_L1) || (lsm_state_q == BKD_ST_L2) ||
+                    (lsm_state_q == BKD_ST_ACTIVE));
       end else if (rx_req_pm) begin
         if (rdi_was_active && (lsm_state_q == BKD_ST_ACTIVE)) begin
           want_rsp = 1'b1;
@@ -336,6 +360,11 @@ module bkd_lsm_stack (
       end
     end
   end
+
+  // A PMNAK, and an Active Rsp sent by an Active LSM, leave the handshake
+  // where it was, so the slot opens again for the partner's next Req.
+  assign rsp_reopen = (lsm_rsp_st_q == BKD_ST_PMNAK) ||
+                      ((lsm_rsp_st_q == BKD_ST_ACTIVE) && (lsm_state_q == BKD_ST_ACTIVE));
 
   // ==========================================================================
   // Registers
@@ -376,15 +405,22 @@ module bkd_lsm_stack (
       if (sb_load_req) begin
         lsm_req_busy_q <= 1'b1;
         lsm_req_tgt_q  <= req_state;
-      end else if (sb_take_req) begin
+      end else if (sb_take_req || sb_drop_req) begin
         lsm_req_busy_q <= 1'b0;
       end
       if (hs_clear) begin
         lsm_req_sent_q  <= 1'b0;
-        lsm_req_stale_q <= (lsm_req_busy_q || sb_load_req) && !sb_take_req;
+        lsm_req_stale_q <= (lsm_req_busy_q || sb_load_req) && !sb_take_req && !sb_drop_req;
       end else if (sb_take_req) begin
         lsm_req_sent_q  <= !lsm_req_stale_q;
         lsm_req_stale_q <= 1'b0;
+      end else begin
+        if (!rdi_was_active) begin
+          lsm_req_sent_q <= 1'b0;
+        end
+        if (sb_drop_req) begin
+          lsm_req_stale_q <= 1'b0;
+        end
       end
 
       // Own request taken by the exchange and not yet on the sideband pins
@@ -396,37 +432,45 @@ module bkd_lsm_stack (
 
       if (sb_load_req) begin
         lsm_req_open_q <= 1'b1;
-      end else if ((rdi_sts == BKD_ST_RESET) || (rx_take && rx_rsp && rx_rsp_match)) begin
+      end else if ((rdi_sts == BKD_ST_RESET) ||
+                   (rx_take && rx_rsp && rx_rsp_match && !lsm_req_busy_q && !lsm_req_pex_q)) begin
         lsm_req_open_q <= 1'b0;
       end
 
-      // Own response; a PMNAK sent re-opens the request slot
+      // Own response
       if (sb_load_rsp) begin
         lsm_rsp_busy_q <= 1'b1;
         lsm_rsp_st_q   <= rsp_state;
-      end else if (sb_take_rsp) begin
+      end else if (sb_take_rsp || sb_drop_rsp) begin
         lsm_rsp_busy_q <= 1'b0;
       end
       if (hs_clear) begin
         lsm_rsp_sent_q  <= 1'b0;
-        lsm_rsp_stale_q <= (lsm_rsp_busy_q || sb_load_rsp) && !sb_take_rsp;
+        lsm_rsp_stale_q <= (lsm_rsp_busy_q || sb_load_rsp) && !sb_take_rsp && !sb_drop_rsp;
       end else if (sb_take_rsp) begin
-        lsm_rsp_sent_q  <= !lsm_rsp_stale_q && (lsm_rsp_st_q != BKD_ST_PMNAK);
+        lsm_rsp_sent_q  <= !lsm_rsp_stale_q && !rsp_reopen;
         lsm_rsp_stale_q <= 1'b0;
+      end else begin
+        if (!rdi_was_active) begin
+          lsm_rsp_sent_q <= 1'b0;
+        end
+        if (sb_drop_rsp) begin
+          lsm_rsp_stale_q <= 1'b0;
+        end
       end
 
       // Partner's messages; a message arriving with a state change is kept
       if (rx_take && !rx_rsp) begin
         lsm_rx_req_q    <= 1'b1;
         lsm_rx_req_st_q <= rx_sub[3:0];
-      end else if ((hs_clear && !keep_rx_req) ||
-                   (sb_take_rsp && !lsm_rsp_stale_q && (lsm_rsp_st_q == BKD_ST_PMNAK))) begin
+      end else if ((hs_clear && !keep_rx_req) || rdi_leave ||
+                   (sb_take_rsp && !lsm_rsp_stale_q && rsp_reopen)) begin
         lsm_rx_req_q <= 1'b0;
       end
-      if (rx_take && rx_rsp && (rx_sub != BKD_SB_SUB_LM_STALL)) begin
+      if (rx_rsp_use) begin
         lsm_rx_rsp_q    <= 1'b1;
         lsm_rx_rsp_st_q <= rx_sub[3:0];
-      end else if (hs_clear) begin
+      end else if (hs_clear || !rdi_was_active) begin
         lsm_rx_rsp_q <= 1'b0;
       end
     end
