@@ -35,8 +35,7 @@ module bkd_pex_chk #(
     input logic        pex_ue_no_format,
     input logic        pex_ce_parity_nak,
     input logic        pex_ce_sb_unexp,
-    input logic        cap_sent_q,
-    input logic        cap_rx_valid_q,
+    input logic        pex_fail_q,
     input logic        stall_load,
     input logic        xchg_run
 );
@@ -59,6 +58,7 @@ module bkd_pex_chk #(
   logic [31:0] lsm_msg_d;
   logic        done_d;
   logic        exchanged_d;
+  logic        exchanged;
   logic [ 7:0] cfg_d;
   logic        active_d;
   logic [ 4:0] par_d;
@@ -82,12 +82,42 @@ module bkd_pex_chk #(
       taken_d     <= pex_sb_taken;
       lsm_msg_d   <= lsm_sb_msg;
       done_d      <= pex_done;
-      exchanged_d <= cap_sent_q && cap_rx_valid_q && lsm_rdi_active;
+      exchanged_d <= exchanged && !lsm_clear;
       cfg_d       <= {cfg_fmt, cfg_retry, cfg_stack_en, cfg_throttle};
       active_d    <= lsm_rdi_active;
       par_d       <= {cfg_par_tx, cfg_par_rx, cfg_par_n};
     end
   end
+
+  // ==========================================================================
+  // AdvCap presented and received
+  // ==========================================================================
+  // The own AdvCap counts from the cycle it is on rdi_lp_sb_valid and the
+  // partner's from the cycle after its arrival, in any RDI state. The
+  // partner's is kept through Reset and forgotten on entry to Reset.
+  logic cap_out_now;
+  logic cap_out_seen;
+  logic cap_in_seen;
+  logic clear_d;
+
+  assign cap_out_now = rdi_lp_sb_valid && rdi_lp_sb_data[31:16] == {BKD_SB_ADVCAP, BKD_SB_SUB_CAP};
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_out_seen <= 1'b0;
+      cap_in_seen  <= 1'b0;
+      clear_d      <= 1'b0;
+    end else begin
+      clear_d <= lsm_clear;
+      if (lsm_clear) cap_out_seen <= 1'b0;
+      else if (cap_out_now) cap_out_seen <= 1'b1;
+      if (rdi_pl_sb_valid && rdi_pl_sb_data[31:16] == {BKD_SB_ADVCAP, BKD_SB_SUB_CAP} && !pex_done)
+        cap_in_seen <= 1'b1;
+      else if (lsm_clear && !clear_d) cap_in_seen <= 1'b0;
+    end
+  end
+
+  assign exchanged = (cap_out_now || cap_out_seen) && cap_in_seen;
 
   // ==========================================================================
   // Sideband transmit handshake
@@ -107,9 +137,14 @@ module bkd_pex_chk #(
   // ==========================================================================
   // Resolved configuration
   // ==========================================================================
+  // The configuration resolves in the cycle after both AdvCaps are there
   a_done_needs_exchange :
   assert property (@(posedge lclk) disable iff (!rst_n)
       chk_valid && pex_done && !done_d |-> exchanged_d);
+
+  a_done_on_exchange :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      exchanged && !pex_done && !pex_fail_q && !lsm_clear |=> pex_done || pex_ue_no_format);
 
   a_cfg_stable :
   assert property (@(posedge lclk) disable iff (!rst_n)
