@@ -365,6 +365,7 @@ module bkd_lsm_chk #(
     logic   req_taken;
     logic   req_queued;
     logic   rsp_stall;
+    logic   expiry_due;
     longint count;
 
     assign req_taken = pex_sb_taken && lsm_sb_valid && lsm_sb_msg[31:24] == req_code;
@@ -385,10 +386,15 @@ module bkd_lsm_chk #(
       else if (lsm_rdi_sts == BKD_ST_ACTIVE) count <= count + 1;
     end
 
+    // The previous cycle is kept in a register of this instance. In this
+    // loop $past of Verilator 5 returns the value of g_stall[0].
+    always_ff @(posedge lclk or negedge rst_n) begin
+      if (!rst_n) expiry_due <= 1'b0;
+      else expiry_due <= (count == TIMEOUT_CYCLES) && (lsm_rdi_sts == BKD_ST_ACTIVE);
+    end
+
     a_lsm_expiry_count :
-    assert property (@(posedge lclk) disable iff (!rst_n) stack_timeout[s] |-> $past(
-        (count == TIMEOUT_CYCLES) && (lsm_rdi_sts == BKD_ST_ACTIVE)
-    ));
+    assert property (@(posedge lclk) disable iff (!rst_n) stack_timeout[s] |-> expiry_due);
 
     c_lsm_expiry :
     cover property (@(posedge lclk) disable iff (!rst_n) stack_timeout[s]);
