@@ -133,7 +133,7 @@ bkd_rxseq through the signals listed below. G is the group width in blocks, 4 up
 ===========  ======  ============  ==================================================================
 Signal       Bits    Direction     Meaning
 ===========  ======  ============  ==================================================================
-txq_count    5       fdi to arb    blocks the arbiter may take, 0 to 16. In the 256-byte formats only
+txq_count    5       fdi to arb    blocks the arbiter may take, 0 to 24. In the 256-byte formats only
                                    whole flits that passed the header check count. In Format 2 each
                                    lane counts 1
 txq_data     S*512   fdi to arb    the S oldest visible blocks, lane 0 oldest
@@ -149,7 +149,7 @@ rxq_room     1       fdi to rxseq  room for a group of G blocks beside the write
                                    after registers (room for two groups, or for one with rxq_wr low)
 ===========  ======  ============  ==================================================================
 
-The transmit queue holds 8 blocks, or 16 at 512 bytes, and offers a 256-byte flit only when all
+The transmit queue holds 8 blocks, or 24 at 512 bytes, and offers a 256-byte flit only when all
 four of its blocks are held, so the header check comes before selection and a source stall never
 splits a flit on the link. The queue head is the storage itself, which keeps the queue to one
 stage at every width. In Format 2 the kept lanes of a transfer are written packed from the write
@@ -876,8 +876,9 @@ apart.
   and the byte shifter).
 * Generated from S. Logic that exists only at S = 8 is generated from S inside the existing
   modules, never in a second copy of a module.
-* Stack queues. The transmit queue holds 16 blocks at S = 8, so two flits a clock pass at full
-  rate. txq_count is 5 bits and txq_pop 4 bits at every width, and in the 256-byte formats they
+* Stack queues. The transmit queue holds 24 blocks at S = 8. fdi_pl_ready is registered and
+  asks for a whole beat of room after the pop, and after each parity slot the packer takes seven
+  lanes a beat, so a queue of two beats would refuse every other transfer and run dry. txq_count is 5 bits and txq_pop 4 bits at every width, and in the 256-byte formats they
   count blocks of whole flits as before (0, 4 or 8 per pop at S = 8). Each slot of a transfer is
   checked for header bits [7:6] alone. The receive FIFO holds 64 blocks in eight banks, and a
   group on rxq_* holds up to eight blocks (two 256-byte flits or eight Format 2 flits).

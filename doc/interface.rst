@@ -261,9 +261,10 @@ rdi_pl_data        in      W          received beat
 
 A transmit beat transfers on an edge where rdi_lp_valid and rdi_pl_trdy are both 1. The adapter
 holds the beat until then. rdi_lp_valid is 0 while rdi_lp_stallack is 1. A received beat is taken
-in each cycle where rdi_pl_valid is 1, since the receive side has no backpressure. Received beats
-are used only while the datapath runs (RDI Active and the format resolved), and others are
-dropped.
+in each cycle where rdi_pl_valid is 1, since the receive side has no backpressure. A beat is used
+when it arrives while the datapath runs (registered RDI status Active and the format resolved),
+and other beats are dropped. A beat once used is handled in full, delivered or acknowledged, also
+when the RDI leaves Active before its flits have passed the receive pipeline.
 
 4.5 RDI state and stall
 -----------------------
@@ -849,8 +850,9 @@ The PHY and the adapter follow the rules below. The testbench PHY model implemen
   both sides request Active, after its training delay, and the two sides may enter Active some
   cycles apart.
 * The adapter requests Retrain while the RDI is Active, for a replay-limit or handshake-timeout
-  request of the retry logic, for CTRL.SW_RETRAIN, for a protocol layer that requests Retrain, or
-  once after the first bring-up when CTRL enables parity (section 10.4).
+  request of the retry logic, for CTRL.SW_RETRAIN, for a protocol layer that requests Retrain
+  while its LSM is Active or Active.PMNAK, or once after the first bring-up when CTRL enables
+  parity (section 10.4).
   The PHY may also enter Retrain by itself. The adapter requests Active again (Retrain exit) only
   when each enabled LSM that was Active is in Retrain and each local ParityFeature Req has its
   answer.
@@ -879,11 +881,13 @@ The PHY and the adapter follow the rules below. The testbench PHY model implemen
   leaves Reset.
 
 Each entry of the registered RDI status to Active (first bring-up, Retrain exit, L1 or L2 exit)
-with the format resolved starts the datapath. The receive side starts at once: the receiver
-forgets the last good number and Format 2 realigns. The transmit side starts when the partner's
+with the format resolved starts the datapath. The receive side starts at once: Format 2
+realigns, and the receiver forgets the last good number once the beats used before the entry have
+passed it. The transmit side starts when the partner's
 receiver is known to run (section 11.3): the sequence-number handshake runs (section 12.7) and
 the next payload flit is explicit. Whenever the RDI is not Active both sides stop and their framing
-state (packer residue, receive alignment, parity counts, partial CRC) is dropped. The retry
+state (packer residue, receive alignment, parity counts, partial CRC) is dropped. Beats already
+used still pass through the receive side (section 4.4). The retry
 buffer, the sequence state and the FIFOs are kept, except that entry to RDI Reset clears them.
 
 10.3 Adapter LSM
@@ -1240,7 +1244,8 @@ REPLAY_TIMEOUT_FLIT_COUNT is 9 bits wide and saturates at 1FFh. While the retry 
 empty, the RDI is Active and the sequence-number handshake is over, it increments once per flit
 sent (payload or NOP) and once per flit time in which nothing is sent. A replay of all
 unacknowledged flits starts when it is 375 or more. It is cleared when any replay starts, on a purge
-and on each Active entry. During the handshake it stays at 0, so a timeout replay cannot compete
+and while the transmit side is stopped, so a count from before the RDI left Active never starts a
+replay after the next Active entry. During the handshake it stays at 0, so a timeout replay cannot compete
 with handshake NOPs. A flit time is RETRY_CTRL.FLIT_TIME half-lclk.
 
 A payload flit counts as sent, for the retry buffer and for the timer, in the lclk in which the

@@ -663,7 +663,7 @@ architecture, section 5, for eight banks of 96 rows. The run took 1,729 s of pro
 The units and the parameters at which ``make pnr-wide`` lays them out are listed below. A unit
 whose netlist at 512 bytes passes 40,000 cells is laid out at the largest RDI_BYTES that stays
 below that size, and at 64 bytes where no width does. bkd_fdi is laid out whole at 512 bytes.
-Its transmit queue of 16 blocks and its receive FIFO of 64 blocks exist only at that width, and
+Its transmit queue of 24 blocks and its receive FIFO of 64 blocks exist only at that width, and
 no width brings it below 40,000 cells. The cell counts come from synthesis of each unit alone at
 2000 ps, with the libraries and rules of section 1, on the unit RTL of the 512-byte work just
 before it was merged. bkd_lsm and bkd_pex have no RDI_BYTES parameter.

@@ -1700,7 +1700,7 @@ lsm        reset in the first cycle. The RDI status, the sideband, the protocol 
            every other input are free
 throttle   reset in the first cycle, Format 2 in the f2 tasks and Formats 3 to 6 in the others,
            cfg_fmt, cfg_stack_en and cfg_throttle held while cfg_run is 1, txp_credit at most S,
-           txq_count at most 8 per stack (16 at RDI_BYTES 512). The replay stream, the handshake
+           txq_count at most 8 per stack (24 at RDI_BYTES 512). The replay stream, the handshake
            requests, txp_level and the credit are free. Every input of the e8_walk task is free
 replay     reset in the first cycle, Formats 3 to 6 with retry, full credit and no parity (P = 0),
            every a1 beat taken on the RDI two lclk later, no further Ack or Nak and no stop of the

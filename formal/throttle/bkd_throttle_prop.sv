@@ -39,8 +39,8 @@ module bkd_throttle_prop #(
     input logic [ LEVEL_W-1:0] txp_level
 );
 
-  // Blocks a transmit queue can offer: 8, or 16 at 512 bytes
-  localparam logic [4:0] QUEUE_MAX = (S == 8) ? 5'd16 : 5'd8;
+  // Blocks a transmit queue can offer: 8, or 24 at 512 bytes
+  localparam logic [4:0] QUEUE_MAX = (S == 8) ? 5'd24 : 5'd8;
   localparam logic [1:0] KIND_NEW = 2'b01;
   localparam logic [1:0] KIND_REPLAY = 2'b10;
 
