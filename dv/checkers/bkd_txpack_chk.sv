@@ -45,7 +45,6 @@ module bkd_txpack_chk #(
     input logic [                          1:0] txp_got_q,
     input logic                                 txp_mid_next,
     input logic [  (RDI_BYTES > 256 ? 6 : 5):0] txp_avail,
-    input logic [  (RDI_BYTES > 256 ? 6 : 5):0] txp_held,
     input logic                                 txp_rescue_grant,
     input logic                                 txp_half_grant,
     input logic                                 txp_stall_hold_q
@@ -106,12 +105,20 @@ module bkd_txpack_chk #(
   assert property (@(posedge lclk) disable iff (!rst_n)
       txp_stall_hold_q |-> txp_credit == 0 || rescue_d1);
 
-  // Below 512 bytes, with no parity slot that moves the grid, every flit
-  // boundary on f1 is a pause point, and a stall request stops credit there
+  // Below 512 bytes, with no parity slot that moves the grid, a stall request
+  // stops credit at once, inside a flit as well
   a_stall_stops_credit :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      !WIDE && txp_run && txp_framed && !par_tx_shift && rdi_pl_stallreq && !txp_mid_next |=>
+      !WIDE && txp_run && txp_framed && !par_tx_shift && rdi_pl_stallreq |=>
           txp_credit == 0 || rescue_d1);
+
+  // Below 512 bytes, with no parity slot that moves the grid, credit leaves
+  // at most one beat in the residue
+  a_credit_one_beat :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      !WIDE && txp_framed && txp_credit != 0 && !rescue_d1 && !$past(
+      par_tx_shift
+  ) |-> txp_count_q <= S);
 
   // ==========================================================================
   // Residue buffer
@@ -131,19 +138,19 @@ module bkd_txpack_chk #(
 
   a_no_underflow :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      txp_load && !txp_f2 |-> txp_avail >= txp_held + txp_need);
+      txp_load && !txp_f2 |-> txp_avail >= txp_need);
 
-  // Blocks that are not held back leave at the next free beat, so the RDI
-  // never idles with the flit grid off the beat grid
+  // Blocks leave at the next free beat, so the RDI never idles with the flit
+  // grid off the beat grid
   a_no_bubble :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      !WIDE && txp_run && txp_out_free && (txp_avail > txp_held) |-> txp_load_now);
+      !WIDE && txp_run && txp_out_free && (txp_avail != 0) |-> txp_load_now);
 
-  // The stream stops only between flits, or ahead of a flit held for a stall
+  // The stream stops only between flits
   a_pause_on_boundary :
   assert property (@(posedge lclk) disable iff (!rst_n)
       !WIDE && txp_run && txp_framed && txp_out_free && !txp_load_now |->
-          txp_avail == txp_held && (!txp_mid_next || txp_stall_hold_q));
+          txp_avail == 0 && !txp_mid_next);
 
   // At 512 bytes a residue of whole beats leaves at the next free beat, and
   // only a part beat (one flit, or blocks moved by a parity slot) waits
@@ -161,9 +168,6 @@ module bkd_txpack_chk #(
   a_fill_off_grid :
   assert property (@(posedge lclk) disable iff (!rst_n)
       txp_run && txp_framed && (txp_count_q % S != 0) |-> txp_need_fill);
-
-  a_held_only_in_stall :
-  assert property (@(posedge lclk) disable iff (!rst_n) txp_held != 0 |-> txp_stall_hold_q);
 
   // ==========================================================================
   // RDI output
@@ -443,8 +447,9 @@ module bkd_txpack_chk #(
   c_stallack :
   cover property (@(posedge lclk) disable iff (!rst_n) $rose(rdi_lp_stallack));
 
-  c_held :
-  cover property (@(posedge lclk) disable iff (!rst_n) txp_held != 0);
+  c_stall_mid_flit :
+  cover property (@(posedge lclk) disable iff (!rst_n)
+      !WIDE && txp_run && txp_framed && rdi_pl_stallreq && txp_mid_next);
 
   c_rescue :
   cover property (@(posedge lclk) disable iff (!rst_n) txp_rescue_grant);

@@ -214,19 +214,17 @@ module bkd_txpack (
       ((WIDE != 0) ? {(PTR_W + 1) {1'b0}} : {1'b0, txp_in_count});
   wire txp_out_free = !txp_valid_p1 || rdi_pl_trdy;
 
-  // Beats of the flit in progress are counted so that its blocks can be held
-  // back while a stall is pending. An arbiter that waits for credit between
-  // the beats of a flit would otherwise leave the RDI idle inside that flit.
+  // Flit position on f1
   wire [1:0] txp_got_next = !txp_in ? txp_got_q :
       (txp_framed && !txf_eof_f1) ? txp_got_q + 2'd1 : 2'd0;
   wire txp_mid_next = txp_got_next != 2'd0;
-  wire [PTR_W:0] txp_held = txp_stall_hold_q ?
-      {{(PTR_W - 1) {1'b0}}, txp_got_next} * {1'b0, S_SIZED} : {(PTR_W + 1) {1'b0}};
-  wire [PTR_W:0] txp_free_blocks = txp_avail - txp_held;
 
-  // A beat of parity alone waits for data, so a paused stream stays empty
-  wire txp_load_now = txp_run && txp_out_free && (txp_free_blocks != 0) &&
-      (txp_free_blocks >= {{(PTR_W + 1 - LANE_W) {1'b0}}, txp_need});
+  // A beat of parity alone waits for data, so a paused stream stays empty.
+  // A part flit is not held back under a stall request, because the arbiter
+  // sends the beats of a started flit back to back and holding them would add
+  // up to three lclk to the stall acknowledge.
+  wire txp_load_now = txp_run && txp_out_free && (txp_avail != 0) &&
+      (txp_avail >= {{(PTR_W + 1 - LANE_W) {1'b0}}, txp_need});
   wire [PTR_W-1:0] txp_taken = txp_load_now ? {{(PTR_W - LANE_W) {1'b0}}, txp_need} : {PTR_W{1'b0}};
 
   // ==========================================================================
@@ -595,7 +593,15 @@ module bkd_txpack (
   wire txp_drain = ((WIDE != 0) ? txp_drain_wide : txp_drain_narrow) && txp_resid_now &&
       txp_resid_d1_q;
 
-  wire txp_room = (WIDE != 0) ? txp_room_half : txp_count_next <= GRANT_SIZED;
+  // Below 512 bytes credit is given only while at most one beat stays in the
+  // residue. The output register, that beat, the two beats the arbiter has
+  // issued and the flit of a new credit then take at most one flit time plus
+  // four beats, which is the stall acknowledge bound after any spell of
+  // rdi_pl_trdy low. Parity slots that move the grid keep the deeper limit,
+  // because the stream cannot pause before the grid returns and a part beat
+  // needs the residue to ride over withheld credit.
+  wire txp_room_narrow = par_tx_shift ? txp_count_next <= GRANT_SIZED : txp_count_next <= S_SIZED;
+  wire txp_room = (WIDE != 0) ? txp_room_half : txp_room_narrow;
 
   // A flit that stops for lack of credit gets exactly the credit it still
   // needs, counting credit already on its way. An arbiter that continues a
@@ -608,6 +614,12 @@ module bkd_txpack (
   wire txp_rescue_grant = txp_rescue_next && (txp_owed > txp_on_way);
 
   wire txp_stall_hold_next = rdi_pl_stallreq && (txp_stall_hold_q || !txp_run || txp_safe_next);
+
+  // Below 512 bytes a credit given inside a flit would start the next flit
+  // behind the pause point at its end, so a request that can pause there
+  // stops credit at once
+  wire txp_stall_credit = txp_stall_hold_next || ((WIDE == 0) && rdi_pl_stallreq &&
+      txp_on_grid_next && !txp_parity_hold);
 
   // A held stream at 512 bytes that is left with one flit in its last beat,
   // once the credit on its way has arrived, gets credit for the flit that
@@ -634,7 +646,7 @@ module bkd_txpack (
       txp_rescue_q <= txp_rescue_next;
       txp_resid_d1_q <= txp_run && txp_resid_now;
       txp_behind_q <= txp_run ? txp_behind_next : {PTR_W{1'b0}};
-      txp_credit_q <= txp_run && ((txp_room && !txp_drain && !txp_stall_hold_next) ||
+      txp_credit_q <= txp_run && ((txp_room && !txp_drain && !txp_stall_credit) ||
           txp_rescue_grant || txp_half_grant);
       txp_half_q <= (WIDE != 0) && (txp_half_grant || !txp_room_full || txp_one_off);
       txp_credit_d1_q <= txp_credit_q;
