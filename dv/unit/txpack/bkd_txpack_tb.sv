@@ -705,20 +705,27 @@ module bkd_txpack_tb #(
 
   // Stall bound in the 256-byte formats. A pause point is a flit boundary on
   // f1 while the request is up. Where parity cannot move the grid, no credit
-  // may follow it. The RDI then sends at most the beats on their way at the
-  // request, the rest of the flit in progress and one flit started by the
-  // credit already given.
-  longint                f1_blocks = 0;
-  bit                    bound_watch = 1'b0;
-  bit                    bound_pause = 1'b0;
-  bit                    bound_aligned = 1'b0;
-  longint                bound_loaded = 0;
-  int                    bound_on_way = 0;
-  int                    bound_sent = 0;
-  int                    bound_checked = 0;
-  int                    bound_skipped = 0;
-  int                    bound_margin = 0;
-  int                    pause_points = 0;
+  // may follow the request. The RDI then sends at most the beats on their way
+  // at the request, the rest of the flit in progress and one flit started by
+  // the credit already given. Counted in lclk with rdi_pl_trdy high, the
+  // acknowledge comes within one flit time, the two beats in flight and the
+  // request and acknowledge registers, however full rdi_pl_trdy backpressure
+  // has left the packer.
+  localparam int TRDY_BOUND = FLIT_BEATS + 4;
+  longint f1_blocks = 0;
+  bit     bound_watch = 1'b0;
+  bit     bound_pause = 1'b0;
+  bit     bound_aligned = 1'b0;
+  longint bound_loaded = 0;
+  int     bound_on_way = 0;
+  int     bound_sent = 0;
+  int     bound_trdy = 0;
+  int     bound_trdy_max = 0;
+  int     trdy_bounds = 0;
+  int     bound_checked = 0;
+  int     bound_skipped = 0;
+  int     bound_margin = 0;
+  int     pause_points = 0;
 
   always @(posedge lclk) begin
     txp_credit_d1 <= txp_credit;
@@ -771,13 +778,6 @@ module bkd_txpack_tb #(
       load_mask = parity_lanes(beats_loaded);
       if (cfg_run && (!rdi_lp_valid || rdi_pl_trdy)) begin
         load_ready = beat_ready(mask_data_lanes(load_mask));
-
-        // While a stall is pending, the blocks of a part flit on f1 may be
-        // held until the flit is complete
-        if (framed && stallreq_d1 && load_ready && !txp_load) begin
-          load_ready = stream.size() / 64 - f1_blocks % BKD_FLIT_BLOCKS >=
-              mask_data_lanes(load_mask);
-        end
         check(txp_load == load_ready, $sformatf(
               "txp_load %0d with the model %0s a beat (%0d bytes pending, fill phase %0d)",
               txp_load,
@@ -864,6 +864,7 @@ module bkd_txpack_tb #(
     if (!stallreq_d1) begin
       bound_watch = 1'b1;
       bound_sent = 0;
+      bound_trdy = 0;
       bound_loaded = data_blocks_loaded;
       bound_on_way  = expected.size() + (stream.size() / 64 + S - 1) / S + int'(a1_beat.valid) +
           int'(choice_beat.valid);
@@ -871,6 +872,7 @@ module bkd_txpack_tb #(
     end else if (bound_watch) begin
       if (rdi_lp_valid && rdi_pl_trdy) bound_sent++;
     end
+    if (bound_watch && !rdi_lp_stallack && rdi_pl_trdy) bound_trdy++;
 
     if (!par_tx_shift && !bound_pause && f1_blocks % BKD_FLIT_BLOCKS == 0) begin
       bound_pause = 1'b1;
@@ -889,6 +891,15 @@ module bkd_txpack_tb #(
               bound
               ));
         if (bound - bound_sent > bound_margin) bound_margin = bound - bound_sent;
+        if (!par_tx_shift) begin
+          check(bound_trdy <= TRDY_BOUND, $sformatf(
+                "stall acknowledge after %0d lclk with rdi_pl_trdy high, bound %0d",
+                bound_trdy,
+                TRDY_BOUND
+                ));
+          if (bound_trdy > bound_trdy_max) bound_trdy_max = bound_trdy;
+          trdy_bounds++;
+        end
         bound_checked++;
       end else begin
         bound_skipped++;
@@ -1172,8 +1183,11 @@ module bkd_txpack_tb #(
     if (test == "stall_bound") begin
       $display("%0d stall bounds checked with %0d beats to spare at most, %0d skipped for parity",
                bound_checked, bound_margin, bound_skipped);
+      $display("%0d acknowledges after at most %0d lclk with rdi_pl_trdy high, bound %0d",
+               trdy_bounds, bound_trdy_max, TRDY_BOUND);
       check(framed && bound_checked > 0, "no stall bound checked");
       check(par_tx_shift || pause_points > 0, "no pause point under a stall request");
+      check(par_tx_shift || trdy_bounds > 0, "no acknowledge timed with rdi_pl_trdy high");
     end
     if (test == "nak_sparse") begin
       check(replays_timed == episodes && episodes > 0, $sformatf(
