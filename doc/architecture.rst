@@ -235,12 +235,14 @@ off the selection and header paths.
 The only backpressure inside the transmit path is a credit from bkd_txpack to bkd_arb, counted in
 flit lanes, because sixteen 68-byte flits fill seventeen blocks and parity slots take lanes.
 txp_credit is registered and derived from the packer's free space. The arbiter may send a beat in
-cycle t+1 with up to txp_credit(t) lanes. In the 256-byte formats txp_credit is 0 or S, and it is
-S only while the packer's residue buffer has room for a whole flit plus the two beats in flight
-(a1 and f1). The credit gates the first beat of a flit only. Once a flit has started, its remaining
-beats follow back to back without waiting for credit, and the packer takes them because its room
-was reserved for the whole flit. Should a flit stop part way, the packer grants exactly the
-credit still owed to it, and during a stall it holds a partial flit back until it is complete.
+cycle t+1 with up to txp_credit(t) lanes. In the 256-byte formats txp_credit is 0 or S. Below 512
+bytes it is S only while at most one beat stays in the residue, so a stall finds at most that beat
+and the two in flight (a1 and f1) ahead of it. While parity has moved the flit grid the stream
+cannot pause, and credit is S while the residue has room for a whole flit plus the two beats in
+flight, as at 512 bytes. The credit gates the first beat of a flit only. Once a flit has started,
+its remaining beats follow back to back without waiting for credit, and the packer takes them
+because its room was reserved for the whole flit. Should a flit stop part way, the packer grants
+exactly the credit still owed to it.
 
 In Format 2 txp_credit counts flit lanes from 0 to S. A credit below S normally means that the
 residue buffer is nearly full, so the beats it holds keep the RDI busy while a short beat arrives.
@@ -481,7 +483,8 @@ par_tx_mask_hold    S     par_tx_mask of the next cycle when txp_load is 0 in th
 
 With parity at S = 4 every flit leaves residue once the grid has moved, and the residue does not
 shrink while whole flits flow. The packer runs the stall handshake. On rdi_pl_stallreq it stops
-granting credit at the next point where the stream may pause, raises rdi_lp_stallack once
+granting credit at the next point where the stream may pause (below 512 bytes in the cycle of the
+request, unless parity has moved the grid), raises rdi_lp_stallack once
 everything in flight has drained, and drops it in the cycle after rdi_pl_stallreq falls. It
 reports txp_paused when the stream is stopped at a flit boundary on a beat boundary with nothing
 held. Format 1 beats pass straight through, and an unresolved format gets no credit. The format

@@ -1417,7 +1417,7 @@ bkd_retx_chk       c_replay, c_restart (decision during a replay), c_hs_exit_rep
 bkd_txfmt_chk      c_implicit (payload flit with an Ack/Nak command), c_nak_nop (NOP carrying
                    a Nak), c_multi_beat (flit over several beats)
 bkd_txpack_chk     c_residue, c_parity_lane, c_need_fill, c_trdy_hold (rdi_pl_trdy low),
-                   c_stallack, c_held (partial flit held in a stall), c_rescue (credit owed
+                   c_stallack, c_stall_mid_flit (stall request inside a flit), c_rescue (credit owed
                    after the arbiter stopped)
 bkd_parity_chk     c_tx_parity, c_tx_parity_last_lane, c_tx_parity_mid, c_rx_error,
                    c_group_spans_beats
@@ -2090,7 +2090,7 @@ all 21 tests passed in Verilator, and the 64-byte build alone reached the two br
 ``bkd_rxunpack_f2.v`` that no top-level test reaches. The testbench now pops, and its tests pass
 in the simulator, but the rxunpack unit build is not yet part of ``make coverage``. The txpack
 unit testbench was built once at 64 bytes with the same options, and none of its ten tests
-reached c_held or c_rescue. The other unit testbenches were not measured.
+reached c_stall_mid_flit or c_rescue. The other unit testbenches were not measured.
 
 The tests below were added in the coverage block of ``dv/tests.list`` for points that the other
 tests did not reach. Their expected values come from the interface specification.
