@@ -619,7 +619,7 @@ module bkd_txpack (
   // behind the pause point at its end, so a request that can pause there
   // stops credit at once
   wire txp_stall_credit = txp_stall_hold_next || ((WIDE == 0) && rdi_pl_stallreq &&
-      txp_on_grid_next && !txp_parity_hold);
+      txp_on_grid_next && !txp_hold_ahead);
 
   // A held stream at 512 bytes that is left with one flit in its last beat,
   // once the credit on its way has arrived, gets credit for the flit that
