@@ -626,8 +626,6 @@ module bkd_adapter (
       .rst_n          (rst_n),
       .cfg_fmt        (cfg_fmt),
       .cfg_retry      (cfg_retry),
-      .cfg_run        (dp_run),
-      .dp_start       (dp_start),
       .lsm_clear      (lsm_clear),
       .lsm_rx_keep    (lsm_rx_keep),
       .lsm_rx_session (lsm_rx_session),

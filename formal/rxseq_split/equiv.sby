@@ -6,9 +6,10 @@
 # bkd_rxseq takes RDI_BYTES at its default of 256, whose group bus of four
 # lanes is that of every build up to 256 bytes, so these two tasks cover the
 # 64-, 128- and 256-byte builds of both stack counts. The reference has no
-# eight-lane group, and the 512-byte build is not covered. The reference copy carries the stack session bit of
-# B1[0], which run.sh adds to it. Both copies start in reset and take the
-# same free inputs, the session bits among them, with no other assumption.
+# eight-lane group, and the 512-byte build is not covered. run.sh adds the
+# stack session bit of B1[0] and the receive drain to the reference copy.
+# Both copies start in reset and take the same free inputs, the session bits
+# among them, with no other assumption.
 
 [tasks]
 dual

@@ -11,8 +11,6 @@ module equiv_rxseq_split #(
     input logic                          rst_n,
     input logic [                   2:0] cfg_fmt,
     input logic                          cfg_retry,
-    input logic                          cfg_run,
-    input logic                          dp_start,
     input logic                          lsm_clear,
     input logic [            STACKS-1:0] lsm_rx_keep,
     input logic [            STACKS-1:0] lsm_rx_session,
@@ -56,8 +54,6 @@ module equiv_rxseq_split #(
       .rst_n          (rst_n), \
       .cfg_fmt        (cfg_fmt), \
       .cfg_retry      (cfg_retry), \
-      .cfg_run        (cfg_run), \
-      .dp_start       (dp_start), \
       .lsm_clear      (lsm_clear), \
       .lsm_rx_keep    (lsm_rx_keep), \
       .lsm_rx_session (lsm_rx_session), \

@@ -7,8 +7,10 @@
 #
 # The reference is the five bkd_rxseq modules as they stood at commit
 # REFERENCE, before the sequence compares were taken off the subtract, with
-# the stack session bit of commit SESSION added to them.
-# formal/equiv_reference.sh renames them with the suffix _reference.
+# the stack session bit of commit SESSION added to them and then
+# reference.patch, which carries the receive drain and the removal of the
+# cfg_run and dp_start ports. formal/equiv_reference.sh renames them with
+# the suffix _reference.
 
 set -uo pipefail
 
@@ -26,10 +28,12 @@ files=(
 )
 
 # ----------------------------------------------------------------------------
-# Reference with the session bit
+# Reference with the later changes
 # ----------------------------------------------------------------------------
-# The change of SESSION to these files is applied to the REFERENCE copies,
-# and the result is stored as a tree in an object folder beside OUTDIR.
+# The change of SESSION to these files and then reference.patch are applied
+# to the REFERENCE copies, and the result is stored as a tree in an object
+# folder beside OUTDIR. The drain commit does not apply to the files before
+# the split, so reference.patch states it on the reference copies.
 # Git reaches the repository's own objects through the alternates variable,
 # so the repository gets no new object and the tree id serves as REFERENCE.
 store=$out.reference
@@ -48,6 +52,11 @@ if ! git -C "$root" diff "$SESSION^" "$SESSION" -- "${files[@]}" > "$store/sessi
 fi
 if ! patch -p1 -d "$store/tree" < "$store/session.diff" > "$store/apply.log" 2>&1; then
   echo "formal rxseq_split: the session change does not apply, see $store/apply.log"
+  exit 1
+fi
+if ! patch -p1 -d "$store/tree" < "$root/formal/rxseq_split/reference.patch" \
+  >> "$store/apply.log" 2>&1; then
+  echo "formal rxseq_split: reference.patch does not apply, see $store/apply.log"
   exit 1
 fi
 

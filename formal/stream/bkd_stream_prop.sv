@@ -386,8 +386,6 @@ module bkd_stream_prop #(
       .rst_n          (rst_n),
       .cfg_fmt        (cfg_fmt),
       .cfg_retry      (1'b1),
-      .cfg_run        (cfg_run),
-      .dp_start       (dp_start),
       .lsm_clear      (clear_q),
       .lsm_rx_keep    (2'b11),
       .lsm_rx_session (2'b00),

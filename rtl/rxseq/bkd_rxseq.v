@@ -7,8 +7,6 @@ module bkd_rxseq (
     rst_n,
     cfg_fmt,
     cfg_retry,
-    cfg_run,
-    dp_start,
     lsm_clear,
     lsm_rx_keep,
     lsm_rx_session,
@@ -56,8 +54,6 @@ module bkd_rxseq (
   input wire rst_n;
   input wire [2:0] cfg_fmt;
   input wire cfg_retry;
-  input wire cfg_run;
-  input wire dp_start;
   input wire lsm_clear;
   input wire [STACKS-1:0] lsm_rx_keep;
   input wire [STACKS-1:0] lsm_rx_session;
@@ -329,10 +325,6 @@ module bkd_rxseq (
   assign rxs_ue_overflow = rxs_ue_overflow_q || rxs_raw_overflow_q;
   assign rxs_err_hdr     = rxs_err_hdr_q;
   assign rxs_crc_cnt     = rxs_crc_cnt_q;
-
-  // Groups drain after dp_run falls and the unpacker marks each Active entry
-  // with a resync, so neither cfg_run nor dp_start is used here
-  (* unused *)wire rxs_unused_run = cfg_run ^ dp_start;
 
   // The lane classes, the valid lanes and KNOWN are read by the checker only
   wire rxs_unused_lanes;

@@ -65,8 +65,6 @@ module bkd_rxseq_tb #(
       .rst_n          (rst_n),
       .cfg_fmt        (cfg_fmt),
       .cfg_retry      (cfg_retry),
-      .cfg_run        (cfg_run),
-      .dp_start       (dp_start),
       .lsm_clear      (lsm_clear),
       .lsm_rx_keep    (lsm_rx_keep),
       .lsm_rx_session (lsm_rx_session),
