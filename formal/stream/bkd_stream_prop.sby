@@ -7,8 +7,8 @@
 # cover task reaches a replay that starts with four flits sent and none
 # delivered, with the delivery of all four from the replay, at step 17, a
 # Nak that restarts a replay still offering flits at step 13 (all delivered
-# at step 16), and two replays back to back at step 13 (all delivered at
-# step 18).
+# at step 16), two replays back to back at step 13 (all delivered at step
+# 15), and the delivery of a flit taken in the last Active cycle at step 8.
 #
 # The lemma task checks the window invariants of the harness, bounded to
 # depth 13. With them, k-induction of the stream rule did not close: at

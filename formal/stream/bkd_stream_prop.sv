@@ -40,7 +40,7 @@ module bkd_stream_prop #(
   logic       first_q = 1'b1;
   logic       run_q;
   logic       clear_q;
-  logic [2:0] start_pipe_q;
+  logic       start_q;
   logic [2:0] fmt_q;
   logic [1:0] throttle_q;
   logic [3:0] replay_limit_q;
@@ -62,10 +62,10 @@ module bkd_stream_prop #(
     if (!rst_n) begin
       run_q        <= 1'b0;
       clear_q      <= 1'b1;
-      start_pipe_q <= '0;
+      start_q      <= 1'b0;
     end else begin
       run_q        <= cfg_run;
-      start_pipe_q <= {start_pipe_q[1:0], dp_start};
+      start_q      <= dp_start;
       if (cfg_run) clear_q <= 1'b0;
     end
   end
@@ -334,11 +334,11 @@ module bkd_stream_prop #(
   // ==========================================================================
   // One flit per beat at 256 bytes. The RDI register takes each f1 beat and
   // the PHY takes it at once. The receiver sees it in the next cycle, intact,
-  // marked CRC-bad or lost, and whatever is in flight is dropped when the
-  // datapath stops. A lost flit reaches the receiver as the unpacker shows a
-  // flit whose header was zeroed, with no lane and a resync pulse, because a
-  // flit that vanished without a trace would make the next implicit number
-  // unreadable by any receiver.
+  // marked CRC-bad or lost, and a beat taken in the last Active cycle still
+  // reaches the receiver after the datapath stops. A lost flit reaches the
+  // receiver as the unpacker shows a flit whose header was zeroed, with no
+  // lane and a resync pulse, because a flit that vanished without a trace
+  // would make the next implicit number unreadable by any receiver.
 
   always_ff @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -379,6 +379,9 @@ module bkd_stream_prop #(
   logic [  15:0] rxs_err_hdr;
   logic [   3:0] rxs_crc_cnt;
 
+  // Beats taken while Active drain after cfg_run falls. The start resync
+  // comes with the first beat of the next Active entry, one link cycle
+  // after dp_start, so it clears KNOWN behind the drained beats.
   bkd_rxseq #(
       .STACKS(2)
   ) u_rxseq (
@@ -389,12 +392,12 @@ module bkd_stream_prop #(
       .lsm_clear      (clear_q),
       .lsm_rx_keep    (2'b11),
       .lsm_rx_session (2'b00),
-      .rxu_valid_u3   (cfg_run && link_valid_q && !link_lost_q),
+      .rxu_valid_u3   (link_valid_q && !link_lost_q),
       .rxu_lanes_u3   (4'b1111),
       .rxu_data_u3    (link_data_q),
       .rxu_hdr_u3     ({4{link_hdr_q}}),
       .rxu_crc_ok_u3  ({4{!link_bad_q}}),
-      .rxu_resync_u3  (start_pipe_q[2] || (link_valid_q && link_lost_q)),
+      .rxu_resync_u3  (start_q || (link_valid_q && link_lost_q)),
       .rxu_pds_u3     (4'b0000),
       .rxs_expect_seq (rxs_expect_seq),
       .rxq_wr         (rxq_wr),
@@ -656,7 +659,7 @@ module bkd_stream_prop #(
       rx_num_q   <= '0;
     end else begin
       link_num_q <= u_txfmt.txf_prev_seq;
-      if (cfg_run && link_payload) rx_num_q <= link_num_q;
+      if (link_payload) rx_num_q <= link_num_q;
     end
   end
 
@@ -840,6 +843,12 @@ module bkd_stream_prop #(
 
   cp_replayed :
   cover property (@(posedge lclk) rst_n && replayed_q && rxq_wr[0] && delivered_q[0] == 4'd2);
+
+  // Reachability: delivery of a flit taken in the last Active cycle. The
+  // receive FIFO is written one cycle after the group reaches the receiver,
+  // so a write with run_q low comes from a group seen with cfg_run low.
+  cp_drained :
+  cover property (@(posedge lclk) rst_n && !run_q && rxq_wr != 2'b00);
 
   // Reachability: a replay that starts with RETRY_DEPTH flits sent and none
   // delivered, and the delivery of all of them from the replay. Flits sent
