@@ -1001,12 +1001,6 @@ package bkd_ref_pkg;
         raw                = blocks[0].data[offset*8+:16];
         event_out.hdr      = raw;
         event_out.position = blocks[0].start + offset;
-        if (raw == 16'h0000) begin
-          event_out.kind = RXE_ZERO;
-          void'(blocks.pop_front());
-          start_realign();
-          return 1'b1;
-        end
         if (pds_found(raw, retry, expect_seq)) begin
           event_out.kind = RXE_PDS;
           if (!retry) begin
@@ -1024,10 +1018,20 @@ package bkd_ref_pkg;
           return 1'b1;
         end
         if (blocks.size() < 2) return 1'b0;
-        event_out.kind   = RXE_FLIT;
         event_out.flit   = assemble(offset);
         event_out.crc_ok = flit_crc_ok(FMT_68B, event_out.flit);
         event_out.bad    = blocks[0].bad || (offset + F2_BYTES > 64 && blocks[1].bad);
+
+        // Take a zero header as the end of the stream only when the flit passes
+        // CRC, as an all-zero flit does. With a bad CRC it is a CRC-bad flit.
+        if (raw == 16'h0000 && event_out.crc_ok) begin
+          event_out.kind = RXE_ZERO;
+          event_out.flit = '0;
+          void'(blocks.pop_front());
+          start_realign();
+          return 1'b1;
+        end
+        event_out.kind = RXE_FLIT;
         offset += F2_BYTES;
         while (offset >= 64) begin
           offset -= 64;
