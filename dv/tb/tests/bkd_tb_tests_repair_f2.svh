@@ -46,15 +46,6 @@ task automatic test_repair_f2_zero_header();
   $display("[%0d] payload header of A cleared on the channel", g_link[0].u_channel.zeroed_cycle);
 
   if (!retry) begin
-    // The reference receiver also reads the cleared header as an all-zero one
-    // and can realign past flits with no error. The LinkError may take every
-    // flit still pending, so they are marked here and the loss is judged by
-    // the error status and the LinkError request.
-    for (int s = 0; s < 2; s++) begin
-      dut_board[0][s].mark_lossy();
-      model_board[0][s].mark_lossy();
-    end
-
     waited = 0;
     while (first_linkerror[1] < 0 && waited < 4000) begin
       @(posedge clk);
