@@ -11,9 +11,10 @@
 // +ZERO_SKIP payload flits after a quarter of the traffic. +ZERO_ALIGNED
 // takes only a flit whose next beat starts with a later flit, where a
 // receiver that reads the header as an all-zero one realigns at once and
-// loses the flits up to it with no error. With retry off B must report UE CRC
-// or UE REALIGN and request LinkError, and with retry on it must send a Nak
-// that A answers with a replay, and every flit must be delivered.
+// loses the flits up to it with no error. The flit is a CRC-bad flit. With
+// retry off B must set UE CRC alone, log it with header 0000h and request
+// LinkError. With retry on B must set CE CRC and send a Nak that A answers
+// with a replay, and every flit must be delivered.
 task automatic test_repair_f2_zero_header();
   bit          retry;
   int          waited;
@@ -22,7 +23,6 @@ task automatic test_repair_f2_zero_header();
   int          replays_before;
   logic [31:0] status;
   logic [31:0] log_value;
-  logic [31:0] allowed;
   retry = !$test$plusargs("RETRY_OFF");
   skip  = 0;
   void'($value$plusargs("ZERO_SKIP=%d", skip));
@@ -55,17 +55,13 @@ task automatic test_repair_f2_zero_header();
     apb_read(1, BKD_REG_UE_LOG, log_value);
     $display("  side 1 UE_STATUS %08h UE_LOG %08h, rdi_lp_linkerror from lclk %0d", status,
              log_value, first_linkerror[1]);
-    allowed = (32'd1 << BKD_UE_CRC) | (32'd1 << BKD_UE_REALIGN);
-    if ((status & allowed) == 0 || (status & ~allowed) != 0)
+    if (status != (32'd1 << BKD_UE_CRC))
       report_error($sformatf(
-                   "side B UE_STATUS %08h after the cleared header, expected UE CRC or UE REALIGN alone",
-                   status
+                   "side B UE_STATUS %08h after the cleared header, expected UE CRC alone", status
                    ));
-    if (!log_value[BKD_LOG_VALID_BIT] || !allowed[log_value[BKD_LOG_ERR_LSB+:BKD_LOG_ERR_W]])
-      report_error($sformatf("side B UE_LOG %08h holds neither UE CRC nor UE REALIGN", log_value));
-    else if (log_value[BKD_LOG_ERR_LSB+:BKD_LOG_ERR_W] == 3'(BKD_UE_CRC) && log_value[15:0] != 0)
-      report_error($sformatf("side B logs UE CRC with header %04h, received 0000h", log_value[15:0]
-                   ));
+    if (!log_value[BKD_LOG_VALID_BIT] || log_value[BKD_LOG_ERR_LSB+:BKD_LOG_ERR_W] != 3'(BKD_UE_CRC)
+        || log_value[BKD_LOG_HDR_LSB+:BKD_LOG_HDR_W] != 16'h0000)
+      report_error($sformatf("side B UE_LOG %08h, expected UE CRC with header 0000h", log_value));
     if (first_linkerror[1] < 0)
       finish_test(1'b0, $sformatf(
                   "side B requested no LinkError within 4000 lclk of the cleared header (UE_STATUS %08h), %0d flits of A lost",
@@ -89,11 +85,17 @@ task automatic test_repair_f2_zero_header();
       finish_test(1'b0, "side A did not replay after the Nak");
     $display("[%0d] Nak from B and replay from A", cycle);
 
-    // A realignment after the cleared header sets no CE CRC, so CE_STATUS and
-    // CNT_CRC are printed only
+    // CRC error on side B
     apb_read(1, BKD_REG_CE_STATUS, status);
-    $display("  side 1 CE_STATUS %08h", status);
+    apb_read(1, BKD_REG_CE_LOG, log_value);
+    $display("  side 1 CE_STATUS %08h CE_LOG %08h", status, log_value);
+    if (!status[BKD_CE_CRC])
+      report_error($sformatf("side B CE_STATUS %08h after the cleared header, no CE CRC", status));
+    if (!log_value[BKD_LOG_VALID_BIT] || log_value[BKD_LOG_ERR_LSB+:BKD_LOG_ERR_W] != 3'(BKD_CE_CRC)
+        || log_value[BKD_LOG_HDR_LSB+:BKD_LOG_HDR_W] != 16'h0000)
+      report_error($sformatf("side B CE_LOG %08h, expected CE CRC with header 0000h", log_value));
     read_counter(1, BKD_REG_CNT_CRC, "CRC error", status);
+    if (status == 0) report_error("side B counts no CRC error after the cleared header");
   end
 
   wait_drain(200000);
