@@ -21,8 +21,6 @@ module bkd_rxseq_tb #(
   logic                    rst_n;
   logic [             2:0] cfg_fmt;
   logic                    cfg_retry;
-  logic                    cfg_run;
-  logic                    dp_start;
   logic                    lsm_clear;
   logic [      STACKS-1:0] lsm_rx_keep;
   logic [      STACKS-1:0] lsm_rx_session;
@@ -278,8 +276,6 @@ module bkd_rxseq_tb #(
   int    bad_percent;
   int    pds_percent;
   int    ack_percent;
-  int    run_drop;
-  int    run_low;
   int    groups;
   int    sender_next;  // the partner's next number, as it would send it
   bit    sender_explicit;
@@ -488,9 +484,7 @@ module bkd_rxseq_tb #(
       return;
     end
     // A resync clears KNOWN ahead of a 256-byte flit, or between two of
-    // them, and after the lanes of a Format 2 group, with or without a group.
-    // Groups are handled whatever cfg_run and dp_start show, because they
-    // come from beats taken before.
+    // them, and after the lanes of a Format 2 group, with or without a group
     for (int lane = 0; lane < LANES; lane++) begin
       if (rxu_resync_u3 && resync_here(lane)) model.known = 1'b0;
       if (rxu_valid_u3 && (f2 || lane % 4 == 0)) begin
@@ -521,13 +515,12 @@ module bkd_rxseq_tb #(
           );
         if (debug)
           $display(
-              "      design: known_in %0d stray %b dup %b accept %b resync %0d dp_start %0d last %0d",
+              "      design: known_in %0d stray %b dup %b accept %b resync %0d last %0d",
               u_rxseq.u_decide.rxs_known_chain[0],
               u_rxseq.rxs_stray_of,
               u_rxseq.rxs_dup_of,
               u_rxseq.rxs_accept_of,
               rxu_resync_u3,
-              dp_start,
               u_rxseq.u_decide.rxs_last_q
           );
       end
@@ -639,7 +632,6 @@ module bkd_rxseq_tb #(
     pds_seen       = 0;
     lost_ack_saves = 0;
     multi_ack      = 0;
-    run_low        = 0;
     two_flits      = 0;
     formed_good    = 0;
     pulse_good     = 0;
@@ -652,7 +644,6 @@ module bkd_rxseq_tb #(
     if (!$value$plusargs("BAD_PERCENT=%d", bad_percent)) bad_percent = 4;
     if (!$value$plusargs("PDS_PERCENT=%d", pds_percent)) pds_percent = 5;
     if (!$value$plusargs("ACK_PERCENT=%d", ack_percent)) ack_percent = 50;
-    if (!$value$plusargs("RUN_DROP=%d", run_drop)) run_drop = 0;
     f2       = $test$plusargs("F2");
     debug    = $test$plusargs("DEBUG");
     retry_on = !$test$plusargs("RETRY_OFF");
@@ -661,8 +652,6 @@ module bkd_rxseq_tb #(
     if (!$value$plusargs("FORMAT=%d", flit_format)) flit_format = 6;
     cfg_fmt        = f2 ? BKD_FMT_68B : 3'(flit_format);
     cfg_retry      = retry_on;
-    cfg_run        = 1'b0;
-    dp_start       = 1'b0;
     lsm_clear      = 1'b1;
     lsm_rx_keep    = '1;
     lsm_rx_session = '0;
@@ -679,10 +668,6 @@ module bkd_rxseq_tb #(
     repeat (3) @(negedge lclk);
     lsm_clear = 1'b0;
     @(negedge lclk);
-    cfg_run  = 1'b1;
-    dp_start = 1'b1;
-    @(negedge lclk);
-    dp_start = 1'b0;
 
     for (int g = 0; g < groups; g++) begin
       for (int s = 0; s < STACKS; s++) begin
@@ -697,10 +682,6 @@ module bkd_rxseq_tb #(
         rxu_pds_u3    = '0;
         rxu_resync_u3 = ($urandom_range(99) < 2);
       end
-      dp_start = ($urandom_range(999) < 2);
-      if (cfg_run && $urandom_range(999) < run_drop) cfg_run = 1'b0;
-      else if (!cfg_run && $urandom_range(3) == 0) cfg_run = 1'b1;
-      if (!cfg_run) run_low++;
       @(negedge lclk);
     end
     rxu_valid_u3 = 1'b0;
@@ -711,10 +692,6 @@ module bkd_rxseq_tb #(
     $display("%0d groups with two or more Acks, %0d Acks sent with an older G", multi_ack,
              lost_ack_saves);
     check(delivered > groups / 20, "too few flits delivered to judge the run");
-    if (run_drop != 0) begin
-      $display("%0d cycles with cfg_run low", run_low);
-      check(run_low > groups / 200, "cfg_run was too seldom low");
-    end
     if (retry_on) check(lost_ack_saves > 0, "no Ack was sent with an older G");
     if (f2 && retry_on) check(pds_seen > 0 && multi_ack > 0, "no PDS or no group with two Acks");
     if (!f2 && SLOTS > 1) begin
