@@ -291,16 +291,26 @@ acknowledge, the adapter resumes without raising it. A transmitter that has not 
 (section 11.3) acknowledges in the cycle after the request.
 
 The time from rdi_pl_stallreq to rdi_lp_stallack depends on where the next pause point lies, and
-the PHY must allow for the bounds listed below. Cycles with rdi_pl_trdy low add to them.
+the PHY must allow for the bounds listed below. Each is counted from the lclk in which
+rdi_pl_stallreq is 1 to the lclk in which rdi_lp_stallack is 1, and every lclk with rdi_pl_trdy low
+adds one to it. Without parity, or with N at least S, the bound is the request register, the flit
+in progress, the two beats already granted and the acknowledge register, and at 512 bytes the
+rotation stage and the beat that completes the last flit as well. In Format 2 the PDS and its fill
+of at most six blocks (section 8.1) take the place of the flit in progress.
 
-==========================  =====================================================================
-Condition                   Stall acknowledged within
-==========================  =====================================================================
-no parity, or N at least S  one flit time plus the two beats already in flight
-no parity, 512 bytes        9 lclk
-parity with N below S       the next return of the flit grid to the beat grid, up to about three
-                            parity windows at S = 4 and N = 1 (896 lclk is the longest seen)
-==========================  =====================================================================
+======================  ==========  ======  ======  ======  ======
+Condition               Formats     64 B    128 B   256 B   512 B
+======================  ==========  ======  ======  ======  ======
+no parity, or N >= S    3 to 6      8       6       5       9
+no parity, or N >= S    2           11      8       7       9
+parity with N below S   2 to 6      the next return of the flit grid to the beat grid
+======================  ==========  ======  ======  ======  ======
+
+With parity and N below S the wait can reach about three parity windows at S = 4 and N = 1 (896
+lclk is the longest seen). The longest waits measured with rdi_pl_trdy held at 1 without parity
+are 7, 5, 4 and 5 lclk in Formats 3 and 6, and 11, 8, 7 and 7 lclk in Format 2, at 64, 128, 256
+and 512 bytes (``make test T='rp_stall_measure_*'``, which also checks the bounds under
+rdi_pl_trdy backpressure).
 
 With N below S, every parity window moves the flit grid by N blocks against the beat grid, and the
 stream may pause only once a flit boundary falls on a beat boundary again (section 8.1). Until
