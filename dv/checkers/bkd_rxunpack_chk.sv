@@ -75,6 +75,17 @@ module bkd_rxunpack_chk #(
     return 1'b1;
   endfunction
 
+  // Format 2 lanes with a zero header and a good CRC
+  function automatic logic [LANES-1:0] zero_good(input logic [16*LANES-1:0] headers,
+                                                 input logic [LANES-1:0] lanes,
+                                                 input logic [LANES-1:0] crc_ok);
+    logic [LANES-1:0] found;
+    for (int lane = 0; lane < LANES; lane++) begin
+      found[lane] = lanes[lane] && crc_ok[lane] && (headers[lane*16+:16] == 16'd0);
+    end
+    return found;
+  endfunction
+
   // Realignment header rule of section 8.2 of the interface specification
   function automatic bit header_fit(input logic [15:0] header, input logic retry_on);
     bit fit;
@@ -283,6 +294,15 @@ module bkd_rxunpack_chk #(
       rxu_lanes_u3
   ) && rxu_resync_u3);
 
+  // An all-zero flit ends the grid without a lane, so a zero header is
+  // presented only with a bad CRC
+  a_f2_zero_header :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      rxu_valid_u3 && cfg_fmt == BKD_FMT_68B |->
+          zero_good(
+      rxu_hdr_u3, rxu_lanes_u3, rxu_crc_ok_u3
+  ) == '0);
+
   a_f2_pds_in_lanes :
   assert property (@(posedge lclk) disable iff (!rst_n)
       (rxu_pds_u3 & ~(rxu_lanes_u3 & {LANES{rxu_valid_u3}})) == '0);
@@ -318,6 +338,13 @@ module bkd_rxunpack_chk #(
   c_f2_follower_zero :
   cover property (@(posedge lclk) disable iff (!rst_n)
       rxu_valid_u3 && realigning && !rxu_lanes_u3[1] && rxu_resync_u3);
+
+  c_f2_zero_header_bad :
+  cover property (@(posedge lclk) disable iff (!rst_n)
+      rxu_valid_u3 && cfg_fmt == BKD_FMT_68B &&
+          zero_good(
+      rxu_hdr_u3, rxu_lanes_u3, ~rxu_crc_ok_u3
+  ) != '0);
 
   c_f2_follower_next_group :
   cover property (@(posedge lclk) disable iff (!rst_n) follower_due && rxu_valid_u3);

@@ -666,7 +666,7 @@ module bkd_rxunpack (
   localparam [LANES-1:0] RAW_LANES = ~RAW_ONES[LANES-1:0];
 
   // Group of the framed formats and of raw beats. Format 2 drops its all-zero
-  // headers in u1, before they reach a lane. A zero header is an all-zero
+  // flits in u1, before they reach a lane. A zero header is an all-zero
   // flit only with a good CRC, and a CRC-bad flit is presented with it.
   wire                  rxu_fr_valid;
   wire                  rxu_fr_resync;

@@ -97,6 +97,7 @@ module bkd_rxunpack_grid (
   wire [  S-1:0] pds_here;
   wire [  S-1:0] clean_here;
   wire [3*S-1:0] fill_here;
+  wire [  S-1:0] zero_here;
 
   assign stop_before[0] = 1'b0;
 
@@ -120,12 +121,16 @@ module bkd_rxunpack_grid (
           ((cond1 && cond2) || (cond1 && cond3) || (cond2 && cond3) ||
            ((cond1 || cond2 || cond3) && cmd_pds)) :
           (cond1 && cond2);
-      wire zero = (header == 16'd0);
+      // A zero header ends the grid only when the whole flit is zero, which
+      // stands in for the CRC of u2 and agrees with it for any error of up
+      // to three bits. A zero header with other bits set goes on as a flit.
+      wire all_zero = !(|dword_set[FLIT_START_DW+:FLIT_DW]);
 
       assign complete[flit] = (span_len >= FLIT_END);
       assign live[flit] = complete[flit] && !stop_before[flit];
-      assign stop_before[flit+1] = stop_before[flit] || (live[flit] && (zero || candidate));
+      assign stop_before[flit+1] = stop_before[flit] || (live[flit] && (all_zero || candidate));
       assign pds_here[flit] = live[flit] && candidate;
+      assign zero_here[flit] = all_zero;
 
       // Fill runs from the header to the end of the span
       assign clean_here[flit] = (span[flit*BKD_LANE_BITS+16+:16] == 16'd0) &&
@@ -181,7 +186,7 @@ module bkd_rxunpack_grid (
     fill_left  = 3'd0;
     for (lane = 0; lane < S; lane = lane + 1) begin
       if (live[lane]) begin
-        lanes[lane] = (span[lane*BKD_LANE_BITS+:16] != 16'd0);
+        lanes[lane] = !zero_here[lane];
         pds[lane]   = pds_here[lane];
       end
       if (pds_here[lane]) begin
