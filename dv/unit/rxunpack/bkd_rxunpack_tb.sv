@@ -349,8 +349,10 @@ module bkd_rxunpack_tb #(
     pad_beat();
   endfunction
 
+  // A cleared header is set to zero after the CRC is made, as bit errors on
+  // the channel would leave it
   function automatic bytes_t make_flit(input int number, input bit corrupt_crc, input bit false_pds,
-                                       input bit refused);
+                                       input bit refused, input bit cleared = 1'b0);
     bytes_t        flit;
     logic   [15:0] crc;
     logic   [ 7:0] b0;
@@ -379,6 +381,10 @@ module bkd_rxunpack_tb #(
     if (false_pds) begin
       flit[0][4] = 1'b1;
       flit[1][7] = 1'b1;
+    end
+    if (cleared) begin
+      flit[0] = 8'h00;
+      flit[1] = 8'h00;
     end
     return flit;
   endfunction
@@ -493,6 +499,7 @@ module bkd_rxunpack_tb #(
     bit            follow_bad;
     bit            fill_touched;
     int            follow_pick;
+    bit            cleared;
 
     build_beat  = '0;
     build_slot  = 0;
@@ -528,13 +535,19 @@ module bkd_rxunpack_tb #(
             pick       = 99;
           end
         end
+        // Behind the first flit of a run, a CRC-bad flit whose header reads
+        // zero, which the grid must take as a flit
+        cleared = (index != 0) && !follow_bad && (zero_bad_pct != 0) &&
+            ($urandom_range(99) < zero_bad_pct);
+        if (cleared) pick = 0;
         flit = make_flit(
             number,
-            (index == 0) ? (pick < first_err_pct) : (pick < crc_err_pct),
-            (index != 0) && !follow_bad && ($urandom_range(
+            !cleared && ((index == 0) ? (pick < first_err_pct) : (pick < crc_err_pct)),
+            (index != 0) && !follow_bad && !cleared && ($urandom_range(
                 99
             ) < false_pds_pct),
-            refused || (follow_bad && pick == 99)
+            refused || (follow_bad && pick == 99),
+            cleared
         );
         if (index == 0 && decoy_overlap.size() != 0) begin
           for (int byte_index = 0; byte_index < 4; byte_index++) begin
@@ -907,7 +920,8 @@ module bkd_rxunpack_tb #(
         while (!stop && span.size() >= FLIT_BYTES && expect_lanes[beat].size() < S) begin
           flit   = span[0:67];
           header = {flit[1], flit[0]};
-          if (header == 0) begin
+          // A zero header ends the grid only on a flit that passes CRC
+          if (header == 0 && flit_good(flit)) begin
             stop = 1'b1;
           end else if (pds_candidate(header, retry != 0)) begin
             stop         = 1'b1;
@@ -969,6 +983,7 @@ module bkd_rxunpack_tb #(
   int                 ue_rank_seen    [    3];
   int                 ue_several_seen;
   int                 crc_bad_seen;
+  int                 zero_bad_seen;
   int                 realign_seen;
 
   always_comb begin
@@ -1093,6 +1108,7 @@ module bkd_rxunpack_tb #(
         lanes_seen++;
         if (lane.pds) pds_seen++;
         if (!lane.pds && !lane.crc_ok) crc_bad_seen++;
+        if (!lane.pds && !lane.crc_ok && lane.header == 16'd0) zero_bad_seen++;
       end
       if (rxu_pds_u3 & ~rxu_lanes_u3) fail("pds flag outside the lanes");
     end
@@ -1190,7 +1206,6 @@ module bkd_rxunpack_tb #(
 
   int framed_flits_seen;
   int framed_pairs_seen;
-  int zero_bad_seen;
 
   task automatic check_framed();
     int                kept;
@@ -1443,8 +1458,6 @@ module bkd_rxunpack_tb #(
       if (crc_err_pct != 0 && crc_bad_seen == 0) fail("no CRC-bad flit was presented");
       if (zero_pct != 0 && resync_seen <= sessions) fail("no all-zero header was dropped");
       if (SLOTS > 1 && framed_pairs_seen == 0) fail("no group of two flits was presented");
-      $display("%s: %0d CRC-bad flits with a zero header", name, zero_bad_seen);
-      if (zero_bad_pct != 0 && zero_bad_seen == 0) fail("no CRC-bad flit with a zero header");
       if (SLOTS > 1 && zero_pct != 0 && (framed_second_alone == 0 || framed_first_alone == 0)) begin
         fail("an all-zero header was not met in each slot of a pair");
       end
@@ -1466,6 +1479,8 @@ module bkd_rxunpack_tb #(
       end
       $display("%s: %0d realignment errors for a failed follower expected", name, follow_ue);
     end
+    $display("%s: %0d CRC-bad flits with a zero header", name, zero_bad_seen);
+    if (zero_bad_pct != 0 && zero_bad_seen == 0) fail("no CRC-bad flit with a zero header");
     if (parity_n != 0 && parity_beats == 0) fail("no parity slot was placed");
     if (parity_check != 0) begin
       $display(
