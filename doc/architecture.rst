@@ -586,7 +586,7 @@ all-zero header drop and output group                       u3               u5
 
 The group has eight lanes at 512 bytes. In the 256-byte formats a beat then completes up to two
 flits, which take slots 0 and 1 of the group in stream order, so rxu_lanes_u3 is 0Fh, F0h or FFh.
-A flit with an all-zero header is dropped from its slot, the other flit keeps its slot, and the
+A CRC-good flit with an all-zero header is dropped from its slot, the other flit keeps its slot, and the
 resync comes with the group. bkd_rxseq takes it between the two slots, which is where the dropped
 flit lay in the stream whichever slot it held. In Format 2 a beat at 512 bytes holds at least
 four data lanes, so a candidate is always decided in its own beat, no candidate is held and no
@@ -817,7 +817,9 @@ its lanes, so that the units can be built and tested apart.
   Lane data on u3 is the payload (flit bytes 2 to 65), rxu_hdr_u3 the header and rxu_crc_ok_u3
   the CRC result, up to S lanes per group in stream order. A flit position whose header meets the
   PDS candidate rule below is presented as a lane with rxu_pds_u3 set and no payload, closes its
-  group, and starts realignment. An all-zero header produces no lane and starts realignment.
+  group, and starts realignment. A position whose 68 bytes are all zero produces no lane and
+  starts realignment. Any other position whose header reads zero is a lane, which the CRC check
+  marks bad unless it holds at least four bit errors.
   Either pulses rxu_resync_u3 with its group, which takes effect after the group's lanes. While
   realigning, the unpacker discards data until a candidate of the specification's section 8.2
   is confirmed by its follower, and then continues the grid from the candidate. It

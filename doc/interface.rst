@@ -635,9 +635,15 @@ confirmed. Each realignment reports the header error at most once, for its first
 first-lane header. The zeros after an all-zero header, which include the fill of an implicit PDS,
 are not checked.
 
-In the 256-byte formats the receiver keeps the flit grid from Active entry. A flit with an
-all-zero header is dropped, and it clears the receiver's knowledge of the last good number as a
-PDS does (section 12.3).
+In the 256-byte formats the receiver keeps the flit grid from Active entry. A CRC-good flit with
+an all-zero header is dropped, and it clears the receiver's knowledge of the last good number as a
+PDS does (section 12.3). A flit whose header reads zero and whose CRC fails is a CRC-bad flit.
+
+In Format 2 an all-zero header ends the grid only where all 68 bytes of the position are zero,
+which passes CRC. A position whose header reads zero and whose other bytes are not all zero is
+handled as a flit, so bit errors that clear a header give a CRC-bad flit. Such a position passes
+CRC only with at least four bit errors, and it is then dropped as an unmarked NOP without
+clearing the last good number.
 
 8.3 Parity slots
 ----------------
