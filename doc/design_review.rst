@@ -15,8 +15,9 @@ their name pattern, and the Murphi models (the retry and sideband models, descri
 doc/models.rst). A test marked "planned" does not exist yet, and a known failure is listed in
 doc/known_issues.rst. Section 5 lists the faults found while the Format 2 datapath was built,
 section 6 those found by the release verification of Format 2, the proofs and the seed sweep,
-section 7 those found in the closure of the release, and section 8 the review of the 512-byte
-build and the faults found while it was built.
+section 7 those found in the closure of the release, section 8 the review of the 512-byte
+build and the faults found while it was built, and section 9 the faults found at the ports of the
+release.
 
 2. First review
 ===============
@@ -674,3 +675,127 @@ release builds as well.
        grid and the stream paused inside a flit, and FDI to RDI took 8 lclk.
      - The arbiter fills a slot beat to its credit with NOP slots.
      - tb_latency_f6_wide, c_parity_eff_f3_wide, c_parity_eff_f6_wide
+
+9. Faults found at the ports of the release
+===========================================
+
+The faults below were found by driving the ports of the dual, wide_single and quad builds with
+inputs that the interface specification allows. Each is fixed at its cause at every width and
+stack count, and each test named below fails on the RTL before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - PR-1
+     - serious
+     - The RDI leaves Active while the LinkMgmt Active handshake runs, as it does in the parity
+       Retrain of the first bring-up with a slow sideband. The handshake flags survive the
+       Retrain, a Rsp that arrives in Retrain is used, and an LSM enters Active after the RDI
+       returns with no message exchanged, while the partner sends its Req again. Queued LM
+       messages also went out with the RDI in LinkReset or Reset.
+     - While the registered RDI status is out of Active the handshake flags are cleared, a kept
+       Req is dropped, and LinkMgmt messages not yet on the pins are dropped, except PMNAK. A Rsp
+       counts only with the RDI Active and the LSM's own Req of that Active period sent (10.3).
+     - rl_handshake_cut_dual, _single, _wide_single, rl_linkreset_stall_dual, _single,
+       _wide_single, the LSM checker's a_sb_active
+   * - PR-2
+     - moderate
+     - A partner's LM Req Active reaches an Active LSM. Section 9.3 expects it there, but the LSM
+       sent no answer, so the partner's 8 ms timer would end in LSM_TIMEOUT.
+     - An Active LSM whose protocol layer requests Active answers with LM Rsp Active (10.3).
+     - rl_req_in_active_s0_dual, _s1_dual, _single, _wide_single
+   * - PR-3
+     - serious
+     - The PHY changes rdi_pl_state_sts right after the last beats on its channel. Beats taken in
+       the last Active cycles were discarded in the unpacker and the sequence check, so with
+       retry off flits were lost with no error, and with retry on they were not acknowledged.
+     - Only the framing state is dropped when the RDI leaves Active. Beats taken while the
+       registered status was Active drain through every receive stage, and the start resync
+       that clears KNOWN follows them (4.4, 10.2).
+     - rp_retrain_beats_dual, _wide, rp_retrain_beats_noretry_dual, _w64_dual, _single, _wide,
+       rxunpack_drain_* unit tests, stream proof cover cp_drained
+   * - PR-4
+     - serious
+     - Bit errors clear the header of a flit. The unpacker dropped it as an all-zero flit before
+       its CRC was used, so with retry off the flit was lost with no error, and with retry on no
+       CE CRC or Nak followed. In Format 2 the zero header started a realignment that could lock
+       on a later flit.
+     - A flit is all-zero only when its CRC passes. In Format 2 the grid ends only at a position
+       whose 68 bytes are all zero, and any other zero header is a lane that the CRC check marks
+       bad (8.2).
+     - rp_zero_header_*, rp_f2_zero_header_*, rxunpack_zero_bad_* unit tests, the unpacker
+       checker's a_group_framed and a_f2_zero_header
+   * - PR-5
+     - moderate
+     - A protocol layer holds fdi_lp_state_req at Retrain with its LSM Active. The adapter never
+       requested Retrain.
+     - The request of an enabled stack whose LSM is Active or Active.PMNAK requests Retrain
+       (10.2).
+     - rl_fdi_retrain_s0_dual, _s1_dual, _both_dual, _single, _wide_single
+   * - PR-6
+     - serious
+     - The replay timer reaches 375 just after the RDI leaves Active. The count was kept across
+       the Retrain and the trigger was not masked in the cycle the datapath starts, so a replay
+       started before the sequence-number handshake, with payload ahead of the marked NOPs.
+     - The timer is cleared while the transmit side is stopped and its trigger is masked in the
+       start cycle (12.5).
+     - rp_timer_retrain_dual, _single, _wide, retx_timer_stop_* unit tests, the retry checker's
+       a_timer_stopped and a_start_no_replay
+   * - PR-7
+     - moderate
+     - A stall request under rdi_pl_trdy backpressure at 64 to 256 bytes with a saturated source.
+       The packer took its hold only with an empty residue and kept giving credit, so it passed
+       several pause points, and after a spell of backpressure its residue held more beats than
+       the bound allows.
+     - The hold is taken at the first flit boundary on a beat boundary, credit stops in the
+       request cycle where the stream can pause, and credit below 512 bytes is given only while
+       at most one beat stays in the residue (4.5).
+     - rp_stall_trdy_dual, _f6_dual, _single, _wide, rp_stall_measure_*,
+       txpack_*_stall_bound_* unit tests, the packer checker's a_stall_stops_credit and
+       a_credit_one_beat
+   * - PR-8
+     - moderate
+     - 512 bytes with parity N = 1 and a stall request shortly before a parity slot. The held
+       stream drained past the slot, which moved the grid, and the stream paused with part of a
+       flit sent.
+     - The hold is refused from the residue and the credit on their way (68 data blocks at
+       512 bytes, DEPTH below) before every point where a parity window can end (8.1).
+     - front_f6_pack_par_w512_dual, the packer checker's a_wide_no_idle_in_flit
+   * - PR-9
+     - minor
+     - wide_single, Format 2 with parity and a saturated source. The 16-block transmit queue,
+       whose registered ready asks for a whole beat of room, refused every other transfer after
+       each parity slot, and the arbiter padded beats with fill NOPs. The payload share fell to
+       92.9%.
+     - The transmit queue holds 24 blocks at 512 bytes.
+     - f2_efficiency_noretry_w512_single
+   * - PR-10
+     - minor
+     - Format 1 with a partner that advertises S0_HALF. STATUS.THROTTLE showed the throttle,
+       which Format 1 cannot apply, and the throttle property fired.
+     - The throttle resolves to 0 in Format 1 (11.2).
+     - rl_f1_half_dual, _single, _wide_single
+   * - PR-11
+     - minor
+     - Three checkers fired on legal input: a_done_needs_exchange on an AdvCap received in
+       Retrain, a_replay_count after software lowered REPLAY_LIMIT, and a_lsm_expiry_count in
+       Verilator, whose $past in a generate loop read another instance.
+     - The properties state the rules of sections 11.1 and 12.6, and the expiry count reads its
+       previous cycle from a register of its own instance.
+     - rl_advcap_retrain_*, rp_limit_lowered_dual, _w64_dual, _single, _wide,
+       lk_lsm_edge_after, lk_lsm_edge_after_masked
+   * - PR-12
+     - moderate
+     - The dual build missed 360 MHz by 168.9 ps in synthesis on the paths from the Ack register
+       of the sequence check into the arbiter's lane fields, and no run timed recovery and
+       removal on the release net from the reset synchronizer.
+     - The arbiter's fields load in every cycle outside a multi-beat flit, so the send decision
+       leaves their enables. The asynchronous pins are cut only before placement, and the
+       buffered release net is timed on a placed model (doc/synthesis.rst, section 5).
+     - ``make synth``, ``make reset-tree``
