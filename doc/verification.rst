@@ -1264,16 +1264,51 @@ width from 64, 128 and 256 bytes only (scripts/sweep.py).
 Every 512-byte line was first run with both sides as partner models (PARTNER = 2), which checks the
 testbench at 512 bytes. All pass there except those that need what the partner model leaves out
 (parity errors and their counters, UE logs, Format 1, the register map, receive overflow), and the
-same tests fail in the same way at 256 bytes with PARTNER = 2. Against the RTL of the integration
-merge, all 91 lines ran in one ``make test TAGS=w512 JOBS=2`` in a scratch copy with a widened
-replay-start checker (section 7): 57 passed and 34 failed. On the committed tree the checker also
-fails the lines with a Nak replay that passed there. The lines that fail are marked known in
-``dv/tests.list`` with their cause. They fall into five cases: the replay-start checker's bounds at
-S = 8, unmarked Ack NOPs sent on an idle link, a pause inside a flit after a parity group with N
-below S, the Format 2 share with retry, and the full-buffer check at depth 33 and with the partner
-model, the last undecided or the testbench's own. The 512-byte lines took about 3,860 CPU seconds in
-that run, well above the minute that was aimed at, and were shortened afterwards without a rerun.
+same tests fail in the same way at 256 bytes with PARTNER = 2. Against the RTL, every 512-byte line
+passes in ``make test`` except corner_nak_replay_retrain_f2_w512_m4_d32_single, which is marked
+known in ``dv/tests.list`` with its cause.
 
+3.14 Port-level repairs
+-----------------------
+
+The tests below drive the ports with the inputs under which faults PR-1 to PR-11 of the design
+review (section 9) were found. Each failed on the RTL before its fix. They run on the dual build
+and, where the line name says so, on the single, 64-byte, 128-byte and wide_single builds, and
+check the outcome at the ports, the registers and the sideband.
+
+=============================  ====================================================================
+Lines                          Checks
+=============================  ====================================================================
+rl_handshake_cut_*             the RDI leaves Active during the Active handshake (parity Retrain,
+                               sideband 4 to 12 and 16 to 24 lclk). Req and Rsp are sent again after
+                               the return, no LSM enters Active without them, and traffic follows
+rl_linkreset_stall_*           no LinkMgmt Req or Rsp Active is sent while the RDI is out of Active
+rl_req_in_active_*             LM Rsp Active within 64 lclk of a Req Active to an Active LSM
+rl_fdi_retrain_*               rdi_lp_state_req shows Retrain within 200 lclk of a protocol layer's
+                               Retrain request, and one Retrain completes
+rl_f1_half_*                   Format 1 with the partner's S0_HALF: STATUS.THROTTLE reads 0 and beats
+                               go back to back
+rl_advcap_retrain_*            the partner's AdvCap arrives while the RDI is in Retrain, the link
+                               comes up and carries traffic with the exchange checker on
+rp_retrain_beats_*             every flit of the last beats before a Retrain is delivered (retry
+                               off) or acknowledged by the first Ack after it (retry on)
+rp_zero_header_*               a flit whose header bits are cleared gives UE CRC and LinkError
+                               (retry off), or CE CRC, CNT_CRC and a Nak (retry on)
+rp_f2_zero_header_*            the same in Format 2, with nothing lost and the header logged as 0000h
+rp_timer_retrain_*             a timer reaching 375 at each of 13 offsets around a Retrain. Only
+                               marked NOPs follow the Active entry until an Ack, then one replay
+rp_stall_trdy_*                stall acknowledge within the bound of the interface specification,
+                               section 4.5, with rdi_pl_trdy high 30 to 60% of lclk
+rp_stall_measure_*             the same bound for Formats 2, 3 and 6 at every width, with
+                               rdi_pl_trdy at 1 and under backpressure, printing the longest wait
+rp_limit_lowered_*             REPLAY_LIMIT lowered during replays. Retrain at the next step and no
+                               counted replay before it
+f2_efficiency_noretry_w512_    Format 2 payload share at least 94% with parity on the wide_single
+single                         build
+=============================  ====================================================================
+
+The unit tests rxunpack_drain_*, rxunpack_zero_bad_*, retx_timer_stop_*, txpack_*_stall_bound_*
+and front_f6_pack_par_w512_* drive the same cases at the unit ports.
 
 4. Unit tests
 =============
