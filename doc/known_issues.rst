@@ -96,18 +96,8 @@ The checks below are not complete, as the verification plan describes in its sec
   13). Its coverage target failed on the wide build (section 6), which coverage now leaves out.
   The full ``.ci/run`` was not repeated after these fixes. The longest formal tasks were the
   Format 2 replay tasks f128 (3,117 s) and tf128 (2,651 s), within their limit of 3,600 s.
-* lk_lsm_edge_after and lk_lsm_edge_after_masked pass in the simulator, in four states and with
-  the adapter started in two states from zero or one, but in Verilator the LSM checker's
-  a_lsm_expiry_count fires when the LinkMgmt Req times out after the late Rsp stall. The cause,
-  a testbench drive placed on an exact edge or the checker's count, was not found, and the two
-  lines carry the ``vlfails`` tag, which leaves them out of ``make coverage``. After the
-  testbench fixes the coverage run was repeated only for the builds w64, w64_m2 and timers, where
-  these two lines failed and every other line passed, and the stack flit cut (c_drain) was then
-  reached by the new line tb_reset_cut_w64_dual in the simulator only.
 * Mutant 20 of ``dv/mutants/mutants.tsv`` is waived because its equivalence proof finished at 64
-  bytes only, and at 128 and 256 bytes the induction stayed at step 2 after 40 minutes. Mutant 28
-  is waived because its proof finished at 64 bytes only, on the unpacker before the second-flit
-  rule, and at 256 bytes the induction stayed at step 1 after 40 minutes. Mutant 21 is proved at
+  bytes only, and at 128 and 256 bytes the induction stayed at step 2 after 40 minutes. Mutant 21 is proved at
   64 and 256 bytes, not at 128. Mutant 24 is proved at 64 and 128 bytes on the current bkd_txpack,
   and at 256 bytes only on the form before the handshake tag (formal/mutants/README.rst).
 
@@ -180,6 +170,15 @@ Each line gives the effect and its cause.
   delivered. A trace of f2_goodput_dual shows such chains, and the run counts 310 and 315 replays
   for 126 and 141 corrupted flits. No flit is lost or delivered twice, but the chains take RDI time
   (architecture, section 7).
+* A Format 2 position whose header reads zero ends the flit grid only when all 68 of its bytes are
+  zero. A position whose header bit errors cleared and whose other bytes then pass CRC, which
+  takes at least four bit errors, is dropped as an unmarked NOP and does not clear the last good
+  number (interface specification, section 8.2). It is a CRC escape like any other of four or
+  more bits, and the next flit's sequence number still shows the loss with retry on.
+* Acks drained after the RDI leaves Active. Beats taken in the last Active cycles drain through
+  the receive side, and their Ack or Nak fields reach the transmitter while it is stopped, where
+  they are not applied. The handshake of the next Active entry purges and replays from the Ack it
+  receives, so nothing is lost, but flits that those fields acknowledged may be replayed once.
 * Format 2 credit under owed fill. While closed streams owe more than one fill, the packer gives
   its credit in whole beats only, so a source that could fill part of a beat waits for the fill to
   leave. This costs RDI time only after two or more pauses in quick succession. A part credit with
