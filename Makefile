@@ -216,6 +216,7 @@ help:
 	@echo "                           the same for the units of the wide build at 500 MHz"
 	@echo "make gl                    one top-level test on the synthesized dual netlist"
 	@echo "make gl-reset              netlist reset from X, control outputs known"
+	@echo "make reset-tree            recovery and removal on the placed reset release net"
 	@echo "make eqcheck               equivalence of the dual netlist with the RTL"
 	@echo "make signoff               every step above from synth on, with a summary"
 	@echo "make format FILES=...      format files in place"
@@ -383,7 +384,7 @@ include tools/gl.mk
 # units are steps of their own, so that one failure leaves the rest to run.
 SIGNOFF_STEPS := synth $(addprefix synth-,$(SYN_CORNER_BUILDS)) synth-wide \
                  $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-wide-,$(PNR_WIDE_UNITS)) \
-                 gl gl-reset eqcheck
+                 gl gl-reset reset-tree eqcheck
 
 .PHONY: signoff
 
