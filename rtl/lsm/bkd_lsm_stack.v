@@ -152,6 +152,7 @@ module bkd_lsm_stack (
   wire               req_on_pins;
   wire               rx_rsp_use;
   wire               rsp_reopen;
+  wire               rsp_closes_req;
 
   assign rdi_now_active = (rdi_sample == BKD_ST_ACTIVE);
   assign rdi_was_active = (rdi_sts == BKD_ST_ACTIVE);
@@ -195,7 +196,7 @@ module bkd_lsm_stack (
   assign rx_req_exp = rx_sub_state && en_ok && (lsm_state_q != BKD_ST_LINKERROR) &&
                       (((rx_state == BKD_ST_ACTIVE) && (lsm_state_q != BKD_ST_PMNAK) &&
                         !(lsm_rx_req_q && (lsm_rx_req_st_q == BKD_ST_ACTIVE) &&
-                          !lsm_rsp_busy_q && !lsm_rsp_sent_q)) ||
+                          !lsm_rsp_busy_q)) ||
                        (rx_state == BKD_ST_L1) || (rx_state == BKD_ST_L2) ||
                        (rx_state == BKD_ST_LINKRESET) || (rx_state == BKD_ST_DISABLED));
 
@@ -328,16 +329,20 @@ module bkd_lsm_stack (
   // A PM request is answered PMNAK unless this side asks for the same PM state.
   // The PMNAK goes out at once in any state but LinkError, also while the RDI
   // is out of Active, so a PM handshake overtaken by a Retrain is still closed.
+  // Every Active request gets its own Rsp, also one that arrives after an
+  // earlier Rsp Active has gone out. The partner sends a second Req only after
+  // abandoning the first, and it ignores a Rsp that reaches it before its new
+  // Req is out, so a merged Req would never be answered.
   always @(*) begin
     want_rsp  = 1'b0;
     rsp_state = lsm_rx_req_st_q;
-    if (lsm_rx_req_q && !lsm_rsp_sent_q && !lsm_rsp_busy_q) begin
+    if (lsm_rx_req_q && !lsm_rsp_busy_q) begin
       if (lsm_rx_req_st_q == BKD_ST_ACTIVE) begin
         want_rsp = rdi_was_active && trig_active &&
                    ((lsm_state_q == BKD_ST_RESET) || (lsm_state_q == BKD_ST_RETRAIN) ||
                     (lsm_state_q == BKD_ST_L1) || (lsm_state_q == BKD_ST_L2) ||
                     (lsm_state_q == BKD_ST_ACTIVE));
-      end else if (rx_req_pm) begin
+      end else if (rx_req_pm && !lsm_rsp_sent_q) begin
         if (rdi_was_active && (lsm_state_q == BKD_ST_ACTIVE)) begin
           want_rsp = 1'b1;
           if (((lsm_rx_req_st_q == BKD_ST_L1) && own_pm_tgt_l1) ||
@@ -351,7 +356,7 @@ module bkd_lsm_stack (
           want_rsp  = 1'b1;
           rsp_state = BKD_ST_PMNAK;
         end
-      end else if (rx_req_down) begin
+      end else if (rx_req_down && !lsm_rsp_sent_q) begin
         // Disabled wins over a crossing LinkReset request
         want_rsp = rdi_was_active && (lsm_state_q != BKD_ST_LINKERROR) &&
                    (lsm_state_q != lsm_rx_req_st_q) &&
@@ -362,9 +367,12 @@ module bkd_lsm_stack (
   end
 
   // A PMNAK, and an Active Rsp sent by an Active LSM, leave the handshake
-  // where it was, so the slot opens again for the partner's next Req.
+  // where it was
   assign rsp_reopen = (lsm_rsp_st_q == BKD_ST_PMNAK) ||
                       ((lsm_rsp_st_q == BKD_ST_ACTIVE) && (lsm_state_q == BKD_ST_ACTIVE));
+
+  // A sent PMNAK or Rsp Active uses up the partner Req it answered
+  assign rsp_closes_req = (lsm_rsp_st_q == BKD_ST_PMNAK) || (lsm_rsp_st_q == BKD_ST_ACTIVE);
 
   // ==========================================================================
   // Registers
@@ -464,7 +472,7 @@ module bkd_lsm_stack (
         lsm_rx_req_q    <= 1'b1;
         lsm_rx_req_st_q <= rx_sub[3:0];
       end else if ((hs_clear && !keep_rx_req) || rdi_leave ||
-                   (sb_take_rsp && !lsm_rsp_stale_q && rsp_reopen)) begin
+                   (sb_take_rsp && !lsm_rsp_stale_q && rsp_closes_req)) begin
         lsm_rx_req_q <= 1'b0;
       end
       if (rx_rsp_use) begin
@@ -516,7 +524,7 @@ module bkd_lsm_stack (
   // A partner Active request that this LSM will answer later gets a stall
   // response after 4 ms of RDI Active and every 4 ms after that.
   assign rx_req_wait = lsm_rx_req_q && (lsm_rx_req_st_q == BKD_ST_ACTIVE) &&
-                       !lsm_rsp_busy_q && !lsm_rsp_sent_q && (stack_en || !pex_done) &&
+                       !lsm_rsp_busy_q && (stack_en || !pex_done) &&
                        ((lsm_state_q == BKD_ST_RESET) || (lsm_state_q == BKD_ST_RETRAIN) ||
                         (lsm_state_q == BKD_ST_L1) || (lsm_state_q == BKD_ST_L2) || hold_state);
 
