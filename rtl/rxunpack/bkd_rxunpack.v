@@ -762,15 +762,20 @@ module bkd_rxunpack (
     end
   end
 
-  assign rxu_valid_u3   = rxu_out_valid_u3;
+  // Groups still draining when the RDI enters Reset are dropped once the
+  // format is cleared, because that entry clears all receive state and the
+  // checks downstream read the resolved format
+  wire rxu_out_keep = (cfg_fmt != BKD_FMT_NONE);
+
+  assign rxu_valid_u3   = rxu_out_valid_u3 && rxu_out_keep;
   assign rxu_lanes_u3   = rxu_out_lanes_u3;
   assign rxu_data_u3    = rxu_out_data_u3;
   assign rxu_hdr_u3     = rxu_out_hdr_u3;
   assign rxu_crc_ok_u3  = rxu_out_crc_ok_u3;
-  assign rxu_resync_u3  = rxu_out_resync_u3;
+  assign rxu_resync_u3  = rxu_out_resync_u3 && rxu_out_keep;
   assign rxu_pds_u3     = rxu_out_pds_u3;
-  assign rxu_ue_realign = rxu_out_ue_u3;
-  assign rxu_ue_hdr_u3  = rxu_out_ue_hdr_u3;
+  assign rxu_ue_realign = rxu_out_ue_u3 && rxu_out_keep;
+  assign rxu_ue_hdr_u3  = rxu_out_keep ? rxu_out_ue_hdr_u3 : 16'd0;
 
   // Condition 4 of the PDS rule is left to bkd_rxseq
   (* unused *) wire rxu_unused = ^rxs_expect_seq;

@@ -367,8 +367,9 @@ endtask
 // CE_MASK was written away from its reset value before, so an adapter reset
 // must show the reset value and a PHY reset the written one (interface
 // specification, section 3). +PARTNER_PAIR sets the share of the other
-// side's transfers that carry two flits, default 100. At 512 bytes a partner
-// sending two flits every cycle fills a 32-flit buffer within the Ack round
+// side's transfers that carry two flits, default 100, and +PARTNER_VALID
+// the share of cycles in which it offers, default 100. At 512 bytes a
+// partner sending every cycle fills a 32-flit buffer within the Ack round
 // trip and stops sending before the first cycle.
 // Sampled at the falling edge, where the access phase that completes on the
 // next rising edge is stable. The count of that edge is the one cycle holds
@@ -401,10 +402,13 @@ task automatic test_corner_reset();
   int            sent_before;
   int            waited;
   int            partner_pair;
-  target       = 0;
-  partner_pair = 100;
+  int            partner_valid;
+  target        = 0;
+  partner_pair  = 100;
+  partner_valid = 100;
   void'($value$plusargs("RESET_SIDE=%d", target));
   void'($value$plusargs("PARTNER_PAIR=%d", partner_pair));
+  void'($value$plusargs("PARTNER_VALID=%d", partner_valid));
   side = (target == 1) ? 1 : 0;
   corner_start();
   written = BKD_CE_MASK_RESET & ~32'h0000_0015;
@@ -413,7 +417,10 @@ task automatic test_corner_reset();
   link_errors_allowed = (target == 2) ? 0 : 1;
   set_sinks(90);
   start_sources(3, flits, 100);
-  for (int s = 0; s < STACKS; s++) source[1-side][s].pair_percent = partner_pair;
+  for (int s = 0; s < STACKS; s++) begin
+    source[1-side][s].pair_percent  = partner_pair;
+    source[1-side][s].valid_percent = partner_valid;
+  end
   wait_until_sent(side, 0, flits / 4, 80000, "traffic");
 
   // Reset in mid-traffic, with the side's stack 0 offering throughout.
