@@ -97,7 +97,10 @@ The checks below are not complete, as the verification plan describes in its sec
   The full ``.ci/run`` was not repeated after these fixes. The longest formal tasks were the
   Format 2 replay tasks f128 (3,117 s) and tf128 (2,651 s), within their limit of 3,600 s.
 * Mutant 20 of ``dv/mutants/mutants.tsv`` is waived because its equivalence proof finished at 64
-  bytes only, and at 128 and 256 bytes the induction stayed at step 2 after 40 minutes. Mutant 21 is proved at
+  bytes only, and at 128 and 256 bytes the induction stayed at step 2 after 40 minutes. Mutant 28
+  is waived because the reset value it flips reaches the unpacker's output only while the format
+  is unresolved, where the output valid is masked. That was argued from the contract of bkd_pex
+  and not proved. Mutant 21 is proved at
   64 and 256 bytes, not at 128. Mutant 24 is proved at 64 and 128 bytes on the current bkd_txpack,
   and at 256 bytes only on the form before the handshake tag (formal/mutants/README.rst).
 
