@@ -794,7 +794,10 @@ LM Req LinkReset    stack enabled, any LSM state but LinkError            Rsp of
 or Disabled
 LM Rsp              a local Req of the same stack has been sent and has   completes the handshake, or is dropped
                     no Rsp yet, and the Rsp names its state, or PMNAK     when the LSM has already left the state
-                    for an L1 or L2 Req                                   the Req was sent from
+                    for an L1 or L2 Req                                   the Req was sent from. A Rsp Active
+                                                                          counts only while the RDI is Active and
+                                                                          the local Req of that Active period has
+                                                                          been on rdi_lp_sb_valid
 LM Rsp LinkReset    LSM in LinkReset or Disabled                          dropped, a crossing Req made this LSM the
                                                                           responder
 LM Rsp Disabled     LSM in Disabled                                       dropped, as for LinkReset
@@ -921,6 +924,17 @@ the partner's LSM of the same stack:
    Rsp. Its own Rsp counts as sent once it is on rdi_lp_sb_valid, taken or not, and the LSM shows
    Active 3 lclk after the partner's Rsp is on rdi_pl_sb_valid. The same holds for L1 and L2.
 
+When the registered RDI status leaves Active the handshake is abandoned. The LSM forgets that it
+sent its Req or Rsp and that it received the partner's Rsp, drops a partner Req kept at that
+moment, and drops a LinkMgmt message not yet on rdi_lp_sb_valid, except a PMNAK. A partner Req
+that arrives while the RDI is out of Active is kept, because the partner's RDI may return to
+Active first. Both sides then run steps 2 to 4 again. Every LM Req Active gets its own LM Rsp
+Active, also one that arrives after the LSM has answered an earlier Req Active, because the
+partner sends a second Req only after abandoning the first. An Active LSM answers LM Req Active
+with LM Rsp Active while its protocol layer requests Active, and sends no Req of its own. The
+partner has by then answered the Active LSM's Req of the same Active period, so the Rsp completes
+its step 4.
+
 A Req that gets no Rsp within the 8 ms timeout sets UE LSM_TIMEOUT. The timer starts in the cycle in
 which the Req is taken on the sideband pins (rdi_lp_sb_valid and rdi_pl_sb_ready both 1), runs only
 while the RDI is Active and stops when the Rsp arrives. Each Rsp stall restarts it from the cycle in
@@ -950,8 +964,8 @@ is Active, the LSM queues an LM Rsp stall of its stack when the Req has waited 4
 time (4*LCLK_KHZ lclk), and another one 4 ms after each stall. The partner's 8 ms timer therefore
 does not expire while the local protocol layer or the retry buffer holds the answer back. The count
 pauses while the RDI is not Active, and no stall is sent for a stack that the exchange did not
-enable. The kept Req and its count are dropped when the RDI enters Reset and on any other state
-change of the LSM. The LSMs send their LinkMgmt messages one at a time, with Rsps first, Rsp stalls
+enable. The kept Req and its count are dropped when the RDI enters Reset, when the registered RDI
+status leaves Active, and on any other state change of the LSM. The LSMs send their LinkMgmt messages one at a time, with Rsps first, Rsp stalls
 second and Reqs last, and stack 0 ahead of stack 1 within each kind.
 
 The LSMs follow the RDI as listed below.
