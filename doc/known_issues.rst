@@ -182,6 +182,20 @@ Each line gives the effect and its cause.
   the receive side, and their Ack or Nak fields reach the transmitter while it is stopped, where
   they are not applied. The handshake of the next Active entry purges and replays from the Ack it
   receives, so nothing is lost, but flits that those fields acknowledged may be replayed once.
+* A LinkMgmt Rsp Active that the partner sent before a Retrain and that arrives after the local
+  Req of the next Active period is on the sideband pins completes the new handshake, because the
+  message carries no mark of its Active period. Both LSMs still reach Active, and the partner's
+  fresh Rsp then finds the handshake closed and sets CE SB_UNEXP. This takes a sideband latency
+  longer than the Retrain, and no test drives it. Found by reading the LSM.
+* Credit after backpressure. Below 512 bytes the packer gives credit only while at most one beat
+  stays in its residue, so that a stall finds at most that beat ahead of it. After a spell of
+  rdi_pl_trdy low, the next beat then reaches the packer two lclk after the credit, and the output
+  can stay empty for one or two lclk with rdi_pl_trdy high. The payload share under random
+  rdi_pl_trdy was not measured before and after this rule.
+* The stream property (dv/checkers/bkd_prop_stream.sv) lets any flit be lost while the receiving
+  adapter requests LinkError. It is needed for a UE CRC or OVERFLOW with retry off, whose flit is
+  lost while later flits are still delivered, but it also covers the other LinkError causes, so a
+  loss in the lclk before such a LinkError flushes the FIFOs is not flagged.
 * Format 2 credit under owed fill. While closed streams owe more than one fill, the packer gives
   its credit in whole beats only, so a source that could fill part of a beat waits for the fill to
   leave. This costs RDI time only after two or more pauses in quick succession. A part credit with
