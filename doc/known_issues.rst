@@ -212,13 +212,14 @@ Each line gives the effect and its cause.
 
 The targets below are measured and missed. Each names the make target that measured it.
 
-* Setup slack of the single build at 360 MHz: -16 ps at ideal clocks at the slow corner against 0
-  ps (``make synth-single``). The path runs from the unpacker's output header register through the
-  sequence check of the lanes to the error header log of bkd_rxseq_ack, and its start register
-  drives 32 loads through one inverter. The RTL of that path is the same as in the run that met
-  the clock with 41 ps, so the change came from synthesis. The build meets the clock by the layout
-  estimate with 18 ps (doc/synthesis.rst, section 11). The fix, a copy of the header register for
-  the error log or a registered log one lclk later, is not built.
+* Setup slack of the single build at 360 MHz: -66.0 ps at ideal clocks at the slow corner against
+  0 ps, with a total negative slack of 488.8 ps over the 16 bits of one register (``make
+  synth-single`` on commit 0864aa9). The path runs from the sequence check's step register
+  (rxs_since_q) through the check of the lanes to the first-error header log of bkd_rxseq_ack
+  (rxs_err_hdr_q). The build meets the clock by the layout estimate with 3 ps, and the dual build,
+  whose sequence check is the same logic for two stacks, meets it at ideal clocks with 122.1 ps.
+  The fix, a log that takes the header one lclk later together with the error events that read
+  it, is not built.
 
 * Setup slack of the wide build at 500 MHz: -237.2 ps at ideal clocks at the slow corner against 0
   ps, with a total negative slack of 646,290 ps (``make synth-wide``, the better of two runs). The
