@@ -202,10 +202,10 @@ Each line gives the effect and its cause.
   no such fill held is given only when the residue is nearly full, so the stream stays fed. That
   was argued from the credit rule and not proved, and a_f2_no_idle_in_stream of the packer
   checker checks it in every test.
-* Synthesis margin on the Ack path. The path from the sequence checker's Ack register
-  (rxs_ack_valid_q) into the arbiter's lane registers moved by up to 250 ps in synthesis between
-  forms of the packer credit that are the same logic, and one form failed 360 MHz by 151 ps. The
-  form in the release meets it (doc/synthesis.rst).
+* Synthesis margin. The slack of the dual build at ideal clocks moved by up to 250 ps between
+  forms of the same logic in earlier runs, and the single build now misses by 66 ps on a path
+  whose RTL the dual build shares (section 5). The layout estimate of both builds leaves 2 and 3
+  ps, so a small change in the packer, the parity window or the unpacker can open the clock again.
 
 5. Missed targets
 =================
