@@ -52,7 +52,7 @@ module bkd_rxseq_ack (
   output reg [3:0] rxs_crc_cnt_q;
 
   // ==========================================================================
-  // Ack and Nak to the retry buffer, error events
+  // Ack and Nak to the retry buffer, counts
   // ==========================================================================
   // Only the last Ack or Nak of a group is passed. A receiver sends Nak until
   // it accepts a flit, so an Ack that follows a Nak names a newer number and
@@ -86,12 +86,46 @@ module bkd_rxseq_ack (
     end
   end
 
-  // First lane with an error, one-hot, so that the late lanes only gate an
-  // AND-OR of the headers instead of a priority chain
-  wire    [LANES-1:0] rxs_err_lanes = rxs_crc_bad_of | rxs_overflow_of;
+  // ==========================================================================
+  // Error lanes and headers
+  // ==========================================================================
+  // The failing lanes and the headers are registered, and the header of the
+  // first failing lane is selected one lclk later to keep the select off the
+  // end of the lane chain. The CRC and overflow events are delayed by the same
+  // lclk so that each meets its header at the error registers.
+  reg [   LANES-1:0] rxs_err_lanes_s1;
+  reg [16*LANES-1:0] rxs_err_hdrs_s1;
+  reg                rxs_ce_crc_s1;
+  reg                rxs_ue_crc_s1;
+  reg                rxs_ce_overflow_s1;
+  reg                rxs_ue_overflow_s1;
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxs_err_lanes_s1   <= {LANES{1'b0}};
+      rxs_ce_crc_s1      <= 1'b0;
+      rxs_ue_crc_s1      <= 1'b0;
+      rxs_ce_overflow_s1 <= 1'b0;
+      rxs_ue_overflow_s1 <= 1'b0;
+    end else begin
+      rxs_err_lanes_s1   <= (rxs_crc_bad_of | rxs_overflow_of) & {LANES{rxs_group}};
+      rxs_ce_crc_s1      <= rxs_group && (|rxs_crc_bad_of) && rxs_retry;
+      rxs_ue_crc_s1      <= rxs_group && (|rxs_crc_bad_of) && !rxs_retry;
+      rxs_ce_overflow_s1 <= rxs_group && (|rxs_overflow_of) && rxs_retry;
+      rxs_ue_overflow_s1 <= rxs_group && (|rxs_overflow_of) && !rxs_retry;
+    end
+  end
+
+  always @(posedge lclk) begin
+    if (rxs_group) begin
+      rxs_err_hdrs_s1 <= rxu_hdr_u3;
+    end
+  end
+
+  // First failing lane, one-hot
   wire    [LANES-1:0] rxs_err_ahead;
   wire    [LANES-1:0] rxs_err_one;
-  wire                rxs_err_hit = |rxs_err_lanes;
+  wire                rxs_err_hit = |rxs_err_lanes_s1;
   reg     [     15:0] rxs_err_first;
   integer             slot;
 
@@ -100,19 +134,22 @@ module bkd_rxseq_ack (
   genvar lane;
   generate
     for (lane = 1; lane < LANES; lane = lane + 1) begin : g_ahead
-      assign rxs_err_ahead[lane] = rxs_err_ahead[lane-1] || rxs_err_lanes[lane-1];
+      assign rxs_err_ahead[lane] = rxs_err_ahead[lane-1] || rxs_err_lanes_s1[lane-1];
     end
   endgenerate
 
-  assign rxs_err_one = rxs_err_lanes & ~rxs_err_ahead;
+  assign rxs_err_one = rxs_err_lanes_s1 & ~rxs_err_ahead;
 
   always @(*) begin
     rxs_err_first = 16'd0;
     for (slot = 0; slot < LANES; slot = slot + 1) begin
-      rxs_err_first = rxs_err_first | ({16{rxs_err_one[slot]}} & rxu_hdr_u3[16*slot+:16]);
+      rxs_err_first = rxs_err_first | ({16{rxs_err_one[slot]}} & rxs_err_hdrs_s1[16*slot+:16]);
     end
   end
 
+  // ==========================================================================
+  // Output registers
+  // ==========================================================================
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       rxs_ack_valid_q   <= 1'b0;
@@ -129,13 +166,13 @@ module bkd_rxseq_ack (
       rxs_ack_valid_q   <= rxs_group && rxs_ack_hit && !lsm_clear;
       rxs_ack_nak_q     <= rxs_group && rxs_ack_is_nak;
       rxs_ack_seq_q     <= rxs_group ? rxs_ack_field : 8'd0;
-      rxs_ce_crc_q      <= rxs_group && (|rxs_crc_bad_of) && rxs_retry;
-      rxs_ue_crc_q      <= rxs_group && (|rxs_crc_bad_of) && !rxs_retry;
-      rxs_ce_overflow_q <= rxs_group && (|rxs_overflow_of) && rxs_retry;
-      rxs_ue_overflow_q <= rxs_group && (|rxs_overflow_of) && !rxs_retry;
+      rxs_ce_crc_q      <= rxs_ce_crc_s1;
+      rxs_ue_crc_q      <= rxs_ue_crc_s1;
+      rxs_ce_overflow_q <= rxs_ce_overflow_s1;
+      rxs_ue_overflow_q <= rxs_ue_overflow_s1;
       rxs_crc_cnt_q     <= rxs_group ? rxs_crc_lanes : 4'd0;
       rxs_nak_cnt_q     <= (lsm_clear || !rxs_group) ? 4'd0 : rxs_nak_lanes;
-      if (rxs_group && rxs_err_hit) begin
+      if (rxs_err_hit) begin
         rxs_err_hdr_q <= rxs_err_first;
       end
     end

@@ -542,10 +542,37 @@ module bkd_rxseq_tb #(
     expect_valid = 1'b1;
   endtask
 
+  // The CRC and overflow events and the error header come one lclk after the
+  // other results of their group
+  group_t        event_group;
+  bit            event_valid;
+  logic   [15:0] logged_hdr;
+
   always @(negedge lclk) begin
+    if (!rst_n) begin
+      event_valid = 1'b0;
+      logged_hdr  = 16'h0000;
+    end
+    if (rst_n && event_valid) compare_events();
     if (rst_n && expect_valid) compare();
+    event_group  = expect_group;
+    event_valid  = rst_n && expect_valid;
     expect_valid = 1'b0;
   end
+
+  task automatic compare_events();
+    check(
+        rxs_ce_crc == (retry_on && event_group.crc_bad > 0) &&
+          rxs_ue_crc == (!retry_on && event_group.crc_bad > 0),
+        "CRC event differs");
+    check(
+        rxs_ce_overflow == (retry_on && event_group.overflow) &&
+            rxs_ue_overflow == (!retry_on && event_group.overflow),
+        "overflow event differs");
+    if (event_group.err_seen) logged_hdr = event_group.err_hdr;
+    check(rxs_err_hdr == logged_hdr, $sformatf(
+          "error header %h, expected %h", rxs_err_hdr, logged_hdr));
+  endtask
 
   task automatic compare();
     bit [STACKS-1:0] wr;
@@ -598,18 +625,10 @@ module bkd_rxseq_tb #(
             expect_group.ack_number
             ));
     end
-    check(
-        rxs_ce_crc == (retry_on && expect_group.crc_bad > 0) &&
-          rxs_ue_crc == (!retry_on && expect_group.crc_bad > 0),
-        "CRC event differs");
     check(rxs_nak_cnt == expect_group.naks, $sformatf(
           "rxs_nak_cnt %0d, expected %0d", rxs_nak_cnt, expect_group.naks));
     check(rxs_crc_cnt == expect_group.crc_bad, $sformatf(
           "rxs_crc_cnt %0d, expected %0d", rxs_crc_cnt, expect_group.crc_bad));
-    check(rxs_ce_overflow == (retry_on && expect_group.overflow), "CE OVERFLOW differs");
-    if (expect_group.err_seen)
-      check(rxs_err_hdr == expect_group.err_hdr, $sformatf(
-            "error header %h, expected %h", rxs_err_hdr, expect_group.err_hdr));
 
     check(rxs_expect_seq == 8'(model.expect_n), $sformatf(
           "E %0d, expected %0d", rxs_expect_seq, model.expect_n));
