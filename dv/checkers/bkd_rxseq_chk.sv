@@ -41,6 +41,8 @@ module bkd_rxseq_chk #(
     input logic [       LANES-1:0] rxs_acks_of,
     input logic [       LANES-1:0] rxs_lane_valid,
     input logic [       LANES-1:0] rxs_crc_bad_of,
+    input logic [       LANES-1:0] rxs_overflow_of,
+    input logic [            15:0] rxs_err_hdr,
     input logic [    16*LANES-1:0] rxu_hdr_u3,
     input logic [STACKS*LANES-1:0] rxq_lanes,
     input logic                    rxs_ack_nak,
@@ -260,7 +262,36 @@ module bkd_rxseq_chk #(
 
   a_ce_only_retry :
   assert property (@(posedge lclk) disable iff (!rst_n) rxs_ce_crc || rxs_ce_overflow |-> $past(
-      retry
+      retry, 2
+  ));
+
+  // Error events and header, one lclk behind the Ack/Nak register
+  function automatic logic [15:0] first_err_hdr(logic [LANES-1:0] errs, logic [16*LANES-1:0] hdr);
+    for (int lane = 0; lane < LANES; lane++) if (errs[lane]) return hdr[16*lane+:16];
+    return 16'h0000;
+  endfunction
+
+  a_crc_event :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      1'b1 |=> ##1 (rxs_ce_crc || rxs_ue_crc) == $past(
+      |rxs_crc_bad_of, 2
+  ));
+
+  a_overflow_event :
+  assert property (@(posedge lclk) disable iff (!rst_n) 1'b1 |=> ##1 rxs_ce_overflow == $past(
+      retry && (|rxs_overflow_of), 2
+  ));
+
+  a_err_hdr :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      (|(rxs_crc_bad_of | rxs_overflow_of)) |=> ##1 rxs_err_hdr == $past(
+      first_err_hdr(rxs_crc_bad_of | rxs_overflow_of, rxu_hdr_u3), 2
+  ));
+
+  a_err_hdr_held :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      !(|(rxs_crc_bad_of | rxs_overflow_of)) |=> ##1 $stable(
+      rxs_err_hdr
   ));
 
   // ==========================================================================
