@@ -110,8 +110,8 @@ cfg_par_n       pex      parity N, 1, 2 or 4
 The receive units (rxunpack, rxseq, parity receive) run on dp_run and the transmit units on
 dp_tx_run, so the transmit side starts up to one sideband latency after the receive side. The
 evidence that starts it is a beat taken by the receiver (rxu_beat_valid_u0), the partner's RxRun
-with a matching Active entry count (pex_rx_run), or a LinkMgmt Req or Rsp Active with a matching
-count received while the registered RDI status is Active. dp_tx_run is 1
+with a matching Active entry count (pex_rx_run), or a LinkMgmt Req or Rsp Active received while
+the registered RDI status is Active. dp_tx_run is 1
 only while dp_run is 1, and both fall together. bkd_retx times its transmit side from dp_tx_run
 and dp_tx_start, and an Ack that the receive side delivers before dp_tx_start must still end the
 sequence-number handshake.

@@ -733,25 +733,20 @@ Code   Sub    Name                   Data and use
 =====  =====  =====================  =====================================================
 01h    00h    AdvCap                 capability bits (below), sent once per bring-up
 01h    01h    AdvCap stall           0, sent every 4 ms while CTRL.HOLDBACK is 1
-10h    state  LinkMgmt Req, stack 0  request for state Active, L1, L2, LinkReset or Disabled
-11h    state  LinkMgmt Req, stack 1  as for stack 0
-12h    state  LinkMgmt Rsp, stack 0  answer: the requested state, or PMNAK (03h)
+10h    state  LinkMgmt Req, stack 0  0, request for state Active, L1, L2, LinkReset or Disabled
+11h    state  LinkMgmt Req, stack 1  0, as for stack 0
+12h    state  LinkMgmt Rsp, stack 0  0, answer: the requested state, or PMNAK (03h)
 12h    FFh    LinkMgmt Rsp stall     0, the answer is not ready yet, sent every 4 ms
-13h    state  LinkMgmt Rsp, stack 1  as for stack 0 (FFh is the stall)
+13h    state  LinkMgmt Rsp, stack 1  0, as for stack 0 (FFh is the stall)
 20h    01h    ParityFeature Req      [2:0] = N of the requester
 20h    02h    ParityFeature Ack      [2:0] = N of the Req it answers
 20h    03h    ParityFeature Nak      [2:0] = N of the Req it answers
 30h    00h    RxRun                  [7:0] = Active entry count, once per datapath start
 =====  =====  =====================  =====================================================
 
-RxRun tells the partner that the local receiver runs (section 11.3). The Active entry count is the
-number of entries of the registered RDI status to Active since the RDI left Reset, the first being
-1, taken modulo 256. Both sides count the same entries, because the PHY moves the two RDIs together.
-
-The data of LM Req Active is the sender's Active entry count when the Req is queued, and the data
-of LM Rsp Active is the data of the Req Active that it answers. Every other LinkMgmt Req and Rsp
-carries 0. The count marks the Active period of a handshake, so a Rsp Active that was sent before a
-Retrain and arrives after it can be told from the answer to the new Req.
+RxRun tells the partner that the local receiver runs (section 11.3). Its count is the number of
+entries of the registered RDI status to Active since the RDI left Reset, the first being 1, taken
+modulo 256. Both sides count the same entries, because the PHY moves the two RDIs together.
 
 The capability bits of AdvCap are listed below. Bits 15:10 are 0.
 
@@ -800,12 +795,9 @@ or Disabled
 LM Rsp              a local Req of the same stack has been sent and has   completes the handshake, or is dropped
                     no Rsp yet, and the Rsp names its state, or PMNAK     when the LSM has already left the state
                     for an L1 or L2 Req                                   the Req was sent from. A Rsp Active
-                                                                          counts only while the RDI is Active,
+                                                                          counts only while the RDI is Active and
                                                                           the local Req of that Active period has
-                                                                          been on rdi_lp_sb_valid and its data
-                                                                          equals the local Active entry count.
-                                                                          Otherwise it is dropped without an
-                                                                          error
+                                                                          been on rdi_lp_sb_valid
 LM Rsp LinkReset    LSM in LinkReset or Disabled                          dropped, a crossing Req made this LSM the
                                                                           responder
 LM Rsp Disabled     LSM in Disabled                                       dropped, as for LinkReset
@@ -1121,8 +1113,8 @@ that the partner's receiver runs. Any of the following is such evidence:
 * a main-band beat taken by the receiver (rdi_pl_valid while the datapath runs),
 * an RxRun whose count equals the local Active entry count, received in this Active period or
   kept from before it (section 9.3),
-* a LinkMgmt Req Active or Rsp Active of either stack whose data equals the local Active entry
-  count, received while the registered RDI status is Active.
+* a LinkMgmt Req Active or Rsp Active of either stack, received while the registered RDI status is
+  Active.
 
 The partner sends each of them only once its own datapath runs, because its transmitter waits in
 the same way. Every Active entry with the format resolved carries an RxRun from each side, sent in
