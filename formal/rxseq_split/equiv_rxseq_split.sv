@@ -165,6 +165,13 @@ module equiv_rxseq_split #(
     assert (u_reference.u_ack.rxs_ue_overflow_q == u_current.u_ack.rxs_ue_overflow_q);
     assert (u_reference.u_ack.rxs_err_hdr_q == u_current.u_ack.rxs_err_hdr_q);
     assert (u_reference.u_ack.rxs_crc_cnt_q == u_current.u_ack.rxs_crc_cnt_q);
+    assert (u_reference.u_ack.rxs_ce_crc_s1 == u_current.u_ack.rxs_ce_crc_s1);
+    assert (u_reference.u_ack.rxs_ue_crc_s1 == u_current.u_ack.rxs_ue_crc_s1);
+    assert (u_reference.u_ack.rxs_ce_overflow_s1 == u_current.u_ack.rxs_ce_overflow_s1);
+    assert (u_reference.u_ack.rxs_ue_overflow_s1 == u_current.u_ack.rxs_ue_overflow_s1);
+    assert (u_reference.u_ack.rxs_err_hit_s1 == (|u_current.u_ack.rxs_err_lanes_s1));
+    assert (!u_reference.u_ack.rxs_err_hit_s1 ||
+            u_reference.u_ack.rxs_err_first_s1 == u_current.u_ack.rxs_err_first);
 
     assert (u_reference.u_demux.rxq_wr_q == u_current.u_demux.rxq_wr_q);
     assert (u_reference.u_demux.rxq_lanes_q == u_current.u_demux.rxq_lanes_q);
