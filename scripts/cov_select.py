@@ -19,6 +19,12 @@ RANDOM_TAG = "random"
 # lose it. The margin adds tests but never a build.
 MARGIN = 2
 
+# The CI choice stops taking tests once every plan cover point is hit and
+# lines and branches each reach FLOOR percent, a margin over the 90% goal of
+# make coverage. A build that only adds points beyond that stays in
+# make coverage-all.
+FLOOR = 94.0
+
 
 # ----------------------------------------------------------------------------
 # Points of one run
@@ -46,6 +52,21 @@ def points_hit(path, rules):
     return hit
 
 
+def points_all(path, rules):
+    counts = collections.Counter()
+    coverage.read_points(path, counts)
+    every = set()
+    for key in counts:
+        kind, name, _, _, _, span, _ = key
+        if kind == "v_user" or not name.startswith("rtl/") or coverage.excluded(rules, name, span):
+            continue
+        if kind == "v_line":
+            every.update(("line", name, line) for line in coverage.lines_of(span))
+        else:
+            every.add(("branch", name, span) + key)
+    return every
+
+
 def read_times(path):
     times = {}
     with open(path, encoding="utf-8") as handle:
@@ -61,13 +82,14 @@ def read_times(path):
 # ----------------------------------------------------------------------------
 # Each step takes the test with the most new points per CPU second, where a
 # test of a build not yet taken also pays for that build.
-def greedy(candidates, wanted, hits, cost, build_of, build_cost, taken, taken_builds, need):
+def greedy(candidates, wanted, hits, cost, build_of, build_cost, taken, taken_builds, need,
+           done=None):
     remaining = {point: need.get(point, 1) for point in wanted}
     for test in taken:
         for point in hits[test] & remaining.keys():
             remaining[point] -= 1
     remaining = {point: left for point, left in remaining.items() if left > 0}
-    while remaining:
+    while remaining and not (done and done(taken)):
         best = None
         best_score = 0.0
         for test in candidates:
@@ -109,6 +131,8 @@ def main():
     parser.add_argument("--list", default="dv/tests.list")
     parser.add_argument("--run", required=True, help="folder of a make coverage-all run")
     parser.add_argument("--output", default="dv/cov/selection.txt")
+    parser.add_argument("--every-point", action="store_true",
+                        help="keep every point of the full run, not only the goals")
     args = parser.parse_args()
 
     tests, errors = run_tests.parse_list(args.list, 300)
@@ -119,6 +143,7 @@ def main():
     rules, _ = coverage.read_exclusions(coverage.EXCLUDE)
     times = read_times(os.path.join(args.run, "times.txt"))
 
+    totals = set()
     hits = {}
     build_of = {}
     cost = {}
@@ -131,6 +156,8 @@ def main():
                 problems.append(f"{test.name} has no coverage data or time in {args.run}")
                 continue
             hits[test.name] = points_hit(data, rules)
+            if not totals:
+                totals.update(points_all(data, rules))
             build_of[test.name] = build
             cost[test.name] = times[test.name]
             if RANDOM_TAG in test.tags:
@@ -153,12 +180,29 @@ def main():
 
     # Directed lines first, then random lines for the points that only they
     # reach
+    plan = set()
+    with open(coverage.PLAN_POINTS, encoding="utf-8") as handle:
+        plan = {("cover", line.split()[0]) for line in handle
+                if line.strip() and not line.startswith("#")}
+    plan &= reached
+    count = collections.Counter(point[0] for point in totals)
+
+    def goals_met(chosen_tests):
+        covered = set().union(*(hits[name] for name in chosen_tests)) if chosen_tests else set()
+        kinds = collections.Counter(point[0] for point in covered)
+        return (plan <= covered
+                and 100.0 * kinds["line"] >= FLOOR * count["line"]
+                and 100.0 * kinds["branch"] >= FLOOR * count["branch"])
+
+    done = None if args.every_point else goals_met
     taken = []
     taken_builds = set()
     left = greedy(directed, set(by_directed), hits, cost, build_of, build_cost, taken,
-                  taken_builds, {})
+                  taken_builds, {}, done)
     left |= greedy(sorted(random_tests), random_only, hits, cost, build_of, build_cost, taken,
-                   taken_builds, {})
+                   taken_builds, {}, done)
+    if done and done(taken):
+        left = set()
 
     # Margin within the chosen builds
     inside = [name for name in hits if build_of[name] in taken_builds]
@@ -172,7 +216,7 @@ def main():
         print(f"cov_select: FAIL, {len(left)} points left uncovered")
         return 1
     covered = set().union(*(hits[name] for name in taken))
-    if covered != reached:
+    if args.every_point and covered != reached:
         print("cov_select: FAIL, the choice misses points of the full run")
         return 1
 
@@ -185,7 +229,11 @@ def main():
         f"{len(build_cost)} builds",
         f"# points reached: {kinds['line']} lines, {kinds['branch']} branches, "
         f"{kinds['cover']} cover properties",
+        ("# every point of the full run" if args.every_point else
+         f"# every plan cover point, lines and branches to {FLOOR:.0f}% or more"),
         f"# each point in {MARGIN} chosen tests where the chosen builds reach it in as many",
+        f"# chosen tests reach {sum(1 for p in covered if p[0] == 'line')} of {count['line']} "
+        f"lines and {sum(1 for p in covered if p[0] == 'branch')} of {count['branch']} branches",
         f"# CPU seconds: {chosen_cpu:.0f} of {full_cpu:.0f} in builds and runs",
         "# points that only random lines reach:",
     ]

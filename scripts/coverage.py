@@ -25,7 +25,7 @@ EXCLUDE = "dv/cov/exclusions.txt"
 PLAN_POINTS = "dv/cov/plan_points.txt"
 SELECTION = "dv/cov/selection.txt"
 TARGET = 90.0
-BUILD_JOBS = 2
+BUILD_JOBS = 3
 COMPILES = threading.BoundedSemaphore(3)
 LONG_FLITS = 10000
 
@@ -89,7 +89,9 @@ def flits_of(test):
 
 
 # Verilation runs on one core and the C++ compile on BUILD_JOBS, at most three
-# compiles at a time, because gcc needs about 5 GB for the testbench top. Verilator's
+# compiles at a time, because gcc needs over 6 GB for the testbench top. The
+# fast classes are split into eight groups, so that only the testbench top
+# compiles alone (about 7 minutes); in one group the build took twice as long. Verilator's
 # gate optimization is off, because it took 395 of the 440 s of verilation
 # and leaves the same coverage points. C++ optimization is off, because the
 # testbench top with its tests becomes one function of over 30 MB of C++,
@@ -97,7 +99,7 @@ def flits_of(test):
 VERILATOR = [
     "verilator", "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line",
     "--coverage-user", "-fno-gate", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--output-split",
-    "20000", "--output-split-cfuncs", "20000", "-j", "1"
+    "20000", "--output-split-cfuncs", "20000", "--output-groups", "8", "-j", "1"
 ]
 COMPILE = ["make", "OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
 
