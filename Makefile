@@ -187,7 +187,7 @@ include tools/pnr.mk
 # ============================================================================
 # Targets
 # ============================================================================
-.PHONY: all lint lint-verilator lint-slang lint-format format test elab model formal \
+.PHONY: all lint lint-verilator lint-slang lint-format format test regress tier elab model formal \
         coverage coverage-all coverage-select mutants mutants-draw synth synth-corners clean \
         check-rtl check-tools help sweep
 
@@ -195,7 +195,9 @@ all: lint test elab
 
 help:
 	@echo "make lint                  Verilator, slang and Verible format check"
-	@echo "make test [T=a,b] [TAGS=x] run dv/tests.list in parallel"
+	@echo "make test [T=a,b] [TAGS=x] the CI tier of dv/tests.list, or the lines named"
+	@echo "make regress               every line of dv/tests.list, outside CI"
+	@echo "make tier                  tag the CI tier of dv/tests.list by its rule"
 	@echo "make sweep [GROUP=f2|f36] [N=n] [FIRST=s] [CYCLES=c] [FLITS_MAX=f] [WIDTH=w]"
 	@echo "                           seeds of a random task over drawn builds"
 	@echo "make elab                  synthesis read of each build"
@@ -270,10 +272,20 @@ format:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
+# With neither T nor TAGS, make test runs the lines tagged ci after checking
+# that the tags still follow the rule of scripts/test_tier.py
 test:
-	@python3 scripts/run_tests.py --list $(TEST_LIST) --out $(BUILD)/test \
+	@$(if $(T)$(TAGS),,python3 scripts/test_tier.py --check --list $(TEST_LIST) && )\
+	python3 scripts/run_tests.py --list $(TEST_LIST) --out $(BUILD)/test \
 	    --sim $(SIM_RUN) --jobs $(JOBS) --limit $(TEST_LIMIT) \
-	    --name '$(T)' --tags '$(TAGS)'
+	    --name '$(T)' --tags '$(TAGS)' --tier ci
+
+regress:
+	@python3 scripts/run_tests.py --list $(TEST_LIST) --out $(BUILD)/regress \
+	    --sim $(SIM_RUN) --jobs $(JOBS) --limit $(TEST_LIMIT)
+
+tier:
+	@python3 scripts/test_tier.py --list $(TEST_LIST)
 
 sweep:
 	@python3 scripts/sweep.py --group $(GROUP) --n $(N) --first $(FIRST) --jobs $(JOBS) \

@@ -202,6 +202,8 @@ def main():
     parser.add_argument("--name", default="", help="comma-separated names or patterns")
     parser.add_argument("--tags", default="", help="comma-separated tags, any of them")
     parser.add_argument("--times", default="dv/times.tsv", help="measured processor times")
+    parser.add_argument("--tier", default="", help="run only lines with this tag, when no "
+                        "name or tags are given")
     args = parser.parse_args()
 
     args.root = os.path.abspath(args.root)
@@ -215,7 +217,8 @@ def main():
             print(error)
         print("0 passed, 1 failed")
         return 1
-    chosen = select(tests, args.name, args.tags)
+    tier = args.tier if not args.name and not args.tags else ""
+    chosen = select(tests, args.name, args.tags or tier)
     if not tests:
         print(f"{args.list} lists no test")
         print("0 passed, 1 failed")
@@ -263,6 +266,9 @@ def main():
     cpu_total = sum(cpu for *_, cpu in results)
     print(f"{time.monotonic() - started:.0f} s wall, {cpu_total:.0f} s CPU in {len(results)} tests")
     print(f"{passed} passed, {failed} failed")
+    if tier:
+        print(f"{len(results)} of {len(tests)} lines of {args.list} ran (tier {tier}), "
+              "the full list is make regress")
     return 1 if failed else 0
 
 
