@@ -25,7 +25,7 @@ EXCLUDE = "dv/cov/exclusions.txt"
 PLAN_POINTS = "dv/cov/plan_points.txt"
 SELECTION = "dv/cov/selection.txt"
 TARGET = 90.0
-BUILD_JOBS = 3
+BUILD_JOBS = 2
 COMPILES = threading.BoundedSemaphore(3)
 LONG_FLITS = 10000
 
