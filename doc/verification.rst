@@ -19,10 +19,12 @@ Every test has a cycle watchdog and ends by printing ``BKD_TEST PASS <name>`` or
 line is present and no fail line is. A hang is a failure through the watchdog. Tests run on fixed
 seeds. Where the design and the model disagree, the specification decides which is fixed.
 
-The tests of ``dv/tests.list`` run in ``make test``. A line marked ``known:`` runs and is reported
+The CI tier of ``dv/tests.list`` runs in ``make test`` and every line in ``make regress``
+(section 8.1). A line marked ``known:`` runs and is reported
 but does not fail the target, and each such line is listed in doc/known_issues.rst. The CRC proof
 and the four other proofs run in ``make formal`` in CI (section 9.1), and line, branch and cover
-point coverage runs in ``make coverage`` in CI over the tests of eight builds (section 9.2). The
+point coverage runs in ``make coverage`` in CI over the tests chosen in ``dv/cov/selection.txt``
+(section 9.2). The
 Murphi models run in ``make model`` outside CI. They pass, and each run with a review fix taken
 out fails as expected (doc/models.rst). The 36 mutants of the table run in ``make mutants`` and
 are all settled (section 8).
@@ -1578,21 +1580,72 @@ result and wall time of each.
 
 A check that cannot run fails.
 
-8.1 Run time of CI
+8.1 Test tiers
+--------------
+
+``make test`` runs the CI tier, the lines of ``dv/tests.list`` tagged ``ci``, and ``make regress``
+runs every line outside CI. ``make test`` with T or TAGS selects from the whole list. The tier is
+set by ``scripts/test_tier.py`` (``make tier``), which only edits the tags field, so the tags can
+be made again after lines are added. The rule is the following:
+
+1. Every line that measures a stated target is in the tier. These are the names tb_latency_*,
+   \*_eff_*, \*goodput* and f2_efficiency*, and the lines with +EFF_MIN, +GOODPUT_MIN or
+   +STALL_LIMIT.
+2. Every line that replays a pinned draw (+PIN_ or +FLITS_MAX plusargs) or a sweep seed (seed
+   100000 or above) is in the tier.
+3. Further lines are taken, cheapest first by ``dv/times.tsv``, until every testbench task
+   (+TEST), every parameter set of a directed line and of a unit testbench, every repair line
+   (rl_ and rp_, without its build words) and every random task at each RDI_BYTES has one line in
+   the tier.
+
+``make test`` checks the tags against items 1 to 3 before it runs and fails when a line is missing,
+and its summary gives the number of lines run. A ``known:`` line runs in either target and does
+not fail it. The tier holds 320 of 1,161 lines, with 3,541 of 12,375 processor seconds by the
+table, as listed below.
+
+============  =====  ============================================
+Reason        Lines  Content
+============  =====  ============================================
+target        19     latency, efficiency and goodput names
+bound         63     efficiency, goodput and stall bounds
+pinned        25     pinned draws and sweep seeds
+cover         213    one line for each task, build and repair line
+============  =====  ============================================
+
+8.2 Run time of CI
 ------------------
 
-The aim is a ``.ci/run`` of at most 30 minutes on an idle 8-core machine. A run from a clean clone
-on such a machine took 2,757 s, of which 853 s were spent in ``make test`` and 1,810 s in ``make
-coverage``, with ``make formal`` (1,036 s) running beside coverage, before the Format 2 replay
-tasks passed. A run from a clean clone of the release RTL, while sign-off runs shared the machine,
-took 4,737 s: ``make test`` 1,734 s, then ``make coverage`` 2,869 s beside ``make formal``
-2,542 s, whose longest task (tf128 of the replay proof) used 1,163 s of processor time.
+The aim is a ``.ci/run`` of about 30 minutes on an idle 8-core machine, with ``make test`` near
+eight minutes. The last full run from a clean clone took 5,184 s on an idle machine. In a run on a
+loaded machine the whole list took 1,779 s wall and 12,368 s of processor time, coverage 3,841 s
+(12,149 s, nine builds, two of which the compiler was killed in for lack of memory) and formal
+4,054 s with three jobs.
+
+The coverage builds compile the fast classes in eight groups, so that the testbench top
+compiles alone beside the rest. On the loaded machine the 128-byte build took 624 s and 837 s of
+processor time in this way, against 1,280 s and 951 s as one group. The testbench top alone took
+about 450 s and up to 6.3 GB, so at most three builds compile at a time.
 
 ``.ci/run`` runs ``make lint``, ``make test``, ``make elab`` and ``make mutants`` in turn with
 JOBS set to the number of cores, and then ``make coverage`` and ``make formal`` side by side.
-Formal gets a third of the cores, rounded up, and coverage the others and one more, because a
-coverage compile claims two jobs and keeps one core busy. The script prints the result and wall
-time of each target as it ends, and a summary at the close.
+Formal gets a third of the cores, rounded up, and coverage the others and one more. The script
+prints the result and wall time of each target as it ends, and a summary at the close.
+
+The figures below are estimates for 8 idle cores from processor times, because the shared
+machine was loaded. The CI tier of ``make test`` is the only part that has been brought within
+its aim so far. The proofs still run at their full depths in CI.
+
+=================  ========  =================================================================
+Target             Wall s    Basis
+=================  ========  =================================================================
+lint, elab,        233       measured on the loaded machine
+mutants
+test (CI tier)     about     3,541 processor s over 8 cores
+                   470
+coverage           about     five top-level builds of about 500 s, three at a time, and
+                   1,300     745 processor s of tests
+formal             2,552     full depths, three jobs, longest task 2,444 s
+=================  ========  =================================================================
 
 Each runner starts its longest jobs first, from the processor times listed below.
 
@@ -2264,13 +2317,14 @@ test in ``times.txt``. It fails as ``make coverage`` does. ``make coverage-selec
 9.2.3 applied, and takes as points every RTL line, RTL branch and checker cover property that
 the full run reached. It chooses tests by a greedy set cover, each step taking the test with the
 most points still wanted per processor second, where the first test of a build also pays for
-the build. Directed lines are chosen first. Lines tagged random are then added only for the
+the build. It stops once every plan cover point is hit and lines and branches each reach 94%, a
+margin over the 90% goal (``--every-point`` keeps every point of the full run instead). Directed
+lines are chosen first. Lines tagged random are then added only for the
 points that no directed line reaches, because their draws change with their seeds. Of the
 coverage tests, rs_l1_nak_w256_s2 and rf2_020_w256_m1_d32_s2 carry that tag. Further tests of
 the chosen builds are then added until each point is reached by two chosen tests wherever those
 builds reach it in two or more, so that a changed draw in one test does not lose it. This margin
-adds tests but no build. The script checks that the choice reaches every point of the full run
-and writes it with the processor time of each build and test and the list of points that only
+adds tests but no build. The script writes the choice with the processor time of each build and test and the list of points that only
 random lines reach. The first line of the file says that it is generated.
 
 The choice holds for the tests and RTL it was made on. A test added to ``dv/tests.list`` is not
@@ -2280,8 +2334,12 @@ failing, so the choice must be made again after such changes. A test named in
 the choice that is removed or moved to another build fails the target. Where
 ``dv/cov/selection.txt`` is missing, ``make coverage`` runs every test of section 9.2.1.
 
-The choice has not been made yet (section 8.1), so ``dv/cov/selection.txt`` is not in the
-repository and ``make coverage`` still runs every test of section 9.2.1.
+The choice in the repository was made on the current RTL from the per-test counts of seven
+builds of a clean-clone CI run and of the 128-byte and depth-32 builds, whose compiles had been
+killed in that run and were repeated. It holds 65 tests in six builds (dual, w64, w128, w64_m2,
+timers and the retx unit build), which reach 1,679 of 1,724 lines and 1,279 of 1,322 branches in
+the full run's counts, with 5,624 of 12,288 processor seconds. The totals of ``make coverage`` on
+this choice have not been measured yet.
 
 10. Error cases and registers
 =============================
