@@ -56,35 +56,33 @@ of the design.
 
 The checks below are not complete, as the verification plan describes in its section 8.
 
-* Place and route runs unit by unit (doc/synthesis.rst, section 8), bkd_retx, bkd_txpack and
-  bkd_rxunpack at reduced RDI_BYTES. The 11 units were laid out one after another in one ``make
-  signoff`` run on the RTL before the last change to the Format 2 credit, and bkd_txpack, the one
-  unit that change touches, was laid out again on the release RTL (doc/synthesis.rst, sections 10
-  and 11). No single ``make pnr`` call was run on the release RTL. bkd_rxunpack synthesizes to
-  46,550 cells at 64 bytes, its smallest width, so it is laid out above the 40,000 cells at which
-  a unit is reduced. The full-size layouts of bkd_retx, bkd_txpack and bkd_rxunpack were not run
-  again. The adapter is not laid out as one block, so a path through two units is timed only in
-  two parts against port budgets, and the second bkd_fdi instance, DRC and LVS beyond the router's
-  own check, and power were not run.
+* Place and route runs unit by unit (doc/synthesis.rst, section 8), with bkd_retx, bkd_txpack and
+  bkd_rxunpack at reduced RDI_BYTES. ``make pnr`` on commit 0864aa9 routed all 11 units with no DRC
+  violation, met setup and hold at WC and BC and proved every routed netlist equal to its RTL.
+  bkd_rxunpack synthesizes to 44,124 cells at 64 bytes, its smallest width, so it is laid out
+  above the 40,000 cells at which a unit is reduced. The three reduced units were not laid out at
+  full size on this RTL. The adapter is not laid out as one block, so a path through two units is
+  timed only in two parts against port budgets, and the reset release from bkd_rst_sync to the
+  units' rst_n ports is timed by no run. The second bkd_fdi instance, DRC and LVS beyond the
+  router's own check, and power were not run.
 * Layout of the wide build. ``make pnr-wide`` lays out the units of the wide build at 2000 ps
-  (doc/synthesis.rst, section 12.2). On the first merge of the 512-byte RTL only bkd_lsm,
-  bkd_pex, bkd_csr, bkd_parity and bkd_rxseq were laid out, and all five pass. The other six
-  units were not laid out on that RTL.
-  bkd_arb, bkd_retx, bkd_txpack and bkd_rxunpack are laid out at 256, 128, 64 and 64 bytes, so
-  the logic that exists only at S = 8 in these units is timed at 500 MHz by synthesis alone.
-* Seed sweeps. The sweeps of 2,000 Format 2 seeds and 1,000 seeds of Formats 3 to 6 on the
-  release RTL were not run. A trial of 30 seeds of each group ran on the RTL and testbench before
-  the last fixes, and its failures are the pinned ``rs_f2_ahead_``, ``rs_f2_l1_hang_1`` and
-  ``rs_rnd_partner_`` lines, which pass on the release (doc/verification.rst, section 3.10).
-* Longest replay start. The cover search of ``formal/replay/bkd_replay_longest.sby`` ran for 45
-  minutes a task on the first form of the whole-beat credit, which is the same logic as the
-  release form written another way, and did not reach its full depth. Within the steps it searched
-  (0 to 14 at 64 bytes, 0 to 24 at 128 and 0 to 16 at 256, and 0 to 14, 0 to 24 and 0 to 14 with
-  a throttled stack) the longest Format 2 starts were 10, 13 and 8 lclk, and 10, 13 and 7 lclk
-  with a throttled stack, against bounds of 21, 16 and 14 (plus F with a throttled stack).
+  (doc/synthesis.rst, section 11). It was not run on commit 0864aa9, so no unit of the wide build
+  has a layout on this RTL. bkd_arb, bkd_retx, bkd_txpack and bkd_rxunpack are laid out at 256,
+  128, 64 and 64 bytes, so the logic that exists only at S = 8 in these units is timed at 500 MHz
+  by synthesis alone.
+* Seed sweeps. The sweeps of 2,000 Format 2 seeds and 1,000 seeds of Formats 3 to 6 were not run
+  on commit 0864aa9. The pinned ``rs_f2_ahead_``, ``rs_f2_l1_hang_1`` and ``rs_rnd_partner_``
+  lines, which keep the seeds of earlier failures, pass in ``make test`` on that commit
+  (doc/verification.rst, section 3.10).
+* Longest replay start. The cover search of ``formal/replay/bkd_replay_longest.sby``, which looks
+  for the longest Format 2 replay start at 64, 128 and 256 bytes, has not reached its full depth
+  and was not run on commit 0864aa9. The bound itself is proved at 128 bytes by the replay task
+  f128 of ``make formal`` on that commit, to a depth of 28 lclk.
+* Coverage. ``make coverage`` on commit 0864aa9 failed to build its w128 and d32 builds, so the
+  line and branch coverage of the RTL are not measured on that commit.
 * The equivalence proof of the synthesized dual netlist (``make eqcheck``) runs with the check
-  for pulses on clocks and resets turned off, because with it on the checker gave no answer
-  (doc/synthesis.rst, section 9).
+  for pulses on clocks and resets turned off, because with it on the checker gives no answer
+  (doc/synthesis.rst, section 9). With it off the netlist of commit 0864aa9 is proved equal.
 * CI time. The last landing's ``.ci/run`` passed in 3,821 s. ``.ci/run`` from a clean clone of the
   512-byte RTL, run once with an empty home folder and little else running, took 5,106 s: lint 62 s,
   test 1,303 s, elab 27 s, mutants 95 s, then coverage 3,279 s beside formal 3,619 s, against the
@@ -213,27 +211,23 @@ Each line gives the effect and its cause.
 The targets below are measured and missed. Each names the make target that measured it.
 
 * Setup slack of the single build at 360 MHz: -66.0 ps at ideal clocks at the slow corner against
-  0 ps, with a total negative slack of 488.8 ps over the 16 bits of one register (``make
+  0 ps, with a total negative slack of -488.8 ps over eight bits of one register (``make
   synth-single`` on commit 0864aa9). The path runs from the sequence check's step register
-  (rxs_since_q) through the check of the lanes to the first-error header log of bkd_rxseq_ack
-  (rxs_err_hdr_q). The build meets the clock by the layout estimate with 3 ps, and the dual build,
-  whose sequence check is the same logic for two stacks, meets it at ideal clocks with 122.1 ps.
-  The fix, a log that takes the header one lclk later together with the error events that read
-  it, is not built.
+  (rxs_since_q of bkd_rxseq_decide) through the check of the lanes to the first-error header log
+  (rxs_err_hdr_q of bkd_rxseq_ack). The build meets the clock by the layout estimate with 3 ps,
+  and the dual build, whose sequence check is the same logic for two stacks, meets it at ideal
+  clocks with 122.1 ps (``make synth`` on commit 0864aa9). The fix, a log that takes the header one
+  lclk later together with the error events that read it, is not built.
 
-* Setup slack of the wide build at 500 MHz: -237.2 ps at ideal clocks at the slow corner against 0
-  ps, with a total negative slack of 646,290 ps (``make synth-wide``, the better of two runs). The
-  first run gave -253.9 ps on paths from the packer's Format 2 head into the parity window
-  accumulator, which the second attempt shortened with a packer copy of the parity mask. The worst
-  paths now run in bkd_rxseq from the registered lane anchor to the CRC error count and the
-  anchor's own state, and next in bkd_txpack from the Format 2 flag to the residue entries
-  (-152.5 ps). The build meets the clock by the layout estimate with 13 ps (doc/synthesis.rst,
-  section 12.1). The fixes named there are not built.
+* Setup slack of the wide build at 500 MHz: -231.0 ps at ideal clocks at the slow corner against
+  0 ps (``make synth-wide`` on commit 0864aa9). The build meets the clock by the layout estimate
+  with 31 ps (doc/synthesis.rst, section 2). Its worst path is not recorded from that run.
 
 * Format 2 goodput with errors at a 100-lclk round trip: 79.79% and 80.23% of the error-free figure
-  against 85%, with 126 and 141 flits corrupted (``make test T=f2_goodput_dual``). Go-back-N with
-  the 254-number window allows 78.3% to 79.7% at that round trip by calculation (architecture,
-  section 7), so the target is out of reach of this retry scheme (DR-6).
+  against 85%, with 126 and 141 flits corrupted (``make test T=f2_goodput_dual`` on commit
+  0864aa9). Go-back-N with the 254-number window allows 78.3% to 79.7% at that round trip by
+  calculation (architecture, section 7), so the target is out of reach of this retry scheme
+  (DR-6).
 
 6. The 512-byte build
 =====================
@@ -241,28 +235,25 @@ The targets below are measured and missed. Each names the make target that measu
 The 512-byte build (interface specification, section 2) runs end to end, and its 92 top-level
 lines and 124 unit lines at 512 bytes are in ``make test``. The items below are open.
 
-* Timing at 500 MHz. ``make synth-wide`` misses 2,000 ps at ideal clocks (section 5), and meets it
-  by the layout estimate. The unit syntheses made while the RTL was built, each with the unit
-  constraints at 2,000 ps, gave the figures below at ideal clocks and by the layout estimate:
-  bkd_txpack -556 ps and +2 ps (454,073 cells), bkd_retx -288 ps and +51 ps, bkd_rxseq -135 ps
-  and +37 ps, bkd_txfmt -131 ps and +12 ps, bkd_fdi -17 ps and +2 ps, bkd_arb -11 ps and +62 ps,
-  bkd_rxunpack +251 ps and +1 ps (177,950 cells), bkd_parity +207 ps and +66 ps. These were
-  scratch runs and are not repeated by a make target.
-* Size. The wide build synthesizes to about 1.35 million cells. bkd_txpack (454,073 cells),
-  bkd_fdi (about 227,000) and bkd_rxunpack (177,950) are far above the 40,000 cells at which a unit
-  is laid out at a reduced size. Most of the packer's area lies in the Format 2 residue write and
-  the two 44-to-1 head selects.
+* Timing at 500 MHz. ``make synth-wide`` misses 2,000 ps at ideal clocks by 231.0 ps on commit
+  0864aa9 (section 5), and meets it by the layout estimate. The unit syntheses at 2,000 ps were
+  not run on this RTL.
+* Size. The wide build synthesizes to 1,425,265 cells (``make synth-wide`` on commit 0864aa9).
+  bkd_txpack, bkd_fdi and bkd_rxunpack are far above the 40,000 cells at which a unit is laid out
+  at a reduced size. Most of the packer's area lies in the Format 2 residue write and the two
+  44-to-1 head selects.
 * 64 to 256 bytes after the 512-byte changes. The units changed for S = 8 generate their new
-  logic from S, and every line of ``make test`` at 64 to 256 bytes passes on the merged RTL. No
-  equivalence check of the changed units against the release RTL at 64 to 256 bytes was run, and
-  the synthesis of bkd_txpack at 64 and 256 bytes gives cell counts within 0.3% of the release.
+  logic from S. On commit 0864aa9 every line of ``make test`` at 64 to 256 bytes passes, apart
+  from the known lines of section 3. No equivalence check of the changed units against their form
+  before the 512-byte work was run at 64 to 256 bytes.
 * Proofs at S = 8. The retry buffer proof (formal/retx) is bounded at 10 steps in the 256-byte
   formats, 8 in Format 2 and 9 with the side table, which reach a two-flit beat that wraps into
   row 0. The replay-bound proof runs at 512 bytes in the 256-byte formats only (p512 and t512,
   depth 20), not in Format 2. The stream proof stays at 256 bytes, and the equivalence proof of the
   split sequence check (formal/rxseq_split) covers the four-lane group only, so the eight-lane
   check of bkd_rxseq is checked by simulation and its checker alone.
-* Seed sweep. The sweep of 500 seeds at 512 bytes (``make sweep WIDTH=512``) was not run.
+* Seed sweep. The sweep of 500 seeds at 512 bytes (``make sweep WIDTH=512``) was not run on
+  commit 0864aa9.
 * Coverage. ``make coverage`` takes no build at 512 bytes, so the logic that exists only at S = 8
   is not in the coverage figures. The Verilator model of the testbench at 512 bytes ran every test
   of the wide build and then crashed (segmentation fault) in the destructor of a testbench queue of
@@ -270,9 +261,9 @@ lines and 124 unit lines at 512 bytes are in ``make test``. The items below are 
   point suggests an out-of-range write of the testbench at 512 bytes somewhere earlier, which the
   four-state simulator does not show. The cause was not found.
 * Format 2 with retry at 512 bytes holds about 76% payload at the default channel latency
-  (f2_efficiency_window_wide, 75.74%), because the 254-number window is shorter than the
-  transmitter's loop of about 37 lclk from the arbiter to the purge (interface specification,
-  section 2). The window calculation gives 82.08%.
+  (75.96%, ``make test T=f2_efficiency_window_wide`` on commit 0864aa9), because the 254-number
+  window is shorter than the transmitter's loop of about 37 lclk from the arbiter to the purge
+  (interface specification, section 2). The window calculation gives 82.08%.
 * Test time. The 512-byte lines add about 1,600 processor seconds to ``make test``.
 * corner_nak_replay_retrain_f2_w512_m4_d32_single fails (section 3).
 * Mutant 42 (a read past the beat in the unpacker's lane packing) changes only the data of lanes
