@@ -905,11 +905,17 @@ module bkd_rxunpack_tb #(
       // the fill check runs up to that beat
       if (confirm_beat == beat) begin
         aligned      = 1'b1;
-        span         = stream[confirm_pos-stream_pos:$];
         span_pos     = confirm_pos;
         confirm_beat = -1;
         fill_last    = -1;
         fill_end     = 0;
+
+        // Copied by index, not by a slice to the end, because Verilator
+        // returns one element for a queue slice that should be empty
+        span         = {};
+        for (longint index = confirm_pos - stream_pos; index < stream.size(); index++) begin
+          span.push_back(stream[index]);
+        end
       end
 
       if (aligned && span_pos + span.size() < dpos + data.size()) begin
