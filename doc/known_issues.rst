@@ -24,13 +24,12 @@ of the design.
 * Every random source of the testbench draws from its own stream, seeded from the line's seed and
   the source's name, so a seed line repeats its run after a change elsewhere in the testbench. A
   change to the draws of a source itself, or to the build of the line, still gives a new run.
-* Coverage (``make coverage``) runs the top-level tests of eight builds that together take every
-  parameter value that selects RTL, not the whole suite, and of the unit testbenches only that of
-  retx at 256 bytes and 32 flits. The 21 rxunpack unit tests of the release fail in Verilator
-  5.052, which returns one element for a queue slice that should be empty, and pass in the
-  simulator (doc/verification.rst, section 9.2.1). One plan cover point, c_rescue of the packer,
-  is excluded as unreachable. The measured choice of coverage tests (``make coverage-select``)
-  has not been made on this RTL, so coverage still runs all of those tests.
+* Coverage (``make coverage``) runs the 65 tests of ``dv/cov/selection.txt`` in six builds, not
+  the whole suite, and of the unit testbenches only that of retx at 256 bytes and 32 flits. The
+  selection was made from the per-test counts of the full coverage run on the RTL before the last
+  change to bkd_rxseq_ack. The rxunpack unit tests now pass in Verilator 5.052 (80 lines over nine
+  parameter sets), but no rxunpack unit build is in ``make coverage``. One plan cover point,
+  c_rescue of the packer, is excluded as unreachable.
 * The Format 2 replay bound of the interface specification, section 12.9, is checked in every
   top-level Format 2 test and proved by bounded model checking at 64, 128 and 256 bytes. The proof
   leaves out parity and throttled stacks at 256 bytes, and covers only replays that start by 12
@@ -183,8 +182,12 @@ Each line gives the effect and its cause.
 * A LinkMgmt Rsp Active that the partner sent before a Retrain and that arrives after the local
   Req of the next Active period is on the sideband pins completes the new handshake, because the
   message carries no mark of its Active period. Both LSMs still reach Active, and the partner's
-  fresh Rsp then finds the handshake closed and sets CE SB_UNEXP. This takes a sideband latency
-  longer than the Retrain, and no test drives it. Found by reading the LSM.
+  fresh Rsp then finds the handshake closed and sets CE SB_UNEXP. The same stale Rsp also counts as
+  evidence that the partner's receiver runs (interface specification, section 11.3), so the
+  transmitter can start before it does. The partner then drops those beats, which retry replays,
+  and with retry off a dropped flit is lost. Each case takes a sideband latency longer than the
+  Retrain, and no test in the suite drives it. The mend, the Active entry count in the data of LM
+  Req Active and LM Rsp Active with a Rsp or evidence of another count dropped, is not in this RTL.
 * Credit after backpressure. Below 512 bytes the packer gives credit only while at most one beat
   stays in its residue, so that a stall finds at most that beat ahead of it. After a spell of
   rdi_pl_trdy low, the next beat then reaches the packer two lclk after the credit, and the output
@@ -200,24 +203,15 @@ Each line gives the effect and its cause.
   no such fill held is given only when the residue is nearly full, so the stream stays fed. That
   was argued from the credit rule and not proved, and a_f2_no_idle_in_stream of the packer
   checker checks it in every test.
-* Synthesis margin. The slack of the dual build at ideal clocks moved by up to 250 ps between
-  forms of the same logic in earlier runs, and the single build now misses by 66 ps on a path
-  whose RTL the dual build shares (section 5). The layout estimate of both builds leaves 2 and 3
-  ps, so a small change in the packer, the parity window or the unpacker can open the clock again.
+* Synthesis margin. The slack of the dual build at ideal clocks moves by up to 250 ps between
+  forms of the same logic, and the layout estimate of the dual build leaves 0 ps (doc/synthesis.rst,
+  section 2). A small change in the packer, the parity window, the unpacker or the retry buffer
+  read can open the clock again.
 
 5. Missed targets
 =================
 
 The targets below are measured and missed. Each names the make target that measured it.
-
-* Setup slack of the single build at 360 MHz: -66.0 ps at ideal clocks at the slow corner against
-  0 ps, with a total negative slack of -488.8 ps over eight bits of one register (``make
-  synth-single`` on commit 0864aa9). The path runs from the sequence check's step register
-  (rxs_since_q of bkd_rxseq_decide) through the check of the lanes to the first-error header log
-  (rxs_err_hdr_q of bkd_rxseq_ack). The build meets the clock by the layout estimate with 3 ps,
-  and the dual build, whose sequence check is the same logic for two stacks, meets it at ideal
-  clocks with 122.1 ps (``make synth`` on commit 0864aa9). The fix, a log that takes the header one
-  lclk later together with the error events that read it, is not built.
 
 * Setup slack of the wide build at 500 MHz: -231.0 ps at ideal clocks at the slow corner against
   0 ps (``make synth-wide`` on commit 0864aa9). The build meets the clock by the layout estimate
