@@ -44,6 +44,7 @@ module bkd_tb_wire_mon #(
   int                tx_flits = 0;
   int                rx_flits = 0;
   int                rx_crc_bad = 0;
+  int                rx_gaps = 0;
   int                rx_off_grid = 0;
   int                rx_off_grid_expected = 0;
   int                idle_nops = 0;
@@ -382,6 +383,7 @@ module bkd_tb_wire_mon #(
     logic       [15:0] raw;
     hdr_t              h;
     rx_action_e        action;
+    bit                nak_before;
 
     rx_flits++;
     crc_ok = flit_crc_ok(fmt, rx_flit);
@@ -400,7 +402,14 @@ module bkd_tb_wire_mon #(
       monitor[TX].rx_crc_bad++;
     end
 
-    action = rx_model[RX].take(crc_ok, raw);
+    nak_before = rx_model[RX].nak_scheduled;
+    action     = rx_model[RX].take(crc_ok, raw);
+
+    // A CRC-good flit discarded with no Nak scheduled shows a gap in the
+    // numbers. A flip in the first flit after a PDS is found only this way,
+    // because the receiver is still realigning there and passes the flit by
+    // with no CRC error, then discards the explicit flit it locks on.
+    if (action == RX_DISCARD && !nak_before) rx_gaps++;
 
     // With retry off the flit is lost and the link goes to LinkError, which
     // may take anything still pending with it
