@@ -31,11 +31,13 @@ endfunction
 // Taken at each falling edge, after the monitors have handled the edge.
 // A restart is a replay that begins while the previous one still had flits
 // to go in the same Active period. The Nak number is B's last good number
-// when its reference receiver finds a CRC-bad flit from A.
+// when its reference receiver finds a loss of flits from A, as a CRC-bad flit
+// or as a gap in the numbers. A flip in the first flit after a PDS gives no
+// CRC error, because B is still realigning there, so only the gap shows it.
 bit           corner_replay_watch = 1'b0;
 int           corner_last_replays = 0;
 int           corner_last_left = 0;
-int           corner_last_crc_bad = 0;
+int           corner_last_losses = 0;
 bit     [7:0] corner_nak_number = 8'd0;
 int           corner_nak_losses = 0;
 int           corner_restarts = 0;
@@ -44,9 +46,13 @@ int           corner_restart_left        [$];
 bit     [7:0] corner_restart_nak         [$];
 longint       corner_restart_cycle       [$];
 
+function automatic int corner_losses();
+  return g_link[0].u_monitor.rx_crc_bad + g_link[0].u_monitor.rx_gaps;
+endfunction
+
 always @(negedge clk) begin
   if (corner_replay_watch) begin
-    if (monitor[0].rx_crc_bad != corner_last_crc_bad) begin
+    if (corner_losses() != corner_last_losses) begin
       corner_nak_number = rx_model[1].good_seq;
       corner_nak_losses++;
     end
@@ -58,7 +64,7 @@ always @(negedge clk) begin
       corner_restart_cycle.push_back(cycle);
     end
   end
-  corner_last_crc_bad = monitor[0].rx_crc_bad;
+  corner_last_losses  = corner_losses();
   corner_last_replays = tx_check[0].replays;
   corner_last_left    = (rdi_pl_state_sts[0] == BKD_ST_ACTIVE) ? corner_replay_left(0) : 0;
 end
