@@ -8,7 +8,7 @@ Bankstown-D2D Known Issues
 Every feature of the interface specification is built: Formats 1 to 6 at 64, 128, 256 and 512
 bytes, retry, both stacks with the 50% throttle, parity, the Adapter LSMs, the parameter exchange
 and the registers. The 512-byte build is the first item of the later work. It runs end to end and
-passes its tests but one, and its open items (timing at 500 MHz, layout, proof depths and the seed sweep)
+passes its tests, and its open items (timing at 500 MHz, layout, proof depths and the seed sweep)
 are listed in section 6. The items below are limits of the testbench and of the proofs rather than
 of the design.
 
@@ -118,12 +118,6 @@ and the testbench stand. Each line gives the reason.
   section 12.1). At 64 bytes every Ack or Nak NOP closes its stream, so the explicit flit is the
   first or second after a PDS, where a corrupted flit is passed by in realignment without a Nak
   (section 8.2). Two attempts at 64 bytes reached the stimulus in none of 64 rounds.
-* corner_nak_replay_retrain_f2_w512_m4_d32_single: with rdi_pl_trdy of side A at 5% during the
-  replay, the window of the test is reached, but the A-to-B wire monitor counts no bad CRC for the
-  first forced flip (at lclk 283, replay from A at 393) and counts the second only, so the test sees
-  side B lose one flit of the two it planned. The wire monitor's realignment count rises every few
-  lclk after the first flip. The cause, in the monitor's Format 2 receive at 512 bytes or in the
-  design, was not found.
 * txpack_gap_partial_w128, txpack_gap_partial_w256 and txpack_gap_partial_w512: the packer unit testbench drives beats with
   fewer lanes than the credit and no fill NOPs, which the arbiter never sends (architecture,
   section 4.9). The packer then leaves the RDI idle inside the stream, and the packer checker's
@@ -259,7 +253,6 @@ lines and 124 unit lines at 512 bytes are in ``make test``. The items below are 
   window is shorter than the transmitter's loop of about 37 lclk from the arbiter to the purge
   (interface specification, section 2). The window calculation gives 82.08%.
 * Test time. The 512-byte lines add about 1,600 processor seconds to ``make test``.
-* corner_nak_replay_retrain_f2_w512_m4_d32_single fails (section 3).
 * Mutant 42 (a read past the beat in the unpacker's lane packing) changes only the data of lanes
   outside the flits, whose value the contract leaves free. It is killed by the unpacker unit
   testbench's check that those lanes carry no unknown value, not by a check of delivered data.

@@ -1267,8 +1267,10 @@ Every 512-byte line was first run with both sides as partner models (PARTNER = 2
 testbench at 512 bytes. All pass there except those that need what the partner model leaves out
 (parity errors and their counters, UE logs, Format 1, the register map, receive overflow), and the
 same tests fail in the same way at 256 bytes with PARTNER = 2. Against the RTL, every 512-byte line
-passes in ``make test`` except corner_nak_replay_retrain_f2_w512_m4_d32_single, which is marked
-known in ``dv/tests.list`` with its cause.
+passes. In corner_nak_replay_retrain_f2_w512_m4_d32_single the first forced flip hits the first
+flit after a PDS, which the realigning receiver passes by without a CRC error (interface
+specification, section 8.2), so the test counts a loss as a CRC-bad flit or a gap in the numbers
+that the wire monitor's reference receiver sees.
 
 3.14 Port-level repairs
 -----------------------
