@@ -56,7 +56,7 @@ of the design.
 The checks below are not complete, as the verification plan describes in its section 8.
 
 * Place and route runs unit by unit (doc/synthesis.rst, section 8), with bkd_retx, bkd_txpack and
-  bkd_rxunpack at reduced RDI_BYTES. ``make pnr`` on commit 0864aa9 routed all 11 units with no DRC
+  bkd_rxunpack at reduced RDI_BYTES. ``make pnr`` on commit 5623a9e routed all 11 units with no DRC
   violation, met setup and hold at WC and BC and proved every routed netlist equal to its RTL.
   bkd_rxunpack synthesizes to 44,124 cells at 64 bytes, its smallest width, so it is laid out
   above the 40,000 cells at which a unit is reduced. The three reduced units were not laid out at
@@ -65,34 +65,28 @@ The checks below are not complete, as the verification plan describes in its sec
   units' rst_n ports is timed by no run. The second bkd_fdi instance, DRC and LVS beyond the
   router's own check, and power were not run.
 * Layout of the wide build. ``make pnr-wide`` lays out the units of the wide build at 2000 ps
-  (doc/synthesis.rst, section 11). It was not run on commit 0864aa9, so no unit of the wide build
+  (doc/synthesis.rst, section 11). It was not run on commit 5623a9e, so no unit of the wide build
   has a layout on this RTL. bkd_arb, bkd_retx, bkd_txpack and bkd_rxunpack are laid out at 256,
   128, 64 and 64 bytes, so the logic that exists only at S = 8 in these units is timed at 500 MHz
   by synthesis alone.
 * Seed sweeps. The sweeps of 2,000 Format 2 seeds and 1,000 seeds of Formats 3 to 6 were not run
-  on commit 0864aa9. The pinned ``rs_f2_ahead_``, ``rs_f2_l1_hang_1`` and ``rs_rnd_partner_``
-  lines, which keep the seeds of earlier failures, pass in ``make test`` on that commit
-  (doc/verification.rst, section 3.10).
+  on the present RTL. The pinned ``rs_f2_ahead_``, ``rs_f2_l1_hang_1`` and ``rs_rnd_partner_``
+  lines keep the seeds of earlier failures (doc/verification.rst, section 3.10).
 * Longest replay start. The cover search of ``formal/replay/bkd_replay_longest.sby``, which looks
   for the longest Format 2 replay start at 64, 128 and 256 bytes, has not reached its full depth
-  and was not run on commit 0864aa9. The bound itself is proved at 128 bytes by the replay task
-  f128 of ``make formal`` on that commit, to a depth of 28 lclk.
-* Coverage. ``make coverage`` on commit 0864aa9 failed to build its w128 and d32 builds, so the
-  line and branch coverage of the RTL are not measured on that commit.
+  and was not run on the present RTL. The bound itself is proved at 128 bytes by the replay task
+  f128 of ``make formal`` on commit 0864aa9, to a depth of 28 lclk. ``make formal`` was not run by
+  hand on the present RTL, whose only change since that commit is the receive error stage of
+  bkd_rxseq_ack.
 * The equivalence proof of the synthesized dual netlist (``make eqcheck``) runs with the check
   for pulses on clocks and resets turned off, because with it on the checker gives no answer
-  (doc/synthesis.rst, section 9). With it off the netlist of commit 0864aa9 is proved equal.
-* CI time. The last landing's ``.ci/run`` passed in 3,821 s. ``.ci/run`` from a clean clone of the
-  512-byte RTL, run once with an empty home folder and little else running, took 5,106 s: lint 62 s,
-  test 1,303 s, elab 27 s, mutants 95 s, then coverage 3,279 s beside formal 3,619 s, against the
-  30-minute aim. It failed on three faults of the checks, each fixed after it: the register
-  header test still expected the flit time field in whole lclk (fixed, and the test passes),
-  the CRC proof's Format 2 lane harness used the lane's old header port (fixed, and the task
-  passes in 58 s), and the stream proof's invariant read the replay read fields from the register
-  that the new retry buffer no longer selects (fixed, and the lemma task passes at its depth of
-  13). Its coverage target failed on the wide build (section 6), which coverage now leaves out.
-  The full ``.ci/run`` was not repeated after these fixes. The longest formal tasks were the
-  Format 2 replay tasks f128 (3,117 s) and tf128 (2,651 s), within their limit of 3,600 s.
+  (doc/synthesis.rst, section 9). With it off the netlist of commit 5623a9e is proved equal.
+* CI time. ``make test`` runs the CI tier of ``dv/tests.list`` (323 of 1,174 lines, about 454 s
+  on 8 idle cores by the recorded test times), and ``make regress`` runs every line outside CI.
+  ``make coverage`` on its selection took 2,517 s on a loaded machine (4,555 CPU s). The formal
+  proofs still run at their full depths in CI, about 2,550 s on 8 idle cores with three jobs, so
+  ``.ci/run`` is estimated at about 3,300 s against the 30-minute aim. The whole ``.ci/run`` was
+  not run on the present commit.
 * Mutant 20 of ``dv/mutants/mutants.tsv`` is waived because its equivalence proof finished at 64
   bytes only, and at 128 and 256 bytes the induction stayed at step 2 after 40 minutes. Mutant 28
   is waived because the reset value it flips reaches the unpacker's output only while the format
@@ -207,13 +201,15 @@ Each line gives the effect and its cause.
 
 The targets below are measured and missed. Each names the make target that measured it.
 
-* Setup slack of the wide build at 500 MHz: -231.0 ps at ideal clocks at the slow corner against
-  0 ps (``make synth-wide`` on commit 0864aa9). The build meets the clock by the layout estimate
-  with 31 ps (doc/synthesis.rst, section 2). Its worst path is not recorded from that run.
+* Setup slack of the wide build at 500 MHz: -240.4 ps at ideal clocks at the slow corner against
+  0 ps, with a total negative slack of -33,575.6 ps (``make synth-wide`` on commit 5623a9e). The
+  worst path runs in bkd_rxseq from the registered lane anchor (rxs_anchor_q) through the eight
+  lane checks to the CRC error count (rxs_crc_cnt_q). The build meets the clock by the layout
+  estimate with 29 ps (doc/synthesis.rst, section 2).
 
 * Format 2 goodput with errors at a 100-lclk round trip: 79.79% and 80.23% of the error-free figure
   against 85%, with 126 and 141 flits corrupted (``make test T=f2_goodput_dual`` on commit
-  0864aa9). Go-back-N with the 254-number window allows 78.3% to 79.7% at that round trip by
+  c5521c8). Go-back-N with the 254-number window allows 78.3% to 79.7% at that round trip by
   calculation (architecture, section 7), so the target is out of reach of this retry scheme
   (DR-6).
 
@@ -223,16 +219,16 @@ The targets below are measured and missed. Each names the make target that measu
 The 512-byte build (interface specification, section 2) runs end to end, and its 92 top-level
 lines and 124 unit lines at 512 bytes are in ``make test``. The items below are open.
 
-* Timing at 500 MHz. ``make synth-wide`` misses 2,000 ps at ideal clocks by 231.0 ps on commit
-  0864aa9 (section 5), and meets it by the layout estimate. The unit syntheses at 2,000 ps were
+* Timing at 500 MHz. ``make synth-wide`` misses 2,000 ps at ideal clocks by 240.4 ps on commit
+  5623a9e (section 5), and meets it by the layout estimate. The unit syntheses at 2,000 ps were
   not run on this RTL.
-* Size. The wide build synthesizes to 1,425,265 cells (``make synth-wide`` on commit 0864aa9).
+* Size. The wide build synthesizes to 1,417,373 cells (``make synth-wide`` on commit 5623a9e).
   bkd_txpack, bkd_fdi and bkd_rxunpack are far above the 40,000 cells at which a unit is laid out
   at a reduced size. Most of the packer's area lies in the Format 2 residue write and the two
   44-to-1 head selects.
 * 64 to 256 bytes after the 512-byte changes. The units changed for S = 8 generate their new
-  logic from S. On commit 0864aa9 every line of ``make test`` at 64 to 256 bytes passes, apart
-  from the known lines of section 3. No equivalence check of the changed units against their form
+  logic from S. Every line of ``dv/tests.list`` at 64 to 256 bytes passed on commit 0864aa9, apart
+  from the known lines of section 3, and the CI tier passes on commit c5521c8. No equivalence check of the changed units against their form
   before the 512-byte work was run at 64 to 256 bytes.
 * Proofs at S = 8. The retry buffer proof (formal/retx) is bounded at 10 steps in the 256-byte
   formats, 8 in Format 2 and 9 with the side table, which reach a two-flit beat that wraps into
@@ -241,7 +237,7 @@ lines and 124 unit lines at 512 bytes are in ``make test``. The items below are 
   split sequence check (formal/rxseq_split) covers the four-lane group only, so the eight-lane
   check of bkd_rxseq is checked by simulation and its checker alone.
 * Seed sweep. The sweep of 500 seeds at 512 bytes (``make sweep WIDTH=512``) was not run on
-  commit 0864aa9.
+  the present RTL.
 * Coverage. ``make coverage`` takes no build at 512 bytes, so the logic that exists only at S = 8
   is not in the coverage figures. The Verilator model of the testbench at 512 bytes ran every test
   of the wide build and then crashed (segmentation fault) in the destructor of a testbench queue of
@@ -249,9 +245,12 @@ lines and 124 unit lines at 512 bytes are in ``make test``. The items below are 
   point suggests an out-of-range write of the testbench at 512 bytes somewhere earlier, which the
   four-state simulator does not show. The cause was not found.
 * Format 2 with retry at 512 bytes holds about 76% payload at the default channel latency
-  (75.96%, ``make test T=f2_efficiency_window_wide`` on commit 0864aa9), because the 254-number
+  (75.96%, ``make test T=f2_efficiency_window_wide`` on commit c5521c8), because the 254-number
   window is shorter than the transmitter's loop of about 37 lclk from the arbiter to the purge
   (interface specification, section 2). The window calculation gives 82.08%.
+* Synthesis of the wide build warns that three reads of a table of nine entries in bkd_fdi_rxq
+  (rtl/fdi/bkd_fdi_rxq.v, lines 209 to 211) can pass its end for a block count above eight. No
+  assertion checks that the count stays within eight, and the warning was not examined further.
 * Test time. The 512-byte lines add about 1,600 processor seconds to ``make test``.
 * Mutant 42 (a read past the beat in the unpacker's lane packing) changes only the data of lanes
   outside the flits, whose value the contract leaves free. It is killed by the unpacker unit

@@ -47,15 +47,16 @@ Build    Target                   Cells         Worst setup   TNS (ps)      Layo
                                                 slack (ps)                  estimate
                                                                             slack (ps)
 =======  =======================  ============  ============  ============  ============  ======  =======
-dual     ``make synth``           515,792       122.1         0             2             yes     0864aa9
-single   ``make synth-single``    not recorded  -66.0         -488.8        3             no      0864aa9
-narrow   ``make synth-narrow``    not recorded  103.4         0             not recorded  yes     0864aa9
-quad     ``make synth-quad``      not recorded  25.5          0             not recorded  yes     0864aa9
-wide     ``make synth-wide``      1,425,265     -231.0        not recorded  31            no      0864aa9
+dual     ``make synth``           506,120       30.3          0             0             yes     5623a9e
+single   ``make synth-single``    424,254       74.3          0             15            yes     5623a9e
+narrow   ``make synth-narrow``    240,298       165.9         0             43            yes     5623a9e
+quad     ``make synth-quad``      536,268       121.2         0             9             yes     5623a9e
+wide     ``make synth-wide``      1,417,373     -240.4        -33,575.6     29            no      5623a9e
 =======  =======================  ============  ============  ============  ============  ======  =======
 
-The single build misses 360 MHz at ideal clocks, and the wide build misses 500 MHz. Both meet
-their clock by the layout estimate. Both misses are listed in doc/known_issues.rst, section 5.
+The four builds at 360 MHz meet their clock at ideal clocks. The wide build misses 500 MHz and is
+listed in doc/known_issues.rst, section 5. The RTL and constraints of commit 5623a9e are those of
+the head of the repository.
 
 Synthesis spends time that a path does not need on smaller cells, so the layout estimate of the
 worst path stays small by design and can move by a hundred picoseconds or more between runs of
@@ -65,31 +66,30 @@ slightly different RTL. The slack at ideal clocks is the figure that decides a r
 ==============
 
 The latest path of each build at ideal clocks is listed below, as measured by the target of
-section 2 on commit 0864aa9.
+section 2 on commit 5623a9e.
 
 =======  ======================================  ======================================  ============
 Build    Start                                   End                                     Slack (ps)
 =======  ======================================  ======================================  ============
-dual     not recorded                            not recorded                            122.1
-single   u_rxseq.u_decide.rxs_since_q[0]         u_rxseq.u_ack.rxs_err_hdr_q[15]         -66.0
-narrow   not recorded                            not recorded                            103.4
-quad     not recorded                            not recorded                            25.5
-wide     not recorded                            not recorded                            -231.0
+dual     u_retx.u_buf.rtx_rd_load_r1             u_arb.arb_data_q[1945]                  30.3
+single   u_txpack.u_f2.f2_head_q[3]              u_parity.u_tx_win.win_acc_q[61]         74.3
+narrow   u_rxseq.u_ack.rxs_ack_valid_q           u_arb.arb_data_q                        165.9
+quad     u_rxunpack.rxu_framed_q                 u_rxunpack.u_f2.residue_q[1007]         121.2
+wide     u_rxseq.u_decide.rxs_anchor_q[40]       u_rxseq.u_ack.rxs_crc_cnt_q[2]          -240.4
 =======  ======================================  ======================================  ============
 
-In the single build eight bits of the first-error header log (rxs_err_hdr_q of bkd_rxseq_ack)
-fail, from -66.0 ps to -58.1 ps, and together they make up the total negative slack of -488.8 ps.
-Every one of them starts at the step register of the sequence check (rxs_since_q of
-bkd_rxseq_decide) and runs through the compares of the lanes. The dual build holds the same
-sequence check logic once per stack.
+In the dual build the worst path runs from the retry buffer's replay read load to the arbiter's
+data register. The endpoint of the narrow build is a bit of the arbiter's lane data whose exact
+index the kept report does not hold.
 
 The receive sequence check (u_rxseq) evaluates up to four Format 2 flits in one stage. It
 compares every header and L with registered windows of the values that the expected number can
 take after the flits ahead, so that no subtract is on the path and only small selects ripple from
 lane to lane. The registered distance that E moved in the last group (rxs_delta_q) picks the
 windows of the current E before the compares, from registers alone, so a header or L meets one set
-of compares and no select after them. The first-error log takes the header of the first failing
-lane through a one-hot select rather than a priority chain. In the unpacker's Format 2 logic the
+of compares and no select after them. The first-error log registers the failing lanes and their
+headers and selects the header of the first failing lane one lclk later, with the CRC and overflow
+events delayed by the same lclk, so that the select is not at the end of the lane chain. In the unpacker's Format 2 logic the
 beat strobe, which carries dp_run to several hundred loads, only enables the registers and gates
 the outputs, and the fill counts (fill_left_q) are kept apart from one another. The retry buffer
 finds its last replay read from the remaining distance, ahead of the late load select, and each
@@ -178,9 +178,9 @@ The table below gives the result of ``make reset-tree`` on the netlist of ``make
 ==============================  ==========  =======
 Figure                          Value       Commit
 ==============================  ==========  =======
-Buffers added                   296         0864aa9
-Recovery slack                  1,992 ps    0864aa9
-Removal slack                   202 ps      0864aa9
+Buffers added                   303         5623a9e
+Recovery slack                  1,957 ps    5623a9e
+Removal slack                   227 ps      5623a9e
 ==============================  ==========  =======
 
 The unit layouts take rst_n to arrive between 50 ps and 833.4 ps after the clock (section 8.3).
@@ -206,7 +206,7 @@ unacknowledged, which the window limit of 254 ensures.
 7. Not Run
 ==========
 
-The following were not run on commit 0864aa9:
+The following were not run on commit 5623a9e:
 
 * layout of the adapter as one block, and with it the timing of paths that cross units other
   than by the budgets of section 8.3, and of the reset release from bkd_rst_sync to the units'
@@ -254,7 +254,7 @@ below that size, from the same configuration and constraints. bkd_retx, bkd_txpa
 bkd_rxunpack are reduced. bkd_fdi is the exception to the rule. Its queues hold the same number of
 bytes at every RDI_BYTES, so it is laid out whole. Of the two bkd_fdi instances, the one with
 STACK_ID = 0 is laid out, and the other differs in that constant only. The cell counts are those
-of the unit's synthesis in ``make pnr`` on commit 0864aa9.
+of the unit's synthesis in ``make pnr`` on commit 5623a9e.
 
 ============  ===========================================  ===========  ==========
 Unit          Parameters laid out                          Cells        Reduced
@@ -264,7 +264,7 @@ bkd_pex       STACKS=2 MODULES=1 LCLK_KHZ=360000           859          no
 bkd_csr       RDI_BYTES=256 MODULES=1 RETRY_DEPTH=128      1,594        no
               STACKS=2
 bkd_parity    RDI_BYTES=256 MODULES=1                      4,868        no
-bkd_rxseq     STACKS=2                                     9,149        no
+bkd_rxseq     STACKS=2                                     9,417        no
 bkd_arb       RDI_BYTES=256 STACKS=2                       26,553       no
 bkd_txfmt     RDI_BYTES=256                                20,030       no
 bkd_retx      RDI_BYTES=128 RETRY_DEPTH=128 STACKS=2       20,360       yes
@@ -313,7 +313,7 @@ The unit constraints hold no timing exception.
 8.4 Results
 -----------
 
-The table below gives the layout of each unit, measured by ``make pnr`` on commit 0864aa9. Cells
+The table below gives the layout of each unit, measured by ``make pnr`` on commit 5623a9e. Cells
 are the standard cells after layout, with buffers, tap and tie cells and without fill cells. Area
 is the area of the standard cells and macros in square micrometres, and utilization is that area
 over the core area. Routed nets counts the nets with wires. The nets without wires have one pin
@@ -322,17 +322,17 @@ only, such as an input bit that the unit does not read.
 ============  =======  ======  ======  ===========  ==================  ===  ===========  =======
 Unit          Cells    Macros  Area    Utilization  Routed nets         DRC  Equivalence  Commit
 ============  =======  ======  ======  ===========  ==================  ===  ===========  =======
-bkd_lsm       1,488    0       172     51%          1,408 of 1,425      0    proved       0864aa9
-bkd_pex       1,214    0       154     52%          1,182 of 1,182      0    proved       0864aa9
-bkd_csr       2,036    0       254     50%          2,014 of 2,031      0    proved       0864aa9
-bkd_parity    6,450    0       570     23%          6,413 of 10,392     0    proved       0864aa9
-bkd_rxseq     14,517   0       1,714   58%          16,054 of 16,054    0    proved       0864aa9
-bkd_arb       38,199   0       4,404   56%          43,308 of 43,314    0    proved       0864aa9
-bkd_txfmt     27,457   0       3,538   53%          28,544 of 33,628    0    proved       0864aa9
-bkd_retx      27,860   4       14,411  47%          26,418 of 26,425    0    proved       0864aa9
-bkd_txpack    36,504   0       4,760   50%          36,344 of 36,349    0    proved       0864aa9
-bkd_rxunpack  54,318   0       7,333   50%          53,041 of 57,181    0    proved       0864aa9
-bkd_fdi       111,715  0       14,553  49%          112,689 of 112,693  0    proved       0864aa9
+bkd_lsm       1,488    0       172     51%          1,408 of 1,425      0    proved       5623a9e
+bkd_pex       1,214    0       154     52%          1,182 of 1,182      0    proved       5623a9e
+bkd_csr       2,036    0       254     50%          2,014 of 2,031      0    proved       5623a9e
+bkd_parity    6,450    0       570     23%          6,413 of 10,392     0    proved       5623a9e
+bkd_rxseq     15,329   0       1,794   59%          16,857 of 16,857    0    proved       5623a9e
+bkd_arb       38,199   0       4,404   56%          43,308 of 43,314    0    proved       5623a9e
+bkd_txfmt     27,457   0       3,538   53%          28,544 of 33,628    0    proved       5623a9e
+bkd_retx      27,860   4       14,411  47%          26,418 of 26,425    0    proved       5623a9e
+bkd_txpack    36,504   0       4,760   50%          36,344 of 36,349    0    proved       5623a9e
+bkd_rxunpack  54,318   0       7,333   50%          53,041 of 57,181    0    proved       5623a9e
+bkd_fdi       111,715  0       14,553  49%          112,689 of 112,693  0    proved       5623a9e
 ============  =======  ======  ======  ===========  ==================  ===  ===========  =======
 
 The worst slack of each check after extraction is given below, in picoseconds, from the same
@@ -342,17 +342,17 @@ unit meets setup and hold at WC and BC.
 ============  ============  ===========  ============  ===========  =======
 Unit          WC setup      WC hold      BC setup      BC hold      Commit
 ============  ============  ===========  ============  ===========  =======
-bkd_lsm       806.3         28.8         939.0         20.8         0864aa9
-bkd_pex       661.2         29.0         866.5         18.4         0864aa9
-bkd_csr       528.9         42.1         804.2         22.3         0864aa9
-bkd_parity    441.1         63.0         762.2         23.2         0864aa9
-bkd_rxseq     589.0         35.7         1,266.4       12.2         0864aa9
-bkd_arb       149.0         36.0         620.5         14.8         0864aa9
-bkd_txfmt     764.1         36.5         1,345.0       14.9         0864aa9
-bkd_retx      349.0         38.6         714.9         11.0         0864aa9
-bkd_txpack    253.1         48.9         659.3         13.8         0864aa9
-bkd_rxunpack  570.7         24.4         880.5         9.3          0864aa9
-bkd_fdi       742.7         47.8         902.0         16.3         0864aa9
+bkd_lsm       806.3         28.8         939.0         20.8         5623a9e
+bkd_pex       661.2         29.0         866.5         18.4         5623a9e
+bkd_csr       528.9         42.1         804.2         22.3         5623a9e
+bkd_parity    441.1         63.0         762.2         23.2         5623a9e
+bkd_rxseq     639.7         35.5         1,292.3       9.4          5623a9e
+bkd_arb       149.0         36.0         620.5         14.8         5623a9e
+bkd_txfmt     764.1         36.5         1,345.0       14.9         5623a9e
+bkd_retx      349.0         38.6         714.9         11.0         5623a9e
+bkd_txpack    253.1         48.9         659.3         13.8         5623a9e
+bkd_rxunpack  570.7         24.4         880.5         9.3          5623a9e
+bkd_fdi       742.7         47.8         902.0         16.3         5623a9e
 ============  ============  ===========  ============  ===========  =======
 
 The smallest setup margin is that of bkd_arb, 149.0 ps at WC.
@@ -387,36 +387,41 @@ target time includes both syntheses.
 Target              Result   Checker      Peak memory   Target       Commit
                              time (s)                   time (s)
 ==================  =======  ===========  ============  ===========  ===========
-``make eqcheck``    proved   2,664        8.9 GB        2,981        0864aa9
+``make eqcheck``    proved   1,499        8.4 GB        1,698        5623a9e
 ==================  =======  ===========  ============  ===========  ===========
 
 10. Sign-off Run
 ================
 
 ``make signoff`` runs each of its steps as its own make call, in order, and runs every step even
-after one fails. The table below gives the synthesis, netlist, reset and equivalence steps of one
-``make signoff`` call on commit 0864aa9, with the unit layouts left out of its steps, and the
-layouts of ``make pnr`` on the same commit (section 8.4). The machine was shared with other runs,
-so the times are not those of an idle machine.
+after one fails. On commit 5623a9e the same steps were run as separate make calls, partly side by
+side, with the results below. The machine was shared with other runs, so the times are not those of
+an idle machine, and a time marked "not recorded" was not kept.
 
 ==================  =======================================  =======  ========  =======
 Step                What it ran                              Result   Time (s)  Commit
 ==================  =======================================  =======  ========  =======
-synth               ``make synth`` (dual build)              pass     172       0864aa9
-synth-single        single build                             fail     584       0864aa9
-synth-narrow        narrow build                             pass     201       0864aa9
-synth-quad          quad build                               pass     549       0864aa9
-synth-wide          wide build                               fail     863       0864aa9
-gl                  ``make gl``                              pass     60        0864aa9
-gl-reset            ``make gl-reset``                        pass     7         0864aa9
-reset-tree          ``make reset-tree``                      pass     7         0864aa9
-eqcheck             ``make eqcheck``                         pass     2,981     0864aa9
-pnr-NAME            ``make pnr``, all 11 units               pass     not       0864aa9
+synth               ``make synth`` (dual build)              pass     not       5623a9e
                                                                       recorded
+synth-single        single build                             pass     not       5623a9e
+                                                                      recorded
+synth-narrow        narrow build                             pass     not       5623a9e
+                                                                      recorded
+synth-quad          quad build                               pass     not       5623a9e
+                                                                      recorded
+synth-wide          wide build                               fail     265       5623a9e
+gl                  ``make gl``                              pass     not       5623a9e
+                                                                      recorded
+gl-reset            ``make gl-reset``                        pass     not       5623a9e
+                                                                      recorded
+reset-tree          ``make reset-tree``                      pass     not       5623a9e
+                                                                      recorded
+eqcheck             ``make eqcheck``                         pass     1,698     5623a9e
+pnr-NAME            ``make pnr``, all 11 units               pass     2,675     5623a9e
 pnr-wide-NAME       ``make pnr-wide``                        not run  none      none
 ==================  =======================================  =======  ========  =======
 
-The two failures are the setup misses of section 2. ``make gl`` runs gl_crc_errors_dual, the test
+The failure is the setup miss of the wide build in section 2. ``make gl`` runs gl_crc_errors_dual, the test
 of tb_crc_errors_dual (both stacks, 400 flits, CRC errors and replays), on the netlist of ``make
 synth`` and on the RTL, and passes when the two logs are equal. ``make gl-reset`` starts the
 netlist from X, holds the reset for the minimum of the interface specification and passes when
@@ -437,7 +442,7 @@ whose netlist at 512 bytes passes 40,000 cells is laid out at the largest RDI_BY
 below that size, and at 64 bytes where no width does. bkd_fdi is laid out whole at 512 bytes,
 because its queues grow at that width and no width brings it below 40,000 cells. bkd_lsm and
 bkd_pex have no RDI_BYTES parameter. The unit cell counts on which these widths rest were not
-measured on commit 0864aa9.
+measured on commit 5623a9e.
 
 ============  ===========================================  ==========
 Unit          Parameters laid out                          Reduced
@@ -458,4 +463,4 @@ bkd_fdi       RDI_BYTES=512 STACK_ID=0                     no
 
 Note that the four reduced units are laid out without the logic that exists only at S = 8, so
 that logic is timed at 500 MHz only by the synthesis of the wide build. ``make pnr-wide`` was not
-run on commit 0864aa9, so no unit of the wide build has a layout on this RTL.
+run on commit 5623a9e, so no unit of the wide build has a layout on this RTL.
