@@ -227,8 +227,8 @@ lines and 124 unit lines at 512 bytes are in ``make test``. The items below are 
   at a reduced size. Most of the packer's area lies in the Format 2 residue write and the two
   44-to-1 head selects.
 * 64 to 256 bytes after the 512-byte changes. The units changed for S = 8 generate their new
-  logic from S. Every line of ``dv/tests.list`` at 64 to 256 bytes passed on commit 0864aa9, apart
-  from the known lines of section 3, and the CI tier passes on commit c5521c8. No equivalence check of the changed units against their form
+  logic from S. Every line of ``dv/tests.list`` passes on commit d7657d2 apart from the known
+  lines of section 3 (``make regress``, 1,155 passed, 6 known). No equivalence check of the changed units against their form
   before the 512-byte work was run at 64 to 256 bytes.
 * Proofs at S = 8. The retry buffer proof (formal/retx) is bounded at 10 steps in the 256-byte
   formats, 8 in Format 2 and 9 with the side table, which reach a two-flit beat that wraps into
