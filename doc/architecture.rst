@@ -110,8 +110,8 @@ cfg_par_n       pex      parity N, 1, 2 or 4
 The receive units (rxunpack, rxseq, parity receive) run on dp_run and the transmit units on
 dp_tx_run, so the transmit side starts up to one sideband latency after the receive side. The
 evidence that starts it is a beat taken by the receiver (rxu_beat_valid_u0), the partner's RxRun
-with a matching Active entry count (pex_rx_run), or a LinkMgmt Req or Rsp Active received while
-the registered RDI status is Active. dp_tx_run is 1
+with a matching Active entry count (pex_rx_run), or a LinkMgmt Req or Rsp Active with a matching
+count received while the registered RDI status is Active. dp_tx_run is 1
 only while dp_run is 1, and both fall together. bkd_retx times its transmit side from dp_tx_run
 and dp_tx_start, and an Ack that the receive side delivers before dp_tx_start must still end the
 sequence-number handshake.
@@ -715,6 +715,9 @@ pex_par_first       pex to lsm  level from a resolution with CTRL.PAR_EN set unt
                                 handshake starts. bkd_lsm requests Retrain while it is 1 and the
                                 RDI is Active
 pex_rx_run          pex to lsm  the partner's RxRun matches the local Active entry count
+pex_entry_cnt       pex to lsm  the local Active entry count, 8 bits, already the new value in the
+                                first cycle of registered RDI Active. The LSMs send it in LM Req
+                                and Rsp Active and compare received ones with it
 pex_sb_sent         pex to lsm  pulse: the LinkMgmt message taken last leaves on the sideband
                                 pins. The LSM handshake timers start from it
 rxs_nak_only        rxseq to    NAK_SCHEDULED set and ACK_PENDING clear, so that the stream

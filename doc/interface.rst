@@ -733,11 +733,13 @@ Code   Sub    Name                   Data and use
 =====  =====  =====================  =====================================================
 01h    00h    AdvCap                 capability bits (below), sent once per bring-up
 01h    01h    AdvCap stall           0, sent every 4 ms while CTRL.HOLDBACK is 1
-10h    state  LinkMgmt Req, stack 0  0, request for state Active, L1, L2, LinkReset or Disabled
-11h    state  LinkMgmt Req, stack 1  0, as for stack 0
-12h    state  LinkMgmt Rsp, stack 0  0, answer: the requested state, or PMNAK (03h)
+10h    state  LinkMgmt Req, stack 0  request for state Active, L1, L2, LinkReset or Disabled,
+                                     [7:0] = Active entry count for Active, else 0
+11h    state  LinkMgmt Req, stack 1  as for stack 0
+12h    state  LinkMgmt Rsp, stack 0  answer: the requested state, or PMNAK (03h), [7:0] = the
+                                     count of the Req answered for Active, else 0
 12h    FFh    LinkMgmt Rsp stall     0, the answer is not ready yet, sent every 4 ms
-13h    state  LinkMgmt Rsp, stack 1  0, as for stack 0 (FFh is the stall)
+13h    state  LinkMgmt Rsp, stack 1  as for stack 0 (FFh is the stall)
 20h    01h    ParityFeature Req      [2:0] = N of the requester
 20h    02h    ParityFeature Ack      [2:0] = N of the Req it answers
 20h    03h    ParityFeature Nak      [2:0] = N of the Req it answers
@@ -746,7 +748,13 @@ Code   Sub    Name                   Data and use
 
 RxRun tells the partner that the local receiver runs (section 11.3). Its count is the number of
 entries of the registered RDI status to Active since the RDI left Reset, the first being 1, taken
-modulo 256. Both sides count the same entries, because the PHY moves the two RDIs together.
+modulo 256. Both sides count the same entries, because the PHY moves the two RDIs together and
+returns neither side to Active before both have left it (section 10.2).
+
+LM Req Active carries the sender's Active entry count of the Active period in which it is sent,
+and LM Rsp Active carries the count of the Req Active that it answers. An LSM answers only a Req
+of its own Active period, so both counts name the same period on both sides. Bits 15:8 of these
+messages are 0.
 
 The capability bits of AdvCap are listed below. Bits 15:10 are 0.
 
@@ -772,6 +780,8 @@ Each received message is handled as listed below. A message that arrives outside
 the "Expected" column, or that carries a code or sub-code not listed in section 9.2, is unexpected.
 An unexpected message is dropped with no reply and no state change, and it sets CE SB_UNEXP. A
 LinkMgmt message that arrives while the registered RDI status is Reset is dropped without an error.
+An LM Req Active or LM Rsp Active of an earlier Active period is also dropped without an error, as
+described after the table.
 
 ==================  ====================================================  ==========================================
 Message             Expected                                              Handling
@@ -784,9 +794,10 @@ RxRun               always                                                kept u
                                                                           transmitter when its count equals the
                                                                           local Active entry count (section 11.3)
 LM Req Active       stack enabled, LSM in Reset, Retrain, L1, L2,         Rsp Active under the conditions of
-                    LinkReset, Disabled or Active, and no earlier Req     section 10.3, and Rsp stall every 4 ms
-                    Active of the stack kept unanswered (it may arrive    while it waits
-                    before pex_done, and is then kept until then)
+                    LinkReset, Disabled or Active, and no Req Active of   section 10.3, and Rsp stall every 4 ms
+                    the stack with the same count kept unanswered (it     while it waits. A Req of another count
+                    may arrive before pex_done, and is then kept until    replaces the kept one
+                    then)
 LM Req L1 or L2     stack enabled, any LSM state but LinkError            Rsp of the same state when the LSM is
                                                                           Active and its protocol layer requests
                                                                           that state, else Rsp PMNAK at once
@@ -794,8 +805,8 @@ LM Req LinkReset    stack enabled, any LSM state but LinkError            Rsp of
 or Disabled
 LM Rsp              a local Req of the same stack has been sent and has   completes the handshake, or is dropped
                     no Rsp yet, and the Rsp names its state, or PMNAK     when the LSM has already left the state
-                    for an L1 or L2 Req                                   the Req was sent from. A Rsp Active
-                                                                          counts only while the RDI is Active and
+                    for an L1 or L2 Req, and for a Rsp Active its count   the Req was sent from. A Rsp Active
+                    equals the local Active entry count                   counts only while the RDI is Active and
                                                                           the local Req of that Active period has
                                                                           been on rdi_lp_sb_valid
 LM Rsp LinkReset    LSM in LinkReset or Disabled                          dropped, a crossing Req made this LSM the
@@ -821,6 +832,24 @@ Before pex_done every stack counts as enabled in this table. At most one message
 stack is kept while it waits for its state, and a second copy before the first is used is
 unexpected. Kept messages and outstanding Reqs are dropped
 when the RDI enters Reset.
+
+A handshake that a Retrain or a PM exit cuts short leaves messages on the sideband that arrive in
+the next Active period, because the two sides may leave and enter Active some cycles apart and a
+sideband latency can be longer than the Retrain. The count in LM Req Active and LM Rsp Active tells
+them apart, and the local Active entry count (section 9.2) is the reference:
+
+* An LM Rsp Active that arrives while the registered RDI status is not Active, or whose count
+  differs from the local count, is dropped without an error. It answers a local Req that was
+  abandoned.
+* An LM Req Active that arrives while the registered RDI status is Active and whose count differs
+  from the local count is dropped without an error. The partner sent it before the RDI last left
+  Active and has abandoned it.
+* An LM Req Active that arrives while the registered RDI status is not Active is kept whatever its
+  count, and replaces a Req Active of another count kept before it, because the partner sends a
+  new Req only after abandoning the earlier one. A kept Req whose count differs from the local
+  count once the registered RDI status is Active is dropped without an error.
+
+Such a message is neither an answer nor evidence that the partner's receiver runs (section 11.3).
 
 10. Link states
 ===============
@@ -867,7 +896,8 @@ The PHY and the adapter follow the rules below. The testbench PHY model implemen
 * After its reset the PHY reports Reset. The adapter requests Active while the RDI is in Reset,
   unless all enabled LSMs are held in LinkReset or Disabled. The PHY brings the RDI to Active once
   both sides request Active, after its training delay, and the two sides may enter Active some
-  cycles apart.
+  cycles apart. They may also leave Active some cycles apart, but the PHY returns neither side to
+  Active before both have left it.
 * The adapter requests Retrain while the RDI is Active, for a replay-limit or handshake-timeout
   request of the retry logic, for CTRL.SW_RETRAIN, for a protocol layer that requests Retrain
   while its LSM is Active or Active.PMNAK, or once after the first bring-up when CTRL enables
@@ -928,7 +958,9 @@ When the registered RDI status leaves Active the handshake is abandoned. The LSM
 sent its Req or Rsp and that it received the partner's Rsp, drops a partner Req kept at that
 moment, and drops a LinkMgmt message not yet on rdi_lp_sb_valid, except a PMNAK. A partner Req
 that arrives while the RDI is out of Active is kept, because the partner's RDI may return to
-Active first. Both sides then run steps 2 to 4 again. Every LM Req Active gets its own LM Rsp
+Active first. Both sides then run steps 2 to 4 again. A Req Active or Rsp Active of the abandoned
+handshake that arrives later carries the count of the earlier Active period and is dropped
+(section 9.3). Every LM Req Active gets its own LM Rsp
 Active, also one that arrives after the LSM has answered an earlier Req Active, because the
 partner sends a second Req only after abandoning the first. An Active LSM answers LM Req Active
 with LM Rsp Active while its protocol layer requests Active, and sends no Req of its own. The
@@ -1113,8 +1145,8 @@ that the partner's receiver runs. Any of the following is such evidence:
 * a main-band beat taken by the receiver (rdi_pl_valid while the datapath runs),
 * an RxRun whose count equals the local Active entry count, received in this Active period or
   kept from before it (section 9.3),
-* a LinkMgmt Req Active or Rsp Active of either stack, received while the registered RDI status is
-  Active.
+* a LinkMgmt Req Active or Rsp Active of either stack whose count equals the local Active entry
+  count, received while the registered RDI status is Active.
 
 The partner sends each of them only once its own datapath runs, because its transmitter waits in
 the same way. Every Active entry with the format resolved carries an RxRun from each side, sent in
