@@ -1081,6 +1081,9 @@ module bkd_tb_top #(
   `include "bkd_tb_tests_repair_link.svh"
   `include "bkd_tb_tests_repair_data.svh"
   `include "bkd_tb_tests_repair_f2.svh"
+  `include "bkd_tb_tests_lm_period.svh"
+  `include "bkd_tb_tests_parity_stall.svh"
+  `include "bkd_tb_tests_nak_drain.svh"
 
   // ==========================================================================
   // Sequence
@@ -1196,6 +1199,9 @@ module bkd_tb_top #(
         if (!found_test) run_tests_repair_link(test_name, found_test);
         if (!found_test) run_tests_repair_data(test_name, found_test);
         if (!found_test) run_tests_repair_f2(test_name, found_test);
+        if (!found_test) run_tests_lm_period(test_name, found_test);
+        if (!found_test) run_tests_parity_stall(test_name, found_test);
+        if (!found_test) run_tests_nak_drain(test_name, found_test);
         if (!found_test) finish_test(1'b0, {"unknown test ", test_name});
       end
     endcase
