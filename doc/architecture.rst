@@ -394,6 +394,10 @@ handled in the first cycle of the handshake, which it ends. Once retry has reque
 LinkError, the replay and retrain counts no longer grow and the handshake timeout is off until the
 transmit run falls.
 
+With retry on, rxs_nak_cnt goes to CNT_NAK_RX in every cycle, dp_run or not. Groups of beats taken
+before dp_run fell still pass the receive pipeline and their Naks are counted, although their Ack
+or Nak is no longer applied (Known Issues, section 4).
+
 A replay is decided in the cycle the Ack or Nak arrives on rxs_ack_*, and a timeout replay reads
 the bank in its own decision cycle. The first beat is on rtx_rp_valid two cycles after the Ack or
 Nak and in the a1 register one cycle later. A new flit that is still being written keeps the port

@@ -745,7 +745,9 @@ module bkd_retx_ctl (
   assign rtx_ce_replay        = rtx_ce_replay_q;
   assign rtx_empty            = rtx_bypass || (rtx_unacked_q == {RTX_COUNT_W{1'b0}});
   assign rtx_stack_pend       = rtx_bypass ? {STACKS{1'b0}} : rtx_pend_q;
-  assign rtx_nak_rx_cnt       = (rtx_on && dp_run) ? rxs_nak_cnt : 4'd0;
+  // Beats taken before dp_run fell still drain through the receive side, and
+  // their Naks are counted even though they are no longer applied.
+  assign rtx_nak_rx_cnt       = rtx_on ? rxs_nak_cnt : 4'd0;
 
   assign rtx_buf_en           = rtx_on;
   assign rtx_old_seq          = rtx_old_q;

@@ -991,7 +991,7 @@ module bkd_retx_tb #(
       if (!rxs_ack_valid) model_ack(early_nak, early_value);
     end
     if (rxs_ack_valid) begin
-      if (rxs_ack_nak && cfg_retry && dp_run) naks_sent++;
+      if (rxs_ack_nak && cfg_retry) naks_sent++;
       if (cfg_run && dp_start && cfg_retry) begin
         early_valid = 1'b1;
         early_nak   = rxs_ack_nak;
@@ -2101,6 +2101,42 @@ module bkd_retx_tb #(
     drain();
   endtask
 
+  // Naks of beats that drain after the receive side stops
+  task automatic test_nak_drain();
+    int counted_before;
+    int replays_before;
+    int drained;
+    reset_dut();
+    bring_up();
+    send_flits(capacity / 2, -1, 0);
+    clocks(fbeats + 2);
+
+    // Three Naks back to back, then one after a gap
+    link_down(0);
+    counted_before = naks_counted;
+    replays_before = replays_seen;
+    rxs_ack_valid  = 1'b1;
+    rxs_ack_nak    = 1'b1;
+    rxs_ack_seq    = seq_add(model_acked, 2);
+    clocks(3);
+    rxs_ack_valid = 1'b0;
+    rxs_ack_nak   = 1'b0;
+    clocks(4);
+    send_ack(1'b1, seq_add(model_acked, 3));
+    clocks(2);
+    drained = naks_counted - counted_before;
+    check(drained == 4, $sformatf("rtx_nak_rx_cnt counted %0d of 4 drained Naks", drained));
+
+    // Not applied while the transmitter is stopped, so the exit replay still
+    // starts behind the Ack from before the stop
+    check(replays_seen == replays_before && !rtx_replay, "replay from a drained Nak");
+    clocks(10);
+    link_up();
+    handshake_exit(model_acked);
+    send_flits(10, 1, 2);
+    drain();
+  endtask
+
   // Handshake NOPs under RDI backpressure
   task automatic test_handshake_bp();
     reset_dut();
@@ -2228,6 +2264,7 @@ module bkd_retx_tb #(
           "stored_own":        test_stored_own();
           "escalation":        test_escalation();
           "early_ack":         test_early_ack();
+          "nak_drain":         test_nak_drain();
           "timer_stop":        test_timer_stop();
           "clear":             test_clear();
           "retry_off":         test_retry_off();
