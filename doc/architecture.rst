@@ -267,9 +267,12 @@ a flit. It is 1 while the residue buffer holds a number of blocks that is not a 
 because such a residue cannot leave without more data. At 512 bytes this includes a lone flit of
 four blocks. Only a parity slot changes the residue modulo S, and it does so only while par_tx_shift
 is 1. That signal comes from bkd_parity and is 1 while parity insertion runs with N below S. While
-it is 1, txp_need_fill is also raised in the last 16 data blocks (32 at 512 bytes) before every
-multiple of 1024 data blocks and stays raised until data continues after it, which covers the beats
-on their way (a1, f1 and, at 512 bytes, the beat in the residue) when the arbiter sees the signal.
+it is 1, txp_need_fill is also raised in the last data blocks before every multiple of 1024 data
+blocks and stays raised until data continues after it. The distance is 16 blocks at 128 bytes, 24
+at 256 bytes and 68 at 512 bytes. It covers the beats on their way (a1, f1 and, at 512 bytes, the
+beat in the residue) when the arbiter sees the signal, and it is never shorter than the distance at
+which the stall hold is refused (section 4.6), so a stream that idles there still moves on to a
+point where it may pause.
 Without parity, and whenever N is at least S, txp_need_fill stays 0 at 64 to 256 bytes, so an idle
 link pauses. The arbiter acts on it in every cycle, including cycles in which its own beats are
 still on their way.
@@ -489,7 +492,12 @@ With parity at S = 4 every flit leaves residue once the grid has moved, and the 
 shrink while whole flits flow. The packer runs the stall handshake. On rdi_pl_stallreq it stops
 granting credit at the next point where the stream may pause (below 512 bytes in the cycle of the
 request, unless parity has moved the grid), raises rdi_lp_stallack once
-everything in flight has drained, and drops it in the cycle after rdi_pl_stallreq falls. It
+everything in flight has drained, and drops it in the cycle after rdi_pl_stallreq falls. A held
+stream still takes in its residue and the credit on its way, up to 5S+4 blocks and at 512 bytes
+three beats more. A parity slot in that drain would move the grid under the held stream, so the
+hold is not taken within that many data blocks of a multiple of 1024 while par_tx_shift is 1
+(14 at 128 bytes, 24 at 256 bytes and 68 at 512 bytes). txp_need_fill is raised over these
+blocks, and the stream runs on with NOP flits past the parity slot to the next pause point. It
 reports txp_paused when the stream is stopped at a flit boundary on a beat boundary with nothing
 held. Format 1 beats pass straight through, and an unresolved format gets no credit. The format
 class is decoded from cfg_fmt into registered flags, which are settled before dp_run rises.

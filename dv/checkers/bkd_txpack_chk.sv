@@ -47,7 +47,8 @@ module bkd_txpack_chk #(
     input logic [  (RDI_BYTES > 256 ? 6 : 5):0] txp_avail,
     input logic                                 txp_rescue_grant,
     input logic                                 txp_half_grant,
-    input logic                                 txp_stall_hold_q
+    input logic                                 txp_stall_hold_q,
+    input logic                                 txp_safe_next
 );
 
   `include "bkd_defs.vh"
@@ -206,6 +207,33 @@ module bkd_txpack_chk #(
 
   a_stallack_drops :
   assert property (@(posedge lclk) disable iff (!rst_n) !rdi_pl_stallreq |=> !rdi_lp_stallack);
+
+  // Where a stall request finds no pause point between flits, the stream
+  // must keep moving, with NOP flits if nothing else comes
+  a_stall_refusal_fills :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      txp_run && txp_framed && rdi_pl_stallreq && !txp_stall_hold_q && !txp_safe_next &&
+          !txp_mid_next |=> txp_need_fill);
+
+  // For every N below S the flit grid returns to the beat grid within 1024
+  // beats, so a request still open after twice that many lclk with
+  // rdi_pl_trdy high has hung
+  localparam int STALL_LIVE = 2048;
+  int stall_open_q;
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      stall_open_q <= 0;
+    end else if (!rdi_pl_stallreq || rdi_lp_stallack || !(txp_run || txp_f2_run)) begin
+      stall_open_q <= 0;
+    end else if (rdi_pl_trdy) begin
+      stall_open_q <= stall_open_q + 1;
+    end
+  end
+
+  a_stall_ends :
+  assert property (@(posedge lclk) disable iff (!rst_n) stall_open_q < STALL_LIVE)
+  else $error("stall request open for %0d lclk with rdi_pl_trdy high", STALL_LIVE);
 
   // ==========================================================================
   // Format 2

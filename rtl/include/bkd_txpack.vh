@@ -23,8 +23,8 @@ localparam integer TXP_PTR_W = 5;
 localparam integer TXP_PTR_W_WIDE = 6;
 localparam integer TXP_LANE_W_WIDE = 4;
 
-// Data block count modulo the parity window quantum, and how many blocks
-// before a possible window end the stream must not pause
+// Data block count modulo the parity window quantum, and the least number of
+// blocks ahead of a possible window end at which the packer asks for fill
 localparam integer TXP_DCOUNT_W = 10;
 localparam integer TXP_WINDOW_QUANTUM = 1024;
 localparam integer TXP_FILL_AHEAD = 16;

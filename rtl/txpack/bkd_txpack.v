@@ -50,10 +50,14 @@ module bkd_txpack (
   localparam integer LANE_W = (WIDE != 0) ? TXP_LANE_W_WIDE : 3;
   localparam integer DEPTH = TXP_DEPTH_BEATS * S + BKD_FLIT_BLOCKS;
   localparam integer GRANT_MAX = DEPTH - S * (FLIT_BEATS + TXP_CREDIT_LAG);
-  localparam integer FILL_AHEAD = (WIDE != 0) ? TXP_FILL_AHEAD_BEATS * S : TXP_FILL_AHEAD;
-  localparam integer FILL_FROM = TXP_WINDOW_QUANTUM - FILL_AHEAD;
   localparam integer HOLD_AHEAD = (WIDE != 0) ? DEPTH + 3 * S : DEPTH;
   localparam integer HOLD_FROM = TXP_WINDOW_QUANTUM - HOLD_AHEAD;
+
+  // Fill starts no later than the hold is refused. An idle stream between the
+  // two would neither pause nor move, and a stall request would never end.
+  localparam integer FILL_LEAST = (WIDE != 0) ? TXP_FILL_AHEAD_BEATS * S : TXP_FILL_AHEAD;
+  localparam integer FILL_AHEAD = (FILL_LEAST > HOLD_AHEAD) ? FILL_LEAST : HOLD_AHEAD;
+  localparam integer FILL_FROM = TXP_WINDOW_QUANTUM - FILL_AHEAD;
 
   localparam [PTR_W:0] DEPTH_SIZED = DEPTH[PTR_W:0];
   localparam [PTR_W-1:0] S_SIZED = S[PTR_W-1:0];
@@ -538,7 +542,9 @@ module bkd_txpack (
   // A residue that is not a whole number of beats cannot leave on its own.
   // Only a parity slot changes the residue modulo S, so the fill request is
   // raised ahead of a slot that moves the grid, to cover the two beats that
-  // are already on their way when the arbiter sees the request.
+  // are already on their way when the arbiter sees the request. It is also
+  // raised wherever the hold is refused near a window end, so that the
+  // stream runs on to a point where it may pause.
   wire txp_fill_next = txp_run && txp_framed && (!txp_on_grid_next || txp_parity_ahead);
 
   // Credit at 512 bytes is two flits or one, against the free entries less

@@ -1049,6 +1049,63 @@ module bkd_txpack_tb #(
     flits_left   = 0;
   endtask
 
+  // Stall requests while the stream idles at each flit position of the last
+  // blocks ahead of a parity window end. A stream that may not pause there
+  // must run on with NOP flits, so it is acknowledged wherever it idles.
+  localparam int WINDOW_BLOCKS = 1024;
+  localparam int WINDOW_SWEEP = 128;
+  localparam int WINDOW_STEPS = (WINDOW_SWEEP + 32) / BKD_FLIT_BLOCKS;
+  int late_stalls = 0;
+  int late_position_max = -1;
+
+  task automatic idle_stall();
+    int waited = 0;
+    @(negedge lclk);
+    rdi_pl_stallreq = 1'b1;
+    stall_episodes++;
+    while (!rdi_lp_stallack && waited < stall_limit) begin
+      clocks(1);
+      waited++;
+    end
+    check(rdi_lp_stallack, $sformatf(
+          "no stallack with the stream idle at block %0d of the window",
+          data_blocks_loaded % WINDOW_BLOCKS
+          ));
+    check(waited <= STALL_BOUND, $sformatf("stallack of an idle stream after %0d lclk", waited));
+    if (waited > stall_max) stall_max = waited;
+    clocks($urandom_range(5, 1));
+    rdi_pl_stallreq = 1'b0;
+    clocks(2);
+  endtask
+
+  task automatic test_stall_window();
+    int target;
+    int position;
+    int blocks;
+    int waited;
+    for (int step = 0; step < WINDOW_STEPS; step++) begin
+      // Run to the target, or round to the next window where it has passed.
+      // The last targets lie just behind the window end.
+      target     = (WINDOW_BLOCKS - WINDOW_SWEEP + step * BKD_FLIT_BLOCKS) % WINDOW_BLOCKS;
+      position   = int'(data_blocks_loaded % WINDOW_BLOCKS);
+      blocks     = (target - position + WINDOW_BLOCKS) % WINDOW_BLOCKS;
+      flits_left = framed ? blocks / BKD_FLIT_BLOCKS : blocks * BKD_BLOCK_BYTES / FLIT_BYTES;
+      source_on  = 1'b1;
+      waited     = 0;
+      while (flits_left > 0 && waited < 4 * WINDOW_BLOCKS) begin
+        clocks(1);
+        waited++;
+      end
+      check(flits_left == 0, $sformatf("%0d flits never got credit", flits_left));
+      drain(8 * WINDOW_BLOCKS);
+
+      position = int'(data_blocks_loaded % WINDOW_BLOCKS);
+      if (position >= WINDOW_BLOCKS - WINDOW_SWEEP) late_stalls++;
+      if (position > late_position_max) late_position_max = position;
+      idle_stall();
+    end
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1104,6 +1161,9 @@ module bkd_txpack_tb #(
         trdy_percent  = $urandom_range(60, 30);
         stall_limit   = 40000;
       end
+      "stall_window": begin
+        lane_percent = 100;
+      end
       "rundrop": begin
         lane_percent     = 80;
         restart_percent  = 3;
@@ -1141,6 +1201,8 @@ module bkd_txpack_tb #(
           test_saturated();
         end else if (test == "nak_sparse") begin
           test_nak_sparse();
+        end else if (test == "stall_window") begin
+          test_stall_window();
         end else begin
           run_traffic(flits_total);
         end
@@ -1188,6 +1250,12 @@ module bkd_txpack_tb #(
       check(framed && bound_checked > 0, "no stall bound checked");
       check(par_tx_shift || pause_points > 0, "no pause point under a stall request");
       check(par_tx_shift || trdy_bounds > 0, "no acknowledge timed with rdi_pl_trdy high");
+    end
+    if (test == "stall_window") begin
+      $display(
+          "%0d stalls of a stream idle in the last %0d blocks of a window, latest at block %0d",
+          late_stalls, WINDOW_SWEEP, late_position_max);
+      check(late_stalls > 0, "no stall with the stream idle near a window end");
     end
     if (test == "nak_sparse") begin
       check(replays_timed == episodes && episodes > 0, $sformatf(
