@@ -1314,6 +1314,38 @@ single                         build
 The unit tests rxunpack_drain_*, rxunpack_zero_bad_*, retx_timer_stop_*, txpack_*_stall_bound_*
 and front_f6_pack_par_w512_* drive the same cases at the unit ports.
 
+3.15 Counters of beats drained at an RDI exit
+---------------------------------------------
+
+The nak_drain task (``bkd_tb_tests_nak_drain.svh``) places Naks and CRC-bad flits in the last beats
+that a receiver takes before a Retrain, so that they pass the receive pipeline after the RDI has
+left Active. Each round corrupts the flits of one direction and stops the sources of the other
+side, which then sends NOPs with a Nak. The PHY changes the state once both channels are empty, and
+one channel is given a longer latency just before the stall request so that its beats arrive up to
+the change. In Format 2 the last beats before a stall are the PDS and its fill, so the PHY drops a
+drawn 0 to 3 trailing beats of that channel at the change. Every flit is corrupted in Formats 3 to
+6, and one in three in Format 2, where a receiver that has lost the grid discards without a CRC
+error or a Nak.
+
+At the end CNT_NAK_RX, CNT_NAK_TX and CNT_CRC must equal the counts of the wire monitors, which
+decode every beat taken while the registered RDI status is Active (interface specification,
+sections 4.4, 12.3 and 16.9). CNT_REPLAY may exceed the replays on the wire by up to one per exit,
+because a replay counts when it is decided (section 12.5). Every flit must be delivered once. A run
+fails when either side took no Nak in the lclk before an exit, or no CRC-bad flit in the last four.
+The lines are listed below.
+
+=========================  ===================  ==========================
+Lines                      Build                Formats and rounds
+=========================  ===================  ==========================
+nd_f3_dual to nd_f6_dual   dual                 3, 4, 5 and 6, 8 rounds
+nd_f6_wide_single          wide_single          6, 8 rounds
+nd_f2_w64_single           64 bytes, 1 stack    2, 24 rounds
+nd_f2_wide_single          wide_single          2, 24 rounds
+=========================  ===================  ==========================
+
+In nd_f2_w64_single no CRC-bad flit falls in the very last lclk before an exit, only in the last
+four.
+
 4. Unit tests
 =============
 

@@ -11,7 +11,7 @@
 // RDI status is Active. Their CRC-bad flits are noted here on the falling
 // edge, once the monitors have handled the rising one, with the lclk of the
 // beat that completed them.
-longint drain_crc_cycles[2][$];
+longint drain_crc_cycles[2]           [$];
 int     drain_crc_seen  [2] = '{0, 0};
 
 always @(negedge clk) begin
@@ -28,7 +28,7 @@ end
 // last beats before a stall are the PDS and its fill, so a trim of one to
 // three beats makes a flit the last beat the receiver takes.
 bit drain_hold = 1'b0;
-int drain_trim[2] = '{0, 0};
+int drain_trim        [2] = '{0, 0};
 
 always @(negedge clk) begin
   if (drain_hold)
@@ -61,21 +61,21 @@ endfunction
 // the end every counter must equal its count from the wire monitors, and
 // every flit must be delivered.
 task automatic test_nak_drain();
-  logic   [11:0] address     [5];
-  string         names       [5];
-  longint        count_before[2] [5];
-  longint        count_after [2] [5];
+  logic   [11:0] address      [5];
+  string         names        [5];
+  longint        count_before [2]           [5];
+  longint        count_after  [2]           [5];
   logic   [31:0] value;
-  logic   [31:0] counters    [2] [5];
+  logic   [31:0] counters     [2]           [5];
   int            rounds;
   int            hold;
   int            sender;
   int            exits_before;
   longint        exit_cycle;
-  int            naks_last   [2] = '{0, 0};
-  int            naks_near   [2] = '{0, 0};
-  int            crc_last    [2] = '{0, 0};
-  int            crc_near    [2] = '{0, 0};
+  int            naks_last    [2] = '{0, 0};
+  int            naks_near    [2] = '{0, 0};
+  int            crc_last     [2] = '{0, 0};
+  int            crc_near     [2] = '{0, 0};
   int            naks_round;
   int            crc_round;
   int            naks_sent;
@@ -83,7 +83,7 @@ task automatic test_nak_drain();
   int            trim;
   int            corrupt;
   bit            f2;
-  int            latency     [2];
+  int            latency      [2];
   address = '{
       BKD_REG_CNT_REPLAY,
       BKD_REG_CNT_NAK_TX,
@@ -91,9 +91,9 @@ task automatic test_nak_drain();
       BKD_REG_CNT_CRC,
       BKD_REG_CNT_PARITY
   };
-  names  = '{"CNT_REPLAY", "CNT_NAK_TX", "CNT_NAK_RX", "CNT_CRC", "CNT_PARITY"};
-  f2      = $test$plusargs("F2");
-  rounds  = f2 ? 24 : 8;
+  names = '{"CNT_REPLAY", "CNT_NAK_TX", "CNT_NAK_RX", "CNT_CRC", "CNT_PARITY"};
+  f2 = $test$plusargs("F2");
+  rounds = f2 ? 24 : 8;
   corrupt = f2 ? 3 : 1;
   void'($value$plusargs("ROUNDS=%d", rounds));
   void'($value$plusargs("F2_ERR_N=%d", corrupt));
@@ -103,17 +103,16 @@ task automatic test_nak_drain();
   wait_cycles(200);
 
   // Clear with the link idle
-  for (int x = 0; x < 2; x++)
-    for (int c = 0; c < 5; c++) apb_write(x, address[c], 32'hFFFF_FFFF);
+  for (int x = 0; x < 2; x++) for (int c = 0; c < 5; c++) apb_write(x, address[c], 32'hFFFF_FFFF);
   wait_cycles(2);
   for (int x = 0; x < 2; x++) begin
     link_reference_counts(x, count_before[x]);
     for (int c = 0; c < 5; c++) expect_register(x, address[c], '1, 0, {names[c], " cleared"});
   end
 
-  latency[0]   = g_link[0].u_channel.latency;
-  latency[1]   = g_link[1].u_channel.latency;
-  drain_hold   = 1'b1;
+  latency[0] = g_link[0].u_channel.latency;
+  latency[1] = g_link[1].u_channel.latency;
+  drain_hold = 1'b1;
   start_sources(3, 1 << 20, 100);
   wait_until_sent(0, 0, 40, 50000, "traffic");
 
@@ -147,10 +146,12 @@ task automatic test_nak_drain();
     g_link[0].u_channel.latency     = latency[0];
     g_link[1].u_channel.latency     = latency[1];
     drain_trim[late]                = 0;
-    exit_cycle = repair_exit_cycle[0];
+    exit_cycle                      = repair_exit_cycle[0];
     if (repair_exit_cycle[1] != exit_cycle)
-      finish_test(1'b0, $sformatf("round %0d: the RDIs left Active at %0d and %0d", round,
-                                  exit_cycle, repair_exit_cycle[1]));
+      finish_test(
+          1'b0, $sformatf(
+          "round %0d: the RDIs left Active at %0d and %0d", round, exit_cycle, repair_exit_cycle[1]
+          ));
     wait_cycles(4);
 
     // Naks and CRC errors in the beats of the last lclk, and of the last four
@@ -158,12 +159,15 @@ task automatic test_nak_drain();
     crc_round  = drain_count_in(drain_crc_cycles[1-sender], exit_cycle - 1, exit_cycle - 1);
     naks_last[sender] += naks_round;
     crc_last[1-sender] += crc_round;
-    naks_near[sender] += drain_count_in(monitor[sender].nak_rx_cycles, exit_cycle - 4,
-                                        exit_cycle - 1);
-    crc_near[1-sender] += drain_count_in(drain_crc_cycles[1-sender], exit_cycle - 4,
-                                         exit_cycle - 1);
-    $display("[%0d] round %0d: RDI left Active at %0d, trim %0d, side %0d took %0d Naks and side %0d %0d CRC errors in the lclk before",
-             cycle, round, exit_cycle, trim, sender, naks_round, 1 - sender, crc_round);
+    naks_near[sender] += drain_count_in(
+        monitor[sender].nak_rx_cycles, exit_cycle - 4, exit_cycle - 1
+    );
+    crc_near[1-sender] += drain_count_in(
+        drain_crc_cycles[1-sender], exit_cycle - 4, exit_cycle - 1
+    );
+    $display(
+        "[%0d] round %0d: RDI left Active at %0d, trim %0d, side %0d took %0d Naks and side %0d %0d CRC errors in the lclk before",
+        cycle, round, exit_cycle, trim, sender, naks_round, 1 - sender, crc_round);
 
     wait_link_up(40000, "retrain exit");
     for (int s = 0; s < STACKS; s++) source[1-sender][s].limit = 1 << 20;
@@ -172,13 +176,20 @@ task automatic test_nak_drain();
 
   // The stimulus must have placed Naks and CRC errors in the last beats
   for (int x = 0; x < 2; x++)
-    $display("  side %0d: %0d Naks and %0d CRC errors in the lclk before an exit, %0d and %0d in the last four",
-             x, naks_last[x], crc_last[x], naks_near[x], crc_near[x]);
+    $display(
+        "  side %0d: %0d Naks and %0d CRC errors in the lclk before an exit, %0d and %0d in the last four",
+        x,
+        naks_last[x],
+        crc_last[x],
+        naks_near[x],
+        crc_near[x]
+    );
   for (int x = 0; x < 2; x++) begin
     if (naks_last[x] == 0)
       finish_test(1'b0, $sformatf("side %0d took no Nak in the lclk before an exit", x));
     if (crc_near[x] == 0)
-      finish_test(1'b0, $sformatf("side %0d took no CRC-bad flit in the last four lclk before an exit", x));
+      finish_test(1'b0, $sformatf(
+                  "side %0d took no CRC-bad flit in the last four lclk before an exit", x));
   end
   drain_hold        = 1'b0;
   u_phy.change_hold = 1'b0;
