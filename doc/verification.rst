@@ -1314,6 +1314,57 @@ single                         build
 The unit tests rxunpack_drain_*, rxunpack_zero_bad_*, retx_timer_stop_*, txpack_*_stall_bound_*
 and front_f6_pack_par_w512_* drive the same cases at the unit ports.
 
+3.15 Stall requests near a parity window end
+--------------------------------------------
+
+The task parity_stall (``bkd_tb_tests_parity_stall.svh``) places a stall request where side A's
+stream stops or runs within the last data blocks of a parity window, with parity on and N below S.
+Stack 0 of side A is the only source. Without +SATURATED the source sends just enough flits for
+the stream to stop at the chosen distance from the window end, and the PHY's Retrain, or L1 asked
+for by every protocol layer, follows once every flit has been delivered. With +SATURATED the
+request is made as the running stream passes that distance. Distances are counted in data blocks
+by the slot numbering of the interface specification, section 8.3. A round in which the stop or
+the request falls outside the last 64 data blocks of the window (72 at 512 bytes) fails, except
+that NOP flits may carry a stopping stream past the window end in up to half the rounds.
+
+Both sides must acknowledge every stall within a bound taken from section 4.5. A flit boundary lies
+on a beat boundary again once the grid has moved by a multiple of G = min(S, 4) blocks, which
+takes G/gcd(N, G) window ends, 1025*N/S beats apart. One more window is allowed for a request made
+before the first of those ends, and 16 lclk for the fixed terms of the bound. The bound is 1301
+lclk at 256 bytes, 1555 lclk at 128 bytes and 661 lclk at 512 bytes, all at N = 1. The state change
+must complete and every flit must be delivered once, and the wire monitor checks that the stream
+pauses and acknowledges only on the grid (section 8.1).
+
+The lines are listed below. The build follows the line name as elsewhere in the test list, and the
+distances are given in data blocks before the window end.
+
+================================  =====  ======  =====  ======  ==================================
+Line                              Bytes  Format  Retry  Window  Stimulus
+================================  =====  ======  =====  ======  ==================================
+ps_idle_noretry_dual              256    3       off    0       stop at 56 to 4, step 4
+ps_idle_dual                      256    3       on     4       stop at 60 to 4, step 8
+ps_idle_f4_noretry_dual           256    4       off    0       stop at 60 to 4, step 8
+ps_idle_f5_dual                   256    5       on     0       stop at 58 to 4, step 6
+ps_idle_f6_noretry_dual           256    6       off    8       stop at 52 to 4, step 8
+ps_idle_f2_noretry_dual           256    2       off    0       stop at 56 to 4, step 4
+ps_idle_f2_dual                   256    2       on     4       stop at 56 to 4, step 4
+ps_idle_n2_m2_dual                256    6       off    2       N = 2, stop at 60 to 4, step 8
+ps_idle_noretry_w128_dual         128    3       off    0       stop at 62 to 4, step 6
+ps_idle_f2_w128_dual              128    2       on     2       stop at 56 to 4, step 4
+ps_l1_f5_noretry_wide_single      512    5       off    8       L1, stop at 72 to 8, step 8
+ps_l1_f5_wide_single              512    5       on     8       L1, stop at 68 to 4, step 4
+ps_idle_f3_noretry_wide           512    3       off    0       stop at 72 to 8, step 8
+ps_idle_n4_m4_w512_dual           512    6       on     1       N = 4, stop at 72 to 8, step 8
+ps_idle_f2_noretry_wide_single    512    2       off    4       stop at 64 to 4, step 4
+ps_sat_f3_dual                    256    3       on     0       saturated, 64 to 4, step 3
+ps_sat_f6_wide                    512    6       on     0       saturated, 72 to 8, step 3
+ps_sat_f6_w4_wide                 512    6       on     4       saturated, 72 to 10, step 2
+================================  =====  ======  =====  ======  ==================================
+
+The saturated lines at 512 bytes request the stall as the stream runs into the window end, where a
+held stream once drained past the parity slot and paused inside a flit (design review, PR-8). At
+64 bytes S is 1, so N is never below S and no line runs there.
+
 4. Unit tests
 =============
 
