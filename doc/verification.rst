@@ -1320,12 +1320,12 @@ and front_f6_pack_par_w512_* drive the same cases at the unit ports.
 The task parity_stall (``bkd_tb_tests_parity_stall.svh``) places a stall request where side A's
 stream stops or runs within the last data blocks of a parity window, with parity on and N below S.
 Stack 0 of side A is the only source. Without +SATURATED the source sends just enough flits for
-the stream to stop at the chosen distance from the window end, and the PHY's Retrain, or L1 asked
-for by every protocol layer, follows once every flit has been delivered. With +SATURATED the
-request is made as the running stream passes that distance. Distances are counted in data blocks
-by the slot numbering of the interface specification, section 8.3. A round in which the stop or
-the request falls outside the last 64 data blocks of the window (72 at 512 bytes) fails, except
-that NOP flits may carry a stopping stream past the window end in up to half the rounds.
+the last one to end at the chosen distance from the window end, and the PHY's Retrain, or L1 asked
+for by every protocol layer, follows at once. With +SATURATED the request is made as the running
+stream passes that distance. Distances are counted in data blocks by the slot numbering of the
+interface specification, section 8.3. A round in which the stop or the request falls outside the
+last 64 data blocks of the window (72 at 512 bytes) fails. The PHY changes state only once the
+acknowledged stream has left the line, so that no flit is dropped with retry off.
 
 Both sides must acknowledge every stall within a bound taken from section 4.5. A flit boundary lies
 on a beat boundary again once the grid has moved by a multiple of G = min(S, 4) blocks, which

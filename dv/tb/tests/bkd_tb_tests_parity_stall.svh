@@ -156,6 +156,18 @@ endtask
 task automatic ps_leave_active(bit to_l1, string what);
   int retrains_before;
   int waited;
+
+  // The PHY changes state only once the acknowledged stream has left the
+  // line, so that a quick acknowledge loses no flit with retry off
+  u_phy.change_hold = 1'b1;
+  fork
+    begin
+      wait (rdi_lp_stallack[0] && rdi_lp_stallack[1]);
+      wait_cycles(link_latency + 4);
+      u_phy.change_hold = 1'b0;
+    end
+  join_none
+
   if (!to_l1) begin
     retrains_before = u_phy.retrains;
     u_phy.request_retrain();
@@ -184,12 +196,11 @@ endtask
 // Parity with N below S and side A's stack 0 as the only source. Each round
 // puts side A's stream at a distance from the end of window +WINDOW, from
 // +FAR down to +NEAR data blocks in steps of +STEP, and then asks for a
-// stall by a PHY Retrain or, with +L1, by L1. Without +SATURATED the stream
-// stops there and the request follows once every flit has been delivered.
-// With +SATURATED the request is made as the running stream passes there.
-// The stop or the request must lie within the last +CRITICAL data blocks of
-// the window. NOP flits may carry a stopping stream past the window end,
-// which is legal, but in no more than half the rounds.
+// stall by a PHY Retrain or, with +L1, by L1. Without +SATURATED the source
+// sends just enough flits for its last one to end there, and the request
+// follows at once. With +SATURATED the request is made as the running
+// stream passes there. The stop or the request must lie within the last
+// +CRITICAL data blocks of the window.
 task automatic test_parity_stall();
   bit     retry;
   bit     to_l1;
@@ -202,7 +213,6 @@ task automatic test_parity_stall();
   int     step;
   int     critical;
   int     rounds;
-  int     passed_by;
   int     distances  [$];
   longint target;
   longint start_blocks;
@@ -249,8 +259,7 @@ task automatic test_parity_stall();
   ps_watch                   = 1'b1;
   ratio                      = format2 ? 68.0 / 64.0 : 4.0;
 
-  rounds    = 0;
-  passed_by = 0;
+  rounds = 0;
   for (int distance = far; distance >= near; distance -= step) begin
     what   = $sformatf("round %0d, %0d blocks before the end of window %0d", rounds, distance,
                        window);
@@ -275,22 +284,22 @@ task automatic test_parity_stall();
         ratio = real'(ps_data_blocks(0) - start_blocks) / count;
       end
 
-      // The rest in one batch, sized by the blocks a flit took
+      // The rest in one batch, sized by the blocks a flit took. The stop is
+      // where side A has presented its last flit, and the request follows at
+      // once, because the stream may go on with NOP flits.
       count = int'((target - ps_data_blocks(0) - (format2 ? 4 + S : 0)) / ratio + 0.5);
       if (count < 1) count = 1;
       source[0][0].limit = source[0][0].sent + count;
       waited             = 0;
-      while ((source[0][0].sent < source[0][0].limit || rdi_lp_valid[0]) && waited < 20000) begin
+      while ((source[0][0].sent < source[0][0].limit ||
+              tx_check[0].new_flits < source[0][0].sent) && waited < 20000) begin
         @(posedge clk);
         waited++;
       end
+      if (waited >= 20000) finish_test(1'b0, {what, ": side A did not send its flits"});
       stop_window   = ps_window(0);
       stop_distance = ps_distance(0);
-      if (stop_window > window) begin
-        // NOP flits carried the stream past the window end, which is legal
-        $display("  %s: the stream ran on to window %0d before it stopped", what, stop_window);
-        passed_by++;
-      end else if (stop_window != window || stop_distance < 1 || stop_distance > critical) begin
+      if (stop_window != window || stop_distance > critical)
         finish_test(1'b0, $sformatf(
                     "%s: the stream stopped %0d data blocks before the end of window %0d, outside the last %0d of window %0d",
                     what,
@@ -299,20 +308,7 @@ task automatic test_parity_stall();
                     critical,
                     window
                     ));
-      end else begin
-        distances.push_back(stop_distance);
-      end
-
-      // The request follows once every flit has left the line
-      wait_cycles(link_latency + 8);
-      waited = 0;
-      while (outstanding_total() != 0 && waited < 1000) begin
-        @(posedge clk);
-        waited++;
-      end
-      if (outstanding_total() != 0)
-        finish_test(1'b0, $sformatf("%s: %0d flits not delivered while idle", what,
-                                    outstanding_total()));
+      distances.push_back(stop_distance);
     end
 
     $display("[%0d] %s: stall requested at slot %0d, %0d data blocks before the end of window %0d",
@@ -342,9 +338,6 @@ task automatic test_parity_stall();
       report_error($sformatf("side %0d acknowledged %0d of %0d stalls", x, ps_acks[x], rounds));
   end
   if (rounds == 0) finish_test(1'b0, "no round between +FAR and +NEAR");
-  if (2 * passed_by > rounds)
-    finish_test(1'b0, $sformatf("the stream stopped near the window end in only %0d of %0d rounds",
-                                rounds - passed_by, rounds));
   $display("  request distances %p", distances);
 
   ps_watch = 1'b0;
