@@ -38,6 +38,7 @@ runs=(
   "sideband_no_exit|sideband.m|RULE_EXIT=false|1|Retrain exit with a parity request unanswered"
   "sideband_no_priority|sideband.m|RULE_PRIORITY=false|1|LinkError ahead of Disabled ahead of LinkReset"
   "sideband_no_stale|sideband.m|STALE_RESPONSES=false|1|LinkReset or Disabled response without a request"
+  "sideband_no_count|sideband.m|RULE_COUNT=false|1|transmitter starts before the partner's receiver runs"
 )
 
 # ----------------------------------------------------------------------------
@@ -93,6 +94,9 @@ check() {
     message="pass"
   else
     message=$(grep -A 2 "error trace for the error" "$log" | sed -n '3p')
+    if [ -z "$message" ]; then
+      message=$(grep -m 1 -E '^\s*cover ".*" not hit' "$log" || true)
+    fi
     if [ -z "$message" ]; then
       message=$(grep -m 1 -iE "violated|deadlock" "$log" || true)
     fi

@@ -4,7 +4,7 @@
 
 const
   STACKS          : 2;
-  CHANNEL_DEPTH   : 6;
+  CHANNEL_DEPTH   : 8;
   REQUEST_ROOM    : 2;
   EVENTS          : 2;
   RETRAINS        : 1;
@@ -14,6 +14,7 @@ const
   TIMEOUT_TICKS   : 4;
   STALL_TICKS     : 2;
   HOLD_TICKS      : 5;
+  ENTRIES         : 1 + RETRAINS + EVENTS;
 
   -- fixes and ordering rules, switched off one at a time by run.sh
   FIX_DR14        : true;
@@ -21,12 +22,14 @@ const
   RULE_EXIT       : true;
   RULE_PRIORITY   : true;
   STALE_RESPONSES : true;
+  RULE_COUNT      : true;
 
 type
   side_t    : 0..1;
   stack_t   : 0..STACKS - 1;
   slot_t    : 0..CHANNEL_DEPTH - 1;
   fill_t    : 0..CHANNEL_DEPTH;
+  count_t   : 0..ENTRIES;
 
   rdi_t     : enum { R_RESET, R_ACTIVE, R_RETRAIN, R_PM, R_LINKRESET, R_DISABLED, R_LINKERROR };
   lsm_t     : enum { RESET, ACTIVE, PMNAK, L1, L2, RETRAIN, LINKRESET, DISABLED, LINKERROR };
@@ -41,6 +44,7 @@ type
     ask   : ask_t;
     nak   : boolean;
     stack : stack_t;
+    count : count_t;
     aged  : boolean;
   end;
 
@@ -50,16 +54,20 @@ type
   end;
 
   stack_state_t : record
-    state    : lsm_t;
-    pending  : ask_t;
-    answered : boolean;
-    granted  : boolean;
-    asked    : boolean;
-    wake     : boolean;
+    state        : lsm_t;
+    pending      : ask_t;
+    answered     : boolean;
+    granted      : boolean;
+    asked        : boolean;
+    wake         : boolean;
+    asked_count  : count_t;
+    answer_count : count_t;
   end;
 
   adapter_t : record
     rdi           : rdi_t;
+    entries       : count_t;
+    transmitting  : boolean;
     pex           : pex_t;
     partner_adv   : boolean;
     hold          : boolean;
@@ -135,7 +143,7 @@ begin
   return s = LINKRESET | s = DISABLED | s = LINKERROR;
 end;
 
-procedure send(a : side_t; kind : kind_t; ask : ask_t; nak : boolean; s : stack_t);
+procedure send(a : side_t; kind : kind_t; ask : ask_t; nak : boolean; s : stack_t; count : count_t);
 var
   c : channel_t;
 begin
@@ -145,6 +153,7 @@ begin
   c.slot[c.fill].ask := ask;
   c.slot[c.fill].nak := nak;
   c.slot[c.fill].stack := s;
+  c.slot[c.fill].count := count;
   c.slot[c.fill].aged := false;
   c.fill := c.fill + 1;
   channel[a] := c;
@@ -172,6 +181,8 @@ begin
   l.granted := false;
   l.asked := false;
   l.wake := false;
+  l.asked_count := 0;
+  l.answer_count := 0;
 end;
 
 function rdi_rank(r : rdi_t) : 0..3;
@@ -188,18 +199,31 @@ end;
 -- Active handshake: both halves must complete
 -- ============================================================================
 
+-- count of an LM Req or Rsp Active against the local Active entry count
+function current(a : side_t; count : count_t) : boolean;
+begin
+  return !RULE_COUNT | count = adapter[a].entries;
+end;
+
 procedure try_active(a : side_t; s : stack_t);
 var
   l : stack_state_t;
 begin
   l := adapter[a].lsm[s];
   if adapter[a].rdi = R_ACTIVE | !RULE_ACTIVE then
-    if l.asked & adapter[a].pex = DONE then
-      send(a, RSP, ASK_ACTIVE, false, s);
+    if l.asked & !current(a, l.asked_count) then
+      -- kept from an earlier Active period, abandoned by the partner
       l.asked := false;
+      l.asked_count := 0;
+    end;
+    if l.asked & adapter[a].pex = DONE then
+      send(a, RSP, ASK_ACTIVE, false, s, l.asked_count);
+      l.asked := false;
+      l.asked_count := 0;
       l.granted := true;
     end;
     if l.pending = ASK_ACTIVE & l.answered & l.granted then
+      assert l.answer_count = adapter[a].entries "LSM Active on a Rsp of an earlier Active period";
       l.state := ACTIVE;
       clear_stack(l);
     end;
@@ -207,10 +231,39 @@ begin
   adapter[a].lsm[s] := l;
 end;
 
+-- registered RDI leaves Active
+procedure abandon(a : side_t);
+begin
+  adapter[a].transmitting := false;
+  if !RULE_ACTIVE then
+    return;
+  end;
+  for s : stack_t do
+    if adapter[a].lsm[s].pending = ASK_ACTIVE then
+      adapter[a].lsm[s].pending := NONE;
+      adapter[a].lsm[s].answered := false;
+      adapter[a].lsm[s].answer_count := 0;
+    end;
+    adapter[a].lsm[s].granted := false;
+    adapter[a].lsm[s].asked := false;
+    adapter[a].lsm[s].asked_count := 0;
+  end;
+end;
+
+-- evidence that the partner's receiver runs
+procedure start_transmitter(a : side_t);
+begin
+  if !adapter[a].transmitting then
+    assert adapter[1 - a].entries = adapter[a].entries
+           "transmitter starts before the partner's receiver runs";
+    adapter[a].transmitting := true;
+  end;
+end;
+
 procedure request_active(a : side_t; s : stack_t);
 begin
   if adapter[a].lsm[s].pending = NONE then
-    send(a, REQ, ASK_ACTIVE, false, s);
+    send(a, REQ, ASK_ACTIVE, false, s, adapter[a].entries);
     adapter[a].lsm[s].pending := ASK_ACTIVE;
     adapter[a].lsm[s].answered := false;
   end;
@@ -232,6 +285,11 @@ var
 begin
   b := 1 - a;
 
+  if (m.kind = REQ | m.kind = RSP) & m.ask = ASK_ACTIVE & adapter[a].rdi = R_ACTIVE
+     & current(a, m.count) then
+    start_transmitter(a);
+  end;
+
   switch m.kind
 
   -- parameter exchange
@@ -239,7 +297,7 @@ begin
     assert adapter[a].pex = WAITING | adapter[a].pex = ADVERTISED "AdvCap after FinCap";
     adapter[a].partner_adv := true;
     if adapter[a].pex = ADVERTISED then
-      send(a, FIN, NONE, false, 0);
+      send(a, FIN, NONE, false, 0, 0);
       adapter[a].pex := FINISHED;
     end;
 
@@ -258,7 +316,7 @@ begin
   -- parity feature
   case PARITY_REQ:
     if adapter[a].rdi != R_LINKERROR then
-      send(a, adapter[a].parity_ready ? PARITY_ACK : PARITY_NAK, NONE, false, 0);
+      send(a, adapter[a].parity_ready ? PARITY_ACK : PARITY_NAK, NONE, false, 0, 0);
     end;
 
   case PARITY_ACK, PARITY_NAK:
@@ -274,8 +332,12 @@ begin
       -- LinkError discards every link state message
     elsif m.ask = ASK_ACTIVE & (down(l.state) | ask_rank(l.pending) > 0) then
       -- dropped: the way back from LinkReset and Disabled is not modelled
+    elsif m.ask = ASK_ACTIVE & adapter[a].rdi = R_ACTIVE & !current(a, m.count) then
+      -- sent before the RDI last left Active, and abandoned
     elsif m.ask = ASK_ACTIVE then
+      assert !l.asked | (RULE_COUNT & l.asked_count != m.count) "second LM Req Active while one is kept";
       l.asked := true;
+      l.asked_count := m.count;
       adapter[a].lsm[m.stack] := l;
       if can_request(a) then
         request_active(a, m.stack);
@@ -284,15 +346,15 @@ begin
       l := adapter[a].lsm[m.stack];
     elsif m.ask = ASK_L1 | m.ask = ASK_L2 then
       if l.state = ACTIVE & (l.pending = m.ask | (l.pending = NONE & accept)) then
-        send(a, RSP, m.ask, false, m.stack);
+        send(a, RSP, m.ask, false, m.stack, 0);
         l.state := (m.ask = ASK_L1) ? L1 : L2;
         l.pending := (l.pending = m.ask) ? m.ask : NONE;
       else
-        send(a, RSP, m.ask, true, m.stack);
+        send(a, RSP, m.ask, true, m.stack, 0);
       end;
     else
       -- LinkReset or Disabled: answered in every state, and Disabled wins a crossing
-      send(a, RSP, m.ask, false, m.stack);
+      send(a, RSP, m.ask, false, m.stack, 0);
       if ask_rank(l.pending) <= ask_rank(m.ask) & lsm_rank(l.state) <= ask_rank(m.ask) then
         l.state := (m.ask = ASK_LINKRESET) ? LINKRESET : DISABLED;
         clear_stack(l);
@@ -306,9 +368,12 @@ begin
       -- dropped
     elsif m.ask = ASK_ACTIVE & STALE_RESPONSES & down(l.state) then
       -- stale: our Active request was overtaken by LinkReset or Disabled
+    elsif m.ask = ASK_ACTIVE & ((RULE_ACTIVE & adapter[a].rdi != R_ACTIVE) | !current(a, m.count)) then
+      -- answers a local Req that was abandoned
     elsif m.ask = ASK_ACTIVE then
       assert l.pending = ASK_ACTIVE "Active response without a request";
       l.answered := true;
+      l.answer_count := m.count;
       adapter[a].lsm[m.stack] := l;
       try_active(a, m.stack);
       l := adapter[a].lsm[m.stack];
@@ -352,6 +417,9 @@ end;
 
 procedure enter_retrain(a : side_t);
 begin
+  if adapter[a].rdi = R_ACTIVE then
+    abandon(a);
+  end;
   adapter[a].rdi := R_RETRAIN;
   for s : stack_t do
     if live(adapter[a].lsm[s].state) then
@@ -359,7 +427,7 @@ begin
     end;
   end;
   if adapter[a].parity_enable then
-    send(a, PARITY_REQ, NONE, false, 0);
+    send(a, PARITY_REQ, NONE, false, 0, 0);
     adapter[a].parity := ASKED;
   else
     adapter[a].parity := ANSWERED;
@@ -371,6 +439,9 @@ procedure go_down(a : side_t; t : target_t);
 var
   state : lsm_t;
 begin
+  if adapter[a].rdi = R_ACTIVE then
+    abandon(a);
+  end;
   switch t
   case T_LINKRESET: adapter[a].rdi := R_LINKRESET; state := LINKRESET;
   case T_DISABLED:  adapter[a].rdi := R_DISABLED;  state := DISABLED;
@@ -438,6 +509,31 @@ begin
   return x = y | (live(x) & live(y));
 end;
 
+-- an LM Req or Rsp Active of an earlier Active period on its way to an Active side
+function late(a : side_t; kind : kind_t) : boolean;
+begin
+  return adapter[a].rdi = R_ACTIVE
+         & exists i : slot_t do
+             i < channel[1 - a].fill & channel[1 - a].slot[i].kind = kind
+             & channel[1 - a].slot[i].ask = ASK_ACTIVE
+             & channel[1 - a].slot[i].count < adapter[a].entries
+           end;
+end;
+
+-- a newer LM Req Active on its way to a side that keeps an older one
+function replacing(a : side_t) : boolean;
+begin
+  return adapter[a].rdi != R_ACTIVE
+         & exists s : stack_t do
+             adapter[a].lsm[s].asked
+             & exists i : slot_t do
+                 i < channel[1 - a].fill & channel[1 - a].slot[i].kind = REQ
+                 & channel[1 - a].slot[i].ask = ASK_ACTIVE & channel[1 - a].slot[i].stack = s
+                 & channel[1 - a].slot[i].count != adapter[a].lsm[s].asked_count
+               end
+           end;
+end;
+
 -- ============================================================================
 -- Start states: hold-back and parity settings
 -- ============================================================================
@@ -447,6 +543,8 @@ ruleset hold0 : boolean; hold1 : boolean; parity : boolean; ready : boolean do
   begin
     for a : side_t do
       adapter[a].rdi := R_RESET;
+      adapter[a].entries := 0;
+      adapter[a].transmitting := false;
       adapter[a].pex := WAITING;
       adapter[a].partner_adv := false;
       adapter[a].hold := HOLD_BACK & ((a = 0) ? hold0 : hold1);
@@ -489,13 +587,14 @@ ruleset a : side_t do
   ==>
   begin
     adapter[a].rdi := R_ACTIVE;
+    adapter[a].entries := adapter[a].entries + 1;
     if adapter[a].hold then
-      send(a, ADV_STALL, NONE, false, 0);
+      send(a, ADV_STALL, NONE, false, 0, 0);
     else
-      send(a, ADV, NONE, false, 0);
+      send(a, ADV, NONE, false, 0, 0);
       adapter[a].pex := ADVERTISED;
       if adapter[a].partner_adv then
-        send(a, FIN, NONE, false, 0);
+        send(a, FIN, NONE, false, 0, 0);
         adapter[a].pex := FINISHED;
       end;
     end;
@@ -506,10 +605,10 @@ ruleset a : side_t do
   ==>
   begin
     adapter[a].hold := false;
-    send(a, ADV, NONE, false, 0);
+    send(a, ADV, NONE, false, 0, 0);
     adapter[a].pex := ADVERTISED;
     if adapter[a].partner_adv then
-      send(a, FIN, NONE, false, 0);
+      send(a, FIN, NONE, false, 0, 0);
       adapter[a].pex := FINISHED;
     end;
   end;
@@ -536,7 +635,7 @@ begin
       if adapter[a].hold then
         adapter[a].held := adapter[a].held + 1;
         if adapter[a].since_stall + 1 = STALL_TICKS then
-          send(a, ADV_STALL, NONE, false, 0);
+          send(a, ADV_STALL, NONE, false, 0, 0);
           adapter[a].since_stall := 0;
         else
           adapter[a].since_stall := adapter[a].since_stall + 1;
@@ -638,7 +737,7 @@ ruleset a : side_t; s : stack_t do
     ==>
     begin
       events := events + 1;
-      send(a, REQ, ask, false, s);
+      send(a, REQ, ask, false, s, 0);
       adapter[a].lsm[s].pending := ask;
     end;
   end;
@@ -734,6 +833,7 @@ rule "PHY enters PM"
 begin
   for a : side_t do
     assert forall s : stack_t do in_pm(adapter[a].lsm[s].state) end "RDI PM with a stack not in PM";
+    abandon(a);
     adapter[a].rdi := R_PM;
     adapter[a].pm_request := false;
   end;
@@ -765,6 +865,7 @@ ruleset a : side_t do
   ==>
   begin
     adapter[a].rdi := R_ACTIVE;
+    adapter[a].entries := adapter[a].entries + 1;
     adapter[a].exit_request := false;
     adapter[a].parity := IDLE;
     if adapter[1 - a].rdi != R_RETRAIN then
@@ -818,3 +919,26 @@ invariant "both ends agree once the link is at rest"
 
 invariant "parameter exchange never times out"
   !timed_out;
+
+-- ============================================================================
+-- Cases the Active entry count must handle
+-- ============================================================================
+-- A run with one Active period has no late message and meets them at once.
+
+cover "late LM Rsp Active reaches an Active side"
+  ENTRIES = 1 | exists a : side_t do late(a, RSP) end;
+
+cover "late LM Req Active reaches an Active side"
+  ENTRIES = 1 | exists a : side_t do late(a, REQ) end;
+
+cover "kept LM Req Active of an earlier Active period"
+  ENTRIES = 1
+  | exists a : side_t do
+      adapter[a].rdi = R_RETRAIN
+      & exists s : stack_t do
+          adapter[a].lsm[s].asked & adapter[a].lsm[s].asked_count <= adapter[a].entries
+        end
+    end;
+
+cover "kept LM Req Active replaced by a newer one"
+  ENTRIES = 1 | exists a : side_t do replacing(a) end;
