@@ -47,8 +47,7 @@ of the design.
   The rule is checked by the unpacker unit tests, the unpacker checker and the reference receiver
   in every top-level Format 2 test.
 * The Murphi model of the sideband (doc/models.rst) counts the exchange timer as 8 ms in ticks of
-  2 ms. It was not changed to the 10 ms count of the interface specification, sections 10.3 and
-  11.1, and not run again.
+  2 ms, not as the 10 ms count of the interface specification, sections 10.3 and 11.1.
 
 2. Sign-off checks not complete
 ===============================

@@ -165,21 +165,30 @@ because its proof phase handled a few hundred states a second at these sizes.
 ``model/sideband.m`` models two adapters with two stacks each, joined by one in-order sideband
 channel per direction, and one RDI per side reduced to what the adapter sees (Reset, Active,
 Retrain, PM, LinkReset, Disabled, LinkError). A physical-layer process moves both RDIs, each side
-with its own transition, so that the two sides can be in different states for a while. The model
-contains:
+with its own transition, so that the two sides can be in different states for a while. A side
+leaves Retrain only after both have entered it, and messages stay in flight across the Retrain.
+The model contains:
 
 * parameter exchange (AdvCap, AdvCap stall, FinCap) with the hold-back bit and the 8 ms timer,
 * per stack, LinkMgmt Req and Rsp for Active, L1, L2, LinkReset and Disabled, with PMNAK and
   Active.PMNAK,
 * the ParityFeature Req, Ack and Nak in Retrain,
+* the Active entry count of each side, carried in LM Req Active and LM Rsp Active, and the
+  transmit start on a LinkMgmt Req or Rsp Active of the present Active period,
 * the RDI ordering: Retrain reaches every Active LSM, Retrain exit waits for every LSM that was
   Active and for the answer to each local parity Req, PM is requested only when every stack is in
   PM, LinkReset or Disabled only when every stack is in one of them, and LinkError wins over
   Disabled, which wins over LinkReset.
 
-The rules follow the interface specification, sections 9.3, 10.2 to 10.4 and 11.1, and "UCIe 2.0
-Protocol (3): Die-to-Die Adapter", sections 2 (Link Initialization), 5 (State Machine Hierarchy),
-6 (Power Management Link States) and 9 (Runtime Link Testing using Parity).
+The rules follow the interface specification, sections 9.2, 9.3, 10.2 to 10.4, 11.1 and 11.3, and
+"UCIe 2.0 Protocol (3): Die-to-Die Adapter", sections 2 (Link Initialization), 5 (State Machine
+Hierarchy), 6 (Power Management Link States) and 9 (Runtime Link Testing using Parity).
+
+LM Req Active carries the sender's Active entry count and LM Rsp Active the count of the Req it
+answers. The checks read these counts in every run, but the receive rules compare them with the
+local count only while RULE_COUNT is set, so the run without it has messages that name no Active
+period. The transmitter of a side is a flag. It is set by the first LM Req or Rsp Active that the
+receive rules take as evidence while the RDI is Active, and cleared when the RDI leaves Active.
 
 Time moves in ticks of 2 ms. Every message arrives within one tick, and the two RDIs reach Active
 within one tick of each other. The exchange timer expires after 4 ticks (8 ms), and a side that
@@ -200,6 +209,11 @@ Retrain by the PHY                           1
 uncorrectable error (LinkError request)      1
 parity settings                              off, on with the receiver ready, on without
 ===========================================  ================================================
+
+Each sideband direction holds up to 8 messages. A Retrain can leave the Req and Rsp Active of both
+stacks in flight ahead of those of the next handshake, and at 7 the main run overflows. The Active
+entry count reaches at most 4 (bring-up, one Retrain and two wakes), so it is kept exact and never
+reaches the wrap at 256.
 
 2.3 Rules the model fixes
 -------------------------
@@ -223,6 +237,13 @@ rule given.
   unless its own Disabled Req is out (Disabled wins) or it is already in a higher state.
 * A Rsp that arrives after its Req was overtaken by a LinkReset, Disabled or a crossing Req of the
   same state is dropped without an error (see section 5, S1).
+* When the RDI leaves Active, each LSM abandons its Active handshake. It forgets its Req, its Rsp
+  and the partner's Rsp, and drops a kept partner Req. A PM Req stays out.
+* An LM Rsp Active that arrives while the RDI is not Active is dropped without an error. With
+  RULE_COUNT set, so is an LM Req or Rsp Active whose count differs from the local count while the
+  RDI is Active, and a kept Req of another count when the RDI enters Active. A Req that arrives
+  while the RDI is not Active replaces a kept Req of another count. A second Req of the same count
+  is unexpected, and without RULE_COUNT every second Req is.
 * Every LinkMgmt and parity message is discarded in LinkError.
 * A ParityFeature Req is answered in every RDI state but LinkError.
 
@@ -244,6 +265,11 @@ LinkError ahead of Disabled ahead of LinkReset     the RDI ends in the highest s
 both ends agree once the link is at rest           with no message in flight and no request
                                                    open, both RDIs and each pair of LSMs match
 parameter exchange never times out                 no 8 ms expiry with a live partner
+transmitter starts before the partner's receiver   a side's transmitter starts only once the
+runs                                               partner's RDI has entered the same Active
+                                                   period
+LSM Active on a Rsp of an earlier Active period    an LSM enters Active only on a Rsp that
+                                                   answers a Req of its present Active period
 unexpected messages                                every message is expected by its state or
                                                    handled by a rule of section 2.3
 deadlock                                           every state that is not at rest has a move
@@ -252,6 +278,21 @@ deadlock                                           every state that is not at re
 The budgets bound every run, so a state not at rest with no move is the only way to hang, and the
 deadlock check covers it.
 
+A run also fails unless it reaches each of the cases listed below. A run with one Active period
+meets them at once.
+
+=================================================  ===========================================
+Cover                                              Case
+=================================================  ===========================================
+late LM Rsp Active reaches an Active side          a Rsp Active of an earlier Active period in
+                                                   flight to a side that is Active again
+late LM Req Active reaches an Active side          the same for a Req Active
+kept LM Req Active of an earlier Active period     a side in Retrain keeps a Req that the
+                                                   partner sent before it left Active
+kept LM Req Active replaced by a newer one         a newer Req of the same stack in flight to a
+                                                   side out of Active that keeps an older one
+=================================================  ===========================================
+
 2.5 Left out
 ------------
 
@@ -259,7 +300,10 @@ The model leaves out the LM Rsp stall messages and the 8 ms LinkMgmt timer, the 
 from LinkReset or Disabled to Active (and the kept Req of that path), the exit from RDI LinkError,
 LinkReset and Disabled, a Retrain during parameter exchange, the Reset step of an L2 exit (L2
 leaves like L1), the retry buffer condition for Active after LinkReset, and message codes. The
-capability contents are not modelled, so the formats always resolve.
+capability contents are not modelled, so the formats always resolve. Of the transmit-start
+evidence only LM Req and Rsp Active are modelled, not RxRun or main-band beats, and a transmitter
+that gets no such message in a period never starts. The Active entry count does not wrap, and
+every message is on the sideband pins as soon as it is sent.
 
 3. Runs
 =======
@@ -291,18 +335,19 @@ retry_no_r6             FIX_R6 off                           46,813        1  mo
 retry_no_m1             FIX_M1 off                        1,361,105       17  duplicate discarded before delivery
 retry_no_m2             FIX_M2 off                        6,062,860      106  more counted replays than lost flits
 retry_no_m3             FIX_M3 off                        3,517,610       53  more counted replays than lost flits
-sideband                events of section 2.2             4,154,588       61  pass
-sideband_pex            hold-back and timers                 32,472        0  pass
-sideband_no_dr14        FIX_DR14 off, hold-back               1,355        0  parameter exchange never times out
-sideband_no_active      RULE_ACTIVE off                      21,764        0  no LSM Active unless the RDI is Active
-sideband_no_exit        RULE_EXIT off                        39,334        1  Retrain exit with a parity request unanswered
-sideband_no_priority    RULE_PRIORITY off                   306,230        6  LinkError ahead of Disabled ahead of LinkReset
-sideband_no_stale       STALE_RESPONSES off                   9,985        0  LinkReset or Disabled response without a request
+sideband                events of section 2.2             4,489,547       58  pass
+sideband_pex            hold-back and timers                 32,472        1  pass
+sideband_no_dr14        FIX_DR14 off, hold-back               1,355        1  parameter exchange never times out
+sideband_no_active      RULE_ACTIVE off                      22,100        0  no LSM Active unless the RDI is Active
+sideband_no_exit        RULE_EXIT off                        40,486        1  Retrain exit with a parity request unanswered
+sideband_no_priority    RULE_PRIORITY off                   314,502        5  LinkError ahead of Disabled ahead of LinkReset
+sideband_no_stale       STALE_RESPONSES off                  10,113        0  LinkReset or Disabled response without a request
+sideband_no_count       RULE_COUNT off                      182,834        3  transmitter starts before the partner's receiver runs
 ======================  ==============================  ===========  =======  ====================================================
 
 A run with a fix taken out stops at its first counterexample and runs on one thread, so it always
 reports the shortest trace and the same property. Its trace is left in ``<run>.log`` in the build
-folder. The whole set took 12.5 minutes (wall clock) on 2 cores, and each run stays below
+folder. The whole set took 9 minutes (wall clock) on 2 cores, and each run stays below
 5 minutes.
 
 4. Fixes checked
@@ -349,8 +394,8 @@ with it off fails. The fixes and the property each one protects are listed below
 5. Findings
 ===========
 
-The models found the four faults in the specification listed below. The retry model runs with the
-fix of each, and the run without it fails.
+The models show the five faults in the specification listed below. The models run with the fix of
+each, and the run without it fails.
 
 M1
    Section 12.1 lets a payload flit carry an implicit number whenever the previous payload flit
@@ -377,6 +422,17 @@ S1
    holds for a PM Rsp overtaken by LinkReset or Disabled, and for a LinkReset Rsp that loses to a
    crossing Disabled. Fix: keep a local Req out until its Rsp arrives, or list a Rsp of a state the
    LSM has already reached, or has left for a higher one, as expected and dropped.
+
+S2
+   LM Req Active and LM Rsp Active named no Active period, so one sent before a Retrain could reach
+   a side that was Active again and count there. In the shortest trace (run sideband_no_count)
+   both RDIs reach Active and finish the parameter exchange, and adapter 0 sends LM Req Active for
+   stack 0. The PHY starts a Retrain with the Req in flight, both sides enter Retrain and request
+   the exit, and adapter 1 re-enters Active first. The Req then reaches adapter 1, which takes it
+   as evidence that the partner's receiver runs and starts its transmitter while adapter 0 is still
+   in Retrain, so its first beats are lost. Fix: LM Req Active carries the sender's Active entry
+   count and LM Rsp Active the count of the Req it answers, and a message of another count is
+   dropped without an error or replaces a kept Req (interface specification, section 9.3).
 
 Two more points came out of the runs without being faults. With a Nak scheduled and nothing to
 send, section 12.2 keeps the stream running with NOPs, so after a false PDS the partner realigns
