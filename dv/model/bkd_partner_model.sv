@@ -118,6 +118,7 @@ module bkd_partner_model #(
   // Transmit start: Active entries since RDI Reset, the last RxRun, and
   // evidence that the partner's receiver runs
   logic         [  7:0] active_count;
+  longint               active_total;
   logic         [  7:0] rxrun_count;
   bit                   rxrun_valid;
   bit                   tx_evidence;
@@ -140,6 +141,8 @@ module bkd_partner_model #(
   bit                   req_sent         [2];
   bit                   req_got          [2];
   bit                   req_again        [2];
+  logic         [  7:0] req_count        [2];
+  logic         [  7:0] again_count      [2];
   bit                   rsp_sent         [2];
   bit                   rsp_got          [2];
   bit                   pm_req_sent      [2];
@@ -151,6 +154,13 @@ module bkd_partner_model #(
   bit                   lr_leaving       [2];
   bit                   session          [2];
   bit                   session_down     [2];
+
+  // Counts carried by the own Reqs Active since RDI Reset, against which
+  // the adapter's Rsps Active are checked
+  bit                   req_counts_sent  [2]         [bit [7:0]];
+
+  // First breach of the sideband rules by the adapter, read by the testbench
+  string                fault = "";
 
   // FDI queues
   flit_t                tx_queue         [2]         [$];
@@ -375,6 +385,47 @@ module bkd_partner_model #(
                                BKD_SB_LM_RSP_S1} && word[23:16] == 8'(BKD_ST_ACTIVE);
   endfunction
 
+  function automatic void note_fault(string text);
+    if (fault == "") fault = text;
+  endfunction
+
+  // A count names an Active period since RDI Reset that is not ahead of the
+  // local one, or the next one while the local RDI is out of Active
+  function automatic bit count_known(logic [7:0] count);
+    logic [7:0] behind;
+    behind = active_count - count;
+    if (rdi_sts != BKD_ST_ACTIVE && count == active_count + 8'd1) return 1'b1;
+    return active_total >= 256 || longint'(behind) < active_total;
+  endfunction
+
+  // Data of the adapter's LinkMgmt words (interface specification, section 9.2)
+  function automatic void check_lm_word(logic [31:0] word);
+    logic [ 7:0] code;
+    logic [ 7:0] sub;
+    logic [15:0] data;
+    int          stack;
+    code  = word[31:24];
+    sub   = word[23:16];
+    data  = word[15:0];
+    stack = (code == BKD_SB_LM_REQ_S1 || code == BKD_SB_LM_RSP_S1) ? 1 : 0;
+    if (sub != 8'(BKD_ST_ACTIVE) && data != 16'h0000) begin
+      note_fault($sformatf("LinkMgmt word %08h: data not 0", word));
+    end else if (sub == 8'(BKD_ST_ACTIVE) && data[15:8] != 8'h00) begin
+      note_fault($sformatf("LinkMgmt word %08h: bits 15:8 not 0", word));
+    end else if (sub == 8'(BKD_ST_ACTIVE) && (code == BKD_SB_LM_REQ_S0 || code == BKD_SB_LM_REQ_S1))
+    begin
+      if (!count_known(data[7:0]))
+        note_fault($sformatf(
+                   "LM Req Active %08h names no Active period, local count %0d after %0d entries",
+                   word,
+                   active_count,
+                   active_total
+                   ));
+    end else if (sub == 8'(BKD_ST_ACTIVE) && !req_counts_sent[stack].exists(data[7:0])) begin
+      note_fault($sformatf("LM Rsp Active %08h answers no Req Active of stack %0d", word, stack));
+    end
+  endfunction
+
   // Active Reqs and Rsps not yet on the pins are abandoned with the
   // handshake when the RDI leaves Active
   function automatic void drop_active_handshakes();
@@ -416,6 +467,7 @@ module bkd_partner_model #(
     pex_timer        = 0;
     pex_stopped      = 1'b0;
     active_count     = 8'd0;
+    active_total     = 0;
     rxrun_valid      = 1'b0;
     stall_sent       = 1'b0;
     stall_timer      = 0;
@@ -432,6 +484,7 @@ module bkd_partner_model #(
       lr_leaving[s]   = 1'b0;
       session[s]      = 1'b0;
       session_down[s] = 1'b0;
+      req_counts_sent[s].delete();
       tx_queue[s].delete();
       rx_queue[s].delete();
       tx_parts[s]   = 0;
@@ -727,7 +780,11 @@ module bkd_partner_model #(
       if (rdi_sts == BKD_ST_RESET) rdi_reset_seen = 1'b1;
       if (rdi_sts == BKD_ST_ACTIVE && sts_before != BKD_ST_ACTIVE) begin
         active_count++;
+        active_total++;
         tx_evidence = 1'b0;
+
+        // A Req kept from out of Active is of this period or abandoned
+        for (int s = 0; s < 2; s++) if (req_got[s] && req_count[s] != active_count) req_got[s] = 1'b0;
       end
       if (rdi_sts == BKD_ST_LINKERROR) begin
         linkerror_hold = 1'b0;
@@ -785,6 +842,8 @@ module bkd_partner_model #(
         code  = rdi_pl_sb_data[31:24];
         sub   = rdi_pl_sb_data[23:16];
         stack = (code == BKD_SB_LM_REQ_S1 || code == BKD_SB_LM_RSP_S1) ? 1 : 0;
+        if (code inside {BKD_SB_LM_REQ_S0, BKD_SB_LM_REQ_S1, BKD_SB_LM_RSP_S0, BKD_SB_LM_RSP_S1})
+          check_lm_word(rdi_pl_sb_data);
         case (code)
           BKD_SB_ADVCAP: begin
             if (sub == BKD_SB_SUB_CAP) begin
@@ -799,10 +858,25 @@ module bkd_partner_model #(
           // entered, and Disabled wins over a crossing LinkReset
           BKD_SB_LM_REQ_S0, BKD_SB_LM_REQ_S1: begin
             if (rdi_sts != BKD_ST_RESET && lsm[stack] != BKD_ST_LINKERROR) begin
+              // In Active only a Req of this period counts. Out of Active
+              // the newest Req is kept, because the partner abandoned the
+              // one before it.
               if (sub == 8'(BKD_ST_ACTIVE)) begin
-                if (lsm[stack] == BKD_ST_ACTIVE || rsp_sent[stack]) req_again[stack] = 1'b1;
-                else req_got[stack] = 1'b1;
-                if (rdi_sts == BKD_ST_ACTIVE) tx_evidence = 1'b1;
+                logic [7:0] count;
+                count = rdi_pl_sb_data[7:0];
+                if (rdi_sts != BKD_ST_ACTIVE) begin
+                  req_got[stack]   = 1'b1;
+                  req_count[stack] = count;
+                end else if (count == active_count) begin
+                  if (lsm[stack] == BKD_ST_ACTIVE || rsp_sent[stack]) begin
+                    req_again[stack]   = 1'b1;
+                    again_count[stack] = count;
+                  end else begin
+                    req_got[stack]   = 1'b1;
+                    req_count[stack] = count;
+                  end
+                  tx_evidence = 1'b1;
+                end
               end else if (sub == 8'(BKD_ST_L1) || sub == 8'(BKD_ST_L2)) begin
                 if ((lsm[stack] == BKD_ST_ACTIVE && fdi_lp_state_req[stack*4+:4] == sub[3:0]) ||
                     (pm_req_sent[stack] && pm_req_state[stack] == sub[3:0])) begin
@@ -824,10 +898,13 @@ module bkd_partner_model #(
             end
           end
           BKD_SB_LM_RSP_S0, BKD_SB_LM_RSP_S1: begin
-            // A Rsp Active that arrives out of Active answers an abandoned Req
-            if (sub == 8'(BKD_ST_ACTIVE) && rdi_sts == BKD_ST_ACTIVE && req_sent[stack])
-              rsp_got[stack] = 1'b1;
-            if (sub == 8'(BKD_ST_ACTIVE) && rdi_sts == BKD_ST_ACTIVE) tx_evidence = 1'b1;
+            // A Rsp Active out of Active or of another period answers an
+            // abandoned Req
+            if (sub == 8'(BKD_ST_ACTIVE) && rdi_sts == BKD_ST_ACTIVE &&
+                rdi_pl_sb_data[7:0] == active_count) begin
+              if (req_sent[stack]) rsp_got[stack] = 1'b1;
+              tx_evidence = 1'b1;
+            end
             if (pm_req_sent[stack] && sub == 8'(pm_req_state[stack])) pm_rsp_got[stack] = 1'b1;
             if (sub == 8'(BKD_ST_PMNAK) && pm_req_sent[stack] && lsm[stack] == BKD_ST_ACTIVE) begin
               lsm[stack] = BKD_ST_PMNAK;
@@ -964,28 +1041,37 @@ module bkd_partner_model #(
             ) && lsm[s] != BKD_ST_LINKERROR && !lr_leaving[s] &&
                 fdi_lp_state_req[s*4+:4] == BKD_REQ_ACTIVE) begin
           if (!req_sent[s]) begin
-            send_message(s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1, 8'(BKD_ST_ACTIVE), '0);
+            send_message(s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1, 8'(BKD_ST_ACTIVE),
+                         16'(active_count));
+            req_counts_sent[s][active_count] = 1'b1;
             req_sent[s] = 1'b1;
           end
           if (req_got[s] && !rsp_sent[s]) begin
-            send_message(s == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, 8'(BKD_ST_ACTIVE), '0);
+            send_message(s == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, 8'(BKD_ST_ACTIVE),
+                         16'(req_count[s]));
             rsp_sent[s] = 1'b1;
           end
           if (rsp_sent[s] && rsp_got[s]) begin
-            bit again;
+            bit         again;
+            logic [7:0] count;
             again  = req_again[s];
+            count  = again_count[s];
             lsm[s] = BKD_ST_ACTIVE;
             if (session_down[s]) session[s] = !session[s];
             session_down[s] = 1'b0;
             clear_handshakes(s);
-            req_again[s] = again;
+            req_again[s]   = again;
+            again_count[s] = count;
           end
         end
 
-        // A Req Active that finds the LSM Active again is answered
-        if (pex_done && stack_en[s] && rdi_sts == BKD_ST_ACTIVE && lsm[s] == BKD_ST_ACTIVE &&
-            req_again[s] && fdi_lp_state_req[s*4+:4] == BKD_REQ_ACTIVE) begin
-          send_message(s == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, 8'(BKD_ST_ACTIVE), '0);
+        // A second Req Active, which arrives once the first is answered, is
+        // answered too, also before the LSM is Active
+        if (pex_done && stack_en[s] && rdi_sts == BKD_ST_ACTIVE &&
+            (lsm[s] == BKD_ST_ACTIVE || rsp_sent[s]) && req_again[s] &&
+            fdi_lp_state_req[s*4+:4] == BKD_REQ_ACTIVE) begin
+          send_message(s == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, 8'(BKD_ST_ACTIVE),
+                       16'(again_count[s]));
           req_again[s] = 1'b0;
         end
       end
