@@ -26,6 +26,7 @@ module bkd_phy_model (
   int    train_cycles = 64;
   int    retrain_cycles = 24;
   int    skew = 3;
+  int    exit_skew = 0;
   int    stall_limit = 2000;
   int    dwell_cycles = 8;
 
@@ -44,6 +45,7 @@ module bkd_phy_model (
     void'($value$plusargs("TRAIN=%d", train_cycles));
     void'($value$plusargs("RETRAIN_DELAY=%d", retrain_cycles));
     void'($value$plusargs("SKEW=%d", skew));
+    void'($value$plusargs("EXIT_SKEW=%d", exit_skew));
   end
 
   // ==========================================================================
@@ -55,6 +57,7 @@ module bkd_phy_model (
     P_SKEW,
     P_ACTIVE,
     P_STALL,
+    P_EXIT_SKEW,
     P_PARKED,
     P_LINKERROR
   } phase_e;
@@ -166,13 +169,34 @@ module bkd_phy_model (
                   lp_stallack_b
               );
             if (target == BKD_ST_RETRAIN) retrains++;
+            if (exit_skew >= 0) begin
+              pl_state_sts_a <= target;
+              pl_stallreq_a  <= 1'b0;
+            end
+            if (exit_skew <= 0) begin
+              pl_state_sts_b <= target;
+              pl_stallreq_b  <= 1'b0;
+            end
+            skew_left <= (exit_skew < 0) ? -exit_skew : exit_skew;
+            parked    <= target;
+            phase     <= (exit_skew == 0) ? P_PARKED : P_EXIT_SKEW;
+            count     <= 0;
+          end
+        end
+
+        // The later side keeps its stall request until it leaves. The dwell
+        // counts from the first side's exit, and neither side returns
+        // before both have left.
+        P_EXIT_SKEW: begin
+          count <= count + 1;
+          if (skew_left > 1) begin
+            skew_left <= skew_left - 1;
+          end else begin
             pl_state_sts_a <= target;
             pl_state_sts_b <= target;
             pl_stallreq_a  <= 1'b0;
             pl_stallreq_b  <= 1'b0;
-            parked         <= target;
             phase          <= P_PARKED;
-            count          <= 0;
           end
         end
 

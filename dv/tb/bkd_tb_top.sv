@@ -666,7 +666,7 @@ module bkd_tb_top #(
   //   +TRDY_START              rdi_pl_trdy high in that share of lclk, from reset
   //   +NOP_CHECK, +TRACE       Ack NOPs with no Ack pending fail, state trace
   // The PHY and sideband models take +TRAIN, +RETRAIN_DELAY, +SKEW,
-  // +SB_LATENCY and +SB_READY_PCT. Plusargs of a single test are read in it.
+  // +EXIT_SKEW, +SB_LATENCY and +SB_READY_PCT. Plusargs of a single test are read in it.
   bit    found_test;
   string test_name = "bringup";
   string report_name;
