@@ -188,6 +188,7 @@ module bkd_adapter (
   wire                                  pex_par_done;
   wire                                  pex_par_first;
   wire                                  pex_rx_run;
+  wire [                           7:0] pex_entry_cnt;
   wire                                  pex_ue_timeout;
   wire                                  pex_ue_par_timeout;
   wire                                  pex_ue_no_format;
@@ -686,6 +687,7 @@ module bkd_adapter (
       .pex_par_done     (pex_par_done),
       .pex_par_first    (pex_par_first),
       .pex_rx_run       (pex_rx_run),
+      .pex_entry_cnt    (pex_entry_cnt),
       .rxu_beat_valid_u0(rxu_beat_valid_u0),
       .ue_event         (ue_event),
       .rtx_retrain_req  (rtx_retrain_req),
@@ -755,6 +757,7 @@ module bkd_adapter (
       .pex_par_done      (pex_par_done),
       .pex_par_first     (pex_par_first),
       .pex_rx_run        (pex_rx_run),
+      .pex_entry_cnt     (pex_entry_cnt),
       .pex_ue_timeout    (pex_ue_timeout),
       .pex_ue_par_timeout(pex_ue_par_timeout),
       .pex_ue_no_format  (pex_ue_no_format),

@@ -23,6 +23,7 @@ module bkd_lsm (
     pex_par_done,
     pex_par_first,
     pex_rx_run,
+    pex_entry_cnt,
     rxu_beat_valid_u0,
     ue_event,
     rtx_retrain_req,
@@ -77,6 +78,7 @@ module bkd_lsm (
   input wire pex_par_done;
   input wire pex_par_first;
   input wire pex_rx_run;
+  input wire [7:0] pex_entry_cnt;
   input wire rxu_beat_valid_u0;
   input wire [BKD_UE_W-1:0] ue_event;
   input wire rtx_retrain_req;
@@ -141,12 +143,14 @@ module bkd_lsm (
   // ==========================================================================
   wire [7:0] rx_code;
   wire [7:0] rx_sub;
+  wire [7:0] rx_cnt;
   wire       rx_lm;
   wire       rx_stack;
   wire       rx_rsp;
 
   assign rx_code = pex_lm_msg[31:24];
   assign rx_sub = pex_lm_msg[23:16];
+  assign rx_cnt = pex_lm_msg[7:0];
   assign rx_lm = pex_lm_valid && ((rx_code == BKD_SB_LM_REQ_S0) || (rx_code == BKD_SB_LM_REQ_S1) ||
                                   (rx_code == BKD_SB_LM_RSP_S0) || (rx_code == BKD_SB_LM_RSP_S1));
   assign rx_stack = rx_code[0];
@@ -159,7 +163,9 @@ module bkd_lsm (
   // only once its own datapath runs. The transmitter waits for one of them in
   // each Active period, so the first beats never reach a receiver that would
   // drop them. A beat from the partner is the quickest sign when the sideband
-  // is slow in one direction.
+  // is slow in one direction. A LinkMgmt message counts only with the local
+  // Active entry count, because one sent before a Retrain can arrive while
+  // the partner is still out of Active.
   reg  lsm_partner_run_q;
   reg  dp_tx_run_q;
   reg  dp_tx_start_q;
@@ -167,7 +173,7 @@ module bkd_lsm (
   wire partner_run_n;
 
   assign rx_partner_run = pex_rx_run || rxu_beat_valid_u0 ||
-                          (rx_lm && (rx_sub == {4'h0, BKD_ST_ACTIVE}));
+                          (rx_lm && (rx_sub == {4'h0, BKD_ST_ACTIVE}) && (rx_cnt == pex_entry_cnt));
   assign partner_run_n = (rdi_pl_state_sts == BKD_ST_ACTIVE) &&
                          (lsm_partner_run_q || (lsm_rdi_active_q && rx_partner_run));
 
@@ -209,6 +215,7 @@ module bkd_lsm (
   reg                 sb_stack_q;
   reg                 sb_rsp_q;
   reg                 sb_stall_q;
+  reg  [         7:0] sb_cnt_q;
   wire                sb_drop;
 
   genvar stack;
@@ -239,6 +246,8 @@ module bkd_lsm (
           .rx_valid     (rx_lm && (rx_stack == STACK_BIT)),
           .rx_rsp       (rx_rsp),
           .rx_sub       (rx_sub),
+          .rx_cnt       (rx_cnt),
+          .entry_cnt    (pex_entry_cnt),
           .sb_load_req  (sb_load_req[stack]),
           .sb_load_rsp  (sb_load_rsp[stack]),
           .sb_take_req  (sb_take_req[stack]),
@@ -271,11 +280,14 @@ module bkd_lsm (
   // only when empty, so a message is never replaced before pex takes it.
   // A message still here when the RDI leaves Active belongs to an abandoned
   // handshake and is dropped, except a PMNAK, which goes out in any state.
+  // Req and Rsp Active carry the Active entry count of the present period.
+  // An LSM answers only a Req of that count, so the Rsp names its Req.
   reg           sel_valid;
   reg           sel_stack;
   reg           sel_rsp;
   reg           sel_stall;
   reg     [7:0] sel_sub;
+  reg     [7:0] sel_cnt;
   integer       index;
 
   always @(*) begin
@@ -284,6 +296,7 @@ module bkd_lsm (
     sel_rsp   = 1'b0;
     sel_stall = 1'b0;
     sel_sub   = {4'h0, BKD_ST_RESET};
+    sel_cnt   = 8'h00;
     for (index = STACKS - 1; index >= 0; index = index - 1) begin
       if (want_req[index]) begin
         sel_valid = 1'b1;
@@ -291,6 +304,7 @@ module bkd_lsm (
         sel_rsp   = 1'b0;
         sel_stall = 1'b0;
         sel_sub   = {4'h0, req_state[index*4+:4]};
+        sel_cnt   = (req_state[index*4+:4] == BKD_ST_ACTIVE) ? pex_entry_cnt : 8'h00;
       end
     end
     for (index = STACKS - 1; index >= 0; index = index - 1) begin
@@ -300,6 +314,7 @@ module bkd_lsm (
         sel_rsp   = 1'b1;
         sel_stall = 1'b1;
         sel_sub   = BKD_SB_SUB_LM_STALL;
+        sel_cnt   = 8'h00;
       end
     end
     for (index = STACKS - 1; index >= 0; index = index - 1) begin
@@ -309,6 +324,7 @@ module bkd_lsm (
         sel_rsp   = 1'b1;
         sel_stall = 1'b0;
         sel_sub   = {4'h0, rsp_state[index*4+:4]};
+        sel_cnt   = (rsp_state[index*4+:4] == BKD_ST_ACTIVE) ? pex_entry_cnt : 8'h00;
       end
     end
   end
@@ -338,6 +354,7 @@ module bkd_lsm (
       sb_stack_q <= 1'b0;
       sb_rsp_q   <= 1'b0;
       sb_stall_q <= 1'b0;
+      sb_cnt_q   <= 8'h00;
     end else begin
       if (sb_load) begin
         sb_valid_q <= 1'b1;
@@ -345,6 +362,7 @@ module bkd_lsm (
         sb_rsp_q   <= sel_rsp;
         sb_stall_q <= sel_stall;
         sb_sub_q   <= sel_sub;
+        sb_cnt_q   <= sel_cnt;
         if (sel_rsp) begin
           sb_code_q <= sel_stack ? BKD_SB_LM_RSP_S1 : BKD_SB_LM_RSP_S0;
         end else begin
@@ -357,7 +375,7 @@ module bkd_lsm (
   end
 
   assign lsm_sb_valid = sb_valid_q && sb_keep;
-  assign lsm_sb_msg   = {sb_code_q, sb_sub_q, 16'h0000};
+  assign lsm_sb_msg   = {sb_code_q, sb_sub_q, 8'h00, sb_cnt_q};
 
   // ==========================================================================
   // Summary of the LSMs
@@ -583,10 +601,10 @@ module bkd_lsm (
   assign lsm_ue_timeout   = |stack_timeout;
   assign lsm_ce_sb_unexp  = unexp_q;
 
-  // The LinkMgmt data field carries nothing, and stack 1's enable has no LSM
+  // LinkMgmt data bits 15:8 carry nothing, and stack 1's enable has no LSM
   // in a single-stack build.
   wire lsm_unused;
 
-  assign lsm_unused = &{1'b0, pex_lm_msg[15:0], cfg_stack_en};
+  assign lsm_unused = &{1'b0, pex_lm_msg[15:8], cfg_stack_en};
 
 endmodule

@@ -14,6 +14,8 @@ module bkd_lsm_stack (
     rx_valid,
     rx_rsp,
     rx_sub,
+    rx_cnt,
+    entry_cnt,
     sb_load_req,
     sb_load_rsp,
     sb_take_req,
@@ -67,6 +69,8 @@ module bkd_lsm_stack (
   input wire rx_valid;
   input wire rx_rsp;
   input wire [7:0] rx_sub;
+  input wire [7:0] rx_cnt;
+  input wire [7:0] entry_cnt;
   input wire sb_load_req;
   input wire sb_load_rsp;
   input wire sb_take_req;
@@ -111,6 +115,7 @@ module bkd_lsm_stack (
   // Partner's latest request and response
   reg                lsm_rx_req_q;
   reg  [        3:0] lsm_rx_req_st_q;
+  reg  [        7:0] lsm_rx_req_cnt_q;
   reg                lsm_rx_rsp_q;
   reg  [        3:0] lsm_rx_rsp_st_q;
 
@@ -153,6 +158,12 @@ module bkd_lsm_stack (
   wire               rx_rsp_use;
   wire               rsp_reopen;
   wire               rsp_closes_req;
+  wire               rx_active;
+  wire               rx_cnt_match;
+  wire               rx_stale;
+  wire               kept_active;
+  wire               kept_cnt_match;
+  wire               kept_stale;
 
   assign rdi_now_active = (rdi_sample == BKD_ST_ACTIVE);
   assign rdi_was_active = (rdi_sts == BKD_ST_ACTIVE);
@@ -187,6 +198,25 @@ module bkd_lsm_stack (
   assign rx_stall = rx_valid && rx_rsp && (rx_sub == BKD_SB_SUB_LM_STALL) && lsm_req_open_q;
 
   // ==========================================================================
+  // Active period of Req and Rsp Active
+  // ==========================================================================
+  // Messages of an abandoned handshake can arrive after the next Active entry.
+  // A Rsp Active counts only in the Active period its count names, and so
+  // does a Req Active received in Active. A Req Active received out of Active
+  // is kept whatever its count, because the partner's RDI can return to
+  // Active first, and it is dropped at Active entry when the count differs.
+  // Both drops are silent.
+  assign rx_active = (rx_sub == {4'h0, BKD_ST_ACTIVE});
+  assign rx_cnt_match = (rx_cnt == entry_cnt);
+  assign rx_stale = rx_valid && rx_active &&
+                    (rx_rsp ? (!rdi_was_active || !rx_cnt_match) :
+                              (rdi_was_active && !rx_cnt_match));
+
+  assign kept_active = lsm_rx_req_q && (lsm_rx_req_st_q == BKD_ST_ACTIVE);
+  assign kept_cnt_match = (lsm_rx_req_cnt_q == entry_cnt);
+  assign kept_stale = kept_active && rdi_was_active && !kept_cnt_match;
+
+  // ==========================================================================
   // Expected messages
   // ==========================================================================
   assign rx_state = rx_sub[3:0];
@@ -195,8 +225,7 @@ module bkd_lsm_stack (
 
   assign rx_req_exp = rx_sub_state && en_ok && (lsm_state_q != BKD_ST_LINKERROR) &&
                       (((rx_state == BKD_ST_ACTIVE) && (lsm_state_q != BKD_ST_PMNAK) &&
-                        !(lsm_rx_req_q && (lsm_rx_req_st_q == BKD_ST_ACTIVE) &&
-                          !lsm_rsp_busy_q)) ||
+                        !(kept_active && !lsm_rsp_busy_q && (lsm_rx_req_cnt_q == rx_cnt))) ||
                        (rx_state == BKD_ST_L1) || (rx_state == BKD_ST_L2) ||
                        (rx_state == BKD_ST_LINKRESET) || (rx_state == BKD_ST_DISABLED));
 
@@ -216,18 +245,17 @@ module bkd_lsm_stack (
                           (rx_state == BKD_ST_PMNAK)) &&
                          (hold_state || (lsm_state_q == BKD_ST_RETRAIN)))));
 
-  assign rx_rsp_now = rx_valid && rx_rsp && rx_rsp_match && (rx_sub != BKD_SB_SUB_LM_STALL);
+  assign rx_rsp_now = rx_valid && rx_rsp && rx_rsp_match && (rx_sub != BKD_SB_SUB_LM_STALL) &&
+                      !rx_stale;
   assign rx_expected = rx_rsp ? rx_rsp_exp : rx_req_exp;
-  assign rx_take = rx_valid && rx_expected && (rdi_sts != BKD_ST_RESET);
+  assign rx_take = rx_valid && !rx_stale && rx_expected && (rdi_sts != BKD_ST_RESET);
 
   // A Rsp counts only with the RDI Active and the own Req of this Active
-  // period out on the sideband pins. A Rsp that the partner sent before a
-  // Retrain can arrive after the RDI is back, and must not complete the new
-  // handshake.
+  // period out on the sideband pins
   assign req_on_pins = lsm_req_sent_q && !lsm_req_pex_q;
   assign rx_rsp_use = rx_take && rx_rsp && (rx_sub != BKD_SB_SUB_LM_STALL) && rdi_was_active &&
                       req_on_pins;
-  assign unexp = rx_valid && !rx_expected && (rdi_sts != BKD_ST_RESET);
+  assign unexp = rx_valid && !rx_stale && !rx_expected && (rdi_sts != BKD_ST_RESET);
 
   // ==========================================================================
   // Next state
@@ -338,7 +366,7 @@ module bkd_lsm_stack (
     rsp_state = lsm_rx_req_st_q;
     if (lsm_rx_req_q && !lsm_rsp_busy_q) begin
       if (lsm_rx_req_st_q == BKD_ST_ACTIVE) begin
-        want_rsp = rdi_was_active && trig_active &&
+        want_rsp = rdi_was_active && kept_cnt_match && trig_active &&
                    ((lsm_state_q == BKD_ST_RESET) || (lsm_state_q == BKD_ST_RETRAIN) ||
                     (lsm_state_q == BKD_ST_L1) || (lsm_state_q == BKD_ST_L2) ||
                     (lsm_state_q == BKD_ST_ACTIVE));
@@ -391,21 +419,22 @@ module bkd_lsm_stack (
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
-      lsm_state_q     <= BKD_ST_RESET;
-      lsm_req_busy_q  <= 1'b0;
-      lsm_req_sent_q  <= 1'b0;
-      lsm_req_tgt_q   <= BKD_ST_RESET;
-      lsm_req_stale_q <= 1'b0;
-      lsm_req_open_q  <= 1'b0;
-      lsm_req_pex_q   <= 1'b0;
-      lsm_rsp_busy_q  <= 1'b0;
-      lsm_rsp_sent_q  <= 1'b0;
-      lsm_rsp_st_q    <= BKD_ST_RESET;
-      lsm_rsp_stale_q <= 1'b0;
-      lsm_rx_req_q    <= 1'b0;
-      lsm_rx_req_st_q <= BKD_ST_RESET;
-      lsm_rx_rsp_q    <= 1'b0;
-      lsm_rx_rsp_st_q <= BKD_ST_RESET;
+      lsm_state_q      <= BKD_ST_RESET;
+      lsm_req_busy_q   <= 1'b0;
+      lsm_req_sent_q   <= 1'b0;
+      lsm_req_tgt_q    <= BKD_ST_RESET;
+      lsm_req_stale_q  <= 1'b0;
+      lsm_req_open_q   <= 1'b0;
+      lsm_req_pex_q    <= 1'b0;
+      lsm_rsp_busy_q   <= 1'b0;
+      lsm_rsp_sent_q   <= 1'b0;
+      lsm_rsp_st_q     <= BKD_ST_RESET;
+      lsm_rsp_stale_q  <= 1'b0;
+      lsm_rx_req_q     <= 1'b0;
+      lsm_rx_req_st_q  <= BKD_ST_RESET;
+      lsm_rx_req_cnt_q <= 8'h00;
+      lsm_rx_rsp_q     <= 1'b0;
+      lsm_rx_rsp_st_q  <= BKD_ST_RESET;
     end else begin
       lsm_state_q <= lsm_state_n;
 
@@ -469,9 +498,10 @@ module bkd_lsm_stack (
 
       // Partner's messages; a message arriving with a state change is kept
       if (rx_take && !rx_rsp) begin
-        lsm_rx_req_q    <= 1'b1;
-        lsm_rx_req_st_q <= rx_sub[3:0];
-      end else if ((hs_clear && !keep_rx_req) || rdi_leave ||
+        lsm_rx_req_q     <= 1'b1;
+        lsm_rx_req_st_q  <= rx_sub[3:0];
+        lsm_rx_req_cnt_q <= rx_cnt;
+      end else if ((hs_clear && !keep_rx_req) || rdi_leave || kept_stale ||
                    (sb_take_rsp && !lsm_rsp_stale_q && rsp_closes_req)) begin
         lsm_rx_req_q <= 1'b0;
       end
@@ -523,8 +553,7 @@ module bkd_lsm_stack (
   // ==========================================================================
   // A partner Active request that this LSM will answer later gets a stall
   // response after 4 ms of RDI Active and every 4 ms after that.
-  assign rx_req_wait = lsm_rx_req_q && (lsm_rx_req_st_q == BKD_ST_ACTIVE) &&
-                       !lsm_rsp_busy_q && (stack_en || !pex_done) &&
+  assign rx_req_wait = kept_active && !kept_stale && !lsm_rsp_busy_q && (stack_en || !pex_done) &&
                        ((lsm_state_q == BKD_ST_RESET) || (lsm_state_q == BKD_ST_RETRAIN) ||
                         (lsm_state_q == BKD_ST_L1) || (lsm_state_q == BKD_ST_L2) || hold_state);
 

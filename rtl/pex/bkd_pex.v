@@ -41,6 +41,7 @@ module bkd_pex (
     pex_par_done,
     pex_par_first,
     pex_rx_run,
+    pex_entry_cnt,
     pex_ue_timeout,
     pex_ue_par_timeout,
     pex_ue_no_format,
@@ -107,6 +108,7 @@ module bkd_pex (
   output wire pex_par_done;
   output wire pex_par_first;
   output wire pex_rx_run;
+  output wire [7:0] pex_entry_cnt;
   output wire pex_ue_timeout;
   output wire pex_ue_par_timeout;
   output wire pex_ue_no_format;
@@ -705,6 +707,7 @@ module bkd_pex (
   assign cfg_par_rx         = cfg_par_rx_q;
   assign cfg_par_n          = cfg_par_n_q;
   assign pex_par_first      = par_first_q;
+  assign pex_entry_cnt      = entry_now;
   assign pex_ue_timeout     = ue_timeout_q;
   assign pex_ue_par_timeout = ue_par_timeout_q;
   assign pex_ue_no_format   = ue_no_format_q;
