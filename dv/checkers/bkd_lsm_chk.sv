@@ -23,6 +23,7 @@ module bkd_lsm_chk #(
     input logic [         1:0] cfg_stack_en,
     input logic                pex_par_done,
     input logic                pex_rx_run,
+    input logic [         7:0] pex_entry_cnt,
     input logic                rxu_beat_valid_u0,
     input logic [         7:0] ue_event,
     input logic                rtx_empty,
@@ -95,14 +96,15 @@ module bkd_lsm_chk #(
   // Transmit start
   // ==========================================================================
   // The transmitter runs only inside the datapath run, and starts only after
-  // the partner has shown in this Active period that its receiver runs
+  // the partner has shown in this Active period that its receiver runs. A
+  // LinkMgmt Req or Rsp Active shows it only with the local Active entry count.
   logic dp_tx_run_d;
   logic partner_seen;
   logic lm_active_rx;
 
   assign lm_active_rx = pex_lm_valid && pex_lm_msg[23:16] == 8'(BKD_ST_ACTIVE) &&
       pex_lm_msg[31:24] inside {BKD_SB_LM_REQ_S0, BKD_SB_LM_REQ_S1, BKD_SB_LM_RSP_S0,
-                                BKD_SB_LM_RSP_S1};
+                                BKD_SB_LM_RSP_S1} && pex_lm_msg[7:0] == pex_entry_cnt;
 
   always_ff @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,6 +166,25 @@ module bkd_lsm_chk #(
     assert property (@(posedge lclk) disable iff (!rst_n)
         (!lsm_tx_en[s] || lsm_rx_keep[s]) && !(lsm_rx_keep[s] && lsm_flush[s]));
 
+    // Entry to Active from the handshake needs the partner's Rsp Active of
+    // this stack with the local Active entry count, received in this Active
+    // period
+    logic [7:0] rsp_code;
+    logic       rsp_seen;
+
+    assign rsp_code = s == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1;
+
+    always_ff @(posedge lclk or negedge rst_n) begin
+      if (!rst_n) rsp_seen <= 1'b0;
+      else
+        rsp_seen <= lsm_rdi_active && (rsp_seen || lm_active_rx && pex_lm_msg[31:24] == rsp_code);
+    end
+
+    a_active_needs_rsp :
+    assert property (@(posedge lclk) disable iff (!rst_n)
+        state == BKD_ST_ACTIVE &&
+        state_d inside {BKD_ST_RESET, BKD_ST_RETRAIN, BKD_ST_L1, BKD_ST_L2} |-> rsp_seen);
+
     c_active :
     cover property (@(posedge lclk) disable iff (!rst_n)
         state == BKD_ST_ACTIVE && state_d == BKD_ST_RESET);
@@ -220,17 +241,25 @@ module bkd_lsm_chk #(
   // Requests name a state, responses a state or the stall
   a_sb_sub :
   assert property (@(posedge lclk) disable iff (!rst_n)
-      lsm_sb_valid |-> lsm_sb_msg[15:0] == 16'h0000 &&
-      (lsm_sb_msg[23:16] inside {BKD_ST_ACTIVE, BKD_ST_L1, BKD_ST_L2, BKD_ST_LINKRESET,
-                                 BKD_ST_DISABLED} ||
-       lsm_sb_msg[25] && lsm_sb_msg[23:16] inside {BKD_ST_PMNAK, BKD_SB_SUB_LM_STALL}));
+      lsm_sb_valid |->
+      lsm_sb_msg[23:16] inside {BKD_ST_ACTIVE, BKD_ST_L1, BKD_ST_L2, BKD_ST_LINKRESET,
+                                BKD_ST_DISABLED} ||
+      lsm_sb_msg[25] && lsm_sb_msg[23:16] inside {BKD_ST_PMNAK, BKD_SB_SUB_LM_STALL});
+
+  // Req and Rsp Active carry the local Active entry count, every other
+  // message 0. A Rsp Active is offered only with the RDI Active, so the
+  // count is that of the present period.
+  a_sb_data :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      lsm_sb_valid |-> lsm_sb_msg[15:0] ==
+      (lsm_sb_msg[23:16] == 8'(BKD_ST_ACTIVE) ? {8'h00, pex_entry_cnt} : 16'h0000));
 
   // ==========================================================================
   // Unexpected LinkMgmt messages
   // ==========================================================================
   // SB_UNEXP follows a LinkMgmt message by one cycle. Messages that every
-  // state but LinkError expects, and the crossing responses of S1, never
-  // raise it.
+  // state but LinkError expects, the crossing responses of S1, and Req or Rsp
+  // Active of an earlier Active period never raise it.
   logic       lm_d;
   logic       lm_never_unexp_d;
   logic       lm_stack;
@@ -238,12 +267,20 @@ module bkd_lsm_chk #(
   logic [3:0] lm_state;
   logic [3:0] lm_lsm;
   logic       lm_en;
+  logic       lm_cnt_ok;
+  logic       lm_now;
+  logic       lm_old;
 
-  assign lm_stack = pex_lm_msg[24];
-  assign lm_rsp   = pex_lm_msg[25];
-  assign lm_state = pex_lm_msg[19:16];
-  assign lm_lsm   = (STACKS == 2 && lm_stack) ? lsm_state[4*STACKS-1-:4] : lsm_state[3:0];
-  assign lm_en    = !pex_done || cfg_stack_en[lm_stack];
+  assign lm_stack  = pex_lm_msg[24];
+  assign lm_rsp    = pex_lm_msg[25];
+  assign lm_state  = pex_lm_msg[19:16];
+  assign lm_lsm    = (STACKS == 2 && lm_stack) ? lsm_state[4*STACKS-1-:4] : lsm_state[3:0];
+  assign lm_en     = !pex_done || cfg_stack_en[lm_stack];
+
+  // Req and Rsp Active of an earlier Active period
+  assign lm_cnt_ok = pex_lm_msg[7:0] == pex_entry_cnt;
+  assign lm_now    = lsm_rdi_active && lm_cnt_ok;
+  assign lm_old    = lm_state == BKD_ST_ACTIVE && (lm_rsp ? !lm_now : lsm_rdi_active && !lm_cnt_ok);
 
   always_ff @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -251,7 +288,7 @@ module bkd_lsm_chk #(
       lm_never_unexp_d <= 1'b0;
     end else begin
       lm_d <= pex_lm_valid && lsm_rdi_sts != BKD_ST_RESET;
-      lm_never_unexp_d <= pex_lm_valid && pex_lm_msg[23:20] == 4'h0 && (
+      lm_never_unexp_d <= pex_lm_valid && pex_lm_msg[23:20] == 4'h0 && (lm_old ||
           (!lm_rsp && lm_en && lm_lsm != BKD_ST_LINKERROR &&
            lm_state inside {BKD_ST_L1, BKD_ST_L2, BKD_ST_LINKRESET, BKD_ST_DISABLED}) ||
           (lm_rsp && lm_state == BKD_ST_LINKRESET &&
@@ -304,26 +341,32 @@ module bkd_lsm_chk #(
     logic [3:0] state_d;
     logic       dropped;
     logic       rdi_active_d;
+    logic [7:0] held_cnt;
+    logic       req_seen;
     int         waited;
 
     assign req_code = s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1;
     assign rsp_code = s == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1;
     assign state = lsm_state[s*4+:4];
+    // A Req Active of another count than the local one is kept only out of
+    // Active, and is dropped once the RDI is Active
     assign rx_req_active = pex_lm_valid && pex_lm_msg[31:24] == req_code &&
-        pex_lm_msg[23:16] == BKD_ST_ACTIVE && lsm_rdi_sts != BKD_ST_RESET;
+        pex_lm_msg[23:16] == BKD_ST_ACTIVE && lsm_rdi_sts != BKD_ST_RESET &&
+        (!lsm_rdi_active || pex_lm_msg[7:0] == pex_entry_cnt);
     assign load_rsp = lsm_sb_valid && !sb_valid_d && lsm_sb_msg[31:24] == rsp_code &&
         lsm_sb_msg[23:16] != BKD_SB_SUB_LM_STALL;
     assign load_stall = lsm_sb_valid && !sb_valid_d && lsm_sb_msg[31:24] == rsp_code &&
         lsm_sb_msg[23:16] == BKD_SB_SUB_LM_STALL;
 
     // The request is dropped on RDI Reset, on a disabled stack, on any state
-    // change but the restart from LinkReset or Disabled into Reset, and when
-    // the RDI leaves Active. A state change or an exit shows here a cycle
+    // change but the restart from LinkReset or Disabled into Reset, when the
+    // RDI leaves Active, and with the RDI Active when its count differs. A state change or an exit shows here a cycle
     // late, and the LSM keeps a request that arrived in that cycle.
     assign dropped = lsm_rdi_sts == BKD_ST_RESET || (pex_done && !cfg_stack_en[s]) ||
         state inside {BKD_ST_ACTIVE, BKD_ST_PMNAK, BKD_ST_LINKERROR} ||
         (state != state_d && state != BKD_ST_RESET && !rx_req_active_d) ||
-        (rdi_active_d && lsm_rdi_sts != BKD_ST_ACTIVE && !rx_req_active_d);
+        (rdi_active_d && lsm_rdi_sts != BKD_ST_ACTIVE && !rx_req_active_d) ||
+        (lsm_rdi_active && held_cnt != pex_entry_cnt);
 
     always_ff @(posedge lclk or negedge rst_n) begin
       if (!rst_n) begin
@@ -331,8 +374,13 @@ module bkd_lsm_chk #(
         rx_req_active_d <= 1'b0;
         rdi_active_d    <= 1'b0;
         held            <= 1'b0;
+        held_cnt        <= 8'h00;
+        req_seen        <= 1'b0;
         waited          <= 0;
       end else begin
+        if (lsm_rdi_sts == BKD_ST_RESET) req_seen <= 1'b0;
+        else if (rx_req_active) req_seen <= 1'b1;
+        if (rx_req_active) held_cnt <= pex_lm_msg[7:0];
         state_d         <= state;
         rx_req_active_d <= rx_req_active;
         rdi_active_d    <= lsm_rdi_sts == BKD_ST_ACTIVE;
@@ -360,6 +408,12 @@ module bkd_lsm_chk #(
 
     c_stall :
     cover property (@(posedge lclk) disable iff (!rst_n) load_stall);
+
+    // A Rsp Active answers the latest Req Active kept, and carries its count
+    a_rsp_count :
+    assert property (@(posedge lclk) disable iff (!rst_n)
+        load_rsp && lsm_sb_msg[23:16] == BKD_ST_ACTIVE |->
+        req_seen && lsm_sb_msg[7:0] == held_cnt);
 
     // Req timeout
     logic   req_taken;

@@ -30,6 +30,7 @@ module bkd_pex_chk #(
     input logic        cfg_par_rx,
     input logic [ 2:0] cfg_par_n,
     input logic        pex_par_done,
+    input logic [ 7:0] pex_entry_cnt,
     input logic        pex_ue_timeout,
     input logic        pex_ue_par_timeout,
     input logic        pex_ue_no_format,
@@ -182,6 +183,33 @@ module bkd_pex_chk #(
   a_par_not_raw :
   assert property (@(posedge lclk) disable iff (!rst_n)
       cfg_fmt == BKD_FMT_RAW |-> !cfg_par_tx && !cfg_par_rx);
+
+  // ==========================================================================
+  // Active entry count
+  // ==========================================================================
+  // Entries of the registered RDI status to Active since Reset, the first
+  // being 1, modulo 256. The LSMs take the new count in the first Active cycle.
+  logic [7:0] entry_seen;
+  logic [7:0] entry_expect;
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) entry_seen <= 8'd0;
+    else if (lsm_clear) entry_seen <= 8'd0;
+    else if (lsm_rdi_active && !active_d) entry_seen <= entry_seen + 8'd1;
+  end
+
+  assign entry_expect = (lsm_rdi_active && !active_d) ? entry_seen + 8'd1 : entry_seen;
+
+  a_entry_cnt :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      chk_valid && lsm_rdi_active |-> pex_entry_cnt == entry_expect);
+
+  // RxRun carries the same count
+  a_rx_run_cnt :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      rdi_lp_sb_valid && !out_stall_d &&
+      rdi_lp_sb_data[31:16] == {BKD_SB_RX_RUN, BKD_SB_SUB_RX_RUN} |->
+      rdi_lp_sb_data[15:0] == {8'h00, entry_seen});
 
   // ==========================================================================
   // Exchange after an adapter reset
