@@ -50,7 +50,9 @@ reference model     dv/model/bkd_ref_pkg.sv           CRC by a bitwise LFSR, hea
 PHY model           dv/model/bkd_phy_model.sv         RDI state machine for both sides (Reset, Active, Retrain,
                                                       L1, L2, LinkReset, LinkError, Disabled), stall handshake
                                                       before it leaves Active, training delay, skew between the
-                                                      two sides' Active entry
+                                                      two sides' Active entry (+SKEW) and between their exits
+                                                      from Active (+EXIT_SKEW). Neither side returns to Active
+                                                      before both have left it
 channel model       dv/model/bkd_channel_model.sv     one direction of the main band: latency (default 8 lclk,
                                                       +LAT sets it), corruption of one flit in N by one to three
                                                       bits, or of chosen flits and beats. Random flips stay in
@@ -71,7 +73,10 @@ partner model       dv/model/bkd_partner_model.sv     behavioral adapter with th
                                                       and parity with N = 1, 2 or 4). At 512 bytes it takes
                                                       and delivers one or two flits per FDI transfer and
                                                       sends two flit slots per beat, a NOP filling slot 1
-                                                      where only one flit is ready
+                                                      where only one flit is ready. It fails the run when the
+                                                      adapter's LM Req Active names an Active period ahead of
+                                                      its own, or an LM Rsp Active a count that no Req of it
+                                                      carried
 FDI source, sink    dv/tb/bkd_tb_fdi_src.sv, _snk.sv  per stack, random and directed backpressure, source gaps in
                                                       mid-flit, sink stalls of a set length. In Format 2 a
                                                       transfer holds one to S flits with random protocol
@@ -1313,6 +1318,40 @@ single                         build
 
 The unit tests rxunpack_drain_*, rxunpack_zero_bad_*, retx_timer_stop_*, txpack_*_stall_bound_*
 and front_f6_pack_par_w512_* drive the same cases at the unit ports.
+
+3.15 LinkMgmt messages of an earlier Active period
+--------------------------------------------------
+
+These tests hold the sideband line from B to A so that LM Req Active and LM Rsp Active of one
+Active period arrive in the next, as the interface specification, section 9.3, allows. Each runs
+two rounds on the wide_single, dual, single and 64-byte dual builds, with two adapters and with
+the partner model as side B (lines named \*_partner_\*). The testbench records each side's Active
+entry count from its RDI status and tags every sideband word with the sender's count, so that a
+test fails when the stimulus did not take place. The cases are listed below.
+
+=================  ==========================================  ==========================================
+Lines              Stimulus                                    Checks
+=================  ==========================================  ==========================================
+lm_stale_rsp_*     retry off, Format 6, only A sends. B's      every flit delivered once and in order,
+                   Req and Rsp of a period cut short by a      so a beat that B's RDI drops in Retrain
+                   Retrain arrive after A, which the PHY
+                   moves 19 lclk ahead of B, is Active again   fails the line
+                   with its new Req on the pins
+lm_stale_close_*   retry on, Formats 3 to 6, both sides        B's old Rsps close no handshake, and B's
+                   change state together. B's Rsps of the      Rsps of the new period are expected
+                   period cut short arrive after A's new Reqs
+lm_kept_req_*      retry on, parity with N = 1. A leaves       the second Req replaces the kept one
+                   Active 19 lclk before B and returns 29
+                   lclk after it. B's old Req and its new Req
+                   both arrive while A's RDI is in Retrain
+=================  ==========================================  ==========================================
+
+Every line also checks the following:
+
+* CE SB_UNEXP and UE LSM_TIMEOUT are clear on both sides at the end,
+* every LSM of both sides is Active within 2(SB_LAT_AB + SB_LAT_BA) + skew + 64 lclk of both RDIs
+  being Active, once in each round,
+* the count of every LM Req Active and LM Rsp Active equals the sender's Active entry count.
 
 4. Unit tests
 =============
