@@ -175,6 +175,9 @@ module bkd_tb_top #(
 
       // The partner model's FIFOs never overflow
       assign rx_overflow[x] = 1'b0;
+
+      always @(posedge clk)
+        if (!finished && u_dut.fault != "") finish_test(1'b0, {"partner model: ", u_dut.fault});
     end else begin : g_rtl
       // The netlist of the gate-level build has its parameters built in
       bkd_adapter #(
@@ -663,7 +666,7 @@ module bkd_tb_top #(
   //   +TRDY_START              rdi_pl_trdy high in that share of lclk, from reset
   //   +NOP_CHECK, +TRACE       Ack NOPs with no Ack pending fail, state trace
   // The PHY and sideband models take +TRAIN, +RETRAIN_DELAY, +SKEW,
-  // +SB_LATENCY and +SB_READY_PCT. Plusargs of a single test are read in it.
+  // +EXIT_SKEW, +SB_LATENCY and +SB_READY_PCT. Plusargs of a single test are read in it.
   bit    found_test;
   string test_name = "bringup";
   string report_name;
