@@ -784,7 +784,8 @@ module bkd_partner_model #(
         tx_evidence = 1'b0;
 
         // A Req kept from out of Active is of this period or abandoned
-        for (int s = 0; s < 2; s++) if (req_got[s] && req_count[s] != active_count) req_got[s] = 1'b0;
+        for (int s = 0; s < 2; s++)
+        if (req_got[s] && req_count[s] != active_count) req_got[s] = 1'b0;
       end
       if (rdi_sts == BKD_ST_LINKERROR) begin
         linkerror_hold = 1'b0;
@@ -1044,7 +1045,7 @@ module bkd_partner_model #(
             send_message(s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1, 8'(BKD_ST_ACTIVE),
                          16'(active_count));
             req_counts_sent[s][active_count] = 1'b1;
-            req_sent[s] = 1'b1;
+            req_sent[s]                      = 1'b1;
           end
           if (req_got[s] && !rsp_sent[s]) begin
             send_message(s == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, 8'(BKD_ST_ACTIVE),

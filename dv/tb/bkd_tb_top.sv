@@ -177,7 +177,8 @@ module bkd_tb_top #(
       assign rx_overflow[x] = 1'b0;
 
       always @(posedge clk)
-        if (!finished && u_dut.fault != "") finish_test(1'b0, {"partner model: ", u_dut.fault});
+        if (!finished && u_dut.fault != "")
+          finish_test(1'b0, {"partner model: ", u_dut.fault});
     end else begin : g_rtl
       // The netlist of the gate-level build has its parameters built in
       bkd_adapter #(

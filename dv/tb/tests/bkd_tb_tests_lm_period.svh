@@ -16,18 +16,18 @@ typedef struct {
   int          count;
 } lm_word_t;
 
-logic     [ 3:0] lm_status        [2] = '{BKD_ST_RESET, BKD_ST_RESET};
-int              lm_entries       [2] = '{0, 0};
-lm_word_t        lm_line          [2]                                [$];
+logic     [3:0] lm_status      [2] = '{BKD_ST_RESET, BKD_ST_RESET};
+int             lm_entries     [2] = '{0, 0};
+lm_word_t       lm_line        [2]                                 [$];
 
 // Arrivals of an earlier Active period, Reqs that replace a kept Req of
 // another period, and Req or Rsp Active counts that differ from the sender's
-int              lm_late_reqs     [2] = '{0, 0};
-int              lm_late_rsps     [2] = '{0, 0};
-int              lm_replaced      [2] = '{0, 0};
-int              lm_kept          [2]                                [2] = '{'{-1, -1}, '{-1, -1}};
-int              lm_count_errors  [2] = '{0, 0};
-string           lm_count_first   [2] = '{"", ""};
+int             lm_late_reqs   [2] = '{0, 0};
+int             lm_late_rsps   [2] = '{0, 0};
+int             lm_replaced    [2] = '{0, 0};
+int             lm_kept        [2]                                 [2] = '{'{-1, -1}, '{-1, -1}};
+int             lm_count_errors[2] = '{0, 0};
+string          lm_count_first [2] = '{"", ""};
 
 function automatic bit lm_active_word(logic [31:0] word, output bit request, output int stack);
   request = word[31:24] == BKD_SB_LM_REQ_S0 || word[31:24] == BKD_SB_LM_REQ_S1;
@@ -55,8 +55,9 @@ always @(posedge clk) begin
         if (request && lm_status[x] != BKD_ST_ACTIVE) begin
           if (lm_kept[x][stack] >= 0 && lm_kept[x][stack] != arrival.count) begin
             lm_replaced[x]++;
-            $display("[%0d] side %0d out of Active takes %08h of period %0d after one of period %0d",
-                     cycle, x, arrival.word, arrival.count, lm_kept[x][stack]);
+            $display(
+                "[%0d] side %0d out of Active takes %08h of period %0d after one of period %0d",
+                cycle, x, arrival.word, arrival.count, lm_kept[x][stack]);
           end
           lm_kept[x][stack] = arrival.count;
         end
@@ -66,8 +67,9 @@ always @(posedge clk) begin
     // Sent by side x
     if (adapter_rst_n[x] && rdi_lp_sb_valid[x] && rdi_pl_sb_ready[x]) begin
       lm_line[x].push_back('{rdi_lp_sb_data[x], lm_entries[x]});
-      if (lm_active_word(rdi_lp_sb_data[x], request, stack) &&
-          rdi_lp_sb_data[x][15:0] != 16'(lm_entries[x] % 256)) begin
+      if (lm_active_word(
+              rdi_lp_sb_data[x], request, stack
+          ) && rdi_lp_sb_data[x][15:0] != 16'(lm_entries[x] % 256)) begin
         lm_count_errors[x]++;
         if (lm_count_first[x] == "")
           lm_count_first[x] = $sformatf(
@@ -159,8 +161,9 @@ task automatic lm_wait_sent(int x, bit request, string what);
     int stack;
     @(posedge clk);
     waited++;
-    if (rdi_lp_sb_valid[x] && rdi_pl_sb_ready[x] &&
-        lm_active_word(rdi_lp_sb_data[x], is_request, stack) && is_request == request)
+    if (rdi_lp_sb_valid[x] && rdi_pl_sb_ready[x] && lm_active_word(
+            rdi_lp_sb_data[x], is_request, stack
+        ) && is_request == request)
       seen[stack] = 1'b1;
   end
   if (waited >= 20000) finish_test(1'b0, {what, ": LinkMgmt messages not sent"});
@@ -178,24 +181,24 @@ task automatic lm_finish(int returns, int late_reqs, int late_rsps, int replaced
   wait_drain(400000);
   for (int x = 0; x < 2; x++) begin
     expect_register(x, BKD_REG_CE_STATUS, 32'd1 << BKD_CE_SB_UNEXP, 0, "CE_STATUS SB_UNEXP");
-    expect_register(x, BKD_REG_UE_STATUS, 32'd1 << BKD_UE_LSM_TIMEOUT, 0,
-                    "UE_STATUS LSM_TIMEOUT");
+    expect_register(x, BKD_REG_UE_STATUS, 32'd1 << BKD_UE_LSM_TIMEOUT, 0, "UE_STATUS LSM_TIMEOUT");
   end
-  $display("  LSM returns %0d, longest wait %0d lclk, bound %0d", lm_return_count, lm_return_wait_max,
-           lm_return_bound);
+  $display("  LSM returns %0d, longest wait %0d lclk, bound %0d", lm_return_count,
+           lm_return_wait_max, lm_return_bound);
   if (lm_return_count < returns)
-    report_error($sformatf("LSMs returned to Active %0d times, expected %0d", lm_return_count,
-                           returns));
-  if (lm_return_wait_max > lm_return_bound)
     report_error($sformatf(
-                 "LSMs Active %0d lclk after both RDIs, bound %0d", lm_return_wait_max, lm_return_bound));
+                 "LSMs returned to Active %0d times, expected %0d", lm_return_count, returns));
+  if (lm_return_wait_max > lm_return_bound)
+    report_error(
+        $sformatf(
+        "LSMs Active %0d lclk after both RDIs, bound %0d", lm_return_wait_max, lm_return_bound));
   for (int x = 0; x < 2; x++) begin
     $display("  side %0d took %0d Reqs and %0d Rsps of an earlier period, %0d Reqs replaced", x,
              lm_late_reqs[x], lm_late_rsps[x], lm_replaced[x]);
     if (lm_count_errors[x] > 0)
-      report_error($sformatf(
-                   "%0d LinkMgmt Active counts wrong, first: %s", lm_count_errors[x], lm_count_first[x]
-                   ));
+      report_error(
+          $sformatf(
+          "%0d LinkMgmt Active counts wrong, first: %s", lm_count_errors[x], lm_count_first[x]));
   end
   if (lm_late_reqs[0] < late_reqs || lm_late_rsps[0] < late_rsps || lm_replaced[0] < replaced)
     report_error($sformatf(

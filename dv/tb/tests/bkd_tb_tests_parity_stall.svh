@@ -9,7 +9,7 @@
 // ============================================================================
 // Block slots presented by each side since its RDI entered Active, numbered
 // as in the interface specification, section 8.3
-longint ps_slots[2] = '{0, 0};
+longint ps_slots [2] = '{0, 0};
 int     ps_n = 0;
 
 always @(posedge clk) begin
@@ -49,10 +49,10 @@ endfunction
 // acknowledge and records where side A's stream stood at the request
 bit ps_watch = 1'b0;
 int ps_bound = 0;
-bit ps_open          [2] = '{1'b0, 1'b0};
-int ps_waited        [2] = '{0, 0};
-int ps_worst         [2] = '{0, 0};
-int ps_acks          [2] = '{0, 0};
+bit ps_open                  [2] = '{1'b0, 1'b0};
+int ps_waited                [2] = '{0, 0};
+int ps_worst                 [2] = '{0, 0};
+int ps_acks                  [2] = '{0, 0};
 int ps_request_window = -1;
 int ps_request_distance = -1;
 
@@ -183,8 +183,8 @@ task automatic ps_leave_active(bit to_l1, string what);
     waited++;
   end
   if (waited >= 20000)
-    finish_test(1'b0, $sformatf("%s: L1 not entered, RDI %h %h", what, rdi_pl_state_sts[0],
-                                rdi_pl_state_sts[1]));
+    finish_test(1'b0, $sformatf(
+                "%s: L1 not entered, RDI %h %h", what, rdi_pl_state_sts[0], rdi_pl_state_sts[1]));
   wait_cycles(20);
   for (int x = 0; x < 2; x++) for (int s = 0; s < STACKS; s++) state_request[x][s] = BKD_REQ_ACTIVE;
   wait_link_up(20000, {what, ", L1 exit"});
@@ -213,7 +213,7 @@ task automatic test_parity_stall();
   int     step;
   int     critical;
   int     rounds;
-  int     distances  [$];
+  int     distances     [$];
   longint target;
   longint start_blocks;
   int     stop_window;
@@ -243,9 +243,9 @@ task automatic test_parity_stall();
   ps_n = ps_legal_n(requested_n);
   if (ps_n >= S) finish_test(1'b0, $sformatf("N = %0d is not below S = %0d", ps_n, S));
   if ((window * ps_n) % ps_grid_blocks() != 0)
-    finish_test(1'b0, $sformatf("window %0d starts off the beat grid, the stream cannot idle in it",
-                                window));
-  ps_bound         = ps_stall_bound();
+    finish_test(1'b0, $sformatf(
+                "window %0d starts off the beat grid, the stream cannot idle in it", window));
+  ps_bound          = ps_stall_bound();
   u_phy.stall_limit = ps_bound + 1000;
   $display("  N %0d, window %0d, distances %0d to %0d step %0d, critical %0d, bound %0d lclk",
            ps_n, window, far, near, step, critical, ps_bound);
@@ -259,18 +259,22 @@ task automatic test_parity_stall();
   ps_watch                   = 1'b1;
   ratio                      = format2 ? 68.0 / 64.0 : 4.0;
 
-  rounds = 0;
+  rounds                     = 0;
   for (int distance = far; distance >= near; distance -= step) begin
-    what   = $sformatf("round %0d, %0d blocks before the end of window %0d", rounds, distance,
-                       window);
+    what =
+        $sformatf("round %0d, %0d blocks before the end of window %0d", rounds, distance, window);
     target = longint'(window) * 1024 * ps_n + 1024 * ps_n - distance;
-    ps_request_window   = -1;
+    ps_request_window = -1;
     ps_request_distance = -1;
 
     if (saturated) begin
       // The PHY raises the request two lclk after it is asked, two beats on
       source[0][0].limit = 1 << 30;
-      while (!(ps_window(0) == window && ps_distance(0) <= distance + 2 * S) && !finished) begin
+      while (!(ps_window(
+          0
+      ) == window && ps_distance(
+          0
+      ) <= distance + 2 * S) && !finished) begin
         if (ps_window(0) > window)
           finish_test(1'b0, {what, ": the stream passed the window before the request"});
         @(posedge clk);
