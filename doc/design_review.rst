@@ -799,3 +799,36 @@ stack count, and each test named below fails on the RTL before the fix.
        leaves their enables. The asynchronous pins are cut only before placement, and the
        buffered release net is timed on a placed model (doc/synthesis.rst, section 5).
      - ``make synth``, ``make reset-tree``
+   * - PR-13
+     - serious
+     - wide_single, retry off, the PHY moving the partner's side 19 lclk after the adapter's and
+       a sideband 40 lclk slow toward the adapter. The partner's LM Req and Rsp Active of an Active
+       period cut short by a Retrain arrived after the adapter's RDI was Active again. They closed
+       the new handshake and counted as evidence that the partner's receiver ran, so the adapter
+       sent beats that the partner's RDI, still in Retrain, dropped. In the dual build such old
+       Rsps closed the new handshakes and the fresh Rsps set CE SB_UNEXP, and a Req that replaced
+       an abandoned kept one set it too.
+     - LM Req and Rsp Active carry the Active entry count, and a Req or Rsp Active of an earlier
+       period is dropped without an error and is no evidence (9.2, 9.3, 11.3). The PHY returns
+       neither side to Active before both have left it (10.2).
+     - lm_stale_rsp_*, lm_stale_close_* and lm_kept_req_* without the partner model, the LSM
+       checker's count properties, and the sideband model's run without the count
+       (doc/models.rst)
+   * - PR-14
+     - serious
+     - Parity with N below S, dual and wide_single. A stream that went idle between the point
+       where the packer refuses the stall hold ahead of a window end (1000 data blocks at 256
+       bytes, 956 at 512) and the point where it asks for fill (1008, 992) neither paused nor
+       moved, so a stall request was never acknowledged and the RDI could not leave Active.
+     - The packer asks for fill from the point where it refuses the hold (4.5, 8.1).
+     - ps_idle_dual, _noretry_dual, _f4_noretry_dual, _f5_dual, _f6_noretry_dual, _n2_m2_dual,
+       _f3_noretry_wide, _n4_m4_w512_dual, ps_l1_f5_wide_single, _noretry_wide_single, the
+       txpack_*stall_window_par_w256_* and _w512_* unit tests, the packer checker's
+       a_stall_refusal_fills and a_stall_ends
+   * - PR-15
+     - minor
+     - Beats taken in the last lclk before an RDI exit carried Naks in CRC-good headers. They
+       passed the receive side after dp_run fell, and CNT_NAK_RX did not count them.
+     - The Nak count is no longer gated by dp_run. The fields of such beats are still not applied
+       to the transmitter (12.3).
+     - nd_*, retx_nak_drain_* and retx_f2_nak_drain_* unit tests

@@ -125,7 +125,9 @@ Each line gives the effect and its cause.
 * Fill NOPs while parity has moved the grid. In the 256-byte formats with parity the stream may
   pause only when the flit grid is back on the beat grid, which at S = 4 and N = 1 can take about
   three parity windows. An idle link sends fill NOPs for that long, and a PHY stall waits as long
-  for its acknowledge (896 lclk is the longest seen).
+  for its acknowledge (896 lclk is the longest seen). A stream that goes idle within the packer's
+  hold distance of a window end (24 data blocks at 256 bytes, 68 at 512) also runs on with NOPs
+  past the window end.
 * Packer and unpacker buffer area. The packer's residue buffer holds 5S+4 blocks in flops, 12,288
   flops at 256 bytes, and the Format 2 path doubles the packer's area with its word rotator and
   the six-way write choice per entry. The unpacker holds a pending realignment candidate with its
@@ -166,15 +168,11 @@ Each line gives the effect and its cause.
   the receive side, and their Ack or Nak fields reach the transmitter while it is stopped, where
   they are not applied. The handshake of the next Active entry purges and replays from the Ack it
   receives, so nothing is lost, but flits that those fields acknowledged may be replayed once.
-* A LinkMgmt Rsp Active that the partner sent before a Retrain and that arrives after the local
-  Req of the next Active period is on the sideband pins completes the new handshake, because the
-  message carries no mark of its Active period. Both LSMs still reach Active, and the partner's
-  fresh Rsp then finds the handshake closed and sets CE SB_UNEXP. The same stale Rsp also counts as
-  evidence that the partner's receiver runs (interface specification, section 11.3), so the
-  transmitter can start before it does. The partner then drops those beats, which retry replays,
-  and with retry off a dropped flit is lost. Each case takes a sideband latency longer than the
-  Retrain, and no test in the suite drives it. The mend, the Active entry count in the data of LM
-  Req Active and LM Rsp Active with a Rsp or evidence of another count dropped, is not in this RTL.
+* LinkMgmt Rsp stall carries no Active entry count. A stall that the partner sent for a Req
+  abandoned in a Retrain can arrive after the local Req of the next Active period is on the
+  sideband pins, and then restarts that Req's handshake timer (interface specification, section
+  10.3). A UE LSM_TIMEOUT can therefore come up to one timeout later than the rule states. No test
+  drives this case.
 * Credit after backpressure. Below 512 bytes the packer gives credit only while at most one beat
   stays in its residue, so that a stall finds at most that beat ahead of it. After a spell of
   rdi_pl_trdy low, the next beat then reaches the packer two lclk after the credit, and the output

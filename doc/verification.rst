@@ -1514,6 +1514,19 @@ All three pass on the release RTL, with longest starts of 19, 14 and 10 lclk. Be
 counted the owed fill beyond one closing entry (section 9.1), txpack_nak_sparse_w128 saw starts of
 17 lclk.
 
+The retx_nak_drain and retx_f2_nak_drain tests at 64, 128, 256 and 512 bytes deliver four Naks on
+the receive side after dp_run has fallen, as beats taken before an RDI exit drain (interface
+specification, section 4.4). Each checks that all four reach CNT_NAK_RX, that none starts a
+replay, and that the replay at the next Active entry starts from the last Ack applied before the
+exit.
+
+The txpack stall_window tests stop the source at every flit position in the last 128 data blocks
+of a parity window and at a few just past its end. Once the packer has drained, which near a
+window end takes NOP fill up to the next point where the stream may pause, a stall request is
+raised and must be acknowledged within 24 lclk. They run in Formats 2 and 4 to 6, with N = 1, 2
+and 4 where N is below S, at 64 to 512 bytes. The packer checker's a_stall_refusal_fills and
+a_stall_ends check the same rule in every test.
+
 The rxunpack unit tests whose names contain _hdr_ give 20% of the first flits after a PDS a header
 that the realignment header rule refuses (interface specification, section 8.2) and a good CRC. The
 testbench checks that none of them ends a realignment, and with retry off that each one the
