@@ -613,16 +613,19 @@ module bkd_retx_buf (
     end
   end
 
+  // Every read beat is written at the write pointer, which the push alone
+  // moves. The entry there is free, because a read is issued only with room
+  // for it, so the arbiter's late take stays off the enables of the entries.
   always @(posedge lclk) begin
-    if (rtx_push && (rtx_fifo_wr_q == 2'd0)) begin
+    if (rtx_rd_valid_r1 && (rtx_fifo_wr_q == 2'd0)) begin
       rtx_fifo_data_0 <= rtx_ram_lanes;
       rtx_fifo_meta_0 <= rtx_r1_meta;
     end
-    if (rtx_push && (rtx_fifo_wr_q == 2'd1)) begin
+    if (rtx_rd_valid_r1 && (rtx_fifo_wr_q == 2'd1)) begin
       rtx_fifo_data_1 <= rtx_ram_lanes;
       rtx_fifo_meta_1 <= rtx_r1_meta;
     end
-    if (rtx_push && (rtx_fifo_wr_q == 2'd2)) begin
+    if (rtx_rd_valid_r1 && (rtx_fifo_wr_q == 2'd2)) begin
       rtx_fifo_data_2 <= rtx_ram_lanes;
       rtx_fifo_meta_2 <= rtx_r1_meta;
     end
