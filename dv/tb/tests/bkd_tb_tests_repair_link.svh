@@ -253,8 +253,9 @@ endtask
 // ============================================================================
 // LM Req Active for an Active LSM
 // ============================================================================
-// With the link up, the line from B is held and LM Req Active of +STACK is
-// put on A's input. A must answer LM Rsp Active. Every condition of the
+// With the link up, the line from B is held and LM Req Active of +STACK,
+// carrying A's present Active entry count, is put on A's input. A must
+// answer LM Rsp Active with the same count. Every condition of the
 // answer holds already, and Rsps go ahead of the other LinkMgmt messages, so
 // only a message already on the pins and the registers lie before it. 64
 // lclk covers them with margin.
@@ -269,13 +270,21 @@ task automatic test_repair_req_in_active();
   stack = 0;
   void'($value$plusargs("STACK=%d", stack));
   if (stack >= STACKS) finish_test(1'b0, $sformatf("+STACK=%0d on a build of %0d", stack, STACKS));
-  request = {(stack == 0) ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1, 8'(BKD_ST_ACTIVE), 16'h0000};
-  answer  = {(stack == 0) ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, 8'(BKD_ST_ACTIVE), 16'h0000};
 
   wait_link_up(20000, "bring-up");
   start_sources(3, flits, 100);
   wait_until_sent(0, 0, flits / 4, 50000, "traffic");
   for (int x = 0; x < 2; x++) apb_write(x, BKD_REG_CE_STATUS, '1);
+
+  // Req and Rsp of A's present Active period
+  if (rdi_pl_state_sts[0] != BKD_ST_ACTIVE || lm_entries[0] == 0)
+    finish_test(1'b0, "A's RDI is not Active before the Req");
+  request = {
+    (stack == 0) ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1, 8'(BKD_ST_ACTIVE), 16'(lm_entries[0] % 256)
+  };
+  answer = {
+    (stack == 0) ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, 8'(BKD_ST_ACTIVE), 16'(lm_entries[0] % 256)
+  };
 
   start = cycle;
   inject_sideband(0, request);

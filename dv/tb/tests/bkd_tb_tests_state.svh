@@ -621,7 +621,8 @@ endtask
 // ==========================================================================
 // LM Rsp words with no local Req outstanding are put on A's sideband input.
 // Each must be dropped, set CE SB_UNEXP and its log, and raise the
-// interrupt only while the bit is unmasked.
+// interrupt only while the bit is unmasked. An LM Rsp Active counts as
+// unexpected only when it carries A's present Active entry count.
 task automatic expect_unexpected(logic [31:0] word, bit unmasked);
   logic [31:0] logged;
   logic [ 3:0] states_before;
@@ -656,6 +657,26 @@ task automatic expect_unexpected(logic [31:0] word, bit unmasked);
   if (irq[0] !== 1'b0) report_error("irq high after SB_UNEXP was cleared");
 endtask
 
+// A word that must be dropped without an error or a state change
+task automatic expect_dropped(logic [31:0] word, string what);
+  logic [3:0] states_before[2];
+  for (int x = 0; x < 2; x++) states_before[x] = fdi_pl_state_sts[x][3:0];
+  inject_sideband(0, word);
+  wait_cycles(4);
+  expect_register(0, BKD_REG_CE_STATUS, '1, 0, {"CE_STATUS after ", what});
+  expect_register(0, BKD_REG_CE_LOG, '1, 0, {"CE_LOG after ", what});
+  if (irq[0] !== 1'b0) report_error({"irq high after ", what});
+  for (int x = 0; x < 2; x++)
+    if (fdi_pl_state_sts[x][3:0] != states_before[x])
+      report_error($sformatf(
+                   "side %0d stack 0 moved from %h to %h after %s",
+                   x,
+                   states_before[x],
+                   fdi_pl_state_sts[x][3:0],
+                   what
+                   ));
+endtask
+
 // A sideband message from A in answer to an injected one
 int lm_sent_by_a = 0;
 bit lm_watch = 1'b0;
@@ -673,9 +694,13 @@ task automatic test_sb_unexpected();
   wait_until_sent(0, 0, flits / 4, 50000, "traffic");
   for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_CE_STATUS, '1, 0, "CE_STATUS");
 
-  // Rsp Active of stack 0, masked
+  // Rsp Active of stack 0 from the period before, dropped without an error
   lm_watch = 1'b1;
-  word     = {BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'h0000};
+  word     = {BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'((lm_entries[0] + 255) % 256)};
+  expect_dropped(word, "earlier Rsp Active in Active");
+
+  // Rsp Active of stack 0 and the present period, masked
+  word = {BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'(lm_entries[0] % 256)};
   expect_unexpected(word, 1'b0);
 
   // Rsp L1 of the last stack, with SB_UNEXP unmasked
@@ -691,8 +716,11 @@ task automatic test_sb_unexpected();
   for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
 endtask
 
-// An LM Rsp Active that meets a stack in Retrain answers no request, so it
-// is unexpected there, unlike the PM responses that a crossing leaves behind
+// Two LM Rsps meet stack 0 of A in Retrain. A Rsp Active there answers a
+// Req that the Retrain abandoned and is dropped without an error, also with
+// the count of the period just left. A Rsp LinkReset answers no Req of an
+// LSM in Retrain and is unexpected. The PHY's training delay is raised so
+// that both arrive before the RDI returns to Active.
 task automatic test_sb_unexpected_retrain();
   logic [31:0] word;
   int          waited;
@@ -703,18 +731,34 @@ task automatic test_sb_unexpected_retrain();
   expect_register(0, BKD_REG_CE_STATUS, '1, 0, "CE_STATUS");
 
   // Catch stack 0 of A in Retrain
+  u_phy.retrain_cycles = 400;
   software_retrain(0);
   waited = 0;
   while (fdi_pl_state_sts[0][3:0] != BKD_ST_RETRAIN && waited < 5000) begin
     @(posedge clk);
     waited++;
   end
-  if (waited >= 5000) report_error("stack 0 of A never entered Retrain");
-  word = {BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'h0000};
+  if (waited >= 5000) finish_test(1'b0, "stack 0 of A never entered Retrain");
+
+  // Rsp Active of the period just left
+  word = {BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'(lm_entries[0] % 256)};
+  inject_sideband(0, word);
+  wait_cycles(4);
+  expect_register(0, BKD_REG_CE_STATUS, 32'd1 << BKD_CE_SB_UNEXP, 0,
+                  "CE_STATUS SB_UNEXP after Rsp Active in Retrain");
+
+  // Rsp LinkReset with no LinkReset Req out
+  word = {BKD_SB_LM_RSP_S0, 8'(BKD_ST_LINKRESET), 16'h0000};
   inject_sideband(0, word);
   wait_cycles(4);
   expect_register(0, BKD_REG_CE_STATUS, 32'd1 << BKD_CE_SB_UNEXP, 32'd1 << BKD_CE_SB_UNEXP,
-                  "CE_STATUS SB_UNEXP after Rsp Active in Retrain");
+                  "CE_STATUS SB_UNEXP after Rsp LinkReset in Retrain");
+  if (rdi_pl_state_sts[0] != BKD_ST_RETRAIN || fdi_pl_state_sts[0][3:0] != BKD_ST_RETRAIN)
+    finish_test(1'b0, $sformatf(
+                "window missed: A left Retrain before the checks (RDI %h, stack 0 %h)",
+                rdi_pl_state_sts[0],
+                fdi_pl_state_sts[0][3:0]
+                ));
 
   // The link comes back and the streams finish exactly
   wait_link_up(50000, "Active after the Retrain");
