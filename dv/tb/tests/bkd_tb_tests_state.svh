@@ -418,9 +418,11 @@ endtask
 // ==========================================================================
 // LSM and RDI ordering
 // ==========================================================================
-// Sideband messages that reach a side while its own RDI is not Active
+// Sideband messages that reach a side while its own RDI is not Active, and
+// Rsps Active among them that carry the side's next Active entry count
 int early_req_active[2] = '{0, 0};
 int early_rsp_active[2] = '{0, 0};
+int early_rsp_next  [2] = '{0, 0};
 always @(posedge clk) begin
   for (int x = 0; x < 2; x++) begin
     if (order_watch && rdi_pl_sb_valid[x] && rdi_pl_state_sts[x] != BKD_ST_ACTIVE &&
@@ -429,21 +431,32 @@ always @(posedge clk) begin
           rdi_pl_sb_data[x][31:24] == BKD_SB_LM_REQ_S1)
         early_req_active[x]++;
       if (rdi_pl_sb_data[x][31:24] == BKD_SB_LM_RSP_S0 ||
-          rdi_pl_sb_data[x][31:24] == BKD_SB_LM_RSP_S1)
+          rdi_pl_sb_data[x][31:24] == BKD_SB_LM_RSP_S1) begin
         early_rsp_active[x]++;
+        if (rdi_pl_sb_data[x][15:0] == 16'((lm_entries[x] + 1) % 256)) early_rsp_next[x]++;
+        $display("[%0d] side %0d takes %08h with its RDI %h after %0d Active entries", cycle, x,
+                 rdi_pl_sb_data[x], rdi_pl_state_sts[x], lm_entries[x]);
+      end
     end
   end
 end
 
-// Stack 1 waits in LinkReset on both sides. Both protocol layers then ask
-// for it, and the PHY starts a Retrain as soon as A has sent its LM Req
-// Active. The PHY returns B to Active long before A (+SKEW below 0), so
-// B's Rsp and Req Active reach A while A's own RDI is still in Retrain.
+// Stack 1 waits in LinkReset on both sides, and both protocol layers then
+// ask for it. The line from A to B takes 2 lclk and the line back 100, and
+// the PHY starts a Retrain once B has sent LM Rsp Active for A's Req. That
+// Rsp reaches A in Retrain, and B, which the PHY returns to Active 300 lclk
+// before A (+SKEW=-300), sends its Req of the next period into A's Retrain
+// as well. A must drop the Rsp without an error and keep the Req. B's Rsp of
+// the next period cannot reach A before A's RDI is Active, because it
+// answers A's Req of that period, so the test checks that none does. No LSM
+// may be Active unless its registered RDI status is Active, and each must
+// enter Active after a whole exchange in the new period.
 task automatic test_active_ordering();
   int waited;
   wait_link_up(40000, "bring-up");
   session_watch = 1'b1;
   order_watch   = 1'b1;
+  repair_watch  = 1'b1;
   set_sinks(90);
   start_sources(3, flits, 90);
   wait_until_sent(0, 1, flits / 8, 50000, "traffic");
@@ -458,27 +471,39 @@ task automatic test_active_ordering();
   end
   if (waited >= 5000) finish_test(1'b0, "stack 1 not in LinkReset on both sides");
   wait_cycles(100);
+  for (int x = 0; x < 2; x++) apb_write(x, BKD_REG_CE_STATUS, '1);
 
-  // Stack 1 asked for, then the Retrain right behind A's Req
+  // Stack 1 asked for, then the Retrain right behind B's Rsp
+  g_link[0].u_sideband.latency = 2;
+  g_link[1].u_sideband.latency = 100;
   set_request(0, 1, BKD_REQ_ACTIVE);
   state_request[1][1] = BKD_REQ_ACTIVE;
   waited              = 0;
-  while (!(rdi_lp_sb_valid[0] && rdi_pl_sb_ready[0] &&
-           rdi_lp_sb_data[0][31:16] == {BKD_SB_LM_REQ_S1, 8'(BKD_ST_ACTIVE)}) && waited < 5000) begin
+  while (!(rdi_lp_sb_valid[1] && rdi_pl_sb_ready[1] &&
+           rdi_lp_sb_data[1][31:16] == {BKD_SB_LM_RSP_S1, 8'(BKD_ST_ACTIVE)}) && waited < 5000) begin
     @(posedge clk);
     waited++;
   end
-  if (waited >= 5000) finish_test(1'b0, "A sent no LM Req Active for stack 1");
+  if (waited >= 5000) finish_test(1'b0, "B sent no LM Rsp Active for stack 1");
   u_phy.request_retrain();
 
   wait_link_up(40000, "stack 1 restart");
   wait_drain(200000);
   $display("  LM Req Active seen by A outside Active %0d, LM Rsp Active %0d", early_req_active[0],
            early_rsp_active[0]);
-  if (early_rsp_active[0] == 0)
-    finish_test(1'b0, "window missed: no LM Rsp Active reached A before its RDI was Active");
-  $display("  window hit: the partner had answered while A's RDI was in Retrain");
-  for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+  if (early_rsp_next[0] > 0 || early_rsp_next[1] > 0)
+    report_error($sformatf(
+                 "%0d and %0d LM Rsp Active of the next Active period reached A and B before their RDIs",
+                 early_rsp_next[0],
+                 early_rsp_next[1]
+                 ));
+  for (int x = 0; x < 2; x++) begin
+    expect_register(x, BKD_REG_CE_STATUS, 32'd1 << BKD_CE_SB_UNEXP, 0, "CE_STATUS SB_UNEXP");
+    expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+  end
+  if (early_rsp_active[0] == 0 || early_req_active[0] == 0)
+    finish_test(1'b0, "window missed: B's Rsp and Req did not both reach A in Retrain");
+  $display("  window hit: B's Rsp of the period left and Req of the next reached A in Retrain");
 endtask
 
 // Parity on both sides, then a software retrain while the sideband from B
