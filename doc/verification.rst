@@ -382,14 +382,19 @@ m1_ack_ends_replay              2, 256, 1, 128                 timeout replays o
 m1_ack_ends_replay_w64          2, 64, 1, 128                  as m1_ack_ends_replay
 dr3_nak_at_timeout_probe        2, 256, 1, 128                 as dr3_nak_at_timeout with the Nak one lclk before the timer, one replay
 s1_linkreset_crossing_disabled  2, 256, 1, 128                 Disabled from A crosses LinkReset from B, both end in Disabled, no SB_UNEXP
-s_active_ordering               2, 256, 1, 128                 stack 1 restarts across a Retrain with B Active 300 lclk before A, so A gets
-                                                               LM Rsp Active in Retrain. No LSM Active unless the registered RDI is Active
+s_active_ordering               2, 256, 1, 128                 stack 1 restarts across a Retrain taken once B has answered A's Req, with the
+                                                               sideband at 2 lclk toward B and 100 back and B Active 300 lclk before A.
+                                                               B's Rsp of the period left and Req of the next reach A in Retrain. No
+                                                               SB_UNEXP, no Rsp Active of the next period before the RDI is Active, and no
+                                                               LSM Active unless the registered RDI is Active or without a whole exchange
 s_exit_ordering                 2, 256, 1, 128                 parity Req answers held 3,000 lclk on the sideband, no Retrain exit
                                                                request before the answer, parity in effect after
 s_linkerror_priority            2, 256, 1, 128                 A's protocol layer raises LinkError as B's stacks finish LinkReset. Both
                                                                RDIs and every LSM stay in LinkError while it is held
-sb_unexpected_lm                2, 256, 1, 128                 LM Rsp injected with no Req out, masked and unmasked: CE SB_UNEXP, CE_LOG,
-                                                               irq only when unmasked, released by W1C, no reply, no state change
+sb_unexpected_lm                2, 256, 1, 128                 LM Rsp Active with the count of the period before sets nothing. LM Rsp
+                                                               Active with the present count and Rsp L1, no Req out, masked and unmasked:
+                                                               CE SB_UNEXP, CE_LOG, irq only when unmasked, released by W1C, no reply, no
+                                                               state change
 r6_retrain_late                 2, 256, 1, 128                 every A to B flit corrupted until the RDI leaves Active, the PHY serves the
                                                                Retrain 5,000 lclk late: one Retrain, no LinkError, streams exact
 r6_retrain_late_w64             2, 64, 1, 128                  as r6_retrain_late
@@ -433,8 +438,9 @@ retx_handshake_timeout_w256_d192  unit, 256 bytes, depth 192     as retx_handsha
 c_error_log_pex_expire            2, 256, 1, 128                 exchange timeout, UE log and interrupt held until cleared
 c_parity_trdy_s4_n1               2, 256, 4, 128                 as c_parity_s4_n1 with rdi_pl_trdy high in 70% of cycles
 c_parity_trdy_s4_n4               2, 256, 4, 128                 parity N = 4 with rdi_pl_trdy high in 70% of cycles
-sb_unexpected_retrain             2, 256, 1, 128                 LM Rsp Active injected while stack 0 is in Retrain sets CE
-                                                                 SB_UNEXP, and the streams then finish exactly
+sb_unexpected_retrain             2, 256, 1, 128                 LM Rsp Active injected while stack 0 is in Retrain sets nothing,
+                                                                 LM Rsp LinkReset sets CE SB_UNEXP, and the streams then finish
+                                                                 exactly
 ================================  =============================  ==============================================================
 
 3.6 Random initial state
@@ -1292,7 +1298,8 @@ rl_handshake_cut_*             the RDI leaves Active during the Active handshake
                                sideband 4 to 12 and 16 to 24 lclk). Req and Rsp are sent again after
                                the return, no LSM enters Active without them, and traffic follows
 rl_linkreset_stall_*           no LinkMgmt Req or Rsp Active is sent while the RDI is out of Active
-rl_req_in_active_*             LM Rsp Active within 64 lclk of a Req Active to an Active LSM
+rl_req_in_active_*             LM Rsp Active with the Req's count within 64 lclk of a Req Active of
+                               the present Active period to an Active LSM
 rl_fdi_retrain_*               rdi_lp_state_req shows Retrain within 200 lclk of a protocol layer's
                                Retrain request, and one Retrain completes
 rl_f1_half_*                   Format 1 with the partner's S0_HALF: STATUS.THROTTLE reads 0 and beats
