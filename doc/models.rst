@@ -512,10 +512,17 @@ specification does not have yet.
        against Disabled.
      - Both LSMs enter LinkReset and CE SB_UNEXP stays 0. With Disabled crossing LinkReset, both
        end in Disabled and CE SB_UNEXP stays 0.
+   * - S2 (lm_stale_rsp_*, lm_stale_close_*, lm_kept_req_*)
+     - Hold the sideband from B to A so that B's LM Req and Rsp Active of an Active period cut
+       short by a Retrain arrive after A's RDI is Active again, with A's new Req on the pins, and
+       so that B's abandoned Req and its new Req both arrive while A's RDI is in Retrain.
+     - A takes none of the old messages as an answer or as transmit-start evidence, every flit is
+       delivered once, and CE SB_UNEXP stays 0 on both sides.
    * - Active ordering (s_active_ordering)
-     - Request Active on a stack while the RDI is in Retrain and the partner has already
-       answered.
-     - No LSM reports Active until the RDI is Active.
+     - Retrain once B has answered A's Req, with the sideband slow toward A, so that B's Rsp of
+       the period just left and B's Req of the next one reach A while its RDI is in Retrain.
+     - No LSM reports Active until the RDI is Active, no Rsp Active of the next period reaches a
+       side before its RDI is Active, and CE SB_UNEXP stays 0.
    * - Retrain exit ordering (s_exit_ordering)
      - Enable parity on both sides, Retrain, and delay the ParityFeature answer.
      - No Retrain exit request until the answer arrives.
