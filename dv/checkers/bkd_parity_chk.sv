@@ -26,7 +26,11 @@ module bkd_parity_chk #(
     input logic [            12:0] tx_pos,
     input logic [            12:0] rx_pos,
     input logic [            12:0] tx_period,
-    input logic [            12:0] rx_period
+    input logic [            12:0] rx_period,
+    input logic [RDI_BYTES/64-1:0] tx_old,
+    input logic [RDI_BYTES/64-1:0] tx_new,
+    input logic [RDI_BYTES/64-1:0] rx_old,
+    input logic [RDI_BYTES/64-1:0] rx_new
 );
 
   `include "bkd_defs.vh"
@@ -103,6 +107,13 @@ module bkd_parity_chk #(
   ) && $countones(
       par_tx_mask
   ) <= par_groups);
+
+  // The registered masks name exactly the lanes of neither window
+  a_tx_mask_classes :
+  assert property (@(posedge lclk) disable iff (!rst_n) par_tx_mask == (~tx_old & ~tx_new));
+
+  a_rx_mask_classes :
+  assert property (@(posedge lclk) disable iff (!rst_n) par_rx_mask == (~rx_old & ~rx_new));
 
   a_rx_mask_shape :
   assert property (@(posedge lclk) disable iff (!rst_n) adjacent(

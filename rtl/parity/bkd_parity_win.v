@@ -134,6 +134,7 @@ module bkd_parity_win (
   reg [S-1:0] win_new;
   reg [S-1:0] win_last;
   reg [2*S-1:0] win_group;
+  reg [S-1:0] win_mask_q;
 
   genvar lane;
   generate
@@ -190,23 +191,27 @@ module bkd_parity_win (
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
-      win_old   <= {S{1'b1}};
-      win_new   <= {S{1'b0}};
-      win_last  <= {S{1'b0}};
-      win_group <= {2 * S{1'b0}};
+      win_old    <= {S{1'b1}};
+      win_new    <= {S{1'b0}};
+      win_last   <= {S{1'b0}};
+      win_group  <= {2 * S{1'b0}};
+      win_mask_q <= {S{1'b0}};
     end else begin
-      win_old   <= win_old_load;
-      win_new   <= win_new_load;
-      win_last  <= win_last_load;
-      win_group <= win_group_load;
+      win_old    <= win_old_load;
+      win_new    <= win_new_load;
+      win_last   <= win_last_load;
+      win_group  <= win_group_load;
+      win_mask_q <= win_step ? win_mask_step : win_mask_hold;
     end
   end
-
-  assign win_mask      = ~win_old & ~win_new;
 
   // Both candidates of the next mask, for a packer that keeps its own copy
   assign win_mask_step = ~win_old_step & ~win_new_step;
   assign win_mask_hold = ~win_old_hold & ~win_new_hold;
+
+  // The mask has a register of its own, so the lane selects of the packer
+  // and the unpacker stay off the fan-out of the fold below
+  assign win_mask      = win_mask_q;
 
   // ==========================================================================
   // Bit 0 of every byte, folded per group
