@@ -406,8 +406,10 @@ the bank in its own decision cycle. The first beat is on rtx_rp_valid two cycles
 Nak and in the a1 register one cycle later. A new flit that is still being written keeps the port
 until its last beat is in, and the replay then starts from the oldest flit. Replay beats pass
 through a prefetch queue of three beats, so that the arbiter can take a beat every cycle while the
-bank read takes one. A beat read into an empty queue is offered straight from the bank and stored
-only when it is not taken at once. When a Nak restarts a replay, the prefetched beats of the old
+bank read takes one. A beat read into an empty queue is offered straight from the bank and counted
+in the queue only when it is not taken at once. Every read beat is written at the write pointer,
+which is always free because a read is issued only with room for it, so the arbiter's take moves
+the pointers but never gates the queue's data enables. When a Nak restarts a replay, the prefetched beats of the old
 order are dropped and rtx_rp_valid can fall without a take while the new order loads. A restart
 waits until no replay flit is half taken, and reads of the old order go on until then so that the
 rest of that flit arrives back to back.
@@ -555,8 +557,10 @@ entry at its whole zero blocks and the largest pad to four data blocks, less the
 closing entry. A stream opened behind a single PDS gets its credit as if no fill were owed, and
 several PDS in quick succession cannot queue more than one uncounted fill ahead of a restart.
 
-On the receive side bkd_parity marks the parity lanes of each input beat in par_rx_mask, checks
-them and registers the result, so par_err_module pulses for the module that carried a mismatching
+Both masks, par_tx_mask and par_rx_mask, come from registers of their own, loaded with the
+classes of the next beat's lanes, so that the lane selects they drive are not loaded by the
+fan-out of the parity fold. On the receive side bkd_parity marks the parity lanes of each input
+beat in par_rx_mask, checks them and registers the result, so par_err_module pulses for the module that carried a mismatching
 byte one cycle after u0. The slot count, the parity accumulators and the error check all stay
 cleared while dp_run is 0 or parity is off for that direction.
 
