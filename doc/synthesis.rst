@@ -47,15 +47,15 @@ Build    Target                   Cells         Worst setup   TNS (ps)      Layo
                                                 slack (ps)                  estimate
                                                                             slack (ps)
 =======  =======================  ============  ============  ============  ============  ======  =======
-dual     ``make synth``           506,120       30.3          0             0             yes     5623a9e
-single   ``make synth-single``    424,254       74.3          0             15            yes     5623a9e
-narrow   ``make synth-narrow``    240,298       165.9         0             43            yes     5623a9e
-quad     ``make synth-quad``      536,268       121.2         0             9             yes     5623a9e
-wide     ``make synth-wide``      1,417,373     -240.4        -33,575.6     29            no      5623a9e
+dual     ``make synth``           539,641       74.0          0             11            yes     970b6db
+single   ``make synth-single``    422,637       52.2          0             0             yes     970b6db
+narrow   ``make synth-narrow``    241,959       251.1         0             35            yes     970b6db
+quad     ``make synth-quad``      537,383       126.3         0             14            yes     970b6db
+wide     ``make synth-wide``      1,416,419     -218.6        -132,578.7    39            no      970b6db
 =======  =======================  ============  ============  ============  ============  ======  =======
 
 The four builds at 360 MHz meet their clock at ideal clocks. The wide build misses 500 MHz and is
-listed in doc/known_issues.rst, section 5. The RTL and constraints of commit 5623a9e are those of
+listed in doc/known_issues.rst, section 5. The RTL and constraints of commit 970b6db are those of
 the head of the repository.
 
 Synthesis spends time that a path does not need on smaller cells, so the layout estimate of the
@@ -66,21 +66,24 @@ slightly different RTL. The slack at ideal clocks is the figure that decides a r
 ==============
 
 The latest path of each build at ideal clocks is listed below, as measured by the target of
-section 2 on commit 5623a9e.
+section 2 on commit 970b6db.
 
 =======  ======================================  ======================================  ============
 Build    Start                                   End                                     Slack (ps)
 =======  ======================================  ======================================  ============
-dual     u_retx.u_buf.rtx_rd_load_r1             u_arb.arb_data_q[1945]                  30.3
-single   u_txpack.u_f2.f2_head_q[3]              u_parity.u_tx_win.win_acc_q[61]         74.3
-narrow   u_rxseq.u_ack.rxs_ack_valid_q           u_arb.arb_data_q                        165.9
-quad     u_rxunpack.rxu_framed_q                 u_rxunpack.u_f2.residue_q[1007]         121.2
-wide     u_rxseq.u_decide.rxs_anchor_q[40]       u_rxseq.u_ack.rxs_crc_cnt_q[2]          -240.4
+dual     u_retx.u_buf.rtx_rd_load_r1             u_retx.u_buf.rtx_active_q               74.0
+single   u_retx.u_buf.rtx_fifo_count_q[0]        u_retx.u_buf.rtx_active_q               52.2
+narrow   u_rxseq.u_ack.rxs_ack_valid_q           g_fdi[1].u_fdi.u_txq.fdi_tx_room        251.1
+quad     u_rxseq.u_decide.rxs_anchor_q[10]       u_rxseq.u_ack.rxs_crc_cnt_q[1]          126.3
+wide     u_txpack.txp_f2                         u_txpack.g_entry[35].block_q[240]       -218.6
 =======  ======================================  ======================================  ============
 
-In the dual build the worst path runs from the retry buffer's replay read load to the arbiter's
-data register. The endpoint of the narrow build is a bit of the arbiter's lane data whose exact
-index the kept report does not hold.
+In the dual and single builds the worst path runs inside the retry buffer, from the replay read
+load or the prefetch count to the replay's active flag. The prefetch queue writes every read beat
+at its write pointer, so the arbiter's take moves only the pointers and does not gate the enables
+of the queue's flops. The parity slot masks have registers of their own, apart from the window
+classes that also drive the parity fold, so the fold's fan-out stays off the lane selects of the
+packer and the unpacker.
 
 The receive sequence check (u_rxseq) evaluates up to four Format 2 flits in one stage. It
 compares every header and L with registered windows of the values that the expected number can
@@ -178,9 +181,9 @@ The table below gives the result of ``make reset-tree`` on the netlist of ``make
 ==============================  ==========  =======
 Figure                          Value       Commit
 ==============================  ==========  =======
-Buffers added                   303         5623a9e
-Recovery slack                  1,957 ps    5623a9e
-Removal slack                   227 ps      5623a9e
+Buffers added                   301         970b6db
+Recovery slack                  1,983 ps    970b6db
+Removal slack                   232 ps      970b6db
 ==============================  ==========  =======
 
 The unit layouts take rst_n to arrive between 50 ps and 833.4 ps after the clock (section 8.3).
@@ -206,7 +209,7 @@ unacknowledged, which the window limit of 254 ensures.
 7. Not Run
 ==========
 
-The following were not run on commit 5623a9e:
+The following were not run on commit 970b6db:
 
 * layout of the adapter as one block, and with it the timing of paths that cross units other
   than by the budgets of section 8.3, and of the reset release from bkd_rst_sync to the units'
@@ -254,20 +257,20 @@ below that size, from the same configuration and constraints. bkd_retx, bkd_txpa
 bkd_rxunpack are reduced. bkd_fdi is the exception to the rule. Its queues hold the same number of
 bytes at every RDI_BYTES, so it is laid out whole. Of the two bkd_fdi instances, the one with
 STACK_ID = 0 is laid out, and the other differs in that constant only. The cell counts are those
-of the unit's synthesis in ``make pnr`` on commit 5623a9e.
+of the unit's synthesis in ``make pnr`` on commit 970b6db.
 
 ============  ===========================================  ===========  ==========
 Unit          Parameters laid out                          Cells        Reduced
 ============  ===========================================  ===========  ==========
-bkd_lsm       STACKS=2 LCLK_KHZ=360000                     1,194        no
-bkd_pex       STACKS=2 MODULES=1 LCLK_KHZ=360000           859          no
+bkd_lsm       STACKS=2 LCLK_KHZ=360000                     1,327        no
+bkd_pex       STACKS=2 MODULES=1 LCLK_KHZ=360000           870          no
 bkd_csr       RDI_BYTES=256 MODULES=1 RETRY_DEPTH=128      1,594        no
               STACKS=2
-bkd_parity    RDI_BYTES=256 MODULES=1                      4,868        no
+bkd_parity    RDI_BYTES=256 MODULES=1                      4,827        no
 bkd_rxseq     STACKS=2                                     9,417        no
 bkd_arb       RDI_BYTES=256 STACKS=2                       26,553       no
 bkd_txfmt     RDI_BYTES=256                                20,030       no
-bkd_retx      RDI_BYTES=128 RETRY_DEPTH=128 STACKS=2       20,360       yes
+bkd_retx      RDI_BYTES=128 RETRY_DEPTH=128 STACKS=2       20,294       yes
 bkd_txpack    RDI_BYTES=64                                 30,119       yes
 bkd_rxunpack  RDI_BYTES=64                                 44,124       yes
 bkd_fdi       RDI_BYTES=256 STACK_ID=0                     93,585       no
@@ -313,7 +316,7 @@ The unit constraints hold no timing exception.
 8.4 Results
 -----------
 
-The table below gives the layout of each unit, measured by ``make pnr`` on commit 5623a9e. Cells
+The table below gives the layout of each unit, measured by ``make pnr`` on commit 970b6db. Cells
 are the standard cells after layout, with buffers, tap and tie cells and without fill cells. Area
 is the area of the standard cells and macros in square micrometres, and utilization is that area
 over the core area. Routed nets counts the nets with wires. The nets without wires have one pin
@@ -322,17 +325,17 @@ only, such as an input bit that the unit does not read.
 ============  =======  ======  ======  ===========  ==================  ===  ===========  =======
 Unit          Cells    Macros  Area    Utilization  Routed nets         DRC  Equivalence  Commit
 ============  =======  ======  ======  ===========  ==================  ===  ===========  =======
-bkd_lsm       1,488    0       172     51%          1,408 of 1,425      0    proved       5623a9e
-bkd_pex       1,214    0       154     52%          1,182 of 1,182      0    proved       5623a9e
-bkd_csr       2,036    0       254     50%          2,014 of 2,031      0    proved       5623a9e
-bkd_parity    6,450    0       570     23%          6,413 of 10,392     0    proved       5623a9e
-bkd_rxseq     15,329   0       1,794   59%          16,857 of 16,857    0    proved       5623a9e
-bkd_arb       38,199   0       4,404   56%          43,308 of 43,314    0    proved       5623a9e
-bkd_txfmt     27,457   0       3,538   53%          28,544 of 33,628    0    proved       5623a9e
-bkd_retx      27,860   4       14,411  47%          26,418 of 26,425    0    proved       5623a9e
-bkd_txpack    36,504   0       4,760   50%          36,344 of 36,349    0    proved       5623a9e
-bkd_rxunpack  54,318   0       7,333   50%          53,041 of 57,181    0    proved       5623a9e
-bkd_fdi       111,715  0       14,553  49%          112,689 of 112,693  0    proved       5623a9e
+bkd_lsm       1,664    0       195     50%          1,590 of 1,599      0    proved       970b6db
+bkd_pex       1,242    0       155     53%          1,210 of 1,210      0    proved       970b6db
+bkd_csr       2,036    0       254     50%          2,014 of 2,031      0    proved       970b6db
+bkd_parity    6,329    0       562     22%          6,292 of 10,277     0    proved       970b6db
+bkd_rxseq     15,329   0       1,794   59%          16,857 of 16,857    0    proved       970b6db
+bkd_arb       38,199   0       4,404   56%          43,308 of 43,314    0    proved       970b6db
+bkd_txfmt     27,457   0       3,538   53%          28,544 of 33,628    0    proved       970b6db
+bkd_retx      28,462   4       14,454  47%          26,912 of 26,922    0    proved       970b6db
+bkd_txpack    36,504   0       4,760   50%          36,344 of 36,349    0    proved       970b6db
+bkd_rxunpack  54,318   0       7,333   50%          53,041 of 57,181    0    proved       970b6db
+bkd_fdi       111,715  0       14,553  49%          112,689 of 112,693  0    proved       970b6db
 ============  =======  ======  ======  ===========  ==================  ===  ===========  =======
 
 The worst slack of each check after extraction is given below, in picoseconds, from the same
@@ -342,20 +345,20 @@ unit meets setup and hold at WC and BC.
 ============  ============  ===========  ============  ===========  =======
 Unit          WC setup      WC hold      BC setup      BC hold      Commit
 ============  ============  ===========  ============  ===========  =======
-bkd_lsm       806.3         28.8         939.0         20.8         5623a9e
-bkd_pex       661.2         29.0         866.5         18.4         5623a9e
-bkd_csr       528.9         42.1         804.2         22.3         5623a9e
-bkd_parity    441.1         63.0         762.2         23.2         5623a9e
-bkd_rxseq     639.7         35.5         1,292.3       9.4          5623a9e
-bkd_arb       149.0         36.0         620.5         14.8         5623a9e
-bkd_txfmt     764.1         36.5         1,345.0       14.9         5623a9e
-bkd_retx      349.0         38.6         714.9         11.0         5623a9e
-bkd_txpack    253.1         48.9         659.3         13.8         5623a9e
-bkd_rxunpack  570.7         24.4         880.5         9.3          5623a9e
-bkd_fdi       742.7         47.8         902.0         16.3         5623a9e
+bkd_lsm       799.3         26.7         935.0         22.8         970b6db
+bkd_pex       562.8         43.8         822.7         21.4         970b6db
+bkd_csr       528.9         42.1         804.2         22.3         970b6db
+bkd_parity    519.2         27.0         799.5         25.2         970b6db
+bkd_rxseq     639.7         35.5         1,292.3       9.4          970b6db
+bkd_arb       149.0         36.0         620.5         14.8         970b6db
+bkd_txfmt     764.1         36.5         1,345.0       14.9         970b6db
+bkd_retx      95.0          47.1         596.2         10.1         970b6db
+bkd_txpack    253.1         48.9         659.3         13.8         970b6db
+bkd_rxunpack  570.7         24.4         880.5         9.3          970b6db
+bkd_fdi       742.7         47.8         902.0         16.3         970b6db
 ============  ============  ===========  ============  ===========  =======
 
-The smallest setup margin is that of bkd_arb, 149.0 ps at WC.
+The smallest setup margin is that of bkd_retx, 95.0 ps at WC.
 
 The equivalence check compares the routed netlist, without fill and tap cells, with the unit's
 RTL. The RAM macros are compared at their pins. Registers are matched freely, not one to one,
