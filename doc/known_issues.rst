@@ -55,7 +55,7 @@ of the design.
 The checks below are not complete, as the verification plan describes in its section 8.
 
 * Place and route runs unit by unit (doc/synthesis.rst, section 8), with bkd_retx, bkd_txpack and
-  bkd_rxunpack at reduced RDI_BYTES. ``make pnr`` on commit 5623a9e routed all 11 units with no DRC
+  bkd_rxunpack at reduced RDI_BYTES. ``make pnr`` on commit 970b6db routed all 11 units with no DRC
   violation, met setup and hold at WC and BC and proved every routed netlist equal to its RTL.
   bkd_rxunpack synthesizes to 44,124 cells at 64 bytes, its smallest width, so it is laid out
   above the 40,000 cells at which a unit is reduced. The three reduced units were not laid out at
@@ -64,7 +64,7 @@ The checks below are not complete, as the verification plan describes in its sec
   units' rst_n ports is timed by no run. The second bkd_fdi instance, DRC and LVS beyond the
   router's own check, and power were not run.
 * Layout of the wide build. ``make pnr-wide`` lays out the units of the wide build at 2000 ps
-  (doc/synthesis.rst, section 11). It was not run on commit 5623a9e, so no unit of the wide build
+  (doc/synthesis.rst, section 11). It was not run on commit 970b6db, so no unit of the wide build
   has a layout on this RTL. bkd_arb, bkd_retx, bkd_txpack and bkd_rxunpack are laid out at 256,
   128, 64 and 64 bytes, so the logic that exists only at S = 8 in these units is timed at 500 MHz
   by synthesis alone.
@@ -188,21 +188,23 @@ Each line gives the effect and its cause.
   no such fill held is given only when the residue is nearly full, so the stream stays fed. That
   was argued from the credit rule and not proved, and a_f2_no_idle_in_stream of the packer
   checker checks it in every test.
-* Synthesis margin. The slack of the dual build at ideal clocks moves by up to 250 ps between
-  forms of the same logic, and the layout estimate of the dual build leaves 0 ps (doc/synthesis.rst,
-  section 2). A small change in the packer, the parity window, the unpacker or the retry buffer
-  read can open the clock again.
+* Synthesis margin. The slack of the builds at ideal clocks moves by up to 250 ps between forms of
+  the same logic, also for a change in a unit that the worst path does not cross, and the layout
+  estimate leaves 11 ps in the dual build and 0 ps in the single build (doc/synthesis.rst, section
+  2). A small change anywhere in the RTL can open the clock again, so every change is synthesized
+  in all four builds at 360 MHz.
 
 5. Missed targets
 =================
 
 The targets below are measured and missed. Each names the make target that measured it.
 
-* Setup slack of the wide build at 500 MHz: -240.4 ps at ideal clocks at the slow corner against
-  0 ps, with a total negative slack of -33,575.6 ps (``make synth-wide`` on commit 5623a9e). The
-  worst path runs in bkd_rxseq from the registered lane anchor (rxs_anchor_q) through the eight
-  lane checks to the CRC error count (rxs_crc_cnt_q). The build meets the clock by the layout
-  estimate with 29 ps (doc/synthesis.rst, section 2).
+* Setup slack of the wide build at 500 MHz: -218.6 ps at ideal clocks at the slow corner against
+  0 ps, with a total negative slack of -132,578.7 ps (``make synth-wide`` on commit 970b6db). The
+  worst path runs in bkd_txpack from the Format 2 flag (txp_f2) to the residue entries
+  (g_entry[35].block_q). Paths in bkd_rxseq from the registered lane anchor (rxs_anchor_q)
+  through the eight lane checks to the CRC error count (rxs_crc_cnt_q) miss as well. The build
+  meets the clock by the layout estimate with 39 ps (doc/synthesis.rst, section 2).
 
 * Format 2 goodput with errors at a 100-lclk round trip: 79.79% and 80.23% of the error-free figure
   against 85%, with 126 and 141 flits corrupted (``make test T=f2_goodput_dual`` on commit
@@ -216,10 +218,10 @@ The targets below are measured and missed. Each names the make target that measu
 The 512-byte build (interface specification, section 2) runs end to end, and its 92 top-level
 lines and 124 unit lines at 512 bytes are in ``make test``. The items below are open.
 
-* Timing at 500 MHz. ``make synth-wide`` misses 2,000 ps at ideal clocks by 240.4 ps on commit
-  5623a9e (section 5), and meets it by the layout estimate. The unit syntheses at 2,000 ps were
+* Timing at 500 MHz. ``make synth-wide`` misses 2,000 ps at ideal clocks by 218.6 ps on commit
+  970b6db (section 5), and meets it by the layout estimate. The unit syntheses at 2,000 ps were
   not run on this RTL.
-* Size. The wide build synthesizes to 1,417,373 cells (``make synth-wide`` on commit 5623a9e).
+* Size. The wide build synthesizes to 1,416,419 cells (``make synth-wide`` on commit 970b6db).
   bkd_txpack, bkd_fdi and bkd_rxunpack are far above the 40,000 cells at which a unit is laid out
   at a reduced size. Most of the packer's area lies in the Format 2 residue write and the two
   44-to-1 head selects.

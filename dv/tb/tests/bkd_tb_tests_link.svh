@@ -1631,7 +1631,8 @@ task automatic test_lk_reg_access();
   start_sources(3, flits, 100);
   wait_until_sent(0, 0, flits / 8, 50000, "traffic");
   link_hold_line_to(0, 1'b1);
-  link_inject_at(0, cycle + 4, {BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'h0000}, "unexpected Rsp");
+  link_inject_at(0, cycle + 4, {BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'(lm_entries[0] % 256)},
+                 "unexpected Rsp");
   link_hold_line_to(0, 1'b0);
   wait_cycles(4);
   expect_register(0, BKD_REG_CE_STATUS, '1, 32'd1 << BKD_CE_SB_UNEXP, "CE_STATUS");
@@ -1696,7 +1697,8 @@ task automatic link_w1c_race(int shift, int latency, output bit set_after);
   logic   [31:0] value;
   write_edge = cycle + 40;
   fork
-    link_inject_at(0, write_edge + shift - latency, {BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'h0000},
+    link_inject_at(0, write_edge + shift - latency, {
+                   BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'(lm_entries[0] % 256)},
                    "racing message");
     link_write_at(0, write_edge, BKD_REG_CE_STATUS, 32'd1 << BKD_CE_SB_UNEXP, "racing W1C");
   join
@@ -1729,7 +1731,8 @@ task automatic test_lk_reg_races();
 
   // Status edge of an unexpected message and of a W1C, from irq
   message_edge = cycle + 10;
-  link_inject_at(0, message_edge, {BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'h0000}, "message");
+  link_inject_at(0, message_edge, {BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'(lm_entries[0] % 256)},
+                 "message");
   link_irq_edge(0, 1'b1, 20, set_edge);
   if (set_edge < 0) finish_test(1'b0, "irq did not rise after an unexpected message");
   latency = int'(set_edge - message_edge);
@@ -1744,7 +1747,8 @@ task automatic test_lk_reg_races();
 
   // Event one edge before, on, and after the clearing edge
   for (int shift = -1; shift <= 1; shift++) begin
-    link_inject_at(0, cycle + 4, {BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'h0000}, "set-up");
+    link_inject_at(0, cycle + 4, {BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'(lm_entries[0] % 256)},
+                   "set-up");
     wait_cycles(4);
     link_expect_ce(0, 1'b1, "before the race");
     link_w1c_race(shift, latency, set_after);
@@ -1864,7 +1868,8 @@ task automatic test_lk_reg_race_events();
   parity_latency = int'(set_edge - arrive);
   apb_write(1, BKD_REG_CE_STATUS, 32'd1 << BKD_CE_PARITY);
   message_edge = cycle + 10;
-  link_inject_at(1, message_edge, {BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'h0000}, "message");
+  link_inject_at(1, message_edge, {BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'(lm_entries[1] % 256)},
+                 "message");
   link_irq_edge(1, 1'b1, 20, set_edge);
   message_latency = int'(set_edge - message_edge);
   $display("  CE PARITY set %0d lclk after the beat, SB_UNEXP %0d lclk after the message",
@@ -1877,7 +1882,7 @@ task automatic test_lk_reg_race_events();
   for (int shift = 0; shift <= 1; shift++) begin
     link_parity_ahead(2 + shift, arrive);
     link_inject_at(1, arrive + parity_latency - message_latency - shift, {
-                   BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'h0000}, "message");
+                   BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'(lm_entries[1] % 256)}, "message");
     wait_cycles(8);
     expect_register(1, BKD_REG_CE_STATUS, '1, (32'd1 << BKD_CE_PARITY) | (32'd1 << BKD_CE_SB_UNEXP),
                     "CE_STATUS");
@@ -1888,7 +1893,8 @@ task automatic test_lk_reg_race_events();
   end
 
   // W1C of the logged bit on the edge where another bit is set
-  link_inject_at(1, cycle + 4, {BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'h0000}, "message");
+  link_inject_at(1, cycle + 4, {BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'(lm_entries[1] % 256)},
+                 "message");
   wait_cycles(6);
   expect_register(1, BKD_REG_CE_LOG, '1, link_log(BKD_CE_SB_UNEXP, 0), "CE_LOG before the race");
   link_parity_ahead(4, arrive);
@@ -2266,8 +2272,8 @@ task automatic test_lk_race_ue_ce();
   bit            hit;
   logic   [31:0] rsp_word;
   if (RDI_BYTES != 256) finish_test(1'b0, "lk_race_ue_ce runs at 256 bytes");
-  rsp_word = {BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'h0000};
   wait_link_up(20000, "bring-up");
+  rsp_word = {BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'(lm_entries[0] % 256)};
   start_sources(3, flits, 100);
   wait_until_sent(0, 0, flits / 8, 50000, "traffic");
   link_hold_line_to(0, 1'b1);
@@ -2651,7 +2657,8 @@ task automatic test_lk_reg_reset_mid();
   g_link[0].u_channel.error_every = 0;
   g_link[1].u_channel.error_every = 0;
   link_hold_line_to(0, 1'b1);
-  link_inject_at(0, cycle + 4, {BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'h0000}, "message");
+  link_inject_at(0, cycle + 4, {BKD_SB_LM_RSP_S0, 8'(BKD_ST_ACTIVE), 16'(lm_entries[0] % 256)},
+                 "message");
   link_force_tx_hdr(16'h0713, edge_cycle);
   wait_cycles(20);
   apb_write(0, BKD_REG_UE_MASK, 32'h0000_005A);
