@@ -79,7 +79,7 @@ The checks below are not complete, as the verification plan describes in its sec
   bkd_rxseq_ack.
 * The equivalence proof of the synthesized dual netlist (``make eqcheck``) runs with the check
   for pulses on clocks and resets turned off, because with it on the checker gives no answer
-  (doc/synthesis.rst, section 9). With it off the netlist of commit 5623a9e is proved equal.
+  (doc/synthesis.rst, section 9). With it off the netlist of commit 970b6db is proved equal.
 * CI time. ``make test`` runs the CI tier of ``dv/tests.list`` (323 of 1,174 lines, about 454 s
   on 8 idle cores by the recorded test times), and ``make regress`` runs every line outside CI.
   ``make coverage`` on its selection took 2,517 s on a loaded machine (4,555 CPU s). The formal

@@ -390,39 +390,39 @@ target time includes both syntheses.
 Target              Result   Checker      Peak memory   Target       Commit
                              time (s)                   time (s)
 ==================  =======  ===========  ============  ===========  ===========
-``make eqcheck``    proved   1,499        8.4 GB        1,698        5623a9e
+``make eqcheck``    proved   590          9.0 GB        740          970b6db
 ==================  =======  ===========  ============  ===========  ===========
 
 10. Sign-off Run
 ================
 
 ``make signoff`` runs each of its steps as its own make call, in order, and runs every step even
-after one fails. On commit 5623a9e the same steps were run as separate make calls, partly side by
-side, with the results below. The machine was shared with other runs, so the times are not those of
-an idle machine, and a time marked "not recorded" was not kept.
+after one fails. On commit 970b6db the same steps were run as separate make calls in three
+sequences side by side, with the results below. The machine was shared with other runs, so the
+times are not those of an idle machine.
 
 ==================  =======================================  =======  ========  =======
 Step                What it ran                              Result   Time (s)  Commit
 ==================  =======================================  =======  ========  =======
-synth               ``make synth`` (dual build)              pass     not       5623a9e
-                                                                      recorded
-synth-single        single build                             pass     not       5623a9e
-                                                                      recorded
-synth-narrow        narrow build                             pass     not       5623a9e
-                                                                      recorded
-synth-quad          quad build                               pass     not       5623a9e
-                                                                      recorded
-synth-wide          wide build                               fail     265       5623a9e
-gl                  ``make gl``                              pass     not       5623a9e
-                                                                      recorded
-gl-reset            ``make gl-reset``                        pass     not       5623a9e
-                                                                      recorded
-reset-tree          ``make reset-tree``                      pass     not       5623a9e
-                                                                      recorded
-eqcheck             ``make eqcheck``                         pass     1,698     5623a9e
-pnr-NAME            ``make pnr``, all 11 units               pass     2,675     5623a9e
+synth               ``make synth`` (dual build)              pass     181       970b6db
+synth-single        single build                             pass     88        970b6db
+synth-narrow        narrow build                             pass     34        970b6db
+synth-quad          quad build                               pass     95        970b6db
+synth-wide          wide build                               fail     250       970b6db
+gl                  ``make gl``                              pass     22        970b6db
+gl-reset            ``make gl-reset``                        pass     3         970b6db
+reset-tree          ``make reset-tree``                      pass     2         970b6db
+eqcheck             ``make eqcheck``                         pass     740       970b6db
+pnr-NAME            ``make pnr``, all 11 units               pass     413       970b6db
 pnr-wide-NAME       ``make pnr-wide``                        not run  none      none
 ==================  =======================================  =======  ========  =======
+
+``make pnr`` synthesized every unit, checked every layout and proved every routed netlist equal to
+its RTL in that call. It laid out bkd_parity again and kept the layouts of the other ten units
+from earlier calls, because their netlists, constraints, settings and scripts matched those of
+the layouts on disk (section 8). Those layouts were made from the same unit RTL on commits
+266f0e0, 2ac782a and b19f197, and the matching netlists show that the kept layouts are those of
+commit 970b6db.
 
 The failure is the setup miss of the wide build in section 2. ``make gl`` runs gl_crc_errors_dual, the test
 of tb_crc_errors_dual (both stacks, 400 flits, CRC errors and replays), on the netlist of ``make
@@ -445,7 +445,7 @@ whose netlist at 512 bytes passes 40,000 cells is laid out at the largest RDI_BY
 below that size, and at 64 bytes where no width does. bkd_fdi is laid out whole at 512 bytes,
 because its queues grow at that width and no width brings it below 40,000 cells. bkd_lsm and
 bkd_pex have no RDI_BYTES parameter. The unit cell counts on which these widths rest were not
-measured on commit 5623a9e.
+measured on commit 970b6db.
 
 ============  ===========================================  ==========
 Unit          Parameters laid out                          Reduced
@@ -466,4 +466,4 @@ bkd_fdi       RDI_BYTES=512 STACK_ID=0                     no
 
 Note that the four reduced units are laid out without the logic that exists only at S = 8, so
 that logic is timed at 500 MHz only by the synthesis of the wide build. ``make pnr-wide`` was not
-run on commit 5623a9e, so no unit of the wide build has a layout on this RTL.
+run on commit 970b6db, so no unit of the wide build has a layout on this RTL.
