@@ -74,18 +74,10 @@ The checks below are not complete, as the verification plan describes in its sec
 * Longest replay start. The cover search of ``formal/replay/bkd_replay_longest.sby``, which looks
   for the longest Format 2 replay start at 64, 128 and 256 bytes, has not reached its full depth
   and was not run on the present RTL. The bound itself is proved at 128 bytes by the replay task
-  f128 of ``make formal`` on commit 0864aa9, to a depth of 28 lclk. ``make formal`` was not run by
-  hand on the present RTL, whose only change since that commit is the receive error stage of
-  bkd_rxseq_ack.
+  f128 of ``make formal``, to a depth of 28 lclk, which passed in ``.ci/run`` on commit 009d072.
 * The equivalence proof of the synthesized dual netlist (``make eqcheck``) runs with the check
   for pulses on clocks and resets turned off, because with it on the checker gives no answer
   (doc/synthesis.rst, section 9). With it off the netlist of commit 970b6db is proved equal.
-* CI time. ``make test`` runs the CI tier of ``dv/tests.list`` (323 of 1,174 lines, about 454 s
-  on 8 idle cores by the recorded test times), and ``make regress`` runs every line outside CI.
-  ``make coverage`` on its selection took 2,517 s on a loaded machine (4,555 CPU s). The formal
-  proofs still run at their full depths in CI, about 2,550 s on 8 idle cores with three jobs, so
-  ``.ci/run`` is estimated at about 3,300 s against the 30-minute aim. The whole ``.ci/run`` was
-  not run on the present commit.
 * Mutant 20 of ``dv/mutants/mutants.tsv`` is waived because its equivalence proof finished at 64
   bytes only, and at 128 and 256 bytes the induction stayed at step 2 after 40 minutes. Mutant 28
   is waived because the reset value it flips reaches the unpacker's output only while the format

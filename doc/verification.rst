@@ -1716,11 +1716,9 @@ a reason, because their proofs finished only at some widths or only the base cas
 
 Place and route with the equivalence check of each routed netlist (``make pnr``), the gate-level
 test and the reset from X on the synthesized netlist (section 11) belong to a release and run
-outside CI. Each unit passed ``make pnr-NAME`` on its own, and all 11 passed in one ``make pnr``
-call on the RTL before the release fixes. The five units whose RTL changed since were laid out
-again on the release RTL and pass (doc/synthesis.rst, section 8). ``make signoff`` runs synthesis, the corner builds, every
-unit's layout, both gate-level runs and the equivalence proof in that order and tabulates the
-result and wall time of each.
+outside CI. All 11 units pass one ``make pnr`` call on the release RTL (doc/synthesis.rst, section
+10). ``make signoff`` runs synthesis, the corner builds, every unit's layout, both gate-level runs
+and the equivalence proof in that order and tabulates the result and wall time of each.
 
 A check that cannot run fails.
 
@@ -1744,7 +1742,7 @@ be made again after lines are added. The rule is the following:
 
 ``make test`` checks the tags against items 1 to 3 before it runs and fails when a line is missing,
 and its summary gives the number of lines run. A ``known:`` line runs in either target and does
-not fail it. The tier holds 320 of 1,161 lines, with 3,541 of 12,375 processor seconds by the
+not fail it. The tier holds 329 of 1,225 lines, with 1,558 of 5,835 processor seconds by the
 table, as listed below.
 
 ============  =====  ============================================
@@ -1753,43 +1751,36 @@ Reason        Lines  Content
 target        19     latency, efficiency and goodput names
 bound         63     efficiency, goodput and stall bounds
 pinned        25     pinned draws and sweep seeds
-cover         213    one line for each task, build and repair line
+cover         222    one line for each task, build and repair line
 ============  =====  ============================================
 
 8.2 Run time of CI
 ------------------
 
 The aim is a ``.ci/run`` of about 30 minutes on an idle 8-core machine, with ``make test`` near
-eight minutes. The last full run from a clean clone took 5,184 s on an idle machine. In a run on a
-loaded machine the whole list took 1,779 s wall and 12,368 s of processor time, coverage 3,841 s
-(12,149 s, nine builds, two of which the compiler was killed in for lack of memory) and formal
-4,054 s with three jobs.
+eight minutes. ``.ci/run`` runs ``make lint``, ``make test``, ``make elab`` and ``make mutants`` in
+turn with JOBS set to the number of cores, and then ``make coverage`` and ``make formal`` side by
+side. Formal gets a third of the cores, rounded up, and coverage the others and one more. The
+script prints the result and wall time of each target as it ends, and a summary at the close.
 
-The coverage builds compile the fast classes in eight groups, so that the testbench top
-compiles alone beside the rest. On the loaded machine the 128-byte build took 624 s and 837 s of
-processor time in this way, against 1,280 s and 951 s as one group. The testbench top alone took
-about 450 s and up to 6.3 GB, so at most three builds compile at a time.
+The coverage builds compile the fast classes in eight groups, so that the testbench top compiles
+alone beside the rest. The testbench top alone took about 450 s and up to 6.3 GB on a loaded
+machine, so at most three builds compile at a time.
 
-``.ci/run`` runs ``make lint``, ``make test``, ``make elab`` and ``make mutants`` in turn with
-JOBS set to the number of cores, and then ``make coverage`` and ``make formal`` side by side.
-Formal gets a third of the cores, rounded up, and coverage the others and one more. The script
-prints the result and wall time of each target as it ends, and a summary at the close.
+The run below was made from a clean clone of commit 009d072 with an empty HOME, on an 8-core
+machine that ran nothing else of weight, and met the aim.
 
-The figures below are estimates for 8 idle cores from processor times, because the shared
-machine was loaded. The CI tier of ``make test`` is the only part that has been brought within
-its aim so far. The proofs still run at their full depths in CI.
-
-=================  ========  =================================================================
-Target             Wall s    Basis
-=================  ========  =================================================================
-lint, elab,        233       measured on the loaded machine
-mutants
-test (CI tier)     about     3,541 processor s over 8 cores
-                   470
-coverage           about     five top-level builds of about 500 s, three at a time, and
-                   1,300     745 processor s of tests
-formal             2,552     full depths, three jobs, longest task 2,444 s
-=================  ========  =================================================================
+=================  ========  ======  =================================================================
+Target             Wall s    Result  Notes
+=================  ========  ======  =================================================================
+lint               43        pass
+test (CI tier)     181       pass    327 lines passed and 2 known lines ran
+elab               12        pass
+mutants            36        pass    36 of 36 killed or waived
+coverage           787       pass    six builds, 65 tests, lines 96.7%, branches 96.1%
+formal             1,402     pass    full depths, three jobs, beside coverage
+total              1,674     pass
+=================  ========  ======  =================================================================
 
 Each runner starts its longest jobs first, from the processor times listed below.
 
@@ -1805,23 +1796,13 @@ make coverage  builds by the time of their tests,  ``dv/cov/selection.txt`` (sec
                then their tests, longest first
 =============  ==================================  ===============================================
 
-``scripts/ci_times.py table`` writes ``dv/times.tsv`` from the ``results.tsv`` of ``make test``,
-which holds each test's processor time, and from the ``cpu.txt`` of ``make formal``. The table
-now holds the 29 ``rf2_`` and ``rs_f2x_`` lines of ``make test T='rf2_*,rs_f2x_*'``, so the 120
-``rnd_`` lines (limit 900 s) start first and the other lines follow in list order.
-
-The wall time of a run depends on the load of the machine and its processor time hardly does, so
-the idle figure is computed from processor times. ``scripts/ci_times.py estimate`` places the
-coverage builds and tests and the proof tasks on the cores that ``.ci/run`` gives each target, in
-the order in which the runners start them, each job holding its core for its measured processor
-time, and adds the wall times of lint, test, elab and mutants. The result is bounded below by the
-longest chain (a coverage build with its longest test, or the longest proof task) and by the total
-processor time over the cores. It needs ``dv/cov/selection.txt`` and the proof rows of
-``dv/times.tsv``, and neither exists yet. On the shared machine, at load averages of 30 to 80 on
-its 8 cores, the prove task of the stream proof passed its 1,500 s limit in ``make formal`` with
-two jobs, and the command of ``make coverage-all`` with six jobs had not finished one of its nine
-builds after 28 minutes. No idle figure is therefore given here, and the 30-minute aim is not
-shown.
+``scripts/ci_times.py table`` writes ``dv/times.tsv`` from the ``results.tsv`` of ``make test`` or
+``make regress``, which holds each test's processor time, and from the ``cpu.txt`` of ``make
+formal``. The table holds the times of the ``make regress`` run on commit 970b6db for every line
+that passed there. ``scripts/ci_times.py estimate`` places the coverage builds and tests and the
+proof tasks on the cores that ``.ci/run`` gives each target, in the order in which the runners
+start them, each job holding its core for its measured processor time, and adds the wall times of
+lint, test, elab and mutants. It was not run for the measured run above.
 
 The random lines keep their length. The random task draws 800 to 4,000 flits a stack from the
 seed and reads no plusarg for the count, and +CYCLES is only its watchdog, which a passing run
