@@ -2391,42 +2391,35 @@ c_rescue                without credit (architecture, section 4.3), so the packe
 9.2.4 Results
 ~~~~~~~~~~~~~
 
-The figures below were measured on the release RTL by ``make coverage`` in a run of ``.ci/run``
-from a clean clone with JOBS=8, on a machine loaded by other runs. In that run 264 tests ran in the
-eight top-level builds and the retx unit build. 262 passed, and pg_l1_nak_f2_w128_dual and
-txcrc_false_lock_w128_dual failed in Verilator (section 9.2.2) and wrote no counts, so the figures
-are those of the 262. The two now carry the tag simonly and are left out. ``make coverage`` was not
-run again after that change. Its report of the same counts with the new selection (the option
---report-only of ``scripts/coverage.py``) lists no problem but its being a report of an earlier run.
+The figures below were measured by ``make coverage`` in the run of ``.ci/run`` from a clean clone
+of commit 009d072 (section 8.2). The 65 tests of ``dv/cov/selection.txt`` ran in the six builds
+listed there, five top-level builds and the retx unit build, and all passed.
 
 =========  =====  ======  ========  =========
 Unit       Lines  Line %  Branches  Branch %
 =========  =====  ======  ========  =========
-arb        163    100.0   170       98.8
+arb        244    86.5    212       91.5
 common     15     100.0   10        100.0
-csr        101    100.0   56        98.2
-fdi        102    100.0   60        98.3
-include    13     100.0   6         100.0
-lsm        157    99.4    128       93.0
-parity     38     100.0   36        100.0
-pex        119    100.0   70        97.1
-retx       243    95.5    158       98.1
-rxseq      167    100.0   70        100.0
-rxunpack   140    100.0   132       99.2
+csr        101    100.0   56        96.4
+fdi        127    92.1    76        92.1
+include    19     100.0   6         100.0
+lsm        171    100.0   138       94.9
+parity     38     89.5    38        97.4
+pex        119    100.0   70        98.6
+retx       256    98.0    202       97.0
+rxseq      185    100.0   98        100.0
+rxunpack   190    100.0   140       97.9
 top        0      none    8         87.5
-txfmt      70     91.4    86        100.0
-txpack     136    100.0   168       99.4
-all        1464   98.8    1158      98.2
+txfmt      138    95.7    94        100.0
+txpack     139    100.0   194       95.9
+all        1742   96.7    1342      96.1
 =========  =====  ======  ========  =========
 
-Both totals are above the 90% target, and only the top level's eight branches are below it by
-unit. Of the 105 cover properties in the builds, 102 were hit, among them every plan point but the
-excluded c_rescue. The two others not hit are c_tx_lane_drop (fdi) and c_lane_break (txfmt),
-which are not plan points. cov_counter_limit_dual hit c_saturate, cov_refused_access_dual hit
-c_slverr and cov_stack_linkreset_stall hit c_stall of the LSM checker.
+Both totals are above the 90% target. By unit, the lines of arb and parity and the eight branches
+of the top level are below it in this selection, which has no build at 512 bytes. Of the 129 cover properties in the builds, 113 were hit, among them every
+plan point but the excluded c_rescue. The 15 others not hit are not plan points.
 
-The run took 943 s of wall time and 5,290 CPU seconds in builds and runs. The eight top-level
-compiles run at most three at a time, in three rounds, and the retx unit build after them.
+The run took 787 s of wall time and 3,008 CPU seconds in builds and runs, beside ``make formal``.
 
 9.2.5 Choice of builds and tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
