@@ -2828,10 +2828,15 @@ Target              Netlist  Run                           Result  Figures      
                                                                    lines outside the bound checkers
 ``make gl-reset``   release  gl_reset_dual                 pass    29 of 62 control output bits X at       not kept
                                                                    power-up, 62 bits known on 32 edges
+``make gl``         970b6db  gl_crc_errors_dual, netlist   pass    logs equal to the RTL run on all 31     22 s
+                                                                   lines outside the bound checkers
+``make gl-reset``   970b6db  gl_reset_dual                 pass    29 control output bits X at power-up,   3 s
+                                                                   62 bits known on 32 edges
 ==================  =======  ============================  ======  ======================================  =========
 
-The release netlist (501,270 cells, 83,897 flops) is the one of ``make synth`` on the release RTL
-(doc/synthesis.rst, section 2). Its first ``make gl`` failed on the comparison alone, because the
+The netlist of commit 970b6db (539,641 cells, 84,605 flops) is the one of ``make synth`` on the
+present RTL (doc/synthesis.rst, section 2). The release netlist above (501,270 cells, 83,897
+flops) is the one of ``make synth`` on the RTL of an earlier release. Its first ``make gl`` failed on the comparison alone, because the
 retry checker's end-of-run line appears only in the RTL log. The comparison now leaves the bound
 checkers' lines out, and the run then passed.
 
