@@ -200,15 +200,15 @@ The targets below are measured and missed. Each names the make target that measu
 
 * Format 2 goodput with errors at a 100-lclk round trip: 79.79% and 80.23% of the error-free figure
   against 85%, with 126 and 141 flits corrupted (``make test T=f2_goodput_dual`` on commit
-  c5521c8). Go-back-N with the 254-number window allows 78.3% to 79.7% at that round trip by
+  009d072). Go-back-N with the 254-number window allows 78.3% to 79.7% at that round trip by
   calculation (architecture, section 7), so the target is out of reach of this retry scheme
   (DR-6).
 
 6. The 512-byte build
 =====================
 
-The 512-byte build (interface specification, section 2) runs end to end, and its 92 top-level
-lines and 124 unit lines at 512 bytes are in ``make test``. The items below are open.
+The 512-byte build (interface specification, section 2) runs end to end, and ``dv/tests.list``
+holds 126 top-level lines and 144 unit lines at 512 bytes. The items below are open.
 
 * Timing at 500 MHz. ``make synth-wide`` misses 2,000 ps at ideal clocks by 218.6 ps on commit
   970b6db (section 5), and meets it by the layout estimate. The unit syntheses at 2,000 ps were
@@ -218,8 +218,8 @@ lines and 124 unit lines at 512 bytes are in ``make test``. The items below are 
   at a reduced size. Most of the packer's area lies in the Format 2 residue write and the two
   44-to-1 head selects.
 * 64 to 256 bytes after the 512-byte changes. The units changed for S = 8 generate their new
-  logic from S. Every line of ``dv/tests.list`` passes on commit d7657d2 apart from the known
-  lines of section 3 (``make regress``, 1,155 passed, 6 known). No equivalence check of the changed units against their form
+  logic from S. Every line of ``dv/tests.list`` passes on commit 009d072 apart from the known
+  lines of section 3 (``make regress``, 1,219 passed, 6 known). No equivalence check of the changed units against their form
   before the 512-byte work was run at 64 to 256 bytes.
 * Proofs at S = 8. The retry buffer proof (formal/retx) is bounded at 10 steps in the 256-byte
   formats, 8 in Format 2 and 9 with the side table, which reach a two-flit beat that wraps into
@@ -236,13 +236,14 @@ lines and 124 unit lines at 512 bytes are in ``make test``. The items below are 
   point suggests an out-of-range write of the testbench at 512 bytes somewhere earlier, which the
   four-state simulator does not show. The cause was not found.
 * Format 2 with retry at 512 bytes holds about 76% payload at the default channel latency
-  (75.96%, ``make test T=f2_efficiency_window_wide`` on commit c5521c8), because the 254-number
+  (75.96%, ``make test T=f2_efficiency_window_wide`` on commit 009d072), because the 254-number
   window is shorter than the transmitter's loop of about 37 lclk from the arbiter to the purge
   (interface specification, section 2). The window calculation gives 82.08%.
 * Synthesis of the wide build warns that three reads of a table of nine entries in bkd_fdi_rxq
   (rtl/fdi/bkd_fdi_rxq.v, lines 209 to 211) can pass its end for a block count above eight. No
   assertion checks that the count stays within eight, and the warning was not examined further.
-* Test time. The 512-byte lines add about 1,600 processor seconds to ``make test``.
+* Test time. The 512-byte lines take 1,376 of the 5,655 processor seconds of ``make regress`` by
+  ``dv/times.tsv``.
 * Mutant 42 (a read past the beat in the unpacker's lane packing) changes only the data of lanes
   outside the flits, whose value the contract leaves free. It is killed by the unpacker unit
   testbench's check that those lanes carry no unknown value, not by a check of delivered data.
