@@ -239,9 +239,11 @@ holds 126 top-level lines and 144 unit lines at 512 bytes. The items below are o
   (75.96%, ``make test T=f2_efficiency_window_wide`` on commit 009d072), because the 254-number
   window is shorter than the transmitter's loop of about 37 lclk from the arbiter to the purge
   (interface specification, section 2). The window calculation gives 82.08%.
-* Synthesis of the wide build warns that three reads of a table of nine entries in bkd_fdi_rxq
-  (rtl/fdi/bkd_fdi_rxq.v, lines 209 to 211) can pass its end for a block count above eight. No
-  assertion checks that the count stays within eight, and the warning was not examined further.
+* Synthesis of the wide build warns that six reads of tables of nine entries in bkd_fdi_rxq
+  (rtl/fdi/bkd_fdi_rxq.v, lines 206 to 211) can pass their end for a block count above eight, and
+  that two reads of the 24-entry transmit queue in bkd_fdi_txq (rtl/fdi/bkd_fdi_txq.v, lines 575
+  and 576) can pass its end (``make synth-wide`` on commit 970b6db). No assertion checks that
+  these indices stay in range, and the warnings were not examined further.
 * Test time. The 512-byte lines take 1,376 of the 5,655 processor seconds of ``make regress`` by
   ``dv/times.tsv``.
 * Mutant 42 (a read past the beat in the unpacker's lane packing) changes only the data of lanes
