@@ -23,19 +23,6 @@ always @(negedge clk) begin
   end
 end
 
-// The PHY changes the state once neither channel holds more than its trim
-// of beats. The beats left over are dropped at the change. In Format 2 the
-// last beats before a stall are the PDS and its fill, so a trim of one to
-// three beats makes a flit the last beat the receiver takes.
-bit drain_hold = 1'b0;
-int drain_trim        [2] = '{0, 0};
-
-always @(negedge clk) begin
-  if (drain_hold)
-    u_phy.change_hold = g_link[0].u_channel.line.size() > drain_trim[0] ||
-        g_link[1].u_channel.line.size() > drain_trim[1];
-end
-
 function automatic int drain_count_in(longint events[$], longint first, longint last);
   int count;
   count = 0;
@@ -110,9 +97,9 @@ task automatic test_nak_drain();
     for (int c = 0; c < 5; c++) expect_register(x, address[c], '1, 0, {names[c], " cleared"});
   end
 
-  latency[0] = g_link[0].u_channel.latency;
-  latency[1] = g_link[1].u_channel.latency;
-  drain_hold = 1'b1;
+  latency[0]   = g_link[0].u_channel.latency;
+  latency[1]   = g_link[1].u_channel.latency;
+  repair_drain = 1'b1;
   start_sources(3, 1 << 20, 100);
   wait_until_sent(0, 0, 40, 50000, "traffic");
 
@@ -132,9 +119,9 @@ task automatic test_nak_drain();
       finish_test(1'b0, $sformatf("round %0d: side %0d sent no Nak", round, 1 - sender));
 
     // The channel that carries the last beats
-    late             = ((round / 2) % 2 == 0) ? 1 - sender : sender;
-    trim             = f2 ? bkd_range(repair_stream, 3, 0) : 0;
-    drain_trim[late] = trim;
+    late                    = ((round / 2) % 2 == 0) ? 1 - sender : sender;
+    trim                    = f2 ? bkd_range(repair_stream, 3, 0) : 0;
+    repair_drain_trim[late] = trim;
     if (late == 0) g_link[0].u_channel.latency = latency[0] + 12 + flit_cycles(2);
     else g_link[1].u_channel.latency = latency[1] + 12 + flit_cycles(2);
 
@@ -145,7 +132,7 @@ task automatic test_nak_drain();
     g_link[1].u_channel.error_every = 0;
     g_link[0].u_channel.latency     = latency[0];
     g_link[1].u_channel.latency     = latency[1];
-    drain_trim[late]                = 0;
+    repair_drain_trim[late]         = 0;
     exit_cycle                      = repair_exit_cycle[0];
     if (repair_exit_cycle[1] != exit_cycle)
       finish_test(
@@ -191,7 +178,7 @@ task automatic test_nak_drain();
       finish_test(1'b0, $sformatf(
                   "side %0d took no CRC-bad flit in the last four lclk before an exit", x));
   end
-  drain_hold        = 1'b0;
+  repair_drain      = 1'b0;
   u_phy.change_hold = 1'b0;
 
   // Quiet link, then every counter against the wire

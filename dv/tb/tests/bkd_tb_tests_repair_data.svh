@@ -7,13 +7,15 @@
 // ============================================================================
 // RDI exit record
 // ============================================================================
-// The PHY holds a stall that is acknowledged until both channels are empty,
-// so the last beats on the line arrive in the lclk before the state change.
+// The PHY holds a stall that is acknowledged until neither channel holds
+// more than its trim of beats, so the last beats taken arrive in the lclk
+// before the state change. Beats left over are dropped at the change.
 bit repair_drain = 1'b0;
+int repair_drain_trim   [2] = '{0, 0};
 always @(negedge clk) begin
   if (repair_drain)
-    u_phy.change_hold = g_link[0].u_channel.line.size() != 0 ||
-        g_link[1].u_channel.line.size() != 0;
+    u_phy.change_hold = g_link[0].u_channel.line.size() > repair_drain_trim[0] ||
+        g_link[1].u_channel.line.size() > repair_drain_trim[1];
 end
 
 // For each side, the lclk of the last exit from Active, the reference
