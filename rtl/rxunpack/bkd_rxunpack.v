@@ -764,7 +764,8 @@ module bkd_rxunpack (
 
   // Groups still draining when the RDI enters Reset are dropped once the
   // format is cleared, because that entry clears all receive state and the
-  // checks downstream read the resolved format
+  // checks downstream read the resolved format. Its PDS flags are dropped
+  // with it.
   wire rxu_out_keep = (cfg_fmt != BKD_FMT_NONE);
 
   assign rxu_valid_u3   = rxu_out_valid_u3 && rxu_out_keep;
@@ -773,7 +774,7 @@ module bkd_rxunpack (
   assign rxu_hdr_u3     = rxu_out_hdr_u3;
   assign rxu_crc_ok_u3  = rxu_out_crc_ok_u3;
   assign rxu_resync_u3  = rxu_out_resync_u3 && rxu_out_keep;
-  assign rxu_pds_u3     = rxu_out_pds_u3;
+  assign rxu_pds_u3     = rxu_out_keep ? rxu_out_pds_u3 : {LANES{1'b0}};
   assign rxu_ue_realign = rxu_out_ue_u3 && rxu_out_keep;
   assign rxu_ue_hdr_u3  = rxu_out_keep ? rxu_out_ue_hdr_u3 : 16'd0;
 
