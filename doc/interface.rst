@@ -264,7 +264,9 @@ holds the beat until then. rdi_lp_valid is 0 while rdi_lp_stallack is 1. A recei
 in each cycle where rdi_pl_valid is 1, since the receive side has no backpressure. A beat is used
 when it arrives while the datapath runs (registered RDI status Active and the format resolved),
 and other beats are dropped. A beat once used is handled in full, delivered or acknowledged, also
-when the RDI leaves Active before its flits have passed the receive pipeline.
+when the RDI leaves Active before its flits have passed the receive pipeline, unless the RDI enters
+Reset first. Entry to Reset drops them, and their flits, Naks and CRC errors are neither delivered
+nor counted.
 
 4.5 RDI state and stall
 -----------------------
@@ -787,9 +789,13 @@ described after the table.
 Message             Expected                                              Handling
 ==================  ====================================================  ==========================================
 AdvCap              first one since the RDI left Reset, before            kept, used for the resolution
-                    pex_done (it may arrive before the local RDI status
-                    is Active, and is then kept until then)
-AdvCap stall        before pex_done                                       restarts the local 8 ms exchange timer
+                    pex_done while the exchange runs (it may arrive
+                    before the local RDI status is Active, and is then
+                    kept until then). After the exchange stops
+                    (sections 11.1 and 11.2, row 7) it is unexpected
+AdvCap stall        before pex_done while the exchange runs. After it     restarts the local 8 ms exchange timer
+                    stops (sections 11.1 and 11.2, row 7) it is
+                    unexpected
 RxRun               always                                                kept until the next one, starts the
                                                                           transmitter when its count equals the
                                                                           local Active entry count (section 11.3)
