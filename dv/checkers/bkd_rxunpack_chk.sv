@@ -104,6 +104,9 @@ module bkd_rxunpack_chk #(
   logic [  DEPTH-1:0] start_d;
   logic               start_out;
   logic [  DEPTH-1:0] beat_d;
+  logic               cleared;
+
+  assign cleared = (cfg_fmt == BKD_FMT_NONE);
 
   always_ff @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,8 +122,9 @@ module bkd_rxunpack_chk #(
       take_d1 <= rxu_asm_take && rxu_framed_q && rxu_asm_run;
       balance_d1 <= COUNT_W'(rxu_held_count_q) + rxu_asm_count -
           (rxu_flit_pair ? COUNT_W'(8) : rxu_flit_done ? COUNT_W'(4) : COUNT_W'(0));
-      start_d <= {start_d[DEPTH-2:0], dp_start};
-      beat_d <= {beat_d[DEPTH-2:0], rxu_beat_valid_u0};
+      // Starts and beats still in the stages at a format clear are dropped
+      start_d <= cleared ? '0 : {start_d[DEPTH-2:0], dp_start};
+      beat_d <= cleared ? '0 : {beat_d[DEPTH-2:0], rxu_beat_valid_u0};
     end
   end
 
@@ -192,7 +196,8 @@ module bkd_rxunpack_chk #(
   a_pair_blocks :
   assert property (@(posedge lclk) disable iff (!rst_n) rxu_flit_pair |-> rxu_flit_done);
 
-  // Every group comes from a beat taken into u0, also after dp_run has fallen
+  // Every group comes from a beat taken into u0 since the format was last
+  // cleared, also after dp_run has fallen
   a_group_needs_beat :
   assert property (@(posedge lclk) disable iff (!rst_n) rxu_valid_u3 |-> beat_d[DEPTH-1]);
 
@@ -200,7 +205,20 @@ module bkd_rxunpack_chk #(
   cover property (@(posedge lclk) disable iff (!rst_n) rxu_valid_u3 && !cfg_run);
 
   a_resync_on_start :
-  assert property (@(posedge lclk) disable iff (!rst_n) start_out |-> rxu_resync_u3);
+  assert property (@(posedge lclk) disable iff (!rst_n) start_out && !cleared |-> rxu_resync_u3);
+
+  // Entry to RDI Reset clears the format, and with it every group, start and
+  // realignment error still in the stages
+  a_cleared_quiet :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      cleared |-> !rxu_valid_u3 && !rxu_resync_u3 && rxu_pds_u3 == '0 && !rxu_ue_realign &&
+          rxu_ue_hdr_u3 == 16'd0);
+
+  c_group_dropped :
+  cover property (@(posedge lclk) disable iff (!rst_n) cleared && beat_d != '0);
+
+  c_start_dropped :
+  cover property (@(posedge lclk) disable iff (!rst_n) cleared && start_d != '0);
 
   a_realign_error_f2 :
   assert property (@(posedge lclk) disable iff (!rst_n)
