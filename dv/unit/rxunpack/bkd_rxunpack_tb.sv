@@ -52,6 +52,8 @@ module bkd_rxunpack_tb #(
   int                    run_tail;
   int                    run_gap;
   int                    zero_bad_pct;
+  int                    clear;
+  int                    clear_hold;
 
   // ==========================================================================
   // Design under test
@@ -754,6 +756,7 @@ module bkd_rxunpack_tb #(
   bit           expect_resync   [int];
   bit           expect_ue       [int];
   int           realign_beats   [$];
+  int           confirm_beats   [$];
   int           passed_beats    [$];
   int           follow_ue;
 
@@ -895,7 +898,8 @@ module bkd_rxunpack_tb #(
             passed_beats.push_back(beat);
           end else if (follow >= 0) begin
             confirm_beat = follow;
-            confirm_pos  = dpos;
+            confirm_beats.push_back(follow);
+            confirm_pos = dpos;
             realign_beats.push_back(beat);
           end
         end
@@ -976,7 +980,7 @@ module bkd_rxunpack_tb #(
   // ==========================================================================
   int                 drive_index;
   int                 index_u0 = -1;
-  int                 index_pipe      [DEPTH] = '{default: -1};
+  int                 index_pipe        [DEPTH] = '{default: -1};
   int                 index_out;
   logic   [DEPTH-1:0] start_pipe = '0;
   logic               start_out;
@@ -986,11 +990,13 @@ module bkd_rxunpack_tb #(
   int                 pds_seen;
   int                 resync_seen;
   int                 ue_seen;
-  int                 ue_rank_seen    [    3];
+  int                 ue_rank_seen      [    3];
   int                 ue_several_seen;
   int                 crc_bad_seen;
   int                 zero_bad_seen;
   int                 realign_seen;
+  int                 clears;
+  int                 lanes_after_clear;
 
   always_comb begin
     par_rx_mask = '0;
@@ -1004,6 +1010,13 @@ module bkd_rxunpack_tb #(
     start_pipe <= {start_pipe[DEPTH-2:0], dp_start};
     if (!cfg_run) mask_beat <= 0;
     else if (rxu_beat_valid_u0) mask_beat <= mask_beat + 1;
+
+    // Beats and starts still in the stages at a format clear are dropped
+    if (cfg_fmt == BKD_FMT_NONE) begin
+      index_u0 <= -1;
+      foreach (index_pipe[stage]) index_pipe[stage] <= -1;
+      start_pipe <= '0;
+    end
   end
 
   // The transmit window marks the beat being loaded and returns its parity
@@ -1055,8 +1068,9 @@ module bkd_rxunpack_tb #(
   assign start_out = start_pipe[DEPTH-1];
 
   always @(posedge lclk) begin
-    if (rst_n && format == 2) check_outputs();
-    if (rst_n && format != 2) check_framed();
+    if (rst_n && cfg_fmt == BKD_FMT_NONE) check_cleared();
+    else if (rst_n && format == 2) check_outputs();
+    else if (rst_n) check_framed();
   end
 
   task automatic check_outputs();
@@ -1112,6 +1126,7 @@ module bkd_rxunpack_tb #(
           fail($sformatf("beat %0d lane %0d: payload differs", index_out, index));
         end
         lanes_seen++;
+        if (clears != 0) lanes_after_clear++;
         if (lane.pds) pds_seen++;
         if (!lane.pds && !lane.crc_ok) crc_bad_seen++;
         if (!lane.pds && !lane.crc_ok && lane.header == 16'd0) zero_bad_seen++;
@@ -1288,7 +1303,156 @@ module bkd_rxunpack_tb #(
       if (entry.kept && entry.header == 16'd0) zero_bad_seen++;
     end
     framed_flits_seen += kept;
+    if (clears != 0) lanes_after_clear += kept;
     if (kept == 2) framed_pairs_seen++;
+  endtask
+
+
+  // ==========================================================================
+  // Format clear
+  // ==========================================================================
+  // With CLEAR set every session ends as the RDI enters Reset. cfg_run falls
+  // after the cut beat, the format and retry are cleared one cycle later, or
+  // later by a LinkError dwell of up to DEPTH - 1 cycles, and both are set
+  // again CLEAR_HOLD cycles after that. Whatever the stages hold at the clear
+  // is dropped, and the next session must run as after reset.
+  //
+  // The unpacker masks its outputs only while the format is cleared, so a
+  // CLEAR_HOLD below DEPTH less the dwell lets a dropped group out under the
+  // new format. The default of 2 * DEPTH stands for the RDI training time.
+  int cut_beat         [int];
+  int cut_lag          [int];
+  int dropped_beats;
+  int dropped_groups;
+  int dropped_lanes;
+  int dropped_pds;
+  int dropped_resyncs;
+  int dropped_ue;
+  int dropped_confirms;
+  int dropped_flits;
+  int dropped_starts;
+
+  function automatic bit cut_anchor(input int beat);
+    if (format == 2) begin
+      for (int lane = 0; lane < expect_lanes[beat].size(); lane++)
+      if (expect_lanes[beat][lane].pds) return 1'b1;
+    end else begin
+      for (int slot = 0; slot < expect_flits[beat].size(); slot++)
+      if (expect_flits[beat][slot].kept) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int cut_score(input int beat);
+    int score;
+    score = 0;
+    if (format == 2) begin
+      for (int lane = 0; lane < expect_lanes[beat].size(); lane++)
+      if (expect_lanes[beat][lane].pds) score += 1;
+      if (expect_ue[beat]) score += 4;
+      if (beat inside {confirm_beats}) score += 2;
+    end else begin
+      for (int slot = 0; slot < expect_flits[beat].size(); slot++)
+      if (expect_flits[beat][slot].kept) score += 1;
+      if (expect_resync[beat]) score += 2;
+    end
+    return score;
+  endfunction
+
+  // Session 1 is cut right after its start, before any beat is sent, so that
+  // the stages hold its start resync alone. Every other session is cut at a
+  // beat with a PDS lane or a kept flit, the last one that ends the best
+  // window of beats still in the stages at the clear.
+  task automatic choose_cuts();
+    int first;
+    int last;
+    int span;
+    int best;
+    int best_score;
+    int score;
+
+    first = 0;
+    for (int session = 0; session < sessions; session++) begin
+      last = first;
+      while (last + 1 < beat_data.size() && beat_session[last+1] == session) last++;
+      if (session == 1 && sessions > 2) begin
+        cut_lag[session]  = 0;
+        cut_beat[session] = first - 1;
+      end else begin
+        cut_lag[session] = session % DEPTH;
+        span             = DEPTH - cut_lag[session];
+        best             = -1;
+        best_score       = 0;
+        for (int beat = first + 2 * DEPTH; beat <= last; beat++) begin
+          if (!cut_anchor(beat)) continue;
+          score = 0;
+          for (int back = 0; back < span; back++) score += cut_score(beat - back);
+          if (score >= best_score) begin
+            best       = beat;
+            best_score = score;
+          end
+        end
+        if (best < 0) begin
+          fail($sformatf("session %0d has no beat to cut at", session));
+          best = last;
+        end
+        cut_beat[session] = best;
+
+        // No gaps ahead of the cut, so that its window fills the stages
+        for (int beat = best - DEPTH; beat <= best; beat++) beat_gap[beat] = 0;
+      end
+      first = last + 1;
+    end
+  endtask
+
+  task automatic clear_format(input int session);
+    cfg_run = 1'b0;
+    repeat (cut_lag[session] + 1) @(negedge lclk);
+    cfg_fmt   = BKD_FMT_NONE;
+    cfg_retry = 1'b0;
+    repeat (clear_hold) @(negedge lclk);
+    cfg_fmt   = 3'(format);
+    cfg_retry = retry[0];
+    clears++;
+  endtask
+
+  function automatic void count_dropped(input int beat);
+    int kept;
+    if (beat < 0) return;
+    dropped_beats++;
+    if (expect_resync[beat]) dropped_resyncs++;
+    if (format == 2) begin
+      if (expect_lanes[beat].size() != 0) dropped_groups++;
+      dropped_lanes += expect_lanes[beat].size();
+      for (int lane = 0; lane < expect_lanes[beat].size(); lane++)
+      if (expect_lanes[beat][lane].pds) dropped_pds++;
+      if (expect_ue[beat]) dropped_ue++;
+      if (beat inside {confirm_beats}) dropped_confirms++;
+    end else begin
+      kept = 0;
+      for (int slot = 0; slot < expect_flits[beat].size(); slot++)
+      if (expect_flits[beat][slot].kept) kept++;
+      if (kept != 0) dropped_groups++;
+      dropped_flits += kept;
+    end
+  endfunction
+
+  // Nothing leaves u3 while the format is cleared
+  task automatic check_cleared();
+    if (rxu_valid_u3 || rxu_resync_u3 || rxu_pds_u3 != '0 || rxu_ue_realign ||
+        rxu_ue_hdr_u3 != 16'd0) begin
+      fail($sformatf(
+           "format cleared: valid %0b, resync %0b, pds %b, realignment error %0b, header %h",
+           rxu_valid_u3,
+           rxu_resync_u3,
+           rxu_pds_u3,
+           rxu_ue_realign,
+           rxu_ue_hdr_u3
+           ));
+    end
+    dropped_starts += $countones(start_pipe);
+    count_dropped(index_u0);
+    foreach (index_pipe[stage]) count_dropped(index_pipe[stage]);
   endtask
 
   // ==========================================================================
@@ -1327,6 +1491,8 @@ module bkd_rxunpack_tb #(
     if (!$value$plusargs("RUN_TAIL=%d", run_tail)) run_tail = 6;
     if (!$value$plusargs("RUN_GAP=%d", run_gap)) run_gap = 4;
     if (!$value$plusargs("ZERO_BAD_PCT=%d", zero_bad_pct)) zero_bad_pct = 0;
+    if (!$value$plusargs("CLEAR=%d", clear)) clear = 0;
+    if (!$value$plusargs("CLEAR_HOLD=%d", clear_hold)) clear_hold = 2 * DEPTH;
     if (run_gap < 1) begin
       $display("ERROR: cfg_run must be low for at least one cycle between sessions");
       rule_errors++;
@@ -1410,6 +1576,14 @@ module bkd_rxunpack_tb #(
                run_start_passed.size(), decoy_beats.size(), decoy_taken);
     end
 
+    if (clear != 0) begin
+      if (clear_hold < 1) begin
+        $display("ERROR: the format must stay cleared for at least one cycle");
+        errors++;
+      end
+      choose_cuts();
+    end
+
     // Reset and run each session
     cfg_fmt      = 3'(format);
     cfg_retry    = retry[0];
@@ -1433,6 +1607,11 @@ module bkd_rxunpack_tb #(
       @(negedge lclk);
       dp_start = 1'b0;
       while (beat < beat_data.size() && beat_session[beat] == session) begin
+        // Beats behind the cut are never sent
+        if (clear != 0 && beat > cut_beat[session]) begin
+          beat++;
+          continue;
+        end
         repeat (beat_gap[beat]) begin
           rdi_pl_valid = 1'b0;
           rdi_pl_data  = W'({$urandom, $urandom});
@@ -1447,8 +1626,12 @@ module bkd_rxunpack_tb #(
       end
       rdi_pl_valid = 1'b0;
       drive_index  = -1;
-      repeat (run_tail) @(negedge lclk);
-      cfg_run = 1'b0;
+      if (clear != 0) begin
+        clear_format(session);
+      end else begin
+        repeat (run_tail) @(negedge lclk);
+        cfg_run = 1'b0;
+      end
     end
     repeat (DEPTH + 3) @(negedge lclk);
 
@@ -1486,6 +1669,23 @@ module bkd_rxunpack_tb #(
       $display("%s: %0d realignment errors for a failed follower expected", name, follow_ue);
     end
     $display("%s: %0d CRC-bad flits with a zero header", name, zero_bad_seen);
+    if (clear != 0) begin
+      $display(
+          "%s: %0d format clears, %0d beats dropped in the stages, %0d groups, %0d lanes, %0d PDS lanes, %0d resyncs, %0d starts",
+          name, clears, dropped_beats, dropped_groups, dropped_lanes, dropped_pds, dropped_resyncs,
+          dropped_starts);
+      $display(
+          "%s: dropped %0d realignment errors, %0d first groups of a realignment, %0d flits; %0d lanes or flits presented after a clear",
+          name, dropped_ue, dropped_confirms, dropped_flits, lanes_after_clear);
+      if (clears != sessions) fail("a session ended without a format clear");
+      if (dropped_groups == 0) fail("no group was dropped by a format clear");
+      if (dropped_resyncs + dropped_starts == 0) fail("no resync was dropped by a format clear");
+      if (sessions > 2 && dropped_starts == 0) fail("no start resync was dropped");
+      if (lanes_after_clear == 0) fail("nothing was presented after a format clear");
+      if (format == 2 && dropped_pds == 0) fail("no PDS lane was dropped");
+      if (format == 2 && dropped_ue + dropped_confirms == 0) fail("no realignment was dropped");
+      if (format != 2 && dropped_flits == 0) fail("no flit was dropped");
+    end
     if (zero_bad_pct != 0 && zero_bad_seen == 0) fail("no CRC-bad flit with a zero header");
     if (parity_n != 0 && parity_beats == 0) fail("no parity slot was placed");
     if (parity_check != 0) begin
