@@ -203,12 +203,23 @@ module bkd_fdi_rxq (
 
       wire [OFFER_W-1:0] fdi_rx_added = fdi_rx_push ? fdi_rx_wr_blocks : {OFFER_W{1'b0}};
       assign fdi_rx_count_next = (fdi_rx_read ? fdi_rx_after_read : fdi_rx_count) + fdi_rx_push_n;
-      assign fdi_rx_offer_free = fdi_rx_read ? fdi_rx_offer_read[fdi_rx_added] :
-          fdi_rx_offer_stay[fdi_rx_added];
-      assign fdi_rx_room_one_next = fdi_rx_read ? fdi_rx_one_read[fdi_rx_added] :
-          fdi_rx_one_stay[fdi_rx_added];
-      assign fdi_rx_room_two_next = fdi_rx_read ? fdi_rx_two_read[fdi_rx_added] :
-          fdi_rx_two_stay[fdi_rx_added];
+
+      // Two counts of four add up to eight at most, so the top bit of the
+      // count is set for a whole group alone and picks the last entry. The
+      // low bits then never index past the tables.
+      wire               fdi_rx_added_all = fdi_rx_added[BANK_W];
+      wire [OFFER_W-1:0] fdi_rx_added_part = {1'b0, fdi_rx_added[BANK_W-1:0]};
+
+      assign fdi_rx_offer_free = fdi_rx_added_all ?
+          (fdi_rx_read ? fdi_rx_offer_read[GROUP] : fdi_rx_offer_stay[GROUP]) :
+          (fdi_rx_read ? fdi_rx_offer_read[fdi_rx_added_part] :
+          fdi_rx_offer_stay[fdi_rx_added_part]);
+      assign fdi_rx_room_one_next = fdi_rx_added_all ?
+          (fdi_rx_read ? fdi_rx_one_read[GROUP] : fdi_rx_one_stay[GROUP]) :
+          (fdi_rx_read ? fdi_rx_one_read[fdi_rx_added_part] : fdi_rx_one_stay[fdi_rx_added_part]);
+      assign fdi_rx_room_two_next = fdi_rx_added_all ?
+          (fdi_rx_read ? fdi_rx_two_read[GROUP] : fdi_rx_two_stay[GROUP]) :
+          (fdi_rx_read ? fdi_rx_two_read[fdi_rx_added_part] : fdi_rx_two_stay[fdi_rx_added_part]);
     end else begin : g_count_narrow
       wire fdi_rx_fits = ({1'b0, fdi_rx_count} + {{(CNT_W + 1 - OFFER_W) {1'b0}}, fdi_rx_wr_blocks})
           <= {1'b0, QUEUE_CNT};

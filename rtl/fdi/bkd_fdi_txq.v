@@ -568,13 +568,45 @@ module bkd_fdi_txq (
   // --------------------------------------------------------------------------
   // Head of the queue
   // --------------------------------------------------------------------------
-  integer head_lane;
-  always @(*) begin
-    for (head_lane = 0; head_lane < S; head_lane = head_lane + 1) begin
-      txq_data[head_lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
-          fdi_tx_mem[wrap({1'b0, fdi_tx_rd_idx}+head_lane[IDX_W:0])];
-      txq_protid[2*head_lane+:2] = fdi_tx_pid[wrap({1'b0, fdi_tx_rd_idx}+head_lane[IDX_W:0])];
+  generate
+    if (QUEUE == (1 << IDX_W)) begin : g_head_pow2
+      integer head_lane;
+      always @(*) begin
+        for (head_lane = 0; head_lane < S; head_lane = head_lane + 1) begin
+          txq_data[head_lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] =
+              fdi_tx_mem[wrap({1'b0, fdi_tx_rd_idx}+head_lane[IDX_W:0])];
+          txq_protid[2*head_lane+:2] = fdi_tx_pid[wrap({1'b0, fdi_tx_rd_idx}+head_lane[IDX_W:0])];
+        end
+      end
+    end else begin : g_head_split
+      // The 24 entries are read as 16 and 8, and the top index bit picks the
+      // upper 8, so no read index passes the end of either part
+      localparam integer LOWER = 1 << (IDX_W - 1);
+      localparam integer UPPER = QUEUE - LOWER;
+      localparam integer UPPER_W = $clog2(UPPER);
+      wire [BKD_BLOCK_BITS-1:0] fdi_tx_mem_upper[0:UPPER-1];
+      wire [               1:0] fdi_tx_pid_upper[0:UPPER-1];
+
+      for (entry = 0; entry < UPPER; entry = entry + 1) begin : g_upper
+        assign fdi_tx_mem_upper[entry] = fdi_tx_mem[LOWER+entry];
+        assign fdi_tx_pid_upper[entry] = fdi_tx_pid[LOWER+entry];
+      end
+
+      for (lane = 0; lane < S; lane = lane + 1) begin : g_head
+        localparam [IDX_W:0] LANE_STEP = lane;
+        wire [  IDX_W-1:0] fdi_tx_head_idx = wrap({1'b0, fdi_tx_rd_idx} + LANE_STEP);
+        wire               fdi_tx_head_upper = fdi_tx_head_idx[IDX_W-1];
+        wire [UPPER_W-1:0] fdi_tx_head_high = fdi_tx_head_idx[UPPER_W-1:0];
+        wire [  IDX_W-1:0] fdi_tx_head_low = {1'b0, fdi_tx_head_idx[IDX_W-2:0]};
+
+        always @(*) begin
+          txq_data[lane*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = fdi_tx_head_upper ?
+              fdi_tx_mem_upper[fdi_tx_head_high] : fdi_tx_mem[fdi_tx_head_low];
+          txq_protid[2*lane+:2] = fdi_tx_head_upper ? fdi_tx_pid_upper[fdi_tx_head_high] :
+              fdi_tx_pid[fdi_tx_head_low];
+        end
+      end
     end
-  end
+  endgenerate
 
 endmodule
