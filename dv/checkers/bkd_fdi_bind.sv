@@ -37,5 +37,7 @@ bind bkd_fdi bkd_fdi_chk #(
     .tx_part      (u_txq.fdi_tx_part),
     .tx_rd_idx    (u_txq.fdi_tx_rd_idx),
     .tx_wr_idx    (u_txq.fdi_tx_wr_idx),
-    .rx_count     (u_rxq.fdi_rx_count)
+    .tx_cm_idx    (u_txq.fdi_tx_cm_idx),
+    .rx_count     (u_rxq.fdi_rx_count),
+    .rx_wr_blocks (u_rxq.fdi_rx_wr_blocks)
 );

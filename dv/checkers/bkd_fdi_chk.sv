@@ -6,8 +6,9 @@ module bkd_fdi_chk #(
     parameter int RDI_BYTES = 256,
     parameter int WIDE      = (RDI_BYTES > 256) ? 1 : 0,
     parameter int GROUP     = (WIDE != 0) ? RDI_BYTES / 64 : 4,
-    parameter int TX_IDX_W  = (WIDE != 0) ? 4 : 3,
-    parameter int RX_CNT_W  = (WIDE != 0) ? 7 : 6
+    parameter int TX_IDX_W  = (WIDE != 0) ? 5 : 3,
+    parameter int RX_CNT_W  = (WIDE != 0) ? 7 : 6,
+    parameter int RX_ADD_W  = (WIDE != 0) ? 4 : 3
 ) (
     input logic                    lclk,
     input logic                    rst_n,
@@ -41,7 +42,9 @@ module bkd_fdi_chk #(
     input logic [             1:0] tx_part,
     input logic [    TX_IDX_W-1:0] tx_rd_idx,
     input logic [    TX_IDX_W-1:0] tx_wr_idx,
-    input logic [    RX_CNT_W-1:0] rx_count
+    input logic [    TX_IDX_W-1:0] tx_cm_idx,
+    input logic [    RX_CNT_W-1:0] rx_count,
+    input logic [    RX_ADD_W-1:0] rx_wr_blocks
 );
 
   // At 512 bytes a transfer holds one or two whole flits, one per slot
@@ -220,6 +223,12 @@ module bkd_fdi_chk #(
 
   a_tx_count_port :
   assert property (@(posedge lclk) disable iff (!rst_n) txq_count == tx_vis);
+
+  // Queue indices in range
+  a_tx_index :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      int'(tx_rd_idx) < TXQ_BLOCKS && int'(tx_wr_idx) < TXQ_BLOCKS &&
+      int'(tx_cm_idx) < TXQ_BLOCKS);
 
   a_tx_pop_visible :
   assert property (@(posedge lclk) disable iff (!rst_n) txq_pop <= txq_count);
@@ -405,6 +414,13 @@ module bkd_fdi_chk #(
 
   a_rx_bounds :
   assert property (@(posedge lclk) disable iff (!rst_n) rx_count <= RXQ_BLOCKS);
+
+  // The block count of a write picks an entry of the room and offer tables,
+  // which end at one whole group
+  a_rx_write_blocks :
+  assert property (@(posedge lclk) disable iff (!rst_n) rxq_wr |-> int'(rx_wr_blocks) == $countones(
+      rxq_lanes
+  ) && int'(rx_wr_blocks) <= GROUP);
 
   // Room means one more group fits behind the write in flight, taken as a
   // whole group whatever its lanes
