@@ -764,9 +764,25 @@ module bkd_rxunpack (
 
   // Groups still draining when the RDI enters Reset are dropped once the
   // format is cleared, because that entry clears all receive state and the
-  // checks downstream read the resolved format. Its PDS flags are dropped
-  // with it.
-  wire rxu_out_keep = (cfg_fmt != BKD_FMT_NONE);
+  // checks downstream read the resolved format. A group at u0 at the clear
+  // leaves u3 DRAIN cycles later, and the format can be set again sooner, so
+  // the outputs stay masked for DRAIN cycles after the clear ends. The first
+  // beat of the next run reaches u3 later than that.
+  localparam [2:0] DRAIN = (DEEP != 0) ? 3'd5 : 3'd3;
+
+  reg [2:0] rxu_drain_q;
+
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      rxu_drain_q <= DRAIN;
+    end else if (cfg_fmt == BKD_FMT_NONE) begin
+      rxu_drain_q <= DRAIN;
+    end else if (rxu_drain_q != 3'd0) begin
+      rxu_drain_q <= rxu_drain_q - 3'd1;
+    end
+  end
+
+  wire rxu_out_keep = (cfg_fmt != BKD_FMT_NONE) && (rxu_drain_q == 3'd0);
 
   assign rxu_valid_u3   = rxu_out_valid_u3 && rxu_out_keep;
   assign rxu_lanes_u3   = rxu_out_lanes_u3;

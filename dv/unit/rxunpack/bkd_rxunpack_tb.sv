@@ -1317,9 +1317,10 @@ module bkd_rxunpack_tb #(
   // again CLEAR_HOLD cycles after that. Whatever the stages hold at the clear
   // is dropped, and the next session must run as after reset.
   //
-  // The unpacker masks its outputs only while the format is cleared, so a
-  // CLEAR_HOLD below DEPTH less the dwell lets a dropped group out under the
-  // new format. The default of 2 * DEPTH stands for the RDI training time.
+  // The unpacker keeps its outputs masked for DEPTH cycles after the clear
+  // ends, so the shortest CLEAR_HOLD of one cycle must drop everything, and
+  // with RUN_GAP at 0 the next run starts in the cycle the format is set.
+  // The default of 2 * DEPTH stands for the RDI training time.
   int cut_beat         [int];
   int cut_lag          [int];
   int dropped_beats;
