@@ -378,6 +378,13 @@ module bkd_retx_buf (
   assign rtx_fifo_count_next = rtx_load ? 2'd0 :
                                rtx_fifo_count_q + {1'b0, rtx_push} - {1'b0, rtx_fifo_pop};
   assign rtx_rd_valid_next = rtx_issue;
+
+  // The arbiter's take arrives late, so whether the queue is empty after
+  // this cycle is formed for both values of the pop and picked by it last
+  wire rtx_empty_no_pop = rtx_load || (rtx_fifo_empty && !rtx_rd_valid_r1);
+  wire rtx_empty_on_pop = rtx_load || rtx_fifo_empty ||
+      ((rtx_fifo_count_q == 2'd1) && !rtx_rd_valid_r1);
+  wire rtx_fifo_empty_next = rtx_pop ? rtx_empty_on_pop : rtx_empty_no_pop;
   assign rtx_rd_done_next = rtx_load ? (!rtx_load_read || rtx_is_final) :
                             rtx_issue ? rtx_is_final : rtx_rd_done;
 
@@ -401,7 +408,7 @@ module bkd_retx_buf (
       if (rtx_decide) begin
         rtx_active_q <= 1'b1;
       end else if (!rtx_pend_q && rtx_rd_done_next && !rtx_rd_valid_next &&
-                   (rtx_fifo_count_next == 2'd0)) begin
+                   rtx_fifo_empty_next) begin
         rtx_active_q <= 1'b0;
       end
 
