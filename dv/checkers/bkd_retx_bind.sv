@@ -68,6 +68,7 @@ bind bkd_adapter bkd_retx_chk #(
     .rtx_old_pos_ext     ({1'b0, u_retx.u_ctl.rtx_old_pos_q}),
     .rtx_wr_pos_ext      ({1'b0, u_retx.u_buf.rtx_wr_pos_q}),
     .rtx_fifo_count_q    (u_retx.u_buf.rtx_fifo_count_q),
+    .rtx_fifo_empty_q    (u_retx.u_buf.rtx_fifo_empty_q),
     .rtx_push            (u_retx.u_buf.rtx_push),
     .rtx_pop             (u_retx.u_buf.rtx_pop),
     .rtx_fifo_pop        (u_retx.u_buf.rtx_fifo_pop),

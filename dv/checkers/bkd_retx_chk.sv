@@ -67,6 +67,7 @@ module bkd_retx_chk #(
     input logic [$clog2(BLOCKS_PORT):0] rtx_old_pos_ext,
     input logic [$clog2(BLOCKS_PORT):0] rtx_wr_pos_ext,
     input logic [                  1:0] rtx_fifo_count_q,
+    input logic                         rtx_fifo_empty_q,
     input logic                         rtx_push,
     input logic                         rtx_pop,
     input logic                         rtx_fifo_pop,
@@ -579,6 +580,9 @@ module bkd_retx_chk #(
   a_fifo_no_overflow :
   assert property (@(posedge lclk) disable iff (!rst_n)
       rtx_push && !rtx_fifo_pop |-> rtx_fifo_count_q < 2'd3);
+
+  a_fifo_empty_flag :
+  assert property (@(posedge lclk) disable iff (!rst_n) rtx_fifo_empty_q == (rtx_fifo_count_q == 2'd0));
 
   a_fifo_no_underflow :
   assert property (@(posedge lclk) disable iff (!rst_n) rtx_fifo_pop |-> rtx_fifo_count_q != 2'd0);

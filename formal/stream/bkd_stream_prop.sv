@@ -770,6 +770,7 @@ module bkd_stream_prop #(
 
   ai_fifo :
   assert property (@(posedge lclk) !rst_n || (u_retx.u_buf.rtx_fifo_rd_q != 2'd3 &&
+                   u_retx.u_buf.rtx_fifo_empty_q == (u_retx.u_buf.rtx_fifo_count_q == 2'd0) &&
                    u_retx.u_buf.rtx_fifo_wr_q == fifo_index[u_retx.u_buf.rtx_fifo_count_q == 2'd3 ?
                                                             2'd0 : u_retx.u_buf.rtx_fifo_count_q] &&
                    (u_retx.u_buf.rtx_active_q || (u_retx.u_buf.rtx_fifo_count_q == 2'd0 &&

@@ -220,6 +220,7 @@ module bkd_retx_buf (
   reg  [META_W-1:META_SEQ] rtx_rd_load_meta_r1;
   reg                      rtx_rd_load_r1;
   reg  [              1:0] rtx_fifo_count_q;
+  reg                      rtx_fifo_empty_q;
 
   wire                     rtx_abort;
   wire                     rtx_port_busy;
@@ -371,7 +372,7 @@ module bkd_retx_buf (
 
   // A beat read into an empty queue is offered straight from the bank, and
   // stored only when it is not taken at once.
-  assign rtx_fifo_empty = (rtx_fifo_count_q == 2'd0);
+  assign rtx_fifo_empty = rtx_fifo_empty_q;
   assign rtx_pop = arb_rp_take && rtx_rp_valid;
   assign rtx_push = rtx_rd_valid_r1 && !rtx_load && !(rtx_fifo_empty && rtx_pop);
   assign rtx_fifo_pop = rtx_pop && !rtx_fifo_empty;
@@ -600,15 +601,20 @@ module bkd_retx_buf (
   reg [          1:0] rtx_fifo_wr_q;
   reg [          1:0] rtx_fifo_rd_q;
 
+  // The empty flag has a register of its own, because it selects the head
+  // of the queue across the whole beat and a decode of the count in front of
+  // that select took the margin of the arbiter's data path
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       rtx_fifo_wr_q    <= 2'd0;
       rtx_fifo_rd_q    <= 2'd0;
       rtx_fifo_count_q <= 2'd0;
+      rtx_fifo_empty_q <= 1'b1;
     end else if (rtx_abort || rtx_load) begin
       rtx_fifo_wr_q    <= 2'd0;
       rtx_fifo_rd_q    <= 2'd0;
       rtx_fifo_count_q <= 2'd0;
+      rtx_fifo_empty_q <= 1'b1;
     end else begin
       if (rtx_push) begin
         rtx_fifo_wr_q <= ptr_inc(rtx_fifo_wr_q);
@@ -617,6 +623,7 @@ module bkd_retx_buf (
         rtx_fifo_rd_q <= ptr_inc(rtx_fifo_rd_q);
       end
       rtx_fifo_count_q <= rtx_fifo_count_next;
+      rtx_fifo_empty_q <= rtx_fifo_empty_next;
     end
   end
 
