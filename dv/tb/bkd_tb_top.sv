@@ -1088,6 +1088,7 @@ module bkd_tb_top #(
   `include "bkd_tb_tests_repair_f2.svh"
   `include "bkd_tb_tests_parity_stall.svh"
   `include "bkd_tb_tests_nak_drain.svh"
+  `include "bkd_tb_tests_pds_reset.svh"
 
   // ==========================================================================
   // Sequence
@@ -1206,6 +1207,7 @@ module bkd_tb_top #(
         if (!found_test) run_tests_lm_period(test_name, found_test);
         if (!found_test) run_tests_parity_stall(test_name, found_test);
         if (!found_test) run_tests_nak_drain(test_name, found_test);
+        if (!found_test) run_tests_pds_reset(test_name, found_test);
         if (!found_test) finish_test(1'b0, {"unknown test ", test_name});
       end
     endcase
