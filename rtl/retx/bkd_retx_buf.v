@@ -557,30 +557,41 @@ module bkd_retx_buf (
 
   assign rtx_r1_meta = {rtx_r1_fields, rtx_r1_side};
 
-  // Lane i of a Format 2 beat comes from bank (position + i) mod S
+  // Lane i of a Format 2 beat comes from bank (position + i) mod S. The bank
+  // of each lane is a one-hot select registered with the read, so that the
+  // load flag and the rotate add stay off the replay data.
   wire [BEAT_BITS-1:0] rtx_ram_lanes;
-  wire [   LANE_W-1:0] rtx_r1_rot;
+  wire [   LANE_W-1:0] rtx_is_rot = rtx_load ? g_cand[1].rtx_cand_rot : g_cand[0].rtx_cand_rot;
+  wire [      S*S-1:0] rtx_src_sel_next;
+  reg  [      S*S-1:0] rtx_src_sel_r1;
 
-  assign rtx_r1_rot = rtx_r1_meta[META_ROT+:LANE_W];
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtx_src_sel_r1 <= {(S * S) {1'b0}};
+    end else begin
+      rtx_src_sel_r1 <= rtx_src_sel_next;
+    end
+  end
 
   generate
     for (lane = 0; lane < S; lane = lane + 1) begin : g_rotate
       localparam [LANE_W-1:0] LANE_ID = lane;
-      wire [        LANE_W-1:0] rtx_src_bank;
-      reg  [BKD_BLOCK_BITS-1:0] rtx_src_data;
-      if (S > 1) begin : g_multi
-        assign rtx_src_bank = LANE_ID + rtx_r1_rot;
-      end else begin : g_single
-        wire rtx_unused_rot;
-        assign rtx_unused_rot = ^rtx_r1_rot;
-        assign rtx_src_bank   = {LANE_W{1'b0}};
+      reg [BKD_BLOCK_BITS-1:0] rtx_src_data;
+
+      for (bank = 0; bank < S; bank = bank + 1) begin : g_sel
+        localparam [LANE_W-1:0] BANK_ID = bank;
+        if (S > 1) begin : g_multi
+          assign rtx_src_sel_next[lane*S+bank] = (LANE_ID + rtx_is_rot) == BANK_ID;
+        end else begin : g_single
+          assign rtx_src_sel_next[lane*S+bank] = 1'b1;
+        end
       end
+
       always @(*) begin
-        rtx_src_data = rtx_ram_rdata[BKD_BLOCK_BITS-1:0];
-        for (pick = 1; pick < S; pick = pick + 1) begin
-          if (rtx_src_bank == pick[LANE_W-1:0]) begin
-            rtx_src_data = rtx_ram_rdata[pick*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
-          end
+        rtx_src_data = {BKD_BLOCK_BITS{1'b0}};
+        for (pick = 0; pick < S; pick = pick + 1) begin
+          rtx_src_data = rtx_src_data | ({BKD_BLOCK_BITS{rtx_src_sel_r1[lane*S+pick]}} &
+              rtx_ram_rdata[pick*BKD_BLOCK_BITS+:BKD_BLOCK_BITS]);
         end
       end
 
