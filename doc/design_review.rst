@@ -680,8 +680,9 @@ release builds as well.
 ===========================================
 
 The faults below were found by driving the ports of the dual, wide_single and quad builds with
-inputs that the interface specification allows. Each is fixed at its cause at every width and
-stack count, and each test named below fails on the RTL before the fix.
+inputs that the interface specification allows, apart from PR-17, which the unpacker's unit
+testbench found at the unit's ports. Each is fixed at its cause at every width and stack count,
+and each test named below fails on the RTL before the fix.
 
 .. list-table::
    :header-rows: 1
@@ -832,3 +833,23 @@ stack count, and each test named below fails on the RTL before the fix.
      - The Nak count is no longer gated by dp_run. The fields of such beats are still not applied
        to the transmitter (12.3).
      - nd_*, retx_nak_drain_* and retx_f2_nak_drain_* unit tests
+   * - PR-16
+     - minor
+     - Format 2 at every width. Beats with PDS flits were still in the receive stages when the
+       RDI went from LinkReset to Reset. The format clear dropped their groups but not their PDS
+       flags, which reached the sequence check with no valid lane, and two properties of the
+       unpacker checker fired. No data was affected.
+     - The PDS flags of a dropped group are masked with its valid (4.4, 10.2).
+     - pds_reset_* (ten lines, 64 to 512 bytes, retry on and off), rxunpack_clear_f2_* unit
+       tests, the unpacker checker's a_cleared_quiet
+   * - PR-17
+     - moderate
+     - The format is set again within three lclk of its clear, five at 512 bytes, which the
+       exchange allows when the RDI stays in Reset for one lclk. A group still in the unpacker's
+       stages at the clear left them under the new format as a group without a beat, and a
+       realignment error of the old run could reach the UE log.
+     - The unpacker's outputs stay masked for three lclk after the clear ends, five at 512 bytes.
+       The first beat of a run that starts in the cycle the format is set reaches u3 later.
+     - rxunpack_clear1_* unit tests (one-lclk clear, run started as the format returns), which
+       fail without the mask and with a mask two lclk longer, the unpacker checker's
+       a_group_needs_beat

@@ -542,8 +542,11 @@ module bkd_fdi_txq (
             ENTRY + QUEUE_SIZED[IDX_W-1:0] - fdi_tx_wr_idx;
       end
       wire [IDX_W-1:0] fdi_tx_cm_ofs = ENTRY - fdi_tx_cm_idx;
-      wire [IDX_W-1:0] fdi_tx_wr_span = fdi_tx_fmt_packed ? fdi_tx_lane_step : BEAT_STEP;
-      wire fdi_tx_wr_here = fdi_tx_xfer & ({1'b0, fdi_tx_wr_ofs} < {1'b0, fdi_tx_wr_span});
+      // Every entry within a beat of the write index is written on a
+      // transfer, also past the kept lanes. Ready stands for a whole beat of
+      // room, so those entries are free, and the count of kept lanes stays
+      // off the enables.
+      wire fdi_tx_wr_here = fdi_tx_xfer & ({1'b0, fdi_tx_wr_ofs} < {1'b0, BEAT_STEP});
       wire fdi_tx_cm_here = fdi_tx_commit_flit & (WIDE == 0) &
           (fdi_tx_cm_ofs < FLIT_BLOCKS[IDX_W-1:0]);
       reg [BKD_BLOCK_BITS-1:0] fdi_tx_block;
