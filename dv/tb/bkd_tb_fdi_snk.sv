@@ -23,6 +23,12 @@ module bkd_tb_fdi_snk #(
 
   localparam int TRANSFERS = (S >= 4) ? 1 : 4 / S;
   localparam int SLOTS = (S == 8) ? 2 : 1;
+
+  // Sized from the flit and not from S, so that the branch left unused at
+  // S = 8 still selects inside the flit. Verilator writes the whole of a part
+  // select that starts inside its vector, also the bits past its end.
+  localparam int TRANSFER_BITS = FLIT_BITS / TRANSFERS;
+
   localparam int SENDER = 1 - SIDE;
   localparam logic [3:0] ST_RESET = 4'b0000;
   localparam logic [3:0] ST_LINKRESET = 4'b1001;
@@ -134,7 +140,7 @@ module bkd_tb_fdi_snk #(
         take_slots();
       end else if (valid && ready) begin
         if (transfer == 0) first_cycle = cycle;
-        flit[transfer*S*512+:S*512] = data;
+        flit[transfer*TRANSFER_BITS+:TRANSFER_BITS] = data[TRANSFER_BITS-1:0];
         transfer++;
         if (transfer == TRANSFERS) begin
           dut_board[SENDER][STACK].take(flit);
