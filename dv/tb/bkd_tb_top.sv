@@ -81,6 +81,7 @@ module bkd_tb_top #(
   always #1 clk = ~clk;
 
   longint cycle = 0;
+  bit     finished = 1'b0;
   always @(posedge clk) cycle <= cycle + 1;
 
   // ==========================================================================
@@ -681,7 +682,6 @@ module bkd_tb_top #(
   int    retrain_at = 0;
   int    parity_n = 0;
   int    half_mask                   [2] = '{0, 0};
-  bit    finished = 1'b0;
 
   task automatic finish_test(bit pass, string reason);
     if (finished) return;
