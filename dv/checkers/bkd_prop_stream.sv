@@ -12,18 +12,32 @@ module bkd_prop_stream #(
     input logic [         1:0] rst_n,
     input logic [  STACKS-1:0] fdi_lp_valid    [2],
     input logic [STACKS*W-1:0] fdi_lp_data     [2],
+    input logic [STACKS*S-1:0] fdi_lp_lanes    [2],
     input logic [  STACKS-1:0] fdi_pl_ready    [2],
     input logic [  STACKS-1:0] fdi_pl_valid    [2],
     input logic [STACKS*W-1:0] fdi_pl_data     [2],
+    input logic [STACKS*S-1:0] fdi_pl_lanes    [2],
     input logic [  STACKS-1:0] fdi_lp_ready    [2],
     input logic [STACKS*4-1:0] fdi_pl_state_sts[2],
     input logic [         2:0] fdi_pl_format   [2],
     input logic                rdi_lp_linkerror[2]
 );
 
-  localparam int TRANSFERS = 4 / S;
-
   typedef logic [2047:0] flit_t;
+
+  // A flit spans TRANSFERS transfers below S = 8, and at S = 8 a transfer
+  // holds SLOTS flits, each taken when the first lane of its slot is set
+  localparam int PART = (W < $bits(flit_t)) ? W : $bits(flit_t);
+  localparam int TRANSFERS = $bits(flit_t) / PART;
+  localparam int SLOTS = W / PART;
+  localparam int SLOT_LANES = S / SLOTS;
+
+  // Stops the run at time 0 when the transfer parts do not tile a flit,
+  // because Verilator writes a part select that starts inside the flit past
+  // its end. An elaboration check is only a warning under -Wno-fatal.
+  initial
+    if (PART * TRANSFERS != $bits(flit_t) || PART * SLOTS != W)
+      $fatal(1, "bkd_prop_stream: %0d-bit transfers do not tile a flit", W);
 
   // A sent flit may be lost only once a reset or a flush path has been seen
   // while it was pending, or when it was sent while the receiving stack drops
@@ -98,17 +112,22 @@ module bkd_prop_stream #(
         if (!rst_n[side] || !flit_format(fdi_pl_format[side])) begin
           tx_count[side][stack] = 0;
         end else if (fdi_lp_valid[side][stack] && fdi_pl_ready[side][stack]) begin
-          tx_flit[side][stack][tx_count[side][stack]*S*512+:S*512] = fdi_lp_data[side][stack*W+:W];
-          tx_count[side][stack]++;
-          // A flit whose protocol identifier is 00b is dropped by the adapter
-          if (tx_count[side][stack] == TRANSFERS && flit_protid(
-                  tx_flit[side][stack], fdi_pl_format[side]
-              ) != 2'b00) begin
-            lossy = !rst_n[PEER] || drop_state(rx_state);
-            sent[side][stack].push_back('{tx_flit[side][stack], lossy});
-            tx_count[side][stack] = 0;
-          end else if (tx_count[side][stack] == TRANSFERS) begin
-            tx_count[side][stack] = 0;
+          for (int slot = 0; slot < SLOTS; slot++) begin
+            if (SLOTS == 1 || fdi_lp_lanes[side][stack*S+slot*SLOT_LANES]) begin
+              tx_flit[side][stack][tx_count[side][stack]*PART+:PART] =
+                  fdi_lp_data[side][stack*W+slot*PART+:PART];
+              tx_count[side][stack]++;
+              // A flit whose protocol identifier is 00b is dropped by the adapter
+              if (tx_count[side][stack] == TRANSFERS && flit_protid(
+                      tx_flit[side][stack], fdi_pl_format[side]
+                  ) != 2'b00) begin
+                lossy = !rst_n[PEER] || drop_state(rx_state);
+                sent[side][stack].push_back('{tx_flit[side][stack], lossy});
+                tx_count[side][stack] = 0;
+              end else if (tx_count[side][stack] == TRANSFERS) begin
+                tx_count[side][stack] = 0;
+              end
+            end
           end
         end
 
@@ -116,25 +135,30 @@ module bkd_prop_stream #(
         if (!rst_n[PEER] || !flit_format(fdi_pl_format[PEER]) || rx_flush) begin
           rx_count[side][stack] = 0;
         end else if (fdi_pl_valid[PEER][stack] && fdi_lp_ready[PEER][stack]) begin
-          rx_flit[side][stack][rx_count[side][stack]*S*512+:S*512] = fdi_pl_data[PEER][stack*W+:W];
-          rx_count[side][stack]++;
-          if (rx_count[side][stack] == TRANSFERS) begin
-            int index;
-            index = -1;
-            for (int i = 0; i < sent[side][stack].size(); i++) begin
-              if (sent[side][stack][i].data == rx_flit[side][stack]) begin
-                index = i;
-                break;
+          for (int slot = 0; slot < SLOTS; slot++) begin
+            if (SLOTS == 1 || fdi_pl_lanes[PEER][stack*S+slot*SLOT_LANES]) begin
+              rx_flit[side][stack][rx_count[side][stack]*PART+:PART] =
+                  fdi_pl_data[PEER][stack*W+slot*PART+:PART];
+              rx_count[side][stack]++;
+              if (rx_count[side][stack] == TRANSFERS) begin
+                int index;
+                index = -1;
+                for (int i = 0; i < sent[side][stack].size(); i++) begin
+                  if (sent[side][stack][i].data == rx_flit[side][stack]) begin
+                    index = i;
+                    break;
+                  end
+                  if (!sent[side][stack][i].may_lose) break;
+                end
+                if (index < 0) begin
+                  mismatch_q[side][stack] <= 1'b1;
+                end else begin
+                  matched_q[side][stack] <= 1'b1;
+                  repeat (index + 1) void'(sent[side][stack].pop_front());
+                end
+                rx_count[side][stack] = 0;
               end
-              if (!sent[side][stack][i].may_lose) break;
             end
-            if (index < 0) begin
-              mismatch_q[side][stack] <= 1'b1;
-            end else begin
-              matched_q[side][stack] <= 1'b1;
-              repeat (index + 1) void'(sent[side][stack].pop_front());
-            end
-            rx_count[side][stack] = 0;
           end
         end
       end
@@ -142,8 +166,11 @@ module bkd_prop_stream #(
       // ======================================================================
       // Order
       // ======================================================================
+      // At 512 bytes the flit in the other slot of a beat whose first flit
+      // failed its CRC with retry off is delivered in the lclk before the
+      // receiver requests LinkError, so a mismatch is allowed in that lclk
       a_prop_stream :
-      assert property (@(posedge clk) !mismatch_q[side][stack]);
+      assert property (@(posedge clk) !mismatch_q[side][stack] || rdi_lp_linkerror[PEER]);
 
       c_prop_stream :
       cover property (@(posedge clk) matched_q[side][stack]);
