@@ -49,9 +49,10 @@ VERILATOR_FAILS = "vlfails"
 # value of STACKS, RDI_BYTES and MODULES, retry buffers of short and of tall
 # macro tiles, and the short millisecond timers. No build at 512 bytes is
 # taken, because the two 512-byte builds would add about 2,800 CPU seconds
-# to a run that must fit the CI time (doc/known_issues.rst). The goodput runs send 32,000 flits a
-# stack and take over 3 CPU minutes each in Verilator. Known failures
-# end before Verilator writes its counts, so they would add nothing.
+# to a run that must fit the CI time (doc/known_issues.rst). The goodput
+# runs send 32,000 flits a stack and take over 3 CPU minutes each in
+# Verilator. Known failures end before Verilator writes its counts, so they
+# would add nothing.
 #
 # Of these, make coverage runs only the builds and tests named in
 # dv/cov/selection.txt, which scripts/cov_select.py chooses from the counts of
