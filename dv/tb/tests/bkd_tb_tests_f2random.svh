@@ -133,15 +133,18 @@ endtask
 localparam int F2NAK_BEATS = 24;
 
 longint f2nak_base;
-int     f2nak_moved[2][$];
-longint f2nak_loss [2][$];
+int     f2nak_moved  [2][$];
+longint f2nak_loss   [2][$];
+longint f2nak_discard[2][$];
 
 // The receiver can lose flits that the reference took in, on a FIFO
 // overflow and in the receive pipeline when the RDI leaves Active
 task automatic f2nak_watch();
-  int         moved[2];
-  logic [3:0] state[2];
+  int         moved   [2];
+  int         discards[2];
+  logic [3:0] state   [2];
   moved      = '{0, 0};
+  discards   = '{rx_model[0].discards, rx_model[1].discards};
   state      = '{BKD_ST_RESET, BKD_ST_RESET};
   f2nak_base = -1;
   forever begin
@@ -153,7 +156,9 @@ task automatic f2nak_watch();
       f2nak_moved[x].push_back(moved[x]);
       if (rx_overflow[x] || (state[x] == BKD_ST_ACTIVE && rdi_pl_state_sts[x] != BKD_ST_ACTIVE))
         f2nak_loss[x].push_back(cycle);
-      state[x] = rdi_pl_state_sts[x];
+      if (rx_model[x].discards != discards[x]) f2nak_discard[x].push_back(cycle);
+      discards[x] = rx_model[x].discards;
+      state[x]    = rdi_pl_state_sts[x];
     end
   end
 endtask
@@ -178,6 +183,12 @@ function automatic bit f2nak_duplicate_in(int x, bit [7:0] good, longint first, 
   return 1'b0;
 endfunction
 
+function automatic bit f2nak_discard_in(int x, longint first, longint last);
+  for (int i = 0; i < f2nak_discard[x].size(); i++)
+  if (f2nak_discard[x][i] >= first && f2nak_discard[x][i] <= last) return 1'b1;
+  return 1'b0;
+endfunction
+
 // The Ack/Nak headers of an RTL side against the reference receiver of that
 // side. A header names the G of the epoch it was formed in, however late it
 // leaves. A Nak needs a Nak due in that epoch, no Ack of an epoch follows a
@@ -187,7 +198,10 @@ endfunction
 // After a loss the receiver is behind the reference and may owe a Nak that
 // the reference does not, so nothing is judged until it names a G that the
 // reference accepted after the loss and never received again as a duplicate,
-// which only a flit that both accepted together can give.
+// which only a flit that both accepted together can give. A replayed copy
+// more than 127 numbers behind the reference is a discard there but can be
+// new to the receiver, so a discard in the reference after it moved on from
+// that G and before the header also keeps the receiver behind.
 function automatic void f2nak_check(int x);
   rx_epoch_t   epochs      [$];
   ack_header_t header;
@@ -232,9 +246,14 @@ function automatic void f2nak_check(int x);
         break;
       end
     end
-    if (found >= 0) epoch = epochs[found];
+    if (found >= 0) begin
+      epoch     = epochs[found];
+      epoch_end = (found + 1 < epochs.size()) ? epochs[found+1].start : cycle;
+    end
     if (behind && found >= 0 && epoch.start > last_loss && !f2nak_duplicate_in(
             x, header.good, last_loss, header.cycle
+        ) && !f2nak_discard_in(
+            x, epoch_end, header.cycle
         )) begin
       behind = 1'b0;
       behind_spans.push_back(behind_from);
