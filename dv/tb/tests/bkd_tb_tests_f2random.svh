@@ -176,10 +176,10 @@ function automatic int f2nak_moved_in(int x, longint first, longint last);
 endfunction
 
 function automatic bit f2nak_duplicate_in(int x, bit [7:0] good, longint first, longint last);
+  longint cycles[$];
   if (!rx_model[x].duplicate_cycles.exists(good)) return 1'b0;
-  foreach (rx_model[x].duplicate_cycles[good][i])
-  if (rx_model[x].duplicate_cycles[good][i] > first && rx_model[x].duplicate_cycles[good][i] <= last)
-    return 1'b1;
+  cycles = rx_model[x].duplicate_cycles[good];
+  foreach (cycles[i]) if (cycles[i] > first && cycles[i] <= last) return 1'b1;
   return 1'b0;
 endfunction
 
