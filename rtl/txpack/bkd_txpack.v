@@ -155,19 +155,38 @@ module bkd_txpack (
   // ==========================================================================
   // At 512 bytes the mask is kept here as a copy of the parity window's own
   // register, loaded from the two candidates that bkd_parity offers, so that
-  // the lane plan starts from a register of this unit.
+  // the lane plan starts from a register of this unit. The number of data
+  // lanes that the copy leaves is registered with it.
   wire [S-1:0] txp_mask;
   wire [S-1:0] txp_mask_next = txp_load ? par_tx_mask_step : par_tx_mask_hold;
 
   generate
     if (WIDE != 0) begin : g_mask_copy
-      reg [S-1:0] mask_q;
+      reg     [     S-1:0] mask_q;
+      reg     [LANE_W-1:0] need_q;
+      reg     [LANE_W-1:0] need_step;
+      reg     [LANE_W-1:0] need_hold;
+      integer              need_lane;
+
+      always @(*) begin
+        need_step = {LANE_W{1'b0}};
+        need_hold = {LANE_W{1'b0}};
+        for (need_lane = 0; need_lane < S; need_lane = need_lane + 1) begin
+          need_step = need_step + {{(LANE_W - 1) {1'b0}}, ~par_tx_mask_step[need_lane]};
+          need_hold = need_hold + {{(LANE_W - 1) {1'b0}}, ~par_tx_mask_hold[need_lane]};
+        end
+      end
+
+      wire [LANE_W-1:0] need_next = !txp_framed_next ? S_SIZED[LANE_W-1:0] :
+          txp_load ? need_step : need_hold;
 
       always @(posedge lclk or negedge rst_n) begin
         if (!rst_n) begin
           mask_q <= {S{1'b0}};
+          need_q <= S_SIZED[LANE_W-1:0];
         end else begin
           mask_q <= txp_mask_next;
+          need_q <= need_next;
         end
       end
 
@@ -199,16 +218,26 @@ module bkd_txpack (
 
   // Rank of each lane among the data lanes of the beat
   reg     [LANE_W*S-1:0] txp_rank;
-  reg     [  LANE_W-1:0] txp_need;
+  reg     [  LANE_W-1:0] txp_rank_count;
+  wire    [  LANE_W-1:0] txp_need;
   integer                rank_lane;
 
   always @(*) begin
-    txp_need = {LANE_W{1'b0}};
+    txp_rank_count = {LANE_W{1'b0}};
     for (rank_lane = 0; rank_lane < S; rank_lane = rank_lane + 1) begin
-      txp_rank[rank_lane*LANE_W+:LANE_W] = txp_need;
-      txp_need = txp_need + {{(LANE_W - 1) {1'b0}}, ~txp_par_lanes[rank_lane]};
+      txp_rank[rank_lane*LANE_W+:LANE_W] = txp_rank_count;
+      txp_rank_count = txp_rank_count + {{(LANE_W - 1) {1'b0}}, ~txp_par_lanes[rank_lane]};
     end
   end
+
+  generate
+    if (WIDE != 0) begin : g_need_copy
+      assign txp_need = g_mask_copy.need_q;
+      (* unused *) wire need_unused = ^txp_rank_count;
+    end else begin : g_need_count
+      assign txp_need = txp_rank_count;
+    end
+  endgenerate
 
   // ==========================================================================
   // Load decision
@@ -236,49 +265,83 @@ module bkd_txpack (
   // Read positions
   // ==========================================================================
   // At 512 bytes the residue entry of every lane, the head plus the lane's
-  // rank among the data lanes, is registered. Both outcomes of the load are
-  // formed from the head and the two mask candidates, and the late load
-  // decision only picks one of them.
+  // rank among the data lanes, is registered. The entry of each rank is
+  // formed from registers for both outcomes of the load, one-hot ranks from
+  // the two mask candidates pick among them, and the late load decision and
+  // format class pick last.
   generate
     if (WIDE != 0) begin : g_read
-      wire    [       S-1:0] par_step = txp_framed_next ? par_tx_mask_step : {S{1'b0}};
-      wire    [       S-1:0] par_hold = txp_framed_next ? par_tx_mask_hold : {S{1'b0}};
-      reg     [LANE_W*S-1:0] rank_step;
-      reg     [LANE_W*S-1:0] rank_hold;
-      reg     [  LANE_W-1:0] count_step;
-      reg     [  LANE_W-1:0] count_hold;
-      integer                plan_lane;
+      reg     [    S*S-1:0] hot_step;
+      reg     [    S*S-1:0] hot_hold;
+      reg     [      S-1:0] mark_step;
+      reg     [      S-1:0] mark_hold;
+      wire    [PTR_W*S-1:0] load_at;
+      wire    [PTR_W*S-1:0] hold_at;
+      integer               plan_lane;
 
+      // One-hot rank of each lane
       always @(*) begin
-        count_step = {LANE_W{1'b0}};
-        count_hold = {LANE_W{1'b0}};
+        mark_step = {{(S - 1) {1'b0}}, 1'b1};
+        mark_hold = {{(S - 1) {1'b0}}, 1'b1};
         for (plan_lane = 0; plan_lane < S; plan_lane = plan_lane + 1) begin
-          rank_step[plan_lane*LANE_W+:LANE_W] = count_step;
-          rank_hold[plan_lane*LANE_W+:LANE_W] = count_hold;
-          count_step = count_step + {{(LANE_W - 1) {1'b0}}, ~par_step[plan_lane]};
-          count_hold = count_hold + {{(LANE_W - 1) {1'b0}}, ~par_hold[plan_lane]};
+          hot_step[plan_lane*S+:S] = mark_step;
+          hot_hold[plan_lane*S+:S] = mark_hold;
+          if (!par_tx_mask_step[plan_lane]) begin
+            mark_step = {mark_step[S-2:0], 1'b0};
+          end
+          if (!par_tx_mask_hold[plan_lane]) begin
+            mark_hold = {mark_hold[S-2:0], 1'b0};
+          end
         end
+      end
+
+      // Entry of each rank
+      genvar rank;
+      for (rank = 0; rank < S; rank = rank + 1) begin : g_rank
+        localparam [PTR_W:0] RANK_SIZED = rank;
+        wire [PTR_W:0] load_sum = {1'b0, txp_head_q} +
+            {{(PTR_W + 1 - LANE_W) {1'b0}}, txp_need} + RANK_SIZED;
+        wire [PTR_W:0] hold_sum = {1'b0, txp_head_q} + RANK_SIZED;
+        wire [PTR_W-1:0] load_less = load_sum[PTR_W-1:0] - DEPTH_SIZED[PTR_W-1:0];
+        wire [PTR_W-1:0] hold_less = hold_sum[PTR_W-1:0] - DEPTH_SIZED[PTR_W-1:0];
+        assign load_at[rank*PTR_W+:PTR_W] = (load_sum >= DEPTH_SIZED) ? load_less :
+            load_sum[PTR_W-1:0];
+        assign hold_at[rank*PTR_W+:PTR_W] = (hold_sum >= DEPTH_SIZED) ? hold_less :
+            hold_sum[PTR_W-1:0];
       end
 
       genvar read_lane;
       for (read_lane = 0; read_lane < S; read_lane = read_lane + 1) begin : g_read_lane
         localparam [PTR_W-1:0] LANE_SIZED = read_lane;
-        wire [PTR_W-1:0] step_rank = {
-          {(PTR_W - LANE_W) {1'b0}}, rank_step[read_lane*LANE_W+:LANE_W]
-        };
-        wire [PTR_W-1:0] hold_rank = {
-          {(PTR_W - LANE_W) {1'b0}}, rank_hold[read_lane*LANE_W+:LANE_W]
-        };
-        wire [PTR_W:0] load_sum = {1'b0, txp_head_q} +
-            {{(PTR_W + 1 - LANE_W) {1'b0}}, txp_need} + {1'b0, step_rank};
-        wire [PTR_W:0] hold_sum = {1'b0, txp_head_q} + {1'b0, hold_rank};
-        wire [PTR_W-1:0] load_less = load_sum[PTR_W-1:0] - DEPTH_SIZED[PTR_W-1:0];
-        wire [PTR_W-1:0] hold_less = hold_sum[PTR_W-1:0] - DEPTH_SIZED[PTR_W-1:0];
-        wire [PTR_W-1:0] load_index = (load_sum >= DEPTH_SIZED) ? load_less : load_sum[PTR_W-1:0];
-        wire [PTR_W-1:0] hold_index = (hold_sum >= DEPTH_SIZED) ? hold_less : hold_sum[PTR_W-1:0];
+        wire    [    S-1:0] step_hot = hot_step[read_lane*S+:S];
+        wire    [    S-1:0] hold_hot = hot_hold[read_lane*S+:S];
+        reg     [PTR_W-1:0] step_rank;
+        reg     [PTR_W-1:0] hold_rank;
+        reg     [PTR_W-1:0] load_index;
+        reg     [PTR_W-1:0] hold_index;
+        integer             pick;
+
+        always @(*) begin
+          step_rank  = {PTR_W{1'b0}};
+          hold_rank  = {PTR_W{1'b0}};
+          load_index = {PTR_W{1'b0}};
+          hold_index = {PTR_W{1'b0}};
+          for (pick = 0; pick <= read_lane; pick = pick + 1) begin
+            step_rank  = step_rank | ({PTR_W{step_hot[pick]}} & pick[PTR_W-1:0]);
+            hold_rank  = hold_rank | ({PTR_W{hold_hot[pick]}} & pick[PTR_W-1:0]);
+            load_index = load_index | ({PTR_W{step_hot[pick]}} & load_at[pick*PTR_W+:PTR_W]);
+            hold_index = hold_index | ({PTR_W{hold_hot[pick]}} & hold_at[pick*PTR_W+:PTR_W]);
+          end
+        end
+
         wire [PTR_W-1:0] stop_index = txp_load ? step_rank : hold_rank;
-        wire [PTR_W-1:0] index_next = !txp_run ? stop_index :
+        wire [PTR_W-1:0] framed_index = !txp_run ? stop_index :
             txp_load_now ? load_index : hold_index;
+
+        // Without framing no lane is parity, so each lane is its own rank
+        wire [PTR_W-1:0] plain_index = !txp_run ? LANE_SIZED :
+            txp_load_now ? load_at[read_lane*PTR_W+:PTR_W] : hold_at[read_lane*PTR_W+:PTR_W];
+        wire [PTR_W-1:0] index_next = txp_framed_next ? framed_index : plain_index;
         reg [PTR_W-1:0] index_q;
 
         always @(posedge lclk or negedge rst_n) begin
@@ -406,7 +469,20 @@ module bkd_txpack (
   // Every incoming lane is written at tail + j. Lanes that go straight to the
   // output register are written too and skipped by the head pointer, which
   // is safe because the credit keeps that room free.
-  wire [PTR_W-1:0] txp_count_next = txp_count_q + txp_in_count - txp_taken;
+  wire [PTR_W-1:0] txp_count_next;
+
+  // At 512 bytes the count less the blocks of the load is formed ahead of
+  // it, and the load only picks
+  generate
+    if (WIDE != 0) begin : g_count_ahead
+      wire [PTR_W-1:0] kept = txp_count_q - {{(PTR_W - LANE_W) {1'b0}}, txp_need};
+      wire [PTR_W-1:0] base = txp_load_now ? kept : txp_count_q;
+      assign txp_count_next = base + txp_in_count;
+    end else begin : g_count_sum
+      assign txp_count_next = txp_count_q + txp_in_count - txp_taken;
+    end
+  endgenerate
+
   wire [PTR_W:0] txp_head_sum = {1'b0, txp_head_q} + {1'b0, txp_taken};
   wire [PTR_W:0] txp_tail_sum = {1'b0, txp_tail_q} + {1'b0, txp_in_count};
   wire [PTR_W-1:0] txp_head_less = txp_head_sum[PTR_W-1:0] - DEPTH_SIZED[PTR_W-1:0];
@@ -426,13 +502,11 @@ module bkd_txpack (
       wire framed_write;
       wire write = txp_f2 ? txp_f2_write[entry] : framed_write;
 
-      // At 512 bytes a beat writes one flit or two, so both bounds are
-      // compared against the tail and the late valid only picks one
+      // At 512 bytes every cycle writes each free entry that a beat can
+      // reach, as in Format 2, so the write enables come from registers
       if (WIDE != 0) begin : g_write_wide
-        wire within_beat = offset < {1'b0, S_SIZED};
-        wire within_flit = offset < {1'b0, FLIT_SIZED};
-        assign framed_write = txp_in && (g_in_slots.both ? within_beat :
-            txf_lanes_f1[0] && within_flit);
+        wire [PTR_W:0] room = DEPTH_SIZED - {1'b0, txp_count_q};
+        assign framed_write = (offset < {1'b0, S_SIZED}) && (offset < room);
       end else begin : g_write_whole
         assign framed_write = offset < {1'b0, txp_in_count};
       end
@@ -494,18 +568,50 @@ module bkd_txpack (
   // ==========================================================================
   // Parity windows of every N end on a multiple of 1024 data blocks, so the
   // count modulo 1024 tells when a parity slot may be near without knowing N.
-  wire [TXP_DCOUNT_W:0] txp_dcount_sum = {1'b0, txp_dcount_q} +
-      {{(TXP_DCOUNT_W - PTR_W + 1) {1'b0}}, txp_taken};
-  wire [TXP_DCOUNT_W-1:0] txp_dcount_next = txp_dcount_sum[TXP_DCOUNT_W-1:0];
-  wire txp_wrapped_next = txp_wrapped_q || txp_dcount_sum[TXP_DCOUNT_W];
-  wire txp_window_end = (txp_dcount_next == {TXP_DCOUNT_W{1'b0}}) && txp_wrapped_next;
-  wire txp_near_parity = (txp_dcount_next >= FILL_SIZED) || txp_window_end;
-
+  //
   // A held stream still loads its residue and the credit on its way, up to
   // DEPTH blocks and at 512 bytes three beats more. A parity slot in that
   // drain would move the grid under the held stream and leave a part beat,
   // so the hold is not taken that many data blocks ahead of a window end.
-  wire txp_near_hold = (txp_dcount_next >= HOLD_SIZED) || txp_window_end;
+  wire [TXP_DCOUNT_W-1:0] txp_dcount_next;
+  wire                    txp_wrapped_next;
+  wire                    txp_near_parity;
+  wire                    txp_near_hold;
+
+  // At 512 bytes both outcomes of the load are compared ahead of it
+  generate
+    if (WIDE != 0) begin : g_window_ahead
+      wire [TXP_DCOUNT_W*2-1:0] count;
+      wire [               1:0] wrapped;
+      wire [               1:0] parity;
+      wire [               1:0] hold;
+
+      genvar moved;
+      for (moved = 0; moved < 2; moved = moved + 1) begin : g_case
+        wire [TXP_DCOUNT_W:0] sum = {1'b0, txp_dcount_q} +
+            {{(TXP_DCOUNT_W + 1 - LANE_W) {1'b0}}, txp_need & {LANE_W{moved != 0}}};
+        wire at_end = (sum[TXP_DCOUNT_W-1:0] == {TXP_DCOUNT_W{1'b0}}) && wrapped[moved];
+        assign count[moved*TXP_DCOUNT_W+:TXP_DCOUNT_W] = sum[TXP_DCOUNT_W-1:0];
+        assign wrapped[moved] = txp_wrapped_q || sum[TXP_DCOUNT_W];
+        assign parity[moved] = (sum[TXP_DCOUNT_W-1:0] >= FILL_SIZED) || at_end;
+        assign hold[moved] = (sum[TXP_DCOUNT_W-1:0] >= HOLD_SIZED) || at_end;
+      end
+
+      assign txp_dcount_next = txp_load_now ? count[TXP_DCOUNT_W+:TXP_DCOUNT_W] :
+          count[0+:TXP_DCOUNT_W];
+      assign txp_wrapped_next = wrapped[txp_load_now];
+      assign txp_near_parity = parity[txp_load_now];
+      assign txp_near_hold = hold[txp_load_now];
+    end else begin : g_window_sum
+      wire [TXP_DCOUNT_W:0] txp_dcount_sum = {1'b0, txp_dcount_q} +
+          {{(TXP_DCOUNT_W - PTR_W + 1) {1'b0}}, txp_taken};
+      wire txp_window_end = (txp_dcount_next == {TXP_DCOUNT_W{1'b0}}) && txp_wrapped_next;
+      assign txp_dcount_next  = txp_dcount_sum[TXP_DCOUNT_W-1:0];
+      assign txp_wrapped_next = txp_wrapped_q || txp_dcount_sum[TXP_DCOUNT_W];
+      assign txp_near_parity  = (txp_dcount_next >= FILL_SIZED) || txp_window_end;
+      assign txp_near_hold    = (txp_dcount_next >= HOLD_SIZED) || txp_window_end;
+    end
+  endgenerate
 
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -526,18 +632,18 @@ module bkd_txpack (
   // ==========================================================================
   // Credit, fill and pause
   // ==========================================================================
-  wire txp_valid_next = txp_load_now || (txp_valid_p1 && !txp_out_free);
-  wire txp_parity_ahead = txp_framed && par_tx_shift && txp_near_parity;
-  wire txp_hold_ahead = txp_framed && par_tx_shift && txp_near_hold;
+  wire             txp_valid_next = txp_load_now || (txp_valid_p1 && !txp_out_free);
+  wire             txp_parity_ahead = txp_framed && par_tx_shift && txp_near_parity;
+  wire             txp_hold_ahead = txp_framed && par_tx_shift && txp_near_hold;
 
   // The stream may pause behind any whole number of beats in the residue.
   // At 512 bytes the drain counts only the blocks left after the next beat
   // loads.
-  wire txp_on_grid_next = (txp_count_next & LANE_MASK) == {PTR_W{1'b0}};
-  wire txp_safe_next = txp_on_grid_next && !txp_mid_next && !txp_hold_ahead;
-  wire [PTR_W-1:0] txp_behind_next = (WIDE == 0) ? txp_count_next :
-      (txp_count_next > S_SIZED) ? txp_count_next - S_SIZED : {PTR_W{1'b0}};
-  reg [PTR_W-1:0] txp_behind_q;
+  wire             txp_on_grid_next;
+  wire             txp_safe_next = txp_on_grid_next && !txp_mid_next && !txp_hold_ahead;
+  wire [PTR_W-1:0] txp_behind_next;
+  reg  [PTR_W-1:0] txp_behind_q;
+  wire             txp_count_none;
 
   // A residue that is not a whole number of beats cannot leave on its own.
   // Only a parity slot changes the residue modulo S, so the fill request is
@@ -545,7 +651,7 @@ module bkd_txpack (
   // are already on their way when the arbiter sees the request. It is also
   // raised wherever the hold is refused near a window end, so that the
   // stream runs on to a point where it may pause.
-  wire txp_fill_next = txp_run && txp_framed && (!txp_on_grid_next || txp_parity_ahead);
+  wire             txp_fill_next = txp_run && txp_framed && (!txp_on_grid_next || txp_parity_ahead);
 
   // Credit at 512 bytes is two flits or one, against the free entries less
   // the blocks of the credit still on its way
@@ -559,14 +665,13 @@ module bkd_txpack (
   wire [ROOM_W-1:0] txp_way_blocks = (txp_credit_q ? (txp_half_q ? FLIT_ROOM : S_ROOM) :
       {ROOM_W{1'b0}}) + (txp_credit_d1_q ? (txp_half_d1_q ? FLIT_ROOM : S_ROOM) :
       {ROOM_W{1'b0}});
-  wire [ROOM_W-1:0] txp_commit = {2'b00, txp_count_next} + txp_way_blocks;
-  wire txp_room_full = txp_commit + S_ROOM <= DEPTH_ROOM;
-  wire txp_room_half = txp_commit + FLIT_ROOM <= DEPTH_ROOM;
+  wire txp_room_full;
+  wire txp_room_half;
 
   // A residue one flit off the beat grid, once the credit on its way has
   // arrived, gets credit for one flit, so that an arbiter filling its beats
   // to the credit brings the stream back to the grid
-  wire txp_one_off = (txp_commit[2:0] & LANE_MASK[2:0]) == FLIT_ROOM[2:0];
+  wire txp_one_off;
 
   // Withheld credits still on their way each take up to one beat out of the
   // residue, so a drain is asked for only while a whole beat remains after
@@ -594,7 +699,80 @@ module bkd_txpack (
   // more behind the next load.
   localparam integer DRAIN_BLOCKS = 4 * S;
   localparam [ROOM_W-1:0] DRAIN_ROOM = DRAIN_BLOCKS[ROOM_W-1:0];
-  wire txp_drain_wide = {2'b00, txp_behind_next} + txp_way_blocks >= DRAIN_ROOM;
+  wire txp_drain_wide;
+
+  // At 512 bytes the residue left by each outcome of the load and of the
+  // incoming beat is compared ahead of them, and the late decisions pick
+  generate
+    if (WIDE != 0) begin : g_credit_ahead
+      localparam integer CASES = 6;
+
+      wire    [      CASES-1:0] on_grid;
+      wire    [      CASES-1:0] none;
+      wire    [      CASES-1:0] full;
+      wire    [      CASES-1:0] half;
+      wire    [      CASES-1:0] off;
+      wire    [      CASES-1:0] drain;
+      wire    [PTR_W*CASES-1:0] behind;
+      reg     [      PTR_W-1:0] behind_pick;
+      integer                   pick_case;
+
+      genvar outcome;
+      for (outcome = 0; outcome < CASES; outcome = outcome + 1) begin : g_case
+        localparam integer ADDED = ((outcome % 3) == 2) ? S :
+            ((outcome % 3) == 1) ? BKD_FLIT_BLOCKS : 0;
+        localparam [PTR_W-1:0] ADDED_SIZED = ADDED[PTR_W-1:0];
+        wire [ PTR_W-1:0] base = (outcome >= 3) ? g_count_ahead.kept : txp_count_q;
+        wire [ PTR_W-1:0] count = base + ADDED_SIZED;
+        wire [ROOM_W-1:0] commit = {2'b00, count} + txp_way_blocks;
+        wire [ PTR_W-1:0] left = (count > S_SIZED) ? count - S_SIZED : {PTR_W{1'b0}};
+        assign on_grid[outcome]             = (count & LANE_MASK) == {PTR_W{1'b0}};
+        assign none[outcome]                = count == {PTR_W{1'b0}};
+        assign full[outcome]                = commit + S_ROOM <= DEPTH_ROOM;
+        assign half[outcome]                = commit + FLIT_ROOM <= DEPTH_ROOM;
+        assign off[outcome]                 = (commit[2:0] & LANE_MASK[2:0]) == FLIT_ROOM[2:0];
+        assign drain[outcome]               = {2'b00, left} + txp_way_blocks >= DRAIN_ROOM;
+        assign behind[outcome*PTR_W+:PTR_W] = left;
+      end
+
+      // The outcome taken, with no beat, a lone flit or a whole beat coming
+      wire in_beat = txp_in && g_in_slots.both;
+      wire in_flit = txp_in && !g_in_slots.both && txf_lanes_f1[0];
+      wire in_none = !in_beat && !in_flit;
+      wire [CASES-1:0] pick = {
+        txp_load_now && in_beat,
+        txp_load_now && in_flit,
+        txp_load_now && in_none,
+        !txp_load_now && in_beat,
+        !txp_load_now && in_flit,
+        !txp_load_now && in_none
+      };
+
+      always @(*) begin
+        behind_pick = {PTR_W{1'b0}};
+        for (pick_case = 0; pick_case < CASES; pick_case = pick_case + 1) begin
+          behind_pick = behind_pick | ({PTR_W{pick[pick_case]}} & behind[pick_case*PTR_W+:PTR_W]);
+        end
+      end
+
+      assign txp_on_grid_next = (pick & on_grid) != {CASES{1'b0}};
+      assign txp_count_none   = (pick & none) != {CASES{1'b0}};
+      assign txp_room_full    = (pick & full) != {CASES{1'b0}};
+      assign txp_room_half    = (pick & half) != {CASES{1'b0}};
+      assign txp_one_off      = (pick & off) != {CASES{1'b0}};
+      assign txp_drain_wide   = (pick & drain) != {CASES{1'b0}};
+      assign txp_behind_next  = behind_pick;
+    end else begin : g_credit_count
+      wire [ROOM_W-1:0] txp_commit = {2'b00, txp_count_next} + txp_way_blocks;
+      assign txp_on_grid_next = (txp_count_next & LANE_MASK) == {PTR_W{1'b0}};
+      assign txp_count_none   = txp_count_next == {PTR_W{1'b0}};
+      assign txp_room_full    = txp_commit + S_ROOM <= DEPTH_ROOM;
+      assign txp_room_half    = txp_commit + FLIT_ROOM <= DEPTH_ROOM;
+      assign txp_one_off      = (txp_commit[2:0] & LANE_MASK[2:0]) == FLIT_ROOM[2:0];
+      assign txp_drain_wide   = {2'b00, txp_behind_next} + txp_way_blocks >= DRAIN_ROOM;
+      assign txp_behind_next  = txp_count_next;
+    end
+  endgenerate
   wire txp_drain_narrow = txp_behind_next >= txp_drain_level;
   wire txp_drain = ((WIDE != 0) ? txp_drain_wide : txp_drain_narrow) && txp_resid_now &&
       txp_resid_d1_q;
@@ -632,7 +810,7 @@ module bkd_txpack (
   // completes the beat, because a part beat never leaves
   wire txp_half_grant = (WIDE != 0) && txp_run && txp_framed && txp_stall_hold_next &&
       !txp_on_grid_next && !txp_credit_q && !txp_credit_d1_q;
-  wire txp_drained_next = !txp_run || ((txp_count_next == {PTR_W{1'b0}}) && !txp_mid_next &&
+  wire txp_drained_next = !txp_run || (txp_count_none && !txp_mid_next &&
       !txp_valid_next && !txp_credit_q && !txp_credit_d1_q);
 
   always @(posedge lclk or negedge rst_n) begin
@@ -658,8 +836,7 @@ module bkd_txpack (
       txp_credit_d1_q <= txp_credit_q;
       txp_half_d1_q <= txp_half_q;
       txp_need_fill_q <= txp_fill_next;
-      txp_paused_q     <= !txp_run || ((txp_count_next == {PTR_W{1'b0}}) && !txp_mid_next &&
-          !txp_valid_next);
+      txp_paused_q <= !txp_run || (txp_count_none && !txp_mid_next && !txp_valid_next);
       txp_stall_hold_q <= txp_stall_hold_next;
       txp_stallack_q <= txp_stall_hold_next && txp_drained_next;
     end

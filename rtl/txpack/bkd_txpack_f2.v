@@ -124,6 +124,27 @@ module bkd_txpack_f2 (
   wire [3:0] f2_shift = f2_restart_in ? 4'd0 : f2_carry_count_q;
   wire [WB-1:0] f2_hdr_word = {16'h0000, txf_pds_hdr_f1};
 
+  // Beat flags of the data
+  // Entries and the carry load only on a beat, so at 512 bytes the data
+  // takes the beat as given, and cfg_run and txf_valid_f1 reach the write
+  // enables only.
+  wire f2_data_beat;
+  wire f2_data_restart_close;
+  wire f2_data_pds_close;
+
+  generate
+    if (WIDE != 0) begin : g_data_ahead
+      assign f2_data_beat = 1'b1;
+      assign f2_data_restart_close = txf_restart_f1 && f2_running_q;
+      assign f2_data_pds_close = txf_pds_f1 && ((|txf_lanes_f1) ||
+          (f2_running_q && !txf_restart_f1));
+    end else begin : g_data_beat
+      assign f2_data_beat          = f2_beat_in;
+      assign f2_data_restart_close = f2_restart_close;
+      assign f2_data_pds_close     = f2_pds_close;
+    end
+  endgenerate
+
   // ==========================================================================
   // Word stream of the beat
   // ==========================================================================
@@ -132,28 +153,29 @@ module bkd_txpack_f2 (
   // block, so its first word never waits in the carry, and the carry needs no
   // tag.
   wire [(IN_WORDS+1)*WB-1:0] f2_words;
-  wire [IN_WORDS:0] f2_words_hs;
+  wire [         IN_WORDS:0] f2_words_hs;
 
   genvar word;
   generate
     for (word = 0; word < IN_WORDS; word = word + 1) begin : g_word
       localparam integer LANE = word / TXP_FLIT_WORDS;
       localparam integer FIRST = ((word % TXP_FLIT_WORDS) == 0) ? 1 : 0;
-      wire lane_on = f2_beat_in && txf_lanes_f1[LANE];
+      wire lane_on = f2_data_beat && txf_lanes_f1[LANE];
       wire prev_on;
       if (LANE == 0) begin : g_first
         assign prev_on = 1'b1;
       end else begin : g_later
         assign prev_on = txf_lanes_f1[LANE-1];
       end
-      wire hdr_here = (FIRST != 0) && f2_pds_close && !txf_lanes_f1[LANE] && prev_on;
+      wire hdr_here = (FIRST != 0) && f2_data_pds_close && !txf_lanes_f1[LANE] && prev_on;
       assign f2_words[word*WB+:WB] = lane_on ? txf_data_f1[word*WB+:WB] :
           hdr_here ? f2_hdr_word : {WB{1'b0}};
       assign f2_words_hs[word] = (FIRST != 0) && lane_on && txf_hs_f1[LANE];
     end
   endgenerate
 
-  assign f2_words[IN_WORDS*WB+:WB] = (f2_pds_close && txf_lanes_f1[S-1]) ? f2_hdr_word : {WB{1'b0}};
+  assign f2_words[IN_WORDS*WB+:WB] = (f2_data_pds_close && txf_lanes_f1[S-1]) ? f2_hdr_word :
+      {WB{1'b0}};
   assign f2_words_hs[IN_WORDS] = 1'b0;
 
   // Rotator
@@ -169,17 +191,22 @@ module bkd_txpack_f2 (
   wire [WIN_WORDS+PAD_LOW-1:0] f2_padded_hs = {{PAD_HIGH{1'b0}}, f2_words_hs, {PAD_LOW{1'b0}}};
   wire [WIN_WORDS-1:0] f2_window_hs;
 
+  // At 512 bytes the rotator turns by the carry count alone. A restart, which
+  // starts the window at word 0, then picks the unturned words after it.
+  wire [3:0] f2_turn = (WIDE != 0) ? f2_carry_count_q : f2_shift;
+
   generate
     for (word = 0; word < WIN_WORDS; word = word + 1) begin : g_win
       reg     [WB-1:0] value;
       reg              value_hs;
+      wire    [WB-1:0] turned;
       integer          shift;
 
       always @(*) begin
         value    = {WB{1'b0}};
         value_hs = 1'b0;
         for (shift = 0; shift < TXP_BLOCK_WORDS; shift = shift + 1) begin
-          if (f2_shift == shift[3:0]) begin
+          if (f2_turn == shift[3:0]) begin
             value    = f2_padded[(word-shift+PAD_LOW)*WB+:WB];
             value_hs = f2_padded_hs[word-shift+PAD_LOW];
           end
@@ -188,26 +215,53 @@ module bkd_txpack_f2 (
 
       if (word < TXP_CARRY_WORDS) begin : g_carry
         localparam [3:0] WORD_SIZED = word;
-        assign f2_window[word*WB+:WB] = (WORD_SIZED < f2_shift) ? f2_carry_q[word*WB+:WB] : value;
+        assign turned = (WORD_SIZED < f2_turn) ? f2_carry_q[word*WB+:WB] : value;
       end else begin : g_stream
-        assign f2_window[word*WB+:WB] = value;
+        assign turned = value;
       end
 
-      assign f2_window_hs[word] = value_hs;
+      if (WIDE != 0) begin : g_restart
+        assign f2_window[word*WB+:WB] = txf_restart_f1 ? f2_padded[(word+PAD_LOW)*WB+:WB] : turned;
+        assign f2_window_hs[word]     = txf_restart_f1 ? f2_padded_hs[word+PAD_LOW] : value_hs;
+      end else begin : g_turned
+        assign f2_window[word*WB+:WB] = turned;
+        assign f2_window_hs[word]     = value_hs;
+      end
     end
   endgenerate
 
   // ==========================================================================
   // New residue entries
   // ==========================================================================
-  localparam integer WORDS_W = LANE_W + 4;
+  wire [LANE_W-1:0] f2_data_full;
+  wire [       3:0] f2_carry_count_next;
+  wire [LANE_W-1:0] f2_new_count;
 
-  wire [       WORDS_W-1:0] f2_in_words = {f2_in_lanes, 4'b0000} + {4'b0000, f2_in_lanes};
-  wire [       WORDS_W-1:0] f2_total = {{(WORDS_W - 4) {1'b0}}, f2_shift} + f2_in_words;
-  wire [        LANE_W-1:0] f2_full_blocks = f2_total[WORDS_W-1:4];
-  wire [               3:0] f2_carry_count_next = f2_pds_close ? 4'd0 : f2_total[3:0];
-  wire [        LANE_W-1:0] f2_win_count = f2_full_blocks + {{(LANE_W - 1) {1'b0}}, f2_pds_close};
-  wire [        LANE_W-1:0] f2_new_count = f2_win_count + {{(LANE_W - 1) {1'b0}}, f2_restart_close};
+  // At 512 bytes the counts follow from the flit count directly. A flit is
+  // 17 words, so k flits behind a carry of c words fill k blocks, and one
+  // more where c + k reaches 16, and leave (c + k) mod 16 words. A restart
+  // starts from no carry.
+  generate
+    if (WIDE != 0) begin : g_count_ahead
+      wire [3:0] word_sum = f2_shift + f2_in_lanes;
+      wire over = !txf_restart_f1 && (({1'b0, f2_carry_count_q} + {1'b0, f2_lane_count}) >= 5'd16);
+      wire [LANE_W-1:0] beat_count = f2_data_full + {{(LANE_W - 1) {1'b0}}, f2_data_pds_close} +
+          {{(LANE_W - 1) {1'b0}}, f2_data_restart_close};
+      assign f2_data_full        = f2_lane_count + {{(LANE_W - 1) {1'b0}}, over};
+      assign f2_carry_count_next = f2_pds_close ? 4'd0 : word_sum;
+      assign f2_new_count        = f2_beat_in ? beat_count : {LANE_W{1'b0}};
+    end else begin : g_count_total
+      localparam integer WORDS_W = LANE_W + 4;
+
+      wire [WORDS_W-1:0] f2_in_words = {f2_in_lanes, 4'b0000} + {4'b0000, f2_in_lanes};
+      wire [WORDS_W-1:0] f2_total = {{(WORDS_W - 4) {1'b0}}, f2_shift} + f2_in_words;
+      wire [ LANE_W-1:0] f2_full_blocks = f2_total[WORDS_W-1:4];
+      wire [ LANE_W-1:0] f2_win_count = f2_full_blocks + {{(LANE_W - 1) {1'b0}}, f2_pds_close};
+      assign f2_data_full        = f2_full_blocks;
+      assign f2_carry_count_next = f2_pds_close ? 4'd0 : f2_total[3:0];
+      assign f2_new_count        = f2_win_count + {{(LANE_W - 1) {1'b0}}, f2_restart_close};
+    end
+  endgenerate
 
   // Restart block: the carry padded with zeros, or a zero block
   wire [BKD_BLOCK_BITS-1:0] f2_restart_block;
@@ -235,22 +289,21 @@ module bkd_txpack_f2 (
   generate
     for (block = 0; block < NEW_BLOCKS; block = block + 1) begin : g_new
       localparam [LANE_W-1:0] BLOCK_SIZED = block;
-      wire [1:0] win_tag = (f2_pds_close && (f2_full_blocks == BLOCK_SIZED)) ? TXP_TAG_CLOSE :
-          TXP_TAG_DATA;
+      wire [1:0] win_tag = (f2_data_pds_close && (f2_data_full == BLOCK_SIZED)) ? TXP_TAG_CLOSE : TXP_TAG_DATA;
       wire [BKD_BLOCK_BITS-1:0] win_block = f2_window[block*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
       wire win_hs = |f2_window_hs[block*TXP_BLOCK_WORDS+:TXP_BLOCK_WORDS];
       if (block == 0) begin : g_head
-        assign f2_new[0+:BKD_BLOCK_BITS] = f2_restart_close ? f2_restart_block : win_block;
-        assign f2_new_tag[1:0]           = f2_restart_close ? f2_restart_tag : win_tag;
-        assign f2_new_hs[0]              = !f2_restart_close && win_hs;
+        assign f2_new[0+:BKD_BLOCK_BITS] = f2_data_restart_close ? f2_restart_block : win_block;
+        assign f2_new_tag[1:0]           = f2_data_restart_close ? f2_restart_tag : win_tag;
+        assign f2_new_hs[0]              = !f2_data_restart_close && win_hs;
       end else begin : g_rest
         localparam [LANE_W-1:0] PREV_SIZED = block - 1;
-        wire [1:0] prev_tag = (f2_pds_close && (f2_full_blocks == PREV_SIZED)) ? TXP_TAG_CLOSE :
+        wire [1:0] prev_tag = (f2_data_pds_close && (f2_data_full == PREV_SIZED)) ? TXP_TAG_CLOSE :
             TXP_TAG_DATA;
-        assign f2_new[block*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = f2_restart_close ?
+        assign f2_new[block*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = f2_data_restart_close ?
             f2_window[(block-1)*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] : win_block;
-        assign f2_new_tag[block*2+:2] = f2_restart_close ? prev_tag : win_tag;
-        assign f2_new_hs[block] = f2_restart_close ?
+        assign f2_new_tag[block*2+:2] = f2_data_restart_close ? prev_tag : win_tag;
+        assign f2_new_hs[block] = f2_data_restart_close ?
             (|f2_window_hs[(block-1)*TXP_BLOCK_WORDS+:TXP_BLOCK_WORDS]) : win_hs;
       end
     end
@@ -263,7 +316,7 @@ module bkd_txpack_f2 (
   always @(*) begin
     f2_carry_next = {TXP_CARRY_WORDS * WB{1'b0}};
     for (carry_block = 0; carry_block < NEW_BLOCKS; carry_block = carry_block + 1) begin
-      if (f2_full_blocks == carry_block[LANE_W-1:0]) begin
+      if (f2_data_full == carry_block[LANE_W-1:0]) begin
         f2_carry_next = f2_window[carry_block*BKD_BLOCK_BITS+:TXP_CARRY_WORDS*WB];
       end
     end
@@ -298,36 +351,53 @@ module bkd_txpack_f2 (
   wire [S-1:0] f2_src_hs;
   wire [S-1:0] f2_close;
 
+  // At 512 bytes every rank keeps its own residue position, one-hot, which
+  // moves with the head, so neither an add nor a decode lies between the
+  // head and the entry select. A move by t takes the position of rank r + t,
+  // which for r + t >= S is that of rank r + t - S turned by S entries, so
+  // the late take only picks.
+  wire [S:0] f2_taken_hot;
+
+  generate
+    if (WIDE != 0) begin : g_rank_at
+      wire [  DEPTH*S-1:0] at;
+      wire [DEPTH*2*S-1:0] ahead;
+
+      genvar ring;
+      for (ring = 0; ring < S; ring = ring + 1) begin : g_ring
+        localparam [DEPTH-1:0] RING_AT = {{(DEPTH - 1) {1'b0}}, 1'b1} << ring;
+        reg     [DEPTH-1:0] hot_q;
+        reg     [DEPTH-1:0] hot_next;
+        integer             step;
+
+        assign at[ring*DEPTH+:DEPTH]        = hot_q;
+        assign ahead[ring*DEPTH+:DEPTH]     = hot_q;
+        assign ahead[(S+ring)*DEPTH+:DEPTH] = {hot_q[DEPTH-S-1:0], hot_q[DEPTH-1:DEPTH-S]};
+
+        always @(*) begin
+          hot_next = {DEPTH{1'b0}};
+          for (step = 0; step <= S; step = step + 1) begin
+            hot_next = hot_next | ({DEPTH{f2_taken_hot[step]}} & ahead[(ring+step)*DEPTH+:DEPTH]);
+          end
+        end
+
+        always @(posedge lclk or negedge rst_n) begin
+          if (!rst_n) begin
+            hot_q <= RING_AT;
+          end else if (!f2_run) begin
+            hot_q <= RING_AT;
+          end else begin
+            hot_q <= hot_next;
+          end
+        end
+      end
+    end
+  endgenerate
+
   genvar rank;
   generate
     for (rank = 0; rank < S; rank = rank + 1) begin : g_src
       localparam [PTR_W:0] RANK_SIZED = rank;
-      wire [PTR_W:0] read_index;
-
-      // At 512 bytes every rank keeps its own residue position, which moves
-      // with the head, so no add lies between the head and the entry select
-      if (WIDE != 0) begin : g_rank_at
-        localparam [PTR_W-1:0] RANK_AT = rank;
-        reg  [PTR_W-1:0] index_q;
-        wire [  PTR_W:0] at_sum = {1'b0, index_q} + {{(PTR_W + 1 - LANE_W) {1'b0}}, f2_taken};
-        wire [PTR_W-1:0] at_less = at_sum[PTR_W-1:0] - DEPTH_SIZED[PTR_W-1:0];
-        wire [PTR_W-1:0] at_next = (at_sum >= DEPTH_SIZED) ? at_less : at_sum[PTR_W-1:0];
-
-        always @(posedge lclk or negedge rst_n) begin
-          if (!rst_n) begin
-            index_q <= RANK_AT;
-          end else if (!f2_run) begin
-            index_q <= RANK_AT;
-          end else begin
-            index_q <= at_next;
-          end
-        end
-
-        assign read_index = {1'b0, index_q};
-      end else begin : g_head_sum
-        wire [PTR_W:0] read_sum = {1'b0, f2_head_q} + RANK_SIZED;
-        assign read_index = (read_sum >= DEPTH_SIZED) ? read_sum - DEPTH_SIZED : read_sum;
-      end
       wire                         from_residue = (WIDE != 0) || (RANK_SIZED < {1'b0, f2_count_q});
       wire    [        LANE_W-1:0] new_index = RANK_SIZED[LANE_W-1:0] - f2_count_q[LANE_W-1:0];
       reg     [BKD_BLOCK_BITS-1:0] head_block;
@@ -336,18 +406,38 @@ module bkd_txpack_f2 (
       reg     [BKD_BLOCK_BITS-1:0] new_block;
       reg     [               1:0] new_tag;
       reg                          new_hs;
-      integer                      position;
       integer                      source;
 
-      always @(*) begin
-        head_block = {BKD_BLOCK_BITS{1'b0}};
-        head_tag   = TXP_TAG_DATA;
-        head_hs    = 1'b0;
-        for (position = 0; position < DEPTH; position = position + 1) begin
-          if (read_index == position[PTR_W:0]) begin
-            head_block = f2_fifo[position*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
-            head_tag   = f2_tag_q[position*2+:2];
-            head_hs    = f2_fifo_hs[position];
+      if (WIDE != 0) begin : g_ring_at
+        wire    [DEPTH-1:0] hot = g_rank_at.at[rank*DEPTH+:DEPTH];
+        integer             position;
+
+        always @(*) begin
+          head_block = {BKD_BLOCK_BITS{1'b0}};
+          head_tag   = TXP_TAG_DATA;
+          head_hs    = 1'b0;
+          for (position = 0; position < DEPTH; position = position + 1) begin
+            head_block = head_block | ({BKD_BLOCK_BITS{hot[position]}} &
+                f2_fifo[position*BKD_BLOCK_BITS+:BKD_BLOCK_BITS]);
+            head_tag = head_tag | ({2{hot[position]}} & f2_tag_q[position*2+:2]);
+            head_hs = head_hs | (hot[position] && f2_fifo_hs[position]);
+          end
+        end
+      end else begin : g_head_sum
+        wire [PTR_W:0] read_sum = {1'b0, f2_head_q} + RANK_SIZED;
+        wire [PTR_W:0] read_index = (read_sum >= DEPTH_SIZED) ? read_sum - DEPTH_SIZED : read_sum;
+        integer position;
+
+        always @(*) begin
+          head_block = {BKD_BLOCK_BITS{1'b0}};
+          head_tag   = TXP_TAG_DATA;
+          head_hs    = 1'b0;
+          for (position = 0; position < DEPTH; position = position + 1) begin
+            if (read_index == position[PTR_W:0]) begin
+              head_block = f2_fifo[position*BKD_BLOCK_BITS+:BKD_BLOCK_BITS];
+              head_tag   = f2_tag_q[position*2+:2];
+              head_hs    = f2_fifo_hs[position];
+            end
           end
         end
       end
@@ -425,6 +515,26 @@ module bkd_txpack_f2 (
   wire f2_load_now = f2_run && out_free && (f2_fill_beat || f2_enough);
   assign f2_taken = (f2_load_now && !f2_fill_beat) ? f2_consume : {LANE_W{1'b0}};
 
+  // The taken ranks are a run from rank 0, so the take ends where the run ends
+  generate
+    if (WIDE != 0) begin : g_taken_hot
+      wire         move = f2_load_now && !f2_fill_beat;
+      wire [S+1:0] run = {1'b0, f2_take, 1'b1};
+      genvar stop;
+      for (stop = 0; stop <= S; stop = stop + 1) begin : g_stop
+        wire here = run[stop] && !run[stop+1];
+        if (stop == 0) begin : g_none
+          assign f2_taken_hot[stop] = !move || here;
+        end else begin : g_some
+          assign f2_taken_hot[stop] = move && here;
+        end
+      end
+    end else begin : g_taken_count
+      assign f2_taken_hot = {(S + 1) {1'b0}};
+      (* unused *) wire taken_hot_unused = ^f2_taken_hot;
+    end
+  endgenerate
+
   wire [LANE_W-1:0] f2_fill_sel = f2_fill_beat ? f2_fill_left :
       f2_has_close ? f2_fill_after : {LANE_W{1'b0}};
   wire [LANE_W-1:0] f2_fill_next = f2_load_now ? f2_fill_sel : f2_fill_q;
@@ -463,8 +573,25 @@ module bkd_txpack_f2 (
   // ==========================================================================
   // Every new entry is written at tail + i, and entries that go straight to
   // the output register are skipped by the head pointer.
-  wire [PTR_W-1:0] f2_count_next = f2_count_q + {{(PTR_W - LANE_W) {1'b0}}, f2_new_count} -
-      {{(PTR_W - LANE_W) {1'b0}}, f2_taken};
+  wire [PTR_W-1:0] f2_count_next;
+  wire             f2_count_none;
+
+  // At 512 bytes the count less the take is formed ahead of the load
+  generate
+    if (WIDE != 0) begin : g_count_next_ahead
+      wire [PTR_W-1:0] kept = f2_count_q - {{(PTR_W - LANE_W) {1'b0}}, f2_consume};
+      wire [PTR_W-1:0] base = (f2_load_now && !f2_fill_beat) ? kept : f2_count_q;
+      assign f2_count_next = base + {{(PTR_W - LANE_W) {1'b0}}, f2_new_count};
+
+      // A sum of two counts is zero only where both are
+      assign f2_count_none = (base == {PTR_W{1'b0}}) && (f2_new_count == {LANE_W{1'b0}});
+    end else begin : g_count_next_sum
+      assign f2_count_next = f2_count_q + {{(PTR_W - LANE_W) {1'b0}}, f2_new_count} -
+          {{(PTR_W - LANE_W) {1'b0}}, f2_taken};
+      assign f2_count_none = f2_count_next == {PTR_W{1'b0}};
+    end
+  endgenerate
+
   wire [PTR_W:0] f2_head_sum = {1'b0, f2_head_q} + {{(PTR_W + 1 - LANE_W) {1'b0}}, f2_taken};
   wire [PTR_W:0] f2_tail_sum = {1'b0, f2_tail_q} + {{(PTR_W + 1 - LANE_W) {1'b0}}, f2_new_count};
   wire [PTR_W-1:0] f2_head_less = f2_head_sum[PTR_W-1:0] - DEPTH_SIZED[PTR_W-1:0];
@@ -474,6 +601,16 @@ module bkd_txpack_f2 (
   wire [PTR_W-1:0] f2_tail_next = (f2_tail_sum >= DEPTH_SIZED) ? f2_tail_less :
       f2_tail_sum[PTR_W-1:0];
   wire [2*DEPTH-1:0] f2_tag_in;
+
+  // At 512 bytes every cycle writes each free entry that a new entry can
+  // reach, with a beat or without, so the write enables come from registers.
+  // Entries past the new ones stay free, and only a cycle without txp_load
+  // shows their blocks on txp_next_data.
+  generate
+    if (WIDE != 0) begin : g_free
+      wire [PTR_W:0] room = DEPTH_SIZED - {1'b0, f2_count_q};
+    end
+  endgenerate
 
   genvar entry;
   generate
@@ -500,7 +637,12 @@ module bkd_txpack_f2 (
         end
       end
 
-      assign f2_write[entry] = offset < {{(PTR_W + 1 - LANE_W) {1'b0}}, f2_new_count};
+      if (WIDE != 0) begin : g_write_free
+        localparam [PTR_W:0] REACH = NEW_BLOCKS[PTR_W:0];
+        assign f2_write[entry] = (offset < REACH) && (offset < g_free.room);
+      end else begin : g_write_count
+        assign f2_write[entry] = offset < {{(PTR_W + 1 - LANE_W) {1'b0}}, f2_new_count};
+      end
       assign f2_block[entry*BKD_BLOCK_BITS+:BKD_BLOCK_BITS] = block_in;
       assign f2_block_hs[entry] = hs_in;
       assign f2_tag_in[entry*2+:2] = f2_write[entry] ? tag_in : f2_tag_q[entry*2+:2];
@@ -583,22 +725,87 @@ module bkd_txpack_f2 (
   localparam [COMMIT_W-1:0] DEPTH_WIDE = DEPTH[COMMIT_W-1:0];
   localparam [COMMIT_W-1:0] ONE_FILL = {{(COMMIT_W - 4) {1'b0}}, CLOSE_OWED};
 
-  // Room before the entries of this cycle
-  // It comes from registers and f1 alone, so the late entry count only meets
-  // one subtract and the final select.
-  wire [COMMIT_W-1:0] f2_fill_ahead = {1'b0, f2_owed_q} +
-      {{(COMMIT_W - 4) {1'b0}}, f2_new_owed} + {{(COMMIT_W - LANE_W) {1'b0}}, f2_fill_q};
-  wire f2_fill_held = f2_fill_ahead > ONE_FILL;
-  wire [COMMIT_W-1:0] f2_fill_extra = f2_fill_held ? f2_fill_ahead - ONE_FILL : {COMMIT_W{1'b0}};
   wire [COMMIT_W-1:0] f2_early = {{(COMMIT_W - LANE_W) {1'b0}}, f2_credit_q} +
       {{(COMMIT_W - LANE_W) {1'b0}}, f2_credit_d1_q} + {1'b0, RESERVE_SIZED};
   wire [COMMIT_W-1:0] f2_left_free = DEPTH_WIDE - f2_early;
-  wire [COMMIT_W-1:0] f2_left = (f2_fill_extra >= f2_left_free) ? {COMMIT_W{1'b0}} :
-      f2_left_free - f2_fill_extra;
+  wire f2_fill_held;
+  wire [COMMIT_W-1:0] f2_room;
 
-  wire [COMMIT_W-1:0] f2_count_wide = {2'b00, f2_count_next};
-  wire [COMMIT_W-1:0] f2_room = (f2_count_wide >= f2_left) ? {COMMIT_W{1'b0}} :
-      f2_left - f2_count_wide;
+  // At 512 bytes the room is formed for every case of the beat, each with a
+  // take and without, and the late beat and load decisions pick last
+  generate
+    if (WIDE != 0) begin : g_room_ahead
+      localparam integer GAP_W = COMMIT_W + 1;
+      localparam integer CASES = 5;
+
+      wire                        move = f2_load_now && !f2_fill_beat;
+      wire [           CASES-1:0] held;
+      wire [2*CASES*COMMIT_W-1:0] rooms;
+
+      // Case 0 is a cycle without a beat, and cases 1 to 4 a beat that closes
+      // nothing, closes with a PDS, with a restart, or with both, so the owed
+      // fill and the closing entries of each case come from registers
+      genvar close_case;
+      genvar move_case;
+      for (close_case = 0; close_case < CASES; close_case = close_case + 1) begin : g_close
+        localparam integer RESTARTS = (close_case >= 3) ? 1 : 0;
+        localparam integer PDS = (close_case == 2 || close_case == 4) ? 1 : 0;
+        localparam integer CLOSE_COUNT = RESTARTS + PDS;
+        localparam [GAP_W-1:0] CLOSES = CLOSE_COUNT[GAP_W-1:0];
+
+        wire [3:0] owed = ((RESTARTS != 0) ? {2'b00, f2_restart_tag} + PAD_MAX : 4'd0) +
+            ((PDS != 0) ? CLOSE_OWED : 4'd0);
+        wire [COMMIT_W-1:0] fill_ahead = {1'b0, f2_owed_q} + {{(COMMIT_W - 4) {1'b0}}, owed} +
+            {{(COMMIT_W - LANE_W) {1'b0}}, f2_fill_q};
+        wire [COMMIT_W-1:0] extra = held[close_case] ? fill_ahead - ONE_FILL : {COMMIT_W{1'b0}};
+        wire [COMMIT_W-1:0] left = (extra >= f2_left_free) ? {COMMIT_W{1'b0}} :
+            f2_left_free - extra;
+        wire [LANE_W-1:0] full = f2_data_full & {LANE_W{close_case != 0}};
+
+        assign held[close_case] = fill_ahead > ONE_FILL;
+
+        // Room is what is left less the count after the beat, when positive
+        for (move_case = 0; move_case < 2; move_case = move_case + 1) begin : g_move
+          wire [LANE_W-1:0] taken = f2_consume & {LANE_W{move_case != 0}};
+          wire [ GAP_W-1:0] ahead = {1'b0, left} + {{(GAP_W - LANE_W) {1'b0}}, taken} -
+              {{(GAP_W - PTR_W) {1'b0}}, f2_count_q} - CLOSES;
+          wire [GAP_W-1:0] gap = ahead - {{(GAP_W - LANE_W) {1'b0}}, full};
+          assign rooms[(2*close_case+move_case)*COMMIT_W+:COMMIT_W] = gap[GAP_W-1] ?
+              {COMMIT_W{1'b0}} : gap[COMMIT_W-1:0];
+        end
+      end
+
+      wire [2:0] close_pick = !f2_beat_in ? 3'd0 :
+          3'd1 + {1'b0, f2_data_restart_close, f2_data_pds_close};
+      assign f2_fill_held = held[close_pick];
+      reg     [COMMIT_W-1:0] room_pick;
+      integer                pick_case;
+
+      always @(*) begin
+        room_pick = {COMMIT_W{1'b0}};
+        for (pick_case = 0; pick_case < 2 * CASES; pick_case = pick_case + 1) begin
+          if ({close_pick, move} == pick_case[3:0]) begin
+            room_pick = rooms[pick_case*COMMIT_W+:COMMIT_W];
+          end
+        end
+      end
+
+      assign f2_room = room_pick;
+    end else begin : g_room_count
+      // Room before the entries of this cycle
+      // It comes from registers and f1 alone, so the late entry count only
+      // meets one subtract and the final select.
+      wire [COMMIT_W-1:0] f2_fill_ahead = {1'b0, f2_owed_q} +
+          {{(COMMIT_W - 4) {1'b0}}, f2_new_owed} + {{(COMMIT_W - LANE_W) {1'b0}}, f2_fill_q};
+      wire [COMMIT_W-1:0] f2_fill_extra = f2_fill_held ? f2_fill_ahead - ONE_FILL :
+          {COMMIT_W{1'b0}};
+      wire [COMMIT_W-1:0] f2_left = (f2_fill_extra >= f2_left_free) ? {COMMIT_W{1'b0}} :
+          f2_left_free - f2_fill_extra;
+      wire [COMMIT_W-1:0] f2_count_wide = {2'b00, f2_count_next};
+      assign f2_fill_held = f2_fill_ahead > ONE_FILL;
+      assign f2_room      = (f2_count_wide >= f2_left) ? {COMMIT_W{1'b0}} : f2_left - f2_count_wide;
+    end
+  endgenerate
 
   wire f2_pause_next = f2_run && rdi_pl_stallreq;
   localparam [LANE_W-1:0] S_CREDIT = S[LANE_W-1:0];
@@ -607,7 +814,7 @@ module bkd_txpack_f2 (
       f2_room[LANE_W-1:0] & {LANE_W{!f2_fill_held}};
 
   wire f2_valid_next = f2_load_now || (out_valid && !out_free);
-  wire f2_empty_next = !f2_running_next && (f2_count_next == {PTR_W{1'b0}}) &&
+  wire f2_empty_next = !f2_running_next && f2_count_none &&
       (f2_fill_next == {LANE_W{1'b0}}) && !f2_valid_next;
   wire f2_drained = f2_pause_q && f2_empty_next && (f2_credit_q == {LANE_W{1'b0}}) &&
       (f2_credit_d1_q == {LANE_W{1'b0}});
