@@ -495,8 +495,54 @@ module bkd_txpack_chk #(
     assert property (@(posedge lclk) disable iff (!rst_n) txp_mask == par_tx_mask)
     else $error("packer mask %b, parity window mask %b", txp_mask, par_tx_mask);
 
+    a_need_copy :
+    assert property (@(posedge lclk) disable iff (!rst_n) txp_need == S - $countones(
+        txp_framed ? txp_mask : '0
+    ))
+    else $error("packer data lane count %0d, mask %b", txp_need, txp_mask);
+
     c_mask_copy :
     cover property (@(posedge lclk) disable iff (!rst_n) txp_load && (txp_mask != 0));
+  end
+
+  // Residue positions and writes at 512 bytes
+  // Each Format 2 rank keeps the one-hot entry of the head plus its rank,
+  // and the writes ahead of a beat go only into entries that hold no block.
+  if (WIDE) begin : g_residue_wide
+    logic [DEPTH-1:0] f2_live;
+    logic [DEPTH-1:0] live;
+    logic [DEPTH-1:0] framed_write;
+
+    always_comb begin
+      for (int e = 0; e < DEPTH; e++) begin
+        f2_live[e] = ((e + DEPTH - u_f2.f2_head_q) % DEPTH) < u_f2.f2_count_q;
+        live[e]    = ((e + DEPTH - txp_head_q) % DEPTH) < txp_count_q;
+      end
+    end
+
+    for (genvar e = 0; e < DEPTH; e++) begin : g_entry_write
+      assign framed_write[e] = g_entry[e].write;
+    end
+
+    a_write_free :
+    assert property (@(posedge lclk) disable iff (!rst_n) !txp_f2 |-> (framed_write & live) == 0)
+    else $error("write %h into live entries %h", framed_write, live);
+
+    for (genvar r = 0; r < S; r++) begin : g_rank
+      a_f2_rank_position :
+      assert property (@(posedge lclk) disable iff (!rst_n)
+          u_f2.g_rank_at.g_ring[r].hot_q == DEPTH'(1) << ((u_f2.f2_head_q + r) % DEPTH))
+      else $error("rank %0d at %b, head %0d", r, u_f2.g_rank_at.g_ring[r].hot_q, u_f2.f2_head_q);
+    end
+
+    a_f2_write_free :
+    assert property (@(posedge lclk) disable iff (!rst_n) (u_f2.f2_write & f2_live) == 0)
+    else $error("write %h into live entries %h", u_f2.f2_write, f2_live);
+
+    c_f2_write_ahead :
+    cover property (@(posedge lclk) disable iff (!rst_n) txp_f2_run && txf_valid_f1 && $countones(
+        u_f2.f2_write
+    ) > u_f2.f2_new_count);
   end
 
 endmodule
