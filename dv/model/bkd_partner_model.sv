@@ -159,7 +159,8 @@ module bkd_partner_model #(
   // the adapter's Rsps Active are checked
   bit                   req_counts_sent  [2]         [bit [7:0]];
 
-  // First breach of the sideband rules by the adapter, read by the testbench
+  // First breach of the sideband rules by the adapter, or of the replay
+  // bookkeeping by the model itself, read by the testbench
   string                fault = "";
 
   // FDI queues
@@ -192,6 +193,7 @@ module bkd_partner_model #(
   bit                   force_explicit;
   bit                   have_prev;
   bit                   prev_explicit;
+  bit           [  7:0] prev_number;
   bit                   nak_to_send;
   rx_seq_model          receiver;
   int                   next_stack;
@@ -513,7 +515,14 @@ module bkd_partner_model #(
       unacked          = distance;
       replay_timer     = 0;
       stored_nak_valid = 1'b0;
-      if (replaying && replay_left > unacked) replay_left = unacked;
+      // The replay skips the purged flits and still ends at the newest one.
+      // It goes on as a new replay, explicit and in Format 2 behind an
+      // implicit PDS, because its next number no longer follows the last.
+      if (replaying && replay_left > unacked) begin
+        replay_left  = unacked;
+        replay_seq   = seq_next(number);
+        replay_first = 1'b1;
+      end
       if (unacked == 0) replaying = 1'b0;
     end
     if (nak) begin
@@ -565,6 +574,7 @@ module bkd_partner_model #(
                                  bit stack);
     bit          pending;
     bit          implicit;
+    bit          follows;
     bit   [ 1:0] command;
     bit   [ 1:0] protid;
     logic [15:0] hdr;
@@ -583,7 +593,8 @@ module bkd_partner_model #(
     pending  = receiver.ack_pending || nak_to_send;
     command  = receiver.nak_scheduled ? CMD_NAK : CMD_ACK;
     protid   = (fmt == FMT_68B) ? payload[F2_PAYLOAD_BITS+:2] : payload[hdr_offset(fmt)*8+6+:2];
-    implicit = is_payload && have_prev && prev_explicit && pending && !force_explicit;
+    follows  = have_prev && prev_explicit && number == seq_next(prev_number);
+    implicit = is_payload && follows && pending && !force_explicit;
     if (!is_payload) hdr = hdr_make(2'b00, marked, command, receiver.good_seq);
     else if (implicit) hdr = hdr_make(protid, stack, command, receiver.good_seq);
     else hdr = hdr_make(protid, stack, CMD_EXPLICIT, number);
@@ -595,9 +606,30 @@ module bkd_partner_model #(
     if (is_payload) begin
       have_prev      = 1'b1;
       prev_explicit  = !implicit;
+      prev_number    = number;
       force_explicit = 1'b0;
     end
     return flit_seal(fmt, payload, hdr);
+  endfunction
+
+  // Replay pointer against the retry buffer
+  function automatic void check_replay_position();
+    int behind;
+    behind = seq_behind(replay_seq, newest);
+    if (behind >= unacked)
+      note_fault($sformatf(
+                 "replay resends flit %0d, already purged (newest %0d, %0d unacknowledged)",
+                 replay_seq,
+                 newest,
+                 unacked
+                 ));
+    else if (behind != replay_left - 1)
+      note_fault($sformatf(
+                 "replay of %0d flits from flit %0d does not end at newest flit %0d",
+                 replay_left,
+                 replay_seq,
+                 newest
+                 ));
   endfunction
 
   // Choose the next flit; returns 0 when there is nothing to send
@@ -634,6 +666,7 @@ module bkd_partner_model #(
       return 1'b1;
     end
     if (replaying && replay_left > 0) begin
+      check_replay_position();
       if (replay_first) force_explicit = 1'b1;
       last_stack = buffer_stack[replay_seq];
       replay_first = 1'b0;
