@@ -3,7 +3,7 @@
 // ============================================================================
 
 // Bound to the top, so that the checker also sees the RDI beats and the
-// packer's credit. The clean link, both sides' rdi_pl_trdy and the channel
+// stall request. The clean link, both sides' rdi_pl_trdy and the channel
 // latency come from the testbench top for the progress bound.
 bind bkd_adapter bkd_retx_chk #(
     .RDI_BYTES  (RDI_BYTES),
@@ -21,9 +21,9 @@ bind bkd_adapter bkd_retx_chk #(
     .cfg_par_n           (cfg_par_n),
     .cfg_throttle        (cfg_throttle),
     .csr_flit_time       (u_retx.csr_flit_time),
-    .txp_credit          (txp_credit),
     .rdi_lp_valid        (rdi_lp_valid),
     .rdi_pl_trdy         (rdi_pl_trdy),
+    .rdi_pl_stallreq     (rdi_pl_stallreq),
     .rdi_lp_data         (rdi_lp_data),
     .txp_hs_p1           (txp_hs_p1),
     .lsm_clear           (u_retx.lsm_clear),

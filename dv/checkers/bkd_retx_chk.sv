@@ -20,9 +20,9 @@ module bkd_retx_chk #(
     input logic [                  2:0] cfg_par_n,
     input logic [                  1:0] cfg_throttle,
     input logic [                  4:0] csr_flit_time,
-    input logic [                  3:0] txp_credit,
     input logic                         rdi_lp_valid,
     input logic                         rdi_pl_trdy,
+    input logic                         rdi_pl_stallreq,
     input logic [      RDI_BYTES*8-1:0] rdi_lp_data,
     input logic [     RDI_BYTES/64-1:0] txp_hs_p1,
     input logic                         lsm_clear,
@@ -360,13 +360,32 @@ module bkd_retx_chk #(
   // Replay-start bound
   // ==========================================================================
   // From a replay decided by a Nak or the timer to the arbiter's take of the
-  // first replayed beat. A restart counts from its own decision, and a
-  // replay that an Ack ends first, or the end of the run, stops the count.
-  logic       rp_wait_q;
+  // first replayed beat, both lclk included. A restart counts from its own
+  // decision, and a replay that an Ack ends first, or the end of the run,
+  // stops the count.
+  logic rp_wait_q;
   logic [7:0] rp_lclk_q;
+  logic [2:0] rp_held_q;
+  logic [2:0] rp_stall_q;
 
-  wire        rp_decided = on && cfg_run && (rtx_nak_trig || rtx_timer_trig) && rtx_decide;
-  wire        rp_first_taken = arb_rp_take && rtx_rp_first && rtx_rp_sof;
+  wire rp_decided = on && cfg_run && (rtx_nak_trig || rtx_timer_trig) && rtx_decide;
+  wire rp_first_taken = arb_rp_take && rtx_rp_first && rtx_rp_sof;
+
+  // An lclk with rdi_pl_trdy low or a stall request is left out, and so are
+  // the three lclk after a held RDI beat or a stall request, because the
+  // packer's credit passes these on to the arbiter that late.
+  wire rp_counted = rdi_pl_trdy && !rdi_pl_stallreq && rp_held_q == 3'b000 && rp_stall_q == 3'b000;
+  wire [7:0] rp_step = {7'd0, rp_counted};
+
+  always_ff @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      rp_held_q  <= '0;
+      rp_stall_q <= '0;
+    end else begin
+      rp_held_q  <= {rp_held_q[1:0], rdi_lp_valid && !rdi_pl_trdy};
+      rp_stall_q <= {rp_stall_q[1:0], rdi_pl_stallreq};
+    end
+  end
 
   always_ff @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -377,11 +396,11 @@ module bkd_retx_chk #(
       rp_lclk_q <= '0;
     end else if (rp_decided) begin
       rp_wait_q <= 1'b1;
-      rp_lclk_q <= 8'd1;
+      rp_lclk_q <= rp_step;
     end else if (rp_wait_q && (rp_first_taken || !rtx_replay)) begin
       rp_wait_q <= 1'b0;
-    end else if (rp_wait_q && txp_credit != 4'd0 && rp_lclk_q != 8'hFF) begin
-      rp_lclk_q <= rp_lclk_q + 8'd1;
+    end else if (rp_wait_q && rp_lclk_q != 8'hFF) begin
+      rp_lclk_q <= rp_lclk_q + rp_step;
     end
   end
 
@@ -391,7 +410,17 @@ module bkd_retx_chk #(
   a_replay_start_bound :
   assert property (@(posedge lclk) disable iff (!rst_n)
       rp_wait_q && rp_first_taken |->
-      rp_lclk_q + 8'd1 <= 8'(REPLAY_BOUND) + rp_parity + rp_throttle);
+      rp_lclk_q + rp_step <= 8'(REPLAY_BOUND) + rp_parity + rp_throttle)
+  else
+    $error(
+        "replay start %0d lclk, bound %0d",
+        $sampled(
+            rp_lclk_q + rp_step
+        ),
+        $sampled(
+            8'(REPLAY_BOUND) + rp_parity + rp_throttle
+        )
+    );
 
   // ==========================================================================
   // Progress bound
