@@ -368,7 +368,9 @@ module bkd_retx_chk #(
   logic [2:0] rp_held_q;
   logic [2:0] rp_stall_q;
 
-  wire rp_decided = on && cfg_run && (rtx_nak_trig || rtx_timer_trig) && rtx_decide;
+  // Format 2 has a bound of its own at the RDI output register, asserted by
+  // the replay-start property checker, so this count runs in Formats 3 to 6.
+  wire rp_decided = on && framed && cfg_run && (rtx_nak_trig || rtx_timer_trig) && rtx_decide;
   wire rp_first_taken = arb_rp_take && rtx_rp_first && rtx_rp_sof;
 
   // An lclk with rdi_pl_trdy low or a stall request is left out, and so are
