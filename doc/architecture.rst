@@ -154,7 +154,9 @@ four of its blocks are held, so the header check comes before selection and a so
 splits a flit on the link. The queue head is the storage itself, which keeps the queue to one
 stage at every width. In Format 2 the kept lanes of a transfer are written packed from the write
 index, so a queue entry is always one flit. fdi_pl_ready asks for room for S blocks in every
-format, so S flits a clock pass at full rate, and two 256-byte flits at 512 bytes.
+format, so S flits a clock pass at full rate, and two 256-byte flits at 512 bytes. Because that
+room is known, a transfer writes all S entries from the write index, and the write index moves by
+the kept lanes only, which keeps the protocol identifiers at the ports off the entries' enables.
 
 At 512 bytes a transfer of the 256-byte formats holds whole flits, slot 0 in lanes 0 to 3 and
 slot 1 in lanes 4 to 7 when fdi_lp_lanes[4] is set. Each slot's header bits [7:6] are checked
@@ -478,9 +480,11 @@ txp_load, so the copy equals par_tx_mask in every cycle and the ranks of the dat
 register of the packer. The candidates are listed below. With the ranks known a cycle ahead, the
 residue entry of every output lane (the head plus the lane's rank) is formed for both outcomes of
 the load and registered, and the late load decision picks one of the two. In Format 2 every rank
-keeps its own residue position, which moves with the head. The write enables of the residue compare
-the tail against one flit and one beat, and the valid and slot flags of the incoming beat only pick
-between the two results. Below 512 bytes the packer uses par_tx_mask and leaves the candidates
+keeps its own residue position as a one-hot register, which moves with the head. Every free residue
+entry that a beat can reach is written in every cycle, so its enable comes from registers alone,
+and the valid and slot flags of the incoming beat decide only how far the tail moves. Free entries
+therefore hold stale blocks, which txp_next_data shows only in cycles without txp_load, where
+bkd_parity does not read it. Below 512 bytes the packer uses par_tx_mask and leaves the candidates
 unread.
 
 ==================  ====  ========================================================================

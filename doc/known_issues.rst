@@ -16,7 +16,12 @@ of the design.
   every format, software retrain, L1, L2, Disabled, stack LinkReset and the advertisement
   hold-back, and Format 2 also with retry off. It has no LinkMgmt or ParityFeature Req timer,
   sends no LM Rsp stall and has no CE registers, so those are checked on the RTL side only. Its
-  L2 runs leave the session watch of the testbench off.
+  L2 runs leave the session watch of the testbench off. A replay that it starts on its timer does
+  not store the purged number as the stored Nak of the interface specification, section 12.4, so
+  the matching Nak could start a second replay there, which no test was seen to reach. When an Ack
+  during a replay purges flits not yet resent, it skips them and restarts the replay, which the
+  transmit checker of the reference requires, although the specification leaves it free whether
+  such flits are still replayed.
 * The Formats 3 to 6 random task (the ``rnd_`` lines and ``make sweep GROUP=f36``) takes only
   +CYCLES. It has no +PIN_ plusargs and draws no retry-off run, so a failing seed of that group is
   kept by its seed alone. +PIN_EVENTS of the Format 2 task takes the events 0 to 4, so a run whose
@@ -55,29 +60,30 @@ of the design.
 The checks below are not complete, as the verification plan describes in its section 8.
 
 * Place and route runs unit by unit (doc/synthesis.rst, section 8), with bkd_retx, bkd_txpack and
-  bkd_rxunpack at reduced RDI_BYTES. ``make pnr`` on commit 970b6db routed all 11 units with no DRC
+  bkd_rxunpack at reduced RDI_BYTES. ``make pnr`` on commit f3cd572 routed all 11 units with no DRC
   violation, met setup and hold at WC and BC and proved every routed netlist equal to its RTL.
-  bkd_rxunpack synthesizes to 44,124 cells at 64 bytes, its smallest width, so it is laid out
+  bkd_rxunpack synthesizes to 44,325 cells at 64 bytes, its smallest width, so it is laid out
   above the 40,000 cells at which a unit is reduced. The three reduced units were not laid out at
   full size on this RTL. The adapter is not laid out as one block, so a path through two units is
   timed only in two parts against port budgets, and the reset release from bkd_rst_sync to the
   units' rst_n ports is timed by no run. The second bkd_fdi instance, DRC and LVS beyond the
   router's own check, and power were not run.
 * Layout of the wide build. ``make pnr-wide`` lays out the units of the wide build at 2000 ps
-  (doc/synthesis.rst, section 11). It was not run on commit 970b6db, so no unit of the wide build
-  has a layout on this RTL. bkd_arb, bkd_retx, bkd_txpack and bkd_rxunpack are laid out at 256,
+  (doc/synthesis.rst, section 11). It was not run on the present RTL, so no unit of the wide build
+  has a layout on it. bkd_arb, bkd_retx, bkd_txpack and bkd_rxunpack are laid out at 256,
   128, 64 and 64 bytes, so the logic that exists only at S = 8 in these units is timed at 500 MHz
   by synthesis alone.
-* Seed sweeps. The sweeps of 2,000 Format 2 seeds and 1,000 seeds of Formats 3 to 6 were not run
-  on the present RTL. The pinned ``rs_f2_ahead_``, ``rs_f2_l1_hang_1`` and ``rs_rnd_partner_``
-  lines keep the seeds of earlier failures (doc/verification.rst, section 3.10).
+* Seed sweeps. The sweeps of 2,000 Format 2 seeds (500 of them at 512 bytes) and 1,000 seeds of
+  Formats 3 to 6 ran on commit dd5f259, before the last RTL changes, and not on the present RTL
+  (doc/verification.rst, section 3.10). Their 15 failures were faults of the testbench and are
+  pinned and pass now.
 * Longest replay start. The cover search of ``formal/replay/bkd_replay_longest.sby``, which looks
   for the longest Format 2 replay start at 64, 128 and 256 bytes, has not reached its full depth
   and was not run on the present RTL. The bound itself is proved at 128 bytes by the replay task
   f128 of ``make formal``, to a depth of 28 lclk, which passed in ``.ci/run`` on commit 009d072.
 * The equivalence proof of the synthesized dual netlist (``make eqcheck``) runs with the check
   for pulses on clocks and resets turned off, because with it on the checker gives no answer
-  (doc/synthesis.rst, section 9). With it off the netlist of commit 970b6db is proved equal.
+  (doc/synthesis.rst, section 9). With it off the netlist of commit f3cd572 is proved equal.
 * Mutant 20 of ``dv/mutants/mutants.tsv`` is waived because its equivalence proof finished at 64
   bytes only, and at 128 and 256 bytes the induction stayed at step 2 after 40 minutes. Mutant 28
   is waived because the reset value it flips reaches the unpacker's output only while the format
@@ -171,9 +177,11 @@ Each line gives the effect and its cause.
   can stay empty for one or two lclk with rdi_pl_trdy high. The payload share under random
   rdi_pl_trdy was not measured before and after this rule.
 * The stream property (dv/checkers/bkd_prop_stream.sv) lets any flit be lost while the receiving
-  adapter requests LinkError. It is needed for a UE CRC or OVERFLOW with retry off, whose flit is
-  lost while later flits are still delivered, but it also covers the other LinkError causes, so a
-  loss in the lclk before such a LinkError flushes the FIFOs is not flagged.
+  adapter requests LinkError, and takes a delivered flit that skips a lost one in the lclk before
+  that request. Both are needed for a UE CRC or OVERFLOW with retry off, whose flit is lost while
+  later flits are still delivered (at 512 bytes the other flit of the same beat comes one lclk
+  before the request), but they also cover the other LinkError causes, so a loss in the lclk
+  before such a LinkError flushes the FIFOs is not flagged.
 * Format 2 credit under owed fill. While closed streams owe more than one fill, the packer gives
   its credit in whole beats only, so a source that could fill part of a beat waits for the fill to
   leave. This costs RDI time only after two or more pauses in quick succession. A part credit with
@@ -182,25 +190,32 @@ Each line gives the effect and its cause.
   checker checks it in every test.
 * Synthesis margin. The slack of the builds at ideal clocks moves by up to 250 ps between forms of
   the same logic, also for a change in a unit that the worst path does not cross, and the layout
-  estimate leaves 11 ps in the dual build and 0 ps in the single build (doc/synthesis.rst, section
-  2). A small change anywhere in the RTL can open the clock again, so every change is synthesized
-  in all four builds at 360 MHz.
+  estimate leaves 6 ps in the dual build and 15 ps in the single build (doc/synthesis.rst, section
+  2). A three-bit counter added to bkd_rxunpack moved the dual build from +160 to -132 ps on a
+  path in bkd_retx, and the mends of that path moved the single and quad builds to -49 and -97 ps
+  and then the quad build to -108 ps on a path in bkd_fdi, each mended in the RTL. A small change
+  anywhere in the RTL can open the clock again, so every change is synthesized in all four builds
+  at 360 MHz.
 
 5. Missed targets
 =================
 
 The targets below are measured and missed. Each names the make target that measured it.
 
-* Setup slack of the wide build at 500 MHz: -218.6 ps at ideal clocks at the slow corner against
-  0 ps, with a total negative slack of -132,578.7 ps (``make synth-wide`` on commit 970b6db). The
-  worst path runs in bkd_txpack from the Format 2 flag (txp_f2) to the residue entries
-  (g_entry[35].block_q). Paths in bkd_rxseq from the registered lane anchor (rxs_anchor_q)
-  through the eight lane checks to the CRC error count (rxs_crc_cnt_q) miss as well. The build
-  meets the clock by the layout estimate with 39 ps (doc/synthesis.rst, section 2).
+* Setup slack of the wide build at 500 MHz: -279.3 ps at ideal clocks at the slow corner against
+  0 ps, with a total negative slack of -416,234.7 ps (``make synth-wide`` on commit 29cfb5a). The
+  worst paths run in bkd_rxseq from the registered lane anchor (rxs_anchor_q) through the eight
+  lane checks to the expected number and the Nak schedule (75 failing endpoints). Most failing
+  endpoints (4,732) are the block registers of the two bkd_fdi transmit queues, from the protocol
+  identifiers at the FDI ports through the one-hot source select of the kept lanes, at up to
+  -155.5 ps. bkd_rxunpack (93), bkd_arb (40) and a few endpoints of bkd_parity, bkd_retx and
+  bkd_txpack miss as well. The packer's 512-byte form leaves it 8 failing endpoints in its own
+  synthesis at 2000 ps (-123.5 ps, on the Format 2 credit). The build meets the clock by the layout
+  estimate with 24 ps (doc/synthesis.rst, section 2).
 
 * Format 2 goodput with errors at a 100-lclk round trip: 79.79% and 80.23% of the error-free figure
   against 85%, with 126 and 141 flits corrupted (``make test T=f2_goodput_dual`` on commit
-  009d072). Go-back-N with the 254-number window allows 78.3% to 79.7% at that round trip by
+  29cfb5a). Go-back-N with the 254-number window allows 78.3% to 79.7% at that round trip by
   calculation (architecture, section 7), so the target is out of reach of this retry scheme
   (DR-6).
 
@@ -210,10 +225,11 @@ The targets below are measured and missed. Each names the make target that measu
 The 512-byte build (interface specification, section 2) runs end to end, and ``dv/tests.list``
 holds 126 top-level lines and 144 unit lines at 512 bytes. The items below are open.
 
-* Timing at 500 MHz. ``make synth-wide`` misses 2,000 ps at ideal clocks by 218.6 ps on commit
-  970b6db (section 5), and meets it by the layout estimate. The unit syntheses at 2,000 ps were
-  not run on this RTL.
-* Size. The wide build synthesizes to 1,416,419 cells (``make synth-wide`` on commit 970b6db).
+* Timing at 500 MHz. ``make synth-wide`` misses 2,000 ps at ideal clocks by 279.3 ps on commit
+  29cfb5a (section 5), and meets it by the layout estimate. Of the unit syntheses at 2,000 ps only
+  that of bkd_txpack (-123.5 ps) and of bkd_fdi (-130.4 ps, before the transmit queue change of
+  commit f3cd572) were run on the 512-byte RTL of this release.
+* Size. The wide build synthesizes to 1,392,349 cells (``make synth-wide`` on commit 29cfb5a).
   bkd_txpack, bkd_fdi and bkd_rxunpack are far above the 40,000 cells at which a unit is laid out
   at a reduced size. Most of the packer's area lies in the Format 2 residue write and the two
   44-to-1 head selects.
@@ -227,23 +243,21 @@ holds 126 top-level lines and 144 unit lines at 512 bytes. The items below are o
   depth 20), not in Format 2. The stream proof stays at 256 bytes, and the equivalence proof of the
   split sequence check (formal/rxseq_split) covers the four-lane group only, so the eight-lane
   check of bkd_rxseq is checked by simulation and its checker alone.
-* Seed sweep. The sweep of 500 seeds at 512 bytes (``make sweep WIDTH=512``) was not run on
-  the present RTL.
+* Seed sweep. The sweep of 500 Format 2 seeds at 512 bytes (``make sweep GROUP=f2 WIDTH=512
+  N=500``) ran on commit dd5f259, before the 512-byte timing changes, with one failure of the
+  testbench's Nak check, now mended. It was not run on the present RTL.
 * Coverage. ``make coverage`` takes no build at 512 bytes, so the logic that exists only at S = 8
-  is not in the coverage figures. The Verilator model of the testbench at 512 bytes ran every test
-  of the wide build and then crashed (segmentation fault) in the destructor of a testbench queue of
-  Format 2 units (r2_units) as the run ended, so every such run returned an error. A crash at that
-  point suggests an out-of-range write of the testbench at 512 bytes somewhere earlier, which the
-  four-state simulator does not show. The cause was not found.
+  is not in the coverage figures. The two 512-byte builds would add about 2,800 CPU seconds to the
+  run (a compile of about 6 to 10 minutes and 6.7 GB each, and 1,470 CPU seconds for their 68
+  eligible lines, measured on a loaded machine), which CI has no room for. With the stream rule's
+  flit slots at 512 bytes, Verilator builds of the wide and wide_single testbench with coverage ran
+  those 68 lines without a crash, and 67 passed. The one failure, rp_zero_header_noretry_wide, was
+  the lclk before LinkError that the stream rule now allows (section 4), and that run was not
+  repeated in Verilator.
 * Format 2 with retry at 512 bytes holds about 76% payload at the default channel latency
-  (75.96%, ``make test T=f2_efficiency_window_wide`` on commit 009d072), because the 254-number
+  (75.96%, ``make test T=f2_efficiency_window_wide`` on commit 29cfb5a), because the 254-number
   window is shorter than the transmitter's loop of about 37 lclk from the arbiter to the purge
   (interface specification, section 2). The window calculation gives 82.08%.
-* Synthesis of the wide build warns that six reads of tables of nine entries in bkd_fdi_rxq
-  (rtl/fdi/bkd_fdi_rxq.v, lines 206 to 211) can pass their end for a block count above eight, and
-  that two reads of the 24-entry transmit queue in bkd_fdi_txq (rtl/fdi/bkd_fdi_txq.v, lines 575
-  and 576) can pass its end (``make synth-wide`` on commit 970b6db). No assertion checks that
-  these indices stay in range, and the warnings were not examined further.
 * Test time. The 512-byte lines take 1,376 of the 5,655 processor seconds of ``make regress`` by
   ``dv/times.tsv``.
 * Mutant 42 (a read past the beat in the unpacker's lane packing) changes only the data of lanes

@@ -47,16 +47,18 @@ Build    Target                   Cells         Worst setup   TNS (ps)      Layo
                                                 slack (ps)                  estimate
                                                                             slack (ps)
 =======  =======================  ============  ============  ============  ============  ======  =======
-dual     ``make synth``           539,641       74.0          0             11            yes     970b6db
-single   ``make synth-single``    422,637       52.2          0             0             yes     970b6db
-narrow   ``make synth-narrow``    241,959       251.1         0             35            yes     970b6db
-quad     ``make synth-quad``      537,383       126.3         0             14            yes     970b6db
-wide     ``make synth-wide``      1,416,419     -218.6        -132,578.7    39            no      970b6db
+dual     ``make synth``           509,560       90.8          0             6             yes     f3cd572
+single   ``make synth-single``    423,535       136.7         0             15            yes     f3cd572
+narrow   ``make synth-narrow``    241,045       174.7         0             43            yes     f3cd572
+quad     ``make synth-quad``      534,571       52.2          0             17            yes     f3cd572
+wide     ``make synth-wide``      1,392,349     -279.3        -416,234.7    24            no      29cfb5a
 =======  =======================  ============  ============  ============  ============  ======  =======
 
 The four builds at 360 MHz meet their clock at ideal clocks. The wide build misses 500 MHz and is
-listed in doc/known_issues.rst, section 5. The RTL and constraints of commit 970b6db are those of
-the head of the repository.
+listed in doc/known_issues.rst, section 5. The RTL changes after commit f3cd572 are confined to
+logic that is generated at 512 bytes only, and the four builds at 360 MHz were synthesized again
+on commit 29cfb5a to netlists byte for byte equal to those of f3cd572. The constraints are those
+of the head of the repository.
 
 Synthesis spends time that a path does not need on smaller cells, so the layout estimate of the
 worst path stays small by design and can move by a hundred picoseconds or more between runs of
@@ -66,16 +68,16 @@ slightly different RTL. The slack at ideal clocks is the figure that decides a r
 ==============
 
 The latest path of each build at ideal clocks is listed below, as measured by the target of
-section 2 on commit 970b6db.
+section 2 on commit f3cd572, and for the wide build on commit 29cfb5a.
 
 =======  ======================================  ======================================  ============
 Build    Start                                   End                                     Slack (ps)
 =======  ======================================  ======================================  ============
-dual     u_retx.u_buf.rtx_rd_load_r1             u_retx.u_buf.rtx_active_q               74.0
-single   u_retx.u_buf.rtx_fifo_count_q[0]        u_retx.u_buf.rtx_active_q               52.2
-narrow   u_rxseq.u_ack.rxs_ack_valid_q           g_fdi[1].u_fdi.u_txq.fdi_tx_room        251.1
-quad     u_rxseq.u_decide.rxs_anchor_q[10]       u_rxseq.u_ack.rxs_crc_cnt_q[1]          126.3
-wide     u_txpack.txp_f2                         u_txpack.g_entry[35].block_q[240]       -218.6
+dual     u_retx.u_buf.rtx_fifo_empty_q           u_arb.arb_data_q[1924]                  90.8
+single   u_retx.u_buf.rtx_rd_load_r1             u_retx.u_buf.rtx_fifo_count_q[1]        136.7
+narrow   u_rxseq.u_decide.rxs_anchor_q[34]       u_rxseq.u_decide.rxs_good_q[5]          174.7
+quad     u_pex.cfg_par_n_q[2]                    u_parity.u_tx_win.win_mask_q[1]         52.2
+wide     u_rxseq.u_decide.rxs_anchor_q[21]       u_rxseq.u_decide.rxs_expect_q[1]        -279.3
 =======  ======================================  ======================================  ============
 
 In the dual and single builds the worst path runs inside the retry buffer, from the replay read
@@ -181,9 +183,9 @@ The table below gives the result of ``make reset-tree`` on the netlist of ``make
 ==============================  ==========  =======
 Figure                          Value       Commit
 ==============================  ==========  =======
-Buffers added                   301         970b6db
-Recovery slack                  1,983 ps    970b6db
-Removal slack                   232 ps      970b6db
+Buffers added                   288         f3cd572
+Recovery slack                  1,962 ps    f3cd572
+Removal slack                   229 ps      f3cd572
 ==============================  ==========  =======
 
 The unit layouts take rst_n to arrive between 50 ps and 833.4 ps after the clock (section 8.3).
@@ -192,10 +194,10 @@ No run compares the arrivals of the model with that window.
 6. Logic Arranged for Timing
 ============================
 
-Three places hold logic whose form follows from a late input, so that the arbiter, the packer
+The places below hold logic whose form follows from a late input, so that the arbiter, the packer
 and the registers do not wait for it (besides those of section 3). Each gives the same outputs in
-every cycle as the plain form. For bkd_retx_ctl this holds while fewer than 255 flits are
-unacknowledged, which the window limit of 254 ensures.
+every cycle as the plain form, apart from the transmit queue entries noted below. For bkd_retx_ctl
+this holds while fewer than 255 flits are unacknowledged, which the window limit of 254 ensures.
 
 * bkd_retx_ctl keeps the newest unacknowledged number (normalized, 0 to 254) in a register
   beside the last acknowledged one. An Ack or Nak is placed in the window by comparing it with
@@ -205,11 +207,19 @@ unacknowledged, which the window limit of 254 ensures.
   and the advanced window position, and the packer's load signal only selects between them.
 * bkd_csr_cnt increments the upper bits of each counter from the register alone, and the carry
   out of the low bits, which add the late event count, selects the result.
+* bkd_retx_buf forms whether its prefetch queue is empty after this cycle for both values of the
+  arbiter's take and lets the take pick one. The queue's empty flag has a register of its own,
+  because it selects the queue head across the whole beat, and the bank of each replay lane is a
+  one-hot select registered with the read.
+* bkd_fdi_txq writes every entry within a beat of the write index on a transfer, so that the count
+  of kept Format 2 lanes, which the protocol identifiers at the ports decide, stays off the
+  enables. Entries past the kept lanes are free by the ready rule and take data that is never
+  read.
 
 7. Not Run
 ==========
 
-The following were not run on commit 970b6db:
+The following were not run on commit f3cd572:
 
 * layout of the adapter as one block, and with it the timing of paths that cross units other
   than by the budgets of section 8.3, and of the reset release from bkd_rst_sync to the units'
@@ -257,7 +267,7 @@ below that size, from the same configuration and constraints. bkd_retx, bkd_txpa
 bkd_rxunpack are reduced. bkd_fdi is the exception to the rule. Its queues hold the same number of
 bytes at every RDI_BYTES, so it is laid out whole. Of the two bkd_fdi instances, the one with
 STACK_ID = 0 is laid out, and the other differs in that constant only. The cell counts are those
-of the unit's synthesis in ``make pnr`` on commit 970b6db.
+of the unit's synthesis in ``make pnr`` on commit f3cd572.
 
 ============  ===========================================  ===========  ==========
 Unit          Parameters laid out                          Cells        Reduced
@@ -270,14 +280,14 @@ bkd_parity    RDI_BYTES=256 MODULES=1                      4,827        no
 bkd_rxseq     STACKS=2                                     9,417        no
 bkd_arb       RDI_BYTES=256 STACKS=2                       26,553       no
 bkd_txfmt     RDI_BYTES=256                                20,030       no
-bkd_retx      RDI_BYTES=128 RETRY_DEPTH=128 STACKS=2       20,294       yes
+bkd_retx      RDI_BYTES=128 RETRY_DEPTH=128 STACKS=2       22,715       yes
 bkd_txpack    RDI_BYTES=64                                 30,119       yes
-bkd_rxunpack  RDI_BYTES=64                                 44,124       yes
-bkd_fdi       RDI_BYTES=256 STACK_ID=0                     93,585       no
+bkd_rxunpack  RDI_BYTES=64                                 44,325       yes
+bkd_fdi       RDI_BYTES=256 STACK_ID=0                     93,532       no
 ============  ===========================================  ===========  ==========
 
 At 128 bytes bkd_retx keeps four of the eight RAM macros of the dual build. Note that bkd_rxunpack
-takes 44,124 cells at 64 bytes, above the 40,000 of the rule. No smaller RDI_BYTES exists, so it
+takes 44,325 cells at 64 bytes, above the 40,000 of the rule. No smaller RDI_BYTES exists, so it
 is laid out at 64 bytes. The reset synchronizer (bkd_rst_sync) and the parity error count
 (bkd_popcount) at the top level are a few cells each and are not laid out on their own.
 
@@ -316,7 +326,7 @@ The unit constraints hold no timing exception.
 8.4 Results
 -----------
 
-The table below gives the layout of each unit, measured by ``make pnr`` on commit 970b6db. Cells
+The table below gives the layout of each unit, measured by ``make pnr`` on commit f3cd572. Cells
 are the standard cells after layout, with buffers, tap and tie cells and without fill cells. Area
 is the area of the standard cells and macros in square micrometres, and utilization is that area
 over the core area. Routed nets counts the nets with wires. The nets without wires have one pin
@@ -325,17 +335,17 @@ only, such as an input bit that the unit does not read.
 ============  =======  ======  ======  ===========  ==================  ===  ===========  =======
 Unit          Cells    Macros  Area    Utilization  Routed nets         DRC  Equivalence  Commit
 ============  =======  ======  ======  ===========  ==================  ===  ===========  =======
-bkd_lsm       1,664    0       195     50%          1,590 of 1,599      0    proved       970b6db
-bkd_pex       1,242    0       155     53%          1,210 of 1,210      0    proved       970b6db
-bkd_csr       2,036    0       254     50%          2,014 of 2,031      0    proved       970b6db
-bkd_parity    6,329    0       562     22%          6,292 of 10,277     0    proved       970b6db
-bkd_rxseq     15,329   0       1,794   59%          16,857 of 16,857    0    proved       970b6db
-bkd_arb       38,199   0       4,404   56%          43,308 of 43,314    0    proved       970b6db
-bkd_txfmt     27,457   0       3,538   53%          28,544 of 33,628    0    proved       970b6db
-bkd_retx      28,462   4       14,454  47%          26,912 of 26,922    0    proved       970b6db
-bkd_txpack    36,504   0       4,760   50%          36,344 of 36,349    0    proved       970b6db
-bkd_rxunpack  54,318   0       7,333   50%          53,041 of 57,181    0    proved       970b6db
-bkd_fdi       111,715  0       14,553  49%          112,689 of 112,693  0    proved       970b6db
+bkd_lsm       1,664    0       195     50%          1,590 of 1,599      0    proved       f3cd572
+bkd_pex       1,242    0       155     53%          1,210 of 1,210      0    proved       f3cd572
+bkd_csr       2,036    0       254     50%          2,014 of 2,031      0    proved       f3cd572
+bkd_parity    6,329    0       562     22%          6,292 of 10,277     0    proved       f3cd572
+bkd_rxseq     15,329   0       1,794   59%          16,857 of 16,857    0    proved       f3cd572
+bkd_arb       38,199   0       4,404   56%          43,308 of 43,314    0    proved       f3cd572
+bkd_txfmt     27,457   0       3,538   53%          28,544 of 33,628    0    proved       f3cd572
+bkd_retx      29,916   4       14,505  47%          28,350 of 28,358    0    proved       f3cd572
+bkd_txpack    36,504   0       4,760   50%          36,344 of 36,349    0    proved       f3cd572
+bkd_rxunpack  56,057   0       7,440   51%          54,779 of 58,868    0    proved       f3cd572
+bkd_fdi       110,796  0       14,530  49%          111,775 of 111,779  0    proved       f3cd572
 ============  =======  ======  ======  ===========  ==================  ===  ===========  =======
 
 The worst slack of each check after extraction is given below, in picoseconds, from the same
@@ -345,20 +355,20 @@ unit meets setup and hold at WC and BC.
 ============  ============  ===========  ============  ===========  =======
 Unit          WC setup      WC hold      BC setup      BC hold      Commit
 ============  ============  ===========  ============  ===========  =======
-bkd_lsm       799.3         26.7         935.0         22.8         970b6db
-bkd_pex       562.8         43.8         822.7         21.4         970b6db
-bkd_csr       528.9         42.1         804.2         22.3         970b6db
-bkd_parity    519.2         27.0         799.5         25.2         970b6db
-bkd_rxseq     639.7         35.5         1,292.3       9.4          970b6db
-bkd_arb       149.0         36.0         620.5         14.8         970b6db
-bkd_txfmt     764.1         36.5         1,345.0       14.9         970b6db
-bkd_retx      95.0          47.1         596.2         10.1         970b6db
-bkd_txpack    253.1         48.9         659.3         13.8         970b6db
-bkd_rxunpack  570.7         24.4         880.5         9.3          970b6db
-bkd_fdi       742.7         47.8         902.0         16.3         970b6db
+bkd_lsm       799.3         26.7         935.0         22.8         f3cd572
+bkd_pex       562.8         43.8         822.7         21.4         f3cd572
+bkd_csr       528.9         42.1         804.2         22.3         f3cd572
+bkd_parity    519.2         27.0         799.5         25.2         f3cd572
+bkd_rxseq     639.7         35.5         1,292.3       9.4          f3cd572
+bkd_arb       149.0         36.0         620.5         14.8         f3cd572
+bkd_txfmt     764.1         36.5         1,345.0       14.9         f3cd572
+bkd_retx      203.7         54.1         649.6         12.2         f3cd572
+bkd_txpack    253.1         48.9         659.3         13.8         f3cd572
+bkd_rxunpack  564.6         20.2         865.1         10.5         f3cd572
+bkd_fdi       715.1         45.8         943.7         15.6         f3cd572
 ============  ============  ===========  ============  ===========  =======
 
-The smallest setup margin is that of bkd_retx, 95.0 ps at WC.
+The smallest setup margin is that of bkd_arb, 149.0 ps at WC.
 
 The equivalence check compares the routed netlist, without fill and tap cells, with the unit's
 RTL. The RAM macros are compared at their pins. Registers are matched freely, not one to one,
@@ -390,39 +400,39 @@ target time includes both syntheses.
 Target              Result   Checker      Peak memory   Target       Commit
                              time (s)                   time (s)
 ==================  =======  ===========  ============  ===========  ===========
-``make eqcheck``    proved   590          9.0 GB        740          970b6db
+``make eqcheck``    proved   1,091        8.8 GB        1,254        f3cd572
 ==================  =======  ===========  ============  ===========  ===========
 
 10. Sign-off Run
 ================
 
 ``make signoff`` runs each of its steps as its own make call, in order, and runs every step even
-after one fails. On commit 970b6db the same steps were run as separate make calls in three
-sequences side by side, with the results below. The machine was shared with other runs, so the
-times are not those of an idle machine.
+after one fails. On commit f3cd572 the same steps were run as separate make calls in two
+sequences side by side, and the wide build was synthesized on commit 29cfb5a, with the results
+below. The machine was shared with other runs, so the times are not those of an idle machine.
 
 ==================  =======================================  =======  ========  =======
 Step                What it ran                              Result   Time (s)  Commit
 ==================  =======================================  =======  ========  =======
-synth               ``make synth`` (dual build)              pass     181       970b6db
-synth-single        single build                             pass     88        970b6db
-synth-narrow        narrow build                             pass     34        970b6db
-synth-quad          quad build                               pass     95        970b6db
-synth-wide          wide build                               fail     250       970b6db
-gl                  ``make gl``                              pass     22        970b6db
-gl-reset            ``make gl-reset``                        pass     3         970b6db
-reset-tree          ``make reset-tree``                      pass     2         970b6db
-eqcheck             ``make eqcheck``                         pass     740       970b6db
-pnr-NAME            ``make pnr``, all 11 units               pass     413       970b6db
+synth               ``make synth`` (dual build)              pass     199       f3cd572
+synth-single        single build                             pass     153       f3cd572
+synth-narrow        narrow build                             pass     22        f3cd572
+synth-quad          quad build                               pass     110       f3cd572
+synth-wide          wide build                               fail     167       29cfb5a
+gl                  ``make gl``                              pass     19        f3cd572
+gl-reset            ``make gl-reset``                        pass     4         f3cd572
+reset-tree          ``make reset-tree``                      pass     2         f3cd572
+eqcheck             ``make eqcheck``                         pass     1,254     f3cd572
+pnr-NAME            ``make pnr``, all 11 units               pass     849       f3cd572
 pnr-wide-NAME       ``make pnr-wide``                        not run  none      none
 ==================  =======================================  =======  ========  =======
 
 ``make pnr`` synthesized every unit, checked every layout and proved every routed netlist equal to
-its RTL in that call. It laid out bkd_parity again and kept the layouts of the other ten units
-from earlier calls, because their netlists, constraints, settings and scripts matched those of
-the layouts on disk (section 8). Those layouts were made from the same unit RTL on commits
-266f0e0, 2ac782a and b19f197, and the matching netlists show that the kept layouts are those of
-commit 970b6db.
+its RTL in that call. It laid out bkd_retx and bkd_fdi again and kept the layouts of the other
+nine units from earlier calls in the same folder, because their netlists, constraints, settings
+and scripts matched those of the layouts on disk (section 8). Those layouts were made by calls on
+commits from dd5f259 to 6a01670 whose unit RTL equals that of f3cd572, and the matching netlists
+show that the kept layouts are those of commit f3cd572.
 
 The failure is the setup miss of the wide build in section 2. ``make gl`` runs gl_crc_errors_dual, the test
 of tb_crc_errors_dual (both stacks, 400 flits, CRC errors and replays), on the netlist of ``make
@@ -445,7 +455,7 @@ whose netlist at 512 bytes passes 40,000 cells is laid out at the largest RDI_BY
 below that size, and at 64 bytes where no width does. bkd_fdi is laid out whole at 512 bytes,
 because its queues grow at that width and no width brings it below 40,000 cells. bkd_lsm and
 bkd_pex have no RDI_BYTES parameter. The unit cell counts on which these widths rest were not
-measured on commit 970b6db.
+measured on the present RTL.
 
 ============  ===========================================  ==========
 Unit          Parameters laid out                          Reduced
@@ -466,4 +476,4 @@ bkd_fdi       RDI_BYTES=512 STACK_ID=0                     no
 
 Note that the four reduced units are laid out without the logic that exists only at S = 8, so
 that logic is timed at 500 MHz only by the synthesis of the wide build. ``make pnr-wide`` was not
-run on commit 970b6db, so no unit of the wide build has a layout on this RTL.
+run on the present RTL, so no unit of the wide build has a layout on it.

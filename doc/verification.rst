@@ -879,8 +879,7 @@ FIRST+N-1 of the Format 2 random task (GROUP=f2, the default) or of the Formats 
 (GROUP=f36), each on a build drawn from its seed: width (64, 128, 256 or 512 bytes, or the one
 WIDTH gives, with LCLK_KHZ = 500000 at 512), modules, depth of 32, 192 or one drawn from 32 to
 192, stacks, and PARTNER = 1 in a quarter of the runs. A width of 512 bytes is drawn since the
-512-byte build was added, so a seed draws another build than in the sweeps below, and the sweep of
-500 seeds at 512 bytes (``make sweep WIDTH=512 N=500``) was not run. It runs at most 500 flits per
+512-byte build was added, so a seed draws another build than in the first three sweeps below. It runs at most 500 flits per
 stack and side in Format 2 (FLITS_MAX changes it, and CYCLES the watchdog) with a 400,000-lclk
 watchdog, and writes build/sweep-GROUP/summary.txt, which groups the failures by first message,
 gives the mean wall time of a run and the widths, stacks, formats and events reached, and gives
@@ -923,6 +922,31 @@ end check (doc/known_issues.rst, section 3).
 A third sweep of seeds 300000 to 300399 ran with two jobs on the release RTL, 400 seeds in all.
 399 passed, and the one failure, rs_f2_nak_check_2_w128_m4_d192_s1, is the same false failure of
 the end check. No data loss, corruption or hang was seen in it.
+
+The sweeps below ran from seed 0 on commit dd5f259, whose RTL differs from the present one in the
+unpacker's mask after a format clear, the retry buffer's empty flag and bank select, the FDI
+transmit queue's write enables and the 512-byte timing changes of bkd_rxseq and bkd_txpack. At
+most two runs ran at a time, while the machine's load average was 18 to 58.
+
+=======  =====================  ===========  ======  ======  =========
+Group    Widths                 Seeds        Passed  Failed  Wall (s)
+=======  =====================  ===========  ======  ======  =========
+f2       512 (``WIDTH=512``)    0 to 499     499     1       1,078
+f2       drawn, 64 to 512       0 to 1499    1,490   10      3,351
+f36      drawn, 64 to 512       0 to 999     996     4       7,871
+=======  =====================  ===========  ======  ======  =========
+
+Every failure repeats from its seed and is pinned in ``dv/tests.list``, and none is a behaviour of
+the RTL against the interface specification. Nine were false failures of the Format 2 Nak field
+check (rs_f2_nak_check_3 to _11): after a loss the receiver accepts replayed copies that the
+reference receiver, more than 127 numbers ahead, discards, and the check took the receiver's next
+Ack as catching up. The check now stays behind while the reference discards copies of a number it
+has passed. Five were the partner model's replay after an Ack during the replay, which left the
+replay pointer behind the purged flits (rs_f2_partner_replay_1, rs_rnd_partner_3 to _6). The model
+now moves the pointer, restarts the replay where it skips, and faults on a replayed flit already
+purged. One was the retry checker's replay-start count (rs_f2_start_count_1), which counted lclk
+that section 12.9 of the interface specification leaves out and was armed in Format 2, whose bound
+the Format 2 replay property checks. All 15 lines pass on the present RTL and testbench.
 
 3.11 Link states, parity and registers
 --------------------------------------
@@ -1272,7 +1296,7 @@ reset of the PHY            2       corner_reset_phy_f2_wide
 The random lines rnd_019 to rnd_021 (Formats 3 to 6) and rf2_024 to rf2_027 (Format 2) run the
 random tasks of section 3.10 at 512 bytes with fixed seeds. Their builds and seeds were drawn once
 with Python's random module, as their comment in ``dv/tests.list`` states. ``make sweep`` draws its
-width from 64, 128 and 256 bytes only (scripts/sweep.py).
+width from all four, or takes the one that WIDTH gives (section 3.10).
 
 Every 512-byte line was first run with both sides as partner models (PARTNER = 2), which checks the
 testbench at 512 bytes. All pass there except those that need what the partner model leaves out
@@ -1442,6 +1466,39 @@ ps_sat_f6_w4_wide                 512    6       on     4       saturated, 72 to
 The saturated lines at 512 bytes request the stall as the stream runs into the window end, where a
 held stream once drained past the parity slot and paused inside a flit (design review, PR-8). At
 64 bytes S is 1, so N is never below S and no line runs there.
+
+3.18 Beats in the receive pipeline at RDI Reset entry
+-----------------------------------------------------
+
+The task pds_reset (``bkd_tb_tests_pds_reset.svh``) runs Format 2 traffic both ways with gaps, so
+that the streams pause with PDS flits, while the channels hold 40 lclk of beats. In each round one
+side's protocol layer takes its stacks to LinkReset, and 0 to 8 lclk after its LSMs are there asks
+for Active again, so the RDI goes from LinkReset to Reset while the PHY still delivers the beats on
+its channel. The PHY's drain hold and the LinkReset dwell are stepped over the rounds, and a round
+counts only if a PDS reached each side at most 2 lclk before a Reset entry. Delivery is checked
+against the FDI scoreboards and the reference receiver. Only flits pending at a Reset entry may be
+lost (interface specification, sections 4.4 and 10.2), and the unpacker checker's a_cleared_quiet
+and a_f2_pds_in_lanes must hold. On the RTL before the PDS mask of design review PR-16 every line
+fails with a_pds_only_f2 and a_f2_pds_in_lanes of the unpacker checker.
+
+Each line below has a twin with retry off, named with pds_reset_noretry\_ in place of pds_reset\_.
+
+======================  =====  ======
+Line                    Bytes  Stacks
+======================  =====  ======
+pds_reset_wide_single   512    1
+pds_reset_dual          256    2
+pds_reset_single        256    1
+pds_reset_w128_dual     128    2
+pds_reset_w64_single    64     1
+======================  =====  ======
+
+The unit lines rxunpack_clear_* cut each unpacker session as the RDI enters Reset, with a PDS lane,
+a kept flit, realignment errors or a zero header in the stages, after a LinkError dwell of 0 to
+DEPTH - 1 lclk, and check that nothing leaves u3 while the format is cleared and that the next
+session matches the reference. The rxunpack_clear1_* lines hold the format cleared for one lclk
+and start the next run in the cycle it is set again (PR-17). Both sets run at 64, 128, 256 and 512
+bytes, and the Format 2 lines with retry on and off.
 
 4. Unit tests
 =============
@@ -2146,13 +2203,18 @@ counts, the receiver's Nak and Ack-pending flags and the arbiter's handshake and
 A run of abc pdr on the model without invariants reached frame 10 in 45 minutes without a result.
 
 The simulation version of the stream rule (``a_prop_stream``) works on the FDI ports of both
-adapters in Formats 3 to 6. It assembles each sent flit from the transfers taken, keeps a part flit
+adapters in Formats 3 to 6. It assembles each sent flit from the transfers taken (at 512 bytes a
+transfer gives one flit per slot whose first lane is set, and a run stops at time 0 if the parts
+do not tile a flit), keeps a part flit
 across every state change and drops it only at an adapter reset or when the format returns to 0
 (RDI Reset). Each delivered flit must equal the oldest sent flit of its stack that has not been
 delivered. A flit may be skipped only when it was pending at a reset of either adapter, at the entry
 of the receiving stack to Reset, LinkReset, LinkError or Disabled, or at the entry of the sending
 stack to Reset, or when it was sent while the receiving stack was in LinkReset, LinkError or
-Disabled. A part of a delivered flit is dropped on the same entries of the receiving stack. The
+Disabled, and a delivered flit may skip a lost one in the lclk before the receiving adapter
+requests LinkError, where at 512 bytes the second flit of a beat whose first failed its CRC with
+retry off is delivered. A part of a delivered flit is dropped on the same entries of the receiving
+stack. The
 receiving stack keeps and delivers its flits in Reset from the cycle in which it sends LM Rsp Active
 (interface specification, section 10.3), so the time in Reset alone neither drops transfers nor
 allows a loss. A transfer removed in that window of tb_bringup_sbskew200_w64 makes the rule fire.
@@ -2832,10 +2894,15 @@ Target              Netlist  Run                           Result  Figures      
                                                                    lines outside the bound checkers
 ``make gl-reset``   970b6db  gl_reset_dual                 pass    29 control output bits X at power-up,   3 s
                                                                    62 bits known on 32 edges
+``make gl``         f3cd572  gl_crc_errors_dual, netlist   pass    logs equal to the RTL run on all 30     19 s
+                                                                   lines outside the bound checkers
+``make gl-reset``   f3cd572  gl_reset_dual                 pass    29 control output bits X at power-up,   4 s
+                                                                   62 bits known on 32 edges
 ==================  =======  ============================  ======  ======================================  =========
 
-The netlist of commit 970b6db (539,641 cells, 84,605 flops) is the one of ``make synth`` on the
-present RTL (doc/synthesis.rst, section 2). The release netlist above (501,270 cells, 83,897
+The netlist of commit f3cd572 (509,560 cells, 84,621 flops) is the one of ``make synth`` on the
+present RTL (doc/synthesis.rst, section 2), and that of commit 970b6db (539,641 cells, 84,605
+flops) the one of an earlier form of it. The release netlist above (501,270 cells, 83,897
 flops) is the one of ``make synth`` on the RTL of an earlier release. Its first ``make gl`` failed on the comparison alone, because the
 retry checker's end-of-run line appears only in the RTL log. The comparison now leaves the bound
 checkers' lines out, and the run then passed.
