@@ -100,21 +100,68 @@ module bkd_rxseq_ack (
   reg                rxs_ce_overflow_s1;
   reg                rxs_ue_overflow_s1;
 
-  always @(posedge lclk or negedge rst_n) begin
-    if (!rst_n) begin
-      rxs_err_lanes_s1   <= {LANES{1'b0}};
-      rxs_ce_crc_s1      <= 1'b0;
-      rxs_ue_crc_s1      <= 1'b0;
-      rxs_ce_overflow_s1 <= 1'b0;
-      rxs_ue_overflow_s1 <= 1'b0;
-    end else begin
-      rxs_err_lanes_s1   <= (rxs_crc_bad_of | rxs_overflow_of) & {LANES{rxs_group}};
-      rxs_ce_crc_s1      <= rxs_group && (|rxs_crc_bad_of) && rxs_retry;
-      rxs_ue_crc_s1      <= rxs_group && (|rxs_crc_bad_of) && !rxs_retry;
-      rxs_ce_overflow_s1 <= rxs_group && (|rxs_overflow_of) && rxs_retry;
-      rxs_ue_overflow_s1 <= rxs_group && (|rxs_overflow_of) && !rxs_retry;
+  generate
+    if (LANES > BKD_GROUP_LANES) begin : g_wide_stage
+      // At eight lanes the CRC and overflow lanes are registered as they
+      // are, and the events and the CRC count are formed behind the
+      // registers, off the end of the lane chain
+      reg     [LANES-1:0] rxs_crc_lanes_s1;
+      reg     [LANES-1:0] rxs_over_lanes_s1;
+      reg                 rxs_retry_s1;
+      wire                rxs_unused_count;
+      integer             place;
+
+      assign rxs_unused_count = ^rxs_crc_lanes;
+
+      always @(posedge lclk or negedge rst_n) begin
+        if (!rst_n) begin
+          rxs_crc_lanes_s1  <= {LANES{1'b0}};
+          rxs_over_lanes_s1 <= {LANES{1'b0}};
+          rxs_retry_s1      <= 1'b0;
+        end else begin
+          rxs_crc_lanes_s1  <= rxs_crc_bad_of & {LANES{rxs_group}};
+          rxs_over_lanes_s1 <= rxs_overflow_of & {LANES{rxs_group}};
+          rxs_retry_s1      <= rxs_retry;
+        end
+      end
+
+      always @(*) begin
+        rxs_err_lanes_s1   = rxs_crc_lanes_s1 | rxs_over_lanes_s1;
+        rxs_ce_crc_s1      = (|rxs_crc_lanes_s1) && rxs_retry_s1;
+        rxs_ue_crc_s1      = (|rxs_crc_lanes_s1) && !rxs_retry_s1;
+        rxs_ce_overflow_s1 = (|rxs_over_lanes_s1) && rxs_retry_s1;
+        rxs_ue_overflow_s1 = (|rxs_over_lanes_s1) && !rxs_retry_s1;
+        rxs_crc_cnt_q      = 4'd0;
+        for (place = 0; place < LANES; place = place + 1) begin
+          rxs_crc_cnt_q = rxs_crc_cnt_q + {3'b000, rxs_crc_lanes_s1[place]};
+        end
+      end
+    end else begin : g_quad_stage
+      always @(posedge lclk or negedge rst_n) begin
+        if (!rst_n) begin
+          rxs_err_lanes_s1   <= {LANES{1'b0}};
+          rxs_ce_crc_s1      <= 1'b0;
+          rxs_ue_crc_s1      <= 1'b0;
+          rxs_ce_overflow_s1 <= 1'b0;
+          rxs_ue_overflow_s1 <= 1'b0;
+        end else begin
+          rxs_err_lanes_s1   <= (rxs_crc_bad_of | rxs_overflow_of) & {LANES{rxs_group}};
+          rxs_ce_crc_s1      <= rxs_group && (|rxs_crc_bad_of) && rxs_retry;
+          rxs_ue_crc_s1      <= rxs_group && (|rxs_crc_bad_of) && !rxs_retry;
+          rxs_ce_overflow_s1 <= rxs_group && (|rxs_overflow_of) && rxs_retry;
+          rxs_ue_overflow_s1 <= rxs_group && (|rxs_overflow_of) && !rxs_retry;
+        end
+      end
+
+      always @(posedge lclk or negedge rst_n) begin
+        if (!rst_n) begin
+          rxs_crc_cnt_q <= 4'd0;
+        end else begin
+          rxs_crc_cnt_q <= rxs_group ? rxs_crc_lanes : 4'd0;
+        end
+      end
     end
-  end
+  endgenerate
 
   always @(posedge lclk) begin
     if (rxs_group) begin
@@ -160,7 +207,6 @@ module bkd_rxseq_ack (
       rxs_ce_overflow_q <= 1'b0;
       rxs_ue_overflow_q <= 1'b0;
       rxs_err_hdr_q     <= 16'd0;
-      rxs_crc_cnt_q     <= 4'd0;
       rxs_nak_cnt_q     <= 4'd0;
     end else begin
       rxs_ack_valid_q   <= rxs_group && rxs_ack_hit && !lsm_clear;
@@ -170,7 +216,6 @@ module bkd_rxseq_ack (
       rxs_ue_crc_q      <= rxs_ue_crc_s1;
       rxs_ce_overflow_q <= rxs_ce_overflow_s1;
       rxs_ue_overflow_q <= rxs_ue_overflow_s1;
-      rxs_crc_cnt_q     <= rxs_group ? rxs_crc_lanes : 4'd0;
       rxs_nak_cnt_q     <= (lsm_clear || !rxs_group) ? 4'd0 : rxs_nak_lanes;
       if (rxs_err_hit) begin
         rxs_err_hdr_q <= rxs_err_first;

@@ -148,14 +148,38 @@ module bkd_rxseq_demux (
     end
   endgenerate
 
+  generate
+    if (LANES > BKD_GROUP_LANES) begin : g_wide_write
+      // The lane masks load every cycle at 512 bytes, so a stack is written
+      // exactly when its mask holds a lane, and the OR is taken behind the
+      // register
+      wire    rxs_unused_write;
+      integer index;
+
+      assign rxs_unused_write = ^rxs_write_stack;
+
+      always @(*) begin
+        for (index = 0; index < STACKS; index = index + 1) begin
+          rxq_wr_q[index] = |rxq_lanes_q[LANES*index+:LANES];
+        end
+      end
+    end else begin : g_quad_write
+      always @(posedge lclk or negedge rst_n) begin
+        if (!rst_n) begin
+          rxq_wr_q <= {STACKS{1'b0}};
+        end else begin
+          rxq_wr_q <= rxs_write_stack;
+        end
+      end
+    end
+  endgenerate
+
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
-      rxq_wr_q           <= {STACKS{1'b0}};
       rxq_lanes_q        <= {STACKS * LANES{1'b0}};
       rxq_protid_q       <= {2 * LANES{1'b0}};
       rxs_raw_overflow_q <= 1'b0;
     end else begin
-      rxq_wr_q           <= rxs_write_stack;
       rxs_raw_overflow_q <= rxs_raw_overflow;
       // At 512 bytes the masks load every cycle, because the OR of sixteen
       // lane bits as an enable does not fit behind the eight-lane chain. They

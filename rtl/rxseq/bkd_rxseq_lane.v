@@ -32,6 +32,12 @@ module bkd_rxseq_lane (
     rxs_ihit_out,
     rxs_inear_out,
     rxs_nak_out,
+    rxs_gate_explicit,
+    rxs_gate_implicit,
+    rxs_clear,
+    rxs_take_explicit,
+    rxs_take_implicit,
+    rxs_lose,
     rxs_step,
     rxs_ack_set,
     rxs_stack,
@@ -92,6 +98,12 @@ module bkd_rxseq_lane (
   output wire rxs_ihit_out;
   output wire rxs_inear_out;
   output wire rxs_nak_out;
+  output wire rxs_gate_explicit;
+  output wire rxs_gate_implicit;
+  output wire rxs_clear;
+  output wire rxs_take_explicit;
+  output wire rxs_take_implicit;
+  output wire rxs_lose;
   output wire rxs_step;
   output wire rxs_ack_set;
   output wire rxs_stack;
@@ -172,7 +184,6 @@ module bkd_rxseq_lane (
   wire rxs_keep;
   wire rxs_room;
   wire rxs_repeat;
-  wire rxs_lose;
 
   assign rxs_crc_good = rxs_valid && !rxs_cand && rxs_crc_ok;
   assign rxs_crc_bad = (rxs_valid && !rxs_cand && !rxs_crc_ok) || rxs_cand_bad;
@@ -208,12 +219,8 @@ module bkd_rxseq_lane (
   // The outcome is worked out for every state ahead from the header alone,
   // and the state only selects it, to keep the path from lane to lane short.
   wire                rxs_gate;
-  wire                rxs_gate_explicit;
-  wire                rxs_gate_implicit;
   wire    [STEPS-1:0] rxs_count_step;
   wire    [STEPS-1:0] rxs_count_repeat;
-  wire                rxs_take_explicit;
-  wire                rxs_take_implicit;
   wire                rxs_implicit_step;
   integer             count;
   integer             gap;
@@ -243,7 +250,6 @@ module bkd_rxseq_lane (
   reg  [ GAPS-1:0] rxs_hit_down;
   reg  [ GAPS-1:0] rxs_near_down;
   wire [STEPS-1:0] rxs_advance;
-  wire             rxs_clear;
 
   always @(*) begin
     rxs_gap_explicit = {GAPS{1'b0}};
