@@ -295,6 +295,35 @@ module bkd_rxseq_chk #(
   ));
 
   // ==========================================================================
+  // Compares of L at 512 bytes
+  // ==========================================================================
+  // The compares of L against E come from compares of each anchor candidate
+  // registered in the cycle before. While KNOWN is set they must equal the
+  // compares of L itself: D = E - L - 1 is hit at count j and lies in the
+  // duplicate span behind E - j.
+  if (LANES > 4) begin : g_wide
+    logic [LANES-1:0] gap_hits;
+    logic [LANES-1:0] gap_nears;
+    int               distance;
+
+    always_comb begin
+      distance = dist255(rxs_expect_seq, bkd_rxseq.u_decide.rxs_last_q);
+      for (int gap = 0; gap < LANES; gap++) begin
+        gap_hits[gap]  = (distance == gap + 1);
+        gap_nears[gap] = (distance >= gap + 2) && (distance <= gap + 128);
+      end
+    end
+
+    a_lead_hits :
+    assert property (@(posedge lclk) disable iff (!rst_n)
+        rxs_known_q |-> bkd_rxseq.u_decide.rxs_gap_hits[LANES-1:0] == gap_hits);
+
+    a_lead_nears :
+    assert property (@(posedge lclk) disable iff (!rst_n)
+        rxs_known_q |-> bkd_rxseq.u_decide.rxs_gap_nears[LANES-1:0] == gap_nears);
+  end
+
+  // ==========================================================================
   // Coverage
   // ==========================================================================
   c_accept_implicit :
