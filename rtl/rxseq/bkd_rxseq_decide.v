@@ -863,36 +863,49 @@ module bkd_rxseq_decide (
       // before the group, and the fold sits in front of their readers,
       // which have time to spare, instead of behind the lane chain. Every
       // value is the one the registers held before.
-      reg     [LANES-1:0] rxs_sets_q;
-      reg     [LANES-1:0] rxs_explicit_q;
-      reg     [LANES-1:0] rxs_implicit_q;
-      reg     [LANES-1:0] rxs_clears_q;
-      reg     [LANES-1:0] rxs_steps_q;
-      reg     [LANES-1:0] rxs_loses_q;
-      reg     [LANES-1:0] rxs_acks_q;
-      reg                 rxs_group_q;
-      reg                 rxs_slot_keep_q;
-      reg                 rxs_keep_q;
-      reg                 rxs_done_q;
-      reg                 rxs_known_base_q;
-      reg                 rxs_nak_base_q;
-      reg                 rxs_pend_base_q;
-      reg     [      7:0] rxs_good_base_q;
-      reg                 rxs_known_fold;
-      reg                 rxs_nak_fold;
-      wire    [      7:0] rxs_expect_mark;
-      wire    [      7:0] rxs_good_mark;
-      wire                rxs_unused_fold;
-      integer             place;
+      reg     [  LANES-1:0] rxs_sets_q;
+      reg     [  LANES-1:0] rxs_explicit_q;
+      reg     [  LANES-1:0] rxs_implicit_q;
+      reg     [  LANES-1:0] rxs_clears_q;
+      reg     [  LANES-1:0] rxs_steps_q;
+      reg     [  LANES-1:0] rxs_loses_q;
+      reg     [  LANES-1:0] rxs_acks_q;
+      reg                   rxs_group_q;
+      reg                   rxs_slot_keep_q;
+      reg                   rxs_keep_q;
+      reg                   rxs_done_q;
+      reg                   rxs_known_base_q;
+      reg                   rxs_nak_base_q;
+      reg                   rxs_pend_base_q;
+      reg     [8*STEPS-1:0] rxs_good_ahead_q;
+      reg     [8*STEPS-1:0] rxs_good_ahead;
+      reg                   rxs_known_fold;
+      reg                   rxs_nak_fold;
+      wire    [        7:0] rxs_expect_mark;
+      wire                  rxs_unused_fold;
+      integer               place;
+      integer               moved;
 
-      // E and G from the windows that delta selects
+      // E from the windows that delta selects. G goes to the formatter's
+      // header CRC, so it is registered for every distance E may move and
+      // delta only selects it.
       assign rxs_expect_mark = rxs_mark_now[8*SHIFT_ZERO+8+:8];
-      assign rxs_good_mark   = rxs_mark_now[8*SHIFT_ZERO+:8];
 
       always @(*) begin
         rxs_expect_q = (rxs_expect_mark == 8'd0) ? 8'd255 : rxs_expect_mark;
-        rxs_good_q   = !rxs_delta_q[0] ? ((rxs_good_mark == 8'd0) ? 8'd255 : rxs_good_mark) :
-                                         rxs_good_base_q;
+        rxs_good_q   = 8'd0;
+        for (place = 0; place < STEPS; place = place + 1) begin
+          rxs_good_q = rxs_good_q | ({8{rxs_delta_q[place]}} & rxs_good_ahead_q[8*place+:8]);
+        end
+      end
+
+      always @(*) begin
+        rxs_good_ahead = {rxs_mark_now[8*SHIFT_ZERO+8+:8*(STEPS-1)], rxs_good_q};
+        for (moved = 1; moved < STEPS; moved = moved + 1) begin
+          if (rxs_good_ahead[8*moved+:8] == 8'd0) begin
+            rxs_good_ahead[8*moved+:8] = 8'd255;
+          end
+        end
       end
 
       // L, KNOWN and the Nak state through the lanes of the last group
@@ -939,7 +952,7 @@ module bkd_rxseq_decide (
           rxs_known_base_q <= 1'b0;
           rxs_nak_base_q   <= 1'b0;
           rxs_pend_base_q  <= 1'b0;
-          rxs_good_base_q  <= 8'd0;
+          rxs_good_ahead_q <= {8 * STEPS{1'b0}};
           rxs_delta_q      <= STEP_ONE;
         end else if (lsm_clear) begin
           rxs_group_q      <= 1'b0;
@@ -949,7 +962,7 @@ module bkd_rxseq_decide (
           rxs_known_base_q <= 1'b0;
           rxs_nak_base_q   <= 1'b0;
           rxs_pend_base_q  <= 1'b0;
-          rxs_good_base_q  <= 8'd0;
+          rxs_good_ahead_q <= {8 * STEPS{1'b0}};
           rxs_delta_q      <= STEP_ONE;
         end else begin
           rxs_sets_q       <= rxs_gate_explicit_of | rxs_gate_implicit_of;
@@ -966,7 +979,7 @@ module bkd_rxseq_decide (
           rxs_known_base_q <= rxs_known_q;
           rxs_nak_base_q   <= rxs_nak_sched_q;
           rxs_pend_base_q  <= rxs_ack_pend_q;
-          rxs_good_base_q  <= rxs_good_q;
+          rxs_good_ahead_q <= rxs_good_ahead;
           rxs_delta_q      <= !rxs_group ? STEP_ONE : rxs_count_after;
         end
       end
