@@ -948,8 +948,16 @@ apart.
   after slot 0 and ahead of slot 1, where the dropped all-zero flit lay. A flit that follows a
   dropped flit in the same beat is therefore presented in slot 1, and the resync of dp_start never
   comes with a flit. dp_start clears KNOWN ahead of both slots. Format 2 keeps the rules of
-  section 4.9 with eight lanes. The lane chain of bkd_rxseq_decide is the same at eight lanes,
-  with nine anchors and sixteen window shifts.
+  section 4.9 with eight lanes. At eight lanes bkd_rxseq_decide has nine anchors and sixteen
+  window shifts, and its lanes are not chained. Each lane takes its count, kept as a thermometer,
+  and its implicit compares from the last lane before it that took an explicit number. Each anchor
+  candidate of L is compared with E in the cycle it arrives and the result is registered, so the
+  next cycle only selects among stored compares. The group is folded into E, G, L, KNOWN, the Nak
+  state and ACK_PENDING in the next cycle from the registered lane results, and G is registered
+  for every distance E can move. The CRC count, the error events and rxq_wr are likewise formed
+  behind registers. The ports act cycle for cycle as those of the chained form, which was shown by
+  an equivalence proof by k-induction at 512 bytes for both stack counts, run by hand and not kept
+  in ``formal/``.
 * Receive queue writes. rxq_wr, rxq_lanes, rxq_data and rxq_protid are bkd_rxseq registers that
   load at s1, and their widths are listed below. A stack's FIFO stores the marked lanes of its
   mask packed in lane order, in every format, so a flit of slot 1 alone is written as that
