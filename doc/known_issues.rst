@@ -202,16 +202,17 @@ Each line gives the effect and its cause.
 
 The targets below are measured and missed. Each names the make target that measured it.
 
-* Setup slack of the wide build at 500 MHz: -279.3 ps at ideal clocks at the slow corner against
-  0 ps, with a total negative slack of -416,234.7 ps (``make synth-wide`` on commit 29cfb5a). The
-  worst paths run in bkd_rxseq from the registered lane anchor (rxs_anchor_q) through the eight
-  lane checks to the expected number and the Nak schedule (75 failing endpoints). Most failing
-  endpoints (4,732) are the block registers of the two bkd_fdi transmit queues, from the protocol
-  identifiers at the FDI ports through the one-hot source select of the kept lanes, at up to
-  -155.5 ps. bkd_rxunpack (93), bkd_arb (40) and a few endpoints of bkd_parity, bkd_retx and
-  bkd_txpack miss as well. The packer's 512-byte form leaves it 8 failing endpoints in its own
-  synthesis at 2000 ps (-123.5 ps, on the Format 2 credit). The build meets the clock by the layout
-  estimate with 24 ps (doc/synthesis.rst, section 2).
+* Setup slack of the wide build at 500 MHz: -457.9 ps at ideal clocks at the slow corner against
+  0 ps, with a total negative slack of -57,622.0 ps over 831 listed endpoints (``make synth-wide``
+  on commit 37baad6). The worst paths run in bkd_rxseq from the registered group flag of the
+  eight-lane sequence check (rxs_group_q) to the lane results and the receive queue lane masks
+  (115 endpoints). Most failing endpoints (679) are in bkd_arb, and bkd_retx (14), bkd_fdi (15),
+  bkd_txpack (6) and bkd_parity (2) miss as well. The build meets the clock by the layout estimate
+  with 8 ps (doc/synthesis.rst, section 2). On commit 29cfb5a, before the eight-lane form of
+  bkd_rxseq, the same run missed by -279.3 ps with a total of -416,234.7 ps, most of it in the
+  bkd_fdi transmit queues. The unit synthesis of bkd_rxseq at 512 bytes and 2000 ps misses by
+  -106.4 ps on paths from its input ports and has +50.9 ps between its registers, so the flat
+  figure of that unit differs from its own by more than 500 ps.
 
 * Format 2 goodput with errors at a 100-lclk round trip: 79.79% and 80.23% of the error-free figure
   against 85%, with 126 and 141 flits corrupted (``make test T=f2_goodput_dual`` on commit
@@ -225,11 +226,12 @@ The targets below are measured and missed. Each names the make target that measu
 The 512-byte build (interface specification, section 2) runs end to end, and ``dv/tests.list``
 holds 126 top-level lines and 144 unit lines at 512 bytes. The items below are open.
 
-* Timing at 500 MHz. ``make synth-wide`` misses 2,000 ps at ideal clocks by 279.3 ps on commit
-  29cfb5a (section 5), and meets it by the layout estimate. Of the unit syntheses at 2,000 ps only
-  that of bkd_txpack (-123.5 ps) and of bkd_fdi (-130.4 ps, before the transmit queue change of
-  commit f3cd572) were run on the 512-byte RTL of this release.
-* Size. The wide build synthesizes to 1,392,349 cells (``make synth-wide`` on commit 29cfb5a).
+* Timing at 500 MHz. ``make synth-wide`` misses 2,000 ps at ideal clocks by 457.9 ps on commit
+  37baad6 (section 5), and meets it by the layout estimate. Of the unit syntheses at 2,000 ps only
+  those of bkd_txpack (-123.5 ps, on the Format 2 credit), bkd_rxseq (-106.4 ps) and bkd_fdi
+  (-130.4 ps, before the transmit queue change of commit f3cd572) were run on the 512-byte RTL of
+  this release.
+* Size. The wide build synthesizes to 1,393,681 cells (``make synth-wide`` on commit 37baad6).
   bkd_txpack, bkd_fdi and bkd_rxunpack are far above the 40,000 cells at which a unit is laid out
   at a reduced size. Most of the packer's area lies in the Format 2 residue write and the two
   44-to-1 head selects.

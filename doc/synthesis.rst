@@ -51,13 +51,14 @@ dual     ``make synth``           509,560       90.8          0             6   
 single   ``make synth-single``    423,535       136.7         0             15            yes     f3cd572
 narrow   ``make synth-narrow``    241,045       174.7         0             43            yes     f3cd572
 quad     ``make synth-quad``      534,571       52.2          0             17            yes     f3cd572
-wide     ``make synth-wide``      1,392,349     -279.3        -416,234.7    24            no      29cfb5a
+wide     ``make synth-wide``      1,393,681     -457.9        -57,622.0     8             no      37baad6
 =======  =======================  ============  ============  ============  ============  ======  =======
 
 The four builds at 360 MHz meet their clock at ideal clocks. The wide build misses 500 MHz and is
 listed in doc/known_issues.rst, section 5. The RTL changes after commit f3cd572 are confined to
 logic that is generated at 512 bytes only, and the four builds at 360 MHz were synthesized again
-on commit 29cfb5a to netlists byte for byte equal to those of f3cd572. The constraints are those
+on commit 29cfb5a, and on commit 37baad6 (narrow not repeated there), to netlists byte for byte
+equal to those of f3cd572. The constraints are those
 of the head of the repository.
 
 Synthesis spends time that a path does not need on smaller cells, so the layout estimate of the
@@ -68,7 +69,8 @@ slightly different RTL. The slack at ideal clocks is the figure that decides a r
 ==============
 
 The latest path of each build at ideal clocks is listed below, as measured by the target of
-section 2 on commit f3cd572, and for the wide build on commit 29cfb5a.
+section 2 on commit f3cd572, and for the wide build on commit 37baad6. The wide build's registers
+are in the generate block g_wide_state of bkd_rxseq_decide.
 
 =======  ======================================  ======================================  ============
 Build    Start                                   End                                     Slack (ps)
@@ -77,7 +79,7 @@ dual     u_retx.u_buf.rtx_fifo_empty_q           u_arb.arb_data_q[1924]         
 single   u_retx.u_buf.rtx_rd_load_r1             u_retx.u_buf.rtx_fifo_count_q[1]        136.7
 narrow   u_rxseq.u_decide.rxs_anchor_q[34]       u_rxseq.u_decide.rxs_good_q[5]          174.7
 quad     u_pex.cfg_par_n_q[2]                    u_parity.u_tx_win.win_mask_q[1]         52.2
-wide     u_rxseq.u_decide.rxs_anchor_q[21]       u_rxseq.u_decide.rxs_expect_q[1]        -279.3
+wide     u_rxseq.u_decide.rxs_group_q            u_rxseq.u_decide.rxs_loses_q[7]         -457.9
 =======  ======================================  ======================================  ============
 
 In the dual and single builds the worst path runs inside the retry buffer, from the replay read
@@ -408,7 +410,7 @@ Target              Result   Checker      Peak memory   Target       Commit
 
 ``make signoff`` runs each of its steps as its own make call, in order, and runs every step even
 after one fails. On commit f3cd572 the same steps were run as separate make calls in two
-sequences side by side, and the wide build was synthesized on commit 29cfb5a, with the results
+sequences side by side, and the wide build was synthesized on commit 37baad6, with the results
 below. The machine was shared with other runs, so the times are not those of an idle machine.
 
 ==================  =======================================  =======  ========  =======
@@ -418,7 +420,7 @@ synth               ``make synth`` (dual build)              pass     199       
 synth-single        single build                             pass     153       f3cd572
 synth-narrow        narrow build                             pass     22        f3cd572
 synth-quad          quad build                               pass     110       f3cd572
-synth-wide          wide build                               fail     167       29cfb5a
+synth-wide          wide build                               fail     177       37baad6
 gl                  ``make gl``                              pass     19        f3cd572
 gl-reset            ``make gl-reset``                        pass     4         f3cd572
 reset-tree          ``make reset-tree``                      pass     2         f3cd572
