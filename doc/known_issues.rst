@@ -77,10 +77,14 @@ The checks below are not complete, as the verification plan describes in its sec
   Formats 3 to 6 ran on commit dd5f259, before the last RTL changes, and not on the present RTL
   (doc/verification.rst, section 3.10). Their 15 failures were faults of the testbench and are
   pinned and pass now.
+* CI time. ``.ci/run`` on a clean clone of commit 98fb7fa passed in 2,716 s while ``make
+  regress`` shared the machine for its first 25 minutes, so it does not show the 30-minute aim.
+  The last run on an otherwise idle machine, on commit 009d072, took 1,674 s, and the CI tier and
+  the formal tasks have grown since (doc/verification.rst, section 8.2).
 * Longest replay start. The cover search of ``formal/replay/bkd_replay_longest.sby``, which looks
   for the longest Format 2 replay start at 64, 128 and 256 bytes, has not reached its full depth
   and was not run on the present RTL. The bound itself is proved at 128 bytes by the replay task
-  f128 of ``make formal``, to a depth of 28 lclk, which passed in ``.ci/run`` on commit 009d072.
+  f128 of ``make formal``, to a depth of 28 lclk, which passed in ``.ci/run`` on commit 98fb7fa.
 * The equivalence proof of the synthesized dual netlist (``make eqcheck``) runs with the check
   for pulses on clocks and resets turned off, because with it on the checker gives no answer
   (doc/synthesis.rst, section 9). With it off the netlist of commit f3cd572 is proved equal.
@@ -224,7 +228,7 @@ The targets below are measured and missed. Each names the make target that measu
 =====================
 
 The 512-byte build (interface specification, section 2) runs end to end, and ``dv/tests.list``
-holds 126 top-level lines and 144 unit lines at 512 bytes. The items below are open.
+holds 130 top-level lines and 151 unit lines at 512 bytes. The items below are open.
 
 * Timing at 500 MHz. ``make synth-wide`` misses 2,000 ps at ideal clocks by 457.9 ps on commit
   37baad6 (section 5), and meets it by the layout estimate. Of the unit syntheses at 2,000 ps only
@@ -236,9 +240,11 @@ holds 126 top-level lines and 144 unit lines at 512 bytes. The items below are o
   at a reduced size. Most of the packer's area lies in the Format 2 residue write and the two
   44-to-1 head selects.
 * 64 to 256 bytes after the 512-byte changes. The units changed for S = 8 generate their new
-  logic from S. Every line of ``dv/tests.list`` passes on commit 009d072 apart from the known
-  lines of section 3 (``make regress``, 1,219 passed, 6 known). No equivalence check of the changed units against their form
-  before the 512-byte work was run at 64 to 256 bytes.
+  logic from S. Every line of ``dv/tests.list`` passes on commit 98fb7fa apart from the known
+  lines of section 3 (``make regress``, 1,266 passed, 6 known). The 512-byte forms of bkd_txpack,
+  bkd_rxseq and bkd_fdi added in this release leave the netlists at 64 to 256 bytes byte for byte
+  as they were. No equivalence check of the changed units against their form before the 512-byte
+  work was run at 64 to 256 bytes.
 * Proofs at S = 8. The retry buffer proof (formal/retx) is bounded at 10 steps in the 256-byte
   formats, 8 in Format 2 and 9 with the side table, which reach a two-flit beat that wraps into
   row 0. The replay-bound proof runs at 512 bytes in the 256-byte formats only (p512 and t512,

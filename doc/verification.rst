@@ -1824,19 +1824,21 @@ The coverage builds compile the fast classes in eight groups, so that the testbe
 alone beside the rest. The testbench top alone took about 450 s and up to 6.3 GB on a loaded
 machine, so at most three builds compile at a time.
 
-The run below was made from a clean clone of commit 009d072 with an empty HOME, on an 8-core
-machine that ran nothing else of weight, and met the aim.
+The run below was made from a clean clone of commit 98fb7fa with an empty HOME, on the 8-core
+machine while ``make regress`` ran beside it with three jobs for its first 25 minutes. It passed
+but took 2,716 s, so it does not show the aim. The run before it, from a clean clone of commit
+009d072 on a machine that ran nothing else of weight, took 1,674 s.
 
 =================  ========  ======  =================================================================
 Target             Wall s    Result  Notes
 =================  ========  ======  =================================================================
-lint               43        pass
-test (CI tier)     181       pass    327 lines passed and 2 known lines ran
-elab               12        pass
-mutants            36        pass    36 of 36 killed or waived
-coverage           787       pass    six builds, 65 tests, lines 96.7%, branches 96.1%
-formal             1,402     pass    full depths, three jobs, beside coverage
-total              1,674     pass
+lint               40        pass
+test (CI tier)     348       pass    343 lines passed and 2 known lines ran
+elab               18        pass
+mutants            82        pass    36 of 36 killed or waived
+coverage           1,201     pass    six builds, 65 tests, lines 96.1%, branches 95.9%
+formal             2,228     pass    full depths, three jobs, beside coverage
+total              2,716     pass
 =================  ========  ======  =================================================================
 
 Each runner starts its longest jobs first, from the processor times listed below.
@@ -2454,7 +2456,7 @@ c_rescue                without credit (architecture, section 4.3), so the packe
 ~~~~~~~~~~~~~
 
 The figures below were measured by ``make coverage`` in the run of ``.ci/run`` from a clean clone
-of commit 009d072 (section 8.2). The 65 tests of ``dv/cov/selection.txt`` ran in the six builds
+of commit 98fb7fa (section 8.2). The 65 tests of ``dv/cov/selection.txt`` ran in the six builds
 listed there, five top-level builds and the retx unit build, and all passed.
 
 =========  =====  ======  ========  =========
@@ -2463,25 +2465,29 @@ Unit       Lines  Line %  Branches  Branch %
 arb        244    86.5    212       91.5
 common     15     100.0   10        100.0
 csr        101    100.0   56        96.4
-fdi        127    92.1    76        92.1
+fdi        127    92.1    74        91.9
 include    19     100.0   6         100.0
 lsm        171    100.0   138       94.9
 parity     38     89.5    38        97.4
 pex        119    100.0   70        98.6
-retx       256    98.0    202       97.0
-rxseq      185    100.0   98        100.0
-rxunpack   190    100.0   140       97.9
+retx       261    98.1    206       97.1
+rxseq      202    94.6    106       96.2
+rxunpack   195    100.0   144       97.9
 top        0      none    8         87.5
 txfmt      138    95.7    94        100.0
-txpack     139    100.0   194       95.9
-all        1742   96.7    1342      96.1
+txpack     139    100.0   192       96.9
+all        1769   96.1    1354      95.9
 =========  =====  ======  ========  =========
 
 Both totals are above the 90% target. By unit, the lines of arb and parity and the eight branches
-of the top level are below it in this selection, which has no build at 512 bytes. Of the 129 cover properties in the builds, 113 were hit, among them every
-plan point but the excluded c_rescue. The 15 others not hit are not plan points.
+of the top level are below it in this selection, which has no build at 512 bytes. Of the 131
+cover properties in the builds, 113 were hit, among them every plan point but the excluded
+c_rescue. The 17 others not hit are not plan points. The selection was made before the changes
+of this release. bkd_rxseq now counts 202 lines against 185 in the run before, and its line share
+fell from 100% to 94.6%. Which of its lines are not hit was not examined.
 
-The run took 787 s of wall time and 3,008 CPU seconds in builds and runs, beside ``make formal``.
+The run took 1,201 s of wall time and 3,025 CPU seconds in builds and runs, beside ``make
+formal``.
 
 9.2.5 Choice of builds and tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
