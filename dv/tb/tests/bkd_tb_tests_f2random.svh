@@ -175,18 +175,19 @@ function automatic int f2nak_moved_in(int x, longint first, longint last);
   return f2nak_moved[x][upto] - f2nak_moved[x][from];
 endfunction
 
-function automatic bit f2nak_duplicate_in(int x, bit [7:0] good, longint first, longint last);
-  longint cycles[$];
-  if (!rx_model[x].duplicate_cycles.exists(good)) return 1'b0;
-  cycles = rx_model[x].duplicate_cycles[good];
+// Whether a cycle of the list lies after first and up to last
+function automatic bit f2nak_cycle_in(longint cycles[$], longint first, longint last);
   foreach (cycles[i]) if (cycles[i] > first && cycles[i] <= last) return 1'b1;
   return 1'b0;
 endfunction
 
+function automatic bit f2nak_duplicate_in(int x, bit [7:0] good, longint first, longint last);
+  if (!rx_model[x].duplicate_cycles.exists(good)) return 1'b0;
+  return f2nak_cycle_in(rx_model[x].duplicate_cycles[good], first, last);
+endfunction
+
 function automatic bit f2nak_discard_in(int x, longint first, longint last);
-  for (int i = 0; i < f2nak_discard[x].size(); i++)
-  if (f2nak_discard[x][i] >= first && f2nak_discard[x][i] <= last) return 1'b1;
-  return 1'b0;
+  return f2nak_cycle_in(f2nak_discard[x], first - 1, last);
 endfunction
 
 // The Ack/Nak headers of an RTL side against the reference receiver of that
