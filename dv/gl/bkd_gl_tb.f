@@ -16,4 +16,5 @@ dv/tb/bkd_tb_fdi_src.sv
 dv/tb/bkd_tb_fdi_snk.sv
 dv/tb/bkd_tb_apb.sv
 dv/tb/bkd_tb_wire_mon.sv
+dv/tb/bkd_tb_sb_mon.sv
 dv/tb/bkd_tb_top.sv

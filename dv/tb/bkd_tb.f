@@ -12,6 +12,7 @@ dv/tb/bkd_tb_fdi_src.sv
 dv/tb/bkd_tb_fdi_snk.sv
 dv/tb/bkd_tb_apb.sv
 dv/tb/bkd_tb_wire_mon.sv
+dv/tb/bkd_tb_sb_mon.sv
 dv/tb/bkd_tb_top.sv
 dv/checkers/bkd_arb_chk.sv
 dv/checkers/bkd_arb_bind.sv

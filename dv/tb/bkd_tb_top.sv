@@ -201,6 +201,22 @@ module bkd_tb_top #(
 `endif
     end
 
+    bkd_tb_sb_mon #(
+        .SIDE   (x),
+        .STACKS (STACKS),
+        .MODULES(MODULES)
+    ) u_sb_mon (
+        .clk  (clk),
+        .rst_n(adapter_rst_n[x]),
+        .valid(rdi_lp_sb_valid[x]),
+        .data (rdi_lp_sb_data[x]),
+        .ready(rdi_pl_sb_ready[x])
+    );
+
+    always @(posedge clk)
+      if (!finished && u_sb_mon.fault != "")
+        finish_test(1'b0, {"sideband monitor: ", u_sb_mon.fault});
+
     bkd_tb_apb u_apb (
         .clk    (clk),
         .psel   (apb_psel[x]),
