@@ -1105,6 +1105,7 @@ module bkd_tb_top #(
   `include "bkd_tb_tests_parity_stall.svh"
   `include "bkd_tb_tests_nak_drain.svh"
   `include "bkd_tb_tests_pds_reset.svh"
+  `include "bkd_tb_tests_sb_words.svh"
 
   // ==========================================================================
   // Sequence
@@ -1197,6 +1198,7 @@ module bkd_tb_top #(
       "linkerror_priority":    test_linkerror_priority();
       "sb_unexpected":         test_sb_unexpected();
       "sb_unexpected_retrain": test_sb_unexpected_retrain();
+      "sb_words":              test_sb_words();
       "retrain_late":          test_retrain_late();
       "handshake_spacing":     test_handshake_spacing();
       "parity_l1":             test_parity_l1();
