@@ -26,7 +26,7 @@ and the four other proofs run in ``make formal`` in CI (section 9.1), and line, 
 point coverage runs in ``make coverage`` in CI over the tests chosen in ``dv/cov/selection.txt``
 (section 9.2). The
 Murphi models run in ``make model`` outside CI. They pass, and each run with a review fix taken
-out fails as expected (doc/models.rst). The 36 mutants of the table run in ``make mutants`` and
+out fails as expected (doc/models.rst). The 37 mutants of the table run in ``make mutants`` and
 are all settled (section 8).
 
 2. Testbench components
@@ -102,6 +102,10 @@ wire monitor        dv/tb/bkd_tb_wire_mon.sv          decodes every RDI beat wit
                                                       2 also PDS headers and fill, implicit PDS at replays, the
                                                       receiver's realignment points and the PDS test. In Format 1
                                                       every beat against the FDI stream
+sideband monitor    dv/tb/bkd_tb_sb_mon.sv            one per side, checks every word on rdi_lp_sb_data in each
+                                                      lclk of rdi_lp_sb_valid against the message table of the
+                                                      interface specification, section 9.2 (section 3.19), and
+                                                      counts the words taken of each kind
 scoreboards         dv/tb/bkd_tb_pkg.sv               per-stack stream boards of 256-byte flits, Format 2 flits
                                                       (payload and protocol identifier) or Format 1 beats (two
                                                       256-byte halves each at 512 bytes), and the controls of
@@ -1500,6 +1504,50 @@ session matches the reference. The rxunpack_clear1_* lines hold the format clear
 and start the next run in the cycle it is set again (PR-17). Both sets run at 64, 128, 256 and 512
 bytes, and the Format 2 lines with retry on and off.
 
+3.19 Sideband words
+-------------------
+
+A receiver ignores the fields of a sideband word that carry no information, such as the data of an
+AdvCap stall or bits 15:10 of AdvCap, so a wrong value there shows only on the sender's
+rdi_lp_sb_data. The sideband monitor checks every word that either side presents, the partner
+model included, in every top-level test and in the gate-level test. The rules are taken from the
+interface specification, section 9.2, and from the build parameters, and are listed below. A word
+that breaks one ends the test with the side, the lclk and the word.
+
+==================  ================================================================================
+Message             Rule
+==================  ================================================================================
+every word          no unknown bit, and a code of section 9.2
+AdvCap              sub-code 00h or 01h, bits 15:10 zero, ENH_MUX and S1_HALF zero when STACKS = 1
+AdvCap stall        data zero
+LinkMgmt Req        sub-code Active, L1, L2, LinkReset or Disabled
+LinkMgmt Rsp        sub-code Active, L1, L2, LinkReset, Disabled, PMNAK or the stall (FFh)
+LinkMgmt data       bits 15:8 zero for Active, the whole field zero for the other sub-codes, no stack
+                    1 word when STACKS = 1
+ParityFeature       sub-code 01h to 03h, bits 15:3 zero, N of a Req or Ack 1, 2 or 4 and at most
+                    MODULES
+RxRun               sub-code 00h, bits 15:8 zero
+==================  ================================================================================
+
+The task sb_words (``bkd_tb_tests_sb_words.svh``) sets CTRL.HOLDBACK on side A before the
+exchange. Three AdvCap stalls taken at A's port must each read exactly 01010000h and follow each
+other by 4*LCLK_KHZ lclk, while neither side shows PEX_DONE. After the release the link must come
+up without SB_UNEXP, a Retrain sets up parity with N = 1, and traffic runs to the end. A's monitor
+must then have counted at least one taken AdvCap, AdvCap stall, RxRun, Parity Req, Parity Ack,
+LM Req Active and LM Rsp Active of each stack.
+
+============================  =====  ======  =======  =====  =======
+Line                          Bytes  Stacks  Modules  Depth  Partner
+============================  =====  ======  =======  =====  =======
+sb_words_dual                 256    2       1        128    RTL
+sb_words_w64_m4_d32_single    64     1       4        32     RTL
+sb_words_w512_m4_d32_single   512    1       4        32     RTL
+sb_words_partner_dual         256    2       1        128    model
+============================  =====  ======  =======  =====  =======
+
+With the AdvCap stall data set to 0001h in a copy of bkd_pex (mutant 46), the four lines and
+c_pex_stall_edge and c_pex_stall_expire fail with the monitor's message, and on the RTL they pass.
+
 4. Unit tests
 =============
 
@@ -1765,7 +1813,9 @@ CI runs ``make lint``, ``make test``, ``make elab``, ``make mutants``, ``make co
 ``make formal`` on every change. The mutants of ``dv/mutants/mutants.tsv`` are one-line RTL
 faults. The first 30 were drawn once across the units, half in control logic, five more were added
 later, and ten (rows 36 to 45) were drawn on the lines that the 512-byte build added. Rows whose
-lines the RTL no longer holds have left the table, as its header states, so it holds 36 rows. The
+lines the RTL no longer holds have left the table, as its header states. Row 46 was placed by
+hand on the data field of the AdvCap stall word, a fault that every CI test passed before the
+sideband monitor of section 3.19 was added, so the table holds 37 rows. The
 first draw placed no row in bkd_rxseq, and the later draws placed rows in bkd_arb. Each mutant
 is killed by the test named in the table (some of them added for it, section 3.5), or it is proved
 equivalent at the ports by a proof in ``formal/mutants/``. Two of them (20 and 28) are waived with
