@@ -1517,7 +1517,7 @@ that breaks one ends the test with the side, the lclk and the word.
 ==================  ================================================================================
 Message             Rule
 ==================  ================================================================================
-every word          no unknown bit, and a code of section 9.2
+every word          rdi_lp_sb_valid known, no unknown bit in the word, and a code of section 9.2
 AdvCap              sub-code 00h or 01h, bits 15:10 zero, ENH_MUX and S1_HALF zero when STACKS = 1
 AdvCap stall        data zero
 LinkMgmt Req        sub-code Active, L1, L2, LinkReset or Disabled
@@ -1530,14 +1530,21 @@ RxRun               sub-code 00h, bits 15:8 zero
 ==================  ================================================================================
 
 The task sb_words (``bkd_tb_tests_sb_words.svh``) sets CTRL.HOLDBACK on side A before the
-exchange. Three AdvCap stalls taken at A's port must each read exactly 01010000h and follow each
-other by 4*LCLK_KHZ lclk, while neither side shows PEX_DONE. After the release the link must come
-up without SB_UNEXP, a Retrain sets up parity with N = 1, and traffic runs to the end. A's monitor
-must then have counted at least one taken AdvCap, AdvCap stall, RxRun, Parity Req, Parity Ack,
-LM Req Active and LM Rsp Active of each stack.
+exchange. A's first AdvCap stall must be offered less than one stall period (4*LCLK_KHZ lclk)
+after its RDI status turns Active, and the next two exactly one period apart, counted from the
+lclk in which each is first offered. Each must read exactly 01010000h, and after the third
+STATUS.PEX_DONE must read 0 on both sides. After the release the link must come up without
+SB_UNEXP, a Retrain sets up parity with N = MODULES, and traffic runs to the end. Then A must
+have sent exactly three stalls and B none, neither side may show SB_UNEXP, and A's monitor must
+have counted at least one taken AdvCap, RxRun, Parity Req, Parity Ack, LM Req Active and LM Rsp
+Active of each stack. The partner model keeps no CE registers (doc/known_issues.rst, section 1),
+so in sb_words_partner_dual the SB_UNEXP check covers side A only.
+
+Every line runs with LCLK_KHZ = 50, so the stall period is 200 lclk. In
+sb_words_w64_m4_d32_single the sideband takes a word in half of the lclk (+SB_READY_PCT=50).
 
 ============================  =====  ======  =======  =====  =======
-Line                          Bytes  Stacks  Modules  Depth  Partner
+Line                          Bytes  Stacks  Modules  Depth  Side B
 ============================  =====  ======  =======  =====  =======
 sb_words_dual                 256    2       1        128    RTL
 sb_words_w64_m4_d32_single    64     1       4        32     RTL
@@ -1545,8 +1552,11 @@ sb_words_w512_m4_d32_single   512    1       4        32     RTL
 sb_words_partner_dual         256    2       1        128    model
 ============================  =====  ======  =======  =====  =======
 
-With the AdvCap stall data set to 0001h in a copy of bkd_pex (mutant 46), the four lines and
-c_pex_stall_edge and c_pex_stall_expire fail with the monitor's message, and on the RTL they pass.
+With the AdvCap stall data set to 0001h in a copy of bkd_pex (mutant 46), the four lines fail
+with the monitor's message, and so do c_pex_stall_edge and c_pex_stall_expire, which passed with
+that fault before the monitor. On the RTL all six pass. With an AdvCap stall put on B's input
+after the bring-up, in a copy of the test, the three lines with two RTL sides fail on B's
+SB_UNEXP.
 
 4. Unit tests
 =============
@@ -1815,7 +1825,7 @@ faults. The first 30 were drawn once across the units, half in control logic, fi
 later, and ten (rows 36 to 45) were drawn on the lines that the 512-byte build added. Rows whose
 lines the RTL no longer holds have left the table, as its header states. Row 46 was placed by
 hand on the data field of the AdvCap stall word, a fault that every CI test passed before the
-sideband monitor of section 3.19 was added, so the table holds 37 rows. The
+sideband monitor of section 3.19 was added. The table holds 37 rows. The
 first draw placed no row in bkd_rxseq, and the later draws placed rows in bkd_arb. Each mutant
 is killed by the test named in the table (some of them added for it, section 3.5), or it is proved
 equivalent at the ports by a proof in ``formal/mutants/``. Two of them (20 and 28) are waived with
@@ -1849,16 +1859,16 @@ be made again after lines are added. The rule is the following:
 
 ``make test`` checks the tags against items 1 to 3 before it runs and fails when a line is missing,
 and its summary gives the number of lines run. A ``known:`` line runs in either target and does
-not fail it. The tier holds 329 of 1,225 lines, with 1,558 of 5,835 processor seconds by the
-table, as listed below.
+not fail it. The tier holds 348 of 1,276 lines, with 2,023 of 6,411 processor seconds by the
+table (the tier check that ``make test`` runs first), as listed below.
 
 ============  =====  ============================================
 Reason        Lines  Content
 ============  =====  ============================================
 target        19     latency, efficiency and goodput names
 bound         63     efficiency, goodput and stall bounds
-pinned        25     pinned draws and sweep seeds
-cover         222    one line for each task, build and repair line
+pinned        36     pinned draws and sweep seeds
+cover         230    one line for each task, build and repair line
 ============  =====  ============================================
 
 8.2 Run time of CI

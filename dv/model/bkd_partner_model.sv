@@ -275,7 +275,7 @@ module bkd_partner_model #(
     caps[BKD_CAP_RETRY]   = ctrl[BKD_CTRL_RETRY_EN_BIT];
     caps[BKD_CAP_ENH_MUX] = (STACKS == 2) && ctrl[BKD_CTRL_MUX_EN_BIT];
     caps[BKD_CAP_S0_HALF] = ctrl[BKD_CTRL_STACK_HALF_LSB];
-    caps[BKD_CAP_S1_HALF] = ctrl[BKD_CTRL_STACK_HALF_LSB+1];
+    caps[BKD_CAP_S1_HALF] = (STACKS == 2) && ctrl[BKD_CTRL_STACK_HALF_LSB+1];
     return caps;
   endfunction
 

@@ -738,6 +738,14 @@ module bkd_tb_top #(
              rdi_to_fdi_max);
     $display("  PHY: Active entries %0d retrains %0d LinkErrors %0d stalls %0d",
              u_phy.active_entries, u_phy.retrains, u_phy.link_errors, u_phy.stall_count);
+    // A sideband fault of the final edge still fails the run
+    if (pass && g_side[0].u_sb_mon.fault != "") begin
+      pass   = 1'b0;
+      reason = {"sideband monitor: ", g_side[0].u_sb_mon.fault};
+    end else if (pass && g_side[1].u_sb_mon.fault != "") begin
+      pass   = 1'b0;
+      reason = {"sideband monitor: ", g_side[1].u_sb_mon.fault};
+    end
     if (pass) begin
       $display("BKD_TEST PASS %s", report_name);
     end else begin

@@ -32,45 +32,65 @@ endfunction
 // Held-back exchange, Retrain with parity and traffic
 // ============================================================================
 // Side A sets CTRL.HOLDBACK while its RDI trains, so its first words are
-// AdvCap stalls. Three of them, taken at A's port, must each read exactly
-// 01010000h and follow each other by one stall period. After the release
-// the link comes up, parity is set up in a Retrain, and traffic runs. A's
-// monitor must then have counted a taken word of every kind that this run
-// makes A send.
+// AdvCap stalls. The first must be offered within a stall period of A's RDI
+// Active entry, and three of them, each read exactly 01010000h, one stall
+// period apart by the lclk each was first offered. After the release the
+// link comes up, parity is set up in a Retrain, and traffic runs. A must
+// have sent exactly those three stalls and a word of every kind that this
+// run makes it send, and neither side may log SB_UNEXP.
 task automatic test_sb_words();
   localparam logic [31:0] STALL_WORD = {BKD_SB_ADVCAP, BKD_SB_SUB_STALL, 16'h0000};
   logic                    [31:0] value;
   logic                    [31:0] stall_word [$];
   longint                         stall_cycle[$];
+  longint                         active_at;
+  bit                             held;
   int                             waited;
-  int                             counted;
   bkd_tb_sb_pkg::sb_kind_e        expected   [$];
 
   apb_read(0, BKD_REG_CTRL, value);
   value[BKD_CTRL_HOLDBACK_BIT] = 1'b1;
   apb_write(0, BKD_REG_CTRL, value);
 
-  // Stalls taken at A's port
+  // A's RDI Active entry
   waited = 0;
-  while (stall_cycle.size() < 3 && waited < 4 * SB_STALL_PERIOD + 20000) begin
+  while (rdi_pl_state_sts[0] != BKD_ST_ACTIVE && waited < 20000) begin
     @(posedge clk);
     waited++;
-    if (rdi_lp_sb_valid[0] && rdi_pl_sb_ready[0] &&
+  end
+  if (rdi_pl_state_sts[0] != BKD_ST_ACTIVE) finish_test(1'b0, "A's RDI did not reach Active");
+  active_at = cycle;
+
+  // Stalls by the lclk in which each is first offered at A's port
+  held = 1'b0;
+  while (stall_cycle.size() < 3 && cycle < active_at + 3 * SB_STALL_PERIOD) begin
+    @(posedge clk);
+    if (rdi_lp_sb_valid[0] && !held &&
         rdi_lp_sb_data[0][31:16] == {BKD_SB_ADVCAP, BKD_SB_SUB_STALL}) begin
       stall_cycle.push_back(cycle);
       stall_word.push_back(rdi_lp_sb_data[0]);
     end
+    held = rdi_lp_sb_valid[0] && !rdi_pl_sb_ready[0];
   end
 
   // The monitors count on the edge that ended the loop, so their counts are
   // read half an lclk later
   @(negedge clk);
   if (stall_cycle.size() < 3)
-    finish_test(1'b0, $sformatf("A sent only %0d AdvCap stalls", stall_cycle.size()));
+    finish_test(1'b0, $sformatf(
+                "A offered %0d AdvCap stalls in %0d lclk of RDI Active",
+                stall_cycle.size(),
+                3 * SB_STALL_PERIOD
+                ));
   if (sb_taken(0, bkd_tb_sb_pkg::SB_ADVCAP) != 0)
     finish_test(1'b0, "A sent AdvCap before its stalls, CTRL.HOLDBACK was set too late");
-  $display("  A's AdvCap stalls taken at lclk %0d, %0d and %0d, the period is %0d lclk",
-           stall_cycle[0], stall_cycle[1], stall_cycle[2], SB_STALL_PERIOD);
+  $display("  A's RDI Active at lclk %0d, AdvCap stalls offered at lclk %0d, %0d and %0d, the period is %0d lclk",
+           active_at, stall_cycle[0], stall_cycle[1], stall_cycle[2], SB_STALL_PERIOD);
+  if (stall_cycle[0] - active_at >= SB_STALL_PERIOD)
+    report_error($sformatf(
+                 "A's first AdvCap stall came %0d lclk after its RDI Active entry",
+                 stall_cycle[0] - active_at
+                 ));
   foreach (stall_word[i]) begin
     if (stall_word[i] != STALL_WORD)
       report_error($sformatf(
@@ -84,14 +104,9 @@ task automatic test_sb_words();
                    SB_STALL_PERIOD
                    ));
   end
-  counted = sb_taken(0, bkd_tb_sb_pkg::SB_ADVCAP_STALL);
-  if (counted < stall_cycle.size())
-    report_error(
-        $sformatf(
-        "A's monitor counted %0d AdvCap stalls of the %0d taken", counted, stall_cycle.size()));
   for (int x = 0; x < 2; x++)
     expect_register(x, BKD_REG_STATUS, 32'd1 << BKD_STATUS_PEX_DONE_BIT, 0,
-                    "STATUS during the hold-back");
+                    "STATUS after the third stall");
 
   // Release, bring-up and parity set-up
   value[BKD_CTRL_HOLDBACK_BIT] = 1'b0;
@@ -99,10 +114,13 @@ task automatic test_sb_words();
   wait_link_up(20000, "bring-up after the hold-back");
   for (int x = 0; x < 2; x++)
     expect_register(x, BKD_REG_CE_STATUS, 32'd1 << BKD_CE_SB_UNEXP, 0, "CE_STATUS after bring-up");
-  enable_parity(1);
+  enable_parity(MODULES);
   start_sources(3, flits, 100);
   wait_drain(100000);
-  for (int x = 0; x < 2; x++) expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+  for (int x = 0; x < 2; x++) begin
+    expect_register(x, BKD_REG_UE_STATUS, '1, 0, "UE_STATUS");
+    expect_register(x, BKD_REG_CE_STATUS, 32'd1 << BKD_CE_SB_UNEXP, 0, "CE_STATUS at the end");
+  end
 
   // Kinds that A must have sent
   sb_show_counts();
@@ -122,4 +140,11 @@ task automatic test_sb_words();
   foreach (expected[i])
     if (sb_taken(0, expected[i]) == 0)
       report_error($sformatf("A's monitor counted no %s word taken", expected[i].name()));
+  if (sb_taken(0, bkd_tb_sb_pkg::SB_ADVCAP_STALL) != 3 ||
+      sb_taken(1, bkd_tb_sb_pkg::SB_ADVCAP_STALL) != 0)
+    report_error($sformatf(
+                 "AdvCap stalls taken: %0d from A, %0d from B, expected 3 and 0",
+                 sb_taken(0, bkd_tb_sb_pkg::SB_ADVCAP_STALL),
+                 sb_taken(1, bkd_tb_sb_pkg::SB_ADVCAP_STALL)
+                 ));
 endtask
