@@ -121,7 +121,8 @@ and the testbench stand. Each line gives the reason.
 4. Weaknesses
 =============
 
-The weaknesses below were found by reasoning or during the design. No test fails because of them.
+The weaknesses below were found by reasoning, by one-line faults in copies of the RTL or during
+the design. No test fails because of them.
 Each line gives the effect and its cause.
 
 * Fill NOPs while parity has moved the grid. In the 256-byte formats with parity the stream may
@@ -175,6 +176,16 @@ Each line gives the effect and its cause.
   sideband pins, and then restarts that Req's handshake timer (interface specification, section
   10.3). A UE LSM_TIMEOUT can therefore come up to one timeout later than the rule states. No test
   drives this case.
+* Two sideband faults that no test shows. In copies of bkd_pex, one-line faults that give a
+  ParityFeature Ack or Nak the N of the local Req instead of the N of the Req it answers, or that
+  let a LinkMgmt word and an AdvCap stall load in the same lclk (the stall is sent, and the LSM
+  takes its word as sent), pass the CI lines of bkd_pex and bkd_lsm with the sideband monitor.
+  The first shows at the port in lk_parity_nak_m4 (Nak 20030002h to a Req with N = 4), but the
+  monitor checks each word alone and the receiver reads only the sub-code of an answer. The
+  second needs a LinkMgmt word during a held-back exchange, which no test makes. A check of each
+  answer against the last Req received, and a test of LinkMgmt Reqs during the hold-back with the
+  sideband taking a word in 30% of the lclk, each failed with its fault and passed on the RTL in
+  scratch copies. Neither is in the tree.
 * Credit after backpressure. Below 512 bytes the packer gives credit only while at most one beat
   stays in its residue, so that a stall finds at most that beat ahead of it. After a spell of
   rdi_pl_trdy low, the next beat then reaches the packer two lclk after the credit, and the output
