@@ -251,10 +251,11 @@ holds 130 top-level lines and 151 unit lines at 512 bytes. The items below are o
   at a reduced size. Most of the packer's area lies in the Format 2 residue write and the two
   44-to-1 head selects.
 * 64 to 256 bytes after the 512-byte changes. The units changed for S = 8 generate their new
-  logic from S. Every line of ``dv/tests.list`` passes on commit 98fb7fa apart from the known
-  lines of section 3 (``make regress``, 1,266 passed, 6 known). The 512-byte forms of bkd_txpack,
-  bkd_rxseq and bkd_fdi added in this release leave the netlists at 64 to 256 bytes byte for byte
-  as they were. No equivalence check of the changed units against their form before the 512-byte
+  logic from S. Every line of ``dv/tests.list`` passes on commit b82f120 apart from the known
+  lines of section 3 (``make regress``, 1,270 passed, 6 known). The testbench changes after that
+  commit were run on the sb_words lines and the 28 one-stack partner lines only. The 512-byte
+  forms of bkd_txpack, bkd_rxseq and bkd_fdi added in this release leave the netlists at 64 to
+  256 bytes byte for byte as they were. No equivalence check of the changed units against their form before the 512-byte
   work was run at 64 to 256 bytes.
 * Proofs at S = 8. The retry buffer proof (formal/retx) is bounded at 10 steps in the 256-byte
   formats, 8 in Format 2 and 9 with the side table, which reach a two-flit beat that wraps into
