@@ -46,6 +46,8 @@ task automatic test_sb_words();
   longint                         active_at;
   bit                             held;
   int                             waited;
+  int                             stalls_a;
+  int                             stalls_b;
   bkd_tb_sb_pkg::sb_kind_e        expected   [$];
 
   apb_read(0, BKD_REG_CTRL, value);
@@ -62,7 +64,7 @@ task automatic test_sb_words();
   active_at = cycle;
 
   // Stalls by the lclk in which each is first offered at A's port
-  held = 1'b0;
+  held      = 1'b0;
   while (stall_cycle.size() < 3 && cycle < active_at + 3 * SB_STALL_PERIOD) begin
     @(posedge clk);
     if (rdi_lp_sb_valid[0] && !held &&
@@ -84,8 +86,9 @@ task automatic test_sb_words();
                 ));
   if (sb_taken(0, bkd_tb_sb_pkg::SB_ADVCAP) != 0)
     finish_test(1'b0, "A sent AdvCap before its stalls, CTRL.HOLDBACK was set too late");
-  $display("  A's RDI Active at lclk %0d, AdvCap stalls offered at lclk %0d, %0d and %0d, the period is %0d lclk",
-           active_at, stall_cycle[0], stall_cycle[1], stall_cycle[2], SB_STALL_PERIOD);
+  $display(
+      "  A's RDI Active at lclk %0d, AdvCap stalls offered at lclk %0d, %0d and %0d, the period is %0d lclk",
+      active_at, stall_cycle[0], stall_cycle[1], stall_cycle[2], SB_STALL_PERIOD);
   if (stall_cycle[0] - active_at >= SB_STALL_PERIOD)
     report_error($sformatf(
                  "A's first AdvCap stall came %0d lclk after its RDI Active entry",
@@ -140,11 +143,10 @@ task automatic test_sb_words();
   foreach (expected[i])
     if (sb_taken(0, expected[i]) == 0)
       report_error($sformatf("A's monitor counted no %s word taken", expected[i].name()));
-  if (sb_taken(0, bkd_tb_sb_pkg::SB_ADVCAP_STALL) != 3 ||
-      sb_taken(1, bkd_tb_sb_pkg::SB_ADVCAP_STALL) != 0)
+  stalls_a = sb_taken(0, bkd_tb_sb_pkg::SB_ADVCAP_STALL);
+  stalls_b = sb_taken(1, bkd_tb_sb_pkg::SB_ADVCAP_STALL);
+  if (stalls_a != 3 || stalls_b != 0)
     report_error($sformatf(
-                 "AdvCap stalls taken: %0d from A, %0d from B, expected 3 and 0",
-                 sb_taken(0, bkd_tb_sb_pkg::SB_ADVCAP_STALL),
-                 sb_taken(1, bkd_tb_sb_pkg::SB_ADVCAP_STALL)
+                 "AdvCap stalls taken: %0d from A, %0d from B, expected 3 and 0", stalls_a, stalls_b
                  ));
 endtask
