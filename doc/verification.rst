@@ -1553,8 +1553,8 @@ sb_words_partner_dual         256    2       1        128    model
 ============================  =====  ======  =======  =====  =======
 
 With the AdvCap stall data set to 0001h in a copy of bkd_pex (mutant 46), the four lines fail
-with the monitor's message, and so do c_pex_stall_edge and c_pex_stall_expire, which passed with
-that fault before the monitor. On the RTL all six pass. With an AdvCap stall put on B's input
+with the monitor's message, and so do c_pex_stall_edge and c_pex_stall_expire. On the RTL all six
+pass. With an AdvCap stall put on B's input
 after the bring-up, in a copy of the test, the three lines with two RTL sides fail on B's
 SB_UNEXP.
 
@@ -1824,8 +1824,8 @@ CI runs ``make lint``, ``make test``, ``make elab``, ``make mutants``, ``make co
 faults. The first 30 were drawn once across the units, half in control logic, five more were added
 later, and ten (rows 36 to 45) were drawn on the lines that the 512-byte build added. Rows whose
 lines the RTL no longer holds have left the table, as its header states. Row 46 was placed by
-hand on the data field of the AdvCap stall word, a fault that every CI test passed before the
-sideband monitor of section 3.19 was added. The table holds 37 rows. The
+hand, not drawn, on the data field of the AdvCap stall word, which only the sideband monitor of
+section 3.19 reads. The table holds 37 rows. The
 first draw placed no row in bkd_rxseq, and the later draws placed rows in bkd_arb. Each mutant
 is killed by the test named in the table (some of them added for it, section 3.5), or it is proved
 equivalent at the ports by a proof in ``formal/mutants/``. Two of them (20 and 28) are waived with
