@@ -77,14 +77,13 @@ The checks below are not complete, as the verification plan describes in its sec
   Formats 3 to 6 ran on commit dd5f259, before the last RTL changes, and not on the present RTL
   (doc/verification.rst, section 3.10). Their 15 failures were faults of the testbench and are
   pinned and pass now.
-* CI time. ``.ci/run`` on a clean clone of commit 98fb7fa passed in 2,716 s while ``make
-  regress`` shared the machine for its first 25 minutes, so it does not show the 30-minute aim.
-  The last run on an otherwise idle machine, on commit 009d072, took 1,674 s, and the CI tier and
-  the formal tasks have grown since (doc/verification.rst, section 8.2).
+* CI time. ``.ci/run`` on a clean clone of commit 174de69, on a machine that ran nothing else,
+  passed in 2,026 s against the 30-minute aim. The formal target ends last, and the replay task
+  tf128 alone took 1,651 s of it (doc/verification.rst, section 8.2).
 * Longest replay start. The cover search of ``formal/replay/bkd_replay_longest.sby``, which looks
   for the longest Format 2 replay start at 64, 128 and 256 bytes, has not reached its full depth
   and was not run on the present RTL. The bound itself is proved at 128 bytes by the replay task
-  f128 of ``make formal``, to a depth of 28 lclk, which passed in ``.ci/run`` on commit 98fb7fa.
+  f128 of ``make formal``, to a depth of 28 lclk, which passed in ``.ci/run`` on commit 174de69.
 * The equivalence proof of the synthesized dual netlist (``make eqcheck``) runs with the check
   for pulses on clocks and resets turned off, because with it on the checker gives no answer
   (doc/synthesis.rst, section 9). With it off the netlist of commit f3cd572 is proved equal.

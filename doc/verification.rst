@@ -1884,21 +1884,21 @@ The coverage builds compile the fast classes in eight groups, so that the testbe
 alone beside the rest. The testbench top alone took about 450 s and up to 6.3 GB on a loaded
 machine, so at most three builds compile at a time.
 
-The run below was made from a clean clone of commit 98fb7fa with an empty HOME, on the 8-core
-machine while ``make regress`` ran beside it with three jobs for its first 25 minutes. It passed
-but took 2,716 s, so it does not show the aim. The run before it, from a clean clone of commit
-009d072 on a machine that ran nothing else of weight, took 1,674 s.
+The run below was made from a clean clone of commit 174de69 with an empty HOME, on the 8-core
+machine with nothing else running. It passed in 2,026 s, so it misses the 30-minute aim by 226 s.
+The formal target ends last, and its longest task (tf128 of the replay proof) took 1,651 s of the
+1,688 s.
 
 =================  ========  ======  =================================================================
 Target             Wall s    Result  Notes
 =================  ========  ======  =================================================================
-lint               40        pass
-test (CI tier)     348       pass    343 lines passed and 2 known lines ran
-elab               18        pass
-mutants            82        pass    36 of 36 killed or waived
-coverage           1,201     pass    six builds, 65 tests, lines 96.1%, branches 95.9%
-formal             2,228     pass    full depths, three jobs, beside coverage
-total              2,716     pass
+lint               44        pass
+test (CI tier)     235       pass    346 lines passed and 2 known lines ran
+elab               16        pass
+mutants            43        pass    37 of 37 killed or waived
+coverage           785       pass    six builds, 65 tests, lines 96.1%, branches 95.9%
+formal             1,688     pass    full depths, three jobs, beside coverage
+total              2,026     pass
 =================  ========  ======  =================================================================
 
 Each runner starts its longest jobs first, from the processor times listed below.
@@ -2516,7 +2516,7 @@ c_rescue                without credit (architecture, section 4.3), so the packe
 ~~~~~~~~~~~~~
 
 The figures below were measured by ``make coverage`` in the run of ``.ci/run`` from a clean clone
-of commit 98fb7fa (section 8.2). The 65 tests of ``dv/cov/selection.txt`` ran in the six builds
+of commit 174de69 (section 8.2). The 65 tests of ``dv/cov/selection.txt`` ran in the six builds
 listed there, five top-level builds and the retx unit build, and all passed.
 
 =========  =====  ======  ========  =========
@@ -2546,7 +2546,7 @@ c_rescue. The 17 others not hit are not plan points. The selection was made befo
 of this release. bkd_rxseq now counts 202 lines against 185 in the run before, and its line share
 fell from 100% to 94.6%. Which of its lines are not hit was not examined.
 
-The run took 1,201 s of wall time and 3,025 CPU seconds in builds and runs, beside ``make
+The run took 785 s of wall time and 2,921 CPU seconds in builds and runs, beside ``make
 formal``.
 
 9.2.5 Choice of builds and tests
