@@ -149,7 +149,7 @@ module bkd_tb_sb_mon #(
         endcase
         if (value[15:3] != 13'd0) return "ParityFeature data bits 15:3 not 0";
 
-        // A Nak may answer any N, an Ack only the local PAR_N
+        // A Nak echoes any N, a Req or Ack carries an N the build allows
         if (kind != SB_PAR_NAK && !parity_n_legal(value[2:0]))
           return $sformatf("ParityFeature N of %0d with MODULES %0d", value[2:0], MODULES);
         return "";
