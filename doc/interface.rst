@@ -807,8 +807,8 @@ LM Req Active       stack enabled, LSM in Reset, Retrain, L1, L2,         Rsp Ac
 LM Req L1 or L2     stack enabled, any LSM state but LinkError            Rsp of the same state when the LSM is
                                                                           Active and its protocol layer requests
                                                                           that state, else Rsp PMNAK at once
-LM Req LinkReset    stack enabled, any LSM state but LinkError            Rsp of the same state, the LSM enters it
-or Disabled
+LM Req LinkReset    stack enabled, any LSM state but LinkError            Rsp of the same state, the LSM enters it.
+or Disabled                                                               Replaces a kept Req Active of the stack
 LM Rsp              a local Req of the same stack has been sent and has   completes the handshake, or is dropped
                     no Rsp yet, and the Rsp names its state, or PMNAK     when the LSM has already left the state
                     for an L1 or L2 Req, and for a Rsp Active its count   the Req was sent from. A Rsp Active
@@ -820,6 +820,9 @@ LM Rsp LinkReset    LSM in LinkReset or Disabled                          droppe
 LM Rsp Disabled     LSM in Disabled                                       dropped, as for LinkReset
 LM Rsp L1, L2 or    LSM in Retrain, LinkReset or Disabled                 dropped, the PM handshake was overtaken
 PMNAK
+LM Rsp Active       the local Req Active of this Active period was        dropped, the LSM abandoned that Req
+                    followed by a LinkReset or Disabled Req of the        (section 10.3)
+                    stack, and has no Rsp yet
 LM Rsp stall        a local Req of the same stack has been sent and has   restarts the local 8 ms handshake timer
                     no Rsp yet
 Parity Req          any registered RDI status (it may arrive in Active    Ack when CTRL.PAR_EN is 1, the Req's N
@@ -925,10 +928,10 @@ The PHY and the adapter follow the rules below. The testbench PHY model implemen
   buffer stay so, also when the stream starts again. The PHY enters the state when both sides
   request it, after the stall handshake.
   The adapter leaves it by requesting Active, which it does as soon as an enabled LSM is no
-  longer in that state or a protocol layer of a stack in that state requests Active, and each
-  local ParityFeature Req sent on the way out has its answer. The RDI re-enters Active as after a
-  Retrain. While any protocol layer in a PM state requests Active, the adapter does not request L1
-  or L2.
+  longer in that state or a protocol layer of a stack in that state requests Active, LinkReset or
+  Disabled, and each local ParityFeature Req sent on the way out has its answer. The RDI re-enters
+  Active as after a Retrain. While any protocol layer in a PM state requests one of those three,
+  the adapter does not request L1 or L2.
 * The adapter requests LinkReset or Disabled only when all enabled LSMs are in one of them, and
   requests Disabled if any of them is in Disabled.
 * Before the PHY leaves Active it runs the stall handshake of section 4.5.
@@ -982,6 +985,17 @@ after them still wins. The same exchange takes an LSM from Retrain or L1 back to
 RDI returns to Active, and from L2 as well. L1, L2, LinkReset and Disabled are requested by the
 protocol layer and use the same pattern with the state in the sub-code.
 
+A protocol layer's LinkReset or Disabled request is served in Reset, Active, Active.PMNAK,
+Retrain, L1 and L2, once the exchange has enabled the stack and the registered RDI status is
+Active. The adapter leaves L1 or L2 for it as it does for an Active request (section 10.2). In
+Reset, Retrain, L1 and L2 the request takes the place of the Active request, so the LSM sends LM
+Req LinkReset or Disabled instead of LM Req Active and does not answer a partner's LM Req Active.
+When the LSM's own LM Req Active is already on the sideband, the LinkReset or Disabled Req
+follows it without waiting for its Rsp, and that Req Active is abandoned. A Rsp Active that
+answers it later in the same Active period is dropped without an error. A request for LinkReset
+in Disabled, or for Disabled in LinkReset, is not served, and neither is one in LinkError. The
+protocol layer requests Active first.
+
 An LSM enters L1 or L2 only after a Req and a Rsp of that state have passed in both directions. It
 answers a PM Req with the same state only when it is Active and its own protocol layer requests
 that state, or its own Req for it is already out, and with PMNAK otherwise. An LSM in Active.PMNAK
@@ -990,7 +1004,11 @@ while the RDI is out of Active, so a PM handshake that a Retrain overtakes is st
 that receives Rsp PMNAK enters Active.PMNAK and returns to Active when its protocol layer requests
 Active, with no message. LinkReset and Disabled take one Req and one Rsp. The responder answers and
 enters the state once its Rsp has been taken by the sideband, and the requester enters it on the
-Rsp. Disabled wins over a LinkReset Req that crosses it. An LSM in LinkReset or Disabled moves to
+Rsp. The responder answers also when it has sent LM Rsp Active in the same Active period, because
+a partner that is not yet Active can still turn to LinkReset or Disabled. Such a Req replaces a
+kept LM Req Active of the stack, which the partner has abandoned. A Rsp Active to that Req may
+still go out ahead of the new Rsp, and the partner drops it without an error. Disabled wins over a LinkReset Req that
+crosses it. An LSM in LinkReset or Disabled moves to
 Reset when its protocol layer requests Active, and an LSM in L2 moves to Reset when the RDI enters
 Reset. Both then start again from step 1.
 
@@ -1987,6 +2005,12 @@ LM Req LinkReset or Disabled from both sides        both LSMs enter the state (D
                                                     without SB_UNEXP
 LM Req L1 or L2 crossing a LinkReset or Disabled    the PM Req is answered PMNAK, the LinkReset or
 Req                                                 Disabled handshake proceeds
+LinkReset or Disabled request with the LSM's own    the LSM sends LM Req LinkReset or Disabled
+LM Req Active on the sideband                       without waiting for the Rsp Active, and drops
+                                                    that Rsp without SB_UNEXP
+partner's LM Req LinkReset or Disabled and the      the Rsp of the same state follows, whether or
+LSM's Rsp Active to its earlier Req Active          not the Rsp Active has gone out, and the LSM
+                                                    enters the state
 RDI leaves Active during a LinkMgmt handshake       the Req is abandoned and sent again when the
                                                     RDI returns to Active
 FIFO write and FDI read of one stack                both take place
