@@ -105,6 +105,7 @@ module bkd_lsm_stack (
   reg                lsm_req_stale_q;
   reg                lsm_req_open_q;
   reg                lsm_req_pex_q;
+  reg                lsm_req_moot_q;
 
   // Own response
   reg                lsm_rsp_busy_q;
@@ -136,6 +137,10 @@ module bkd_lsm_stack (
   wire               own_pm_tgt_l2;
   wire               rx_req_pm;
   wire               rx_req_down;
+  wire               kept_down;
+  wire               pl_down;
+  wire               req_down;
+  wire               rsp_down;
   wire               rx_stall;
   wire               state_change;
   wire               hs_clear;
@@ -164,6 +169,7 @@ module bkd_lsm_stack (
   wire               kept_active;
   wire               kept_cnt_match;
   wire               kept_stale;
+  wire               kept_drop;
 
   assign rdi_now_active = (rdi_sample == BKD_ST_ACTIVE);
   assign rdi_was_active = (rdi_sts == BKD_ST_ACTIVE);
@@ -195,7 +201,12 @@ module bkd_lsm_stack (
   assign rx_req_pm = (lsm_rx_req_st_q == BKD_ST_L1) || (lsm_rx_req_st_q == BKD_ST_L2);
   assign rx_req_down = (lsm_rx_req_st_q == BKD_ST_LINKRESET) ||
                        (lsm_rx_req_st_q == BKD_ST_DISABLED);
+  assign kept_down = lsm_rx_req_q && rx_req_down;
   assign rx_stall = rx_valid && rx_rsp && (rx_sub == BKD_SB_SUB_LM_STALL) && lsm_req_open_q;
+
+  assign pl_down = (pl_req == BKD_REQ_LINKRESET) || (pl_req == BKD_REQ_DISABLED);
+  assign req_down = (req_state == BKD_ST_LINKRESET) || (req_state == BKD_ST_DISABLED);
+  assign rsp_down = (rsp_state == BKD_ST_LINKRESET) || (rsp_state == BKD_ST_DISABLED);
 
   // ==========================================================================
   // Active period of Req and Rsp Active
@@ -223,9 +234,14 @@ module bkd_lsm_stack (
   assign rx_sub_state = (rx_sub[7:4] == 4'h0);
   assign en_ok = stack_en || !pex_done;
 
+  // A partner that answered a LinkReset or Disabled Req can restart at once
+  // with a Req Active of the count it sent before. That copy may arrive in
+  // the cycle in which the state change drops the first one, and then takes
+  // its place.
   assign rx_req_exp = rx_sub_state && en_ok && (lsm_state_q != BKD_ST_LINKERROR) &&
                       (((rx_state == BKD_ST_ACTIVE) && (lsm_state_q != BKD_ST_PMNAK) &&
-                        !(kept_active && !lsm_rsp_busy_q && (lsm_rx_req_cnt_q == rx_cnt))) ||
+                        !(kept_active && !lsm_rsp_busy_q && !kept_drop &&
+                          (lsm_rx_req_cnt_q == rx_cnt))) ||
                        (rx_state == BKD_ST_L1) || (rx_state == BKD_ST_L2) ||
                        (rx_state == BKD_ST_LINKRESET) || (rx_state == BKD_ST_DISABLED));
 
@@ -236,8 +252,10 @@ module bkd_lsm_stack (
                          ((rx_state == BKD_ST_PMNAK) &&
                           ((lsm_req_tgt_q == BKD_ST_L1) || (lsm_req_tgt_q == BKD_ST_L2))));
 
-  // Responses to requests that a crossing message made moot
+  // Responses to requests that a crossing message or an own LinkReset or
+  // Disabled Req made moot
   assign rx_rsp_exp = rx_rsp_match || (rx_sub == BKD_SB_SUB_LM_STALL && lsm_req_open_q) ||
+                      (rx_active && lsm_req_moot_q) ||
                       (rx_sub_state &&
                        (((rx_state == BKD_ST_LINKRESET) && hold_state) ||
                         ((rx_state == BKD_ST_DISABLED) && (lsm_state_q == BKD_ST_DISABLED)) ||
@@ -251,10 +269,12 @@ module bkd_lsm_stack (
   assign rx_take = rx_valid && !rx_stale && rx_expected && (rdi_sts != BKD_ST_RESET);
 
   // A Rsp counts only with the RDI Active and the own Req of this Active
-  // period out on the sideband pins
+  // period out on the sideband pins, and only when it answers that Req. The
+  // Rsp Active to an abandoned Req Active must not complete the Active
+  // handshake.
   assign req_on_pins = lsm_req_sent_q && !lsm_req_pex_q;
-  assign rx_rsp_use = rx_take && rx_rsp && (rx_sub != BKD_SB_SUB_LM_STALL) && rdi_was_active &&
-                      req_on_pins;
+  assign rx_rsp_use = rx_take && rx_rsp && rx_rsp_match && (rx_sub != BKD_SB_SUB_LM_STALL) &&
+                      rdi_was_active && req_on_pins;
   assign unexp = rx_valid && !rx_stale && !rx_expected && (rdi_sts != BKD_ST_RESET);
 
   // ==========================================================================
@@ -294,7 +314,9 @@ module bkd_lsm_stack (
       end else if (((lsm_state_q == BKD_ST_RESET) || (lsm_state_q == BKD_ST_RETRAIN) ||
                     (lsm_state_q == BKD_ST_L1) || (lsm_state_q == BKD_ST_L2)) &&
                    lsm_rsp_sent_q && (lsm_rsp_st_q == BKD_ST_ACTIVE) &&
-                   lsm_rx_rsp_q && (lsm_rx_rsp_st_q == BKD_ST_ACTIVE)) begin
+                   lsm_rx_rsp_q && (lsm_rx_rsp_st_q == BKD_ST_ACTIVE) && !kept_down) begin
+        // A kept LinkReset or Disabled Req is answered first, because the
+        // state change would drop it
         lsm_state_n = BKD_ST_ACTIVE;
       end else if ((lsm_state_q == BKD_ST_ACTIVE) && lsm_req_sent_q && lsm_rx_rsp_q &&
                    ((lsm_req_tgt_q == BKD_ST_L1) || (lsm_req_tgt_q == BKD_ST_L2))) begin
@@ -322,27 +344,39 @@ module bkd_lsm_stack (
                        (lsm_rx_req_st_q == BKD_ST_ACTIVE) && (rdi_sample != BKD_ST_RESET) &&
                        (rdi_sts != BKD_ST_RESET);
 
+  // Kept partner Req dropped at the end of this cycle
+  assign kept_drop = (hs_clear && !keep_rx_req) || rdi_leave;
+
   // ==========================================================================
   // Messages to send
   // ==========================================================================
+  // In Reset, Retrain, L1 and L2 a LinkReset or Disabled request takes the
+  // place of the Active request, and its Req follows an own Req Active that
+  // is already out without waiting for the Rsp. No Req is chosen in a cycle
+  // with a state change. Such a Req would still go out but count as stale,
+  // and the LSM would send a second Req Active of the same count.
   always @(*) begin
     want_req  = 1'b0;
     req_state = BKD_ST_ACTIVE;
-    if (rdi_was_active && !own_busy_or_sent) begin
+    if (rdi_was_active && !state_change) begin
       case (lsm_state_q)
         BKD_ST_RESET, BKD_ST_RETRAIN, BKD_ST_L1, BKD_ST_L2: begin
-          want_req  = trig_active;
-          req_state = BKD_ST_ACTIVE;
+          if (pl_down && stack_en) begin
+            want_req  = !lsm_req_busy_q && (!lsm_req_sent_q || (lsm_req_tgt_q == BKD_ST_ACTIVE));
+            req_state = pl_req;
+          end else begin
+            want_req  = trig_active && !own_busy_or_sent;
+            req_state = BKD_ST_ACTIVE;
+          end
         end
         BKD_ST_ACTIVE: begin
-          if ((pl_req == BKD_REQ_L1) || (pl_req == BKD_REQ_L2) ||
-              (pl_req == BKD_REQ_LINKRESET) || (pl_req == BKD_REQ_DISABLED)) begin
+          if (((pl_req == BKD_REQ_L1) || (pl_req == BKD_REQ_L2) || pl_down) && !own_busy_or_sent) begin
             want_req  = 1'b1;
             req_state = pl_req;
           end
         end
         BKD_ST_PMNAK: begin
-          if ((pl_req == BKD_REQ_LINKRESET) || (pl_req == BKD_REQ_DISABLED)) begin
+          if (pl_down && !own_busy_or_sent) begin
             want_req  = 1'b1;
             req_state = pl_req;
           end
@@ -384,8 +418,9 @@ module bkd_lsm_stack (
           want_rsp  = 1'b1;
           rsp_state = BKD_ST_PMNAK;
         end
-      end else if (rx_req_down && !lsm_rsp_sent_q) begin
-        // Disabled wins over a crossing LinkReset request
+      end else if (rx_req_down && !(lsm_rsp_sent_q && (lsm_rsp_st_q != BKD_ST_ACTIVE))) begin
+        // Answered also after a Rsp Active of this Active period. Disabled
+        // wins over a crossing LinkReset request.
         want_rsp = rdi_was_active && (lsm_state_q != BKD_ST_LINKERROR) &&
                    (lsm_state_q != lsm_rx_req_st_q) &&
                    !(own_busy_or_sent && (own_tgt == BKD_ST_DISABLED) &&
@@ -399,8 +434,10 @@ module bkd_lsm_stack (
   assign rsp_reopen = (lsm_rsp_st_q == BKD_ST_PMNAK) ||
                       ((lsm_rsp_st_q == BKD_ST_ACTIVE) && (lsm_state_q == BKD_ST_ACTIVE));
 
-  // A sent PMNAK or Rsp Active uses up the partner Req it answered
-  assign rsp_closes_req = (lsm_rsp_st_q == BKD_ST_PMNAK) || (lsm_rsp_st_q == BKD_ST_ACTIVE);
+  // A sent PMNAK or Rsp Active uses up the partner Req it answered, unless a
+  // LinkReset or Disabled Req has taken its place since
+  assign rsp_closes_req = ((lsm_rsp_st_q == BKD_ST_PMNAK) && rx_req_pm) ||
+                          ((lsm_rsp_st_q == BKD_ST_ACTIVE) && (lsm_rx_req_st_q == BKD_ST_ACTIVE));
 
   // ==========================================================================
   // Registers
@@ -426,6 +463,7 @@ module bkd_lsm_stack (
       lsm_req_stale_q  <= 1'b0;
       lsm_req_open_q   <= 1'b0;
       lsm_req_pex_q    <= 1'b0;
+      lsm_req_moot_q   <= 1'b0;
       lsm_rsp_busy_q   <= 1'b0;
       lsm_rsp_sent_q   <= 1'b0;
       lsm_rsp_st_q     <= BKD_ST_RESET;
@@ -452,7 +490,7 @@ module bkd_lsm_stack (
         lsm_req_sent_q  <= !lsm_req_stale_q;
         lsm_req_stale_q <= 1'b0;
       end else begin
-        if (!rdi_was_active) begin
+        if (!rdi_was_active || sb_load_req) begin
           lsm_req_sent_q <= 1'b0;
         end
         if (sb_drop_req) begin
@@ -474,6 +512,14 @@ module bkd_lsm_stack (
         lsm_req_open_q <= 1'b0;
       end
 
+      // Own Req Active abandoned for a LinkReset or Disabled Req, Rsp due
+      if (!rdi_was_active || (rx_take && rx_rsp && rx_active)) begin
+        lsm_req_moot_q <= 1'b0;
+      end else if (sb_load_req && req_down && lsm_req_sent_q && lsm_req_open_q &&
+                   (lsm_req_tgt_q == BKD_ST_ACTIVE)) begin
+        lsm_req_moot_q <= 1'b1;
+      end
+
       // Own response
       if (sb_load_rsp) begin
         lsm_rsp_busy_q <= 1'b1;
@@ -488,7 +534,8 @@ module bkd_lsm_stack (
         lsm_rsp_sent_q  <= !lsm_rsp_stale_q && !rsp_reopen;
         lsm_rsp_stale_q <= 1'b0;
       end else begin
-        if (!rdi_was_active) begin
+        // A LinkReset or Disabled Rsp counts as sent only once it is taken
+        if (!rdi_was_active || (sb_load_rsp && rsp_down)) begin
           lsm_rsp_sent_q <= 1'b0;
         end
         if (sb_drop_rsp) begin
@@ -501,11 +548,13 @@ module bkd_lsm_stack (
         lsm_rx_req_q     <= 1'b1;
         lsm_rx_req_st_q  <= rx_sub[3:0];
         lsm_rx_req_cnt_q <= rx_cnt;
-      end else if ((hs_clear && !keep_rx_req) || rdi_leave || kept_stale ||
+      end else if (kept_drop || kept_stale ||
                    (sb_take_rsp && !lsm_rsp_stale_q && rsp_closes_req)) begin
         lsm_rx_req_q <= 1'b0;
       end
-      if (rx_rsp_use) begin
+      if (sb_load_req) begin
+        lsm_rx_rsp_q <= 1'b0;
+      end else if (rx_rsp_use) begin
         lsm_rx_rsp_q    <= 1'b1;
         lsm_rx_rsp_st_q <= rx_sub[3:0];
       end else if (hs_clear || !rdi_was_active) begin
