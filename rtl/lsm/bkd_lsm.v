@@ -423,8 +423,11 @@ module bkd_lsm (
         if (lsm_state[index*4+:4] == BKD_ST_DISABLED) begin
           any_en_disabled = 1'b1;
         end
+        // LinkReset and Disabled wake the link as Active does
         if (((lsm_state[index*4+:4] == BKD_ST_L1) || (lsm_state[index*4+:4] == BKD_ST_L2)) &&
-            (fdi_state_req[index*4+:4] == BKD_REQ_ACTIVE)) begin
+            ((fdi_state_req[index*4+:4] == BKD_REQ_ACTIVE) ||
+             (fdi_state_req[index*4+:4] == BKD_REQ_LINKRESET) ||
+             (fdi_state_req[index*4+:4] == BKD_REQ_DISABLED))) begin
           any_pm_wake = 1'b1;
         end
       end
