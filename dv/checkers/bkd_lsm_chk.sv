@@ -185,6 +185,33 @@ module bkd_lsm_chk #(
         state == BKD_ST_ACTIVE &&
         state_d inside {BKD_ST_RESET, BKD_ST_RETRAIN, BKD_ST_L1, BKD_ST_L2} |-> rsp_seen);
 
+    // Once its LM Req LinkReset or Disabled is taken, the LSM does not enter
+    // Active from the state it sent it in, so a late Rsp Active to its
+    // abandoned Req Active never completes the handshake
+    logic [7:0] req_code;
+    logic       down_taken;
+    logic       down_out;
+
+    assign req_code = s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1;
+    assign down_taken = pex_sb_taken && lsm_sb_valid && lsm_sb_msg[31:24] == req_code &&
+        lsm_sb_msg[23:16] inside {8'(BKD_ST_LINKRESET), 8'(BKD_ST_DISABLED)};
+
+    always_ff @(posedge lclk or negedge rst_n) begin
+      if (!rst_n) down_out <= 1'b0;
+      else if (!lsm_rdi_active) down_out <= 1'b0;
+      else if (down_taken) down_out <= 1'b1;
+      else if (state != state_d) down_out <= 1'b0;
+    end
+
+    a_down_no_active :
+    assert property (@(posedge lclk) disable iff (!rst_n)
+        state == BKD_ST_ACTIVE &&
+        state_d inside {BKD_ST_RESET, BKD_ST_RETRAIN, BKD_ST_L1, BKD_ST_L2} |-> !down_out);
+
+    c_down_req :
+    cover property (@(posedge lclk) disable iff (!rst_n)
+        down_taken && state inside {BKD_ST_RESET, BKD_ST_RETRAIN, BKD_ST_L1, BKD_ST_L2});
+
     c_active :
     cover property (@(posedge lclk) disable iff (!rst_n)
         state == BKD_ST_ACTIVE && state_d == BKD_ST_RESET);
