@@ -800,10 +800,10 @@ RxRun               always                                                kept u
                                                                           transmitter when its count equals the
                                                                           local Active entry count (section 11.3)
 LM Req Active       stack enabled, LSM in Reset, Retrain, L1, L2,         Rsp Active under the conditions of
-                    LinkReset, Disabled or Active, and no Req Active of   section 10.3, and Rsp stall every 4 ms
-                    the stack with the same count kept unanswered (it     while it waits. A Req of another count
-                    may arrive before pex_done, and is then kept until    replaces the kept one
-                    then)
+                    LinkReset, Disabled or Active, and, while the RDI     section 10.3, and Rsp stall every 4 ms
+                    status is Active, no Req Active of the stack with     while it waits. A Req of another count,
+                    the same count kept unanswered (it may arrive before  or any Req while the RDI status is not
+                    pex_done, and is then kept until then)                Active, replaces the kept one
 LM Req L1 or L2     stack enabled, any LSM state but LinkError            Rsp of the same state when the LSM is
                                                                           Active and its protocol layer requests
                                                                           that state, else Rsp PMNAK at once
@@ -839,8 +839,8 @@ These legal sequences do not set SB_UNEXP.
 
 Before pex_done every stack counts as enabled in this table. At most one message of each row and
 stack is kept while it waits for its state, and a second copy before the first is used is
-unexpected. Kept messages and outstanding Reqs are dropped
-when the RDI enters Reset.
+unexpected, except for an LM Req Active as described below. Kept messages and outstanding Reqs
+are dropped when the RDI enters Reset.
 
 A handshake that a Retrain or a PM exit cuts short leaves messages on the sideband that arrive in
 the next Active period, because the two sides may leave and enter Active some cycles apart and a
@@ -854,8 +854,9 @@ them apart, and the local Active entry count (section 9.2) is the reference:
   from the local count is dropped without an error. The partner sent it before the RDI last left
   Active and has abandoned it.
 * An LM Req Active that arrives while the registered RDI status is not Active is kept whatever its
-  count, and replaces a Req Active of another count kept before it, because the partner sends a
-  new Req only after abandoning the earlier one. A kept Req whose count differs from the local
+  count, and replaces a Req Active kept before it, because the partner sends a new Req only after
+  abandoning the earlier one. The two can carry the same count, because a partner that answered
+  a LinkReset or Disabled Req can restart from Reset in the same Active period. A kept Req whose count differs from the local
   count once the registered RDI status is Active is dropped without an error.
 
 Such a message is neither an answer nor evidence that the partner's receiver runs (section 11.3).
