@@ -236,11 +236,12 @@ module bkd_lsm_stack (
 
   // A partner that answered a LinkReset or Disabled Req can restart at once
   // with a Req Active of the count it sent before. That copy may arrive in
-  // the cycle in which the state change drops the first one, and then takes
+  // the cycle in which the state change drops the first one, or after the
+  // RDI has left Active with the first one still on its way, and then takes
   // its place.
   assign rx_req_exp = rx_sub_state && en_ok && (lsm_state_q != BKD_ST_LINKERROR) &&
                       (((rx_state == BKD_ST_ACTIVE) && (lsm_state_q != BKD_ST_PMNAK) &&
-                        !(kept_active && !lsm_rsp_busy_q && !kept_drop &&
+                        !(kept_active && !lsm_rsp_busy_q && !kept_drop && rdi_was_active &&
                           (lsm_rx_req_cnt_q == rx_cnt))) ||
                        (rx_state == BKD_ST_L1) || (rx_state == BKD_ST_L2) ||
                        (rx_state == BKD_ST_LINKRESET) || (rx_state == BKD_ST_DISABLED));
