@@ -268,6 +268,7 @@ task automatic test_lm_down();
   int            req_words;
   int            stall_words;
   int            waited;
+  int            wake_wait;
 
   request = BKD_REQ_LINKRESET;
   stack   = 0;
@@ -386,6 +387,7 @@ task automatic test_lm_down();
         @(posedge clk);
         waited++;
       end
+      wake_wait = waited;
       if (rdi_lp_state_req[0] != BKD_REQ_ACTIVE)
         finish_test(1'b0, $sformatf(
                     "A still asks the RDI for %h %0d lclk after the %0h request in L1, %s",
@@ -394,7 +396,6 @@ task automatic test_lm_down();
                     request,
                     down_scene()
                     ));
-      $display("[%0d] A asks the RDI for Active %0d lclk after the request", cycle, waited);
 
       // The PHY leaves L1 only when both sides ask for Active
       @(negedge clk);
@@ -439,6 +440,7 @@ task automatic test_lm_down();
   $display(
       "[%0d] A's protocol layer of stack %0d asks for %0h with the LSM in %h and the RDI in %h",
       requested_at, stack, request, state_before, rdi_pl_state_sts[0]);
+  if (when == "l1") $display("  A asks the RDI for Active %0d lclk after the request", wake_wait);
 
   // ==========================================================================
   // Service once the RDI is Active
@@ -475,13 +477,9 @@ task automatic test_lm_down();
                 down_scene()
                 ));
   wait_cycles(1);
-  entered_at  = down_entered(0, state, requested_at);
-  answered_at = down_arrived(down_head(1'b1, stack, 8'(state)), sent_at, 1'b0);
-  $display(
-      "  RDI Active at lclk %0d, %08h sent at lclk %0d, answered at lclk %0d, A in %h at lclk %0d",
-      active_at, down_req, sent_at, answered_at, state, entered_at);
-  if (answered_at < 0)
-    report_error($sformatf("A entered %h with no LM Rsp of the state from B", state));
+  entered_at = down_entered(0, state, requested_at);
+  $display("  RDI Active at lclk %0d, %08h sent at lclk %0d, A in %h at lclk %0d", active_at,
+           down_req, sent_at, state, entered_at);
 
   // B may leave the state for Reset in the lclk it enters it, when its
   // protocol layer asks for Active, so its LSM shows one or the other first
@@ -552,6 +550,16 @@ task automatic test_lm_down();
     for (int x = 0; x < 2; x++)
       if (source[x][other].sent == sent_before[x])
         report_error($sformatf("side %0d stack %0d carried no flit during the hold", x, other));
+
+  // B's answer. With one stack B may take the RDI to the state first, and
+  // then its Rsp reaches A in that state.
+  answered_at = down_arrived(down_head(1'b1, stack, 8'(state)), sent_at, 1'b0);
+  $display("  B's Rsp reached A at lclk %0d", answered_at);
+  if (answered_at < 0) report_error($sformatf("no LM Rsp %h of stack %0d reached A", state, stack));
+  else if (STACKS == 2 && answered_at > entered_at)
+    report_error(
+        $sformatf(
+        "A entered %h at lclk %0d, before B's Rsp at lclk %0d", state, entered_at, answered_at));
 
   // Final states of the hold
   if (fdi_pl_state_sts[1][stack*4+:4] != state_b)
