@@ -233,8 +233,8 @@ endtask
 // places the request:
 //   retrain_early  in Retrain, before the RDI returns to Active
 //   retrain_late   after A's LM Req Active of the Retrain exit is on its pins
-//   l1             with every stack of both sides in L1; the other protocol
-//                  layers ask for Active once A has asked the RDI for it,
+//   l1             with every stack of both sides in L1, the other protocol
+//                  layers asking for Active once A has asked the RDI for it,
 //                  because the PHY leaves L1 only when both sides ask
 //   reset          with the stack back from LinkReset in Reset and its LM Req
 //                  Active kept by B, whose protocol layer holds LinkReset
@@ -289,7 +289,7 @@ task automatic test_lm_down();
   down_req = down_word(1'b0, stack, 8'(state));
 
   // Three handshake timeouts with the RDI Active, so that a kept Req left
-  // without Rsp stalls would expire; with the RDI out of Active no timer runs
+  // without Rsp stalls would expire. With the RDI out of Active no timer runs.
   hold     = (STACKS == 2) ? 3 * TIMER_EXPIRY_LCLK : 1000;
   if (hold > 200000)
     finish_test(1'b0, "the hold spans three 8 ms timeouts, build with a short LCLK_KHZ");
