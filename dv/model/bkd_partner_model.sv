@@ -437,6 +437,19 @@ module bkd_partner_model #(
     sb_queue = kept;
   endfunction
 
+  // A LinkReset or Disabled Req takes the place of an own Req Active still
+  // in the queue. One already on the pins is abandoned and its Rsp dropped.
+  function automatic void withdraw_req_active(int s);
+    logic [31:0] kept[$];
+    foreach (sb_queue[i]) begin
+      if (!(i == 0 && rdi_lp_sb_valid) && sb_queue[i][31:16] ==
+          {(s == 0) ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1, 8'(BKD_ST_ACTIVE)})
+        req_sent[s] = 1'b0;
+      else kept.push_back(sb_queue[i]);
+    end
+    sb_queue = kept;
+  endfunction
+
   function automatic bit held_state(logic [3:0] state);
     return state == BKD_ST_LINKRESET || state == BKD_ST_DISABLED;
   endfunction
@@ -889,7 +902,8 @@ module bkd_partner_model #(
 
           // Requests: Active is kept until it can be answered, a PM request
           // is answered at once, LinkReset and Disabled are answered and
-          // entered, and Disabled wins over a crossing LinkReset
+          // entered in place of a kept Req Active, and Disabled wins over a
+          // crossing LinkReset
           BKD_SB_LM_REQ_S0, BKD_SB_LM_REQ_S1: begin
             if (rdi_sts != BKD_ST_RESET && lsm[stack] != BKD_ST_LINKERROR) begin
               // In Active only a Req of this period counts. Out of Active
@@ -923,10 +937,14 @@ module bkd_partner_model #(
               end else if (sub == 8'(BKD_ST_LINKRESET)) begin
                 send_message(stack == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, 8'(BKD_ST_LINKRESET),
                              '0);
+                req_got[stack]   = 1'b0;
+                req_again[stack] = 1'b0;
                 if (!held_state(lsm[stack])) enter_held(stack, BKD_ST_LINKRESET);
               end else if (sub == 8'(BKD_ST_DISABLED)) begin
                 send_message(stack == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, 8'(BKD_ST_DISABLED),
                              '0);
+                req_got[stack]   = 1'b0;
+                req_again[stack] = 1'b0;
                 if (lsm[stack] != BKD_ST_DISABLED) enter_held(stack, BKD_ST_DISABLED);
               end
             end
@@ -1041,15 +1059,21 @@ module bkd_partner_model #(
           lsm[s] = BKD_ST_ACTIVE;
           clear_handshakes(s);
         end
+        // LinkReset and Disabled from any state but the held ones, where
+        // the protocol layer must ask for Active first
         if (rdi_sts == BKD_ST_ACTIVE && request == BKD_REQ_LINKRESET && !lr_req_sent[s] &&
             !held_state(
                 lsm[s]
             )) begin
+          withdraw_req_active(s);
           send_message(s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1, 8'(BKD_ST_LINKRESET), '0);
           lr_req_sent[s] = 1'b1;
         end
         if (rdi_sts == BKD_ST_ACTIVE && request == BKD_REQ_DISABLED && !dis_req_sent[s] &&
-            lsm[s] != BKD_ST_DISABLED) begin
+            !held_state(
+                lsm[s]
+            )) begin
+          withdraw_req_active(s);
           send_message(s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1, 8'(BKD_ST_DISABLED), '0);
           dis_req_sent[s] = 1'b1;
         end
@@ -1113,8 +1137,8 @@ module bkd_partner_model #(
       // RDI request: Retrain for software, L1 or L2 once every enabled LSM
       // is in it with nothing unacknowledged and the stream paused,
       // LinkReset or Disabled once every enabled LSM is held in one of them,
-      // and Retrain exit or the way out of L1 or L2 only after the parity
-      // answer
+      // and Retrain exit or the way out of L1 or L2, which a LinkReset or
+      // Disabled request also takes, only after the parity answer
       begin
         logic [3:0] pm_state;
         bit         all_pm;
@@ -1133,7 +1157,7 @@ module bkd_partner_model #(
           if (!held_state(lsm[s])) all_held = 1'b0;
           if (lsm[s] == BKD_ST_DISABLED) any_disabled = 1'b1;
           if ((lsm[s] == BKD_ST_L1 || lsm[s] == BKD_ST_L2) &&
-              fdi_lp_state_req[s*4+:4] == BKD_REQ_ACTIVE)
+              fdi_lp_state_req[s*4+:4] inside {BKD_REQ_ACTIVE, BKD_REQ_LINKRESET, BKD_REQ_DISABLED})
             wake = 1'b1;
         end
         request = BKD_REQ_ACTIVE;
