@@ -1114,6 +1114,7 @@ module bkd_tb_top #(
   `include "bkd_tb_tests_nak_drain.svh"
   `include "bkd_tb_tests_pds_reset.svh"
   `include "bkd_tb_tests_sb_words.svh"
+  `include "bkd_tb_tests_lm_cross.svh"
 
   // ==========================================================================
   // Sequence
@@ -1234,6 +1235,7 @@ module bkd_tb_top #(
         if (!found_test) run_tests_parity_stall(test_name, found_test);
         if (!found_test) run_tests_nak_drain(test_name, found_test);
         if (!found_test) run_tests_pds_reset(test_name, found_test);
+        if (!found_test) run_tests_lm_cross(test_name, found_test);
         if (!found_test) finish_test(1'b0, {"unknown test ", test_name});
       end
     endcase
