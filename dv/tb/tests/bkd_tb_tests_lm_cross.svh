@@ -58,6 +58,10 @@ function automatic logic [7:0] cross_code(bit rsp);
   return (rsp ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_REQ_S0) + 8'(cross_stack);
 endfunction
 
+function automatic bit cross_lm_word(logic [31:0] word);
+  return word[31:24] == cross_code(1'b0) || word[31:24] == cross_code(1'b1);
+endfunction
+
 function automatic logic [31:0] cross_word(bit rsp, logic [3:0] state, logic [7:0] count);
   return {cross_code(rsp), 8'(state), 8'h00, (state == BKD_ST_ACTIVE) ? count : 8'h00};
 endfunction
@@ -138,11 +142,7 @@ task automatic cross_check_answer(longint request_edge, longint down_edge, logic
     answered = link_sent_at(0, rsp_down, down_edge);
   end
   for (int i = 0; i < link_out_cycle[0].size(); i++)
-    if (link_out_cycle[0][i] >= request_edge && link_out_word[0][i][31:24] inside {cross_code(
-            1'b0
-        ), cross_code(
-            1'b1
-        )})
+    if (link_out_cycle[0][i] >= request_edge && cross_lm_word(link_out_word[0][i]))
       $display("  A sent %08h at lclk %0d", link_out_word[0][i], link_out_cycle[0][i]);
   if (answered < 0)
     finish_test(1'b0, $sformatf(
@@ -161,7 +161,7 @@ task automatic cross_check_answer(longint request_edge, longint down_edge, logic
     logic [31:0] word;
     word = link_out_word[0][i];
     if (link_out_cycle[0][i] < request_edge || link_out_cycle[0][i] >= answered) continue;
-    if (word[31:24] != cross_code(1'b0) && word[31:24] != cross_code(1'b1)) continue;
+    if (!cross_lm_word(word)) continue;
     if (word == cross_word(1'b1, BKD_ST_ACTIVE, count)) begin
       rsp_actives++;
       if (rsp_active_at < 0) rsp_active_at = link_out_cycle[0][i];
@@ -187,10 +187,10 @@ endtask
 // No Rsp Active of the stack from A once the down Rsp is out, while B's
 // protocol layer still keeps the stack down
 task automatic cross_no_late_rsp(longint answered);
+  logic [15:0] rsp_active;
+  rsp_active = {cross_code(1'b1), 8'(BKD_ST_ACTIVE)};
   for (int i = 0; i < link_out_cycle[0].size(); i++)
-    if (link_out_cycle[0][i] > answered && link_out_word[0][i][31:16] == {cross_code(
-            1'b1
-        ), 8'(BKD_ST_ACTIVE)})
+    if (link_out_cycle[0][i] > answered && link_out_word[0][i][31:16] == rsp_active)
       report_error($sformatf(
                    "A sent %08h at lclk %0d, after its Rsp of the down state at %0d",
                    link_out_word[0][i],
@@ -367,7 +367,7 @@ task automatic test_lm_cross_inject();
   for (int i = g_link[1].u_sideband.line.size() - 1; i >= 0; i--) begin
     logic [31:0] word;
     word = g_link[1].u_sideband.line[i].data;
-    if (word[31:24] == cross_code(1'b0) || word[31:24] == cross_code(1'b1)) begin
+    if (cross_lm_word(word)) begin
       $display("  %08h of B taken off the held line", word);
       g_link[1].u_sideband.line.delete(i);
     end
