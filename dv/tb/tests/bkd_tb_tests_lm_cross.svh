@@ -375,15 +375,17 @@ task automatic test_lm_cross_inject();
   lm_hold(1, 1'b0);
 
   // B sent its down Req before A's first answer reached it, and enters the
-  // state on A's Rsp
-  cross_wait_state(1, cycle + g_link[0].u_sideband.latency + CROSS_RSP_BOUND, "B after A's Rsp");
-  down_b   = link_sent_at(1, {cross_code(1'b0), 8'(cross_state)}, entry);
+  // state on A's Rsp or, in a one-stack build, on RDI entry to the state
+  cross_wait_received(1, {cross_code(1'b1), 8'(cross_state)}, down_edge,
+                      g_link[0].u_sideband.latency + CROSS_RSP_BOUND, "A's Rsp at B", answer_b);
   answer_b = cross_received_at(1, {cross_code(1'b1), 8'(BKD_ST_ACTIVE)}, request_edge);
   if (answer_b < 0) answer_b = cross_received_at(1, {cross_code(1'b1), 8'(cross_state)}, down_edge);
+  down_b = link_sent_at(1, {cross_code(1'b0), 8'(cross_state)}, entry);
   $display("  B's Req Active at lclk %0d, its down Req at %0d, A's first answer at B at %0d",
-           sent_b, down_b, (answer_b < 0) ? -1 : link_in_cycle[1][answer_b]);
-  if (down_b < 0 || answer_b < 0 || down_b >= link_in_cycle[1][answer_b])
+           sent_b, down_b, link_in_cycle[1][answer_b]);
+  if (down_b < 0 || down_b >= link_in_cycle[1][answer_b])
     report_error("B's down Req was not out before A's answer reached B");
+  cross_wait_state(1, cycle + CROSS_STATE_BOUND, "B after A's Rsp");
 
   cross_other_stack();
   wait_cycles(CROSS_DWELL);
