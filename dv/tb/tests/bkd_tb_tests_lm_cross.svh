@@ -32,22 +32,13 @@ int           cross_stack = 0;
 logic   [3:0] cross_state = BKD_ST_LINKRESET;
 bit           cross_watch = 1'b0;
 longint       cross_state_seen               [2] = '{-1, -1};
-logic   [3:0] cross_state_shown              [2];
 
-// First lclk in which each side's LSM of the stack shows the down state. An
-// LSM whose protocol layer asks for Active moves on to Reset at once and may
-// show the state for no lclk, so there Reset counts as well.
+// First lclk in which each side's LSM of the stack shows the down state
 always @(posedge clk) begin
   if (cross_watch) begin
-    for (int x = 0; x < 2; x++) begin
-      logic [3:0] state;
-      state = fdi_pl_state_sts[x][cross_stack*4+:4];
-      if (cross_state_seen[x] < 0 && (state == cross_state || (state == BKD_ST_RESET &&
-          state_request[x][cross_stack] == BKD_REQ_ACTIVE))) begin
-        cross_state_seen[x]  = cycle;
-        cross_state_shown[x] = state;
-      end
-    end
+    for (int x = 0; x < 2; x++)
+    if (cross_state_seen[x] < 0 && fdi_pl_state_sts[x][cross_stack*4+:4] == cross_state)
+      cross_state_seen[x] = cycle;
   end
 end
 
@@ -179,9 +170,9 @@ task automatic cross_check_answer(longint request_edge, longint down_edge, logic
   cross_wait_state(0, answered + CROSS_STATE_BOUND, "A after its Rsp");
   $display(
       "  Req Active at A lclk %0d, Rsp Active taken at %0d, down Req at %0d, Rsp taken at %0d, LSM in %h at %0d",
-      request_edge, rsp_active_at, down_edge, answered, cross_state_shown[0], cross_state_seen[0]);
+      request_edge, rsp_active_at, down_edge, answered, cross_state, cross_state_seen[0]);
   if (cross_state_seen[0] < request_edge)
-    report_error($sformatf("A's LSM was in %h before the Reqs arrived", cross_state_shown[0]));
+    report_error($sformatf("A's LSM was in %h before the Reqs arrived", cross_state));
 endtask
 
 // No Rsp Active of the stack from A once the down Rsp is out, while B's
