@@ -116,6 +116,15 @@ and the testbench stand. Each line gives the reason.
   fewer lanes than the credit and no fill NOPs, which the arbiter never sends (architecture,
   section 4.9). The packer then leaves the RDI idle inside the stream, and the packer checker's
   a_f2_no_idle_in_stream fires. The tests stay to show the packer's behaviour on such input.
+* lc_inject_gap0_f2_wide_single: rdi_lp_stallack of side B falls for one lclk while
+  rdi_pl_stallreq is still 1, and the PHY model's a_stallack_hold_b fires (interface
+  specification, section 4.5). Side A enters LinkReset a few lclk after the RDI returns to Active,
+  and the PHY raises the stall toward RDI LinkReset in the lclk in which B's transmitter starts on
+  A's RxRun. The Format 2 packer acknowledges a stall while its stream is stopped, and once the
+  stream runs only when it has paused and drained (bkd_txpack_f2, stall acknowledge register), and
+  the pause is registered one lclk after the start. No credit is given while the stall is
+  requested, and the run's flit and CRC checks pass. A PHY Retrain that begins as the transmitter
+  starts meets the same rule. The line stays to show it.
 
 4. Weaknesses
 =============
