@@ -1115,6 +1115,7 @@ module bkd_tb_top #(
   `include "bkd_tb_tests_pds_reset.svh"
   `include "bkd_tb_tests_sb_words.svh"
   `include "bkd_tb_tests_lm_down.svh"
+  `include "bkd_tb_tests_lm_restart.svh"
 
   // ==========================================================================
   // Sequence
@@ -1236,6 +1237,7 @@ module bkd_tb_top #(
         if (!found_test) run_tests_nak_drain(test_name, found_test);
         if (!found_test) run_tests_pds_reset(test_name, found_test);
         if (!found_test) run_tests_lm_down(test_name, found_test);
+        if (!found_test) run_tests_lm_restart(test_name, found_test);
         if (!found_test) finish_test(1'b0, {"unknown test ", test_name});
       end
     endcase
