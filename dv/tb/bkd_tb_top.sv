@@ -1116,6 +1116,7 @@ module bkd_tb_top #(
   `include "bkd_tb_tests_sb_words.svh"
   `include "bkd_tb_tests_lm_down.svh"
   `include "bkd_tb_tests_lm_cross.svh"
+  `include "bkd_tb_tests_lm_restart.svh"
 
   // ==========================================================================
   // Sequence
@@ -1238,6 +1239,7 @@ module bkd_tb_top #(
         if (!found_test) run_tests_pds_reset(test_name, found_test);
         if (!found_test) run_tests_lm_down(test_name, found_test);
         if (!found_test) run_tests_lm_cross(test_name, found_test);
+        if (!found_test) run_tests_lm_restart(test_name, found_test);
         if (!found_test) finish_test(1'b0, {"unknown test ", test_name});
       end
     endcase
