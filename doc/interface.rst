@@ -983,8 +983,9 @@ while the RDI is Active and stops when the Rsp arrives. Each Rsp stall restarts 
 which the stall is on rdi_pl_sb_valid. It expires when 10*LCLK_KHZ lclk (10 ms nominal) have passed
 since the send or the last stall, so a Rsp or a Rsp stall that arrives exactly 10*LCLK_KHZ lclk
 after them still wins. The same exchange takes an LSM from Retrain or L1 back to Active after the
-RDI returns to Active, and from L2 as well. L1, L2, LinkReset and Disabled are requested by the
-protocol layer and use the same pattern with the state in the sub-code.
+RDI returns to Active, and from L2 as well, and in these three states a NOP request of the
+protocol layer counts as a request for Active in steps 1 and 3. L1, L2, LinkReset and Disabled
+are requested by the protocol layer and use the same pattern with the state in the sub-code.
 
 A protocol layer's LinkReset or Disabled request is served in Reset, Active, Active.PMNAK,
 Retrain, L1 and L2, once the exchange has enabled the stack and the registered RDI status is
