@@ -1558,6 +1558,88 @@ pass. With an AdvCap stall put on B's input
 after the bring-up, in a copy of the test, the three lines with two RTL sides fail on B's
 SB_UNEXP.
 
+3.20 LinkReset and Disabled outside Active
+------------------------------------------
+
+These tests drive the sequences of faults PR-18 to PR-20 of the design review (section 9), in which
+a protocol layer asks for LinkReset or Disabled while its LSM is in Retrain, L1, L2 or Reset, or a
+partner sends such a Req right behind its LM Req Active. Every line failed on the RTL before the
+mend of PR-18 and PR-19, and the lm_restart lines with one stack also failed before that of PR-20.
+The expected words and states come from the interface specification, sections 9.3, 10.2, 10.3 and
+17, and every wait ends on a bound in lclk.
+
+The task lm_down (``bkd_tb_tests_lm_down.svh``) holds the request of one stack of side A from the
+point that +WHEN names: in Retrain before the RDI returns to Active (retrain_early), after A's own
+LM Req Active has been taken on its pins (retrain_late), in L1 with both sides' protocol layers in
+L1, or in Reset after a return from LinkReset. A must send exactly one LM Req of the state for
+that stack within 64 lclk of its RDI Active entry, or within 200 lclk of the request in L1 for
+the wake, and no LM Req or Rsp Active for it afterwards. Both LSMs of the stack must enter the
+state, A on B's Rsp. With two stacks the request is held for three 8 ms timeouts, during which
+B's kept Req Active must draw one LM Rsp stall from A every 4 ms and the other stack must carry
+traffic, and with one stack it is held for 1,000 lclk. Neither side may set SB_UNEXP or any UE
+bit. The stack must then return through Reset to Active and carry traffic.
+
+The task lm_cross (``bkd_tb_tests_lm_cross.svh``) gives A an LM Req Active of its present count and
+then a LinkReset or Disabled Req of the same stack, +GAP lclk apart, on its input with the line from
+B held (lm_cross_inject), or lets the partner model turn its stack down right after its Req
+Active is on its pins (lm_cross_partner). The gaps put the down Req before, at, and after the load
+and the take of A's Rsp Active (+AFTER_RSP). A may send at most one Rsp Active with the Req's count
+and must send the Rsp of the down state within 64 lclk of the down Req, must show the state within
+8 lclk of that Rsp being taken, and must not send a Rsp Active after it. Both stacks must come back
+with traffic, with no SB_UNEXP, UE bit or LinkError.
+
+The task lm_restart (``bkd_tb_tests_lm_restart.svh``) measures the sideband and reply delays in a
+first Retrain and places B's turn from a held request to Active, in a second Retrain, one lclk
+before A's LinkReset or Disabled Req reaches B. B then sends Rsp Active, Req Active, the Rsp of the
+state, and after its restart from Reset a second Req Active of the same count. The PHY takes A out
+of Active first (+EXIT_SKEW=12) and the sideband from B is slow (+SB_LAT_BA=18), so that with one
+stack both copies reach A out of Active, and A must keep the second in place of the first with no
+SB_UNEXP. With two stacks the first copy reaches A in Retrain and is dropped as A enters the state,
+and the second draws one Rsp stall every 4 ms, counted from the second. The test ends with
+"window missed" when the copies do not reach A as planned. The word lists on both sideband pins,
+the LSM paths, SB_UNEXP, UE and traffic are checked.
+
+The lines are listed below. Side B is the second adapter (RTL), the partner model, or held (no
+word from B reaches A but those the test puts on A's input).
+
+==========================================  =====  ======  =======  =====  ======  ===============
+Line                                        Bytes  Stacks  Modules  Depth  Side B  Case
+==========================================  =====  ======  =======  =====  ======  ===============
+lm_down_linkreset_early_f2_noretry_dual     256    2       1        128    RTL     Retrain, early
+lm_down_disabled_early_f2_noretry_dual      256    2       1        128    RTL     Retrain, early
+lm_down_disabled_late_s1_f6_dual            256    2       1        128    RTL     Retrain, late
+lm_down_linkreset_late_f4_noretry_m4_d32    256    2       4        32     RTL     Retrain, late
+lm_down_linkreset_late_f2_wide_single       512    1       1        192    RTL     Retrain, late
+lm_down_disabled_early_f5_single            256    1       1        128    RTL     Retrain, early
+lm_down_linkreset_l1_s1_f2_dual             256    2       1        128    RTL     L1
+lm_down_disabled_reset_f3_dual              256    2       1        128    RTL     Reset
+lm_down_linkreset_early_s1_f6_partner       256    2       1        128    model   Retrain, early
+lc_inject_gap0_s0_dual                      256    2       1        128    held    gap 0
+lc_inject_gap1_s1_dual                      256    2       1        128    held    gap 1
+lc_inject_gap2_dis_s0_dual                  256    2       1        128    held    gap 2
+lc_inject_gap3_s1_m4_d32_dual               256    2       4        32     held    gap 3
+lc_inject_gap0_f2_wide_single               512    1       1        192    held    gap 0
+lc_inject_after_f2_wide_single              512    1       1        192    held    after the Rsp
+lc_inject_after_dis_single                  256    1       1        128    held    after the Rsp
+lc_partner_f2_wide_single                   512    1       1        192    model   gap 0
+lc_partner_dis_s1_dual                      256    2       1        128    model   gap 0
+lc_partner_gap1_single                      256    1       1        128    model   gap 1
+lm_restart_linkreset_single                 256    1       1        128    RTL     restart
+lm_restart_disabled_f6_single               256    1       1        128    RTL     restart
+lm_restart_linkreset_f4_wide_single         512    1       1        192    RTL     restart
+lm_restart_disabled_f5_wide_single          512    1       1        192    RTL     restart
+lm_restart_linkreset_dual                   256    2       1        128    RTL     restart
+lm_restart_disabled_f6_dual                 256    2       1        128    RTL     restart
+==========================================  =====  ======  =======  =====  ======  ===============
+
+Every line runs with LCLK_KHZ = 50 except lm_down_linkreset_late_f2_wide_single,
+lm_down_disabled_early_f5_single and the four lm_restart lines with one stack.
+lc_inject_gap0_f2_wide_single fails on a stall acknowledge of side B that is not part of these
+faults and is listed in doc/known_issues.rst, section 3. The partner model sends no LM Rsp stall,
+so the stall count of lm_down is not checked in the partner line. The LSM checker's
+a_down_no_active fires when an LSM enters Active from the state in which its LinkReset or Disabled
+Req was taken, within that Active period.
+
 4. Unit tests
 =============
 
@@ -2740,6 +2822,10 @@ LM Req LinkReset or Disabled from both sides        s1_linkreset_crossing,      
                                                     s1_linkreset_crossing_disabled
 LM Req L1 or L2 crossing a LinkReset or Disabled    lk_pm_crossing_dual                  yes
 Req
+LinkReset or Disabled request with the LSM's own    lm_down_*_late_*                     no
+LM Req Active on the sideband
+partner's LM Req LinkReset or Disabled and the      lc_inject_* (gaps 0 to 3 and after   no
+LSM's Rsp Active to its earlier Req Active          the take), lc_partner_*
 RDI leaves Active during a LinkMgmt handshake       lk_pm_crossing_dual                  no
 FIFO write and FDI read of one stack                lk_race_fifo_dual,                   yes
                                                     lk_race_fifo_w64_single
