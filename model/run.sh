@@ -33,12 +33,14 @@ runs=(
   "retry_no_m3|retry.m|FIX_M3=false|1|more counted replays than lost flits"
   "sideband|sideband.m||2|pass"
   "sideband_pex|sideband.m|$pex|2|pass"
+  "sideband_wake|sideband.m|EVENTS=3 RETRAINS=0|2|pass"
   "sideband_no_dr14|sideband.m|$pex FIX_DR14=false|1|parameter exchange never times out"
   "sideband_no_active|sideband.m|RULE_ACTIVE=false|1|no LSM Active unless the RDI is Active"
   "sideband_no_exit|sideband.m|RULE_EXIT=false|1|Retrain exit with a parity request unanswered"
   "sideband_no_priority|sideband.m|RULE_PRIORITY=false|1|LinkError ahead of Disabled ahead of LinkReset"
   "sideband_no_stale|sideband.m|STALE_RESPONSES=false|1|LinkReset or Disabled response without a request"
   "sideband_no_count|sideband.m|RULE_COUNT=false|1|transmitter starts before the partner's receiver runs"
+  "sideband_no_down|sideband.m|RULE_DOWN_SERVED=false|1|LinkReset or Disabled request served before the link falls quiet"
 )
 
 # ----------------------------------------------------------------------------

@@ -3,30 +3,31 @@
 -- ============================================================================
 
 const
-  STACKS          : 2;
-  CHANNEL_DEPTH   : 8;
-  REQUEST_ROOM    : 2;
-  EVENTS          : 2;
-  RETRAINS        : 1;
-  ERRORS          : 1;
-  HOLD_BACK       : false;
-  TIMERS          : false;
-  TIMEOUT_TICKS   : 4;
-  STALL_TICKS     : 2;
-  HOLD_TICKS      : 5;
-  ENTRIES         : 1 + RETRAINS + EVENTS;
+  STACKS           : 2;
+  CHANNEL_DEPTH    : 10;
+  REQUEST_ROOM     : 2;
+  EVENTS           : 2;
+  RETRAINS         : 1;
+  ERRORS           : 1;
+  HOLD_BACK        : false;
+  TIMERS           : false;
+  TIMEOUT_TICKS    : 4;
+  STALL_TICKS      : 2;
+  HOLD_TICKS       : 5;
+  ENTRIES          : 1 + RETRAINS + EVENTS;
 
   -- fixes and ordering rules, switched off one at a time by run.sh
-  FIX_DR14        : true;
-  RULE_ACTIVE     : true;
-  RULE_EXIT       : true;
-  RULE_PRIORITY   : true;
-  STALE_RESPONSES : true;
-  RULE_COUNT      : true;
+  FIX_DR14         : true;
+  RULE_ACTIVE      : true;
+  RULE_EXIT        : true;
+  RULE_PRIORITY    : true;
+  STALE_RESPONSES  : true;
+  RULE_COUNT       : true;
+  RULE_DOWN_SERVED : true;
 
 type
   side_t    : 0..1;
-  stack_t   : 0..STACKS - 1;
+  stack_t   : scalarset(STACKS);
   slot_t    : 0..CHANNEL_DEPTH - 1;
   fill_t    : 0..CHANNEL_DEPTH;
   count_t   : 0..ENTRIES;
@@ -60,6 +61,8 @@ type
     granted      : boolean;
     asked        : boolean;
     wake         : boolean;
+    held         : ask_t;
+    replaced     : boolean;
     asked_count  : count_t;
     answer_count : count_t;
   end;
@@ -159,6 +162,23 @@ begin
   channel[a] := c;
 end;
 
+-- a message of no stack
+procedure post(a : side_t; kind : kind_t);
+var
+  c : channel_t;
+begin
+  c := channel[a];
+  assert c.fill < CHANNEL_DEPTH "sideband channel overflow";
+  c.slot[c.fill].kind := kind;
+  c.slot[c.fill].ask := NONE;
+  c.slot[c.fill].nak := false;
+  undefine c.slot[c.fill].stack;
+  c.slot[c.fill].count := 0;
+  c.slot[c.fill].aged := false;
+  c.fill := c.fill + 1;
+  channel[a] := c;
+end;
+
 procedure pop(a : side_t);
 var
   c : channel_t;
@@ -181,6 +201,8 @@ begin
   l.granted := false;
   l.asked := false;
   l.wake := false;
+  l.held := NONE;
+  l.replaced := false;
   l.asked_count := 0;
   l.answer_count := 0;
 end;
@@ -216,7 +238,7 @@ begin
       l.asked := false;
       l.asked_count := 0;
     end;
-    if l.asked & adapter[a].pex = DONE then
+    if l.asked & adapter[a].pex = DONE & l.held = NONE & ask_rank(l.pending) = 0 then
       send(a, RSP, ASK_ACTIVE, false, s, l.asked_count);
       l.asked := false;
       l.asked_count := 0;
@@ -247,6 +269,7 @@ begin
     adapter[a].lsm[s].granted := false;
     adapter[a].lsm[s].asked := false;
     adapter[a].lsm[s].asked_count := 0;
+    adapter[a].lsm[s].replaced := false;
   end;
 end;
 
@@ -262,7 +285,7 @@ end;
 
 procedure request_active(a : side_t; s : stack_t);
 begin
-  if adapter[a].lsm[s].pending = NONE then
+  if adapter[a].lsm[s].pending = NONE & adapter[a].lsm[s].held = NONE then
     send(a, REQ, ASK_ACTIVE, false, s, adapter[a].entries);
     adapter[a].lsm[s].pending := ASK_ACTIVE;
     adapter[a].lsm[s].answered := false;
@@ -272,6 +295,41 @@ end;
 function can_request(a : side_t) : boolean;
 begin
   return (adapter[a].rdi = R_ACTIVE | !RULE_ACTIVE) & adapter[a].pex = DONE;
+end;
+
+-- ============================================================================
+-- LinkReset and Disabled requests of the protocol layer
+-- ============================================================================
+
+function servable(a : side_t; s : stack_t) : boolean;
+var
+  l : stack_state_t;
+begin
+  l := adapter[a].lsm[s];
+  if l.held = NONE | !can_request(a) then
+    return false;
+  elsif RULE_DOWN_SERVED then
+    return (l.pending = NONE | l.pending = ASK_ACTIVE) & !down(l.state);
+  else
+    -- earlier rules
+    return l.pending = NONE & (l.state = RESET | l.state = ACTIVE | in_pm(l.state));
+  end;
+end;
+
+-- sent in place of LM Req Active, also behind one already out
+procedure serve(a : side_t; s : stack_t);
+var
+  l : stack_state_t;
+begin
+  l := adapter[a].lsm[s];
+  send(a, REQ, l.held, false, s, 0);
+  l.replaced := l.pending = ASK_ACTIVE & !l.answered;
+  l.pending := l.held;
+  l.held := NONE;
+  l.answered := false;
+  l.answer_count := 0;
+  l.wake := false;
+  adapter[a].lsm[s] := l;
 end;
 
 -- ============================================================================
@@ -297,7 +355,7 @@ begin
     assert adapter[a].pex = WAITING | adapter[a].pex = ADVERTISED "AdvCap after FinCap";
     adapter[a].partner_adv := true;
     if adapter[a].pex = ADVERTISED then
-      send(a, FIN, NONE, false, 0, 0);
+      post(a, FIN);
       adapter[a].pex := FINISHED;
     end;
 
@@ -316,7 +374,7 @@ begin
   -- parity feature
   case PARITY_REQ:
     if adapter[a].rdi != R_LINKERROR then
-      send(a, adapter[a].parity_ready ? PARITY_ACK : PARITY_NAK, NONE, false, 0, 0);
+      post(a, adapter[a].parity_ready ? PARITY_ACK : PARITY_NAK);
     end;
 
   case PARITY_ACK, PARITY_NAK:
@@ -331,7 +389,7 @@ begin
     if l.state = LINKERROR then
       -- LinkError discards every link state message
     elsif m.ask = ASK_ACTIVE & (down(l.state) | ask_rank(l.pending) > 0) then
-      -- dropped: the way back from LinkReset and Disabled is not modelled
+      -- dropped: this LSM is on its way down, and the way back is not modelled
     elsif m.ask = ASK_ACTIVE & adapter[a].rdi = R_ACTIVE & !current(a, m.count) then
       -- sent before the RDI last left Active, and abandoned
     elsif m.ask = ASK_ACTIVE then
@@ -352,9 +410,13 @@ begin
       else
         send(a, RSP, m.ask, true, m.stack, 0);
       end;
+    elsif !RULE_DOWN_SERVED & (l.asked | l.granted) then
+      -- lost in the slot of a kept Req Active, or unanswered after a Rsp Active
     else
       -- LinkReset or Disabled: answered in every state, and Disabled wins a crossing
       send(a, RSP, m.ask, false, m.stack, 0);
+      l.asked := false;
+      l.asked_count := 0;
       if ask_rank(l.pending) <= ask_rank(m.ask) & lsm_rank(l.state) <= ask_rank(m.ask) then
         l.state := (m.ask = ASK_LINKRESET) ? LINKRESET : DISABLED;
         clear_stack(l);
@@ -370,6 +432,9 @@ begin
       -- stale: our Active request was overtaken by LinkReset or Disabled
     elsif m.ask = ASK_ACTIVE & ((RULE_ACTIVE & adapter[a].rdi != R_ACTIVE) | !current(a, m.count)) then
       -- answers a local Req that was abandoned
+    elsif m.ask = ASK_ACTIVE & l.replaced then
+      -- answers a local Req that a LinkReset or Disabled Req replaced
+      l.replaced := false;
     elsif m.ask = ASK_ACTIVE then
       assert l.pending = ASK_ACTIVE "Active response without a request";
       l.answered := true;
@@ -409,6 +474,11 @@ begin
   else
     error "unknown sideband message";
   end;
+
+  -- a PM request holds only while every stack stays in PM
+  if adapter[a].pm_request & exists s : stack_t do !in_pm(adapter[a].lsm[s].state) end then
+    adapter[a].pm_request := false;
+  end;
 end;
 
 -- ============================================================================
@@ -427,7 +497,7 @@ begin
     end;
   end;
   if adapter[a].parity_enable then
-    send(a, PARITY_REQ, NONE, false, 0, 0);
+    post(a, PARITY_REQ);
     adapter[a].parity := ASKED;
   else
     adapter[a].parity := ANSWERED;
@@ -479,7 +549,8 @@ begin
     end;
     for s : stack_t do
       if adapter[a].lsm[s].pending != NONE | adapter[a].lsm[s].asked | adapter[a].lsm[s].wake
-         | adapter[a].lsm[s].granted | adapter[a].lsm[s].state = RETRAIN then
+         | adapter[a].lsm[s].granted | adapter[a].lsm[s].held != NONE
+         | adapter[a].lsm[s].state = RETRAIN then
         return false;
       end;
     end;
@@ -520,6 +591,20 @@ begin
            end;
 end;
 
+function in_flight(a : side_t; kind : kind_t; ask : ask_t; s : stack_t) : boolean;
+begin
+  return exists i : slot_t do
+           i < channel[a].fill & channel[a].slot[i].kind = kind
+           & channel[a].slot[i].ask = ask & channel[a].slot[i].stack = s
+         end;
+end;
+
+-- an LM Req LinkReset or Disabled of the stack sent by side a
+function going_down(a : side_t; s : stack_t) : boolean;
+begin
+  return in_flight(a, REQ, ASK_LINKRESET, s) | in_flight(a, REQ, ASK_DISABLED, s);
+end;
+
 -- a newer LM Req Active on its way to a side that keeps an older one
 function replacing(a : side_t) : boolean;
 begin
@@ -530,6 +615,143 @@ begin
                  i < channel[1 - a].fill & channel[1 - a].slot[i].kind = REQ
                  & channel[1 - a].slot[i].ask = ASK_ACTIVE & channel[1 - a].slot[i].stack = s
                  & channel[1 - a].slot[i].count != adapter[a].lsm[s].asked_count
+               end
+           end;
+end;
+
+-- ============================================================================
+-- Moves the adapters and the PHY must make
+-- ============================================================================
+-- Each rule below that is not an event of the environment takes its guard
+-- from here, so that quiet() sees exactly the moves left.
+
+function reaches_active(a : side_t) : boolean;
+begin
+  return adapter[a].rdi = R_RESET & target = T_NONE;
+end;
+
+function releases_hold(a : side_t) : boolean;
+begin
+  return adapter[a].hold & adapter[a].rdi = R_ACTIVE;
+end;
+
+function time_moves() : boolean;
+begin
+  return TIMERS & target = T_NONE
+         & (exists a : side_t do adapter[a].rdi = R_ACTIVE & adapter[a].pex != DONE end)
+         & (forall a : side_t do
+              adapter[a].rdi != R_RESET
+              & (forall i : slot_t do i >= channel[a].fill | !channel[a].slot[i].aged end)
+              & !(adapter[a].hold & adapter[a].held = HOLD_TICKS)
+            end);
+end;
+
+function completes_handshake(a : side_t; s : stack_t) : boolean;
+begin
+  return adapter[a].lsm[s].granted & adapter[a].lsm[s].pending = NONE
+         & adapter[a].lsm[s].held = NONE & can_request(a) & channel[a].fill < CHANNEL_DEPTH;
+end;
+
+function brings_back(a : side_t; s : stack_t) : boolean;
+begin
+  return (adapter[a].lsm[s].state = RETRAIN
+          | (in_pm(adapter[a].lsm[s].state) & adapter[a].lsm[s].wake))
+         & adapter[a].lsm[s].pending = NONE & adapter[a].lsm[s].held = NONE
+         & can_request(a) & channel[a].fill < CHANNEL_DEPTH;
+end;
+
+function serves(a : side_t; s : stack_t) : boolean;
+begin
+  return servable(a, s) & channel[a].fill < CHANNEL_DEPTH;
+end;
+
+function exit_ready(a : side_t) : boolean;
+begin
+  return adapter[a].rdi = R_RETRAIN & !adapter[a].exit_request
+         & (!RULE_EXIT | (adapter[a].parity = ANSWERED
+                          & forall s : stack_t do !live(adapter[a].lsm[s].state) end));
+end;
+
+function pm_ready(a : side_t) : boolean;
+begin
+  return adapter[a].rdi = R_ACTIVE & !adapter[a].pm_request
+         & forall s : stack_t do
+             in_pm(adapter[a].lsm[s].state) & adapter[a].lsm[s].pending = NONE
+             & !adapter[a].lsm[s].asked & !adapter[a].lsm[s].wake
+           end;
+end;
+
+function pm_withdrawn(a : side_t) : boolean;
+begin
+  return adapter[a].pm_request
+         & exists s : stack_t do
+             !in_pm(adapter[a].lsm[s].state) | adapter[a].lsm[s].pending != NONE
+             | adapter[a].lsm[s].asked | adapter[a].lsm[s].wake
+           end;
+end;
+
+function pm_exit_ready(a : side_t) : boolean;
+begin
+  return adapter[a].rdi = R_PM & !adapter[a].wake_request & !retraining
+         & exists s : stack_t do
+             !in_pm(adapter[a].lsm[s].state) | adapter[a].lsm[s].wake
+           end;
+end;
+
+function down_ready(a : side_t) : boolean;
+begin
+  return adapter[a].down_request = T_NONE & adapter[a].rdi = R_ACTIVE
+         & forall s : stack_t do
+             (adapter[a].lsm[s].state = LINKRESET | adapter[a].lsm[s].state = DISABLED)
+             & adapter[a].lsm[s].pending = NONE
+           end;
+end;
+
+function phy_wakes() : boolean;
+begin
+  return target = T_NONE & adapter[0].rdi = R_PM & adapter[1].rdi = R_PM
+         & (adapter[0].wake_request | adapter[1].wake_request);
+end;
+
+function phy_enters_pm() : boolean;
+begin
+  return target = T_NONE & adapter[0].pm_request & adapter[1].pm_request;
+end;
+
+function phy_ends_retrain() : boolean;
+begin
+  return retraining & target = T_NONE & adapter[0].exit_request & adapter[1].exit_request;
+end;
+
+function retrain_reaches(a : side_t) : boolean;
+begin
+  return retraining & target = T_NONE
+         & (adapter[a].rdi = R_ACTIVE | adapter[a].rdi = R_PM);
+end;
+
+function retrain_ends(a : side_t) : boolean;
+begin
+  return exiting & target = T_NONE & adapter[a].rdi = R_RETRAIN;
+end;
+
+function follows_down(a : side_t) : boolean;
+begin
+  return target != T_NONE & rdi_rank(adapter[a].rdi) != rank(target)
+         & !(RULE_PRIORITY & rdi_rank(adapter[a].rdi) > rank(target));
+end;
+
+-- nothing left to move but the protocol layers, errors and PHY Retrains
+function quiet() : boolean;
+begin
+  return channel[0].fill = 0 & channel[1].fill = 0 & !time_moves()
+         & !phy_wakes() & !phy_enters_pm() & !phy_ends_retrain()
+         & forall a : side_t do
+             !reaches_active(a) & !releases_hold(a) & !exit_ready(a) & !pm_ready(a)
+             & !pm_withdrawn(a) & !pm_exit_ready(a) & !down_ready(a)
+             & !retrain_reaches(a) & !retrain_ends(a)
+             & !follows_down(a)
+             & forall s : stack_t do
+                 !completes_handshake(a, s) & !brings_back(a, s) & !serves(a, s)
                end
            end;
 end;
@@ -583,32 +805,32 @@ end;
 
 ruleset a : side_t do
   rule "RDI reaches Active"
-    adapter[a].rdi = R_RESET & target = T_NONE
+    reaches_active(a)
   ==>
   begin
     adapter[a].rdi := R_ACTIVE;
     adapter[a].entries := adapter[a].entries + 1;
     if adapter[a].hold then
-      send(a, ADV_STALL, NONE, false, 0, 0);
+      post(a, ADV_STALL);
     else
-      send(a, ADV, NONE, false, 0, 0);
+      post(a, ADV);
       adapter[a].pex := ADVERTISED;
       if adapter[a].partner_adv then
-        send(a, FIN, NONE, false, 0, 0);
+        post(a, FIN);
         adapter[a].pex := FINISHED;
       end;
     end;
   end;
 
   rule "hold-back released"
-    adapter[a].hold & adapter[a].rdi = R_ACTIVE
+    releases_hold(a)
   ==>
   begin
     adapter[a].hold := false;
-    send(a, ADV, NONE, false, 0, 0);
+    post(a, ADV);
     adapter[a].pex := ADVERTISED;
     if adapter[a].partner_adv then
-      send(a, FIN, NONE, false, 0, 0);
+      post(a, FIN);
       adapter[a].pex := FINISHED;
     end;
   end;
@@ -616,13 +838,7 @@ end;
 
 -- one tick is 2 ms; every message arrives, and both RDIs reach Active, within one tick
 rule "time passes"
-  TIMERS & target = T_NONE
-  & (exists a : side_t do adapter[a].rdi = R_ACTIVE & adapter[a].pex != DONE end)
-  & (forall a : side_t do
-       adapter[a].rdi != R_RESET
-       & (forall i : slot_t do i >= channel[a].fill | !channel[a].slot[i].aged end)
-       & !(adapter[a].hold & adapter[a].held = HOLD_TICKS)
-     end)
+  time_moves()
 ==>
 begin
   for a : side_t do
@@ -635,7 +851,7 @@ begin
       if adapter[a].hold then
         adapter[a].held := adapter[a].held + 1;
         if adapter[a].since_stall + 1 = STALL_TICKS then
-          send(a, ADV_STALL, NONE, false, 0, 0);
+          post(a, ADV_STALL);
           adapter[a].since_stall := 0;
         else
           adapter[a].since_stall := adapter[a].since_stall + 1;
@@ -676,35 +892,34 @@ end;
 -- ============================================================================
 
 ruleset a : side_t; s : stack_t do
-  -- bring-up from Reset is free; leaving PM takes an event
+  -- bring-up from Reset is free
   rule "protocol layer asks for Active"
     can_request(a) & channel[a].fill < REQUEST_ROOM & adapter[a].lsm[s].pending = NONE
-    & (adapter[a].lsm[s].state = RESET
-       | (in_pm(adapter[a].lsm[s].state) & (adapter[a].lsm[s].wake | events < EVENTS)))
+    & adapter[a].lsm[s].held = NONE & adapter[a].lsm[s].state = RESET
   ==>
   begin
-    if in_pm(adapter[a].lsm[s].state) & !adapter[a].lsm[s].wake then
-      events := events + 1;
-    end;
-    adapter[a].lsm[s].wake := false;
     request_active(a, s);
     try_active(a, s);
   end;
 
-  rule "protocol layer wakes the link"
-    events < EVENTS & channel[a].fill < REQUEST_ROOM & adapter[a].rdi = R_PM & in_pm(adapter[a].lsm[s].state)
-    & !adapter[a].lsm[s].wake
+  -- the request stays until the LSM leaves PM, also across a PM entry that it races
+  rule "protocol layer asks for Active in PM"
+    events < EVENTS & channel[a].fill < REQUEST_ROOM & in_pm(adapter[a].lsm[s].state)
+    & !adapter[a].lsm[s].wake & adapter[a].lsm[s].pending = NONE & adapter[a].lsm[s].held = NONE
+    & (can_request(a) | adapter[a].rdi = R_PM)
   ==>
   begin
     events := events + 1;
     adapter[a].lsm[s].wake := true;
-    adapter[a].wake_request := true;
+    if brings_back(a, s) then
+      request_active(a, s);
+      try_active(a, s);
+    end;
   end;
 
   -- the partner's half of an Active handshake was granted; finish ours
   rule "adapter completes an Active handshake"
-    adapter[a].lsm[s].granted & adapter[a].lsm[s].pending = NONE & can_request(a)
-    & channel[a].fill < CHANNEL_DEPTH
+    completes_handshake(a, s)
   ==>
   begin
     request_active(a, s);
@@ -712,13 +927,18 @@ ruleset a : side_t; s : stack_t do
   end;
 
   rule "adapter brings a stack back to Active"
-    (adapter[a].lsm[s].state = RETRAIN | (in_pm(adapter[a].lsm[s].state) & adapter[a].lsm[s].wake))
-    & adapter[a].lsm[s].pending = NONE & can_request(a) & channel[a].fill < CHANNEL_DEPTH
+    brings_back(a, s)
   ==>
   begin
-    adapter[a].lsm[s].wake := false;
     request_active(a, s);
     try_active(a, s);
+  end;
+
+  rule "adapter serves a LinkReset or Disabled request"
+    serves(a, s)
+  ==>
+  begin
+    serve(a, s);
   end;
 
   rule "protocol layer leaves Active.PMNAK"
@@ -729,16 +949,33 @@ ruleset a : side_t; s : stack_t do
   end;
 
   ruleset ask : ask_t do
-    rule "state change requested"
-      ask != NONE & ask != ASK_ACTIVE & events < EVENTS & channel[a].fill < REQUEST_ROOM
-      & can_request(a) & adapter[a].lsm[s].pending = NONE
-      & (adapter[a].lsm[s].state = ACTIVE
-         | (ask_rank(ask) > 0 & (adapter[a].lsm[s].state = RESET | in_pm(adapter[a].lsm[s].state))))
+    rule "protocol layer asks for L1 or L2"
+      (ask = ASK_L1 | ask = ASK_L2) & events < EVENTS & channel[a].fill < REQUEST_ROOM
+      & can_request(a) & adapter[a].lsm[s].pending = NONE & adapter[a].lsm[s].held = NONE
+      & adapter[a].lsm[s].state = ACTIVE
     ==>
     begin
       events := events + 1;
       send(a, REQ, ask, false, s, 0);
       adapter[a].lsm[s].pending := ask;
+    end;
+
+    -- held until the RDI is Active, and served at once where it can be
+    rule "protocol layer asks for LinkReset or Disabled"
+      ask_rank(ask) > 0 & events < EVENTS & channel[a].fill < REQUEST_ROOM
+      & adapter[a].lsm[s].held = NONE & !down(adapter[a].lsm[s].state)
+      & (adapter[a].lsm[s].pending = NONE | adapter[a].lsm[s].pending = ASK_ACTIVE)
+      & (can_request(a) | adapter[a].rdi = R_RETRAIN | adapter[a].rdi = R_PM)
+    ==>
+    begin
+      events := events + 1;
+      adapter[a].lsm[s].held := ask;
+      if RULE_DOWN_SERVED & in_pm(adapter[a].lsm[s].state) then
+        adapter[a].lsm[s].wake := true;
+      end;
+      if serves(a, s) then
+        serve(a, s);
+      end;
     end;
   end;
 end;
@@ -749,41 +986,35 @@ end;
 
 ruleset a : side_t do
   rule "adapter requests Retrain exit"
-    adapter[a].rdi = R_RETRAIN & !adapter[a].exit_request
-    & (!RULE_EXIT | (adapter[a].parity = ANSWERED
-                     & forall s : stack_t do !live(adapter[a].lsm[s].state) end))
+    exit_ready(a)
   ==>
   begin
     adapter[a].exit_request := true;
   end;
 
   rule "adapter requests PM"
-    adapter[a].rdi = R_ACTIVE & !adapter[a].pm_request
-    & forall s : stack_t do
-        in_pm(adapter[a].lsm[s].state) & adapter[a].lsm[s].pending = NONE
-        & !adapter[a].lsm[s].asked & !adapter[a].lsm[s].wake
-      end
+    pm_ready(a)
   ==>
   begin
     adapter[a].pm_request := true;
   end;
 
   rule "adapter withdraws PM"
-    adapter[a].pm_request
-    & exists s : stack_t do
-        !in_pm(adapter[a].lsm[s].state) | adapter[a].lsm[s].pending != NONE | adapter[a].lsm[s].asked
-      end
+    pm_withdrawn(a)
   ==>
   begin
     adapter[a].pm_request := false;
   end;
 
+  rule "adapter requests the PM exit"
+    pm_exit_ready(a)
+  ==>
+  begin
+    adapter[a].wake_request := true;
+  end;
+
   rule "adapter requests LinkReset or Disabled"
-    adapter[a].down_request = T_NONE & adapter[a].rdi = R_ACTIVE
-    & forall s : stack_t do
-        (adapter[a].lsm[s].state = LINKRESET | adapter[a].lsm[s].state = DISABLED)
-        & adapter[a].lsm[s].pending = NONE
-      end
+    down_ready(a)
   ==>
   begin
     if exists s : stack_t do adapter[a].lsm[s].state = DISABLED end then
@@ -817,8 +1048,7 @@ begin
 end;
 
 rule "PHY wakes from PM"
-  target = T_NONE & adapter[0].rdi = R_PM & adapter[1].rdi = R_PM
-  & (adapter[0].wake_request | adapter[1].wake_request)
+  phy_wakes()
 ==>
 begin
   retraining := true;
@@ -828,7 +1058,7 @@ begin
 end;
 
 rule "PHY enters PM"
-  target = T_NONE & adapter[0].pm_request & adapter[1].pm_request
+  phy_enters_pm()
 ==>
 begin
   for a : side_t do
@@ -840,7 +1070,7 @@ begin
 end;
 
 rule "PHY ends the retrain"
-  retraining & target = T_NONE & adapter[0].exit_request & adapter[1].exit_request
+  phy_ends_retrain()
 ==>
 begin
   for b : side_t do
@@ -854,14 +1084,14 @@ end;
 
 ruleset a : side_t do
   rule "RDI enters Retrain"
-    retraining & target = T_NONE & (adapter[a].rdi = R_ACTIVE | adapter[a].rdi = R_PM)
+    retrain_reaches(a)
   ==>
   begin
     enter_retrain(a);
   end;
 
   rule "RDI leaves Retrain"
-    exiting & target = T_NONE & adapter[a].rdi = R_RETRAIN
+    retrain_ends(a)
   ==>
   begin
     adapter[a].rdi := R_ACTIVE;
@@ -877,8 +1107,7 @@ ruleset a : side_t do
   end;
 
   rule "RDI follows the link down"
-    target != T_NONE & rdi_rank(adapter[a].rdi) != rank(target)
-    & !(RULE_PRIORITY & rdi_rank(adapter[a].rdi) > rank(target))
+    follows_down(a)
   ==>
   begin
     go_down(a, target);
@@ -920,6 +1149,12 @@ invariant "both ends agree once the link is at rest"
 invariant "parameter exchange never times out"
   !timed_out;
 
+invariant "LinkReset or Disabled request served before the link falls quiet"
+  quiet() -> forall a : side_t do forall s : stack_t do adapter[a].lsm[s].held = NONE end end;
+
+invariant "link falls quiet only at rest"
+  quiet() -> settled();
+
 -- ============================================================================
 -- Cases the Active entry count must handle
 -- ============================================================================
@@ -942,3 +1177,39 @@ cover "kept LM Req Active of an earlier Active period"
 
 cover "kept LM Req Active replaced by a newer one"
   ENTRIES = 1 | exists a : side_t do replacing(a) end;
+
+-- ============================================================================
+-- Cases the LinkReset and Disabled rules must handle
+-- ============================================================================
+-- A run without events has no such request and meets them at once.
+
+cover "LinkReset or Disabled request held in Retrain"
+  EVENTS = 0 | RETRAINS = 0
+  | exists a : side_t do exists s : stack_t do
+      adapter[a].lsm[s].held != NONE & adapter[a].lsm[s].state = RETRAIN
+    end end;
+
+-- both stacks must be in PM first, which takes an event each
+cover "LinkReset or Disabled request wakes the link"
+  EVENTS <= STACKS
+  | exists a : side_t do
+      adapter[a].rdi = R_PM & exists s : stack_t do adapter[a].lsm[s].held != NONE end
+    end;
+
+cover "LM Rsp Active on its way to a replaced LM Req Active"
+  EVENTS = 0
+  | exists a : side_t do exists s : stack_t do
+      adapter[a].lsm[s].replaced & in_flight(1 - a, RSP, ASK_ACTIVE, s)
+    end end;
+
+cover "LM Req LinkReset or Disabled reaches a side that keeps an LM Req Active"
+  EVENTS = 0 | RETRAINS = 0
+  | exists a : side_t do exists s : stack_t do
+      adapter[a].lsm[s].asked & going_down(1 - a, s)
+    end end;
+
+cover "LM Req LinkReset or Disabled reaches a side that sent LM Rsp Active"
+  EVENTS = 0
+  | exists a : side_t do exists s : stack_t do
+      adapter[a].lsm[s].granted & going_down(1 - a, s)
+    end end;
