@@ -172,17 +172,20 @@ The model contains:
 * parameter exchange (AdvCap, AdvCap stall, FinCap) with the hold-back bit and the 8 ms timer,
 * per stack, LinkMgmt Req and Rsp for Active, L1, L2, LinkReset and Disabled, with PMNAK and
   Active.PMNAK,
+* per stack, the protocol layer's LinkReset or Disabled request, which is held until the LSM can
+  serve it, and its Active request out of L1 or L2, which is held until the LSM leaves PM,
 * the ParityFeature Req, Ack and Nak in Retrain,
 * the Active entry count of each side, carried in LM Req Active and LM Rsp Active, and the
   transmit start on a LinkMgmt Req or Rsp Active of the present Active period,
 * the RDI ordering: Retrain reaches every Active LSM, Retrain exit waits for every LSM that was
   Active and for the answer to each local parity Req, PM is requested only when every stack is in
-  PM, LinkReset or Disabled only when every stack is in one of them, and LinkError wins over
-  Disabled, which wins over LinkReset.
+  PM, the PM exit is requested for a held request or a stack that left PM, LinkReset or Disabled
+  is requested only when every stack is in one of them, and LinkError wins over Disabled, which
+  wins over LinkReset.
 
-The rules follow the interface specification, sections 9.2, 9.3, 10.2 to 10.4, 11.1 and 11.3, and
-"UCIe 2.0 Protocol (3): Die-to-Die Adapter", sections 2 (Link Initialization), 5 (State Machine
-Hierarchy), 6 (Power Management Link States) and 9 (Runtime Link Testing using Parity).
+The rules follow the interface specification, sections 9.2, 9.3, 10.2 to 10.4, 11.1, 11.3 and
+17, and "UCIe 2.0 Protocol (3): Die-to-Die Adapter", sections 2 (Link Initialization), 5 (State
+Machine Hierarchy), 6 (Power Management Link States) and 9 (Runtime Link Testing using Parity).
 
 LM Req Active carries the sender's Active entry count and LM Rsp Active the count of the Req it
 answers. The checks read these counts in every run, but the receive rules compare them with the
@@ -190,29 +193,47 @@ local count only while RULE_COUNT is set, so the run without it has messages tha
 period. The transmitter of a side is a flag. It is set by the first LM Req or Rsp Active that the
 receive rules take as evidence while the RDI is Active, and cleared when the RDI leaves Active.
 
+RULE_DOWN_SERVED selects how a LinkReset or Disabled request is served. Set, the rules of the
+interface specification, section 10.3, apply (section 2.3). Clear, the earlier rules apply. The
+LSM then sends LM Req LinkReset or Disabled only from Reset, Active, L1 or L2 with no Req out.
+Elsewhere it keeps the request and sends no Req at all, because it sends LM Req Active only for an
+Active request. The adapter does not leave PM for the request, and the LSM drops a partner's
+LinkReset or Disabled Req that arrives while it keeps a partner Req Active or after it has sent
+LM Rsp Active in the Active period.
+
 Time moves in ticks of 2 ms. Every message arrives within one tick, and the two RDIs reach Active
 within one tick of each other. The exchange timer expires after 4 ticks (8 ms), and a side that
 holds its advertisement back sends a stall every 2 ticks (4 ms) for at most 5 ticks.
 
+The two stacks are a scalarset. No rule tells them apart, so the verifier stores one state for
+each pair of states that differ only by swapping the stacks.
+
 2.2 Sizes
 ---------
 
-The main run allows the events listed below after bring-up. The exchange run instead allows the
-hold-back bit on either side and the timers, and no events.
+The main run allows the events listed below after bring-up. Every protocol-layer request but the
+Active request from Reset takes one event.
 
 ===========================================  ================================================
 Event                                        Budget
 ===========================================  ================================================
-PM, LinkReset or Disabled requests, wakes    2 in all, any side and stack
+PM, LinkReset or Disabled requests, Active   2 in all, any side and stack
+requests out of L1 or L2
 Active requests from Reset                   free, once per stack and side
 Retrain by the PHY                           1
 uncorrectable error (LinkError request)      1
 parity settings                              off, on with the receiver ready, on without
 ===========================================  ================================================
 
-Each sideband direction holds up to 8 messages. A Retrain can leave the Req and Rsp Active of both
-stacks in flight ahead of those of the next handshake, and at 7 the main run overflows. The Active
-entry count reaches at most 4 (bring-up, one Retrain and two wakes), so it is kept exact and never
+The RDI enters PM only when both stacks are in L1 or L2, which takes one event per stack, so the
+main run has no event left to leave PM. The wake run (sideband_wake) therefore allows 3 events and
+no Retrain by the PHY. Its PM exits go through Retrain all the same. The exchange run allows the
+hold-back bit on either side and the timers, and no events.
+
+Each sideband direction holds up to 10 messages. A Retrain can leave the Req and Rsp Active of
+both stacks in flight ahead of those of the next handshake, and a LinkReset or Disabled Req that
+replaces a Req Active of each stack adds two more Rsps behind them. At 9 the main run overflows.
+The Active entry count reaches at most 1 + RETRAINS + EVENTS, so it is kept exact and never
 reaches the wrap at 256.
 
 2.3 Rules the model fixes
@@ -233,17 +254,36 @@ rule given.
   own Req for it is out. In every other state but LinkError it gets PMNAK at once, including an
   LSM still in Reset with its own Req Active out.
 * A Rsp for L1 or L2 that arrives in Retrain is taken, as the partner is already in that state.
-* A LinkReset or Disabled Req is answered in every state but LinkError. The LSM enters the state
-  unless its own Disabled Req is out (Disabled wins) or it is already in a higher state.
+* A protocol layer's LinkReset or Disabled request is served in Reset, Active, Active.PMNAK,
+  Retrain, L1 and L2 once the RDI is Active and the exchange is done, and only while the LSM has
+  no Req out or only its own Req Active. It is held until then. The LSM sends LM Req LinkReset or
+  Disabled in place of LM Req Active, and while the request is held or its Req is out the LSM
+  sends no Req Active and answers no partner Req Active.
+* A LinkReset or Disabled Req follows the LSM's own Req Active without waiting for its Rsp. A Rsp
+  Active to that Req in the same Active period is dropped without an error. Any other Rsp Active
+  without a Req stays an error.
+* A held request ends when the LSM enters LinkReset, Disabled or LinkError, whichever side started
+  it, because a request for the other of LinkReset and Disabled is not served there.
+* A request for Active, LinkReset or Disabled in L1 or L2 stays until the LSM leaves PM. With the
+  RDI in PM, the adapter requests the PM exit for such a request, also one that raced the PM
+  entry, and for a stack that a partner's LinkReset or Disabled Req took out of PM.
+* A PM request of the adapter is dropped in the step in which a received message takes a stack
+  out of PM, so the PHY never enters PM on it.
+* A LinkReset or Disabled Req is answered in every state but LinkError, also after the LSM has
+  sent LM Rsp Active in the Active period, and it replaces a kept partner Req Active. The LSM
+  enters the state unless its own Disabled Req is out (Disabled wins) or it is already in a higher
+  state.
 * A Rsp that arrives after its Req was overtaken by a LinkReset, Disabled or a crossing Req of the
   same state is dropped without an error (see section 5, S1).
 * When the RDI leaves Active, each LSM abandons its Active handshake. It forgets its Req, its Rsp
-  and the partner's Rsp, and drops a kept partner Req. A PM Req stays out.
+  and the partner's Rsp, and drops a kept partner Req. A PM, LinkReset or Disabled Req stays out.
 * An LM Rsp Active that arrives while the RDI is not Active is dropped without an error. With
   RULE_COUNT set, so is an LM Req or Rsp Active whose count differs from the local count while the
   RDI is Active, and a kept Req of another count when the RDI enters Active. A Req that arrives
   while the RDI is not Active replaces a kept Req of another count. A second Req of the same count
   is unexpected, and without RULE_COUNT every second Req is.
+* An LM Req Active that reaches an LSM with its own LinkReset or Disabled Req out is dropped,
+  because the LSM goes down and the way back is not modelled.
 * Every LinkMgmt and parity message is discarded in LinkError.
 * A ParityFeature Req is answered in every RDI state but LinkError.
 
@@ -270,16 +310,27 @@ runs                                               partner's RDI has entered the
                                                    period
 LSM Active on a Rsp of an earlier Active period    an LSM enters Active only on a Rsp that
                                                    answers a Req of its present Active period
+LinkReset or Disabled request served before the    no LinkReset or Disabled request is still
+link falls quiet                                   held when the link is quiet
+link falls quiet only at rest                      a quiet link is at rest: no message in
+                                                   flight, no request open, no LSM in Retrain
+                                                   and each RDI in the state requested
 unexpected messages                                every message is expected by its state or
                                                    handled by a rule of section 2.3
 deadlock                                           every state that is not at rest has a move
 =================================================  ===========================================
 
-The budgets bound every run, so a state not at rest with no move is the only way to hang, and the
-deadlock check covers it.
+An unused error or Retrain budget always leaves a move, so a hang does not show as a deadlock.
+The model names instead every move that the adapters and the PHY owe (message delivery, RDI
+transitions, the requests of the adapter to the RDI, the Active handshake steps and the serving
+of a held request). A state in which none of them is left is quiet, and only the protocol layers,
+an error or a Retrain by the PHY can move it on. The two quiet properties require such a state to
+be at rest.
 
 A run also fails unless it reaches each of the cases listed below. A run with one Active period
-meets them at once.
+meets the first four at once. The others are met at once by a run without events, the fifth and
+eighth also by a run without Retrains, and the sixth also by a run with no more events than
+stacks.
 
 =================================================  ===========================================
 Cover                                              Case
@@ -291,6 +342,16 @@ kept LM Req Active of an earlier Active period     a side in Retrain keeps a Req
                                                    partner sent before it left Active
 kept LM Req Active replaced by a newer one         a newer Req of the same stack in flight to a
                                                    side out of Active that keeps an older one
+LinkReset or Disabled request held in Retrain      a protocol layer's request waits in an LSM
+                                                   in Retrain
+LinkReset or Disabled request wakes the link       the request is held with the RDI in PM
+LM Rsp Active on its way to a replaced LM Req      the Rsp Active to a Req Active that a
+Active                                             LinkReset or Disabled Req replaced is in
+                                                   flight
+LM Req LinkReset or Disabled reaches a side that   the Req is in flight to a side that keeps
+keeps an LM Req Active                             the sender's Req Active
+LM Req LinkReset or Disabled reaches a side that   the Req is in flight to a side that has
+sent LM Rsp Active                                 answered the sender's Req Active
 =================================================  ===========================================
 
 2.5 Left out
@@ -303,7 +364,10 @@ leaves like L1), the retry buffer condition for Active after LinkReset, and mess
 capability contents are not modelled, so the formats always resolve. Of the transmit-start
 evidence only LM Req and Rsp Active are modelled, not RxRun or main-band beats, and a transmitter
 that gets no such message in a period never starts. The Active entry count does not wrap, and
-every message is on the sideband pins as soon as it is sent.
+every message is on the sideband pins as soon as it is sent. The send order of LinkMgmt messages
+(interface specification, section 10.3) is not modelled. A protocol layer never withdraws or
+changes a held request, asks for LinkReset or Disabled only with no Req or its own Req Active out,
+and asks for Active in L1 or L2 only with no Req out.
 
 3. Runs
 =======
@@ -316,45 +380,47 @@ result with the expected one. A fixed run must find no error, and each run with 
 out must fail on the property named. Anything else, a time-out or a build failure included, fails
 ``make model``. The runs are not part of CI.
 
-The runs and their results on 2 cores are listed below.
+The runs and their results, each on at most 2 threads of a shared machine, are listed below.
 
-======================  ==============================  ===========  =======  ====================================================
+======================  ==============================  ===========  =======  =================================================================
 Run                     Settings                        States       Seconds  Result
-======================  ==============================  ===========  =======  ====================================================
-retry                   Format 2, 2 faults               11,229,823      109  pass
-retry_dead              dead direction, 1 fault           1,923,577       16  pass
-retry_f6                Format 6                          1,927,829       17  pass
+======================  ==============================  ===========  =======  =================================================================
+retry                   Format 2, 2 faults               11,229,823       87  pass
+retry_dead              dead direction, 1 fault           1,923,577       13  pass
+retry_f6                Format 6                          1,927,829       15  pass
 retry_no_dr1            FIX_DR1 off                           2,113        0  handshake still running after the link stopped losing
 retry_no_dr2            FIX_DR2 off                           1,722        0  handshake still running after the link stopped losing
-retry_no_dr3            FIX_DR3 off                       5,998,396      107  more counted replays than lost flits
-retry_no_dr4            FIX_DR4 off                       2,304,212       33  more counted replays than lost flits
-retry_no_dr14           FIX_DR14 off, dead direction      2,056,388       37  a dead link ends in LinkError
-retry_no_r2             FIX_R2 off                           73,769        1  delivered stream is a prefix of the sent stream
-retry_no_r3             FIX_R3 off                          522,061        7  handshake still running after the link stopped losing
-retry_no_r6             FIX_R6 off                           46,813        1  more counted replays than lost flits
-retry_no_m1             FIX_M1 off                        1,361,105       17  duplicate discarded before delivery
-retry_no_m2             FIX_M2 off                        6,062,860      106  more counted replays than lost flits
-retry_no_m3             FIX_M3 off                        3,517,610       53  more counted replays than lost flits
-sideband                events of section 2.2             4,489,547       58  pass
-sideband_pex            hold-back and timers                 32,472        1  pass
-sideband_no_dr14        FIX_DR14 off, hold-back               1,355        1  parameter exchange never times out
-sideband_no_active      RULE_ACTIVE off                      22,100        0  no LSM Active unless the RDI is Active
-sideband_no_exit        RULE_EXIT off                        40,486        1  Retrain exit with a parity request unanswered
-sideband_no_priority    RULE_PRIORITY off                   314,502        5  LinkError ahead of Disabled ahead of LinkReset
-sideband_no_stale       STALE_RESPONSES off                  10,113        0  LinkReset or Disabled response without a request
-sideband_no_count       RULE_COUNT off                      182,834        3  transmitter starts before the partner's receiver runs
-======================  ==============================  ===========  =======  ====================================================
+retry_no_dr3            FIX_DR3 off                       5,998,396       80  more counted replays than lost flits
+retry_no_dr4            FIX_DR4 off                       2,304,212       27  more counted replays than lost flits
+retry_no_dr14           FIX_DR14 off, dead direction      2,056,388       28  a dead link ends in LinkError
+retry_no_r2             FIX_R2 off                           73,769        0  delivered stream is a prefix of the sent stream
+retry_no_r3             FIX_R3 off                          522,061        5  handshake still running after the link stopped losing
+retry_no_r6             FIX_R6 off                           46,813        0  more counted replays than lost flits
+retry_no_m1             FIX_M1 off                        1,361,105       15  duplicate discarded before delivery
+retry_no_m2             FIX_M2 off                        6,062,860       83  more counted replays than lost flits
+retry_no_m3             FIX_M3 off                        3,517,610       46  more counted replays than lost flits
+sideband                events of section 2.2             8,922,089      220  pass
+sideband_pex            hold-back and timers                 18,054        0  pass
+sideband_wake           3 events, no Retrain              1,432,921       32  pass
+sideband_no_dr14        FIX_DR14 off, hold-back               1,241        1  parameter exchange never times out
+sideband_no_active      RULE_ACTIVE off                      14,735        0  no LSM Active unless the RDI is Active
+sideband_no_exit        RULE_EXIT off                        32,523        1  Retrain exit with a parity request unanswered
+sideband_no_priority    RULE_PRIORITY off                   445,611       14  LinkError ahead of Disabled ahead of LinkReset
+sideband_no_stale       STALE_RESPONSES off                   7,186        0  LinkReset or Disabled response without a request
+sideband_no_count       RULE_COUNT off                      234,728        6  transmitter starts before the partner's receiver runs
+sideband_no_down        RULE_DOWN_SERVED off                  5,022        0  LinkReset or Disabled request served before the link falls quiet
+======================  ==============================  ===========  =======  =================================================================
 
 A run with a fix taken out stops at its first counterexample and runs on one thread, so it always
 reports the shortest trace and the same property. Its trace is left in ``<run>.log`` in the build
-folder. The whole set took 9 minutes (wall clock) on 2 cores, and each run stays below
-5 minutes.
+folder. The whole set took 14 minutes (wall clock), and each run stays below 5 minutes.
 
 4. Fixes checked
 ================
 
-Each fix of the design review that touches these protocols is a constant in a model, and the run
-with it off fails. The fixes and the property each one protects are listed below.
+Each fix of the design review that touches these protocols is a constant in a model, and so is the
+fix of finding S3 (section 5). The run with each fix off fails. The fixes and the property each one
+protects are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -390,11 +456,15 @@ with it off fails. The fixes and the property each one protects are listed below
    * - R6
      - replay count and timer cleared on Active entry, handshake replay not counted
      - more counted replays than lost flits
+   * - S3
+     - LinkReset or Disabled request served from every LSM state but the down states, also behind
+       the LSM's own Req Active and out of PM
+     - LinkReset or Disabled request served before the link falls quiet
 
 5. Findings
 ===========
 
-The models show the five faults in the specification listed below. The models run with the fix of
+The models show the six faults in the specification listed below. The models run with the fix of
 each, and the run without it fails.
 
 M1
@@ -433,6 +503,26 @@ S2
    in Retrain, so its first beats are lost. Fix: LM Req Active carries the sender's Active entry
    count and LM Rsp Active the count of the Req it answers, and a message of another count is
    dropped without an error or replaces a kept Req (interface specification, section 9.3).
+
+S3
+   Section 10.3 gave an LSM outside Active no Req to send but LM Req Active, and that only for an
+   Active request of its protocol layer. A LinkReset or Disabled request in Reset, Retrain, L1 or
+   L2, or one made after the LSM's own Req Active had gone out, was never sent. In the shortest
+   trace (run sideband_no_down) both RDIs reach Active and finish the parameter exchange, and
+   adapter 0 sends LM Req Active for a stack in Reset. Adapter 1 answers it and sends its own Req
+   Active, and the protocol layer of adapter 0 then asks for LinkReset. Adapter 0 takes the Rsp
+   Active and keeps adapter 1's Req Active unanswered, and both LSMs wait in Reset. The model has
+   no Rsp stalls and no LinkMgmt timer, so the hang shows as a quiet state in which the request is
+   still held. In hardware the kept Req draws a Rsp stall every 4 ms, the partner's 8 ms timer
+   never expires, and the link stays so with the RDI Active. The earlier rules also lost a
+   partner's LinkReset or Disabled Req that arrived while a Req Active was kept, and left one
+   unanswered after a Rsp Active had gone out. The run without the fix keeps that handling as
+   well, and its shortest trace is the one above.
+   Fix: the request is served in Reset, Active, Active.PMNAK, Retrain, L1 and L2 once the RDI is
+   Active, in place of the Active request and also behind the LSM's own Req Active, whose late
+   Rsp is dropped without an error. The adapter leaves PM for it, and a partner's LinkReset or
+   Disabled Req replaces a kept Req Active and is answered also after a Rsp Active (interface
+   specification, sections 10.2, 10.3 and 17).
 
 Two more points came out of the runs without being faults. With a Nak scheduled and nothing to
 send, section 12.2 keeps the stream running with NOPs, so after a false PDS the partner realigns
