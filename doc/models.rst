@@ -464,7 +464,7 @@ protects are listed below.
 5. Findings
 ===========
 
-The models show the six faults in the specification listed below. The models run with the fix of
+The models show the seven faults in the specification listed below. The models run with the fix of
 each, and the run without it fails.
 
 M1
@@ -522,7 +522,8 @@ S3
    Active, in place of the Active request and also behind the LSM's own Req Active, whose late
    Rsp is dropped without an error. The adapter leaves PM for it, and a partner's LinkReset or
    Disabled Req replaces a kept Req Active and is answered also after a Rsp Active (interface
-   specification, sections 10.2, 10.3 and 17).
+   specification, sections 10.2, 10.3 and 17). The design review keeps the two faults as PR-18
+   and PR-19.
 
 Two more points came out of the runs without being faults. With a Nak scheduled and nothing to
 send, section 12.2 keeps the stream running with NOPs, so after a false PDS the partner realigns
@@ -608,6 +609,12 @@ specification does not have yet.
        so that B's abandoned Req and its new Req both arrive while A's RDI is in Retrain.
      - A takes none of the old messages as an answer or as transmit-start evidence, every flit is
        delivered once, and CE SB_UNEXP stays 0 on both sides.
+   * - S3 (lm_down_*, lm_cross_*, lm_restart_*)
+     - A protocol layer asks for LinkReset or Disabled with its LSM in Reset, Retrain or L1,
+       before or after the LSM's own LM Req Active has gone out. As a second case, a partner
+       sends its LinkReset or Disabled Req right behind its Req Active.
+     - The LSM sends the Req of the state once the RDI is Active, both LSMs enter the state, no
+       Rsp Active to the abandoned Req counts, and CE SB_UNEXP stays 0 on both sides.
    * - Active ordering (s_active_ordering)
      - Retrain once B has answered A's Req, with the sideband slow toward A, so that B's Rsp of
        the period just left and B's Req of the next one reach A while its RDI is in Retrain.
