@@ -853,3 +853,39 @@ and each test named below fails on the RTL before the fix.
      - rxunpack_clear1_* unit tests (one-lclk clear, run started as the format returns), which
        fail without the mask and with a mask two lclk longer, the unpacker checker's
        a_group_needs_beat
+   * - PR-18
+     - serious
+     - A protocol layer asks for LinkReset or Disabled while its LSM is in Retrain, L1, L2 or
+       Reset, before or after the LSM's own LM Req Active has gone out. The LSM sent no Req but
+       Active there and did not answer the partner's Req Active either, whose Rsp stalls then held
+       off the partner's 8 ms timer, so the stack stayed in Retrain with the RDI Active.
+     - The request takes the place of the Active request once the RDI is Active, also after the
+       own Req Active is out, whose late Rsp Active is dropped without an error and completes no
+       handshake. The adapter leaves L1 or L2 for it, and a NOP request counts as Active only for
+       the return from Retrain, L1 and L2 (10.2, 10.3).
+     - lm_down_* (nine lines: Retrain before and after the own Req Active, L1, Reset, with RTL and
+       model partners), the LSM checker's a_down_no_active, the sideband model's run without the
+       rule (doc/models.rst, S3)
+   * - PR-19
+     - serious
+     - The partner's LM Req Active and then its LM Req LinkReset or Disabled arrive while the LSM
+       answers the first. The down Req took the place of the kept Req in the LSM's one Req
+       register and the take of the Rsp Active then cleared it, or it came after a Rsp Active of
+       the same Active period and was never answered. Both 8 ms timers ended in LinkError.
+     - A Rsp Active clears the kept Req only while that is still the Req Active it answered, a
+       down Req is answered also after a Rsp Active, and a kept down Req is answered before the
+       LSM may enter Active, whose state change would drop it (9.3, 10.3, 17).
+     - lc_inject_* (down Req 0 to 3 lclk after the Req Active and after the Rsp's take),
+       lc_partner_*, the sideband model's run without the rule
+   * - PR-20
+     - minor
+     - One stack, with the mends of PR-18 and PR-19. The partner answers a LinkReset Req in
+       Retrain after sending its own Req Active, restarts from Reset and sends a second Req Active
+       of the same count, and the RDIs leave Active before the first copy arrives. Both copies
+       were kept out of Active, and the second set CE SB_UNEXP as a duplicate.
+     - A Req Active that arrives while the registered RDI status is not Active replaces a kept
+       one whatever its count, and one that arrives in the cycle in which the kept one is dropped
+       takes its place (9.3).
+     - lm_restart_*_single and lm_restart_*_wide_single (both copies out of Active). The two
+       lm_restart lines with two stacks, where the first copy is dropped in Retrain, pass with
+       and without this fix and fail only without that of PR-18
