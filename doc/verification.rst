@@ -69,7 +69,8 @@ sideband channel    dv/model/bkd_sb_channel.sv        configurable latency, its 
 partner model       dv/model/bkd_partner_model.sv     behavioral adapter with the ports of bkd_adapter, written
                                                       from the reference model's rules (Formats 2 to 6 with
                                                       retry, both stacks, the 50% throttle, software retrain,
-                                                      L1 and stack LinkReset, and in Format 2 also retry off
+                                                      L1, stack LinkReset and Disabled from every LSM state
+                                                      but LinkError, and in Format 2 also retry off
                                                       and parity with N = 1, 2 or 4). At 512 bytes it takes
                                                       and delivers one or two flits per FDI transfer and
                                                       sends two flit slots per beat, a NOP filling slot 1
