@@ -800,24 +800,26 @@ RxRun               always                                                kept u
                                                                           transmitter when its count equals the
                                                                           local Active entry count (section 11.3)
 LM Req Active       stack enabled, LSM in Reset, Retrain, L1, L2,         Rsp Active under the conditions of
-                    LinkReset, Disabled or Active, and, while the RDI     section 10.3, and Rsp stall every 4 ms
-                    status is Active, no Req Active of the stack with     while it waits. A Req of another count,
-                    the same count kept unanswered (it may arrive before  or any Req while the RDI status is not
-                    pex_done, and is then kept until then)                Active, replaces the kept one
+                    LinkReset, Disabled or Active (it may arrive before   section 10.3, and Rsp stall every 4 ms
+                    pex_done, and is then kept until then)                while it waits. Replaces a kept Req
+                                                                          Active of the stack
 LM Req L1 or L2     stack enabled, any LSM state but LinkError            Rsp of the same state when the LSM is
                                                                           Active and its protocol layer requests
                                                                           that state, else Rsp PMNAK at once
-LM Req LinkReset    stack enabled, any LSM state but LinkError            Rsp of the same state, the LSM enters it.
-or Disabled                                                               Replaces a kept Req Active of the stack
+LM Req LinkReset    stack enabled, any LSM state but LinkError            Rsp of the same state, the LSM enters it
+or Disabled                                                               or stays in it. Replaces a kept Req
+                                                                          Active of the stack
 LM Rsp              a local Req of the same stack has been sent and has   completes the handshake, or is dropped
                     no Rsp yet, and the Rsp names its state, or PMNAK     when the LSM has already left the state
                     for an L1 or L2 Req, and for a Rsp Active its count   the Req was sent from. A Rsp Active
                     equals the local Active entry count                   counts only while the RDI is Active and
                                                                           the local Req of that Active period has
                                                                           been on rdi_lp_sb_valid
-LM Rsp LinkReset    LSM in LinkReset or Disabled                          dropped, a crossing Req made this LSM the
-                                                                          responder
-LM Rsp Disabled     LSM in Disabled                                       dropped, as for LinkReset
+LM Rsp LinkReset    LSM in LinkReset or Disabled, or a LinkReset Req of   dropped, a crossing Req made this LSM the
+                    the stack has been on rdi_lp_sb_valid since the LSM   responder, or the partner answered a Req
+                    was last Active or the RDI left Reset                 sent again after a Retrain
+LM Rsp Disabled     LSM in Disabled, or as for LinkReset with a           dropped, as for LinkReset
+                    Disabled Req
 LM Rsp L1, L2 or    LSM in Retrain, LinkReset or Disabled                 dropped, the PM handshake was overtaken
 PMNAK
 LM Rsp Active       the local Req Active of this Active period was        dropped, the LSM abandoned that Req
@@ -839,8 +841,8 @@ These legal sequences do not set SB_UNEXP.
 
 Before pex_done every stack counts as enabled in this table. At most one message of each row and
 stack is kept while it waits for its state, and a second copy before the first is used is
-unexpected, except for an LM Req Active as described below. Kept messages and outstanding Reqs
-are dropped when the RDI enters Reset.
+unexpected, except for an LM Req Active or an LM Req LinkReset or Disabled, which replaces the
+kept one. Kept messages and outstanding Reqs are dropped when the RDI enters Reset.
 
 A handshake that a Retrain or a PM exit cuts short leaves messages on the sideband that arrive in
 the next Active period, because the two sides may leave and enter Active some cycles apart and a
@@ -855,9 +857,10 @@ them apart, and the local Active entry count (section 9.2) is the reference:
   Active and has abandoned it.
 * An LM Req Active that arrives while the registered RDI status is not Active is kept whatever its
   count, and replaces a Req Active kept before it, because the partner sends a new Req only after
-  abandoning the earlier one. The two can carry the same count, because a partner that answered
-  a LinkReset or Disabled Req can restart from Reset in the same Active period. A kept Req whose count differs from the local
-  count once the registered RDI status is Active is dropped without an error.
+  abandoning the earlier one. A kept Req whose count differs from the local count once the
+  registered RDI status is Active is dropped without an error. Two Reqs of one Active period can
+  carry the same count, because a partner that answered a LinkReset or Disabled Req can restart
+  from Reset in that period, and the later one replaces the earlier one then too.
 
 Such a message is neither an answer nor evidence that the partner's receiver runs (section 11.3).
 
@@ -1007,12 +1010,20 @@ that receives Rsp PMNAK enters Active.PMNAK and returns to Active when its proto
 Active, with no message. LinkReset and Disabled take one Req and one Rsp. The responder answers and
 enters the state once its Rsp has been taken by the sideband, and the requester enters it on the
 Rsp. The responder answers also when it has sent LM Rsp Active in the same Active period, because
-a partner that is not yet Active can still turn to LinkReset or Disabled. Such a Req replaces a
-kept LM Req Active of the stack, which the partner has abandoned. A Rsp Active to that Req may
-still go out ahead of the new Rsp, and the partner drops it without an error. Disabled wins over a LinkReset Req that
-crosses it. An LSM in LinkReset or Disabled moves to
-Reset when its protocol layer requests Active, and an LSM in L2 moves to Reset when the RDI enters
-Reset. Both then start again from step 1.
+a partner that is not yet Active can still turn to LinkReset or Disabled, and also when it is
+already in the state, where it stays. Such a Req replaces a kept LM Req Active of the stack,
+which the partner has abandoned. A Rsp Active to that Req may still go out ahead of the new Rsp,
+and the partner drops it without an error. While its own LinkReset or Disabled Req is queued or
+on the sideband, an LSM does not answer LM Req Active. Disabled wins over a LinkReset Req that
+crosses it. An LSM in LinkReset or Disabled moves to Reset when its protocol layer requests
+Active, and an LSM in L2 moves to Reset when the RDI enters Reset. Both then start again from step
+1.
+
+A LinkReset or Disabled Req that a Retrain cuts short is sent again once the RDI is Active, as
+every LinkMgmt Req is. The partner may have kept the first copy, so it can answer both copies,
+and a Rsp of the state that arrives after the LSM has left it for Reset is dropped without an
+error (section 9.3). When the partner's protocol layer requests Active between the two copies, the
+partner enters the state a second time.
 
 A partner's LM Req Active that the LSM cannot answer yet is kept until it can. The partner leaves
 LinkReset or Disabled as soon as its own protocol layer requests Active, so its Req can arrive while
@@ -2004,7 +2015,10 @@ Disabled and LinkReset                              Disabled
 LM Req Active from both sides                       both answer, both LSMs enter Active
 LM Req LinkReset or Disabled from both sides        both LSMs enter the state (Disabled if either
                                                     asked for it), the crossing Rsps are dropped
-                                                    without SB_UNEXP
+                                                    without SB_UNEXP, also one that reaches an LSM
+                                                    that has left the state for Reset
+partner's LM Req Active and the LSM's own           the Req Active is kept unanswered, the
+LinkReset or Disabled Req queued or sent            LinkReset or Disabled handshake proceeds
 LM Req L1 or L2 crossing a LinkReset or Disabled    the PM Req is answered PMNAK, the LinkReset or
 Req                                                 Disabled handshake proceeds
 LinkReset or Disabled request with the LSM's own    the LSM sends LM Req LinkReset or Disabled
