@@ -107,6 +107,10 @@ module bkd_lsm_stack (
   reg                lsm_req_pex_q;
   reg                lsm_req_moot_q;
 
+  // Own LinkReset or Disabled Req taken since the LSM was last Active
+  reg                lsm_sent_linkreset_q;
+  reg                lsm_sent_disabled_q;
+
   // Own response
   reg                lsm_rsp_busy_q;
   reg                lsm_rsp_sent_q;
@@ -141,10 +145,17 @@ module bkd_lsm_stack (
   wire               pl_down;
   wire               req_down;
   wire               rsp_down;
+  wire               own_down;
+  wire               rsp_st_down;
+  wire               rsp_down_done;
+  wire               req_down_done;
+  wire               active_done;
+  wire               hs_move;
   wire               rx_stall;
   wire               state_change;
   wire               hs_clear;
   wire               keep_rx_req;
+  wire               down_unanswered;
   wire               rx_req_wait;
   wire               timer_run;
   wire [        3:0] own_tgt;
@@ -170,6 +181,7 @@ module bkd_lsm_stack (
   wire               kept_cnt_match;
   wire               kept_stale;
   wire               kept_drop;
+  wire               lsm_enter_active;
 
   assign rdi_now_active = (rdi_sample == BKD_ST_ACTIVE);
   assign rdi_was_active = (rdi_sts == BKD_ST_ACTIVE);
@@ -207,6 +219,9 @@ module bkd_lsm_stack (
   assign pl_down = (pl_req == BKD_REQ_LINKRESET) || (pl_req == BKD_REQ_DISABLED);
   assign req_down = (req_state == BKD_ST_LINKRESET) || (req_state == BKD_ST_DISABLED);
   assign rsp_down = (rsp_state == BKD_ST_LINKRESET) || (rsp_state == BKD_ST_DISABLED);
+  assign own_down = own_busy_or_sent &&
+                    ((own_tgt == BKD_ST_LINKRESET) || (own_tgt == BKD_ST_DISABLED));
+  assign rsp_st_down = (lsm_rsp_st_q == BKD_ST_LINKRESET) || (lsm_rsp_st_q == BKD_ST_DISABLED);
 
   // ==========================================================================
   // Active period of Req and Rsp Active
@@ -234,15 +249,11 @@ module bkd_lsm_stack (
   assign rx_sub_state = (rx_sub[7:4] == 4'h0);
   assign en_ok = stack_en || !pex_done;
 
-  // A partner that answered a LinkReset or Disabled Req can restart at once
-  // with a Req Active of the count it sent before. That copy may arrive in
-  // the cycle in which the state change drops the first one, or after the
-  // RDI has left Active with the first one still on its way, and then takes
-  // its place.
+  // Every Req takes the place of a kept one. A partner that answered a
+  // LinkReset or Disabled Req can restart at once with a Req Active of the
+  // count it sent before.
   assign rx_req_exp = rx_sub_state && en_ok && (lsm_state_q != BKD_ST_LINKERROR) &&
-                      (((rx_state == BKD_ST_ACTIVE) && (lsm_state_q != BKD_ST_PMNAK) &&
-                        !(kept_active && !lsm_rsp_busy_q && !kept_drop && rdi_was_active &&
-                          (lsm_rx_req_cnt_q == rx_cnt))) ||
+                      (((rx_state == BKD_ST_ACTIVE) && (lsm_state_q != BKD_ST_PMNAK)) ||
                        (rx_state == BKD_ST_L1) || (rx_state == BKD_ST_L2) ||
                        (rx_state == BKD_ST_LINKRESET) || (rx_state == BKD_ST_DISABLED));
 
@@ -254,9 +265,14 @@ module bkd_lsm_stack (
                           ((lsm_req_tgt_q == BKD_ST_L1) || (lsm_req_tgt_q == BKD_ST_L2))));
 
   // Responses to requests that a crossing message or an own LinkReset or
-  // Disabled Req made moot
+  // Disabled Req made moot. A LinkReset or Disabled Req cut short by a
+  // Retrain can be answered twice, and the second Rsp can reach this LSM
+  // after it has left the state.
   assign rx_rsp_exp = rx_rsp_match || (rx_sub == BKD_SB_SUB_LM_STALL && lsm_req_open_q) ||
                       (rx_active && lsm_req_moot_q) ||
+                      (rx_sub_state &&
+                       (((rx_state == BKD_ST_LINKRESET) && lsm_sent_linkreset_q) ||
+                        ((rx_state == BKD_ST_DISABLED) && lsm_sent_disabled_q))) ||
                       (rx_sub_state &&
                        (((rx_state == BKD_ST_LINKRESET) && hold_state) ||
                         ((rx_state == BKD_ST_DISABLED) && (lsm_state_q == BKD_ST_DISABLED)) ||
@@ -305,19 +321,11 @@ module bkd_lsm_stack (
     end else if (rdi_now_active) begin
       // Handshake outcomes: responder and requester of LinkReset or Disabled,
       // then Active, then a PM request answered by PM or PMNAK
-      if (lsm_rsp_sent_q &&
-          ((lsm_rsp_st_q == BKD_ST_LINKRESET) || (lsm_rsp_st_q == BKD_ST_DISABLED))) begin
+      if (rsp_down_done) begin
         lsm_state_n = lsm_rsp_st_q;
-      end else if (lsm_req_sent_q && lsm_rx_rsp_q &&
-                   ((lsm_req_tgt_q == BKD_ST_LINKRESET) || (lsm_req_tgt_q == BKD_ST_DISABLED)) &&
-                   (lsm_rx_rsp_st_q == lsm_req_tgt_q)) begin
+      end else if (req_down_done) begin
         lsm_state_n = lsm_req_tgt_q;
-      end else if (((lsm_state_q == BKD_ST_RESET) || (lsm_state_q == BKD_ST_RETRAIN) ||
-                    (lsm_state_q == BKD_ST_L1) || (lsm_state_q == BKD_ST_L2)) &&
-                   lsm_rsp_sent_q && (lsm_rsp_st_q == BKD_ST_ACTIVE) &&
-                   lsm_rx_rsp_q && (lsm_rx_rsp_st_q == BKD_ST_ACTIVE) && !kept_down) begin
-        // A kept LinkReset or Disabled Req is answered first, because the
-        // state change would drop it
+      end else if (active_done) begin
         lsm_state_n = BKD_ST_ACTIVE;
       end else if ((lsm_state_q == BKD_ST_ACTIVE) && lsm_req_sent_q && lsm_rx_rsp_q &&
                    ((lsm_req_tgt_q == BKD_ST_L1) || (lsm_req_tgt_q == BKD_ST_L2))) begin
@@ -327,11 +335,29 @@ module bkd_lsm_stack (
                      (lsm_rsp_st_q == lsm_req_tgt_q)) begin
           lsm_state_n = lsm_req_tgt_q;
         end
-      end else if ((lsm_state_q == BKD_ST_PMNAK) && (pl_req == BKD_REQ_ACTIVE)) begin
+      end else if ((lsm_state_q == BKD_ST_PMNAK) && (pl_req == BKD_REQ_ACTIVE) && !own_down) begin
+        // An own LinkReset or Disabled Req on its way keeps the LSM here, so
+        // that the state change does not abandon it
         lsm_state_n = BKD_ST_ACTIVE;
       end
     end
   end
+
+  // Handshake outcomes that move the LSM while the RDI stays Active
+  assign rsp_down_done = lsm_rsp_sent_q && rsp_st_down;
+  assign req_down_done = lsm_req_sent_q && lsm_rx_rsp_q &&
+                         ((lsm_req_tgt_q == BKD_ST_LINKRESET) ||
+                          (lsm_req_tgt_q == BKD_ST_DISABLED)) &&
+                         (lsm_rx_rsp_st_q == lsm_req_tgt_q);
+
+  // A kept LinkReset or Disabled Req is answered first, because the state
+  // change would drop it
+  assign active_done = ((lsm_state_q == BKD_ST_RESET) || (lsm_state_q == BKD_ST_RETRAIN) ||
+                        (lsm_state_q == BKD_ST_L1) || (lsm_state_q == BKD_ST_L2)) &&
+                       lsm_rsp_sent_q && (lsm_rsp_st_q == BKD_ST_ACTIVE) &&
+                       lsm_rx_rsp_q && (lsm_rx_rsp_st_q == BKD_ST_ACTIVE) && !kept_down;
+
+  assign hs_move = rsp_down_done || req_down_done || active_done;
 
   assign state_change = (lsm_state_n != lsm_state_q);
 
@@ -340,10 +366,14 @@ module bkd_lsm_stack (
 
   // The partner restarts a stack as soon as its own protocol layer asks, so
   // its Active request can reach this LSM while it still holds LinkReset or
-  // Disabled. The request is kept into Reset and answered from there.
+  // Disabled. The request is kept into Reset and answered from there. So is
+  // a LinkReset or Disabled request whose Rsp has not been loaded, because
+  // the partner waits for it with its timer running.
+  assign down_unanswered = rx_req_down && !sb_load_rsp &&
+                           !(lsm_rsp_busy_q && (lsm_rsp_st_q == lsm_rx_req_st_q));
   assign keep_rx_req = hold_state && (lsm_state_n == BKD_ST_RESET) &&
-                       (lsm_rx_req_st_q == BKD_ST_ACTIVE) && (rdi_sample != BKD_ST_RESET) &&
-                       (rdi_sts != BKD_ST_RESET);
+                       ((lsm_rx_req_st_q == BKD_ST_ACTIVE) || down_unanswered) &&
+                       (rdi_sample != BKD_ST_RESET) && (rdi_sts != BKD_ST_RESET);
 
   // Kept partner Req dropped at the end of this cycle
   assign kept_drop = (hs_clear && !keep_rx_req) || rdi_leave;
@@ -353,13 +383,15 @@ module bkd_lsm_stack (
   // ==========================================================================
   // In Reset, Retrain, L1 and L2 a LinkReset or Disabled request takes the
   // place of the Active request, and its Req follows an own Req Active that
-  // is already out without waiting for the Rsp. No Req is chosen in a cycle
-  // with a state change. Such a Req would still go out but count as stale,
-  // and the LSM would send a second Req Active of the same count.
+  // is already out without waiting for the Rsp. No Req is chosen while a
+  // handshake outcome moves the LSM. Such a Req would still go out but count
+  // as stale, and the LSM would send a second Req Active of the same count.
+  // The raw RDI sample is left out of this choice for timing. A move that
+  // the RDI causes leaves Active, and the send register drops the Req then.
   always @(*) begin
     want_req  = 1'b0;
     req_state = BKD_ST_ACTIVE;
-    if (rdi_was_active && !state_change) begin
+    if (rdi_was_active && !hs_move) begin
       case (lsm_state_q)
         BKD_ST_RESET, BKD_ST_RETRAIN, BKD_ST_L1, BKD_ST_L2: begin
           if (pl_down && stack_en) begin
@@ -395,13 +427,14 @@ module bkd_lsm_stack (
   // Every Active request gets its own Rsp, also one that arrives after an
   // earlier Rsp Active has gone out. The partner sends a second Req only after
   // abandoning the first, and it ignores a Rsp that reaches it before its new
-  // Req is out, so a merged Req would never be answered.
+  // Req is out, so a merged Req would never be answered. It waits while an
+  // own LinkReset or Disabled Req is queued or sent.
   always @(*) begin
     want_rsp  = 1'b0;
     rsp_state = lsm_rx_req_st_q;
     if (lsm_rx_req_q && !lsm_rsp_busy_q) begin
       if (lsm_rx_req_st_q == BKD_ST_ACTIVE) begin
-        want_rsp = rdi_was_active && kept_cnt_match && trig_active &&
+        want_rsp = rdi_was_active && kept_cnt_match && trig_active && !own_down &&
                    ((lsm_state_q == BKD_ST_RESET) || (lsm_state_q == BKD_ST_RETRAIN) ||
                     (lsm_state_q == BKD_ST_L1) || (lsm_state_q == BKD_ST_L2) ||
                     (lsm_state_q == BKD_ST_ACTIVE));
@@ -420,25 +453,26 @@ module bkd_lsm_stack (
           rsp_state = BKD_ST_PMNAK;
         end
       end else if (rx_req_down && !(lsm_rsp_sent_q && (lsm_rsp_st_q != BKD_ST_ACTIVE))) begin
-        // Answered also after a Rsp Active of this Active period. Disabled
-        // wins over a crossing LinkReset request.
+        // Answered also after a Rsp Active of this Active period, and in the
+        // state itself. Disabled wins over a crossing LinkReset request.
         want_rsp = rdi_was_active && (lsm_state_q != BKD_ST_LINKERROR) &&
-                   (lsm_state_q != lsm_rx_req_st_q) &&
                    !(own_busy_or_sent && (own_tgt == BKD_ST_DISABLED) &&
                      (lsm_rx_req_st_q == BKD_ST_LINKRESET));
       end
     end
   end
 
-  // A PMNAK, and an Active Rsp sent by an Active LSM, leave the handshake
-  // where it was
+  // A PMNAK, an Active Rsp sent by an Active LSM, and a LinkReset or
+  // Disabled Rsp sent in that state leave the handshake where it was
   assign rsp_reopen = (lsm_rsp_st_q == BKD_ST_PMNAK) ||
-                      ((lsm_rsp_st_q == BKD_ST_ACTIVE) && (lsm_state_q == BKD_ST_ACTIVE));
+                      ((lsm_rsp_st_q == BKD_ST_ACTIVE) && (lsm_state_q == BKD_ST_ACTIVE)) ||
+                      (rsp_st_down && (lsm_rsp_st_q == lsm_state_q));
 
-  // A sent PMNAK or Rsp Active uses up the partner Req it answered, unless a
-  // LinkReset or Disabled Req has taken its place since
+  // A sent Rsp uses up the partner Req it answered, unless another Req has
+  // taken its place since
   assign rsp_closes_req = ((lsm_rsp_st_q == BKD_ST_PMNAK) && rx_req_pm) ||
-                          ((lsm_rsp_st_q == BKD_ST_ACTIVE) && (lsm_rx_req_st_q == BKD_ST_ACTIVE));
+                          ((lsm_rsp_st_q == BKD_ST_ACTIVE) && (lsm_rx_req_st_q == BKD_ST_ACTIVE)) ||
+                          (rsp_st_down && (lsm_rsp_st_q == lsm_rx_req_st_q));
 
   // ==========================================================================
   // Registers
@@ -513,11 +547,14 @@ module bkd_lsm_stack (
         lsm_req_open_q <= 1'b0;
       end
 
-      // Own Req Active abandoned for a LinkReset or Disabled Req, Rsp due
-      if (!rdi_was_active || (rx_take && rx_rsp && rx_active)) begin
+      // Own Req Active abandoned with its Rsp due, for an own LinkReset or
+      // Disabled Req or on the way into the state as responder. A later Req
+      // Active of the same count takes the first Rsp that arrives, so only a
+      // Rsp that is not used clears the flag.
+      if (!rdi_was_active || (rx_take && rx_rsp && rx_active && !rx_rsp_use)) begin
         lsm_req_moot_q <= 1'b0;
-      end else if (sb_load_req && req_down && lsm_req_sent_q && lsm_req_open_q &&
-                   (lsm_req_tgt_q == BKD_ST_ACTIVE)) begin
+      end else if (((sb_load_req && req_down) || rsp_down_done) && lsm_req_sent_q &&
+                   lsm_req_open_q && (lsm_req_tgt_q == BKD_ST_ACTIVE)) begin
         lsm_req_moot_q <= 1'b1;
       end
 
@@ -640,7 +677,6 @@ module bkd_lsm_stack (
   reg  lsm_down_q;
   reg  lsm_session_q;
   wire lsm_enter_down;
-  wire lsm_enter_active;
 
   assign lsm_enter_down = ((lsm_state_n == BKD_ST_LINKRESET) || (lsm_state_n == BKD_ST_DISABLED)) &&
                           !hold_state;
@@ -662,6 +698,28 @@ module bkd_lsm_stack (
       end
       if (lsm_enter_active && lsm_down_q) begin
         lsm_session_q <= !lsm_session_q;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Own LinkReset and Disabled Reqs since Active
+  // ==========================================================================
+  // A Rsp of such a Req is dropped without an error until the next entry to
+  // Active, which no Rsp of an earlier copy can follow
+  always @(posedge lclk or negedge rst_n) begin
+    if (!rst_n) begin
+      lsm_sent_linkreset_q <= 1'b0;
+      lsm_sent_disabled_q  <= 1'b0;
+    end else if ((rdi_sts == BKD_ST_RESET) || lsm_enter_active) begin
+      lsm_sent_linkreset_q <= 1'b0;
+      lsm_sent_disabled_q  <= 1'b0;
+    end else if (sb_take_req) begin
+      if (lsm_req_tgt_q == BKD_ST_LINKRESET) begin
+        lsm_sent_linkreset_q <= 1'b1;
+      end
+      if (lsm_req_tgt_q == BKD_ST_DISABLED) begin
+        lsm_sent_disabled_q <= 1'b1;
       end
     end
   end
