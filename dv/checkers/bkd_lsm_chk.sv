@@ -132,6 +132,9 @@ module bkd_lsm_chk #(
   // ==========================================================================
   // Per-stack invariants
   // ==========================================================================
+  logic [STACKS-1:0] sent_linkreset;
+  logic [STACKS-1:0] sent_disabled;
+
   for (genvar s = 0; s < STACKS; s++) begin : g_stack
     logic [3:0] state;
     logic [3:0] state_d;
@@ -212,6 +215,35 @@ module bkd_lsm_chk #(
     cover property (@(posedge lclk) disable iff (!rst_n)
         down_taken && state inside {BKD_ST_RESET, BKD_ST_RETRAIN, BKD_ST_L1, BKD_ST_L2});
 
+    // Own LinkReset or Disabled Req taken since the LSM last entered Active
+    // or the RDI left Reset. The entry shows here a cycle late, so it is
+    // taken out of the registered flag at once.
+    logic entered;
+    logic linkreset_q;
+    logic disabled_q;
+
+    assign entered = state == BKD_ST_ACTIVE &&
+        state_d inside {BKD_ST_RESET, BKD_ST_RETRAIN, BKD_ST_L1, BKD_ST_L2};
+    assign sent_linkreset[s] = linkreset_q && !entered;
+    assign sent_disabled[s] = disabled_q && !entered;
+
+    always_ff @(posedge lclk or negedge rst_n) begin
+      if (!rst_n) begin
+        linkreset_q <= 1'b0;
+        disabled_q  <= 1'b0;
+      end else if (lsm_rdi_sts == BKD_ST_RESET) begin
+        linkreset_q <= 1'b0;
+        disabled_q  <= 1'b0;
+      end else begin
+        linkreset_q <= sent_linkreset[s] || (down_taken && lsm_sb_msg[23:16] == 8'(BKD_ST_LINKRESET));
+        disabled_q <= sent_disabled[s] || (down_taken && lsm_sb_msg[23:16] == 8'(BKD_ST_DISABLED));
+      end
+    end
+
+    c_down_twice :
+    cover property (@(posedge lclk) disable iff (!rst_n)
+        down_taken && state == BKD_ST_RESET && (sent_linkreset[s] || sent_disabled[s]));
+
     c_active :
     cover property (@(posedge lclk) disable iff (!rst_n)
         state == BKD_ST_ACTIVE && state_d == BKD_ST_RESET);
@@ -285,8 +317,9 @@ module bkd_lsm_chk #(
   // Unexpected LinkMgmt messages
   // ==========================================================================
   // SB_UNEXP follows a LinkMgmt message by one cycle. Messages that every
-  // state but LinkError expects, the crossing responses of S1, and Req or Rsp
-  // Active of an earlier Active period never raise it.
+  // state but LinkError expects, Req Active in the states that expect it, the
+  // crossing responses of S1, a down Rsp after an own Req of that state, and
+  // Req or Rsp Active of an earlier Active period never raise it.
   logic       lm_d;
   logic       lm_never_unexp_d;
   logic       lm_stack;
@@ -297,12 +330,14 @@ module bkd_lsm_chk #(
   logic       lm_cnt_ok;
   logic       lm_now;
   logic       lm_old;
+  int         lm_index;
 
   assign lm_stack  = pex_lm_msg[24];
   assign lm_rsp    = pex_lm_msg[25];
   assign lm_state  = pex_lm_msg[19:16];
   assign lm_lsm    = (STACKS == 2 && lm_stack) ? lsm_state[4*STACKS-1-:4] : lsm_state[3:0];
   assign lm_en     = !pex_done || cfg_stack_en[lm_stack];
+  assign lm_index  = (STACKS == 2 && lm_stack) ? 1 : 0;
 
   // Req and Rsp Active of an earlier Active period
   assign lm_cnt_ok = pex_lm_msg[7:0] == pex_entry_cnt;
@@ -318,6 +353,10 @@ module bkd_lsm_chk #(
       lm_never_unexp_d <= pex_lm_valid && pex_lm_msg[23:20] == 4'h0 && (lm_old ||
           (!lm_rsp && lm_en && lm_lsm != BKD_ST_LINKERROR &&
            lm_state inside {BKD_ST_L1, BKD_ST_L2, BKD_ST_LINKRESET, BKD_ST_DISABLED}) ||
+          (!lm_rsp && lm_en && lm_state == BKD_ST_ACTIVE &&
+           !(lm_lsm inside {BKD_ST_LINKERROR, BKD_ST_PMNAK})) ||
+          (lm_rsp && lm_state == BKD_ST_LINKRESET && sent_linkreset[lm_index]) ||
+          (lm_rsp && lm_state == BKD_ST_DISABLED && sent_disabled[lm_index]) ||
           (lm_rsp && lm_state == BKD_ST_LINKRESET &&
            lm_lsm inside {BKD_ST_LINKRESET, BKD_ST_DISABLED}) ||
           (lm_rsp && lm_state == BKD_ST_DISABLED && lm_lsm == BKD_ST_DISABLED) ||
@@ -361,6 +400,8 @@ module bkd_lsm_chk #(
     logic [7:0] rsp_code;
     logic       rx_req_active;
     logic       rx_req_active_d;
+    logic       rx_req_down;
+    logic       rx_req_down_d;
     logic       load_rsp;
     logic       load_stall;
     logic       held;
@@ -380,6 +421,11 @@ module bkd_lsm_chk #(
     assign rx_req_active = pex_lm_valid && pex_lm_msg[31:24] == req_code &&
         pex_lm_msg[23:16] == BKD_ST_ACTIVE && lsm_rdi_sts != BKD_ST_RESET &&
         (!lsm_rdi_active || pex_lm_msg[7:0] == pex_entry_cnt);
+    // A LinkReset or Disabled Req of the stack takes the place of a kept Req
+    // Active
+    assign rx_req_down = pex_lm_valid && pex_lm_msg[31:24] == req_code &&
+        pex_lm_msg[23:16] inside {8'(BKD_ST_LINKRESET), 8'(BKD_ST_DISABLED)} &&
+        lsm_rdi_sts != BKD_ST_RESET;
     assign load_rsp = lsm_sb_valid && !sb_valid_d && lsm_sb_msg[31:24] == rsp_code &&
         lsm_sb_msg[23:16] != BKD_SB_SUB_LM_STALL;
     assign load_stall = lsm_sb_valid && !sb_valid_d && lsm_sb_msg[31:24] == rsp_code &&
@@ -387,8 +433,11 @@ module bkd_lsm_chk #(
 
     // The request is dropped on RDI Reset, on a disabled stack, on any state
     // change but the restart from LinkReset or Disabled into Reset, when the
-    // RDI leaves Active, and with the RDI Active when its count differs. A state change or an exit shows here a cycle
-    // late, and the LSM keeps a request that arrived in that cycle.
+    // RDI leaves Active, and with the RDI Active when its count differs. A
+    // state change or an exit shows here a cycle late, and the LSM keeps a
+    // request that arrived in that cycle. A LinkReset or Disabled Req
+    // replaces it a cycle after its arrival, when a stall loaded with it can
+    // show.
     assign dropped = lsm_rdi_sts == BKD_ST_RESET || (pex_done && !cfg_stack_en[s]) ||
         state inside {BKD_ST_ACTIVE, BKD_ST_PMNAK, BKD_ST_LINKERROR} ||
         (state != state_d && state != BKD_ST_RESET && !rx_req_active_d) ||
@@ -399,6 +448,7 @@ module bkd_lsm_chk #(
       if (!rst_n) begin
         state_d         <= BKD_ST_RESET;
         rx_req_active_d <= 1'b0;
+        rx_req_down_d   <= 1'b0;
         rdi_active_d    <= 1'b0;
         held            <= 1'b0;
         held_cnt        <= 8'h00;
@@ -410,11 +460,12 @@ module bkd_lsm_chk #(
         if (rx_req_active) held_cnt <= pex_lm_msg[7:0];
         state_d         <= state;
         rx_req_active_d <= rx_req_active;
+        rx_req_down_d   <= rx_req_down;
         rdi_active_d    <= lsm_rdi_sts == BKD_ST_ACTIVE;
-        if (rx_req_active && !held) begin
+        if (rx_req_active && (!held || rx_req_down_d)) begin
           held   <= 1'b1;
           waited <= 0;
-        end else if (!rx_req_active && (dropped || load_rsp)) begin
+        end else if (!rx_req_active && (dropped || load_rsp || rx_req_down_d)) begin
           held   <= 1'b0;
           waited <= 0;
         end else if (load_stall) begin
