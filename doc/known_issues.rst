@@ -223,6 +223,13 @@ Each line gives the effect and its cause.
 5. Missed targets
 =================
 
+* The single build misses 360 MHz in synthesis (``make synth-single`` on commit dac8e78) by
+  154.0 ps, TNS -1,130.6 ps, on paths from f2_head_q of the Format 2 packer to win_acc_q of the
+  parity transmit window. The change of that commit is confined to bkd_lsm, and the same build
+  met by 92.5 ps on the LSM RTL before it, so the miss follows from synthesis laying out the flat
+  design differently (section 4, synthesis margin). The path is not mended in the RTL. The dual,
+  narrow and quad builds meet with 70.4, 149.9 and 68.5 ps.
+
 The targets below are measured and missed. Each names the make target that measured it.
 
 * Setup slack of the wide build at 500 MHz: -457.9 ps at ideal clocks at the slow corner against
