@@ -889,3 +889,40 @@ and each test named below fails on the RTL before the fix.
      - lm_restart_*_single and lm_restart_*_wide_single (both copies out of Active). The two
        lm_restart lines with two stacks, where the first copy is dropped in Retrain, pass with
        and without this fix and fail only without that of PR-18
+   * - PR-21
+     - serious
+     - With the mend of PR-18, a LinkReset or Disabled Req reaches a partner LSM already in that
+       state: sent from Reset after the stack came back from LinkReset while the partner's layer
+       still held it, or sent again after a Retrain had stopped the partner's Rsp from counting.
+       The partner answered only from another state, so the Req timed out in LSM_TIMEOUT and the
+       link went to LinkError.
+     - The responder answers also in the state and stays in it, and that Rsp clears the kept Req
+       (9.3, 10.3).
+     - lm_again_reset_*, lm_again_retrain_*
+   * - PR-22
+     - moderate
+     - With the mend of PR-18, a protocol layer asks for LinkReset in Retrain and turns back to
+       Active while its Req is out. The LSM answered the kept Req Active behind its own Req, and
+       the partner, restarting from Reset after the LinkReset handshake, took that early Rsp as
+       the answer to its new Req and flagged the real one (CE SB_UNEXP).
+     - An LSM whose LinkReset or Disabled Req is queued or sent does not answer LM Req Active
+       (10.3, 17).
+     - lm_again_turn_*
+   * - PR-23
+     - moderate
+     - With the mend of PR-18, a Retrain cuts a LinkReset or Disabled handshake after the Req is
+       on the pins, with a slow sideband, so the partner keeps the first copy and answers both.
+       The second Rsp reached the requester back in Reset, and the partner's second Req Active of
+       the same count was a duplicate, both setting CE SB_UNEXP.
+     - A Rsp of a state whose Req the LSM has sent since it was last Active or the RDI left Reset
+       is dropped without an error, and an LM Req Active replaces a kept one whatever its count
+       (9.3, 10.3). This takes the place of the same-count rule of PR-20.
+     - lm_again_cut_*, lm_restart_*
+   * - PR-24
+     - minor
+     - Crossing LinkReset or Disabled Reqs, and the responder's protocol layer asks for Active at
+       once. The crossing Rsp reached the responder in Reset, with its new Req Active loaded, and
+       set CE SB_UNEXP. This was reachable from Active before PR-18 and from Retrain and Reset
+       after it.
+     - The rule of PR-23 drops it without an error (9.3, 17).
+     - lm_again_cross_*
