@@ -195,8 +195,8 @@ Each line gives the effect and its cause.
   sideband taking a word in 30% of the lclk, each failed with its fault and passed on the RTL in
   scratch copies. Neither is in the tree.
 * LinkMgmt cases left in the LSM. A random two-LSM sweep with PM requests, outside the
-  testbench, shows two sequences that set CE SB_UNEXP on legal input, as they did before the
-  LinkReset and Disabled rules of section 10.3 were widened: a PM Rsp PMNAK that reaches an LSM
+  testbench, shows two sequences that set CE SB_UNEXP on legal input, as they did already on the
+  LSM of the first change for the rules of section 10.3: a PM Rsp PMNAK that reaches an LSM
   back in Reset after it answered a LinkReset Req, and an LM Req Active that reaches an LSM still
   in Active.PMNAK one lclk after its LinkReset Req was answered (interface specification, section
   9.3, lists neither). A responder whose Rsp LinkReset is taken in the lclk before the RDI leaves
@@ -206,7 +206,9 @@ Each line gives the effect and its cause.
   dropped without an error, and Active.PMNAK is not left while the LSM's own LinkReset or Disabled
   Req is queued or sent. The Req choice in bkd_lsm_stack reads only registered handshake outcomes,
   so in the lclk in which the RDI leaves Active a Req can be loaded and then dropped, where a
-  decode of the RDI sample would load none. No test reaches these cases.
+  decode of the RDI sample would load none. A PMNAK for a PM Req that arrives in that lclk then
+  goes out one lclk later, and a Rsp that names such a dropped Req is taken without CE SB_UNEXP.
+  No test reaches these cases.
 * Credit after backpressure. Below 512 bytes the packer gives credit only while at most one beat
   stays in its residue, so that a stall finds at most that beat ahead of it. After a spell of
   rdi_pl_trdy low, the next beat then reaches the packer two lclk after the credit, and the output
