@@ -543,6 +543,7 @@ endtask
 // to Active through Reset.
 task automatic test_lm_again_turn();
   logic   [31:0] req_active;
+  logic   [ 3:0] first_b;
   logic   [31:0] rsp_active;
   int            gap;
   int            index;
@@ -642,11 +643,8 @@ task automatic test_lm_again_turn();
                    again_state
                    ));
   end
-  if (!(down_next_state(
-          1, req_in
-      ) inside {again_state, BKD_ST_RESET}) || !again_path_ends(
-          1, req_in, "0 1"
-      ))
+  first_b = down_next_state(1, req_in);
+  if ((first_b != again_state && first_b != BKD_ST_RESET) || !again_path_ends(1, req_in, "0 1"))
     report_error($sformatf(
                  "B's stack took the states%s from A's Req, expected %h or 0 first and 0 and 1 last",
                  down_states(

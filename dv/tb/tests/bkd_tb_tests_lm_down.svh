@@ -249,6 +249,7 @@ task automatic test_lm_down();
   logic   [ 3:0] state;
   logic   [ 3:0] state_before;
   logic   [ 3:0] state_b;
+  logic   [ 3:0] first_b;
   logic   [31:0] down_req;
   longint        requested_at;
   longint        active_at;
@@ -484,7 +485,8 @@ task automatic test_lm_down();
   // B may leave the state for Reset in the lclk it enters it, when its
   // protocol layer asks for Active, so its LSM shows one or the other first
   state_b = (state_request[1][stack] == BKD_REQ_ACTIVE) ? BKD_ST_RESET : state;
-  if (!(down_next_state(1, sent_at) inside {state, state_b}))
+  first_b = down_next_state(1, sent_at);
+  if (first_b != state && first_b != state_b)
     report_error(
         $sformatf(
         "B's stack did not enter %h after A's Req, states:%s", state, down_states(1, requested_at)
