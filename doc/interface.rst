@@ -305,10 +305,11 @@ Condition               Formats     64 B    128 B   256 B   512 B
 ======================  ==========  ======  ======  ======  ======
 no parity, or N >= S    3 to 6      8       6       5       9
 no parity, or N >= S    2           11      8       7       9
-parity with N below S   2 to 6      the next return of the flit grid to the beat grid
+parity with N below S   2 to 6      grid    grid    grid    grid
 ======================  ==========  ======  ======  ======  ======
 
-With parity and N below S the wait can reach about three parity windows at S = 4 and N = 1 (896
+In the table, grid stands for the next return of the flit grid to the beat grid. With parity and
+N below S the wait can reach about three parity windows at S = 4 and N = 1 (896
 lclk is the longest seen). The longest waits measured with rdi_pl_trdy held at 1 without parity
 are 7, 5, 4 and 5 lclk in Formats 3 and 6, and 11, 8, 7 and 7 lclk in Format 2, at 64, 128, 256
 and 512 bytes (``make test T='rp_stall_measure_*'``, which also checks the bounds under
@@ -800,8 +801,8 @@ RxRun               always                                                kept u
                                                                           transmitter when its count equals the
                                                                           local Active entry count (section 11.3)
 LM Req Active       stack enabled, LSM in Reset, Retrain, L1, L2,         Rsp Active under the conditions of
-                    LinkReset, Disabled or Active (it may arrive before   section 10.3, and Rsp stall every 4 ms
-                    pex_done, and is then kept until then)                while it waits. Replaces a kept Req
+                    LinkReset, Disabled, Active or Active.PMNAK (it may   section 10.3, and Rsp stall every 4 ms
+                    arrive before pex_done, and is then kept until then)  while it waits. Replaces a kept Req
                                                                           Active of the stack
 LM Req L1 or L2     stack enabled, any LSM state but LinkError            Rsp of the same state when the LSM is
                                                                           Active and its protocol layer requests
@@ -820,11 +821,11 @@ LM Rsp LinkReset    LSM in LinkReset or Disabled, or a LinkReset Req of   droppe
                     was last Active or the RDI left Reset                 sent again after a Retrain
 LM Rsp Disabled     LSM in Disabled, or as for LinkReset with a           dropped, as for LinkReset
                     Disabled Req
-LM Rsp L1, L2 or    LSM in Retrain, LinkReset or Disabled                 dropped, the PM handshake was overtaken
+LM Rsp L1, L2 or    LSM in Reset, Retrain, LinkReset or Disabled          dropped, the PM handshake was overtaken
 PMNAK
 LM Rsp Active       the local Req Active of this Active period was        dropped, the LSM abandoned that Req
-                    followed by a LinkReset or Disabled Req of the        (section 10.3)
-                    stack, and has no Rsp yet
+                    followed by a LinkReset or Disabled Req or Rsp of     (section 10.3)
+                    the stack, and has no Rsp yet
 LM Rsp stall        a local Req of the same stack has been sent and has   restarts the local 8 ms handshake timer
                     no Rsp yet
 Parity Req          any registered RDI status (it may arrive in Active    Ack when CTRL.PAR_EN is 1, the Req's N
@@ -836,8 +837,9 @@ Parity Ack or Nak   a local Parity Req is outstanding                     comple
 The rows for LM Rsp LinkReset, Disabled, L1, L2 and PMNAK cover the crossings of "Bankstown-D2D
 Protocol Models", section 5 (S1). Two LinkReset or Disabled Reqs that cross make both LSMs
 responders, and each partner Rsp then arrives after its LSM has already entered the state. A PM
-Rsp can likewise arrive after a LinkReset, Disabled or Retrain has overtaken the PM handshake.
-These legal sequences do not set SB_UNEXP.
+Rsp can likewise arrive after a LinkReset, Disabled or Retrain has overtaken the PM handshake,
+also once the LSM has left LinkReset or Disabled for Reset. These legal sequences do not set
+SB_UNEXP.
 
 Before pex_done every stack counts as enabled in this table. At most one message of each row and
 stack is kept while it waits for its state, and a second copy before the first is used is
@@ -1002,22 +1004,26 @@ in Disabled, or for Disabled in LinkReset, is not served, and neither is one in 
 protocol layer requests Active first.
 
 An LSM enters L1 or L2 only after a Req and a Rsp of that state have passed in both directions. It
-answers a PM Req with the same state only when it is Active and its own protocol layer requests
-that state, or its own Req for it is already out, and with PMNAK otherwise. An LSM in Active.PMNAK
+answers a PM Req with the same state only when it is Active and its own protocol layer requests that
+state, or its own Req for it is already out, and with PMNAK otherwise. An LSM in Active.PMNAK
 answers every PM Req with PMNAK. The PMNAK is sent at once in every LSM state but LinkError, also
 while the RDI is out of Active, so a PM handshake that a Retrain overtakes is still closed. An LSM
 that receives Rsp PMNAK enters Active.PMNAK and returns to Active when its protocol layer requests
-Active, with no message. LinkReset and Disabled take one Req and one Rsp. The responder answers and
-enters the state once its Rsp has been taken by the sideband, and the requester enters it on the
-Rsp. The responder answers also when it has sent LM Rsp Active in the same Active period, because
-a partner that is not yet Active can still turn to LinkReset or Disabled, and also when it is
-already in the state, where it stays. Such a Req replaces a kept LM Req Active of the stack,
-which the partner has abandoned. A Rsp Active to that Req may still go out ahead of the new Rsp,
-and the partner drops it without an error. While its own LinkReset or Disabled Req is queued or
-on the sideband, an LSM does not answer LM Req Active. Disabled wins over a LinkReset Req that
-crosses it. An LSM in LinkReset or Disabled moves to Reset when its protocol layer requests
-Active, and an LSM in L2 moves to Reset when the RDI enters Reset. Both then start again from step
-1.
+Active, with no message. While its own LinkReset or Disabled Req is queued or on the sideband it
+stays in Active.PMNAK, and the Rsp to that Req takes it to the state. LinkReset and Disabled take
+one Req and one Rsp. The responder answers and enters the state once its Rsp has been taken by the
+sideband, also when the registered RDI status leaves Active in the cycles between the take and the
+entry, because the partner enters the state on that Rsp. The requester enters it on the Rsp. The
+responder answers also when it has sent LM Rsp Active in the same Active period, because a partner
+that is not yet Active can still turn to LinkReset or Disabled, and also when it is already in the
+state, where it stays. Such a Req replaces a kept LM Req Active of the stack, which the partner has
+abandoned. A Rsp Active to that Req may still go out ahead of the new Rsp, and the partner drops it
+without an error. A responder whose own LM Req Active is on the sideband abandons it, and drops a
+Rsp Active that answers it later in the same Active period without an error. While its own LinkReset
+or Disabled Req is queued or on the sideband, an LSM does not answer LM Req Active. Disabled wins
+over a LinkReset Req that crosses it. An LSM in LinkReset or Disabled moves to Reset when its
+protocol layer requests Active, and an LSM in L2 moves to Reset when the RDI enters Reset. Both then
+start again from step 1.
 
 A LinkReset or Disabled Req that a Retrain cuts short is sent again once the RDI is Active, as
 every LinkMgmt Req is. The partner may have kept the first copy, so it can answer both copies,
@@ -1027,15 +1033,20 @@ partner enters the state a second time.
 
 A partner's LM Req Active that the LSM cannot answer yet is kept until it can. The partner leaves
 LinkReset or Disabled as soon as its own protocol layer requests Active, so its Req can arrive while
-the local LSM is still in LinkReset or Disabled. That Req is kept when the LSM moves to Reset, and
-it is answered from there under the conditions of steps 1 to 3. While a kept Req waits and the RDI
-is Active, the LSM queues an LM Rsp stall of its stack when the Req has waited 4 ms of RDI Active
-time (4*LCLK_KHZ lclk), and another one 4 ms after each stall. The partner's 8 ms timer therefore
-does not expire while the local protocol layer or the retry buffer holds the answer back. The count
+the local LSM is still in LinkReset or Disabled, or still in Active or Active.PMNAK in the cycles
+after the Rsp to its own LinkReset or Disabled Req has arrived. That Req is kept when the LSM enters
+LinkReset or Disabled and when it moves on to Reset, and it is answered from Reset under the
+conditions of steps 1 to 3. A partner's LinkReset or Disabled Req that has no Rsp loaded when the
+LSM moves from LinkReset or Disabled to Reset is kept as well, because the partner's timer runs. The
+LSM answers it from Reset and enters the state again. While a kept Req waits and the RDI is Active,
+the LSM queues an LM Rsp stall of its stack when the Req has waited 4 ms of RDI Active time
+(4*LCLK_KHZ lclk), and another one 4 ms after each stall. The partner's 8 ms timer therefore does
+not expire while the local protocol layer or the retry buffer holds the answer back. The count
 pauses while the RDI is not Active, and no stall is sent for a stack that the exchange did not
 enable. The kept Req and its count are dropped when the RDI enters Reset, when the registered RDI
-status leaves Active, and on any other state change of the LSM. The LSMs send their LinkMgmt messages one at a time, with Rsps first, Rsp stalls
-second and Reqs last, and stack 0 ahead of stack 1 within each kind.
+status leaves Active, and on every other state change of the LSM than those named above. The LSMs
+send their LinkMgmt messages one at a time, with Rsps first, Rsp stalls second and Reqs last, and
+stack 0 ahead of stack 1 within each kind.
 
 The LSMs follow the RDI as listed below.
 
@@ -2020,7 +2031,8 @@ LM Req LinkReset or Disabled from both sides        both LSMs enter the state (D
 partner's LM Req Active and the LSM's own           the Req Active is kept unanswered, the
 LinkReset or Disabled Req queued or sent            LinkReset or Disabled handshake proceeds
 LM Req L1 or L2 crossing a LinkReset or Disabled    the PM Req is answered PMNAK, the LinkReset or
-Req                                                 Disabled handshake proceeds
+Req                                                 Disabled handshake proceeds, and the PMNAK is
+                                                    dropped without SB_UNEXP also in Reset
 LinkReset or Disabled request with the LSM's own    the LSM sends LM Req LinkReset or Disabled
 LM Req Active on the sideband                       without waiting for the Rsp Active, and drops
                                                     that Rsp without SB_UNEXP
@@ -2029,6 +2041,10 @@ LSM's Rsp Active to its earlier Req Active          not the Rsp Active has gone 
                                                     enters the state
 RDI leaves Active during a LinkMgmt handshake       the Req is abandoned and sent again when the
                                                     RDI returns to Active
+RDI leaves Active after the take of a responder's   the responder enters LinkReset or Disabled
+Rsp LinkReset or Disabled
+partner's LM Req Active and the Rsp to the LSM's    the Req Active is kept into LinkReset or
+own LinkReset or Disabled Req                       Disabled and answered from Reset
 FIFO write and FDI read of one stack                both take place
 APB access during reset                             not accepted, PREADY stays 0
 FDI transfer during reset                           not accepted, fdi_pl_ready stays 0
