@@ -1011,19 +1011,19 @@ while the RDI is out of Active, so a PM handshake that a Retrain overtakes is st
 that receives Rsp PMNAK enters Active.PMNAK and returns to Active when its protocol layer requests
 Active, with no message. While its own LinkReset or Disabled Req is queued or on the sideband it
 stays in Active.PMNAK, and the Rsp to that Req takes it to the state. LinkReset and Disabled take
-one Req and one Rsp. The responder answers and enters the state once its Rsp has been taken by the
-sideband, also when the registered RDI status leaves Active in the cycles between the take and the
-entry, because the partner enters the state on that Rsp. The requester enters it on the Rsp. The
-responder answers also when it has sent LM Rsp Active in the same Active period, because a partner
-that is not yet Active can still turn to LinkReset or Disabled, and also when it is already in the
-state, where it stays. Such a Req replaces a kept LM Req Active of the stack, which the partner has
-abandoned. A Rsp Active to that Req may still go out ahead of the new Rsp, and the partner drops it
-without an error. A responder whose own LM Req Active is on the sideband abandons it, and drops a
-Rsp Active that answers it later in the same Active period without an error. While its own LinkReset
-or Disabled Req is queued or on the sideband, an LSM does not answer LM Req Active. Disabled wins
-over a LinkReset Req that crosses it. An LSM in LinkReset or Disabled moves to Reset when its
-protocol layer requests Active, and an LSM in L2 moves to Reset when the RDI enters Reset. Both then
-start again from step 1.
+one Req and one Rsp. The responder answers and enters the state once its Rsp is on rdi_lp_sb_valid,
+taken or not, as in step 4. It enters it also when the registered RDI status leaves Active before
+the entry, because the word stays on rdi_lp_sb_valid until it is taken (section 4.6) and the partner
+enters the state on it. The requester enters it on the Rsp. The responder answers also when it has
+sent LM Rsp Active in the same Active period, because a partner that is not yet Active can still
+turn to LinkReset or Disabled, and also when it is already in the state, where it stays. Such a Req
+replaces a kept LM Req Active of the stack, which the partner has abandoned. A Rsp Active to that
+Req may still go out ahead of the new Rsp, and the partner drops it without an error. A responder
+whose own LM Req Active is on the sideband abandons it, and drops a Rsp Active that answers it later
+in the same Active period without an error. While its own LinkReset or Disabled Req is queued or on
+the sideband, an LSM does not answer LM Req Active. Disabled wins over a LinkReset Req that crosses
+it. An LSM in LinkReset or Disabled moves to Reset when its protocol layer requests Active, and an
+LSM in L2 moves to Reset when the RDI enters Reset. Both then start again from step 1.
 
 A LinkReset or Disabled Req that a Retrain cuts short is sent again once the RDI is Active, as
 every LinkMgmt Req is. The partner may have kept the first copy, so it can answer both copies,
@@ -2041,8 +2041,8 @@ LSM's Rsp Active to its earlier Req Active          not the Rsp Active has gone 
                                                     enters the state
 RDI leaves Active during a LinkMgmt handshake       the Req is abandoned and sent again when the
                                                     RDI returns to Active
-RDI leaves Active after the take of a responder's   the responder enters LinkReset or Disabled
-Rsp LinkReset or Disabled
+RDI leaves Active with a responder's Rsp            the responder enters LinkReset or Disabled
+LinkReset or Disabled on rdi_lp_sb_valid
 partner's LM Req Active and the Rsp to the LSM's    the Req Active is kept into LinkReset or
 own LinkReset or Disabled Req                       Disabled and answered from Reset
 FIFO write and FDI read of one stack                both take place
