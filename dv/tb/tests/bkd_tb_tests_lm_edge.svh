@@ -905,28 +905,31 @@ endtask
 // After a PHY Retrain A's protocol layer asks for NOP, which counts as
 // Active in Retrain, so A sends LM Req Active, and B's asks for LinkReset or
 // Disabled, so B sends that Req and keeps A's Req Active. A answers B's Req
-// and enters the state, where NOP keeps it. A's Rsp waits on its pins, and
-// an LM Rsp Active of A's count is injected at A 0 to 3 or 10 lclk after
-// the sideband takes A's Rsp. A must drop it without an error and stay in
-// the state.
+// and enters the state, where NOP keeps it. An LM Rsp Active of A's count
+// is injected at A. The first two rounds, one per state, measure the lclk
+// from the arrival of B's Req to the take of A's Rsp and inject 10 lclk
+// after the take. The eight rounds that follow inject 0 to 3 lclk after the
+// take, between the take and A's entry to the state. A must drop the Rsp
+// Active without an error and stay in the state.
 task automatic test_lm_edge_abandon();
   logic   [31:0] req_active;
   logic   [31:0] rsp_active;
   longint        active_at;
   longint        req_in;
-  longint        release_at;
   longint        take_at;
   longint        inject_at;
   longint        entered_at;
   longint        hold_end;
+  int            take_delay [2];
   int            offset;
-  int            offsets    [5] = '{0, 1, 2, 3, 10};
   int            index;
+  bit            pilot;
 
   edge_setup(10);
   for (int round = 0; round < 10; round++) begin
     edge_begin_round();
-    offset = offsets[round/2];
+    pilot  = round < 2;
+    offset = pilot ? 10 : (round - 2) / 2;
     edge_use(edge_round_state(round));
 
     lm_retrain();
@@ -938,46 +941,42 @@ task automatic test_lm_edge_abandon();
     down_wait_req_active(again_stack, again_up_bound, "Retrain exit", active_at);
     req_active = rdi_lp_sb_data[0];
     rsp_active = again_active_word(1'b1, lm_entries[0]);
-
-    // A's Rsp is held on its pins once the words of the Active entry are out
-    wait_cycles(DOWN_SEND_BOUND / 4);
     @(negedge clk);
     edge_keep_rdi();
-    edge_sb_ready(0, 0);
     restart_wait_arrival(0, again_req_down, active_at - 1, 1, cycle + again_up_bound, "B's Req",
                          req_in);
     if (req_in <= active_at)
       edge_window_missed(
           $sformatf("B's Req reached A at lclk %0d, before A's Req Active at %0d", req_in, active_at
           ));
-    edge_wait_offered(0, again_rsp_down, DOWN_SEND_BOUND, "A's answer");
 
-    // The Rsp is taken at the second edge after the release, and the
-    // injected word is on A's input in the lclk named
+    // B's later words wait in the line while the word is injected
     @(negedge clk);
-    release_at = cycle;
     lm_hold(1, 1'b1);
-    edge_sb_ready(0, 100);
-    inject_at = release_at + 1 + offset;
+    if (pilot) begin
+      restart_wait_sent(0, again_rsp_down, req_in - 1, DOWN_SEND_BOUND, "A's answer", take_at);
+      take_delay[round%2] = int'(take_at - req_in);
+    end
+    inject_at = req_in + take_delay[round%2] + offset;
     while (cycle < inject_at) @(negedge clk);
     sb_inject_valid[0] = 1'b1;
     sb_inject_data[0]  = rsp_active;
     @(negedge clk);
     sb_inject_valid[0] = 1'b0;
     lm_hold(1, 1'b0);
-    take_at = restart_out_at(0, again_rsp_down, req_in);
-    index   = again_arrival_index(0, rsp_active, take_at - 1);
+    restart_wait_sent(0, again_rsp_down, req_in - 1, DOWN_SEND_BOUND, "A's answer", take_at);
+    index = again_arrival_index(0, rsp_active, req_in);
     $display(
         "[%0d] round %0d: %h, A's %08h at %0d, B's Req at %0d, A's Rsp taken at %0d, %08h injected at %0d in %h",
         active_at, round, again_state, req_active, active_at, req_in, take_at, rsp_active,
         inject_at, (index < 0) ? 4'hf : restart_in_lsm[0][index]);
-    if (take_at != release_at + 1 || index < 0 || restart_in_cycle[0][index] != inject_at ||
+    if (take_at + offset != inject_at || index < 0 || restart_in_cycle[0][index] != inject_at ||
         !restart_in_active[0][index])
       edge_window_missed($sformatf(
                          "A's Rsp taken at lclk %0d, the Rsp Active on A's input at %0d, %0d wanted",
                          take_at,
                          (index < 0) ? -1 : restart_in_cycle[0][index],
-                         inject_at
+                         take_at + offset
                          ));
 
     // A enters the state and stays there, B enters it on A's Rsp
@@ -999,7 +998,7 @@ task automatic test_lm_edge_abandon();
     edge_free_rdi();
     set_request(1, again_stack, BKD_REQ_ACTIVE);
     down_wait_lsm(1, again_stack, BKD_ST_RESET, AGAIN_STATE_BOUND, "B back in Reset");
-    edge_hold(again_state, BKD_ST_RESET, round < 2, hold_end);
+    edge_hold(again_state, BKD_ST_RESET, pilot, hold_end);
     edge_return($sformatf("round %0d", round));
   end
   edge_verdict();
