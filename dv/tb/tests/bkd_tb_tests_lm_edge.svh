@@ -8,8 +8,7 @@
 // ============================================================================
 // Record and bounds
 // ============================================================================
-// Each round of a sweep holds one bring-up phase per RDI change or
-// handshake, a drain, a hold and the register accesses of its checks
+// Watchdog share of one round, and the rounds that reached a window
 int    edge_round_bound;
 int    edge_hits = 0;
 
@@ -489,8 +488,9 @@ endtask
 // Reqs cross. B answers A's L1 Req with PMNAK after its own Req went out,
 // and A answers B's Req and enters the state. B's PMNAK is held in the line
 // until A's protocol layer has turned to Active, then let go 0 to 3 lclk
-// after that request, so it reaches A on either side of A's move to Reset.
-// A must drop it without an error, and both stacks return.
+// after that request, so it reaches A just after A's move to Reset, which
+// at least one round must see. A must drop it without an error, and both
+// stacks return.
 task automatic test_lm_edge_pmnak();
   logic   [31:0] pm_req;
   logic   [31:0] pmnak;
