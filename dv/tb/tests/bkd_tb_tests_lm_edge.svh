@@ -347,7 +347,8 @@ endtask
 // enter the state and A must enter it on the Rsp, with no unexpected
 // message and no handshake timeout, and after both protocol layers ask for
 // Active the stack returns and carries flits. In the last round B's Rsp
-// waits 16 lclk on its pins, during which B must stay Active.
+// waits 16 lclk on its pins. B must enter the state with the Rsp on its
+// pins, as for a Rsp Active, and hold the word there until it is taken.
 task automatic test_lm_edge_exit();
   longint requested_at;
   longint req_at;
@@ -405,19 +406,21 @@ task automatic test_lm_edge_exit();
     restart_wait_arrival(1, again_req_down, req_at, 1, req_at + again_latency_ab + 2, "A's Req",
                          req_in);
 
-    // Held Rsp: B stays Active until the sideband takes it
+    // Held Rsp: B enters the state once its Rsp is on its pins, and the word
+    // stays there until the sideband takes it
     if (untaken) begin
       edge_wait_offered(1, again_rsp_down, DOWN_SEND_BOUND, "B's Rsp");
       offered_at = cycle;
+      edge_expect_entered(1, again_state, offered_at - 1, offered_at + AGAIN_STATE_BOUND,
+                          "B with its Rsp on its pins", entered_at);
       for (int waited = 0; waited < 16; waited++) begin
         @(posedge clk);
-        if (fdi_pl_state_sts[1][again_stack*4+:4] != BKD_ST_ACTIVE) begin
+        if (!(rdi_lp_sb_valid[1] && rdi_lp_sb_data[1] == again_rsp_down)) begin
           waited = 16;
           edge_fault($sformatf(
-                     "B's stack left Active for %h at lclk %0d with its Rsp %08h on its pins since lclk %0d and not taken",
-                     fdi_pl_state_sts[1][again_stack*4+:4],
-                     cycle,
+                     "B's Rsp %08h left its pins at lclk %0d, offered since lclk %0d and not taken",
                      again_rsp_down,
+                     cycle,
                      offered_at
                      ));
         end
@@ -437,8 +440,8 @@ task automatic test_lm_edge_exit();
                          offset
                          ));
 
-    // B enters the state on the take, A on B's Rsp
-    edge_expect_entered(1, again_state, take_at - 1, take_at + AGAIN_STATE_BOUND, "B after its Rsp",
+    // B enters the state with its Rsp on its pins, A on B's Rsp
+    edge_expect_entered(1, again_state, req_in, take_at + AGAIN_STATE_BOUND, "B after its Rsp",
                         entered_at);
     if (down_next_state(1, req_in) != again_state)
       edge_fault($sformatf(
