@@ -1320,37 +1320,37 @@ review (section 9) were found. Each failed on the RTL before its fix. They run o
 and, where the line name says so, on the single, 64-byte, 128-byte and wide_single builds, and
 check the outcome at the ports, the registers and the sideband.
 
-=============================  ====================================================================
-Lines                          Checks
-=============================  ====================================================================
-rl_handshake_cut_*             the RDI leaves Active during the Active handshake (parity Retrain,
-                               sideband 4 to 12 and 16 to 24 lclk). Req and Rsp are sent again after
-                               the return, no LSM enters Active without them, and traffic follows
-rl_linkreset_stall_*           no LinkMgmt Req or Rsp Active is sent while the RDI is out of Active
-rl_req_in_active_*             LM Rsp Active with the Req's count within 64 lclk of a Req Active of
-                               the present Active period to an Active LSM
-rl_fdi_retrain_*               rdi_lp_state_req shows Retrain within 200 lclk of a protocol layer's
-                               Retrain request, and one Retrain completes
-rl_f1_half_*                   Format 1 with the partner's S0_HALF: STATUS.THROTTLE reads 0 and beats
-                               go back to back
-rl_advcap_retrain_*            the partner's AdvCap arrives while the RDI is in Retrain, the link
-                               comes up and carries traffic with the exchange checker on
-rp_retrain_beats_*             every flit of the last beats before a Retrain is delivered (retry
-                               off) or acknowledged by the first Ack after it (retry on)
-rp_zero_header_*               a flit whose header bits are cleared gives UE CRC and LinkError
-                               (retry off), or CE CRC, CNT_CRC and a Nak (retry on)
-rp_f2_zero_header_*            the same in Format 2, with nothing lost and the header logged as 0000h
-rp_timer_retrain_*             a timer reaching 375 at each of 13 offsets around a Retrain. Only
-                               marked NOPs follow the Active entry until an Ack, then one replay
-rp_stall_trdy_*                stall acknowledge within the bound of the interface specification,
-                               section 4.5, with rdi_pl_trdy high 30 to 60% of lclk
-rp_stall_measure_*             the same bound for Formats 2, 3 and 6 at every width, with
-                               rdi_pl_trdy at 1 and under backpressure, printing the longest wait
-rp_limit_lowered_*             REPLAY_LIMIT lowered during replays. Retrain at the next step and no
-                               counted replay before it
-f2_efficiency_noretry_w512_    Format 2 payload share at least 94% with parity on the wide_single
-single                         build
-=============================  ====================================================================
+==================================  ====================================================================
+Lines                               Checks
+==================================  ====================================================================
+rl_handshake_cut_*                  the RDI leaves Active during the Active handshake (parity Retrain,
+                                    sideband 4 to 12 and 16 to 24 lclk). Req and Rsp are sent again after
+                                    the return, no LSM enters Active without them, and traffic follows
+rl_linkreset_stall_*                no LinkMgmt Req or Rsp Active is sent while the RDI is out of Active
+rl_req_in_active_*                  LM Rsp Active with the Req's count within 64 lclk of a Req Active of
+                                    the present Active period to an Active LSM
+rl_fdi_retrain_*                    rdi_lp_state_req shows Retrain within 200 lclk of a protocol layer's
+                                    Retrain request, and one Retrain completes
+rl_f1_half_*                        Format 1 with the partner's S0_HALF: STATUS.THROTTLE reads 0 and beats
+                                    go back to back
+rl_advcap_retrain_*                 the partner's AdvCap arrives while the RDI is in Retrain, the link
+                                    comes up and carries traffic with the exchange checker on
+rp_retrain_beats_*                  every flit of the last beats before a Retrain is delivered (retry
+                                    off) or acknowledged by the first Ack after it (retry on)
+rp_zero_header_*                    a flit whose header bits are cleared gives UE CRC and LinkError
+                                    (retry off), or CE CRC, CNT_CRC and a Nak (retry on)
+rp_f2_zero_header_*                 the same in Format 2, with nothing lost and the header logged as 0000h
+rp_timer_retrain_*                  a timer reaching 375 at each of 13 offsets around a Retrain. Only
+                                    marked NOPs follow the Active entry until an Ack, then one replay
+rp_stall_trdy_*                     stall acknowledge within the bound of the interface specification,
+                                    section 4.5, with rdi_pl_trdy high 30 to 60% of lclk
+rp_stall_measure_*                  the same bound for Formats 2, 3 and 6 at every width, with
+                                    rdi_pl_trdy at 1 and under backpressure, printing the longest wait
+rp_limit_lowered_*                  REPLAY_LIMIT lowered during replays. Retrain at the next step and no
+                                    counted replay before it
+f2_efficiency_noretry_w512_single   Format 2 payload share at least 94% with parity on the wide_single
+                                    build
+==================================  ====================================================================
 
 The unit tests rxunpack_drain_*, rxunpack_zero_bad_*, retx_timer_stop_*, txpack_*_stall_bound_*
 and front_f6_pack_par_w512_* drive the same cases at the unit ports.
@@ -1937,8 +1937,8 @@ be made again after lines are added. The rule is the following:
    100000 or above) is in the tier.
 3. Further lines are taken, cheapest first by ``dv/times.tsv``, until every testbench task
    (+TEST), every parameter set of a directed line and of a unit testbench, every repair line
-   (rl_ and rp_, without its build words) and every random task at each RDI_BYTES has one line in
-   the tier.
+   (``rl_`` and ``rp_``, without its build words) and every random task at each RDI_BYTES has one
+   line in the tier.
 
 ``make test`` checks the tags against items 1 to 3 before it runs and fails when a line is missing,
 and its summary gives the number of lines run. A ``known:`` line runs in either target and does
