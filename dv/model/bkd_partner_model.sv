@@ -155,6 +155,13 @@ module bkd_partner_model #(
   bit                   session          [2];
   bit                   session_down     [2];
 
+  // Partner's LinkReset or Disabled Req kept while the RDI is out of
+  // Active, the state entered once the Rsp to such a Req is taken, and the
+  // RDI Active time that a kept Req Active has waited
+  logic         [  3:0] down_kept        [2];
+  logic         [  3:0] down_due         [2];
+  longint               kept_wait        [2];
+
   // Counts carried by the own Reqs Active since RDI Reset, against which
   // the adapter's Rsps Active are checked
   bit                   req_counts_sent  [2]         [bit [7:0]];
@@ -369,22 +376,42 @@ module bkd_partner_model #(
     return session[s] ^ (session_down[s] && rsp_sent[s]);
   endfunction
 
+  // Partner's Req Active kept and not yet answered
+  function automatic bit kept_req(int s);
+    return (req_got[s] && !rsp_sent[s]) || req_again[s];
+  endfunction
+
+  // Own LinkReset or Disabled Req queued or on the sideband, without Rsp
+  function automatic bit down_req_out(int s);
+    return lr_req_sent[s] || dis_req_sent[s];
+  endfunction
+
+  // In Retrain, L1 and L2 a NOP of the protocol layer counts as Active
+  function automatic bit asks_active(int s);
+    logic [3:0] request;
+    request = fdi_lp_state_req[s*4+:4];
+    return request == BKD_REQ_ACTIVE || (request == BKD_REQ_NOP &&
+                                         (lsm[s] == BKD_ST_RETRAIN || lsm[s] == BKD_ST_L1 ||
+                                          lsm[s] == BKD_ST_L2));
+  endfunction
+
   // LinkReset or Disabled, entered with the stack's queues flushed. The
   // part flit of the FDI transmit side is kept until RDI Reset, because the
   // protocol layer goes on with its next transfer.
   function automatic void enter_held(int s, logic [3:0] state);
+    bit         kept;
+    logic [7:0] count;
+    kept            = kept_req(s);
+    count           = req_again[s] ? again_count[s] : req_count[s];
     lsm[s]          = state;
     session_down[s] = 1'b1;
     clear_handshakes(s);
+    req_got[s]   = kept;
+    req_count[s] = count;
     tx_queue[s].delete();
     rx_queue[s].delete();
     rx_parts[s]   = 0;
     rx_flushed[s] = 1'b1;
-  endfunction
-
-  function automatic bit active_handshake(logic [31:0] word);
-    return word[31:24] inside {BKD_SB_LM_REQ_S0, BKD_SB_LM_REQ_S1, BKD_SB_LM_RSP_S0,
-                               BKD_SB_LM_RSP_S1} && word[23:16] == 8'(BKD_ST_ACTIVE);
   endfunction
 
   function automatic void note_fault(string text);
@@ -400,7 +427,9 @@ module bkd_partner_model #(
     return active_total >= 256 || longint'(behind) < active_total;
   endfunction
 
-  // Data of the adapter's LinkMgmt words (interface specification, section 9.2)
+  // Data of the adapter's LinkMgmt words (interface specification, section 9.2).
+  // The counts are not checked in RDI Reset, where the words are dropped and
+  // the record of own Reqs is already cleared.
   function automatic void check_lm_word(logic [31:0] word);
     logic [ 7:0] code;
     logic [ 7:0] sub;
@@ -414,8 +443,8 @@ module bkd_partner_model #(
       note_fault($sformatf("LinkMgmt word %08h: data not 0", word));
     end else if (sub == 8'(BKD_ST_ACTIVE) && data[15:8] != 8'h00) begin
       note_fault($sformatf("LinkMgmt word %08h: bits 15:8 not 0", word));
-    end else if (sub == 8'(BKD_ST_ACTIVE) && (code == BKD_SB_LM_REQ_S0 || code == BKD_SB_LM_REQ_S1))
-    begin
+    end else if (sub == 8'(BKD_ST_ACTIVE) && rdi_sts != BKD_ST_RESET &&
+                 (code == BKD_SB_LM_REQ_S0 || code == BKD_SB_LM_REQ_S1)) begin
       if (!count_known(data[7:0]))
         note_fault($sformatf(
                    "LM Req Active %08h names no Active period, local count %0d after %0d entries",
@@ -423,31 +452,71 @@ module bkd_partner_model #(
                    active_count,
                    active_total
                    ));
-    end else if (sub == 8'(BKD_ST_ACTIVE) && !req_counts_sent[stack].exists(data[7:0])) begin
+    end else if (sub == 8'(BKD_ST_ACTIVE) && rdi_sts != BKD_ST_RESET &&
+                 !req_counts_sent[stack].exists(
+            data[7:0]
+        )) begin
       note_fault($sformatf("LM Rsp Active %08h answers no Req Active of stack %0d", word, stack));
     end
   endfunction
 
-  // Active Reqs and Rsps not yet on the pins are abandoned with the
-  // handshake when the RDI leaves Active
-  function automatic void drop_active_handshakes();
+  function automatic bit lm_word(logic [31:0] word);
+    return word[31:24] inside {BKD_SB_LM_REQ_S0, BKD_SB_LM_REQ_S1, BKD_SB_LM_RSP_S0,
+                               BKD_SB_LM_RSP_S1};
+  endfunction
+
+  function automatic bit down_rsp(logic [31:0] word, int s);
+    return word[31:24] == ((s == 0) ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1) &&
+        (word[23:16] == 8'(BKD_ST_LINKRESET) || word[23:16] == 8'(BKD_ST_DISABLED));
+  endfunction
+
+  // LinkMgmt words not yet on the pins are dropped with the handshake when
+  // the RDI leaves Active, except a PMNAK, which still closes the partner's
+  // PM handshake. A responder whose Rsp of LinkReset or Disabled is dropped
+  // does not enter the state.
+  function automatic void drop_handshakes();
     logic [31:0] kept[$];
     foreach (sb_queue[i])
-    if ((i == 0 && rdi_lp_sb_valid) || !active_handshake(sb_queue[i])) kept.push_back(sb_queue[i]);
+    if ((i == 0 && rdi_lp_sb_valid) || !lm_word(
+            sb_queue[i]
+        ) || (sb_queue[i][31:24] inside {BKD_SB_LM_RSP_S0, BKD_SB_LM_RSP_S1} &&
+              sb_queue[i][23:16] == 8'(BKD_ST_PMNAK)))
+      kept.push_back(sb_queue[i]);
     sb_queue = kept;
+    for (int s = 0; s < 2; s++) begin
+      bit queued;
+      queued = 1'b0;
+      foreach (sb_queue[i]) if (down_rsp(sb_queue[i], s)) queued = 1'b1;
+      if (!queued) down_due[s] = BKD_ST_RESET;
+    end
   endfunction
 
   // A LinkReset or Disabled Req takes the place of an own Req Active still
   // in the queue. One already on the pins is abandoned and its Rsp dropped.
   function automatic void withdraw_req_active(int s);
     logic [31:0] kept[$];
-    foreach (sb_queue[i]) begin
-      if (!(i == 0 && rdi_lp_sb_valid) && sb_queue[i][31:16] ==
-          {(s == 0) ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1, 8'(BKD_ST_ACTIVE)})
-        req_sent[s] = 1'b0;
-      else kept.push_back(sb_queue[i]);
-    end
-    sb_queue = kept;
+    foreach (sb_queue[i])
+    if ((i == 0 && rdi_lp_sb_valid) || sb_queue[i][31:16] !=
+        {(s == 0) ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1, 8'(BKD_ST_ACTIVE)})
+      kept.push_back(sb_queue[i]);
+    sb_queue    = kept;
+    req_sent[s] = 1'b0;
+    rsp_got[s]  = 1'b0;
+  endfunction
+
+  // Rsp to a partner's LinkReset or Disabled Req, which replaces a kept Req
+  // Active and abandons the own one. The LSM enters the state once the Rsp
+  // is taken, unless it is there already or its own Disabled Req wins.
+  function automatic void answer_down(int s, logic [3:0] state);
+    send_message(s == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, 8'(state), '0);
+    req_got[s]   = 1'b0;
+    req_again[s] = 1'b0;
+    withdraw_req_active(s);
+    if (state == BKD_ST_DISABLED && lsm[s] != BKD_ST_DISABLED) down_due[s] = state;
+    else if (state == BKD_ST_LINKRESET && !held_state(
+            lsm[s]
+        ) && !dis_req_sent[s] && down_due[s] != BKD_ST_DISABLED)
+      down_due[s] = state;
   endfunction
 
   function automatic bit held_state(logic [3:0] state);
@@ -495,6 +564,9 @@ module bkd_partner_model #(
     for (int s = 0; s < 2; s++) begin
       if (!(keep_held && s < STACKS && kept_through_reset(s))) lsm[s] = BKD_ST_RESET;
       clear_handshakes(s);
+      down_kept[s]    = BKD_ST_RESET;
+      down_due[s]     = BKD_ST_RESET;
+      kept_wait[s]    = 0;
       throttle[s]     = 1'b0;
       lr_leaving[s]   = 1'b0;
       session[s]      = 1'b0;
@@ -853,8 +925,9 @@ module bkd_partner_model #(
             enter_held(s, BKD_ST_LINKRESET);
           else if (lsm[s] == BKD_ST_ACTIVE || lsm[s] == BKD_ST_PMNAK) lsm[s] = BKD_ST_RETRAIN;
           clear_handshakes(s);
+          down_kept[s] = BKD_ST_RESET;
         end
-        drop_active_handshakes();
+        drop_handshakes();
         sw_retrain = 1'b0;
         pm_held    = 1'b0;
         leaving_pm = 1'b0;
@@ -934,18 +1007,16 @@ module bkd_partner_model #(
                   send_message(stack == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, 8'(BKD_ST_PMNAK),
                                '0);
                 end
-              end else if (sub == 8'(BKD_ST_LINKRESET)) begin
-                send_message(stack == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, 8'(BKD_ST_LINKRESET),
-                             '0);
-                req_got[stack]   = 1'b0;
-                req_again[stack] = 1'b0;
-                if (!held_state(lsm[stack])) enter_held(stack, BKD_ST_LINKRESET);
-              end else if (sub == 8'(BKD_ST_DISABLED)) begin
-                send_message(stack == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, 8'(BKD_ST_DISABLED),
-                             '0);
-                req_got[stack]   = 1'b0;
-                req_again[stack] = 1'b0;
-                if (lsm[stack] != BKD_ST_DISABLED) enter_held(stack, BKD_ST_DISABLED);
+              end else if (sub == 8'(BKD_ST_LINKRESET) || sub == 8'(BKD_ST_DISABLED)) begin
+                // Out of Active the Req waits for the RDI, and a second copy
+                // replaces the first
+                if (rdi_sts == BKD_ST_ACTIVE) begin
+                  answer_down(stack, sub[3:0]);
+                end else begin
+                  down_kept[stack] = sub[3:0];
+                  req_got[stack]   = 1'b0;
+                  req_again[stack] = 1'b0;
+                end
               end
             end
           end
@@ -959,8 +1030,14 @@ module bkd_partner_model #(
             end
             if (pm_req_sent[stack] && sub == 8'(pm_req_state[stack])) pm_rsp_got[stack] = 1'b1;
             if (sub == 8'(BKD_ST_PMNAK) && pm_req_sent[stack] && lsm[stack] == BKD_ST_ACTIVE) begin
-              lsm[stack] = BKD_ST_PMNAK;
+              bit linkreset_out;
+              bit disabled_out;
+              linkreset_out = lr_req_sent[stack];
+              disabled_out  = dis_req_sent[stack];
+              lsm[stack]    = BKD_ST_PMNAK;
               clear_handshakes(stack);
+              lr_req_sent[stack]  = linkreset_out;
+              dis_req_sent[stack] = disabled_out;
             end
             if (sub == 8'(BKD_ST_LINKRESET) && lr_req_sent[stack] && !held_state(lsm[stack]))
               enter_held(stack, BKD_ST_LINKRESET);
@@ -1049,13 +1126,16 @@ module bkd_partner_model #(
         if (rdi_sts == BKD_ST_LINKERROR) continue;
 
         // A partner's Req Active kept in LinkReset or Disabled is answered
-        // from Reset, also when the LSM was kept there through RDI Reset
-        if (held_state(lsm[s]) && request == BKD_REQ_ACTIVE) begin
+        // from Reset, also when the LSM was kept there through RDI Reset.
+        // The state is shown on the FDI for at least one lclk first.
+        if (held_state(
+                lsm[s]
+            ) && lsm[s] == fdi_pl_state_sts[s*4+:4] && request == BKD_REQ_ACTIVE) begin
           lsm[s]        = BKD_ST_RESET;
           lr_leaving[s] = pex_done;
         end
         if (!pex_done || !stack_en[s]) continue;
-        if (lsm[s] == BKD_ST_PMNAK && request == BKD_REQ_ACTIVE) begin
+        if (lsm[s] == BKD_ST_PMNAK && request == BKD_REQ_ACTIVE && !down_req_out(s)) begin
           lsm[s] = BKD_ST_ACTIVE;
           clear_handshakes(s);
         end
@@ -1064,7 +1144,7 @@ module bkd_partner_model #(
         if (rdi_sts == BKD_ST_ACTIVE && request == BKD_REQ_LINKRESET && !lr_req_sent[s] &&
             !held_state(
                 lsm[s]
-            )) begin
+            ) && down_due[s] == BKD_ST_RESET) begin
           withdraw_req_active(s);
           send_message(s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1, 8'(BKD_ST_LINKRESET), '0);
           lr_req_sent[s] = 1'b1;
@@ -1072,7 +1152,7 @@ module bkd_partner_model #(
         if (rdi_sts == BKD_ST_ACTIVE && request == BKD_REQ_DISABLED && !dis_req_sent[s] &&
             !held_state(
                 lsm[s]
-            )) begin
+            ) && down_due[s] == BKD_ST_RESET) begin
           withdraw_req_active(s);
           send_message(s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1, 8'(BKD_ST_DISABLED), '0);
           dis_req_sent[s] = 1'b1;
@@ -1093,11 +1173,24 @@ module bkd_partner_model #(
       // LinkReset waits until none of its flits is unacknowledged
       for (int s = 0; s < STACKS; s++) begin
         if (lr_leaving[s] && !unacked_of_stack(s)) lr_leaving[s] = 1'b0;
+
+        // A partner's LinkReset or Disabled Req kept out of Active
+        if (down_kept[s] != BKD_ST_RESET && rdi_sts == BKD_ST_ACTIVE &&
+            lsm[s] != BKD_ST_LINKERROR) begin
+          answer_down(s, down_kept[s]);
+          down_kept[s] = BKD_ST_RESET;
+        end
+
+        // Nothing Active is sent or answered while the own LinkReset or
+        // Disabled Req is out, and the LSM enters that state on its Rsp
         if (pex_done && stack_en[s] && rdi_sts == BKD_ST_ACTIVE && lsm[s] != BKD_ST_ACTIVE &&
             lsm[s] != BKD_ST_PMNAK && !held_state(
                 lsm[s]
-            ) && lsm[s] != BKD_ST_LINKERROR && !lr_leaving[s] &&
-                fdi_lp_state_req[s*4+:4] == BKD_REQ_ACTIVE) begin
+            ) && lsm[s] != BKD_ST_LINKERROR && !lr_leaving[s] && !down_req_out(
+                s
+            ) && down_due[s] == BKD_ST_RESET && asks_active(
+                s
+            )) begin
           if (!req_sent[s]) begin
             send_message(s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1, 8'(BKD_ST_ACTIVE),
                          16'(active_count));
@@ -1126,11 +1219,26 @@ module bkd_partner_model #(
         // A second Req Active, which arrives once the first is answered, is
         // answered too, also before the LSM is Active
         if (pex_done && stack_en[s] && rdi_sts == BKD_ST_ACTIVE &&
-            (lsm[s] == BKD_ST_ACTIVE || rsp_sent[s]) && req_again[s] &&
-            fdi_lp_state_req[s*4+:4] == BKD_REQ_ACTIVE) begin
+            (lsm[s] == BKD_ST_ACTIVE || rsp_sent[s]) && req_again[s] && !down_req_out(
+                s
+            ) && asks_active(
+                s
+            )) begin
           send_message(s == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, 8'(BKD_ST_ACTIVE),
                        16'(again_count[s]));
           req_again[s] = 1'b0;
+        end
+
+        // Rsp stall for a kept Req Active every 4 ms of RDI Active time, so
+        // that the partner's handshake timer does not expire
+        if (!kept_req(s)) begin
+          kept_wait[s] = 0;
+        end else if (pex_done && stack_en[s] && rdi_sts == BKD_ST_ACTIVE) begin
+          kept_wait[s]++;
+          if (kept_wait[s] >= STALL_PERIOD) begin
+            send_message(s == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, BKD_SB_SUB_LM_STALL, '0);
+            kept_wait[s] = 0;
+          end
         end
       end
 
@@ -1192,8 +1300,19 @@ module bkd_partner_model #(
         rdi_lp_state_req <= request;
       end
 
-      // Sideband transmit
-      if (rdi_lp_sb_valid && rdi_pl_sb_ready) void'(sb_queue.pop_front());
+      // Sideband transmit. A responder enters LinkReset or Disabled once its
+      // Rsp is taken, also when the RDI has left Active since it was loaded.
+      if (rdi_lp_sb_valid && rdi_pl_sb_ready) begin
+        for (int s = 0; s < STACKS; s++) begin
+          if (down_rsp(
+                  sb_queue[0], s
+              ) && down_due[s] != BKD_ST_RESET && lsm[s] != BKD_ST_LINKERROR &&
+                  lsm[s] != BKD_ST_DISABLED && lsm[s] != down_due[s])
+            enter_held(s, down_due[s]);
+          if (down_rsp(sb_queue[0], s)) down_due[s] = BKD_ST_RESET;
+        end
+        void'(sb_queue.pop_front());
+      end
       rdi_lp_sb_valid <= sb_queue.size() > 0;
       rdi_lp_sb_data  <= (sb_queue.size() > 0) ? sb_queue[0] : '0;
 
