@@ -628,7 +628,10 @@ task automatic test_lm_again_turn();
         "A entered %h at lclk %0d, before B's Rsp at lclk %0d", again_state, entered_at, rsp_in));
 
   // Return through Reset on both sides
+  // The record of state changes takes the Active entry at the next edge,
+  // and with the partner model on both sides no register read waits for it
   wait_link_up(again_up_bound, "return of the stack");
+  wait_cycles(1);
   down_expect_clean("after the stack returned");
   if (error_count > 0) finish_test(1'b0, first_error);
   if (STACKS == 2) begin
@@ -740,7 +743,10 @@ task automatic test_lm_again_cut();
     again_window_missed($sformatf(
                         "B's second Rsp reached A in %h, not in Reset", restart_in_lsm[0][index]));
 
+  // The record of state changes takes the Active entry at the next edge,
+  // and with the partner model on both sides no register read waits for it
   wait_link_up(again_up_bound, "return of the stack");
+  wait_cycles(1);
   down_expect_clean("after the stack returned");
   if (error_count > 0) finish_test(1'b0, first_error);
   if (again_sent_count(0, again_req_down, requested_at, cycle) != 2)
