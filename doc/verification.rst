@@ -74,10 +74,15 @@ partner model       dv/model/bkd_partner_model.sv     behavioral adapter with th
                                                       and parity with N = 1, 2 or 4). At 512 bytes it takes
                                                       and delivers one or two flits per FDI transfer and
                                                       sends two flit slots per beat, a NOP filling slot 1
-                                                      where only one flit is ready. It fails the run when the
-                                                      adapter's LM Req Active names an Active period ahead of
-                                                      its own, or an LM Rsp Active a count that no Req of it
-                                                      carried
+                                                      where only one flit is ready. Its LSMs keep a partner's
+                                                      LM Req Active while their own LinkReset or Disabled Req
+                                                      is out and across the entry to that state, answer it
+                                                      from Reset, and send an LM Rsp stall for it every 4 ms
+                                                      of RDI Active time. As responder an LSM enters
+                                                      LinkReset or Disabled once its Rsp is taken. It fails
+                                                      the run when the adapter's LM Req Active names an
+                                                      Active period ahead of its own, or an LM Rsp Active a
+                                                      count that no Req of it carried
 FDI source, sink    dv/tb/bkd_tb_fdi_src.sv, _snk.sv  per stack, random and directed backpressure, source gaps in
                                                       mid-flit, sink stalls of a set length. In Format 2 a
                                                       transfer holds one to S flits with random protocol
@@ -1562,10 +1567,11 @@ SB_UNEXP.
 3.20 LinkReset and Disabled outside Active
 ------------------------------------------
 
-These tests drive the sequences of faults PR-18 to PR-20 of the design review (section 9), in which
-a protocol layer asks for LinkReset or Disabled while its LSM is in Retrain, L1, L2 or Reset, or a
-partner sends such a Req right behind its LM Req Active. Every line failed on the RTL before the
-mend of PR-18 and PR-19, and the lm_restart lines with one stack also failed before that of PR-20.
+These tests drive the sequences of faults PR-18 to PR-24 of the design review (section 9), in which
+a protocol layer asks for LinkReset or Disabled while its LSM is in Retrain, L1, L2 or Reset, a
+partner sends such a Req right behind its LM Req Active, or a LinkReset or Disabled Req meets a
+partner that has already answered one. Every line failed on the RTL before the mend of PR-18 and
+PR-19, and the lm_restart lines with one stack also failed before that of PR-20.
 The expected words and states come from the interface specification, sections 9.3, 10.2, 10.3 and
 17, and every wait ends on a bound in lclk.
 
@@ -1600,44 +1606,112 @@ and the second draws one Rsp stall every 4 ms, counted from the second. The test
 "window missed" when the copies do not reach A as planned. The word lists on both sideband pins,
 the LSM paths, SB_UNEXP, UE and traffic are checked.
 
+The task lm_again (``bkd_tb_tests_lm_again.svh``) takes stack 0 to the state that +REQ names (9 or
+12) and lets the Req of that state meet the partner a second time, in one of five cases:
+
+* lm_again_reset: both sides take the stack down, and A's protocol layer asks for Active and then
+  for the state again, so A sends LM Req Active and then the Req of the state from Reset. B, whose
+  protocol layer holds the state, must keep the Req Active and send an LM Rsp stall for it within
+  4 ms and 64 lclk of its arrival plus the sideband latency. B must answer the Req of the state
+  and stay in it, A must enter the state on that Rsp, and B must send no further Rsp stall,
+  because that Req replaced the kept Req Active.
+* lm_again_retrain: in a PHY Retrain, B's protocol layer asks for NOP and A's for the state. B
+  answers A's Req and enters the state, and a second Retrain starts as soon as B's Rsp is on its
+  pins. The sideband toward A is slower than the Retrain stall (+SB_LAT_BA=60), so the Rsp reaches
+  A out of Active, and A must send its Req again after the Retrain. B must answer that copy in the
+  state and stay there. A may send only its two Reqs, and B only its two Rsps and at most the LM
+  Req Active of the first Retrain exit ahead of them.
+* lm_again_turn: A's protocol layer asks for the state in a Retrain and turns back to Active +GAP
+  lclk after A's Req is on its pins. A must send no LM Rsp Active while its own Req is out, must
+  enter the state no earlier than B's Rsp and must then return through Reset to Active. B's first
+  state after A's Req must be the state or Reset.
+* lm_again_cut: a PHY Retrain starts as soon as A's Req is on its pins, and the sideband from A is
+  slower than the Retrain stall (+SB_LAT_AB=120), so B keeps the Req out of Active and answers it
+  once the RDI is Active. B's protocol layer asks for Active, and A's asks for Active once A has
+  entered the state on B's first Rsp, so B's answer to A's second copy reaches A in Reset. A must
+  send its Req and B its Rsp exactly twice, and A's stack must take the path Retrain, the state,
+  Reset and Active.
+* lm_again_cross: both protocol layers ask for the state in the same lclk, so the Reqs cross. B's
+  protocol layer turns to Active as soon as B shows the state, so A's crossing Rsp reaches B in
+  Reset with B's LM Req Active loaded. With two stacks A's protocol layer holds the state, and A
+  must keep B's Req Active and send an LM Rsp stall for it every 4 ms. Each side must send its Req
+  and its Rsp of the state once, and B its Req Active once.
+
+The cases lm_again_reset, lm_again_retrain and lm_again_cut need two stacks, so that the other
+stack keeps the RDI Active. With two stacks the state is held for three 8 ms timeouts in
+lm_again_reset, lm_again_retrain and lm_again_cross, while the other stack carries flits. In every
+case neither RTL side may set SB_UNEXP or any UE bit, every LinkMgmt Active count must name the
+right Active period, and both protocol layers then ask for Active and every stack must carry
+flits. A case ends with "window missed" when the words do not meet as planned. With the partner
+model as side B, the model keeps A's Req Active with its Rsp stalls (lm_again_reset), answers a
+Req that reached it out of Active once the RDI is Active (lm_again_cut) and enters the state as
+responder once its Rsp is taken (lm_again_retrain), as the interface specification, section 10.3,
+requires. The self lines run the model on both sides, so that lm_again_turn checks the model's
+own rule not to answer LM Req Active while its Req of the state is out.
+
 The lines are listed below. Side B is the second adapter (RTL), the partner model, or held (no
 word from B reaches A but those the test puts on A's input).
 
-==========================================  =====  ======  =======  =====  ======  ===============
-Line                                        Bytes  Stacks  Modules  Depth  Side B  Case
-==========================================  =====  ======  =======  =====  ======  ===============
-lm_down_linkreset_early_f2_noretry_dual     256    2       1        128    RTL     Retrain, early
-lm_down_disabled_early_f2_noretry_dual      256    2       1        128    RTL     Retrain, early
-lm_down_disabled_late_s1_f6_dual            256    2       1        128    RTL     Retrain, late
-lm_down_linkreset_late_f4_noretry_m4_d32    256    2       4        32     RTL     Retrain, late
-lm_down_linkreset_late_f2_wide_single       512    1       1        192    RTL     Retrain, late
-lm_down_disabled_early_f5_single            256    1       1        128    RTL     Retrain, early
-lm_down_linkreset_l1_s1_f2_dual             256    2       1        128    RTL     L1
-lm_down_disabled_reset_f3_dual              256    2       1        128    RTL     Reset
-lm_down_linkreset_early_s1_f6_partner       256    2       1        128    model   Retrain, early
-lc_inject_gap0_s0_dual                      256    2       1        128    held    gap 0
-lc_inject_gap1_s1_dual                      256    2       1        128    held    gap 1
-lc_inject_gap2_dis_s0_dual                  256    2       1        128    held    gap 2
-lc_inject_gap3_s1_m4_d32_dual               256    2       4        32     held    gap 3
-lc_inject_gap0_f2_wide_single               512    1       1        192    held    gap 0
-lc_inject_after_f2_wide_single              512    1       1        192    held    after the Rsp
-lc_inject_after_dis_single                  256    1       1        128    held    after the Rsp
-lc_partner_f2_wide_single                   512    1       1        192    model   gap 0
-lc_partner_dis_s1_dual                      256    2       1        128    model   gap 0
-lc_partner_gap1_single                      256    1       1        128    model   gap 1
-lm_restart_linkreset_single                 256    1       1        128    RTL     restart
-lm_restart_disabled_f6_single               256    1       1        128    RTL     restart
-lm_restart_linkreset_f4_wide_single         512    1       1        192    RTL     restart
-lm_restart_disabled_f5_wide_single          512    1       1        192    RTL     restart
-lm_restart_linkreset_dual                   256    2       1        128    RTL     restart
-lm_restart_disabled_f6_dual                 256    2       1        128    RTL     restart
-==========================================  =====  ======  =======  =====  ======  ===============
+============================================  =====  ======  =======  =====  ======  ===============
+Line                                          Bytes  Stacks  Modules  Depth  Side B  Case
+============================================  =====  ======  =======  =====  ======  ===============
+lm_down_linkreset_early_f2_noretry_dual       256    2       1        128    RTL     Retrain, early
+lm_down_disabled_early_f2_noretry_dual        256    2       1        128    RTL     Retrain, early
+lm_down_disabled_late_s1_f6_dual              256    2       1        128    RTL     Retrain, late
+lm_down_linkreset_late_f4_noretry_m4_d32      256    2       4        32     RTL     Retrain, late
+lm_down_linkreset_late_f2_wide_single         512    1       1        192    RTL     Retrain, late
+lm_down_disabled_early_f5_single              256    1       1        128    RTL     Retrain, early
+lm_down_linkreset_l1_s1_f2_dual               256    2       1        128    RTL     L1
+lm_down_disabled_reset_f3_dual                256    2       1        128    RTL     Reset
+lm_down_linkreset_early_s1_f6_partner         256    2       1        128    model   Retrain, early
+lc_inject_gap0_s0_dual                        256    2       1        128    held    gap 0
+lc_inject_gap1_s1_dual                        256    2       1        128    held    gap 1
+lc_inject_gap2_dis_s0_dual                    256    2       1        128    held    gap 2
+lc_inject_gap3_s1_m4_d32_dual                 256    2       4        32     held    gap 3
+lc_inject_gap0_f2_wide_single                 512    1       1        192    held    gap 0
+lc_inject_after_f2_wide_single                512    1       1        192    held    after the Rsp
+lc_inject_after_dis_single                    256    1       1        128    held    after the Rsp
+lc_partner_f2_wide_single                     512    1       1        192    model   gap 0
+lc_partner_dis_s1_dual                        256    2       1        128    model   gap 0
+lc_partner_gap1_single                        256    1       1        128    model   gap 1
+lm_restart_linkreset_single                   256    1       1        128    RTL     restart
+lm_restart_disabled_f6_single                 256    1       1        128    RTL     restart
+lm_restart_linkreset_f4_wide_single           512    1       1        192    RTL     restart
+lm_restart_disabled_f5_wide_single            512    1       1        192    RTL     restart
+lm_restart_linkreset_dual                     256    2       1        128    RTL     restart
+lm_restart_disabled_f6_dual                   256    2       1        128    RTL     restart
+lm_again_reset_linkreset_dual                 256    2       1        128    RTL     reset
+lm_again_reset_disabled_f6_dual               256    2       1        128    RTL     reset
+lm_again_retrain_linkreset_dual               256    2       1        128    RTL     retrain
+lm_again_turn_linkreset_dual                  256    2       1        128    RTL     turn, gap 2
+lm_again_turn_disabled_f5_dual                256    2       1        128    RTL     turn, gap 40
+lm_again_turn_linkreset_wide_single           512    1       1        192    RTL     turn, gap 20
+lm_again_cut_linkreset_dual                   256    2       1        128    RTL     cut
+lm_again_cut_disabled_f4_dual                 256    2       1        128    RTL     cut
+lm_again_cross_disabled_dual                  256    2       1        128    RTL     cross
+lm_again_cross_linkreset_single               256    1       1        128    RTL     cross
+lm_again_reset_linkreset_partner_dual         256    2       1        128    model   reset
+lm_again_reset_disabled_f6_partner_dual       256    2       1        128    model   reset
+lm_again_retrain_linkreset_partner_dual       256    2       1        128    model   retrain
+lm_again_turn_linkreset_partner_dual          256    2       1        128    model   turn, gap 2
+lm_again_turn_disabled_f5_partner_dual        256    2       1        128    model   turn, gap 40
+lm_again_turn_linkreset_partner_wide_single   512    1       1        192    model   turn, gap 20
+lm_again_cut_linkreset_partner_dual           256    2       1        128    model   cut
+lm_again_cut_disabled_f4_partner_dual         256    2       1        128    model   cut
+lm_again_cross_disabled_partner_dual          256    2       1        128    model   cross
+lm_again_cross_linkreset_partner_single       256    1       1        128    model   cross
+lm_again_reset_linkreset_self_dual            256    2       1        128    model   reset, self
+lm_again_retrain_linkreset_self_dual          256    2       1        128    model   retrain, self
+lm_again_turn_linkreset_self_dual             256    2       1        128    model   turn, self
+lm_again_turn_disabled_f5_self_dual           256    2       1        128    model   turn, self
+lm_again_cut_linkreset_self_dual              256    2       1        128    model   cut, self
+============================================  =====  ======  =======  =====  ======  ===============
 
 Every line runs with LCLK_KHZ = 50 except lm_down_linkreset_late_f2_wide_single,
 lm_down_disabled_early_f5_single and the four lm_restart lines with one stack.
 lc_inject_gap0_f2_wide_single fails on a stall acknowledge of side B that is not part of these
-faults and is listed in doc/known_issues.rst, section 3. The partner model sends no LM Rsp stall,
-so the stall count of lm_down is not checked in the partner line. The LSM checker's
+faults and is listed in doc/known_issues.rst, section 3. lm_down counts the Rsp stalls of RTL
+sides only. The LSM checker's
 a_down_no_active fires when an LSM enters Active from the state in which its LinkReset or Disabled
 Req was taken, within that Active period.
 
