@@ -1,5 +1,5 @@
 // ============================================================================
-// bkd_tb_tests_lm_again.svh : LinkReset and Disabled Reqs met a second time
+// bkd_tb_tests_lm_again.svh : LinkReset and Disabled Reqs met twice or by PM
 // ============================================================================
 // verilog_syntax: parse-as-module-body
 
@@ -906,6 +906,237 @@ task automatic test_lm_again_cross();
   again_show(requested_at);
 endtask
 
+// ============================================================================
+// Req of the state met by a PM handshake
+// ============================================================================
+// +CASE places a PM Req of stack 0 against the Req of +REQ:
+//   held   A's protocol layer asks for L1, and for the state +GAP lclk after
+//          A's L1 Req is on its pins. B answers PMNAK, which reaches A with
+//          A's own Req of the state out, and A's protocol layer asks for
+//          Active as soon as A shows Active.PMNAK. A must stay there until
+//          B's Rsp of the state, enter the state on it and return through
+//          Reset.
+//   pmnak  as held, but A's protocol layer asks for the state only once A
+//          shows Active.PMNAK, and for Active +GAP lclk after A's Req of the
+//          state is on its pins
+//   cross  A's protocol layer asks for L1 and B's for the state in the same
+//          lclk. B answers PMNAK behind its own Req, A answers B's Req and
+//          enters the state, and A's protocol layer asks for Active as soon
+//          as A shows it, so the PMNAK reaches A in Reset, where A must drop
+//          it without an error. With two stacks B then holds the state.
+task automatic test_lm_again_pm();
+  string         pm_case;
+  logic   [31:0] req_l1;
+  logic   [31:0] rsp_pmnak;
+  logic   [31:0] req_active;
+  logic   [31:0] allowed      [$];
+  int            gap;
+  int            index;
+  longint        requested_at;
+  longint        l1_at;
+  longint        pmnak_at;
+  longint        pmnak_in;
+  longint        down_at;
+  longint        rsp_at;
+  longint        rsp_in;
+  longint        shown_at;
+  longint        turn_at;
+  longint        entered_at;
+  longint        hold_end;
+  longint        up_at;
+
+  pm_case = "held";
+  gap     = 20;
+  void'($value$plusargs("CASE=%s", pm_case));
+  void'($value$plusargs("GAP=%d", gap));
+  if (pm_case != "held" && pm_case != "pmnak" && pm_case != "cross")
+    finish_test(1'b0, {"+CASE=", pm_case, ": only held, pmnak and cross are known"});
+  if (STACKS != 2 && pm_case != "cross")
+    finish_test(1'b0, {"lm_again_pm ", pm_case, " needs a second stack to keep the RDI Active"});
+
+  // Bring-up, the PM round, the round of the state, the stack's return and
+  // the final return, two drains and the hold of the cross case
+  again_setup(5, 2, (pm_case == "cross") ? 1 : 0);
+  req_l1    = down_word(1'b0, again_stack, 8'(BKD_ST_L1));
+  rsp_pmnak = down_word(1'b1, again_stack, 8'(BKD_ST_PMNAK));
+
+  if (pm_case != "cross") begin
+    set_request(0, again_stack, BKD_REQ_L1);
+    requested_at = cycle;
+    restart_wait_sent(0, req_l1, requested_at - 1, DOWN_SEND_BOUND, "A's L1 Req", l1_at);
+    if (pm_case == "held") begin
+      link_to_edge(l1_at + gap, "A's request of the state");
+      state_request[0][again_stack] = again_state;
+      restart_wait_sent(0, again_req_down, l1_at, DOWN_SEND_BOUND, "A's Req with its L1 Req out",
+                        down_at);
+    end
+
+    // B's PMNAK reaches A, and then B's Rsp of the state
+    restart_wait_sent(1, rsp_pmnak, requested_at, again_up_bound, "B's PMNAK", pmnak_at);
+    restart_wait_arrival(0, rsp_pmnak, pmnak_at, 1, pmnak_at + again_latency_ba + 2, "B's PMNAK",
+                         pmnak_in);
+    again_wait_entered(0, BKD_ST_PMNAK, requested_at, pmnak_in + AGAIN_STATE_BOUND,
+                       "A on B's PMNAK", shown_at);
+    if (pm_case == "pmnak") begin
+      @(negedge clk);
+      state_request[0][again_stack] = again_state;
+      restart_wait_sent(0, again_req_down, shown_at, DOWN_SEND_BOUND, "A's Req in Active.PMNAK",
+                        down_at);
+      link_to_edge(down_at + gap, "A's Active request");
+    end else begin
+      @(negedge clk);
+    end
+    state_request[0][again_stack] = BKD_REQ_ACTIVE;
+    turn_at                       = cycle;
+    restart_wait_sent(1, again_rsp_down, down_at, again_up_bound, "B's answer", rsp_at);
+    restart_wait_arrival(0, again_rsp_down, rsp_at, 1, rsp_at + again_latency_ba + 2, "B's Rsp",
+                         rsp_in);
+    $display("[%0d] A asks for L1, its Req at lclk %0d, its Req of %h at %0d", requested_at, l1_at,
+             again_state, down_at);
+    $display("  B's PMNAK at A %0d, A in 3 at %0d and asked for Active at %0d, B's Rsp at A %0d",
+             pmnak_in, shown_at, turn_at, rsp_in);
+    if ((pm_case == "held" && down_at >= pmnak_in) || turn_at >= rsp_in)
+      again_window_missed("A's Req and Active request did not both precede B's PMNAK and Rsp");
+
+    // Active.PMNAK held behind the own Req, then the state on B's Rsp
+    again_wait_entered(0, again_state, requested_at, rsp_in + AGAIN_STATE_BOUND, "A on B's Rsp",
+                       entered_at);
+    if (entered_at < rsp_in)
+      report_error(
+          $sformatf(
+          "A entered %h at lclk %0d, before B's Rsp at lclk %0d", again_state, entered_at, rsp_in));
+    wait_link_up(again_up_bound, "return of the stack");
+    wait_cycles(1);
+    down_expect_clean("after the stack returned");
+    if (error_count > 0) finish_test(1'b0, first_error);
+    again_expect_path(0, requested_at, $sformatf("3 %h 0 1", again_state), "from the L1 request");
+    if (again_sent_count(
+            0, again_req_down, requested_at, cycle
+        ) != 1 || again_sent_count(
+            0, req_l1, requested_at, cycle
+        ) != 1)
+      report_error($sformatf(
+                   "A sent %08h and %08h %0d and %0d times, once each expected",
+                   req_l1,
+                   again_req_down,
+                   again_sent_count(
+                       0, req_l1, requested_at, cycle
+                   ),
+                   again_sent_count(
+                       0, again_req_down, requested_at, cycle
+                   )
+                   ));
+    if (down_next_state(1, requested_at) != again_state || !again_path_ends(1, requested_at, "0 1"))
+      report_error($sformatf(
+                   "B's stack took the states%s, expected %h first and 0 and 1 last",
+                   down_states(
+                       1, requested_at + 1
+                   ),
+                   again_state
+                   ));
+  end else begin
+    @(negedge clk);
+    requested_at                  = cycle;
+    state_request[0][again_stack] = BKD_REQ_L1;
+    state_request[1][again_stack] = again_state;
+    restart_wait_sent(0, req_l1, requested_at - 1, DOWN_SEND_BOUND, "A's L1 Req", l1_at);
+    restart_wait_sent(1, again_req_down, requested_at - 1, DOWN_SEND_BOUND, "B's Req", down_at);
+
+    // A answers B's Req and its protocol layer turns to Active once A shows
+    // the state
+    again_wait_entered(0, again_state, requested_at,
+                       down_at + again_latency_ba + DOWN_SEND_BOUND + AGAIN_STATE_BOUND,
+                       "A on B's Req", shown_at);
+    @(negedge clk);
+    state_request[0][again_stack] = BKD_REQ_ACTIVE;
+    turn_at                       = cycle;
+
+    // B's PMNAK reaches A in Reset
+    restart_wait_sent(1, rsp_pmnak, requested_at, again_up_bound, "B's PMNAK", pmnak_at);
+    restart_wait_arrival(0, rsp_pmnak, pmnak_at, 1, pmnak_at + again_latency_ba + 2, "B's PMNAK",
+                         pmnak_in);
+    index = again_arrival_index(0, rsp_pmnak, pmnak_at);
+    $display("[%0d] A asks for L1 and B for %h, A's L1 Req at lclk %0d, B's Req at %0d",
+             requested_at, again_state, l1_at, down_at);
+    $display("  A in %h at %0d, asks for Active at %0d, B's PMNAK at %0d, at A %0d in %h",
+             again_state, shown_at, turn_at, pmnak_at, pmnak_in, restart_in_lsm[0][index]);
+    if (restart_in_lsm[0][index] != BKD_ST_RESET)
+      again_window_missed($sformatf(
+                          "B's PMNAK reached A in %h, not in Reset", restart_in_lsm[0][index]));
+    wait_cycles(AGAIN_STATE_BOUND);
+    down_expect_clean("after B's PMNAK in Reset");
+    down_wait_lsm(1, again_stack, again_state,
+                  again_latency_ab + DOWN_SEND_BOUND + AGAIN_STATE_BOUND, "B on A's Rsp");
+    wait_cycles(again_latency_ab + again_latency_ba + DOWN_SEND_BOUND);
+
+    // Held state. With two stacks A is in Reset with its Req Active kept by
+    // B, which answers it with a Rsp stall every 4 ms.
+    if (STACKS == 2) begin
+      again_hold_states(BKD_ST_RESET, again_state, hold_end);
+      req_active = again_active_word(1'b0, lm_entries[0]);
+      allowed.delete();
+      allowed.push_back(req_l1);
+      allowed.push_back(again_rsp_down);
+      allowed.push_back(req_active);
+      again_expect_only(0, requested_at, hold_end, allowed, "with B's request held");
+      if (again_sent_count(0, req_active, requested_at, hold_end) != 1)
+        report_error($sformatf(
+                     "A sent %08h %0d times from Reset, once expected",
+                     req_active,
+                     again_sent_count(
+                         0, req_active, requested_at, hold_end
+                     )
+                     ));
+    end else begin
+      wait_cycles(int'(again_hold));
+      hold_end = cycle;
+    end
+    allowed.delete();
+    allowed.push_back(again_req_down);
+    allowed.push_back(rsp_pmnak);
+    if (STACKS == 2) allowed.push_back(again_rsp_stall);
+    again_expect_only(1, requested_at, hold_end, allowed, "with its request held");
+    if (again_sent_count(
+            0, again_rsp_down, requested_at, hold_end
+        ) != 1 || again_sent_count(
+            1, again_req_down, requested_at, hold_end
+        ) != 1)
+      report_error($sformatf(
+                   "A sent %08h %0d times and B %08h %0d times, once each expected",
+                   again_rsp_down,
+                   again_sent_count(
+                       0, again_rsp_down, requested_at, hold_end
+                   ),
+                   again_req_down,
+                   again_sent_count(
+                       1, again_req_down, requested_at, hold_end
+                   )
+                   ));
+    down_expect_clean("with the state held");
+    if (error_count > 0) finish_test(1'b0, first_error);
+  end
+
+  again_return(up_at);
+  if (pm_case == "cross") begin
+    if (STACKS == 2) begin
+      again_expect_path(0, requested_at, $sformatf("%h 0 1", again_state), "from the request");
+      again_expect_path(1, requested_at, $sformatf("%h 0 1", again_state), "from the request");
+    end else begin
+      for (int x = 0; x < 2; x++)
+      if (down_next_state(
+              x, requested_at
+          ) != again_state || !again_path_ends(
+              x, requested_at, "0 1"
+          ))
+        report_error(
+            $sformatf(
+            "side %0d stack took the states%s from the request", x, down_states(x, requested_at + 1)
+            ));
+    end
+  end
+  again_show(requested_at);
+endtask
+
 task automatic run_tests_lm_again(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -914,6 +1145,7 @@ task automatic run_tests_lm_again(input string name, output bit found);
     "lm_again_turn":    test_lm_again_turn();
     "lm_again_cut":     test_lm_again_cut();
     "lm_again_cross":   test_lm_again_cross();
+    "lm_again_pm":      test_lm_again_pm();
     default:            found = 1'b0;
   endcase
 endtask
