@@ -1607,7 +1607,8 @@ and the second draws one Rsp stall every 4 ms, counted from the second. The test
 the LSM paths, SB_UNEXP, UE and traffic are checked.
 
 The task lm_again (``bkd_tb_tests_lm_again.svh``) takes stack 0 to the state that +REQ names (9 or
-12) and lets the Req of that state meet the partner a second time, in one of five cases:
+12) and lets the Req of that state meet the partner a second time or meet a PM handshake, in one
+of six cases:
 
 * lm_again_reset: both sides take the stack down, and A's protocol layer asks for Active and then
   for the state again, so A sends LM Req Active and then the Req of the state from Reset. B, whose
@@ -1636,18 +1637,35 @@ The task lm_again (``bkd_tb_tests_lm_again.svh``) takes stack 0 to the state tha
   Reset with B's LM Req Active loaded. With two stacks A's protocol layer holds the state, and A
   must keep B's Req Active and send an LM Rsp stall for it every 4 ms. Each side must send its Req
   and its Rsp of the state once, and B its Req Active once.
+* lm_again_pm: A's protocol layer asks for L1 while B's asks for Active, so B answers PMNAK. With
+  +CASE=held A's protocol layer asks for the state +GAP lclk after A's L1 Req is on its pins, and A
+  must send its Req of the state within 64 lclk, before the PMNAK arrives. With +CASE=pmnak it asks
+  for the state once A shows Active.PMNAK. In both cases it asks for Active as soon as A shows
+  Active.PMNAK, or +GAP lclk after A's Req, and A must stay in Active.PMNAK until B's Rsp, enter the
+  state on it and return through Reset (path Active.PMNAK, the state, Reset, Active), sending its
+  L1 Req and its Req of the state once each. With +CASE=cross A asks for L1 and B for the state in
+  the same lclk. A must answer B's Req, its protocol layer turns to Active once A shows the state,
+  and B's PMNAK then reaches A in Reset, where it must not set SB_UNEXP (checked 8 lclk after its
+  arrival). With two stacks B holds the state, keeps A's Req Active and sends Rsp stalls.
 
-The cases lm_again_reset, lm_again_retrain and lm_again_cut need two stacks, so that the other
-stack keeps the RDI Active. With two stacks the state is held for three 8 ms timeouts in
-lm_again_reset, lm_again_retrain and lm_again_cross, while the other stack carries flits. In every
-case neither RTL side may set SB_UNEXP or any UE bit, every LinkMgmt Active count must name the
-right Active period, and both protocol layers then ask for Active and every stack must carry
-flits. A case ends with "window missed" when the words do not meet as planned. With the partner
+The cases lm_again_reset, lm_again_retrain, lm_again_cut and the held and pmnak cases of lm_again_pm
+need two stacks, so that the other stack keeps the RDI Active. With two stacks the state is held
+for three 8 ms timeouts in lm_again_reset, lm_again_retrain, lm_again_cross and the cross case of
+lm_again_pm, while the other stack carries flits. In every case neither RTL side may set SB_UNEXP
+or any UE bit, every LinkMgmt Active count must name the right Active period, and both protocol
+layers then ask for Active and every stack must carry flits. A case ends with "window missed" when the words do not meet as planned. With the partner
 model as side B, the model keeps A's Req Active with its Rsp stalls (lm_again_reset), answers a
 Req that reached it out of Active once the RDI is Active (lm_again_cut) and enters the state as
 responder once its Rsp is taken (lm_again_retrain), as the interface specification, section 10.3,
 requires. The self lines run the model on both sides, so that lm_again_turn checks the model's
-own rule not to answer LM Req Active while its Req of the state is out.
+own rule not to answer LM Req Active while its Req of the state is out, and lm_again_pm its stay
+in Active.PMNAK behind that Req.
+
+The held and cross lines of lm_again_pm fail on the present RTL, and the pmnak lines pass. With
+its L1 Req out, A sends its Req of the state only after B's PMNAK has arrived, about 70 lclk after
+the request at a sideband latency of 40 lclk, although the interface specification, section 10.3,
+serves the request in Active. A PMNAK that reaches A with its LSM in Reset sets SB_UNEXP, which
+sections 9.3 and 17 of that specification drop without an error.
 
 The lines are listed below. Side B is the second adapter (RTL), the partner model, or held (no
 word from B reaches A but those the test puts on A's input).
@@ -1705,6 +1723,16 @@ lm_again_retrain_linkreset_self_dual          256    2       1        128    mod
 lm_again_turn_linkreset_self_dual             256    2       1        128    model   turn, self
 lm_again_turn_disabled_f5_self_dual           256    2       1        128    model   turn, self
 lm_again_cut_linkreset_self_dual              256    2       1        128    model   cut, self
+lm_again_pm_held_linkreset_dual               256    2       1        128    RTL     PM, held
+lm_again_pm_held_disabled_f5_dual             256    2       1        128    RTL     PM, held
+lm_again_pm_pmnak_linkreset_dual              256    2       1        128    RTL     PM, PMNAK
+lm_again_pm_pmnak_disabled_f6_dual            256    2       1        128    RTL     PM, PMNAK
+lm_again_pm_cross_linkreset_dual              256    2       1        128    RTL     PM, cross
+lm_again_pm_cross_disabled_single             256    1       1        128    RTL     PM, cross
+lm_again_pm_held_linkreset_partner_dual       256    2       1        128    model   PM, held
+lm_again_pm_cross_disabled_partner_dual       256    2       1        128    model   PM, cross
+lm_again_pm_pmnak_linkreset_partner_dual      256    2       1        128    model   PM, PMNAK
+lm_again_pm_held_linkreset_self_dual          256    2       1        128    model   PM, held, self
 ============================================  =====  ======  =======  =====  ======  ===============
 
 Every line runs with LCLK_KHZ = 50 except lm_down_linkreset_late_f2_wide_single,
