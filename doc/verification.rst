@@ -330,7 +330,8 @@ The partner model inserts and checks parity in every format it carries and count
 module. Its exchange timer expires after 10*LCLK_KHZ lclk of RDI Active time, the middle of the 8 to
 12 ms window, and it sends AdvCap stalls every 4*LCLK_KHZ lclk while CTRL.HOLDBACK is 1. Its
 transmit side starts only on evidence that the partner's receiver runs, and it sends RxRun at each
-datapath start. It has no LinkMgmt or ParityFeature timer and sends no LM Rsp stall. Its own
+datapath start. It has no LinkMgmt or ParityFeature timer, and it sends an LM Rsp stall every
+4*LCLK_KHZ lclk of RDI Active time while it keeps a partner's LM Req Active. Its own
 handshake NOPs are spaced from the lclk in which the RDI took the previous one, because a Format 2
 NOP can wait in its byte queue and behind rdi_pl_trdy. With PARTNER = 1 both random tasks also draw
 a hold-back at bring-up and an L2 or Disabled event when no parity is drawn, because the way out of
