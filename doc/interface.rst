@@ -992,16 +992,18 @@ RDI returns to Active, and from L2 as well, and in these three states a NOP requ
 protocol layer counts as a request for Active in steps 1 and 3. L1, L2, LinkReset and Disabled
 are requested by the protocol layer and use the same pattern with the state in the sub-code.
 
-A protocol layer's LinkReset or Disabled request is served in Reset, Active, Active.PMNAK,
-Retrain, L1 and L2, once the exchange has enabled the stack and the registered RDI status is
-Active. The adapter leaves L1 or L2 for it as it does for an Active request (section 10.2). In
-Reset, Retrain, L1 and L2 the request takes the place of the Active request, so the LSM sends LM
-Req LinkReset or Disabled instead of LM Req Active and does not answer a partner's LM Req Active.
-When the LSM's own LM Req Active is already on the sideband, the LinkReset or Disabled Req
-follows it without waiting for its Rsp, and that Req Active is abandoned. A Rsp Active that
-answers it later in the same Active period is dropped without an error. A request for LinkReset
-in Disabled, or for Disabled in LinkReset, is not served, and neither is one in LinkError. The
-protocol layer requests Active first.
+A protocol layer's LinkReset or Disabled request is served in Reset, Active, Active.PMNAK, Retrain,
+L1 and L2, once the exchange has enabled the stack and the registered RDI status is Active. The
+adapter leaves L1 or L2 for it as it does for an Active request (section 10.2). A request made while
+the LSM's own LM Req L1 or L2 is on the sideband waits for that Req's Rsp, which the partner sends
+at once (section 9.3), and is then served from the state that the Rsp leaves the LSM in. In Reset,
+Retrain, L1 and L2 the request takes the place of the Active request, so the LSM sends LM Req
+LinkReset or Disabled instead of LM Req Active and does not answer a partner's LM Req Active. When
+the LSM's own LM Req Active is already on the sideband, the LinkReset or Disabled Req follows it
+without waiting for its Rsp, and that Req Active is abandoned. A Rsp Active that answers it later in
+the same Active period is dropped without an error. A request for LinkReset in Disabled, or for
+Disabled in LinkReset, is not served, and neither is one in LinkError. The protocol layer requests
+Active first.
 
 An LSM enters L1 or L2 only after a Req and a Rsp of that state have passed in both directions. It
 answers a PM Req with the same state only when it is Active and its own protocol layer requests that
@@ -2036,6 +2038,8 @@ Req                                                 Disabled handshake proceeds,
 LinkReset or Disabled request with the LSM's own    the LSM sends LM Req LinkReset or Disabled
 LM Req Active on the sideband                       without waiting for the Rsp Active, and drops
                                                     that Rsp without SB_UNEXP
+LinkReset or Disabled request with the LSM's own    the LM Req LinkReset or Disabled follows the
+LM Req L1 or L2 on the sideband                     PM Rsp, from the state that it leaves the LSM in
 partner's LM Req LinkReset or Disabled and the      the Rsp of the same state follows, whether or
 LSM's Rsp Active to its earlier Req Active          not the Rsp Active has gone out, and the LSM
                                                     enters the state
