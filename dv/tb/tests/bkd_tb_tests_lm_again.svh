@@ -911,11 +911,11 @@ endtask
 // ============================================================================
 // +CASE places a PM Req of stack 0 against the Req of +REQ:
 //   held   A's protocol layer asks for L1, and for the state +GAP lclk after
-//          A's L1 Req is on its pins. B answers PMNAK, which reaches A with
-//          A's own Req of the state out, and A's protocol layer asks for
-//          Active as soon as A shows Active.PMNAK. A must stay there until
-//          B's Rsp of the state, enter the state on it and return through
-//          Reset.
+//          A's L1 Req is on its pins. A's Req of the state must wait for
+//          B's PMNAK and follow it from Active.PMNAK, and A's protocol layer
+//          asks for Active once that Req is on A's pins. A must stay in
+//          Active.PMNAK until B's Rsp of the state, enter the state on it
+//          and return through Reset.
 //   pmnak  as held, but A's protocol layer asks for the state only once A
 //          shows Active.PMNAK, and for Active +GAP lclk after A's Req of the
 //          state is on its pins
@@ -967,8 +967,6 @@ task automatic test_lm_again_pm();
     if (pm_case == "held") begin
       link_to_edge(l1_at + gap, "A's request of the state");
       state_request[0][again_stack] = again_state;
-      restart_wait_sent(0, again_req_down, l1_at, DOWN_SEND_BOUND, "A's Req with its L1 Req out",
-                        down_at);
     end
 
     // B's PMNAK reaches A, and then B's Rsp of the state
@@ -977,6 +975,16 @@ task automatic test_lm_again_pm();
                          pmnak_in);
     again_wait_entered(0, BKD_ST_PMNAK, requested_at, pmnak_in + AGAIN_STATE_BOUND,
                        "A on B's PMNAK", shown_at);
+    if (pm_case == "held") begin
+      if (again_sent_count(0, again_req_down, l1_at, pmnak_in) != 0)
+        report_error($sformatf(
+                     "A sent %08h before B's PMNAK reached it at lclk %0d, with its L1 Req out",
+                     again_req_down,
+                     pmnak_in
+                     ));
+      restart_wait_sent(0, again_req_down, pmnak_in, DOWN_SEND_BOUND + AGAIN_STATE_BOUND,
+                        "A's Req after B's PMNAK", down_at);
+    end
     if (pm_case == "pmnak") begin
       @(negedge clk);
       state_request[0][again_stack] = again_state;
@@ -995,8 +1003,7 @@ task automatic test_lm_again_pm();
              again_state, down_at);
     $display("  B's PMNAK at A %0d, A in 3 at %0d and asked for Active at %0d, B's Rsp at A %0d",
              pmnak_in, shown_at, turn_at, rsp_in);
-    if ((pm_case == "held" && down_at >= pmnak_in) || turn_at >= rsp_in)
-      again_window_missed("A's Req and Active request did not both precede B's PMNAK and Rsp");
+    if (turn_at >= rsp_in) again_window_missed("A's Active request did not precede B's Rsp");
 
     // Active.PMNAK held behind the own Req, then the state on B's Rsp
     again_wait_entered(0, again_state, requested_at, rsp_in + AGAIN_STATE_BOUND, "A on B's Rsp",
