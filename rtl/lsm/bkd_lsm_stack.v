@@ -150,7 +150,10 @@ module bkd_lsm_stack (
   wire               rsp_down_done;
   wire               req_down_done;
   wire               active_done;
-  wire               hs_move;
+  wire               rsp_down_take;
+  wire               rsp_down_live;
+  wire               rsp_down_carry;
+  wire               rdi_state_change;
   wire               rx_stall;
   wire               state_change;
   wire               hs_clear;
@@ -251,9 +254,10 @@ module bkd_lsm_stack (
 
   // Every Req takes the place of a kept one. A partner that answered a
   // LinkReset or Disabled Req can restart at once with a Req Active of the
-  // count it sent before.
+  // count it sent before, which can reach this LSM in Active.PMNAK in the
+  // cycle that the partner's Rsp moves it to the state.
   assign rx_req_exp = rx_sub_state && en_ok && (lsm_state_q != BKD_ST_LINKERROR) &&
-                      (((rx_state == BKD_ST_ACTIVE) && (lsm_state_q != BKD_ST_PMNAK)) ||
+                      ((rx_state == BKD_ST_ACTIVE) ||
                        (rx_state == BKD_ST_L1) || (rx_state == BKD_ST_L2) ||
                        (rx_state == BKD_ST_LINKRESET) || (rx_state == BKD_ST_DISABLED));
 
@@ -267,7 +271,8 @@ module bkd_lsm_stack (
   // Responses to requests that a crossing message or an own LinkReset or
   // Disabled Req made moot. A LinkReset or Disabled Req cut short by a
   // Retrain can be answered twice, and the second Rsp can reach this LSM
-  // after it has left the state.
+  // after it has left the state. A PM Rsp overtaken by a LinkReset or
+  // Disabled can arrive once the LSM is back in Reset.
   assign rx_rsp_exp = rx_rsp_match || (rx_sub == BKD_SB_SUB_LM_STALL && lsm_req_open_q) ||
                       (rx_active && lsm_req_moot_q) ||
                       (rx_sub_state &&
@@ -278,7 +283,8 @@ module bkd_lsm_stack (
                         ((rx_state == BKD_ST_DISABLED) && (lsm_state_q == BKD_ST_DISABLED)) ||
                         (((rx_state == BKD_ST_L1) || (rx_state == BKD_ST_L2) ||
                           (rx_state == BKD_ST_PMNAK)) &&
-                         (hold_state || (lsm_state_q == BKD_ST_RETRAIN)))));
+                         (hold_state || (lsm_state_q == BKD_ST_RETRAIN) ||
+                          (lsm_state_q == BKD_ST_RESET)))));
 
   assign rx_rsp_now = rx_valid && rx_rsp && rx_rsp_match && (rx_sub != BKD_SB_SUB_LM_STALL) &&
                       !rx_stale;
@@ -315,15 +321,21 @@ module bkd_lsm_stack (
       end
     end else if (!rdi_now_active &&
                  ((lsm_state_q == BKD_ST_ACTIVE) || (lsm_state_q == BKD_ST_PMNAK))) begin
-      lsm_state_n = BKD_ST_RETRAIN;
+      // The partner enters LinkReset or Disabled on a Rsp that is taken
+      // here, so a responder enters it also when the RDI leaves Active
+      if (rsp_down_done || rsp_down_take) begin
+        lsm_state_n = lsm_rsp_st_q;
+      end else begin
+        lsm_state_n = BKD_ST_RETRAIN;
+      end
     end else if (hold_state && (pl_req == BKD_REQ_ACTIVE)) begin
       lsm_state_n = BKD_ST_RESET;
+    end else if (rsp_down_done) begin
+      lsm_state_n = lsm_rsp_st_q;
     end else if (rdi_now_active) begin
-      // Handshake outcomes: responder and requester of LinkReset or Disabled,
-      // then Active, then a PM request answered by PM or PMNAK
-      if (rsp_down_done) begin
-        lsm_state_n = lsm_rsp_st_q;
-      end else if (req_down_done) begin
+      // Handshake outcomes: requester of LinkReset or Disabled, then Active,
+      // then a PM request answered by PM or PMNAK
+      if (req_down_done) begin
         lsm_state_n = lsm_req_tgt_q;
       end else if (active_done) begin
         lsm_state_n = BKD_ST_ACTIVE;
@@ -343,8 +355,9 @@ module bkd_lsm_stack (
     end
   end
 
-  // Handshake outcomes that move the LSM while the RDI stays Active
+  // Handshake outcomes. The responder's move does not wait for the RDI.
   assign rsp_down_done = lsm_rsp_sent_q && rsp_st_down;
+  assign rsp_down_take = sb_take_rsp && !lsm_rsp_stale_q && rsp_st_down;
   assign req_down_done = lsm_req_sent_q && lsm_rx_rsp_q &&
                          ((lsm_req_tgt_q == BKD_ST_LINKRESET) ||
                           (lsm_req_tgt_q == BKD_ST_DISABLED)) &&
@@ -356,8 +369,6 @@ module bkd_lsm_stack (
                         (lsm_state_q == BKD_ST_L1) || (lsm_state_q == BKD_ST_L2)) &&
                        lsm_rsp_sent_q && (lsm_rsp_st_q == BKD_ST_ACTIVE) &&
                        lsm_rx_rsp_q && (lsm_rx_rsp_st_q == BKD_ST_ACTIVE) && !kept_down;
-
-  assign hs_move = rsp_down_done || req_down_done || active_done;
 
   assign state_change = (lsm_state_n != lsm_state_q);
 
@@ -381,17 +392,27 @@ module bkd_lsm_stack (
   // ==========================================================================
   // Messages to send
   // ==========================================================================
+  // State changes that the RDI sample causes in the states that send Reqs
+  assign rdi_state_change = !rdi_now_active &&
+                            ((lsm_state_q == BKD_ST_ACTIVE) || (lsm_state_q == BKD_ST_PMNAK) ||
+                             (rdi_sample == BKD_ST_LINKERROR) ||
+                             ((rdi_sample == BKD_ST_RESET) && (lsm_state_q != BKD_ST_RESET)) ||
+                             (stack_en &&
+                              ((rdi_sample == BKD_ST_DISABLED) || (rdi_sample == BKD_ST_LINKRESET))));
+
   // In Reset, Retrain, L1 and L2 a LinkReset or Disabled request takes the
   // place of the Active request, and its Req follows an own Req Active that
-  // is already out without waiting for the Rsp. No Req is chosen while a
-  // handshake outcome moves the LSM. Such a Req would still go out but count
-  // as stale, and the LSM would send a second Req Active of the same count.
-  // The raw RDI sample is left out of this choice for timing. A move that
-  // the RDI causes leaves Active, and the send register drops the Req then.
+  // is already out without waiting for the Rsp. No Req is chosen in a cycle
+  // with a state change. Such a Req would still go out but count as stale,
+  // and the LSM would send a second Req Active of the same count. The change
+  // is decoded here from the handshake outcomes and the RDI sample rather
+  // than from the next state, to keep the RDI input off the long path. In
+  // the states that send Reqs the two give the same decision.
   always @(*) begin
     want_req  = 1'b0;
     req_state = BKD_ST_ACTIVE;
-    if (rdi_was_active && !hs_move) begin
+    if (rdi_was_active && !rdi_state_change && !rsp_down_done &&
+        !(rdi_now_active && (req_down_done || active_done))) begin
       case (lsm_state_q)
         BKD_ST_RESET, BKD_ST_RETRAIN, BKD_ST_L1, BKD_ST_L2: begin
           if (pl_down && stack_en) begin
@@ -467,6 +488,15 @@ module bkd_lsm_stack (
   assign rsp_reopen = (lsm_rsp_st_q == BKD_ST_PMNAK) ||
                       ((lsm_rsp_st_q == BKD_ST_ACTIVE) && (lsm_state_q == BKD_ST_ACTIVE)) ||
                       (rsp_st_down && (lsm_rsp_st_q == lsm_state_q));
+
+  // The partner enters LinkReset or Disabled on the Rsp, so a state change
+  // does not make a pending Rsp of that kind stale, and one taken in the
+  // cycle of the change still moves the LSM. Leaving LinkReset or Disabled
+  // for Reset does, because the protocol layer then asks for Active.
+  assign rsp_down_live = (sb_load_rsp ? rsp_down : rsp_st_down) && !hold_state &&
+                         (rdi_sts != BKD_ST_RESET);
+  assign rsp_down_carry = sb_take_rsp && !lsm_rsp_stale_q && rsp_st_down && !hold_state &&
+                          (lsm_state_n != lsm_rsp_st_q);
 
   // A sent Rsp uses up the partner Req it answered, unless another Req has
   // taken its place since
@@ -566,8 +596,9 @@ module bkd_lsm_stack (
         lsm_rsp_busy_q <= 1'b0;
       end
       if (hs_clear) begin
-        lsm_rsp_sent_q  <= 1'b0;
-        lsm_rsp_stale_q <= (lsm_rsp_busy_q || sb_load_rsp) && !sb_take_rsp && !sb_drop_rsp;
+        lsm_rsp_sent_q <= rsp_down_carry;
+        lsm_rsp_stale_q <= (lsm_rsp_busy_q || sb_load_rsp) && !sb_take_rsp && !sb_drop_rsp &&
+                           !rsp_down_live;
       end else if (sb_take_rsp) begin
         lsm_rsp_sent_q  <= !lsm_rsp_stale_q && !rsp_reopen;
         lsm_rsp_stale_q <= 1'b0;
