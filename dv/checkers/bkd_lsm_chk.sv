@@ -316,10 +316,11 @@ module bkd_lsm_chk #(
   // ==========================================================================
   // Unexpected LinkMgmt messages
   // ==========================================================================
-  // SB_UNEXP follows a LinkMgmt message by one cycle. Messages that every
-  // state but LinkError expects, Req Active in the states that expect it, the
-  // crossing responses of S1, a down Rsp after an own Req of that state, and
-  // Req or Rsp Active of an earlier Active period never raise it.
+  // SB_UNEXP follows a LinkMgmt message by one cycle. Requests that every
+  // state but LinkError expects, the crossing responses of S1, a PM Rsp
+  // overtaken by LinkReset, Disabled or Retrain, a down Rsp after an own Req
+  // of that state, and Req or Rsp Active of an earlier Active period never
+  // raise it.
   logic       lm_d;
   logic       lm_never_unexp_d;
   logic       lm_stack;
@@ -352,16 +353,15 @@ module bkd_lsm_chk #(
       lm_d <= pex_lm_valid && lsm_rdi_sts != BKD_ST_RESET;
       lm_never_unexp_d <= pex_lm_valid && pex_lm_msg[23:20] == 4'h0 && (lm_old ||
           (!lm_rsp && lm_en && lm_lsm != BKD_ST_LINKERROR &&
-           lm_state inside {BKD_ST_L1, BKD_ST_L2, BKD_ST_LINKRESET, BKD_ST_DISABLED}) ||
-          (!lm_rsp && lm_en && lm_state == BKD_ST_ACTIVE &&
-           !(lm_lsm inside {BKD_ST_LINKERROR, BKD_ST_PMNAK})) ||
+           lm_state inside {BKD_ST_ACTIVE, BKD_ST_L1, BKD_ST_L2, BKD_ST_LINKRESET,
+                            BKD_ST_DISABLED}) ||
           (lm_rsp && lm_state == BKD_ST_LINKRESET && sent_linkreset[lm_index]) ||
           (lm_rsp && lm_state == BKD_ST_DISABLED && sent_disabled[lm_index]) ||
           (lm_rsp && lm_state == BKD_ST_LINKRESET &&
            lm_lsm inside {BKD_ST_LINKRESET, BKD_ST_DISABLED}) ||
           (lm_rsp && lm_state == BKD_ST_DISABLED && lm_lsm == BKD_ST_DISABLED) ||
           (lm_rsp && lm_state inside {BKD_ST_L1, BKD_ST_L2, BKD_ST_PMNAK} &&
-           lm_lsm inside {BKD_ST_RETRAIN, BKD_ST_LINKRESET, BKD_ST_DISABLED}));
+           lm_lsm inside {BKD_ST_RESET, BKD_ST_RETRAIN, BKD_ST_LINKRESET, BKD_ST_DISABLED}));
     end
   end
 
@@ -492,6 +492,104 @@ module bkd_lsm_chk #(
     assert property (@(posedge lclk) disable iff (!rst_n)
         load_rsp && lsm_sb_msg[23:16] == BKD_ST_ACTIVE |->
         req_seen && lsm_sb_msg[7:0] == held_cnt);
+
+    // A Req Active that arrives in Active or Active.PMNAK just after the Rsp
+    // to the own LinkReset or Disabled Req is kept into the state and Reset
+    logic from_active;
+
+    always_ff @(posedge lclk or negedge rst_n) begin
+      if (!rst_n) from_active <= 1'b0;
+      else if (rx_req_active) from_active <= state inside {BKD_ST_ACTIVE, BKD_ST_PMNAK};
+    end
+
+    c_down_keeps_req :
+    cover property (@(posedge lclk) disable iff (!rst_n)
+        held && from_active && load_rsp && state == BKD_ST_RESET);
+
+    // No Rsp Active is loaded while an own LinkReset or Disabled Req of the
+    // stack is queued or on the sideband. The Req ends with a state change
+    // or with the RDI leaving Active.
+    logic down_load;
+    logic down_pending;
+
+    assign down_load = lsm_sb_valid && !sb_valid_d && lsm_sb_msg[31:24] == req_code &&
+        lsm_sb_msg[23:16] inside {8'(BKD_ST_LINKRESET), 8'(BKD_ST_DISABLED)};
+
+    always_ff @(posedge lclk or negedge rst_n) begin
+      if (!rst_n) down_pending <= 1'b0;
+      else if (!lsm_rdi_active || state != state_d) down_pending <= 1'b0;
+      else if (down_load) down_pending <= 1'b1;
+    end
+
+    a_down_holds_active :
+    assert property (@(posedge lclk) disable iff (!rst_n)
+        load_rsp && lsm_sb_msg[23:16] == BKD_ST_ACTIVE |-> !down_pending);
+
+    c_down_holds_active :
+    cover property (@(posedge lclk) disable iff (!rst_n) down_pending && held && waited > 0);
+
+    // A responder enters LinkReset or Disabled within 2 lclk of the take of
+    // its Rsp, also when the RDI leaves Active or the LSM changes state in
+    // between. A Rsp taken in LinkReset or Disabled, or after the LSM left
+    // one of them for Reset, moves nothing. RDI LinkError, Reset, LinkReset
+    // and Disabled take priority.
+    logic       rsp_down_load;
+    logic       rsp_down_taken;
+    logic       hold_left;
+    logic       hold_left_seen;
+    logic       enter_start;
+    logic [3:0] enter_sub;
+    logic       enter_d1;
+    logic       enter_d2;
+    logic [3:0] enter_sub_d1;
+    logic [3:0] enter_sub_d2;
+    logic       rdi_other;
+    logic       rdi_other_d1;
+    logic       rdi_other_d2;
+    logic       entered_d1;
+
+    assign enter_sub = lsm_sb_msg[19:16];
+    assign rsp_down_load = lsm_sb_valid && !sb_valid_d && lsm_sb_msg[31:24] == rsp_code &&
+        lsm_sb_msg[23:16] inside {8'(BKD_ST_LINKRESET), 8'(BKD_ST_DISABLED)};
+    assign rsp_down_taken = pex_sb_taken && lsm_sb_valid && lsm_sb_msg[31:24] == rsp_code &&
+        lsm_sb_msg[23:16] inside {8'(BKD_ST_LINKRESET), 8'(BKD_ST_DISABLED)};
+    assign hold_left = state_d inside {BKD_ST_LINKRESET, BKD_ST_DISABLED} && state != state_d;
+    assign enter_start = rsp_down_taken && state != enter_sub &&
+        !(state inside {BKD_ST_LINKRESET, BKD_ST_DISABLED}) &&
+        !(rsp_down_load ? hold_left : hold_left_seen);
+    assign rdi_other = rdi_pl_state_sts inside {BKD_ST_LINKERROR, BKD_ST_RESET, BKD_ST_LINKRESET,
+                                                BKD_ST_DISABLED};
+
+    always_ff @(posedge lclk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_left_seen <= 1'b0;
+        enter_d1       <= 1'b0;
+        enter_d2       <= 1'b0;
+        enter_sub_d1   <= BKD_ST_RESET;
+        enter_sub_d2   <= BKD_ST_RESET;
+        rdi_other_d1   <= 1'b0;
+        rdi_other_d2   <= 1'b0;
+        entered_d1     <= 1'b0;
+      end else begin
+        if (rsp_down_load) hold_left_seen <= hold_left;
+        else if (hold_left) hold_left_seen <= 1'b1;
+        enter_d1     <= enter_start;
+        enter_d2     <= enter_d1;
+        enter_sub_d1 <= enter_sub;
+        enter_sub_d2 <= enter_sub_d1;
+        rdi_other_d1 <= rdi_other;
+        rdi_other_d2 <= rdi_other_d1 || rdi_other;
+        entered_d1   <= state == enter_sub_d1;
+      end
+    end
+
+    a_rsp_down_enter :
+    assert property (@(posedge lclk) disable iff (!rst_n)
+        enter_d2 && !rdi_other_d2 |-> entered_d1 || state == enter_sub_d2);
+
+    c_rsp_down_exit :
+    cover property (@(posedge lclk) disable iff (!rst_n)
+        enter_d2 && lsm_rdi_sts != BKD_ST_ACTIVE && state == enter_sub_d2);
 
     // Req timeout
     logic   req_taken;
