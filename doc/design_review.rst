@@ -926,3 +926,41 @@ and each test named below fails on the RTL before the fix.
        after it.
      - The rule of PR-23 drops it without an error (9.3, 17).
      - lm_again_cross_*
+   * - PR-25
+     - serious
+     - Two LSMs in a unit harness. A responder's Rsp LinkReset or Disabled was taken in the lclk
+       before the registered RDI status left Active. The LSM went to Retrain from Active or
+       Active.PMNAK, and stayed where it was in Reset, Retrain, L1 and L2, while the partner
+       entered the state on that Rsp and then held the link there.
+     - The responder enters the state on the take of its Rsp, also when the RDI leaves Active
+       before the entry. Only RDI LinkError, Reset, LinkReset and Disabled take priority (10.3,
+       17).
+     - the LSM checker's a_rsp_down_enter. No line of dv/tests.list reaches the case yet
+   * - PR-26
+     - serious
+     - Two LSMs in a unit harness. The Rsp LinkReset or Disabled of a responder waited in the send
+       register while the LSM moved from Active.PMNAK to Active on its protocol layer's request,
+       or from Active to Active.PMNAK on a crossing PMNAK. The state change made the Rsp stale,
+       so it went out and the partner entered the state, but the LSM did not.
+     - A pending Rsp LinkReset or Disabled stays valid across every state change but the move
+       from LinkReset or Disabled to Reset, and one taken in the cycle of a change still moves
+       the LSM (10.3).
+     - the LSM checker's a_rsp_down_enter. No line of dv/tests.list reaches the case yet
+   * - PR-27
+     - serious
+     - Two LSMs in a unit harness with PM requests. An LM Req Active reached an LSM still in
+       Active.PMNAK one lclk after the Rsp to its own LinkReset Req. It set CE SB_UNEXP and was
+       lost, so the partner, which had restarted from Reset, would end in LSM_TIMEOUT.
+     - LM Req Active is expected in Active.PMNAK. Such a Req is kept into the state and Reset and
+       answered from there, as one that reaches an Active LSM in that lclk already was (9.3,
+       10.3, 17).
+     - the LSM checker's a_unexp_cause and a_stall_period. No line of dv/tests.list reaches the
+       case yet
+   * - PR-28
+     - minor
+     - Two LSMs in a unit harness with PM requests. A Rsp PMNAK to a PM Req that a LinkReset had
+       overtaken reached the LSM back in Reset, after it had answered the LinkReset Req and
+       loaded a new Req Active, and set CE SB_UNEXP.
+     - A PM Rsp is dropped without an error in Reset, as in Retrain, LinkReset and Disabled (9.3,
+       17).
+     - the LSM checker's a_unexp_cause. No line of dv/tests.list reaches the case yet
