@@ -206,11 +206,14 @@ module bkd_tb_top #(
         .STACKS (STACKS),
         .MODULES(MODULES)
     ) u_sb_mon (
-        .clk  (clk),
-        .rst_n(adapter_rst_n[x]),
-        .valid(rdi_lp_sb_valid[x]),
-        .data (rdi_lp_sb_data[x]),
-        .ready(rdi_pl_sb_ready[x])
+        .clk      (clk),
+        .rst_n    (adapter_rst_n[x]),
+        .valid    (rdi_lp_sb_valid[x]),
+        .data     (rdi_lp_sb_data[x]),
+        .ready    (rdi_pl_sb_ready[x]),
+        .rx_valid (rdi_pl_sb_valid[x]),
+        .rx_data  (rdi_pl_sb_data[x]),
+        .rdi_state(rdi_pl_state_sts[x])
     );
 
     always @(posedge clk)
