@@ -1121,6 +1121,7 @@ module bkd_tb_top #(
   `include "bkd_tb_tests_lm_cross.svh"
   `include "bkd_tb_tests_lm_restart.svh"
   `include "bkd_tb_tests_lm_again.svh"
+  `include "bkd_tb_tests_sb_hold.svh"
 
   // ==========================================================================
   // Sequence
@@ -1245,6 +1246,7 @@ module bkd_tb_top #(
         if (!found_test) run_tests_lm_cross(test_name, found_test);
         if (!found_test) run_tests_lm_restart(test_name, found_test);
         if (!found_test) run_tests_lm_again(test_name, found_test);
+        if (!found_test) run_tests_sb_hold(test_name, found_test);
         if (!found_test) finish_test(1'b0, {"unknown test ", test_name});
       end
     endcase
