@@ -105,7 +105,8 @@ wire monitor        dv/tb/bkd_tb_wire_mon.sv          decodes every RDI beat wit
                                                       every beat against the FDI stream
 sideband monitor    dv/tb/bkd_tb_sb_mon.sv            one per side, checks every word on rdi_lp_sb_data in each
                                                       lclk of rdi_lp_sb_valid against the message table of the
-                                                      interface specification, section 9.2 (section 3.19), and
+                                                      interface specification, section 9.2, and each answer
+                                                      against the Reqs the side received (section 3.19), and
                                                       counts the words taken of each kind
 scoreboards         dv/tb/bkd_tb_pkg.sv               per-stack stream boards of 256-byte flits, Format 2 flits
                                                       (payload and protocol identifier) or Format 1 beats (two
@@ -1528,7 +1529,21 @@ LinkMgmt data       bits 15:8 zero for Active, the whole field zero for the othe
 ParityFeature       sub-code 01h to 03h, bits 15:3 zero, N of a Req or Ack 1, 2 or 4 and at most
                     MODULES
 RxRun               sub-code 00h, bits 15:8 zero
+Parity Ack or Nak   N of a Parity Req that the side received and has not yet answered
+LinkMgmt Rsp        the state of a Req of its stack that the side received and has not yet answered,
+                    or PMNAK for an L1 or L2 Req. A Rsp Active carries the count of that Req, which
+                    equals the local Active entry count
 ==================  ================================================================================
+
+The answer rules follow the receiver's handling of section 9.3 of the interface specification.
+The monitor records every Req on the side's rdi_pl_sb_data and checks an answer in the lclk in
+which it is first offered. A LinkMgmt Req that arrives while the registered RDI status is Reset is
+not recorded, and neither is a Req Active that arrives in Active with a count other than the local
+Active entry count. The recorded LinkMgmt Reqs are dropped when the registered RDI status enters
+Reset. An answer takes the oldest recorded Req that it fits, and the older Reqs of the same row
+go with it, because the receiver drops a second copy of a waiting Req. A Rsp LinkReset or Disabled
+also takes the older Reqs Active of its stack, whose Rsp may go out only ahead of it. A Rsp stall
+answers no Req and is not checked against them.
 
 The task sb_words (``bkd_tb_tests_sb_words.svh``) sets CTRL.HOLDBACK on side A before the
 exchange. A's first AdvCap stall must be offered less than one stall period (4*LCLK_KHZ lclk)
@@ -1558,6 +1573,26 @@ with the monitor's message, and so do c_pex_stall_edge and c_pex_stall_expire. O
 pass. With an AdvCap stall put on B's input
 after the bring-up, in a copy of the test, the three lines with two RTL sides fail on B's
 SB_UNEXP.
+
+The task sb_hold (``bkd_tb_tests_sb_hold.svh``) makes LinkMgmt words while the exchange is held
+back (interface specification, section 11.1). Side A sets CTRL.HOLDBACK before its RDI is Active,
+and the sideband takes a word in 30% of the lclk (+SB_READY_PCT=30). In each of 12 rounds an LM Req
+L1 or L2 of every stack is put on A's input 1 to 12 lclk before the AdvCap stall that A should
+offer next, so that the PMNAKs and the stalls contend for A's pins. The Reqs stand for a partner
+other than B, so A's PMNAKs are taken off the line to B. Each PMNAK must be taken on A's pins within
+100 lclk, A must send exactly one PMNAK for each Req and no other LinkMgmt word, B must send none,
+and STATUS.PEX_DONE and CE SB_UNEXP must read 0 on both sides. After the release both sides must
+send exactly one LM Req Active and one LM Rsp Active of each stack, every stack must come up Active
+and carry traffic to the end, and neither side may show a UE or CE SB_UNEXP. The lines are listed
+below, all with LCLK_KHZ = 50 and side B an RTL adapter.
+
+============================  =====  ======  =======  =====
+Line                          Bytes  Stacks  Modules  Depth
+============================  =====  ======  =======  =====
+sb_hold_dual                  256    2       1        128
+sb_hold_w64_m4_d32_single     64     1       4        32
+sb_hold_w512_m4_d32_single    512    1       4        32
+============================  =====  ======  =======  =====
 
 3.20 LinkReset and Disabled outside Active
 ------------------------------------------
