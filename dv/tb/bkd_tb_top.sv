@@ -206,11 +206,14 @@ module bkd_tb_top #(
         .STACKS (STACKS),
         .MODULES(MODULES)
     ) u_sb_mon (
-        .clk  (clk),
-        .rst_n(adapter_rst_n[x]),
-        .valid(rdi_lp_sb_valid[x]),
-        .data (rdi_lp_sb_data[x]),
-        .ready(rdi_pl_sb_ready[x])
+        .clk      (clk),
+        .rst_n    (adapter_rst_n[x]),
+        .valid    (rdi_lp_sb_valid[x]),
+        .data     (rdi_lp_sb_data[x]),
+        .ready    (rdi_pl_sb_ready[x]),
+        .rx_valid (rdi_pl_sb_valid[x]),
+        .rx_data  (rdi_pl_sb_data[x]),
+        .rdi_state(rdi_pl_state_sts[x])
     );
 
     always @(posedge clk)
@@ -1119,6 +1122,7 @@ module bkd_tb_top #(
   `include "bkd_tb_tests_lm_restart.svh"
   `include "bkd_tb_tests_lm_again.svh"
   `include "bkd_tb_tests_lm_edge.svh"
+  `include "bkd_tb_tests_sb_hold.svh"
 
   // ==========================================================================
   // Sequence
@@ -1244,6 +1248,7 @@ module bkd_tb_top #(
         if (!found_test) run_tests_lm_restart(test_name, found_test);
         if (!found_test) run_tests_lm_again(test_name, found_test);
         if (!found_test) run_tests_lm_edge(test_name, found_test);
+        if (!found_test) run_tests_sb_hold(test_name, found_test);
         if (!found_test) finish_test(1'b0, {"unknown test ", test_name});
       end
     endcase
