@@ -1036,19 +1036,21 @@ partner enters the state a second time.
 A partner's LM Req Active that the LSM cannot answer yet is kept until it can. The partner leaves
 LinkReset or Disabled as soon as its own protocol layer requests Active, so its Req can arrive while
 the local LSM is still in LinkReset or Disabled, or still in Active or Active.PMNAK in the cycles
-after the Rsp to its own LinkReset or Disabled Req has arrived. That Req is kept when the LSM enters
-LinkReset or Disabled and when it moves on to Reset, and it is answered from Reset under the
-conditions of steps 1 to 3. A partner's LinkReset or Disabled Req that has no Rsp loaded when the
-LSM moves from LinkReset or Disabled to Reset is kept as well, because the partner's timer runs. The
-LSM answers it from Reset and enters the state again. While a kept Req waits and the RDI is Active,
-the LSM queues an LM Rsp stall of its stack when the Req has waited 4 ms of RDI Active time
-(4*LCLK_KHZ lclk), and another one 4 ms after each stall. The partner's 8 ms timer therefore does
-not expire while the local protocol layer or the retry buffer holds the answer back. The count
-pauses while the RDI is not Active, and no stall is sent for a stack that the exchange did not
-enable. The kept Req and its count are dropped when the RDI enters Reset, when the registered RDI
-status leaves Active, and on every other state change of the LSM than those named above. The LSMs
-send their LinkMgmt messages one at a time, with Rsps first, Rsp stalls second and Reqs last, and
-stack 0 ahead of stack 1 within each kind.
+after the Rsp to its own LinkReset or Disabled Req has arrived. A Req that arrives after that Rsp is
+kept when the LSM enters LinkReset or Disabled and when it moves on to Reset, and it is answered
+from Reset under the conditions of steps 1 to 3. A Req Active kept from before that Rsp is dropped
+when the LSM enters the state, because the partner abandoned it when it answered the LinkReset or
+Disabled Req. A partner's LinkReset or Disabled Req that has no Rsp loaded when the LSM moves from
+LinkReset or Disabled to Reset is kept as well, because the partner's timer runs. The LSM answers it
+from Reset and enters the state again. While a kept Req waits and the RDI is Active, the LSM queues
+an LM Rsp stall of its stack when the Req has waited 4 ms of RDI Active time (4*LCLK_KHZ lclk), and
+another one 4 ms after each stall. The partner's 8 ms timer therefore does not expire while the
+local protocol layer or the retry buffer holds the answer back. The count pauses while the RDI is
+not Active, and no stall is sent for a stack that the exchange did not enable. The kept Req and its
+count are dropped when the RDI enters Reset, when the registered RDI status leaves Active, and on
+every other state change of the LSM than those named above. The LSMs send their LinkMgmt messages
+one at a time, with Rsps first, Rsp stalls second and Reqs last, and stack 0 ahead of stack 1 within
+each kind.
 
 The LSMs follow the RDI as listed below.
 
@@ -2047,8 +2049,9 @@ RDI leaves Active during a LinkMgmt handshake       the Req is abandoned and sen
                                                     RDI returns to Active
 RDI leaves Active with a responder's Rsp            the responder enters LinkReset or Disabled
 LinkReset or Disabled on rdi_lp_sb_valid
-partner's LM Req Active and the Rsp to the LSM's    the Req Active is kept into LinkReset or
-own LinkReset or Disabled Req                       Disabled and answered from Reset
+partner's LM Req Active that arrives after the Rsp  the Req Active is kept into LinkReset or
+to the LSM's own LinkReset or Disabled Req          Disabled and answered from Reset, and one kept
+                                                    from before that Rsp is dropped
 FIFO write and FDI read of one stack                both take place
 APB access during reset                             not accepted, PREADY stays 0
 FDI transfer during reset                           not accepted, fdi_pl_ready stays 0
