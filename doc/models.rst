@@ -173,7 +173,8 @@ The model contains:
 * per stack, LinkMgmt Req and Rsp for Active, L1, L2, LinkReset and Disabled, with PMNAK and
   Active.PMNAK,
 * per stack, the protocol layer's LinkReset or Disabled request, which is held until the LSM can
-  serve it, and its Active request out of L1 or L2, which is held until the LSM leaves PM,
+  serve it, its Active request out of L1 or L2, which is held until the LSM leaves PM, and its
+  Active request in LinkReset or Disabled, which takes the LSM to Reset,
 * the ParityFeature Req, Ack and Nak in Retrain,
 * the Active entry count of each side, carried in LM Req Active and LM Rsp Active, and the
   transmit start on a LinkMgmt Req or Rsp Active of the present Active period,
@@ -201,6 +202,20 @@ Active request. The adapter does not leave PM for the request, and the LSM drops
 LinkReset or Disabled Req that arrives while it keeps a partner Req Active or after it has sent
 LM Rsp Active in the Active period.
 
+RULE_DOWN_LATE selects the rules for a LinkReset or Disabled Req that a Retrain cuts short. Set, an
+LM Rsp LinkReset or Disabled is dropped without an error when the LSM has sent a Req of that state
+since it was last Active, and a partner's LM Req Active replaces a kept one whatever its count
+(interface specification, sections 9.3 and 10.3). Clear, the earlier rules apply. Such a Rsp is
+then expected only in LinkReset or Disabled or while its Req is out, and a second Req Active of
+the same count is unexpected. RULE_LATE_ACTIVE, RULE_DISABLED_RSP and RULE_PM_LATE select the
+fixes of findings S4, S5 and S6 (section 5).
+
+A stack leaves LinkReset or Disabled for Reset when its protocol layer asks for Active. The main
+run allows one such request, and the protocol layer of the partner stack asks for Active as soon as
+its LSM keeps the returning side's LM Req Active, as a layer in Reset does. A flag that only a
+later Rsp reads (a LinkReset or Disabled Req sent, a Req Active replaced) is cleared once no such
+Rsp can arrive, so that states that differ only in it are stored once.
+
 Time moves in ticks of 2 ms. Every message arrives within one tick, and the two RDIs reach Active
 within one tick of each other. The exchange timer expires after 4 ticks (8 ms), and a side that
 holds its advertisement back sends a stall every 2 ticks (4 ms) for at most 5 ticks.
@@ -218,17 +233,24 @@ Active request from Reset takes one event.
 Event                                        Budget
 ===========================================  ================================================
 PM, LinkReset or Disabled requests, Active   2 in all, any side and stack
-requests out of L1 or L2
+requests out of L1, L2, LinkReset or
+Disabled
+Active requests in LinkReset or Disabled     at most 1 of these 2 (RETURNS)
 Active requests from Reset                   free, once per stack and side
 Retrain by the PHY                           1
-uncorrectable error (LinkError request)      1
+uncorrectable error (LinkError request)      none
 parity settings                              off, on with the receiver ready, on without
 ===========================================  ================================================
 
+An uncorrectable error can be raised at any step, which multiplies the states of the main run, so
+the error has a run of its own (sideband_error) with 1 event and 1 Retrain by the PHY. The run
+without RULE_PRIORITY keeps the 2 events of the main run and adds the error, because the RDI
+enters LinkReset or Disabled only with both stacks down.
+
 The RDI enters PM only when both stacks are in L1 or L2, which takes one event per stack, so the
-main run has no event left to leave PM. The wake run (sideband_wake) therefore allows 3 events and
-no Retrain by the PHY. Its PM exits go through Retrain all the same. The exchange run allows the
-hold-back bit on either side and the timers, and no events.
+main run has no event left to leave PM. The wake run (sideband_wake) therefore allows 3 events, 1
+error and no Retrain by the PHY. Its PM exits go through Retrain all the same. The exchange run
+allows the hold-back bit on either side and the timers, and no events.
 
 Each sideband direction holds up to 10 messages. A Retrain can leave the Req and Rsp Active of
 both stacks in flight ahead of those of the next handshake, and a LinkReset or Disabled Req that
@@ -258,7 +280,7 @@ rule given.
   Retrain, L1 and L2 once the RDI is Active and the exchange is done, and only while the LSM has
   no Req out or only its own Req Active. It is held until then. The LSM sends LM Req LinkReset or
   Disabled in place of LM Req Active, and while the request is held or its Req is out the LSM
-  sends no Req Active and answers no partner Req Active.
+  sends no Req Active and keeps a partner Req Active unanswered.
 * A LinkReset or Disabled Req follows the LSM's own Req Active without waiting for its Rsp. A Rsp
   Active to that Req in the same Active period is dropped without an error. Any other Rsp Active
   without a Req stays an error.
@@ -270,20 +292,35 @@ rule given.
 * A PM request of the adapter is dropped in the step in which a received message takes a stack
   out of PM, so the PHY never enters PM on it.
 * A LinkReset or Disabled Req is answered in every state but LinkError, also after the LSM has
-  sent LM Rsp Active in the Active period, and it replaces a kept partner Req Active. The LSM
-  enters the state unless its own Disabled Req is out (Disabled wins) or it is already in a higher
-  state.
+  sent LM Rsp Active in the Active period and also in that state, and it replaces a kept partner
+  Req Active. The LSM enters the state unless its own Disabled Req is out (Disabled wins) or it is
+  already in a higher state. With RULE_DISABLED_RSP set, an LSM in Disabled answers a LinkReset
+  Req with Rsp Disabled, and the requester enters Disabled on it.
 * A Rsp that arrives after its Req was overtaken by a LinkReset, Disabled or a crossing Req of the
-  same state is dropped without an error (see section 5, S1).
+  same state is dropped without an error (see section 5, S1). With RULE_PM_LATE set, so is a PM
+  Rsp that reaches an LSM already back in Reset.
 * When the RDI leaves Active, each LSM abandons its Active handshake. It forgets its Req, its Rsp
-  and the partner's Rsp, and drops a kept partner Req. A PM, LinkReset or Disabled Req stays out.
+  and the partner's Rsp, and drops a kept partner Req. A PM Req stays out. A LinkReset or Disabled
+  Req stays the LSM's own, so that Disabled still wins a crossing LinkReset Req, and is sent again
+  once the RDI is Active. A Rsp to either copy that arrives before the second is sent is dropped,
+  and one that arrives after it completes the handshake.
+* With RULE_DOWN_LATE set, an LM Rsp LinkReset or Disabled is dropped without an error when the
+  LSM has sent a Req of that state since it was last Active. This covers the Rsp to a copy cut
+  short by a Retrain, the second Rsp to a Req sent twice, and a Rsp that reaches an LSM already
+  back in Reset after crossing Reqs.
 * An LM Rsp Active that arrives while the RDI is not Active is dropped without an error. With
   RULE_COUNT set, so is an LM Req or Rsp Active whose count differs from the local count while the
   RDI is Active, and a kept Req of another count when the RDI enters Active. A Req that arrives
-  while the RDI is not Active replaces a kept Req of another count. A second Req of the same count
-  is unexpected, and without RULE_COUNT every second Req is.
-* An LM Req Active that reaches an LSM with its own LinkReset or Disabled Req out is dropped,
-  because the LSM goes down and the way back is not modelled.
+  while the RDI is not Active replaces a kept Req of another count. With RULE_DOWN_LATE set, a Req
+  of the same count replaces the kept one too. Clear, it is unexpected, and without RULE_COUNT as
+  well every second Req is.
+* An LM Req Active that reaches an LSM in LinkReset or Disabled is kept, and the LSM answers it
+  from Reset once its protocol layer asks for Active. The Req is dropped when the LSM enters
+  LinkReset or Disabled from another state, and also when it arrives with the RDI in LinkReset,
+  Disabled or LinkError, because the RDI leaves these states only through Reset.
+* With RULE_LATE_ACTIVE set, an LSM that enters LinkReset or Disabled on a partner's Req while its
+  own Req Active has no Rsp drops one later Rsp Active of the present count that finds no local
+  Req Active waiting for it.
 * Every LinkMgmt and parity message is discarded in LinkError.
 * A ParityFeature Req is answered in every RDI state but LinkError.
 
@@ -322,15 +359,17 @@ deadlock                                           every state that is not at re
 
 An unused error or Retrain budget always leaves a move, so a hang does not show as a deadlock.
 The model names instead every move that the adapters and the PHY owe (message delivery, RDI
-transitions, the requests of the adapter to the RDI, the Active handshake steps and the serving
-of a held request). A state in which none of them is left is quiet, and only the protocol layers,
-an error or a Retrain by the PHY can move it on. The two quiet properties require such a state to
-be at rest.
+transitions, the requests of the adapter to the RDI, the Active handshake steps, the serving of a
+held request, the second copy of a Req cut short by a Retrain, and the Active request of a
+protocol layer whose LSM keeps a partner's Req Active in LinkReset or Disabled). A state in which
+none of them is left is quiet, and only the protocol layers, an error or a Retrain by the PHY can
+move it on. The two quiet properties require such a state to be at rest.
 
 A run also fails unless it reaches each of the cases listed below. A run with one Active period
-meets the first four at once. The others are met at once by a run without events, the fifth and
-eighth also by a run without Retrains, and the sixth also by a run with no more events than
-stacks.
+meets the first four at once. The others are met at once by a run without events, the fifth,
+eighth and twelfth also by a run without Retrains, the sixth also by a run with no more events
+than stacks, and the thirteenth also by a run with fewer than 2 events or no Active request in
+LinkReset or Disabled.
 
 =================================================  ===========================================
 Cover                                              Case
@@ -352,22 +391,34 @@ LM Req LinkReset or Disabled reaches a side that   the Req is in flight to a sid
 keeps an LM Req Active                             the sender's Req Active
 LM Req LinkReset or Disabled reaches a side that   the Req is in flight to a side that has
 sent LM Rsp Active                                 answered the sender's Req Active
+LM Req Active reaches a side with its own          the Req Active is in flight to a side whose
+LinkReset or Disabled Req out                      LinkReset or Disabled Req of the stack is out
+LM Req LinkReset or Disabled reaches a side        the Req is in flight to a side whose LSM is
+already in that state                              already in that state
+LM Req LinkReset or Disabled waits to be sent      a Req cut short by a Retrain waits for its
+again with a copy in flight                        second copy while the first or its Rsp is
+                                                   still in flight
+LM Rsp LinkReset or Disabled on its way to a side  the Rsp is in flight to a side whose LSM is
+back in Reset                                      in Reset with no such Req out or held
 =================================================  ===========================================
 
 2.5 Left out
 ------------
 
-The model leaves out the LM Rsp stall messages and the 8 ms LinkMgmt timer, the return of a stack
-from LinkReset or Disabled to Active (and the kept Req of that path), the exit from RDI LinkError,
-LinkReset and Disabled, a Retrain during parameter exchange, the Reset step of an L2 exit (L2
-leaves like L1), the retry buffer condition for Active after LinkReset, and message codes. The
-capability contents are not modelled, so the formats always resolve. Of the transmit-start
-evidence only LM Req and Rsp Active are modelled, not RxRun or main-band beats, and a transmitter
-that gets no such message in a period never starts. The Active entry count does not wrap, and
-every message is on the sideband pins as soon as it is sent. The send order of LinkMgmt messages
-(interface specification, section 10.3) is not modelled. A protocol layer never withdraws or
-changes a held request, asks for LinkReset or Disabled only with no Req or its own Req Active out,
-and asks for Active in L1 or L2 only with no Req out.
+The model leaves out the LM Rsp stall messages and the 8 ms LinkMgmt timer, the exit from RDI
+LinkError, LinkReset and Disabled, a Retrain during parameter exchange, the Reset step of an L2
+exit (L2 leaves like L1), the retry buffer condition for Active after LinkReset or Disabled, and
+message codes. The capability contents are not modelled, so the formats always resolve. Of the
+transmit-start evidence only LM Req and Rsp Active are modelled, not RxRun or main-band beats, and
+a transmitter that gets no such message in a period never starts. The Active entry count does not
+wrap, and every message is on the sideband pins as soon as it is sent, so a queued Req counts as
+sent. The send order of LinkMgmt messages (interface specification, section 10.3) is not
+modelled, and with it the case in which a Rsp Active overtakes the LSM's own queued LinkReset or
+Disabled Req. A PM Req cut short by a Retrain stays out instead of being sent again. A protocol
+layer never withdraws or changes a held request, asks for LinkReset or Disabled only with no Req
+or its own Req Active out, asks for Active in L1 or L2 only with no Req out, and asks for Active
+in LinkReset or Disabled only with the RDI Active or in Retrain.
+
 
 3. Runs
 =======
@@ -382,45 +433,51 @@ out must fail on the property named. Anything else, a time-out or a build failur
 
 The runs and their results, each on at most 2 threads of a shared machine, are listed below.
 
-======================  ==============================  ===========  =======  =================================================================
-Run                     Settings                        States       Seconds  Result
-======================  ==============================  ===========  =======  =================================================================
-retry                   Format 2, 2 faults               11,229,823       87  pass
-retry_dead              dead direction, 1 fault           1,923,577       13  pass
-retry_f6                Format 6                          1,927,829       15  pass
-retry_no_dr1            FIX_DR1 off                           2,113        0  handshake still running after the link stopped losing
-retry_no_dr2            FIX_DR2 off                           1,722        0  handshake still running after the link stopped losing
-retry_no_dr3            FIX_DR3 off                       5,998,396       80  more counted replays than lost flits
-retry_no_dr4            FIX_DR4 off                       2,304,212       27  more counted replays than lost flits
-retry_no_dr14           FIX_DR14 off, dead direction      2,056,388       28  a dead link ends in LinkError
-retry_no_r2             FIX_R2 off                           73,769        0  delivered stream is a prefix of the sent stream
-retry_no_r3             FIX_R3 off                          522,061        5  handshake still running after the link stopped losing
-retry_no_r6             FIX_R6 off                           46,813        0  more counted replays than lost flits
-retry_no_m1             FIX_M1 off                        1,361,105       15  duplicate discarded before delivery
-retry_no_m2             FIX_M2 off                        6,062,860       83  more counted replays than lost flits
-retry_no_m3             FIX_M3 off                        3,517,610       46  more counted replays than lost flits
-sideband                events of section 2.2             8,922,089      220  pass
-sideband_pex            hold-back and timers                 18,054        0  pass
-sideband_wake           3 events, no Retrain              1,432,921       32  pass
-sideband_no_dr14        FIX_DR14 off, hold-back               1,241        1  parameter exchange never times out
-sideband_no_active      RULE_ACTIVE off                      14,735        0  no LSM Active unless the RDI is Active
-sideband_no_exit        RULE_EXIT off                        32,523        1  Retrain exit with a parity request unanswered
-sideband_no_priority    RULE_PRIORITY off                   445,611       14  LinkError ahead of Disabled ahead of LinkReset
-sideband_no_stale       STALE_RESPONSES off                   7,186        0  LinkReset or Disabled response without a request
-sideband_no_count       RULE_COUNT off                      234,728        6  transmitter starts before the partner's receiver runs
-sideband_no_down        RULE_DOWN_SERVED off                  5,022        0  LinkReset or Disabled request served before the link falls quiet
-======================  ==============================  ===========  =======  =================================================================
+========================  ==============================  ===========  =======  ================================================================
+Run                       Settings                        States       Seconds  Result
+========================  ==============================  ===========  =======  ================================================================
+retry                     Format 2, 2 faults               11,229,823       87  pass
+retry_dead                dead direction, 1 fault           1,923,577       13  pass
+retry_f6                  Format 6                          1,927,829       15  pass
+retry_no_dr1              FIX_DR1 off                           2,113        0  handshake still running after the link stopped losing
+retry_no_dr2              FIX_DR2 off                           1,722        0  handshake still running after the link stopped losing
+retry_no_dr3              FIX_DR3 off                       5,998,396       80  more counted replays than lost flits
+retry_no_dr4              FIX_DR4 off                       2,304,212       27  more counted replays than lost flits
+retry_no_dr14             FIX_DR14 off, dead direction      2,056,388       28  a dead link ends in LinkError
+retry_no_r2               FIX_R2 off                           73,769        0  delivered stream is a prefix of the sent stream
+retry_no_r3               FIX_R3 off                          522,061        5  handshake still running after the link stopped losing
+retry_no_r6               FIX_R6 off                           46,813        0  more counted replays than lost flits
+retry_no_m1               FIX_M1 off                        1,361,105       15  duplicate discarded before delivery
+retry_no_m2               FIX_M2 off                        6,062,860       83  more counted replays than lost flits
+retry_no_m3               FIX_M3 off                        3,517,610       46  more counted replays than lost flits
+sideband                  events of section 2.2             4,151,045      467  pass
+sideband_error            1 event, 1 error                  1,362,050      285  pass
+sideband_pex              hold-back and timers                 18,054        3  pass
+sideband_wake             3 events, 1 error, no Retrain     1,607,979      367  pass
+sideband_no_dr14          FIX_DR14 off, hold-back               1,241        1  parameter exchange never times out
+sideband_no_active        RULE_ACTIVE off                       9,307        2  no LSM Active unless the RDI is Active
+sideband_no_exit          RULE_EXIT off                        19,558        2  Retrain exit with a parity request unanswered
+sideband_no_priority      RULE_PRIORITY off, 1 error          513,857       84  LinkError ahead of Disabled ahead of LinkReset
+sideband_no_stale         STALE_RESPONSES off                 178,410       24  PM response without a request
+sideband_no_count         RULE_COUNT off                      120,359       17  transmitter starts before the partner's receiver runs
+sideband_no_down          RULE_DOWN_SERVED off                  3,511        1  LinkReset or Disabled request served before the link falls quiet
+sideband_no_late          RULE_DOWN_LATE off                    4,795        0  LinkReset or Disabled response without a request
+sideband_no_late_active   RULE_LATE_ACTIVE off              2,616,509      341  Active response without a request
+sideband_no_disabled_rsp  RULE_DISABLED_RSP off, as wake       82,227        9  both ends agree once the link is at rest
+sideband_no_pm_late       RULE_PM_LATE off, as wake           358,285       48  PM response without a request
+========================  ==============================  ===========  =======  ================================================================
 
 A run with a fix taken out stops at its first counterexample and runs on one thread, so it always
 reports the shortest trace and the same property. Its trace is left in ``<run>.log`` in the build
-folder. The whole set took 14 minutes (wall clock), and each run stays below 5 minutes.
+folder. The sideband times above were taken with the machine loaded by other jobs, and are
+several times those of a quiet machine.
 
 4. Fixes checked
 ================
 
-Each fix of the design review that touches these protocols is a constant in a model, and so is the
-fix of finding S3 (section 5). The run with each fix off fails. The fixes and the property each one
-protects are listed below.
+Each fix of the design review that touches these protocols is a constant in a model, and so are
+the fixes of findings S3 to S6 (section 5). The run with each fix off fails. The fixes and the
+property each one protects are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -460,11 +517,25 @@ protects are listed below.
      - LinkReset or Disabled request served from every LSM state but the down states, also behind
        the LSM's own Req Active and out of PM
      - LinkReset or Disabled request served before the link falls quiet
+   * - S3
+     - Rsp LinkReset or Disabled dropped when a Req of that state was sent since the LSM was last
+       Active, Req Active replacing a kept one of the same count
+     - LinkReset or Disabled response without a request
+   * - S4
+     - one late Rsp Active dropped after a Req Active abandoned for a partner's LinkReset or
+       Disabled Req
+     - Active response without a request
+   * - S5
+     - LinkReset Req answered with Rsp Disabled in Disabled
+     - both ends agree once the link is at rest
+   * - S6
+     - PM Rsp dropped in Reset
+     - PM response without a request
 
 5. Findings
 ===========
 
-The models show the seven faults in the specification listed below. The models run with the fix of
+The models show the ten faults in the specification listed below. The models run with the fix of
 each, and the run without it fails.
 
 M1
@@ -524,6 +595,64 @@ S3
    Disabled Req replaces a kept Req Active and is answered also after a Rsp Active (interface
    specification, sections 10.2, 10.3 and 17). The design review keeps the two faults as PR-18
    and PR-19.
+
+   The served requests then left legal sequences that ended badly. A Req that reached a partner
+   already in the state got no answer, an LSM answered a Req Active behind its own LinkReset or
+   Disabled Req, and a Req cut short by a Retrain and sent again could draw two Rsps, of which the
+   second was unexpected, as was a crossing Rsp that reached an LSM back in Reset. The model
+   already answered in the state and kept a Req Active unanswered behind its own Req. It did not
+   send a cut-short Req again and had no way back from LinkReset or Disabled, so the other cases
+   never arose. With both added and RULE_DOWN_LATE clear, the shortest trace (run
+   sideband_no_late) is short. Adapter 0 sends LM Req LinkReset for a stack in Reset, and adapter
+   1 answers it and enters LinkReset. A Retrain by the PHY then cuts the Req short, and adapter 1's
+   Rsp reaches adapter 0 in Retrain, where nothing expects it. With crossing LinkReset Reqs and no
+   Retrain, the Rsp that reaches an LSM whose protocol layer has already asked for Active fails in
+   the same way.
+   Fix: a Req cut short by a Retrain is sent again once the RDI is Active, a Req reaching a
+   partner in the state is answered and the partner stays there, an LSM does not answer LM Req
+   Active while its own LinkReset or Disabled Req is queued or out, a Rsp LinkReset (Disabled) is
+   dropped without an error once a Req of that state has been sent since the LSM was last Active
+   or the RDI left Reset, and an LM Req Active replaces a kept one whatever its count (interface
+   specification, sections 9.3, 10.3 and 17).
+
+S4
+   The fix of S3 lets an LSM enter LinkReset or Disabled twice while its own LM Req Active is out,
+   and the partner can still answer that abandoned Req. In the shortest trace (run
+   sideband_no_late_active) adapter 0 sends LM Req LinkReset for a stack in Reset, adapter 1
+   answers it and enters LinkReset, and a Retrain makes adapter 0 send the Req again. Adapter 0
+   enters LinkReset on the first Rsp. Adapter 1's protocol layer then asks for Active, so adapter
+   1 moves to Reset and sends LM Req Active, which adapter 0 keeps. The second copy of the
+   LinkReset Req reaches adapter 1, which answers it and enters LinkReset again with its Req
+   Active abandoned. Adapter 0's protocol layer follows the partner, so adapter 0 moves to Reset,
+   answers the kept Req Active and sends its own. Adapter 1 keeps that, returns to Reset in turn,
+   answers it and sends a new Req Active. Adapter 1 takes the Rsp to its abandoned Req as the
+   answer to the new one and enters Active, and the second Rsp Active, of the same count, then
+   arrives with no Req out and sets SB_UNEXP. Fix: an LSM that enters LinkReset or Disabled on a
+   partner's Req while its own Req Active has no Rsp drops without an error one later Rsp Active
+   of the present count that finds no local Req Active waiting for it (interface specification,
+   section 9.3, row LM Rsp Active).
+
+S5
+   Section 9.3 answers a LinkReset Req with Rsp LinkReset in every LSM state, and an LSM in
+   Disabled stays there, because Disabled wins over LinkReset. In the shortest trace (run
+   sideband_no_disabled_rsp) both LSMs of a stack enter Disabled on adapter 0's request. Adapter
+   0's protocol layer asks for Active and then for LinkReset, so adapter 0 sends LM Req Active and
+   LM Req LinkReset from Reset. Adapter 1 keeps the Req Active, answers the LinkReset Req with Rsp
+   LinkReset and stays in Disabled, and adapter 0 enters LinkReset. The link is at rest with the
+   stack in LinkReset on one side and in Disabled on the other. Fix: an LSM in Disabled answers LM
+   Req LinkReset with LM Rsp Disabled, and an LSM whose LinkReset Req gets Rsp Disabled enters
+   Disabled (interface specification, sections 9.3 and 10.3).
+
+S6
+   Section 9.3 expects an LM Rsp L1, L2 or PMNAK in Retrain, LinkReset or Disabled only. A PM Req
+   that a LinkReset or Disabled Req overtakes is answered after the LSM has entered that state,
+   and the LSM can be back in Reset by then. In the shortest trace (run sideband_no_pm_late) the
+   stack is Active on both sides, adapter 0 sends LM Req L1 and adapter 1 sends LM Req LinkReset.
+   Adapter 0 enters LinkReset, adapter 1 answers the L1 Req with PMNAK, and adapter 0's protocol
+   layer asks for Active before the PMNAK arrives, so the PMNAK reaches an LSM in Reset and sets
+   SB_UNEXP. Fix: a PM Rsp that arrives in Reset is dropped without an error, as the LSM sends PM
+   Reqs only from Active and reaches Reset from Active only through LinkReset, Disabled or an RDI
+   Reset, which drops messages in flight (interface specification, section 9.3).
 
 Two more points came out of the runs without being faults. With a Nak scheduled and nothing to
 send, section 12.2 keeps the stream running with NOPs, so after a false PDS the partner realigns

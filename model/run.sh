@@ -16,6 +16,8 @@ time_limit=${MODEL_TIME_LIMIT:-600}
 # Variants run on one thread so that the shortest counterexample, and so the
 # property reported, is the same on every run.
 pex="HOLD_BACK=true TIMERS=true EVENTS=0 RETRAINS=0 ERRORS=0"
+error="EVENTS=1 ERRORS=1"
+wake="EVENTS=3 RETRAINS=0 ERRORS=1"
 runs=(
   "retry|retry.m||2|pass"
   "retry_dead|retry.m|DEAD_LINK=true FAULTS=1|2|pass"
@@ -32,15 +34,20 @@ runs=(
   "retry_no_m2|retry.m|FIX_M2=false|1|more counted replays than lost flits"
   "retry_no_m3|retry.m|FIX_M3=false|1|more counted replays than lost flits"
   "sideband|sideband.m||2|pass"
+  "sideband_error|sideband.m|$error|2|pass"
   "sideband_pex|sideband.m|$pex|2|pass"
-  "sideband_wake|sideband.m|EVENTS=3 RETRAINS=0|2|pass"
+  "sideband_wake|sideband.m|$wake|2|pass"
   "sideband_no_dr14|sideband.m|$pex FIX_DR14=false|1|parameter exchange never times out"
   "sideband_no_active|sideband.m|RULE_ACTIVE=false|1|no LSM Active unless the RDI is Active"
   "sideband_no_exit|sideband.m|RULE_EXIT=false|1|Retrain exit with a parity request unanswered"
-  "sideband_no_priority|sideband.m|RULE_PRIORITY=false|1|LinkError ahead of Disabled ahead of LinkReset"
-  "sideband_no_stale|sideband.m|STALE_RESPONSES=false|1|LinkReset or Disabled response without a request"
+  "sideband_no_priority|sideband.m|ERRORS=1 RULE_PRIORITY=false|1|LinkError ahead of Disabled ahead of LinkReset"
+  "sideband_no_stale|sideband.m|STALE_RESPONSES=false|1|PM response without a request"
   "sideband_no_count|sideband.m|RULE_COUNT=false|1|transmitter starts before the partner's receiver runs"
   "sideband_no_down|sideband.m|RULE_DOWN_SERVED=false|1|LinkReset or Disabled request served before the link falls quiet"
+  "sideband_no_late|sideband.m|RULE_DOWN_LATE=false|1|LinkReset or Disabled response without a request"
+  "sideband_no_late_active|sideband.m|RULE_LATE_ACTIVE=false|1|Active response without a request"
+  "sideband_no_disabled_rsp|sideband.m|$wake RULE_DISABLED_RSP=false|1|both ends agree once the link is at rest"
+  "sideband_no_pm_late|sideband.m|$wake RULE_PM_LATE=false|1|PM response without a request"
 )
 
 # ----------------------------------------------------------------------------
@@ -115,7 +122,7 @@ check() {
 # Summary
 # ----------------------------------------------------------------------------
 failures=0
-printf '%-22s %10s %8s  %-7s %s\n' run states seconds verdict result
+printf '%-26s %10s %8s  %-7s %s\n' run states seconds verdict result
 for entry in "${runs[@]}"; do
   IFS='|' read -r name model settings threads expected <<< "$entry"
   IFS='|' read -r result states seconds <<< "$(check "$name" "$model" "$settings" "$threads")"
@@ -126,9 +133,9 @@ for entry in "${runs[@]}"; do
     verdict=FAIL
     failures=$((failures + 1))
   fi
-  printf '%-22s %10s %8s  %-7s %s\n' "$name" "$states" "$seconds" "$verdict" "$result"
+  printf '%-26s %10s %8s  %-7s %s\n' "$name" "$states" "$seconds" "$verdict" "$result"
   if [ "$verdict" = FAIL ]; then
-    printf '%-22s %10s %8s  %-7s expected: %s\n' "" "" "" "" "$expected"
+    printf '%-26s %10s %8s  %-7s expected: %s\n' "" "" "" "" "$expected"
   fi
 done
 

@@ -3,27 +3,33 @@
 -- ============================================================================
 
 const
-  STACKS           : 2;
-  CHANNEL_DEPTH    : 10;
-  REQUEST_ROOM     : 2;
-  EVENTS           : 2;
-  RETRAINS         : 1;
-  ERRORS           : 1;
-  HOLD_BACK        : false;
-  TIMERS           : false;
-  TIMEOUT_TICKS    : 4;
-  STALL_TICKS      : 2;
-  HOLD_TICKS       : 5;
-  ENTRIES          : 1 + RETRAINS + EVENTS;
+  STACKS            : 2;
+  CHANNEL_DEPTH     : 10;
+  REQUEST_ROOM      : 2;
+  EVENTS            : 2;
+  RETRAINS          : 1;
+  ERRORS            : 0;
+  RETURNS           : 1;
+  HOLD_BACK         : false;
+  TIMERS            : false;
+  TIMEOUT_TICKS     : 4;
+  STALL_TICKS       : 2;
+  HOLD_TICKS        : 5;
+  ENTRIES           : 1 + RETRAINS + EVENTS;
+  ONE_PERIOD        : RETRAINS = 0 & EVENTS <= STACKS;
 
   -- fixes and ordering rules, switched off one at a time by run.sh
-  FIX_DR14         : true;
-  RULE_ACTIVE      : true;
-  RULE_EXIT        : true;
-  RULE_PRIORITY    : true;
-  STALE_RESPONSES  : true;
-  RULE_COUNT       : true;
-  RULE_DOWN_SERVED : true;
+  FIX_DR14          : true;
+  RULE_ACTIVE       : true;
+  RULE_EXIT         : true;
+  RULE_PRIORITY     : true;
+  STALE_RESPONSES   : true;
+  RULE_COUNT        : true;
+  RULE_DOWN_SERVED  : true;
+  RULE_DOWN_LATE    : true;
+  RULE_LATE_ACTIVE  : true;
+  RULE_DISABLED_RSP : true;
+  RULE_PM_LATE      : true;
 
 type
   side_t    : 0..1;
@@ -55,16 +61,19 @@ type
   end;
 
   stack_state_t : record
-    state        : lsm_t;
-    pending      : ask_t;
-    answered     : boolean;
-    granted      : boolean;
-    asked        : boolean;
-    wake         : boolean;
-    held         : ask_t;
-    replaced     : boolean;
-    asked_count  : count_t;
-    answer_count : count_t;
+    state          : lsm_t;
+    pending        : ask_t;
+    answered       : boolean;
+    granted        : boolean;
+    asked          : boolean;
+    wake           : boolean;
+    held           : ask_t;
+    replaced       : boolean;
+    resend         : boolean;
+    asked_count    : count_t;
+    answer_count   : count_t;
+    sent_linkreset : boolean;
+    sent_disabled  : boolean;
   end;
 
   adapter_t : record
@@ -96,6 +105,7 @@ var
   events      : 0..EVENTS;
   retrains    : 0..RETRAINS;
   errors      : 0..ERRORS;
+  returns     : 0..RETURNS;
   timed_out   : boolean;
 
 -- ============================================================================
@@ -202,7 +212,7 @@ begin
   l.asked := false;
   l.wake := false;
   l.held := NONE;
-  l.replaced := false;
+  l.resend := false;
   l.asked_count := 0;
   l.answer_count := 0;
 end;
@@ -214,6 +224,16 @@ begin
   case R_DISABLED:  return 2;
   case R_LINKERROR: return 3;
   else              return 0;
+  end;
+end;
+
+-- a Req that a Rsp of this state can answer, sent since the LSM was last Active
+function sent(l : stack_state_t; ask : ask_t) : boolean;
+begin
+  if ask = ASK_LINKRESET then
+    return l.sent_linkreset;
+  else
+    return l.sent_disabled | (RULE_DISABLED_RSP & l.sent_linkreset);
   end;
 end;
 
@@ -238,7 +258,8 @@ begin
       l.asked := false;
       l.asked_count := 0;
     end;
-    if l.asked & adapter[a].pex = DONE & l.held = NONE & ask_rank(l.pending) = 0 then
+    if l.asked & adapter[a].pex = DONE & l.held = NONE & ask_rank(l.pending) = 0
+       & !down(l.state) then
       send(a, RSP, ASK_ACTIVE, false, s, l.asked_count);
       l.asked := false;
       l.asked_count := 0;
@@ -248,6 +269,8 @@ begin
       assert l.answer_count = adapter[a].entries "LSM Active on a Rsp of an earlier Active period";
       l.state := ACTIVE;
       clear_stack(l);
+      l.sent_linkreset := false;
+      l.sent_disabled := false;
     end;
   end;
   adapter[a].lsm[s] := l;
@@ -265,6 +288,11 @@ begin
       adapter[a].lsm[s].pending := NONE;
       adapter[a].lsm[s].answered := false;
       adapter[a].lsm[s].answer_count := 0;
+    end;
+
+    -- sent again once the RDI is Active
+    if ask_rank(adapter[a].lsm[s].pending) > 0 then
+      adapter[a].lsm[s].resend := true;
     end;
     adapter[a].lsm[s].granted := false;
     adapter[a].lsm[s].asked := false;
@@ -323,7 +351,12 @@ var
 begin
   l := adapter[a].lsm[s];
   send(a, REQ, l.held, false, s, 0);
-  l.replaced := l.pending = ASK_ACTIVE & !l.answered;
+  if l.held = ASK_LINKRESET then
+    l.sent_linkreset := true;
+  else
+    l.sent_disabled := true;
+  end;
+  l.replaced := l.replaced | (l.pending = ASK_ACTIVE & !l.answered);
   l.pending := l.held;
   l.held := NONE;
   l.answered := false;
@@ -388,16 +421,17 @@ begin
     l := adapter[a].lsm[m.stack];
     if l.state = LINKERROR then
       -- LinkError discards every link state message
-    elsif m.ask = ASK_ACTIVE & (down(l.state) | ask_rank(l.pending) > 0) then
-      -- dropped: this LSM is on its way down, and the way back is not modelled
+    elsif m.ask = ASK_ACTIVE & rdi_rank(adapter[a].rdi) > 0 then
+      -- the RDI leaves this state only through Reset, which would drop it
     elsif m.ask = ASK_ACTIVE & adapter[a].rdi = R_ACTIVE & !current(a, m.count) then
       -- sent before the RDI last left Active, and abandoned
     elsif m.ask = ASK_ACTIVE then
-      assert !l.asked | (RULE_COUNT & l.asked_count != m.count) "second LM Req Active while one is kept";
+      assert RULE_DOWN_LATE | !l.asked | (RULE_COUNT & l.asked_count != m.count)
+             "second LM Req Active while one is kept";
       l.asked := true;
       l.asked_count := m.count;
       adapter[a].lsm[m.stack] := l;
-      if can_request(a) then
+      if can_request(a) & !down(l.state) then
         request_active(a, m.stack);
       end;
       try_active(a, m.stack);
@@ -414,10 +448,18 @@ begin
       -- lost in the slot of a kept Req Active, or unanswered after a Rsp Active
     else
       -- LinkReset or Disabled: answered in every state, and Disabled wins a crossing
-      send(a, RSP, m.ask, false, m.stack, 0);
+      if RULE_DISABLED_RSP & l.state = DISABLED then
+        send(a, RSP, ASK_DISABLED, false, m.stack, 0);
+      else
+        send(a, RSP, m.ask, false, m.stack, 0);
+      end;
       l.asked := false;
       l.asked_count := 0;
       if ask_rank(l.pending) <= ask_rank(m.ask) & lsm_rank(l.state) <= ask_rank(m.ask) then
+        if RULE_LATE_ACTIVE & l.pending = ASK_ACTIVE & !l.answered then
+          -- the partner may have kept the Req Active and still answer it
+          l.replaced := true;
+        end;
         l.state := (m.ask = ASK_LINKRESET) ? LINKRESET : DISABLED;
         clear_stack(l);
       end;
@@ -432,7 +474,7 @@ begin
       -- stale: our Active request was overtaken by LinkReset or Disabled
     elsif m.ask = ASK_ACTIVE & ((RULE_ACTIVE & adapter[a].rdi != R_ACTIVE) | !current(a, m.count)) then
       -- answers a local Req that was abandoned
-    elsif m.ask = ASK_ACTIVE & l.replaced then
+    elsif m.ask = ASK_ACTIVE & l.replaced & !(l.pending = ASK_ACTIVE & !l.answered) then
       -- answers a local Req that a LinkReset or Disabled Req replaced
       l.replaced := false;
     elsif m.ask = ASK_ACTIVE then
@@ -454,17 +496,22 @@ begin
         else
           error "PM response in an unexpected state";
         end;
-      elsif STALE_RESPONSES & down(l.state) then
-        -- stale: our PM request was overtaken by LinkReset or Disabled
+      elsif STALE_RESPONSES & (down(l.state) | (RULE_PM_LATE & l.state = RESET)) then
+        -- stale: our PM request was overtaken by LinkReset or Disabled, which
+        -- the LSM may have left for Reset already
       else
         error "PM response without a request";
       end;
     else
-      if l.pending = m.ask then
+      if ask_rank(l.pending) > 0 & !l.resend
+         & (l.pending = m.ask | (RULE_DISABLED_RSP & m.ask = ASK_DISABLED)) then
         l.state := (m.ask = ASK_LINKRESET) ? LINKRESET : DISABLED;
         clear_stack(l);
       elsif STALE_RESPONSES & lsm_rank(l.state) >= ask_rank(m.ask) then
         -- stale: our LinkReset request lost to a crossing Disabled
+      elsif RULE_DOWN_LATE & sent(l, m.ask) then
+        -- late: answers a copy cut short by a Retrain, or a Req that crossed
+        -- the partner's, after the LSM left the state
       else
         error "LinkReset or Disabled response without a request";
       end;
@@ -522,6 +569,10 @@ begin
       adapter[a].lsm[s].state := state;
       clear_stack(adapter[a].lsm[s]);
     end;
+
+    -- the RDI leaves these states only through Reset, which drops a kept Req
+    adapter[a].lsm[s].asked := false;
+    adapter[a].lsm[s].asked_count := 0;
   end;
   adapter[a].exit_request := false;
   adapter[a].pm_request := false;
@@ -605,6 +656,27 @@ begin
   return in_flight(a, REQ, ASK_LINKRESET, s) | in_flight(a, REQ, ASK_DISABLED, s);
 end;
 
+-- A flag that only a later Rsp reads is cleared once no such Rsp can arrive,
+-- so that states differing only in it are stored once.
+procedure forget(a : side_t; s : stack_t);
+var
+  b : side_t;
+begin
+  b := 1 - a;
+  if adapter[a].lsm[s].pending != ASK_LINKRESET & !in_flight(a, REQ, ASK_LINKRESET, s)
+     & !in_flight(b, RSP, ASK_LINKRESET, s) & !in_flight(b, RSP, ASK_DISABLED, s) then
+    adapter[a].lsm[s].sent_linkreset := false;
+  end;
+  if adapter[a].lsm[s].pending != ASK_DISABLED & !in_flight(a, REQ, ASK_DISABLED, s)
+     & !in_flight(b, RSP, ASK_DISABLED, s) then
+    adapter[a].lsm[s].sent_disabled := false;
+  end;
+  if !adapter[b].lsm[s].asked & !in_flight(a, REQ, ASK_ACTIVE, s)
+     & !in_flight(b, RSP, ASK_ACTIVE, s) then
+    adapter[a].lsm[s].replaced := false;
+  end;
+end;
+
 -- a newer LM Req Active on its way to a side that keeps an older one
 function replacing(a : side_t) : boolean;
 begin
@@ -655,14 +727,41 @@ end;
 function brings_back(a : side_t; s : stack_t) : boolean;
 begin
   return (adapter[a].lsm[s].state = RETRAIN
-          | (in_pm(adapter[a].lsm[s].state) & adapter[a].lsm[s].wake))
+          | ((in_pm(adapter[a].lsm[s].state) | adapter[a].lsm[s].state = RESET)
+             & adapter[a].lsm[s].wake))
          & adapter[a].lsm[s].pending = NONE & adapter[a].lsm[s].held = NONE
          & can_request(a) & channel[a].fill < CHANNEL_DEPTH;
+end;
+
+-- a partner's Req Active kept in LinkReset or Disabled brings the protocol
+-- layer back, as a partner's Req does in Reset
+function rejoins(a : side_t; s : stack_t) : boolean;
+begin
+  return (adapter[a].lsm[s].state = LINKRESET | adapter[a].lsm[s].state = DISABLED)
+         & adapter[a].lsm[s].asked & target = T_NONE
+         & (adapter[a].rdi = R_ACTIVE | adapter[a].rdi = R_RETRAIN)
+         & channel[a].fill < CHANNEL_DEPTH;
+end;
+
+function sends_again(a : side_t; s : stack_t) : boolean;
+begin
+  return adapter[a].lsm[s].resend & can_request(a) & channel[a].fill < CHANNEL_DEPTH;
 end;
 
 function serves(a : side_t; s : stack_t) : boolean;
 begin
   return servable(a, s) & channel[a].fill < CHANNEL_DEPTH;
+end;
+
+-- protocol layer asks for Active in LinkReset or Disabled
+procedure leave_down(a : side_t; s : stack_t);
+begin
+  adapter[a].lsm[s].state := RESET;
+  adapter[a].lsm[s].wake := true;
+  if brings_back(a, s) then
+    request_active(a, s);
+    try_active(a, s);
+  end;
 end;
 
 function exit_ready(a : side_t) : boolean;
@@ -752,6 +851,7 @@ begin
              & !follows_down(a)
              & forall s : stack_t do
                  !completes_handshake(a, s) & !brings_back(a, s) & !serves(a, s)
+                 & !rejoins(a, s) & !sends_again(a, s)
                end
            end;
 end;
@@ -783,6 +883,9 @@ ruleset hold0 : boolean; hold1 : boolean; parity : boolean; ready : boolean do
       for s : stack_t do
         adapter[a].lsm[s].state := RESET;
         clear_stack(adapter[a].lsm[s]);
+        adapter[a].lsm[s].replaced := false;
+        adapter[a].lsm[s].sent_linkreset := false;
+        adapter[a].lsm[s].sent_disabled := false;
       end;
       channel[a].fill := 0;
       for i : slot_t do
@@ -795,6 +898,7 @@ ruleset hold0 : boolean; hold1 : boolean; parity : boolean; ready : boolean do
     events := 0;
     retrains := 0;
     errors := 0;
+    returns := 0;
     timed_out := false;
   end;
 end;
@@ -884,6 +988,10 @@ ruleset a : side_t; accept : boolean do
     m := channel[1 - a].slot[0];
     pop(1 - a);
     take(a, m, accept);
+    if m.kind = REQ | m.kind = RSP then
+      forget(0, m.stack);
+      forget(1, m.stack);
+    end;
   end;
 end;
 
@@ -939,6 +1047,33 @@ ruleset a : side_t; s : stack_t do
   ==>
   begin
     serve(a, s);
+  end;
+
+  rule "adapter sends a LinkReset or Disabled Req again"
+    sends_again(a, s)
+  ==>
+  begin
+    send(a, REQ, adapter[a].lsm[s].pending, false, s, 0);
+    adapter[a].lsm[s].resend := false;
+  end;
+
+  rule "protocol layer follows the partner out of LinkReset or Disabled"
+    rejoins(a, s)
+  ==>
+  begin
+    leave_down(a, s);
+  end;
+
+  rule "protocol layer asks for Active in LinkReset or Disabled"
+    returns < RETURNS & events < EVENTS & channel[a].fill < REQUEST_ROOM
+    & !adapter[a].lsm[s].asked
+    & (adapter[a].lsm[s].state = LINKRESET | adapter[a].lsm[s].state = DISABLED)
+    & target = T_NONE & (adapter[a].rdi = R_ACTIVE | adapter[a].rdi = R_RETRAIN)
+  ==>
+  begin
+    events := events + 1;
+    returns := returns + 1;
+    leave_down(a, s);
   end;
 
   rule "protocol layer leaves Active.PMNAK"
@@ -1159,15 +1294,17 @@ invariant "link falls quiet only at rest"
 -- Cases the Active entry count must handle
 -- ============================================================================
 -- A run with one Active period has no late message and meets them at once.
+-- Without a Retrain by the PHY, the link leaves Active only for PM, and it
+-- takes one event per stack to enter PM and another to leave it.
 
 cover "late LM Rsp Active reaches an Active side"
-  ENTRIES = 1 | exists a : side_t do late(a, RSP) end;
+  ONE_PERIOD | exists a : side_t do late(a, RSP) end;
 
 cover "late LM Req Active reaches an Active side"
-  ENTRIES = 1 | exists a : side_t do late(a, REQ) end;
+  ONE_PERIOD | exists a : side_t do late(a, REQ) end;
 
 cover "kept LM Req Active of an earlier Active period"
-  ENTRIES = 1
+  ONE_PERIOD
   | exists a : side_t do
       adapter[a].rdi = R_RETRAIN
       & exists s : stack_t do
@@ -1176,7 +1313,7 @@ cover "kept LM Req Active of an earlier Active period"
     end;
 
 cover "kept LM Req Active replaced by a newer one"
-  ENTRIES = 1 | exists a : side_t do replacing(a) end;
+  ONE_PERIOD | exists a : side_t do replacing(a) end;
 
 -- ============================================================================
 -- Cases the LinkReset and Disabled rules must handle
@@ -1212,4 +1349,35 @@ cover "LM Req LinkReset or Disabled reaches a side that sent LM Rsp Active"
   EVENTS = 0
   | exists a : side_t do exists s : stack_t do
       adapter[a].lsm[s].granted & going_down(1 - a, s)
+    end end;
+
+cover "LM Req Active reaches a side with its own LinkReset or Disabled Req out"
+  EVENTS = 0
+  | exists a : side_t do exists s : stack_t do
+      ask_rank(adapter[a].lsm[s].pending) > 0 & in_flight(1 - a, REQ, ASK_ACTIVE, s)
+    end end;
+
+cover "LM Req LinkReset or Disabled reaches a side already in that state"
+  EVENTS = 0 | ONE_PERIOD
+  | exists a : side_t do exists s : stack_t do
+      (adapter[a].lsm[s].state = LINKRESET & in_flight(1 - a, REQ, ASK_LINKRESET, s))
+      | (adapter[a].lsm[s].state = DISABLED & in_flight(1 - a, REQ, ASK_DISABLED, s))
+    end end;
+
+cover "LM Req LinkReset or Disabled waits to be sent again with a copy in flight"
+  EVENTS = 0 | RETRAINS = 0
+  | exists a : side_t do exists s : stack_t do
+      adapter[a].lsm[s].resend
+      & (in_flight(a, REQ, adapter[a].lsm[s].pending, s)
+         | in_flight(1 - a, RSP, adapter[a].lsm[s].pending, s))
+    end end;
+
+-- the LSM must enter the state and leave it, which takes two events, and
+-- without a Retrain a crossing Req takes a third
+cover "LM Rsp LinkReset or Disabled on its way to a side back in Reset"
+  EVENTS < 2 | RETURNS = 0 | (RETRAINS = 0 & EVENTS < 3)
+  | exists a : side_t do exists s : stack_t do
+      adapter[a].lsm[s].state = RESET & adapter[a].lsm[s].held = NONE
+      & ask_rank(adapter[a].lsm[s].pending) = 0
+      & (in_flight(1 - a, RSP, ASK_LINKRESET, s) | in_flight(1 - a, RSP, ASK_DISABLED, s))
     end end;
