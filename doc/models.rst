@@ -207,8 +207,8 @@ LM Rsp LinkReset or Disabled is dropped without an error when the LSM has sent a
 since it was last Active, and a partner's LM Req Active replaces a kept one whatever its count
 (interface specification, sections 9.3 and 10.3). Clear, the earlier rules apply. Such a Rsp is
 then expected only in LinkReset or Disabled or while its Req is out, and a second Req Active of
-the same count is unexpected. RULE_LATE_ACTIVE, RULE_DISABLED_RSP and RULE_PM_LATE select the
-fixes of findings S4, S5 and S6 (section 5).
+the same count is unexpected. RULE_LATE_ACTIVE, RULE_DISABLED_RSP, RULE_PM_LATE and
+RULE_DROP_KEPT select the fixes of findings S4 to S7 (section 5).
 
 A stack leaves LinkReset or Disabled for Reset when its protocol layer asks for Active. The main
 run allows one such request, and the protocol layer of the partner stack asks for Active as soon as
@@ -293,9 +293,10 @@ rule given.
   out of PM, so the PHY never enters PM on it.
 * A LinkReset or Disabled Req is answered in every state but LinkError, also after the LSM has
   sent LM Rsp Active in the Active period and also in that state, and it replaces a kept partner
-  Req Active. The LSM enters the state unless its own Disabled Req is out (Disabled wins) or it is
-  already in a higher state. With RULE_DISABLED_RSP set, an LSM in Disabled answers a LinkReset
-  Req with Rsp Disabled, and the requester enters Disabled on it.
+  Req Active. The LSM enters the state as it sends the Rsp, unless its own Disabled Req is out
+  (Disabled wins) or it is already in a higher state. A Req that reaches an LSM back in Reset is
+  answered there, and the LSM enters the state again. With RULE_DISABLED_RSP set, an LSM in
+  Disabled answers a LinkReset Req with Rsp Disabled, and the requester enters Disabled on it.
 * A Rsp that arrives after its Req was overtaken by a LinkReset, Disabled or a crossing Req of the
   same state is dropped without an error (see section 5, S1). With RULE_PM_LATE set, so is a PM
   Rsp that reaches an LSM already back in Reset.
@@ -317,7 +318,11 @@ rule given.
 * An LM Req Active that reaches an LSM in LinkReset or Disabled is kept, and the LSM answers it
   from Reset once its protocol layer asks for Active. The Req is dropped when the LSM enters
   LinkReset or Disabled from another state, and also when it arrives with the RDI in LinkReset,
-  Disabled or LinkError, because the RDI leaves these states only through Reset.
+  Disabled or LinkError, because the RDI leaves these states only through Reset. With
+  RULE_DROP_KEPT clear, a Req kept behind the LSM's own LinkReset or Disabled Req stays kept when
+  the Rsp takes the LSM into the state.
+* An LSM in Active.PMNAK stays there while its own LinkReset or Disabled Req is out, and the Rsp
+  takes it to the state.
 * With RULE_LATE_ACTIVE set, an LSM that enters LinkReset or Disabled on a partner's Req while its
   own Req Active has no Rsp drops one later Rsp Active of the present count that finds no local
   Req Active waiting for it.
@@ -368,8 +373,8 @@ move it on. The two quiet properties require such a state to be at rest.
 A run also fails unless it reaches each of the cases listed below. A run with one Active period
 meets the first four at once. The others are met at once by a run without events, the fifth,
 eighth and twelfth also by a run without Retrains, the sixth also by a run with no more events
-than stacks, and the thirteenth also by a run with fewer than 2 events or no Active request in
-LinkReset or Disabled.
+than stacks, the thirteenth also by a run with fewer than 2 events or no Active request in
+LinkReset or Disabled, and the fifteenth also by a run with fewer than 2 events.
 
 =================================================  ===========================================
 Cover                                              Case
@@ -400,6 +405,10 @@ again with a copy in flight                        second copy while the first o
                                                    still in flight
 LM Rsp LinkReset or Disabled on its way to a side  the Rsp is in flight to a side whose LSM is
 back in Reset                                      in Reset with no such Req out or held
+LM Rsp LinkReset or Disabled reaches a side that   the Rsp to a side's own Req is in flight to
+keeps an LM Req Active                             it while it keeps the partner's Req Active
+Active.PMNAK held behind an own LinkReset or       an LSM in Active.PMNAK has its own LinkReset
+Disabled Req                                       or Disabled Req out
 =================================================  ===========================================
 
 2.5 Left out
@@ -412,7 +421,10 @@ message codes. The capability contents are not modelled, so the formats always r
 transmit-start evidence only LM Req and Rsp Active are modelled, not RxRun or main-band beats, and
 a transmitter that gets no such message in a period never starts. The Active entry count does not
 wrap, and every message is on the sideband pins as soon as it is sent, so a queued Req counts as
-sent. The send order of LinkMgmt messages (interface specification, section 10.3) is not
+sent. An LSM enters a state in the step in which the message that takes it there arrives or
+leaves, so a responder always enters LinkReset or Disabled with its Rsp, and no Req Active reaches
+an LSM still in Active or Active.PMNAK after the Rsp to its own LinkReset or Disabled Req. The
+send order of LinkMgmt messages (interface specification, section 10.3) is not
 modelled, and with it the case in which a Rsp Active overtakes the LSM's own queued LinkReset or
 Disabled Req. A PM Req cut short by a Retrain stays out instead of being sent again. A protocol
 layer never withdraws or changes a held request, asks for LinkReset or Disabled only with no Req
@@ -476,7 +488,7 @@ several times those of a quiet machine.
 ================
 
 Each fix of the design review that touches these protocols is a constant in a model, and so are
-the fixes of findings S3 to S6 (section 5). The run with each fix off fails. The fixes and the
+the fixes of findings S3 to S7 (section 5). The run with each fix off fails. The fixes and the
 property each one protects are listed below.
 
 .. list-table::
@@ -531,11 +543,14 @@ property each one protects are listed below.
    * - S6
      - PM Rsp dropped in Reset
      - PM response without a request
+   * - S7
+     - Req Active kept behind an own LinkReset or Disabled Req dropped on the Rsp
+     - Active response without a request
 
 5. Findings
 ===========
 
-The models show the ten faults in the specification listed below. The models run with the fix of
+The models show the eleven faults in the specification listed below. The models run with the fix of
 each, and the run without it fails.
 
 M1
@@ -630,11 +645,12 @@ S4
    arrives with no Req out and sets SB_UNEXP. Fix: an LSM that enters LinkReset or Disabled on a
    partner's Req while its own Req Active has no Rsp drops without an error one later Rsp Active
    of the present count that finds no local Req Active waiting for it (interface specification,
-   section 9.3, row LM Rsp Active).
+   section 9.3, row LM Rsp Active). The specification now has this rule (sections 9.3 and 10.3).
 
 S5
-   Section 9.3 answers a LinkReset Req with Rsp LinkReset in every LSM state, and an LSM in
-   Disabled stays there, because Disabled wins over LinkReset. In the shortest trace (run
+   Section 9.3 answers a LinkReset Req with Rsp LinkReset in every LSM state, and does not say
+   whether an LSM in Disabled then enters LinkReset or stays. The model keeps it in Disabled,
+   because Disabled wins over LinkReset (section 10.3). In the shortest trace (run
    sideband_no_disabled_rsp) both LSMs of a stack enter Disabled on adapter 0's request. Adapter
    0's protocol layer asks for Active and then for LinkReset, so adapter 0 sends LM Req Active and
    LM Req LinkReset from Reset. Adapter 1 keeps the Req Active, answers the LinkReset Req with Rsp
@@ -652,7 +668,26 @@ S6
    layer asks for Active before the PMNAK arrives, so the PMNAK reaches an LSM in Reset and sets
    SB_UNEXP. Fix: a PM Rsp that arrives in Reset is dropped without an error, as the LSM sends PM
    Reqs only from Active and reaches Reset from Active only through LinkReset, Disabled or an RDI
-   Reset, which drops messages in flight (interface specification, section 9.3).
+   Reset, which drops messages in flight (interface specification, section 9.3). The
+   specification now lists Reset for these Rsps (sections 9.3 and 17).
+
+S7
+   Section 10.3 keeps a partner's LM Req Active when the LSM enters LinkReset or Disabled on the
+   Rsp to its own Req, and answers it from Reset. A Req Active that the LSM kept behind its own
+   LinkReset or Disabled Req was sent before the partner answered that Req, so the partner has
+   abandoned it, and its late Rsp Active is one more than section 9.3 drops. In the shortest trace
+   (run sideband_no_drop_kept) adapter 0 sends LM Req Active for a stack in Reset and adapter 1
+   sends LM Req LinkReset. Adapter 0 answers the LinkReset Req and enters LinkReset with its Req
+   Active abandoned. Adapter 1 keeps that Req Active behind its own Req and keeps it into
+   LinkReset on the Rsp. Its protocol layer asks for Active, so adapter 1 moves to Reset, answers
+   the kept Req and sends its own Req Active. Adapter 0 follows, answers that Req and sends a new
+   Req Active, and its protocol layer then asks for LinkReset, which abandons the new Req as well.
+   Two Rsp Actives of the present count now reach adapter 0 with no Req Active waiting. The first
+   is dropped, and the second sets SB_UNEXP. With every such Rsp dropped instead, a longer trace
+   has an LSM enter Active on the Rsp to an abandoned Req while the partner's LSM is in LinkReset.
+   Fix: a Req Active kept while the LSM's own LinkReset or Disabled Req is out is dropped when the
+   Rsp arrives, and only a Req Active that arrives after the Rsp is kept into the state (interface
+   specification, section 10.3).
 
 Two more points came out of the runs without being faults. With a Nak scheduled and nothing to
 send, section 12.2 keeps the stream running with NOPs, so after a false PDS the partner realigns

@@ -48,6 +48,7 @@ runs=(
   "sideband_no_late_active|sideband.m|RULE_LATE_ACTIVE=false|1|Active response without a request"
   "sideband_no_disabled_rsp|sideband.m|$wake RULE_DISABLED_RSP=false|1|both ends agree once the link is at rest"
   "sideband_no_pm_late|sideband.m|$wake RULE_PM_LATE=false|1|PM response without a request"
+  "sideband_no_drop_kept|sideband.m|RULE_DROP_KEPT=false|1|Active response without a request"
 )
 
 # ----------------------------------------------------------------------------

@@ -30,6 +30,7 @@ const
   RULE_LATE_ACTIVE  : true;
   RULE_DISABLED_RSP : true;
   RULE_PM_LATE      : true;
+  RULE_DROP_KEPT    : true;
 
 type
   side_t    : 0..1;
@@ -371,8 +372,10 @@ end;
 
 procedure take(a : side_t; m : message_t; accept : boolean);
 var
-  b : side_t;
-  l : stack_state_t;
+  b           : side_t;
+  l           : stack_state_t;
+  asked       : boolean;
+  asked_count : count_t;
 begin
   b := 1 - a;
 
@@ -475,7 +478,7 @@ begin
     elsif m.ask = ASK_ACTIVE & ((RULE_ACTIVE & adapter[a].rdi != R_ACTIVE) | !current(a, m.count)) then
       -- answers a local Req that was abandoned
     elsif m.ask = ASK_ACTIVE & l.replaced & !(l.pending = ASK_ACTIVE & !l.answered) then
-      -- answers a local Req that a LinkReset or Disabled Req replaced
+      -- answers a local Req that a LinkReset or Disabled Req or Rsp replaced
       l.replaced := false;
     elsif m.ask = ASK_ACTIVE then
       assert l.pending = ASK_ACTIVE "Active response without a request";
@@ -506,7 +509,16 @@ begin
       if ask_rank(l.pending) > 0 & !l.resend
          & (l.pending = m.ask | (RULE_DISABLED_RSP & m.ask = ASK_DISABLED)) then
         l.state := (m.ask = ASK_LINKRESET) ? LINKRESET : DISABLED;
+        asked := l.asked;
+        asked_count := l.asked_count;
         clear_stack(l);
+
+        -- A Req Active kept behind the LSM's own Req was sent before the
+        -- partner answered that Req, so the partner has abandoned it.
+        if !RULE_DROP_KEPT then
+          l.asked := asked;
+          l.asked_count := asked_count;
+        end;
       elsif STALE_RESPONSES & lsm_rank(l.state) >= ask_rank(m.ask) then
         -- stale: our LinkReset request lost to a crossing Disabled
       elsif RULE_DOWN_LATE & sent(l, m.ask) then
@@ -1076,8 +1088,9 @@ ruleset a : side_t; s : stack_t do
     leave_down(a, s);
   end;
 
+  -- held while its own LinkReset or Disabled Req is out
   rule "protocol layer leaves Active.PMNAK"
-    adapter[a].lsm[s].state = PMNAK
+    adapter[a].lsm[s].state = PMNAK & ask_rank(adapter[a].lsm[s].pending) = 0
   ==>
   begin
     adapter[a].lsm[s].state := ACTIVE;
@@ -1380,4 +1393,18 @@ cover "LM Rsp LinkReset or Disabled on its way to a side back in Reset"
       adapter[a].lsm[s].state = RESET & adapter[a].lsm[s].held = NONE
       & ask_rank(adapter[a].lsm[s].pending) = 0
       & (in_flight(1 - a, RSP, ASK_LINKRESET, s) | in_flight(1 - a, RSP, ASK_DISABLED, s))
+    end end;
+
+cover "LM Rsp LinkReset or Disabled reaches a side that keeps an LM Req Active"
+  EVENTS = 0
+  | exists a : side_t do exists s : stack_t do
+      adapter[a].lsm[s].asked & ask_rank(adapter[a].lsm[s].pending) > 0
+      & in_flight(1 - a, RSP, adapter[a].lsm[s].pending, s)
+    end end;
+
+-- a PMNAK takes one event and the request another
+cover "Active.PMNAK held behind an own LinkReset or Disabled Req"
+  EVENTS < 2
+  | exists a : side_t do exists s : stack_t do
+      adapter[a].lsm[s].state = PMNAK & ask_rank(adapter[a].lsm[s].pending) > 0
     end end;
