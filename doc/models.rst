@@ -421,16 +421,16 @@ message codes. The capability contents are not modelled, so the formats always r
 transmit-start evidence only LM Req and Rsp Active are modelled, not RxRun or main-band beats, and
 a transmitter that gets no such message in a period never starts. The Active entry count does not
 wrap, and every message is on the sideband pins as soon as it is sent, so a queued Req counts as
-sent. An LSM enters a state in the step in which the message that takes it there arrives or
-leaves, so a responder always enters LinkReset or Disabled with its Rsp, and no Req Active reaches
-an LSM still in Active or Active.PMNAK after the Rsp to its own LinkReset or Disabled Req. The
-send order of LinkMgmt messages (interface specification, section 10.3) is not
-modelled, and with it the case in which a Rsp Active overtakes the LSM's own queued LinkReset or
-Disabled Req. A PM Req cut short by a Retrain stays out instead of being sent again. A protocol
-layer never withdraws or changes a held request, asks for LinkReset or Disabled only with no Req
-or its own Req Active out, asks for Active in L1 or L2 only with no Req out, and asks for Active
-in LinkReset or Disabled only with the RDI Active or in Retrain.
-
+sent. An LSM enters a state in the step in which the message that takes it there arrives or leaves,
+so a responder always enters LinkReset or Disabled with its Rsp, and no Req Active reaches an LSM
+still in Active or Active.PMNAK after the Rsp to its own LinkReset or Disabled Req. The send order
+of LinkMgmt messages (interface specification, section 10.3) is not modelled, and with it the case
+in which a Rsp Active overtakes the LSM's own queued LinkReset or Disabled Req. No message is lost
+in a Retrain, so the model checks that the second copy of a LinkReset or Disabled Req and its Rsps
+are handled, but not that the copy is needed. A PM Req cut short by a Retrain stays out instead of
+being sent again. A protocol layer never withdraws or changes a held request, asks for LinkReset or
+Disabled only with no Req or its own Req Active out, asks for Active in L1 or L2 only with no Req
+out, and asks for Active in LinkReset or Disabled only with the RDI Active or in Retrain.
 
 3. Runs
 =======
@@ -448,41 +448,43 @@ The runs and their results, each on at most 2 threads of a shared machine, are l
 ========================  ==============================  ===========  =======  ================================================================
 Run                       Settings                        States       Seconds  Result
 ========================  ==============================  ===========  =======  ================================================================
-retry                     Format 2, 2 faults               11,229,823       87  pass
-retry_dead                dead direction, 1 fault           1,923,577       13  pass
-retry_f6                  Format 6                          1,927,829       15  pass
+retry                     Format 2, 2 faults               11,229,823      461  pass
+retry_dead                dead direction, 1 fault           1,923,577       64  pass
+retry_f6                  Format 6                          1,927,829       66  pass
 retry_no_dr1              FIX_DR1 off                           2,113        0  handshake still running after the link stopped losing
 retry_no_dr2              FIX_DR2 off                           1,722        0  handshake still running after the link stopped losing
-retry_no_dr3              FIX_DR3 off                       5,998,396       80  more counted replays than lost flits
-retry_no_dr4              FIX_DR4 off                       2,304,212       27  more counted replays than lost flits
-retry_no_dr14             FIX_DR14 off, dead direction      2,056,388       28  a dead link ends in LinkError
-retry_no_r2               FIX_R2 off                           73,769        0  delivered stream is a prefix of the sent stream
-retry_no_r3               FIX_R3 off                          522,061        5  handshake still running after the link stopped losing
-retry_no_r6               FIX_R6 off                           46,813        0  more counted replays than lost flits
-retry_no_m1               FIX_M1 off                        1,361,105       15  duplicate discarded before delivery
-retry_no_m2               FIX_M2 off                        6,062,860       83  more counted replays than lost flits
-retry_no_m3               FIX_M3 off                        3,517,610       46  more counted replays than lost flits
-sideband                  events of section 2.2             4,151,045      467  pass
-sideband_error            1 event, 1 error                  1,362,050      285  pass
-sideband_pex              hold-back and timers                 18,054        3  pass
-sideband_wake             3 events, 1 error, no Retrain     1,607,979      367  pass
-sideband_no_dr14          FIX_DR14 off, hold-back               1,241        1  parameter exchange never times out
-sideband_no_active        RULE_ACTIVE off                       9,307        2  no LSM Active unless the RDI is Active
-sideband_no_exit          RULE_EXIT off                        19,558        2  Retrain exit with a parity request unanswered
-sideband_no_priority      RULE_PRIORITY off, 1 error          513,857       84  LinkError ahead of Disabled ahead of LinkReset
-sideband_no_stale         STALE_RESPONSES off                 178,410       24  PM response without a request
-sideband_no_count         RULE_COUNT off                      120,359       17  transmitter starts before the partner's receiver runs
-sideband_no_down          RULE_DOWN_SERVED off                  3,511        1  LinkReset or Disabled request served before the link falls quiet
+retry_no_dr3              FIX_DR3 off                       5,998,396      173  more counted replays than lost flits
+retry_no_dr4              FIX_DR4 off                       2,304,212       69  more counted replays than lost flits
+retry_no_dr14             FIX_DR14 off, dead direction      2,056,388       72  a dead link ends in LinkError
+retry_no_r2               FIX_R2 off                           73,769        2  delivered stream is a prefix of the sent stream
+retry_no_r3               FIX_R3 off                          522,061       11  handshake still running after the link stopped losing
+retry_no_r6               FIX_R6 off                           46,813        1  more counted replays than lost flits
+retry_no_m1               FIX_M1 off                        1,361,105       32  duplicate discarded before delivery
+retry_no_m2               FIX_M2 off                        6,062,860      373  more counted replays than lost flits
+retry_no_m3               FIX_M3 off                        3,517,610      107  more counted replays than lost flits
+sideband                  events of section 2.2             4,151,045      554  pass
+sideband_error            1 event, 1 error                  1,362,050      181  pass
+sideband_pex              hold-back and timers                 18,054        2  pass
+sideband_wake             3 events, 1 error, no Retrain     1,607,979      197  pass
+sideband_no_dr14          FIX_DR14 off, hold-back               1,241        0  parameter exchange never times out
+sideband_no_active        RULE_ACTIVE off                       9,307        1  no LSM Active unless the RDI is Active
+sideband_no_exit          RULE_EXIT off                        19,558        1  Retrain exit with a parity request unanswered
+sideband_no_priority      RULE_PRIORITY off, 1 error          513,857       29  LinkError ahead of Disabled ahead of LinkReset
+sideband_no_stale         STALE_RESPONSES off                 178,410       10  PM response without a request
+sideband_no_count         RULE_COUNT off                      120,359        6  transmitter starts before the partner's receiver runs
+sideband_no_down          RULE_DOWN_SERVED off                  3,511        0  LinkReset or Disabled request served before the link falls quiet
 sideband_no_late          RULE_DOWN_LATE off                    4,795        0  LinkReset or Disabled response without a request
-sideband_no_late_active   RULE_LATE_ACTIVE off              2,616,509      341  Active response without a request
-sideband_no_disabled_rsp  RULE_DISABLED_RSP off, as wake       82,227        9  both ends agree once the link is at rest
-sideband_no_pm_late       RULE_PM_LATE off, as wake           358,285       48  PM response without a request
+sideband_no_late_active   RULE_LATE_ACTIVE off              2,616,509      189  Active response without a request
+sideband_no_disabled_rsp  RULE_DISABLED_RSP off, as wake       82,227        4  both ends agree once the link is at rest
+sideband_no_pm_late       RULE_PM_LATE off, as wake           358,285       21  PM response without a request
+sideband_no_drop_kept     RULE_DROP_KEPT off                  491,001       33  Active response without a request
 ========================  ==============================  ===========  =======  ================================================================
 
 A run with a fix taken out stops at its first counterexample and runs on one thread, so it always
 reports the shortest trace and the same property. Its trace is left in ``<run>.log`` in the build
-folder. The sideband times above were taken with the machine loaded by other jobs, and are
-several times those of a quiet machine.
+folder. The times above were taken on a machine loaded by other jobs, where the set took 53
+minutes and the retry run took about five times its 87 s on a quiet machine. At that load the main
+sideband run needs more than the default limit of 600 s, which ``MODEL_TIME_LIMIT`` raises.
 
 4. Fixes checked
 ================
