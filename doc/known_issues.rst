@@ -14,8 +14,9 @@ of the design.
 
 * The partner model carries Formats 2 to 6 with retry, both stacks, the 50% throttle, parity in
   every format, software retrain, L1, L2, Disabled, stack LinkReset and the advertisement
-  hold-back, and Format 2 also with retry off. It has no LinkMgmt or ParityFeature Req timer,
-  sends no LM Rsp stall and has no CE registers, so those are checked on the RTL side only. Its
+  hold-back, and Format 2 also with retry off. It sends an LM Rsp stall every 4 ms for a kept
+  Req Active, but it has no LinkMgmt or ParityFeature Req timer and no CE registers, so those are
+  checked on the RTL side only. Its
   L2 runs leave the session watch of the testbench off. A replay that it starts on its timer does
   not store the purged number as the stored Nak of the interface specification, section 12.4, so
   the matching Nak could start a second replay there, which no test was seen to reach. When an Ack
@@ -184,31 +185,24 @@ Each line gives the effect and its cause.
   sideband pins, and then restarts that Req's handshake timer (interface specification, section
   10.3). A UE LSM_TIMEOUT can therefore come up to one timeout later than the rule states. No test
   drives this case.
-* Two sideband faults that no test shows. In copies of bkd_pex, one-line faults that give a
-  ParityFeature Ack or Nak the N of the local Req instead of the N of the Req it answers, or that
-  let a LinkMgmt word and an AdvCap stall load in the same lclk (the stall is sent, and the LSM
-  takes its word as sent), pass the CI lines of bkd_pex and bkd_lsm with the sideband monitor.
-  The first shows at the port in lk_parity_nak_m4 (Nak 20030002h to a Req with N = 4), but the
-  monitor checks each word alone and the receiver reads only the sub-code of an answer. The
-  second needs a LinkMgmt word during a held-back exchange, which no test makes. A check of each
-  answer against the last Req received, and a test of LinkMgmt Reqs during the hold-back with the
-  sideband taking a word in 30% of the lclk, each failed with its fault and passed on the RTL in
-  scratch copies. Neither is in the tree.
-* LinkMgmt cases left in the LSM. A random two-LSM sweep with PM requests, outside the
-  testbench, shows two sequences that set CE SB_UNEXP on legal input, as they did already on the
-  LSM of the first change for the rules of section 10.3: a PM Rsp PMNAK that reaches an LSM
-  back in Reset after it answered a LinkReset Req, and an LM Req Active that reaches an LSM still
-  in Active.PMNAK one lclk after its LinkReset Req was answered (interface specification, section
-  9.3, lists neither). A responder whose Rsp LinkReset is taken in the lclk before the RDI leaves
-  Active does not enter the state. Three rules that the LSM keeps are not yet written in the
-  specification: an unanswered LinkReset or Disabled Req is kept into Reset and answered there, a
-  Rsp Active to a Req Active abandoned on the way into LinkReset or Disabled as responder is
-  dropped without an error, and Active.PMNAK is not left while the LSM's own LinkReset or Disabled
-  Req is queued or sent. The Req choice in bkd_lsm_stack reads only registered handshake outcomes,
-  so in the lclk in which the RDI leaves Active a Req can be loaded and then dropped, where a
-  decode of the RDI sample would load none. A PMNAK for a PM Req that arrives in that lclk then
-  goes out one lclk later, and a Rsp that names such a dropped Req is taken without CE SB_UNEXP.
-  No test reaches these cases.
+* Limits of the sideband monitor. The testbench's sideband monitor checks each ParityFeature
+  answer and each LM Rsp against the Reqs that its side received (interface specification,
+  section 9.3). It does not match an LM Rsp stall to a Req, and it models neither LinkError nor
+  a disabled stack, so a Req that arrives there still counts as answerable.
+* LinkMgmt cases left in the LSM. The Req choice of bkd_lsm_stack decodes the state changes that
+  the RDI sample causes instead of reading the next state, for timing. A bounded equivalence run
+  against the next-state form differs only when the RDI sample shows Reset for exactly one lclk
+  with a responder's Rsp LinkReset or Disabled sent, where the decode loads no Req and the
+  next-state form loads one that the send register drops. With the RDI in Reset for two lclk or
+  more the forms agree to depth 14. The RDI sequence of section 10.2 never holds Reset for one
+  lclk only. A responder's Rsp LinkReset or Disabled that waits to be sent while the LSM moves
+  between Active and Active.PMNAK now keeps its effect, but no top-level line places a move
+  there. When both ends of a stack are in Disabled and one protocol layer asks for Active and
+  then LinkReset, the other end answers the LinkReset Req and stays in Disabled, so the stack
+  rests in LinkReset on one side and Disabled on the other until a protocol layer asks for
+  Active (``doc/models.rst``, finding S5). The specification does not say whether a Rsp to the
+  first copy of a LinkReset or Disabled Req that arrives between a Retrain and the second copy
+  completes the handshake. No test fails because of these cases.
 * Credit after backpressure. Below 512 bytes the packer gives credit only while at most one beat
   stays in its residue, so that a stall finds at most that beat ahead of it. After a spell of
   rdi_pl_trdy low, the next beat then reaches the packer two lclk after the credit, and the output
