@@ -819,6 +819,12 @@ module bkd_txpack_f2 (
   wire f2_drained = f2_pause_q && f2_empty_next && (f2_credit_q == {LANE_W{1'b0}}) &&
       (f2_credit_d1_q == {LANE_W{1'b0}});
 
+  // An acknowledge holds until the request falls. A transmitter that starts
+  // under an acknowledged request sees f2_pause_q only one lclk later, and no
+  // credit has been given since the acknowledge, so nothing can reach the
+  // stream meanwhile.
+  wire f2_stallack_next = rdi_pl_stallreq && (!f2_run || f2_drained || f2_stallack_q);
+
   always @(posedge lclk or negedge rst_n) begin
     if (!rst_n) begin
       f2_credit_q    <= {LANE_W{1'b0}};
@@ -831,7 +837,7 @@ module bkd_txpack_f2 (
       f2_credit_d1_q <= f2_credit_q;
       f2_pause_q     <= f2_pause_next;
       f2_paused_q    <= !f2_run || f2_empty_next;
-      f2_stallack_q  <= rdi_pl_stallreq && (!f2_run || f2_drained);
+      f2_stallack_q  <= f2_stallack_next;
     end
   end
 
