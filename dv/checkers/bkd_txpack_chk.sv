@@ -208,6 +208,16 @@ module bkd_txpack_chk #(
   a_stallack_drops :
   assert property (@(posedge lclk) disable iff (!rst_n) !rdi_pl_stallreq |=> !rdi_lp_stallack);
 
+  // Once given, the acknowledge stays while the request does, also across a
+  // start of the transmitter
+  a_stallack_holds :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      rdi_pl_stallreq && rdi_lp_stallack |=> rdi_lp_stallack);
+
+  a_stallack_stopped :
+  assert property (@(posedge lclk) disable iff (!rst_n)
+      rdi_pl_stallreq && !(txp_run || txp_f2_run) |=> rdi_lp_stallack);
+
   // Where a stall request finds no pause point between flits, the stream
   // must keep moving, with NOP flits if nothing else comes
   a_stall_refusal_fills :
