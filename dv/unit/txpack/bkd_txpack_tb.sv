@@ -701,6 +701,8 @@ module bkd_txpack_tb #(
   logic   [CREDIT_W-1:0] txp_credit_d1;
   logic   [CREDIT_W-1:0] txp_credit_d2;
   logic                  stallreq_d1;
+  logic                  stallack_d1;
+  logic                  run_d1;
   logic                  pause_d1;
 
   // Stall bound in the 256-byte formats. A pause point is a flit boundary on
@@ -731,6 +733,8 @@ module bkd_txpack_tb #(
     txp_credit_d1 <= txp_credit;
     txp_credit_d2 <= txp_credit_d1;
     stallreq_d1   <= rdi_pl_stallreq;
+    stallack_d1   <= rdi_lp_stallack;
+    run_d1        <= cfg_run;
     pause_d1      <= rdi_pl_stallreq && cfg_run;
   end
 
@@ -812,6 +816,14 @@ module bkd_txpack_tb #(
         check(!framed || data_blocks_loaded % BKD_FLIT_BLOCKS == 0, "stallack inside a flit");
         check(!rdi_lp_valid, "rdi_lp_valid with rdi_lp_stallack");
         check(stallreq_d1, "stallack without a request in the cycle before");
+      end
+      if (stallreq_d1 && stallack_d1) begin
+        check(rdi_lp_stallack, "stallack fell while the request stayed");
+      end
+      if (stallreq_d1 && !run_d1) begin
+        check(rdi_lp_stallack, "no stallack in the lclk after a request to a stopped transmitter");
+      end
+      if (rdi_lp_stallack) begin
         check(
             stream.size() == 0 && fill_phase == 0 && expected.size() == 0 &&
                   !(p0_beat.valid && (p0_beat.lanes != 0 || p0_beat.restart)),
@@ -1106,6 +1118,57 @@ module bkd_txpack_tb #(
     end
   endtask
 
+  // Stall requests from three lclk before the start of the transmitter to
+  // one lclk after it, each held for a while and followed by traffic. An
+  // acknowledge given to the stopped transmitter must stay through its start.
+  localparam int START_OFFSETS = 5;
+  int start_held = 0;
+  int start_acked = 0;
+
+  task automatic test_stall_start();
+    int offset;
+    int request_at;
+    int run_at;
+    int waited;
+    for (int episode = 0; episode < episodes; episode++) begin
+      drain(4000);
+      stop_run();
+      offset     = episode % START_OFFSETS - 3;
+      request_at = (offset > 0) ? offset : 0;
+      run_at     = (offset < 0) ? -offset : 0;
+      for (int step = 0; step <= request_at || step <= run_at; step++) begin
+        @(negedge lclk);
+        dp_start = 1'b0;
+        if (step == request_at) begin
+          rdi_pl_stallreq = 1'b1;
+          stall_episodes++;
+        end
+        if (step == run_at) begin
+          if (rdi_lp_stallack) start_held++;
+          cfg_run  = 1'b1;
+          dp_start = 1'b1;
+        end
+      end
+      clocks(1);
+      dp_start = 1'b0;
+
+      waited   = 0;
+      while (!rdi_lp_stallack && waited < STALL_BOUND) begin
+        clocks(1);
+        waited++;
+      end
+      check(rdi_lp_stallack, $sformatf(
+            "no stallack with the request %0d lclk from the start", offset));
+      if (rdi_lp_stallack) start_acked++;
+      clocks($urandom_range(12, 3));
+      rdi_pl_stallreq = 1'b0;
+      clocks(2);
+      check(!rdi_lp_stallack, "stallack one cycle after the request fell");
+
+      run_traffic($urandom_range(60, 20));
+    end
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1164,6 +1227,12 @@ module bkd_txpack_tb #(
       "stall_window": begin
         lane_percent = 100;
       end
+      "stall_start": begin
+        lane_percent    = 85;
+        restart_percent = 2;
+        pds_percent     = 2;
+        stray_percent   = 5;
+      end
       "rundrop": begin
         lane_percent     = 80;
         restart_percent  = 3;
@@ -1203,6 +1272,8 @@ module bkd_txpack_tb #(
           test_nak_sparse();
         end else if (test == "stall_window") begin
           test_stall_window();
+        end else if (test == "stall_start") begin
+          test_stall_start();
         end else begin
           run_traffic(flits_total);
         end
@@ -1256,6 +1327,12 @@ module bkd_txpack_tb #(
           "%0d stalls of a stream idle in the last %0d blocks of a window, latest at block %0d",
           late_stalls, WINDOW_SWEEP, late_position_max);
       check(late_stalls > 0, "no stall with the stream idle near a window end");
+    end
+    if (test == "stall_start") begin
+      $display("%0d stalls around the start, %0d acknowledged, %0d acknowledged before it",
+               episodes, start_acked, start_held);
+      check(episodes >= START_OFFSETS && start_acked == episodes, "stall around the start missed");
+      check(start_held > 0, "no acknowledge given before the start");
     end
     if (test == "nak_sparse") begin
       check(replays_timed == episodes && episodes > 0, $sformatf(
