@@ -156,8 +156,8 @@ module bkd_partner_model #(
   bit                   session_down     [2];
 
   // Partner's LinkReset or Disabled Req kept while the RDI is out of
-  // Active, the state entered once the Rsp to such a Req is taken, and the
-  // RDI Active time that a kept Req Active has waited
+  // Active, the state entered once the Rsp to such a Req is on the pins,
+  // and the RDI Active time that a kept Req Active has waited
   logic         [  3:0] down_kept        [2];
   logic         [  3:0] down_due         [2];
   longint               kept_wait        [2];
@@ -386,6 +386,11 @@ module bkd_partner_model #(
     return lr_req_sent[s] || dis_req_sent[s];
   endfunction
 
+  // Own L1 or L2 Req sent and waiting for its Rsp
+  function automatic bit pm_req_out(int s);
+    return pm_req_sent[s] && !pm_rsp_got[s];
+  endfunction
+
   // In Retrain, L1 and L2 a NOP of the protocol layer counts as Active
   function automatic bit asks_active(int s);
     logic [3:0] request;
@@ -506,7 +511,7 @@ module bkd_partner_model #(
 
   // Rsp to a partner's LinkReset or Disabled Req, which replaces a kept Req
   // Active and abandons the own one. The LSM enters the state once the Rsp
-  // is taken, unless it is there already or its own Disabled Req wins.
+  // is on the pins, unless it is there already or its own Disabled Req wins.
   function automatic void answer_down(int s, logic [3:0] state);
     send_message(s == 0 ? BKD_SB_LM_RSP_S0 : BKD_SB_LM_RSP_S1, 8'(state), '0);
     req_got[s]   = 1'b0;
@@ -1039,10 +1044,19 @@ module bkd_partner_model #(
               lr_req_sent[stack]  = linkreset_out;
               dis_req_sent[stack] = disabled_out;
             end
-            if (sub == 8'(BKD_ST_LINKRESET) && lr_req_sent[stack] && !held_state(lsm[stack]))
+            // A Req Active kept behind the own Req of the state was abandoned
+            // when the partner answered, so only a later one is kept into it
+            if (sub == 8'(BKD_ST_LINKRESET) && lr_req_sent[stack] && !held_state(lsm[stack])) begin
+              req_got[stack]   = 1'b0;
+              req_again[stack] = 1'b0;
               enter_held(stack, BKD_ST_LINKRESET);
-            if (sub == 8'(BKD_ST_DISABLED) && dis_req_sent[stack] && lsm[stack] != BKD_ST_DISABLED)
+            end
+            if (sub == 8'(BKD_ST_DISABLED) && dis_req_sent[stack] &&
+                lsm[stack] != BKD_ST_DISABLED) begin
+              req_got[stack]   = 1'b0;
+              req_again[stack] = 1'b0;
               enter_held(stack, BKD_ST_DISABLED);
+            end
           end
 
           // Parity: the answer takes effect at the next Active entry
@@ -1140,11 +1154,15 @@ module bkd_partner_model #(
           clear_handshakes(s);
         end
         // LinkReset and Disabled from any state but the held ones, where
-        // the protocol layer must ask for Active first
+        // the protocol layer must ask for Active first. With the own L1 or
+        // L2 Req out the request waits for its Rsp, which the partner sends
+        // at once, and is served from the state that the Rsp leaves.
         if (rdi_sts == BKD_ST_ACTIVE && request == BKD_REQ_LINKRESET && !lr_req_sent[s] &&
             !held_state(
                 lsm[s]
-            ) && down_due[s] == BKD_ST_RESET) begin
+            ) && down_due[s] == BKD_ST_RESET && !pm_req_out(
+                s
+            )) begin
           withdraw_req_active(s);
           send_message(s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1, 8'(BKD_ST_LINKRESET), '0);
           lr_req_sent[s] = 1'b1;
@@ -1152,7 +1170,9 @@ module bkd_partner_model #(
         if (rdi_sts == BKD_ST_ACTIVE && request == BKD_REQ_DISABLED && !dis_req_sent[s] &&
             !held_state(
                 lsm[s]
-            ) && down_due[s] == BKD_ST_RESET) begin
+            ) && down_due[s] == BKD_ST_RESET && !pm_req_out(
+                s
+            )) begin
           withdraw_req_active(s);
           send_message(s == 0 ? BKD_SB_LM_REQ_S0 : BKD_SB_LM_REQ_S1, 8'(BKD_ST_DISABLED), '0);
           dis_req_sent[s] = 1'b1;
@@ -1301,8 +1321,9 @@ module bkd_partner_model #(
       end
 
       // Sideband transmit. A responder enters LinkReset or Disabled once its
-      // Rsp is taken, also when the RDI has left Active since it was loaded.
-      if (rdi_lp_sb_valid && rdi_pl_sb_ready) begin
+      // Rsp is on the pins, taken or not, also when the RDI has left Active
+      // since it was loaded.
+      if (rdi_lp_sb_valid) begin
         for (int s = 0; s < STACKS; s++) begin
           if (down_rsp(
                   sb_queue[0], s
@@ -1311,8 +1332,8 @@ module bkd_partner_model #(
             enter_held(s, down_due[s]);
           if (down_rsp(sb_queue[0], s)) down_due[s] = BKD_ST_RESET;
         end
-        void'(sb_queue.pop_front());
       end
+      if (rdi_lp_sb_valid && rdi_pl_sb_ready) void'(sb_queue.pop_front());
       rdi_lp_sb_valid <= sb_queue.size() > 0;
       rdi_lp_sb_data  <= (sb_queue.size() > 0) ? sb_queue[0] : '0;
 
