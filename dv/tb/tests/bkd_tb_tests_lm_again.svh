@@ -266,6 +266,87 @@ task automatic again_return(output longint up_at);
   down_expect_clean("after the return");
 endtask
 
+// First word of side x with the given code and sub-code taken on its pins
+// after an lclk, waited for
+task automatic again_wait_head(int x, logic [15:0] head, longint after, longint limit, string what,
+                               output longint at, output logic [31:0] word);
+  at = -1;
+  while (at < 0) begin
+    for (int i = 0; i < restart_out_cycle[x].size() && at < 0; i++)
+    if (restart_out_cycle[x][i] > after && restart_out_word[x][i][31:16] == head) begin
+      at   = restart_out_cycle[x][i];
+      word = restart_out_word[x][i];
+    end
+    if (at < 0) begin
+      if (cycle > limit)
+        finish_test(1'b0, $sformatf(
+                    "%s: side %0d sent no %04h word by lclk %0d, words:%s",
+                    what,
+                    x,
+                    head,
+                    limit,
+                    restart_sent(
+                        x, after, cycle
+                    )
+                    ));
+      @(posedge clk);
+    end
+  end
+endtask
+
+// LM Rsp Actives that reach A after an lclk while no Req Active of A with
+// their count waits. A Req waits from its take on A's pins until a Rsp
+// arrives or A sends a Req or Rsp of LinkReset or Disabled, which abandons
+// it. At most one such Rsp per count is legal, the answer to an abandoned
+// Req, and the count of the worst one is returned.
+function automatic int again_orphans(longint after, output int count);
+  int          orphans   [256];
+  bit          waiting   [256];
+  int          out_index;
+  int          in_index;
+  int          worst;
+  logic [31:0] word;
+  foreach (orphans[c]) begin
+    orphans[c] = 0;
+    waiting[c] = 1'b0;
+  end
+  out_index = 0;
+  in_index  = 0;
+  while (out_index < restart_out_cycle[0].size() || in_index < restart_in_cycle[0].size()) begin
+    bit arrival;
+    arrival = out_index >= restart_out_cycle[0].size() ||
+        (in_index < restart_in_cycle[0].size() &&
+         restart_in_cycle[0][in_index] <= restart_out_cycle[0][out_index]);
+    if (arrival) begin
+      word = restart_in_word[0][in_index];
+      if (restart_in_cycle[0][in_index] > after && word[31:16] == down_head(
+              1'b1, again_stack, 8'(BKD_ST_ACTIVE)
+          )) begin
+        if (waiting[word[7:0]]) waiting[word[7:0]] = 1'b0;
+        else orphans[word[7:0]]++;
+      end
+      in_index++;
+    end else begin
+      word = restart_out_word[0][out_index];
+      if (restart_out_cycle[0][out_index] > after) begin
+        if (word[31:16] == down_head(1'b0, again_stack, 8'(BKD_ST_ACTIVE)))
+          waiting[word[7:0]] = 1'b1;
+        if (word[23:16] == 8'(BKD_ST_LINKRESET) || word[23:16] == 8'(BKD_ST_DISABLED))
+          foreach (waiting[c]) waiting[c] = 1'b0;
+      end
+      out_index++;
+    end
+  end
+  worst = 0;
+  count = 0;
+  foreach (orphans[c])
+  if (orphans[c] > worst) begin
+    worst = orphans[c];
+    count = c;
+  end
+  return worst;
+endfunction
+
 function automatic void again_show(longint from);
   $display("  A's words:%s", restart_sent(0, from, cycle));
   $display("  B's words:%s", restart_sent(1, from, cycle));
@@ -1144,6 +1225,214 @@ task automatic test_lm_again_pm();
   again_show(requested_at);
 endtask
 
+// ============================================================================
+// Req Active kept behind the own Req of the state, dropped on the Rsp
+// ============================================================================
+// In a PHY Retrain B's protocol layer asks for +REQ, so at the Retrain exit
+// A sends LM Req Active (count n) and B the Req of the state. A answers B's
+// Req and enters the state, abandoning its Req Active, which B keeps behind
+// its own Req and must drop when A's Rsp arrives. B's protocol layer then
+// asks for Active, so B sends its Req Active from Reset, which A keeps in
+// the state. A's protocol layer asks for Active next, A answers B's Req and
+// sends a new Req Active, and +GAP lclk after that Req is on its pins A asks
+// for the state again. No LM Rsp Active may answer the dropped Req, so at
+// most one Rsp Active of a count reaches A with no Req Active of A waiting,
+// and every stack returns.
+//
+// With one stack the RDI follows the LSMs into the state and through
+// Reset, which drops the kept Req as well, and only the general checks
+// apply.
+task automatic test_lm_again_drop();
+  logic   [31:0] req_active;
+  logic   [31:0] rsp_active;
+  logic   [31:0] b_active;
+  logic   [31:0] a_active;
+  logic   [31:0] allowed      [$];
+  int            gap;
+  int            index;
+  int            orphans;
+  int            orphan_count;
+  longint        start_at;
+  longint        req_at;
+  longint        req_in;
+  longint        b_down_at;
+  longint        b_down_in;
+  longint        a_rsp_at;
+  longint        a_rsp_in;
+  longint        a_in_at;
+  longint        b_in_at;
+  longint        b_turn;
+  longint        b_req_at;
+  longint        b_req_in;
+  longint        a_turn;
+  longint        a_req_at;
+  longint        a_req_in;
+  longint        again_at;
+  longint        a_down_at;
+  longint        b_rsp_at;
+  longint        b_rsp_in;
+  longint        entered_at;
+  longint        hold_end;
+  longint        up_at;
+
+  gap = 2;
+  void'($value$plusargs("GAP=%d", gap));
+  if (gap < 1) finish_test(1'b0, "+GAP must be at least 1");
+
+  // Bring-up, the Retrain, the crossing round, the restarts of B and of A
+  // (with one stack each through RDI Reset and a bring-up), the round of
+  // the state again and the return, and two drains
+  again_setup(10, 2, 0);
+  start_at = cycle;
+
+  // Retrain exit: A's Req Active meets B's Req of the state
+  restart_retrain(again_stack, again_state, again_up_bound, "Retrain", req_active, req_at);
+  rsp_active = down_word(1'b1, again_stack, 8'(BKD_ST_ACTIVE), req_active[15:0]);
+
+  // NOP counts as Active in Retrain only, so A stays in the state that it
+  // enters as the responder
+  set_request(0, again_stack, BKD_REQ_NOP);
+  restart_wait_sent(1, again_req_down, start_at, again_up_bound, "B's Req of the state", b_down_at);
+  restart_wait_arrival(1, req_active, req_at, 1, req_at + again_latency_ab + 2, "A's Req Active",
+                       req_in);
+  index = again_arrival_index(1, req_active, req_at);
+  if (!restart_in_active[1][index] || restart_in_lsm[1][index] == again_state)
+    again_window_missed($sformatf(
+                        "A's Req Active reached B at lclk %0d in %h, RDI Active %0d",
+                        req_in,
+                        restart_in_lsm[1][index],
+                        restart_in_active[1][index]
+                        ));
+  restart_wait_arrival(0, again_req_down, b_down_at, 1, b_down_at + again_latency_ba + 2, "B's Req",
+                       b_down_in);
+  if (b_down_in <= req_at + 1)
+    again_window_missed($sformatf("B's Req reached A at lclk %0d, before A asked for NOP", b_down_in
+                        ));
+  restart_wait_sent(0, again_rsp_down, b_down_in - 1, DOWN_SEND_BOUND, "A's answer", a_rsp_at);
+  restart_wait_arrival(1, again_rsp_down, a_rsp_at, 1, a_rsp_at + again_latency_ab + 2, "A's Rsp",
+                       a_rsp_in);
+  again_wait_entered(0, again_state, start_at, a_rsp_at + AGAIN_STATE_BOUND, "A on its Rsp",
+                     a_in_at);
+  again_wait_entered(1, again_state, start_at, a_rsp_in + AGAIN_STATE_BOUND, "B on A's Rsp",
+                     b_in_at);
+  $display("[%0d] A's %08h at lclk %0d, at B %0d, B's Req at %0d, at A %0d", start_at, req_active,
+           req_at, req_in, b_down_at, b_down_in);
+  $display("  A's Rsp at %0d, at B %0d, A in %h at %0d, B at %0d", a_rsp_at, a_rsp_in, again_state,
+           a_in_at, b_in_at);
+  if (STACKS == 2 && b_in_at < a_rsp_in)
+    report_error(
+        $sformatf(
+        "B entered %h at lclk %0d, before A's Rsp at lclk %0d", again_state, b_in_at, a_rsp_in));
+
+  // B turns to Active first and sends its Req Active from Reset, which A
+  // keeps in the state. B has no Req of A left to answer.
+  @(negedge clk);
+  state_request[1][again_stack] = BKD_REQ_ACTIVE;
+  b_turn                        = cycle;
+  if (STACKS == 2) begin
+    b_active = again_active_word(1'b0, lm_entries[1]);
+    restart_wait_sent(1, b_active, b_turn - 1, again_up_bound, "B's Req Active from Reset",
+                      b_req_at);
+    restart_wait_arrival(0, b_active, b_req_at, 1, b_req_at + again_latency_ba + 2,
+                         "B's Req Active", b_req_in);
+    wait_cycles(again_latency_ab + again_latency_ba + 2 * DOWN_SEND_BOUND);
+    $display("  B asks for Active at %0d, its %08h at %0d, at A %0d", b_turn, b_active, b_req_at,
+             b_req_in);
+    allowed.delete();
+    allowed.push_back(again_req_down);
+    allowed.push_back(b_active);
+    restart_expect_sent(1, start_at, cycle, allowed,
+                        "from the Retrain with A's Req Active dropped");
+  end
+
+  // A turns to Active, answers and sends a new Req Active, and asks for
+  // the state again behind it
+  @(negedge clk);
+  state_request[0][again_stack] = BKD_REQ_ACTIVE;
+  a_turn                        = cycle;
+  again_wait_head(0, down_head(1'b0, again_stack, 8'(BKD_ST_ACTIVE)), a_turn - 1,
+                  a_turn + 2 * again_up_bound, "A's Req Active from Reset", a_req_at, a_active);
+  link_to_edge(a_req_at + gap, "A's request of the state again");
+  state_request[0][again_stack] = again_state;
+  again_at                      = cycle;
+  if (down_path(0, a_turn) != "0")
+    again_window_missed(
+        $sformatf(
+        "A's stack was not in Reset at its request again, states:%s", down_states(0, a_turn)));
+  restart_wait_sent(0, again_req_down, a_req_at, DOWN_SEND_BOUND, "A's Req of the state again",
+                    a_down_at);
+  restart_wait_arrival(1, a_active, a_req_at, 1, a_req_at + again_latency_ab + 2,
+                       "A's new Req Active", a_req_in);
+  restart_wait_sent(1, again_rsp_down, a_down_at, again_up_bound, "B's answer", b_rsp_at);
+  restart_wait_arrival(0, again_rsp_down, b_rsp_at, 1, b_rsp_at + again_latency_ba + 2, "B's Rsp",
+                       b_rsp_in);
+  again_wait_entered(0, again_state, again_at, b_rsp_in + AGAIN_STATE_BOUND, "A on B's Rsp",
+                     entered_at);
+  wait_cycles(again_latency_ab + again_latency_ba + 2 * DOWN_SEND_BOUND);
+  hold_end = cycle;
+  $display("  A asks for Active at %0d, its %08h at %0d, at B %0d, asks for %h at %0d", a_turn,
+           a_active, a_req_at, a_req_in, again_state, again_at);
+  $display("  A's Req at %0d, B's Rsp at %0d, at A %0d, A in %h at %0d", a_down_at, b_rsp_at,
+           b_rsp_in, again_state, entered_at);
+
+  // Rsps Active: none from B before A's new Req reached it, and at most one
+  // of a count at A without a Req waiting
+  if (STACKS == 2) begin
+    for (int i = 0; i < restart_out_cycle[1].size(); i++)
+    if (restart_out_cycle[1][i] > start_at && restart_out_cycle[1][i] < a_req_in &&
+          restart_out_word[1][i][31:16] == rsp_active[31:16])
+      report_error($sformatf(
+                   "B sent %08h at lclk %0d, before A's new Req Active reached it at lclk %0d",
+                   restart_out_word[1][i],
+                   restart_out_cycle[1][i],
+                   a_req_in
+                   ));
+    allowed.delete();
+    allowed.push_back(req_active);
+    allowed.push_back(again_rsp_down);
+    allowed.push_back(again_rsp_stall);
+    allowed.push_back(down_word(1'b1, again_stack, 8'(BKD_ST_ACTIVE), b_active[15:0]));
+    allowed.push_back(a_active);
+    allowed.push_back(again_req_down);
+    again_expect_only(0, start_at, hold_end, allowed, "from the Retrain");
+    again_expect_path(0, start_at, $sformatf("b %h 0 %h", again_state, again_state),
+                      "from the Retrain");
+  end
+  orphans = again_orphans(start_at, orphan_count);
+  if (orphans > 1)
+    report_error($sformatf(
+                 "%0d LM Rsp Active of count %0d reached A with no Req Active of A waiting",
+                 orphans,
+                 orphan_count
+                 ));
+  down_expect_clean("with the state held again");
+  if (error_count > 0) begin
+    again_show(start_at);
+    finish_test(1'b0, first_error);
+  end
+
+  // Return
+  again_return(up_at);
+  orphans = again_orphans(start_at, orphan_count);
+  if (orphans > 1)
+    report_error($sformatf(
+                 "%0d LM Rsp Active of count %0d reached A with no Req Active of A waiting",
+                 orphans,
+                 orphan_count
+                 ));
+  if (STACKS == 2)
+    again_expect_path(0, start_at, $sformatf("b %h 0 %h 0 1", again_state, again_state),
+                      "from the Retrain");
+  if (down_next_state(1, start_at) != BKD_ST_RETRAIN || !again_path_ends(1, start_at, "0 1"))
+    report_error($sformatf(
+                 "B's stack took the states%s from the Retrain, expected b first and 0 and 1 last",
+                 down_states(
+                     1, start_at + 1
+                 )
+                 ));
+  again_show(start_at);
+endtask
+
 task automatic run_tests_lm_again(input string name, output bit found);
   found = 1'b1;
   case (name)
@@ -1153,6 +1442,7 @@ task automatic run_tests_lm_again(input string name, output bit found);
     "lm_again_cut":     test_lm_again_cut();
     "lm_again_cross":   test_lm_again_cross();
     "lm_again_pm":      test_lm_again_pm();
+    "lm_again_drop":    test_lm_again_drop();
     default:            found = 1'b0;
   endcase
 endtask
