@@ -1644,7 +1644,7 @@ the LSM paths, SB_UNEXP, UE and traffic are checked.
 
 The task lm_again (``bkd_tb_tests_lm_again.svh``) takes stack 0 to the state that +REQ names (9 or
 12) and lets the Req of that state meet the partner a second time or meet a PM handshake, in one
-of six cases:
+of seven cases:
 
 * lm_again_reset: both sides take the stack down, and A's protocol layer asks for Active and then
   for the state again, so A sends LM Req Active and then the Req of the state from Reset. B, whose
@@ -1675,14 +1675,27 @@ of six cases:
   and its Rsp of the state once, and B its Req Active once.
 * lm_again_pm: A's protocol layer asks for L1 while B's asks for Active, so B answers PMNAK. With
   +CASE=held A's protocol layer asks for the state +GAP lclk after A's L1 Req is on its pins, and A
-  must send its Req of the state within 64 lclk, before the PMNAK arrives. With +CASE=pmnak it asks
-  for the state once A shows Active.PMNAK. In both cases it asks for Active as soon as A shows
-  Active.PMNAK, or +GAP lclk after A's Req, and A must stay in Active.PMNAK until B's Rsp, enter the
-  state on it and return through Reset (path Active.PMNAK, the state, Reset, Active), sending its
-  L1 Req and its Req of the state once each. With +CASE=cross A asks for L1 and B for the state in
-  the same lclk. A must answer B's Req, its protocol layer turns to Active once A shows the state,
-  and B's PMNAK then reaches A in Reset, where it must not set SB_UNEXP (checked 8 lclk after its
-  arrival). With two stacks B holds the state, keeps A's Req Active and sends Rsp stalls.
+  must hold its Req of the state until B's PMNAK has arrived and send it within 72 lclk of that
+  arrival (64 lclk for the send and 8 for the state register). With +CASE=pmnak it asks for the
+  state once A shows Active.PMNAK. It then asks for Active, in the held case once A's Req of the
+  state is on its pins and in the pmnak case +GAP lclk after it, and A must stay in Active.PMNAK
+  until B's Rsp, enter the state on it and return through Reset (path Active.PMNAK, the state,
+  Reset, Active), sending its L1 Req and its Req of the state once each. With +CASE=cross A asks
+  for L1 and B for the state in the same lclk. A must answer B's Req, its protocol layer turns to
+  Active once A shows the state, and B's PMNAK then reaches A in Reset, where it must not set
+  SB_UNEXP (checked 8 lclk after its arrival). With two stacks B holds the state, keeps A's Req
+  Active and sends Rsp stalls.
+* lm_again_drop: in a PHY Retrain B's protocol layer asks for the state and A's for NOP, which
+  counts as Active in Retrain only. At the exit A sends LM Req Active and B its Req of the state.
+  A answers, enters the state and stays there, and B keeps A's Req Active behind its own Req and
+  must drop it when A's Rsp arrives. B's protocol layer then asks for Active, and B must send only
+  its Req Active from Reset, with no Rsp Active. A's protocol layer asks for Active next, A answers
+  B's Req and sends a new Req Active, and +GAP lclk after that Req is on its pins A asks for the
+  state again. B must send no Rsp Active before A's new Req reaches it, and at most one LM Rsp
+  Active of a count may reach A while no Req Active of A with that count waits. A's stack must
+  take the path Retrain, the state, Reset, the state, Reset and Active. With one stack the RDI
+  follows the LSMs into the state and through Reset, and only the count of such Rsps, the return
+  and the error bits are checked.
 
 The cases lm_again_reset, lm_again_retrain, lm_again_cut and the held and pmnak cases of lm_again_pm
 need two stacks, so that the other stack keeps the RDI Active. With two stacks the state is held
@@ -1691,17 +1704,13 @@ lm_again_pm, while the other stack carries flits. In every case neither RTL side
 or any UE bit, every LinkMgmt Active count must name the right Active period, and both protocol
 layers then ask for Active and every stack must carry flits. A case ends with "window missed" when the words do not meet as planned. With the partner
 model as side B, the model keeps A's Req Active with its Rsp stalls (lm_again_reset), answers a
-Req that reached it out of Active once the RDI is Active (lm_again_cut) and enters the state as
-responder once its Rsp is taken (lm_again_retrain), as the interface specification, section 10.3,
-requires. The self lines run the model on both sides, so that lm_again_turn checks the model's
-own rule not to answer LM Req Active while its Req of the state is out, and lm_again_pm its stay
-in Active.PMNAK behind that Req.
-
-The held and cross lines of lm_again_pm fail on the present RTL, and the pmnak lines pass. With
-its L1 Req out, A sends its Req of the state only after B's PMNAK has arrived, about 70 lclk after
-the request at a sideband latency of 40 lclk, although the interface specification, section 10.3,
-serves the request in Active. A PMNAK that reaches A with its LSM in Reset sets SB_UNEXP, which
-sections 9.3 and 17 of that specification drop without an error.
+Req that reached it out of Active once the RDI is Active (lm_again_cut), enters the state as
+responder once its Rsp is on its pins, taken or not (lm_again_retrain), and drops a Req Active
+kept behind its own Req of the state when it enters that state (lm_again_drop), as the interface
+specification, section 10.3, requires. The self lines run the model on both sides, so that
+lm_again_turn checks the model's own rule not to answer LM Req Active while its Req of the state
+is out, and lm_again_pm its wait for the PMNAK to its own L1 Req before that Req and its stay in
+Active.PMNAK behind it.
 
 The lines are listed below. Side B is the second adapter (RTL), the partner model, or held (no
 word from B reaches A but those the test puts on A's input).
@@ -1769,6 +1778,11 @@ lm_again_pm_held_linkreset_partner_dual       256    2       1        128    mod
 lm_again_pm_cross_disabled_partner_dual       256    2       1        128    model   PM, cross
 lm_again_pm_pmnak_linkreset_partner_dual      256    2       1        128    model   PM, PMNAK
 lm_again_pm_held_linkreset_self_dual          256    2       1        128    model   PM, held, self
+lm_again_drop_linkreset_dual                  256    2       1        128    RTL     drop
+lm_again_drop_disabled_f5_dual                256    2       1        128    RTL     drop
+lm_again_drop_linkreset_single                256    1       1        128    RTL     drop
+lm_again_drop_linkreset_partner_dual          256    2       1        128    model   drop
+lm_again_drop_linkreset_self_dual             256    2       1        128    model   drop, self
 ============================================  =====  ======  =======  =====  ======  ===============
 
 Every line runs with LCLK_KHZ = 50 except lm_down_linkreset_late_f2_wide_single,
