@@ -549,9 +549,17 @@ module bkd_retx_buf (
   wire [   S*3-1:0] rtx_r1_side;
   wire [META_W-1:0] rtx_r1_meta;
 
+  // Both candidates are looked up and the load flag picks the result, which
+  // keeps the flag's fanout ahead of the table read off the arbiter's data
+  // path
   generate
     for (lane = 0; lane < S; lane = lane + 1) begin : g_r1_side
-      assign rtx_r1_side[3*lane+:3] = rtx_side[rtx_r1_fields[META_SEQ+8*lane+:8]];
+      wire [2:0] rtx_side_read;
+      wire [2:0] rtx_side_load;
+
+      assign rtx_side_read          = rtx_side[rtx_rd_meta_r1[META_SEQ+8*lane+:8]];
+      assign rtx_side_load          = rtx_side[rtx_rd_load_meta_r1[META_SEQ+8*lane+:8]];
+      assign rtx_r1_side[3*lane+:3] = rtx_rd_load_r1 ? rtx_side_load : rtx_side_read;
     end
   endgenerate
 
