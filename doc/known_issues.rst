@@ -74,10 +74,13 @@ The checks below are not complete, as the verification plan describes in its sec
   has a layout on it. bkd_arb, bkd_retx, bkd_txpack and bkd_rxunpack are laid out at 256,
   128, 64 and 64 bytes, so the logic that exists only at S = 8 in these units is timed at 500 MHz
   by synthesis alone.
-* Seed sweeps. The sweeps of 2,000 Format 2 seeds (500 of them at 512 bytes) and 1,000 seeds of
-  Formats 3 to 6 ran on commit dd5f259, before the last RTL changes, and not on the present RTL
-  (doc/verification.rst, section 3.10). Their 15 failures were faults of the testbench and are
-  pinned and pass now.
+* Seed sweeps. On commit 25a668e, whose RTL is that of commit dac8e78, 300 Format 2 seeds at 256
+  bytes (``make sweep GROUP=f2 N=300 FIRST=400000``), 80 at 512 bytes (``make sweep GROUP=f2
+  WIDTH=512 N=80``), 200 seeds of Formats 3 to 6 (``make sweep GROUP=f36 N=200``) and 280 Format 2
+  runs with L1 and LinkReset pinned among their events passed. One 512-byte run (seed 100019)
+  ran into the wall-clock limit after the simulator restarted it, and passed when run alone. The
+  sweeps were not run on the later changes of bkd_lsm, the Format 2 packer's stall acknowledge
+  and the replay side lookup of bkd_retx_buf.
 * CI time. ``.ci/run`` on a clean clone of commit 174de69, on a machine that ran nothing else,
   passed in 2,026 s against the 30-minute aim. The formal target ends last, and the replay task
   tf128 alone took 1,651 s of it (doc/verification.rst, section 8.2).
@@ -117,15 +120,6 @@ and the testbench stand. Each line gives the reason.
   fewer lanes than the credit and no fill NOPs, which the arbiter never sends (architecture,
   section 4.9). The packer then leaves the RDI idle inside the stream, and the packer checker's
   a_f2_no_idle_in_stream fires. The tests stay to show the packer's behaviour on such input.
-* lc_inject_gap0_f2_wide_single: rdi_lp_stallack of side B falls for one lclk while
-  rdi_pl_stallreq is still 1, and the PHY model's a_stallack_hold_b fires (interface
-  specification, section 4.5). Side A enters LinkReset a few lclk after the RDI returns to Active,
-  and the PHY raises the stall toward RDI LinkReset in the lclk in which B's transmitter starts on
-  A's RxRun. The Format 2 packer acknowledges a stall while its stream is stopped, and once the
-  stream runs only when it has paused and drained (bkd_txpack_f2, stall acknowledge register), and
-  the pause is registered one lclk after the start. No credit is given while the stall is
-  requested, and the run's flit and CRC checks pass. A PHY Retrain that begins as the transmitter
-  starts meets the same rule. The line stays to show it.
 
 4. Weaknesses
 =============
