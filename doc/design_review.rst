@@ -932,10 +932,11 @@ and each test named below fails on the RTL before the fix.
        before the registered RDI status left Active. The LSM went to Retrain from Active or
        Active.PMNAK, and stayed where it was in Reset, Retrain, L1 and L2, while the partner
        entered the state on that Rsp and then held the link there.
-     - The responder enters the state on the take of its Rsp, also when the RDI leaves Active
-       before the entry. Only RDI LinkError, Reset, LinkReset and Disabled take priority (10.3,
-       17).
-     - the LSM checker's a_rsp_down_enter. No line of dv/tests.list reaches the case yet
+     - The responder enters the state once its Rsp is on rdi_lp_sb_valid, also when the RDI
+       leaves Active before the entry. Only RDI LinkError, Reset, LinkReset and Disabled take
+       priority (10.3, 17).
+     - lm_edge_exit_* (the RDI leaves Active 0 to 3 lclk after the take, and a Rsp held on the
+       pins), the LSM checker's a_rsp_down_enter
    * - PR-26
      - serious
      - Two LSMs in a unit harness. The Rsp LinkReset or Disabled of a responder waited in the send
@@ -954,8 +955,8 @@ and each test named below fails on the RTL before the fix.
      - LM Req Active is expected in Active.PMNAK. Such a Req is kept into the state and Reset and
        answered from there, as one that reaches an Active LSM in that lclk already was (9.3,
        10.3, 17).
-     - the LSM checker's a_unexp_cause and a_stall_period. No line of dv/tests.list reaches the
-       case yet
+     - lm_edge_kept_* (the Req Active 1 to 4 lclk after the Rsp, from Active and Active.PMNAK),
+       the LSM checker's a_unexp_cause and a_stall_period
    * - PR-28
      - minor
      - Two LSMs in a unit harness with PM requests. A Rsp PMNAK to a PM Req that a LinkReset had
@@ -963,4 +964,25 @@ and each test named below fails on the RTL before the fix.
        loaded a new Req Active, and set CE SB_UNEXP.
      - A PM Rsp is dropped without an error in Reset, as in Retrain, LinkReset and Disabled (9.3,
        17).
-     - the LSM checker's a_unexp_cause. No line of dv/tests.list reaches the case yet
+     - lm_edge_pmnak_*, lm_again_pm_cross_*, the LSM checker's a_unexp_cause
+   * - PR-29
+     - moderate
+     - One-stack 512-byte build, Format 2. The PHY raised a stall request in the lclk in which
+       the transmitter started on the partner's RxRun. The Format 2 packer had acknowledged the
+       stall while stopped, and then dropped rdi_lp_stallack for one lclk, because once the stream
+       ran it acknowledged only with its pause register set, one lclk after the start.
+     - The acknowledge holds until rdi_pl_stallreq falls. No credit is given from the acknowledge
+       on, so no beat can follow it (4.5).
+     - lc_inject_gap0_f2_wide_single, txpack_stall_start_* and txpack_f6_stall_start_* unit
+       tests (request 3 lclk before to 1 lclk after the start), the packer checker's
+       a_stallack_holds and a_stallack_stopped
+   * - PR-30
+     - moderate
+     - The sideband model. An LSM keeps a partner's Req Active behind its own LinkReset Req and,
+       by the rule of PR-27, keeps it into the state and answers it from Reset. The partner had
+       abandoned that Req when it answered the LinkReset Req, so a second Rsp Active of one count
+       reached it later and set CE SB_UNEXP.
+     - Only a Req Active that arrives after the Rsp to the LSM's own LinkReset or Disabled Req is
+       kept into the state. One kept from before that Rsp is dropped at the entry, which the LSM
+       already did (10.3, 17).
+     - lm_again_drop_*, the sideband model's run sideband_no_drop_kept (doc/models.rst, S7)
