@@ -1603,7 +1603,7 @@ sb_hold_w512_m4_d32_single    512    1       4        32
 3.20 LinkReset and Disabled outside Active
 ------------------------------------------
 
-These tests drive the sequences of faults PR-18 to PR-24 of the design review (section 9), in which
+These tests drive the sequences of faults PR-18 to PR-30 of the design review (section 9), in which
 a protocol layer asks for LinkReset or Disabled while its LSM is in Retrain, L1, L2 or Reset, a
 partner sends such a Req right behind its LM Req Active, or a LinkReset or Disabled Req meets a
 partner that has already answered one. Every line failed on the RTL before the mend of PR-18 and
@@ -1712,6 +1712,25 @@ lm_again_turn checks the model's own rule not to answer LM Req Active while its 
 is out, and lm_again_pm its wait for the PMNAK to its own L1 Req before that Req and its stay in
 Active.PMNAK behind it.
 
+The tasks lm_edge (``bkd_tb_tests_lm_edge.svh``) place the LinkMgmt words of faults PR-25 to
+PR-28 at their lclk edges, with two RTL adapters, the sideband's ready share and hold, the PHY's
+held Retrain stall with an exit skew, or a word put on A's input at a chosen lclk. Each line runs
+several rounds and checks in each that its window was reached, and a round that breaks a rule is
+reported with its words and states while the sweep goes on. lm_edge_exit lets B's registered RDI
+status leave Active 0 to 3 lclk after the take of B's Rsp LinkReset or Disabled, and in a last
+round holds that Rsp on B's pins for 16 lclk. B must enter the state once its Rsp is on its pins
+and keep the word there until it is taken, and A must enter it on the Rsp. lm_edge_pmnak makes
+B's LinkReset Req cross A's L1 Req so that B's PMNAK reaches A back in Reset, and lm_edge_kept
+sends B's Req Active 1 to 4 lclk after B's Rsp to A's LinkReset or Disabled Req, with A in Active
+and in Active.PMNAK. A must keep that Req into the state and answer it from Reset. lm_edge_again
+makes B's LinkReset Req reach A as A moves from LinkReset to Reset, and A must answer it from Reset
+and enter the state again. lm_edge_hold asks A for Active while its LinkReset Req from
+Active.PMNAK is out, and A must stay in Active.PMNAK until the Rsp. lm_edge_abandon puts a Rsp
+Active to A's abandoned Req Active on A's input after A has answered B's LinkReset Req in
+Retrain, and A must drop it. No case may set SB_UNEXP or LSM_TIMEOUT, and every stack must return
+and carry flits. On the RTL before the mends of PR-25, PR-27 and PR-28 the exit, kept and pmnak
+lines failed, and the again, hold and abandon lines passed.
+
 The lines are listed below. Side B is the second adapter (RTL), the partner model, or held (no
 word from B reaches A but those the test puts on A's input).
 
@@ -1783,12 +1802,23 @@ lm_again_drop_disabled_f5_dual                256    2       1        128    RTL
 lm_again_drop_linkreset_single                256    1       1        128    RTL     drop
 lm_again_drop_linkreset_partner_dual          256    2       1        128    model   drop
 lm_again_drop_linkreset_self_dual             256    2       1        128    model   drop, self
+lm_edge_exit_f2_dual                          256    2       1        128    RTL     exit
+lm_edge_exit_f6_single                        256    1       1        128    RTL     exit
+lm_edge_pmnak_f6_dual                         256    2       1        128    RTL     PMNAK in Reset
+lm_edge_pmnak_f2_single                       256    1       1        128    RTL     PMNAK in Reset
+lm_edge_kept_linkreset_f2_dual                256    2       1        128    RTL     kept
+lm_edge_kept_disabled_f6_single               256    1       1        128    RTL     kept
+lm_edge_again_f6_dual                         256    2       1        128    RTL     again
+lm_edge_again_f2_single                       256    1       1        128    RTL     again
+lm_edge_hold_f2_dual                          256    2       1        128    RTL     hold
+lm_edge_hold_f6_single                        256    1       1        128    RTL     hold
+lm_edge_abandon_f6_dual                       256    2       1        128    RTL     abandon
+lm_edge_abandon_f2_single                     256    1       1        128    RTL     abandon
 ============================================  =====  ======  =======  =====  ======  ===============
 
 Every line runs with LCLK_KHZ = 50 except lm_down_linkreset_late_f2_wide_single,
 lm_down_disabled_early_f5_single and the four lm_restart lines with one stack.
-lc_inject_gap0_f2_wide_single fails on a stall acknowledge of side B that is not part of these
-faults and is listed in doc/known_issues.rst, section 3. lm_down counts the Rsp stalls of RTL
+lm_down counts the Rsp stalls of RTL
 sides only. The LSM checker's
 a_down_no_active fires when an LSM enters Active from the state in which its LinkReset or Disabled
 Req was taken, within that Active period.
@@ -1858,6 +1888,12 @@ bkd_rxunpack have testbenches of their own as well (``dv/unit/txpack``, ``dv/uni
 whose tests carry the unit's tag in ``dv/tests.list``. Every txpack unit test sends a tagged NOP
 in every eleventh flit and the NOP header pattern in the payload of every third other flit, and
 checks that each tag leaves with its NOP header.
+
+The txpack_stall_start and txpack_f6_stall_start tests start the transmitter under a stall
+request raised 3 lclk before to 1 lclk after the start, in Format 2 at 64 to 512 bytes and in
+Format 6 at 64, 256 and 512 bytes. Once given, rdi_lp_stallack must stay 1 while rdi_pl_stallreq
+does, and no beat may follow it (interface specification, section 4.5). The testbench checks the
+hold in every packer test, and the Format 2 lines failed before the mend of PR-29.
 
 The txpack_nak_sparse tests at 64, 128 and 256 bytes follow the event order of the replay proof's
 counterexample at 128 bytes (section 9.1). The arbiter model sends a flit in every first to third
