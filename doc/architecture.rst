@@ -344,8 +344,8 @@ from an odd flit lies in the next row. The beat has lanes 0Fh or FFh and is take
 The replay read forms its next number, position and bank rows both for the oldest flit and for
 the read pointer, from registers, and the load decision only selects one. The flits left from the
 oldest flit are the unacknowledged count. The stack and protocol identifier of the lanes are
-looked up in the cycle after the bank read, from the numbers read, because no NEW flit is written
-while a replay reads.
+looked up in the cycle after the bank read, for the numbers of both read candidates, because no NEW
+flit is written while a replay reads, and the registered load decision picks one result.
 
 bkd_retx is built from the submodules listed below.
 
@@ -498,7 +498,8 @@ With parity at S = 4 every flit leaves residue once the grid has moved, and the 
 shrink while whole flits flow. The packer runs the stall handshake. On rdi_pl_stallreq it stops
 granting credit at the next point where the stream may pause (below 512 bytes in the cycle of the
 request, unless parity has moved the grid), raises rdi_lp_stallack once
-everything in flight has drained, and drops it in the cycle after rdi_pl_stallreq falls. A held
+everything in flight has drained, holds it also when the transmitter starts under the request,
+and drops it in the cycle after rdi_pl_stallreq falls. A held
 stream still takes in its residue and the credit on its way, up to 5S+4 blocks and at 512 bytes
 three beats more. A parity slot in that drain would move the grid under the held stream, so the
 hold is not taken within that many data blocks of a multiple of 1024 while par_tx_shift is 1
