@@ -216,7 +216,7 @@ Each line gives the effect and its cause.
   checker checks it in every test.
 * Synthesis margin. The slack of the builds at ideal clocks moves by up to 250 ps between forms of
   the same logic, also for a change in a unit that the worst path does not cross, and the layout
-  estimate leaves 6 ps in the dual build and 15 ps in the single build (doc/synthesis.rst, section
+  estimate leaves 4 ps in the dual build and 16 ps in the single build (doc/synthesis.rst, section
   2). A three-bit counter added to bkd_rxunpack moved the dual build from +160 to -132 ps on a
   path in bkd_retx, and the mends of that path moved the single and quad builds to -49 and -97 ps
   and then the quad build to -108 ps on a path in bkd_fdi, each mended in the RTL. A small change
@@ -226,26 +226,24 @@ Each line gives the effect and its cause.
 5. Missed targets
 =================
 
-* The single build misses 360 MHz in synthesis (``make synth-single`` on commit dac8e78) by
-  154.0 ps, TNS -1,130.6 ps, on paths from f2_head_q of the Format 2 packer to win_acc_q of the
-  parity transmit window. The change of that commit is confined to bkd_lsm, and the same build
-  met by 92.5 ps on the LSM RTL before it, so the miss follows from synthesis laying out the flat
-  design differently (section 4, synthesis margin). The path is not mended in the RTL. The dual,
-  narrow and quad builds meet with 70.4, 149.9 and 68.5 ps.
-
 The targets below are measured and missed. Each names the make target that measured it.
 
-* Setup slack of the wide build at 500 MHz: -457.9 ps at ideal clocks at the slow corner against
-  0 ps, with a total negative slack of -57,622.0 ps over 831 listed endpoints (``make synth-wide``
-  on commit 37baad6). The worst paths run in bkd_rxseq from the registered group flag of the
-  eight-lane sequence check (rxs_group_q) to the lane results and the receive queue lane masks
-  (115 endpoints). Most failing endpoints (679) are in bkd_arb, and bkd_retx (14), bkd_fdi (15),
-  bkd_txpack (6) and bkd_parity (2) miss as well. The build meets the clock by the layout estimate
-  with 8 ps (doc/synthesis.rst, section 2). On commit 29cfb5a, before the eight-lane form of
-  bkd_rxseq, the same run missed by -279.3 ps with a total of -416,234.7 ps, most of it in the
-  bkd_fdi transmit queues. The unit synthesis of bkd_rxseq at 512 bytes and 2000 ps misses by
-  -106.4 ps on paths from its input ports and has +50.9 ps between its registers, so the flat
-  figure of that unit differs from its own by more than 500 ps.
+* Setup slack of the wide build at 500 MHz: -255.1 ps at ideal clocks at the slow corner against
+  0 ps, with a total negative slack of -60,761.2 ps over 1,705 listed endpoints (``make
+  synth-wide`` on commit c811daa). The worst paths run in bkd_retx from the replay read load
+  (rtx_rd_load_r1) to the prefetch count and the arbiter's lane flags, and in bkd_rxseq from the
+  registered group flag of the eight-lane sequence check. Most failing endpoints are in the first
+  bkd_fdi (1,190) and in bkd_arb (362), and bkd_rxseq (81), bkd_txpack (40), bkd_retx (17),
+  bkd_parity (13) and the second bkd_fdi (2) miss as well. The build meets the clock by the layout
+  estimate with 17 ps (doc/synthesis.rst, section 2). The unit synthesis of bkd_rxseq at 512 bytes
+  and 2000 ps misses by -106.4 ps on paths from its input ports (commit 37baad6), so the flat
+  figure of a unit differs from its own by several hundred picoseconds.
+* Setup slack of the one-stack wide build at 500 MHz: -189.8 ps, total -23,518.6 ps (``make
+  synth-wide_single`` on commit c811daa). Most failing endpoints are in bkd_retx (397), and 26
+  are in bkd_lsm, on paths from the input rdi_pl_sb_ready through the take of a responder's Rsp
+  LinkReset or Disabled into the LSM's next state and its handshake timer. The specification now
+  lets the responder enter the state once its Rsp is on rdi_lp_sb_valid (interface
+  specification, section 10.3), so the take could leave that path, which was not done.
 
 * Format 2 goodput with errors at a 100-lclk round trip: 79.79% and 80.23% of the error-free figure
   against 85%, with 126 and 141 flits corrupted (``make test T=f2_goodput_dual`` on commit
@@ -259,12 +257,12 @@ The targets below are measured and missed. Each names the make target that measu
 The 512-byte build (interface specification, section 2) runs end to end, and ``dv/tests.list``
 holds 130 top-level lines and 151 unit lines at 512 bytes. The items below are open.
 
-* Timing at 500 MHz. ``make synth-wide`` misses 2,000 ps at ideal clocks by 457.9 ps on commit
-  37baad6 (section 5), and meets it by the layout estimate. Of the unit syntheses at 2,000 ps only
+* Timing at 500 MHz. ``make synth-wide`` misses 2,000 ps at ideal clocks by 255.1 ps on commit
+  c811daa (section 5), and meets it by the layout estimate. Of the unit syntheses at 2,000 ps only
   those of bkd_txpack (-123.5 ps, on the Format 2 credit), bkd_rxseq (-106.4 ps) and bkd_fdi
   (-130.4 ps, before the transmit queue change of commit f3cd572) were run on the 512-byte RTL of
   this release.
-* Size. The wide build synthesizes to 1,393,681 cells (``make synth-wide`` on commit 37baad6).
+* Size. The wide build synthesizes to 1,392,937 cells (``make synth-wide`` on commit c811daa).
   bkd_txpack, bkd_fdi and bkd_rxunpack are far above the 40,000 cells at which a unit is laid out
   at a reduced size. Most of the packer's area lies in the Format 2 residue write and the two
   44-to-1 head selects.

@@ -47,19 +47,18 @@ Build    Target                   Cells         Worst setup   TNS (ps)      Layo
                                                 slack (ps)                  estimate
                                                                             slack (ps)
 =======  =======================  ============  ============  ============  ============  ======  =======
-dual     ``make synth``           509,560       90.8          0             6             yes     f3cd572
-single   ``make synth-single``    423,535       136.7         0             15            yes     f3cd572
-narrow   ``make synth-narrow``    241,045       174.7         0             43            yes     f3cd572
-quad     ``make synth-quad``      534,571       52.2          0             17            yes     f3cd572
-wide     ``make synth-wide``      1,393,681     -457.9        -57,622.0     8             no      37baad6
+dual     ``make synth``           523,409       110.4         0             4             yes     c811daa
+single   ``make synth-single``    422,368       22.6          0             16            yes     c811daa
+narrow   ``make synth-narrow``    241,209       212.6         0             20            yes     c811daa
+quad     ``make synth-quad``      535,321       100.9         0             16            yes     c811daa
+wide     ``make synth-wide``      1,392,937     -255.1        -60,761.2     17            no      c811daa
 =======  =======================  ============  ============  ============  ============  ======  =======
 
-The four builds at 360 MHz meet their clock at ideal clocks. The wide build misses 500 MHz and is
-listed in doc/known_issues.rst, section 5. The RTL changes after commit f3cd572 are confined to
-logic that is generated at 512 bytes only, and the four builds at 360 MHz were synthesized again
-on commit 29cfb5a, and on commit 37baad6 (narrow not repeated there), to netlists byte for byte
-equal to those of f3cd572. The constraints are those
-of the head of the repository.
+The four builds at 360 MHz meet their clock at ideal clocks, the single build with the least
+margin. The wide build misses 500 MHz and is listed in doc/known_issues.rst, section 5. The
+one-stack wide build (``make synth-wide_single``) gave -189.8 ps with a total of -23,518.6 ps on
+the same commit, and its latest path runs from the input rdi_pl_sb_ready into the handshake timer
+of bkd_lsm_stack. The constraints are those of the head of the repository.
 
 Synthesis spends time that a path does not need on smaller cells, so the layout estimate of the
 worst path stays small by design and can move by a hundred picoseconds or more between runs of
@@ -69,21 +68,23 @@ slightly different RTL. The slack at ideal clocks is the figure that decides a r
 ==============
 
 The latest path of each build at ideal clocks is listed below, as measured by the target of
-section 2 on commit f3cd572, and for the wide build on commit 37baad6. The wide build's registers
-are in the generate block g_wide_state of bkd_rxseq_decide.
+section 2 on commit c811daa.
 
 =======  ======================================  ======================================  ============
 Build    Start                                   End                                     Slack (ps)
 =======  ======================================  ======================================  ============
-dual     u_retx.u_buf.rtx_fifo_empty_q           u_arb.arb_data_q[1924]                  90.8
-single   u_retx.u_buf.rtx_rd_load_r1             u_retx.u_buf.rtx_fifo_count_q[1]        136.7
-narrow   u_rxseq.u_decide.rxs_anchor_q[34]       u_rxseq.u_decide.rxs_good_q[5]          174.7
-quad     u_pex.cfg_par_n_q[2]                    u_parity.u_tx_win.win_mask_q[1]         52.2
-wide     u_rxseq.u_decide.rxs_group_q            u_rxseq.u_decide.rxs_loses_q[7]         -457.9
+dual     u_retx.u_buf.rtx_rd_load_r1             u_retx.u_buf.rtx_fifo_count_q[1]        110.4
+single   u_txpack.u_f2.f2_head_q[3]              u_parity.u_tx_win.win_acc_q[40]         22.6
+narrow   u_rxseq.u_ack.rxs_ack_valid_q           u_arb.arb_data_q[183]                   212.6
+quad     u_retx.u_buf.rtx_rd_load_r1             u_retx.u_buf.rtx_fifo_count_q[1]        100.9
+wide     u_retx.u_buf.rtx_rd_load_r1             u_retx.u_buf.rtx_fifo_count_q[1]        -255.1
 =======  ======================================  ======================================  ============
 
-In the dual and single builds the worst path runs inside the retry buffer, from the replay read
-load or the prefetch count to the replay's active flag. The prefetch queue writes every read beat
+In the dual and quad builds the worst path runs inside the retry buffer, from the replay read
+load to the prefetch count, and in the single build from the Format 2 packer's head position to
+the parity window's fold. The replay lane's stack and protocol identifier are read from the side
+table for both read candidates, and the registered load flag picks the result, so that the flag's
+fan-out does not stand ahead of the 256-entry read on the arbiter's data path. The prefetch queue writes every read beat
 at its write pointer, so the arbiter's take moves only the pointers and does not gate the enables
 of the queue's flops. The parity slot masks have registers of their own, apart from the window
 classes that also drive the parity fold, so the fold's fan-out stays off the lane selects of the
@@ -185,9 +186,9 @@ The table below gives the result of ``make reset-tree`` on the netlist of ``make
 ==============================  ==========  =======
 Figure                          Value       Commit
 ==============================  ==========  =======
-Buffers added                   288         f3cd572
-Recovery slack                  1,962 ps    f3cd572
-Removal slack                   229 ps      f3cd572
+Buffers added                   300         c811daa
+Recovery slack                  1,965 ps    c811daa
+Removal slack                   222 ps      c811daa
 ==============================  ==========  =======
 
 The unit layouts take rst_n to arrive between 50 ps and 833.4 ps after the clock (section 8.3).
