@@ -222,14 +222,14 @@ this holds while fewer than 255 flits are unacknowledged, which the window limit
 7. Not Run
 ==========
 
-The following were not run on commit f3cd572:
+The following were not run on commit c811daa:
 
 * layout of the adapter as one block, and with it the timing of paths that cross units other
   than by the budgets of section 8.3, and of the reset release from bkd_rst_sync to the units'
   rst_n ports,
 * layout of bkd_retx, bkd_txpack and bkd_rxunpack at the dual build's parameters (section 8.1),
 * layout of the second bkd_fdi instance (STACK_ID = 1),
-* layout of the units of the wide build (``make pnr-wide``, section 11),
+* layout of the units of the wide build but bkd_lsm (``make pnr-wide``, section 11),
 * hold timing and fast-corner timing of the adapter as a whole, which synthesis does not check
   and the layout covers unit by unit only,
 * DRC and LVS beyond the router's own check, and power and IR drop.
@@ -329,7 +329,9 @@ The unit constraints hold no timing exception.
 8.4 Results
 -----------
 
-The table below gives the layout of each unit, measured by ``make pnr`` on commit f3cd572. Cells
+The table below gives the layout of each unit, measured by ``make pnr`` on commit f3cd572, and for
+bkd_lsm, bkd_retx and bkd_txpack, whose RTL changed after it, by ``make pnr-NAME`` on commit
+c811daa. Cells
 are the standard cells after layout, with buffers, tap and tie cells and without fill cells. Area
 is the area of the standard cells and macros in square micrometres, and utilization is that area
 over the core area. Routed nets counts the nets with wires. The nets without wires have one pin
@@ -338,15 +340,15 @@ only, such as an input bit that the unit does not read.
 ============  =======  ======  ======  ===========  ==================  ===  ===========  =======
 Unit          Cells    Macros  Area    Utilization  Routed nets         DRC  Equivalence  Commit
 ============  =======  ======  ======  ===========  ==================  ===  ===========  =======
-bkd_lsm       1,664    0       195     50%          1,590 of 1,599      0    proved       f3cd572
+bkd_lsm       1,784    0       208     50%          1,706 of 1,715      0    proved       c811daa
 bkd_pex       1,242    0       155     53%          1,210 of 1,210      0    proved       f3cd572
 bkd_csr       2,036    0       254     50%          2,014 of 2,031      0    proved       f3cd572
 bkd_parity    6,329    0       562     22%          6,292 of 10,277     0    proved       f3cd572
 bkd_rxseq     15,329   0       1,794   59%          16,857 of 16,857    0    proved       f3cd572
 bkd_arb       38,199   0       4,404   56%          43,308 of 43,314    0    proved       f3cd572
 bkd_txfmt     27,457   0       3,538   53%          28,544 of 33,628    0    proved       f3cd572
-bkd_retx      29,916   4       14,505  47%          28,350 of 28,358    0    proved       f3cd572
-bkd_txpack    36,504   0       4,760   50%          36,344 of 36,349    0    proved       f3cd572
+bkd_retx      31,753   4       14,652  47%          30,201 of 30,210    0    proved       c811daa
+bkd_txpack    36,769   0       4,775   50%          36,609 of 36,614    0    proved       c811daa
 bkd_rxunpack  56,057   0       7,440   51%          54,779 of 58,868    0    proved       f3cd572
 bkd_fdi       110,796  0       14,530  49%          111,775 of 111,779  0    proved       f3cd572
 ============  =======  ======  ======  ===========  ==================  ===  ===========  =======
@@ -358,20 +360,20 @@ unit meets setup and hold at WC and BC.
 ============  ============  ===========  ============  ===========  =======
 Unit          WC setup      WC hold      BC setup      BC hold      Commit
 ============  ============  ===========  ============  ===========  =======
-bkd_lsm       799.3         26.7         935.0         22.8         f3cd572
+bkd_lsm       652.4         21.7         865.5         18.3         c811daa
 bkd_pex       562.8         43.8         822.7         21.4         f3cd572
 bkd_csr       528.9         42.1         804.2         22.3         f3cd572
 bkd_parity    519.2         27.0         799.5         25.2         f3cd572
 bkd_rxseq     639.7         35.5         1,292.3       9.4          f3cd572
 bkd_arb       149.0         36.0         620.5         14.8         f3cd572
 bkd_txfmt     764.1         36.5         1,345.0       14.9         f3cd572
-bkd_retx      203.7         54.1         649.6         12.2         f3cd572
-bkd_txpack    253.1         48.9         659.3         13.8         f3cd572
+bkd_retx      142.0         54.9         613.0         14.7         c811daa
+bkd_txpack    256.9         35.3         658.9         12.1         c811daa
 bkd_rxunpack  564.6         20.2         865.1         10.5         f3cd572
 bkd_fdi       715.1         45.8         943.7         15.6         f3cd572
 ============  ============  ===========  ============  ===========  =======
 
-The smallest setup margin is that of bkd_arb, 149.0 ps at WC.
+The smallest setup margin is that of bkd_retx, 142.0 ps at WC.
 
 The equivalence check compares the routed netlist, without fill and tap cells, with the unit's
 RTL. The RAM macros are compared at their pins. Registers are matched freely, not one to one,
@@ -479,4 +481,6 @@ bkd_fdi       RDI_BYTES=512 STACK_ID=0                     no
 
 Note that the four reduced units are laid out without the logic that exists only at S = 8, so
 that logic is timed at 500 MHz only by the synthesis of the wide build. ``make pnr-wide`` was not
-run on the present RTL, so no unit of the wide build has a layout on it.
+run on the present RTL but for bkd_lsm (``make pnr-wide-lsm`` on commit c811daa: 1,807 cells,
+routed with no DRC violation, WC setup 263.1 ps and hold 30.7 ps, BC setup 575.1 ps and hold
+20.4 ps, proved equal), so no other unit of the wide build has a layout on it.
