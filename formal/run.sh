@@ -9,7 +9,9 @@
 # of each file must end in PASS within the proof's time limit, apart from the
 # known failures listed below. A failure, an
 # error, an undecided result, a time-out or a missing tool or file fails the
-# run. JOBS sets how many tasks run at once over all proofs.
+# run. JOBS sets how many tasks run at once over all proofs. JOBS_FILE, when
+# set, names a file whose number replaces JOBS while the tasks start, so that
+# a caller can hand over the cores of a target that has ended.
 
 set -uo pipefail
 
@@ -140,12 +142,33 @@ run_task() {
   echo "$start $(date +%s)" > "$out/$proof/$task.time"
 }
 
+# Cores this run may hold now
+slots() {
+  local count
+  if [[ -n ${JOBS_FILE:-} ]] && read -r count < "$JOBS_FILE" 2> /dev/null &&
+    [[ $count =~ ^[1-9][0-9]*$ ]]; then
+    echo "$count"
+  else
+    echo "$jobs"
+  fi
+}
+
+# With JOBS_FILE the loop polls, because wait -n would not see the count rise
 total_start=$(date +%s)
+most=0
 for item in "${queue[@]}"; do
-  while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
-    wait -n
+  while true; do
+    allowed=$(slots)
+    [[ $(jobs -rp | wc -l) -lt $allowed ]] && break
+    if [[ -n ${JOBS_FILE:-} ]]; then
+      sleep 2
+    else
+      wait -n
+    fi
   done
   run_task "${item%%:*}" "${item#*:}" &
+  running=$(jobs -rp | wc -l)
+  [[ $running -gt $most ]] && most=$running
 done
 wait
 
@@ -224,7 +247,7 @@ done
 for item in "${queue[@]}"; do
   awk -v proof="${item%%:*}" -v task="${item#*:}" '$1 == proof && $2 == task' "$out/cpu.txt"
 done > "$out/cpu_started.txt"
-awk -v wall=$(($(date +%s) - total_start)) -v jobs="$jobs" '
+awk -v wall=$(($(date +%s) - total_start)) -v jobs="$most" '
   { cpu[NR] = $3; sum += $3; if ($3 > longest) longest = $3 }
   END {
     for (slot = 1; slot <= 8; slot++) free[slot] = 0
@@ -235,7 +258,7 @@ awk -v wall=$(($(date +%s) - total_start)) -v jobs="$jobs" '
     }
     span = 0
     for (slot = 1; slot <= 8; slot++) if (free[slot] > span) span = free[slot]
-    printf "total     wall %d s with %d jobs, cpu %d s, longest task %d s, about %d s on 8 idle cores\n", wall, jobs, sum, longest, span
+    printf "total     wall %d s with up to %d jobs, cpu %d s, longest task %d s, about %d s on 8 idle cores\n", wall, jobs, sum, longest, span
   }' "$out/cpu_started.txt" >> "$out/summary.txt"
 echo
 cat "$out/summary.txt"

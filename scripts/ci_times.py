@@ -112,6 +112,25 @@ def makespan(jobs, slots):
     return clock
 
 
+def shared_makespan(seconds, shares):
+    """seconds: one-core jobs in start order; shares: (time, slots) from time 0 on."""
+    pending = list(seconds)
+    running = []
+    clock = 0.0
+    while pending or running:
+        allowed = [slots for start, slots in shares if start <= clock][-1]
+        while pending and len(running) < allowed:
+            heapq.heappush(running, clock + pending.pop(0))
+        changes = [start for start, _ in shares if start > clock]
+        if running and (not changes or running[0] <= changes[0]):
+            clock = heapq.heappop(running)
+        elif changes:
+            clock = changes[0]
+        else:
+            raise ValueError("a proof task never finds a core")
+    return clock
+
+
 def coverage_jobs(builds, tests, width):
     """Builds first, the build with the most test time first, each then its tests."""
     load = {build: 0.0 for build in builds}
@@ -131,30 +150,36 @@ def estimate(args):
     if not builds:
         raise ValueError(f"{args.selection} names no build")
     formal = sorted(table["formal"].values(), reverse=True)
+    formal_first = max(1, args.cores // 4)
+    serial_jobs = max(1, args.cores - formal_first)
     formal_jobs = (args.cores + 2) // 3
     coverage_slots = args.cores - formal_jobs + 1
 
+    # The serial targets were timed on every core and now run beside formal
+    serial = (args.before + args.test) * args.cores / serial_jobs
     cov_cpu = sum(builds.values()) + sum(seconds for _, seconds in tests.values())
     cov_wall = makespan(coverage_jobs(builds, tests, coverage.BUILD_JOBS), coverage_slots)
     rows = [
-        ("lint, elab, mutants", args.before, None, "given"),
-        ("test", args.test, None, "given"),
+        ("lint, test, elab, mutants", serial, None,
+         f"given, on {serial_jobs} of {args.cores} cores"),
         ("coverage", cov_wall, cov_cpu,
          f"{coverage_slots} jobs, longest build {max(builds.values()):.0f} s"),
     ]
     if formal:
-        formal_wall = makespan([(str(n), s, 1, None) for n, s in enumerate(formal)], formal_jobs)
+        shares = [(0.0, formal_first), (serial, formal_jobs), (serial + cov_wall, args.cores)]
+        formal_wall = shared_makespan(formal, shares)
         rows.append(("formal", formal_wall, sum(formal),
-                     f"{formal_jobs} jobs, longest task {formal[0]:.0f} s"))
+                     f"{formal_first}, {formal_jobs} and {args.cores} jobs, "
+                     f"longest task {formal[0]:.0f} s"))
 
-    print(f"{'target':<22} {'wall s':>7} {'cpu s':>7}  basis")
+    print(f"{'target':<26} {'wall s':>7} {'cpu s':>7}  basis")
     for name, wall, cpu, basis in rows:
         cpu_text = f"{cpu:7.0f}" if cpu is not None else f"{'':>7}"
-        print(f"{name:<22} {wall:7.0f} {cpu_text}  {basis}")
+        print(f"{name:<26} {wall:7.0f} {cpu_text}  {basis}")
     if not formal:
         print(f"ci_times: {args.table} has no proof task, so no total")
         return 1
-    print(f"{'total':<22} {args.before + args.test + max(cov_wall, formal_wall):7.0f}")
+    print(f"{'total':<26} {max(serial + cov_wall, formal_wall):7.0f}")
     return 0
 
 
