@@ -1958,10 +1958,15 @@ cover         230    one line for each task, build and repair line
 ------------------
 
 The aim is a ``.ci/run`` of about 30 minutes on an idle 8-core machine, with ``make test`` near
-eight minutes. ``.ci/run`` runs ``make lint``, ``make test``, ``make elab`` and ``make mutants`` in
-turn with JOBS set to the number of cores, and then ``make coverage`` and ``make formal`` side by
-side. Formal gets a third of the cores, rounded up, and coverage the others and one more. The
-script prints the result and wall time of each target as it ends, and a summary at the close.
+eight minutes. The f128 task of the replay proof alone runs for about 2,070 s, longer than all
+other targets together, so ``.ci/run`` starts ``make formal`` first, on a quarter of the cores,
+and runs ``make lint``, ``make test``, ``make elab`` and ``make mutants`` in turn on the other
+cores. ``make coverage`` follows, while formal holds a third of the cores, rounded up, and
+coverage gets the others and one more. Once coverage has ended, formal takes every core.
+``formal/run.sh`` reads its share from the file named by JOBS_FILE, which ``.ci/run`` rewrites,
+before it starts each task. No core is given twice, so the tests and proofs keep their time
+limits. The script prints the result and wall time of each target as it ends, formal last, and a
+summary at the close.
 
 The coverage builds compile the fast classes in eight groups, so that the testbench top compiles
 alone beside the rest. The testbench top alone took about 450 s and up to 6.3 GB on a loaded
@@ -2003,8 +2008,9 @@ make coverage  builds by the time of their tests,  ``dv/cov/selection.txt`` (sec
 formal``. The table holds the times of the ``make regress`` run on commit 970b6db for every line
 that passed there. ``scripts/ci_times.py estimate`` places the coverage builds and tests and the
 proof tasks on the cores that ``.ci/run`` gives each target, in the order in which the runners
-start them, each job holding its core for its measured processor time, and adds the wall times of
-lint, test, elab and mutants. It was not run for the measured run above.
+start them, each job holding its core for its measured processor time. It stretches the given
+wall times of lint, test, elab and mutants to the cores that formal leaves them. It was not run
+for the measured run above.
 
 The random lines keep their length. The random task draws 800 to 4,000 flits a stack from the
 seed and reads no plusarg for the count, and +CYCLES is only its watchdog, which a passing run
