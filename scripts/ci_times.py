@@ -138,7 +138,8 @@ def coverage_jobs(builds, tests, width):
         load[build] += seconds
     units = {entry[0] for entry in coverage.UNIT_BUILDS}
     order = sorted(builds, key=lambda build: (build in units, -load[build]))
-    jobs = [(f"build:{build}", builds[build], width, None) for build in order]
+    # A build's compile spreads its processor time over the cores it holds
+    jobs = [(f"build:{build}", builds[build] / width, width, None) for build in order]
     for name, (build, seconds) in sorted(tests.items(), key=lambda item: -item[1][1]):
         jobs.append((name, seconds, 1, f"build:{build}"))
     return jobs
