@@ -12,6 +12,8 @@
 # and 24 at 256 follow a replay that starts by step 12, 12 or 10 over its
 # whole bound, F steps earlier with a throttled stack. The 128-byte tasks run
 # on Yices, which reached their last step where Bitwuzla ran past the limit.
+# Their prove tasks give Yices the model after gate-level synthesis, which it
+# decides in about two thirds of the time that the word-level model takes.
 #
 # read_slang keeps the variables of a static function as module storage,
 # which gives latches and multiple drivers where a function is called in a
@@ -70,8 +72,9 @@ r512:   smtbmc bitwuzla
 r512t:  smtbmc bitwuzla
 r64f:   smtbmc bitwuzla
 r64ft:  smtbmc bitwuzla
-r128f:  smtbmc yices
-r128ft: smtbmc yices
+f128:   smtbmc --syn yices
+tf128:  smtbmc --syn yices
+cf128:  smtbmc yices
 r256f:  smtbmc bitwuzla
 
 [script]
