@@ -18,7 +18,8 @@
 # The retry buffer is mapped to flops and the multi-bit cells are split a few
 # times over, so that the payload bits the property never reads drop out of
 # the model. One pass leaves most of them, because each split frees the next
-# stage.
+# stage. The prove task gives Yices the model after gate-level synthesis,
+# which it decides in about two thirds of the time of the word-level model.
 #
 # read_slang keeps the variables of a static function as module storage,
 # which gives latches and multiple drivers where a function is called in a
@@ -40,7 +41,8 @@ cover: mode cover
 cover: depth 20
 
 [engines]
-smtbmc yices
+prove:  smtbmc --syn yices
+~prove: smtbmc yices
 
 [script]
 exec -- sed -i -E 's/^( *)function (automatic )?/\1function automatic /' rtl/*/*.v
