@@ -1958,15 +1958,34 @@ cover         230    one line for each task, build and repair line
 ------------------
 
 The aim is a ``.ci/run`` of about 30 minutes on an idle 8-core machine, with ``make test`` near
-eight minutes. The f128 task of the replay proof alone runs for about 2,070 s, longer than all
-other targets together, so ``.ci/run`` starts ``make formal`` first, on a quarter of the cores,
-and runs ``make lint``, ``make test``, ``make elab`` and ``make mutants`` in turn on the other
-cores. ``make coverage`` follows, while formal holds a third of the cores, rounded up, and
-coverage gets the others and one more. Once coverage has ended, formal takes every core.
+eight minutes. The longest proof tasks, f128 and tf128 of the replay proof, each take about as
+long as all other targets together, so ``.ci/run`` starts ``make formal`` first, on a quarter of
+the cores, and runs ``make lint``, ``make test``, ``make elab`` and ``make mutants`` in turn on
+the other cores. ``make coverage`` follows, while formal holds a third of the cores, rounded up,
+and coverage gets the others and one more. Once coverage has ended, formal takes every core.
 ``formal/run.sh`` reads its share from the file named by JOBS_FILE, which ``.ci/run`` rewrites,
 before it starts each task. No core is given twice, so the tests and proofs keep their time
 limits. The script prints the result and wall time of each target as it ends, formal last, and a
 summary at the close.
+
+The prove tasks of the replay proof at 128 bytes and of the stream proof give Yices the model
+after gate-level synthesis (``smtbmc --syn``), with the same depth, assertions and assumptions.
+Their times on the two models are listed below, from runs side by side on the shared machine at
+a load average of 40 to 130. In the last ``.ci/run`` on the word-level model f128 ran for about
+2,070 s.
+
+==============  ====================  =====================  ======
+Task            Word-level model, s   Synthesized model, s   Result
+==============  ====================  =====================  ======
+replay f128     1,737                 1,084                  pass
+replay tf128    2,226                 1,225                  pass
+stream prove    306                   189                    pass
+==============  ====================  =====================  ======
+
+With the processor times of ``dv/times.tsv``, ``scripts/ci_times.py estimate --before 106 --test
+225`` gives 1,695 s for the whole run on 8 idle cores, against 2,883 s for the earlier schedule
+and the word-level model. The margin is small, because the targets together keep the 8 cores
+busy for most of the half hour, and the run has not yet been measured on an idle machine.
 
 The coverage builds compile the fast classes in eight groups, so that the testbench top compiles
 alone beside the rest. The testbench top alone took about 450 s and up to 6.3 GB on a loaded
