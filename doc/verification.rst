@@ -1972,7 +1972,9 @@ The prove tasks of the replay proof at 128 bytes and of the stream proof give Yi
 after gate-level synthesis (``smtbmc --syn``), with the same depth, assertions and assumptions.
 Their times on the two models are listed below, from runs side by side on the shared machine at
 a load average of 40 to 130. In the last ``.ci/run`` on the word-level model f128 ran for about
-2,070 s.
+2,070 s. On the synthesized model ``make formal PROOFS=replay JOBS=3`` passed in 1,098 s of wall
+time and 2,317 s of processor time at a load average of 11 to 34, with tf128 the longest task
+(992 s) and f128 next (735 s).
 
 ==============  ====================  =====================  ======
 Task            Word-level model, s   Synthesized model, s   Result
@@ -1983,7 +1985,7 @@ stream prove    306                   189                    pass
 ==============  ====================  =====================  ======
 
 With the processor times of ``dv/times.tsv``, ``scripts/ci_times.py estimate --before 106 --test
-225`` gives 1,695 s for the whole run on 8 idle cores, against 2,883 s for the earlier schedule
+225`` gives 1,565 s for the whole run on 8 idle cores, against 2,883 s for the earlier schedule
 and the word-level model. The margin is small, because the targets together keep the 8 cores
 busy for most of the half hour, and the run has not yet been measured on an idle machine.
 
