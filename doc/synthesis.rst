@@ -405,46 +405,44 @@ target time includes both syntheses.
 Target              Result   Checker      Peak memory   Target       Commit
                              time (s)                   time (s)
 ==================  =======  ===========  ============  ===========  ===========
-``make eqcheck``    proved   1,091        8.8 GB        1,254        f3cd572
+``make eqcheck``    proved   919          9.1 GB        1,127        c811daa
 ==================  =======  ===========  ============  ===========  ===========
 
 10. Sign-off Run
 ================
 
 ``make signoff`` runs each of its steps as its own make call, in order, and runs every step even
-after one fails. On commit f3cd572 the same steps were run as separate make calls in two
-sequences side by side, and the wide build was synthesized on commit 37baad6, with the results
-below. The machine was shared with other runs, so the times are not those of an idle machine.
+after one fails. On commit c811daa the same steps were run as separate make calls in three
+sequences side by side, with ``make pnr-NAME`` for the three units whose RTL changed after commit
+f3cd572, and the results are given below. The machine was shared with other runs, so the times are
+not those of an idle machine.
 
 ==================  =======================================  =======  ========  =======
 Step                What it ran                              Result   Time (s)  Commit
 ==================  =======================================  =======  ========  =======
-synth               ``make synth`` (dual build)              pass     199       f3cd572
-synth-single        single build                             pass     153       f3cd572
-synth-narrow        narrow build                             pass     22        f3cd572
-synth-quad          quad build                               pass     110       f3cd572
-synth-wide          wide build                               fail     177       37baad6
-gl                  ``make gl``                              pass     19        f3cd572
-gl-reset            ``make gl-reset``                        pass     4         f3cd572
-reset-tree          ``make reset-tree``                      pass     2         f3cd572
-eqcheck             ``make eqcheck``                         pass     1,254     f3cd572
+synth               ``make synth`` (dual build)              pass     163       c811daa
+synth-single        single build                             pass     149       c811daa
+synth-narrow        narrow build                             pass     43        c811daa
+synth-quad          quad build                               pass     100       c811daa
+synth-wide          wide build                               fail     365       c811daa
+synth-wide_single   one-stack wide build                     fail     246       c811daa
+gl                  ``make gl``                              pass     31        c811daa
+gl-reset            ``make gl-reset``                        pass     3         c811daa
+reset-tree          ``make reset-tree``                      pass     3         c811daa
+eqcheck             ``make eqcheck``                         pass     1,127     c811daa
+pnr-NAME            ``make pnr-lsm``, ``pnr-retx``,          pass     642       c811daa
+                    ``pnr-txpack``
 pnr-NAME            ``make pnr``, all 11 units               pass     849       f3cd572
-pnr-wide-NAME       ``make pnr-wide``                        not run  none      none
+pnr-wide-NAME       ``make pnr-wide-lsm``                    pass     84        c811daa
 ==================  =======================================  =======  ========  =======
 
-``make pnr`` synthesized every unit, checked every layout and proved every routed netlist equal to
-its RTL in that call. It laid out bkd_retx and bkd_fdi again and kept the layouts of the other
-nine units from earlier calls in the same folder, because their netlists, constraints, settings
-and scripts matched those of the layouts on disk (section 8). Those layouts were made by calls on
-commits from dd5f259 to 6a01670 whose unit RTL equals that of f3cd572, and the matching netlists
-show that the kept layouts are those of commit f3cd572.
-
-The failure is the setup miss of the wide build in section 2. ``make gl`` runs gl_crc_errors_dual, the test
-of tb_crc_errors_dual (both stacks, 400 flits, CRC errors and replays), on the netlist of ``make
-synth`` and on the RTL, and passes when the two logs are equal. ``make gl-reset`` starts the
-netlist from X, holds the reset for the minimum of the interface specification and passes when
-every control output is known on the 32 edges after the release. Both used the netlist of
-``make synth`` without synthesizing it again.
+The other eight units keep their layouts of commit f3cd572, and their RTL has changed since only in
+logic generated at 512 bytes. The failures are the setup misses of the wide builds in section 2.
+``make gl`` runs gl_crc_errors_dual, the test of tb_crc_errors_dual (both stacks, 400 flits, CRC
+errors and replays), on the netlist of ``make synth`` and on the RTL, and passes when the two logs
+are equal. ``make gl-reset`` starts the netlist from X, holds the reset for the minimum of the
+interface specification and passes when every control output is known on the 32 edges after the
+release. Both used the netlist of ``make synth`` without synthesizing it again.
 
 11. The Wide Build
 ==================
