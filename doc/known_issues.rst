@@ -182,7 +182,10 @@ Each line gives the effect and its cause.
 * Limits of the sideband monitor. The testbench's sideband monitor checks each ParityFeature
   answer and each LM Rsp against the Reqs that its side received (interface specification,
   section 9.3). It does not match an LM Rsp stall to a Req, and it models neither LinkError nor
-  a disabled stack, so a Req that arrives there still counts as answerable.
+  a disabled stack, so a Req that arrives there still counts as answerable. The AdvCap stalls of a
+  held-back exchange keep a fixed grid from the first one, so a stall that a LinkMgmt word delays
+  is followed by the next one less than 4 ms later (195 lclk at LCLK_KHZ = 50 in sb_hold_dual),
+  which the exact spacing check of the sb_words lines would not accept under such contention.
 * LinkMgmt cases left in the LSM. The Req choice of bkd_lsm_stack decodes the state changes that
   the RDI sample causes instead of reading the next state, for timing. A bounded equivalence run
   against the next-state form differs only when the RDI sample shows Reset for exactly one lclk
