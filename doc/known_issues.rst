@@ -250,7 +250,7 @@ The targets below are measured and missed. Each names the make target that measu
 
 * Format 2 goodput with errors at a 100-lclk round trip: 79.79% and 80.23% of the error-free figure
   against 85%, with 126 and 141 flits corrupted (``make test T=f2_goodput_dual`` on commit
-  29cfb5a). Go-back-N with the 254-number window allows 78.3% to 79.7% at that round trip by
+  c811daa). Go-back-N with the 254-number window allows 78.3% to 79.7% at that round trip by
   calculation (architecture, section 7), so the target is out of reach of this retry scheme
   (DR-6).
 
@@ -270,9 +270,8 @@ holds 130 top-level lines and 151 unit lines at 512 bytes. The items below are o
   at a reduced size. Most of the packer's area lies in the Format 2 residue write and the two
   44-to-1 head selects.
 * 64 to 256 bytes after the 512-byte changes. The units changed for S = 8 generate their new
-  logic from S. Every line of ``dv/tests.list`` passes on commit b82f120 apart from the known
-  lines of section 3 (``make regress``, 1,270 passed, 6 known). The testbench changes after that
-  commit were run on the sb_words lines and the 28 one-stack partner lines only. The 512-byte
+  logic from S. Every line of ``dv/tests.list`` passes on the RTL and testbench of commit c811daa
+  apart from the known lines of section 3 (``make regress``, 1,357 passed, 6 known). The 512-byte
   forms of bkd_txpack, bkd_rxseq and bkd_fdi added in this release leave the netlists at 64 to
   256 bytes byte for byte as they were. No equivalence check of the changed units against their form before the 512-byte
   work was run at 64 to 256 bytes.
@@ -294,7 +293,7 @@ holds 130 top-level lines and 151 unit lines at 512 bytes. The items below are o
   the lclk before LinkError that the stream rule now allows (section 4), and that run was not
   repeated in Verilator.
 * Format 2 with retry at 512 bytes holds about 76% payload at the default channel latency
-  (75.96%, ``make test T=f2_efficiency_window_wide`` on commit 29cfb5a), because the 254-number
+  (75.96%, ``make test T=f2_efficiency_window_wide`` on commit c811daa), because the 254-number
   window is shorter than the transmitter's loop of about 37 lclk from the arbiter to the purge
   (interface specification, section 2). The window calculation gives 82.08%.
 * Test time. The 512-byte lines take 1,376 of the 5,655 processor seconds of ``make regress`` by
