@@ -26,7 +26,24 @@ PLAN_POINTS = "dv/cov/plan_points.txt"
 SELECTION = "dv/cov/selection.txt"
 TARGET = 90.0
 BUILD_JOBS = 2
-COMPILES = threading.BoundedSemaphore(3)
+# One compile of the top-level testbench peaks near 14 GB over its two C++
+# jobs, so compiles run side by side only as far as the memory free at the
+# start holds them. Three at once ran a 24 GB machine out of memory.
+COMPILE_GB = 14
+
+
+def compile_slots():
+    try:
+        with open("/proc/meminfo", encoding="utf-8") as meminfo:
+            for line in meminfo:
+                if line.startswith("MemAvailable:"):
+                    return max(1, min(3, int(line.split()[1]) // (COMPILE_GB * 1024 * 1024)))
+    except OSError:
+        pass
+    return 1
+
+
+COMPILES = threading.BoundedSemaphore(compile_slots())
 LONG_FLITS = 10000
 
 # Tag of a test that places its event by the testbench's random draws and
