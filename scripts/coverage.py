@@ -26,10 +26,11 @@ PLAN_POINTS = "dv/cov/plan_points.txt"
 SELECTION = "dv/cov/selection.txt"
 TARGET = 90.0
 BUILD_JOBS = 2
-# One compile of the top-level testbench peaks near 14 GB over its two C++
-# jobs, so compiles run side by side only as far as the memory free at the
-# start holds them. Three at once ran a 24 GB machine out of memory.
-COMPILE_GB = 14
+# One compile of the top-level testbench peaks near 9 GB, most of it in the
+# C++ job of the test tasks, so compiles run side by side only as far as the
+# memory free at the start holds them. Three at once ran a 24 GB machine out
+# of memory.
+COMPILE_GB = 9
 
 
 def compile_slots():
