@@ -81,9 +81,11 @@ The checks below are not complete, as the verification plan describes in its sec
   ran into the wall-clock limit after the simulator restarted it, and passed when run alone. The
   sweeps were not run on the later changes of bkd_lsm, the Format 2 packer's stall acknowledge
   and the replay side lookup of bkd_retx_buf.
-* CI time. ``.ci/run`` on a clean clone of commit 174de69, on a machine that ran nothing else,
-  passed in 2,026 s against the 30-minute aim. The formal target ends last, and the replay task
-  tf128 alone took 1,651 s of it (doc/verification.rst, section 8.2).
+* CI time. ``.ci/run`` misses the 30-minute aim. On a clean clone of commit 616580b it took
+  3,183 s and failed in coverage, where three coverage compiles at once ran the machine out of
+  memory. With the compiles limited by memory, coverage waits on the compile of the testbench top,
+  which the LSM tests have made larger, about 12 minutes each (doc/verification.rst, section 8.2).
+  Splitting the test tasks over several compile units was not tried.
 * Longest replay start. The cover search of ``formal/replay/bkd_replay_longest.sby``, which looks
   for the longest Format 2 replay start at 64, 128 and 256 bytes, has not reached its full depth
   and was not run on the present RTL. The bound itself is proved at 128 bytes by the replay task

@@ -2178,8 +2178,12 @@ and the word-level model. The margin is small, because the targets together keep
 busy for most of the half hour, and the run has not yet been measured on an idle machine.
 
 The coverage builds compile the fast classes in eight groups, so that the testbench top compiles
-alone beside the rest. The testbench top alone took about 450 s and up to 6.3 GB on a loaded
-machine, so at most three builds compile at a time.
+alone beside the rest. The testbench top now takes up to 8 GB in one C++ job, and three
+compiles at once ran the 24 GB machine out of memory in a ``.ci/run`` of commit 616580b. The
+coverage script therefore runs one compile for each 9 GB available at its start, at most three,
+which on that machine is two. With the test tasks of the LSM lines added, the top took about
+12 minutes to compile alone on an idle machine, so coverage now sets the length of the run and
+the 1,565 s estimate above does not hold.
 
 The run below was made from a clean clone of commit 174de69 with an empty HOME, on the 8-core
 machine with nothing else running. It passed in 2,026 s, so it misses the 30-minute aim by 226 s.
