@@ -85,7 +85,9 @@ The checks below are not complete, as the verification plan describes in its sec
   3,183 s and failed in coverage, where three coverage compiles at once ran the machine out of
   memory. With the compiles limited by memory, coverage waits on the compile of the testbench top,
   which the LSM tests have made larger, about 12 minutes each (doc/verification.rst, section 8.2).
-  Splitting the test tasks over several compile units was not tried.
+  On a clean clone of commit 949f67e, with nothing else running, ``.ci/run`` passed in 3,460 s,
+  with coverage 3,090 s and formal 1,872 s side by side. Splitting the test tasks over several
+  compile units was not tried.
 * Longest replay start. The cover search of ``formal/replay/bkd_replay_longest.sby``, which looks
   for the longest Format 2 replay start at 64, 128 and 256 bytes, has not reached its full depth
   and was not run on the present RTL. The bound itself is proved at 128 bytes by the replay task
