@@ -91,7 +91,7 @@ The checks below are not complete, as the verification plan describes in its sec
 * Longest replay start. The cover search of ``formal/replay/bkd_replay_longest.sby``, which looks
   for the longest Format 2 replay start at 64, 128 and 256 bytes, has not reached its full depth
   and was not run on the present RTL. The bound itself is proved at 128 bytes by the replay task
-  f128 of ``make formal``, to a depth of 28 lclk, which passed in ``.ci/run`` on commit 174de69.
+  f128 of ``make formal``, to a depth of 28 lclk, which passed in ``.ci/run`` on commit 949f67e.
 * The equivalence proof of the synthesized dual netlist (``make eqcheck``) runs with the check
   for pulses on clocks and resets turned off, because with it on the checker gives no answer
   (doc/synthesis.rst, section 9). With it off the netlist of commit f3cd572 is proved equal.
